@@ -1,0 +1,2 @@
+`verilator_config
+// Waivers for verilator -Wall, each with its reason.
