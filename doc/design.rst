@@ -194,3 +194,53 @@ frees the color slot, and reports ``rs_ts_ctx_free`` when the depth context
 has been read. qm_resolve initializes HiZ through ``rs_ra_hiz_*`` and the
 D24S8 slot through the ``rs_zs_*`` command port (``QM_ZSOP_*``, one stamp of
 2048 bits per beat).
+
+2.7 Port names
+--------------
+
+A stream ``x_y`` between units has the ports ``x_y_valid``, ``x_y_ready`` and
+``x_y_data``. The external AXI4 master uses the standard channel names with
+the prefix ``m_axi_`` (``m_axi_arvalid``, ``m_axi_araddr``, ``m_axi_arlen``,
+``m_axi_arsize``, ``m_axi_arburst``, ``m_axi_arid``, ``m_axi_rdata``,
+``m_axi_rresp``, ``m_axi_rlast``, ``m_axi_rid``, ``m_axi_awvalid`` and so on,
+``m_axi_wstrb``, ``m_axi_bresp``, ``m_axi_bid``). The APB slave uses
+``psel``, ``penable``, ``pwrite``, ``paddr[11:0]``, ``pwdata[31:0]``,
+``prdata[31:0]``, ``pready`` and ``pslverr``. Each unit reports ``<unit>_idle``
+to qm_axi_regs, high when it holds no work and no outstanding transaction.
+
+2.8 Binning phase sequence
+--------------------------
+
+The phase controller in qm_tile_sched follows the steps below in every
+instance. All instances see the same registered sideband in the same cycle,
+so they take every decision of the sequence in the same cycle.
+
+1. Binning. qm_prim_in accepts a triangle only when its sequence number is
+   below ``ts_pi_limit``, the smallest ``winp`` of the active instances that
+   have not ended, plus W (saturating). ``winp`` is the largest of one above
+   the last accepted triangle, the last marker, and the sequence number of
+   the triangle waiting at the input, so a stream whose next triangle lies far
+   ahead never holds back the others.
+2. Stop. When any active instance shows ``stop``, each instance drives
+   ``ts_pi_freeze``. qm_prim_in completes the triangle in progress and
+   reports ``pi_ts_frozen``, and the instance shows ``frozen``. An instance
+   already waiting at its end-of-binning barrier shows ``frozen`` at once.
+3. Cut. When every active instance shows ``frozen``, each computes the cut S
+   as the largest ``cutp`` of all active instances, ended ones included, and
+   drives ``ts_pi_cut``. qm_prim_in bins its triangles below S and sends
+   ``CUT_END`` at the first triangle or marker at or above S, which stays at
+   the input, or ``FRAME_END`` at its TLAST.
+4. End of binning. qm_list_wr flushes on ``CUT_END`` or ``FRAME_END`` and
+   reports ``lw_ts_flushed`` after every B response. The instance then
+   increments its phase counter. The barrier is passed when every active
+   instance shows the same phase. It is a partial one when any ``stop`` is
+   present in the cycle it passes.
+5. Render. The instance renders its tiles. After every tile store has its B
+   response it increments its phase counter, and the end-of-render barrier is
+   passed when all phases agree again.
+6. Release. After a partial render qm_list_wr and qm_prim_wr release the
+   epoch's blocks and clear the touched bitmap and tail cache
+   (``ts_bin_release``), the stop request is dropped, and binning resumes
+   (``ts_pi_resume``). An instance whose input has ended sends ``FRAME_END``
+   again on resume, so it writes an empty bitmap and returns to its
+   end-of-binning barrier. After the final render the job is done.
