@@ -366,3 +366,24 @@ localparam integer QM_SB_ACTIVE      = 6;            // instance runs the job
 localparam integer QM_SB_CUTP_LSB    = 7;            // one above last accepted triangle
 localparam integer QM_SB_WINP_LSB    = 39;           // lowest sequence still to bin
 localparam integer QM_SB_W           = 71;
+
+// -----------------------------------------------------------------------------
+// qm_prim_in: input drop cause reported to qm_axi_regs
+// -----------------------------------------------------------------------------
+localparam [1:0] QM_DROP_SEQ         = 2'd1;         // sequence number not increasing
+localparam [1:0] QM_DROP_STATE       = 2'd2;         // state handle >= st_count
+
+// -----------------------------------------------------------------------------
+// qm_setup: binning edges to qm_bin_walk (su_bw), C at the first 8x8-tile block
+// -----------------------------------------------------------------------------
+localparam integer QM_BE_KIND_LSB    = 0;            // TRI, FRAME_END, CUT_END
+localparam integer QM_BE_SEQ_LSB     = 3;
+localparam integer QM_BE_REF_LSB     = 35;
+localparam integer QM_BE_TX0_LSB     = 67;           // tile box, inclusive
+localparam integer QM_BE_TY0_LSB     = 75;
+localparam integer QM_BE_TX1_LSB     = 83;
+localparam integer QM_BE_TY1_LSB     = 91;
+localparam integer QM_BE_E0_LSB      = 99;           // QM_EDGE_* layout
+localparam integer QM_BE_E1_LSB      = 207;
+localparam integer QM_BE_E2_LSB      = 315;
+localparam integer QM_BE_W           = 423;
