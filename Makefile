@@ -53,9 +53,9 @@ test:
 # Sideband protocol model (outside CI)
 # -----------------------------------------------------------------------------
 model:
-	@mkdir -p build/model
+	@mkdir -p build/murphi
 	@set -e; for m in dv/murphi/*.m; do \
-	  b=build/model/$$(basename $$m .m); \
+	  b=build/murphi/$$(basename $$m .m); \
 	  rumur --output $$b.c $$m; \
 	  cc -std=c11 -O2 -mcx16 -o $$b $$b.c -lpthread; \
 	  echo "model $$m"; \

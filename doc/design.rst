@@ -234,7 +234,9 @@ so they take every decision of the sequence in the same cycle.
    reports ``lw_ts_flushed`` after every B response. The instance then
    increments its phase counter. The barrier is passed when every active
    instance shows the same phase. It is a partial one when any ``stop`` is
-   present in the cycle it passes.
+   present in the cycle it passes and at least one active instance has not
+   ended. When every instance has ended the render is the final one and the
+   stop requests are dropped.
 5. Render. The instance renders its tiles. After every tile store has its B
    response it increments its phase counter, and the end-of-render barrier is
    passed when all phases agree again.

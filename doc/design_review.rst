@@ -1,0 +1,207 @@
+==================================
+Quamash-TBR Design Review Record
+==================================
+
+1 Findings
+==========
+
+The architecture was reviewed before design work by reviewers who took no
+part in it and were given only the requirements and the plan. They worked
+concrete cases through the plan and reported faults they could show. A second
+review of the plan followed with the same brief, and the sideband protocol
+model (``make model``) added one case of its own. Every finding below is
+folded into the specification. The table gives the failing case, its
+severity, the fix, and the test or run that covers it. A cover that does not
+exist yet is marked "not yet written", and a test that exists but cannot run
+before the top level is integrated is marked "waits for qm_top".
+
+The findings of the first review are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - Instance 0 waits at its final end-of-binning barrier when instance 1
+       raises a stop. The phase counters match after the others flush, so
+       instance 0 renders as if the frame had ended while the others wait
+       forever for a barrier it never reaches.
+     - serious
+     - The end-of-binning barrier is partial when a stop request is present in
+       the registered sideband in the cycle it passes. An instance waiting at
+       its final barrier joins the partial render frozen and returns to that
+       barrier after the release.
+     - ``make model`` (scenario 1). Four-instance top-level test: not yet
+       written.
+   * - 2
+     - Independent streams drift apart. A lagging instance must catch up to a
+       cut far ahead, exhausts the watermark reserve and aborts the job.
+     - serious
+     - Sequence markers and a published progress per instance. A triangle is
+       accepted only below the smallest published progress plus the window W,
+       so the catch-up is at most W.
+     - ``make model`` (scenarios 2 and 3). Skewed-stream top-level test: not
+       yet written.
+   * - 3
+     - After an abort with quads at the shader, the next job reuses a tag and
+       blends a stale return. Triangles of the aborted frame are binned into
+       the next job.
+     - serious
+     - The abort drains AXI, accepts and drops every quad still at the shader,
+       drops the input up to the frame's TLAST, and then sets abort done. A job
+       start before abort done is refused.
+     - ``dv/unit/order`` (abort with a full scoreboard), ``dv/unit/axi_regs``
+       (start refused). Top-level abort test: waits for qm_top.
+   * - 4
+     - A HiZ block rejects a visible primitive because an earlier primitive's
+       write has not reached the depth buffer yet (ALWAYS then LESS, LESS then
+       GREATER), or skips a stencil depth-fail operation.
+     - serious
+     - qm_raster widens a block's range when it emits the block. qm_zs narrows
+       only while the block has no emitted-but-unwritten stamp and no pending
+       late write. A block is rejected only when the rejected samples have no
+       side effect.
+     - ``dv/unit/raster`` (the three sequences). Top-level image tests: waits
+       for qm_top.
+   * - 5
+     - A tile stored in a partial render and untouched afterwards is cleared
+       in the final render, and a second partial render overwrites its stored
+       samples.
+     - serious
+     - In the final render an untouched tile with its stored bit set is
+       loaded, resolved and stored. A partial render skips untouched tiles.
+     - ``dv/unit/tile_sched`` (stored bits over two partial renders).
+   * - 6
+     - Two tiles finish together at frame end and a one-quad-per-clock resolve
+       issues the last store about 543 cycles after the last return.
+     - serious
+     - RGBA8 packs the same sample of two quads per word, so resolve reads two
+       quads per clock and a tile resolves in 128 cycles.
+     - ``dv/unit/resolve`` (two tiles back to back). Frame-end measurement:
+       waits for qm_top.
+   * - 7
+     - With two depth contexts a tile renders faster than the previous one
+       drains, and dispatch waits up to about 2,300 cycles at a tile boundary.
+     - serious
+     - Four depth contexts for raster, early test and dispatch. The two color
+       slots are bound in tile order and returns of a tile without a slot wait
+       in the payload RAM, counted.
+     - ``dv/unit/order`` (late slot binding). Tile-gap measurement: waits for
+       qm_top.
+   * - 8
+     - RGBA16F blending at one pixel per clock queues returns past the latency
+       target.
+     - serious
+     - Both formats blend one quad per clock. RGBA16F has 64 fp32 lanes and
+       source-only factors are computed before the destination read.
+     - ``dv/unit/blend`` (latency with back-to-back returns).
+   * - 9
+     - The early test occupies the only port of the depth buffer, so a late
+       test waits as long as raster streams stamps.
+     - serious
+     - Each D24S8 slot has four banks by stamp parity, each 1R1W, and the late
+       test wins a bank conflict.
+     - ``dv/unit/zs`` (early and late traffic on one bank).
+   * - 10
+     - The render fetch chain takes three DRAM latencies, but one tile of
+       lookahead hides only one, so raster idles about 364 cycles per tile.
+     - serious
+     - Staged lookahead: records four tiles ahead, list blocks three,
+       primitive blocks two.
+     - ``dv/unit/tile_sched``. Tile-gap measurement: waits for qm_top.
+   * - 11
+     - Scattered single-tile triangles evict the tail cache on nearly every
+       triangle, and the binner rate falls far below the target.
+     - serious
+     - The target is measured on a mesh-ordered stream with the scattered rate
+       reported beside it. Misses are non-blocking.
+     - ``dv/unit/list_wr``. Binner rate measurement: waits for qm_top.
+   * - 12
+     - A single-port touched bitmap needs a read and a write per new tile, so
+       a 2x2 group of new tiles takes two to four clocks.
+     - serious
+     - The bitmap is 1R1W, banked by tile parity, with forwarding on the same
+       word.
+     - ``dv/unit/list_wr`` (full-target triangle, walk rate).
+   * - 13
+     - A discarding quad at RGBA16F runs retire, a serial late test and blend
+       in 13 cycles.
+     - minor
+     - The late test runs beside the blend's destination read and gates the
+       writes.
+     - ``dv/unit/zs`` (late latency), ``dv/unit/blend``.
+   * - 14
+     - The stored-tile bits of one instance at 8192x8192 need 8 KB, more than
+       was planned for them and the fetch buffers together.
+     - minor
+     - The stored bits have a 65,536-bit RAM of their own.
+     - ``dv/unit/tile_sched``. Partial render at 8192x8192: not yet written.
+
+The findings of the second review and of the protocol model are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 15
+     - An instance that has ended its frame has binned a triangle above the
+       cut, because the cut was taken only over instances still binning. The
+       partial render draws it before earlier triangles of another instance.
+     - serious
+     - Each instance publishes one above its last accepted triangle, ended or
+       not, and the cut is the largest of these over every active instance.
+     - ``make model`` (scenario 1).
+   * - 16
+     - An instance that ended before a partial render keeps its lists and
+       touched bitmap after the release, so the final render draws its
+       triangles a second time.
+     - serious
+     - The release clears every instance's touched bitmap and tail cache. An
+       ended instance sends its frame end again on resume and writes an empty
+       bitmap before it returns to its final barrier.
+     - ``make model`` (drawn-twice check). Top-level test: not yet written.
+   * - 17
+     - A stream whose next triangle lies more than W ahead waits for the
+       window, the other stream waits for it, and the job hangs.
+     - serious
+     - The window check uses a separate progress value that includes the
+       sequence number of a triangle waiting at the input.
+     - ``make model`` (scenario 2).
+   * - 18
+     - A marker far ahead moves the cut beyond W, so a correctly sized
+       parameter buffer runs out during the catch-up.
+     - serious
+     - The cut is taken only from accepted triangles. Markers move only the
+       window progress.
+     - ``make model`` (scenario 3).
+   * - 19
+     - A job that loads the target clears every tile that no binner touched.
+     - serious
+     - An untouched tile is loaded when its stored bit is set or the
+       descriptor asks for a load.
+     - ``dv/unit/tile_sched`` (descriptor load flag).
+   * - 20
+     - Four tiles can remain to be stored when the last quad returns, which
+       breaks the 400-cycle frame-end limit.
+     - serious
+     - In the last tile of a phase qm_order holds back the most recent quad
+       until that tile owns a color slot, so at most two tiles remain.
+     - ``dv/unit/order``. Frame-end measurement: waits for qm_top.
+   * - 21
+     - The last instance to bin raises a stop in the cycle it accepts its
+       TLAST. The barrier then passes with a stop present although every
+       instance has ended, so no cut was ever taken.
+     - minor
+     - The end-of-binning barrier is partial only when a stop is present and
+       at least one active instance has not ended.
+     - ``make model`` (found by it, scenario 1).
