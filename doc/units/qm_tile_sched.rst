@@ -1,0 +1,305 @@
+==========================================
+qm_tile_sched Tile Scheduler
+==========================================
+
+1 Function
+==========
+
+qm_tile_sched runs the instance through the phases of a frame and feeds the
+render pipeline. While binning it limits how far qm_prim_in may run ahead,
+takes part in stops and cuts over the sideband, and passes the barriers. In a
+render phase it reads the touched bitmaps of every binner, chooses the
+instance's tiles in its fixed order, sends one tile command per tile to
+qm_resolve, fetches each tile's records, list blocks and primitive blocks from
+DRAM, merges the lists of all binners by sequence number and sends the tile's
+triangles to qm_setup between a tile start and a tile end.
+
+The unit is built from the modules below.
+
+==================== =========================================================
+Module               Role
+==================== =========================================================
+``qm_tile_sched``    wrapper, tile queues, end of the render phase
+``qm_ts_phase``      phase controller and sideband bundle
+``qm_ts_order``      touched bitmaps, stored-tile bits, tile scan
+``qm_ts_fetch``      render-fetch port, record and list block requests
+``qm_ts_decode``     list block buffer and entry decode, one per binner
+``qm_ts_merge``      four-way merge by sequence number
+``qm_ts_primcache``  primitive block cache and triangle assembly
+``qm_ts_ctx``        depth contexts, tile commands, ``ts_su`` output
+``qm_ts_queue``      flop queue with synchronous clear
+``qm_ts_ramq``       RAM-backed queue
+==================== =========================================================
+
+2 Ports
+=======
+
+Every port is synchronous to ``clk``. Streams follow the valid/ready rules of
+the Design Description, section 2.2. The ports are listed below.
+
+========================= ===== ===== ==================================================
+Port                      Dir   Width Description
+========================= ===== ===== ==================================================
+``ax_cfg_width``          in    14    render target width in pixels
+``ax_cfg_height``         in    14    render target height in pixels
+``ax_cfg_flags``          in    8     descriptor load and store flags
+``ax_cfg_insts``          in    3     active instances: 1, 2 or 4
+``ax_cfg_inst``           in    2     this instance's number
+``ax_cfg_window``         in    32    run-ahead window W
+``ax_cfg_prim_base``      in    4x40  primitive region base per binner
+``ax_cfg_rec_base``       in    4x40  tile record array per binner
+``ax_cfg_bmp_base``       in    4x40  touched bitmap area per binner
+``ax_job_start``          in    1     pulse at job start
+``ax_abort``              in    1     abort in progress
+``ts_ax_oom``             out   1     out of blocks reported by qm_list_wr or qm_prim_wr
+``ts_ax_abort``           out   1     another instance shows an abort during a job
+``ts_ax_done``            out   1     pulse when the final end-of-render barrier is passed
+``ts_ax_phase``           out   3     phase controller state (section 3)
+``ts_idle``               out   1     no job and no read outstanding
+``sb_out``                out   71    this instance's sideband bundle
+``sb_in``                 in    4x71  every instance's bundle, instance 0 lowest
+``ts_pi_*``, ``pi_ts_*``  --    --    binning controls, Design Description, section 2.5
+``lw_ts_*``, ``pw_ts_*``  in    --    stop requests, out of memory, flushed
+``ts_bin_release``        out   1     pulse to release the epoch's blocks
+``ts_su_render``          out   1     qm_setup works on render records
+``ts_su_*``               out   350   primitive records, ``QM_PR_*``
+``ts_rs_*``               out   26    tile commands, ``QM_TC_*``
+``rs_ts_ctx_ready``       in    1+2   pulse with the context that is prepared
+``rs_ts_ctx_free``        in    1+2   pulse with the context that is free again
+``rs_ts_stores_idle``     in    1     qm_resolve has no tile store pending
+``ts_mf_ar_*``            out   --    render-fetch read address
+``ts_mf_r_*``             in    --    render-fetch read data
+========================= ===== ===== ==================================================
+
+3 Phase Controller
+==================
+
+The phase controller follows the sequence of the Design Description, section 2.8.
+Its bundle fields are flops, so the sideband seen on ``sb_in`` is registered
+and every instance evaluates the same values in the same cycle. The rules as
+they appear at the sideband are specified in the Interface Specification,
+section 9. The states, also reported on ``ts_ax_phase``, are listed below.
+
+===== ============ ===================================================
+Code  State        Meaning
+===== ============ ===================================================
+0     idle         no job
+1     binning      qm_prim_in accepts triangles, stop and cut handled
+2     bin barrier  flushed, phase counter incremented, shows frozen
+3     render       the instance renders its tiles
+4     rend barrier every store answered, phase counter incremented
+5     release      one cycle between ``ts_bin_release`` and ``ts_pi_resume``
+===== ============ ===================================================
+
+The window limit is the smallest ``winp`` of the active instances that have
+not ended, plus W, saturating at 2^32 - 1. An active instance that does not
+show ``active`` yet counts with progress zero. The minimum takes two pipeline
+stages and the addition a third, so ``ts_pi_limit`` trails the sideband by
+three cycles. Because every ``winp`` only grows, the delayed limit is never
+above the current one.
+
+A stop request (``lw_ts_stop_req`` or ``pw_ts_stop_req``) is taken only in
+the binning state and is held until the release. After a release a request
+is taken again only once both request inputs have been seen low, so a request
+that qm_list_wr has not yet dropped does not start a second partial render.
+
+``ts_pi_freeze`` rises the cycle after a stop is seen and stays high until
+``ts_pi_resume``. ``ts_pi_cut_valid`` rises three cycles after the cycle in
+which every active instance shows ``frozen``, also stays high until the
+resume, and takes precedence over the freeze in qm_prim_in. Out of memory is
+reported on ``ts_ax_oom`` and qm_axi_regs aborts the job. An abort seen in
+another instance's bundle raises ``ts_ax_abort`` until qm_axi_regs asserts
+``ax_abort``, which returns the controller to idle.
+
+4 Tile Order and Flags
+======================
+
+At the start of a render phase the unit reads 8 KB of touched bitmaps in 64
+reads of 128 bytes. For each active binner b it reads the part of this
+instance, which starts at ``bmp_base[b]`` plus inst x 8192 / n. The beats are written in arrival
+order to a 256 x 256-bit RAM, so binner b's part occupies words b x 256 / n
+onwards. A second 256 x 256-bit RAM holds the stored-tile bits, indexed like
+the bitmaps by the owner's order index. It is cleared in the 256 cycles after
+``ax_job_start``, and a render phase does not start its scan before the clear
+has finished.
+
+The scan walks the owner's order of the Interface Specification, section 8.1,
+over the tiles inside the target. For each 256-tile word it reads the n
+bitmap words and the stored word into flops, then handles one position per
+cycle. The final render scans twice, first for untouched tiles and then for
+touched ones, and a partial render scans only for touched tiles. In the
+touched scan the next position is the next touched tile of the row, so an
+empty row costs one cycle. A tile leaves the scan only when the next tile is
+known, so the last tile of the phase carries ``QM_TF_LAST``.
+
+The flags of a tile command and of the tile's ``TILE_START`` are set as in
+the table below, where d0 and d1 are the color and D24S8 load flags of the
+descriptor and s is the tile's stored bit.
+
+==================== ===================================================
+Flag                 Set when
+==================== ===================================================
+``QM_TF_LAST``       the tile is the last of the phase
+``QM_TF_PARTIAL``    the phase is a partial render
+``QM_TF_NO_RASTER``  no binner touched the tile (final render only)
+``QM_TF_ZS_LOAD``    s or d1
+``QM_TF_COLOR_LOAD`` s or d0
+``QM_TF_STORE_SAMP`` the phase is a partial render
+==================== ===================================================
+
+In the final render qm_resolve applies the descriptor's store flags. Every
+tile emitted by the scan of a partial render sets its stored bit. An untouched
+tile also passes through the pipeline as a ``TILE_START`` and ``TILE_END``
+pair without triangles, so its context is freed by the same path as for any
+other tile.
+
+5 Fetch
+=======
+
+All reads use the render-fetch port and return in request order. Each
+request writes a tag (kind, binner, buffer slot, list end) into a 32-entry
+queue, and the data beats are routed by the tag at the head, so ``r_ready``
+is always high. Requests are chosen with fixed priority: records, then list
+blocks (binner 0 first), then primitive blocks, then bitmaps. The earlier
+stages of the chain go first because they gate the later ones. Each source
+requests only when its buffer has room for the data, so a lower source is
+delayed but never blocked for good.
+
+The fetch chain of a tile is staged through the buffers below. Records are
+requested as soon as a tile leaves the fetch tile queue, up to 16 tiles ahead
+of the merge and 8 records per binner ahead of its list engine. List blocks
+run ahead as far as two rings of 8 slots per binner allow, and primitive blocks as far as
+128 pending triangles and 64 cache entries allow.
+
+========================= ============================ ===========
+Buffer                    Organisation                 Storage
+========================= ============================ ===========
+fetch tile queue          16 tiles                     flops
+merge tile queue          16 tiles                     flops
+tile command queue        4 tiles                      flops
+records                   4 binners x 8 x 71 bits      flops
+list blocks               4 binners x 16 x 1024 bits   RAM, 8 KB
+primitive block cache     64 x 1024 bits               RAM, 8 KB
+pending triangles         128 x 99 bits                RAM
+touched bitmaps           256 x 256 bits               RAM
+stored-tile bits          256 x 256 bits               RAM
+========================= ============================ ===========
+
+A record entry keeps the head and tail block numbers and the end offset.
+
+For every tile the unit issues one 32-byte record read per binner whose
+touched bit is set, at ``rec_base[b] + 32 t``. Each binner has two list
+engines that take its records in turn, each with its own ring of 8 block
+slots, and the decoder reads the rings in the same alternation. An engine
+reads the 128-byte blocks of one list in chain order. A block that is not
+the record's tail block is followed by its successor, whose number the router
+takes from bytes 127:124 when the block's last beat arrives, so a list waiting
+for a next pointer holds up only every second tile of its binner. Each block is written to one 1024-bit word of the binner's block
+RAM with a per-beat write mask, together with its end offset and a flag for
+the last block.
+
+6 Decode and Merge
+==================
+
+Each decoder loads one block word into flops and decodes one entry per cycle.
+The byte position selects a 10-byte window, and the lengths of both
+variable-length fields come from the continuation bits of that window. The
+deltas are assembled in the next stage and added to the previous values in
+the stage after, which writes the entry to an 8-entry queue. A list starts
+against a sequence number of -1 and a reference of 0. In the tail block the
+list ends at the record's offset and the decoder writes an end marker. In any
+other block a zero byte or byte 124 ends the block.
+
+The merge holds the current tile. It sends ``TILE_START`` as soon as the tile
+is known, then one triangle per cycle, and ``TILE_END`` when every list of
+the tile has reached its end marker. The winner is the list head that is
+below every other head, found with six comparators side by side, so the
+choice costs one comparator delay. Equal sequence numbers go to the lower
+binner.
+
+7 Primitive Cache and Assembly
+==============================
+
+A triangle's block address is ``prim_base[b] + 128 (ref >> 3)``. The cache
+compares the binner and block index with 64 tags. A hit pins the entry. A miss
+takes the next unpinned entry in round-robin order, reads the block and pins
+it. Every item then enters the pending queue with its entry. At the head of
+the queue a triangle waits until its block has arrived, reads the block word,
+unpins the entry and picks the triangle word of its slot and the three
+vertices it names. The cache is invalidated at the start of every render
+phase because the next epoch reuses the primitive region.
+
+The output record carries kind, vertices, sequence number, state, front flag
+and reference. The tile coordinates go into ``TX``, ``TY`` and the tile box.
+``FLAGS`` is set on ``TILE_START`` and ``TILE_END``.
+
+8 Depth Contexts and Output
+===========================
+
+The unit keeps a free bit and a prepared bit for each of the four depth
+contexts. A tile command takes the lowest free context, and the context is
+queued in tile order. A tile's ``TILE_START`` leaves only when its context has
+been reported by ``rs_ts_ctx_ready``, and it fills ``CTX`` of every record of
+the tile. The next tile's records follow in band, so the pipeline never
+drains between tiles. ``rs_ts_ctx_free`` returns the context.
+
+The render phase ends when the scan has finished, both tile queues are empty,
+the pipeline holds nothing, all four contexts are free and
+``rs_ts_stores_idle`` is high. The phase controller then increments its phase
+counter for the end-of-render barrier.
+
+An abort clears every queue and buffer of the render path at once, the
+``ts_su`` and ``ts_rs`` outputs included. Reads already issued still return,
+and ``ts_idle`` stays low until the last beat has arrived.
+
+9 Performance
+=============
+
+The unit test measures the cycles in which a raster model (one triangle per 2
+to 8 cycles) waits at ``ts_su`` between the last triangle of a tile and the
+first triangle of the next. With DRAM latencies of 20 to 250 cycles the
+results of seed 1 are given below.
+
+=================================== ========== ========== ====================
+Case                                Median     Maximum    Boundaries within 16
+=================================== ========== ========== ====================
+512 x 512, four instances, mesh     0          30         62 of 63
+8192 x 8192, one instance, sparse   2          1155       455 of 801
+=================================== ========== ========== ====================
+
+A sparse frame with one or two triangles per tile is limited by the three
+DRAM latencies of each tile, which the lookahead covers only when the
+preceding tiles take as long to render.
+
+10 Verification
+===============
+
+The unit tests are listed below. Both run three seeds.
+
+============== ==========================================================================
+Test           Content
+============== ==========================================================================
+``tile_sched`` DRAM model with random latency, records, lists and primitive blocks written
+               by an encoder of the memory formats, tile order for 1, 2 and 4 instances,
+               untouched tiles with descriptor loads, stored bits over two partial renders,
+               lists of 9 to 11 blocks, abort and reset in mid-render, an 8192 x 8192
+               target
+``ts_phase``   four phase controllers joined by their sideband with stub binning: all four
+               stop in one cycle, a stop while another instance waits at its final barrier,
+               skewed streams with markers, late job starts, abort and restart, 1 and 2
+               instances
+============== ==========================================================================
+
+The bound checkers cover the ``ts_su``, ``ts_rs`` and fetch address
+handshakes, burst alignment, read data only with a read outstanding, phase
+counters of running instances never two apart, stop requests raised only
+while binning and held until the release, and every internal queue written
+only when it has room.
+
+11 Limitations
+==============
+
+A list engine follows one chain at a time, so a list of k blocks delays the
+binner's tiles handled by the same engine by k - 1 DRAM latencies. A record read for a binner is
+issued only when the record queue has room, and the merge waits for all lists
+of a tile, so a slow binner delays the whole tile.

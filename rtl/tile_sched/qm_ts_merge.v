@@ -1,0 +1,132 @@
+// =============================================================================
+// qm_ts_merge.v : four-way list merge by sequence number
+// =============================================================================
+
+module qm_ts_merge (
+    input  wire            clk,
+    input  wire            rst_n,
+    input  wire            clear,
+    input  wire            tile_valid,
+    output wire            tile_ready,
+    input  wire [    27:0] tile_data,
+    input  wire [     3:0] ent_valid,
+    output wire [     3:0] ent_ready,
+    input  wire [4*65-1:0] ent_data,
+    output wire            out_valid,
+    input  wire            out_ready,
+    output wire [    92:0] out_data
+);
+
+  // Shared and unit tables are included whole, so most entries go unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  `include "../tile_sched/qm_tile_sched_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------
+  // Heads of the lists
+  // ---------------------------------------------------------------------------
+  wire [31:0] head_seq [0:QM_INSTS-1];
+  wire [31:0] head_ref [0:QM_INSTS-1];
+  wire [ 3:0] head_eol;
+
+  genvar g;
+  generate
+    for (g = 0; g < QM_INSTS; g = g + 1) begin : gen_head
+      assign head_eol[g] = ent_data[g*TS_EN_W+TS_EN_EOL];
+      assign head_seq[g] = ent_data[g*TS_EN_W+TS_EN_SEQ_LSB+:32];
+      assign head_ref[g] = ent_data[g*TS_EN_W+TS_EN_REF_LSB+:32];
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Winner: the candidate that beats every other, compared pairwise so the
+  // choice takes one comparator delay. Equal numbers go to the lower binner.
+  // ---------------------------------------------------------------------------
+  reg         in_tile_q;
+  reg  [27:0] tile_q;
+  wire [ 3:0] mask = tile_q[TS_TL_MSK_LSB+:4];
+  wire [ 3:0] cand = mask & ~head_eol;
+  reg  [ 3:0] win;
+  integer i, j;
+
+  always @(*) begin
+    for (i = 0; i < QM_INSTS; i = i + 1) begin
+      win[i] = cand[i];
+      for (j = 0; j < QM_INSTS; j = j + 1) begin
+        if (j != i && cand[j]) begin
+          if (j > i) win[i] = win[i] && (head_seq[i] <= head_seq[j]);
+          else win[i] = win[i] && (head_seq[i] < head_seq[j]);
+        end
+      end
+    end
+  end
+
+  wire [ 1:0] win_bin = win[0] ? 2'd0 : win[1] ? 2'd1 : win[2] ? 2'd2 : 2'd3;
+
+  // ---------------------------------------------------------------------------
+  // Step
+  // ---------------------------------------------------------------------------
+  reg         out_valid_q;
+  reg  [92:0] out_q;
+  wire        out_free = !out_valid_q || out_ready;
+  wire        heads_ok = ((ent_valid & mask) == mask);
+  wire        do_start = !in_tile_q && tile_valid && out_free;
+  wire        do_tri = in_tile_q && heads_ok && (cand != 4'd0) && out_free;
+  wire        do_end = in_tile_q && heads_ok && (cand == 4'd0) && out_free;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_tile_q   <= 1'b0;
+      tile_q      <= 28'd0;
+      out_valid_q <= 1'b0;
+      out_q       <= 93'd0;
+    end else if (clear) begin
+      in_tile_q   <= 1'b0;
+      out_valid_q <= 1'b0;
+    end else begin
+      if (out_ready) out_valid_q <= 1'b0;
+      if (do_start) begin
+        in_tile_q <= 1'b1;
+        tile_q <= tile_data;
+        out_valid_q <= 1'b1;
+        out_q <= {
+          tile_data[TS_TL_FLG_LSB+:8],
+          tile_data[TS_TL_TY_LSB+:8],
+          tile_data[TS_TL_TX_LSB+:8],
+          64'd0,
+          2'd0,
+          QM_KIND_TILE_START
+        };
+      end else if (do_tri) begin
+        out_valid_q <= 1'b1;
+        out_q <= {
+          tile_q[TS_TL_FLG_LSB+:8],
+          tile_q[TS_TL_TY_LSB+:8],
+          tile_q[TS_TL_TX_LSB+:8],
+          head_ref[win_bin],
+          head_seq[win_bin],
+          win_bin,
+          QM_KIND_TRI
+        };
+      end else if (do_end) begin
+        in_tile_q <= 1'b0;
+        out_valid_q <= 1'b1;
+        out_q <= {
+          tile_q[TS_TL_FLG_LSB+:8],
+          tile_q[TS_TL_TY_LSB+:8],
+          tile_q[TS_TL_TX_LSB+:8],
+          64'd0,
+          2'd0,
+          QM_KIND_TILE_END
+        };
+      end
+    end
+  end
+
+  assign tile_ready = do_start;
+  assign ent_ready  = do_tri ? win : do_end ? mask : 4'd0;
+  assign out_valid  = out_valid_q;
+  assign out_data   = out_q;
+
+endmodule

@@ -1,0 +1,314 @@
+// =============================================================================
+// qm_ts_primcache.v : primitive block cache and triangle assembly
+// =============================================================================
+
+module qm_ts_primcache (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         clear,
+    input  wire         inval,
+    input  wire [159:0] ax_cfg_prim_base,
+    input  wire         in_valid,
+    output wire         in_ready,
+    input  wire [ 92:0] in_data,
+    output wire         req_valid,
+    input  wire         req_ready,
+    output wire [ 39:0] req_addr,
+    output wire [  5:0] req_entry,
+    input  wire         wr_en,
+    input  wire [  5:0] wr_entry,
+    input  wire [  1:0] wr_beat,
+    input  wire [255:0] wr_data,
+    output wire         out_valid,
+    input  wire         out_ready,
+    output wire [349:0] out_data,
+    output wire         empty
+);
+
+  // Shared and unit tables are included whole, so most entries go unused here.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  `include "../tile_sched/qm_tile_sched_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer TAG_W = 2 + QM_REF_W - QM_REF_SLOT_W;
+  localparam integer REFS_W = 8;
+  localparam integer PEND_DEPTH = 128;
+  localparam integer PEND_W = TS_MI_W + TS_PC_W;
+  localparam integer REQ_W = QM_ADDR_W + TS_PC_W;
+  localparam integer OUT_DEPTH = 4;
+  localparam [2:0] OUT_ROOM = 3'd4;
+  localparam [1:0] LAST_BEAT = 2'd3;
+  localparam integer TRI_LSB = 32;
+  localparam integer VTX_LSB = 288;
+
+  // ---------------------------------------------------------------------------
+  // Input register with the block address
+  // ---------------------------------------------------------------------------
+  reg                pre_valid_q;
+  reg  [TS_MI_W-1:0] pre_q;
+  reg  [       39:0] pre_addr_q;
+  wire               look_go;
+
+  wire [        1:0] in_bin = in_data[TS_MI_BIN_LSB+:2];
+  wire [       28:0] in_block = in_data[TS_MI_REF_LSB+QM_REF_SLOT_W+:29];
+  wire [       39:0] in_base = ax_cfg_prim_base[in_bin*QM_ADDR_W+:QM_ADDR_W];
+  wire [       39:0] in_addr = in_base + {4'd0, in_block, 7'd0};
+
+  assign in_ready = !pre_valid_q || look_go;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pre_valid_q <= 1'b0;
+    else if (clear) pre_valid_q <= 1'b0;
+    else if (in_ready) pre_valid_q <= in_valid;
+  end
+
+  always @(posedge clk) begin
+    if (in_ready && in_valid) begin
+      pre_q      <= in_data;
+      pre_addr_q <= in_addr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tags, data-valid bits and pin counts
+  // ---------------------------------------------------------------------------
+  reg [TAG_W-1:0] tag_q[0:TS_PC_ENTRIES-1];
+  reg [TS_PC_ENTRIES-1:0] tag_ok_q;
+  reg [TS_PC_ENTRIES-1:0] data_ok_q;
+  reg [REFS_W-1:0] refs_q[0:TS_PC_ENTRIES-1];
+  reg [TS_PC_W-1:0] rr_q;
+
+  wire [2:0] pre_kind = pre_q[TS_MI_KND_LSB+:3];
+  wire pre_tri = (pre_kind == QM_KIND_TRI);
+  wire [TAG_W-1:0] pre_tag = {pre_q[TS_MI_BIN_LSB+:2], pre_q[TS_MI_REF_LSB+QM_REF_SLOT_W+:29]};
+
+  reg [TS_PC_ENTRIES-1:0] hit_vec;
+  reg [TS_PC_ENTRIES-1:0] free_vec;
+  integer e;
+  always @(*) begin
+    for (e = 0; e < TS_PC_ENTRIES; e = e + 1) begin
+      hit_vec[e]  = tag_ok_q[e] && (tag_q[e] == pre_tag);
+      free_vec[e] = (refs_q[e] == {REFS_W{1'b0}});
+    end
+  end
+
+  function automatic [TS_PC_W-1:0] first_one(input [TS_PC_ENTRIES-1:0] vec);
+    integer n;
+    begin
+      first_one = {TS_PC_W{1'b0}};
+      for (n = TS_PC_ENTRIES - 1; n >= 0; n = n - 1) begin
+        if (vec[n]) first_one = n[TS_PC_W-1:0];
+      end
+    end
+  endfunction
+
+  function automatic [TS_PC_ENTRIES-1:0] rotate(input [TS_PC_ENTRIES-1:0] vec,
+                                                input [TS_PC_W-1:0] amount);
+    integer n;
+    reg [TS_PC_W-1:0] src;
+    begin
+      for (n = 0; n < TS_PC_ENTRIES; n = n + 1) begin
+        src       = n[TS_PC_W-1:0] + amount;
+        rotate[n] = vec[src];
+      end
+    end
+  endfunction
+
+  // Victim search starts at the round-robin pointer.
+  wire [TS_PC_ENTRIES-1:0] free_rot = rotate(free_vec, rr_q);
+  wire [      TS_PC_W-1:0] hit_idx = first_one(hit_vec);
+  wire [      TS_PC_W-1:0] vic_idx = first_one(free_rot) + rr_q;
+  wire                     hit = |hit_vec;
+  wire                     vic_ok = |free_vec;
+
+  // ---------------------------------------------------------------------------
+  // Lookup
+  // ---------------------------------------------------------------------------
+  wire                     pend_in_ready;
+  wire                     req_in_ready;
+  wire                     miss_go = pre_tri && !hit && vic_ok && req_in_ready;
+  wire [      TS_PC_W-1:0] look_idx = hit ? hit_idx : vic_idx;
+  wire                     pend_out_valid;
+  wire [       PEND_W-1:0] pend_out;
+  wire                     pend_pop;
+  wire [      TS_PC_W-1:0] pop_idx = pend_out[TS_MI_W+:TS_PC_W];
+  wire                     pop_tri = pend_pop && (pend_out[TS_MI_KND_LSB+:3] == QM_KIND_TRI);
+
+  assign look_go = pre_valid_q && pend_in_ready && (!pre_tri || hit || miss_go);
+
+  integer r;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_ok_q  <= {TS_PC_ENTRIES{1'b0}};
+      data_ok_q <= {TS_PC_ENTRIES{1'b0}};
+      rr_q      <= {TS_PC_W{1'b0}};
+      for (r = 0; r < TS_PC_ENTRIES; r = r + 1) begin
+        refs_q[r] <= {REFS_W{1'b0}};
+        tag_q[r]  <= {TAG_W{1'b0}};
+      end
+    end else if (clear || inval) begin
+      tag_ok_q  <= {TS_PC_ENTRIES{1'b0}};
+      data_ok_q <= {TS_PC_ENTRIES{1'b0}};
+      for (r = 0; r < TS_PC_ENTRIES; r = r + 1) refs_q[r] <= {REFS_W{1'b0}};
+    end else begin
+      for (r = 0; r < TS_PC_ENTRIES; r = r + 1) begin
+        if (look_go && pre_tri && look_idx == r[TS_PC_W-1:0]) begin
+          if (!(pop_tri && pop_idx == r[TS_PC_W-1:0])) refs_q[r] <= refs_q[r] + 1'b1;
+        end else if (pop_tri && pop_idx == r[TS_PC_W-1:0]) begin
+          refs_q[r] <= refs_q[r] - 1'b1;
+        end
+      end
+      if (wr_en && wr_beat == LAST_BEAT) data_ok_q[wr_entry] <= 1'b1;
+      if (look_go && miss_go) begin
+        tag_q[vic_idx]     <= pre_tag;
+        tag_ok_q[vic_idx]  <= 1'b1;
+        data_ok_q[vic_idx] <= 1'b0;
+        rr_q               <= vic_idx + 1'b1;
+      end
+    end
+  end
+
+  wire [2:0] unused_req_count;
+
+  qm_ts_queue #(
+      .WIDTH(REQ_W),
+      .DEPTH(4)
+  ) u_req (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (look_go && miss_go),
+      .in_ready (req_in_ready),
+      .in_data  ({vic_idx, pre_addr_q}),
+      .out_valid(req_valid),
+      .out_ready(req_ready),
+      .out_data ({req_entry, req_addr}),
+      .count    (unused_req_count)
+  );
+
+  wire [7:0] pend_count;
+
+  qm_ts_ramq #(
+      .WIDTH(PEND_W),
+      .DEPTH(PEND_DEPTH)
+  ) u_pend (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (look_go),
+      .in_ready (pend_in_ready),
+      .in_data  ({look_idx, pre_q}),
+      .out_valid(pend_out_valid),
+      .out_ready(pend_pop),
+      .out_data (pend_out),
+      .count    (pend_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Block data, one 1024-bit word per entry
+  // ---------------------------------------------------------------------------
+  wire [TS_BLK_BITS-1:0] blk;
+
+  qm_ram_1r1w #(
+      .DEPTH (TS_PC_ENTRIES),
+      .WIDTH (TS_BLK_BITS),
+      .MASK_W(4)
+  ) u_blocks (
+      .clk    (clk),
+      .wr_en  (wr_en),
+      .wr_addr(wr_entry),
+      .wr_data({4{wr_data}}),
+      .wr_mask(4'd1 << wr_beat),
+      .rd_en  (pop_tri),
+      .rd_addr(pop_idx),
+      .rd_data(blk)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Assembly
+  // ---------------------------------------------------------------------------
+  reg                asm_valid_q;
+  reg  [TS_MI_W-1:0] asm_q;
+  wire [        2:0] out_count;
+  wire               out_in_ready;
+
+  wire               head_tri = (pend_out[TS_MI_KND_LSB+:3] == QM_KIND_TRI);
+  wire               out_room = (out_count + {2'd0, asm_valid_q}) < OUT_ROOM;
+  assign pend_pop = pend_out_valid && out_room && (!head_tri || data_ok_q[pop_idx]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) asm_valid_q <= 1'b0;
+    else if (clear) asm_valid_q <= 1'b0;
+    else asm_valid_q <= pend_pop;
+  end
+
+  always @(posedge clk) begin
+    if (pend_pop) asm_q <= pend_out[TS_MI_W-1:0];
+  end
+
+  wire [ 2:0] asm_kind = asm_q[TS_MI_KND_LSB+:3];
+  wire [31:0] asm_ref = asm_q[TS_MI_REF_LSB+:32];
+  wire [ 7:0] asm_tx = asm_q[TS_MI_TX_LSB+:8];
+  wire [ 7:0] asm_ty = asm_q[TS_MI_TY_LSB+:8];
+  wire [31:0] tri_word = blk[TRI_LSB+32*asm_ref[QM_REF_SLOT_W-1:0]+:32];
+  wire [ 3:0] vi0 = tri_word[12:9];
+  wire [ 3:0] vi1 = tri_word[16:13];
+  wire [ 3:0] vi2 = tri_word[20:17];
+  wire        is_tri = (asm_kind == QM_KIND_TRI);
+  wire [71:0] vertex                                                    [0:15];
+
+  // Indices 10 to 15 name no vertex and read as zero.
+  genvar v;
+  generate
+    for (v = 0; v < 16; v = v + 1) begin : gen_vertex
+      if (v < 10) begin : gen_used
+        assign vertex[v] = blk[VTX_LSB+72*v+:72];
+      end else begin : gen_none
+        assign vertex[v] = 72'd0;
+      end
+    end
+  endgenerate
+  wire [QM_PR_W-1:0] rec;
+
+  assign rec[QM_PR_KIND_LSB+:3]  = asm_kind;
+  assign rec[QM_PR_V0_LSB+:72]   = is_tri ? vertex[vi0] : 72'd0;
+  assign rec[QM_PR_V1_LSB+:72]   = is_tri ? vertex[vi1] : 72'd0;
+  assign rec[QM_PR_V2_LSB+:72]   = is_tri ? vertex[vi2] : 72'd0;
+  assign rec[QM_PR_SEQ_LSB+:32]  = asm_q[TS_MI_SEQ_LSB+:32];
+  assign rec[QM_PR_STATE_LSB+:8] = is_tri ? tri_word[7:0] : 8'd0;
+  assign rec[QM_PR_FRONT_LSB]    = is_tri && tri_word[8];
+  assign rec[QM_PR_REF_LSB+:32]  = asm_ref;
+  assign rec[QM_PR_TX0_LSB+:8]   = asm_tx;
+  assign rec[QM_PR_TY0_LSB+:8]   = asm_ty;
+  assign rec[QM_PR_TX1_LSB+:8]   = asm_tx;
+  assign rec[QM_PR_TY1_LSB+:8]   = asm_ty;
+  assign rec[QM_PR_CTX_LSB+:2]   = 2'd0;
+  assign rec[QM_PR_TX_LSB+:8]    = asm_tx;
+  assign rec[QM_PR_TY_LSB+:8]    = asm_ty;
+  assign rec[QM_PR_FLAGS_LSB+:8] = is_tri ? 8'd0 : asm_q[TS_MI_FLG_LSB+:8];
+
+  qm_ts_queue #(
+      .WIDTH(QM_PR_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .in_valid (asm_valid_q),
+      .in_ready (out_in_ready),
+      .in_data  (rec),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_data),
+      .count    (out_count)
+  );
+
+  // The room check at the pending queue's head keeps the output queue from
+  // overflowing, so its ready is not needed here.
+  wire unused_out_ready = out_in_ready;
+  wire unused_fields = ^{asm_q[TS_MI_BIN_LSB+:2], tri_word[31:21]};
+
+  assign empty = !pre_valid_q && (pend_count == 8'd0) && !asm_valid_q && !out_valid;
+
+endmodule
