@@ -10,9 +10,14 @@ LINT_TOPS   ?= $(shell cat rtl/lint_tops.txt)
 UNIT_TESTS  ?= $(sort $(notdir $(patsubst %/test.conf,%,$(wildcard dv/unit/*/test.conf))))
 KNOWN_FAIL  := $(shell grep -v '^\#' dv/known_failures.txt 2>/dev/null | cut -d' ' -f1)
 
-.PHONY: all lint test elab model mutants clean
+.PHONY: all ci lint test elab model mutants clean
 
 all: lint elab test
+
+# Continuous integration: the README's test command
+ci: lint elab test mutants
+
+-include syn/syn.mk
 
 # -----------------------------------------------------------------------------
 # Lint: Verilator -Wall and slang on every shipped top
@@ -56,14 +61,17 @@ model:
 	@mkdir -p build/murphi
 	@set -e; for m in dv/murphi/*.m; do \
 	  b=build/murphi/$$(basename $$m .m); \
-	  rumur --output $$b.c $$m; \
+	  rumur --threads 1 --pack-state off --set-capacity 1073741824 --output $$b.c $$m; \
 	  cc -std=c11 -O2 -mcx16 -o $$b $$b.c -lpthread; \
 	  echo "model $$m"; \
-	  timeout 300 $$b --threads 4 | tail -5; \
+	  timeout 300 $$b > $$b.log 2>&1 || { tail -40 $$b.log; exit 1; }; \
+	  grep -q "No error found" $$b.log || { tail -40 $$b.log; exit 1; }; \
+	  tail -4 $$b.log; \
 	done
 
+# Planted faults of the units whose own tests pass (dv/mutants/units.txt)
 mutants:
-	@dv/bin/mutants run
+	@dv/bin/mutants run $$(cat dv/mutants/units.txt)
 
 clean:
 	rm -rf build

@@ -442,3 +442,50 @@ smaller x otherwise, the larger y when ``B > 0`` and the smaller y otherwise.
 The predicate is conservative: every tile with a covered sample is listed,
 and a listed tile may have none. The reference model builds its tile sets
 with the same predicate.
+
+11 Errors, Reset and Abort
+==========================
+
+11.1 Errors
+-----------
+
+The table below gives each error and the block's action. Every error sets a
+bit in the error status and raises ``irq`` when its interrupt is enabled
+(section 12).
+
+=============================================== ==================================================
+Error                                           Action
+=============================================== ==================================================
+AXI SLVERR or DECERR on any channel             class, address and response captured; job aborted on every instance
+out of list or primitive blocks                 out-of-memory status; job aborted on every instance
+triangle sequence number not increasing         triangle dropped and counted
+triangle state handle at or above the count     triangle dropped and counted
+nonzero discard mask for a non-discarding state color write of the quad suppressed, counted
+return with a tag not in flight                 beat dropped and counted
+APB access to an unmapped address               PSLVERR, no other effect
+=============================================== ==================================================
+
+11.2 Reset
+----------
+
+``rst_n`` resets the whole instance. The AXI interconnect is reset with it,
+so transactions outstanding at reset are abandoned and their responses never
+arrive. While ``rst_n`` is low and for two cycles after it rises,
+``s_tri_tready``, ``s_ret_tready``, ``m_quad_tvalid``, every AXI valid,
+``pready`` and ``irq`` are low, and ``sb_out`` is zero. The first APB access
+may start in the first cycle after that. Registers return to their reset
+values, the state tables must be written again by the next job, and no job
+is active.
+
+11.3 Abort
+----------
+
+An abort is raised by software, by an AXI error response or by out of
+memory, and is broadcast on the sideband, so every active instance aborts.
+Each instance stops issuing new AXI transactions and waits for every
+outstanding response, stops dispatching quads and accepts and drops every
+quad still at the shader, and drops triangle input up to and including the
+frame's TLAST unless that was already accepted. It then resets its job state,
+releases every barrier, sets abort done in the status and raises its
+interrupt. A job start before abort done is refused with an error status.
+After abort done a new job may start in the next cycle.
