@@ -6,3 +6,5 @@ rtl/common/qm_ram_sp.v
 -f rtl/prim_in/qm_prim_in.f
 -f rtl/prim_wr/qm_prim_wr.f
 -f rtl/tile_sched/qm_tile_sched.f
+-f rtl/raster/qm_raster.f
+-f rtl/zs/qm_zs.f

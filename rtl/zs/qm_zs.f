@@ -1,0 +1,8 @@
+rtl/zs/qm_zs_sample.v
+rtl/zs/qm_zs_early.v
+rtl/zs/qm_zs_late.v
+rtl/zs/qm_zs_pend.v
+rtl/zs/qm_zs_out.v
+rtl/zs/qm_zs_range.v
+rtl/zs/qm_zs_hiz.v
+rtl/zs/qm_zs.v

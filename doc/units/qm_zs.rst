@@ -1,0 +1,243 @@
+==========================================
+qm_zs Depth and Stencil
+==========================================
+
+1 Design
+========
+
+qm_zs holds the D24S8 buffers of the four depth contexts and runs the early
+and late depth and stencil tests of section 10.6 of the interface
+specification. Each context is split into four banks by stamp parity
+{sy[0], sx[0]}, so the four stamps of a HiZ block sit in four different
+banks. A bank is a 1R1W RAM of 64 words (4 contexts x 16 stamps) of 2,048
+bits, one stamp of 64 samples x {stencil[31:24], depth[23:0]} in mask order.
+Writes are masked per quad (512 bits).
+
+The early pipeline takes one stamp per clock from qm_raster, tests the quads
+that can be tested early and writes their results, and queues the stamp for
+qm_order. The output serializer sends one quad with a nonzero mask per beat.
+A quad goes late when its state discards or writes shader depth, or when an
+earlier quad at the same context and quad position is still waiting for its
+late test. Its 16 sample depths are kept by tag, and the whole test runs at
+retire in the late pipeline, beside the blend's destination read. The late
+test has priority on a bank, so an early stamp waits one cycle only when it
+needs the bank of the quad retiring in that cycle.
+
+The unit contains the modules below.
+
+===================== ===================================================
+Module                Function
+===================== ===================================================
+``qm_zs``             top level, banks, cleared bits, arbitration
+``qm_zs_early``       early pipeline with forwarding
+``qm_zs_late``        late pipeline with forwarding
+``qm_zs_sample``      stencil and depth test of one sample
+``qm_zs_pend``        pending late quads per position and per block
+``qm_zs_out``         tested stamp queue, quad serializer, kept depths
+``qm_zs_range``       depth range of a written stamp
+``qm_zs_hiz``         stamp depth ranges and HiZ reports
+===================== ===================================================
+
+2 Ports
+=======
+
+The ports are listed below. Stream layouts are the ``QM_ST_*``, ``QM_ZQ_*``
+and ``QM_RT_*`` fields of ``qm_defs.vh``.
+
+======================== ===== ====== ============================================
+Port                     Dir   Width  Description
+======================== ===== ====== ============================================
+``clk``, ``rst_n``       in    1      clock, asynchronous reset
+``ax_abort``             in    1      job abort, drops all state
+``ax_cfg_clear_depth``   in    24     clear depth
+``ax_cfg_clear_stencil`` in    8      clear stencil
+``ax_st_*``              in    --     state broadcast
+``ra_zs_*``              in    1676   stamp or token
+``zs_or_*``              out   95     quad or token
+``or_zs_tag``            in    8      tag of the quad in the ``zs_or`` handshake
+``or_rt_valid``          in    1      retired quad or tile end
+``zs_rt_ready``          out   1      ready for ``or_rt``
+``bl_rt_ready``          in    1      qm_blend ready, the handshake needs both
+``or_rt_data``           in    412    retired quad
+``zs_bl_late_valid``     out   1      result, ``QM_LATE_LAT`` after the retire
+``zs_bl_late_pass``      out   16     samples that pass
+``zs_ra_hiz_*``          out   --     stamp written, HiZ report (section 5)
+``rs_zs_cmd_valid``      in    1      resolve command
+``rs_zs_cmd_ready``      out   1      command taken
+``rs_zs_cmd_op``         in    2      ``QM_ZSOP_CLEAR``, ``WRITE`` or ``READ``
+``rs_zs_cmd_ctx``        in    2      context
+``rs_zs_cmd_stamp``      in    6      stamp {sy, sx}
+``rs_zs_cmd_wdata``      in    2048   stamp data for a write
+``zs_rs_rdata_*``        out   2048   stamp data of a read
+``zs_idle``              out   1      nothing held
+======================== ===== ====== ============================================
+
+3 Early Test
+============
+
+3.1 Pipeline
+------------
+
+The early pipeline has the stages below and never stalls. A stamp or
+resolve command is taken only when the output queue or read-data queue has
+room for everything already in flight.
+
+===== ===================================================================
+Stage Work
+===== ===================================================================
+0     arbitration, bank read, state read, cleared bits sampled
+1     bank and state data out, pending late counts looked up
+2     forwarding, late decision per quad, 64 sample tests
+3     masked bank write, cleared bits updated, stamp queued
+4, 5  write history for forwarding
+===== ===================================================================
+
+A quad is tested early when it has a covered sample, its state has neither
+``discard`` nor ``zout``, and the pending late count of its context and
+position is zero. Only early-tested quads are written. The quad's mask to
+qm_order is its passing samples, and a quad with none is not sent, although
+its stencil writes are made. A late quad is sent with its coverage mask and
+``LATE`` set, and its position count is raised.
+
+3.2 Forwarding
+--------------
+
+A bank read returns the word as it was before the writes of the three
+operations ahead. Stage 2 therefore takes each quad from the newest of the
+stage 3, 4 and 5 write registers that wrote it at the same context and stamp,
+and from the RAM (or the clear value) otherwise. Back-to-back stamps at one
+address see each other's writes at full rate.
+
+3.3 Cleared bits
+----------------
+
+One cleared bit is kept per quad (1,024 bits), because the early and late
+paths write different quads of one stamp. A cleared quad reads as the clear
+value. ``QM_ZSOP_CLEAR`` sets the 256 bits of a context in stage 3, and no
+other operation is taken while a clear is in flight. A write clears the bits
+of the quads it writes.
+
+4 Late Test
+===========
+
+4.1 Kept depths
+---------------
+
+A tested stamp waits in an 8-entry queue, and its 64 sample depths in an
+8 x 1,536 staging RAM. When a late quad is handed to qm_order, the quad's 16
+depths are copied to the 256 x 384 RAM at ``or_zs_tag`` in the next cycle. A
+late quad must therefore retire at least two cycles after its dispatch, which
+the shader latency always gives.
+
+4.2 Pipeline
+------------
+
+The late pipeline has a fixed latency, listed below. A retire is taken in
+every cycle in which ``or_rt`` is valid and qm_blend is ready.
+
+===== ===================================================================
+Cycle Work
+===== ===================================================================
+r     retire handshake, bank, kept depth and state reads
+r+1   data out
+r+2   forwarding from the three late writes ahead, 16 sample tests
+r+3   masked quad write, ``zs_bl_late_valid`` and ``zs_bl_late_pass``
+r+5   pending late count of the position lowered
+===== ===================================================================
+
+The tested depth of each sample is the shader depth of its pixel when the
+state has ``zout`` and the kept sample depth otherwise. With ``discard`` set,
+the samples of a discarded pixel are not tested and not written. A quad
+tested early retires with an all-ones pass mask and touches no RAM. A tile
+end retires with no result.
+
+The count is lowered two cycles after the write. An early stamp that finds
+the count at zero therefore read the bank after the late write, so the early
+path never needs the late path's data.
+
+5 HiZ Reports
+=============
+
+qm_zs keeps a depth range per stamp (4 banks x 64 entries of 48 bits). An
+early-tested stamp sets its range to the exact minimum and maximum of its 64
+depths after the write, when its block has no pending late quad and the stamp
+itself has none. Any other write sets the full range, so a late write, a
+stamp with late quads and a resolve write each set [0, 2^24 - 1]. A clear
+sets the clear depth for every stamp of the context.
+
+The range of a written stamp is formed by a tree of six compare stages, one
+level per stage. A late write to a stamp still in the tree clears its exact
+flag. For every stamp taken from qm_raster one report follows on
+``zs_ra_hiz``, 13 cycles after the stamp was taken. The report ports are
+listed below.
+
+====================== ===== ============================================
+Port                   Width Description
+====================== ===== ============================================
+``zs_ra_hiz_valid``    1     one stamp of the block has been written
+``zs_ra_hiz_ctx``      2     context
+``zs_ra_hiz_blk``      4     block {by, bx}
+``zs_ra_hiz_narrow``   1     the range may narrow the block
+``zs_ra_hiz_min``      24    minimum of the four stamp ranges
+``zs_ra_hiz_max``      24    maximum of the four stamp ranges
+====================== ===== ============================================
+
+``zs_ra_hiz_narrow`` is set when the stamp's range was exact. qm_raster keeps
+the per-block count of stamps not yet reported and applies the range only
+when the report brings the count to zero (qm_raster section 4.3).
+
+6 Resolve Commands
+==================
+
+Resolve commands share the early pipeline and have priority over stamps. A
+read or write waits only for a bank taken by a late retire in the same
+cycle, and a read also for room in the two-entry read-data queue. The
+commands are listed below.
+
+=================== ==================================================
+Command             Action
+=================== ==================================================
+``QM_ZSOP_CLEAR``   every quad of the context reads as the clear value
+``QM_ZSOP_WRITE``   the stamp is written whole, its cleared bits drop
+``QM_ZSOP_READ``    the stamp is returned, cleared quads as the clear value
+=================== ==================================================
+
+Sample i of a stamp (mask bit order) is at bits 32 i + 31 to 32 i of the
+data.
+
+7 Abort and Reset
+=================
+
+``ax_abort`` empties both pipelines and both queues, clears every pending
+count and holds every ready low. ``zs_idle`` is high when no operation is in
+either pipeline and both queues are empty. Ready outputs are low in reset and
+rise one cycle after it.
+
+8 Verification
+==============
+
+The unit test in ``dv/unit/zs`` drives stamps, resolve commands and retires
+and plays the part of qm_order, returning quads in random order but retiring
+quads at one position in dispatch order. The reference is a sequential C++
+model of interface section 10.6, which processes every quad in input order
+with the shader data chosen for it. The test checks every quad's mask and
+late flag, every late result and its latency, every HiZ report, and every
+stamp read back at the end. It runs three seeds with random backpressure on
+all streams. The results are listed below.
+
+======================================================== ==========================
+Case                                                     Result
+======================================================== ==========================
+clear, write and read of every stamp                     match
+mixed early and late traffic on six addresses            match, about 6,500 late quads
+one stamp address, back-to-back quads                    match
+early and late traffic on one bank, resolve on context 3 match
+late result latency                                      exactly 3 cycles
+early test rate, one quad per stamp, no backpressure     0.97 stamps per clock, tokens included
+abort in mid-traffic, then a cleared run                 idle, then match
+======================================================== ==========================
+
+The bound checker ``qm_zs_sva`` holds the handshake rules of the four
+streams, ready low in reset, the late result latency in both directions, at
+most one read and one write per bank per cycle, the queue bound, nonzero
+quad masks and balanced pending counts.

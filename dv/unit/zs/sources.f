@@ -1,0 +1,13 @@
+rtl/common/qm_ram_1r1w.v
+rtl/common/qm_fifo.v
+rtl/zs/qm_zs_sample.v
+rtl/zs/qm_zs_early.v
+rtl/zs/qm_zs_late.v
+rtl/zs/qm_zs_pend.v
+rtl/zs/qm_zs_out.v
+rtl/zs/qm_zs_range.v
+rtl/zs/qm_zs_hiz.v
+rtl/zs/qm_zs.v
+dv/sva/qm_hs_sva.sv
+dv/sva/qm_zs_sva.sv
+dv/sva/qm_zs_bind.sv

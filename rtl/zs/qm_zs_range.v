@@ -1,0 +1,131 @@
+// =============================================================================
+// qm_zs_range.v : depth range of a written stamp
+// =============================================================================
+
+module qm_zs_range (
+    clk,
+    rst_n,
+    ax_abort,
+    in_valid,
+    in_write,
+    in_ctx,
+    in_stamp,
+    in_exact,
+    in_depth,
+    poison_valid,
+    poison_ctx,
+    poison_qpos,
+    sum_valid,
+    sum_write,
+    sum_ctx,
+    sum_stamp,
+    sum_exact,
+    sum_min,
+    sum_max,
+    range_busy
+);
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  `include "../zs/qm_zs_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer NS = QM_STAMP_MASK_W;
+  localparam integer LEVELS = 6;
+  localparam integer AW = QM_CTX_W + QM_STAMP_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire in_valid;
+  input wire in_write;
+  input wire [QM_CTX_W-1:0] in_ctx;
+  input wire [QM_STAMP_W-1:0] in_stamp;
+  input wire in_exact;
+  input wire [NS*QM_Z_W-1:0] in_depth;
+  input wire poison_valid;
+  input wire [QM_CTX_W-1:0] poison_ctx;
+  input wire [QM_QPOS_W-1:0] poison_qpos;
+  output wire sum_valid;
+  output wire sum_write;
+  output wire [QM_CTX_W-1:0] sum_ctx;
+  output wire [QM_STAMP_W-1:0] sum_stamp;
+  output wire sum_exact;
+  output wire [QM_Z_W-1:0] sum_min;
+  output wire [QM_Z_W-1:0] sum_max;
+  output wire range_busy;
+
+  // A late write to a stamp still in the tree makes its range unknown
+  wire [AW-1:0] poison_addr = {poison_ctx, poison_qpos[7:5], poison_qpos[3:1]};
+  wire unused_quad = &{1'b0, poison_qpos[4], poison_qpos[0]};
+
+  // ===========================================================================
+  // One compare level per stage
+  // ===========================================================================
+  reg [LEVELS:0] valid_q;
+  reg [LEVELS:0] write_q;
+  reg [LEVELS:0] exact_q;
+  reg [AW-1:0] addr_q[0:LEVELS];
+  reg [NS*QM_Z_W-1:0] min_q[0:LEVELS];
+  reg [NS*QM_Z_W-1:0] max_q[0:LEVELS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= {(LEVELS + 1) {1'b0}};
+    end else if (ax_abort) begin
+      valid_q <= {(LEVELS + 1) {1'b0}};
+    end else begin
+      valid_q <= {valid_q[LEVELS-1:0], in_valid};
+    end
+  end
+
+  wire [NS*QM_Z_W-1:0] min_next[1:LEVELS];
+  wire [NS*QM_Z_W-1:0] max_next[1:LEVELS];
+
+  genvar gl;
+  genvar gn;
+  generate
+    for (gl = 1; gl <= LEVELS; gl = gl + 1) begin : gen_level
+      for (gn = 0; gn < NS; gn = gn + 1) begin : gen_pair
+        if (gn < (NS >> gl)) begin : gen_used
+          wire [QM_Z_W-1:0] min_a = min_q[gl-1][(2*gn)*QM_Z_W+:QM_Z_W];
+          wire [QM_Z_W-1:0] min_b = min_q[gl-1][(2*gn+1)*QM_Z_W+:QM_Z_W];
+          wire [QM_Z_W-1:0] max_a = max_q[gl-1][(2*gn)*QM_Z_W+:QM_Z_W];
+          wire [QM_Z_W-1:0] max_b = max_q[gl-1][(2*gn+1)*QM_Z_W+:QM_Z_W];
+          assign min_next[gl][gn*QM_Z_W+:QM_Z_W] = (min_a < min_b) ? min_a : min_b;
+          assign max_next[gl][gn*QM_Z_W+:QM_Z_W] = (max_a > max_b) ? max_a : max_b;
+        end else begin : gen_idle
+          assign min_next[gl][gn*QM_Z_W+:QM_Z_W] = {QM_Z_W{1'b1}};
+          assign max_next[gl][gn*QM_Z_W+:QM_Z_W] = {QM_Z_W{1'b0}};
+        end
+      end
+    end
+  endgenerate
+
+  integer l;
+  always @(posedge clk) begin
+    write_q[0] <= in_write;
+    addr_q[0]  <= {in_ctx, in_stamp};
+    exact_q[0] <= in_exact && !(poison_valid && (poison_addr == {in_ctx, in_stamp}));
+    min_q[0]   <= in_depth;
+    max_q[0]   <= in_depth;
+    for (l = 1; l <= LEVELS; l = l + 1) begin
+      write_q[l] <= write_q[l-1];
+      addr_q[l]  <= addr_q[l-1];
+      exact_q[l] <= exact_q[l-1] && !(poison_valid && (poison_addr == addr_q[l-1]));
+      min_q[l]   <= min_next[l];
+      max_q[l]   <= max_next[l];
+    end
+  end
+
+  assign sum_valid  = valid_q[LEVELS];
+  assign sum_write  = write_q[LEVELS];
+  assign sum_ctx    = addr_q[LEVELS][AW-1:QM_STAMP_W];
+  assign sum_stamp  = addr_q[LEVELS][QM_STAMP_W-1:0];
+  assign sum_exact  = exact_q[LEVELS] && !(poison_valid && (poison_addr == addr_q[LEVELS]));
+  assign sum_min    = min_q[LEVELS][QM_Z_W-1:0];
+  assign sum_max    = max_q[LEVELS][QM_Z_W-1:0];
+  assign range_busy = |valid_q;
+
+endmodule
