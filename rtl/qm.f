@@ -8,3 +8,5 @@ rtl/common/qm_ram_sp.v
 -f rtl/tile_sched/qm_tile_sched.f
 -f rtl/raster/qm_raster.f
 -f rtl/zs/qm_zs.f
+-f rtl/setup/qm_setup.f
+-f rtl/bin_walk/qm_bin_walk.f

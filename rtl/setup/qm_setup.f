@@ -1,0 +1,4 @@
+rtl/setup/qm_setup_mac.v
+rtl/setup/qm_setup_srt.v
+rtl/setup/qm_setup_plane.v
+rtl/setup/qm_setup.v

@@ -1,0 +1,8 @@
+rtl/common/qm_ram_1r1w.v
+rtl/setup/qm_setup_mac.v
+rtl/setup/qm_setup_srt.v
+rtl/setup/qm_setup_plane.v
+rtl/setup/qm_setup.v
+dv/sva/qm_hs_sva.sv
+dv/sva/qm_setup_sva.sv
+dv/sva/qm_setup_bind.sv

@@ -1,0 +1,683 @@
+// =============================================================================
+// qm_setup.v : exact edge functions and depth plane setup
+// =============================================================================
+
+module qm_setup (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         ax_abort,
+    input  wire         ts_su_render,
+    output wire         su_idle,
+    input  wire         pw_su_valid,
+    output wire         pw_su_ready,
+    input  wire [349:0] pw_su_data,
+    input  wire         ts_su_valid,
+    output wire         ts_su_ready,
+    input  wire [349:0] ts_su_data,
+    output wire         su_bw_valid,
+    input  wire         su_bw_ready,
+    output wire [422:0] su_bw_data,
+    output wire         su_ra_valid,
+    input  wire         su_ra_ready,
+    output wire [585:0] su_ra_data
+);
+
+  // Shared definitions, most of them belong to other units
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------
+  // Pipeline shape
+  // ---------------------------------------------------------------------------
+  localparam integer SRT_STAGES = 38;  // two quotient digits per stage, 49 + 27 digits
+  localparam integer S_MAC2 = 11;  // edges, slope numerators and area ready
+  localparam integer S_SRT0 = 13;  // divider input registers
+  localparam integer S_SLOPE = S_SRT0 + SRT_STAGES + 4;  // GX and GY ready
+  localparam integer S_LAST = S_SLOPE + 4;  // tile-origin depth ready
+  localparam integer DELAY_DEPTH = 64;
+  localparam integer DELAY_AW = 6;
+  localparam integer PLANE_BACK = S_SLOPE - S_MAC2 - 1;
+  localparam integer REC_BACK = S_LAST - S_MAC2 - 1;
+
+
+  // Delayed record fields, written at S_MAC2 and read at S_LAST
+  localparam integer PL_KIND = 0;
+  localparam integer PL_RENDER = 3;
+  localparam integer PL_CTX = 4;
+  localparam integer PL_SEQ = 22;
+  localparam integer PL_REF = 71;
+  localparam integer PL_BOX = 103;
+  localparam integer PL_A0 = 135;
+  localparam integer PL_A1 = 160;
+  localparam integer PL_A2 = 185;
+  localparam integer PL_B0 = 210;
+  localparam integer PL_B1 = 235;
+  localparam integer PL_B2 = 260;
+  localparam integer PL_C0 = 285;
+  localparam integer PL_C1 = 337;
+  localparam integer PL_C2 = 389;
+  localparam integer PL_ZMIN = 441;
+  localparam integer PL_W = 489;
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+  // Top-left edges keep E, the others take E - 1
+  function top_left;
+    input [24:0] a;
+    input [24:0] b;
+    begin
+      top_left = (!a[24] && (a != 25'd0)) || ((a == 25'd0) && !b[24] && (b != 25'd0));
+    end
+  endfunction
+
+  function [5:0] lead_zeros;
+    input [48:0] d;
+    integer i;
+    reg [5:0] n;
+    begin
+      lead_zeros = 6'd48;
+      n = 6'd48;
+      for (i = 0; i <= 48; i = i + 1) begin
+        if (d[i]) lead_zeros = n;
+        n = n - 6'd1;
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Flow control
+  // ---------------------------------------------------------------------------
+  // Every stage moves together while the output slice has room.
+  reg                out_valid_q;
+  reg  [QM_SU_W-1:0] out_data_q;
+  reg                out_render_q;
+  reg                skid_valid_q;
+  reg  [QM_SU_W-1:0] skid_data_q;
+  reg                skid_render_q;
+  reg  [   S_LAST:1] valid_q;
+
+  wire               adv = !skid_valid_q;
+  wire               in_valid = ts_su_render ? ts_su_valid : pw_su_valid;
+  wire [QM_PR_W-1:0] in_data = ts_su_render ? ts_su_data : pw_su_data;
+  wire               in_take = adv || ax_abort;
+  wire               in_fire = in_valid && adv && !ax_abort;
+
+  assign pw_su_ready = !ts_su_render && in_take;
+  assign ts_su_ready = ts_su_render && in_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_q <= {S_LAST{1'b0}};
+    end else if (ax_abort) begin
+      valid_q <= {S_LAST{1'b0}};
+    end else if (adv) begin
+      valid_q <= {valid_q[S_LAST-1:1], in_fire};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 1: input record
+  // ---------------------------------------------------------------------------
+  reg        [ 2:0] kind_s1;
+  reg               render_s1;
+  reg        [66:0] head_s1;
+  reg        [31:0] ref_s1;
+  reg        [31:0] box_s1;
+  reg signed [23:0] x0_s1;
+  reg signed [23:0] y0_s1;
+  reg        [23:0] z0_s1;
+  reg signed [23:0] x1_s1;
+  reg signed [23:0] y1_s1;
+  reg        [23:0] z1_s1;
+  reg signed [23:0] x2_s1;
+  reg signed [23:0] y2_s1;
+  reg        [23:0] z2_s1;
+  reg        [ 7:0] org_tx_s1;
+  reg        [ 7:0] org_ty_s1;
+
+  wire       [ 7:0] in_tx = in_data[QM_PR_TX_LSB+:QM_TCOORD_W];
+  wire       [ 7:0] in_ty = in_data[QM_PR_TY_LSB+:QM_TCOORD_W];
+  wire       [ 4:0] in_bx0 = in_data[QM_PR_TX0_LSB+3+:5];
+  wire       [ 4:0] in_by0 = in_data[QM_PR_TY0_LSB+3+:5];
+
+  always @(posedge clk) begin
+    if (adv) begin
+      kind_s1 <= in_data[QM_PR_KIND_LSB+:QM_KIND_W];
+      render_s1 <= ts_su_render;
+      head_s1 <= {
+        in_data[QM_PR_FLAGS_LSB+:QM_PR_FLAGS_W],
+        in_data[QM_PR_FRONT_LSB],
+        in_data[QM_PR_STATE_LSB+:QM_STATE_W],
+        in_data[QM_PR_SEQ_LSB+:QM_SEQ_W],
+        in_ty,
+        in_tx,
+        in_data[QM_PR_CTX_LSB+:QM_CTX_W]
+      };
+      ref_s1 <= in_data[QM_PR_REF_LSB+:QM_REF_W];
+      box_s1 <= in_data[QM_PR_TX0_LSB+:4*QM_TCOORD_W];
+      x0_s1 <= in_data[QM_PR_V0_LSB+QM_VERT_X_LSB+:QM_VTX_W];
+      y0_s1 <= in_data[QM_PR_V0_LSB+QM_VERT_Y_LSB+:QM_VTX_W];
+      z0_s1 <= in_data[QM_PR_V0_LSB+QM_VERT_Z_LSB+:QM_Z_W];
+      x1_s1 <= in_data[QM_PR_V1_LSB+QM_VERT_X_LSB+:QM_VTX_W];
+      y1_s1 <= in_data[QM_PR_V1_LSB+QM_VERT_Y_LSB+:QM_VTX_W];
+      z1_s1 <= in_data[QM_PR_V1_LSB+QM_VERT_Z_LSB+:QM_Z_W];
+      x2_s1 <= in_data[QM_PR_V2_LSB+QM_VERT_X_LSB+:QM_VTX_W];
+      y2_s1 <= in_data[QM_PR_V2_LSB+QM_VERT_Y_LSB+:QM_VTX_W];
+      z2_s1 <= in_data[QM_PR_V2_LSB+QM_VERT_Z_LSB+:QM_Z_W];
+      org_tx_s1 <= ts_su_render ? in_tx : {in_bx0, 3'b000};
+      org_ty_s1 <= ts_su_render ? in_ty : {in_by0, 3'b000};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 2: area differences, depth range
+  // ---------------------------------------------------------------------------
+  reg signed [24:0] ar_dx1_s2;
+  reg signed [24:0] ar_dy2_s2;
+  reg signed [24:0] ar_dx2_s2;
+  reg signed [24:0] ar_ndy1_s2;
+  reg        [23:0] zmin_s2;
+  reg        [23:0] zmax_s2;
+
+  wire       [23:0] zmin01 = (z0_s1 < z1_s1) ? z0_s1 : z1_s1;
+  wire       [23:0] zmax01 = (z0_s1 < z1_s1) ? z1_s1 : z0_s1;
+
+  always @(posedge clk) begin
+    if (adv) begin
+      ar_dx1_s2  <= x1_s1 - x0_s1;
+      ar_dy2_s2  <= y2_s1 - y0_s1;
+      ar_dx2_s2  <= x2_s1 - x0_s1;
+      ar_ndy1_s2 <= y0_s1 - y1_s1;
+      zmin_s2    <= (z2_s1 < zmin01) ? z2_s1 : zmin01;
+      zmax_s2    <= (z2_s1 > zmax01) ? z2_s1 : zmax01;
+    end
+  end
+
+  // Record fields ride along to the swap
+  reg [2:0] kind_d[2:S_MAC2];
+  reg render_d[2:S_MAC2];
+  reg [66:0] head_d[2:S_MAC2];
+  reg [31:0] ref_d[2:S_MAC2];
+  reg [31:0] box_d[2:S_MAC2];
+  reg [47:0] zrange_d[3:S_MAC2];
+  reg [215:0] vert_d[2:6];
+  reg [15:0] org_d[2:6];
+
+  integer k;
+  always @(posedge clk) begin
+    if (adv) begin
+      kind_d[2]   <= kind_s1;
+      render_d[2] <= render_s1;
+      head_d[2]   <= head_s1;
+      ref_d[2]    <= ref_s1;
+      box_d[2]    <= box_s1;
+      vert_d[2]   <= {z2_s1, y2_s1, x2_s1, z1_s1, y1_s1, x1_s1, z0_s1, y0_s1, x0_s1};
+      org_d[2]    <= {org_ty_s1, org_tx_s1};
+      zrange_d[3] <= {zmax_s2, zmin_s2};
+      for (k = 3; k <= S_MAC2; k = k + 1) begin
+        kind_d[k]   <= kind_d[k-1];
+        render_d[k] <= render_d[k-1];
+        head_d[k]   <= head_d[k-1];
+        ref_d[k]    <= ref_d[k-1];
+        box_d[k]    <= box_d[k-1];
+      end
+      for (k = 4; k <= S_MAC2; k = k + 1) begin
+        zrange_d[k] <= zrange_d[k-1];
+      end
+      for (k = 3; k <= 6; k = k + 1) begin
+        vert_d[k] <= vert_d[k-1];
+        org_d[k]  <= org_d[k-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 3 to 6: doubled area
+  // ---------------------------------------------------------------------------
+  // Only the sign of the first area is used, to decide the exchange
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [51:0] area_s6;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  qm_setup_mac u_area_mac (
+      .clk(clk),
+      .en (adv),
+      .a1 (ar_dx1_s2),
+      .b1 (ar_dy2_s2),
+      .a2 (ar_dx2_s2),
+      .b2 (ar_ndy1_s2),
+      .dec(1'b0),
+      .sum(area_s6)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 7: exchange vertices 1 and 2 on a negative area, edge terms
+  // ---------------------------------------------------------------------------
+  wire               swap = area_s6[51];
+  wire signed [23:0] sw_x0 = vert_d[6][23:0];
+  wire signed [23:0] sw_y0 = vert_d[6][47:24];
+  wire        [23:0] sw_z0 = vert_d[6][71:48];
+  wire signed [23:0] sw_x1 = swap ? vert_d[6][167:144] : vert_d[6][95:72];
+  wire signed [23:0] sw_y1 = swap ? vert_d[6][191:168] : vert_d[6][119:96];
+  wire        [23:0] sw_z1 = swap ? vert_d[6][215:192] : vert_d[6][143:120];
+  wire signed [23:0] sw_x2 = swap ? vert_d[6][95:72] : vert_d[6][167:144];
+  wire signed [23:0] sw_y2 = swap ? vert_d[6][119:96] : vert_d[6][191:168];
+  wire        [23:0] sw_z2 = swap ? vert_d[6][143:120] : vert_d[6][215:192];
+  wire signed [24:0] org_x = {4'd0, org_d[6][7:0], 13'd0};
+  wire signed [24:0] org_y = {4'd0, org_d[6][15:8], 13'd0};
+
+  reg signed  [24:0] a0_s7;
+  reg signed  [24:0] a1_s7;
+  reg signed  [24:0] a2_s7;
+  reg signed  [24:0] b0_s7;
+  reg signed  [24:0] b1_s7;
+  reg signed  [24:0] b2_s7;
+  reg signed  [24:0] nb1_s7;
+  reg signed  [24:0] dxo0_s7;
+  reg signed  [24:0] dyo0_s7;
+  reg signed  [24:0] dxo1_s7;
+  reg signed  [24:0] dyo1_s7;
+  reg signed  [24:0] dxo2_s7;
+  reg signed  [24:0] dyo2_s7;
+  reg signed  [24:0] dz1_s7;
+  reg signed  [24:0] dz2_s7;
+  reg         [23:0] z0_s7;
+
+  always @(posedge clk) begin
+    if (adv) begin
+      a0_s7   <= sw_y1 - sw_y2;
+      b0_s7   <= sw_x2 - sw_x1;
+      a1_s7   <= sw_y2 - sw_y0;
+      b1_s7   <= sw_x0 - sw_x2;
+      nb1_s7  <= sw_x2 - sw_x0;
+      a2_s7   <= sw_y0 - sw_y1;
+      b2_s7   <= sw_x1 - sw_x0;
+      dxo0_s7 <= org_x - sw_x1;
+      dyo0_s7 <= org_y - sw_y1;
+      dxo1_s7 <= org_x - sw_x2;
+      dyo1_s7 <= org_y - sw_y2;
+      dxo2_s7 <= org_x - sw_x0;
+      dyo2_s7 <= org_y - sw_y0;
+      dz1_s7  <= $signed({1'b0, sw_z1}) - $signed({1'b0, sw_z0});
+      dz2_s7  <= $signed({1'b0, sw_z2}) - $signed({1'b0, sw_z0});
+      z0_s7   <= sw_z0;
+    end
+  end
+
+  wire top_left0 = top_left(a0_s7, b0_s7);
+  wire top_left1 = top_left(a1_s7, b1_s7);
+  wire top_left2 = top_left(a2_s7, b2_s7);
+
+  // Edge coefficients and plane inputs ride along to the delay line
+  reg [149:0] ab_d[8:S_MAC2];
+  reg [23:0] z0_d[8:S_MAC2];
+  reg [49:0] dorg_d[8:S_MAC2];
+
+  always @(posedge clk) begin
+    if (adv) begin
+      ab_d[8]   <= {b2_s7, b1_s7, b0_s7, a2_s7, a1_s7, a0_s7};
+      z0_d[8]   <= z0_s7;
+      dorg_d[8] <= {dyo2_s7, dxo2_s7};
+      for (k = 9; k <= S_MAC2; k = k + 1) begin
+        ab_d[k]   <= ab_d[k-1];
+        z0_d[k]   <= z0_d[k-1];
+        dorg_d[k] <= dorg_d[k-1];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stages 8 to 11: edges at the origin, slope numerators, positive area
+  // ---------------------------------------------------------------------------
+  wire signed [51:0] e0_s11;
+  wire signed [51:0] e1_s11;
+  wire signed [51:0] e2_s11;
+  wire signed [51:0] nx_s11;
+  wire signed [51:0] ny_s11;
+  // The positive area is below 2^49
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [51:0] area_s11;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  qm_setup_mac u_e0_mac (
+      .clk(clk),
+      .en (adv),
+      .a1 (a0_s7),
+      .b1 (dxo0_s7),
+      .a2 (b0_s7),
+      .b2 (dyo0_s7),
+      .dec(!top_left0),
+      .sum(e0_s11)
+  );
+
+  qm_setup_mac u_e1_mac (
+      .clk(clk),
+      .en (adv),
+      .a1 (a1_s7),
+      .b1 (dxo1_s7),
+      .a2 (b1_s7),
+      .b2 (dyo1_s7),
+      .dec(!top_left1),
+      .sum(e1_s11)
+  );
+
+  qm_setup_mac u_e2_mac (
+      .clk(clk),
+      .en (adv),
+      .a1 (a2_s7),
+      .b1 (dxo2_s7),
+      .a2 (b2_s7),
+      .b2 (dyo2_s7),
+      .dec(!top_left2),
+      .sum(e2_s11)
+  );
+
+  qm_setup_mac u_nx_mac (
+      .clk(clk),
+      .en (adv),
+      .a1 (a1_s7),
+      .b1 (dz1_s7),
+      .a2 (a2_s7),
+      .b2 (dz2_s7),
+      .dec(1'b0),
+      .sum(nx_s11)
+  );
+
+  qm_setup_mac u_ny_mac (
+      .clk(clk),
+      .en (adv),
+      .a1 (b1_s7),
+      .b1 (dz1_s7),
+      .a2 (b2_s7),
+      .b2 (dz2_s7),
+      .dec(1'b0),
+      .sum(ny_s11)
+  );
+
+  qm_setup_mac u_pos_area_mac (
+      .clk(clk),
+      .en (adv),
+      .a1 (a1_s7),
+      .b1 (b2_s7),
+      .a2 (a2_s7),
+      .b2 (nb1_s7),
+      .dec(1'b0),
+      .sum(area_s11)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Delay line from stage 11 to the slopes
+  // ---------------------------------------------------------------------------
+  reg  [DELAY_AW-1:0] delay_wr_q;
+  wire [    PL_W-1:0] payload_s11;
+  wire [    PL_W-1:0] payload_s59;
+  wire [        73:0] plane_s55;
+
+  assign payload_s11 = {
+    zrange_d[S_MAC2],
+    e2_s11,
+    e1_s11,
+    e0_s11,
+    ab_d[S_MAC2],
+    box_d[S_MAC2],
+    ref_d[S_MAC2],
+    head_d[S_MAC2],
+    render_d[S_MAC2],
+    kind_d[S_MAC2]
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_wr_q <= {DELAY_AW{1'b0}};
+    end else if (adv) begin
+      delay_wr_q <= delay_wr_q + 1'b1;
+    end
+  end
+
+  // Both lines are written at stage 11. The plane inputs are read for stage
+  // 55 and the record for stage 59.
+  qm_ram_1r1w #(
+      .DEPTH (DELAY_DEPTH),
+      .WIDTH (74),
+      .MASK_W(1)
+  ) u_plane_delay (
+      .clk    (clk),
+      .wr_en  (adv),
+      .wr_addr(delay_wr_q),
+      .wr_data({dorg_d[S_MAC2], z0_d[S_MAC2]}),
+      .wr_mask(1'b1),
+      .rd_en  (adv),
+      .rd_addr(delay_wr_q - PLANE_BACK[DELAY_AW-1:0]),
+      .rd_data(plane_s55)
+  );
+
+  qm_ram_1r1w #(
+      .DEPTH (DELAY_DEPTH),
+      .WIDTH (PL_W),
+      .MASK_W(1)
+  ) u_rec_delay (
+      .clk    (clk),
+      .wr_en  (adv),
+      .wr_addr(delay_wr_q),
+      .wr_data(payload_s11),
+      .wr_mask(1'b1),
+      .rd_en  (adv),
+      .rd_addr(delay_wr_q - REC_BACK[DELAY_AW-1:0]),
+      .rd_data(payload_s59)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stage 12: normalize the area
+  // ---------------------------------------------------------------------------
+  reg        [ 5:0] norm_s12;
+  reg        [48:0] area_s12;
+  reg signed [51:0] nx_s12;
+  reg signed [51:0] ny_s12;
+
+  always @(posedge clk) begin
+    if (adv) begin
+      norm_s12 <= lead_zeros(area_s11[48:0]);
+      area_s12 <= area_s11[48:0];
+      nx_s12   <= nx_s11;
+      ny_s12   <= ny_s11;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage 13: divider operands
+  // ---------------------------------------------------------------------------
+  // The dividend 2^27 N 2^s enters in two parts: its top becomes the first
+  // residual and its next 49 bits are shifted in one per step.
+  wire [99:0] nx_shift = {{48{nx_s12[51]}}, nx_s12} << norm_s12;
+  wire [99:0] ny_shift = {{48{ny_s12[51]}}, ny_s12} << norm_s12;
+
+  wire [48:0] srt_m[0:SRT_STAGES];
+  wire [50:0] srt_x_ws[0:SRT_STAGES];
+  wire [50:0] srt_x_wc[0:SRT_STAGES];
+  wire [48:0] srt_x_bits[0:SRT_STAGES];
+  wire [54:0] srt_x_pos[0:SRT_STAGES];
+  wire [54:0] srt_x_neg[0:SRT_STAGES];
+  wire [50:0] srt_y_ws[0:SRT_STAGES];
+  wire [50:0] srt_y_wc[0:SRT_STAGES];
+  wire [48:0] srt_y_bits[0:SRT_STAGES];
+  wire [54:0] srt_y_pos[0:SRT_STAGES];
+  wire [54:0] srt_y_neg[0:SRT_STAGES];
+
+  reg [48:0] m_s13;
+  reg [50:0] x_ws_s13;
+  reg [48:0] x_bits_s13;
+  reg [50:0] y_ws_s13;
+  reg [48:0] y_bits_s13;
+
+  always @(posedge clk) begin
+    if (adv) begin
+      m_s13      <= area_s12 << norm_s12;
+      x_ws_s13   <= nx_shift[99:49];
+      x_bits_s13 <= nx_shift[48:0];
+      y_ws_s13   <= ny_shift[99:49];
+      y_bits_s13 <= ny_shift[48:0];
+    end
+  end
+
+  assign srt_m[0]      = m_s13;
+  assign srt_x_ws[0]   = x_ws_s13;
+  assign srt_x_wc[0]   = 51'd0;
+  assign srt_x_bits[0] = x_bits_s13;
+  assign srt_x_pos[0]  = 55'd0;
+  assign srt_x_neg[0]  = 55'd0;
+  assign srt_y_ws[0]   = y_ws_s13;
+  assign srt_y_wc[0]   = 51'd0;
+  assign srt_y_bits[0] = y_bits_s13;
+  assign srt_y_pos[0]  = 55'd0;
+  assign srt_y_neg[0]  = 55'd0;
+
+  // ---------------------------------------------------------------------------
+  // Stages 14 to 51: slope division
+  // ---------------------------------------------------------------------------
+  genvar g;
+  generate
+    for (g = 0; g < SRT_STAGES; g = g + 1) begin : gen_srt
+      qm_setup_srt #(
+          .STAGE(g)
+      ) u_srt (
+          .clk       (clk),
+          .en        (adv),
+          .m_in      (srt_m[g]),
+          .x_ws_in   (srt_x_ws[g]),
+          .x_wc_in   (srt_x_wc[g]),
+          .x_bits_in (srt_x_bits[g]),
+          .x_pos_in  (srt_x_pos[g]),
+          .x_neg_in  (srt_x_neg[g]),
+          .y_ws_in   (srt_y_ws[g]),
+          .y_wc_in   (srt_y_wc[g]),
+          .y_bits_in (srt_y_bits[g]),
+          .y_pos_in  (srt_y_pos[g]),
+          .y_neg_in  (srt_y_neg[g]),
+          .m_out     (srt_m[g+1]),
+          .x_ws_out  (srt_x_ws[g+1]),
+          .x_wc_out  (srt_x_wc[g+1]),
+          .x_bits_out(srt_x_bits[g+1]),
+          .x_pos_out (srt_x_pos[g+1]),
+          .x_neg_out (srt_x_neg[g+1]),
+          .y_ws_out  (srt_y_ws[g+1]),
+          .y_wc_out  (srt_y_wc[g+1]),
+          .y_bits_out(srt_y_bits[g+1]),
+          .y_pos_out (srt_y_pos[g+1]),
+          .y_neg_out (srt_y_neg[g+1])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Stages 52 to 59: slopes and depth at the tile origin
+  // ---------------------------------------------------------------------------
+  wire [47:0] za_s59;
+  wire [47:0] zb_s59;
+  wire [47:0] zc_s59;
+
+  qm_setup_plane u_plane (
+      .clk      (clk),
+      .en       (adv),
+      .x_ws_end (srt_x_ws[SRT_STAGES]),
+      .x_wc_end (srt_x_wc[SRT_STAGES]),
+      .x_pos_end(srt_x_pos[SRT_STAGES]),
+      .x_neg_end(srt_x_neg[SRT_STAGES]),
+      .y_ws_end (srt_y_ws[SRT_STAGES]),
+      .y_wc_end (srt_y_wc[SRT_STAGES]),
+      .y_pos_end(srt_y_pos[SRT_STAGES]),
+      .y_neg_end(srt_y_neg[SRT_STAGES]),
+      .plane_s55(plane_s55),
+      .za_s59   (za_s59),
+      .zb_s59   (zb_s59),
+      .zc_s59   (zc_s59)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Output records
+  // ---------------------------------------------------------------------------
+  wire [2:0] last_kind = payload_s59[PL_KIND+:3];
+  wire last_render = payload_s59[PL_RENDER];
+  wire last_tri = (last_kind == QM_KIND_TRI);
+
+  wire [QM_EDGE_W-1:0] edge0 = {
+    {4{payload_s59[PL_C0+51]}},
+    payload_s59[PL_C0+:52],
+    payload_s59[PL_B0+24],
+    payload_s59[PL_B0+:25],
+    payload_s59[PL_A0+24],
+    payload_s59[PL_A0+:25]
+  };
+  wire [QM_EDGE_W-1:0] edge1 = {
+    {4{payload_s59[PL_C1+51]}},
+    payload_s59[PL_C1+:52],
+    payload_s59[PL_B1+24],
+    payload_s59[PL_B1+:25],
+    payload_s59[PL_A1+24],
+    payload_s59[PL_A1+:25]
+  };
+  wire [QM_EDGE_W-1:0] edge2 = {
+    {4{payload_s59[PL_C2+51]}},
+    payload_s59[PL_C2+:52],
+    payload_s59[PL_B2+24],
+    payload_s59[PL_B2+:25],
+    payload_s59[PL_A2+24],
+    payload_s59[PL_A2+:25]
+  };
+  wire [3*QM_EDGE_W-1:0] edges = last_tri ? {edge2, edge1, edge0} : {3 * QM_EDGE_W{1'b0}};
+  wire [3*QM_ZP_W+2*QM_Z_W-1:0] plane = last_tri ?
+      {payload_s59[PL_ZMIN+:2*QM_Z_W],
+       zc_s59,
+       zb_s59,
+       za_s59} : {(3 * QM_ZP_W + 2 * QM_Z_W) {1'b0}};
+
+  wire [QM_SU_W-1:0] render_rec = {plane, edges, payload_s59[PL_CTX+:67], last_kind};
+  wire [QM_BE_W-1:0] bin_rec = {
+    edges, payload_s59[PL_BOX+:32], payload_s59[PL_REF+:32], payload_s59[PL_SEQ+:32], last_kind
+  };
+  wire [QM_SU_W-1:0] last_rec = last_render ? render_rec : {{(QM_SU_W - QM_BE_W) {1'b0}}, bin_rec};
+
+  // ---------------------------------------------------------------------------
+  // Output slice
+  // ---------------------------------------------------------------------------
+  wire last_valid = valid_q[S_LAST];
+  wire out_ready = out_render_q ? su_ra_ready : su_bw_ready;
+  wire out_fire = out_valid_q && out_ready;
+  wire push = last_valid && adv;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else if (ax_abort) begin
+      out_valid_q  <= 1'b0;
+      skid_valid_q <= 1'b0;
+    end else begin
+      if (!out_valid_q || out_fire) begin
+        out_valid_q  <= push || skid_valid_q;
+        skid_valid_q <= 1'b0;
+      end else if (push) begin
+        skid_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!out_valid_q || out_fire) begin
+      out_data_q   <= skid_valid_q ? skid_data_q : last_rec;
+      out_render_q <= skid_valid_q ? skid_render_q : last_render;
+    end
+    if (push && out_valid_q && !out_ready) begin
+      skid_data_q   <= last_rec;
+      skid_render_q <= last_render;
+    end
+  end
+
+  assign su_ra_valid = out_valid_q && out_render_q;
+  assign su_bw_valid = out_valid_q && !out_render_q;
+  assign su_ra_data  = out_data_q;
+  assign su_bw_data  = out_data_q[QM_BE_W-1:0];
+  assign su_idle     = !(|valid_q) && !out_valid_q && !skid_valid_q;
+
+endmodule
