@@ -10,3 +10,4 @@ rtl/common/qm_ram_sp.v
 -f rtl/zs/qm_zs.f
 -f rtl/setup/qm_setup.f
 -f rtl/bin_walk/qm_bin_walk.f
+-f rtl/list_wr/qm_list_wr.f

@@ -1,0 +1,73 @@
+// =============================================================================
+// qm_list_wr_bank_sva.sv : tail cache bank invariants
+// =============================================================================
+
+module qm_list_wr_bank_sva #(
+    parameter integer LINES = 32,
+    parameter integer VB_N  = 8,
+    parameter integer PEND_N  = 16,
+    parameter integer JOBS    = 2,
+    parameter integer IDX_W = 14,
+    parameter integer PEND_C_W = 5,
+    parameter integer JOB_C_W  = 2
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic [   LINES-1:0] tag_valid_q,
+    input logic [   IDX_W-1:0] tag_q       [0:LINES-1],
+    input logic [    VB_N-1:0] vb_valid_q,
+    input logic [    VB_N-1:0] vb_live_q,
+    input logic [   IDX_W-1:0] vb_tile_q   [ 0:VB_N-1],
+    input logic [PEND_C_W-1:0] pend_count_q,
+    input logic [ JOB_C_W-1:0] job_count_q,
+    input logic [         6:0] new_off,
+    input logic                s5_fire,
+    input logic                s5_append_q,
+    input logic                alloc_req,
+    input logic                alloc_grant,
+    input logic                need_block
+);
+
+  // A tile sits in one line at most, and is never cached and live in the
+  // victim buffer at once
+  logic dup_line;
+  logic dup_vb;
+  always_comb begin
+    dup_line = 1'b0;
+    dup_vb   = 1'b0;
+    for (int i = 0; i < LINES; i++) begin
+      for (int j = i + 1; j < LINES; j++) begin
+        if (tag_valid_q[i] && tag_valid_q[j] && tag_q[i] == tag_q[j]) dup_line = 1'b1;
+      end
+      for (int v = 0; v < VB_N; v++) begin
+        if (tag_valid_q[i] && vb_valid_q[v] && vb_live_q[v] && tag_q[i] == vb_tile_q[v])
+          dup_vb = 1'b1;
+      end
+    end
+  end
+
+  a_tag_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !dup_line);
+
+  a_vb_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !dup_vb);
+
+  a_live_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (vb_live_q & ~vb_valid_q) == '0);
+
+  a_pq_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_count_q <= PEND_N);
+
+  a_job_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) job_count_q <= JOBS);
+
+  // Entries never cross byte 124 and a granted block is always used
+  a_offset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s5_fire && s5_append_q |-> new_off >= 7'd2 && new_off <= 7'd124);
+
+  a_grant_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_req && alloc_grant |-> s5_fire && need_block);
+
+endmodule

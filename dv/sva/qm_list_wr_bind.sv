@@ -1,0 +1,102 @@
+// =============================================================================
+// qm_list_wr_bind.sv : binds of the list writer checkers
+// =============================================================================
+
+bind qm_list_wr qm_list_wr_sva u_list_wr_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .state_q       (state_q),
+    .lw_ts_flushed (lw_ts_flushed),
+    .ts_bin_release(ts_bin_release),
+    .wb_writes_done(wb_writes_done),
+    .lw_mw_aw_valid(lw_mw_aw_valid),
+    .lw_mw_aw_addr (lw_mw_aw_addr),
+    .lw_mw_aw_len  (lw_mw_aw_len),
+    .lw_mr_ar_valid(lw_mr_ar_valid),
+    .lw_mr_ar_addr (lw_mr_ar_addr),
+    .lw_mr_ar_len  (lw_mr_ar_len),
+    .lw_mc_ar_valid(lw_mc_ar_valid),
+    .lw_mc_ar_addr (lw_mc_ar_addr),
+    .lw_mc_ar_len  (lw_mc_ar_len),
+    .lw_mr_r_valid (lw_mr_r_valid),
+    .order_count   (5'(order_count)),
+    .lw_idle       (lw_idle),
+    .ax_abort      (ax_abort)
+);
+
+// Handshakes at the ports
+bind qm_list_wr qm_hs_sva #(
+    .WIDTH(85)
+) u_bw_lw_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(bw_lw_valid),
+    .ready(bw_lw_ready),
+    .data (bw_lw_data)
+);
+
+bind qm_list_wr qm_hs_sva #(
+    .WIDTH(42)
+) u_mc_ar_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(lw_mc_ar_valid),
+    .ready(lw_mc_ar_ready),
+    .data ({lw_mc_ar_len, lw_mc_ar_addr})
+);
+
+bind qm_list_wr qm_hs_sva #(
+    .WIDTH(42)
+) u_mr_ar_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(lw_mr_ar_valid),
+    .ready(lw_mr_ar_ready),
+    .data ({lw_mr_ar_len, lw_mr_ar_addr})
+);
+
+bind qm_list_wr qm_hs_sva #(
+    .WIDTH(42)
+) u_mw_aw_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(lw_mw_aw_valid),
+    .ready(lw_mw_aw_ready),
+    .data ({lw_mw_aw_len, lw_mw_aw_addr})
+);
+
+bind qm_list_wr qm_hs_sva #(
+    .WIDTH(289)
+) u_mw_w_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(lw_mw_w_valid),
+    .ready(lw_mw_w_ready),
+    .data ({lw_mw_w_last, lw_mw_w_strb, lw_mw_w_data})
+);
+
+bind qm_list_bank qm_list_wr_bank_sva #(
+    .LINES(LINES),
+    .VB_N (VB_N),
+    .PEND_N (PEND_N),
+    .JOBS   (JOBS),
+    .IDX_W(IDX_W),
+    .PEND_C_W(PEND_C_W),
+    .JOB_C_W (JOB_C_W)
+) u_bank_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .tag_valid_q (tag_valid_q),
+    .tag_q       (tag_q),
+    .vb_valid_q  (u_victim.valid_q),
+    .vb_live_q   (u_victim.live_q),
+    .vb_tile_q   (u_victim.tile_q),
+    .pend_count_q(pend_count_q),
+    .job_count_q (job_count_q),
+    .new_off     (new_off),
+    .s5_fire     (s5_fire),
+    .s5_append_q (s5_append_q),
+    .alloc_req   (alloc_req),
+    .alloc_grant (alloc_grant),
+    .need_block  (need_block)
+);

@@ -1,0 +1,748 @@
+// =============================================================================
+// qm_list_bank.v : one parity bank of the tail cache
+// =============================================================================
+
+module qm_list_bank #(
+    parameter integer LINES    = 32,
+    parameter integer VB_N     = 8,
+    parameter integer PEND_N   = 16,
+    parameter integer REMISS_N = 4,
+    parameter integer JOBS     = 2,
+    parameter integer IDX_W    = 14,
+    parameter integer LINE_W   = $clog2(LINES),
+    parameter integer VB_W     = $clog2(VB_N)
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              clear,
+    input  wire              job_abort,
+    // s2 input
+    input  wire              in_valid,
+    output wire              in_ready,
+    input  wire              in_flush,
+    input  wire [LINE_W-1:0] in_line,
+    input  wire [ IDX_W-1:0] in_tile,
+    input  wire [      31:0] in_seq,
+    input  wire [      31:0] in_ref,
+    input  wire              look_bit,
+    output wire              set_en,
+    output wire [ IDX_W-1:0] set_index,
+    // block allocation at s5
+    output wire              alloc_req,
+    input  wire              alloc_grant,
+    input  wire [      31:0] alloc_block,
+    // record re-miss reads
+    output wire              rd_valid,
+    input  wire              rd_ready,
+    output wire [ IDX_W-1:0] rd_tile,
+    output wire [LINE_W-1:0] rd_line,
+    input  wire              rsp_valid,
+    input  wire [LINE_W-1:0] rsp_line,
+    input  wire [     255:0] rsp_data,
+    // write jobs
+    output wire              job_valid,
+    input  wire              job_pop,
+    output wire              job_a_valid,
+    output wire [      31:0] job_a_block,
+    output wire [       6:0] job_a_start,
+    output wire [       6:0] job_a_end,
+    output wire              job_a_close,
+    output wire [      31:0] job_a_next,
+    output wire [    1023:0] job_a_data,
+    output wire              job_r_valid,
+    output wire [  VB_W-1:0] job_r_slot,
+    output wire              job_b_valid,
+    output wire [      31:0] job_b_block,
+    output wire [       6:0] job_b_offset,
+    output wire [      31:0] job_b_next,
+    // victim buffer access from the write engine
+    input  wire [  VB_W-1:0] vb_rd_slot,
+    output wire [ IDX_W-1:0] vb_rd_tile,
+    output wire [     255:0] vb_rd_record,
+    output wire              vb_rd_blocked,
+    input  wire              vb_issue,
+    input  wire              vb_free,
+    input  wire [  VB_W-1:0] vb_free_slot,
+    output wire              empty,
+    output wire              jobs_empty
+);
+
+  // Shared definitions, most of which this module does not use
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer LINE_BYTES = QM_BLOCK_BYTES;
+  // Write job fields
+  localparam integer JA_VALID = 0;
+  localparam integer JA_BLOCK = 1;
+  localparam integer JA_START = 33;
+  localparam integer JA_END = 40;
+  localparam integer JA_CLOSE = 47;
+  localparam integer JA_NEXT = 48;
+  localparam integer JR_VALID = 80;
+  localparam integer JR_SLOT = 81;
+  localparam integer JB_VALID = JR_SLOT + VB_W;
+  localparam integer JB_BLOCK = JB_VALID + 1;
+  localparam integer JB_OFFSET = JB_BLOCK + 32;
+  localparam integer JB_NEXT = JB_OFFSET + 7;
+  localparam integer META_W = JB_NEXT + 32;
+  localparam [6:0] ENTRY_LIMIT = 7'd124;
+  localparam integer PEND_W = $clog2(PEND_N);
+  localparam integer PEND_C_W = $clog2(PEND_N + 1);
+  localparam integer REMISS_C_W = $clog2(REMISS_N + 1);
+  localparam integer JOB_C_W = $clog2(JOBS + 1);
+  localparam integer JOB_P_W = (JOBS > 1) ? $clog2(JOBS) : 1;
+  localparam [1:0] SRC_FIRST = 2'd0;
+  localparam [1:0] SRC_VB = 2'd1;
+  localparam [1:0] SRC_DRAM = 2'd2;
+
+  // Record fields
+  localparam integer REC_HEAD_LSB = 0;
+  localparam integer REC_TAIL_LSB = 32;
+  localparam integer REC_OFF_LSB = 64;
+  localparam integer REC_SEQ_LSB = 96;
+  localparam integer REC_REF_LSB = 128;
+  localparam integer REC_CNT_LSB = 160;
+
+  integer                  i;
+  integer                  r;
+
+  // ===========================================================================
+  // Line state
+  // ===========================================================================
+  reg     [     LINES-1:0] tag_valid_q;
+  reg     [     IDX_W-1:0] tag_q             [ 0:LINES-1];
+  reg     [     LINES-1:0] nru_q;
+  reg     [     LINES-1:0] pend_q;
+  reg     [  PEND_C_W-1:0] queued_q          [ 0:LINES-1];
+  reg     [          31:0] last_seq_q        [ 0:LINES-1];
+  reg     [          31:0] last_ref_q        [ 0:LINES-1];
+  reg     [          31:0] count_q           [ 0:LINES-1];
+  reg     [          31:0] head_q            [ 0:LINES-1];
+  reg     [          31:0] tail_q            [ 0:LINES-1];
+  reg     [           6:0] off_q             [ 0:LINES-1];
+  reg     [           6:0] written_q         [ 0:LINES-1];
+
+  // Pending appends of lines waiting for a record
+  reg     [    LINE_W-1:0] pend_line_q       [0:PEND_N-1];
+  reg     [          31:0] pend_seq_q        [0:PEND_N-1];
+  reg     [          31:0] pend_ref_q        [0:PEND_N-1];
+  reg     [    PEND_W-1:0] pend_head_q;
+  reg     [    PEND_W-1:0] pend_tail_q;
+  reg     [  PEND_C_W-1:0] pend_count_q;
+  reg     [REMISS_C_W-1:0] remiss_count_q;
+
+  // ===========================================================================
+  // Pipeline registers
+  // ===========================================================================
+  reg                      s2_valid_q;
+  reg                      s2_flush_q;
+  reg     [    LINE_W-1:0] s2_line_q;
+  reg     [     IDX_W-1:0] s2_tile_q;
+  reg     [          31:0] s2_seq_q;
+  reg     [          31:0] s2_ref_q;
+  reg                      s2_fresh_q;
+  reg                      s2_touched_q;
+
+  // s3 to s5 carry one op each
+  reg                      s3_valid_q;
+  reg                      s3_append_q;
+  reg                      s3_install_q;
+  reg     [           1:0] s3_src_q;
+  reg                      s3_victim_q;
+  reg     [    LINE_W-1:0] s3_line_q;
+  reg     [     IDX_W-1:0] s3_tile_q;
+  reg     [          31:0] s3_seq_q;
+  reg     [          31:0] s3_ref_q;
+  reg     [          31:0] s3_prev_seq_q;
+  reg     [          31:0] s3_prev_ref_q;
+  reg     [     IDX_W-1:0] s3_victim_tile_q;
+  reg     [          63:0] s3_victim_state_q;
+  reg     [         102:0] s3_load_q;
+
+  reg                      s4_valid_q;
+  reg                      s4_append_q;
+  reg                      s4_install_q;
+  reg     [           1:0] s4_src_q;
+  reg                      s4_victim_q;
+  reg     [    LINE_W-1:0] s4_line_q;
+  reg     [     IDX_W-1:0] s4_tile_q;
+  reg     [          31:0] s4_seq_delta_q;
+  reg     [          31:0] s4_ref_delta_q;
+  reg     [     IDX_W-1:0] s4_victim_tile_q;
+  reg     [          63:0] s4_victim_state_q;
+  reg     [         102:0] s4_load_q;
+
+  reg                      s5_valid_q;
+  reg                      s5_append_q;
+  reg                      s5_install_q;
+  reg     [           1:0] s5_src_q;
+  reg                      s5_victim_q;
+  reg     [    LINE_W-1:0] s5_line_q;
+  reg     [     IDX_W-1:0] s5_tile_q;
+  reg     [          79:0] s5_entry_q;
+  reg     [           3:0] s5_len_q;
+  reg     [     IDX_W-1:0] s5_victim_tile_q;
+  reg     [          63:0] s5_victim_state_q;
+  reg     [         102:0] s5_load_q;
+
+  reg                      s6_write_q;
+  reg                      s6_cap_q;
+  reg                      s6_job_q;
+  reg     [    LINE_W-1:0] s6_line_q;
+  reg     [          79:0] s6_entry_q;
+  reg     [           3:0] s6_len_q;
+  reg     [           6:0] s6_pos_q;
+  reg     [    META_W-1:0] s6_meta_q;
+
+  reg                      s7_job_q;
+  reg     [    META_W-1:0] s7_meta_q;
+
+  // ===========================================================================
+  // s2: lookup and install
+  // ===========================================================================
+  reg     [     LINES-1:0] hit_vec;
+  reg     [    LINE_W-1:0] hit_line;
+  reg     [     LINES-1:0] lock_vec;
+  reg     [    LINE_W-1:0] free_line;
+  reg                      free_any;
+  reg     [    LINE_W-1:0] old_line;
+  reg                      old_any;
+  reg     [    LINE_W-1:0] lock_line;
+  reg                      lock_any;
+
+  always @(*) begin
+    hit_vec   = {LINES{1'b0}};
+    hit_line  = {LINE_W{1'b0}};
+    lock_vec  = {LINES{1'b0}};
+    free_line = {LINE_W{1'b0}};
+    free_any  = 1'b0;
+    old_line  = {LINE_W{1'b0}};
+    old_any   = 1'b0;
+    lock_line = {LINE_W{1'b0}};
+    lock_any  = 1'b0;
+    for (i = LINES - 1; i >= 0; i = i - 1) begin
+      lock_vec[i] = pend_q[i] || (queued_q[i] != {PEND_C_W{1'b0}});
+      hit_vec[i]  = tag_valid_q[i] && (tag_q[i] == s2_tile_q);
+      if (hit_vec[i]) hit_line = i[LINE_W-1:0];
+      if (!tag_valid_q[i]) begin
+        free_line = i[LINE_W-1:0];
+        free_any  = 1'b1;
+      end
+      if (!lock_vec[i] && !nru_q[i]) begin
+        old_line = i[LINE_W-1:0];
+        old_any  = 1'b1;
+      end
+      if (!lock_vec[i]) begin
+        lock_line = i[LINE_W-1:0];
+        lock_any  = 1'b1;
+      end
+    end
+  end
+
+  wire s2_touched = s2_fresh_q ? look_bit : s2_touched_q;
+  wire s2_hit = |hit_vec;
+  wire s2_vb_hit;
+  wire [31:0] vb_seq;
+  wire [31:0] vb_ref;
+  wire [102:0] vb_load;
+  wire s2_locked = |(hit_vec & lock_vec);
+  wire [LINE_W-1:0] victim_line = free_any ? free_line : (old_any ? old_line : lock_line);
+  wire victim_any = free_any || lock_any;
+
+  // A tile evicted in s3 to s5 has no victim buffer entry yet
+  wire              s2_inflight = (s3_valid_q && s3_victim_q && (s3_victim_tile_q == s2_tile_q)) ||
+      (s4_valid_q && s4_victim_q && (s4_victim_tile_q == s2_tile_q)) ||
+      (s5_valid_q && s5_victim_q && (s5_victim_tile_q == s2_tile_q));
+
+  wire pend_room = (pend_count_q != PEND_N[PEND_C_W-1:0]);
+  wire remiss_room = (remiss_count_q != REMISS_N[REMISS_C_W-1:0]);
+  wire go;
+
+  // Replay has priority over the op waiting in s2
+  wire [LINE_W-1:0] replay_line = pend_line_q[pend_head_q];
+  wire replay_ready = (pend_count_q != {PEND_C_W{1'b0}}) && !pend_q[replay_line] && !job_abort;
+
+  // Decode the s2 op
+  wire op_live = s2_valid_q && !job_abort && !replay_ready && go;
+  wire op_flush = op_live && s2_flush_q;
+  wire op_append = op_live && !s2_flush_q;
+  wire op_hit = op_append && s2_hit && !s2_locked;
+  wire op_queue = op_append && s2_hit && s2_locked && pend_room;
+  wire op_miss_ok = op_append && !s2_hit && !s2_inflight && victim_any;
+  wire op_first = op_miss_ok && !s2_touched;
+  wire op_vb = op_miss_ok && s2_touched && s2_vb_hit;
+  wire op_dram = op_miss_ok && s2_touched && !s2_vb_hit && pend_room && remiss_room;
+  wire op_install = op_first || op_vb || op_dram;
+  wire op_replay = replay_ready && go;
+  wire s2_done = op_flush || op_hit || op_queue || op_install || (s2_valid_q && job_abort);
+  wire pend_push = op_queue || op_dram;
+  wire pend_pop = op_replay;
+
+  wire [LINE_W-1:0] op_line = op_replay ? replay_line :
+      (op_hit ? hit_line : (op_flush ? s2_line_q : victim_line));
+  wire op_victim = (op_flush && tag_valid_q[s2_line_q]) || (op_install && tag_valid_q[victim_line]);
+
+  assign in_ready  = !s2_valid_q || s2_done;
+  assign set_en    = op_first;
+  assign set_index = s2_tile_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+      s2_fresh_q <= 1'b0;
+    end else begin
+      if (in_valid && in_ready) s2_valid_q <= 1'b1;
+      else if (s2_done) s2_valid_q <= 1'b0;
+      s2_fresh_q <= in_valid && in_ready;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_valid && in_ready) begin
+      s2_flush_q <= in_flush;
+      s2_line_q  <= in_line;
+      s2_tile_q  <= in_tile;
+      s2_seq_q   <= in_seq;
+      s2_ref_q   <= in_ref;
+    end
+    s2_touched_q <= s2_touched;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag and record state updates
+  // ---------------------------------------------------------------------------
+  wire [31:0] op_seq = op_replay ? pend_seq_q[pend_head_q] : s2_seq_q;
+  wire [31:0] op_ref = op_replay ? pend_ref_q[pend_head_q] : s2_ref_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_q <= {LINES{1'b0}};
+      nru_q       <= {LINES{1'b0}};
+      pend_q      <= {LINES{1'b0}};
+      for (r = 0; r < LINES; r = r + 1) queued_q[r] <= {PEND_C_W{1'b0}};
+    end else if (clear || job_abort) begin
+      tag_valid_q <= {LINES{1'b0}};
+      nru_q       <= {LINES{1'b0}};
+      pend_q      <= {LINES{1'b0}};
+      for (r = 0; r < LINES; r = r + 1) queued_q[r] <= {PEND_C_W{1'b0}};
+    end else begin
+      if (op_flush) tag_valid_q[op_line] <= 1'b0;
+      if (op_install) tag_valid_q[op_line] <= 1'b1;
+      if (&nru_q) nru_q <= {LINES{1'b0}};
+      if (op_hit || op_install) nru_q[op_line] <= 1'b1;
+      if (op_dram) pend_q[op_line] <= 1'b1;
+      if (rsp_valid) pend_q[rsp_line] <= 1'b0;
+      if (op_queue) queued_q[hit_line] <= queued_q[hit_line] + 1'b1;
+      if (op_dram) queued_q[op_line] <= {{(PEND_C_W - 1) {1'b0}}, 1'b1};
+      if (op_replay) queued_q[replay_line] <= queued_q[replay_line] - 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (op_install) tag_q[op_line] <= s2_tile_q;
+    if (op_hit || op_replay) begin
+      last_seq_q[op_line] <= op_seq;
+      last_ref_q[op_line] <= op_ref;
+    end else if (op_first) begin
+      last_seq_q[op_line] <= op_seq;
+      last_ref_q[op_line] <= op_ref;
+    end else if (op_vb) begin
+      last_seq_q[op_line] <= op_seq;
+      last_ref_q[op_line] <= op_ref;
+    end
+    if (rsp_valid) begin
+      last_seq_q[rsp_line] <= rsp_data[REC_SEQ_LSB+:32];
+      last_ref_q[rsp_line] <= rsp_data[REC_REF_LSB+:32];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pending queue
+  // ---------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_head_q <= {PEND_W{1'b0}};
+      pend_tail_q <= {PEND_W{1'b0}};
+      pend_count_q <= {PEND_C_W{1'b0}};
+      remiss_count_q <= {REMISS_C_W{1'b0}};
+    end else if (clear || job_abort) begin
+      pend_head_q <= {PEND_W{1'b0}};
+      pend_tail_q <= {PEND_W{1'b0}};
+      pend_count_q <= {PEND_C_W{1'b0}};
+      remiss_count_q <= {REMISS_C_W{1'b0}};
+    end else begin
+      if (pend_push) pend_tail_q <= pend_tail_q + 1'b1;
+      if (pend_pop) pend_head_q <= pend_head_q + 1'b1;
+      pend_count_q <= pend_count_q + {{(PEND_C_W - 1) {1'b0}}, pend_push} -
+          {{(PEND_C_W - 1) {1'b0}}, pend_pop};
+      remiss_count_q <= remiss_count_q + {{(REMISS_C_W - 1) {1'b0}}, op_dram} -
+          {{(REMISS_C_W - 1) {1'b0}}, rsp_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pend_push) begin
+      pend_line_q[pend_tail_q] <= op_dram ? op_line : hit_line;
+      pend_seq_q[pend_tail_q]  <= s2_seq_q;
+      pend_ref_q[pend_tail_q]  <= s2_ref_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // s2 to s3
+  // ---------------------------------------------------------------------------
+  wire s3_load = op_hit || op_replay || op_install || (op_flush && op_victim);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+    end else if (job_abort || clear) begin
+      s3_valid_q <= 1'b0;
+    end else if (go) begin
+      s3_valid_q <= s3_load;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (go) begin
+      s3_append_q <= op_hit || op_replay || op_first || op_vb;
+      s3_install_q <= op_install;
+      s3_src_q <= op_first ? SRC_FIRST : (op_vb ? SRC_VB : SRC_DRAM);
+      s3_victim_q <= op_victim;
+      s3_line_q <= op_line;
+      s3_tile_q <= s2_tile_q;
+      s3_seq_q <= op_seq;
+      s3_ref_q <= op_ref;
+      s3_prev_seq_q <= op_first ? 32'hFFFF_FFFF : (op_vb ? vb_seq : last_seq_q[op_line]);
+      s3_prev_ref_q <= op_first ? 32'd0 : (op_vb ? vb_ref : last_ref_q[op_line]);
+      s3_victim_tile_q <= tag_q[op_line];
+      s3_victim_state_q <= {last_ref_q[op_line], last_seq_q[op_line]};
+      s3_load_q <= vb_load;
+    end
+  end
+
+  // ===========================================================================
+  // s3: deltas
+  // ===========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid_q <= 1'b0;
+    end else if (job_abort || clear) begin
+      s4_valid_q <= 1'b0;
+    end else if (go) begin
+      s4_valid_q <= s3_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (go) begin
+      s4_append_q       <= s3_append_q;
+      s4_install_q      <= s3_install_q;
+      s4_src_q          <= s3_src_q;
+      s4_victim_q       <= s3_victim_q;
+      s4_line_q         <= s3_line_q;
+      s4_tile_q         <= s3_tile_q;
+      s4_seq_delta_q    <= s3_seq_q - s3_prev_seq_q;
+      s4_ref_delta_q    <= s3_ref_q - s3_prev_ref_q;
+      s4_victim_tile_q  <= s3_victim_tile_q;
+      s4_victim_state_q <= s3_victim_state_q;
+      s4_load_q         <= s3_load_q;
+    end
+  end
+
+  // ===========================================================================
+  // s4: entry encoding
+  // ===========================================================================
+  wire [79:0] s4_entry;
+  wire [ 3:0] s4_len;
+
+  qm_list_enc u_enc (
+      .seq_delta(s4_seq_delta_q),
+      .ref_delta(s4_ref_delta_q),
+      .entry    (s4_entry),
+      .entry_len(s4_len)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s5_valid_q <= 1'b0;
+    end else if (job_abort || clear) begin
+      s5_valid_q <= 1'b0;
+    end else if (go) begin
+      s5_valid_q <= s4_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (go) begin
+      s5_append_q    <= s4_append_q;
+      s5_install_q    <= s4_install_q;
+      s5_src_q    <= s4_src_q;
+      s5_victim_q    <= s4_victim_q;
+      s5_line_q   <= s4_line_q;
+      s5_tile_q   <= s4_tile_q;
+      s5_entry_q  <= s4_entry;
+      s5_len_q    <= s4_len;
+      s5_victim_tile_q  <= s4_victim_tile_q;
+      s5_victim_state_q <= s4_victim_state_q;
+      s5_load_q   <= s4_load_q;
+    end
+  end
+
+  // ===========================================================================
+  // s5: placement, allocation and write-back jobs
+  // ===========================================================================
+  wire [LINE_W-1:0] cur_line = s5_line_q;
+  wire install_first = s5_install_q && (s5_src_q == SRC_FIRST);
+  wire install_vb = s5_install_q && (s5_src_q == SRC_VB);
+  wire install_dram = s5_install_q && (s5_src_q == SRC_DRAM);
+
+  // Tail state the entry is appended to
+  wire [31:0] cur_head = install_vb ? s5_load_q[31:0] : head_q[cur_line];
+  wire [31:0] cur_tail = install_vb ? s5_load_q[63:32] : tail_q[cur_line];
+  wire [6:0] cur_off = install_first ? 7'd0 : (install_vb ? s5_load_q[70:64] : off_q[cur_line]);
+  wire [6:0] cur_written = install_vb ? s5_load_q[70:64] : written_q[cur_line];
+  wire [31:0] cur_count = install_first ? 32'd0 :
+      (install_vb ? s5_load_q[102:71] : count_q[cur_line]);
+  wire [7:0] end_off = {1'b0, cur_off} + {4'd0, s5_len_q};
+  wire fits = (end_off <= {1'b0, ENTRY_LIMIT}) && !install_first;
+  wire need_block = s5_append_q && !fits;
+  wire close_old = s5_append_q && !fits && !install_first;
+
+  // Piece A carries line data, piece B closes a block that is not cached
+  wire a_victim = s5_victim_q;
+  wire a_close = close_old && !install_vb;
+  wire b_close = close_old && install_vb;
+  wire has_job = a_victim || a_close || b_close;
+
+  reg [JOB_C_W-1:0] job_count_q;
+  wire [ JOB_C_W-1:0] job_pending = job_count_q + {{(JOB_C_W - 1) {1'b0}}, s6_job_q} +
+      {{(JOB_C_W - 1) {1'b0}}, s7_job_q};
+  wire job_room = (job_pending < JOBS[JOB_C_W-1:0]);
+
+  wire [VB_W-1:0] vb_free_idx;
+  wire vb_free_any;
+
+  wire s5_ok = (!need_block || alloc_grant) && (!has_job || job_room) && (!a_victim || vb_free_any);
+  assign go = !s5_valid_q || s5_ok;
+  assign alloc_req = s5_valid_q && need_block && (!has_job || job_room) &&
+      (!a_victim || vb_free_any) && !job_abort;
+
+  wire s5_fire = s5_valid_q && s5_ok && !job_abort && !clear;
+  wire [6:0] pos = fits ? cur_off : 7'd0;
+  wire [6:0] new_off = fits ? end_off[6:0] : {3'd0, s5_len_q};
+  wire [31:0] new_head = install_first ? alloc_block : cur_head;
+  wire [31:0] new_tail = need_block ? alloc_block : cur_tail;
+  wire [6:0] new_written = need_block ? 7'd0 : cur_written;
+
+  wire a_valid = a_victim || a_close;
+  wire [31:0] a_block = a_victim ? tail_q[cur_line] : cur_tail;
+  wire [6:0] a_start = a_victim ? written_q[cur_line] : cur_written;
+  wire [6:0] a_end = a_victim ? off_q[cur_line] : cur_off;
+  wire [META_W-1:0] s5_meta = {
+    alloc_block,
+    cur_off,
+    cur_tail,
+    b_close,
+    vb_free_idx,
+    a_victim,
+    alloc_block,
+    a_close,
+    a_end,
+    a_start,
+    a_block,
+    a_valid
+  };
+
+  always @(posedge clk) begin
+    if (s5_fire && s5_append_q) begin
+      head_q[cur_line] <= new_head;
+      tail_q[cur_line] <= new_tail;
+      off_q[cur_line] <= new_off;
+      written_q[cur_line] <= new_written;
+      count_q[cur_line] <= cur_count + 32'd1;
+    end
+    if (rsp_valid) begin
+      head_q[rsp_line] <= rsp_data[REC_HEAD_LSB+:32];
+      tail_q[rsp_line] <= rsp_data[REC_TAIL_LSB+:32];
+      off_q[rsp_line] <= rsp_data[REC_OFF_LSB+:7];
+      written_q[rsp_line] <= rsp_data[REC_OFF_LSB+:7];
+      count_q[rsp_line] <= rsp_data[REC_CNT_LSB+:32];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Re-miss read requests
+  // ---------------------------------------------------------------------------
+  wire read_push = s5_fire && install_dram;
+  wire read_room;
+  wire [$clog2(REMISS_N+1)-1:0] read_count;
+
+  qm_fifo #(
+      .WIDTH(IDX_W + LINE_W),
+      .DEPTH(REMISS_N)
+  ) u_read_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_push),
+      .in_ready (read_room),
+      .in_data  ({s5_line_q, s5_tile_q}),
+      .out_valid(rd_valid),
+      .out_ready(rd_ready),
+      .out_data ({rd_line, rd_tile}),
+      .count    (read_count)
+  );
+
+  // ===========================================================================
+  // Victim buffer
+  // ===========================================================================
+  wire vb_write = s5_fire && a_victim;
+
+  qm_list_victim #(
+      .VB_N (VB_N),
+      .IDX_W(IDX_W)
+  ) u_victim (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .look_tile  (s2_tile_q),
+      .look_hit   (s2_vb_hit),
+      .look_seq   (vb_seq),
+      .look_ref   (vb_ref),
+      .look_load  (vb_load),
+      .take       (op_vb),
+      .room       (vb_free_any),
+      .write      (vb_write),
+      .write_tile (s5_victim_tile_q),
+      .write_head (head_q[cur_line]),
+      .write_tail (tail_q[cur_line]),
+      .write_off  (off_q[cur_line]),
+      .write_seq  (s5_victim_state_q[31:0]),
+      .write_ref  (s5_victim_state_q[63:32]),
+      .write_count(count_q[cur_line]),
+      .write_slot (vb_free_idx),
+      .rd_slot    (vb_rd_slot),
+      .rd_tile    (vb_rd_tile),
+      .rd_record  (vb_rd_record),
+      .rd_blocked (vb_rd_blocked),
+      .issue      (vb_issue),
+      .free       (vb_free),
+      .free_slot  (vb_free_slot)
+  );
+
+  // ===========================================================================
+  // s6: line write and capture
+  // ===========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s6_write_q <= 1'b0;
+      s6_cap_q   <= 1'b0;
+      s6_job_q   <= 1'b0;
+      s7_job_q   <= 1'b0;
+    end else begin
+      s6_write_q <= s5_fire && s5_append_q;
+      s6_cap_q   <= s5_fire && a_valid;
+      s6_job_q   <= s5_fire && has_job;
+      s7_job_q   <= s6_job_q && !job_abort;
+    end
+  end
+
+  always @(posedge clk) begin
+    s6_line_q  <= cur_line;
+    s6_entry_q <= s5_entry_q;
+    s6_len_q   <= s5_len_q;
+    s6_pos_q   <= pos;
+    s6_meta_q  <= s5_meta;
+    s7_meta_q  <= s6_meta_q;
+  end
+
+  wire [LINE_BYTES*8-1:0] line_wdata = {{(LINE_BYTES * 8 - 80) {1'b0}}, s6_entry_q} <<
+      {s6_pos_q, 3'b000};
+  wire [  LINE_BYTES-1:0] entry_mask = ({{(LINE_BYTES - 1) {1'b0}}, 1'b1} << s6_len_q) -
+      {{(LINE_BYTES - 1) {1'b0}}, 1'b1};
+  wire [LINE_BYTES-1:0] line_wmask = entry_mask << s6_pos_q;
+  wire [LINE_BYTES*8-1:0] line_rdata;
+
+  // A capture read returns the line as it was before this cycle's write. A
+  // closing or evicted block is therefore read out in the same cycle as the
+  // first entry of its successor is written, and the line is reused at once.
+
+  qm_ram_1r1w #(
+      .DEPTH (LINES),
+      .WIDTH (LINE_BYTES * 8),
+      .MASK_W(LINE_BYTES)
+  ) u_lines (
+      .clk    (clk),
+      .wr_en  (s6_write_q),
+      .wr_addr(s6_line_q),
+      .wr_data(line_wdata),
+      .wr_mask(line_wmask),
+      .rd_en  (s6_cap_q),
+      .rd_addr(s6_line_q),
+      .rd_data(line_rdata)
+  );
+
+  // ===========================================================================
+  // s7: job queue
+  // ===========================================================================
+  reg  [      META_W-1:0] job_meta_q                                             [0:JOBS-1];
+  reg  [LINE_BYTES*8-1:0] job_data_q                                             [0:JOBS-1];
+  reg  [     JOB_P_W-1:0] job_head_q;
+  reg  [     JOB_P_W-1:0] job_tail_q;
+  wire                    job_push = s7_job_q;
+  wire                    job_take = job_pop && (job_count_q != {JOB_C_W{1'b0}});
+  localparam integer JOB_LAST = JOBS - 1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_head_q  <= {JOB_P_W{1'b0}};
+      job_tail_q  <= {JOB_P_W{1'b0}};
+      job_count_q <= {JOB_C_W{1'b0}};
+    end else if (clear) begin
+      job_head_q  <= {JOB_P_W{1'b0}};
+      job_tail_q  <= {JOB_P_W{1'b0}};
+      job_count_q <= {JOB_C_W{1'b0}};
+    end else begin
+      if (job_push)
+        job_tail_q <= (job_tail_q == JOB_LAST[JOB_P_W-1:0]) ? {JOB_P_W{1'b0}} : job_tail_q + 1'b1;
+      if (job_take)
+        job_head_q <= (job_head_q == JOB_LAST[JOB_P_W-1:0]) ? {JOB_P_W{1'b0}} : job_head_q + 1'b1;
+      job_count_q <= job_count_q + {{(JOB_C_W - 1) {1'b0}}, job_push} -
+          {{(JOB_C_W - 1) {1'b0}}, job_take};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (job_push) begin
+      job_meta_q[job_tail_q] <= s7_meta_q;
+      job_data_q[job_tail_q] <= line_rdata;
+    end
+  end
+
+  wire [META_W-1:0] head_meta = job_meta_q[job_head_q];
+
+  assign job_valid = (job_count_q != {JOB_C_W{1'b0}});
+  assign job_a_valid = head_meta[JA_VALID];
+  assign job_a_block = head_meta[JA_BLOCK+:32];
+  assign job_a_start = head_meta[JA_START+:7];
+  assign job_a_end = head_meta[JA_END+:7];
+  assign job_a_close = head_meta[JA_CLOSE];
+  assign job_a_next = head_meta[JA_NEXT+:32];
+  assign job_a_data = job_data_q[job_head_q];
+  assign job_r_valid = head_meta[JR_VALID];
+  assign job_r_slot = head_meta[JR_SLOT+:VB_W];
+  assign job_b_valid = head_meta[JB_VALID];
+  assign job_b_block = head_meta[JB_BLOCK+:32];
+  assign job_b_offset = head_meta[JB_OFFSET+:7];
+  assign job_b_next = head_meta[JB_NEXT+:32];
+
+  assign empty = !s2_valid_q && !s3_valid_q && !s4_valid_q && !s5_valid_q && !s6_job_q &&
+      !s7_job_q && (pend_count_q == {PEND_C_W{1'b0}}) &&
+      (remiss_count_q == {REMISS_C_W{1'b0}}) && !rd_valid;
+  assign jobs_empty = (job_count_q == {JOB_C_W{1'b0}});
+
+  wire unused_ok = &{1'b0, rsp_data[255:192], rsp_data[95:71], read_room, read_count};
+
+endmodule
