@@ -10,7 +10,7 @@ LINT_TOPS   ?= $(shell cat rtl/lint_tops.txt)
 UNIT_TESTS  ?= $(sort $(notdir $(patsubst %/test.conf,%,$(wildcard dv/unit/*/test.conf))))
 KNOWN_FAIL  := $(shell grep -v '^\#' dv/known_failures.txt 2>/dev/null | cut -d' ' -f1)
 
-.PHONY: all ci lint test elab model mutants clean
+.PHONY: all ci lint test elab formal model mutants clean
 
 all: lint elab test
 
@@ -53,6 +53,17 @@ test:
 	echo "known issues failing: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0
+
+# -----------------------------------------------------------------------------
+# Formal proofs (SymbiYosys), one .sby per folder of dv/formal
+# -----------------------------------------------------------------------------
+formal:
+	@set -e; for f in dv/formal/*/*.sby; do \
+	  d=build/formal/$$(basename $$(dirname $$f)); \
+	  echo "formal $$f"; \
+	  sby -f $$f --prefix $$d > $$d.log 2>&1 || { tail -20 $$d.log; exit 1; }; \
+	  ! grep -q "DONE (FAIL\|DONE (ERROR\|DONE (UNKNOWN\|DONE (TIMEOUT" $$d.log && grep -q "DONE (PASS" $$d.log || { tail -20 $$d.log; exit 1; }; \
+	done
 
 # -----------------------------------------------------------------------------
 # Sideband protocol model (outside CI)
