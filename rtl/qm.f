@@ -11,3 +11,5 @@ rtl/common/qm_ram_sp.v
 -f rtl/setup/qm_setup.f
 -f rtl/bin_walk/qm_bin_walk.f
 -f rtl/list_wr/qm_list_wr.f
+-f rtl/blend/qm_blend.f
+-f rtl/resolve/qm_resolve.f

@@ -1,0 +1,182 @@
+==========================
+qm_blend Unit Description
+==========================
+
+1 Function
+==========
+
+qm_blend holds the two color slots of the instance and blends retired quads
+into them in retire order. It takes one quad (16 samples) per clock in both
+target formats and writes the result ten cycles after the retire handshake.
+When the tile end of a context has passed the write stage, the unit reports
+the slot to qm_resolve, which reads it out and prepares it again through the
+slot access port of section 6. The numerics are those of interface section
+10.7.
+
+2 Ports
+=======
+
+The ports are listed below. Configuration signals are stable while a job
+runs.
+
+======================== ===== ====== ===================================================
+Port                     Dir   Width  Description
+======================== ===== ====== ===================================================
+``ax_abort``             in    1      drop every quad in flight
+``ax_cfg_format``        in    1      ``QM_FMT_RGBA8`` or ``QM_FMT_RGBA16F``
+``ax_cfg_clear_color``   in    64     fast clear value as a slot sample
+``ax_st_valid``          in    1      state table broadcast
+``ax_st_index``          in    8      state entry written
+``ax_st_data``           in    256    state entry (``QM_STE_*``)
+``or_rt_valid``          in    1      retired quad or ``TILE_END``
+``or_rt_data``           in    412    retire beat (``QM_RT_*``)
+``zs_rt_ready``          in    1      qm_zs ready on the retire stream
+``bl_rt_ready``          out   1      qm_blend ready on the retire stream
+``zs_bl_late_valid``     in    1      late result, ``QM_LATE_LAT`` cycles after a quad
+``zs_bl_late_pass``      in    16     late-test pass mask
+``bl_rs_done_valid``     out   1      pulse: a tile end has passed the write stage
+``bl_rs_done_ctx``       out   2      depth context of the tile
+``bl_rs_done_cslot``     out   1      color slot of the tile
+``rs_bl_*``, ``bl_rs_*`` both  --     slot access port (section 6)
+``bl_ax_discard_err``    out   1      pulse: discard by a state without the discard flag
+``bl_idle``              out   1      no quad or tile end in the pipeline
+======================== ===== ====== ===================================================
+
+A retire beat is taken when ``or_rt_valid``, ``bl_rt_ready`` and
+``zs_rt_ready`` are all high. ``bl_rt_ready`` is low only while the quad
+offered would read a position that an older quad has not yet written
+(section 5), and it is high throughout an abort.
+
+3 Color Slots
+=============
+
+Each slot holds a 32x32 tile at 4x MSAA and contains 16 banks of 256 words
+of 64 bits, one ``qm_ram_1r1w`` per bank. Bank 4 p + s holds sample s of
+pixel p of every quad, so one word address reads or writes a whole quad.
+The word layout depends on the format, as shown below.
+
+=========== ==================== ================= ================================
+Format      Word address         Bits of a word    Contents
+=========== ==================== ================= ================================
+RGBA16F     {qy, qx}             63:0              one sample, R in bits 15:0
+RGBA8       {0, qy, qx[3:1]}     32 qx[0] + 31:0   one sample of quad qx, R in bits 7:0
+=========== ==================== ================= ================================
+
+At RGBA8 the two quads of a horizontal pair share a word, and each is written
+with its half of the two-bit write mask. A resolve read of one word therefore
+returns two quads.
+
+Each slot has 256 cleared bits, one per quad. A set bit makes the quad read
+as ``ax_cfg_clear_color`` (its low 32 bits at RGBA8) in both the blend and the
+resolve path. A blend write stores all 16 samples of the quad, taking the
+destination value for samples it does not change, and clears the bit.
+
+4 Pipeline
+==========
+
+Stage n holds a quad n cycles after its retire handshake. The stages are
+listed below.
+
+===== ===============================================================================
+Stage Work
+===== ===============================================================================
+s1    state read, destination read issued, discard check, exact 1 - x of source and
+      constant, RGBA8 source and constant
+s2    destination and cleared bit, exact 1 - x of destination, leading one of the
+      source and constant 1 - x
+s3    late-test mask applied, every 1 - x normalized
+s4    every 1 - x rounded, factor selection
+s5    11x24 products, RGBA8 products
+s6    products rounded, operand order and signs from the unrounded products, RGBA8 sum
+s7    operand alignment and add, RGBA8 divide by 255 and merge
+s8    normalization and fp32 rounding
+s9    rounding to fp16, min, max, blend disable and channel write mask
+s10   slot write, cleared bit reset, tile done
+===== ===============================================================================
+
+The RGBA16F path uses 64 fp32 lanes, one per channel of each sample. The
+RGBA8 path runs beside it in 64 integer lanes and its result is held to s10,
+so both formats write in the same stage. A quad whose tile holds its slot
+and has no older quad at its position pending is therefore written 12 cycles
+after its return, counting the two retire cycles of qm_order.
+
+The write mask of a sample is its bit of the coverage mask, of the late pass
+mask and of the shader's pixel keep mask. A quad with any discarded pixel and
+a state whose ``discard`` flag is clear writes nothing and pulses
+``bl_ax_discard_err`` in s2. A quad with no sample left is not written and its
+cleared bit is kept.
+
+5 Ordering
+==========
+
+A quad reads its destination in s1 and writes it in s10, and a read in the
+cycle of the write returns the old word. A new quad is therefore held at the
+input while any quad at the same slot and position is in s1 to s9. Quads at
+other positions, and both halves of an RGBA8 word, pass without waiting.
+A tile end never waits, and since the pipeline keeps retire order, every
+write of the tile is done when the tile end reaches s10.
+
+6 Slot Access Port
+==================
+
+qm_resolve reaches a slot only while no quad of a tile bound to it is in the
+pipeline, so the port has no ready signals and wins every bank access of its
+slot. The signals are listed below.
+
+======================= ===== ====== ================================================
+Signal                  Dir   Width  Description
+======================= ===== ====== ================================================
+``rs_bl_init_valid``    in    1      pulse: set or reset every cleared bit of a slot
+``rs_bl_init_cslot``    in    1      slot
+``rs_bl_init_clear``    in    1      1 for a fast clear, 0 before a load
+``rs_bl_rd_valid``      in    1      read one word address of every bank
+``rs_bl_rd_cslot``      in    1      slot
+``rs_bl_rd_addr``       in    8      word address (section 3)
+``bl_rs_rd_data``       out   1024   bank b at bits 64 b, cleared quads substituted
+``rs_bl_wr_valid``      in    1      write one word address
+``rs_bl_wr_cslot``      in    1      slot
+``rs_bl_wr_addr``       in    8      word address
+``rs_bl_wr_bank``       in    16     banks written
+``rs_bl_wr_half``       in    2      32-bit halves written, ``2'b11`` at RGBA16F
+``rs_bl_wr_data``       in    1024   bank b at bits 64 b
+======================= ===== ====== ================================================
+
+``bl_rs_rd_data`` is valid in the cycle after ``rs_bl_rd_valid``. Writes do
+not change the cleared bits, so a load resets them with an init pulse first.
+
+7 Tile End and Abort
+====================
+
+``bl_rs_done_valid`` is driven from s10 of the tile end and carries its
+context and slot. During ``ax_abort`` every stage is emptied, retire beats are
+accepted and dropped, and ``bl_idle`` is high from the cycle after the abort
+is raised. The slots and state table keep their contents.
+
+8 Verification
+==============
+
+The unit test ``dv/unit/blend`` drives random retire streams against a C++
+model of section 10.7 that uses the host fp32 arithmetic. The results are
+listed below.
+
+================================================ ==============================================
+Check                                            Result
+================================================ ==============================================
+every factor with every operation, both formats  75 of 75 pairs blended
+slot contents after every tile                   equal to the model, bit for bit
+write masks, sample masks, late masks, discard   random per quad, discard errors counted
+back-to-back quads at one position               one hot position per tile
+retire handshake to last sample written          10 cycles
+one RGBA16F sample lane, slow corner, unbuffered worst slack -180 ps (s8, fp32 normalization)
+================================================ ==============================================
+
+The lane was synthesized with Yosys and ABC to the ASAP7 RVT cells against a
+1876 ps clock, without buffering or placement. The other failing paths are
+the factor selection in s4 (-176 ps), the fp16 rounding and merge in s9
+(-152 ps) and the operand alignment in s7 (-132 ps). The products, the
+conversions and every 1 - x stage meet the clock.
+
+The checker ``dv/sva/qm_blend_sva.sv`` holds the retire handshake, the
+alignment of the late result with s3, the separation of the slot access port
+from the blend's own accesses, and the rule that a suppressed quad is never
+written.

@@ -1,0 +1,193 @@
+============================
+qm_resolve Unit Description
+============================
+
+1 Function
+==========
+
+qm_resolve moves every tile into and out of on-chip memory. For each tile
+command it prepares the depth context (fast clear or D24S8 load), then binds
+a color slot in tile order and prepares it (fast clear or color sample load).
+After qm_blend reports the tile done, it resolves the slot with the box
+filter of interface section 10.8 and stores linear rows, and stores color
+samples and D24S8 when asked. The unit contains a preparation engine
+(``qm_resolve_prep``), a store engine (``qm_resolve_store``) and the filter
+(``qm_resolve_filter``), which share the D24S8 command port through a small
+arbiter.
+
+2 Ports
+=======
+
+The ports are listed below. Memory ports follow design section 2.3, and the
+slot access port is described in the qm_blend unit description.
+
+========================== ===== ====== ===================================================
+Port                       Dir   Width  Description
+========================== ===== ====== ===================================================
+``ax_abort``               in    1      drop work, complete issued transactions
+``ax_cfg_*``               in    --     width, height, format, flags, clear depth and
+                                        stencil, color address and pitch, sample and
+                                        D24S8 addresses
+``ts_rs_valid``            in    1      tile command valid
+``ts_rs_ready``            out   1      tile command ready
+``ts_rs_data``             in    26     tile command (``QM_TC_*``)
+``rs_ts_ctx_ready``        out   1      pulse: depth context prepared
+``rs_ts_ctx_ready_ctx``    out   2      its context
+``rs_ts_ctx_free``         out   1      pulse: depth context no longer needed
+``rs_ts_ctx_free_ctx``     out   2      its context
+``rs_ts_stores_idle``      out   1      every tile store issued has its B response
+``rs_or_bind_valid``       out   1      pulse: color slot bound
+``rs_or_bind_ctx``         out   2      context of the tile
+``rs_or_bind_cslot``       out   1      slot bound to it
+``rs_ra_hiz_valid``        out   1      pulse: set the HiZ range of every block of a context
+``rs_ra_hiz_ctx``          out   2      context
+``rs_ra_hiz_min``          out   24     range minimum
+``rs_ra_hiz_max``          out   24     range maximum
+``rs_zs_cmd_*``            out   --     D24S8 command (valid, ready, op, ctx, stamp, wdata)
+``zs_rs_rdata_*``          in    --     D24S8 read data (valid, ready, 2048-bit data)
+``bl_rs_done_*``           in    --     tile done from qm_blend
+``rs_ml_*``                both  --     tile-load read port
+``rs_ms_*``                both  --     tile-store write port
+``rs_idle``                out   1      no work and no transaction outstanding
+========================== ===== ====== ===================================================
+
+3 Preparation
+=============
+
+3.1 Depth
+---------
+
+Commands are taken in tile order. A tile is loaded when ``QM_TF_ZS_LOAD`` is
+set or descriptor flag bit 1 is set, and cleared otherwise. A clear sends one
+``QM_ZSOP_CLEAR`` command with the clear value in bits 31:0 of the write
+data and sets the HiZ range to the clear depth. A load reads the tile's
+16 KB at ``zs_addr + 16384 t``, assembles one stamp from eight beats, sends
+it with ``QM_ZSOP_WRITE``, and sets the HiZ range to [0, 2^24 - 1]. The
+unit then pulses ``rs_ts_ctx_ready`` and queues the tile for its color slot.
+Depth preparation never waits for a color slot.
+
+A stamp word holds sample 16 q + 4 p + s at bit 32 (16 q + 4 p + s), where
+the stamp index is {sy, sx}, q = 2 (qy mod 2) + (qx mod 2) is the quad in the
+stamp and p is the pixel in the quad. The load reads the four 64-byte row
+pieces of each stamp as two-beat bursts, so no buffer of a pixel row is
+needed.
+
+3.2 Color
+---------
+
+Tiles are bound to slots strictly in the order of their commands, each to
+the lower free slot. A tile is loaded when ``QM_TF_COLOR_LOAD`` or descriptor
+flag bit 0 is set. A clear sets the slot's cleared bits. A load resets them
+and writes each returning beat into the slot (one pixel at RGBA16F, two at
+RGBA8), reading 128-byte bursts from ``samp_addr`` plus 32 KB or 16 KB per
+tile index. The binding is then reported to qm_order.
+
+Depth and color loads share the tile-load port. An engine holds the port
+from its first request until its last beat has returned, because read data
+returns in request order.
+
+4 Stores
+========
+
+4.1 Order of work
+-----------------
+
+A tile done by qm_blend is stored in the steps below.
+
+1. The resolved image is stored when descriptor flag bit 2 is set and the
+   tile is not marked ``QM_TF_PARTIAL``.
+2. Color samples are stored when ``QM_TF_STORE_SAMP`` or flag bit 3 is set.
+3. The color slot is freed in the cycle after its last read.
+4. D24S8 is stored when ``QM_TF_STORE_SAMP`` or flag bit 4 is set, by 64
+   ``QM_ZSOP_READ`` commands. The context is freed when the last stamp has
+   been received, or at the start of the store when D24S8 is not stored.
+
+The next tile's first slot read follows the previous tile's last read by
+five cycles, and its bursts queue behind the previous tile's in the row
+queues.
+
+4.2 Resolve
+-----------
+
+The resolve reads one slot word per clock in raster order of quads. At RGBA8
+a word is a horizontal pair of quads and a tile takes 128 reads. At RGBA16F a
+word is one quad and a tile takes 256 reads. Each read yields 16 bytes for
+each of the two pixel rows of the quad row, and two reads form one 32-byte
+beat per row. The filter adds six clock stages after the read.
+
+Beats of the even and odd row enter two row queues of twelve entries. The
+merge takes whole bursts from them alternately, so a row burst is always
+complete before the other row's burst starts. A quad-row pair is read only
+when both queues have room for its beats, counting beats still in the
+filter.
+
+4.3 Clipping
+------------
+
+With vw = min(32, width - 32 tx) visible pixels in the row, a row keeps
+ceil(vw x bpp / 32) beats, and the last of them has its strobes cleared above
+byte vw x bpp. Bursts hold at most four beats and start at 128-byte
+boundaries. Rows at or beyond ``height`` are read but not stored, so no byte
+outside the target is written.
+
+4.4 Samples and D24S8
+---------------------
+
+Sample stores read the slot once per half pixel row. Each read yields two
+beats (two RGBA16F pixels or four RGBA8 pixels of one row), and the tile is
+written as 128-byte bursts in the order of interface section 5.6. D24S8
+stores write each stamp as four two-beat bursts, one per pixel row of the
+stamp. These stores are never clipped.
+
+4.5 Store port
+--------------
+
+An AW request enters its queue together with the first beat of its burst, and
+a W beat is offered only after its burst's AW has been accepted. The unit
+counts AW requests without a B response, and ``rs_ts_stores_idle`` is high
+when that count is zero and no store work remains.
+
+5 Throughput
+============
+
+The measured figures of the unit test are listed below, with the store port
+always ready.
+
+=================================================== ==========================
+Case                                                Cycles
+=================================================== ==========================
+two RGBA8 tiles ending together, to the last AW     283 after the first tile end
+two RGBA16F tiles ending together, to the last AW   539 after the first tile end
+=================================================== ==========================
+
+6 Abort
+=======
+
+During ``ax_abort`` every engine returns to idle and queued commands and
+tiles are dropped. Load data of issued bursts is accepted and discarded. An
+open store burst is completed with beats whose strobes are all clear, queued
+AW and W entries are issued, and B responses are counted. ``rs_idle`` is high
+when no burst of either port is outstanding.
+
+7 Verification
+==============
+
+The unit test ``dv/unit/resolve`` runs qm_resolve with qm_blend against C++
+models of memory, with random latency and backpressure on both ports, and of
+the D24S8 slots. It checks the results below.
+
+=============================================== ===========================================
+Check                                           Method
+=============================================== ===========================================
+clear and load of color and D24S8               slot, stamp and HiZ values against memory
+resolved image, both formats                    every pixel against the section 10.8 model
+edge tiles                                      random target sizes, no byte outside written
+sample and D24S8 stores                         every element, then loaded back
+order of ready, bind and free                   tile order, slot and context reuse
+abort in mid-store                              drains to idle, next job correct
+back-to-back tiles                              section 5 figures, RGBA8 below 290 cycles
+=============================================== ===========================================
+
+The checkers in ``dv/sva/qm_resolve_sva.sv`` hold every handshake of the
+unit, the room of the row, W and AW queues at each push, a single source of W
+beats per cycle, and the B response count.

@@ -1,0 +1,72 @@
+// =============================================================================
+// qm_blend_sva.sv : blend handshake, alignment and slot sharing rules
+// =============================================================================
+
+module qm_blend_sva (
+    input logic clk,
+    input logic rst_n,
+    input logic ax_abort,
+    input logic or_rt_valid,
+    input logic rt_ready,
+    input logic [411:0] or_rt_data,
+    input logic zs_bl_late_valid,
+    input logic late_due,
+    input logic bl_rd_s1,
+    input logic bl_rd_cslot,
+    input logic bl_write_s10,
+    input logic bl_wr_cslot,
+    input logic rs_bl_rd_valid,
+    input logic rs_bl_rd_cslot,
+    input logic rs_bl_wr_valid,
+    input logic rs_bl_wr_cslot,
+    input logic rs_bl_init_valid,
+    input logic rs_bl_init_cslot,
+    input logic bl_rs_done_valid,
+    input logic suppress_s10,
+    input logic bl_idle
+);
+
+  qm_hs_sva #(
+      .WIDTH(412)
+  ) u_rt_hs (
+      .clk  (clk),
+      .rst_n(rst_n && !ax_abort),
+      .valid(or_rt_valid),
+      .ready(rt_ready),
+      .data (or_rt_data)
+  );
+
+  // Late result lines up with the quad in s3
+  a_late_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n || ax_abort) zs_bl_late_valid == late_due);
+
+  // Resolve owns a slot only while the blend leaves it alone
+  a_rs_rd_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rs_bl_rd_valid && bl_rd_s1 |-> rs_bl_rd_cslot != bl_rd_cslot);
+
+  a_rs_wr_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rs_bl_wr_valid && bl_write_s10 |-> rs_bl_wr_cslot != bl_wr_cslot);
+
+  a_init_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rs_bl_init_valid && bl_write_s10 |-> rs_bl_init_cslot != bl_wr_cslot);
+
+  // A suppressed quad never reaches the slot
+  a_suppress :
+  assert property (@(posedge clk) disable iff (!rst_n) suppress_s10 |-> !bl_write_s10);
+
+  a_done_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) bl_rs_done_valid |-> !bl_idle);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      bl_idle
+  ) && !$isunknown(
+      rt_ready
+  ) && !$isunknown(
+      bl_rs_done_valid
+  ));
+
+endmodule

@@ -1,0 +1,482 @@
+// =============================================================================
+// tb_blend.cpp : qm_blend against the reference blend numerics
+// =============================================================================
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <random>
+#include <vector>
+
+#include "Vqm_blend.h"
+#include "Vqm_blend___024root.h"
+#include "blend_model.h"
+#include "verilated.h"
+
+// -----------------------------------------------------------------------------
+// Field positions (qm_defs.vh)
+// -----------------------------------------------------------------------------
+static const int RT_KIND = 0, RT_CTX = 11, RT_CSLOT = 13, RT_QPOS = 14, RT_STATE = 22;
+static const int RT_MASK = 32, RT_DISCARD = 48, RT_COLOR = 52;
+static const int KIND_TRI = 0, KIND_TILE_END = 2;
+static const int STE_DISCARD = 138, STE_BLEND_EN = 140, STE_SRCC = 141, STE_DSTC = 145;
+static const int STE_OPC = 149, STE_SRCA = 152, STE_DSTA = 156, STE_OPA = 160;
+static const int STE_WMASK = 163, STE_CONST = 176;
+static const int LATE_LAT = 3;
+static const int FMT_RGBA8 = 0, FMT_RGBA16F = 1;
+
+template <typename W>
+static void put(W& w, int lsb, int width, uint64_t v) {
+  for (int i = 0; i < width; i++) {
+    int b = lsb + i;
+    uint32_t bit = (v >> i) & 1;
+    w[b / 32] = (w[b / 32] & ~(1u << (b % 32))) | (bit << (b % 32));
+  }
+}
+
+template <typename W>
+static uint64_t get(const W& w, int lsb, int width) {
+  uint64_t v = 0;
+  for (int i = 0; i < width; i++) {
+    int b = lsb + i;
+    v |= (uint64_t)((w[b / 32] >> (b % 32)) & 1) << i;
+  }
+  return v;
+}
+
+// -----------------------------------------------------------------------------
+// Testbench state
+// -----------------------------------------------------------------------------
+struct Quad {
+  bool end = false;
+  int ctx = 0, cslot = 0, qpos = 0, state = 0;
+  uint16_t mask = 0;
+  uint8_t discard = 0;
+  uint16_t late = 0xffff;
+  uint64_t color[4] = {0, 0, 0, 0};
+};
+
+static Vqm_blend* dut;
+static std::mt19937_64 rng;
+static uint64_t cycle_count = 0;
+static long checks = 0, errors = 0;
+
+static bm::State states[256];
+static uint64_t slot[2][256][16];  // RGBA8 samples in the low 32 bits
+static bool fmt16 = true;
+static uint64_t clear_color = 0;
+
+static uint64_t rnd(uint64_t n) { return rng() % n; }
+
+static uint16_t rand_f16(bool unit_range) {
+  static const uint16_t special[] = {0x0000, 0x8000, 0x3c00, 0x3800, 0xbc00, 0x7c00, 0xfc00,
+                                     0x7e00, 0x0001, 0x8001, 0x03ff, 0x0400, 0x7bff, 0xfbff,
+                                     0x3bff, 0x3c01, 0x2e66, 0x1400};
+  int k = (int)rnd(100);
+  if (k < 12) return special[rnd(sizeof(special) / sizeof(special[0]))];
+  if (unit_range || k < 70) return (uint16_t)rnd(0x3c01);
+  return (uint16_t)rng();
+}
+
+static uint64_t rand_color(bool unit_range) {
+  uint64_t v = 0;
+  for (int ch = 0; ch < 4; ch++) v |= (uint64_t)rand_f16(unit_range) << (16 * ch);
+  return v;
+}
+
+static void error(const char* what, int a, int b, uint64_t got, uint64_t exp) {
+  errors++;
+  if (errors < 20)
+    printf("ERROR %s at %d/%d: got %016llx expected %016llx (cycle %llu)\n", what, a, b,
+           (unsigned long long)got, (unsigned long long)exp, (unsigned long long)cycle_count);
+}
+
+// -----------------------------------------------------------------------------
+// Inputs are set before the low half and outputs are sampled after it
+// -----------------------------------------------------------------------------
+static void half_low() {
+  dut->clk = 0;
+  dut->eval();
+}
+
+static void half_high() {
+  dut->clk = 1;
+  dut->eval();
+  cycle_count++;
+}
+
+static void idle_inputs() {
+  dut->or_rt_valid = 0;
+  dut->rs_bl_init_valid = 0;
+  dut->rs_bl_rd_valid = 0;
+  dut->rs_bl_wr_valid = 0;
+  dut->ax_st_valid = 0;
+  dut->ax_abort = 0;
+}
+
+static void write_states(bool unit_range) {
+  for (int i = 0; i < 256; i++) {
+    bm::State& st = states[i];
+    st.discard = rnd(4) != 0;
+    st.blend_en = rnd(8) != 0;
+    st.srcc = (i % 16 == 15) ? (int)rnd(15) : i % 16;
+    st.dstc = (int)((i / 16) % 16 == 15 ? rnd(15) : (i / 16) % 16);
+    st.srca = (int)rnd(16);
+    st.dsta = (int)rnd(16);
+    st.opc = (i % 5 == 4 && rnd(2)) ? (int)rnd(8) : (int)(i % 5);
+    st.opa = (int)rnd(8);
+    st.wmask = rnd(3) ? 15 : (int)rnd(16);
+    for (int ch = 0; ch < 4; ch++) st.cst[ch] = rand_f16(unit_range);
+    for (int w = 0; w < 8; w++) dut->ax_st_data[w] = 0;
+    put(dut->ax_st_data, STE_DISCARD, 1, st.discard);
+    put(dut->ax_st_data, STE_BLEND_EN, 1, st.blend_en);
+    put(dut->ax_st_data, STE_SRCC, 4, st.srcc);
+    put(dut->ax_st_data, STE_DSTC, 4, st.dstc);
+    put(dut->ax_st_data, STE_OPC, 3, st.opc);
+    put(dut->ax_st_data, STE_SRCA, 4, st.srca);
+    put(dut->ax_st_data, STE_DSTA, 4, st.dsta);
+    put(dut->ax_st_data, STE_OPA, 3, st.opa);
+    put(dut->ax_st_data, STE_WMASK, 4, st.wmask);
+    for (int ch = 0; ch < 4; ch++) put(dut->ax_st_data, STE_CONST + 16 * ch, 16, st.cst[ch]);
+    idle_inputs();
+    dut->ax_st_valid = 1;
+    dut->ax_st_index = i;
+    half_low();
+    half_high();
+  }
+  idle_inputs();
+}
+
+// -----------------------------------------------------------------------------
+// Reference update of one retired quad
+// -----------------------------------------------------------------------------
+static long disc_errs_expected = 0;
+static long samples_blended = 0;
+static long cover[16][8][2];
+
+static void model_quad(const Quad& q) {
+  const bm::State& st = states[q.state];
+  if (q.discard && !st.discard) {
+    disc_errs_expected++;
+    return;
+  }
+  for (int k = 0; k < 16; k++) {
+    int p = k / 4;
+    bool on = ((q.mask >> k) & 1) && ((q.late >> k) & 1) && !((q.discard >> p) & 1);
+    if (!on) continue;
+    uint64_t& d = slot[q.cslot][q.qpos][k];
+    if (fmt16) d = bm::blend_f16(st, q.color[p], d);
+    else d = bm::blend_u8(st, q.color[p], (uint32_t)d);
+    samples_blended++;
+    if (st.blend_en) {
+      cover[st.srcc][st.opc][fmt16]++;
+      cover[st.dstc][st.opc][fmt16]++;
+    }
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Slot preparation and read back through the resolve port
+// -----------------------------------------------------------------------------
+struct SlotJob {
+  int cslot;
+  int phase;  // 0 init, 1 load words, 2 ready, 3 read back
+  int index;
+  bool clear;
+};
+
+static int words() { return fmt16 ? 256 : 128; }
+
+static uint64_t model_word(int cs, int addr, int bank) {
+  if (fmt16) return slot[cs][addr][bank];
+  uint64_t lo = slot[cs][2 * addr][bank] & 0xffffffffull;
+  uint64_t hi = slot[cs][2 * addr + 1][bank] & 0xffffffffull;
+  return lo | (hi << 32);
+}
+
+// -----------------------------------------------------------------------------
+// Main
+// -----------------------------------------------------------------------------
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  int seed = 1;
+  for (int i = 1; i < argc; i++)
+    if (!strncmp(argv[i], "+seed=", 6)) seed = atoi(argv[i] + 6);
+  rng.seed(seed * 7919 + 17);
+  dut = new Vqm_blend;
+
+  idle_inputs();
+  dut->rst_n = 0;
+  dut->zs_rt_ready = 1;
+  dut->zs_bl_late_valid = 0;
+  dut->zs_bl_late_pass = 0;
+  dut->ax_cfg_format = FMT_RGBA16F;
+  dut->ax_cfg_clear_color = 0;
+  for (int i = 0; i < 4; i++) {
+    half_low();
+    half_high();
+  }
+  dut->rst_n = 1;
+
+  long latency_min = 1 << 30, latency_max = 0, disc_errs = 0;
+
+  for (int phase = 0; phase < 4; phase++) {
+    fmt16 = (phase % 2) == 0;
+    bool unit_range = !fmt16 && rnd(2);
+    dut->ax_cfg_format = fmt16 ? FMT_RGBA16F : FMT_RGBA8;
+    clear_color = fmt16 ? rand_color(false) : (rng() & 0xffffffffull);
+    dut->ax_cfg_clear_color = clear_color;
+    write_states(unit_range);
+
+    const int tiles = 40;
+    int tile_prepared = -1;  // highest tile whose slot is prepared
+    int tile_streaming = 0;
+    int tiles_checked = 0;
+    std::deque<Quad> stream;
+    std::deque<SlotJob> jobs;
+    std::deque<int> done_queue;
+    std::deque<std::pair<uint64_t, uint16_t>> late_queue;
+    int rd_pending_addr = -1, rd_pending_slot = -1;
+    uint64_t hs_cycle = 0;
+    bool probe_active = false;
+    bool quiet = false;
+    bool held = false;
+
+    jobs.push_back({0, 0, 0, rnd(2) != 0});
+    jobs.push_back({1, 0, 0, rnd(2) != 0});
+
+    long guard = 0;
+    while (tiles_checked < tiles && guard++ < 400000) {
+      idle_inputs();
+
+      // Build the next tile's stream once its slot is ready
+      if (stream.empty() && tile_streaming < tiles && tile_prepared >= tile_streaming) {
+        int cs = tile_streaming % 2;
+        int n = 30 + (int)rnd(120);
+        int hot = (int)rnd(256);
+        for (int i = 0; i < n; i++) {
+          Quad q;
+          q.cslot = cs;
+          q.ctx = tile_streaming % 4;
+          q.qpos = rnd(3) == 0 ? hot : (int)rnd(256);
+          q.state = (int)rnd(256);
+          q.mask = rnd(3) ? 0xffff : (uint16_t)(rng() | 1);
+          q.discard = states[q.state].discard ? (rnd(4) == 0 ? (uint8_t)rnd(16) : 0)
+                                              : (rnd(20) == 0 ? (uint8_t)(1 + rnd(15)) : 0);
+          q.late = rnd(4) == 0 ? (uint16_t)rng() : 0xffff;
+          for (int p = 0; p < 4; p++) q.color[p] = rand_color(unit_range);
+          stream.push_back(q);
+        }
+        Quad e;
+        e.end = true;
+        e.cslot = cs;
+        e.ctx = tile_streaming % 4;
+        stream.push_back(e);
+        tile_streaming++;
+        quiet = rnd(4) == 0;
+      }
+
+      // Retire stream, with gaps and zs backpressure
+      bool offer = !stream.empty() && (quiet ? rnd(16) == 0 : rnd(5) != 0);
+      if (probe_active) offer = false;
+      if (held) offer = true;
+      if (offer) {
+        const Quad& q = stream.front();
+        for (int w = 0; w < 13; w++) dut->or_rt_data[w] = 0;
+        put(dut->or_rt_data, RT_KIND, 3, q.end ? KIND_TILE_END : KIND_TRI);
+        put(dut->or_rt_data, RT_CTX, 2, q.ctx);
+        put(dut->or_rt_data, RT_CSLOT, 1, q.cslot);
+        put(dut->or_rt_data, RT_QPOS, 8, q.qpos);
+        put(dut->or_rt_data, RT_STATE, 8, q.state);
+        put(dut->or_rt_data, RT_MASK, 16, q.mask);
+        put(dut->or_rt_data, RT_DISCARD, 4, q.discard);
+        for (int p = 0; p < 4; p++) put(dut->or_rt_data, RT_COLOR + 64 * p, 64, q.color[p]);
+        dut->or_rt_valid = 1;
+      }
+      dut->zs_rt_ready = rnd(8) != 0;
+
+      // Late results due this cycle
+      dut->zs_bl_late_valid = 0;
+      if (!late_queue.empty() && late_queue.front().first == cycle_count) {
+        dut->zs_bl_late_valid = 1;
+        dut->zs_bl_late_pass = late_queue.front().second;
+        late_queue.pop_front();
+      }
+
+      // Slot jobs through the resolve port
+      if (!jobs.empty()) {
+        SlotJob& j = jobs.front();
+        if (j.phase == 0) {
+          dut->rs_bl_init_valid = 1;
+          dut->rs_bl_init_cslot = j.cslot;
+          dut->rs_bl_init_clear = j.clear;
+          uint64_t init = j.clear ? (fmt16 ? clear_color : clear_color & 0xffffffffull) : 0;
+          for (int a = 0; a < 256; a++)
+            for (int b = 0; b < 16; b++) slot[j.cslot][a][b] = init;
+          j.phase = j.clear ? 2 : 1;
+          j.index = 0;
+        } else if (j.phase == 1) {
+          if (rnd(4) != 0) {
+            int addr = j.index;
+            dut->rs_bl_wr_valid = 1;
+            dut->rs_bl_wr_cslot = j.cslot;
+            dut->rs_bl_wr_addr = addr;
+            dut->rs_bl_wr_bank = 0xffff;
+            dut->rs_bl_wr_half = 3;
+            for (int b = 0; b < 16; b++) {
+              uint64_t v;
+              if (fmt16) {
+                v = rand_color(unit_range);
+                slot[j.cslot][addr][b] = v;
+              } else {
+                v = rng();
+                slot[j.cslot][2 * addr][b] = v & 0xffffffffull;
+                slot[j.cslot][2 * addr + 1][b] = v >> 32;
+              }
+              put(dut->rs_bl_wr_data, 64 * b, 64, v);
+            }
+            if (++j.index == words()) j.phase = 2;
+          }
+        } else if (j.phase == 2) {
+          tile_prepared++;
+          jobs.pop_front();
+        } else if (j.phase == 3) {
+          if (j.index < words() && rnd(3) != 0) {
+            dut->rs_bl_rd_valid = 1;
+            dut->rs_bl_rd_cslot = j.cslot;
+            dut->rs_bl_rd_addr = j.index;
+            rd_pending_addr = j.index;
+            rd_pending_slot = j.cslot;
+            j.index++;
+          }
+        }
+      }
+
+      half_low();
+
+      // Sample outputs
+      bool fire = dut->or_rt_valid && dut->bl_rt_ready && dut->zs_rt_ready;
+      held = dut->or_rt_valid && !fire;
+      bool done = dut->bl_rs_done_valid;
+      int done_slot = dut->bl_rs_done_cslot;
+      bool write_now = dut->rootp->qm_blend__DOT__bl_write_s10;
+      bool idle_before = dut->bl_idle;
+      if (dut->bl_ax_discard_err) disc_errs++;
+      static int last_rd_addr = -1, last_rd_slot = -1;
+      if (last_rd_addr >= 0) {
+        for (int b = 0; b < 16; b++) {
+          uint64_t got = get(dut->bl_rs_rd_data, 64 * b, 64);
+          uint64_t exp = model_word(last_rd_slot, last_rd_addr, b);
+          checks++;
+          if (got != exp) error("slot word", last_rd_addr, b, got, exp);
+        }
+      }
+      last_rd_addr = dut->rs_bl_rd_valid ? rd_pending_addr : -1;
+      last_rd_slot = rd_pending_slot;
+
+      if (probe_active && write_now) {
+        long lat = (long)(cycle_count - hs_cycle);
+        latency_min = std::min(latency_min, lat);
+        latency_max = std::max(latency_max, lat);
+        probe_active = false;
+      }
+
+      half_high();
+
+      if (fire) {
+        Quad q = stream.front();
+        stream.pop_front();
+        if (!q.end) {
+          uint16_t pass = q.late;
+          late_queue.push_back({cycle_count + LATE_LAT - 1, pass});
+          model_quad(q);
+          bool can_write = !(q.discard && !states[q.state].discard);
+          uint16_t on = 0;
+          for (int k = 0; k < 16; k++)
+            if (((q.mask >> k) & 1) && ((q.late >> k) & 1) && !((q.discard >> (k / 4)) & 1))
+              on |= 1 << k;
+          if (can_write && on && idle_before && !probe_active && rnd(3) == 0) {
+            probe_active = true;
+            hs_cycle = cycle_count - 1;
+          }
+        }
+      }
+      if (done) done_queue.push_back(done_slot);
+
+      // Read back a finished slot, then prepare it for the tile after next
+      if (!done_queue.empty() && (jobs.empty() || jobs.front().phase != 3)) {
+        int cs = done_queue.front();
+        done_queue.pop_front();
+        jobs.push_front({cs, 3, 0, false});
+      }
+      if (!jobs.empty() && jobs.front().phase == 3 && jobs.front().index == words() &&
+          last_rd_addr < 0) {
+        int cs = jobs.front().cslot;
+        jobs.pop_front();
+        tiles_checked++;
+        jobs.push_back({cs, 0, 0, rnd(2) != 0});
+      }
+    }
+    if (tiles_checked < tiles) {
+      printf("ERROR phase %d stalled after %d tiles\n", phase, tiles_checked);
+      errors++;
+    }
+    // drain
+    for (int i = 0; i < 20; i++) {
+      idle_inputs();
+      half_low();
+      half_high();
+    }
+  }
+
+  // ---------------------------------------------------------------------------
+  // Abort with quads in flight
+  // ---------------------------------------------------------------------------
+  idle_inputs();
+  for (int i = 0; i < 2; i++) {
+    idle_inputs();
+    for (int w = 0; w < 13; w++) dut->or_rt_data[w] = 0;
+    put(dut->or_rt_data, RT_QPOS, 8, i);
+    put(dut->or_rt_data, RT_MASK, 16, 0xffff);
+    dut->or_rt_valid = 1;
+    dut->zs_rt_ready = 1;
+    half_low();
+    half_high();
+  }
+  idle_inputs();
+  dut->ax_abort = 1;
+  half_low();
+  half_high();
+  half_low();
+  checks++;
+  if (!dut->bl_idle) error("idle after abort", 0, 0, 0, 1);
+  half_high();
+  idle_inputs();
+
+  checks++;
+  if (disc_errs != disc_errs_expected) error("discard errors", 0, 0, disc_errs, disc_errs_expected);
+
+  int covered = 0;
+  for (int f = 0; f < 15; f++)
+    for (int o = 0; o < 5; o++)
+      if (cover[f][o][0] && cover[f][o][1]) covered++;
+  printf("blended samples %ld, factor x operation pairs covered in both formats %d of 75\n",
+         samples_blended, covered);
+  printf("retire-to-write latency %ld..%ld cycles (handshake to last sample written)\n",
+         latency_min, latency_max);
+  if (covered < 75) {
+    printf("ERROR coverage incomplete\n");
+    errors++;
+  }
+  if (latency_max > 10) {
+    printf("ERROR latency above 10 stages\n");
+    errors++;
+  }
+  delete dut;
+  if (errors) {
+    printf("FAIL qm_blend: %ld errors in %ld checks\n", errors, checks);
+    return 1;
+  }
+  printf("PASS qm_blend: %ld checks\n", checks);
+  return 0;
+}

@@ -1,0 +1,438 @@
+// =============================================================================
+// qm_blend.v : color slots, blend pipeline and slot access for resolve
+// =============================================================================
+
+module qm_blend (
+    clk,
+    rst_n,
+    ax_abort,
+    ax_cfg_format,
+    ax_cfg_clear_color,
+    ax_st_valid,
+    ax_st_index,
+    ax_st_data,
+    or_rt_valid,
+    or_rt_data,
+    zs_rt_ready,
+    bl_rt_ready,
+    zs_bl_late_valid,
+    zs_bl_late_pass,
+    bl_rs_done_valid,
+    bl_rs_done_ctx,
+    bl_rs_done_cslot,
+    rs_bl_init_valid,
+    rs_bl_init_cslot,
+    rs_bl_init_clear,
+    rs_bl_rd_valid,
+    rs_bl_rd_cslot,
+    rs_bl_rd_addr,
+    bl_rs_rd_data,
+    rs_bl_wr_valid,
+    rs_bl_wr_cslot,
+    rs_bl_wr_addr,
+    rs_bl_wr_bank,
+    rs_bl_wr_half,
+    rs_bl_wr_data,
+    bl_ax_discard_err,
+    bl_idle
+);
+
+  // Shared header, most of it unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  `include "../blend/qm_blend_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire ax_cfg_format;
+  input wire [QM_COLOR_W-1:0] ax_cfg_clear_color;
+  input wire ax_st_valid;
+  input wire [QM_STATE_W-1:0] ax_st_index;
+  input wire [QM_STE_W-1:0] ax_st_data;
+  input wire or_rt_valid;
+  // The retire beat also carries the depth and flags for qm_zs
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [QM_RT_W-1:0] or_rt_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire zs_rt_ready;
+  output wire bl_rt_ready;
+  input wire zs_bl_late_valid;
+  input wire [QM_QUAD_MASK_W-1:0] zs_bl_late_pass;
+  output wire bl_rs_done_valid;
+  output wire [QM_CTX_W-1:0] bl_rs_done_ctx;
+  output wire [QM_CSLOT_W-1:0] bl_rs_done_cslot;
+  input wire rs_bl_init_valid;
+  input wire [QM_CSLOT_W-1:0] rs_bl_init_cslot;
+  input wire rs_bl_init_clear;
+  input wire rs_bl_rd_valid;
+  input wire [QM_CSLOT_W-1:0] rs_bl_rd_cslot;
+  input wire [BL_WADDR_W-1:0] rs_bl_rd_addr;
+  output wire [BL_QUAD_W-1:0] bl_rs_rd_data;
+  input wire rs_bl_wr_valid;
+  input wire [QM_CSLOT_W-1:0] rs_bl_wr_cslot;
+  input wire [BL_WADDR_W-1:0] rs_bl_wr_addr;
+  input wire [BL_BANKS-1:0] rs_bl_wr_bank;
+  input wire [1:0] rs_bl_wr_half;
+  input wire [BL_QUAD_W-1:0] rs_bl_wr_data;
+  output wire bl_ax_discard_err;
+  output wire bl_idle;
+
+  // ---------------------------------------------------------------------------
+  // Local fields
+  // ---------------------------------------------------------------------------
+  localparam integer ST_DISCARD = 0;
+  localparam integer ST_BLEND_EN = 1;
+  localparam integer ST_SRCC_LSB = 2;
+  localparam integer ST_DSTC_LSB = 6;
+  localparam integer ST_OPC_LSB = 10;
+  localparam integer ST_SRCA_LSB = 13;
+  localparam integer ST_DSTA_LSB = 17;
+  localparam integer ST_OPA_LSB = 21;
+  localparam integer ST_WMASK_LSB = 24;
+  localparam integer ST_CONST_LSB = 28;
+  localparam integer ST_CTL_W = 28;  // fields carried down the pipe
+  localparam integer ST_W = 92;
+  localparam integer CONST_W = 64;
+  localparam integer PIX_MASK_W = 4;
+
+  // Control word carried by every stage
+  localparam integer CW_VALID = 0;
+  localparam integer CW_END = 1;
+  localparam integer CW_SUPPRESS = 2;
+  localparam integer CW_CTX_LSB = 3;
+  localparam integer CW_QPOS_LSB = CW_CTX_LSB + QM_CTX_W;  // {cslot, qpos} is one field
+  localparam integer CW_CSLOT_LSB = CW_QPOS_LSB + QM_QPOS_W;
+  localparam integer CW_MASK_LSB = CW_CSLOT_LSB + QM_CSLOT_W;
+  localparam integer WHERE_W = QM_CSLOT_W + QM_QPOS_W;
+  localparam integer CW_W = CW_MASK_LSB + QM_QUAD_MASK_W;
+
+  // ---------------------------------------------------------------------------
+  // State table
+  // ---------------------------------------------------------------------------
+  wire [ST_W-1:0] st_wr_data = {
+    ax_st_data[QM_STE_CONST_LSB+:CONST_W],
+    ax_st_data[QM_STE_WMASK_LSB+:4],
+    ax_st_data[QM_STE_OPA_LSB+:3],
+    ax_st_data[QM_STE_DSTA_LSB+:4],
+    ax_st_data[QM_STE_SRCA_LSB+:4],
+    ax_st_data[QM_STE_OPC_LSB+:3],
+    ax_st_data[QM_STE_DSTC_LSB+:4],
+    ax_st_data[QM_STE_SRCC_LSB+:4],
+    ax_st_data[QM_STE_BLEND_EN],
+    ax_st_data[QM_STE_DISCARD]
+  };
+  wire [ST_W-1:0] st_s1;
+
+  wire rt_fire = or_rt_valid && bl_rt_ready && zs_rt_ready;
+
+  qm_ram_1r1w #(
+      .DEPTH (QM_STATES),
+      .WIDTH (ST_W),
+      .MASK_W(1)
+  ) u_state (
+      .clk    (clk),
+      .wr_en  (ax_st_valid),
+      .wr_addr(ax_st_index),
+      .wr_data(st_wr_data),
+      .wr_mask(1'b1),
+      .rd_en  (rt_fire),
+      .rd_addr(or_rt_data[QM_RT_STATE_LSB+:QM_STATE_W]),
+      .rd_data(st_s1)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Pipeline control
+  // ---------------------------------------------------------------------------
+  reg [CW_W-1:0] cw_s1, cw_s2, cw_s3, cw_s4, cw_s5, cw_s6, cw_s7, cw_s8, cw_s9, cw_s10;
+  reg [  PIX_MASK_W-1:0] discard_s1;
+  reg [QM_COLOR_W*4-1:0] color_s1;
+  reg [ST_CTL_W-1:0] st_s2, st_s3, st_s4, st_s5, st_s6, st_s7, st_s8, st_s9;
+  reg cleared_s2;
+  reg discard_err_q;
+
+  wire rt_end = or_rt_data[QM_RT_KIND_LSB+:QM_KIND_W] == QM_KIND_TILE_END;
+
+  wire [CW_W-1:0] cw_in = {
+    or_rt_data[QM_RT_MASK_LSB+:QM_QUAD_MASK_W],
+    or_rt_data[QM_RT_CSLOT_LSB+:QM_CSLOT_W],
+    or_rt_data[QM_RT_QPOS_LSB+:QM_QPOS_W],
+    or_rt_data[QM_RT_CTX_LSB+:QM_CTX_W],
+    1'b0,
+    rt_end,
+    1'b1
+  };
+
+  // Discard without the state's permission drops the whole quad
+  wire discard_bad_s1 = cw_s1[CW_VALID] && !cw_s1[CW_END] && (discard_s1 != {PIX_MASK_W{1'b0}}) &&
+      !st_s1[ST_DISCARD];
+
+  // Samples kept by the late test and the shader
+  wire [QM_QUAD_MASK_W-1:0] discard_exp_s3;
+  wire [QM_QUAD_MASK_W-1:0] late_pass_s3 = zs_bl_late_valid ? zs_bl_late_pass :
+      {QM_QUAD_MASK_W{1'b0}};
+  wire [QM_QUAD_MASK_W-1:0] write_mask_s3 = cw_s3[CW_MASK_LSB+:QM_QUAD_MASK_W] & late_pass_s3 &
+      ~discard_exp_s3;
+  reg [PIX_MASK_W-1:0] discard_s2, discard_s3;
+
+  genvar g;
+  generate
+    for (g = 0; g < QM_QUAD_MASK_W; g = g + 1) begin : gen_disc
+      assign discard_exp_s3[g] = discard_s3[g/QM_SAMPLES];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cw_s1         <= {CW_W{1'b0}};
+      cw_s2         <= {CW_W{1'b0}};
+      cw_s3         <= {CW_W{1'b0}};
+      cw_s4         <= {CW_W{1'b0}};
+      cw_s5         <= {CW_W{1'b0}};
+      cw_s6         <= {CW_W{1'b0}};
+      cw_s7         <= {CW_W{1'b0}};
+      cw_s8         <= {CW_W{1'b0}};
+      cw_s9         <= {CW_W{1'b0}};
+      cw_s10        <= {CW_W{1'b0}};
+      discard_err_q <= 1'b0;
+    end else if (ax_abort) begin
+      cw_s1         <= {CW_W{1'b0}};
+      cw_s2         <= {CW_W{1'b0}};
+      cw_s3         <= {CW_W{1'b0}};
+      cw_s4         <= {CW_W{1'b0}};
+      cw_s5         <= {CW_W{1'b0}};
+      cw_s6         <= {CW_W{1'b0}};
+      cw_s7         <= {CW_W{1'b0}};
+      cw_s8         <= {CW_W{1'b0}};
+      cw_s9         <= {CW_W{1'b0}};
+      cw_s10        <= {CW_W{1'b0}};
+      discard_err_q <= 1'b0;
+    end else begin
+      cw_s1 <= rt_fire ? cw_in : {CW_W{1'b0}};
+      cw_s2 <= cw_s1 | {{(CW_W - CW_SUPPRESS - 1) {1'b0}}, discard_bad_s1, 2'b00};
+      cw_s3 <= cw_s2;
+      cw_s4 <= {write_mask_s3, cw_s3[CW_MASK_LSB-1:0]};
+      cw_s5 <= cw_s4;
+      cw_s6 <= cw_s5;
+      cw_s7 <= cw_s6;
+      cw_s8 <= cw_s7;
+      cw_s9 <= cw_s8;
+      cw_s10 <= cw_s9;
+      discard_err_q <= discard_bad_s1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Datapath registers
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rt_fire) begin
+      color_s1   <= or_rt_data[QM_RT_COLOR_LSB+:QM_COLOR_W*4];
+      discard_s1 <= or_rt_data[QM_RT_DISCARD_LSB+:PIX_MASK_W];
+    end
+    discard_s2 <= discard_s1;
+    discard_s3 <= discard_s2;
+    st_s2 <= st_s1[ST_CTL_W-1:0];
+    st_s3 <= st_s2;
+    st_s4 <= st_s3;
+    st_s5 <= st_s4;
+    st_s6 <= st_s5;
+    st_s7 <= st_s6;
+    st_s8 <= st_s7;
+    st_s9 <= st_s8;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read-modify-write interlock
+  // ---------------------------------------------------------------------------
+  // A quad reads its destination in s1 and writes it in s10, so a new quad at
+  // the same position waits while an older one sits in s1 to s9.
+  wire [WHERE_W-1:0] rt_where = {
+    or_rt_data[QM_RT_CSLOT_LSB+:QM_CSLOT_W], or_rt_data[QM_RT_QPOS_LSB+:QM_QPOS_W]
+  };
+
+  function automatic busy;
+    input valid;
+    input tile_end;
+    input [WHERE_W-1:0] where;
+    input [WHERE_W-1:0] other;
+    busy = valid && !tile_end && (where == other);
+  endfunction
+
+  wire hazard = !rt_end && (busy(
+      cw_s1[CW_VALID], cw_s1[CW_END], cw_s1[CW_QPOS_LSB+:WHERE_W], rt_where
+  ) || busy(
+      cw_s2[CW_VALID], cw_s2[CW_END], cw_s2[CW_QPOS_LSB+:WHERE_W], rt_where
+  ) || busy(
+      cw_s3[CW_VALID], cw_s3[CW_END], cw_s3[CW_QPOS_LSB+:WHERE_W], rt_where
+  ) || busy(
+      cw_s4[CW_VALID], cw_s4[CW_END], cw_s4[CW_QPOS_LSB+:WHERE_W], rt_where
+  ) || busy(
+      cw_s5[CW_VALID], cw_s5[CW_END], cw_s5[CW_QPOS_LSB+:WHERE_W], rt_where
+  ) || busy(
+      cw_s6[CW_VALID], cw_s6[CW_END], cw_s6[CW_QPOS_LSB+:WHERE_W], rt_where
+  ) || busy(
+      cw_s7[CW_VALID], cw_s7[CW_END], cw_s7[CW_QPOS_LSB+:WHERE_W], rt_where
+  ) || busy(
+      cw_s8[CW_VALID], cw_s8[CW_END], cw_s8[CW_QPOS_LSB+:WHERE_W], rt_where
+  ) || busy(
+      cw_s9[CW_VALID], cw_s9[CW_END], cw_s9[CW_QPOS_LSB+:WHERE_W], rt_where
+  ));
+
+  assign bl_rt_ready = ax_abort || !hazard;
+
+  // ---------------------------------------------------------------------------
+  // Cleared bits
+  // ---------------------------------------------------------------------------
+  reg [QM_CSLOTS*BL_WORDS-1:0] cleared_q;
+  reg [1:0] rs_cleared_q;
+  reg [QM_CSLOT_W-1:0] rs_rd_cslot_q;
+
+  wire fmt16 = ax_cfg_format == QM_FMT_RGBA16F[0];
+  wire bl_write_s10 = cw_s10[CW_VALID] && !cw_s10[CW_END] && !cw_s10[CW_SUPPRESS] &&
+      (cw_s10[CW_MASK_LSB+:QM_QUAD_MASK_W] != {QM_QUAD_MASK_W{1'b0}});
+  wire [WHERE_W-1:0] where_s1 = cw_s1[CW_QPOS_LSB+:WHERE_W];
+  wire [WHERE_W-1:0] where_s10 = cw_s10[CW_QPOS_LSB+:WHERE_W];
+
+  // Resolve reads two RGBA8 quads per word, qx[0] selecting the half
+  wire [WHERE_W-1:0] rs_where = fmt16 ? {rs_bl_rd_cslot, rs_bl_rd_addr} :
+      {rs_bl_rd_cslot, rs_bl_rd_addr[BL_WADDR_W-2:0], 1'b0};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cleared_q <= {QM_CSLOTS * BL_WORDS{1'b0}};
+    end else begin
+      if (rs_bl_init_valid)
+        cleared_q[BL_WORDS*rs_bl_init_cslot+:BL_WORDS] <= {BL_WORDS{rs_bl_init_clear}};
+      if (bl_write_s10) cleared_q[where_s10] <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    cleared_s2    <= cleared_q[where_s1];
+    rs_cleared_q  <= {cleared_q[rs_where+1'b1], cleared_q[rs_where]};
+    rs_rd_cslot_q <= rs_bl_rd_cslot;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slots
+  // ---------------------------------------------------------------------------
+  wire [BL_QUAD_W-1:0] slot_rd_data[0:QM_CSLOTS-1];
+  wire [BL_QUAD_W-1:0] bl_wr_data;
+  wire [BL_WADDR_W-1:0] bl_rd_addr_s1 = fmt16 ? cw_s1[CW_QPOS_LSB+:QM_QPOS_W] :
+      {1'b0, cw_s1[CW_QPOS_LSB+1+:QM_QPOS_W-1]};
+  wire [BL_WADDR_W-1:0] bl_wr_addr_s10 = fmt16 ? cw_s10[CW_QPOS_LSB+:QM_QPOS_W] :
+      {1'b0, cw_s10[CW_QPOS_LSB+1+:QM_QPOS_W-1]};
+  wire [1:0] bl_wr_half_s10 = fmt16 ? 2'b11 : (cw_s10[CW_QPOS_LSB] ? 2'b10 : 2'b01);
+  wire bl_rd_s1 = cw_s1[CW_VALID] && !cw_s1[CW_END];
+
+  genvar s;
+  generate
+    for (s = 0; s < QM_CSLOTS; s = s + 1) begin : gen_slot
+      localparam [QM_CSLOT_W-1:0] SLOT = s;
+      wire rs_rd = rs_bl_rd_valid && rs_bl_rd_cslot == SLOT;
+      wire rs_wr = rs_bl_wr_valid && rs_bl_wr_cslot == SLOT;
+      wire bl_rd = bl_rd_s1 && cw_s1[CW_CSLOT_LSB+:QM_CSLOT_W] == SLOT;
+      wire bl_wr = bl_write_s10 && cw_s10[CW_CSLOT_LSB+:QM_CSLOT_W] == SLOT;
+
+      qm_blend_slot u_slot (
+          .clk    (clk),
+          .wr_en  (rs_wr || bl_wr),
+          .wr_addr(rs_wr ? rs_bl_wr_addr : bl_wr_addr_s10),
+          .wr_bank(rs_wr ? rs_bl_wr_bank : {BL_BANKS{1'b1}}),
+          .wr_half(rs_wr ? rs_bl_wr_half : bl_wr_half_s10),
+          .wr_data(rs_wr ? rs_bl_wr_data : bl_wr_data),
+          .rd_en  (rs_rd || bl_rd),
+          .rd_addr(rs_rd ? rs_bl_rd_addr : bl_rd_addr_s1),
+          .rd_data(slot_rd_data[s])
+      );
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Destination and resolve read data
+  // ---------------------------------------------------------------------------
+  wire [BL_QUAD_W-1:0] dst_word_s2 = slot_rd_data[cw_s2[CW_CSLOT_LSB+:QM_CSLOT_W]];
+  wire [BL_QUAD_W-1:0] rs_word = slot_rd_data[rs_rd_cslot_q];
+  wire dst_half_s2 = cw_s2[CW_QPOS_LSB];
+  wire [QM_COLOR_W-1:0] clear16 = ax_cfg_clear_color;
+  wire [QM_COLOR_W/2-1:0] clear8 = ax_cfg_clear_color[QM_COLOR_W/2-1:0];
+
+  generate
+    for (g = 0; g < BL_BANKS; g = g + 1) begin : gen_rs_word
+      wire [QM_COLOR_W-1:0] word = rs_word[QM_COLOR_W*g+:QM_COLOR_W];
+      assign bl_rs_rd_data[QM_COLOR_W*g+:QM_COLOR_W] = fmt16 ?
+          (rs_cleared_q[0] ? clear16 : word) :
+          {rs_cleared_q[1] ? clear8 : word[QM_COLOR_W-1:QM_COLOR_W/2],
+           rs_cleared_q[0] ? clear8 : word[QM_COLOR_W/2-1:0]};
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Sample lanes
+  // ---------------------------------------------------------------------------
+  wire [CONST_W-1:0] const_s1 = st_s1[ST_CONST_LSB+:CONST_W];
+
+  generate
+    for (g = 0; g < BL_BANKS; g = g + 1) begin : gen_lane
+      wire [QM_COLOR_W-1:0] src_s1 = color_s1[QM_COLOR_W*(g/QM_SAMPLES)+:QM_COLOR_W];
+      wire [QM_COLOR_W-1:0] word_s2 = dst_word_s2[QM_COLOR_W*g+:QM_COLOR_W];
+      wire [QM_COLOR_W-1:0] dst16_s2 = cleared_s2 ? clear16 : word_s2;
+      wire [QM_COLOR_W/2-1:0] dst8_s2 = cleared_s2 ? clear8 :
+          (dst_half_s2 ? word_s2[QM_COLOR_W-1:QM_COLOR_W/2] : word_s2[QM_COLOR_W/2-1:0]);
+      wire [3:0] wmask16_s9 = st_s9[ST_WMASK_LSB+:4] & {4{cw_s9[CW_MASK_LSB+g]}};
+      wire [3:0] wmask8_s4 = st_s4[ST_WMASK_LSB+:4] & {4{cw_s4[CW_MASK_LSB+g]}};
+      wire [QM_COLOR_W-1:0] res16_s10;
+      wire [QM_COLOR_W/2-1:0] res8_s10;
+
+      qm_blend_f16 u_f16 (
+          .clk        (clk),
+          .src_s1     (src_s1),
+          .const_s1   (const_s1),
+          .dst_s2     (dst16_s2),
+          .srcc_s4    (st_s4[ST_SRCC_LSB+:4]),
+          .dstc_s4    (st_s4[ST_DSTC_LSB+:4]),
+          .srca_s4    (st_s4[ST_SRCA_LSB+:4]),
+          .dsta_s4    (st_s4[ST_DSTA_LSB+:4]),
+          .opc_s6     (st_s6[ST_OPC_LSB+:3]),
+          .opa_s6     (st_s6[ST_OPA_LSB+:3]),
+          .opc_s9     (st_s9[ST_OPC_LSB+:3]),
+          .opa_s9     (st_s9[ST_OPA_LSB+:3]),
+          .blend_en_s9(st_s9[ST_BLEND_EN]),
+          .wmask_s9   (wmask16_s9),
+          .result_s10 (res16_s10)
+      );
+
+      qm_blend_u8 u_u8 (
+          .clk        (clk),
+          .src_s1     (src_s1),
+          .const_s1   (const_s1),
+          .dst_s2     (dst8_s2),
+          .srcc_s4    (st_s4[ST_SRCC_LSB+:4]),
+          .dstc_s4    (st_s4[ST_DSTC_LSB+:4]),
+          .srca_s4    (st_s4[ST_SRCA_LSB+:4]),
+          .dsta_s4    (st_s4[ST_DSTA_LSB+:4]),
+          .opc_s4     (st_s4[ST_OPC_LSB+:3]),
+          .opa_s4     (st_s4[ST_OPA_LSB+:3]),
+          .blend_en_s4(st_s4[ST_BLEND_EN]),
+          .wmask_s4   (wmask8_s4),
+          .result_s10 (res8_s10)
+      );
+
+      assign bl_wr_data[QM_COLOR_W*g+:QM_COLOR_W] = fmt16 ? res16_s10 : {res8_s10, res8_s10};
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+  assign bl_rs_done_valid = cw_s10[CW_VALID] && cw_s10[CW_END];
+  assign bl_rs_done_ctx = cw_s10[CW_CTX_LSB+:QM_CTX_W];
+  assign bl_rs_done_cslot = cw_s10[CW_CSLOT_LSB+:QM_CSLOT_W];
+  assign bl_ax_discard_err = discard_err_q;
+  assign bl_idle = !(cw_s1[CW_VALID] || cw_s2[CW_VALID] || cw_s3[CW_VALID] || cw_s4[CW_VALID] ||
+      cw_s5[CW_VALID] || cw_s6[CW_VALID] || cw_s7[CW_VALID] || cw_s8[CW_VALID] ||
+      cw_s9[CW_VALID] || cw_s10[CW_VALID]);
+
+endmodule

@@ -1,0 +1,617 @@
+// =============================================================================
+// qm_blend_f16.v : RGBA16F blend of one sample in fp32
+// =============================================================================
+
+module qm_blend_f16 (
+    input  wire        clk,
+    input  wire [63:0] src_s1,
+    input  wire [63:0] const_s1,
+    input  wire [63:0] dst_s2,
+    input  wire [ 3:0] srcc_s4,
+    input  wire [ 3:0] dstc_s4,
+    input  wire [ 3:0] srca_s4,
+    input  wire [ 3:0] dsta_s4,
+    input  wire [ 2:0] opc_s6,
+    input  wire [ 2:0] opa_s6,
+    input  wire [ 2:0] opc_s9,
+    input  wire [ 2:0] opa_s9,
+    input  wire        blend_en_s9,
+    input  wire [ 3:0] wmask_s9,
+    output wire [63:0] result_s10
+);
+
+  // Shared header, most of it unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  `include "../blend/qm_blend_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Function temporaries are wider than the bits they return
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Conversions
+  // ---------------------------------------------------------------------------
+  function automatic [31:0] f16_to_f32;
+    input [15:0] h;
+    reg [4:0] msb;
+    reg [22:0] frac;
+    integer i;
+    begin
+      msb  = 5'd0;
+      frac = 23'd0;
+      for (i = 0; i < 10; i = i + 1) if (h[i]) msb = i[4:0];
+      if (h[14:10] == 5'd31) f16_to_f32 = {h[15], 8'hff, h[9:0], 13'd0};
+      else if (h[14:10] != 5'd0)
+        f16_to_f32 = {h[15], {3'd0, h[14:10]} + BL_F16_REBIAS, h[9:0], 13'd0};
+      else if (h[9:0] == 10'd0) f16_to_f32 = {h[15], 31'd0};
+      else begin
+        frac = {h[9:0], 13'd0} << (5'd10 - msb);
+        f16_to_f32 = {h[15], {3'd0, msb} + BL_F16_SUB_EXP, frac};
+      end
+    end
+  endfunction
+
+  // 1 - h as {class, sign, magnitude} in units of 2^-24, exact
+  function automatic [BL_FIX_REC_W-1:0] inv_fix;
+    input [15:0] h;
+    reg [BL_FIX_W-1:0] mag;
+    reg [BL_FIX_W-1:0] res;
+    reg                neg;
+    begin
+      if (h[14:10] == 5'd0) mag = {{(BL_FIX_W - 10) {1'b0}}, h[9:0]};
+      else mag = {{(BL_FIX_W - 11) {1'b0}}, 1'b1, h[9:0]} << (h[14:10] - 5'd1);
+      neg = 1'b0;
+      if (h[15]) res = BL_FIX_ONE + mag;
+      else if (mag <= BL_FIX_ONE) res = BL_FIX_ONE - mag;
+      else begin
+        res = mag - BL_FIX_ONE;
+        neg = 1'b1;
+      end
+      if (h[14:10] == 5'd31 && h[9:0] != 10'd0) inv_fix = {BL_CLS_NAN, 1'b0, {BL_FIX_W{1'b0}}};
+      else if (h[14:10] == 5'd31) inv_fix = {BL_CLS_INF, ~h[15], {BL_FIX_W{1'b0}}};
+      else inv_fix = {BL_CLS_FIN, neg, res};
+    end
+  endfunction
+
+  // Normalize only, leaving the increment for the next stage
+  function automatic [5:0] msb10;
+    input [9:0] v;
+    integer i;
+    begin
+      msb10 = 6'd0;
+      for (i = 0; i < 10; i = i + 1) if (v[i]) msb10 = i[5:0];
+    end
+  endfunction
+
+  // Leading one of 1 - h, found from the fp16 fields beside the subtraction so
+  // that the destination needs no search after it.
+  function automatic [5:0] inv_msb;
+    input [15:0] h;
+    reg [ 4:0] exp;
+    reg [ 9:0] frac;
+    reg [ 5:0] top;
+    reg [ 4:0] place;
+    reg [10:0] step;
+    begin
+      exp   = h[14:10];
+      frac  = h[9:0];
+      top   = {1'b0, exp} + 6'd9;
+      place = 5'd25 - exp;
+      step  = 11'd1 << place[3:0];
+      if (h[15] || h[14:0] == 15'd0) begin
+        if (exp < 5'd15) inv_msb = 6'd24;
+        else if (exp == 5'd15) inv_msb = 6'd25;
+        else if (exp <= 5'd25 && {1'b0, frac} >= 11'd1024 - step) inv_msb = top + 6'd1;
+        else inv_msb = top;
+      end else if (exp <= 5'd13 || (exp == 5'd14 && frac == 10'd0)) inv_msb = 6'd23;
+      else if (exp == 5'd14) inv_msb = msb10(10'd0 - frac) + 6'd13;
+      else if (exp == 5'd15) inv_msb = msb10(frac) + 6'd14;
+      else if (exp <= 5'd25) inv_msb = ({1'b0, frac} < step) ? top - 6'd1 : top;
+      else inv_msb = (frac == 10'd0) ? top - 6'd1 : top;
+    end
+  endfunction
+
+  function automatic [5:0] fix_msb;
+    input [BL_FIX_REC_W-1:0] rec;
+    integer i;
+    begin
+      fix_msb = 6'd0;
+      for (i = 0; i < BL_FIX_W; i = i + 1) if (rec[i]) fix_msb = i[5:0];
+    end
+  endfunction
+
+  function automatic [BL_NORM_W-1:0] fix_norm;
+    input [BL_FIX_REC_W-1:0] rec;
+    input [5:0] msb;
+    reg [BL_FIX_W-1:0] mag;
+    reg [BL_FIX_W-1:0] norm;
+    reg [5:0] shift;
+    reg [23:0] mant;
+    reg guard;
+    reg sticky;
+    begin
+      mag = rec[BL_FIX_W-1:0];
+      guard = 1'b0;
+      sticky = 1'b0;
+      if (msb <= 6'd23) begin
+        norm = mag << (6'd23 - msb);
+        mant = norm[23:0];
+      end else begin
+        shift  = msb - 6'd23;
+        norm   = mag >> shift;
+        mant   = norm[23:0];
+        guard  = mag[shift-1];
+        sticky = |(mag & ~({BL_FIX_W{1'b1}} << (shift - 6'd1)));
+      end
+      case (rec[BL_FIX_REC_W-1-:2])
+        BL_CLS_NAN: fix_norm = {1'b0, BL_F32_NAN};
+        BL_CLS_INF: fix_norm = {1'b0, rec[BL_FIX_W], 8'hff, 23'd0};
+        default:
+        if (mag == {BL_FIX_W{1'b0}}) fix_norm = {1'b0, 32'd0};
+        else
+          fix_norm = {
+            guard & (sticky | mant[0]), rec[BL_FIX_W], {2'd0, msb} + BL_FIX_EXP, mant[22:0]
+          };
+      endcase
+    end
+  endfunction
+
+  function automatic [31:0] norm_round;
+    input [BL_NORM_W-1:0] rec;
+    norm_round = {rec[31], rec[30:0] + {30'd0, rec[32]}};
+  endfunction
+
+  function automatic [15:0] f32_to_f16;
+    input [31:0] x;
+    reg signed [9:0] exp;
+    reg signed [9:0] neg_exp;
+    reg [14:0] body;
+    reg [47:0] ext;
+    reg [5:0] shift;
+    reg inc;
+    begin
+      exp = {2'd0, x[30:23]} - 10'sd127;
+      body = 15'd0;
+      inc = 1'b0;
+      ext = 48'd0;
+      shift = 6'd0;
+      neg_exp = -10'sd1 - exp;
+      if (exp >= -10'sd14) begin
+        body = {exp[4:0] + 5'd15, x[22:13]};
+        inc  = x[12] & ((|x[11:0]) | x[13]);
+      end else begin
+        shift = (exp < -10'sd48) ? 6'd47 : neg_exp[5:0];
+        ext   = {1'b1, x[22:0], 24'd0} >> shift;
+        body  = {5'd0, ext[33:24]};
+        inc   = ext[23] & ((|ext[22:0]) | ext[24]);
+      end
+      if (x[30:23] == 8'hff && x[22:0] != 23'd0) f32_to_f16 = BL_F16_NAN;
+      else if (x[30:23] == 8'hff || exp > 10'sd15) f32_to_f16 = {x[31], 15'h7c00};
+      else if (x[30:23] == 8'd0) f32_to_f16 = {x[31], 15'd0};
+      else f32_to_f16 = {x[31], body + {14'd0, inc}};
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Compare and factor select
+  // ---------------------------------------------------------------------------
+  function automatic f32_is_nan;
+    input [31:0] x;
+    f32_is_nan = (x[30:23] == 8'hff) && (x[22:0] != 23'd0);
+  endfunction
+
+  function automatic f32_lt;
+    input [31:0] a;
+    input [31:0] b;
+    begin
+      if (f32_is_nan(a) || f32_is_nan(b)) f32_lt = 1'b0;
+      else if (a[30:0] == 31'd0 && b[30:0] == 31'd0) f32_lt = 1'b0;
+      else if (a[31] != b[31]) f32_lt = a[31];
+      else if (a[31]) f32_lt = a[30:0] > b[30:0];
+      else f32_lt = a[30:0] < b[30:0];
+    end
+  endfunction
+
+  function automatic [31:0] factor;
+    input [3:0] code;
+    input [31:0] s;
+    input [31:0] s_inv;
+    input [31:0] sa;
+    input [31:0] sa_inv;
+    input [31:0] d;
+    input [31:0] d_inv;
+    input [31:0] da;
+    input [31:0] da_inv;
+    input [31:0] c;
+    input [31:0] c_inv;
+    input [31:0] ca;
+    input [31:0] ca_inv;
+    input is_alpha;
+    begin
+      case (code)
+        QM_BF_ONE:             factor = BL_F32_ONE;
+        QM_BF_SRC_COLOR:       factor = s;
+        QM_BF_INV_SRC_COLOR:   factor = s_inv;
+        QM_BF_DST_COLOR:       factor = d;
+        QM_BF_INV_DST_COLOR:   factor = d_inv;
+        QM_BF_SRC_ALPHA:       factor = sa;
+        QM_BF_INV_SRC_ALPHA:   factor = sa_inv;
+        QM_BF_DST_ALPHA:       factor = da;
+        QM_BF_INV_DST_ALPHA:   factor = da_inv;
+        QM_BF_CONST_COLOR:     factor = c;
+        QM_BF_INV_CONST_COLOR: factor = c_inv;
+        QM_BF_CONST_ALPHA:     factor = ca;
+        QM_BF_INV_CONST_ALPHA: factor = ca_inv;
+        QM_BF_SRC_ALPHA_SAT:   factor = is_alpha ? BL_F32_ONE : (f32_lt(sa, da_inv) ? sa : da_inv);
+        default:               factor = 32'd0;
+      endcase
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Multiply and add
+  // ---------------------------------------------------------------------------
+  // The fp16 operand has 11 significant bits, so its fp32 fraction ends in 13 zeros.
+  function automatic [BL_PROD_W-1:0] mul_raw;
+    input [31:0] a;
+    input [31:0] f;
+    reg [ 1:0] cls;
+    reg [34:0] prod;
+    begin
+      prod = {24'd0, 1'b1, a[22:13]} * {11'd0, 1'b1, f[22:0]};
+      if (f32_is_nan(a) || f32_is_nan(f)) cls = BL_CLS_NAN;
+      else if ((a[30:23] == 8'hff && f[30:0] == 31'd0) || (f[30:23] == 8'hff && a[30:0] == 31'd0))
+        cls = BL_CLS_NAN;
+      else if (a[30:23] == 8'hff || f[30:23] == 8'hff) cls = BL_CLS_INF;
+      else if (a[30:0] == 31'd0 || f[30:0] == 31'd0) cls = BL_CLS_ZERO;
+      else cls = BL_CLS_FIN;
+      mul_raw = {cls, a[31] ^ f[31], {1'b0, a[30:23]} + {1'b0, f[30:23]}, prod};
+    end
+  endfunction
+
+  // Magnitude of an unrounded product, for ordering only
+  function automatic [BL_KEY_W-1:0] mul_key;
+    input [BL_PROD_W-1:0] raw;
+    begin
+      if (raw[34]) mul_key = {1'b0, raw[43:35] + 9'd1, raw[33:0]};
+      else mul_key = {1'b0, raw[43:35], raw[32:0], 1'b0};
+    end
+  endfunction
+
+  function automatic [31:0] mul_round;
+    input [BL_PROD_W-1:0] raw;
+    reg [34:0] prod;
+    reg [8:0] exp;
+    reg [23:0] mant;
+    reg guard;
+    reg sticky;
+    reg [30:0] body;
+    begin
+      prod = raw[34:0];
+      if (prod[34]) begin
+        mant   = prod[34:11];
+        guard  = prod[10];
+        sticky = |prod[9:0];
+        exp    = raw[43:35] - 9'd126;
+      end else begin
+        mant   = prod[33:10];
+        guard  = prod[9];
+        sticky = |prod[8:0];
+        exp    = raw[43:35] - 9'd127;
+      end
+      body = {exp[7:0], mant[22:0]} + {30'd0, guard & (sticky | mant[0])};
+      case (raw[BL_PROD_W-1-:2])
+        BL_CLS_NAN:  mul_round = BL_F32_NAN;
+        BL_CLS_INF:  mul_round = {raw[44], 8'hff, 23'd0};
+        BL_CLS_ZERO: mul_round = {raw[44], 31'd0};
+        default:     mul_round = {raw[44], body};
+      endcase
+    end
+  endfunction
+
+  // Operand signs are already set for the operation. The swap comes from the
+  // unrounded products, because rounding never reverses their order.
+  function automatic [BL_SUM_W-1:0] add_align;
+    input [31:0] a;
+    input [31:0] b;
+    input swap;
+    reg [31:0] greater;
+    reg [31:0] lesser;
+    reg [ 7:0] diff;
+    reg [26:0] greater_m;
+    reg [26:0] lesser_full;
+    reg [26:0] lesser_m;
+    reg [27:0] sum;
+    reg [ 1:0] cls;
+    reg [31:0] pass;
+    begin
+      if (swap) begin
+        greater = b;
+        lesser  = a;
+      end else begin
+        greater = a;
+        lesser  = b;
+      end
+      diff = greater[30:23] - lesser[30:23];
+      greater_m = {1'b1, greater[22:0], 3'd0};
+      lesser_full = {1'b1, lesser[22:0], 3'd0};
+      if (diff >= 8'd27) lesser_m = 27'd1;
+      else lesser_m = (lesser_full >> diff) | {26'd0, |(lesser_full & ~({27{1'b1}} << diff))};
+      if (greater[31] ^ lesser[31]) sum = {1'b0, greater_m} - {1'b0, lesser_m};
+      else sum = {1'b0, greater_m} + {1'b0, lesser_m};
+      pass = 32'd0;
+      if (f32_is_nan(a) || f32_is_nan(b)) cls = BL_CLS_NAN;
+      else if (a[30:23] == 8'hff && b[30:23] == 8'hff && a[31] != b[31]) cls = BL_CLS_NAN;
+      else if (a[30:23] == 8'hff || b[30:23] == 8'hff) cls = BL_CLS_PASS;
+      else if (a[30:0] == 31'd0 && b[30:0] == 31'd0) cls = BL_CLS_PASS;
+      else if (a[30:0] == 31'd0 || b[30:0] == 31'd0) cls = BL_CLS_PASS;
+      else cls = BL_CLS_FIN;
+      if (a[30:23] == 8'hff) pass = a;
+      else if (b[30:23] == 8'hff) pass = b;
+      else if (a[30:0] == 31'd0 && b[30:0] == 31'd0) pass = {a[31] & b[31], 31'd0};
+      else if (a[30:0] == 31'd0) pass = b;
+      else pass = a;
+      add_align = {cls, pass, greater[31], greater[30:23], sum};
+    end
+  endfunction
+
+  function automatic [31:0] add_round;
+    input [BL_SUM_W-1:0] rec;
+    reg [27:0] sum;
+    reg [26:0] norm;
+    reg [8:0] exp;
+    reg [4:0] msb;
+    reg [30:0] body;
+    integer i;
+    begin
+      sum = rec[27:0];
+      msb = 5'd0;
+      for (i = 0; i < 27; i = i + 1) if (sum[i]) msb = i[4:0];
+      if (sum[27]) begin
+        norm = sum[27:1] | {26'd0, sum[0]};
+        exp  = {1'b0, rec[35:28]} + 9'd1;
+      end else begin
+        norm = sum[26:0] << (5'd26 - msb);
+        exp  = {1'b0, rec[35:28]} - {4'd0, 5'd26 - msb};
+      end
+      body = {exp[7:0], norm[25:3]} + {30'd0, norm[2] & ((|norm[1:0]) | norm[3])};
+      case (rec[BL_SUM_W-1-:2])
+        BL_CLS_NAN:  add_round = BL_F32_NAN;
+        BL_CLS_PASS: add_round = rec[68:37];
+        default:     add_round = (sum == 28'd0) ? 32'd0 : {rec[36], body};
+      endcase
+    end
+  endfunction
+
+  function automatic [15:0] min_max;
+    input [2:0] op;
+    input [15:0] s;
+    input [15:0] d;
+    reg [31:0] s32;
+    reg [31:0] d32;
+    reg [15:0] pick;
+    begin
+      s32 = f16_to_f32(s);
+      d32 = f16_to_f32(d);
+      if (op == QM_BO_MIN) pick = f32_lt(s32, d32) ? s : d;
+      else pick = f32_lt(d32, s32) ? s : d;
+      min_max = f32_is_nan(f16_to_f32(pick)) ? BL_F16_NAN : pick;
+    end
+  endfunction
+
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Pipeline registers
+  // ---------------------------------------------------------------------------
+  reg [63:0] src_s2, src_s3, src_s4, src_s5, src_s6, src_s7, src_s8, src_s9;
+  reg [63:0] dst_s3, dst_s4, dst_s5, dst_s6, dst_s7, dst_s8, dst_s9;
+  reg [31:0] s32_s2[0:3];
+  reg [31:0] c32_s2[0:3];
+  reg [BL_FIX_REC_W-1:0] sinv_s2[0:3];
+  reg [BL_FIX_REC_W-1:0] cinv_s2[0:3];
+  reg [31:0] s32_s3[0:3];
+  reg [BL_FIX_REC_W-1:0] sinv_s3[0:3];
+  reg [5:0] sinv_msb_s3[0:3];
+  reg [5:0] cinv_msb_s3[0:3];
+  reg [5:0] dinv_msb_s3[0:3];
+  reg [31:0] c32_s3[0:3];
+  reg [BL_FIX_REC_W-1:0] cinv_s3[0:3];
+  reg [31:0] d32_s3[0:3];
+  reg [BL_FIX_REC_W-1:0] dinv_s3[0:3];
+  reg [31:0] s32_s4[0:3];
+  reg [BL_NORM_W-1:0] sinv_s4[0:3];
+  reg [31:0] c32_s4[0:3];
+  reg [BL_NORM_W-1:0] cinv_s4[0:3];
+  reg [31:0] d32_s4[0:3];
+  reg [BL_NORM_W-1:0] dinv_s4[0:3];
+  reg [31:0] s32_s5[0:3];
+  reg [31:0] d32_s5[0:3];
+  reg [31:0] fs_s5[0:3];
+  reg [31:0] fd_s5[0:3];
+  reg [BL_PROD_W-1:0] ps_raw_s6[0:3];
+  reg [BL_PROD_W-1:0] pd_raw_s6[0:3];
+  reg [31:0] ps_s7[0:3];
+  reg [31:0] pd_s7[0:3];
+  reg [3:0] swap_s7;
+  reg [3:0] ps_sign_s7, pd_sign_s7;
+  reg [BL_SUM_W-1:0] sum_s8[0:3];
+  reg [31:0] r32_s9[0:3];
+  reg [63:0] result_q;
+
+
+  // ---------------------------------------------------------------------------
+  // Source and constant unpack
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin : step1
+    integer ch;
+    src_s2 <= src_s1;
+    for (ch = 0; ch < 4; ch = ch + 1) begin
+      s32_s2[ch]  <= f16_to_f32(src_s1[16*ch+:16]);
+      c32_s2[ch]  <= f16_to_f32(const_s1[16*ch+:16]);
+      sinv_s2[ch] <= inv_fix(src_s1[16*ch+:16]);
+      cinv_s2[ch] <= inv_fix(const_s1[16*ch+:16]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Destination unpack
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin : step2
+    integer ch;
+    src_s3 <= src_s2;
+    dst_s3 <= dst_s2;
+    for (ch = 0; ch < 4; ch = ch + 1) begin
+      s32_s3[ch] <= s32_s2[ch];
+      c32_s3[ch] <= c32_s2[ch];
+      sinv_s3[ch] <= sinv_s2[ch];
+      cinv_s3[ch] <= cinv_s2[ch];
+      sinv_msb_s3[ch] <= fix_msb(sinv_s2[ch]);
+      cinv_msb_s3[ch] <= fix_msb(cinv_s2[ch]);
+      d32_s3[ch] <= f16_to_f32(dst_s2[16*ch+:16]);
+      dinv_s3[ch] <= inv_fix(dst_s2[16*ch+:16]);
+      dinv_msb_s3[ch] <= inv_msb(dst_s2[16*ch+:16]);
+    end
+  end
+
+  always @(posedge clk) begin : step3
+    integer ch;
+    src_s4 <= src_s3;
+    dst_s4 <= dst_s3;
+    for (ch = 0; ch < 4; ch = ch + 1) begin
+      s32_s4[ch]  <= s32_s3[ch];
+      sinv_s4[ch] <= fix_norm(sinv_s3[ch], sinv_msb_s3[ch]);
+      c32_s4[ch]  <= c32_s3[ch];
+      cinv_s4[ch] <= fix_norm(cinv_s3[ch], cinv_msb_s3[ch]);
+      d32_s4[ch]  <= d32_s3[ch];
+      dinv_s4[ch] <= fix_norm(dinv_s3[ch], dinv_msb_s3[ch]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Factor select
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin : step4
+    integer ch;
+    src_s5 <= src_s4;
+    dst_s5 <= dst_s4;
+    for (ch = 0; ch < 4; ch = ch + 1) begin
+      s32_s5[ch] <= s32_s4[ch];
+      d32_s5[ch] <= d32_s4[ch];
+      fs_s5[ch] <= factor(
+          (ch == 3) ? srca_s4 : srcc_s4,
+          s32_s4[ch],
+          norm_round(
+              sinv_s4[ch]
+          ),
+          s32_s4[3],
+          norm_round(
+              sinv_s4[3]
+          ),
+          d32_s4[ch],
+          norm_round(
+              dinv_s4[ch]
+          ),
+          d32_s4[3],
+          norm_round(
+              dinv_s4[3]
+          ),
+          c32_s4[ch],
+          norm_round(
+              cinv_s4[ch]
+          ),
+          c32_s4[3],
+          norm_round(
+              cinv_s4[3]
+          ),
+          ch == 3
+      );
+      fd_s5[ch] <= factor(
+          (ch == 3) ? dsta_s4 : dstc_s4,
+          s32_s4[ch],
+          norm_round(
+              sinv_s4[ch]
+          ),
+          s32_s4[3],
+          norm_round(
+              sinv_s4[3]
+          ),
+          d32_s4[ch],
+          norm_round(
+              dinv_s4[ch]
+          ),
+          d32_s4[3],
+          norm_round(
+              dinv_s4[3]
+          ),
+          c32_s4[ch],
+          norm_round(
+              cinv_s4[ch]
+          ),
+          c32_s4[3],
+          norm_round(
+              cinv_s4[3]
+          ),
+          ch == 3
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Products
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin : step5
+    integer ch;
+    src_s6 <= src_s5;
+    dst_s6 <= dst_s5;
+    src_s7 <= src_s6;
+    dst_s7 <= dst_s6;
+    for (ch = 0; ch < 4; ch = ch + 1) begin
+      ps_raw_s6[ch]  <= mul_raw(s32_s5[ch], fs_s5[ch]);
+      pd_raw_s6[ch]  <= mul_raw(d32_s5[ch], fd_s5[ch]);
+      ps_s7[ch]      <= mul_round(ps_raw_s6[ch]);
+      pd_s7[ch]      <= mul_round(pd_raw_s6[ch]);
+      swap_s7[ch]    <= mul_key(ps_raw_s6[ch]) < mul_key(pd_raw_s6[ch]);
+      ps_sign_s7[ch] <= ps_raw_s6[ch][44] ^ (((ch == 3) ? opa_s6 : opc_s6) == QM_BO_REV_SUB);
+      pd_sign_s7[ch] <= pd_raw_s6[ch][44] ^ (((ch == 3) ? opa_s6 : opc_s6) == QM_BO_SUB);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sum
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin : step6
+    integer ch;
+    src_s8 <= src_s7;
+    dst_s8 <= dst_s7;
+    src_s9 <= src_s8;
+    dst_s9 <= dst_s8;
+    for (ch = 0; ch < 4; ch = ch + 1) begin
+      sum_s8[ch] <= add_align(
+          {ps_sign_s7[ch], ps_s7[ch][30:0]}, {pd_sign_s7[ch], pd_s7[ch][30:0]}, swap_s7[ch]
+      );
+      r32_s9[ch] <= add_round(sum_s8[ch]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Round to fp16 and merge
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin : step7
+    integer ch;
+    for (ch = 0; ch < 4; ch = ch + 1) begin
+      if (!wmask_s9[ch]) result_q[16*ch+:16] <= dst_s9[16*ch+:16];
+      else if (!blend_en_s9) result_q[16*ch+:16] <= src_s9[16*ch+:16];
+      else if (((ch == 3) ? opa_s9 : opc_s9) == QM_BO_MIN || ((ch == 3) ? opa_s9 : opc_s9) == QM_BO_MAX)
+        result_q[16*ch+:16] <= min_max(
+            (ch == 3) ? opa_s9 : opc_s9, src_s9[16*ch+:16], dst_s9[16*ch+:16]
+        );
+      else result_q[16*ch+:16] <= f32_to_f16(r32_s9[ch]);
+    end
+  end
+
+  assign result_s10 = result_q;
+
+endmodule

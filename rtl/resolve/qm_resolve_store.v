@@ -1,0 +1,696 @@
+// =============================================================================
+// qm_resolve_store.v : tile resolve, sample and D24S8 stores
+// =============================================================================
+
+module qm_resolve_store (
+    clk,
+    rst_n,
+    ax_abort,
+    ax_cfg_width,
+    ax_cfg_height,
+    ax_cfg_format,
+    ax_cfg_flags,
+    ax_cfg_color_addr,
+    ax_cfg_color_pitch,
+    ax_cfg_samp_addr,
+    ax_cfg_zs_addr,
+    bl_rs_done_valid,
+    bl_rs_done_ctx,
+    bl_rs_done_cslot,
+    tile_table,
+    rs_bl_rd_valid,
+    rs_bl_rd_cslot,
+    rs_bl_rd_addr,
+    bl_rs_rd_data,
+    zcmd_valid,
+    zcmd_ready,
+    zcmd_ctx,
+    zcmd_stamp,
+    zs_rs_rdata_valid,
+    zs_rs_rdata_ready,
+    zs_rs_rdata_data,
+    rs_ms_aw_valid,
+    rs_ms_aw_ready,
+    rs_ms_aw_addr,
+    rs_ms_aw_len,
+    rs_ms_w_valid,
+    rs_ms_w_ready,
+    rs_ms_w_data,
+    rs_ms_w_strb,
+    rs_ms_w_last,
+    rs_ms_b_valid,
+    slot_free_valid,
+    slot_free_cslot,
+    rs_ts_ctx_free,
+    rs_ts_ctx_free_ctx,
+    rs_ts_stores_idle,
+    store_idle
+);
+
+  // Shared header, most of it unused here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  `include "../resolve/qm_resolve_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer TILE_W = 2 * QM_TCOORD_W + QM_PR_FLAGS_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire [QM_PCOORD_W-1:0] ax_cfg_width;
+  input wire [QM_PCOORD_W-1:0] ax_cfg_height;
+  input wire ax_cfg_format;
+  input wire [QM_PR_FLAGS_W-1:0] ax_cfg_flags;
+  input wire [QM_ADDR_W-1:0] ax_cfg_color_addr;
+  input wire [31:0] ax_cfg_color_pitch;
+  input wire [QM_ADDR_W-1:0] ax_cfg_samp_addr;
+  input wire [QM_ADDR_W-1:0] ax_cfg_zs_addr;
+  input wire bl_rs_done_valid;
+  input wire [QM_CTX_W-1:0] bl_rs_done_ctx;
+  input wire [QM_CSLOT_W-1:0] bl_rs_done_cslot;
+  input wire [QM_CTXS*TILE_W-1:0] tile_table;
+  output wire rs_bl_rd_valid;
+  output wire [QM_CSLOT_W-1:0] rs_bl_rd_cslot;
+  output wire [RS_WADDR_W-1:0] rs_bl_rd_addr;
+  input wire [RS_WORD_W-1:0] bl_rs_rd_data;
+  output wire zcmd_valid;
+  input wire zcmd_ready;
+  output wire [QM_CTX_W-1:0] zcmd_ctx;
+  output wire [QM_STAMP_W-1:0] zcmd_stamp;
+  input wire zs_rs_rdata_valid;
+  output wire zs_rs_rdata_ready;
+  input wire [QM_ZS_STAMP_W-1:0] zs_rs_rdata_data;
+  output wire rs_ms_aw_valid;
+  input wire rs_ms_aw_ready;
+  output wire [QM_ADDR_W-1:0] rs_ms_aw_addr;
+  output wire [QM_LEN_W-1:0] rs_ms_aw_len;
+  output wire rs_ms_w_valid;
+  input wire rs_ms_w_ready;
+  output wire [QM_DATA_W-1:0] rs_ms_w_data;
+  output wire [QM_STRB_W-1:0] rs_ms_w_strb;
+  output wire rs_ms_w_last;
+  input wire rs_ms_b_valid;
+  output reg slot_free_valid;
+  output reg [QM_CSLOT_W-1:0] slot_free_cslot;
+  output reg rs_ts_ctx_free;
+  output reg [QM_CTX_W-1:0] rs_ts_ctx_free_ctx;
+  output wire rs_ts_stores_idle;
+  output wire store_idle;
+
+  localparam [2:0] T_IDLE = 3'd0;
+  localparam [2:0] T_SETUP = 3'd1;
+  localparam [2:0] T_BASE = 3'd2;
+  localparam [2:0] T_RESOLVE = 3'd3;
+  localparam [2:0] T_SAMPLE = 3'd4;
+  localparam [2:0] T_ZS = 3'd5;
+
+  localparam integer ROWQ_DEPTH = 12;
+  localparam integer AWQ_DEPTH = 4;
+  localparam integer WQ_DEPTH = 8;
+  localparam integer AW_W = QM_ADDR_W + QM_LEN_W;
+  localparam integer W_W = QM_DATA_W + QM_STRB_W + 1;
+  localparam integer ROW_W = 3 + QM_LEN_W + QM_ADDR_W + QM_STRB_W + QM_DATA_W;
+  localparam integer CNT_W = 4;
+  localparam integer RD_LAT = 7;  // slot read plus filter
+  localparam integer OUT_W = 10;
+  localparam integer AHEAD_W = 4;  // a one-beat burst per W entry
+  localparam [CNT_W-1:0] WQ_SAMPLE_MAX = 4'd5;  // room for three beats
+  localparam [2:0] AWQ_SAMPLE_MAX = 3'd2;
+
+  // ---------------------------------------------------------------------------
+  // Finished tiles
+  // ---------------------------------------------------------------------------
+  wire done_valid;
+  reg done_pop;
+  wire [QM_CTX_W+QM_CSLOT_W-1:0] done_data;
+
+  // At most one tile per color slot is done, so the queue never fills
+  /* verilator lint_off PINCONNECTEMPTY */
+  qm_fifo #(
+      .WIDTH(QM_CTX_W + QM_CSLOT_W),
+      .DEPTH(QM_CSLOTS)
+  ) u_done (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (bl_rs_done_valid && !ax_abort),
+      .in_ready (),
+      .in_data  ({bl_rs_done_ctx, bl_rs_done_cslot}),
+      .out_valid(done_valid),
+      .out_ready(done_pop || ax_abort),
+      .out_data (done_data),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  wire [QM_CTX_W-1:0] done_ctx = done_data[QM_CSLOT_W+:QM_CTX_W];
+  wire [TILE_W-1:0] done_tile = tile_table[TILE_W*done_ctx+:TILE_W];
+
+  // ---------------------------------------------------------------------------
+  // Tile controller
+  // ---------------------------------------------------------------------------
+  reg [2:0] t_state_q;
+  reg [QM_CTX_W-1:0] t_ctx_q;
+  reg [QM_CSLOT_W-1:0] t_slot_q;
+  reg [QM_TCOORD_W-1:0] t_tx_q, t_ty_q;
+  reg t_samp_q, t_zs_q, t_resolve_q, t_freed_q;
+  reg [         39:0] t_row_off_q;  // 32 ty pitch
+  reg [QM_ADDR_W-1:0] t_col_q;  // color_addr + tile column
+  reg [QM_ADDR_W-1:0] t_color_base_q, t_samp_base_q, t_zs_base_q;
+  reg [5:0] t_vw_q, t_vh_q;
+  reg [8:0] index_q;  // slot read index
+  reg read_last_q;
+
+  wire fmt16 = ax_cfg_format == QM_FMT_RGBA16F[0];
+  wire [QM_PR_FLAGS_W-1:0] done_flags = done_tile[2*QM_TCOORD_W+:QM_PR_FLAGS_W];
+  wire [QM_TCOORD_W-1:0] done_tx = done_tile[0+:QM_TCOORD_W];
+  wire [QM_TCOORD_W-1:0] done_ty = done_tile[QM_TCOORD_W+:QM_TCOORD_W];
+  wire [QM_PCOORD_W-1:0] tile_x0 = {1'b0, done_tx, 5'd0};
+  wire [QM_PCOORD_W-1:0] tile_y0 = {1'b0, done_ty, 5'd0};
+  wire [QM_PCOORD_W-1:0] width_left = ax_cfg_width - tile_x0;
+  wire [QM_PCOORD_W-1:0] height_left = ax_cfg_height - tile_y0;
+  wire [15:0] tile_index = {t_ty_q, t_tx_q};
+
+  // Merger and direct producers must be empty before a direct phase
+  wire merge_idle;
+  wire resolve_last = (t_state_q == T_RESOLVE) && rs_bl_rd_valid &&
+      (index_q == (fmt16 ? 9'd255 : 9'd127));
+  wire sample_last = (t_state_q == T_SAMPLE) && rs_bl_rd_valid &&
+      (index_q == (fmt16 ? 9'd511 : 9'd255));
+  wire zs_finished;
+  wire z_last_data;
+
+  always @(*) done_pop = (t_state_q == T_IDLE) && done_valid && !ax_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t_state_q          <= T_IDLE;
+      t_ctx_q            <= {QM_CTX_W{1'b0}};
+      t_slot_q           <= {QM_CSLOT_W{1'b0}};
+      t_tx_q             <= {QM_TCOORD_W{1'b0}};
+      t_ty_q             <= {QM_TCOORD_W{1'b0}};
+      t_samp_q           <= 1'b0;
+      t_zs_q             <= 1'b0;
+      t_resolve_q        <= 1'b0;
+      t_freed_q          <= 1'b0;
+      t_vw_q             <= 6'd0;
+      t_vh_q             <= 6'd0;
+      index_q            <= 9'd0;
+      slot_free_valid    <= 1'b0;
+      slot_free_cslot    <= {QM_CSLOT_W{1'b0}};
+      rs_ts_ctx_free     <= 1'b0;
+      rs_ts_ctx_free_ctx <= {QM_CTX_W{1'b0}};
+    end else if (ax_abort) begin
+      t_state_q       <= T_IDLE;
+      slot_free_valid <= 1'b0;
+      rs_ts_ctx_free  <= 1'b0;
+    end else begin
+      slot_free_valid <= 1'b0;
+      rs_ts_ctx_free  <= 1'b0;
+      if (z_last_data) begin
+        rs_ts_ctx_free     <= 1'b1;
+        rs_ts_ctx_free_ctx <= t_ctx_q;
+      end
+      case (t_state_q)
+        T_IDLE: begin
+          if (done_valid) begin
+            t_ctx_q <= done_ctx;
+            t_slot_q <= done_data[QM_CSLOT_W-1:0];
+            t_tx_q <= done_tx;
+            t_ty_q <= done_ty;
+            t_resolve_q <= ax_cfg_flags[RS_CF_STORE_COLOR] && !done_flags[QM_TF_PARTIAL];
+            t_samp_q <= ax_cfg_flags[RS_CF_STORE_SAMP] || done_flags[QM_TF_STORE_SAMP];
+            t_zs_q <= ax_cfg_flags[RS_CF_STORE_ZS] || done_flags[QM_TF_STORE_SAMP];
+            t_vw_q <= (width_left > 14'd32) ? 6'd32 : width_left[5:0];
+            t_vh_q <= (height_left > 14'd32) ? 6'd32 : height_left[5:0];
+            t_freed_q <= 1'b0;
+            t_state_q <= T_SETUP;
+          end
+        end
+        T_SETUP: begin
+          t_state_q <= T_BASE;
+          if (!t_zs_q) begin
+            rs_ts_ctx_free     <= 1'b1;
+            rs_ts_ctx_free_ctx <= t_ctx_q;
+          end
+        end
+        T_BASE: begin
+          index_q <= 9'd0;
+          if (t_resolve_q) begin
+            t_state_q <= T_RESOLVE;
+          end else if (t_samp_q) begin
+            if (merge_idle) t_state_q <= T_SAMPLE;
+          end else begin
+            if (!t_freed_q) begin
+              slot_free_valid <= 1'b1;
+              slot_free_cslot <= t_slot_q;
+              t_freed_q <= 1'b1;
+            end
+            if (!t_zs_q) t_state_q <= T_IDLE;
+            else if (merge_idle) t_state_q <= T_ZS;
+          end
+        end
+        T_RESOLVE: begin
+          if (rs_bl_rd_valid) index_q <= index_q + 1'b1;
+          if (resolve_last) begin
+            t_resolve_q <= 1'b0;
+            t_state_q   <= T_BASE;
+          end
+        end
+        T_SAMPLE: begin
+          if (rs_bl_rd_valid) index_q <= index_q + 1'b1;
+          if (sample_last) begin
+            slot_free_valid <= 1'b1;
+            slot_free_cslot <= t_slot_q;
+            t_freed_q <= 1'b1;
+            t_samp_q <= 1'b0;
+            t_state_q <= T_BASE;
+          end
+        end
+        default: begin
+          if (zs_finished) begin
+            t_zs_q <= 1'b0;
+            t_state_q <= T_BASE;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Tile bases, computed over the setup cycles
+  always @(posedge clk) begin
+    t_row_off_q <= ({8'd0, ax_cfg_color_pitch} * {32'd0, t_ty_q}) << 5;
+    t_col_q <= ax_cfg_color_addr +
+        (fmt16 ? {{(QM_ADDR_W - 16) {1'b0}}, t_tx_q, 8'd0} : {{(QM_ADDR_W - 15) {1'b0}}, t_tx_q, 7'd0});
+    if (t_state_q == T_BASE) begin
+      t_color_base_q <= t_col_q + t_row_off_q;
+      t_samp_base_q <= ax_cfg_samp_addr +
+          (fmt16 ? ({{(QM_ADDR_W - 16) {1'b0}}, tile_index} << RS_TILE16_LOG2) :
+                   ({{(QM_ADDR_W - 16) {1'b0}}, tile_index} << RS_TILE8_LOG2));
+      t_zs_base_q <= ax_cfg_zs_addr + ({{(QM_ADDR_W - 16) {1'b0}}, tile_index} << RS_TILE8_LOG2);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot reads
+  // ---------------------------------------------------------------------------
+  wire [CNT_W-1:0] row0_count, row1_count;
+  wire [CNT_W-1:0] wq_count;
+  wire [2:0] awq_count;
+  reg [CNT_W-1:0] inflight_q;
+  wire [CNT_W:0] row0_room = {1'b0, row0_count} + {1'b0, inflight_q};
+  wire [CNT_W:0] row1_room = {1'b0, row1_count} + {1'b0, inflight_q};
+  wire pair_ok = (row0_room < ROWQ_DEPTH[CNT_W:0]) && (row1_room < ROWQ_DEPTH[CNT_W:0]);
+  wire resolve_rd = (t_state_q == T_RESOLVE) && (index_q[0] || pair_ok);
+
+  // A sample read yields two beats, one per cycle
+  wire sample_rd = (t_state_q == T_SAMPLE) && !read_last_q && (wq_count <= WQ_SAMPLE_MAX) &&
+      (awq_count <= AWQ_SAMPLE_MAX);
+
+  assign rs_bl_rd_valid = (resolve_rd || sample_rd) && !ax_abort;
+  assign rs_bl_rd_cslot = t_slot_q;
+  assign rs_bl_rd_addr = (t_state_q == T_RESOLVE) ? index_q[7:0] :
+      (fmt16 ? {index_q[8:5], index_q[3:0]} : {1'b0, index_q[7:4], index_q[2:0]});
+
+  reg [RD_LAT:1] rv_q;
+  reg [7:0] ri_q[1:RD_LAT];
+  reg sv_p1;
+  reg [8:0] si_p1;
+  integer n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rv_q <= {RD_LAT{1'b0}};
+      sv_p1 <= 1'b0;
+      read_last_q <= 1'b0;
+    end else begin
+      rv_q <= ax_abort ? {RD_LAT{1'b0}} : {rv_q[RD_LAT-1:1], resolve_rd && !ax_abort};
+      sv_p1 <= sample_rd && !ax_abort;
+      read_last_q <= sample_rd && !ax_abort;
+    end
+  end
+
+  always @(posedge clk) begin
+    ri_q[1] <= index_q[7:0];
+    for (n = 2; n <= RD_LAT; n = n + 1) ri_q[n] <= ri_q[n-1];
+    si_p1 <= index_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Box filter and row beats
+  // ---------------------------------------------------------------------------
+  wire [RS_HALF_BEAT_W-1:0] row0_s7, row1_s7;
+
+  qm_resolve_filter u_filter (
+      .clk    (clk),
+      .fmt16  (fmt16),
+      .word_s1(bl_rs_rd_data),
+      .row0_s7(row0_s7),
+      .row1_s7(row1_s7)
+  );
+
+  wire [7:0] out_index = ri_q[RD_LAT];
+  wire [3:0] out_qy = fmt16 ? out_index[7:4] : out_index[6:3];
+  wire [2:0] out_beat = fmt16 ? out_index[3:1] : {1'b0, out_index[2:1]};
+  wire out_odd = out_index[0];
+  wire out_row_end = out_odd && (out_beat == (fmt16 ? 3'd7 : 3'd3));
+  wire out_first = rv_q[RD_LAT] && (out_index == 8'd0);
+
+  reg [QM_ADDR_W-1:0] row0_addr_q, row1_addr_q;
+  reg [3:0] p_beats_q;  // kept beats per row
+  reg [8:0] p_bytes_q;  // kept bytes per row
+  reg [5:0] p_rows_q;
+  reg [RS_HALF_BEAT_W-1:0] hold0_q, hold1_q;
+
+  wire [8:0] tile_bytes = fmt16 ? {t_vw_q, 3'd0} : {1'b0, t_vw_q, 2'd0};
+  wire [5:0] out_row0 = {1'b0, out_qy, 1'b0};
+  wire in_row = {1'b0, out_beat} < p_beats_q;
+  wire keep0 = (out_row0 < p_rows_q) && in_row;
+  wire keep1 = (out_row0 + 6'd1 < p_rows_q) && in_row;
+  wire [8:0] beat_bytes = p_bytes_q - {1'b0, out_beat, 5'd0};
+  wire [QM_STRB_W-1:0] beat_strb = (beat_bytes >= 9'd32) ? {QM_STRB_W{1'b1}} :
+      ({QM_STRB_W{1'b1}} >> (6'd32 - beat_bytes[5:0]));
+  wire beat_first = out_beat[1:0] == 2'd0;
+  wire row_last_beat = {1'b0, out_beat} == p_beats_q - 1'b1;
+  wire beat_last = (out_beat[1:0] == 2'd3) || row_last_beat;
+  wire [3:0] beats_after = p_beats_q - 1'b1 - {1'b0, out_beat};
+  wire [QM_LEN_W-1:0] beat_len = (beats_after > 4'd3) ? RS_LEN_FOUR : beats_after[QM_LEN_W-1:0];
+  wire [QM_ADDR_W-1:0] beat_off = {{(QM_ADDR_W - 8) {1'b0}}, out_beat, 5'd0};
+  wire row1_kept = (out_row0 + 6'd1 < p_rows_q);
+
+  wire push0 = rv_q[RD_LAT] && out_odd && keep0;
+  wire push1 = rv_q[RD_LAT] && out_odd && keep1;
+  // The merge alternates rows at every burst end, so no row waits for a whole other row
+  wire [ROW_W-1:0] entry0 = {
+    beat_last && row1_kept,
+    beat_last,
+    beat_first,
+    beat_len,
+    row0_addr_q + beat_off,
+    beat_strb,
+    row0_s7,
+    hold0_q
+  };
+  wire [ROW_W-1:0] entry1 = {
+    beat_last, beat_last, beat_first, beat_len, row1_addr_q + beat_off, beat_strb, row1_s7, hold1_q
+  };
+
+  always @(posedge clk) begin
+    if (rv_q[RD_LAT] && !out_odd) begin
+      hold0_q <= row0_s7;
+      hold1_q <= row1_s7;
+    end
+    if (out_first) begin
+      p_beats_q <= tile_bytes[8:5] + {3'd0, |tile_bytes[4:0]};
+      p_bytes_q <= tile_bytes;
+      p_rows_q <= t_vh_q;
+      row0_addr_q <= t_color_base_q;
+      row1_addr_q <= t_color_base_q + {{(QM_ADDR_W - 32) {1'b0}}, ax_cfg_color_pitch};
+    end else if (rv_q[RD_LAT] && out_row_end) begin
+      row0_addr_q <= row0_addr_q + {{(QM_ADDR_W - 33) {1'b0}}, ax_cfg_color_pitch, 1'b0};
+      row1_addr_q <= row1_addr_q + {{(QM_ADDR_W - 33) {1'b0}}, ax_cfg_color_pitch, 1'b0};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) inflight_q <= {CNT_W{1'b0}};
+    else if (ax_abort) inflight_q <= {CNT_W{1'b0}};
+    else if ((rs_bl_rd_valid && resolve_rd && !index_q[0]) && !(rv_q[RD_LAT] && out_odd))
+      inflight_q <= inflight_q + 1'b1;
+    else if (!(rs_bl_rd_valid && resolve_rd && !index_q[0]) && (rv_q[RD_LAT] && out_odd))
+      inflight_q <= inflight_q - 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Row queues and merge
+  // ---------------------------------------------------------------------------
+  wire row0_valid, row1_valid;
+  wire [ROW_W-1:0] row0_head, row1_head;
+  reg merge_row_q;
+  wire wq_in_ready, awq_in_ready;
+  wire [ROW_W-1:0] head = merge_row_q ? row1_head : row0_head;
+  wire head_valid = merge_row_q ? row1_valid : row0_valid;
+  wire head_first = head[ROW_W-3];
+  wire merge_go = head_valid && wq_in_ready && (!head_first || awq_in_ready) && !ax_abort;
+
+  // Read credits reserve room before a pair is read
+  /* verilator lint_off PINCONNECTEMPTY */
+  qm_fifo #(
+      .WIDTH(ROW_W),
+      .DEPTH(ROWQ_DEPTH)
+  ) u_row0 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push0 && !ax_abort),
+      .in_ready (),
+      .in_data  (entry0),
+      .out_valid(row0_valid),
+      .out_ready((merge_go && !merge_row_q) || ax_abort),
+      .out_data (row0_head),
+      .count    (row0_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Read credits reserve room before a pair is read
+  /* verilator lint_off PINCONNECTEMPTY */
+  qm_fifo #(
+      .WIDTH(ROW_W),
+      .DEPTH(ROWQ_DEPTH)
+  ) u_row1 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push1 && !ax_abort),
+      .in_ready (),
+      .in_data  (entry1),
+      .out_valid(row1_valid),
+      .out_ready((merge_go && merge_row_q) || ax_abort),
+      .out_data (row1_head),
+      .count    (row1_count)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) merge_row_q <= 1'b0;
+    else if (ax_abort) merge_row_q <= 1'b0;
+    else if (merge_go && head[ROW_W-1]) merge_row_q <= !merge_row_q;
+  end
+
+  assign merge_idle = !row0_valid && !row1_valid && (inflight_q == {CNT_W{1'b0}}) &&
+      (rv_q == {RD_LAT{1'b0}}) && !merge_row_q;
+
+  // ---------------------------------------------------------------------------
+  // Sample beats
+  // ---------------------------------------------------------------------------
+  wire s_row = fmt16 ? si_p1[4] : si_p1[3];
+  wire [QM_DATA_W-1:0] samp16[0:1];
+  wire [QM_DATA_W-1:0] samp8[0:1];
+  reg samp_hold_q;
+  reg [QM_DATA_W-1:0] samp_beat_q;
+  reg [9:0] samp_elem_q;
+
+  genvar g, h;
+  generate
+    for (h = 0; h < 2; h = h + 1) begin : gen_samp
+      assign samp16[h] = bl_rs_rd_data[512*s_row+256*h+:QM_DATA_W];
+      for (g = 0; g < 8; g = g + 1) begin : gen_bank
+        assign samp8[h][32*g+:32] = bl_rs_rd_data[QM_COLOR_W*(8*s_row+g)+32*h+:32];
+      end
+    end
+  endgenerate
+
+  wire [9:0] samp_elem0 = {si_p1, 1'b0};
+  wire samp_push0 = sv_p1;
+  wire samp_push1 = samp_hold_q;
+  wire [9:0] samp_elem = samp_push0 ? samp_elem0 : samp_elem_q;
+  wire [QM_DATA_W-1:0] samp_data = samp_push0 ? (fmt16 ? samp16[0] : samp8[0]) : samp_beat_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) samp_hold_q <= 1'b0;
+    else samp_hold_q <= sv_p1 && !ax_abort;
+  end
+
+  always @(posedge clk) begin
+    if (sv_p1) begin
+      samp_beat_q <= fmt16 ? samp16[1] : samp8[1];
+      samp_elem_q <= samp_elem0 + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // D24S8 beats
+  // ---------------------------------------------------------------------------
+  reg [6:0] zsent_q, zdata_q;
+  reg zbuf_full_q;
+  reg [QM_ZS_STAMP_W-1:0] zbuf_q;
+  reg [QM_STAMP_W-1:0] zstamp_q;
+  reg [2:0] zbeat_q;
+
+  wire z_active = t_state_q == T_ZS;
+  wire [6:0] z_ahead = zsent_q - zdata_q;
+  assign zcmd_valid = z_active && (zsent_q != 7'd64) && (z_ahead < 7'd2) && !ax_abort;
+  assign zcmd_ctx = t_ctx_q;
+  assign zcmd_stamp = zsent_q[QM_STAMP_W-1:0];
+  assign zs_rs_rdata_ready = (z_active && !zbuf_full_q) || ax_abort;
+
+  wire z_fire = zs_rs_rdata_valid && zs_rs_rdata_ready && z_active && !ax_abort;
+  wire [2:0] z_part = {zbeat_q[2], zbeat_q[0], zbeat_q[1]};
+  wire z_push = zbuf_full_q && wq_in_ready && (zbeat_q[0] || awq_in_ready) && !ax_abort;
+  wire [13:0] z_off = {zstamp_q[5:3], zbeat_q[2:1], zstamp_q[2:0], zbeat_q[0], 5'd0};
+  assign zs_finished = (zdata_q == 7'd64) && !zbuf_full_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zsent_q     <= 7'd0;
+      zdata_q     <= 7'd0;
+      zbuf_full_q <= 1'b0;
+      zbeat_q     <= 3'd0;
+      zstamp_q    <= {QM_STAMP_W{1'b0}};
+    end else if (!z_active || ax_abort) begin
+      zsent_q     <= 7'd0;
+      zdata_q     <= 7'd0;
+      zbuf_full_q <= 1'b0;
+      zbeat_q     <= 3'd0;
+    end else begin
+      if (zcmd_valid && zcmd_ready) zsent_q <= zsent_q + 1'b1;
+      if (z_fire) begin
+        zdata_q     <= zdata_q + 1'b1;
+        zbuf_full_q <= 1'b1;
+        zstamp_q    <= zdata_q[QM_STAMP_W-1:0];
+      end else if (z_push) begin
+        zbeat_q <= zbeat_q + 1'b1;
+        if (zbeat_q == 3'd7) zbuf_full_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (z_fire) zbuf_q <= zs_rs_rdata_data;
+  end
+
+  assign z_last_data = z_fire && (zdata_q == 7'd63);
+
+  // ---------------------------------------------------------------------------
+  // Write beat and address queues
+  // ---------------------------------------------------------------------------
+  reg [1:0] beats_left_q;
+  wire filler = ax_abort && (beats_left_q != 2'd0) && wq_in_ready;
+  wire samp_push = (samp_push0 || samp_push1) && !ax_abort;
+
+  reg wq_push;
+  reg awq_push;
+  reg [QM_DATA_W-1:0] wq_data;
+  reg [QM_STRB_W-1:0] wq_strb;
+  reg wq_last;
+  reg [QM_ADDR_W-1:0] awq_addr;
+  reg [QM_LEN_W-1:0] awq_len;
+
+  always @(*) begin
+    wq_push  = 1'b0;
+    awq_push = 1'b0;
+    wq_data  = {QM_DATA_W{1'b0}};
+    wq_strb  = {QM_STRB_W{1'b0}};
+    wq_last  = 1'b0;
+    awq_addr = {QM_ADDR_W{1'b0}};
+    awq_len  = RS_LEN_ONE;
+    if (filler) begin
+      wq_push = 1'b1;
+      wq_last = beats_left_q == 2'd1;
+    end else if (merge_go) begin
+      wq_push  = 1'b1;
+      awq_push = head_first;
+      wq_data  = head[QM_DATA_W-1:0];
+      wq_strb  = head[QM_DATA_W+:QM_STRB_W];
+      awq_addr = head[QM_DATA_W+QM_STRB_W+:QM_ADDR_W];
+      awq_len  = head[QM_DATA_W+QM_STRB_W+QM_ADDR_W+:QM_LEN_W];
+      wq_last  = head[ROW_W-2];
+    end else if (samp_push) begin
+      wq_push  = 1'b1;
+      awq_push = samp_elem[1:0] == 2'd0;
+      wq_data  = samp_data;
+      wq_strb  = {QM_STRB_W{1'b1}};
+      awq_addr = t_samp_base_q + {{(QM_ADDR_W - 15) {1'b0}}, samp_elem, 5'd0};
+      awq_len  = RS_LEN_FOUR;
+      wq_last  = samp_elem[1:0] == 2'd3;
+    end else if (z_push) begin
+      wq_push  = 1'b1;
+      awq_push = !zbeat_q[0];
+      wq_data  = zbuf_q[QM_DATA_W*z_part+:QM_DATA_W];
+      wq_strb  = {QM_STRB_W{1'b1}};
+      awq_addr = t_zs_base_q + {{(QM_ADDR_W - 14) {1'b0}}, z_off};
+      awq_len  = RS_LEN_TWO;
+      wq_last  = zbeat_q[0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) beats_left_q <= 2'd0;
+    else if (wq_push && awq_push) beats_left_q <= awq_len;
+    else if (wq_push && beats_left_q != 2'd0) beats_left_q <= beats_left_q - 1'b1;
+  end
+
+  wire awq_valid, wq_valid;
+  wire [AW_W-1:0] awq_head;
+  wire [W_W-1:0] wq_head;
+  reg [AHEAD_W-1:0] aw_ahead_q;
+  reg [OUT_W-1:0] b_pending_q;
+  wire aw_fire = rs_ms_aw_valid && rs_ms_aw_ready;
+  wire w_fire = rs_ms_w_valid && rs_ms_w_ready;
+
+  qm_fifo #(
+      .WIDTH(AW_W),
+      .DEPTH(AWQ_DEPTH)
+  ) u_awq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (awq_push),
+      .in_ready (awq_in_ready),
+      .in_data  ({awq_len, awq_addr}),
+      .out_valid(awq_valid),
+      .out_ready(rs_ms_aw_ready),
+      .out_data (awq_head),
+      .count    (awq_count)
+  );
+
+  qm_fifo #(
+      .WIDTH(W_W),
+      .DEPTH(WQ_DEPTH)
+  ) u_wq (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wq_push),
+      .in_ready (wq_in_ready),
+      .in_data  ({wq_last, wq_strb, wq_data}),
+      .out_valid(wq_valid),
+      .out_ready(rs_ms_w_ready && (aw_ahead_q != {AHEAD_W{1'b0}})),
+      .out_data (wq_head),
+      .count    (wq_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Store port
+  // ---------------------------------------------------------------------------
+  assign rs_ms_aw_valid = awq_valid;
+  assign rs_ms_aw_addr  = awq_head[QM_ADDR_W-1:0];
+  assign rs_ms_aw_len   = awq_head[QM_ADDR_W+:QM_LEN_W];
+  assign rs_ms_w_valid  = wq_valid && (aw_ahead_q != {AHEAD_W{1'b0}});
+  assign rs_ms_w_data   = wq_head[QM_DATA_W-1:0];
+  assign rs_ms_w_strb   = wq_head[QM_DATA_W+:QM_STRB_W];
+  assign rs_ms_w_last   = wq_head[W_W-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ahead_q  <= {AHEAD_W{1'b0}};
+      b_pending_q <= {OUT_W{1'b0}};
+    end else begin
+      aw_ahead_q <= aw_ahead_q + {{(AHEAD_W - 1) {1'b0}}, aw_fire} -
+          {{(AHEAD_W - 1) {1'b0}}, w_fire && rs_ms_w_last};
+      b_pending_q <= b_pending_q + {{(OUT_W - 1) {1'b0}}, aw_fire} -
+          {{(OUT_W - 1) {1'b0}}, rs_ms_b_valid};
+    end
+  end
+
+  assign store_idle = (t_state_q == T_IDLE) && !done_valid && merge_idle && !sv_p1 &&
+      !samp_hold_q && (beats_left_q == 2'd0);
+  assign rs_ts_stores_idle = store_idle && !awq_valid && !wq_valid && (b_pending_q == {OUT_W{1'b0}});
+
+endmodule
