@@ -1,0 +1,424 @@
+====================================
+Quamash-TBR Verification Plan
+====================================
+
+1 Approach
+==========
+
+Quamash-TBR is verified against one transaction-level reference model, written
+from the interface specification without reference to the RTL. The model takes
+a job (descriptor, state table, instance count) and the triangle streams of
+every instance, and produces the per-tile lists of every binner and epoch and
+the final color, depth and stencil images. The top-level testbench runs one,
+two or four Verilated ``qm_top`` instances against a shared DRAM model, a
+shader model and one geometry model per instance, then reads the lists and the
+surfaces back from DRAM and compares them with the model bit for bit. Where the
+model and the RTL disagree, the specification decides which one is fixed.
+
+The model does not simulate partial renders. A tile is stored and reloaded
+without loss, so the final image equals a single render of every accepted
+triangle in global sequence order. Partial renders change only the epochs into
+which the lists are split, and the testbench gives the model the cuts it
+observes on the sideband.
+
+2 Reference Model
+=================
+
+2.1 Inputs and outputs
+----------------------
+
+The model is plain C++17 with no simulator dependency. Its inputs and outputs
+are listed below.
+
+============================ ===================================================
+Item                         Content
+============================ ===================================================
+job                          descriptor fields, state entries, instance count
+streams                      triangle and marker beats per instance, with TLAST
+cuts                         sequence number of each partial-render cut
+shader                       knobs of the deterministic shader function
+load sources                 initial color samples and D24S8 per tile
+lists                        per binner and epoch, per tile, (sequence, reference) pairs
+primitive blocks             per binner and epoch, the 128-byte blocks
+images                       color samples, D24S8 and resolved color per pixel
+error counts                 sequence drops, state drops, discard errors
+============================ ===================================================
+
+2.2 Rules followed
+------------------
+
+Culling, the pixel and tile boxes, edge functions, the fill rule, sample
+positions and the binning predicate follow the numeric definitions of the
+interface specification. The depth plane is evaluated with the integer steps
+of the depth plane section, at the tile of each sample. Blending, format
+conversion and resolve follow the blend and resolve sections. RGBA16F blending
+uses host binary32 arithmetic with one rounding per step. Every step is kept a
+separate operation, so no compiler can fuse a multiply and an add.
+
+Triangles are rendered per quad in global sequence order. A quad is the set of
+covered samples of one triangle in one 2x2 pixel group, and the shader result
+for each of its pixels is a function of (sequence, state, x, y) only. The
+stencil test comes first, then the depth test, then the color write.
+
+2.3 Readings where the specification is open
+---------------------------------------------
+
+The specification leaves the points below open or states them in two ways.
+The model and the testbench implement the reading given.
+
+== ================================================ =================================================
+#  Question                                         Reading implemented
+== ================================================ =================================================
+1  Sample and D24S8 stores of edge-tile pixels      Not compared. Only pixels inside the target
+   outside the target                               are checked in the sample surfaces.
+2  Resolve of four zeros                            The sum is -0 only when all four are -0.
+3  Triangle whose sequence number equals the        Dropped, as the acceptance rules say, although
+   preceding marker                                 the marker only excludes lower numbers.
+4  End-of-binning barrier with a stop present       Final, as the binning phase sequence says, so
+   when every instance has ended                    the cut of that phase makes no epoch.
+== ================================================ =================================================
+
+3 Testbench
+===========
+
+3.1 Components
+--------------
+
+The testbench is a set of C++ templates on the Verilated top class, so the same
+code builds against ``Vqm_top`` and against a header-only port mock. The
+components are listed below.
+
+=================== ===================================================================
+Component           Function
+=================== ===================================================================
+DRAM model          sparse byte memory shared by every instance, one AXI4 slave port
+                    per instance, random read latency, AR, AW, W and B backpressure,
+                    SLVERR and DECERR on chosen address ranges
+shader model        takes quads with random backpressure, returns each after a random
+                    latency in random order, optional reverse batches and bad tags
+geometry model      one per instance, triangle and marker beats with TLAST, random
+                    TVALID gaps, one beat held back on request
+APB driver          setup and access phases, waits for PREADY, keeps PRDATA and PSLVERR
+job builder         descriptor, state table, full free rings, parameter buffer areas,
+                    surfaces, load data and guard bytes around the resolved surface
+decoders            touched bitmaps, tile records, list chains, primitive blocks and
+                    the three surfaces, compared with the model
+harness             clocks every instance, wires the sideband, records cuts and
+                    binning barriers, applies resets, runs the job and checks it
+=================== ===================================================================
+
+The APB driver takes its offsets and fields from the register header
+``sw/qm_regs.h``.
+
+3.2 Checks
+----------
+
+The checks made on every top-level run are listed below.
+
+=========================== ===========================================================
+Interface                   Check
+=========================== ===========================================================
+AXI read                    INCR, 32-byte beats, one to four beats, no 128-byte crossing,
+                            at most 64 reads outstanding, RREADY high with RVALID,
+                            AR stable until accepted, no read of an address with a
+                            write of the same instance outstanding
+AXI write                   same burst rules, WLAST on the last beat, AW and W stable
+                            until accepted, no byte written twice in one phase except
+                            in the tile record arrays
+quad dispatch               tag not in flight, nonzero mask, zero pad bits, state in the
+                            table, every masked sample inside the target and covered
+reset                       from reset until two cycles after, the ready outputs of the
+                            streams, every AXI valid, PREADY and ``irq`` low and the
+                            sideband bundle zero
+tile lists                  snapshot at every end-of-binning barrier, equal as sets of
+                            (sequence, reference) per tile, in sequence order, record
+                            fields consistent with the chain, reserved record bytes zero
+list blocks                 the blocks of an epoch are the ring entries that follow
+                            those of the epoch before, and each serves one chain only
+primitive blocks            byte-exact against the model for every epoch
+surfaces                    resolved color, color samples and D24S8 bit for bit, guard
+                            bytes around the resolved surface unchanged
+sideband                    the largest ``cutp`` in the first cycle that every active
+                            bundle shows active and frozen with a stop present splits
+                            the model's epochs, phase counters never two apart, stop
+                            rises only with an even phase, a triangle accepted outside
+                            a partial render lies below the window limit of the current
+                            bundles
+registers                   INFO value, PSLVERR and zero data on an unmapped offset,
+                            DONE or ABORT_DONE at the end, ERR bits against the model
+                            (drops and the last cause, stray tags, discard errors), AXI
+                            error capture (class, response, address), ERR.REMOTE on the
+                            other instances of an aborted job, ``irq`` low after
+                            IRQ_CLEAR
+progress                    job completes within a cycle limit, no stretch of 200,000
+                            cycles without a handshake
+=========================== ===========================================================
+
+3.3 Knobs
+---------
+
+The main knobs and their defaults are listed below.
+
+============================ ============ ================================================
+Knob                         Default      Meaning
+============================ ============ ================================================
+read latency                 8 to 200     cycles from AR to the first R beat
+AR, AW stall                 0.1          probability that the ready is low
+W stall                      0.2          write backpressure rate
+B delay                      0 to 16      cycles from the last W beat to B
+shader latency               20 to 2,000  cycles from dispatch to return (20 to 40 for
+                                          the tile-gap and frame-end measurements)
+reverse batch                0            quads held and returned last first
+bad tag rate                 0            returns with a tag not in flight
+TVALID gap                   0.1          probability of an idle input cycle
+shader alpha, color range    0 to 1       fp16 values drawn by the shader
+special rate                 0            NaN, infinity, subnormal and negative values
+discard rate                 0            per pixel, states that may discard
+bad discard rate             0            per pixel, states that may not discard
+============================ ============ ================================================
+
+4 Scene Files
+=============
+
+Directed cases are small text files in ``dv/tests/cases``. Each line holds one
+item, and ``#`` starts a comment. Coordinates are in 1/256 pixel, or in pixels
+with a trailing ``p`` (``12.5p``). The items are listed below.
+
+================================================= ===============================================
+Item                                              Meaning
+================================================= ===============================================
+``target W H rgba8|rgba16f``                      render target
+``flags color_load zs_load store_color ...``      descriptor flags
+``insts N``, ``window W``                         instance count and run-ahead window
+``clear COLOR DEPTH STENCIL``                     clear values
+``shader seed= color=lo,hi alpha=lo,hi ...``      shader knobs, also ``special``, ``discard``,
+                                                  ``bad_discard`` and ``depth``
+``state N key=value ...``                         state entry (``cull``, ``scissor``, ``ztest``,
+                                                  ``zwrite``, ``stencil``, ``sfront``, ``sback``,
+                                                  ``discard``, ``zout``, ``blend``, ``wmask``,
+                                                  ``const``)
+``tri INST SEQ STATE x0 y0 z0 x1 y1 z1 x2 y2 z2`` triangle beat
+``marker INST SEQ``, ``last INST``                marker beat, TLAST on the last beat
+``cut SEQ``                                       cut for model-only runs (small rings at the
+                                                  top level)
+================================================= ===============================================
+
+The cases are listed below.
+
+======================= ===============================================================
+Case                    Content
+======================= ===============================================================
+tile_corners            vertices on tile corners, a fan around a tile corner, additive
+guard_band              a guard-band pair over the whole target, one half listing no
+                        tile, a triangle that misses the target, a culled sliver
+reverse_return          two quads on one pixel with a non-commutative blend
+depth_order             ALWAYS then LESS, LESS then GREATER, stencil depth-fail
+blend_rgba16f           RGBA16F with special values, every operation, a write mask
+input_errors            dropped triangles and a discard on a non-discarding state
+skewed_streams          four instances, markers, an early end, two cuts
+edge_target             target not a multiple of 32, scissor, both facings, stencil
+untouched_load          color and D24S8 loads, tiles touched only in the first epoch
+discard_zout            discarding and depth-writing shaders on shared quads
+======================= ===============================================================
+
+5 Model and Harness Self-Tests
+==============================
+
+The tests below need no RTL and pass. They run from the repository root, and
+the FP16 test needs the Python packages pytest and softfloatpy.
+
+========================================================== ==================================================
+Command                                                    Content
+========================================================== ==================================================
+``make -f dv/unit/model/test.mk test-model``               watertight coverage on jittered meshes and fans,
+                                                           conservative tile sets, depth plane within 0.75 LSB,
+                                                           lists once per tile and in order with valid
+                                                           references, image independent of the return order
+                                                           under the ordered-retire rule, ownership maps,
+                                                           primitive packing, input errors, every scene file
+``make -f dv/unit/model/test.mk test-fp16-blend``          model RGBA16F blend against softfloat for every
+                                                           factor and operation on random operands with
+                                                           subnormals, infinities, NaN and negative values,
+                                                           and the RGBA16F resolve
+``make -f dv/unit/model/test.mk test-tb-selftest``         decoders on memory images written in the
+                                                           specified formats, planted faults found, DRAM port
+                                                           against a scripted master, harness against an idle
+                                                           mock, and a build of the top-level test on the mock
+========================================================== ==================================================
+
+The order-independence test dispatches the quads of a random scene in sequence
+order, returns them in a random order and retires a quad only when no earlier
+quad at its position is pending. It also applies the quads in plain return
+order and reports that the image then differs, which shows that the scene is
+sensitive to order.
+
+6 Top-Level Tests
+=================
+
+6.1 Tests
+---------
+
+The tests below are in ``dv/tb/qm_top_tb.cpp``. The target
+``make -f dv/unit/model/test.mk test-top`` builds ``qm_top`` with Verilator and
+runs every test except partial_8k on seed 1. Each test is selected with
+``+test=NAME``, and ``+insts`` and ``+seed`` apply to all of them.
+
+=================== ========================================================================
+Test                Setup
+=================== ========================================================================
+scene               one scene file (``+scene=``), reverse returns for reverse_return, and
+                    rings small enough for partial renders when the scene has cuts
+random              400 random triangles, random states, markers, both formats by seed
+partial             small rings and primitive regions, so watermarks force partial renders
+partial_8k          one instance, 8192x8192 target, small rings, resolved color only,
+                    a long run kept out of the CI list
+partial_ended       four instances, instance 3 ends before the first stop
+partial_additive    four instances, partial renders, every state additive
+window              W of 4, instance 1 stalls before a marker and a triangle far ahead while
+                    instance 0 streams
+window_nomarker     as window, with no marker before the far triangle, so only the waiting
+                    triangle moves ``winp``
+binner_rate         mesh-ordered single-tile strips, 20% write backpressure, no input gaps
+tile_gap            shader latency 20 to 40, no depth, stencil or discard, so every covered
+                    quad is dispatched
+frame_end           as tile_gap, run with one and four instances
+reset_mid           ``rst_n`` asserted with AXI writes outstanding, then the job again
+axi_error           SLVERR or DECERR on the list blocks of instance 0, abort, and the same
+                    job again in the first cycle after the interrupt, without a reset
+bad_tag             returns with tags not in flight
+=================== ========================================================================
+
+6.2 Results
+-----------
+
+The runs against ``qm_top`` on seed 1 gave the results below. The lists of
+every epoch and all three images matched the model in every run, including
+the runs with four partial renders.
+
+=================================== ====== ===================================================
+Test                                Result Note
+=================================== ====== ===================================================
+scene tile_corners, guard_band,     pass
+reverse_return, depth_order,
+blend_rgba16f, discard_zout,
+edge_target, skewed_streams,
+untouched_load
+scene input_errors                  fail   the triangle with state handle 7 (``st_count`` 2)
+                                           is binned and dispatched instead of dropped
+random (1, 2 and 4 instances)       pass
+partial, partial_ended,             pass   four partial renders each
+partial_additive
+window, window_nomarker             pass
+reset_mid, axi_error, bad_tag       pass
+binner_rate                         pass   0.512 triangles per clock
+tile_gap                            pass   10 cycles after the first four tiles
+frame_end                           fail   1,681 cycles with one instance, 1,672 with four
+partial_8k                          --     not run
+=================================== ====== ===================================================
+
+7 Corner Cases
+==============
+
+The corner cases of the requirements map to the tests below.
+
+============================================== ==================================================
+Corner case                                    Test
+============================================== ==================================================
+vertices on tile corners                       tile_corners scene, model watertight test
+guard-band triangles covering the whole target guard_band scene, random (one in eight spans the
+                                               guard band)
+parameter buffer exhausted in mid-draw         partial, partial_ended, partial_additive
+two quads on one pixel returned in reverse     reverse_return scene, every quad returned in
+                                               reverse order of dispatch
+reset with AXI writes outstanding              reset_mid, with an INFO read in the first cycle
+                                               after the reset ends
+============================================== ==================================================
+
+8 Design Review Coverage
+========================
+
+The rows of the design review and the cases of the second review map to the
+tests below.
+
+=== ============================================================= ==================================
+Row Case                                                          Test
+=== ============================================================= ==================================
+1   stop raised while another instance waits at its final barrier partial_ended
+2   streams drift apart, catch-up bounded by the window           window, skewed_streams scene,
+                                                                  partial with markers
+3   abort with quads at the shader, next job reuses tags          axi_error (shader latency 1,000
+                                                                  to 2,000, job again at once)
+4   HiZ with ALWAYS then LESS, LESS then GREATER, stencil         depth_order scene, random states
+    depth-fail back to back
+5   tile stored in a partial render and not touched again         untouched_load scene with partial
+6   last two tiles finish together at frame end                   frame_end
+7   returns of a third tile wait for a color slot                 random with 20 to 2,000 latency
+8   RGBA16F blend latency with back-to-back returns               blend latency measurement
+9   early and late traffic on one D24S8 bank                      discard_zout scene (unit test of
+                                                                  qm_zs covers the bank)
+10  render fetch lookahead                                        tile_gap
+11  binner rate on mesh and scattered streams                     binner_rate
+12  touched bitmap on a full-target triangle                      guard_band scene
+13  discarding quad at the head of its chain                      blend latency measurement
+14  partial render at 8192x8192 with one instance                 partial_8k
+--  cut with an ended instance                                    partial_ended
+--  double draw after a partial render                            partial_additive
+--  window deadlock with a far-ahead stream                       window, window_nomarker
+--  marker moving the cut                                         partial with markers,
+                                                                  skewed_streams scene
+--  untouched tiles with load                                     untouched_load scene
+--  four tiles at frame end                                       frame_end with four instances
+=== ============================================================= ==================================
+
+9 Cover Points
+==============
+
+The cover points below are counted by the harness or, where the signal is
+internal, by a bound checker. The harness prints the partial renders, the
+shader and read peaks and the returns that overtake an earlier quad at one
+position. The others are not yet collected.
+
+======================================= ================================================
+Cover point                             Source
+======================================= ================================================
+sample on a shared edge                 model coverage of dispatched quads
+triangle culled by each reason          model, per run
+tile listed without a covered sample    model
+list entry straddling a block end       decoder, zero padding seen
+primitive block closed by eleven        model packing
+vertices and by nine triangles
+partial render, one and two per frame   sideband cuts
+stop while an instance is ended         sideband
+all instances frozen in one cycle       sideband
+barrier passed as partial and as final  sideband
+quad returned out of order at one       shader log against dispatch order
+position
+tags exhausted (256 in flight)          shader in-flight peak
+color-slot wait                         bound checker
+64 reads outstanding                    DRAM port peak
+SLVERR and DECERR on read and write     DRAM error ranges
+bad tag, bad discard, input drops       shader and model counts
+each blend factor, operation and        state mix in random tests
+stencil operation used with a sample
+======================================= ================================================
+
+10 Target Measurements
+======================
+
+The harness measures the targets below, and the measuring test fails when its
+figure is missed. The blend latency needs a probe of the blend write port,
+which is not yet written.
+
+======================= ================= ===============================================
+Target                  Figure            Measurement
+======================= ================= ===============================================
+binner rate             at least 0.5      triangles taken per clock at the input over
+                        triangles/clock   the stream, binner_rate test, with the
+                                          scattered rate of the random test beside it
+tile gap                at most 16 cycles cycles from the last dispatch of a tile to the
+                                          first of the next, per instance, after the
+                                          first four tiles, tile_gap test
+blend latency           at most 12 cycles return to last sample written
+frame end               at most 400       last tile store AW after the last quad return,
+                        cycles            frame_end test at RGBA8
+======================= ================= ===============================================

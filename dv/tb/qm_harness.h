@@ -1,0 +1,601 @@
+// =============================================================================
+// qm_harness.h : top-level harness around one, two or four qm_top
+// =============================================================================
+#pragma once
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "qm_apb_tb.h"
+#include "qm_axi_dram.h"
+#include "qm_decode.h"
+#include "qm_geom_tb.h"
+#include "qm_job_builder.h"
+#include "qm_ref.h"
+#include "qm_regs.h"
+#include "qm_shader_tb.h"
+#include "qm_tb_bits.h"
+
+namespace qm {
+
+// -----------------------------------------------------------------------------
+// Sideband fields
+// -----------------------------------------------------------------------------
+constexpr int kSbWidth     = 71;
+constexpr int kSbPhase     = 0;
+constexpr int kSbStop      = 2;
+constexpr int kSbAbort     = 3;
+constexpr int kSbFrozen    = 4;
+constexpr int kSbEnded     = 5;
+constexpr int kSbActive    = 6;
+constexpr int kSbCutp      = 7;
+constexpr int kSbWinp      = 39;
+
+struct HarnessKnobs {
+  uint64_t      seed          = 1;
+  DramKnobs     dram;
+  ShaderTbKnobs shader;
+  GeomKnobs     geom;
+  LayoutKnobs   layout;
+  uint64_t      max_cycles    = 5000000;
+  uint64_t      idle_limit    = 200000;   // cycles without any handshake
+  uint64_t      reset_after   = 0;        // reset in mid-traffic, then run the job again
+  uint8_t       abort_resp    = 0;        // 2 or 3: instance 0 list block writes fail once
+  bool          load_random   = true;     // random load surfaces when a load flag is set
+};
+
+struct Measurements {
+  uint64_t cycles          = 0;
+  double   binner_rate     = 0;   // triangles per clock at the input
+  uint64_t max_tile_gap    = 0;
+  uint64_t max_warm_gap    = 0;   // tile gap once lists are prefetched
+  uint64_t tile_gaps_over  = 0;
+  int64_t  frame_end       = -1;  // last tile store AW after the last return
+  uint32_t peak_reads      = 0;
+  size_t   partial_renders = 0;
+  uint64_t overtakes       = 0;   // cover: return ahead of an earlier quad at one position
+  uint32_t peak_in_flight  = 0;   // cover: quads at the shader
+};
+
+template <class Top>
+class Harness {
+ public:
+  Harness(const std::vector<Top *> &tops, const Job &job, const HarnessKnobs &knobs)
+      : tops_(tops), job_(job), knobs_(knobs) {
+    for (size_t i = 0; i < tops_.size(); i++) {
+      ports_.emplace_back(new AxiSlavePort<Top>(dram_, (int)i, knobs.dram, knobs.seed * 16 + i));
+      shaders_.emplace_back(new ShaderTb<Top>(job_, (int)i, knobs.shader, knobs.seed * 16 + 4 + i));
+      geoms_.emplace_back(new GeomTb<Top>(job_.stream[i], knobs.geom, (int)i, knobs.seed * 16 + 8 + i));
+      apbs_.emplace_back(new ApbTb<Top>());
+      tops_[i]->strap_inst = (uint8_t)i;
+    }
+
+    // Coverage of accepted triangles for the dispatch check
+    RefModel plain(job_);
+    plain.run();
+    for (int i = 0; i < kMaxInstances; i++) plain_errors_[i] = plain.errors(i);
+    for (const Fragment &f : plain.accepted())
+      setups_[f.seq] = triangle_setup(f.tri, job_.states[f.tri.state], job_.desc.width, job_.desc.height);
+    for (auto &shader : shaders_)
+      shader->coverage = [this](uint32_t seq, int x, int y) -> uint8_t {
+        auto it = setups_.find(seq);
+        if (it == setups_.end()) return 0;
+        uint8_t bits = 0;
+        for (int s = 0; s < 4; s++) bits |= (uint8_t)(sample_covered(it->second, x, y, s) << s);
+        return bits;
+      };
+  }
+
+  std::vector<std::string> errors;
+  Measurements measured;
+
+  bool run() {
+    if (knobs_.reset_after) {
+      prepare(true);
+      start(true);
+      reset_in_traffic_ = false;
+      if (!wait(knobs_.reset_after)) return finish();
+      if (!reset_in_traffic_) note("the job ended before the reset with writes outstanding");
+    }
+
+    prepare(true);
+    start(true);
+    if (knobs_.abort_resp) {
+      // The job aborts, and the same job starts again in the first cycle
+      // after the interrupt, with quads of the old job still returning
+      if (!wait(0)) return finish();
+      dram_.errors.clear();
+      prepare(false);
+      size_t first_read = 2;
+      start(false);
+      for (int i = 0; i < active(); i++) {
+        for (uint16_t addr : {QM_REG_IRQ_STATUS, QM_REG_ERR, QM_REG_ERR_INFO, QM_REG_ERR_ADDR_LO, QM_REG_ERR_ADDR_HI})
+          apbs_[i]->read(addr);
+        apbs_[i]->write(QM_REG_IRQ_CLEAR, QM_IRQ_CLEAR_DONE_MASK | QM_IRQ_CLEAR_ABORT_MASK | QM_IRQ_CLEAR_ERROR_MASK);
+        apbs_[i]->write(QM_REG_ERR, 0xffffffffu);
+      }
+      if (!wait(0)) return finish();
+      for (int i = 0; i < active(); i++) check_abort(i, first_read);
+    } else {
+      if (!wait(0)) return finish();
+    }
+    collect_status();
+    check_results();
+    return finish();
+  }
+
+  Dram &dram() { return dram_; }
+
+ private:
+  struct Snapshot {
+    DecodedLists lists;
+    std::vector<uint8_t> prims;
+  };
+
+  int active() const { return std::min<int>(job_.desc.insts, (int)tops_.size()); }
+
+  void note(const std::string &what) {
+    if (errors.size() < 100) errors.push_back(what);
+  }
+
+  // ---------------------------------------------------------------------------
+  // One clock for every instance
+  // ---------------------------------------------------------------------------
+  void clock() {
+    for (size_t i = 0; i < tops_.size(); i++) {
+      Top &top = *tops_[i];
+      ports_[i]->drive(top, cycle_);
+      shaders_[i]->drive(top, cycle_);
+      geoms_[i]->drive(top, cycle_);
+      apbs_[i]->drive(top, cycle_);
+    }
+    for (Top *top : tops_) {
+      for (int w = 0; w < 9; w++) top->sb_in[w] = 0;
+      for (size_t k = 0; k < tops_.size(); k++) copy_sideband(*top, *tops_[k], (int)k);
+      top->clk = 0;
+      top->eval();
+    }
+    for (size_t i = 0; i < tops_.size(); i++) {
+      Top &top = *tops_[i];
+      check_quiet(top, (int)i);
+      ports_[i]->sample(top);
+      shaders_[i]->sample(top);
+      geoms_[i]->sample(top);
+      apbs_[i]->sample(top);
+      if ((top.s_tri_tvalid && top.s_tri_tready) || (top.m_quad_tvalid && top.m_quad_tready) ||
+          (top.s_ret_tvalid && top.s_ret_tready) || (top.m_axi_rvalid && top.m_axi_rready) ||
+          (top.m_axi_wvalid && top.m_axi_wready) || (top.m_axi_bvalid && top.m_axi_bready))
+        last_progress_ = cycle_;
+    }
+    for (Top *top : tops_) {
+      top->clk = 1;
+      top->eval();
+    }
+    if (quiet_cycles_ > 0) quiet_cycles_--;
+    watch_sideband();
+    cycle_++;
+  }
+
+  static void copy_sideband(Top &to, const Top &from, int slot) {
+    for (int b = 0; b < kSbWidth; b++)
+      wide_set(to.sb_in, kSbWidth * slot + b, 1, wide_get(from.sb_out, b, 1));
+  }
+
+  // In reset and for two cycles after, no ready, no valid, no interrupt and
+  // a zero sideband bundle
+  void check_quiet(const Top &top, int instance) {
+    if (!quiet_cycles_) return;
+    bool bundle = false;
+    for (int b = 0; b < kSbWidth; b++) bundle |= wide_get(top.sb_out, b, 1) != 0;
+    if (top.s_tri_tready || top.s_ret_tready || top.m_quad_tvalid || top.m_axi_arvalid || top.m_axi_awvalid ||
+        top.m_axi_wvalid || top.pready || top.irq || bundle)
+      note("instance " + std::to_string(instance) + " not quiet in reset, cycle " + std::to_string(cycle_));
+  }
+
+  void apply_reset(int cycles) {
+    for (Top *top : tops_) top->rst_n = 0;
+    quiet_cycles_ = (uint64_t)cycles + 2;
+    for (size_t i = 0; i < tops_.size(); i++) {
+      ports_[i]->reset();
+      shaders_[i]->reset();
+      geoms_[i]->reset();
+      apbs_[i]->reset();
+    }
+    for (int k = 0; k < cycles; k++) clock();
+    for (Top *top : tops_) top->rst_n = 1;
+    for (int k = 0; k < 2; k++) clock();
+  }
+
+  // ---------------------------------------------------------------------------
+  // Sideband: cuts and barriers
+  // ---------------------------------------------------------------------------
+  void watch_sideband() {
+    int n = active();
+    bool all_frozen = n > 0, all_active = n > 0, all_ended = n > 0, same_phase = true, any_stop = false;
+    uint32_t cut = 0;
+    uint64_t phase0 = wide_get(tops_[0]->sb_out, kSbPhase, 2);
+    uint64_t low_winp = ~0ull;
+    for (int i = 0; i < n; i++) {
+      const Top &top = *tops_[i];
+      bool shows_active = wide_get(top.sb_out, kSbActive, 1) != 0;
+      uint64_t phase = wide_get(top.sb_out, kSbPhase, 2);
+      all_active &= shows_active;
+      all_frozen &= wide_get(top.sb_out, kSbFrozen, 1) != 0;
+      all_ended &= wide_get(top.sb_out, kSbEnded, 1) != 0;
+      any_stop |= wide_get(top.sb_out, kSbStop, 1) != 0;
+      cut = std::max<uint32_t>(cut, (uint32_t)wide_get(top.sb_out, kSbCutp, 32));
+      same_phase &= phase == phase0;
+      if (shows_active && ((phase - phase0) & 3) == 2)
+        note("phase counters two apart, cycle " + std::to_string(cycle_));
+      if (!wide_get(top.sb_out, kSbEnded, 1))
+        low_winp = std::min<uint64_t>(low_winp, shows_active ? wide_get(top.sb_out, kSbWinp, 32) : 0);
+
+      // Stop rises only while binning, that is with an even phase
+      bool stop = wide_get(top.sb_out, kSbStop, 1) != 0;
+      if (stop && !stop_seen_[i] && (phase & 1))
+        note("instance " + std::to_string(i) + " raised stop outside binning, cycle " + std::to_string(cycle_));
+      stop_seen_[i] = stop;
+
+      // An accepted triangle lies below the window limit unless a cut is in force
+      uint32_t cutp = (uint32_t)wide_get(top.sb_out, kSbCutp, 32);
+      if (shows_active && cutp > cutp_seen_[i] && cycle_ > last_stop_cycle_ + 8)
+        window_checks_.push_back({cutp - 1, i});
+      cutp_seen_[i] = cutp;
+    }
+    if (any_stop) last_stop_cycle_ = cycle_;
+
+    // The limit only grows, so the limit of this cycle bounds every earlier one
+    uint64_t limit = low_winp == ~0ull ? 0xffffffffull : std::min<uint64_t>(low_winp + job_.desc.window, 0xffffffffull);
+    for (const auto &check : window_checks_)
+      if (check.first >= limit)
+        note("instance " + std::to_string(check.second) + " accepted " + std::to_string(check.first) +
+             " at or above the window limit " + std::to_string(limit));
+    window_checks_.clear();
+
+    // One cut per binning phase, in the first cycle that every bundle shows
+    // frozen with a stop present. All frozen without a stop is the final
+    // barrier, and frozen seen again later in the phase is not a new cut.
+    bool binning = barriers_ % 2 == 0 && (int)cuts_.size() == barriers_ / 2;
+    if (all_active && all_frozen && any_stop && binning) cuts_.push_back(cut);
+
+    if (all_active && same_phase && phase0 != barrier_phase_) {
+      barrier_phase_ = phase0;
+      for (auto &port : ports_) port->new_phase();
+      // An end-of-binning barrier is partial with a stop present and an
+      // instance still binning. Otherwise the render is final, and a cut
+      // taken in the phase makes no epoch.
+      if (barriers_++ % 2 == 0) {
+        snapshot();
+        int epoch = (barriers_ - 1) / 2;
+        bool partial = any_stop && !all_ended;
+        if (!partial && (int)cuts_.size() == epoch + 1) cuts_.pop_back();
+      }
+    }
+  }
+
+  void snapshot() {
+    std::vector<Snapshot> epoch;
+    for (int b = 0; b < active(); b++) {
+      Snapshot s;
+      s.lists = decode_lists(dram_, job_.desc, b);
+      s.prims.resize(128ull * job_.desc.inst[b].prim_blocks);
+      dram_.read(job_.desc.inst[b].prim_base, s.prims.data(), s.prims.size());
+      epoch.push_back(std::move(s));
+    }
+    snapshots_.push_back(std::move(epoch));
+  }
+
+  // ---------------------------------------------------------------------------
+  // Job
+  // ---------------------------------------------------------------------------
+  // Memory image, tracking state and, when asked, a reset of every instance
+  void prepare(bool with_reset) {
+    if (with_reset) dram_.clear();
+    if (knobs_.load_random && (job_.desc.flags & (kFlagColorLoad | kFlagZsLoad)) &&
+        job_.load_color.empty() && job_.load_zs.empty())
+      random_loads(job_, knobs_.seed);
+    placed_ = place_job(dram_, job_, knobs_.layout, knobs_.seed);
+    for (auto &port : ports_) {
+      port->rewrite_ok.clear();
+      for (int i = 0; i < active(); i++)
+        port->rewrite_ok.push_back({job_.desc.inst[i].rec_base, job_.desc.inst[i].rec_base + (2ull << 20)});
+      port->new_phase();
+    }
+    if (with_reset && knobs_.abort_resp)
+      dram_.errors.push_back({placed_.pool_base[0], placed_.pool_base[0] + 128ull * knobs_.layout.ring_size,
+                              knobs_.abort_resp, false, true});
+    cuts_.clear();
+    snapshots_.clear();
+    barriers_ = 0;
+    barrier_phase_ = 0;
+    for (int i = 0; i < kMaxInstances; i++) {
+      stop_seen_[i] = false;
+      cutp_seen_[i] = 0;
+    }
+
+    if (with_reset) {
+      apply_reset(8);
+    } else {
+      for (int i = 0; i < active(); i++) {
+        if (!geoms_[i]->ended()) note("instance " + std::to_string(i) + " input not drained to TLAST at abort done");
+        geoms_[i]->reset();
+        apbs_[i]->results.clear();
+      }
+    }
+  }
+
+  // After a reset the first access comes in the first cycle it may
+  void start(bool after_reset) {
+    for (int i = 0; i < active(); i++) {
+      apbs_[i]->results.clear();
+      if (after_reset) {
+        apbs_[i]->read(QM_REG_INFO);
+        apbs_[i]->read(0x0fc);
+        apbs_[i]->write(QM_REG_IRQ_ENABLE, QM_IRQ_ENABLE_DONE_MASK | QM_IRQ_ENABLE_ABORT_MASK);
+      }
+      apbs_[i]->write(QM_REG_DESC_HI, (uint32_t)(placed_.desc_addr >> 32));
+      apbs_[i]->write(QM_REG_DESC_LO, (uint32_t)placed_.desc_addr);
+    }
+    started_after_reset_ = after_reset;
+    job_start_ = cycle_;
+  }
+
+  // Runs until every instance interrupts with its register accesses done,
+  // or until the mid-traffic reset
+  bool wait(uint64_t reset_after) {
+    last_progress_ = cycle_;
+    while (true) {
+      clock();
+      bool all_irq = true;
+      for (int i = 0; i < active(); i++)
+        all_irq &= tops_[i]->irq != 0 && apbs_[i]->idle() && cycle_ > apbs_[i]->last_done + 2;
+      if (all_irq) break;
+      if (reset_after && cycle_ - job_start_ >= reset_after) {
+        bool writing = false;
+        for (auto &port : ports_) writing |= port->writes_pending() > 0;
+        if (writing) {
+          apply_reset(5);
+          reset_in_traffic_ = true;
+          return true;
+        }
+      }
+      if (cycle_ - job_start_ > knobs_.max_cycles) {
+        note("job did not finish within " + std::to_string(knobs_.max_cycles) + " cycles");
+        return false;
+      }
+      if (cycle_ - last_progress_ > knobs_.idle_limit) {
+        note("no handshake for " + std::to_string(knobs_.idle_limit) + " cycles, cycle " + std::to_string(cycle_));
+        for (int i = 0; i < active(); i++) {
+          const Top &top = *tops_[i];
+          char text[200];
+          std::snprintf(text, sizeof text,
+                        "instance %d: phase %u stop %u frozen %u ended %u active %u cutp %u, %zu beats taken, "
+                        "%zu quads at the shader, %llu writes pending",
+                        i, (unsigned)wide_get(top.sb_out, kSbPhase, 2), (unsigned)wide_get(top.sb_out, kSbStop, 1),
+                        (unsigned)wide_get(top.sb_out, kSbFrozen, 1), (unsigned)wide_get(top.sb_out, kSbEnded, 1),
+                        (unsigned)wide_get(top.sb_out, kSbActive, 1), (unsigned)wide_get(top.sb_out, kSbCutp, 32),
+                        geoms_[i]->accepted, shaders_[i]->in_flight(),
+                        (unsigned long long)ports_[i]->writes_pending());
+          note(text);
+        }
+        return false;
+      }
+    }
+    measured.cycles = cycle_ - job_start_;
+    if (started_after_reset_)
+      for (int i = 0; i < active(); i++) check_start(i);
+    return true;
+  }
+
+  // Status, errors and interrupt clear
+  void collect_status() {
+    for (int i = 0; i < active(); i++) {
+      apbs_[i]->results.clear();
+      for (uint16_t addr : {QM_REG_IRQ_STATUS, QM_REG_STATUS, QM_REG_ERR, QM_REG_ERR_INFO, QM_REG_ERR_ADDR_LO,
+                            QM_REG_ERR_ADDR_HI})
+        apbs_[i]->read(addr);
+      apbs_[i]->write(QM_REG_IRQ_CLEAR, QM_IRQ_CLEAR_DONE_MASK | QM_IRQ_CLEAR_ABORT_MASK | QM_IRQ_CLEAR_ERROR_MASK);
+      apbs_[i]->write(QM_REG_ERR, 0xffffffffu);
+    }
+    for (int k = 0; k < 40; k++) clock();
+    for (int i = 0; i < active(); i++) {
+      if (tops_[i]->irq) note("instance " + std::to_string(i) + " irq still high after IRQ_CLEAR");
+      check_status(i);
+    }
+  }
+
+  uint32_t register_value(int instance, size_t index) {
+    const std::deque<ApbResult> &r = apbs_[instance]->results;
+    return index < r.size() ? r[index].data : 0xdeadbeefu;
+  }
+
+  void check_start(int i) {
+    const std::deque<ApbResult> &r = apbs_[i]->results;
+    std::string who = "instance " + std::to_string(i) + " ";
+    if (r.size() < 5) {
+      note(who + "start accesses did not complete");
+      return;
+    }
+    if (r[0].data != (QM_INFO_RESET | (uint32_t)i) || r[0].slverr) note(who + "INFO reads " + std::to_string(r[0].data));
+    if (!r[1].slverr || r[1].data) note(who + "unmapped offset without PSLVERR or with data");
+    for (size_t k = 2; k < 5; k++)
+      if (r[k].slverr) note(who + "PSLVERR on a start write");
+  }
+
+  // Abort of the first run, read after the restart (IRQ_STATUS, ERR,
+  // ERR_INFO, ERR_ADDR_LO, ERR_ADDR_HI from index first)
+  void check_abort(int i, size_t first) {
+    std::string who = "instance " + std::to_string(i) + " ";
+    if (apbs_[i]->results.size() < first + 5) {
+      note(who + "abort status reads did not complete");
+      return;
+    }
+    uint32_t irq = register_value(i, first), err = register_value(i, first + 1), info = register_value(i, first + 2);
+    uint64_t addr = register_value(i, first + 3) | ((uint64_t)(register_value(i, first + 4) & 0xff) << 32);
+    for (size_t k = 0; k < first; k++)
+      if (apbs_[i]->results[k].slverr) note(who + "restart refused");
+    if (!(irq & QM_IRQ_STATUS_ABORT_MASK)) note(who + "abort not reported");
+    if (i != 0) {
+      if (!(err & QM_ERR_REMOTE_MASK)) note(who + "ERR.REMOTE not set by the abort of instance 0");
+      return;
+    }
+    uint64_t lo = placed_.pool_base[0], hi = lo + 128ull * knobs_.layout.ring_size;
+    if (!(err & QM_ERR_AXI_MASK) || !(info & QM_ERR_INFO_VALID_MASK) ||
+        ((info & QM_ERR_INFO_RESP_MASK) >> QM_ERR_INFO_RESP_SHIFT) != knobs_.abort_resp ||
+        (info & QM_ERR_INFO_CLASS_MASK) != 4 || addr < lo || addr >= hi)
+      note(who + "AXI error capture wrong");
+    if (err & QM_ERR_REFUSED_MASK) note(who + "job start refused after abort done");
+  }
+
+  // Expected error bits from the model and the injected faults
+  void check_status(int i) {
+    std::string who = "instance " + std::to_string(i) + " ";
+    if (apbs_[i]->results.size() < 6) {
+      note(who + "status reads did not complete");
+      return;
+    }
+    uint32_t irq = register_value(i, 0), status = register_value(i, 1), err = register_value(i, 2);
+    if (status & QM_STATUS_BUSY_MASK) note(who + "BUSY after the interrupt");
+    if (!(irq & QM_IRQ_STATUS_DONE_MASK)) note(who + "DONE not set");
+    const ErrorCounts &e = plain_errors_[i];
+    bool drop = e.seq_drops + e.state_drops > 0;
+    if (((err & QM_ERR_DROP_MASK) != 0) != drop) note(who + "ERR.DROP disagrees with the model");
+    if (drop && ((err & QM_ERR_DROP_CAUSE_MASK) >> QM_ERR_DROP_CAUSE_SHIFT) != e.last_drop_cause)
+      note(who + "ERR.DROP_CAUSE disagrees with the model");
+    if (((err & QM_ERR_STRAY_MASK) != 0) != (shaders_[i]->bad_tags_sent > 0)) note(who + "ERR.STRAY wrong");
+    bool discard = (err & QM_ERR_DISCARD_MASK) != 0;
+    if ((e.bad_discard_passing && !discard) || (!e.bad_discard_quads && discard))
+      note(who + "ERR.DISCARD disagrees with the model");
+    if (err & (QM_ERR_AXI_MASK | QM_ERR_OOM_MASK | QM_ERR_REFUSED_MASK | QM_ERR_REMOTE_MASK))
+      note(who + "unexpected ERR " + std::to_string(err));
+  }
+
+  void collect_component_errors() {
+    if (components_collected_) return;
+    components_collected_ = true;
+    for (auto &port : ports_)
+      for (const std::string &e : port->errors) note("AXI " + e);
+    for (auto &shader : shaders_)
+      for (const std::string &e : shader->errors) note("quad " + e);
+    for (auto &geom : geoms_)
+      for (const std::string &e : geom->errors) note("input " + e);
+  }
+
+  void check_results() {
+    collect_component_errors();
+
+    Job final_job = job_;
+    final_job.cuts = cuts_;
+    RefModel model(final_job);
+    model.run();
+
+    if ((int)snapshots_.size() != model.epochs())
+      note(std::to_string(snapshots_.size()) + " binning phases seen, " + std::to_string(cuts_.size()) + " cuts");
+    for (size_t e = 0; e < snapshots_.size() && (int)e < model.epochs(); e++)
+      for (int b = 0; b < active(); b++) {
+        const Snapshot &s = snapshots_[e][b];
+        compare_lists(s.lists, model.binned(b, (int)e), b, (int)e, errors);
+        const BinnerEpoch &want = model.binned(b, (int)e);
+        for (size_t k = 0; k < want.blocks.size(); k++) {
+          uint8_t bytes[kBlockBytes];
+          want.blocks[k].encode(bytes);
+          if (128 * (k + 1) > s.prims.size() || !std::equal(bytes, bytes + kBlockBytes, s.prims.begin() + 128 * k))
+            note("binner " + std::to_string(b) + " epoch " + std::to_string(e) + " primitive block " +
+                 std::to_string(k) + " differs");
+        }
+      }
+    // The blocks of an epoch are the ring entries after those of the epoch
+    // before, and each serves one chain
+    uint64_t consumed[kMaxInstances] = {};
+    for (size_t e = 0; e < snapshots_.size(); e++) {
+      std::map<uint32_t, int> users;
+      for (int b = 0; b < active(); b++) {
+        const std::vector<uint32_t> &ring = placed_.ring_blocks[b];
+        std::set<uint32_t> used;
+        for (uint32_t block : snapshots_[e][b].lists.blocks) {
+          used.insert(block);
+          if (users[block]++) note("list block " + std::to_string(block) + " used twice in epoch " + std::to_string(e));
+        }
+        std::set<uint32_t> expected;
+        for (size_t j = 0; j < used.size() && !ring.empty(); j++) expected.insert(ring[(consumed[b] + j) % ring.size()]);
+        if (used != expected)
+          note("binner " + std::to_string(b) + " epoch " + std::to_string(e) + " list blocks are not the next ring entries");
+        consumed[b] += used.size();
+      }
+    }
+
+    compare_images(dram_, job_.desc, model, knobs_.layout, errors);
+
+    // Measurements
+    uint64_t last_return = 0, last_store = 0;
+    for (auto &shader : shaders_) {
+      last_return = std::max(last_return, shader->last_return);
+      measured.max_tile_gap = std::max(measured.max_tile_gap, shader->max_tile_gap);
+      measured.max_warm_gap = std::max(measured.max_warm_gap, shader->max_warm_gap);
+      measured.tile_gaps_over += shader->tile_gaps_over;
+      measured.overtakes += shader->overtakes;
+      measured.peak_in_flight = std::max(measured.peak_in_flight, shader->peak_in_flight);
+    }
+    for (auto &port : ports_) {
+      last_store = std::max(last_store, port->last_store_cycle);
+      measured.peak_reads = std::max(measured.peak_reads, port->peak_reads);
+    }
+    measured.frame_end = (int64_t)last_store - (int64_t)last_return;
+    uint64_t accepted = 0, span = 0;
+    for (int i = 0; i < active(); i++) {
+      accepted += geoms_[i]->accepted;
+      span = std::max<uint64_t>(span, geoms_[i]->last_accept - geoms_[i]->first_accept + 1);
+    }
+    measured.binner_rate = span ? (double)accepted / (double)span : 0;
+    measured.partial_renders = cuts_.size();
+  }
+
+  bool finish() {
+    collect_component_errors();
+    for (const std::string &e : errors) std::printf("ERROR: %s\n", e.c_str());
+    std::printf("cycles %llu, partial renders %zu, binner rate %.3f, tile gap %llu, after warm-up %llu "
+                "(%llu over 16), frame end %lld, peak reads %u, peak quads %u, overtakes %llu\n",
+                (unsigned long long)measured.cycles, measured.partial_renders, measured.binner_rate,
+                (unsigned long long)measured.max_tile_gap, (unsigned long long)measured.max_warm_gap,
+                (unsigned long long)measured.tile_gaps_over,
+                (long long)measured.frame_end, measured.peak_reads, measured.peak_in_flight,
+                (unsigned long long)measured.overtakes);
+    return errors.empty();
+  }
+
+  std::vector<Top *> tops_;
+  Job job_;
+  HarnessKnobs knobs_;
+  Dram dram_;
+  Placement placed_;
+  std::vector<std::unique_ptr<AxiSlavePort<Top>>> ports_;
+  std::vector<std::unique_ptr<ShaderTb<Top>>> shaders_;
+  std::vector<std::unique_ptr<GeomTb<Top>>> geoms_;
+  std::vector<std::unique_ptr<ApbTb<Top>>> apbs_;
+  std::map<uint32_t, Setup> setups_;
+  ErrorCounts plain_errors_[kMaxInstances];
+
+  uint64_t cycle_ = 0;
+  uint64_t job_start_ = 0;
+  bool started_after_reset_ = false;
+  bool reset_in_traffic_ = false;
+  bool components_collected_ = false;
+  uint64_t last_progress_ = 0;
+  uint64_t quiet_cycles_ = 0;
+  std::vector<uint32_t> cuts_;
+  std::vector<std::vector<Snapshot>> snapshots_;
+  int barriers_ = 0;
+  uint64_t barrier_phase_ = 0;
+  bool stop_seen_[kMaxInstances] = {};
+  uint32_t cutp_seen_[kMaxInstances] = {};
+  uint64_t last_stop_cycle_ = 0;
+  std::vector<std::pair<uint32_t, int>> window_checks_;
+};
+
+}  // namespace qm

@@ -1,0 +1,268 @@
+// =============================================================================
+// qm_tb_selftest.cpp : harness components against the mock top
+// =============================================================================
+#include <cstdio>
+#include <random>
+#include <string>
+
+#include "qm_harness.h"
+#include "qm_tb_mock_top.h"
+
+using namespace qm;
+
+namespace {
+
+int checks = 0;
+int failures = 0;
+
+void expect(bool condition, const std::string &what) {
+  checks++;
+  if (!condition) {
+    failures++;
+    std::printf("FAIL: %s\n", what.c_str());
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Memory images written the way the block writes them
+// -----------------------------------------------------------------------------
+void put_varint(Dram &dram, uint64_t at, int &pos, uint64_t value) {
+  do {
+    uint8_t byte = value & 0x7f;
+    value >>= 7;
+    dram.write8(at + pos++, (uint8_t)(byte | (value ? 0x80 : 0)));
+  } while (value);
+}
+
+int varint_size(uint64_t value) {
+  int size = 1;
+  while (value >>= 7) size++;
+  return size;
+}
+
+void write_binner(Dram &dram, const JobDesc &d, int binner, const BinnerEpoch &be, uint32_t &next_block) {
+  const InstanceDesc &inst = d.inst[binner];
+  for (size_t k = 0; k < be.blocks.size(); k++) {
+    uint8_t bytes[kBlockBytes];
+    be.blocks[k].encode(bytes);
+    dram.write(inst.prim_base + 128ull * k, bytes, kBlockBytes);
+  }
+  for (const auto &entry : be.lists) {
+    uint32_t tile = entry.first;
+    uint32_t head = next_block++, block = head;
+    int pos = 0;
+    int64_t seq = -1;
+    uint32_t ref = 0;
+    for (const ListEntry &e : entry.second) {
+      uint64_t dseq = (uint64_t)((int64_t)e.seq - seq), dref = e.ref - ref;
+      if (pos + varint_size(dseq) + varint_size(dref) > 124) {
+        while (pos < 124) dram.write8(((uint64_t)block << 7) + pos++, 0);
+        uint32_t next = next_block++;
+        dram.write_le(((uint64_t)block << 7) + 124, 4, next);
+        block = next;
+        pos = 0;
+      }
+      put_varint(dram, (uint64_t)block << 7, pos, dseq);
+      put_varint(dram, (uint64_t)block << 7, pos, dref);
+      seq = e.seq;
+      ref = e.ref;
+    }
+    uint64_t rec = inst.rec_base + 32ull * tile;
+    dram.write_le(rec + 0, 4, head);
+    dram.write_le(rec + 4, 4, block);
+    dram.write_le(rec + 8, 2, (uint64_t)pos);
+    dram.write_le(rec + 12, 4, entry.second.back().seq);
+    dram.write_le(rec + 16, 4, entry.second.back().ref);
+    dram.write_le(rec + 20, 4, entry.second.size());
+
+    int tx = (int)(tile & 255), ty = (int)(tile >> 8);
+    int owner = tile_owner(d.insts, tx, ty);
+    uint32_t order = tile_order(d.insts, tx, ty);
+    uint64_t byte = inst.bmp_base + (uint64_t)owner * 8192 / d.insts + order / 8;
+    dram.write8(byte, (uint8_t)(dram.read8(byte) | (1u << (order % 8))));
+  }
+}
+
+void write_surfaces(Dram &dram, const JobDesc &d, const RefModel &model) {
+  uint32_t bpp = d.format == kFormatRgba8 ? 4 : 8, tile_bytes = d.format == kFormatRgba8 ? 16384 : 32768;
+  for (int y = 0; y < d.height; y++)
+    for (int x = 0; x < d.width; x++) {
+      dram.write_le(d.color_addr + (uint64_t)y * d.pitch + (uint64_t)x * bpp, (int)bpp, model.resolved(x, y));
+      uint64_t tile = 256ull * (y >> 5) + (x >> 5);
+      for (int s = 0; s < 4; s++) {
+        uint64_t element = 4ull * (32 * (y & 31) + (x & 31)) + s;
+        dram.write_le(d.samp_addr + tile * tile_bytes + element * bpp, (int)bpp, model.color_sample(x, y, s));
+        dram.write_le(d.zs_addr + tile * 16384 + element * 4, 4, model.zs_sample(x, y, s));
+      }
+    }
+}
+
+Job scene_job(const char *name) {
+  Job job;
+  std::string error;
+  if (!load_scene(std::string("dv/tests/cases/") + name, job, error)) std::printf("%s\n", error.c_str());
+  return job;
+}
+
+void test_decoders(const char *scene) {
+  Job job = scene_job(scene);
+  job.desc.flags |= kFlagStoreColor | kFlagStoreSamp | kFlagStoreZs;
+  Dram dram;
+  LayoutKnobs layout;
+  random_loads(job, 3);
+  place_job(dram, job, layout, 5);
+  RefModel model(job);
+  model.run();
+
+  std::vector<std::string> errors;
+  uint32_t next_block = (uint32_t)(0x2000000000ull >> 7);
+  for (int b = 0; b < job.desc.insts; b++) {
+    const BinnerEpoch &be = model.binned(b, 0);
+    write_binner(dram, job.desc, b, be, next_block);
+    compare_lists(decode_lists(dram, job.desc, b), be, b, 0, errors);
+    check_prim_blocks(dram, job.desc, b, be, errors);
+  }
+  write_surfaces(dram, job.desc, model);
+  compare_images(dram, job.desc, model, layout, errors);
+  for (const std::string &e : errors) std::printf("  %s\n", e.c_str());
+  expect(errors.empty(), std::string("decoders read back a written image of ") + scene);
+
+  // One wrong byte in each place is found
+  std::vector<std::string> planted;
+  dram.write8(job.desc.zs_addr + 5, (uint8_t)(dram.read8(job.desc.zs_addr + 5) ^ 1));
+  dram.write8(job.desc.color_addr + job.desc.pitch - 1, 0);
+  compare_images(dram, job.desc, model, layout, planted);
+  expect(planted.size() == 2, std::string("planted image faults are found in ") + scene);
+
+  const auto &lists = model.binned(0, 0).lists;
+  if (!lists.empty()) {
+    uint32_t tile = lists.begin()->first;
+    uint64_t rec = job.desc.inst[0].rec_base + 32ull * tile;
+    dram.write_le(rec + 20, 4, dram.read_le(rec + 20, 4) + 1);
+    std::vector<std::string> list_errors;
+    compare_lists(decode_lists(dram, job.desc, 0), model.binned(0, 0), 0, 0, list_errors);
+    expect(!list_errors.empty(), std::string("a wrong record count is found in ") + scene);
+  }
+}
+
+// -----------------------------------------------------------------------------
+// DRAM port against a scripted master
+// -----------------------------------------------------------------------------
+struct Master {
+  MockTop top;
+  AxiSlavePort<MockTop> *port;
+  uint64_t cycle = 0;
+
+  void step() {
+    port->drive(top, cycle);
+    port->sample(top);
+    cycle++;
+  }
+};
+
+void test_dram_port() {
+  Dram dram;
+  DramKnobs knobs;
+  knobs.read_latency_max = 40;
+  AxiSlavePort<MockTop> port(dram, 0, knobs, 9);
+  Master m{MockTop(), &port};
+  m.top.m_axi_rready = 1;
+  m.top.m_axi_bready = 1;
+
+  // Write four beats, then read them back
+  m.top.m_axi_awvalid = 1;
+  m.top.m_axi_awaddr = 0x1000000080ull;
+  m.top.m_axi_awlen = 3;
+  m.top.m_axi_awsize = 5;
+  m.top.m_axi_awburst = 1;
+  m.top.m_axi_awid = 4;
+  int beat = 0;
+  while (m.top.m_axi_awvalid || beat < 4) {
+    m.top.m_axi_wvalid = beat < 4;
+    for (int w = 0; w < 8; w++) m.top.m_axi_wdata[w] = 0x01010101u * (uint32_t)(beat * 8 + w);
+    m.top.m_axi_wstrb = 0xffffffffu;
+    m.top.m_axi_wlast = beat == 3;
+    port.drive(m.top, m.cycle);
+    bool aw = m.top.m_axi_awvalid && m.top.m_axi_awready;
+    bool w = m.top.m_axi_wvalid && m.top.m_axi_wready;
+    port.sample(m.top);
+    m.cycle++;
+    if (aw) m.top.m_axi_awvalid = 0;
+    if (w) beat++;
+  }
+  m.top.m_axi_wvalid = 0;
+  for (int k = 0; k < 40; k++) m.step();
+  expect(dram.read_le(0x1000000080ull + 32 * 3 + 4 * 7, 4) == 0x1f1f1f1fu, "write data lands in memory");
+
+  m.top.m_axi_arvalid = 1;
+  m.top.m_axi_araddr = 0x1000000080ull;
+  m.top.m_axi_arlen = 3;
+  m.top.m_axi_arsize = 5;
+  m.top.m_axi_arburst = 1;
+  m.top.m_axi_arid = 1;
+  uint32_t last_word = 0;
+  int beats = 0;
+  for (int k = 0; k < 300 && beats < 4; k++) {
+    port.drive(m.top, m.cycle);
+    bool ar = m.top.m_axi_arvalid && m.top.m_axi_arready;
+    if (m.top.m_axi_rvalid) {
+      last_word = m.top.m_axi_rdata[7];
+      beats++;
+    }
+    port.sample(m.top);
+    m.cycle++;
+    if (ar) m.top.m_axi_arvalid = 0;
+  }
+  expect(beats == 4 && last_word == 0x1f1f1f1fu, "read returns the written burst");
+  expect(port.errors.empty(), "a legal sequence raises no protocol error");
+
+  // A burst across a 128-byte boundary and too many reads are flagged
+  m.top.m_axi_arvalid = 1;
+  m.top.m_axi_araddr = 0x10000000c0ull;
+  m.top.m_axi_rready = 0;
+  int issued = 0;
+  for (int k = 0; k < 2000 && issued < 70; k++) {
+    port.drive(m.top, m.cycle);
+    m.top.m_axi_rvalid = 0;
+    port.sample(m.top);
+    if (m.top.m_axi_arready) issued++;
+    m.cycle++;
+  }
+  bool crossing = false, too_many = false;
+  for (const std::string &e : port.errors) {
+    crossing |= e.find("128-byte") != std::string::npos;
+    too_many |= e.find("64 reads") != std::string::npos;
+  }
+  expect(crossing, "a burst across 128 bytes is flagged");
+  expect(too_many, "a 65th outstanding read is flagged");
+}
+
+// -----------------------------------------------------------------------------
+// Harness against an idle block
+// -----------------------------------------------------------------------------
+void test_harness_idle() {
+  Job job = scene_job("reverse_return.txt");
+  HarnessKnobs knobs;
+  knobs.max_cycles = 3000;
+  knobs.idle_limit = 1000;
+  MockTop top;
+  std::vector<MockTop *> tops{&top};
+  Harness<MockTop> harness(tops, job, knobs);
+  bool passed = harness.run();
+  expect(!passed && !harness.errors.empty(), "the harness reports a block that never answers");
+}
+
+}  // namespace
+
+int main() {
+  for (const char *scene : {"skewed_streams.txt", "edge_target.txt", "blend_rgba16f.txt", "guard_band.txt"})
+    test_decoders(scene);
+  test_dram_port();
+  test_harness_idle();
+  if (failures) {
+    std::printf("FAIL qm_tb_selftest: %d of %d checks failed\n", failures, checks);
+    return 1;
+  }
+  std::printf("PASS qm_tb_selftest: %d checks\n", checks);
+  return 0;
+}
