@@ -9,6 +9,7 @@ TOP         := qm_top
 LINT_TOPS   ?= $(shell cat rtl/lint_tops.txt)
 UNIT_TESTS  ?= $(sort $(notdir $(patsubst %/test.conf,%,$(wildcard dv/unit/*/test.conf))))
 KNOWN_FAIL  := $(shell grep -v '^\#' dv/known_failures.txt 2>/dev/null | cut -d' ' -f1)
+JOBS        ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
 
 .PHONY: all ci lint test elab formal model mutants clean
 
@@ -44,11 +45,15 @@ elab:
 # Tests: unit and top-level, on fixed seeds, assertions on
 # -----------------------------------------------------------------------------
 test:
+	@mkdir -p build/unit
+	@printf '%s\n' $(UNIT_TESTS) | xargs -P $(JOBS) -I{} sh -c \
+	  'dv/bin/run_unit {} > build/unit/{}.result 2>&1; echo $$? > build/unit/{}.rc'
 	@pass=0; fail=0; known=0; \
 	for t in $(UNIT_TESTS); do \
-	  if dv/bin/run_unit $$t; then pass=$$((pass+1)); \
+	  tail -1 build/unit/$$t.result; \
+	  if [ "$$(cat build/unit/$$t.rc)" = 0 ]; then pass=$$((pass+1)); \
 	  elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then known=$$((known+1)); echo "KNOWN ISSUE: $$t"; \
-	  else fail=$$((fail+1)); fi; \
+	  else fail=$$((fail+1)); tail -30 build/unit/$$t.result; fi; \
 	done; \
 	echo "known issues failing: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
