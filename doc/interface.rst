@@ -75,6 +75,55 @@ dropped, counted, and sets the input error status. The geometry pipeline must
 send a marker to an instance whose next triangle lies more than W sequence
 numbers beyond the last triangle it sent there (section 10.3).
 
+2.3 Acceptance
+--------------
+
+``s_tri_tready`` is low in reset, before the job starts and after the beat
+with ``tlast`` has been taken, so beats of the next frame wait at the port
+until the next job starts. Between these points the block takes one beat per
+clock into a two-beat input buffer. Taking a beat is not yet accepting it.
+The beat at the head of the buffer is handled in stream order by the rules
+below, and a beat that may not be accepted yet stays at the head and holds
+back the beats behind it.
+
+The rules at the head are listed below in order of precedence.
+
+==== ===================================================== ===========================================
+Rule Condition                                             Action
+==== ===================================================== ===========================================
+1    a cut S is in force and the beat's sequence number    ``CUT_END`` is sent, and the beat stays at
+     is at or above S                                      the head until binning resumes
+2    the sequence number is not above the last triangle    the beat is dropped with cause 1
+     or marker accepted in this frame
+3    a triangle whose state handle is not below            the beat is dropped with cause 2
+     ``st_count``
+4    a marker                                              accepted, except while binning is frozen
+                                                           and no cut is in force
+5    a triangle                                            accepted when its sequence number is below
+                                                           the window limit and binning is not frozen,
+                                                           or when a cut is in force
+==== ===================================================== ===========================================
+
+The first beat of a frame is never dropped for its sequence number. A
+dropped beat does not become the reference for the next comparison, so the
+progress published to the other instances never moves backwards. A triangle
+must not carry the sequence number 2^32 - 1, because neither the window
+limit nor the cut can exceed it and the triangle would never be accepted.
+
+A dropped beat that carries ``tlast`` still ends the frame. Every drop is
+counted and sets the input error status. The causes are given below.
+
+===== ==========================================================
+Cause Meaning
+===== ==========================================================
+1     sequence number not above the previous accepted triangle or marker
+2     state handle not below the job's state entry count
+===== ==========================================================
+
+After an abort the block takes and discards beats up to and including the
+beat with ``tlast``, with ``s_tri_tready`` high throughout. When that beat
+had already been taken before the abort, nothing further is taken.
+
 3 Quad Streams
 ==============
 
@@ -269,6 +318,42 @@ element 4 (32 y + x) + s. A color element is the sample in the target's
 format. A D24S8 element is a 32-bit word with depth in bits 23:0 and stencil
 in bits 31:24.
 
+5.7 List writes
+---------------
+
+A list block is written in pieces with byte strobes, and no byte of a block is
+written twice in a phase. Pieces of one block can share a burst address while
+an earlier piece still waits for its B response, because their strobes never
+overlap. This is the only case of two bin writes to one address in a phase
+besides tile records. A piece is one burst of the beats that hold its bytes
+and never crosses the block.
+
+When a block closes, the rest of its entry area (up to byte 123) is written as
+zero and the next block number is written to bytes 127:124 in the same burst.
+In the last block of a list the bytes at and above the record's ``offset`` are
+not written and are undefined. A reader must stop at ``offset`` in the
+``tail`` block. The ``offset`` field is 16 bits wide and bytes 11:10 and
+31:24 of a record are written as zero.
+
+A tile record is written when its tile leaves the tail cache and at the end of
+each binning phase. It is read back only on a re-miss of a tile whose record
+write has its B response, as one 32-byte beat on the bin read class. A record
+is therefore written several times in a phase, each write after the B
+response of the one before.
+
+The touched bitmap is written in full (8 KB, 64 bursts of 128 bytes) at the
+end of every binning phase, also when it is all zeros.
+
+The free ring must start on a 128-byte boundary. Ring entries are read 32 at a
+time in aligned 128-byte bursts. A burst may include entries at or beyond the
+producer index, which are read but not taken. The unit keeps the free count
+(producer minus consumer) and the count taken in the epoch. A release adds the
+count taken to the free count, so the ring is full at the start of each epoch
+and the blocks of an epoch are the ring entries that follow those of the epoch
+before. ``lw_ts_stop_req`` is high while the free count is below
+``list_wm``. ``lw_ts_oom`` rises when a block is needed and none is free, and
+it stays high until the abort.
+
 6 Job Descriptor
 ================
 
@@ -387,6 +472,133 @@ Bits      Field        Description
 70:39     winp         lowest sequence number this instance may still bin
 ========= ============ ==============================================
 
+9.1 Instances and bundle values
+-------------------------------
+
+With n active instances (1, 2 or 4 from the descriptor) the instances 0 to
+n - 1 take part in the job and the bundles of the others are ignored. Every
+field of a bundle is a flop, so each field below changes one cycle after the
+event that sets it, and all instances read the same values in the same cycle.
+The fields are driven as listed below.
+
+========= ==============================================================
+Field     Value
+========= ==============================================================
+phase     0 at job start, incremented at each barrier the instance reaches, 0 after the job
+stop      set while binning when the instance's list or primitive blocks fall below a watermark, cleared by the release
+abort     the instance's own abort, high until every unit is idle
+frozen    set when the instance has frozen its input for a cut, or waits at its end-of-binning barrier, cleared when that barrier is passed
+ended     the instance's input has ended (frame TLAST accepted)
+active    high from job start until the job ends or is aborted
+cutp      one above the last triangle accepted
+winp      the largest of cutp, the last marker, and the sequence number waiting at the input
+========= ==============================================================
+
+An active instance that does not yet show ``active`` (its job has not
+started) holds back every barrier and every cut, and counts as progress 0 in
+the window limit.
+
+9.2 Binning and the window
+--------------------------
+
+An instance accepts a triangle only when its sequence number is below the
+limit L = min(winp) + W, where the minimum runs over the active instances
+that have not ended and W is the descriptor's window. L saturates at
+2^32 - 1, and it is 2^32 - 1 when every active instance has ended. The limit
+is recomputed every cycle with a delay of three cycles after the sideband.
+Because winp never decreases within a job, the delayed limit is never above
+the exact one.
+
+9.3 Stop, freeze and cut
+------------------------
+
+A stop request is raised only while the instance is binning, that is between
+job start or resume and the increment of its end-of-binning barrier. It is
+held until the release. After a release a new stop is raised only once the
+watermark conditions have been seen clear, so the request of the finished
+epoch never starts another partial render.
+
+The cut is taken as follows.
+
+1. In the cycle after any active bundle shows ``stop``, every binning
+   instance freezes its input. It completes the triangle in progress and then
+   shows ``frozen``. An instance that waits at its end-of-binning barrier
+   shows ``frozen`` already.
+2. In the first cycle t in which every active bundle shows ``active`` and
+   ``frozen``, every binning instance takes the cut S, the largest ``cutp``
+   of all active bundles in cycle t, ended instances included. Every cutp is
+   constant while all instances are frozen, so every instance takes the same
+   S. The cut is driven from cycle t + 3.
+3. The instance bins its triangles below S. It stops at the first triangle or
+   marker at or above S, which stays at the input, and sends ``CUT_END``, or
+   it reaches its TLAST and sends ``FRAME_END``. Freeze and cut stay in force
+   until the resume, and the cut takes precedence over the freeze.
+
+An instance that has already sent ``FRAME_END`` ignores the cut.
+
+9.4 Barriers
+------------
+
+An instance reaches its end-of-binning barrier when qm_list_wr reports that
+the ``CUT_END`` or ``FRAME_END`` has been flushed and every binning write has
+its B response. It reaches its end-of-render barrier when it has rendered all
+its tiles and every tile store has its B response. In both cases it
+increments its phase counter and waits.
+
+A waiting instance passes the barrier in the first cycle in which every
+active bundle shows ``active`` and a phase equal to its own. All active
+instances therefore pass in the same cycle. An end-of-binning barrier is a
+partial one when any active bundle shows ``stop`` in that cycle and at least
+one active bundle does not show ``ended``, and a final one otherwise. A stop
+raised after every instance has ended is dropped at the final render, because
+nothing is left to bin. No stop can be raised while all instances wait, so every
+instance takes the same kind. The render phase starts in the next cycle.
+
+The events after a passed barrier are listed below, with the cycle of the
+pass as t.
+
+================================ ======================================================
+Barrier                          Events
+================================ ======================================================
+end of binning, partial          partial render from t + 1, every rendered tile stored
+end of binning, final            final render from t + 1
+end of render after a partial    ``ts_bin_release`` at t + 1, stop, freeze and cut cleared at t + 1, ``ts_pi_resume`` at t + 2
+end of render after a final      job done, phase 0 and ``active`` low, all at t + 1
+================================ ======================================================
+
+On the resume an instance whose input has ended sends ``FRAME_END`` again,
+writes an empty touched bitmap and returns to its end-of-binning barrier.
+The others continue from the item left at their input.
+
+9.5 Abort
+---------
+
+An abort of any instance (software, an error response, out of memory) shows
+in its bundle. Every other instance that runs a job and sees it requests an
+abort of its own, so the job is aborted everywhere. An aborted instance
+returns to idle with phase 0, clears stop, frozen and cut, and drops
+``active``. The job is started again on every instance after abort done.
+
+9.6 Properties
+--------------
+
+The protocol keeps the properties below, which a testbench can check at the
+sideband and at the binning outputs.
+
+1. The phase counters of two active instances that both show ``active`` never
+   differ by two.
+2. Every active instance passes each barrier in the same cycle, and all take
+   the same kind.
+3. At a partial end-of-binning barrier with cut S, every instance has binned
+   exactly the triangles of its stream below S, over all epochs so far. At
+   the final one it has binned every triangle of its stream.
+4. Every instance that takes a cut takes the same value.
+5. ``stop`` rises only while the instance is binning, and falls only at the
+   release or an abort.
+6. Four instances that raise ``stop`` in the same cycle, and a stop raised
+   while another instance waits at its final barrier, both end in one partial
+   render followed by binning or the final barrier, without deadlock.
+
 10 Numeric Definitions
 ======================
 
@@ -442,6 +654,263 @@ smaller x otherwise, the larger y when ``B > 0`` and the smaller y otherwise.
 The predicate is conservative: every tile with a covered sample is listed,
 and a listed tile may have none. The reference model builds its tile sets
 with the same predicate.
+
+10.5 Depth plane
+----------------
+
+Every (primitive, tile) record that qm_setup sends to qm_raster carries the
+three edges and a depth plane for the tile. The edges are those of section
+10.2 after the exchange of vertices 1 and 2. A and B are unchanged, and the
+C field holds the biased edge function E' evaluated at the tile origin
+(x = 8192 tx, y = 8192 ty in 1/256 pixel). The depth plane is defined below
+with integer operations only, so a reference model reproduces it bit for bit.
+
+In what follows (xi, yi) and zi are the coordinates and the unorm24 depth of
+vertex i after the exchange, A1, B1, A2 and B2 are the coefficients of edges 1
+and 2, and D is ``area2``, which is positive after the exchange and never zero
+for a triangle that reaches setup. The plane terms are computed in the steps
+below, where floor rounds towards minus infinity.
+
+1. ``dz1 = z1 - z0`` and ``dz2 = z2 - z0``.
+2. ``NX = A1 dz1 + A2 dz2`` and ``NY = B1 dz1 + B2 dz2``.
+3. ``GX = floor(2^27 NX / D)`` and ``GY = floor(2^27 NY / D)``. These are the
+   depth slopes per 1/256 pixel in x and y, with 27 fraction bits.
+4. ``PC = 2^27 z0 + GX (8192 tx - x0) + GY (8192 ty - y0)``, the depth at the
+   tile origin with 27 fraction bits.
+5. ``ZA = floor(GX / 8) mod 2^48``, ``ZB = floor(GY / 8) mod 2^48`` and
+   ``ZC = floor(PC / 128) mod 2^48``. ZA and ZB are the slopes per 1/16
+   pixel and ZC the depth at the tile origin, each with 20 fraction bits of a
+   depth LSB.
+6. ``ZMIN`` and ``ZMAX`` are the smallest and the largest of z0, z1 and z2.
+
+NX and NY are below 2^49 in magnitude, and D lies between 1 and 2^49 - 1,
+so every value fits a signed 128-bit integer. Only the low 55 bits of GX, GY and PC
+affect ZA, ZB and ZC, and the hardware keeps them modulo 2^55.
+
+qm_raster evaluates the plane for sample (sx, sy) of pixel (x, y) of tile
+(tx, ty) at ``u = 16 (x - 32 tx) + sx`` and ``v = 16 (y - 32 ty) + sy``, the
+offsets from the tile origin in 1/16 pixel (0 to 511). It forms
+``t = (ZC + ZA u + ZB v) mod 2^48``, reads t as a signed 48-bit number, and
+takes the sample depth ``z = floor((t + 2^19) / 2^20)``, limited to the range
+0 to 2^24 - 1.
+
+The sample depth is within one LSB of the exact plane value
+``zs = (E0 z0 + E1 z1 + E2 z2) / D`` (unbiased edge functions at the sample)
+at every covered sample of every triangle, for any vertex coordinates of the
+16.8 format and any tile of a target up to 8192 x 8192. The argument follows.
+
+- A covered sample has every E non-negative, so zs lies between 0 and
+  2^24 - 1. With gx = NX / D and gy = NY / D the exact value at the sample is
+  ``2^20 zs = 2^20 z(o) + 2^24 gx u + 2^24 gy v``, where z(o) is the exact
+  depth at the tile origin.
+- ``2^24 gx - floor(GX / 8)`` lies in [0, 1), so the ZA and ZB terms differ
+  from the exact ones by less than u + v, at most 1020.
+- ``2^27 gx - GX`` lies in [0, 1), and the magnitudes of 8192 tx - x0 and
+  8192 ty - y0 are below 2^23 + 2^21. PC therefore differs from 2^27 z(o) by
+  less than 2^24 + 2^22, and ZC differs from 2^20 z(o) by less than
+  2^17 + 2^15 + 1.
+- The unreduced sum ZC + ZA u + ZB v, formed before the modulo operations,
+  therefore differs from 2^20 zs by less than 2^18, a quarter of an LSB. It
+  lies well inside the signed 48-bit range, so t read as a signed number
+  equals it, and the rounded depth is within 0.75 LSB of zs. The limit to
+  the range 0 to 2^24 - 1 does not increase the distance, because zs lies in
+  that range.
+
+The bound holds whatever the slopes, because the products and sums that form
+t are exact modulo 2^48. A sliver triangle can have slopes far above 2^24 per
+pixel and still cover a sample at a vertex.
+
+10.6 Depth and stencil
+----------------------
+
+The depth and stencil buffer of a tile holds one D24S8 value per sample. The
+final buffer and the samples passed to the blend are those of processing
+every covered sample of every primitive in sequence order, each against the
+value left by the primitives before it. A primitive's samples at different
+positions do not affect each other. HiZ rejection and the choice between
+early and late tests never change the result.
+
+A covered sample is tested with its depth z. This is the sample depth of
+section 10.5, or, when the state's ``zout`` flag is set, the depth returned
+by the shader for the sample's pixel, which is then used for all four samples
+of the pixel. The face is the front face when the primitive is front facing
+and the back face otherwise. The test runs in the steps below.
+
+1. Stencil test. With ``sten`` set it passes when
+   ``(ref & rmask) func (stencil & rmask)`` holds for the face's function,
+   reference and read mask. With ``sten`` clear it passes.
+2. Depth test. With ``ztest`` set it passes when ``z zfunc depth`` holds for
+   the stored depth. With ``ztest`` clear it passes.
+3. Stencil update. With ``sten`` set, the face's fail operation is applied
+   when the stencil test failed, its depth-fail operation when the stencil
+   test passed and the depth test failed, and its pass operation when both
+   passed. The stored stencil becomes
+   ``(stencil & ~wmask) | (op(stencil) & wmask)``.
+4. Depth update. When both tests pass and ``ztest`` and ``zwrite`` are both
+   set, the stored depth becomes z. With ``ztest`` clear the depth is never
+   written.
+5. The sample passes to the blend when both tests pass.
+
+The compare functions are given below, with a the incoming value (z, or the
+masked reference) and b the stored value.
+
+============ ====== ========================
+Function     Code   Passes when
+============ ====== ========================
+NEVER        0      never
+LESS         1      a < b
+EQUAL        2      a = b
+LEQUAL       3      a <= b
+GREATER      4      a > b
+NOTEQUAL     5      a != b
+GEQUAL       6      a >= b
+ALWAYS       7      always
+============ ====== ========================
+
+The stencil operations are given below. Arithmetic is on 8 bits.
+
+============= ====== ===========================================
+Operation     Code   New value
+============= ====== ===========================================
+KEEP          0      unchanged
+ZERO          1      0
+REPLACE       2      the face's reference
+INCR_SAT      3      stencil + 1, at most 255
+DECR_SAT      4      stencil - 1, at least 0
+INVERT        5      bitwise inverse
+INCR_WRAP     6      stencil + 1 modulo 256
+DECR_WRAP     7      stencil - 1 modulo 256
+============= ====== ===========================================
+
+When the state's ``discard`` flag is set, a pixel whose discard bit is set
+in the shader's return has no effect at all. Its samples are neither
+tested nor written, its stencil is not updated, and it is not blended. When
+the flag is clear, the discard bits do not change the depth and stencil
+result (the blend treats them as an error, section 10.7).
+
+A tile prepared by a fast clear reads as ``zclear`` and ``sclear`` until a
+sample is written. A loaded tile reads as the loaded D24S8 values.
+
+10.7 Blend
+----------
+
+The blend combines the shader color of a sample (the source s) with the
+color held in the tile (the destination d) and the blend constant c of the
+state. It runs per sample and per channel, with the color factors and
+operation applied to R, G and B and the alpha factors and operation applied
+to A. The arithmetic depends on the target format.
+
+RGBA16F targets are blended in IEEE 754 binary32 with round to nearest even
+at every step listed below, and no other rounding:
+
+1. s, d and c are converted from fp16 to fp32. The conversion is exact, and
+   an fp16 subnormal becomes a normal fp32 value.
+2. The factors are formed in fp32 from the table below. A factor written as
+   1 - x is the fp32 difference of 1.0 and x, rounded once.
+3. The products ``Ps = s * Fs`` and ``Pd = d * Fd`` are fp32 products, each
+   rounded once.
+4. The operation forms ``Ps + Pd`` (add), ``Ps - Pd`` (subtract) or
+   ``Pd - Ps`` (reverse subtract) as one fp32 addition, rounded once.
+5. The fp32 result is rounded once to fp16, to nearest even. A magnitude that
+   rounds above 65504 becomes infinity, and small results become fp16
+   subnormals or zero.
+
+The min and max operations ignore the factors. Min gives s when s < d and d
+otherwise, and max gives s when s > d and d otherwise, both compared as
+values. A comparison with a NaN is false, so a NaN source gives d, and
+min(+0, -0) and max(+0, -0) also give d. The chosen fp16 value is stored
+unchanged unless it is a NaN.
+
+Every input is a multiple of 2^-24 no larger than 65505 in magnitude, so no
+fp32 step can overflow or produce a subnormal. Infinities follow IEEE 754
+(infinity times zero and the difference of equal infinities are NaN). Zero
+signs follow IEEE 754 in round to nearest (an exact zero sum is +0). A NaN
+result of any operation, a NaN input included, is stored as the fp16 value
+0x7E00. A reference model can use the host's fp32 arithmetic for steps 2 to
+4, or softfloat's ``f16_to_f32``, ``f32_sub``, ``f32_mul``, ``f32_add`` and
+``f32_to_f16``, provided NaN results are replaced by 0x7E00.
+
+RGBA8 targets are blended in integers. The source and the constant are
+first converted from fp16 to unorm8. A NaN converts to 0, a value at or
+below zero to 0, and a value at or above 1.0 to 255. Any other value x
+converts to x * 255 rounded to the nearest integer, ties to even. Because x
+has at most 11 significant bits, x * 255 is exact before this rounding. The
+destination is the stored unorm8 channel. With factors on the same 0 to 255
+scale, the integer sum v is ``s * Fs + d * Fd`` (add), ``s * Fs - d * Fd``
+(subtract) or ``d * Fd - s * Fs`` (reverse subtract), where a negative v is
+replaced by 0. The result is ``floor((v + 127) / 255)``, limited to 255.
+Because 255 is odd, this is v / 255 rounded to the nearest integer. Min and
+max give the smaller or larger of the unorm8 s and d.
+
+The factors are listed below. In RGBA8 the value 1 is 255 and 1 - x is
+255 - x. As, Ad and Ac are the alphas of the source, destination and
+constant.
+
+==== ======================= ===================== ==================
+Code Factor                  Color (R, G, B)       Alpha
+==== ======================= ===================== ==================
+0    ``ZERO``                0                     0
+1    ``ONE``                 1                     1
+2    ``SRC_COLOR``           s                     As
+3    ``INV_SRC_COLOR``       1 - s                 1 - As
+4    ``DST_COLOR``           d                     Ad
+5    ``INV_DST_COLOR``       1 - d                 1 - Ad
+6    ``SRC_ALPHA``           As                    As
+7    ``INV_SRC_ALPHA``       1 - As                1 - As
+8    ``DST_ALPHA``           Ad                    Ad
+9    ``INV_DST_ALPHA``       1 - Ad                1 - Ad
+10   ``CONST_COLOR``         c                     Ac
+11   ``INV_CONST_COLOR``     1 - c                 1 - Ac
+12   ``CONST_ALPHA``         Ac                    Ac
+13   ``INV_CONST_ALPHA``     1 - Ac                1 - Ac
+14   ``SRC_ALPHA_SATURATE``  min(As, 1 - Ad)       1
+==== ======================= ===================== ==================
+
+In fp32 the saturate factor is As when As < 1 - Ad, and 1 - Ad otherwise.
+Codes 15 and the operation codes 5 to 7 are reserved and behave as ``ZERO``
+and add.
+
+When ``blend_en`` is clear, the source replaces the destination (the fp16
+source bits in RGBA16F, the unorm8 source in RGBA8). A channel whose
+``wmask`` bit is clear keeps the destination. A sample is written only when
+its bit is set in the sample mask and in the late-test pass mask, and the
+shader did not discard its pixel. When the state's ``discard`` flag is clear
+and the shader discards any pixel of a quad, the whole quad is left
+unwritten and the discard error is raised. A tile prepared by a fast clear
+reads as the clear color until a quad is written.
+
+10.8 Resolve
+------------
+
+The resolved color of a pixel is the box filter of its four samples, per
+channel. In RGBA8 the result is ``floor((s0 + s1 + s2 + s3 + 2) / 4)``. In
+RGBA16F the four fp16 values are added exactly, the sum is divided by 4, and
+the quotient is rounded once to fp16, to nearest even. The exact sum always
+fits a binary64 significand, so a model can add in fp64 and round once to
+fp16. When any sample is NaN, or samples hold infinities of both signs, the
+result is 0x7E00. Otherwise, when any sample is infinite, the result is that
+infinity.
+
+Sample stores and loads copy the slot contents bit for bit in the element
+order of section 5.6. A D24S8 load sets the HiZ range of every block of the
+tile to [0, 2^24 - 1].
+
+10.9 Window and watermark reserve
+---------------------------------
+
+A triangle is accepted only below the limit of section 9.2, so the cut S of a
+partial render is at most W above the smallest ``winp`` of the instances
+still binning. After a stop each instance therefore bins at most W further
+sequence numbers, plus the triangle in progress when the stop was raised.
+
+A triangle adds at most one entry to each of the T tiles of the render
+target, and each entry can need a new list block. A triangle uses one slot
+and at most three vertices of a primitive block, so a block holds at least
+three triangles. A parameter buffer with ``list_wm`` of at least (W + 1) T
+blocks and ``prim_wm`` of at least (W + 1) / 3 + 1 blocks, rounded up, never
+runs out during a catch-up. A smaller reserve is allowed when the driver
+knows that the triangles cover fewer tiles. Running out of blocks is the
+out-of-memory error of section 11, which aborts the job and never hangs it.
 
 11 Errors, Reset and Abort
 ==========================

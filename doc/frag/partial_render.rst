@@ -74,8 +74,10 @@ increments its phase counter and waits.
 A waiting instance passes the barrier in the first cycle in which every
 active bundle shows ``active`` and a phase equal to its own. All active
 instances therefore pass in the same cycle. An end-of-binning barrier is a
-partial one when any active bundle shows ``stop`` in that cycle, and a final
-one otherwise. No stop can be raised while all instances wait, so every
+partial one when any active bundle shows ``stop`` in that cycle and at least
+one active bundle does not show ``ended``, and a final one otherwise. A stop
+raised after every instance has ended is dropped at the final render, because
+nothing is left to bin. No stop can be raised while all instances wait, so every
 instance takes the same kind. The render phase starts in the next cycle.
 
 The events after a passed barrier are listed below, with the cycle of the
