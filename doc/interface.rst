@@ -958,3 +958,121 @@ frame's TLAST unless that was already accepted. It then resets its job state,
 releases every barrier, sets abort done in the status and raises its
 interrupt. A job start before abort done is refused with an error status.
 After abort done a new job may start in the next cycle.
+
+12 Registers
+============
+
+12.1 Register map
+-----------------
+
+The APB port has 32-bit registers at word-aligned offsets of ``paddr``. It
+inserts no wait states, so ``pready`` is high in every cycle after reset. An
+access to an offset that is not listed below completes with ``pslverr`` high,
+reads zero and has no effect. Offsets 0x100 to 0x1FC are reserved for event
+counters and also answer with ``pslverr`` in this version. Bits not named in
+a register read as zero and are ignored on write.
+
+The registers are listed below. Access RO is read-only (writes are ignored),
+WO reads as zero, RW is read-write, and W1C clears each bit written as one.
+
+======= ============ ====== ========== ==================================================
+Offset  Name         Access Reset      Fields
+======= ============ ====== ========== ==================================================
+0x000   INFO         RO     0x00000100 INST[1:0], VERSION[15:8]
+0x004   CTRL         WO     0x00000000 ABORT[0]
+0x008   STATUS       RO     0x00000000 BUSY[0], ABORTING[1], ABORT_DONE[2], FETCH[3], PHASE[6:4]
+0x00C   ERR          W1C    0x00000000 AXI[0], OOM[1], DROP[2], STRAY[3], DISCARD[4], REFUSED[5], REMOTE[6], DROP_CAUSE[9:8]
+0x010   DESC_LO      RW     0x00000000 ADDR[31:7]
+0x014   DESC_HI      RW     0x00000000 ADDR[7:0]
+0x020   IRQ_STATUS   RO     0x00000000 DONE[0], ABORT[1], ERROR[2]
+0x024   IRQ_ENABLE   RW     0x00000000 DONE[0], ABORT[1], ERROR[2]
+0x028   IRQ_CLEAR    WO     0x00000000 DONE[0], ABORT[1], ERROR[2]
+0x030   ERR_INFO     RO     0x00000000 CLASS[2:0], RESP[5:4], VALID[31]
+0x034   ERR_ADDR_LO  RO     0x00000000 ADDR[31:0]
+0x038   ERR_ADDR_HI  RO     0x00000000 ADDR[7:0]
+======= ============ ====== ========== ==================================================
+
+The fields are described below.
+
+======================= ==============================================================
+Field                   Meaning
+======================= ==============================================================
+INFO.INST               instance number from ``strap_inst``, so the reset value varies
+INFO.VERSION            register map version, 1
+CTRL.ABORT              write 1 to abort the job
+STATUS.BUSY             a job or an abort is in progress
+STATUS.ABORTING         ``ax_abort`` is high
+STATUS.ABORT_DONE       the last abort has completed, cleared by the next job start
+STATUS.FETCH            the descriptor or the state table is being read
+STATUS.PHASE            phase controller state of qm_tile_sched, 0 when no job runs
+ERR.AXI                 SLVERR or DECERR response, details in ERR_INFO
+ERR.OOM                 out of free blocks, the job was aborted
+ERR.DROP                a triangle was dropped at the input
+ERR.STRAY               a return beat carried a tag not in flight
+ERR.DISCARD             a discard mask was set for a state that does not discard
+ERR.REFUSED             a job start was refused
+ERR.REMOTE              another instance aborted the job
+ERR.DROP_CAUSE          cause of the last dropped triangle, read-only
+DESC_LO.ADDR            descriptor address bits 31:7, a write starts the job
+DESC_HI.ADDR            descriptor address bits 39:32, written before DESC_LO
+IRQ_*.DONE              the job completed
+IRQ_*.ABORT             an abort completed
+IRQ_*.ERROR             an ERR bit was set
+ERR_INFO.CLASS          traffic class (the AXI ID) of the failing transaction
+ERR_INFO.RESP           response code, 2 SLVERR or 3 DECERR
+ERR_INFO.VALID          ERR_INFO and ERR_ADDR hold a captured error
+ERR_ADDR_LO, ERR_ADDR_HI start address of the failing burst, bits 31:0 and 39:32
+======================= ==============================================================
+
+The C header ``sw/qm_regs.h`` defines ``QM_REG_<NAME>`` for each offset,
+``QM_<NAME>_RESET``, ``QM_<NAME>_ACCESS`` and ``QM_<NAME>_<FIELD>_SHIFT`` and
+``_MASK`` (the mask in register position) for each field of the table above.
+
+12.2 Job start
+--------------
+
+Software writes DESC_HI and then DESC_LO. The write of DESC_LO starts the
+job when STATUS.BUSY is low. The block reads the 384-byte descriptor
+(section 6) and then the state table, broadcasts the entries to the units,
+and starts the phases. A write of DESC_LO while STATUS.BUSY is high, which
+includes the time until an abort has completed, does not start a job. It
+sets ERR.REFUSED and leaves the running job and DESC_LO unchanged. A
+``st_count`` above 256 is taken as 256.
+
+When the final render has stored its last tile, STATUS.BUSY falls and
+IRQ_STATUS.DONE is set.
+
+12.3 Interrupt
+--------------
+
+``irq`` is a level output, high while any bit of IRQ_STATUS is set together
+with the same bit of IRQ_ENABLE. It follows the registers with one cycle of
+delay. An IRQ_STATUS bit stays set until software writes one to the same
+bit of IRQ_CLEAR. A bit that is set and cleared in the same cycle stays set.
+IRQ_STATUS.ERROR is set whenever any ERR bit is set, including a bit that
+was already set. The ERR bits stay set until software clears them.
+
+12.4 Abort
+----------
+
+An abort starts on a write of one to CTRL.ABORT, on a SLVERR or DECERR
+response on any AXI channel, when the instance runs out of free blocks, and
+when another instance shows an abort on the sideband.
+``ax_abort`` then stays high until every unit reports idle and every AXI
+transaction of the instance has completed. Read data and write bursts still
+buffered for the units at that point are discarded. STATUS.ABORT_DONE and
+IRQ_STATUS.ABORT are then set, STATUS.BUSY falls, and a new job can be
+started. An abort while no job runs completes in a few cycles.
+
+The first SLVERR or DECERR is captured in ERR_INFO, ERR_ADDR_LO and
+ERR_ADDR_HI, which keep their values until software clears ERR.AXI. Later
+error responses of the same abort set no new capture.
+
+12.5 Reset
+----------
+
+Every register takes its reset value while the block is in reset (section
+11.2). An APB access may start in the first cycle after ``rst_n`` rises.
+``pready`` stays low until the block leaves reset two cycles later, so such
+an access completes then and has its normal effect.
+

@@ -13,3 +13,5 @@ rtl/common/qm_ram_sp.v
 -f rtl/list_wr/qm_list_wr.f
 -f rtl/blend/qm_blend.f
 -f rtl/resolve/qm_resolve.f
+-f rtl/order/qm_order.f
+-f rtl/axi_regs/qm_axi_regs.f

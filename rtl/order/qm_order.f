@@ -1,0 +1,1 @@
+rtl/order/qm_order.v

@@ -1,0 +1,226 @@
+==========================================
+qm_order Dispatch and Ordered Retire
+==========================================
+
+1 Function
+==========
+
+qm_order gives every quad from qm_zs one of 256 tags, sends it to the shader
+on the quad dispatch stream and takes the shaded quad back on the return
+stream in any order. It retires each returned quad to qm_zs and qm_blend on
+the ``or_rt`` stream as soon as no quad dispatched earlier at the same
+context and quad position is still pending. Quads at other positions retire
+as they return. A quad also needs a color slot bound to its context, and the
+tile end token of a context is retired only after every quad of that tile.
+
+2 Ports
+=======
+
+The ports are listed below. Stream formats are the ``QM_ZQ_*``, ``QM_QD_*``,
+``QM_QR_*`` and ``QM_RT_*`` fields of ``qm_defs.vh``.
+
+====================== ====== ===== ================================================
+Port                   Dir    Width Description
+====================== ====== ===== ================================================
+``clk``                in     1     clock
+``rst_n``              in     1     asynchronous reset, active low
+``zs_or_valid``        in     1     quad or token from qm_zs
+``zs_or_ready``        out    1     accepted
+``zs_or_data``         in     95    ``QM_ZQ_*``
+``or_zs_tag``          out    8     tag given to the quad of the current handshake
+``m_quad_tvalid``      out    1     dispatch to the shader
+``m_quad_tready``      in     1     dispatch ready
+``m_quad_tdata``       out    96    ``QM_QD_*``
+``s_ret_tvalid``       in     1     return from the shader
+``s_ret_tready``       out    1     high in every cycle after reset
+``s_ret_tdata``        in     384   ``QM_QR_*``
+``or_rt_valid``        out    1     retired quad or tile end
+``zs_rt_ready``        in     1     qm_zs ready
+``bl_rt_ready``        in     1     qm_blend ready
+``or_rt_data``         out    412   ``QM_RT_*``
+``rs_or_bind_valid``   in     1     a color slot is bound to a context
+``rs_or_bind_ctx``     in     2     context of the binding
+``rs_or_bind_cslot``   in     1     color slot of the binding
+``ax_abort``           in     1     job abort
+``or_idle``            out    1     no quad held and none at the shader
+``or_ax_stray``        out    1     pulse when a return beat is dropped
+``or_ax_slot_wait``    out    1     high in each cycle a returned quad waits for a color slot
+====================== ====== ===== ================================================
+
+The retire handshake takes place when ``or_rt_valid``, ``zs_rt_ready`` and
+``bl_rt_ready`` are all high.
+
+3 Operation
+===========
+
+3.1 Tags and dispatch
+---------------------
+
+After reset, tags are handed out from a counter in the order 0 to 255. Once
+each tag has been used, tags come from a ring of retired tags. A retired tag
+enters the ring four cycles after its retire handshake, so qm_zs has read the
+late-test depths it keeps under that tag (``QM_LATE_LAT`` is 3) before the
+tag can name a new quad. ``zs_or_ready`` is low for a quad while no tag is
+free or while the dispatch queue has no room. Tokens are accepted in every
+cycle and never wait for a tag.
+
+An accepted quad moves through one link stage and a four-entry dispatch
+queue, which drives ``m_quad_tdata`` directly. The link stage reads the tail
+of the quad's chain, so a quad is dispatched two cycles after it is accepted
+when the shader is ready. Tile tokens take no queue entry, and dispatch runs
+across tile boundaries without a gap.
+
+3.2 Position chains
+-------------------
+
+Each of the 1,024 chains (four contexts of 256 quad positions) holds the
+pending quads of one position in dispatch order. The tail tag of each chain
+is kept in a 1,024 x 8 RAM with a valid bit per chain in flops. Each tag has
+a successor pointer and a head bit. The operations below take one cycle
+each, whatever the chain length.
+
+============ ===================================================================
+Operation    Action
+============ ===================================================================
+link         the new quad becomes the successor of the chain's tail, or the head of an empty chain, and the new tail
+retire       the successor of the retiring quad becomes head, or the chain becomes empty when the quad has none
+============ ===================================================================
+
+The tail RAM returns the old word when it is read in the cycle of a write,
+so the link stage forwards the tail written in the previous cycle. A link to
+a tail that retires in the same cycle makes the new quad the head of an
+empty chain instead.
+
+3.3 Return and retire
+---------------------
+
+A return beat is registered and its payload (color, depth and discard,
+bits 355:0) is written into a 256 x 356 RAM at its tag. A returned quad is
+ready to retire when it is the head of its chain. Ready quads wait in eight
+linked lists, one for promoted successors and one for returned heads per
+context, which share a successor array indexed by tag.
+
+The retire stage selects one quad per cycle. Tile ends come first, then the
+lists of contexts that hold a color slot in round-robin order, then the
+return of the current cycle, which bypasses the payload RAM. The selected
+quad's attributes are read from a 256 x 26 RAM written at accept time. The
+retire beat is registered, so a quad that returns at the head of its chain
+while nothing else is ready retires two cycles after the return handshake.
+Selection stalls while ``or_rt`` is held by backpressure.
+
+3.4 Color slots and tile ends
+-----------------------------
+
+A binding from qm_resolve marks its context as holding the color slot, and
+the slot number is sent with each retired beat of that context. Returned
+quads of a context without a slot stay in its lists, and ``or_ax_slot_wait``
+is high in each such cycle.
+
+A tile end token marks its context as ending. The tile end is retired once
+the context has a slot and its count of accepted but unselected quads is
+zero. Its beat carries the context, the slot and the tile flags taken from
+the tile start. The binding of the context ends with the tile end retire
+handshake. Retired quads carry the same tile flags.
+
+4 Special Cases
+===============
+
+4.1 Frame-end hold
+------------------
+
+When a tile start carries ``QM_TF_LAST``, the newest quad of that tile is
+held in the dispatch queue while the tile has no color slot. It leaves when
+a later quad is accepted or when the slot is bound. After the tile end it
+stays until the slot is bound. The quad that returns last therefore belongs
+to a tile that already owns a slot, so at most two tiles remain to be stored
+when it retires. A quad already offered to the shader is never withdrawn.
+
+4.2 Stray returns
+-----------------
+
+A return whose tag is not in flight (not dispatched, or returned already) is
+dropped. ``or_ax_stray`` pulses two cycles after the return handshake.
+``s_ret_tready`` stays high.
+
+4.3 Abort
+---------
+
+While ``ax_abort`` is high, qm_order accepts and drops input from qm_zs,
+drops every return, and clears its chains, lists, bindings, tile state and
+tag allocator. A dispatch beat already offered to the shader is held until
+it is taken, and no other quad is dispatched. ``or_rt_valid`` is low. The
+in-flight bits are kept, so ``or_idle`` rises only when every dispatched
+quad has returned. The unit then starts from tag 0 again.
+
+5 Storage
+=========
+
+The arrays of the unit are listed below.
+
+===================== ============ ======= ============================================
+Array                 Entries      Bits    Implementation
+===================== ============ ======= ============================================
+return payload        256          356     ``qm_ram_1r1w``
+quad attributes       256          26      ``qm_ram_1r1w``
+chain tails           1,024        8       ``qm_ram_1r1w``
+chain tail valid      1,024        1       flops
+successor, list next  256          8 + 8   flops
+tag context, position 256          2 + 8   flops
+tag state             256          4       flops (in flight, returned, head, successor valid)
+retired tag ring      256          8       flops
+===================== ============ ======= ============================================
+
+6 Parameters
+============
+
+The parameters below exist to shrink the unit for the proof. The default
+values are the only ones used in the block.
+
+============= ======= ===============================================
+Parameter     Default Meaning
+============= ======= ===============================================
+``TAG_BITS``  8       log2 of the number of tags
+``POS_BITS``  8       quad position bits tracked per chain
+``CTX_BITS``  2       context bits tracked per chain
+``OUT_DEPTH`` 4       dispatch queue entries, a power of two
+============= ======= ===============================================
+
+7 Verification
+==============
+
+The unit test ``dv/unit/order`` drives qm_order from a tile generator, a
+color-slot binder and a shader model, and checks every dispatch and retire
+against a C++ model of the chains. It covers random return order, long
+chains at one position, bypass, 256 quads in flight, tile ends behind pending
+quads, late bindings, stray tags, backpressure, abort with a full scoreboard
+and reset in mid-traffic. It measures the return-to-retire latency, which is
+2 cycles for a quad that returns at the head of its chain while nothing else
+waits.
+
+The checker ``dv/sva/qm_order_sva.sv`` keeps a shadow state of every tag and
+asserts that a retired quad was returned and not yet retired, that no
+earlier accepted quad at its position is pending, that its context holds a
+slot, that a tile end leaves no quad of its context behind, that tags and
+dispatches are unique and that stray pulses match.
+
+The formal harness in ``dv/formal/order`` runs the same checker on qm_order
+with 8 tags, two contexts and two positions per context. Only the kind,
+context, position and ``QM_TF_LAST`` fields of the input and the tag of a
+return are free. It is run from ``dv/formal/order`` with
+``sby -f qm_order.sby <task>``, and the tasks are listed below. The narrow
+environment has no abort and returns only quads that are at the shader.
+
+========== ================= ============ ======================================
+Task       Engine            Environment  Result
+========== ================= ============ ======================================
+bmc        smtbmc bitwuzla   full         no failure in the first 15 cycles
+nbmc       smtbmc bitwuzla   narrow       no failure in the first 16 cycles
+nsmall     smtbmc bitwuzla   narrow       4 tags, no failure in the first 17 cycles
+progress   smtbmc bitwuzla   narrow       ``or_rt`` always ready, no failure in the first 16 cycles
+prove      abc pdr           full         no result within 20 minutes
+========== ================= ============ ======================================
+
+The progress property bounds the cycles a returned quad with no earlier
+pending quad and a bound slot waits for its retire to 12. The bounded runs
+are limited by solver time (about an hour each), not by the configured
+depth of 30.

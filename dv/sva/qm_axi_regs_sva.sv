@@ -1,0 +1,132 @@
+// =============================================================================
+// qm_axi_regs_sva.sv : AXI master, APB and abort rules of qm_axi_regs
+// =============================================================================
+
+module qm_axi_regs_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         psel,
+    input logic         penable,
+    input logic         pready,
+    input logic         pslverr,
+    input logic         m_axi_arvalid,
+    input logic         m_axi_arready,
+    input logic [  3:0] m_axi_arid,
+    input logic [ 39:0] m_axi_araddr,
+    input logic [  7:0] m_axi_arlen,
+    input logic [  2:0] m_axi_arsize,
+    input logic [  1:0] m_axi_arburst,
+    input logic         m_axi_rvalid,
+    input logic         m_axi_rready,
+    input logic         m_axi_awvalid,
+    input logic         m_axi_awready,
+    input logic [  3:0] m_axi_awid,
+    input logic [ 39:0] m_axi_awaddr,
+    input logic [  7:0] m_axi_awlen,
+    input logic [  2:0] m_axi_awsize,
+    input logic [  1:0] m_axi_awburst,
+    input logic         m_axi_wvalid,
+    input logic         m_axi_wready,
+    input logic [255:0] m_axi_wdata,
+    input logic [ 31:0] m_axi_wstrb,
+    input logic         m_axi_wlast,
+    input logic         m_axi_bready,
+    input logic         ax_abort,
+    input logic         units_idle,
+    input logic         rd_idle,
+    input logic         wr_idle,
+    input logic [  6:0] ost0,
+    input logic [  6:0] ost1,
+    input logic [  6:0] ost2,
+    input logic [  6:0] ost3,
+    input logic [  7:0] alloc0,
+    input logic [  7:0] alloc1,
+    input logic [  7:0] alloc2,
+    input logic [  7:0] alloc3
+);
+
+  wire [ 54:0] ar_bundle = {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst};
+  wire [ 54:0] aw_bundle = {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst};
+  wire [288:0] w_bundle = {m_axi_wlast, m_axi_wstrb, m_axi_wdata};
+
+  // ---------------------------------------------------------------------------
+  // Channel handshakes
+  // ---------------------------------------------------------------------------
+  qm_hs_sva #(
+      .WIDTH(55)
+  ) u_ar_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_axi_arvalid),
+      .ready(m_axi_arready),
+      .data (ar_bundle)
+  );
+
+  qm_hs_sva #(
+      .WIDTH(55)
+  ) u_aw_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_axi_awvalid),
+      .ready(m_axi_awready),
+      .data (aw_bundle)
+  );
+
+  qm_hs_sva #(
+      .WIDTH(289)
+  ) u_w_hs (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(m_axi_wvalid),
+      .ready(m_axi_wready),
+      .data (w_bundle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Burst shape
+  // ---------------------------------------------------------------------------
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arlen <= 8'd3 && m_axi_arsize == 3'd5 && m_axi_arburst == 2'b01 &&
+      m_axi_araddr[4:0] == 5'd0 && {1'b0, m_axi_araddr[6:5]} + m_axi_arlen[2:0] <= 3'd3 &&
+      m_axi_arid <= 4'd3);
+
+  a_aw_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awlen <= 8'd3 && m_axi_awsize == 3'd5 && m_axi_awburst == 2'b01 &&
+      m_axi_awaddr[4:0] == 5'd0 && {1'b0, m_axi_awaddr[6:5]} + m_axi_awlen[2:0] <= 3'd3 &&
+      (m_axi_awid == 4'd4 || m_axi_awid == 4'd5));
+
+  // ---------------------------------------------------------------------------
+  // Responses are never refused, credits and buffers hold
+  // ---------------------------------------------------------------------------
+  a_rready :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && m_axi_rvalid |-> m_axi_rready);
+
+  a_bready :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_bready);
+
+  a_credits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {3'd0, ost0} + {3'd0, ost1} + {3'd0, ost2} + {3'd0, ost3} <= 10'd64);
+
+  a_buffers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc0 <= 8'd16 && alloc1 <= 8'd128 && alloc2 <= 8'd64 && alloc3 <= 8'd32);
+
+  // ---------------------------------------------------------------------------
+  // APB and abort
+  // ---------------------------------------------------------------------------
+  a_slverr_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready);
+
+  a_abort_end :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      ax_abort
+  ) |-> $past(
+      units_idle && rd_idle && wr_idle
+  ));
+
+endmodule

@@ -1,0 +1,1003 @@
+// =============================================================================
+// tb_axi_regs.cpp : qm_axi_regs unit test with an AXI slave model
+// =============================================================================
+
+#include <verilated.h>
+
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vqm_axi_regs.h"
+#include "qm_regs.h"
+
+static Vqm_axi_regs* top;
+static std::mt19937_64 rng;
+static uint64_t cycle = 0;
+static uint64_t checks = 0;
+static int errors = 0;
+
+static int rnd(int n) { return (int)(rng() % (uint64_t)n); }
+
+#define CHECK(cond, ...)                                         \
+  do {                                                           \
+    checks++;                                                    \
+    if (!(cond)) {                                               \
+      errors++;                                                  \
+      if (errors < 25) {                                         \
+        printf("ERROR cycle %llu: ", (unsigned long long)cycle); \
+        printf(__VA_ARGS__);                                     \
+        printf("\n");                                            \
+      }                                                          \
+    }                                                            \
+  } while (0)
+
+typedef VlWide<8> W256;
+
+// -----------------------------------------------------------------------------
+// Memory and address regions
+// -----------------------------------------------------------------------------
+static const uint64_t RD_BASE = 0x1000000000ull;
+static const uint64_t WR_BASE = 0x2000000000ull;
+static const uint64_t DESC_BASE = 0x3000000000ull;
+static const uint64_t ST_BASE = 0x3000010000ull;
+static const uint64_t SLVERR_BASE = 0xE000000000ull;
+static const uint64_t DECERR_BASE = 0xF000000000ull;
+
+static std::map<uint64_t, uint32_t> mem;  // 32-bit words by byte address
+
+static uint32_t pattern(uint64_t a) {
+  uint64_t x = a * 0x9E3779B97F4A7C15ull;
+  return (uint32_t)(x >> 29) ^ (uint32_t)a;
+}
+
+static uint32_t mem_word(uint64_t a) {
+  auto it = mem.find(a);
+  return it != mem.end() ? it->second : pattern(a);
+}
+
+static int region_resp(uint64_t a) {
+  if (a >= DECERR_BASE) return 3;
+  if (a >= SLVERR_BASE) return 2;
+  return 0;
+}
+
+// -----------------------------------------------------------------------------
+// AXI slave model
+// -----------------------------------------------------------------------------
+struct RBurst {
+  int id;
+  uint64_t addr;
+  int beats;
+  int sent;
+  uint64_t due;
+};
+
+struct WBurst {
+  int id;
+  uint64_t addr;
+  int beats;
+  int got;
+  bool aw_done_prev;
+};
+
+static std::deque<RBurst> rq[16];
+static std::deque<WBurst> wq;
+static std::deque<std::pair<uint64_t, std::pair<int, int>>> bq;  // due, id, resp
+static int reads_out = 0, max_reads_out = 0;
+static int lat_min = 5, lat_max = 120;
+static int ar_ready_pct = 80, aw_ready_pct = 80, w_ready_pct = 80;
+static bool r_hold = false;
+static int r_id_q = -1;
+static uint64_t aw_fire_cycle = 0;
+static int class_beats_out[6];
+
+static void slave_drive() {
+  top->m_axi_arready = rnd(100) < ar_ready_pct;
+  top->m_axi_awready = rnd(100) < aw_ready_pct;
+  top->m_axi_wready = rnd(100) < w_ready_pct;
+
+  // Read data, beats of different IDs interleaved
+  if (!r_hold) {
+    std::vector<int> ids;
+    for (int i = 0; i < 16; i++)
+      if (!rq[i].empty() && rq[i].front().due <= cycle) ids.push_back(i);
+    if (!ids.empty() && rnd(100) < 85) {
+      r_id_q = ids[rnd((int)ids.size())];
+      r_hold = true;
+    }
+  }
+  top->m_axi_rvalid = r_hold;
+  if (r_hold) {
+    RBurst& b = rq[r_id_q].front();
+    uint64_t a = b.addr + 32ull * b.sent;
+    for (int w = 0; w < 8; w++) top->m_axi_rdata[w] = mem_word(a + 4 * w);
+    top->m_axi_rid = r_id_q;
+    top->m_axi_rlast = (b.sent == b.beats - 1);
+    top->m_axi_rresp = region_resp(b.addr);
+  }
+
+  // Write responses
+  top->m_axi_bvalid = 0;
+  if (!bq.empty() && bq.front().first <= cycle) {
+    top->m_axi_bvalid = 1;
+    top->m_axi_bid = bq.front().second.first;
+    top->m_axi_bresp = bq.front().second.second;
+  }
+}
+
+static void check_burst(const char* ch, int id, uint64_t addr, int len, int size, int burst) {
+  CHECK(len <= 3, "%s len %d", ch, len);
+  CHECK(size == 5, "%s size %d", ch, size);
+  CHECK(burst == 1, "%s burst %d", ch, burst);
+  CHECK((addr & 31) == 0, "%s address %llx not beat aligned", ch, (unsigned long long)addr);
+  CHECK((addr >> 7) == ((addr + 32ull * len) >> 7), "%s burst crosses 128 bytes", ch);
+  CHECK(id <= 5, "%s id %d", ch, id);
+}
+
+static void slave_sample() {
+  if (top->m_axi_arvalid && top->m_axi_arready) {
+    int id = top->m_axi_arid;
+    uint64_t a = top->m_axi_araddr;
+    int len = top->m_axi_arlen;
+    check_burst("AR", id, a, len, top->m_axi_arsize, top->m_axi_arburst);
+    rq[id].push_back({id, a, len + 1, 0, cycle + lat_min + rnd(lat_max - lat_min + 1)});
+    reads_out++;
+    if (reads_out > max_reads_out) max_reads_out = reads_out;
+    CHECK(reads_out <= 64, "%d reads outstanding", reads_out);
+  }
+  if (top->m_axi_rvalid) {
+    CHECK(top->m_axi_rready, "RREADY low while RVALID");
+    if (top->m_axi_rready) {
+      RBurst& b = rq[r_id_q].front();
+      b.sent++;
+      r_hold = false;
+      if (b.sent == b.beats) {
+        rq[r_id_q].pop_front();
+        reads_out--;
+      }
+    }
+  }
+  if (top->m_axi_awvalid && top->m_axi_awready) {
+    int id = top->m_axi_awid;
+    uint64_t a = top->m_axi_awaddr;
+    check_burst("AW", id, a, top->m_axi_awlen, top->m_axi_awsize, top->m_axi_awburst);
+    CHECK(id == 4 || id == 5, "AW id %d", id);
+    wq.push_back({id, a, (int)top->m_axi_awlen + 1, 0, false});
+    aw_fire_cycle = cycle;
+  }
+  // Write data follows the address without a gap
+  if (!wq.empty()) {
+    bool fresh = wq.size() == 1 && wq.front().got == 0 && aw_fire_cycle == cycle;
+    if (!fresh) CHECK(top->m_axi_wvalid, "write data not ready after its address");
+  }
+  if (top->m_axi_wvalid && top->m_axi_wready) {
+    CHECK(!wq.empty(), "W beat without an address");
+    if (!wq.empty()) {
+      WBurst& b = wq.front();
+      uint64_t a = b.addr + 32ull * b.got;
+      uint32_t strb = top->m_axi_wstrb;
+      for (int byte = 0; byte < 32; byte++) {
+        if (!((strb >> byte) & 1)) continue;
+        uint64_t wa = a + (byte & ~3);
+        uint32_t old = mem_word(wa);
+        uint32_t nb = (top->m_axi_wdata[byte / 4] >> (8 * (byte & 3))) & 0xFF;
+        old = (old & ~(0xFFu << (8 * (byte & 3)))) | (nb << (8 * (byte & 3)));
+        mem[wa] = old;
+      }
+      b.got++;
+      CHECK(top->m_axi_wlast == (b.got == b.beats), "WLAST at beat %d of %d", b.got, b.beats);
+      if (b.got == b.beats) {
+        bq.push_back({cycle + 3 + rnd(40), {b.id, region_resp(b.addr)}});
+        wq.pop_front();
+      }
+    }
+  }
+  if (top->m_axi_bvalid) {
+    CHECK(top->m_axi_bready, "BREADY low");
+    bq.pop_front();
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Read clients
+// -----------------------------------------------------------------------------
+struct ReadPort {
+  const char* name;
+  int cls;
+  CData* ar_valid;
+  CData* ar_ready;
+  QData* ar_addr;
+  CData* ar_len;
+  CData* r_valid;
+  CData* r_ready;
+  W256* r_data;
+  CData* r_last;
+  CData* r_resp;
+};
+
+struct ReadClient {
+  ReadPort p;
+  bool active = true;
+  bool req_valid = false;
+  uint64_t req_addr = 0;
+  int req_len = 0;
+  uint64_t req_since = 0;
+  uint64_t max_wait = 0;
+  std::deque<std::pair<uint64_t, int>> expect;  // address, beats
+  int beat = 0;
+  int ready_pct = 90;
+  uint64_t bursts = 0;
+  uint64_t base = 0;
+  uint64_t error_addr = 0;
+};
+
+static std::vector<ReadClient> readers;
+
+static void reader_drive(ReadClient& c) {
+  if (!c.req_valid && c.active && rnd(100) < 60) {
+    c.req_valid = true;
+    c.req_since = cycle;
+    uint64_t a = c.base + 32ull * rnd(4096);
+    int room = 3 - (int)((a >> 5) & 3);
+    c.req_len = rnd(room + 1);
+    if (c.error_addr) {
+      a = c.error_addr;
+      c.req_len = 0;
+      c.error_addr = 0;
+    }
+    c.req_addr = a;
+  }
+  *c.p.ar_valid = c.req_valid;
+  *c.p.ar_addr = c.req_addr;
+  *c.p.ar_len = c.req_len;
+  *c.p.r_ready = rnd(100) < c.ready_pct;
+}
+
+static void reader_sample(ReadClient& c) {
+  if (*c.p.ar_valid && *c.p.ar_ready) {
+    c.expect.push_back({c.req_addr, c.req_len + 1});
+    uint64_t wait = cycle - c.req_since;
+    if (wait > c.max_wait) c.max_wait = wait;
+    c.req_valid = false;
+    c.bursts++;
+  }
+  if (*c.p.r_valid && *c.p.r_ready) {
+    CHECK(!c.expect.empty(), "%s: data without a request", c.p.name);
+    if (c.expect.empty()) return;
+    uint64_t a = c.expect.front().first + 32ull * c.beat;
+    int resp = region_resp(c.expect.front().first);
+    bool ok = true;
+    for (int w = 0; w < 8; w++)
+      if ((*c.p.r_data)[w] != mem_word(a + 4 * w)) ok = false;
+    CHECK(ok, "%s: data at %llx", c.p.name, (unsigned long long)a);
+    CHECK(*c.p.r_resp == resp, "%s: resp %d, expected %d", c.p.name, *c.p.r_resp, resp);
+    c.beat++;
+    bool last = c.beat == c.expect.front().second;
+    CHECK(*c.p.r_last == last, "%s: last", c.p.name);
+    if (last) {
+      c.expect.pop_front();
+      c.beat = 0;
+    }
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Write clients
+// -----------------------------------------------------------------------------
+struct WritePort {
+  const char* name;
+  int cls;
+  CData* aw_valid;
+  CData* aw_ready;
+  QData* aw_addr;
+  CData* aw_len;
+  CData* w_valid;
+  CData* w_ready;
+  W256* w_data;
+  IData* w_strb;
+  CData* w_last;
+  CData* b_valid;
+  CData* b_resp;
+};
+
+struct WBeat {
+  uint32_t data[8];
+  uint32_t strb;
+  bool last;
+};
+
+struct WriteClient {
+  WritePort p;
+  bool active = true;
+  bool aw_pend = false;
+  uint64_t aw_addr = 0;
+  int aw_len = 0;
+  std::deque<WBeat> wbeats;
+  std::deque<std::pair<uint64_t, int>> b_expect;  // address, resp
+  std::vector<std::pair<uint64_t, WBeat>> written;
+  uint64_t bursts = 0;
+  uint64_t base = 0;
+  uint64_t next = 0;
+  uint64_t error_addr = 0;
+};
+
+static std::vector<WriteClient> writers;
+
+static void writer_drive(WriteClient& c) {
+  if (!c.aw_pend && c.active && c.wbeats.size() < 8 && rnd(100) < 40) {
+    uint64_t a = c.base + c.next;
+    int room = 3 - (int)((a >> 5) & 3);
+    int len = rnd(room + 1);
+    c.next = (c.next + 32ull * (len + 1)) % (1u << 20);
+    if (c.error_addr) {
+      a = c.error_addr;
+      len = 0;
+      c.error_addr = 0;
+    }
+    c.aw_pend = true;
+    c.aw_addr = a;
+    c.aw_len = len;
+    for (int b = 0; b <= len; b++) {
+      WBeat w;
+      for (int i = 0; i < 8; i++) w.data[i] = (uint32_t)rng();
+      w.strb = rnd(4) ? 0xFFFFFFFFu : (uint32_t)rng();
+      w.last = b == len;
+      c.wbeats.push_back(w);
+      c.written.push_back({a + 32ull * b, w});
+    }
+    c.b_expect.push_back({a, region_resp(a)});
+  }
+  *c.p.aw_valid = c.aw_pend;
+  *c.p.aw_addr = c.aw_addr;
+  *c.p.aw_len = c.aw_len;
+  bool wv = !c.wbeats.empty() && rnd(100) < 70;
+  *c.p.w_valid = wv;
+  if (!c.wbeats.empty()) {
+    for (int i = 0; i < 8; i++) (*c.p.w_data)[i] = c.wbeats.front().data[i];
+    *c.p.w_strb = c.wbeats.front().strb;
+    *c.p.w_last = c.wbeats.front().last;
+  }
+}
+
+static void writer_sample(WriteClient& c) {
+  if (*c.p.aw_valid && *c.p.aw_ready) {
+    c.aw_pend = false;
+    c.bursts++;
+  }
+  if (*c.p.w_valid && *c.p.w_ready) c.wbeats.pop_front();
+  if (*c.p.b_valid) {
+    CHECK(!c.b_expect.empty(), "%s: B without a write", c.p.name);
+    if (!c.b_expect.empty()) {
+      CHECK(*c.p.b_resp == c.b_expect.front().second, "%s: B resp %d", c.p.name, *c.p.b_resp);
+      c.b_expect.pop_front();
+    }
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Unit idle reports
+// -----------------------------------------------------------------------------
+static int idle_delay = 0;
+static bool abort_seen = false;
+
+static void set_idle(bool v) {
+  top->pi_idle = v;
+  top->pw_idle = v;
+  top->su_idle = v;
+  top->lw_idle = v;
+  top->ts_idle = v;
+  top->ra_idle = v;
+  top->zs_idle = v;
+  top->or_idle = v;
+  top->bl_idle = v;
+  top->rs_idle = v;
+}
+
+// -----------------------------------------------------------------------------
+// State broadcast monitor
+// -----------------------------------------------------------------------------
+static int st_next = 0;
+static int st_expect = 0;
+static int job_starts = 0;
+static uint64_t abort_rise = 0, abort_fall = 0;
+static bool abort_prev = false;
+static int aborts = 0, refused_in_abort = 0;
+
+static void monitor() {
+  if (top->ax_st_valid) {
+    CHECK(top->ax_st_index == st_next, "state index %d, expected %d", top->ax_st_index, st_next);
+    bool ok = true;
+    for (int w = 0; w < 8; w++)
+      if (top->ax_st_data[w] != mem_word(ST_BASE + 32ull * top->ax_st_index + 4 * w)) ok = false;
+    CHECK(ok, "state entry %d data", top->ax_st_index);
+    st_next++;
+  }
+  if (top->ax_job_start) {
+    CHECK(st_next == st_expect, "job start after %d of %d entries", st_next, st_expect);
+    job_starts++;
+  }
+  if (top->ax_abort && !abort_prev) abort_rise = cycle;
+  if (!top->ax_abort && abort_prev) {
+    abort_fall = cycle;
+    aborts++;
+    CHECK(reads_out == 0 && wq.empty() && bq.empty(), "abort ended with AXI traffic outstanding");
+  }
+  abort_prev = top->ax_abort;
+}
+
+// -----------------------------------------------------------------------------
+// Clock
+// -----------------------------------------------------------------------------
+static void tick() {
+  top->contextp()->time(cycle * 10);
+  slave_drive();
+  for (auto& c : readers) reader_drive(c);
+  for (auto& c : writers) writer_drive(c);
+
+  // Units report idle a while after the abort rises, once their traffic is done
+  if (top->ax_abort) {
+    if (!abort_seen) {
+      abort_seen = true;
+      idle_delay = 5 + rnd(200);
+      for (auto& c : readers) c.active = false;
+      for (auto& c : writers) c.active = false;
+    } else if (idle_delay > 0) {
+      idle_delay--;
+    }
+    bool quiet = idle_delay == 0;
+    for (auto& c : readers) quiet = quiet && !c.req_valid && c.expect.empty();
+    for (auto& c : writers) quiet = quiet && !c.aw_pend && c.wbeats.empty() && c.b_expect.empty();
+    set_idle(quiet);
+  } else {
+    abort_seen = false;
+    set_idle(true);
+  }
+
+  top->clk = 0;
+  top->eval();
+  slave_sample();
+  for (auto& c : readers) reader_sample(c);
+  for (auto& c : writers) writer_sample(c);
+  monitor();
+  top->clk = 1;
+  top->eval();
+  cycle++;
+  top->pi_ax_drop = 0;
+  top->or_ax_stray = 0;
+  top->bl_ax_discard_err = 0;
+  top->ts_ax_done = 0;
+  top->ts_ax_oom = 0;
+  top->ts_ax_abort = 0;
+}
+
+// -----------------------------------------------------------------------------
+// APB driver
+// -----------------------------------------------------------------------------
+static bool apb(bool write, uint32_t addr, uint32_t wdata, uint32_t* rdata) {
+  top->psel = 1;
+  top->penable = 0;
+  top->pwrite = write;
+  top->paddr = addr;
+  top->pwdata = wdata;
+  tick();
+  top->penable = 1;
+  int waits = 0;
+  for (;;) {
+    top->clk = 0;
+    top->eval();
+    if (top->pready) break;
+    tick();
+    waits++;
+    if (waits > 10) {
+      CHECK(false, "APB access to %03x never ready", addr);
+      break;
+    }
+  }
+  bool err = top->pslverr;
+  if (rdata) *rdata = top->prdata;
+  tick();
+  top->psel = 0;
+  top->penable = 0;
+  return err;
+}
+
+static uint32_t rd(uint32_t a) {
+  uint32_t v = 0;
+  bool err = apb(false, a, 0, &v);
+  CHECK(!err, "PSLVERR on read of %03x", a);
+  return v;
+}
+
+static void wr(uint32_t a, uint32_t v) {
+  bool err = apb(true, a, v, nullptr);
+  CHECK(!err, "PSLVERR on write of %03x", a);
+}
+
+// -----------------------------------------------------------------------------
+// Descriptor
+// -----------------------------------------------------------------------------
+struct Desc {
+  uint32_t width, height, format, flags, insts, zclear, sclear, window, pitch, st_count;
+  uint64_t clear, color_addr, samp_addr, zs_addr, st_addr;
+  uint64_t ring_addr[4], prim_base[4], rec_base[4], bmp_base[4];
+  uint32_t ring_size[4], list_wm[4], prim_blocks[4], prim_wm[4];
+};
+
+static void put8(uint64_t a, uint64_t v, int bytes) {
+  for (int i = 0; i < bytes; i++) {
+    uint64_t ba = a + i;
+    uint64_t wa = ba & ~3ull;
+    uint32_t w = mem_word(wa);
+    int sh = 8 * (int)(ba & 3);
+    w = (w & ~(0xFFu << sh)) | ((uint32_t)((v >> (8 * i)) & 0xFF) << sh);
+    mem[wa] = w;
+  }
+}
+
+static uint64_t r40() { return ((rng() & 0xFFFFFFFFFFull) & ~0x7Full); }
+
+static Desc make_desc(int st_count) {
+  Desc d;
+  d.width = 1 + rnd(8192);
+  d.height = 1 + rnd(8192);
+  d.format = rnd(2);
+  d.flags = rnd(32);
+  d.insts = 1 << rnd(3);
+  d.clear = rng();
+  d.zclear = (uint32_t)rng() & 0xFFFFFF;
+  d.sclear = rnd(256);
+  d.window = 1 + (uint32_t)rnd(100000);
+  d.color_addr = r40();
+  d.pitch = (uint32_t)rng();
+  d.samp_addr = r40();
+  d.zs_addr = r40();
+  d.st_addr = ST_BASE;
+  d.st_count = st_count;
+  for (int i = 0; i < 4; i++) {
+    d.ring_addr[i] = r40();
+    d.ring_size[i] = 64u << rnd(8);
+    d.list_wm[i] = (uint32_t)rng();
+    d.prim_base[i] = r40();
+    d.prim_blocks[i] = (uint32_t)rng();
+    d.prim_wm[i] = (uint32_t)rng();
+    d.rec_base[i] = r40();
+    d.bmp_base[i] = r40();
+  }
+  for (uint64_t a = DESC_BASE; a < DESC_BASE + 384; a += 4) mem[a] = 0;
+  put8(DESC_BASE + 0x00, d.width, 2);
+  put8(DESC_BASE + 0x02, d.height, 2);
+  put8(DESC_BASE + 0x04, d.format, 1);
+  put8(DESC_BASE + 0x05, d.flags, 1);
+  put8(DESC_BASE + 0x06, d.insts, 1);
+  put8(DESC_BASE + 0x08, d.clear, 8);
+  put8(DESC_BASE + 0x10, d.zclear, 4);
+  put8(DESC_BASE + 0x14, d.sclear, 1);
+  put8(DESC_BASE + 0x18, d.window, 4);
+  put8(DESC_BASE + 0x20, d.color_addr, 8);
+  put8(DESC_BASE + 0x28, d.pitch, 4);
+  put8(DESC_BASE + 0x30, d.samp_addr, 8);
+  put8(DESC_BASE + 0x38, d.zs_addr, 8);
+  put8(DESC_BASE + 0x40, d.st_addr, 8);
+  put8(DESC_BASE + 0x48, d.st_count, 2);
+  for (int i = 0; i < 4; i++) {
+    uint64_t b = DESC_BASE + 0x80 + 64 * i;
+    put8(b + 0x00, d.ring_addr[i], 8);
+    put8(b + 0x08, d.ring_size[i], 4);
+    put8(b + 0x0C, d.list_wm[i], 4);
+    put8(b + 0x10, d.prim_base[i], 8);
+    put8(b + 0x18, d.prim_blocks[i], 4);
+    put8(b + 0x1C, d.prim_wm[i], 4);
+    put8(b + 0x20, d.rec_base[i], 8);
+    put8(b + 0x28, d.bmp_base[i], 8);
+  }
+  return d;
+}
+
+static uint64_t wide_bits(const uint32_t* w, int lsb, int width) {
+  uint64_t v = 0;
+  for (int b = 0; b < width; b++)
+    if ((w[(lsb + b) / 32] >> ((lsb + b) % 32)) & 1) v |= 1ull << b;
+  return v;
+}
+
+static void check_cfg(const Desc& d) {
+  CHECK(top->ax_cfg_width == (d.width & 0x3FFF), "cfg width");
+  CHECK(top->ax_cfg_height == (d.height & 0x3FFF), "cfg height");
+  CHECK(top->ax_cfg_format == d.format, "cfg format");
+  CHECK(top->ax_cfg_flags == d.flags, "cfg flags");
+  CHECK(top->ax_cfg_insts == d.insts, "cfg insts");
+  CHECK(top->ax_cfg_inst == 2, "cfg inst strap");
+  CHECK(top->ax_cfg_clear_color == d.clear, "cfg clear color");
+  CHECK(top->ax_cfg_clear_depth == d.zclear, "cfg clear depth");
+  CHECK(top->ax_cfg_clear_stencil == d.sclear, "cfg clear stencil");
+  CHECK(top->ax_cfg_window == d.window, "cfg window");
+  CHECK(top->ax_cfg_st_count == (d.st_count > 256 ? 256u : d.st_count), "cfg state count");
+  CHECK(top->ax_cfg_color_addr == (d.color_addr & 0xFFFFFFFFFFull), "cfg color addr");
+  CHECK(top->ax_cfg_color_pitch == d.pitch, "cfg pitch");
+  CHECK(top->ax_cfg_samp_addr == (d.samp_addr & 0xFFFFFFFFFFull), "cfg samp addr");
+  CHECK(top->ax_cfg_zs_addr == (d.zs_addr & 0xFFFFFFFFFFull), "cfg zs addr");
+  for (int i = 0; i < 4; i++) {
+    CHECK(wide_bits(top->ax_cfg_ring_addr.data(), 40 * i, 40) == d.ring_addr[i], "ring addr %d", i);
+    CHECK(wide_bits(top->ax_cfg_ring_size.data(), 32 * i, 32) == d.ring_size[i], "ring size %d", i);
+    CHECK(wide_bits(top->ax_cfg_list_wm.data(), 32 * i, 32) == d.list_wm[i], "list wm %d", i);
+    CHECK(wide_bits(top->ax_cfg_prim_base.data(), 40 * i, 40) == d.prim_base[i], "prim base %d", i);
+    CHECK(wide_bits(top->ax_cfg_prim_blocks.data(), 32 * i, 32) == d.prim_blocks[i],
+          "prim blocks %d", i);
+    CHECK(wide_bits(top->ax_cfg_prim_wm.data(), 32 * i, 32) == d.prim_wm[i], "prim wm %d", i);
+    CHECK(wide_bits(top->ax_cfg_rec_base.data(), 40 * i, 40) == d.rec_base[i], "rec base %d", i);
+    CHECK(wide_bits(top->ax_cfg_bmp_base.data(), 40 * i, 40) == d.bmp_base[i], "bmp base %d", i);
+  }
+}
+
+static void start_job(uint64_t addr) {
+  wr(QM_REG_DESC_HI, (uint32_t)(addr >> 32));
+  wr(QM_REG_DESC_LO, (uint32_t)addr);
+}
+
+static bool wait_for(bool (*cond)(), int limit) {
+  for (int i = 0; i < limit; i++) {
+    if (cond()) return true;
+    tick();
+  }
+  return cond();
+}
+
+static bool busy_low() {
+  top->clk = 0;
+  top->eval();
+  return !top->ax_abort && job_starts > 0;
+}
+
+static void set_clients(bool on) {
+  for (auto& c : readers) c.active = on;
+  for (auto& c : writers) c.active = on;
+}
+
+static void clear_clients() {
+  for (auto& c : readers) {
+    c.expect.clear();
+    c.beat = 0;
+    c.req_valid = false;
+  }
+  for (auto& c : writers) {
+    c.b_expect.clear();
+    c.wbeats.clear();
+    c.aw_pend = false;
+    c.written.clear();
+  }
+}
+
+static void drain(int limit) {
+  set_clients(false);
+  for (int i = 0; i < limit; i++) {
+    bool quiet = reads_out == 0 && wq.empty() && bq.empty();
+    for (auto& c : readers) quiet = quiet && c.expect.empty() && !c.req_valid;
+    for (auto& c : writers) quiet = quiet && c.b_expect.empty() && c.wbeats.empty() && !c.aw_pend;
+    if (quiet) return;
+    tick();
+  }
+  CHECK(false, "clients did not drain");
+}
+
+static void check_written() {
+  for (auto& c : writers) {
+    for (auto& wb : c.written) {
+      for (int byte = 0; byte < 32; byte++) {
+        if (!((wb.second.strb >> byte) & 1)) continue;
+        uint64_t wa = wb.first + (byte & ~3);
+        uint32_t v = (mem_word(wa) >> (8 * (byte & 3))) & 0xFF;
+        uint32_t e = (wb.second.data[byte / 4] >> (8 * (byte & 3))) & 0xFF;
+        if (v != e) {
+          CHECK(false, "%s: byte at %llx", c.p.name, (unsigned long long)(wa + (byte & 3)));
+          return;
+        }
+      }
+    }
+    checks++;
+    c.written.clear();
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Test
+// -----------------------------------------------------------------------------
+#define RPORT(n, cls)                                                                      \
+  ReadPort{#n, cls, &top->n##_ar_valid, &top->n##_ar_ready, &top->n##_ar_addr,            \
+           &top->n##_ar_len, &top->n##_r_valid, &top->n##_r_ready, &top->n##_r_data,      \
+           &top->n##_r_last, &top->n##_r_resp}
+#define WPORT(n, cls)                                                                      \
+  WritePort{#n, cls, &top->n##_aw_valid, &top->n##_aw_ready, &top->n##_aw_addr,           \
+            &top->n##_aw_len, &top->n##_w_valid, &top->n##_w_ready, &top->n##_w_data,    \
+            &top->n##_w_strb, &top->n##_w_last, &top->n##_b_valid, &top->n##_b_resp}
+
+static void reset() {
+  top->rst_n = 0;
+  top->psel = 0;
+  top->penable = 0;
+  for (int i = 0; i < 3; i++) {
+    top->clk = 0;
+    top->eval();
+    top->clk = 1;
+    top->eval();
+    cycle++;
+  }
+  top->clk = 0;
+  top->eval();
+  CHECK(!top->pready && !top->m_axi_rready && !top->m_axi_arvalid && !top->m_axi_awvalid &&
+            !top->m_axi_wvalid && !top->m_axi_bready,
+        "ready or valid in reset");
+  top->rst_n = 1;
+}
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  int seed = 1;
+  for (int i = 1; i < argc; i++) {
+    std::string a = argv[i];
+    if (a.rfind("+seed=", 0) == 0) seed = atoi(a.c_str() + 6);
+  }
+  rng.seed(seed * 104729 + 7);
+  top = new Vqm_axi_regs;
+  top->strap_inst = 2;
+  top->ts_ax_phase = 0;
+  top->ts_ax_done = 0;
+  top->ts_ax_oom = 0;
+  top->ts_ax_abort = 0;
+  top->pi_ax_drop = 0;
+  top->pi_ax_drop_cause = 0;
+  top->or_ax_stray = 0;
+  top->bl_ax_discard_err = 0;
+  top->m_axi_rvalid = 0;
+  top->m_axi_bvalid = 0;
+  set_idle(true);
+
+  readers.push_back({RPORT(lw_mc, 0)});
+  readers.push_back({RPORT(ts_mf, 1)});
+  readers.push_back({RPORT(rs_ml, 2)});
+  readers.push_back({RPORT(lw_mr, 3)});
+  writers.push_back({WPORT(pw_mw, 4)});
+  writers.push_back({WPORT(lw_mw, 4)});
+  writers.push_back({WPORT(rs_ms, 5)});
+  for (size_t i = 0; i < readers.size(); i++) readers[i].base = RD_BASE + (i << 24);
+  for (size_t i = 0; i < writers.size(); i++) writers[i].base = WR_BASE + (i << 24);
+  set_clients(false);
+
+  // Header against the register table
+  int rc = system("python3 dv/unit/axi_regs/check_regs.py");
+  CHECK(rc == 0, "register header and table differ");
+
+  // Access in the first cycle after reset
+  reset();
+  uint32_t v = rd(QM_REG_INFO);
+  CHECK(v == (QM_INFO_RESET | 2u), "INFO %08x", v);
+  v = rd(QM_REG_STATUS);
+  CHECK(v == QM_STATUS_RESET, "STATUS reset %08x", v);
+  CHECK(rd(QM_REG_ERR) == QM_ERR_RESET, "ERR reset");
+  CHECK(rd(QM_REG_IRQ_STATUS) == 0 && rd(QM_REG_IRQ_ENABLE) == 0, "IRQ reset");
+  CHECK(rd(QM_REG_DESC_LO) == 0 && rd(QM_REG_DESC_HI) == 0, "DESC reset");
+
+  // Unmapped and reserved offsets
+  CHECK(apb(false, 0x018, 0, &v) && v == 0, "unmapped read");
+  CHECK(apb(true, 0x040, 1, nullptr), "unmapped write");
+  CHECK(apb(false, QM_REG_COUNTER_BASE, 0, &v), "counter range read");
+  CHECK(apb(false, 0xFFC, 0, &v), "top of map");
+  CHECK(!apb(false, QM_REG_CTRL, 0, &v) && v == 0, "CTRL reads zero");
+  wr(QM_REG_IRQ_ENABLE, QM_IRQ_ENABLE_DONE_MASK | QM_IRQ_ENABLE_ABORT_MASK |
+                            QM_IRQ_ENABLE_ERROR_MASK);
+  CHECK(rd(QM_REG_IRQ_ENABLE) == 7, "IRQ_ENABLE");
+
+  // Job: descriptor, state table, configuration, job start
+  for (int job = 0; job < 3; job++) {
+    int count = job == 0 ? 256 : 1 + rnd(200);
+    Desc d = make_desc(count);
+    st_next = 0;
+    st_expect = count;
+    int starts = job_starts;
+    set_clients(job > 0);
+    start_job(DESC_BASE);
+    CHECK(rd(QM_REG_STATUS) & QM_STATUS_BUSY_MASK, "not busy after start");
+    CHECK(rd(QM_REG_DESC_LO) == (uint32_t)(DESC_BASE & 0xFFFFFF80u), "DESC_LO");
+    for (int i = 0; i < 20000 && job_starts == starts; i++) tick();
+    CHECK(job_starts == starts + 1, "no job start");
+    check_cfg(d);
+
+    // Start refused while busy
+    start_job(DESC_BASE + 0x1000);
+    CHECK(rd(QM_REG_ERR) & QM_ERR_REFUSED_MASK, "refused start not flagged");
+    CHECK(rd(QM_REG_DESC_LO) == (uint32_t)(DESC_BASE & 0xFFFFFF80u), "refused start changed DESC_LO");
+    wr(QM_REG_ERR, QM_ERR_REFUSED_MASK);
+    wr(QM_REG_IRQ_CLEAR, 7);
+
+    for (int i = 0; i < 500; i++) tick();
+    top->ts_ax_done = 1;
+    tick();
+    for (int i = 0; i < 3; i++) tick();
+    CHECK(!(rd(QM_REG_STATUS) & QM_STATUS_BUSY_MASK), "busy after done");
+    CHECK(rd(QM_REG_IRQ_STATUS) & QM_IRQ_STATUS_DONE_MASK, "no done interrupt");
+    CHECK(top->irq, "irq low with done pending");
+    wr(QM_REG_IRQ_CLEAR, QM_IRQ_CLEAR_DONE_MASK);
+    tick();
+    tick();
+    CHECK(!top->irq, "irq high after clear");
+  }
+
+  // All clients busy: arbitration, credits, buffers
+  for (auto& c : readers) c.ready_pct = 50 + rnd(50);
+  set_clients(true);
+  for (int i = 0; i < 30000; i++) tick();
+  drain(20000);
+  check_written();
+  uint64_t max_wait = 0;
+  for (auto& c : readers) {
+    CHECK(c.bursts > 100, "%s starved: %llu bursts", c.p.name, (unsigned long long)c.bursts);
+    if (c.max_wait > max_wait) max_wait = c.max_wait;
+  }
+  for (auto& c : writers)
+    CHECK(c.bursts > 100, "%s starved: %llu bursts", c.p.name, (unsigned long long)c.bursts);
+  printf("busy phase: max reads out %d, longest AR wait %llu cycles\n", max_reads_out,
+         (unsigned long long)max_wait);
+  for (auto& c : readers) printf("  %s %llu bursts\n", c.p.name, (unsigned long long)c.bursts);
+  for (auto& c : writers) printf("  %s %llu bursts\n", c.p.name, (unsigned long long)c.bursts);
+
+  // Slow consumer on one class must not stall the others
+  readers[1].ready_pct = 2;
+  set_clients(true);
+  uint64_t before = readers[2].bursts;
+  for (int i = 0; i < 8000; i++) tick();
+  CHECK(readers[2].bursts > before + 100, "tile load stalled behind a slow render fetch");
+  readers[1].ready_pct = 90;
+  drain(40000);
+  check_written();
+
+  // Error responses: read and write, each aborts
+  for (int e = 0; e < 4; e++) {
+    wr(QM_REG_ERR, 0x7F);
+    wr(QM_REG_IRQ_CLEAR, 7);
+    Desc d = make_desc(4);
+    st_next = 0;
+    st_expect = 4;
+    start_job(DESC_BASE);
+    set_clients(true);
+    for (int i = 0; i < 300; i++) tick();
+    uint64_t ea = (e & 1 ? DECERR_BASE : SLVERR_BASE) + 0x40 * rnd(1000);
+    int cls;
+    if (e < 2) {
+      readers[e + 1].error_addr = ea;
+      cls = readers[e + 1].p.cls;
+    } else {
+      writers[e == 2 ? 0 : 2].error_addr = ea;
+      cls = writers[e == 2 ? 0 : 2].p.cls;
+    }
+    for (int i = 0; i < 3000 && !top->ax_abort; i++) tick();
+    CHECK(top->ax_abort, "no abort on error response");
+    set_clients(false);
+    uint32_t info = rd(QM_REG_ERR_INFO);
+    CHECK(info & QM_ERR_INFO_VALID_MASK, "no error capture");
+    CHECK(((info & QM_ERR_INFO_CLASS_MASK) >> QM_ERR_INFO_CLASS_SHIFT) == (uint32_t)cls,
+          "error class %u, expected %d", info & 7, cls);
+    CHECK(((info & QM_ERR_INFO_RESP_MASK) >> QM_ERR_INFO_RESP_SHIFT) == (uint32_t)(e & 1 ? 3 : 2),
+          "error resp");
+    uint64_t cap = rd(QM_REG_ERR_ADDR_LO) | ((uint64_t)rd(QM_REG_ERR_ADDR_HI) << 32);
+    CHECK(cap == ea, "error address %llx, expected %llx", (unsigned long long)cap,
+          (unsigned long long)ea);
+    CHECK(rd(QM_REG_ERR) & QM_ERR_AXI_MASK, "ERR.AXI");
+
+    // Start before abort done is refused
+    if (top->ax_abort) {
+      start_job(DESC_BASE);
+      CHECK(rd(QM_REG_ERR) & QM_ERR_REFUSED_MASK, "start during abort not refused");
+      refused_in_abort++;
+    }
+    for (int i = 0; i < 5000 && top->ax_abort; i++) tick();
+    CHECK(!top->ax_abort, "abort never completed");
+    CHECK(abort_fall - abort_rise >= 5, "abort shorter than the idle reports");
+    tick();
+    uint32_t st = rd(QM_REG_STATUS);
+    CHECK((st & QM_STATUS_ABORT_DONE_MASK) && !(st & QM_STATUS_BUSY_MASK), "status after abort");
+    CHECK(rd(QM_REG_IRQ_STATUS) & QM_IRQ_STATUS_ABORT_MASK, "no abort interrupt");
+    // Buffered data of the aborted job is gone
+    clear_clients();
+    for (int i = 0; i < 50; i++) tick();
+    wr(QM_REG_ERR, QM_ERR_AXI_MASK | QM_ERR_REFUSED_MASK);
+    CHECK(!(rd(QM_REG_ERR_INFO) & QM_ERR_INFO_VALID_MASK), "capture not cleared");
+  }
+
+  // Job start in the first cycle after abort done, software abort, OOM abort
+  {
+    wr(QM_REG_IRQ_CLEAR, 7);
+    Desc d = make_desc(8);
+    st_next = 0;
+    st_expect = 8;
+    int starts = job_starts;
+    start_job(DESC_BASE);
+    for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
+    CHECK(job_starts == starts + 1, "job after abort did not start");
+    check_cfg(d);
+    wr(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+    CHECK(top->ax_abort, "software abort");
+    while (top->ax_abort) tick();
+    CHECK(rd(QM_REG_IRQ_STATUS) & QM_IRQ_STATUS_ABORT_MASK, "software abort interrupt");
+    st_next = 0;
+    starts = job_starts;
+    start_job(DESC_BASE);
+    CHECK(!(rd(QM_REG_ERR) & QM_ERR_REFUSED_MASK), "start after abort done refused");
+    for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
+    CHECK(job_starts == starts + 1, "job after software abort did not start");
+    top->ts_ax_oom = 1;
+    tick();
+    CHECK(top->ax_abort, "out of memory abort");
+    while (top->ax_abort) tick();
+    CHECK(rd(QM_REG_ERR) & QM_ERR_OOM_MASK, "ERR.OOM");
+
+    // Abort shown by another instance
+    st_next = 0;
+    starts = job_starts;
+    start_job(DESC_BASE);
+    for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
+    top->ts_ax_phase = 5;
+    tick();
+    CHECK(((rd(QM_REG_STATUS) & QM_STATUS_PHASE_MASK) >> QM_STATUS_PHASE_SHIFT) == 5, "phase");
+    top->ts_ax_phase = 0;
+    top->ts_ax_abort = 1;
+    tick();
+    CHECK(top->ax_abort, "remote abort");
+    while (top->ax_abort) tick();
+    CHECK(rd(QM_REG_ERR) & QM_ERR_REMOTE_MASK, "ERR.REMOTE");
+  }
+
+  // Error pulses from units
+  {
+    wr(QM_REG_ERR, 0x7F);
+    wr(QM_REG_IRQ_CLEAR, 7);
+    top->pi_ax_drop = 1;
+    top->pi_ax_drop_cause = 2;
+    tick();
+    top->or_ax_stray = 1;
+    tick();
+    top->bl_ax_discard_err = 1;
+    tick();
+    tick();
+    uint32_t e = rd(QM_REG_ERR);
+    CHECK((e & (QM_ERR_DROP_MASK | QM_ERR_STRAY_MASK | QM_ERR_DISCARD_MASK)) ==
+              (QM_ERR_DROP_MASK | QM_ERR_STRAY_MASK | QM_ERR_DISCARD_MASK),
+          "unit error bits %x", e);
+    CHECK(((e & QM_ERR_DROP_CAUSE_MASK) >> QM_ERR_DROP_CAUSE_SHIFT) == 2, "drop cause");
+    CHECK(rd(QM_REG_IRQ_STATUS) & QM_IRQ_STATUS_ERROR_MASK, "error interrupt");
+    CHECK(top->irq, "irq for unit error");
+    wr(QM_REG_IRQ_ENABLE, 0);
+    tick();
+    tick();
+    CHECK(!top->irq, "irq while disabled");
+  }
+
+  // Reset in mid-traffic, then an access in the first cycle after it
+  set_clients(true);
+  for (int i = 0; i < 2000; i++) tick();
+  reset();
+  for (int i = 0; i < 16; i++) rq[i].clear();
+  wq.clear();
+  bq.clear();
+  reads_out = 0;
+  r_hold = false;
+  clear_clients();
+  set_clients(false);
+  CHECK(rd(QM_REG_STATUS) == 0, "status after reset");
+  for (int i = 0; i < 50; i++) tick();
+
+  printf("aborts %d, starts refused during an abort %d, job starts %d\n", aborts,
+         refused_in_abort, job_starts);
+  top->final();
+  delete top;
+  if (errors) {
+    printf("FAIL qm_axi_regs: %d errors in %llu checks\n", errors, (unsigned long long)checks);
+    return 1;
+  }
+  printf("PASS qm_axi_regs: %llu checks\n", (unsigned long long)checks);
+  return 0;
+}

@@ -1,0 +1,338 @@
+// =============================================================================
+// qm_axi_regs_rd.v : read arbitration, credits and return buffers
+// =============================================================================
+
+module qm_axi_regs_rd #(
+    parameter integer REQS = 5
+) (
+    input  wire                clk,
+    input  wire                rst_n,
+    input  wire                flush,
+    input  wire [    REQS-1:0] req_valid,
+    output wire [    REQS-1:0] req_ready,
+    input  wire [ REQS*40-1:0] req_addr,
+    input  wire [  REQS*2-1:0] req_len,
+    output wire [    REQS-1:0] ret_valid,
+    input  wire [    REQS-1:0] ret_ready,
+    output wire [REQS*256-1:0] ret_data,
+    output wire [    REQS-1:0] ret_last,
+    output wire [  REQS*2-1:0] ret_resp,
+    output wire                m_axi_arvalid,
+    input  wire                m_axi_arready,
+    output wire [         3:0] m_axi_arid,
+    output wire [        39:0] m_axi_araddr,
+    output wire [         7:0] m_axi_arlen,
+    output wire [         2:0] m_axi_arsize,
+    output wire [         1:0] m_axi_arburst,
+    input  wire                m_axi_rvalid,
+    output wire                m_axi_rready,
+    input  wire [         3:0] m_axi_rid,
+    input  wire [       255:0] m_axi_rdata,
+    input  wire [         1:0] m_axi_rresp,
+    input  wire                m_axi_rlast,
+    output wire                err_valid,
+    output wire [         2:0] err_class,
+    output wire [        39:0] err_addr,
+    output wire [         1:0] err_resp,
+    output wire                idle
+);
+
+  // The shared definitions hold constants of every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Requesters 0 and 1 share the control class, the others map one to one
+  localparam integer CLASSES = 4;
+  localparam integer CREDITS = 64;
+  localparam integer RB_W = QM_DATA_W + 1 + QM_RESP_W;
+  localparam integer RB_LAST = QM_DATA_W;
+  localparam integer RB_RESP = QM_DATA_W + 1;
+  localparam integer OST_W = 7;
+  localparam integer BEAT_W = 8;
+  localparam integer ROUTE_D = 16;
+  localparam integer RR_W = 3;
+  localparam [2:0] AXSIZE_32B = 3'd5;
+  localparam [1:0] BURST_INCR = 2'b01;
+
+  // Return buffer beats and reserved credits per class, class per requester
+  localparam [35:0] BUF_MAP = {9'd32, 9'd64, 9'd128, 9'd16};
+  localparam [27:0] RES_MAP = {7'd4, 7'd8, 7'd8, 7'd4};
+  localparam [9:0] CLASS_MAP = {2'd3, 2'd2, 2'd1, 2'd0, 2'd0};
+  localparam [6:0] SHARED = 7'd40;
+
+  integer i;
+
+  reg ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_q <= 1'b0;
+    else ready_q <= 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Credits and buffer room
+  // ---------------------------------------------------------------------------
+  reg  [  OST_W-1:0] ost_q       [0:CLASSES-1];
+  reg  [ BEAT_W-1:0] alloc_q     [0:CLASSES-1];
+  reg  [  OST_W-1:0] shared_used;
+  reg  [CLASSES-1:0] credit_ok;
+  wire [CLASSES-1:0] ost_room;
+
+  always @* begin
+    shared_used = {OST_W{1'b0}};
+    for (i = 0; i < CLASSES; i = i + 1) begin
+      if (ost_q[i] > RES_MAP[7*i+:7]) shared_used = shared_used + ost_q[i] - RES_MAP[7*i+:7];
+    end
+    for (i = 0; i < CLASSES; i = i + 1) begin
+      credit_ok[i] = (ost_q[i] < RES_MAP[7*i+:7]) || (shared_used < SHARED);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Arbitration
+  // ---------------------------------------------------------------------------
+  reg             ar_valid_q;
+  reg  [     1:0] ar_class_q;
+  reg  [    39:0] ar_addr_q;
+  reg  [     1:0] ar_len_q;
+  reg  [RR_W-1:0] rr_q;
+
+  wire            ar_load = !ar_valid_q || m_axi_arready;
+
+  reg  [REQS-1:0] eligible;
+  reg  [RR_W-1:0] grant_idx;
+  reg             grant_any;
+  reg             grant_hi;
+  reg  [RR_W-1:0] grant_lo_idx;
+  reg  [RR_W-1:0] grant_hi_idx;
+  reg  [BEAT_W:0] room_need;
+
+  always @* begin
+    for (i = 0; i < REQS; i = i + 1) begin
+      room_need = {1'b0, alloc_q[CLASS_MAP[2*i+:2]]} + {{(BEAT_W - 1) {1'b0}}, req_len[2*i+:2]} +
+          {{BEAT_W{1'b0}}, 1'b1};
+      eligible[i] = req_valid[i] && credit_ok[CLASS_MAP[2*i+:2]] && ost_room[CLASS_MAP[2*i+:2]] &&
+          (room_need <= BUF_MAP[9*CLASS_MAP[2*i+:2]+:9]) && ready_q && !flush;
+    end
+    grant_any    = |eligible;
+    grant_hi     = 1'b0;
+    grant_lo_idx = {RR_W{1'b0}};
+    grant_hi_idx = {RR_W{1'b0}};
+    for (i = REQS - 1; i >= 0; i = i - 1) begin
+      if (eligible[i]) grant_lo_idx = i[RR_W-1:0];
+      if (eligible[i] && (i[RR_W-1:0] > rr_q)) begin
+        grant_hi_idx = i[RR_W-1:0];
+        grant_hi     = 1'b1;
+      end
+    end
+    grant_idx = grant_hi ? grant_hi_idx : grant_lo_idx;
+  end
+
+  wire        grant = ar_load && grant_any;
+  wire [ 1:0] grant_class = CLASS_MAP[2*grant_idx+:2];
+  wire [ 1:0] grant_len = req_len[2*grant_idx+:2];
+  wire [39:0] grant_addr = req_addr[40*grant_idx+:40];
+
+  genvar g;
+  generate
+    for (g = 0; g < REQS; g = g + 1) begin : gen_req_ready
+      assign req_ready[g] = grant && (grant_idx == g);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+      rr_q       <= {RR_W{1'b0}};
+    end else if (ar_load) begin
+      ar_valid_q <= grant;
+      if (grant) rr_q <= grant_idx;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (grant) begin
+      ar_class_q <= grant_class;
+      ar_addr_q  <= grant_addr;
+      ar_len_q   <= grant_len;
+    end
+  end
+
+  assign m_axi_arvalid = ar_valid_q;
+  assign m_axi_arid    = {2'b00, ar_class_q};
+  assign m_axi_araddr  = ar_addr_q;
+  assign m_axi_arlen   = {6'd0, ar_len_q};
+  assign m_axi_arsize  = AXSIZE_32B;
+  assign m_axi_arburst = BURST_INCR;
+
+  // ---------------------------------------------------------------------------
+  // Return beats
+  // ---------------------------------------------------------------------------
+  assign m_axi_rready = ready_q;
+
+  wire               r_fire = m_axi_rvalid && ready_q && (m_axi_rid[3:2] == 2'b00);
+  wire [        1:0] r_class = m_axi_rid[1:0];
+  wire [   RB_W-1:0] r_beat = {m_axi_rresp, m_axi_rlast, m_axi_rdata};
+
+  wire [CLASSES-1:0] rb_valid;
+  wire [CLASSES-1:0] rb_pop;
+  wire [   RB_W-1:0] rb_data                                                       [0:CLASSES-1];
+  wire [CLASSES-1:0] ost_valid;
+  wire [       39:0] ost_addr                                                      [0:CLASSES-1];
+
+  generate
+    for (g = 0; g < CLASSES; g = g + 1) begin : gen_class
+      localparam [1:0] CLS = g;
+      localparam integer BEATS = {23'd0, BUF_MAP[9*g+:9]};
+      localparam integer OST_D = (BEATS < CREDITS) ? BEATS : CREDITS;
+
+      qm_axi_regs_rbuf #(
+          .WIDTH(RB_W),
+          .DEPTH(BEATS)
+      ) u_rbuf (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .flush    (flush),
+          .in_valid (r_fire && (r_class == CLS)),
+          .in_data  (r_beat),
+          .out_valid(rb_valid[g]),
+          .out_ready(rb_pop[g]),
+          .out_data (rb_data[g])
+      );
+
+      // Burst addresses in issue order, for error capture
+      wire [$clog2(OST_D+1)-1:0] ost_count;
+
+      qm_axi_regs_fifo #(
+          .WIDTH(40),
+          .DEPTH(OST_D)
+      ) u_ost (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .flush    (flush),
+          .in_valid (grant && (grant_class == CLS)),
+          .in_ready (ost_room[g]),
+          .in_data  (grant_addr),
+          .out_valid(ost_valid[g]),
+          .out_ready(r_fire && (r_class == CLS) && m_axi_rlast),
+          .out_data (ost_addr[g]),
+          .count    (ost_count)
+      );
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire ost_spare = |ost_count;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < CLASSES; i = i + 1) begin
+        ost_q[i]   <= {OST_W{1'b0}};
+        alloc_q[i] <= {BEAT_W{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < CLASSES; i = i + 1) begin
+        if (grant && (grant_class == i[1:0]) && !(r_fire && (r_class == i[1:0]) && m_axi_rlast)) begin
+          ost_q[i] <= ost_q[i] + 1'b1;
+        end else if (!(grant && (grant_class == i[1:0])) && r_fire && (r_class == i[1:0]) &&
+                     m_axi_rlast) begin
+          ost_q[i] <= ost_q[i] - 1'b1;
+        end
+        if (flush) begin
+          alloc_q[i] <= {BEAT_W{1'b0}};
+        end else begin
+          alloc_q[i] <= alloc_q[i] +
+              ((grant && (grant_class == i[1:0])) ? {{(BEAT_W - 2) {1'b0}}, grant_len} + 1'b1 :
+                                               {BEAT_W{1'b0}}) -
+              {{(BEAT_W - 1) {1'b0}}, rb_pop[i]};
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error capture
+  // ---------------------------------------------------------------------------
+  reg        err_valid_q;
+  reg [ 2:0] err_class_q;
+  reg [39:0] err_addr_q;
+  reg [ 1:0] err_resp_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) err_valid_q <= 1'b0;
+    else err_valid_q <= r_fire && m_axi_rresp[1];
+  end
+
+  always @(posedge clk) begin
+    err_class_q <= {1'b0, r_class};
+    err_addr_q  <= ost_addr[r_class];
+    err_resp_q  <= m_axi_rresp;
+  end
+
+  assign err_valid = err_valid_q;
+  assign err_class = err_class_q;
+  assign err_addr  = err_addr_q;
+  assign err_resp  = err_resp_q;
+
+  // ---------------------------------------------------------------------------
+  // Control class routing
+  // ---------------------------------------------------------------------------
+  wire route_valid;
+  wire route_src;
+  wire [4:0] route_count;
+  wire route_in_ready;
+
+  qm_axi_regs_fifo #(
+      .WIDTH(1),
+      .DEPTH(ROUTE_D)
+  ) u_route (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (grant && (grant_class == 2'd0)),
+      .in_ready (route_in_ready),
+      .in_data  (grant_idx[0]),
+      .out_valid(route_valid),
+      .out_ready(rb_pop[0] && rb_data[0][RB_LAST]),
+      .out_data (route_src),
+      .count    (route_count)
+  );
+
+  assign ret_valid[0] = rb_valid[0] && route_valid && !route_src;
+  assign ret_valid[1] = rb_valid[0] && route_valid && route_src;
+  assign rb_pop[0]    = (ret_valid[0] && ret_ready[0]) || (ret_valid[1] && ret_ready[1]);
+
+  generate
+    for (g = 0; g < REQS; g = g + 1) begin : gen_ret
+      if (g >= 2) begin : gen_own
+        assign ret_valid[g] = rb_valid[g-1];
+        assign rb_pop[g-1]  = rb_valid[g-1] && ret_ready[g];
+      end
+      assign ret_data[256*g+:256] = rb_data[CLASS_MAP[2*g+:2]][QM_DATA_W-1:0];
+      assign ret_last[g]          = rb_data[CLASS_MAP[2*g+:2]][RB_LAST];
+      assign ret_resp[2*g+:2]     = rb_data[CLASS_MAP[2*g+:2]][RB_RESP+:2];
+    end
+  endgenerate
+
+  reg any_ost;
+
+  always @* begin
+    any_ost = 1'b0;
+    for (i = 0; i < CLASSES; i = i + 1) begin
+      if (ost_q[i] != {OST_W{1'b0}}) any_ost = 1'b1;
+    end
+  end
+
+  assign idle = !ar_valid_q && !any_ost;
+
+  // Route depth matches the control class limit, so its ready is implied
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire route_spare = route_in_ready | (|route_count) | (|ost_valid);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

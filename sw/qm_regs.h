@@ -1,0 +1,170 @@
+// =============================================================================
+// qm_regs.h : Quamash-TBR APB register offsets and fields
+// =============================================================================
+
+#ifndef QM_REGS_H
+#define QM_REGS_H
+
+// -----------------------------------------------------------------------------
+// Access types
+// -----------------------------------------------------------------------------
+#define QM_ACCESS_RO   0u
+#define QM_ACCESS_WO   1u
+#define QM_ACCESS_RW   2u
+#define QM_ACCESS_W1C  3u
+
+// -----------------------------------------------------------------------------
+// INFO
+// -----------------------------------------------------------------------------
+#define QM_REG_INFO           0x000u
+#define QM_INFO_ACCESS        QM_ACCESS_RO
+#define QM_INFO_RESET         0x00000100u
+#define QM_INFO_INST_SHIFT    0u
+#define QM_INFO_INST_MASK     0x00000003u
+#define QM_INFO_VERSION_SHIFT 8u
+#define QM_INFO_VERSION_MASK  0x0000FF00u
+
+// -----------------------------------------------------------------------------
+// CTRL
+// -----------------------------------------------------------------------------
+#define QM_REG_CTRL         0x004u
+#define QM_CTRL_ACCESS      QM_ACCESS_WO
+#define QM_CTRL_RESET       0x00000000u
+#define QM_CTRL_ABORT_SHIFT 0u
+#define QM_CTRL_ABORT_MASK  0x00000001u
+
+// -----------------------------------------------------------------------------
+// STATUS
+// -----------------------------------------------------------------------------
+#define QM_REG_STATUS              0x008u
+#define QM_STATUS_ACCESS           QM_ACCESS_RO
+#define QM_STATUS_RESET            0x00000000u
+#define QM_STATUS_BUSY_SHIFT       0u
+#define QM_STATUS_BUSY_MASK        0x00000001u
+#define QM_STATUS_ABORTING_SHIFT   1u
+#define QM_STATUS_ABORTING_MASK    0x00000002u
+#define QM_STATUS_ABORT_DONE_SHIFT 2u
+#define QM_STATUS_ABORT_DONE_MASK  0x00000004u
+#define QM_STATUS_FETCH_SHIFT      3u
+#define QM_STATUS_FETCH_MASK       0x00000008u
+#define QM_STATUS_PHASE_SHIFT      4u
+#define QM_STATUS_PHASE_MASK       0x00000070u
+
+// -----------------------------------------------------------------------------
+// ERR
+// -----------------------------------------------------------------------------
+#define QM_REG_ERR              0x00Cu
+#define QM_ERR_ACCESS           QM_ACCESS_W1C
+#define QM_ERR_RESET            0x00000000u
+#define QM_ERR_AXI_SHIFT        0u
+#define QM_ERR_AXI_MASK         0x00000001u
+#define QM_ERR_OOM_SHIFT        1u
+#define QM_ERR_OOM_MASK         0x00000002u
+#define QM_ERR_DROP_SHIFT       2u
+#define QM_ERR_DROP_MASK        0x00000004u
+#define QM_ERR_STRAY_SHIFT      3u
+#define QM_ERR_STRAY_MASK       0x00000008u
+#define QM_ERR_DISCARD_SHIFT    4u
+#define QM_ERR_DISCARD_MASK     0x00000010u
+#define QM_ERR_REFUSED_SHIFT    5u
+#define QM_ERR_REFUSED_MASK     0x00000020u
+#define QM_ERR_REMOTE_SHIFT     6u
+#define QM_ERR_REMOTE_MASK      0x00000040u
+#define QM_ERR_DROP_CAUSE_SHIFT 8u
+#define QM_ERR_DROP_CAUSE_MASK  0x00000300u
+
+// -----------------------------------------------------------------------------
+// DESC_LO
+// -----------------------------------------------------------------------------
+#define QM_REG_DESC_LO        0x010u
+#define QM_DESC_LO_ACCESS     QM_ACCESS_RW
+#define QM_DESC_LO_RESET      0x00000000u
+#define QM_DESC_LO_ADDR_SHIFT 7u
+#define QM_DESC_LO_ADDR_MASK  0xFFFFFF80u
+
+// -----------------------------------------------------------------------------
+// DESC_HI
+// -----------------------------------------------------------------------------
+#define QM_REG_DESC_HI        0x014u
+#define QM_DESC_HI_ACCESS     QM_ACCESS_RW
+#define QM_DESC_HI_RESET      0x00000000u
+#define QM_DESC_HI_ADDR_SHIFT 0u
+#define QM_DESC_HI_ADDR_MASK  0x000000FFu
+
+// -----------------------------------------------------------------------------
+// IRQ_STATUS
+// -----------------------------------------------------------------------------
+#define QM_REG_IRQ_STATUS         0x020u
+#define QM_IRQ_STATUS_ACCESS      QM_ACCESS_RO
+#define QM_IRQ_STATUS_RESET       0x00000000u
+#define QM_IRQ_STATUS_DONE_SHIFT  0u
+#define QM_IRQ_STATUS_DONE_MASK   0x00000001u
+#define QM_IRQ_STATUS_ABORT_SHIFT 1u
+#define QM_IRQ_STATUS_ABORT_MASK  0x00000002u
+#define QM_IRQ_STATUS_ERROR_SHIFT 2u
+#define QM_IRQ_STATUS_ERROR_MASK  0x00000004u
+
+// -----------------------------------------------------------------------------
+// IRQ_ENABLE
+// -----------------------------------------------------------------------------
+#define QM_REG_IRQ_ENABLE         0x024u
+#define QM_IRQ_ENABLE_ACCESS      QM_ACCESS_RW
+#define QM_IRQ_ENABLE_RESET       0x00000000u
+#define QM_IRQ_ENABLE_DONE_SHIFT  0u
+#define QM_IRQ_ENABLE_DONE_MASK   0x00000001u
+#define QM_IRQ_ENABLE_ABORT_SHIFT 1u
+#define QM_IRQ_ENABLE_ABORT_MASK  0x00000002u
+#define QM_IRQ_ENABLE_ERROR_SHIFT 2u
+#define QM_IRQ_ENABLE_ERROR_MASK  0x00000004u
+
+// -----------------------------------------------------------------------------
+// IRQ_CLEAR
+// -----------------------------------------------------------------------------
+#define QM_REG_IRQ_CLEAR         0x028u
+#define QM_IRQ_CLEAR_ACCESS      QM_ACCESS_WO
+#define QM_IRQ_CLEAR_RESET       0x00000000u
+#define QM_IRQ_CLEAR_DONE_SHIFT  0u
+#define QM_IRQ_CLEAR_DONE_MASK   0x00000001u
+#define QM_IRQ_CLEAR_ABORT_SHIFT 1u
+#define QM_IRQ_CLEAR_ABORT_MASK  0x00000002u
+#define QM_IRQ_CLEAR_ERROR_SHIFT 2u
+#define QM_IRQ_CLEAR_ERROR_MASK  0x00000004u
+
+// -----------------------------------------------------------------------------
+// ERR_INFO
+// -----------------------------------------------------------------------------
+#define QM_REG_ERR_INFO         0x030u
+#define QM_ERR_INFO_ACCESS      QM_ACCESS_RO
+#define QM_ERR_INFO_RESET       0x00000000u
+#define QM_ERR_INFO_CLASS_SHIFT 0u
+#define QM_ERR_INFO_CLASS_MASK  0x00000007u
+#define QM_ERR_INFO_RESP_SHIFT  4u
+#define QM_ERR_INFO_RESP_MASK   0x00000030u
+#define QM_ERR_INFO_VALID_SHIFT 31u
+#define QM_ERR_INFO_VALID_MASK  0x80000000u
+
+// -----------------------------------------------------------------------------
+// ERR_ADDR_LO
+// -----------------------------------------------------------------------------
+#define QM_REG_ERR_ADDR_LO        0x034u
+#define QM_ERR_ADDR_LO_ACCESS     QM_ACCESS_RO
+#define QM_ERR_ADDR_LO_RESET      0x00000000u
+#define QM_ERR_ADDR_LO_ADDR_SHIFT 0u
+#define QM_ERR_ADDR_LO_ADDR_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// ERR_ADDR_HI
+// -----------------------------------------------------------------------------
+#define QM_REG_ERR_ADDR_HI        0x038u
+#define QM_ERR_ADDR_HI_ACCESS     QM_ACCESS_RO
+#define QM_ERR_ADDR_HI_RESET      0x00000000u
+#define QM_ERR_ADDR_HI_ADDR_SHIFT 0u
+#define QM_ERR_ADDR_HI_ADDR_MASK  0x000000FFu
+
+// -----------------------------------------------------------------------------
+// Reserved for event counters
+// -----------------------------------------------------------------------------
+#define QM_REG_COUNTER_BASE 0x100u
+#define QM_REG_COUNTER_END  0x1FCu
+
+#endif  // QM_REGS_H
