@@ -7,7 +7,8 @@ qm_blend Unit Description
 
 qm_blend holds the two color slots of the instance and blends retired quads
 into them in retire order. It takes one quad (16 samples) per clock in both
-target formats and writes the result ten cycles after the retire handshake.
+target formats and writes the result ten cycles after the retire handshake,
+or later for a quad that must wait for an older write at its position.
 When the tile end of a context has passed the write stage, the unit reports
 the slot to qm_resolve, which reads it out and prepares it again through the
 slot access port of section 6. The numerics are those of interface section
@@ -43,9 +44,8 @@ Port                     Dir   Width  Description
 ======================== ===== ====== ===================================================
 
 A retire beat is taken when ``or_rt_valid``, ``bl_rt_ready`` and
-``zs_rt_ready`` are all high. ``bl_rt_ready`` is low only while the quad
-offered would read a position that an older quad has not yet written
-(section 5), and it is high throughout an abort.
+``zs_rt_ready`` are all high. ``bl_rt_ready`` is low in the cases of section 5
+and high throughout an abort.
 
 3 Color Slots
 =============
@@ -110,11 +110,31 @@ cleared bit is kept.
 ==========
 
 A quad reads its destination in s1 and writes it in s10, and a read in the
-cycle of the write returns the old word. A new quad is therefore held at the
-input while any quad at the same slot and position is in s1 to s9. Quads at
-other positions, and both halves of an RGBA8 word, pass without waiting.
-A tile end never waits, and since the pipeline keeps retire order, every
-write of the tile is done when the tile end reaches s10.
+cycle of the write returns the old word. A quad must therefore not enter s1
+while any quad at the same slot and position is in s1 to s9. Both halves of
+an RGBA8 word count as different positions.
+
+Such a quad is accepted from the retire stream all the same and is placed in
+a four-entry interlock buffer, so the quads behind it in qm_order keep
+retiring at one per clock. A later quad at a position held in the buffer is
+placed behind it. The oldest entry is replayed into s1 once its position is
+clear and its late result has arrived, which qm_zs sends ``QM_LATE_LAT``
+cycles after the retire handshake whether or not the quad was parked. A
+replay owns s1 in its cycle. Entries leave in the order they arrived, so the
+writes of every position stay in retire order.
+
+``bl_rt_ready`` is low in the cases below.
+
+========================================= ================================================
+Case                                      Reason
+========================================= ================================================
+an entry is replayed in this cycle        s1 is taken
+a quad needs the buffer and it is full    no room
+a tile end while the buffer holds a quad  the tile end must follow every write of its tile
+========================================= ================================================
+
+Since the pipeline keeps order from s1 on, every write of a tile is done when
+its tile end reaches s10.
 
 6 Slot Access Port
 ==================
@@ -148,9 +168,10 @@ not change the cleared bits, so a load resets them with an init pulse first.
 ====================
 
 ``bl_rs_done_valid`` is driven from s10 of the tile end and carries its
-context and slot. During ``ax_abort`` every stage is emptied, retire beats are
-accepted and dropped, and ``bl_idle`` is high from the cycle after the abort
-is raised. The slots and state table keep their contents.
+context and slot. During ``ax_abort`` every stage and the interlock buffer are
+emptied, retire beats are accepted and dropped, and ``bl_idle`` is high from
+the cycle after the abort is raised. The slots and state table keep their
+contents.
 
 8 Verification
 ==============
@@ -166,6 +187,7 @@ every factor with every operation, both formats  75 of 75 pairs blended
 slot contents after every tile                   equal to the model, bit for bit
 write masks, sample masks, late masks, discard   random per quad, discard errors counted
 back-to-back quads at one position               one hot position per tile
+interlock buffer                                 about 3,700 quads parked per seed, buffer full
 retire handshake to last sample written          10 cycles
 one RGBA16F sample lane, slow corner, unbuffered worst slack -180 ps (s8, fp32 normalization)
 ================================================ ==============================================
@@ -177,6 +199,8 @@ the factor selection in s4 (-176 ps), the fp16 rounding and merge in s9
 conversions and every 1 - x stage meet the clock.
 
 The checker ``dv/sva/qm_blend_sva.sv`` holds the retire handshake, the
-alignment of the late result with s3, the separation of the slot access port
-from the blend's own accesses, and the rule that a suppressed quad is never
-written.
+alignment of the late result with s3 or with a parked quad, the separation of
+the slot access port from the blend's own accesses, the rule that a
+suppressed quad is never written, room in the interlock buffer at each push,
+a replay only after its late result, and a tile end only with an empty
+buffer.

@@ -104,7 +104,8 @@ A tile done by qm_blend is stored in the steps below.
 
 The next tile's first slot read follows the previous tile's last read by
 five cycles, and its bursts queue behind the previous tile's in the row
-queues.
+queues. Sample and D24S8 stores add 512 beats each to an RGBA8 tile, and the
+next tile's resolve starts only after them.
 
 4.2 Resolve
 -----------

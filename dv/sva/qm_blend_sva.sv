@@ -11,6 +11,7 @@ module qm_blend_sva (
     input logic [411:0] or_rt_data,
     input logic zs_bl_late_valid,
     input logic late_due,
+    input logic late_park,
     input logic bl_rd_s1,
     input logic bl_rd_cslot,
     input logic bl_write_s10,
@@ -23,6 +24,12 @@ module qm_blend_sva (
     input logic rs_bl_init_cslot,
     input logic bl_rs_done_valid,
     input logic suppress_s10,
+    input logic park_push,
+    input logic park_full,
+    input logic park_empty,
+    input logic replay_go,
+    input logic replay_late_ok,
+    input logic rt_end_fire,
     input logic bl_idle
 );
 
@@ -36,9 +43,10 @@ module qm_blend_sva (
       .data (or_rt_data)
   );
 
-  // Late result lines up with the quad in s3
+  // Late result lines up with the quad in s3, or with a parked quad
   a_late_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n || ax_abort) zs_bl_late_valid == late_due);
+  assert property (@(posedge clk) disable iff (!rst_n || ax_abort)
+      zs_bl_late_valid == (late_due || late_park));
 
   // Resolve owns a slot only while the blend leaves it alone
   a_rs_rd_apart :
@@ -56,6 +64,19 @@ module qm_blend_sva (
   // A suppressed quad never reaches the slot
   a_suppress :
   assert property (@(posedge clk) disable iff (!rst_n) suppress_s10 |-> !bl_write_s10);
+
+  // Interlock buffer
+  a_park_room :
+  assert property (@(posedge clk) disable iff (!rst_n) park_push |-> !park_full);
+
+  a_replay_late :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_go |-> !park_empty && replay_late_ok);
+
+  a_replay_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) replay_go |-> !park_push);
+
+  a_end_after_park :
+  assert property (@(posedge clk) disable iff (!rst_n || ax_abort) rt_end_fire |-> park_empty);
 
   a_done_busy :
   assert property (@(posedge clk) disable iff (!rst_n) bl_rs_done_valid |-> !bl_idle);

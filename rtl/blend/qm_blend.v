@@ -108,6 +108,9 @@ module qm_blend (
   localparam integer WHERE_W = QM_CSLOT_W + QM_QPOS_W;
   localparam integer CW_W = CW_MASK_LSB + QM_QUAD_MASK_W;
 
+  localparam integer PARK_DEPTH = 4;
+  localparam integer PARK_W = 2;
+
   // ---------------------------------------------------------------------------
   // State table
   // ---------------------------------------------------------------------------
@@ -126,6 +129,23 @@ module qm_blend (
   wire [ST_W-1:0] st_s1;
 
   wire rt_fire = or_rt_valid && bl_rt_ready && zs_rt_ready;
+  wire rt_park;
+  wire replay_go;
+  wire [QM_STATE_W-1:0] replay_state;
+  wire [CW_W-1:0] replay_cw;
+
+  // Interlock buffer entries
+  reg [PARK_W-1:0] park_head_q, park_tail_q;
+  reg [PARK_W:0] park_count_q;
+  reg [PARK_DEPTH-1:0] park_valid_q, park_late_ok_q;
+  reg [CW_W-1:0] park_cw_q[0:PARK_DEPTH-1];
+  reg [QM_COLOR_W*4-1:0] park_color_q[0:PARK_DEPTH-1];
+  reg [PIX_MASK_W-1:0] park_discard_q[0:PARK_DEPTH-1];
+  reg [QM_STATE_W-1:0] park_state_q[0:PARK_DEPTH-1];
+  reg [QM_QUAD_MASK_W-1:0] park_late_q[0:PARK_DEPTH-1];
+  reg [QM_LATE_LAT:1] park_late_v_q;
+  reg [PARK_W-1:0] park_late_idx_q[1:QM_LATE_LAT];
+  integer k;
 
   qm_ram_1r1w #(
       .DEPTH (QM_STATES),
@@ -137,8 +157,8 @@ module qm_blend (
       .wr_addr(ax_st_index),
       .wr_data(st_wr_data),
       .wr_mask(1'b1),
-      .rd_en  (rt_fire),
-      .rd_addr(or_rt_data[QM_RT_STATE_LSB+:QM_STATE_W]),
+      .rd_en  (rt_fire || replay_go),
+      .rd_addr(replay_go ? replay_state : or_rt_data[QM_RT_STATE_LSB+:QM_STATE_W]),
       .rd_data(st_s1)
   );
 
@@ -170,8 +190,10 @@ module qm_blend (
 
   // Samples kept by the late test and the shader
   wire [QM_QUAD_MASK_W-1:0] discard_exp_s3;
-  wire [QM_QUAD_MASK_W-1:0] late_pass_s3 = zs_bl_late_valid ? zs_bl_late_pass :
-      {QM_QUAD_MASK_W{1'b0}};
+  reg replay_s1, replay_s2, replay_s3;
+  reg [QM_QUAD_MASK_W-1:0] replay_late_s1, replay_late_s2, replay_late_s3;
+  wire [QM_QUAD_MASK_W-1:0] late_pass_s3 = replay_s3 ? replay_late_s3 :
+      zs_bl_late_valid ? zs_bl_late_pass : {QM_QUAD_MASK_W{1'b0}};
   wire [QM_QUAD_MASK_W-1:0] write_mask_s3 = cw_s3[CW_MASK_LSB+:QM_QUAD_MASK_W] & late_pass_s3 &
       ~discard_exp_s3;
   reg [PIX_MASK_W-1:0] discard_s2, discard_s3;
@@ -209,7 +231,7 @@ module qm_blend (
       cw_s10        <= {CW_W{1'b0}};
       discard_err_q <= 1'b0;
     end else begin
-      cw_s1 <= rt_fire ? cw_in : {CW_W{1'b0}};
+      cw_s1 <= replay_go ? replay_cw : (rt_fire && !rt_park) ? cw_in : {CW_W{1'b0}};
       cw_s2 <= cw_s1 | {{(CW_W - CW_SUPPRESS - 1) {1'b0}}, discard_bad_s1, 2'b00};
       cw_s3 <= cw_s2;
       cw_s4 <= {write_mask_s3, cw_s3[CW_MASK_LSB-1:0]};
@@ -227,10 +249,16 @@ module qm_blend (
   // Datapath registers
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin
-    if (rt_fire) begin
+    if (replay_go) begin
+      color_s1   <= park_color_q[park_head_q];
+      discard_s1 <= park_discard_q[park_head_q];
+    end else if (rt_fire) begin
       color_s1   <= or_rt_data[QM_RT_COLOR_LSB+:QM_COLOR_W*4];
       discard_s1 <= or_rt_data[QM_RT_DISCARD_LSB+:PIX_MASK_W];
     end
+    replay_late_s1 <= park_late_q[park_head_q];
+    replay_late_s2 <= replay_late_s1;
+    replay_late_s3 <= replay_late_s2;
     discard_s2 <= discard_s1;
     discard_s3 <= discard_s2;
     st_s2 <= st_s1[ST_CTL_W-1:0];
@@ -280,7 +308,107 @@ module qm_blend (
       cw_s9[CW_VALID], cw_s9[CW_END], cw_s9[CW_QPOS_LSB+:WHERE_W], rt_where
   ));
 
-  assign bl_rt_ready = ax_abort || !hazard;
+  // ---------------------------------------------------------------------------
+  // Interlock buffer
+  // ---------------------------------------------------------------------------
+  // A quad that meets the interlock is taken into a four-entry buffer instead
+  // of holding the retire stream, because a held beat would also block every
+  // ready quad at other positions behind it in qm_order. The buffer is
+  // replayed in order, and a later quad at a parked position is parked too.
+  reg park_hit;
+  always @(*) begin
+    park_hit = 1'b0;
+    for (k = 0; k < PARK_DEPTH; k = k + 1) begin
+      if (park_valid_q[k] && park_cw_q[k][CW_QPOS_LSB+:WHERE_W] == rt_where) park_hit = 1'b1;
+    end
+  end
+
+  wire park_empty = park_count_q == {(PARK_W + 1) {1'b0}};
+  wire park_full = park_count_q == PARK_DEPTH[PARK_W:0];
+  assign replay_cw = park_cw_q[park_head_q];
+  wire [WHERE_W-1:0] replay_where = replay_cw[CW_QPOS_LSB+:WHERE_W];
+  wire replay_hazard = busy(
+      cw_s1[CW_VALID], cw_s1[CW_END], cw_s1[CW_QPOS_LSB+:WHERE_W], replay_where
+  ) || busy(
+      cw_s2[CW_VALID], cw_s2[CW_END], cw_s2[CW_QPOS_LSB+:WHERE_W], replay_where
+  ) || busy(
+      cw_s3[CW_VALID], cw_s3[CW_END], cw_s3[CW_QPOS_LSB+:WHERE_W], replay_where
+  ) || busy(
+      cw_s4[CW_VALID], cw_s4[CW_END], cw_s4[CW_QPOS_LSB+:WHERE_W], replay_where
+  ) || busy(
+      cw_s5[CW_VALID], cw_s5[CW_END], cw_s5[CW_QPOS_LSB+:WHERE_W], replay_where
+  ) || busy(
+      cw_s6[CW_VALID], cw_s6[CW_END], cw_s6[CW_QPOS_LSB+:WHERE_W], replay_where
+  ) || busy(
+      cw_s7[CW_VALID], cw_s7[CW_END], cw_s7[CW_QPOS_LSB+:WHERE_W], replay_where
+  ) || busy(
+      cw_s8[CW_VALID], cw_s8[CW_END], cw_s8[CW_QPOS_LSB+:WHERE_W], replay_where
+  ) || busy(
+      cw_s9[CW_VALID], cw_s9[CW_END], cw_s9[CW_QPOS_LSB+:WHERE_W], replay_where
+  );
+
+  // qm_zs sends the late result of a parked quad on its own schedule, so the
+  // head leaves only once that result has been captured.
+  assign replay_go = !park_empty && park_late_ok_q[park_head_q] && !replay_hazard && !ax_abort;
+  assign replay_state = park_state_q[park_head_q];
+
+  // A replay owns s1 in its cycle, and a tile end waits for an empty buffer
+  assign rt_park = !rt_end && (hazard || park_hit);
+  assign bl_rt_ready = ax_abort || (!replay_go && (rt_end ? park_empty : (!rt_park || !park_full)));
+
+  wire park_push = rt_fire && rt_park && !ax_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_head_q    <= {PARK_W{1'b0}};
+      park_tail_q    <= {PARK_W{1'b0}};
+      park_count_q   <= {(PARK_W + 1) {1'b0}};
+      park_valid_q   <= {PARK_DEPTH{1'b0}};
+      park_late_ok_q <= {PARK_DEPTH{1'b0}};
+      park_late_v_q  <= {QM_LATE_LAT{1'b0}};
+      replay_s1      <= 1'b0;
+      replay_s2      <= 1'b0;
+      replay_s3      <= 1'b0;
+    end else if (ax_abort) begin
+      park_head_q    <= {PARK_W{1'b0}};
+      park_tail_q    <= {PARK_W{1'b0}};
+      park_count_q   <= {(PARK_W + 1) {1'b0}};
+      park_valid_q   <= {PARK_DEPTH{1'b0}};
+      park_late_ok_q <= {PARK_DEPTH{1'b0}};
+      park_late_v_q  <= {QM_LATE_LAT{1'b0}};
+      replay_s1      <= 1'b0;
+      replay_s2      <= 1'b0;
+      replay_s3      <= 1'b0;
+    end else begin
+      replay_s1 <= replay_go;
+      replay_s2 <= replay_s1;
+      replay_s3 <= replay_s2;
+      park_late_v_q <= {park_late_v_q[QM_LATE_LAT-1:1], park_push};
+      if (park_late_v_q[QM_LATE_LAT]) park_late_ok_q[park_late_idx_q[QM_LATE_LAT]] <= 1'b1;
+      if (park_push) begin
+        park_valid_q[park_tail_q]   <= 1'b1;
+        park_late_ok_q[park_tail_q] <= 1'b0;
+        park_tail_q                 <= park_tail_q + 1'b1;
+      end
+      if (replay_go) begin
+        park_valid_q[park_head_q] <= 1'b0;
+        park_head_q               <= park_head_q + 1'b1;
+      end
+      park_count_q <= park_count_q + {{PARK_W{1'b0}}, park_push} - {{PARK_W{1'b0}}, replay_go};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (park_push) begin
+      park_cw_q[park_tail_q]      <= cw_in;
+      park_color_q[park_tail_q]   <= or_rt_data[QM_RT_COLOR_LSB+:QM_COLOR_W*4];
+      park_discard_q[park_tail_q] <= or_rt_data[QM_RT_DISCARD_LSB+:PIX_MASK_W];
+      park_state_q[park_tail_q]   <= or_rt_data[QM_RT_STATE_LSB+:QM_STATE_W];
+    end
+    park_late_idx_q[1] <= park_tail_q;
+    for (k = 2; k <= QM_LATE_LAT; k = k + 1) park_late_idx_q[k] <= park_late_idx_q[k-1];
+    if (park_late_v_q[QM_LATE_LAT]) park_late_q[park_late_idx_q[QM_LATE_LAT]] <= zs_bl_late_pass;
+  end
 
   // ---------------------------------------------------------------------------
   // Cleared bits
@@ -433,6 +561,6 @@ module qm_blend (
   assign bl_ax_discard_err = discard_err_q;
   assign bl_idle = !(cw_s1[CW_VALID] || cw_s2[CW_VALID] || cw_s3[CW_VALID] || cw_s4[CW_VALID] ||
       cw_s5[CW_VALID] || cw_s6[CW_VALID] || cw_s7[CW_VALID] || cw_s8[CW_VALID] ||
-      cw_s9[CW_VALID] || cw_s10[CW_VALID]);
+      cw_s9[CW_VALID] || cw_s10[CW_VALID] || park_count_q != {(PARK_W + 1) {1'b0}});
 
 endmodule

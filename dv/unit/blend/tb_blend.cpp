@@ -218,7 +218,7 @@ int main(int argc, char** argv) {
   }
   dut->rst_n = 1;
 
-  long latency_min = 1 << 30, latency_max = 0, disc_errs = 0;
+  long latency_min = 1 << 30, latency_max = 0, disc_errs = 0, parked = 0, park_full = 0;
 
   for (int phase = 0; phase < 4; phase++) {
     fmt16 = (phase % 2) == 0;
@@ -362,6 +362,8 @@ int main(int argc, char** argv) {
       bool write_now = dut->rootp->qm_blend__DOT__bl_write_s10;
       bool idle_before = dut->bl_idle;
       if (dut->bl_ax_discard_err) disc_errs++;
+      if (dut->rootp->qm_blend__DOT__park_push) parked++;
+      if (dut->rootp->qm_blend__DOT__park_full) park_full++;
       static int last_rd_addr = -1, last_rd_slot = -1;
       if (last_rd_addr >= 0) {
         for (int b = 0; b < 16; b++) {
@@ -464,8 +466,13 @@ int main(int argc, char** argv) {
          samples_blended, covered);
   printf("retire-to-write latency %ld..%ld cycles (handshake to last sample written)\n",
          latency_min, latency_max);
+  printf("quads parked at the interlock %ld, cycles with the buffer full %ld\n", parked, park_full);
   if (covered < 75) {
     printf("ERROR coverage incomplete\n");
+    errors++;
+  }
+  if (parked == 0 || park_full == 0) {
+    printf("ERROR interlock buffer not exercised\n");
     errors++;
   }
   if (latency_max > 10) {
