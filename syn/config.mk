@@ -1,0 +1,74 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for qm_top and its units
+# =============================================================================
+
+QM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+# -----------------------------------------------------------------------------
+# Design and sources
+# -----------------------------------------------------------------------------
+DESIGN  ?= qm_top
+QM_UNIT := $(patsubst qm_%,%,$(DESIGN))
+
+# A line "-f other.f" pulls in another list. Paths in every list are relative
+# to the repository root. qm_top takes rtl/qm.f with all the unit lists it
+# names, and a unit takes only the common files of rtl/qm.f and its own list,
+# so a change in another unit neither breaks nor reruns its synthesis.
+qm_flist = $(foreach line,$(shell sed -e 's/\#.*//' -e 's/^ *-f  */@/' $(1)),$(if \
+  $(filter @%,$(line)),$(call qm_flist,$(QM_ROOT)/$(patsubst @%,%,$(line))),$(if \
+  $(filter -% +%,$(line)),,$(QM_ROOT)/$(line))))
+qm_common = $(addprefix $(QM_ROOT)/,$(shell sed -e 's/\#.*//' -e '/^ *[-+]/d' $(1)))
+
+QM_UNIT_LIST := $(wildcard $(QM_ROOT)/rtl/$(QM_UNIT)/$(DESIGN).f)
+ifeq ($(DESIGN),qm_top)
+  QM_SOURCES := $(call qm_flist,$(QM_ROOT)/rtl/qm.f) $(call qm_flist,$(QM_UNIT_LIST))
+else
+  QM_SOURCES := $(call qm_common,$(QM_ROOT)/rtl/qm.f) $(call qm_flist,$(QM_UNIT_LIST))
+endif
+
+export PLATFORM             = asap7
+export DESIGN_NAME          = $(DESIGN)
+export DESIGN_NICKNAME      = $(DESIGN)
+export VERILOG_FILES       := $(sort $(QM_SOURCES))
+export VERILOG_INCLUDE_DIRS = $(QM_ROOT)/rtl/include
+export VERILOG_DEFINES      = -DQM_ASAP7_MACROS
+export SDC_FILE             = $(QM_ROOT)/syn/constraint.sdc
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+# The macro Liberty files hold a single typical corner, so the same view is
+# used at WC and BC. Setup is closed at WC and hold at BC.
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# RAM macros
+# -----------------------------------------------------------------------------
+QM_MACROS  = fakeregfile_128x64 fakeregfile_64x64 fakeram_256x64
+QM_ASAP7  := $(FLOW_HOME)/platforms/asap7
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(QM_MACROS),$(QM_ASAP7)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(QM_MACROS),$(QM_ASAP7)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN       ?= 2
+export PLACE_DENSITY     ?= 0.60
+
+# The machine is shared, so a run takes four cores unless told otherwise.
+export NUM_CORES ?= 4

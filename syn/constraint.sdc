@@ -1,0 +1,53 @@
+# =============================================================================
+# constraint.sdc : clock, port delays and reset for qm_top and units
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Clock
+# -----------------------------------------------------------------------------
+set clk_name      clk
+set clk_period    1876
+set in_delay_max  563
+set in_delay_min  20
+set out_delay_max 563
+set out_delay_min -20
+
+create_clock -name $clk_name -period $clk_period [get_ports clk]
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+# Every neighbour launches and captures on the same clock. The maximum delays
+# leave 30 percent of the period to the neighbour and its wiring. The minimum
+# input delay is a neighbour flop's fast clock-to-Q, and the negative minimum
+# output delay asks for 20 ps of hold at the receiving flop.
+set data_inputs [all_inputs -no_clocks]
+
+set_input_delay  -max $in_delay_max  -clock $clk_name $data_inputs
+set_input_delay  -min $in_delay_min  -clock $clk_name $data_inputs
+set_output_delay -max $out_delay_max -clock $clk_name [all_outputs]
+set_output_delay -min $out_delay_min -clock $clk_name [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 2.0 [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Reset
+# -----------------------------------------------------------------------------
+# rst_n is cut only where every load sits inside qm_rst_sync, which owns the
+# asynchronous assertion and resynchronizes the release. A unit's rst_n comes
+# from that synchronizer at the top, so there it keeps its port delays and
+# its recovery and removal checks.
+set reset_port [get_ports -quiet rst_n]
+if {[llength $reset_port] > 0} {
+  set reset_loads [get_cells -quiet -of_objects [get_nets -quiet rst_n]]
+  set reset_synchronized [expr {[llength $reset_loads] > 0}]
+  foreach load $reset_loads {
+    if {![string match "*rst_sync*" [get_full_name $load]]} {
+      set reset_synchronized 0
+    }
+  }
+  if {$reset_synchronized} {
+    set_false_path -from $reset_port
+  }
+}
