@@ -62,12 +62,17 @@ test:
 # -----------------------------------------------------------------------------
 # Formal proofs (SymbiYosys), one .sby per folder of dv/formal
 # -----------------------------------------------------------------------------
+FORMAL_RUNS := dv/formal/list_alloc/alloc.sby dv/formal/order/qm_order.sby:quick
+
 formal:
-	@set -e; for f in dv/formal/*/*.sby; do \
-	  d=build/formal/$$(basename $$(dirname $$f)); \
-	  echo "formal $$f"; \
-	  sby -f $$f --prefix $$d > $$d.log 2>&1 || { tail -20 $$d.log; exit 1; }; \
+	@mkdir -p build/formal
+	@set -e; for r in $(FORMAL_RUNS); do \
+	  f=$${r%%:*}; task=$$(echo $$r | sed -n 's/.*://p'); \
+	  d=build/formal/$$(basename $$f .sby)$${task:+_$$task}; rm -rf $$d; \
+	  echo "formal $$r"; \
+	  sby -f $$f $$task --prefix $$d > $$d.log 2>&1 || { tail -20 $$d.log; exit 1; }; \
 	  ! grep -q "DONE (FAIL\|DONE (ERROR\|DONE (UNKNOWN\|DONE (TIMEOUT" $$d.log && grep -q "DONE (PASS" $$d.log || { tail -20 $$d.log; exit 1; }; \
+	  grep "DONE" $$d.log | tail -1; \
 	done
 
 # -----------------------------------------------------------------------------

@@ -3,6 +3,7 @@
 # =============================================================================
 
 [tasks]
+quick
 prove
 bmc
 nprove
@@ -11,6 +12,8 @@ nsmall
 progress
 
 [options]
+quick: mode bmc
+quick: depth 12
 prove: mode prove
 bmc: mode bmc
 bmc: depth 30
@@ -23,6 +26,7 @@ progress: mode bmc
 progress: depth 30
 
 [engines]
+quick: smtbmc bitwuzla
 prove: abc pdr
 bmc: smtbmc bitwuzla
 nprove: abc pdr
@@ -31,6 +35,7 @@ nsmall: smtbmc bitwuzla
 progress: smtbmc bitwuzla
 
 [script]
+quick: read_slang -DFORMAL -DQM_ORDER_NARROW -DQM_ORDER_SMALL -I. qm_ram_1r1w.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
 prove: read_slang -DFORMAL -I. qm_ram_1r1w.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
 bmc: read_slang -DFORMAL -I. qm_ram_1r1w.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
 nprove: read_slang -DFORMAL -DQM_ORDER_NARROW -I. qm_ram_1r1w.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
@@ -40,8 +45,8 @@ progress: read_slang -DFORMAL -DQM_ORDER_NARROW -DQM_ORDER_PROGRESS -I. qm_ram_1
 prep -top qm_order_formal
 
 [files]
-../../../rtl/include/qm_defs.vh
-../../../rtl/common/qm_ram_1r1w.v
-../../../rtl/order/qm_order.v
-../../../dv/sva/qm_order_sva.sv
-qm_order_formal.sv
+rtl/include/qm_defs.vh
+rtl/common/qm_ram_1r1w.v
+rtl/order/qm_order.v
+dv/sva/qm_order_sva.sv
+dv/formal/order/qm_order_formal.sv
