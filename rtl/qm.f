@@ -15,3 +15,4 @@ rtl/common/qm_ram_sp.v
 -f rtl/resolve/qm_resolve.f
 -f rtl/order/qm_order.f
 -f rtl/axi_regs/qm_axi_regs.f
+-f rtl/top/qm_top.f

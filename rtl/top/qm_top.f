@@ -1,0 +1,1 @@
+rtl/top/qm_top.v
