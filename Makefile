@@ -16,7 +16,7 @@ JOBS        ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
 all: lint elab test
 
 # Continuous integration: the README's test command
-ci: lint elab test mutants
+ci: lint elab test formal mutants
 
 -include syn/syn.mk
 
@@ -44,12 +44,21 @@ elab:
 # -----------------------------------------------------------------------------
 # Tests: unit and top-level, on fixed seeds, assertions on
 # -----------------------------------------------------------------------------
+# Checks that are not unit tests: name and make target
+EXTRA_CHECKS ?= model:test-model fp16_blend:test-fp16-blend tb_selftest:test-tb-selftest
+
 test:
 	@mkdir -p build/unit
 	@printf '%s\n' $(UNIT_TESTS) | xargs -P $(JOBS) -I{} sh -c \
 	  'dv/bin/run_unit {} > build/unit/{}.result 2>&1; echo $$? > build/unit/{}.rc'
+	@for c in $(EXTRA_CHECKS); do \
+	  n=$${c%%:*}; t=$${c#*:}; \
+	  if $(MAKE) --no-print-directory -f dv/unit/model/test.mk $$t > build/unit/$$n.result 2>&1; \
+	  then echo "PASSED: $$n" >> build/unit/$$n.result; echo 0 > build/unit/$$n.rc; \
+	  else echo "FAILED: $$n" >> build/unit/$$n.result; echo 1 > build/unit/$$n.rc; fi; \
+	done
 	@pass=0; fail=0; known=0; \
-	for t in $(UNIT_TESTS); do \
+	for t in $(UNIT_TESTS) $(foreach c,$(EXTRA_CHECKS),$(firstword $(subst :, ,$(c)))); do \
 	  tail -1 build/unit/$$t.result; \
 	  if [ "$$(cat build/unit/$$t.rc)" = 0 ]; then pass=$$((pass+1)); \
 	  elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then known=$$((known+1)); echo "KNOWN ISSUE: $$t"; \
