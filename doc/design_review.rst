@@ -12,8 +12,8 @@ review of the plan followed with the same brief, and the sideband protocol
 model (``make model``) added one case of its own. Every finding below is
 folded into the specification. The table gives the failing case, its
 severity, the fix, and the test or run that covers it. A cover that does not
-exist yet is marked "not yet written", and a test that exists but cannot run
-before the top level is integrated is marked "waits for qm_top".
+exist yet is marked "not yet written". Tests named "top-level" run against
+``qm_top`` in ``dv/tb/qm_top_tb.cpp``.
 
 The findings of the first review are listed below.
 
@@ -36,8 +36,8 @@ The findings of the first review are listed below.
        the registered sideband in the cycle it passes. An instance waiting at
        its final barrier joins the partial render frozen and returns to that
        barrier after the release.
-     - ``make model`` (scenario 1). Four-instance top-level test: not yet
-       written.
+     - ``make model`` (scenario 1), ``dv/unit/ts_phase``, top-level
+       ``partial_ended``.
    * - 2
      - Independent streams drift apart. A lagging instance must catch up to a
        cut far ahead, exhausts the watermark reserve and aborts the job.
@@ -45,8 +45,8 @@ The findings of the first review are listed below.
      - Sequence markers and a published progress per instance. A triangle is
        accepted only below the smallest published progress plus the window W,
        so the catch-up is at most W.
-     - ``make model`` (scenarios 2 and 3). Skewed-stream top-level test: not
-       yet written.
+     - ``make model`` (scenarios 2 and 3), top-level ``window``,
+       ``skewed_streams`` scene.
    * - 3
      - After an abort with quads at the shader, the next job reuses a tag and
        blends a stale return. Triangles of the aborted frame are binned into
@@ -56,7 +56,9 @@ The findings of the first review are listed below.
        drops the input up to the frame's TLAST, and then sets abort done. A job
        start before abort done is refused.
      - ``dv/unit/order`` (abort with a full scoreboard), ``dv/unit/axi_regs``
-       (start refused). Top-level abort test: waits for qm_top.
+       (start refused), top-level ``axi_error`` (same job again in the first
+       cycle after the interrupt). A top-level abort with a full scoreboard is
+       not yet written.
    * - 4
      - A HiZ block rejects a visible primitive because an earlier primitive's
        write has not reached the depth buffer yet (ALWAYS then LESS, LESS then
@@ -66,8 +68,7 @@ The findings of the first review are listed below.
        only while the block has no emitted-but-unwritten stamp and no pending
        late write. A block is rejected only when the rejected samples have no
        side effect.
-     - ``dv/unit/raster`` (the three sequences). Top-level image tests: waits
-       for qm_top.
+     - ``dv/unit/raster`` (the three sequences), ``depth_order`` scene.
    * - 5
      - A tile stored in a partial render and untouched afterwards is cleared
        in the final render, and a second partial render overwrites its stored
@@ -75,15 +76,15 @@ The findings of the first review are listed below.
      - serious
      - In the final render an untouched tile with its stored bit set is
        loaded, resolved and stored. A partial render skips untouched tiles.
-     - ``dv/unit/tile_sched`` (stored bits over two partial renders).
+     - ``dv/unit/tile_sched`` (stored bits over two partial renders),
+       ``untouched_load`` scene.
    * - 6
      - Two tiles finish together at frame end and a one-quad-per-clock resolve
        issues the last store about 543 cycles after the last return.
      - serious
      - RGBA8 packs the same sample of two quads per word, so resolve reads two
        quads per clock and a tile resolves in 128 cycles.
-     - ``dv/unit/resolve`` (two tiles back to back). Frame-end measurement:
-       waits for qm_top.
+     - ``dv/unit/resolve`` (two tiles back to back), top-level ``frame_end``.
    * - 7
      - With two depth contexts a tile renders faster than the previous one
        drains, and dispatch waits up to about 2,300 cycles at a tile boundary.
@@ -91,8 +92,9 @@ The findings of the first review are listed below.
      - Four depth contexts for raster, early test and dispatch. The two color
        slots are bound in tile order and returns of a tile without a slot wait
        in the payload RAM, counted.
-     - ``dv/unit/order`` (late slot binding). Tile-gap measurement: waits for
-       qm_top.
+     - ``dv/unit/order`` (late slot binding), top-level ``tile_gap``. A
+       third tile waiting for a slot under long shader latency is not yet
+       measured at the top level.
    * - 8
      - RGBA16F blending at one pixel per clock queues returns past the latency
        target.
@@ -113,14 +115,14 @@ The findings of the first review are listed below.
      - serious
      - Staged lookahead: records four tiles ahead, list blocks three,
        primitive blocks two.
-     - ``dv/unit/tile_sched``. Tile-gap measurement: waits for qm_top.
+     - ``dv/unit/tile_sched``, top-level ``tile_gap``.
    * - 11
      - Scattered single-tile triangles evict the tail cache on nearly every
        triangle, and the binner rate falls far below the target.
      - serious
      - The target is measured on a mesh-ordered stream with the scattered rate
        reported beside it. Misses are non-blocking.
-     - ``dv/unit/list_wr``. Binner rate measurement: waits for qm_top.
+     - ``dv/unit/list_wr``, top-level ``binner_rate``.
    * - 12
      - A single-port touched bitmap needs a read and a write per new tile, so
        a 2x2 group of new tiles takes two to four clocks.
@@ -140,7 +142,8 @@ The findings of the first review are listed below.
        was planned for them and the fetch buffers together.
      - minor
      - The stored bits have a 65,536-bit RAM of their own.
-     - ``dv/unit/tile_sched``. Partial render at 8192x8192: not yet written.
+     - ``dv/unit/tile_sched`` (8192x8192 target). Top-level ``partial_8k``
+       exists but has not been run.
 
 The findings of the second review and of the protocol model are listed below.
 
@@ -169,34 +172,37 @@ The findings of the second review and of the protocol model are listed below.
      - The release clears every instance's touched bitmap and tail cache. An
        ended instance sends its frame end again on resume and writes an empty
        bitmap before it returns to its final barrier.
-     - ``make model`` (drawn-twice check). Top-level test: not yet written.
+     - ``make model`` (drawn-twice check), ``dv/unit/list_wr`` (empty
+       bitmap after the release), top-level ``partial_ended`` and
+       ``partial_additive`` (additive blending shows a double draw).
    * - 17
      - A stream whose next triangle lies more than W ahead waits for the
        window, the other stream waits for it, and the job hangs.
      - serious
      - The window check uses a separate progress value that includes the
        sequence number of a triangle waiting at the input.
-     - ``make model`` (scenario 2).
+     - ``make model`` (scenario 2), top-level ``window_nomarker``.
    * - 18
      - A marker far ahead moves the cut beyond W, so a correctly sized
        parameter buffer runs out during the catch-up.
      - serious
      - The cut is taken only from accepted triangles. Markers move only the
        window progress.
-     - ``make model`` (scenario 3).
+     - ``make model`` (scenario 3), top-level ``window``.
    * - 19
      - A job that loads the target clears every tile that no binner touched.
      - serious
      - An untouched tile is loaded when its stored bit is set or the
        descriptor asks for a load.
-     - ``dv/unit/tile_sched`` (descriptor load flag).
+     - ``dv/unit/tile_sched`` (descriptor load flag), ``untouched_load``
+       scene.
    * - 20
      - Four tiles can remain to be stored when the last quad returns, which
        breaks the 400-cycle frame-end limit.
      - serious
      - In the last tile of a phase qm_order holds back the most recent quad
        until that tile owns a color slot, so at most two tiles remain.
-     - ``dv/unit/order``. Frame-end measurement: waits for qm_top.
+     - ``dv/unit/order`` (frame-end hold), top-level ``frame_end``.
    * - 21
      - The last instance to bin raises a stop in the cycle it accepts its
        TLAST. The barrier then passes with a stop present although every
