@@ -181,14 +181,16 @@ The findings of the second review and of the protocol model are listed below.
      - serious
      - The window check uses a separate progress value that includes the
        sequence number of a triangle waiting at the input.
-     - ``make model`` (scenario 2), top-level ``window_nomarker``.
+     - ``make model`` (scenario 2), top-level ``window`` and
+       ``window_nomarker``.
    * - 18
      - A marker far ahead moves the cut beyond W, so a correctly sized
        parameter buffer runs out during the catch-up.
      - serious
      - The cut is taken only from accepted triangles. Markers move only the
        window progress.
-     - ``make model`` (scenario 3), top-level ``window``.
+     - ``make model`` (scenario 3). A top-level test with a far marker and a
+       watermark is not yet written.
    * - 19
      - A job that loads the target clears every tile that no binner touched.
      - serious
