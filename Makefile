@@ -11,12 +11,12 @@ UNIT_TESTS  ?= $(sort $(notdir $(patsubst %/test.conf,%,$(wildcard dv/unit/*/tes
 KNOWN_FAIL  := $(shell grep -v '^\#' dv/known_failures.txt 2>/dev/null | cut -d' ' -f1)
 JOBS        ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
 
-.PHONY: all ci lint test elab formal model mutants clean
+.PHONY: all ci lint test elab formal model mutants top-quick top-full clean
 
 all: lint elab test
 
 # Continuous integration: the README's test command
-ci: lint elab test formal mutants
+ci: lint elab test top-quick formal mutants
 
 -include syn/syn.mk
 
@@ -67,6 +67,12 @@ test:
 	echo "known issues failing: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
 	test $$fail -eq 0
+
+# -----------------------------------------------------------------------------
+# Top-level tests: top-quick in CI, top-full outside it
+# -----------------------------------------------------------------------------
+top-quick top-full:
+	@$(MAKE) --no-print-directory -f dv/top.mk $@
 
 # -----------------------------------------------------------------------------
 # Formal proofs (SymbiYosys), one .sby per folder of dv/formal

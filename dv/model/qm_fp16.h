@@ -65,10 +65,9 @@ inline uint16_t f16_round(bool negative, unsigned __int128 magnitude, int scale)
   }
 
   // kept is the significand at the LSB weight, possibly carried to 2^11
-  if (lsb_weight == -24) {
-    if (kept >= 0x400) return sign | (uint16_t)(0x0400 | (kept & 0x3ff));
-    return sign | (uint16_t)kept;
-  }
+  // At 2^-24 the subnormal and first two normal codes count up in steps of
+  // one, so a carry to 0x800 is the code of 2^-13 and needs no renormalizing.
+  if (lsb_weight == -24) return sign | (uint16_t)kept;
   if (kept >= 0x800) {
     kept >>= 1;
     lsb_weight++;

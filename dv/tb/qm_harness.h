@@ -6,6 +6,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <functional>
 #include <map>
 #include <memory>
 #include <set>
@@ -95,6 +96,10 @@ class Harness {
   std::vector<std::string> errors;
   Measurements measured;
 
+  // Called for every instance after the falling-edge evaluation, when the
+  // handshakes of the coming edge are visible
+  std::function<void(const Top &, int, uint64_t)> on_sample;
+
   bool run() {
     if (knobs_.reset_after) {
       prepare(true);
@@ -168,6 +173,7 @@ class Harness {
       shaders_[i]->sample(top);
       geoms_[i]->sample(top);
       apbs_[i]->sample(top);
+      if (on_sample) on_sample(top, (int)i, cycle_);
       if ((top.s_tri_tvalid && top.s_tri_tready) || (top.m_quad_tvalid && top.m_quad_tready) ||
           (top.s_ret_tvalid && top.s_ret_tready) || (top.m_axi_rvalid && top.m_axi_rready) ||
           (top.m_axi_wvalid && top.m_axi_wready) || (top.m_axi_bvalid && top.m_axi_bready))

@@ -128,8 +128,13 @@ def reference_resolve(samples):
 # Operands
 # -----------------------------------------------------------------------------
 def operand(rng):
-    kind = rng.randrange(10)
+    kind = rng.randrange(12)
     sign = rng.randrange(2) << 15
+    if kind == 10:
+        exponent = rng.randrange(31)                               # binade edge
+        return sign | (exponent << 10) | rng.choice([0x000, 0x001, 0x3FE, 0x3FF])
+    if kind == 11:
+        return rng.choice([0x3400, 0x3800, 0x3A00])                # ulp fractions
     if kind == 0:
         return sign | rng.randrange(1, 0x400)                      # subnormal
     if kind == 1:
@@ -196,6 +201,108 @@ def test_blend_every_factor_and_operation(cli):
         if got != want:
             failures.append("%s: model %016x softfloat %016x" % (line, got, want))
     assert not failures, "\n".join(failures[:20]) + "\n%d mismatches" % len(failures)
+
+
+# Largest code of each binade, its ulp, and the code one above
+def binade_edges():
+    for exponent in range(31):
+        top = (exponent << 10) | 0x3FF
+        ulp_exp = max(exponent, 1) - 25
+        ulp = 1 << (ulp_exp + 24) if ulp_exp < -14 else (ulp_exp + 15) << 10
+        yield exponent, top, ulp
+
+
+QUARTERS = [0x0000, 0x3400, 0x3800, 0x3A00, 0x3C00]
+
+
+def test_binade_boundaries(cli):
+    # top * ONE +- ulp * CONST_ALPHA lands on top plus k/4 ulp. Half an ulp ties
+    # up because top is odd, and 65504 plus half an ulp is infinity.
+    lines = []
+    for exponent, top, ulp in binade_edges():
+        for sign in (0, 0x8000):
+            for quarters, alpha in enumerate(QUARTERS):
+                cst = alpha << 48
+                lines.append(("blend 0 1 c 0 1 c %016x %016x %016x" % (sign | top, sign | ulp, cst),
+                              sign | (top + 1 if quarters >= 2 else top)))
+                if exponent < 30:
+                    lines.append(("blend 1 1 c 0 1 c %016x %016x %016x"
+                                  % (sign | (top + 1), sign | ulp, cst),
+                                  sign | (top + 1 if quarters <= 2 else top)))
+    results = run_cli(cli, [line for line, _ in lines])
+    failures = []
+    for (line, want), got in zip(lines, results):
+        fields = [int(word, 16) for word in line.split()[1:]]
+        soft = reference_blend(*fields) & 0xFFFF
+        if (got & 0xFFFF) != want or soft != want:
+            failures.append("%s: model %04x softfloat %04x expected %04x"
+                            % (line, got & 0xFFFF, soft, want))
+    assert not failures, "\n".join(failures[:20]) + "\n%d mismatches" % len(failures)
+
+
+def test_binade_boundaries_resolve(cli):
+    lines, wants = [], []
+    for exponent, top, _ in binade_edges():
+        for sign in (0, 0x8000):
+            for high in range(5):
+                samples = [sign | (top + 1 if k < high else top) for k in range(4)]
+                want = sign | (top + 1 if high >= 2 else top)
+                if exponent == 30 and high:
+                    want = sign | 0x7C00
+                lines.append("resolve %016x %016x %016x %016x" % tuple(samples))
+                wants.append((samples, want))
+    results = run_cli(cli, lines)
+    failures = [("%s: model %04x softfloat %04x expected %04x"
+                 % (line, got, reference_resolve(samples), want))
+                for line, (samples, want), got in zip(lines, wants, results)
+                if got != want or reference_resolve(samples) != want]
+    assert not failures, "\n".join(failures[:20]) + "\n%d mismatches" % len(failures)
+
+
+def test_random_operands_reach_binade_edges():
+    rng = random.Random(SEED)
+    edges = {top for _, top, _ in binade_edges()} | {top + 1 for _, top, _ in binade_edges()}
+    seen = {operand(rng) & 0x7FFF for _ in range(20000)}
+    assert edges <= seen
+
+
+# Random factors and operations on operands paired across a binade edge. The
+# count of pairs whose plain sum carries into the next binade shows that the
+# draw reaches the edges.
+def edge_case(rng):
+    src = dst = 0
+    for k in range(4):
+        exponent, top, ulp = list(binade_edges())[rng.randrange(31)]
+        sign = rng.randrange(2) << 15
+        src |= (sign | top + rng.randrange(2)) << (16 * k)
+        dst |= (sign | rng.choice([ulp, ulp + 1, ulp * 2 if ulp < 0x400 else ulp + 0x400])) << (16 * k)
+    return (rng.randrange(8), rng.randrange(16), rng.randrange(16), rng.randrange(8),
+            rng.randrange(16), rng.randrange(16), src, dst, color(rng))
+
+
+def carried(value):
+    h = sf.f32_to_f16(value)
+    bits = f16_bits(h)
+    exact = sf.f32_eq(sf.f16_to_f32(h), value)
+    return not exact and (bits & 0x3FF) == 0 and (bits & 0x7C00) != 0
+
+
+def test_blend_near_binade_edges(cli):
+    rng = random.Random(SEED + 2)
+    operands = [edge_case(rng) for _ in range(4000)]
+    text = ["blend %x %x %x %x %x %x %016x %016x %016x" % case for case in operands]
+    results = run_cli(cli, text)
+    failures = []
+    carries = 0
+    for line, case, got in zip(text, operands, results):
+        want = reference_blend(*case)
+        if got != want:
+            failures.append("%s: model %016x softfloat %016x" % (line, got, want))
+        src = [to32((case[6] >> (16 * k)) & 0xFFFF) for k in range(4)]
+        dst = [to32((case[7] >> (16 * k)) & 0xFFFF) for k in range(4)]
+        carries += sum(carried(sf.f32_add(src[k], dst[k])) for k in range(4))
+    assert not failures, "\n".join(failures[:20]) + "\n%d mismatches" % len(failures)
+    assert carries > 100
 
 
 def test_resolve(cli):

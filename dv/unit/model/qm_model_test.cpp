@@ -2,6 +2,7 @@
 // qm_model_test.cpp : self-test of the reference model
 // =============================================================================
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <dirent.h>
@@ -457,6 +458,56 @@ void test_packing_and_errors() {
          "triangle word holds state and local indices");
 }
 
+// -----------------------------------------------------------------------------
+// FP16 rounding at binade boundaries
+// -----------------------------------------------------------------------------
+// For every biased exponent E the largest code T = (E << 10) | 0x3ff is odd, so
+// T plus half an ulp ties up into the next binade. At E = 30 that is 65520,
+// which overflows to infinity.
+void test_fp16_binades() {
+  const uint16_t quarter_codes[5] = {0x0000, 0x3400, 0x3800, 0x3a00, 0x3c00};
+  for (int exponent = 0; exponent <= 30; exponent++) {
+    uint16_t top = (uint16_t)((exponent << 10) | 0x3ff);
+    int ulp_exp = std::max(exponent, 1) - 25;
+    uint16_t ulp = (uint16_t)(ulp_exp < -14 ? 1u << (ulp_exp + 24) : (ulp_exp + 15) << 10);
+    float top_value = std::ldexp((float)(exponent ? 0x7ff : 0x3ff), ulp_exp);
+
+    for (uint16_t sign : {0, 0x8000}) {
+      for (int quarters = 0; quarters <= 4; quarters++) {
+        uint16_t want = (uint16_t)(sign | (quarters >= 2 ? top + 1 : top));
+        float value = top_value + std::ldexp((float)quarters, ulp_exp - 2);
+        std::string tag = "E=" + std::to_string(exponent) + " +" + std::to_string(quarters) +
+                          "/4 ulp sign " + std::to_string(sign >> 15);
+        expect(f32_to_f16(sign ? -value : value) == want, "f32_to_f16 " + tag);
+
+        // Same value through the blend: top * ONE + ulp * CONST_ALPHA
+        uint16_t src[4] = {(uint16_t)(sign | top), 0, 0, 0};
+        uint16_t dst[4] = {(uint16_t)(sign | ulp), 0, 0, 0};
+        uint16_t cst[4] = {0, 0, 0, quarter_codes[quarters]};
+        expect(blend_channel16(0, 1, 12, 0, src, dst, cst) == want, "blend add " + tag);
+
+        // From above: (top + 1) * ONE - ulp * CONST_ALPHA
+        uint16_t above[4] = {(uint16_t)(sign | (top + 1)), 0, 0, 0};
+        uint16_t want_below = (uint16_t)(sign | (quarters <= 2 ? top + 1 : top));
+        if (exponent < 30)
+          expect(blend_channel16(1, 1, 12, 0, above, dst, cst) == want_below, "blend subtract " + tag);
+      }
+
+      // Resolve of top and top + 1 mixed: quarter, half and three quarters of an ulp
+      for (int high = 0; high <= 4; high++) {
+        uint64_t samples[4];
+        for (int k = 0; k < 4; k++) samples[k] = (uint64_t)(sign | (k < high ? top + 1 : top));
+        uint16_t want = (uint16_t)(sign | (high >= 2 ? top + 1 : top));
+        if (exponent == 30 && high > 0) want = (uint16_t)(sign | 0x7c00);
+        expect((uint16_t)resolve_rgba16f(samples) == want,
+               "resolve E=" + std::to_string(exponent) + " high " + std::to_string(high));
+      }
+    }
+  }
+  expect(f32_to_f16(std::ldexp(2047.75f, -24)) == 0x0800, "2047.75 x 2^-24 rounds to 0x0800");
+  expect(f32_to_f16(65519.0f) == 0x7bff && f32_to_f16(65520.0f) == 0x7c00, "overflow at 65520");
+}
+
 void test_scene_files(const std::string &dir) {
   DIR *folder = opendir(dir.c_str());
   if (!folder) {
@@ -502,6 +553,7 @@ int main(int argc, char **argv) {
   for (uint32_t seed = 1; seed <= 6; seed++) test_return_order(seed);
   test_ownership();
   test_packing_and_errors();
+  test_fp16_binades();
   test_scene_files(cases);
 
   if (failures) {

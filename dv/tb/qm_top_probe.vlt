@@ -1,0 +1,7 @@
+`verilator_config
+// =============================================================================
+// qm_top_probe.vlt : retire stream readable by the testbench
+// =============================================================================
+public_flat_rd -module "qm_top" -var "or_rt_*"
+public_flat_rd -module "qm_top" -var "*_rt_ready"
+public_flat_rd -module "qm_top" -var "rs_or_bind_*"

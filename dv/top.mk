@@ -1,0 +1,79 @@
+# =============================================================================
+# top.mk : top-level qm_top test tiers
+# =============================================================================
+
+SHELL       := /bin/bash
+SEED        ?= 1
+TOP_DIR     := build/top2
+TOP_SIM     := $(TOP_DIR)/sim
+TOP_JOBS    ?= 4
+TOP_TIMEOUT ?= 900
+
+MODEL_SRC   := dv/model/qm_ref.cpp dv/model/qm_pixel.cpp dv/model/qm_scene.cpp
+TB_SRC      := dv/tb/qm_top_tb.cpp $(MODEL_SRC)
+TB_HDR      := $(wildcard dv/model/*.h dv/tb/*.h sw/*.h)
+TB_VLT      := dv/tb/qm_top_probe.vlt
+
+# Unit file lists that rtl/qm.f does not already include
+TOP_LISTS    = $(filter-out $(shell grep -o 'rtl/[^ ]*\.f' rtl/qm.f),$(wildcard rtl/*/qm_*.f))
+TOP_RTL      = $(wildcard rtl/*/*.v rtl/*/*.f rtl/qm.f rtl/include/*.vh)
+
+# Checkers first, binds last
+SVA_LIB     := dv/sva/qm_hs_sva.sv dv/sva/qm_fifo_sva.sv
+SVA_UNIT     = $(filter-out $(SVA_LIB),$(sort $(wildcard dv/sva/qm_*_sva.sv)))
+SVA_BIND     = $(sort $(wildcard dv/sva/qm_*_bind.sv))
+
+# -----------------------------------------------------------------------------
+# Test lists, one run per word, arguments joined by +
+# -----------------------------------------------------------------------------
+QUICK_RUNS  := +test=random+insts=1+tris=120+target=96x64 \
+               +test=random+insts=2+tris=120+target=96x64 \
+               +test=random+insts=4+tris=120+target=96x64 \
+               +test=scene+scene=dv/tests/cases/reverse_return.txt \
+               +test=scene+scene=dv/tests/cases/tile_corners.txt \
+               +test=scene+scene=dv/tests/cases/guard_band.txt \
+               +test=partial+insts=4 \
+               +test=reset_mid+insts=2 \
+               +test=axi_error+insts=2 \
+               +test=bad_tag \
+               +test=binner_rate \
+               +test=tile_gap+insts=1 \
+               +test=frame_end+insts=1 \
+               +test=blend_latency+format=rgba8 +test=blend_latency+format=rgba16f
+
+FULL_RUNS   := +test=random+insts=1 +test=random+insts=2 +test=random+insts=4 \
+               +test=partial+insts=4 +test=partial_ended +test=partial_additive \
+               +test=window +test=window_nomarker \
+               +test=reset_mid+insts=2 +test=axi_error+insts=2 +test=bad_tag \
+               +test=binner_rate +test=tile_gap+insts=1 +test=frame_end+insts=1 \
+               +test=frame_end+insts=4 +test=blend_latency+format=rgba8 \
+               +test=blend_latency+format=rgba16f \
+               $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) \
+               +test=partial_8k
+
+.PHONY: top-build top-quick top-full
+
+# -----------------------------------------------------------------------------
+# Verilated qm_top with the bound checkers
+# -----------------------------------------------------------------------------
+$(TOP_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT)
+	@test -f rtl/top/qm_top.v || { echo "FAILED: the top-level tests need rtl/top/qm_top.v"; exit 1; }
+	@mkdir -p $(TOP_DIR)
+	@echo "build $(TOP_SIM)"
+	@verilator --cc --exe --build -j 4 --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+	  -CFLAGS "-O1 -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
+	  -Irtl/include $(TB_VLT) -f rtl/qm.f $(foreach f,$(TOP_LISTS),-f $(f)) \
+	  $(SVA_LIB) $(SVA_UNIT) $(SVA_BIND) \
+	  $(TB_SRC) --top-module qm_top -Mdir $(TOP_DIR) -o sim \
+	  > $(TOP_DIR)/build.log 2>&1 || { tail -30 $(TOP_DIR)/build.log; exit 1; }
+
+top-build: $(TOP_SIM)
+
+# -----------------------------------------------------------------------------
+# Tiers: top-quick in CI, top-full outside it
+# -----------------------------------------------------------------------------
+top-quick: $(TOP_SIM)
+	@dv/tb/run_top $(TOP_SIM) $(TOP_DIR)/quick_s$(SEED) $(SEED) $(TOP_JOBS) $(TOP_TIMEOUT) $(QUICK_RUNS)
+
+top-full: $(TOP_SIM)
+	@dv/tb/run_top $(TOP_SIM) $(TOP_DIR)/full_s$(SEED) $(SEED) $(TOP_JOBS) $(TOP_TIMEOUT) $(FULL_RUNS)
