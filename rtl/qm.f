@@ -3,6 +3,7 @@ rtl/common/qm_skid.v
 rtl/common/qm_fifo.v
 rtl/common/qm_ram_1r1w.v
 rtl/common/qm_ram_sp.v
+rtl/common/qm_csa_sum9.v
 -f rtl/prim_in/qm_prim_in.f
 -f rtl/prim_wr/qm_prim_wr.f
 -f rtl/tile_sched/qm_tile_sched.f

@@ -26,10 +26,15 @@ qm-flow-check:
 # -----------------------------------------------------------------------------
 # Synthesis and timing of the synthesized netlist
 # -----------------------------------------------------------------------------
+# Modules above about 20,000 NAND2 equivalents keep their hierarchy, so the
+# report can give cells per module. Smaller ones, such as the adder trees
+# whose unused inputs are tied to zero, are flattened into their parent.
+QM_SYNTH_HIER = SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=20000
+
 synth: qm-flow-check
-	$(call qm_orfs,$(QM_DESIGN),syn) synth
-	$(call qm_orfs,$(QM_DESIGN),syn) run RUN_SCRIPT=$(CURDIR)/syn/synth_report.tcl \
-	  RUN_LOG_NAME_STEM=qm_synth_report
+	$(call qm_orfs,$(QM_DESIGN),syn) $(QM_SYNTH_HIER) synth
+	$(call qm_orfs,$(QM_DESIGN),syn) $(QM_SYNTH_HIER) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/synth_report.tcl RUN_LOG_NAME_STEM=qm_synth_report
 
 # -----------------------------------------------------------------------------
 # Place and route, one design after another

@@ -157,17 +157,22 @@ full range and every count to zero.
 Every pipeline stage holds at most one addition. The widest are the plane
 additions of 48 bits, taken modulo 2^48, and the edge additions of 42 bits.
 Products with small constants are split into a stage that forms 3x, 10x and
-14x and a stage that adds the selected multiples. The latencies are listed
-below.
+14x and a stage that adds the selected multiples. The stamp pipeline carries
+the four multiples of each term to the stage before the offsets are needed,
+rather than the sixteen row and sixteen column offsets they produce. The
+origin sum and its limit to 2^37 are in separate stages. The latencies are
+listed below.
 
 ======================= ======= =============================================
 Part                    Cycles  Work
 ======================= ======= =============================================
+input slice             1       two entries, ready from a flop
 primitive pipeline      5       state and clip, multiples, block terms, row
                                 term, corner sign
 HiZ stage               1       test, widening, hand-over to the walk
-stamp pipeline          7       multiples, offsets, column, origin, rows,
-                                samples, depth rounding
+stamp pipeline          7       3x, column and row steps, origin sum with 10x
+                                and 14x, origin limit with row offsets, rows
+                                with column offsets, samples, depth rounding
 output slice            1       two entries, ready from a flop
 ======================= ======= =============================================
 

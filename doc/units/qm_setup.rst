@@ -85,8 +85,9 @@ flags of their input record, and their edge and plane fields are zero.
 
 The unit is one pipeline of 59 stages followed by a two-entry output slice.
 Every stage advances in the same cycle, and only when the output slice has a
-free entry, so the stall signal comes from a flop. The stages are listed
-below.
+free entry, so the stall signal comes from a flop. The input ready is taken
+from a second copy of that flop, because the first one drives the enable of
+every stage. The stages are listed below.
 
 ========= ====================================================================
 Stages    Work
@@ -120,7 +121,11 @@ Each product of two 25-bit values is split into four partial products of at
 most 17 x 9 or 16 x 16 bits in one stage. The partial products of a sum of two
 products, plus the bias of the top-left rule, are reduced to two rows by four
 levels of carry-save adders in the next stage, and the two rows are added in
-two 26-bit halves over the following two stages. The depth at the tile origin
+two 26-bit halves over the following two stages. The tree and the split add
+are the shared module ``qm_csa_sum9``, which qm_bin_walk also uses. The
+positive area needs no second sum of products. The exchange of vertices 1 and
+2 negates the area, so the positive area is the magnitude of the first area,
+formed by an inversion at stage 7 and an increment at stage 8. The depth at the tile origin
 uses fifteen partial products (seven for each slope times a 25-bit offset,
 and z0), six carry-save levels and two 28-bit halves. No stage holds more than
 one carry-propagate add of 32 bits or one 16 x 16 multiply.

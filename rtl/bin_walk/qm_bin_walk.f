@@ -1,4 +1,3 @@
-rtl/bin_walk/qm_bin_walk_sum.v
 rtl/bin_walk/qm_bin_walk_sign.v
 rtl/bin_walk/qm_bin_walk_scan.v
 rtl/bin_walk/qm_bin_walk_group.v

@@ -223,7 +223,10 @@ module qm_bin_walk_scan (
           .neg      (min_neg[e])
       );
 
-      qm_bin_walk_sum u_group (
+      qm_csa_sum9 #(
+          .WIDTH   (W),
+          .TREE_REG(1)
+      ) u_group (
           .clk(clk),
           .en (en),
           .op0(g_cur_s1[2*W*e+:W]),

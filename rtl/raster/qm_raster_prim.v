@@ -81,7 +81,8 @@ module qm_raster_prim (
   assign st_wr_data[RA_ST_BKEEP] = st_back_keep;
   assign st_wr_data[RA_ST_ZOUT] = ax_st_data[QM_STE_ZOUT];
 
-  wire               in_fire = su_ra_valid && su_ra_ready;
+  wire               in_fire;
+  wire [QM_SU_W-1:0] in_data;
   wire [RA_ST_W-1:0] st_rd_data;
 
   qm_ram_1r1w #(
@@ -95,7 +96,7 @@ module qm_raster_prim (
       .wr_data(st_wr_data),
       .wr_mask(1'b1),
       .rd_en  (in_fire),
-      .rd_addr(su_ra_data[QM_SU_STATE_LSB+:QM_STATE_W]),
+      .rd_addr(in_data[QM_SU_STATE_LSB+:QM_STATE_W]),
       .rd_data(st_rd_data)
   );
 
@@ -116,7 +117,43 @@ module qm_raster_prim (
     else run_q <= 1'b1;
   end
 
-  assign su_ra_ready = run_q && advance && !ax_abort;
+  // ===========================================================================
+  // Input slice
+  // ===========================================================================
+  // The ready to qm_setup comes from the slice's skid flop. Otherwise it
+  // would follow the stall chain back from the stamp output.
+  reg               slice_valid_q;
+  reg               slice_skid_q;
+  reg [QM_SU_W-1:0] slice_data_q;
+  reg [QM_SU_W-1:0] slice_skid_data_q;
+
+  wire              su_fire = su_ra_valid && su_ra_ready;
+  wire              slice_take = !slice_valid_q || advance;
+
+  assign su_ra_ready = run_q && !slice_skid_q && !ax_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_valid_q <= 1'b0;
+      slice_skid_q  <= 1'b0;
+    end else if (ax_abort) begin
+      slice_valid_q <= 1'b0;
+      slice_skid_q  <= 1'b0;
+    end else if (slice_take) begin
+      slice_valid_q <= su_fire || slice_skid_q;
+      slice_skid_q  <= 1'b0;
+    end else if (su_fire) begin
+      slice_skid_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (slice_take) slice_data_q <= slice_skid_q ? slice_skid_data_q : su_ra_data;
+    if (su_fire && !slice_take) slice_skid_data_q <= su_ra_data;
+  end
+
+  assign in_fire = slice_valid_q && advance && !ax_abort;
+  assign in_data = slice_data_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -146,7 +183,7 @@ module qm_raster_prim (
   reg [QM_SU_W-1:0] p1_data_s1;
 
   always @(posedge clk) begin
-    if (advance) p1_data_s1 <= su_ra_data;
+    if (advance) p1_data_s1 <= in_data;
   end
 
   wire [QM_TCOORD_W-1:0] p1_tx = p1_data_s1[QM_SU_TX_LSB+:QM_TCOORD_W];
@@ -436,6 +473,6 @@ module qm_raster_prim (
   assign prim_can_reject = p5_can_reject_s5;
   assign prim_zwrite     = p5_zwrite_s5;
   assign prim_zout       = p5_zout_s5;
-  assign prim_busy       = p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q || p5_valid_q;
+  assign prim_busy       = slice_valid_q || p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q || p5_valid_q;
 
 endmodule

@@ -96,12 +96,15 @@ module qm_setup (
   reg                skid_valid_q;
   reg  [QM_SU_W-1:0] skid_data_q;
   reg                skid_render_q;
+  reg                take_q;
   reg  [   S_LAST:1] valid_q;
 
+  // The input ready comes from take_q, a copy of !skid_valid_q, because the
+  // skid flop itself drives the enable of every stage.
   wire               adv = !skid_valid_q;
   wire               in_valid = ts_su_render ? ts_su_valid : pw_su_valid;
   wire [QM_PR_W-1:0] in_data = ts_su_render ? ts_su_data : pw_su_data;
-  wire               in_take = adv || ax_abort;
+  wire               in_take = take_q || ax_abort;
   wire               in_fire = in_valid && adv && !ax_abort;
 
   assign pw_su_ready = !ts_su_render && in_take;
@@ -236,7 +239,7 @@ module qm_setup (
   // ---------------------------------------------------------------------------
   // Stages 3 to 6: doubled area
   // ---------------------------------------------------------------------------
-  // Only the sign of the first area is used, to decide the exchange
+  // Bits 50 and 49 copy the sign
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [51:0] area_s6;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -274,7 +277,6 @@ module qm_setup (
   reg signed  [24:0] b0_s7;
   reg signed  [24:0] b1_s7;
   reg signed  [24:0] b2_s7;
-  reg signed  [24:0] nb1_s7;
   reg signed  [24:0] dxo0_s7;
   reg signed  [24:0] dyo0_s7;
   reg signed  [24:0] dxo1_s7;
@@ -291,7 +293,6 @@ module qm_setup (
       b0_s7   <= sw_x2 - sw_x1;
       a1_s7   <= sw_y2 - sw_y0;
       b1_s7   <= sw_x0 - sw_x2;
-      nb1_s7  <= sw_x2 - sw_x0;
       a2_s7   <= sw_y0 - sw_y1;
       b2_s7   <= sw_x1 - sw_x0;
       dxo0_s7 <= org_x - sw_x1;
@@ -336,10 +337,6 @@ module qm_setup (
   wire signed [51:0] e2_s11;
   wire signed [51:0] nx_s11;
   wire signed [51:0] ny_s11;
-  // The positive area is below 2^49
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [51:0] area_s11;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   qm_setup_mac u_e0_mac (
       .clk(clk),
@@ -396,16 +393,27 @@ module qm_setup (
       .sum(ny_s11)
   );
 
-  qm_setup_mac u_pos_area_mac (
-      .clk(clk),
-      .en (adv),
-      .a1 (a1_s7),
-      .b1 (b2_s7),
-      .a2 (a2_s7),
-      .b2 (nb1_s7),
-      .dec(1'b0),
-      .sum(area_s11)
-  );
+  // ---------------------------------------------------------------------------
+  // Stages 7 to 11: positive area
+  // ---------------------------------------------------------------------------
+  // The exchange negates the area, so its magnitude is taken from the first
+  // area instead of a second product sum. The magnitude is below 2^49.
+  reg [48:0] area_ones_s7;
+  reg        area_neg_s7;
+  reg [48:0] area_d[8:11];
+
+  always @(posedge clk) begin
+    if (adv) begin
+      area_ones_s7 <= area_s6[48:0] ^ {49{swap}};
+      area_neg_s7  <= swap;
+      area_d[8]    <= area_ones_s7 + {48'd0, area_neg_s7};
+      area_d[9]    <= area_d[8];
+      area_d[10]   <= area_d[9];
+      area_d[11]   <= area_d[10];
+    end
+  end
+
+  wire [48:0] area_s11 = area_d[11];
 
   // ---------------------------------------------------------------------------
   // Delay line from stage 11 to the slopes
@@ -478,8 +486,8 @@ module qm_setup (
 
   always @(posedge clk) begin
     if (adv) begin
-      norm_s12 <= lead_zeros(area_s11[48:0]);
-      area_s12 <= area_s11[48:0];
+      norm_s12 <= lead_zeros(area_s11);
+      area_s12 <= area_s11;
       nx_s12   <= nx_s11;
       ny_s12   <= ny_s11;
     end
@@ -492,18 +500,6 @@ module qm_setup (
   // residual and its next 49 bits are shifted in one per step.
   wire [99:0] nx_shift = {{48{nx_s12[51]}}, nx_s12} << norm_s12;
   wire [99:0] ny_shift = {{48{ny_s12[51]}}, ny_s12} << norm_s12;
-
-  wire [48:0] srt_m[0:SRT_STAGES];
-  wire [50:0] srt_x_ws[0:SRT_STAGES];
-  wire [50:0] srt_x_wc[0:SRT_STAGES];
-  wire [48:0] srt_x_bits[0:SRT_STAGES];
-  wire [54:0] srt_x_pos[0:SRT_STAGES];
-  wire [54:0] srt_x_neg[0:SRT_STAGES];
-  wire [50:0] srt_y_ws[0:SRT_STAGES];
-  wire [50:0] srt_y_wc[0:SRT_STAGES];
-  wire [48:0] srt_y_bits[0:SRT_STAGES];
-  wire [54:0] srt_y_pos[0:SRT_STAGES];
-  wire [54:0] srt_y_neg[0:SRT_STAGES];
 
   reg [48:0] m_s13;
   reg [50:0] x_ws_s13;
@@ -521,54 +517,96 @@ module qm_setup (
     end
   end
 
-  assign srt_m[0]      = m_s13;
-  assign srt_x_ws[0]   = x_ws_s13;
-  assign srt_x_wc[0]   = 51'd0;
-  assign srt_x_bits[0] = x_bits_s13;
-  assign srt_x_pos[0]  = 55'd0;
-  assign srt_x_neg[0]  = 55'd0;
-  assign srt_y_ws[0]   = y_ws_s13;
-  assign srt_y_wc[0]   = 51'd0;
-  assign srt_y_bits[0] = y_bits_s13;
-  assign srt_y_pos[0]  = 55'd0;
-  assign srt_y_neg[0]  = 55'd0;
-
   // ---------------------------------------------------------------------------
   // Stages 14 to 51: slope division
   // ---------------------------------------------------------------------------
-  genvar g;
-  generate
-    for (g = 0; g < SRT_STAGES; g = g + 1) begin : gen_srt
-      qm_setup_srt #(
-          .STAGE(g)
-      ) u_srt (
-          .clk       (clk),
-          .en        (adv),
-          .m_in      (srt_m[g]),
-          .x_ws_in   (srt_x_ws[g]),
-          .x_wc_in   (srt_x_wc[g]),
-          .x_bits_in (srt_x_bits[g]),
-          .x_pos_in  (srt_x_pos[g]),
-          .x_neg_in  (srt_x_neg[g]),
-          .y_ws_in   (srt_y_ws[g]),
-          .y_wc_in   (srt_y_wc[g]),
-          .y_bits_in (srt_y_bits[g]),
-          .y_pos_in  (srt_y_pos[g]),
-          .y_neg_in  (srt_y_neg[g]),
-          .m_out     (srt_m[g+1]),
-          .x_ws_out  (srt_x_ws[g+1]),
-          .x_wc_out  (srt_x_wc[g+1]),
-          .x_bits_out(srt_x_bits[g+1]),
-          .x_pos_out (srt_x_pos[g+1]),
-          .x_neg_out (srt_x_neg[g+1]),
-          .y_ws_out  (srt_y_ws[g+1]),
-          .y_wc_out  (srt_y_wc[g+1]),
-          .y_bits_out(srt_y_bits[g+1]),
-          .y_pos_out (srt_y_pos[g+1]),
-          .y_neg_out (srt_y_neg[g+1])
-      );
-    end
-  endgenerate
+  // Two runs of 19 stages, each laid out as a block of its own
+  wire [48:0] div_mid_m;
+  wire [50:0] div_mid_x_ws;
+  wire [50:0] div_mid_x_wc;
+  wire [48:0] div_mid_x_bits;
+  wire [54:0] div_mid_x_pos;
+  wire [54:0] div_mid_x_neg;
+  wire [50:0] div_mid_y_ws;
+  wire [50:0] div_mid_y_wc;
+  wire [48:0] div_mid_y_bits;
+  wire [54:0] div_mid_y_pos;
+  wire [54:0] div_mid_y_neg;
+
+  // The divisor and the dividend bits are spent by the last stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [48:0] div_end_m;
+  wire [48:0] div_end_x_bits;
+  wire [48:0] div_end_y_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [50:0] div_end_x_ws;
+  wire [50:0] div_end_x_wc;
+  wire [54:0] div_end_x_pos;
+  wire [54:0] div_end_x_neg;
+  wire [50:0] div_end_y_ws;
+  wire [50:0] div_end_y_wc;
+  wire [54:0] div_end_y_pos;
+  wire [54:0] div_end_y_neg;
+
+  qm_setup_div #(
+      .FIRST (0),
+      .STAGES(SRT_STAGES / 2)
+  ) u_div_hi (
+      .clk       (clk),
+      .en        (adv),
+      .m_in      (m_s13),
+      .x_ws_in   (x_ws_s13),
+      .x_wc_in   (51'd0),
+      .x_bits_in (x_bits_s13),
+      .x_pos_in  (55'd0),
+      .x_neg_in  (55'd0),
+      .y_ws_in   (y_ws_s13),
+      .y_wc_in   (51'd0),
+      .y_bits_in (y_bits_s13),
+      .y_pos_in  (55'd0),
+      .y_neg_in  (55'd0),
+      .m_out     (div_mid_m),
+      .x_ws_out  (div_mid_x_ws),
+      .x_wc_out  (div_mid_x_wc),
+      .x_bits_out(div_mid_x_bits),
+      .x_pos_out (div_mid_x_pos),
+      .x_neg_out (div_mid_x_neg),
+      .y_ws_out  (div_mid_y_ws),
+      .y_wc_out  (div_mid_y_wc),
+      .y_bits_out(div_mid_y_bits),
+      .y_pos_out (div_mid_y_pos),
+      .y_neg_out (div_mid_y_neg)
+  );
+
+  qm_setup_div #(
+      .FIRST (SRT_STAGES / 2),
+      .STAGES(SRT_STAGES / 2)
+  ) u_div_lo (
+      .clk       (clk),
+      .en        (adv),
+      .m_in      (div_mid_m),
+      .x_ws_in   (div_mid_x_ws),
+      .x_wc_in   (div_mid_x_wc),
+      .x_bits_in (div_mid_x_bits),
+      .x_pos_in  (div_mid_x_pos),
+      .x_neg_in  (div_mid_x_neg),
+      .y_ws_in   (div_mid_y_ws),
+      .y_wc_in   (div_mid_y_wc),
+      .y_bits_in (div_mid_y_bits),
+      .y_pos_in  (div_mid_y_pos),
+      .y_neg_in  (div_mid_y_neg),
+      .m_out     (div_end_m),
+      .x_ws_out  (div_end_x_ws),
+      .x_wc_out  (div_end_x_wc),
+      .x_bits_out(div_end_x_bits),
+      .x_pos_out (div_end_x_pos),
+      .x_neg_out (div_end_x_neg),
+      .y_ws_out  (div_end_y_ws),
+      .y_wc_out  (div_end_y_wc),
+      .y_bits_out(div_end_y_bits),
+      .y_pos_out (div_end_y_pos),
+      .y_neg_out (div_end_y_neg)
+  );
 
   // ---------------------------------------------------------------------------
   // Stages 52 to 59: slopes and depth at the tile origin
@@ -580,14 +618,14 @@ module qm_setup (
   qm_setup_plane u_plane (
       .clk      (clk),
       .en       (adv),
-      .x_ws_end (srt_x_ws[SRT_STAGES]),
-      .x_wc_end (srt_x_wc[SRT_STAGES]),
-      .x_pos_end(srt_x_pos[SRT_STAGES]),
-      .x_neg_end(srt_x_neg[SRT_STAGES]),
-      .y_ws_end (srt_y_ws[SRT_STAGES]),
-      .y_wc_end (srt_y_wc[SRT_STAGES]),
-      .y_pos_end(srt_y_pos[SRT_STAGES]),
-      .y_neg_end(srt_y_neg[SRT_STAGES]),
+      .x_ws_end (div_end_x_ws),
+      .x_wc_end (div_end_x_wc),
+      .x_pos_end(div_end_x_pos),
+      .x_neg_end(div_end_x_neg),
+      .y_ws_end (div_end_y_ws),
+      .y_wc_end (div_end_y_wc),
+      .y_pos_end(div_end_y_pos),
+      .y_neg_end(div_end_y_neg),
       .plane_s55(plane_s55),
       .za_s59   (za_s59),
       .zb_s59   (zb_s59),
@@ -650,15 +688,19 @@ module qm_setup (
     if (!rst_n) begin
       out_valid_q  <= 1'b0;
       skid_valid_q <= 1'b0;
+      take_q       <= 1'b1;
     end else if (ax_abort) begin
       out_valid_q  <= 1'b0;
       skid_valid_q <= 1'b0;
+      take_q       <= 1'b1;
     end else begin
       if (!out_valid_q || out_fire) begin
         out_valid_q  <= push || skid_valid_q;
         skid_valid_q <= 1'b0;
+        take_q       <= 1'b1;
       end else if (push) begin
         skid_valid_q <= 1'b1;
+        take_q       <= 1'b0;
       end
     end
   end

@@ -1,9 +1,10 @@
 rtl/common/qm_ram_1r1w.v
+rtl/common/qm_csa_sum9.v
 rtl/setup/qm_setup_mac.v
 rtl/setup/qm_setup_srt.v
+rtl/setup/qm_setup_div.v
 rtl/setup/qm_setup_plane.v
 rtl/setup/qm_setup.v
-rtl/bin_walk/qm_bin_walk_sum.v
 rtl/bin_walk/qm_bin_walk_sign.v
 rtl/bin_walk/qm_bin_walk_scan.v
 rtl/bin_walk/qm_bin_walk_group.v
