@@ -176,8 +176,9 @@ is dropped, counted and sets the return error status.
 
 The AXI4 master uses INCR bursts of one to four 32-byte beats (``ARSIZE`` and
 ``AWSIZE`` 5), aligned so that no burst crosses a 128-byte boundary. At most
-64 reads are outstanding. The ID is the traffic class of the table below, so
-responses of one class return in order.
+64 reads are outstanding, and the render-fetch class alone can use all 64.
+The ID is the traffic class of the table below, so responses of one class
+return in order.
 
 ===== =============== ========= ==============================================
 ID    Class           Direction Traffic
@@ -968,9 +969,10 @@ After abort done a new job may start in the next cycle.
 The APB port has 32-bit registers at word-aligned offsets of ``paddr``. It
 inserts no wait states, so ``pready`` is high in every cycle after reset. An
 access to an offset that is not listed below completes with ``pslverr`` high,
-reads zero and has no effect. Offsets 0x100 to 0x1FC are reserved for event
-counters and also answer with ``pslverr`` in this version. Bits not named in
-a register read as zero and are ignored on write.
+reads zero and has no effect. Offsets 0x100 to 0x1FC hold the event
+counters of section 12.6, and those not used by a counter also answer with
+``pslverr``. Bits not named in a register read as zero and are ignored on
+write.
 
 The registers are listed below. Access RO is read-only (writes are ignored),
 WO reads as zero, RW is read-write, and W1C clears each bit written as one.
@@ -1076,3 +1078,52 @@ Every register takes its reset value while the block is in reset (section
 ``pready`` stays low until the block leaves reset two cycles later, so such
 an access completes then and has its normal effect.
 
+12.6 Event counters
+-------------------
+
+The block counts events of the binning and render pipelines, of the shader
+interface and of the AXI master in 32-bit counters. Every counter is cleared
+to zero by reset and by the write of DESC_LO that starts a job, and counts
+every event from the cycle of that write on. The counters keep their values
+when the job completes or aborts, so they can be read after IRQ_STATUS.DONE
+or IRQ_STATUS.ABORT, and they keep counting between jobs. A counter wraps
+from 2^32 - 1 to zero without any indication. Writes to a counter are
+ignored. An event is visible in its counter three cycles after it occurs.
+
+A counter of events that can occur several times in one cycle adds all of
+them in that cycle, so every counter keeps up with its event at the full
+rate. The counters are listed below. The signal that defines each event is
+given in the qm_axi_regs datasheet, section 7.
+
+======= ================= ====== ========== ============ =======================================================================
+Offset  Name              Access Reset      Fields       Counts
+======= ================= ====== ========== ============ =======================================================================
+0x100   CNT_TRIANGLES     RO     0x00000000 COUNT[31:0]  triangle beats taken at the triangle port, dropped ones included
+0x104   CNT_CULL_ZERO     RO     0x00000000 COUNT[31:0]  triangles culled for a zero area
+0x108   CNT_CULL_FACE     RO     0x00000000 COUNT[31:0]  triangles culled for their facing
+0x10C   CNT_CULL_GUARD    RO     0x00000000 COUNT[31:0]  triangles culled because their pixel box lies outside the render target
+0x110   CNT_CULL_SCISSOR  RO     0x00000000 COUNT[31:0]  triangles culled because their pixel box lies outside the scissor
+0x114   CNT_TILE_REFS     RO     0x00000000 COUNT[31:0]  tile references binned, up to four per cycle
+0x118   CNT_LIST_BLOCKS   RO     0x00000000 COUNT[31:0]  list blocks allocated from the free ring, up to four per cycle
+0x11C   CNT_PRIM_BLOCKS   RO     0x00000000 COUNT[31:0]  primitive blocks allocated
+0x120   CNT_PARTIALS      RO     0x00000000 COUNT[31:0]  partial renders completed
+0x124   CNT_TILES         RO     0x00000000 COUNT[31:0]  tiles rendered, untouched tiles of the final render included
+0x128   CNT_TILES_CLEARED RO     0x00000000 COUNT[31:0]  tiles whose depth or color was cleared
+0x12C   CNT_TILES_LOADED  RO     0x00000000 COUNT[31:0]  tiles whose depth or color was loaded
+0x130   CNT_TILES_STORED  RO     0x00000000 COUNT[31:0]  tiles with a store of the resolved image, the color samples or D24S8
+0x134   CNT_QUADS         RO     0x00000000 COUNT[31:0]  quads dispatched to the shader
+0x138   CNT_HIZ_REJECTS   RO     0x00000000 COUNT[31:0]  8x8 blocks rejected by HiZ, up to 16 per cycle
+0x13C   CNT_EARLY_KILLS   RO     0x00000000 COUNT[31:0]  quads killed by the early depth and stencil test, up to four per cycle
+0x140   CNT_LATE_KILLS    RO     0x00000000 COUNT[31:0]  quads killed by the late depth and stencil test
+0x144   CNT_WAIT_SHADER   RO     0x00000000 COUNT[31:0]  cycles in which a quad waits for ``m_quad_tready``
+0x148   CNT_WAIT_TAG      RO     0x00000000 COUNT[31:0]  cycles in which a quad waits for a free tag
+0x14C   CNT_WAIT_SLOT     RO     0x00000000 COUNT[31:0]  cycles in which returned quads wait for a color slot
+0x150   CNT_WAIT_WINDOW   RO     0x00000000 COUNT[31:0]  cycles in which a triangle waits for the run-ahead window
+0x154   CNT_READ_BEATS    RO     0x00000000 COUNT[31:0]  AXI read data beats
+0x158   CNT_WRITE_BEATS   RO     0x00000000 COUNT[31:0]  AXI write data beats
+0x15C   CNT_BIN_CYCLES    RO     0x00000000 COUNT[31:0]  cycles in the binning phase, its barrier wait included
+0x160   CNT_RENDER_CYCLES RO     0x00000000 COUNT[31:0]  cycles in the render phase, its barrier wait included
+======= ================= ====== ========== ============ =======================================================================
+
+The C header ``sw/qm_regs.h`` defines the same names for the counters as for
+the registers of section 12.1.

@@ -162,9 +162,234 @@
 #define QM_ERR_ADDR_HI_ADDR_MASK  0x000000FFu
 
 // -----------------------------------------------------------------------------
-// Reserved for event counters
+// Event counter range
 // -----------------------------------------------------------------------------
 #define QM_REG_COUNTER_BASE 0x100u
 #define QM_REG_COUNTER_END  0x1FCu
+
+// -----------------------------------------------------------------------------
+// CNT_TRIANGLES
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_TRIANGLES         0x100u
+#define QM_CNT_TRIANGLES_ACCESS      QM_ACCESS_RO
+#define QM_CNT_TRIANGLES_RESET       0x00000000u
+#define QM_CNT_TRIANGLES_COUNT_SHIFT 0u
+#define QM_CNT_TRIANGLES_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_CULL_ZERO
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_CULL_ZERO         0x104u
+#define QM_CNT_CULL_ZERO_ACCESS      QM_ACCESS_RO
+#define QM_CNT_CULL_ZERO_RESET       0x00000000u
+#define QM_CNT_CULL_ZERO_COUNT_SHIFT 0u
+#define QM_CNT_CULL_ZERO_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_CULL_FACE
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_CULL_FACE         0x108u
+#define QM_CNT_CULL_FACE_ACCESS      QM_ACCESS_RO
+#define QM_CNT_CULL_FACE_RESET       0x00000000u
+#define QM_CNT_CULL_FACE_COUNT_SHIFT 0u
+#define QM_CNT_CULL_FACE_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_CULL_GUARD
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_CULL_GUARD         0x10Cu
+#define QM_CNT_CULL_GUARD_ACCESS      QM_ACCESS_RO
+#define QM_CNT_CULL_GUARD_RESET       0x00000000u
+#define QM_CNT_CULL_GUARD_COUNT_SHIFT 0u
+#define QM_CNT_CULL_GUARD_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_CULL_SCISSOR
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_CULL_SCISSOR         0x110u
+#define QM_CNT_CULL_SCISSOR_ACCESS      QM_ACCESS_RO
+#define QM_CNT_CULL_SCISSOR_RESET       0x00000000u
+#define QM_CNT_CULL_SCISSOR_COUNT_SHIFT 0u
+#define QM_CNT_CULL_SCISSOR_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_TILE_REFS
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_TILE_REFS         0x114u
+#define QM_CNT_TILE_REFS_ACCESS      QM_ACCESS_RO
+#define QM_CNT_TILE_REFS_RESET       0x00000000u
+#define QM_CNT_TILE_REFS_COUNT_SHIFT 0u
+#define QM_CNT_TILE_REFS_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_LIST_BLOCKS
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_LIST_BLOCKS         0x118u
+#define QM_CNT_LIST_BLOCKS_ACCESS      QM_ACCESS_RO
+#define QM_CNT_LIST_BLOCKS_RESET       0x00000000u
+#define QM_CNT_LIST_BLOCKS_COUNT_SHIFT 0u
+#define QM_CNT_LIST_BLOCKS_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_PRIM_BLOCKS
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_PRIM_BLOCKS         0x11Cu
+#define QM_CNT_PRIM_BLOCKS_ACCESS      QM_ACCESS_RO
+#define QM_CNT_PRIM_BLOCKS_RESET       0x00000000u
+#define QM_CNT_PRIM_BLOCKS_COUNT_SHIFT 0u
+#define QM_CNT_PRIM_BLOCKS_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_PARTIALS
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_PARTIALS         0x120u
+#define QM_CNT_PARTIALS_ACCESS      QM_ACCESS_RO
+#define QM_CNT_PARTIALS_RESET       0x00000000u
+#define QM_CNT_PARTIALS_COUNT_SHIFT 0u
+#define QM_CNT_PARTIALS_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_TILES
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_TILES         0x124u
+#define QM_CNT_TILES_ACCESS      QM_ACCESS_RO
+#define QM_CNT_TILES_RESET       0x00000000u
+#define QM_CNT_TILES_COUNT_SHIFT 0u
+#define QM_CNT_TILES_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_TILES_CLEARED
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_TILES_CLEARED         0x128u
+#define QM_CNT_TILES_CLEARED_ACCESS      QM_ACCESS_RO
+#define QM_CNT_TILES_CLEARED_RESET       0x00000000u
+#define QM_CNT_TILES_CLEARED_COUNT_SHIFT 0u
+#define QM_CNT_TILES_CLEARED_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_TILES_LOADED
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_TILES_LOADED         0x12Cu
+#define QM_CNT_TILES_LOADED_ACCESS      QM_ACCESS_RO
+#define QM_CNT_TILES_LOADED_RESET       0x00000000u
+#define QM_CNT_TILES_LOADED_COUNT_SHIFT 0u
+#define QM_CNT_TILES_LOADED_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_TILES_STORED
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_TILES_STORED         0x130u
+#define QM_CNT_TILES_STORED_ACCESS      QM_ACCESS_RO
+#define QM_CNT_TILES_STORED_RESET       0x00000000u
+#define QM_CNT_TILES_STORED_COUNT_SHIFT 0u
+#define QM_CNT_TILES_STORED_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_QUADS
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_QUADS         0x134u
+#define QM_CNT_QUADS_ACCESS      QM_ACCESS_RO
+#define QM_CNT_QUADS_RESET       0x00000000u
+#define QM_CNT_QUADS_COUNT_SHIFT 0u
+#define QM_CNT_QUADS_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_HIZ_REJECTS
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_HIZ_REJECTS         0x138u
+#define QM_CNT_HIZ_REJECTS_ACCESS      QM_ACCESS_RO
+#define QM_CNT_HIZ_REJECTS_RESET       0x00000000u
+#define QM_CNT_HIZ_REJECTS_COUNT_SHIFT 0u
+#define QM_CNT_HIZ_REJECTS_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_EARLY_KILLS
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_EARLY_KILLS         0x13Cu
+#define QM_CNT_EARLY_KILLS_ACCESS      QM_ACCESS_RO
+#define QM_CNT_EARLY_KILLS_RESET       0x00000000u
+#define QM_CNT_EARLY_KILLS_COUNT_SHIFT 0u
+#define QM_CNT_EARLY_KILLS_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_LATE_KILLS
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_LATE_KILLS         0x140u
+#define QM_CNT_LATE_KILLS_ACCESS      QM_ACCESS_RO
+#define QM_CNT_LATE_KILLS_RESET       0x00000000u
+#define QM_CNT_LATE_KILLS_COUNT_SHIFT 0u
+#define QM_CNT_LATE_KILLS_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_WAIT_SHADER
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_WAIT_SHADER         0x144u
+#define QM_CNT_WAIT_SHADER_ACCESS      QM_ACCESS_RO
+#define QM_CNT_WAIT_SHADER_RESET       0x00000000u
+#define QM_CNT_WAIT_SHADER_COUNT_SHIFT 0u
+#define QM_CNT_WAIT_SHADER_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_WAIT_TAG
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_WAIT_TAG         0x148u
+#define QM_CNT_WAIT_TAG_ACCESS      QM_ACCESS_RO
+#define QM_CNT_WAIT_TAG_RESET       0x00000000u
+#define QM_CNT_WAIT_TAG_COUNT_SHIFT 0u
+#define QM_CNT_WAIT_TAG_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_WAIT_SLOT
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_WAIT_SLOT         0x14Cu
+#define QM_CNT_WAIT_SLOT_ACCESS      QM_ACCESS_RO
+#define QM_CNT_WAIT_SLOT_RESET       0x00000000u
+#define QM_CNT_WAIT_SLOT_COUNT_SHIFT 0u
+#define QM_CNT_WAIT_SLOT_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_WAIT_WINDOW
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_WAIT_WINDOW         0x150u
+#define QM_CNT_WAIT_WINDOW_ACCESS      QM_ACCESS_RO
+#define QM_CNT_WAIT_WINDOW_RESET       0x00000000u
+#define QM_CNT_WAIT_WINDOW_COUNT_SHIFT 0u
+#define QM_CNT_WAIT_WINDOW_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_READ_BEATS
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_READ_BEATS         0x154u
+#define QM_CNT_READ_BEATS_ACCESS      QM_ACCESS_RO
+#define QM_CNT_READ_BEATS_RESET       0x00000000u
+#define QM_CNT_READ_BEATS_COUNT_SHIFT 0u
+#define QM_CNT_READ_BEATS_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_WRITE_BEATS
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_WRITE_BEATS         0x158u
+#define QM_CNT_WRITE_BEATS_ACCESS      QM_ACCESS_RO
+#define QM_CNT_WRITE_BEATS_RESET       0x00000000u
+#define QM_CNT_WRITE_BEATS_COUNT_SHIFT 0u
+#define QM_CNT_WRITE_BEATS_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_BIN_CYCLES
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_BIN_CYCLES         0x15Cu
+#define QM_CNT_BIN_CYCLES_ACCESS      QM_ACCESS_RO
+#define QM_CNT_BIN_CYCLES_RESET       0x00000000u
+#define QM_CNT_BIN_CYCLES_COUNT_SHIFT 0u
+#define QM_CNT_BIN_CYCLES_COUNT_MASK  0xFFFFFFFFu
+
+// -----------------------------------------------------------------------------
+// CNT_RENDER_CYCLES
+// -----------------------------------------------------------------------------
+#define QM_REG_CNT_RENDER_CYCLES         0x160u
+#define QM_CNT_RENDER_CYCLES_ACCESS      QM_ACCESS_RO
+#define QM_CNT_RENDER_CYCLES_RESET       0x00000000u
+#define QM_CNT_RENDER_CYCLES_COUNT_SHIFT 0u
+#define QM_CNT_RENDER_CYCLES_COUNT_MASK  0xFFFFFFFFu
 
 #endif  // QM_REGS_H

@@ -66,6 +66,7 @@ Port                    Dir    Width Description
 ``or_ax_stray``         in     1     pulse when a stray return is dropped
 ``bl_ax_discard_err``   in     1     pulse on an unexpected discard mask
 ``<unit>_idle``         in     1     one per unit, high when the unit holds no work
+``ev_*``                in           event inputs of the counters, section 7
 ======================= ====== ===== ==================================================
 
 3 Read Path
@@ -78,23 +79,30 @@ One request is granted per cycle, in round-robin order over the five read
 requesters, into a registered AR stage. A request is eligible only when its
 class has a credit, its class buffer has room for the whole burst, and the
 class address queue has room. At most 64 reads are outstanding. Each class
-keeps a reserved share of the credits, and the rest are shared, so no class
-can take the credits of another. The shares and buffer sizes are listed
+has a reserved share of the 64 credits. A class below its share always has a
+credit while fewer than 64 reads are outstanding. A class at or above its
+share has one only while the outstanding reads plus the unused shares of the
+other active classes stay below 64, where a class is active while it has a
+request waiting or a read outstanding (registered one cycle late). A class
+alone therefore keeps up to 64 reads in flight, and a class that becomes
+active gets its share back within one read latency, because no other class
+takes a credit that its share needs. The shares and buffer sizes are listed
 below.
 
 ============ ======== ============= =============== ====================
 Class        Reserved Buffer beats  Buffer storage  Outstanding bursts
 ============ ======== ============= =============== ====================
 control      4        16            16 x 259 RAM    16
-render fetch 8        128           128 x 259 RAM   64
+render fetch 8        256           256 x 259 RAM   64
 tile load    8        64            64 x 259 RAM    64
 bin read     4        32            32 x 259 RAM    32
-shared       40
 ============ ======== ============= =============== ====================
 
 A credit is returned when the last beat of a burst arrives. Buffer room is
 reserved at grant and freed as the unit takes each beat. A unit that takes
-its data slowly therefore holds back only its own class.
+its data slowly therefore holds back only its own class. The render-fetch
+buffer holds 64 bursts of four beats, so that class alone covers 64 reads of
+128 bytes, 8 KB, in flight.
 
 3.2 Return data
 ---------------
@@ -176,17 +184,112 @@ The arrays of the unit are listed below.
 ===================== ========================= =====================================
 Array                 Organisation              Implementation
 ===================== ========================= =====================================
-read return buffers   16, 128, 64, 32 x 259     ``qm_ram_1r1w``
-read address queues   16, 64, 64, 32 x 40       flops
-control routing       16 x 1                    flops
-write address queues  3 x 2 x 42                flops
-write data queues     3 x 8 x 289               flops
-write order           4 x 2                     flops
-write responses       2 x 16 x 41               flops
+read return buffers   16, 256, 64, 32 x 259     ``qm_ram_1r1w``
+read address queues   16, 64, 64, 32 x 40       ``qm_fifo_clr``, flops
+control routing       16 x 1                    ``qm_fifo_clr``, flops
+write address queues  3 x 2 x 42                ``qm_fifo_clr``, flops
+write data queues     3 x 8 x 289               ``qm_fifo_clr``, flops
+write order           4 x 2                     ``qm_fifo_clr``, flops
+write responses       2 x 16 x 41               ``qm_fifo_clr``, flops
 configuration         about 1,500 bits          flops
+event counters        25 x 32                   flops
 ===================== ========================= =====================================
 
-7 Verification
+7 Event Counters
+================
+
+7.1 Pipeline
+------------
+
+The unit holds the 25 counters of interface section 12.6 in
+``qm_axi_regs_cnt``. The event inputs and the AXI handshakes are registered
+in the first stage, the number of events of each counter in the cycle is
+formed in the second, and the third adds it to the counter. An event in cycle
+t is therefore in the counter read by an APB access in cycle t + 3. The write
+of DESC_LO that starts a job zeroes the counters and the increments of the
+second stage, so an event is counted exactly when it occurs in the cycle of
+that write or later. A counter of events that can occur several times per
+cycle adds its count of set bits. No event input is ever dropped.
+
+7.2 Event definitions
+---------------------
+
+Each counter counts the qm_top signal below, once per cycle in which the
+expression is true, or once per set bit where it is a vector. A handshake
+``x`` means ``x_valid && x_ready``. The nets named ``ev_*`` are formed in
+qm_top from the signals given, and every other name is a qm_top net.
+
+=================== ================================================================================
+Counter             Event in qm_top
+=================== ================================================================================
+CNT_TRIANGLES       ``s_tri_tvalid && s_tri_tready && !s_tri_tuser``
+CNT_CULL_ZERO       ``pi_ax_cull_zero``
+CNT_CULL_FACE       ``pi_ax_cull_face``
+CNT_CULL_GUARD      ``pi_ax_cull_guard``
+CNT_CULL_SCISSOR    ``pi_ax_cull_scissor``
+CNT_TILE_REFS       set bits of ``bw_lw_data[20:17]`` (``QM_BW_MASK``) at a ``bw_lw`` handshake of kind ``QM_KIND_TRI``
+CNT_LIST_BLOCKS     set bits of ``lw_ax_block[3:0]``
+CNT_PRIM_BLOCKS     ``pw_ax_block``
+CNT_PARTIALS        ``ts_bin_release``
+CNT_TILES           ``ts_rs`` handshake
+CNT_TILES_CLEARED   ``ts_rs`` handshake and not both loads (below)
+CNT_TILES_LOADED    ``ts_rs`` handshake and either load
+CNT_TILES_STORED    ``ts_rs`` handshake and a store (below)
+CNT_QUADS           ``m_quad_tvalid && m_quad_tready``
+CNT_HIZ_REJECTS     set bits of ``ra_hiz_rejected[15:0]``
+CNT_EARLY_KILLS     set bits of ``zs_ax_early_kill[3:0]``
+CNT_LATE_KILLS      ``ev_late_kill`` (below)
+CNT_WAIT_SHADER     ``m_quad_tvalid && !m_quad_tready``
+CNT_WAIT_TAG        ``or_ax_tag_wait``
+CNT_WAIT_SLOT       ``or_ax_slot_wait``
+CNT_WAIT_WINDOW     ``pi_ax_win_wait``
+CNT_READ_BEATS      ``m_axi_rvalid && m_axi_rready``
+CNT_WRITE_BEATS     ``m_axi_wvalid && m_axi_wready``
+CNT_BIN_CYCLES      ``ts_ax_phase`` is 1 or 2 (binning, bin barrier)
+CNT_RENDER_CYCLES   ``ts_ax_phase`` is 3 or 4 (render, render barrier)
+=================== ================================================================================
+
+A tile command loads depth when its flag ``QM_TF_ZS_LOAD`` or descriptor flag
+bit 1 is set, and loads color when ``QM_TF_COLOR_LOAD`` or descriptor flag bit
+0 is set, where the descriptor flags are ``ax_cfg_flags``. It stores when
+descriptor flag bit 2 is set and ``QM_TF_PARTIAL`` is clear, or when
+``QM_TF_STORE_SAMP``, flag bit 3 or flag bit 4 is set. These are the rules of
+qm_resolve, so a tile is counted when its command is taken, before the work
+is done. An aborted job can therefore count tiles that are never stored.
+
+``ev_late_kill`` is high when ``zs_bl_late_valid`` is high,
+``zs_bl_late_pass`` is zero, and the ``or_rt`` handshake exactly
+``QM_LATE_LAT`` (3) cycles earlier retired a quad of kind ``QM_KIND_TRI``
+with ``QM_RT_LATE`` set and at least one bit of ``QM_RT_MASK`` whose pixel
+is not set in ``QM_RT_DISCARD``. A late quad whose pixels the shader
+discarded is therefore not counted. The handshake is
+``or_rt_valid && zs_rt_ready && bl_rt_ready``.
+
+The event outputs of the other units are registered in those units and are
+defined in the table below.
+
+======================= ================================================================================
+Signal                  High in the cycle after
+======================= ================================================================================
+``pi_ax_cull_zero``     stage 7 of qm_prim_in culled a triangle whose doubled area is zero
+``pi_ax_cull_face``     it culled a triangle of nonzero area for its facing
+``pi_ax_cull_guard``    it culled a triangle whose vertex box in pixels lies outside [0, width - 1] x [0, height - 1]
+``pi_ax_cull_scissor``  it culled a triangle whose box is empty only after the scissor clamp
+``pi_ax_win_wait``      a triangle at the head of qm_prim_in would be taken but for ``ts_pi_limit``
+``pw_ax_block``         qm_prim_wr opened a new primitive block
+``lw_ax_block[b]``      the allocator of qm_list_wr granted a block to bank b
+``zs_ax_early_kill[q]`` quad q of a stamp was tested early in qm_zs and no sample passed
+``or_ax_tag_wait``      a quad at the qm_order input found no free tag
+``or_ax_slot_wait``     a returned quad waited in qm_order for a color slot
+======================= ================================================================================
+
+A culled triangle has exactly one reason, taken in the order zero area,
+facing, guard band and scissor. ``pi_ax_win_wait`` is low while a freeze or a
+cut is in force, because the window is not the cause then. ``ra_hiz_rejected``
+is the block vector of qm_raster, one bit per rejected 8x8 block in the
+cycle of the rejection.
+
+8 Verification
 ==============
 
 The unit test ``dv/unit/axi_regs`` connects qm_axi_regs to a C++ AXI slave
@@ -201,12 +304,35 @@ state entry counts and checks every ``ax_cfg_*`` field and state entry,
 refused starts while busy and during an abort, SLVERR and DECERR on reads
 and writes with the captured class, address and code, software,
 out-of-memory and remote aborts, unit error pulses, interrupt enable and clear,
-unmapped and reserved APB offsets, and APB accesses in the first cycle after
-reset. It first runs ``dv/unit/axi_regs/check_regs.py``, which compares
-``sw/qm_regs.h`` with the register table of interface section 12 and fails
+unmapped APB offsets and those past the last counter, and APB accesses in
+the first cycle after reset. It clears the counters with a job start, checks
+the descriptor and state table beats in CNT_READ_BEATS, drives every event
+input at random for 4,000 cycles and compares each counter with a model
+(``dv/bin/run_unit axi_regs``). The wrap at 2^32 is not reached by the test.
+It first runs ``dv/unit/axi_regs/check_regs.py``, which compares
+``sw/qm_regs.h`` with the register tables of interface section 12 and fails
 on any difference.
+
+The same test measures the read bandwidth with a fixed DRAM latency of 200
+cycles, AR and R always ready, and back-to-back 128-byte reads. The results
+of ``make test`` are listed below.
+
+=================================== ======================= ===================
+Traffic                             Bytes per clock         Reads in flight
+=================================== ======================= ===================
+render fetch alone                  32.0                    64 at most
+render fetch and tile load together 22.5 and 9.5            64 at most
+=================================== ======================= ===================
+
+The tile load class is held to 9.5 bytes per clock by its own 64-beat buffer,
+not by the credits.
 
 The checker ``dv/sva/qm_axi_regs_sva.sv`` asserts the AR, AW and W
 handshakes, the burst shape and IDs, RREADY and BREADY, the credit and
-buffer limits, PSLVERR only in an access phase, and that ``ax_abort`` falls
-only after every unit and both paths were idle.
+buffer limits, the credit total against the class counts, PSLVERR only in an
+access phase, and that ``ax_abort`` falls only after every unit and both
+paths were idle. Every ``qm_fifo_clr`` carries the generic checker
+``dv/sva/qm_fifo_clr_sva.sv``. The write queues of this unit take pushes by
+a valid and ready handshake with the units, so a push can be offered while a
+queue is full, and the queues of this unit are not bound to
+``dv/sva/qm_fifo_push_sva.sv``.

@@ -42,5 +42,6 @@ bind qm_axi_regs qm_axi_regs_sva u_axi_regs_sva (
     .alloc0       (u_rd.alloc_q[0]),
     .alloc1       (u_rd.alloc_q[1]),
     .alloc2       (u_rd.alloc_q[2]),
-    .alloc3       (u_rd.alloc_q[3])
+    .alloc3       (u_rd.alloc_q[3]),
+    .ost_total    (u_rd.total_q)
 );

@@ -39,10 +39,11 @@ module qm_axi_regs_sva (
     input logic [  6:0] ost1,
     input logic [  6:0] ost2,
     input logic [  6:0] ost3,
-    input logic [  7:0] alloc0,
-    input logic [  7:0] alloc1,
-    input logic [  7:0] alloc2,
-    input logic [  7:0] alloc3
+    input logic [  8:0] alloc0,
+    input logic [  8:0] alloc1,
+    input logic [  8:0] alloc2,
+    input logic [  8:0] alloc3,
+    input logic [  6:0] ost_total
 );
 
   wire [ 54:0] ar_bundle = {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst};
@@ -112,9 +113,13 @@ module qm_axi_regs_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       {3'd0, ost0} + {3'd0, ost1} + {3'd0, ost2} + {3'd0, ost3} <= 10'd64);
 
+  a_credit_total :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {3'd0, ost0} + {3'd0, ost1} + {3'd0, ost2} + {3'd0, ost3} == {3'd0, ost_total});
+
   a_buffers :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc0 <= 8'd16 && alloc1 <= 8'd128 && alloc2 <= 8'd64 && alloc3 <= 8'd32);
+      alloc0 <= 9'd16 && alloc1 <= 9'd256 && alloc2 <= 9'd64 && alloc3 <= 9'd32);
 
   // ---------------------------------------------------------------------------
   // APB and abort

@@ -18,6 +18,23 @@ bind qm_fifo qm_fifo_sva #(
     .count    (count)
 );
 
+bind qm_fifo_clr qm_fifo_clr_sva #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH),
+    .CNT_W(CNT_W)
+) u_fifo_clr_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .clear    (clear),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+);
+
 bind qm_skid qm_hs_sva #(
     .WIDTH(WIDTH)
 ) u_out_sva (

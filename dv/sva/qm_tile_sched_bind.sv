@@ -37,20 +37,96 @@ bind qm_ts_phase qm_tile_sched_phase_sva u_phase_sva (
     .ts_pi_resume  (ts_pi_resume)
 );
 
-bind qm_ts_queue qm_tile_sched_queue_sva #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH),
-    .CNT_W(CNT_W)
-) u_queue_sva (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .clear    (clear),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_data),
-    .count    (count)
+// The queues of this unit are never pushed when full
+bind qm_tile_sched qm_fifo_push_sva u_fetch_tiles_push_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_valid(u_fetch_tiles.in_valid),
+    .in_ready(u_fetch_tiles.in_ready)
+);
+
+bind qm_tile_sched qm_fifo_push_sva u_cmd_tiles_push_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_valid(u_cmd_tiles.in_valid),
+    .in_ready(u_cmd_tiles.in_ready)
+);
+
+bind qm_tile_sched qm_fifo_push_sva u_merge_tiles_push_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_valid(u_merge_tiles.in_valid),
+    .in_ready(u_merge_tiles.in_ready)
+);
+
+bind qm_ts_primcache qm_fifo_push_sva u_req_push_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_valid(u_req.in_valid),
+    .in_ready(u_req.in_ready)
+);
+
+bind qm_ts_primcache qm_fifo_push_sva u_out_push_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_valid(u_out.in_valid),
+    .in_ready(u_out.in_ready)
+);
+
+bind qm_ts_fetch qm_fifo_push_sva u_bin0_rec_push_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_valid(gen_bin[0].u_rec.in_valid),
+    .in_ready(gen_bin[0].u_rec.in_ready)
+);
+
+bind qm_ts_fetch qm_fifo_push_sva u_bin1_rec_push_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_valid(gen_bin[1].u_rec.in_valid),
+    .in_ready(gen_bin[1].u_rec.in_ready)
+);
+
+bind qm_ts_fetch qm_fifo_push_sva u_bin2_rec_push_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_valid(gen_bin[2].u_rec.in_valid),
+    .in_ready(gen_bin[2].u_rec.in_ready)
+);
+
+bind qm_ts_fetch qm_fifo_push_sva u_bin3_rec_push_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_valid(gen_bin[3].u_rec.in_valid),
+    .in_ready(gen_bin[3].u_rec.in_ready)
+);
+
+bind qm_ts_fetch qm_fifo_push_sva u_tags_push_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_valid(u_tags.in_valid),
+    .in_ready(u_tags.in_ready)
+);
+
+bind qm_ts_ctx qm_fifo_push_sva u_order_push_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_valid(u_order.in_valid),
+    .in_ready(u_order.in_ready)
+);
+
+bind qm_ts_ctx qm_fifo_push_sva u_out_push_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_valid(u_out.in_valid),
+    .in_ready(u_out.in_ready)
+);
+
+bind qm_ts_decode qm_fifo_push_sva u_entries_push_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_valid(u_entries.in_valid),
+    .in_ready(u_entries.in_ready)
 );
 
 bind qm_ts_ramq qm_tile_sched_queue_sva #(

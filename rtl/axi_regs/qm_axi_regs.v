@@ -180,7 +180,30 @@ module qm_axi_regs (
     input wire       zs_idle,
     input wire       or_idle,
     input wire       bl_idle,
-    input wire       rs_idle
+    input wire       rs_idle,
+
+    // Event counter inputs
+    input wire        ev_tri,
+    input wire        ev_cull_zero,
+    input wire        ev_cull_face,
+    input wire        ev_cull_guard,
+    input wire        ev_cull_scissor,
+    input wire [ 3:0] ev_tile_ref,
+    input wire [ 3:0] ev_list_block,
+    input wire        ev_prim_block,
+    input wire        ev_partial,
+    input wire        ev_tile,
+    input wire        ev_tile_clear,
+    input wire        ev_tile_load,
+    input wire        ev_tile_store,
+    input wire        ev_quad,
+    input wire [15:0] ev_hiz_reject,
+    input wire [ 3:0] ev_early_kill,
+    input wire        ev_late_kill,
+    input wire        ev_wait_shader,
+    input wire        ev_wait_tag,
+    input wire        ev_wait_slot,
+    input wire        ev_wait_window
 );
 
   // The shared definitions hold constants of every unit
@@ -203,6 +226,15 @@ module qm_axi_regs (
   localparam [11:0] REG_ERR_INFO = 12'h030;
   localparam [11:0] REG_ERR_ADDR_LO = 12'h034;
   localparam [11:0] REG_ERR_ADDR_HI = 12'h038;
+  localparam [3:0] REG_CNT_PAGE = 4'h1;
+
+  localparam integer CNT_N = 25;
+  localparam integer CNT_IDX_W = 6;
+
+  localparam [2:0] PHASE_BIN = 3'd1;
+  localparam [2:0] PHASE_BIN_BAR = 3'd2;
+  localparam [2:0] PHASE_RENDER = 3'd3;
+  localparam [2:0] PHASE_REND_BAR = 3'd4;
 
   localparam [7:0] VERSION = 8'h01;
 
@@ -343,14 +375,19 @@ module qm_axi_regs (
   // ---------------------------------------------------------------------------
   wire apb_access = psel && penable && ready_q;
   wire apb_wr = apb_access && pwrite;
-  reg  apb_mapped;
+  reg apb_mapped;
+
+  // Counters fill the start of the 0x100 page, one word each
+  wire [CNT_IDX_W-1:0] cnt_index = paddr[CNT_IDX_W+1:2];
+  wire cnt_hit = (paddr[11:8] == REG_CNT_PAGE) && (paddr[1:0] == 2'b00) &&
+      (cnt_index < CNT_N[CNT_IDX_W-1:0]);
 
   always @* begin
     case (paddr)
       REG_INFO, REG_CTRL, REG_STATUS, REG_ERR, REG_DESC_LO, REG_DESC_HI, REG_IRQ_STATUS,
       REG_IRQ_ENABLE, REG_IRQ_CLEAR, REG_ERR_INFO, REG_ERR_ADDR_LO, REG_ERR_ADDR_HI:
       apb_mapped = 1'b1;
-      default: apb_mapped = 1'b0;
+      default: apb_mapped = cnt_hit;
     endcase
   end
 
@@ -724,6 +761,47 @@ module qm_axi_regs (
   assign irq = irq_q;
 
   // ---------------------------------------------------------------------------
+  // Event counters
+  // ---------------------------------------------------------------------------
+  wire [31:0] cnt_rdata;
+
+  qm_axi_regs_cnt #(
+      .CNT_N(CNT_N),
+      .IDX_W(CNT_IDX_W)
+  ) u_cnt (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .clear          (start_ok),
+      .ev_tri         (ev_tri),
+      .ev_cull_zero   (ev_cull_zero),
+      .ev_cull_face   (ev_cull_face),
+      .ev_cull_guard  (ev_cull_guard),
+      .ev_cull_scissor(ev_cull_scissor),
+      .ev_tile_ref    (ev_tile_ref),
+      .ev_list_block  (ev_list_block),
+      .ev_prim_block  (ev_prim_block),
+      .ev_partial     (ev_partial),
+      .ev_tile        (ev_tile),
+      .ev_tile_clear  (ev_tile_clear),
+      .ev_tile_load   (ev_tile_load),
+      .ev_tile_store  (ev_tile_store),
+      .ev_quad        (ev_quad),
+      .ev_hiz_reject  (ev_hiz_reject),
+      .ev_early_kill  (ev_early_kill),
+      .ev_late_kill   (ev_late_kill),
+      .ev_wait_shader (ev_wait_shader),
+      .ev_wait_tag    (ev_wait_tag),
+      .ev_wait_slot   (ev_wait_slot),
+      .ev_wait_window (ev_wait_window),
+      .ev_rd_beat     (m_axi_rvalid && m_axi_rready),
+      .ev_wr_beat     (m_axi_wvalid && m_axi_wready),
+      .ev_bin_cycle   ((ts_ax_phase == PHASE_BIN) || (ts_ax_phase == PHASE_BIN_BAR)),
+      .ev_render_cycle((ts_ax_phase == PHASE_RENDER) || (ts_ax_phase == PHASE_REND_BAR)),
+      .rd_index       (cnt_index),
+      .rd_data        (cnt_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
   // APB read
   // ---------------------------------------------------------------------------
   reg [31:0] rdata;
@@ -747,7 +825,7 @@ module qm_axi_regs (
       REG_ERR_INFO: rdata = {cap_valid_q, 25'd0, cap_resp_q, 1'b0, cap_class_q};
       REG_ERR_ADDR_LO: rdata = cap_addr_q[31:0];
       REG_ERR_ADDR_HI: rdata = {24'd0, cap_addr_q[39:32]};
-      default: rdata = 32'd0;
+      default: rdata = cnt_hit ? cnt_rdata : 32'd0;
     endcase
   end
 

@@ -49,17 +49,16 @@ module qm_axi_regs_rd #(
   localparam integer RB_LAST = QM_DATA_W;
   localparam integer RB_RESP = QM_DATA_W + 1;
   localparam integer OST_W = 7;
-  localparam integer BEAT_W = 8;
+  localparam integer BEAT_W = 9;
   localparam integer ROUTE_D = 16;
   localparam integer RR_W = 3;
   localparam [2:0] AXSIZE_32B = 3'd5;
   localparam [1:0] BURST_INCR = 2'b01;
 
   // Return buffer beats and reserved credits per class, class per requester
-  localparam [35:0] BUF_MAP = {9'd32, 9'd64, 9'd128, 9'd16};
+  localparam [39:0] BUF_MAP = {10'd32, 10'd64, 10'd256, 10'd16};
   localparam [27:0] RES_MAP = {7'd4, 7'd8, 7'd8, 7'd4};
   localparam [9:0] CLASS_MAP = {2'd3, 2'd2, 2'd1, 2'd0, 2'd0};
-  localparam [6:0] SHARED = 7'd40;
 
   integer i;
 
@@ -73,19 +72,31 @@ module qm_axi_regs_rd #(
   // ---------------------------------------------------------------------------
   // Credits and buffer room
   // ---------------------------------------------------------------------------
-  reg  [  OST_W-1:0] ost_q       [0:CLASSES-1];
-  reg  [ BEAT_W-1:0] alloc_q     [0:CLASSES-1];
-  reg  [  OST_W-1:0] shared_used;
-  reg  [CLASSES-1:0] credit_ok;
-  wire [CLASSES-1:0] ost_room;
+  // A class below its reserve may always take a credit. Above it, a class may
+  // take one only if the credits left still cover the unused reserve of every
+  // other class that is active, so one class alone can hold all 64.
+  reg     [  OST_W-1:0] ost_q     [0:CLASSES-1];
+  reg     [ BEAT_W-1:0] alloc_q   [0:CLASSES-1];
+  reg     [  OST_W-1:0] total_q;
+  reg     [CLASSES-1:0] active_q;
+  reg     [  OST_W-1:0] unused    [0:CLASSES-1];
+  reg     [    OST_W:0] held;
+  reg     [CLASSES-1:0] credit_ok;
+  wire    [CLASSES-1:0] ost_room;
+  integer               j;
 
   always @* begin
-    shared_used = {OST_W{1'b0}};
     for (i = 0; i < CLASSES; i = i + 1) begin
-      if (ost_q[i] > RES_MAP[7*i+:7]) shared_used = shared_used + ost_q[i] - RES_MAP[7*i+:7];
+      unused[i] = (active_q[i] && (ost_q[i] < RES_MAP[7*i+:7])) ? RES_MAP[7*i+:7] - ost_q[i] :
+                                                                 {OST_W{1'b0}};
     end
     for (i = 0; i < CLASSES; i = i + 1) begin
-      credit_ok[i] = (ost_q[i] < RES_MAP[7*i+:7]) || (shared_used < SHARED);
+      held = {1'b0, total_q};
+      for (j = 0; j < CLASSES; j = j + 1) begin
+        if (j != i) held = held + {1'b0, unused[j]};
+      end
+      credit_ok[i] = (total_q < CREDITS[OST_W-1:0]) &&
+          ((ost_q[i] < RES_MAP[7*i+:7]) || (held < CREDITS[OST_W:0]));
     end
   end
 
@@ -113,7 +124,7 @@ module qm_axi_regs_rd #(
       room_need = {1'b0, alloc_q[CLASS_MAP[2*i+:2]]} + {{(BEAT_W - 1) {1'b0}}, req_len[2*i+:2]} +
           {{BEAT_W{1'b0}}, 1'b1};
       eligible[i] = req_valid[i] && credit_ok[CLASS_MAP[2*i+:2]] && ost_room[CLASS_MAP[2*i+:2]] &&
-          (room_need <= BUF_MAP[9*CLASS_MAP[2*i+:2]+:9]) && ready_q && !flush;
+          (room_need <= BUF_MAP[10*CLASS_MAP[2*i+:2]+:10]) && ready_q && !flush;
     end
     grant_any    = |eligible;
     grant_hi     = 1'b0;
@@ -184,7 +195,7 @@ module qm_axi_regs_rd #(
   generate
     for (g = 0; g < CLASSES; g = g + 1) begin : gen_class
       localparam [1:0] CLS = g;
-      localparam integer BEATS = {23'd0, BUF_MAP[9*g+:9]};
+      localparam integer BEATS = {22'd0, BUF_MAP[10*g+:10]};
       localparam integer OST_D = (BEATS < CREDITS) ? BEATS : CREDITS;
 
       qm_axi_regs_rbuf #(
@@ -204,13 +215,13 @@ module qm_axi_regs_rd #(
       // Burst addresses in issue order, for error capture
       wire [$clog2(OST_D+1)-1:0] ost_count;
 
-      qm_axi_regs_fifo #(
+      qm_fifo_clr #(
           .WIDTH(40),
           .DEPTH(OST_D)
       ) u_ost (
           .clk      (clk),
           .rst_n    (rst_n),
-          .flush    (flush),
+          .clear    (flush),
           .in_valid (grant && (grant_class == CLS)),
           .in_ready (ost_room[g]),
           .in_data  (grant_addr),
@@ -229,6 +240,31 @@ module qm_axi_regs_rd #(
   // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
+  wire r_end = r_fire && m_axi_rlast;
+
+  // A class is active while it has a request waiting or a read outstanding
+  reg [CLASSES-1:0] waiting;
+
+  always @* begin
+    waiting = {CLASSES{1'b0}};
+    for (i = 0; i < REQS; i = i + 1) begin
+      if (req_valid[i]) waiting[CLASS_MAP[2*i+:2]] = 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_q  <= {OST_W{1'b0}};
+      active_q <= {CLASSES{1'b0}};
+    end else begin
+      if (grant && !r_end) total_q <= total_q + 1'b1;
+      else if (!grant && r_end) total_q <= total_q - 1'b1;
+      for (i = 0; i < CLASSES; i = i + 1) begin
+        active_q[i] <= waiting[i] || (ost_q[i] != {OST_W{1'b0}});
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < CLASSES; i = i + 1) begin
@@ -287,13 +323,13 @@ module qm_axi_regs_rd #(
   wire [4:0] route_count;
   wire route_in_ready;
 
-  qm_axi_regs_fifo #(
+  qm_fifo_clr #(
       .WIDTH(1),
       .DEPTH(ROUTE_D)
   ) u_route (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (flush),
+      .clear    (flush),
       .in_valid (grant && (grant_class == 2'd0)),
       .in_ready (route_in_ready),
       .in_data  (grant_idx[0]),

@@ -85,13 +85,13 @@ module qm_axi_regs_wr #(
       wire [1:0] awq_count;
       wire [3:0] wq_count;
 
-      qm_axi_regs_fifo #(
+      qm_fifo_clr #(
           .WIDTH(42),
           .DEPTH(AW_D)
       ) u_awq (
           .clk      (clk),
           .rst_n    (rst_n),
-          .flush    (flush),
+          .clear    (flush),
           .in_valid (aw_valid[g] && ready_q),
           .in_ready (aw_ready[g]),
           .in_data  ({aw_len[2*g+:2], aw_addr[40*g+:40]}),
@@ -101,13 +101,13 @@ module qm_axi_regs_wr #(
           .count    (awq_count)
       );
 
-      qm_axi_regs_fifo #(
+      qm_fifo_clr #(
           .WIDTH(W_W),
           .DEPTH(W_D)
       ) u_wq (
           .clk      (clk),
           .rst_n    (rst_n),
-          .flush    (flush),
+          .clear    (flush),
           .in_valid (w_valid[g] && ready_q),
           .in_ready (w_ready[g]),
           .in_data  ({w_last[g], w_strb[32*g+:32], w_data[256*g+:256]}),
@@ -231,13 +231,13 @@ module qm_axi_regs_wr #(
   wire [W_W-1:0] w_head = wq_data[order_src];
   wire order_in_ready;
 
-  qm_axi_regs_fifo #(
+  qm_fifo_clr #(
       .WIDTH(SRC_W),
       .DEPTH(ORDER_D)
   ) u_order (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (flush),
+      .clear    (flush),
       .in_valid (aw_fire),
       .in_ready (order_in_ready),
       .in_data  (aw_src_q),
@@ -270,13 +270,13 @@ module qm_axi_regs_wr #(
 
   generate
     for (g = 0; g < 2; g = g + 1) begin : gen_bq
-      qm_axi_regs_fifo #(
+      qm_fifo_clr #(
           .WIDTH(41),
           .DEPTH(B_D)
       ) u_bq (
           .clk      (clk),
           .rst_n    (rst_n),
-          .flush    (flush),
+          .clear    (flush),
           .in_valid (grant && (grant_store == g)),
           .in_ready (bq_in_ready[g]),
           .in_data  ({grant_idx[0], awq_data[grant_idx][39:0]}),

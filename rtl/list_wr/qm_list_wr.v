@@ -32,6 +32,8 @@ module qm_list_wr #(
     output wire            lw_ts_oom,
     output wire            lw_ts_flushed,
     output wire            lw_idle,
+    // event counter: list blocks allocated, one bit per bank
+    output wire [     3:0] lw_ax_block,
     // control read: free ring
     output wire            lw_mc_ar_valid,
     input  wire            lw_mc_ar_ready,
@@ -322,6 +324,16 @@ module qm_list_wr #(
       .mc_r_last    (lw_mc_r_last),
       .mc_r_resp    (lw_mc_r_resp)
   );
+
+  // Allocations, for the event counter
+  reg [BANKS-1:0] block_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) block_q <= {BANKS{1'b0}};
+    else block_q <= alloc_grant;
+  end
+
+  assign lw_ax_block = block_q;
 
   // ===========================================================================
   // Record re-miss reads

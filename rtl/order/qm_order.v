@@ -30,7 +30,8 @@ module qm_order #(
     input  wire         ax_abort,
     output wire         or_idle,
     output wire         or_ax_stray,
-    output wire         or_ax_slot_wait
+    output wire         or_ax_slot_wait,
+    output wire         or_ax_tag_wait
 );
 
   // The shared definitions hold constants of every unit
@@ -765,6 +766,16 @@ module qm_order #(
   end
 
   assign or_ax_slot_wait = slot_wait_q;
+
+  // A quad at the input finds no free tag
+  reg tag_wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tag_wait_q <= 1'b0;
+    else tag_wait_q <= zs_or_valid && in_quad && !tag_avail && ready_q && !flush;
+  end
+
+  assign or_ax_tag_wait = tag_wait_q;
 
   assign or_idle = ready_q && (inflight_cnt_q == {CNT_W{1'b0}}) &&
       (alloc_cnt_q == {CNT_W{1'b0}}) && !(|end_pend_q) && !link_valid_s1 &&

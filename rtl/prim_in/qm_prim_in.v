@@ -32,6 +32,11 @@ module qm_prim_in (
     output wire [349:0] pi_pw_data,
     output wire         pi_ax_drop,
     output wire [  1:0] pi_ax_drop_cause,
+    output wire         pi_ax_cull_zero,
+    output wire         pi_ax_cull_face,
+    output wire         pi_ax_cull_guard,
+    output wire         pi_ax_cull_scissor,
+    output wire         pi_ax_win_wait,
     output wire         pi_idle
 );
 
@@ -249,11 +254,24 @@ module qm_prim_in (
   assign pi_ax_drop       = drop_q;
   assign pi_ax_drop_cause = drop_cause_q;
 
+  // A triangle held at the head by the run-ahead window alone
+  reg win_wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) win_wait_q <= 1'b0;
+    else
+      win_wait_q <= open_head && !at_cut && !seq_bad && !state_bad && !head_marker &&
+                       !cut_mode && !ts_pi_freeze && !below_limit && !ax_abort;
+  end
+
+  assign pi_ax_win_wait = win_wait_q;
+
   // ---------------------------------------------------------------------------
   // Area, facing and culling pipeline
   // ---------------------------------------------------------------------------
   wire             cull_valid;
   wire             cull_keep;
+  wire [      3:0] cull_why;
   wire [REC_W-1:0] cull_rec;
 
   qm_prim_in_cull u_cull (
@@ -270,9 +288,15 @@ module qm_prim_in (
       .st_entry  (st_rd_data),
       .out_valid (cull_valid),
       .out_keep  (cull_keep),
+      .out_cull  (cull_why),
       .out_rec   (cull_rec),
       .busy      (cull_busy)
   );
+
+  assign pi_ax_cull_zero    = cull_why[0];
+  assign pi_ax_cull_face    = cull_why[1];
+  assign pi_ax_cull_guard   = cull_why[2];
+  assign pi_ax_cull_scissor = cull_why[3];
 
   // ---------------------------------------------------------------------------
   // Output queue, admission by credit

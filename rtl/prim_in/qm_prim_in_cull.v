@@ -16,6 +16,7 @@ module qm_prim_in_cull (
     input  wire [ 59:0] st_entry,
     output reg          out_valid,
     output reg          out_keep,
+    output reg  [  3:0] out_cull,
     output wire [291:0] out_rec,
     output wire         busy
 );
@@ -238,6 +239,16 @@ module qm_prim_in_cull (
     frontcw_s4 <= frontcw_s3;
   end
 
+  // Outside the target whatever the scissor
+  wire signed [BND_W-1:0] width_s3 = {3'b000, cfg_width};
+  wire signed [BND_W-1:0] height_s3 = {3'b000, cfg_height};
+  reg                     off_s4;
+
+  always @(posedge clk) begin
+    off_s4 <= pxmax_s3[BND_W-1] || pymax_s3[BND_W-1] || (pxmin_s3 >= width_s3) ||
+        (pymin_s3 >= height_s3);
+  end
+
   // ---------------------------------------------------------------------------
   // Stage 4: differences of the pieces, empty box
   // ---------------------------------------------------------------------------
@@ -246,6 +257,7 @@ module qm_prim_in_cull (
   reg signed [LL_W:0] adl_s5;
   reg [4*QM_TCOORD_W-1:0] box_s5;
   reg empty_s5;
+  reg off_s5;
   reg [1:0] cull_s5;
   reg frontcw_s5;
 
@@ -254,6 +266,7 @@ module qm_prim_in_cull (
     md_s5 <= {mid1_s4[MID_W-1], mid1_s4} - {mid2_s4[MID_W-1], mid2_s4};
     adl_s5 <= {1'b0, ll1_s4} - {1'b0, ll2_s4};
     empty_s5 <= (bx0_s4 > bx1_s4) || (by0_s4 > by1_s4);
+    off_s5 <= off_s4;
     box_s5 <= {
       by1_s4[QM_TILE_LOG2+:QM_TCOORD_W],
       bx1_s4[QM_TILE_LOG2+:QM_TCOORD_W],
@@ -274,6 +287,7 @@ module qm_prim_in_cull (
   reg signed [H_W-1:0] h_s6;
   reg [4*QM_TCOORD_W-1:0] box_s6;
   reg empty_s6;
+  reg off_s6;
   reg [1:0] cull_s6;
   reg frontcw_s6;
 
@@ -282,6 +296,7 @@ module qm_prim_in_cull (
     h_s6       <= {{(H_W - HH_W - 1) {adh_s5[HH_W]}}, adh_s5} + md_hi;
     box_s6     <= box_s5;
     empty_s6   <= empty_s5;
+    off_s6     <= off_s5;
     cull_s6    <= cull_s5;
     frontcw_s6 <= frontcw_s5;
   end
@@ -295,6 +310,7 @@ module qm_prim_in_cull (
   reg lr_nz_s7;
   reg [4*QM_TCOORD_W-1:0] box_s7;
   reg empty_s7;
+  reg off_s7;
   reg [1:0] cull_s7;
   reg frontcw_s7;
 
@@ -303,6 +319,7 @@ module qm_prim_in_cull (
     lr_nz_s7   <= |l_s6[LL_W-1:0];
     box_s7     <= box_s6;
     empty_s7   <= empty_s6;
+    off_s7     <= off_s6;
     cull_s7    <= cull_s6;
     frontcw_s7 <= frontcw_s6;
   end
@@ -315,6 +332,9 @@ module qm_prim_in_cull (
   wire         front = frontcw_s7 ? (!area_neg && !area_zero) : area_neg;
   wire         face_cull = front ? cull_s7[1] : cull_s7[0];
   wire         culled = area_zero || face_cull || empty_s7;
+  wire         cull_face = !area_zero && face_cull;
+  wire         cull_guard = !area_zero && !face_cull && empty_s7 && off_s7;
+  wire         cull_scissor = !area_zero && !face_cull && empty_s7 && !off_s7;
 
   reg  [291:0] rec_q;
 
@@ -322,12 +342,15 @@ module qm_prim_in_cull (
     if (!rst_n) begin
       out_valid <= 1'b0;
       out_keep  <= 1'b0;
+      out_cull  <= 4'd0;
     end else if (flush) begin
       out_valid <= 1'b0;
       out_keep  <= 1'b0;
+      out_cull  <= 4'd0;
     end else begin
       out_valid <= vld_q[STAGES];
       out_keep  <= vld_q[STAGES] && !(tri_q[STAGES] && culled);
+      out_cull  <= tri_q[STAGES] ? {cull_scissor, cull_guard, cull_face, area_zero} : 4'd0;
     end
   end
 

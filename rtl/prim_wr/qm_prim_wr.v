@@ -31,6 +31,7 @@ module qm_prim_wr (
     input  wire         ts_bin_release,
     output wire         pw_ts_stop_req,
     output wire         pw_ts_oom,
+    output wire         pw_ax_block,
     output wire         pw_idle
 );
 
@@ -383,6 +384,16 @@ module qm_prim_wr (
 
   assign pw_ts_stop_req = stop_q;
   assign pw_ts_oom      = oom_q;
+
+  // Block opened, for the event counter
+  reg block_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) block_q <= 1'b0;
+    else block_q <= opening && !ax_abort && !ax_job_start && !ts_bin_release;
+  end
+
+  assign pw_ax_block = block_q;
 
   // ---------------------------------------------------------------------------
   // Open block update

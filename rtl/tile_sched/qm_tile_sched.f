@@ -6,5 +6,4 @@ rtl/tile_sched/qm_ts_merge.v
 rtl/tile_sched/qm_ts_order.v
 rtl/tile_sched/qm_ts_phase.v
 rtl/tile_sched/qm_ts_primcache.v
-rtl/tile_sched/qm_ts_queue.v
 rtl/tile_sched/qm_ts_ramq.v

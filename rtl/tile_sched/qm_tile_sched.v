@@ -164,7 +164,7 @@ module qm_tile_sched (
 
   assign scan_ready = fq_in_ready && cq_in_ready;
 
-  qm_ts_queue #(
+  qm_fifo_clr #(
       .WIDTH(TS_TL_W),
       .DEPTH(FETCH_TILES)
   ) u_fetch_tiles (
@@ -180,7 +180,7 @@ module qm_tile_sched (
       .count    (fq_count)
   );
 
-  qm_ts_queue #(
+  qm_fifo_clr #(
       .WIDTH(TS_TL_W),
       .DEPTH(CMD_TILES)
   ) u_cmd_tiles (
@@ -263,7 +263,7 @@ module qm_tile_sched (
   );
 
   // Tiles whose records are requested, waiting for the merge
-  qm_ts_queue #(
+  qm_fifo_clr #(
       .WIDTH(TS_TL_W),
       .DEPTH(FETCH_TILES)
   ) u_merge_tiles (

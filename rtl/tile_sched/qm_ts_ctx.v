@@ -80,7 +80,7 @@ module qm_ts_ctx (
   assign ts_rs_data  = rs_q;
 
   // Contexts in tile order, taken by TILE_START
-  qm_ts_queue #(
+  qm_fifo_clr #(
       .WIDTH(QM_CTX_W),
       .DEPTH(QM_CTXS)
   ) u_order (
@@ -121,7 +121,7 @@ module qm_ts_ctx (
   // abort can empty it.
   wire [1:0] unused_out_count;
 
-  qm_ts_queue #(
+  qm_fifo_clr #(
       .WIDTH(QM_PR_W),
       .DEPTH(2)
   ) u_out (

@@ -256,7 +256,7 @@ module qm_ts_decode (
   wire        unused_in_ready;
   wire [64:0] q_in = s2_eol ? {64'd0, 1'b1} : {ref_abs, seq, 1'b0};
 
-  qm_ts_queue #(
+  qm_fifo_clr #(
       .WIDTH(TS_EN_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_entries (

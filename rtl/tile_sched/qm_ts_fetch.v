@@ -162,7 +162,7 @@ module qm_ts_fetch (
         else if (rec_push && !rec_issue) inflight_q <= inflight_q - 4'd1;
       end
 
-      qm_ts_queue #(
+      qm_fifo_clr #(
           .WIDTH(REC_W),
           .DEPTH(TS_REC_DEPTH)
       ) u_rec (
@@ -320,7 +320,7 @@ module qm_ts_fetch (
 
   // A read is outstanding from the cycle its tag is written until its last
   // beat, aborts included, so ts_idle waits for the drain.
-  qm_ts_queue #(
+  qm_fifo_clr #(
       .WIDTH(TS_TG_W),
       .DEPTH(TS_TAGS)
   ) u_tags (

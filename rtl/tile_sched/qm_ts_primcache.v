@@ -171,7 +171,7 @@ module qm_ts_primcache (
 
   wire [2:0] unused_req_count;
 
-  qm_ts_queue #(
+  qm_fifo_clr #(
       .WIDTH(REQ_W),
       .DEPTH(4)
   ) u_req (
@@ -288,7 +288,7 @@ module qm_ts_primcache (
   assign rec[QM_PR_TY_LSB+:8]    = asm_ty;
   assign rec[QM_PR_FLAGS_LSB+:8] = is_tri ? 8'd0 : asm_q[TS_MI_FLG_LSB+:8];
 
-  qm_ts_queue #(
+  qm_fifo_clr #(
       .WIDTH(QM_PR_W),
       .DEPTH(OUT_DEPTH)
   ) u_out (

@@ -77,6 +77,16 @@ module qm_top (
   localparam integer SLOT_WORD_W = SLOT_BANKS * QM_COLOR_W;
   localparam integer ZSOP_W = 2;
   localparam integer TS_STATE_W = 3;
+  localparam integer LW_BANKS = 4;
+  localparam integer ZS_QUADS = 4;
+  localparam integer TILE_REF_W = 4;
+
+  // Descriptor flag bits
+  localparam integer DF_COLOR_LOAD = 0;
+  localparam integer DF_ZS_LOAD = 1;
+  localparam integer DF_STORE_COLOR = 2;
+  localparam integer DF_STORE_SAMP = 3;
+  localparam integer DF_STORE_ZS = 4;
 
   // ===========================================================================
   // Ports
@@ -201,11 +211,18 @@ module qm_top (
   wire                           bl_idle;
   wire                           rs_idle;
 
-  // Outputs left open. The two event counters have no registers in this map.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                           or_ax_slot_wait;
+  // Unit events for the counters
+  wire                           pi_ax_cull_zero;
+  wire                           pi_ax_cull_face;
+  wire                           pi_ax_cull_guard;
+  wire                           pi_ax_cull_scissor;
+  wire                           pi_ax_win_wait;
+  wire                           pw_ax_block;
+  wire [           LW_BANKS-1:0] lw_ax_block;
   wire [         HIZ_BLOCKS-1:0] ra_hiz_rejected;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [           ZS_QUADS-1:0] zs_ax_early_kill;
+  wire                           or_ax_tag_wait;
+  wire                           or_ax_slot_wait;
 
   // Binning controls
   wire [           QM_SEQ_W-1:0] ts_pi_limit;
@@ -401,6 +418,62 @@ module qm_top (
   assign setup_walk_idle = su_idle && bw_idle;
 
   // ===========================================================================
+  // Event counter sources
+  // ===========================================================================
+  wire                  ev_tri;
+  wire [TILE_REF_W-1:0] ev_tile_ref;
+  wire                  ev_tile;
+  wire                  ev_tile_clear;
+  wire                  ev_tile_load;
+  wire                  ev_tile_store;
+  wire                  ev_quad;
+  wire                  ev_wait_shader;
+  wire                  ev_late_kill;
+
+  // Binning
+  wire                  bw_lw_tri = bw_lw_data[QM_BW_KIND_LSB+:QM_KIND_W] == QM_KIND_TRI;
+
+  assign ev_tri = s_tri_tvalid && s_tri_tready && !s_tri_tuser;
+  assign ev_tile_ref = (bw_lw_valid && bw_lw_ready && bw_lw_tri) ?
+      bw_lw_data[QM_BW_MASK_LSB+:TILE_REF_W] : {TILE_REF_W{1'b0}};
+
+  // Tile commands
+  wire [QM_PR_FLAGS_W-1:0] ts_rs_flags = ts_rs_data[QM_TC_FLAGS_LSB+:QM_PR_FLAGS_W];
+  wire tile_zs_load = ts_rs_flags[QM_TF_ZS_LOAD] || ax_cfg_flags[DF_ZS_LOAD];
+  wire tile_color_load = ts_rs_flags[QM_TF_COLOR_LOAD] || ax_cfg_flags[DF_COLOR_LOAD];
+  wire tile_resolved = ax_cfg_flags[DF_STORE_COLOR] && !ts_rs_flags[QM_TF_PARTIAL];
+  wire tile_samples = ts_rs_flags[QM_TF_STORE_SAMP] || ax_cfg_flags[DF_STORE_SAMP] ||
+      ax_cfg_flags[DF_STORE_ZS];
+
+  assign ev_tile        = ts_rs_valid && ts_rs_ready;
+  assign ev_tile_clear  = ev_tile && !(tile_zs_load && tile_color_load);
+  assign ev_tile_load   = ev_tile && (tile_zs_load || tile_color_load);
+  assign ev_tile_store  = ev_tile && (tile_resolved || tile_samples);
+
+  // Dispatch
+  assign ev_quad        = m_quad_tvalid && m_quad_tready;
+  assign ev_wait_shader = m_quad_tvalid && !m_quad_tready;
+
+  // Late kills: a late quad with a pixel left after discard whose pass mask,
+  // QM_LATE_LAT cycles after its retire, is zero
+  wire [QM_QUAD_MASK_W-1:0] rt_mask = or_rt_data[QM_RT_MASK_LSB+:QM_QUAD_MASK_W];
+  wire [3:0] rt_discard = or_rt_data[QM_RT_DISCARD_LSB+:4];
+  wire [QM_QUAD_MASK_W-1:0] rt_kept = rt_mask & ~{{4{rt_discard[3]}}, {4{rt_discard[2]}},
+                                                 {4{rt_discard[1]}}, {4{rt_discard[0]}}};
+  wire rt_late_live = or_rt_valid && zs_rt_ready && bl_rt_ready &&
+      (or_rt_data[QM_RT_KIND_LSB+:QM_KIND_W] == QM_KIND_TRI) && or_rt_data[QM_RT_LATE_LSB] &&
+      (rt_kept != {QM_QUAD_MASK_W{1'b0}});
+  reg [QM_LATE_LAT-1:0] late_live_q;
+
+  always @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) late_live_q <= {QM_LATE_LAT{1'b0}};
+    else late_live_q <= {late_live_q[QM_LATE_LAT-2:0], rt_late_live};
+  end
+
+  assign ev_late_kill = zs_bl_late_valid && late_live_q[QM_LATE_LAT-1] &&
+      (zs_bl_late_pass == {QM_QUAD_MASK_W{1'b0}});
+
+  // ===========================================================================
   // Reset synchronizer
   // ===========================================================================
   // Two stages keep every unit in reset for two cycles after rst_n rises,
@@ -572,43 +645,69 @@ module qm_top (
       .zs_idle             (zs_idle),
       .or_idle             (or_idle),
       .bl_idle             (bl_idle),
-      .rs_idle             (rs_idle)
+      .rs_idle             (rs_idle),
+      .ev_tri              (ev_tri),
+      .ev_cull_zero        (pi_ax_cull_zero),
+      .ev_cull_face        (pi_ax_cull_face),
+      .ev_cull_guard       (pi_ax_cull_guard),
+      .ev_cull_scissor     (pi_ax_cull_scissor),
+      .ev_tile_ref         (ev_tile_ref),
+      .ev_list_block       (lw_ax_block),
+      .ev_prim_block       (pw_ax_block),
+      .ev_partial          (ts_bin_release),
+      .ev_tile             (ev_tile),
+      .ev_tile_clear       (ev_tile_clear),
+      .ev_tile_load        (ev_tile_load),
+      .ev_tile_store       (ev_tile_store),
+      .ev_quad             (ev_quad),
+      .ev_hiz_reject       (ra_hiz_rejected),
+      .ev_early_kill       (zs_ax_early_kill),
+      .ev_late_kill        (ev_late_kill),
+      .ev_wait_shader      (ev_wait_shader),
+      .ev_wait_tag         (or_ax_tag_wait),
+      .ev_wait_slot        (or_ax_slot_wait),
+      .ev_wait_window      (pi_ax_win_wait)
   );
 
   // ===========================================================================
   // Binning path
   // ===========================================================================
   qm_prim_in u_prim_in (
-      .clk             (clk),
-      .rst_n           (core_rst_n),
-      .s_tri_tvalid    (s_tri_tvalid),
-      .s_tri_tready    (s_tri_tready),
-      .s_tri_tdata     (s_tri_tdata),
-      .s_tri_tuser     (s_tri_tuser),
-      .s_tri_tlast     (s_tri_tlast),
-      .ax_st_valid     (ax_st_valid),
-      .ax_st_index     (ax_st_index),
-      .ax_st_data      (ax_st_data),
-      .ax_cfg_width    (ax_cfg_width),
-      .ax_cfg_height   (ax_cfg_height),
-      .ax_cfg_st_count (ax_cfg_st_count),
-      .ax_job_start    (ax_job_start),
-      .ax_abort        (ax_abort),
-      .ts_pi_limit     (ts_pi_limit),
-      .ts_pi_freeze    (ts_pi_freeze),
-      .ts_pi_cut_valid (ts_pi_cut_valid),
-      .ts_pi_cut       (ts_pi_cut),
-      .ts_pi_resume    (ts_pi_resume),
-      .pi_ts_cutp      (pi_ts_cutp),
-      .pi_ts_winp      (pi_ts_winp),
-      .pi_ts_frozen    (pi_ts_frozen),
-      .pi_ts_ended     (pi_ts_ended),
-      .pi_pw_valid     (pi_pw_valid),
-      .pi_pw_ready     (pi_pw_ready),
-      .pi_pw_data      (pi_pw_data),
-      .pi_ax_drop      (pi_ax_drop),
-      .pi_ax_drop_cause(pi_ax_drop_cause),
-      .pi_idle         (pi_idle)
+      .clk               (clk),
+      .rst_n             (core_rst_n),
+      .s_tri_tvalid      (s_tri_tvalid),
+      .s_tri_tready      (s_tri_tready),
+      .s_tri_tdata       (s_tri_tdata),
+      .s_tri_tuser       (s_tri_tuser),
+      .s_tri_tlast       (s_tri_tlast),
+      .ax_st_valid       (ax_st_valid),
+      .ax_st_index       (ax_st_index),
+      .ax_st_data        (ax_st_data),
+      .ax_cfg_width      (ax_cfg_width),
+      .ax_cfg_height     (ax_cfg_height),
+      .ax_cfg_st_count   (ax_cfg_st_count),
+      .ax_job_start      (ax_job_start),
+      .ax_abort          (ax_abort),
+      .ts_pi_limit       (ts_pi_limit),
+      .ts_pi_freeze      (ts_pi_freeze),
+      .ts_pi_cut_valid   (ts_pi_cut_valid),
+      .ts_pi_cut         (ts_pi_cut),
+      .ts_pi_resume      (ts_pi_resume),
+      .pi_ts_cutp        (pi_ts_cutp),
+      .pi_ts_winp        (pi_ts_winp),
+      .pi_ts_frozen      (pi_ts_frozen),
+      .pi_ts_ended       (pi_ts_ended),
+      .pi_pw_valid       (pi_pw_valid),
+      .pi_pw_ready       (pi_pw_ready),
+      .pi_pw_data        (pi_pw_data),
+      .pi_ax_drop        (pi_ax_drop),
+      .pi_ax_drop_cause  (pi_ax_drop_cause),
+      .pi_ax_cull_zero   (pi_ax_cull_zero),
+      .pi_ax_cull_face   (pi_ax_cull_face),
+      .pi_ax_cull_guard  (pi_ax_cull_guard),
+      .pi_ax_cull_scissor(pi_ax_cull_scissor),
+      .pi_ax_win_wait    (pi_ax_win_wait),
+      .pi_idle           (pi_idle)
   );
 
   qm_prim_wr u_prim_wr (
@@ -640,6 +739,7 @@ module qm_top (
       .ts_bin_release    (ts_bin_release),
       .pw_ts_stop_req    (pw_ts_stop_req),
       .pw_ts_oom         (pw_ts_oom),
+      .pw_ax_block       (pw_ax_block),
       .pw_idle           (pw_idle)
   );
 
@@ -696,6 +796,7 @@ module qm_top (
       .lw_ts_oom       (lw_ts_oom),
       .lw_ts_flushed   (lw_ts_flushed),
       .lw_idle         (lw_idle),
+      .lw_ax_block     (lw_ax_block),
       .lw_mc_ar_valid  (lw_mc_ar_valid),
       .lw_mc_ar_ready  (lw_mc_ar_ready),
       .lw_mc_ar_addr   (lw_mc_ar_addr),
@@ -858,7 +959,8 @@ module qm_top (
       .zs_rs_rdata_valid   (zs_rs_rdata_valid),
       .zs_rs_rdata_ready   (zs_rs_rdata_ready),
       .zs_rs_rdata_data    (zs_rs_rdata_data),
-      .zs_idle             (zs_idle)
+      .zs_idle             (zs_idle),
+      .zs_ax_early_kill    (zs_ax_early_kill)
   );
 
   qm_order u_order (
@@ -884,7 +986,8 @@ module qm_top (
       .ax_abort        (ax_abort),
       .or_idle         (or_idle),
       .or_ax_stray     (or_ax_stray),
-      .or_ax_slot_wait (or_ax_slot_wait)
+      .or_ax_slot_wait (or_ax_slot_wait),
+      .or_ax_tag_wait  (or_ax_tag_wait)
   );
 
   qm_blend u_blend (

@@ -39,7 +39,8 @@ module qm_zs (
     zs_rs_rdata_valid,
     zs_rs_rdata_ready,
     zs_rs_rdata_data,
-    zs_idle
+    zs_idle,
+    zs_ax_early_kill
 );
 
   // Shared definitions, not all used here
@@ -91,6 +92,7 @@ module qm_zs (
   input wire zs_rs_rdata_ready;
   output wire [QM_ZS_STAMP_W-1:0] zs_rs_rdata_data;
   output wire zs_idle;
+  output wire [ZS_QUADS-1:0] zs_ax_early_kill;
 
   wire [SW-1:0] clear_word = {ax_cfg_clear_stencil, ax_cfg_clear_depth};
 
@@ -365,7 +367,8 @@ module qm_zs (
       .inflight_queue (queue_inflight),
       .inflight_read  (read_inflight),
       .clear_busy     (clear_busy),
-      .early_busy     (early_busy)
+      .early_busy     (early_busy),
+      .early_kill     (zs_ax_early_kill)
   );
 
   // ===========================================================================

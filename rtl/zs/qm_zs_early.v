@@ -48,7 +48,8 @@ module qm_zs_early (
     inflight_queue,
     inflight_read,
     clear_busy,
-    early_busy
+    early_busy,
+    early_kill
 );
 
   // Shared definitions, not all used here
@@ -108,6 +109,7 @@ module qm_zs_early (
   output wire [1:0] inflight_read;
   output wire clear_busy;
   output wire early_busy;
+  output wire [ZS_QUADS-1:0] early_kill;
 
   // ===========================================================================
   // Stage valids, no stall
@@ -282,6 +284,25 @@ module qm_zs_early (
   assign s2_stamp       = s2_stamp_s2;
   assign pend_inc_valid = s2_stamp_op && (s2_late != 4'd0);
   assign pend_inc_quads = s2_late;
+
+  // Quads tested early with no passing sample, for the event counter
+  reg [ZS_QUADS-1:0] kill_c;
+  reg [ZS_QUADS-1:0] kill_q;
+  integer quad;
+
+  always @(*) begin
+    for (quad = 0; quad < ZS_QUADS; quad = quad + 1) begin
+      kill_c[quad] = s2_stamp_op && s2_any[quad] && !s2_late[quad] &&
+          (s2_pass[NQ*quad+:NQ] == {NQ{1'b0}});
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kill_q <= {ZS_QUADS{1'b0}};
+    else kill_q <= ax_abort ? {ZS_QUADS{1'b0}} : kill_c;
+  end
+
+  assign early_kill = kill_q;
 
   // ===========================================================================
   // Stage 3: write, queue, read data

@@ -13,6 +13,8 @@ SECTION = "12 Registers"
 HEADER = ROOT / "sw" / "qm_regs.h"
 
 ROW = re.compile(r"^(0x[0-9A-Fa-f]+)\s+(\w+)\s+(RO|WO|RW|W1C)\s+(0x[0-9A-Fa-f]+)\s+(.+)$")
+# Field list, then an optional description after two or more spaces
+FIELDS = re.compile(r"^(\S+(?:, \S+)*)(?:\s{2,}\S.*)?$")
 FIELD = re.compile(r"^(\w+)\[(\d+)(?::(\d+))?\]$")
 DEFINE = re.compile(r"^#define\s+(\w+)\s+(\S+)")
 NOT_REGS = {"QM_REG_COUNTER_BASE", "QM_REG_COUNTER_END"}
@@ -27,7 +29,8 @@ def read_table():
         row = ROW.match(line.strip())
         if not row:
             continue
-        offset, name, access, reset, fields = row.groups()
+        offset, name, access, reset, rest = row.groups()
+        fields = FIELDS.match(rest).group(1)
         expect[f"QM_REG_{name}"] = int(offset, 16)
         expect[f"QM_{name}_ACCESS"] = f"QM_ACCESS_{access}"
         expect[f"QM_{name}_RESET"] = int(reset, 16)

@@ -91,7 +91,7 @@ static std::deque<WBurst> wq;
 static std::deque<std::pair<uint64_t, std::pair<int, int>>> bq;  // due, id, resp
 static int reads_out = 0, max_reads_out = 0;
 static int lat_min = 5, lat_max = 120;
-static int ar_ready_pct = 80, aw_ready_pct = 80, w_ready_pct = 80;
+static int ar_ready_pct = 80, aw_ready_pct = 80, w_ready_pct = 80, r_valid_pct = 85;
 static bool r_hold = false;
 static int r_id_q = -1;
 static uint64_t aw_fire_cycle = 0;
@@ -107,7 +107,7 @@ static void slave_drive() {
     std::vector<int> ids;
     for (int i = 0; i < 16; i++)
       if (!rq[i].empty() && rq[i].front().due <= cycle) ids.push_back(i);
-    if (!ids.empty() && rnd(100) < 85) {
+    if (!ids.empty() && rnd(100) < r_valid_pct) {
       r_id_q = ids[rnd((int)ids.size())];
       r_hold = true;
     }
@@ -235,12 +235,21 @@ struct ReadClient {
   uint64_t bursts = 0;
   uint64_t base = 0;
   uint64_t error_addr = 0;
+  bool stream = false;
+  uint64_t next = 0;
+  uint64_t beats = 0;
 };
 
 static std::vector<ReadClient> readers;
 
 static void reader_drive(ReadClient& c) {
-  if (!c.req_valid && c.active && rnd(100) < 60) {
+  if (!c.req_valid && c.active && c.stream) {
+    c.req_valid = true;
+    c.req_since = cycle;
+    c.req_addr = c.base + c.next;
+    c.req_len = 3;
+    c.next = (c.next + 128) % (1u << 20);
+  } else if (!c.req_valid && c.active && rnd(100) < 60) {
     c.req_valid = true;
     c.req_since = cycle;
     uint64_t a = c.base + 32ull * rnd(4096);
@@ -278,6 +287,7 @@ static void reader_sample(ReadClient& c) {
     CHECK(ok, "%s: data at %llx", c.p.name, (unsigned long long)a);
     CHECK(*c.p.r_resp == resp, "%s: resp %d, expected %d", c.p.name, *c.p.r_resp, resp);
     c.beat++;
+    c.beats++;
     bool last = c.beat == c.expect.front().second;
     CHECK(*c.p.r_last == last, "%s: last", c.p.name);
     if (last) {
@@ -705,6 +715,79 @@ static void check_written() {
 }
 
 // -----------------------------------------------------------------------------
+// Event counters
+// -----------------------------------------------------------------------------
+static const int CNT_N = 25;
+static const uint32_t cnt_reg[CNT_N] = {
+    QM_REG_CNT_TRIANGLES,    QM_REG_CNT_CULL_ZERO,     QM_REG_CNT_CULL_FACE,
+    QM_REG_CNT_CULL_GUARD,   QM_REG_CNT_CULL_SCISSOR,  QM_REG_CNT_TILE_REFS,
+    QM_REG_CNT_LIST_BLOCKS,  QM_REG_CNT_PRIM_BLOCKS,   QM_REG_CNT_PARTIALS,
+    QM_REG_CNT_TILES,        QM_REG_CNT_TILES_CLEARED, QM_REG_CNT_TILES_LOADED,
+    QM_REG_CNT_TILES_STORED, QM_REG_CNT_QUADS,         QM_REG_CNT_HIZ_REJECTS,
+    QM_REG_CNT_EARLY_KILLS,  QM_REG_CNT_LATE_KILLS,    QM_REG_CNT_WAIT_SHADER,
+    QM_REG_CNT_WAIT_TAG,     QM_REG_CNT_WAIT_SLOT,     QM_REG_CNT_WAIT_WINDOW,
+    QM_REG_CNT_READ_BEATS,   QM_REG_CNT_WRITE_BEATS,   QM_REG_CNT_BIN_CYCLES,
+    QM_REG_CNT_RENDER_CYCLES};
+static uint64_t cnt_model[CNT_N];
+
+static void set_events(bool random) {
+  auto bit = [&](int pct) { return random && rnd(100) < pct ? 1 : 0; };
+  auto bits = [&](int n) { return random ? (uint32_t)(rng() & ((1u << n) - 1)) : 0u; };
+  top->ev_tri = bit(50);
+  top->ev_cull_zero = bit(10);
+  top->ev_cull_face = bit(10);
+  top->ev_cull_guard = bit(10);
+  top->ev_cull_scissor = bit(10);
+  top->ev_tile_ref = bits(4);
+  top->ev_list_block = bits(4);
+  top->ev_prim_block = bit(20);
+  top->ev_partial = bit(2);
+  top->ev_tile = bit(20);
+  top->ev_tile_clear = bit(20);
+  top->ev_tile_load = bit(20);
+  top->ev_tile_store = bit(20);
+  top->ev_quad = bit(60);
+  top->ev_hiz_reject = bits(16);
+  top->ev_early_kill = bits(4);
+  top->ev_late_kill = bit(30);
+  top->ev_wait_shader = bit(30);
+  top->ev_wait_tag = bit(30);
+  top->ev_wait_slot = bit(30);
+  top->ev_wait_window = bit(30);
+  top->ts_ax_phase = random ? rnd(6) : 0;
+}
+
+static void count_events() {
+  int p = top->ts_ax_phase;
+  uint64_t ev[CNT_N] = {top->ev_tri,
+                        top->ev_cull_zero,
+                        top->ev_cull_face,
+                        top->ev_cull_guard,
+                        top->ev_cull_scissor,
+                        (uint64_t)__builtin_popcount(top->ev_tile_ref),
+                        (uint64_t)__builtin_popcount(top->ev_list_block),
+                        top->ev_prim_block,
+                        top->ev_partial,
+                        top->ev_tile,
+                        top->ev_tile_clear,
+                        top->ev_tile_load,
+                        top->ev_tile_store,
+                        top->ev_quad,
+                        (uint64_t)__builtin_popcount(top->ev_hiz_reject),
+                        (uint64_t)__builtin_popcount(top->ev_early_kill),
+                        top->ev_late_kill,
+                        top->ev_wait_shader,
+                        top->ev_wait_tag,
+                        top->ev_wait_slot,
+                        top->ev_wait_window,
+                        0,
+                        0,
+                        (uint64_t)(p == 1 || p == 2),
+                        (uint64_t)(p == 3 || p == 4)};
+  for (int i = 0; i < CNT_N; i++) cnt_model[i] += ev[i];
+}
+
+// -----------------------------------------------------------------------------
 // Test
 // -----------------------------------------------------------------------------
 #define RPORT(n, cls)                                                                      \
@@ -756,6 +839,7 @@ int main(int argc, char** argv) {
   top->m_axi_rvalid = 0;
   top->m_axi_bvalid = 0;
   set_idle(true);
+  set_events(false);
 
   readers.push_back({RPORT(lw_mc, 0)});
   readers.push_back({RPORT(ts_mf, 1)});
@@ -785,7 +869,9 @@ int main(int argc, char** argv) {
   // Unmapped and reserved offsets
   CHECK(apb(false, 0x018, 0, &v) && v == 0, "unmapped read");
   CHECK(apb(true, 0x040, 1, nullptr), "unmapped write");
-  CHECK(apb(false, QM_REG_COUNTER_BASE, 0, &v), "counter range read");
+  CHECK(!apb(false, QM_REG_COUNTER_BASE, 0, &v), "first counter read");
+  CHECK(apb(false, QM_REG_CNT_RENDER_CYCLES + 4, 0, &v) && v == 0, "read past the counters");
+  CHECK(apb(false, QM_REG_COUNTER_END, 0, &v), "top of the counter range");
   CHECK(apb(false, 0xFFC, 0, &v), "top of map");
   CHECK(!apb(false, QM_REG_CTRL, 0, &v) && v == 0, "CTRL reads zero");
   wr(QM_REG_IRQ_ENABLE, QM_IRQ_ENABLE_DONE_MASK | QM_IRQ_ENABLE_ABORT_MASK |
@@ -854,6 +940,62 @@ int main(int argc, char** argv) {
   readers[1].ready_pct = 90;
   drain(40000);
   check_written();
+
+  // Render fetch bandwidth: 4-beat reads back to back, 200 cycles of latency
+  {
+    lat_min = lat_max = 200;
+    ar_ready_pct = 100;
+    r_valid_pct = 100;
+    ReadClient& rf = readers[1];
+    ReadClient& tl = readers[2];
+    rf.stream = true;
+    rf.ready_pct = 100;
+    rf.active = true;
+    int peak = 0;
+    for (int i = 0; i < 2000; i++) {
+      tick();
+      if (reads_out > peak) peak = reads_out;
+    }
+    uint64_t b0 = rf.beats;
+    const int window = 20000;
+    for (int i = 0; i < window; i++) {
+      tick();
+      if (reads_out > peak) peak = reads_out;
+    }
+    double alone = 32.0 * (double)(rf.beats - b0) / window;
+    printf("render fetch alone: %.2f bytes per clock, %d reads outstanding at most\n", alone,
+           peak);
+    CHECK(peak == 64, "render fetch alone kept %d reads in flight, not 64", peak);
+    CHECK(alone >= 31.5, "render fetch alone reached %.2f bytes per clock", alone);
+
+    // A second class streams as well: both are served, the sum stays at the bus rate
+    tl.stream = true;
+    tl.ready_pct = 100;
+    tl.active = true;
+    for (int i = 0; i < 2000; i++) tick();
+    b0 = rf.beats;
+    uint64_t t0 = tl.beats;
+    uint64_t tl_wait = 0;
+    tl.max_wait = 0;
+    for (int i = 0; i < window; i++) tick();
+    tl_wait = tl.max_wait;
+    double rf_share = 32.0 * (double)(rf.beats - b0) / window;
+    double tl_share = 32.0 * (double)(tl.beats - t0) / window;
+    printf("render fetch with tile load: %.2f + %.2f bytes per clock, tile load waits %llu cycles "
+           "at most\n", rf_share, tl_share, (unsigned long long)tl_wait);
+    CHECK(tl_share > 4.0 && rf_share > 4.0, "a streaming class is starved");
+    CHECK(rf_share + tl_share >= 31.5, "two classes reached %.2f bytes per clock",
+          rf_share + tl_share);
+    rf.stream = false;
+    tl.stream = false;
+    drain(20000);
+    lat_min = 5;
+    lat_max = 120;
+    ar_ready_pct = 80;
+    r_valid_pct = 85;
+    rf.ready_pct = 90;
+    tl.ready_pct = 90;
+  }
 
   // Error responses: read and write, each aborts
   for (int e = 0; e < 4; e++) {
@@ -974,6 +1116,51 @@ int main(int argc, char** argv) {
     tick();
     tick();
     CHECK(!top->irq, "irq while disabled");
+  }
+
+  // Event counters: cleared by the job start, then random events on every input
+  {
+    wr(QM_REG_IRQ_ENABLE, 0);
+    drain(20000);
+    for (int i = 0; i < 50; i++) tick();
+    Desc d = make_desc(5);
+    st_next = 0;
+    st_expect = 5;
+    int starts = job_starts;
+    start_job(DESC_BASE);
+    for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
+    CHECK(job_starts == starts + 1, "counter job did not start");
+    for (int i = 0; i < 5; i++) tick();
+    CHECK(rd(QM_REG_CNT_READ_BEATS) == 12 + 5, "read beats %u after the fetch",
+          rd(QM_REG_CNT_READ_BEATS));
+    for (int i = 0; i < CNT_N; i++) {
+      if (cnt_reg[i] == QM_REG_CNT_READ_BEATS) continue;
+      CHECK(rd(cnt_reg[i]) == 0, "counter %03x not cleared by the job start", cnt_reg[i]);
+    }
+    for (int i = 0; i < CNT_N; i++) cnt_model[i] = 0;
+    cnt_model[21] = 12 + 5;
+    for (int i = 0; i < 4000; i++) {
+      set_events(true);
+      count_events();
+      tick();
+    }
+    set_events(false);
+    for (int i = 0; i < 4; i++) tick();
+    for (int i = 0; i < CNT_N; i++) {
+      uint32_t got = rd(cnt_reg[i]);
+      CHECK(got == (uint32_t)cnt_model[i], "counter %03x is %u, expected %llu", cnt_reg[i], got,
+            (unsigned long long)cnt_model[i]);
+    }
+    CHECK(apb(true, QM_REG_CNT_QUADS, 0, nullptr) == false, "counter write");
+    CHECK(rd(QM_REG_CNT_QUADS) == (uint32_t)cnt_model[13], "counter changed by a write");
+    top->ts_ax_done = 1;
+    tick();
+    for (int i = 0; i < 3; i++) tick();
+    CHECK(!(rd(QM_REG_STATUS) & QM_STATUS_BUSY_MASK), "busy after the counter job");
+    CHECK(rd(QM_REG_CNT_TILES) == (uint32_t)cnt_model[9], "counter changed at job end");
+    printf("counters: %llu triangles, %llu HiZ rejects, %llu render cycles\n",
+           (unsigned long long)cnt_model[0], (unsigned long long)cnt_model[14],
+           (unsigned long long)cnt_model[24]);
   }
 
   // Reset in mid-traffic, then an access in the first cycle after it

@@ -1,15 +1,15 @@
 // =============================================================================
-// qm_axi_regs_fifo.v : flop queue with synchronous flush
+// qm_fifo_clr.v : flop queue with synchronous clear
 // =============================================================================
 
-module qm_axi_regs_fifo #(
+module qm_fifo_clr #(
     parameter integer WIDTH = 32,
     parameter integer DEPTH = 4,
     parameter integer CNT_W = $clog2(DEPTH + 1)
 ) (
     input  wire             clk,
     input  wire             rst_n,
-    input  wire             flush,
+    input  wire             clear,
     input  wire             in_valid,
     output wire             in_ready,
     input  wire [WIDTH-1:0] in_data,
@@ -38,7 +38,7 @@ module qm_axi_regs_fifo #(
       wr_ptr_q <= {PTR_W{1'b0}};
       rd_ptr_q <= {PTR_W{1'b0}};
       count_q  <= {CNT_W{1'b0}};
-    end else if (flush) begin
+    end else if (clear) begin
       wr_ptr_q <= {PTR_W{1'b0}};
       rd_ptr_q <= {PTR_W{1'b0}};
       count_q  <= {CNT_W{1'b0}};
