@@ -120,30 +120,36 @@ module qm_raster_prim (
   // ===========================================================================
   // Input slice
   // ===========================================================================
-  // The ready to qm_setup comes from the slice's skid flop. Otherwise it
-  // would follow the stall chain back from the stamp output.
+  // The ready to qm_setup comes from an inverted copy of the slice's skid
+  // flop, which selects every data bit. Otherwise it would follow the stall
+  // chain back from the stamp output.
   reg               slice_valid_q;
   reg               slice_skid_q;
+  reg               slice_ready_q;
   reg [QM_SU_W-1:0] slice_data_q;
   reg [QM_SU_W-1:0] slice_skid_data_q;
 
   wire              su_fire = su_ra_valid && su_ra_ready;
   wire              slice_take = !slice_valid_q || advance;
 
-  assign su_ra_ready = run_q && !slice_skid_q && !ax_abort;
+  assign su_ra_ready = run_q && slice_ready_q && !ax_abort;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slice_valid_q <= 1'b0;
       slice_skid_q  <= 1'b0;
+      slice_ready_q <= 1'b1;
     end else if (ax_abort) begin
       slice_valid_q <= 1'b0;
       slice_skid_q  <= 1'b0;
+      slice_ready_q <= 1'b1;
     end else if (slice_take) begin
       slice_valid_q <= su_fire || slice_skid_q;
       slice_skid_q  <= 1'b0;
+      slice_ready_q <= 1'b1;
     end else if (su_fire) begin
-      slice_skid_q <= 1'b1;
+      slice_skid_q  <= 1'b1;
+      slice_ready_q <= 1'b0;
     end
   end
 

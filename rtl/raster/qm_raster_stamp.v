@@ -57,7 +57,6 @@ module qm_raster_stamp (
 
   wire skid_ready;
   wire enable = skid_ready;
-  assign walk_enable = enable;
 
   localparam integer STAGES = 7;
   reg [STAGES:1] valid_q;
@@ -218,6 +217,12 @@ module qm_raster_stamp (
   reg                skid_valid_q;
   reg  [QM_ST_W-1:0] skid_data_q;
 
+  // The walk enable and the port valid come from inverted copies of the skid
+  // and valid flops, which also drive every stage enable and every output
+  // bit. The inversion keeps synthesis from merging the copies.
+  reg                walk_enable_q;
+  reg                port_idle_q;
+
   wire               in_push = out_push && enable;
   wire               out_fire = out_valid_q && ra_zs_ready;
 
@@ -227,14 +232,21 @@ module qm_raster_stamp (
     if (!rst_n) begin
       out_valid_q  <= 1'b0;
       skid_valid_q <= 1'b0;
+      walk_enable_q  <= 1'b1;
+      port_idle_q  <= 1'b1;
     end else if (ax_abort) begin
       out_valid_q  <= 1'b0;
       skid_valid_q <= 1'b0;
+      walk_enable_q  <= 1'b1;
+      port_idle_q  <= 1'b1;
     end else if (!out_valid_q || out_fire) begin
       out_valid_q  <= in_push || skid_valid_q;
       skid_valid_q <= 1'b0;
+      walk_enable_q  <= 1'b1;
+      port_idle_q  <= !(in_push || skid_valid_q);
     end else if (in_push) begin
       skid_valid_q <= 1'b1;
+      walk_enable_q  <= 1'b0;
     end
   end
 
@@ -243,7 +255,8 @@ module qm_raster_stamp (
     if (in_push && out_valid_q && !ra_zs_ready) skid_data_q <= out_stamp;
   end
 
-  assign ra_zs_valid = out_valid_q && !ax_abort;
+  assign walk_enable = walk_enable_q;
+  assign ra_zs_valid = !port_idle_q && !ax_abort;
   assign ra_zs_data = out_data_q;
 
   assign cnt_valid  = valid_q[STAGES] && out_tri && enable && !ax_abort;

@@ -93,6 +93,8 @@ module qm_setup (
   reg                out_valid_q;
   reg  [QM_SU_W-1:0] out_data_q;
   reg                out_render_q;
+  reg                ra_valid_q;
+  reg                bw_valid_q;
   reg                skid_valid_q;
   reg  [QM_SU_W-1:0] skid_data_q;
   reg                skid_render_q;
@@ -683,19 +685,29 @@ module qm_setup (
   wire out_ready = out_render_q ? su_ra_ready : su_bw_ready;
   wire out_fire = out_valid_q && out_ready;
   wire push = last_valid && adv;
+  wire next_valid = push || skid_valid_q;
+  wire next_render = skid_valid_q ? skid_render_q : last_render;
 
+  // The port valids have flops of their own, because out_valid_q also
+  // enables every bit of the output record.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q  <= 1'b0;
+      ra_valid_q   <= 1'b0;
+      bw_valid_q   <= 1'b0;
       skid_valid_q <= 1'b0;
       take_q       <= 1'b1;
     end else if (ax_abort) begin
       out_valid_q  <= 1'b0;
+      ra_valid_q   <= 1'b0;
+      bw_valid_q   <= 1'b0;
       skid_valid_q <= 1'b0;
       take_q       <= 1'b1;
     end else begin
       if (!out_valid_q || out_fire) begin
-        out_valid_q  <= push || skid_valid_q;
+        out_valid_q  <= next_valid;
+        ra_valid_q   <= next_valid && next_render;
+        bw_valid_q   <= next_valid && !next_render;
         skid_valid_q <= 1'b0;
         take_q       <= 1'b1;
       end else if (push) begin
@@ -708,7 +720,7 @@ module qm_setup (
   always @(posedge clk) begin
     if (!out_valid_q || out_fire) begin
       out_data_q   <= skid_valid_q ? skid_data_q : last_rec;
-      out_render_q <= skid_valid_q ? skid_render_q : last_render;
+      out_render_q <= next_render;
     end
     if (push && out_valid_q && !out_ready) begin
       skid_data_q   <= last_rec;
@@ -716,8 +728,8 @@ module qm_setup (
     end
   end
 
-  assign su_ra_valid = out_valid_q && out_render_q;
-  assign su_bw_valid = out_valid_q && !out_render_q;
+  assign su_ra_valid = ra_valid_q;
+  assign su_bw_valid = bw_valid_q;
   assign su_ra_data  = out_data_q;
   assign su_bw_data  = out_data_q[QM_BE_W-1:0];
   assign su_idle     = !(|valid_q) && !out_valid_q && !skid_valid_q;
