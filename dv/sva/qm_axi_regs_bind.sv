@@ -43,5 +43,7 @@ bind qm_axi_regs qm_axi_regs_sva u_axi_regs_sva (
     .alloc1       (u_rd.alloc_q[1]),
     .alloc2       (u_rd.alloc_q[2]),
     .alloc3       (u_rd.alloc_q[3]),
-    .ost_total    (u_rd.total_q)
+    .ost_total    (u_rd.total_q),
+    .cnt_clear    (u_cnt.clear),
+    .cnt_values   (u_cnt.cnt_q)
 );

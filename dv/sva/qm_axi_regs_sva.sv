@@ -43,7 +43,9 @@ module qm_axi_regs_sva (
     input logic [  8:0] alloc1,
     input logic [  8:0] alloc2,
     input logic [  8:0] alloc3,
-    input logic [  6:0] ost_total
+    input logic [  6:0] ost_total,
+    input logic         cnt_clear,
+    input logic [799:0] cnt_values
 );
 
   wire [ 54:0] ar_bundle = {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst};
@@ -120,6 +122,12 @@ module qm_axi_regs_sva (
   a_buffers :
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc0 <= 9'd16 && alloc1 <= 9'd256 && alloc2 <= 9'd64 && alloc3 <= 9'd32);
+
+  // ---------------------------------------------------------------------------
+  // Event counters start from zero after a job start
+  // ---------------------------------------------------------------------------
+  a_cnt_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_clear |=> cnt_values == '0);
 
   // ---------------------------------------------------------------------------
   // APB and abort
