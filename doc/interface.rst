@@ -491,7 +491,7 @@ frozen    set when the instance has frozen its input for a cut, or waits at its 
 ended     the instance's input has ended (frame TLAST accepted)
 active    high from job start until the job ends or is aborted
 cutp      one above the last triangle accepted
-winp      the largest of cutp, the last marker, and the sequence number waiting at the input
+winp      the largest of cutp, the last marker, and the sequence number of a triangle with a valid state handle waiting at the input
 ========= ==============================================================
 
 An active instance that does not yet show ``active`` (its job has not
@@ -514,9 +514,9 @@ the exact one.
 
 A stop request is raised only while the instance is binning, that is between
 job start or resume and the increment of its end-of-binning barrier. It is
-held until the release. After a release a new stop is raised only once the
-watermark conditions have been seen clear, so the request of the finished
-epoch never starts another partial render.
+held until the release. The release returns every block of the epoch, and a
+stop can be raised again from the second cycle after the release pulse. A
+frame can therefore take any number of partial renders.
 
 The cut is taken as follows.
 
@@ -912,6 +912,15 @@ runs out during a catch-up. A smaller reserve is allowed when the driver
 knows that the triangles cover fewer tiles. Running out of blocks is the
 out-of-memory error of section 11, which aborts the job and never hangs it.
 
+Every buffer is full again after a release, so a buffer that holds at least
+its watermark is not below it at the start of each epoch. A descriptor in which
+any active instance has a ``ring_size`` below its ``list_wm`` or a
+``prim_blocks`` below its ``prim_wm`` would raise a stop with nothing binned
+and is refused at job start. Every instance reads the whole descriptor and
+checks the regions of all active instances, so all of them refuse the job.
+Each sets the reserve status and aborts, and its window limit stays at zero,
+so no triangle is accepted.
+
 11 Errors, Reset and Abort
 ==========================
 
@@ -927,6 +936,7 @@ Error                                           Action
 =============================================== ==================================================
 AXI SLVERR or DECERR on any channel             class, address and response captured; job aborted on every instance
 out of list or primitive blocks                 out-of-memory status; job aborted on every instance
+ring or primitive region below its watermark    reserve status (ERR.RESERVE); job refused on every instance (section 10.9)
 triangle sequence number not increasing         triangle dropped and counted
 triangle state handle at or above the count     triangle dropped and counted
 nonzero discard mask for a non-discarding state color write of the quad suppressed, counted

@@ -125,7 +125,7 @@ The progress outputs are listed below.
 Output           Value
 ================ =================================================================
 ``pi_ts_cutp``   one above the sequence number of the last accepted triangle, 0 at job start
-``pi_ts_winp``   the largest of ``cutp``, the last accepted marker and the sequence number of a triangle at the head, two cycles behind them
+``pi_ts_winp``   the largest of ``cutp``, the last accepted marker and the sequence number of a triangle with a valid state handle at the head, one cycle behind them
 ``pi_ts_frozen`` ``ts_pi_freeze`` was high in the previous cycle and no triangle was accepted or in the pipeline
 ``pi_ts_ended``  the beat with ``tlast`` has been accepted or dropped
 ================ =================================================================
@@ -133,6 +133,12 @@ Output           Value
 Markers do not move ``cutp``. A triangle at the head counts in ``winp``
 whether or not the window lets it in, so a stream whose next triangle lies
 far ahead does not hold back the limit of the other instances.
+
+``winp`` never falls within a job, because the window limit of every
+instance relies on it. The base of ``winp`` (one above the last accepted
+triangle, or the last accepted marker) is therefore updated in the same edge
+as ``cutp``, and a triangle that is dropped for its state handle is never
+counted.
 
 4 Partial Render
 ================
@@ -181,13 +187,13 @@ collinear triangles, markers, sequence and state errors, random scissors and
 target sizes, random gaps on the port and random backpressure. The test model
 of qm_tile_sched drives a window from a slower imaginary instance, stop
 requests, cuts at and above ``cutp`` and resumes. Every record, every drop
-cause, ``cutp`` in every cycle and ``winp`` at rest are checked, and so is the
-legality of every beat taken at the head. Frames include aborts and resets at
-random points. A stream without gaps or backpressure measures 1.000 triangles
-per clock.
+cause and ``cutp`` in every cycle are checked, ``winp`` at rest and for never
+falling, and so is the legality of every beat taken at the head. Frames
+include aborts and resets at random points. A stream without gaps or
+backpressure measures 1.000 triangles per clock.
 
 The bound checker ``qm_prim_in_sva`` checks both handshakes, the flushing of
 the record stream only under abort, token records with no field but the
 kind, ordered tile boxes, the credit invariant of the output queue, that
-nothing leaves the head after the end or the cut, and that ``cutp`` never
-falls within a job.
+nothing leaves the head after the end or the cut, that ``cutp`` and ``winp``
+never fall within a job, and that ``winp`` trails ``cutp`` by at most one.

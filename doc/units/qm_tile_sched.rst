@@ -49,9 +49,14 @@ Port                      Dir   Width Description
 ``ax_cfg_prim_base``      in    4x40  primitive region base per binner
 ``ax_cfg_rec_base``       in    4x40  tile record array per binner
 ``ax_cfg_bmp_base``       in    4x40  touched bitmap area per binner
+``ax_cfg_ring_size``      in    4x32  free ring entries per instance
+``ax_cfg_list_wm``        in    4x32  list block watermark per instance
+``ax_cfg_prim_blocks``    in    4x32  primitive region blocks per instance
+``ax_cfg_prim_wm``        in    4x32  primitive block watermark per instance
 ``ax_job_start``          in    1     pulse at job start
 ``ax_abort``              in    1     abort in progress
 ``ts_ax_oom``             out   1     out of blocks reported by qm_list_wr or qm_prim_wr
+``ts_ax_reserve``         out   1     job start refused, a region is below its watermark
 ``ts_ax_abort``           out   1     another instance shows an abort during a job
 ``ts_ax_done``            out   1     pulse when the final end-of-render barrier is passed
 ``ts_ax_phase``           out   3     phase controller state (section 3)
@@ -98,10 +103,18 @@ stages and the addition a third, so ``ts_pi_limit`` trails the sideband by
 three cycles. Because every ``winp`` only grows, the delayed limit is never
 above the current one.
 
-A stop request (``lw_ts_stop_req`` or ``pw_ts_stop_req``) is taken only in
-the binning state and is held until the release. After a release a request
-is taken again only once both request inputs have been seen low, so a request
-that qm_list_wr has not yet dropped does not start a second partial render.
+A stop request (``lw_ts_stop_req`` or ``pw_ts_stop_req``) is taken in any
+cycle of the binning state and is held until the release. qm_list_wr and
+qm_prim_wr refill their counts on ``ts_bin_release`` and hold both requests
+low in the next cycle, which is the first cycle of binning. A request seen
+while binning therefore always belongs to the current epoch, and no arming
+step is needed between partial renders.
+
+Every instance compares ``ring_size`` with ``list_wm`` and ``prim_blocks``
+with ``prim_wm`` for all active instances in a registered check. When any
+region is below its watermark, ``ax_job_start`` leaves the controller idle
+and raises ``ts_ax_reserve`` until ``ax_abort``. Such a job would otherwise
+raise a stop with nothing binned after every release.
 
 ``ts_pi_freeze`` rises the cycle after a stop is seen and stays high until
 ``ts_pi_resume``. ``ts_pi_cut_valid`` rises three cycles after the cycle in
@@ -281,20 +294,24 @@ Test           Content
 ============== ==========================================================================
 ``tile_sched`` DRAM model with random latency, records, lists and primitive blocks written
                by an encoder of the memory formats, tile order for 1, 2 and 4 instances,
-               untouched tiles with descriptor loads, stored bits over two partial renders,
-               lists of 9 to 11 blocks, abort and reset in mid-render, an 8192 x 8192
-               target
+               untouched tiles with descriptor loads, stored bits over two to five partial
+               renders, lists of 9 to 11 blocks, abort and reset in mid-render, an 8192 x
+               8192 target, job starts refused for a short region of an active instance and
+               taken for one of an inactive instance
 ``ts_phase``   four phase controllers joined by their sideband with stub binning: all four
                stop in one cycle, a stop while another instance waits at its final barrier,
                skewed streams with markers, late job starts, abort and restart, 1 and 2
-               instances
+               instances, 6 or more partial renders per frame at 1, 2 and 4 instances with
+               a stop in the first cycle after each of three releases, a refused job start
+               and the outputs after reset
 ============== ==========================================================================
 
 The bound checkers cover the ``ts_su``, ``ts_rs`` and fetch address
 handshakes, burst alignment, read data only with a read outstanding, phase
 counters of running instances never two apart, stop requests raised only
-while binning and held until the release, and every internal queue written
-only when it has room.
+while binning, taken in the next cycle and held until the release, both
+request inputs low after the release, a refused job kept idle, and every
+internal queue written only when it has room.
 
 11 Limitations
 ==============

@@ -23,6 +23,7 @@ bind qm_prim_in qm_prim_in_sva #(
     .pi_ax_drop_cause(pi_ax_drop_cause),
     .pi_ts_frozen    (pi_ts_frozen),
     .pi_ts_cutp      (pi_ts_cutp),
+    .pi_ts_winp      (pi_ts_winp),
     .pi_idle         (pi_idle),
     .port_open_q     (port_open_q),
     .ibuf_cnt_q      (ibuf_cnt_q),

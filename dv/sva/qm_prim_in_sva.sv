@@ -23,6 +23,7 @@ module qm_prim_in_sva #(
     input logic [          1:0] pi_ax_drop_cause,
     input logic                 pi_ts_frozen,
     input logic [         31:0] pi_ts_cutp,
+    input logic [         31:0] pi_ts_winp,
     input logic                 pi_idle,
     input logic                 port_open_q,
     input logic [          1:0] ibuf_cnt_q,
@@ -131,6 +132,22 @@ module qm_prim_in_sva #(
   ) || $past(
       pi_ts_cutp
   ) == 32'hFFFF_FFFF);
+
+  // winp trails cutp by at most one edge and never falls within a job
+  a_winp_rises :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      ax_job_start
+  ) && !$past(
+      ax_abort
+  ) |-> pi_ts_winp >= $past(
+      pi_ts_winp
+  ));
+
+  a_winp_cutp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pi_ts_cutp == 32'd0 || pi_ts_winp >= pi_ts_cutp - 32'd1);
 
   a_drop_cause :
   assert property (@(posedge clk) disable iff (!rst_n)

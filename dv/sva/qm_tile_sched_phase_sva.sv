@@ -7,6 +7,9 @@ module qm_tile_sched_phase_sva (
     input logic         rst_n,
     input logic [  2:0] ax_cfg_insts,
     input logic         ax_abort,
+    input logic         lw_ts_stop_req,
+    input logic         pw_ts_stop_req,
+    input logic         ts_ax_reserve,
     input logic [283:0] sb_in,
     input logic [ 70:0] sb_out,
     input logic [  2:0] state_q,
@@ -67,6 +70,19 @@ module qm_tile_sched_phase_sva (
   ) != PH_REND_BAR |-> sb_out[1:0] == 2'($past(
       sb_out[1:0]
   ) + 2'd1));
+
+  // A request while binning is taken in the next cycle, and no request of
+  // the finished epoch is left in the cycle after the release.
+  a_stop_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == PH_BIN && (lw_ts_stop_req || pw_ts_stop_req) && !ax_abort |=> sb_out[2] || ax_abort);
+
+  a_stop_clear_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ts_bin_release |=> !lw_ts_stop_req && !pw_ts_stop_req);
+
+  a_reserve_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ts_ax_reserve |-> state_q == PH_IDLE);
 
   a_start_from_barrier :
   assert property (@(posedge clk) disable iff (!rst_n) render_start |-> $past(

@@ -176,7 +176,7 @@ module qm_list_alloc #(
       fill_q     <= {BUF_W{1'b0}};
     end else begin
       if (run_q && short_c) oom_q <= 1'b1;
-      stop_q     <= run_q && (free_q < cfg_list_wm);
+      stop_q     <= run_q && !epoch_release && (free_q < cfg_list_wm);
       free_q     <= free_next;
       free_cap_q <= cap_free(free_next);
       if (epoch_release) used_q <= 32'd0;

@@ -123,7 +123,6 @@ module qm_prim_in (
   // Head decision
   // ---------------------------------------------------------------------------
   reg [31:0] prev_seq_q;
-  reg [31:0] marker_q;
   reg [31:0] cutp_q;
   reg [OUT_CNT_W-1:0] occ_q;
 
@@ -165,7 +164,6 @@ module qm_prim_in (
       cut_done_q  <= 1'b0;
       have_prev_q <= 1'b0;
       prev_seq_q  <= 32'd0;
-      marker_q    <= 32'd0;
       cutp_q      <= 32'd0;
     end else if (ax_abort) begin
       if (port_take && s_tri_tlast) port_open_q <= 1'b0;
@@ -173,7 +171,6 @@ module qm_prim_in (
       fend_pend_q <= 1'b0;
       cut_done_q  <= 1'b0;
       have_prev_q <= 1'b0;
-      marker_q    <= 32'd0;
       cutp_q      <= 32'd0;
     end else if (ax_job_start) begin
       port_open_q <= 1'b1;
@@ -182,7 +179,6 @@ module qm_prim_in (
       cut_done_q  <= 1'b0;
       have_prev_q <= 1'b0;
       prev_seq_q  <= 32'd0;
-      marker_q    <= 32'd0;
       cutp_q      <= 32'd0;
     end else begin
       if (port_take && s_tri_tlast) port_open_q <= 1'b0;
@@ -195,7 +191,6 @@ module qm_prim_in (
         ended_q     <= 1'b1;
         fend_pend_q <= 1'b1;
       end
-      if (take_marker) marker_q <= head_seq;
       if (take_tri) cutp_q <= head_seq + 32'd1;
 
       if (issue_fend) fend_pend_q <= 1'b0;
@@ -219,8 +214,10 @@ module qm_prim_in (
   reg  [ 1:0] drop_cause_q;
   wire        cull_busy;
 
-  wire        head_waits = head_valid && !head_marker;
+  wire        head_waits = head_valid && !head_marker && !state_bad;
 
+  // The base follows an accepted beat in the same edge as cutp. A base one
+  // cycle late lets winp fall back for a cycle after the head triangle leaves.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_q       <= 32'd0;
@@ -233,7 +230,8 @@ module qm_prim_in (
         base_q <= 32'd0;
         winp_q <= 32'd0;
       end else begin
-        base_q <= (marker_q > cutp_q) ? marker_q : cutp_q;
+        if (take_tri) base_q <= head_seq + 32'd1;
+        else if (take_marker) base_q <= head_seq;
         winp_q <= (head_waits && (head_seq > base_q)) ? head_seq : base_q;
       end
       frozen_q     <= ts_pi_freeze && !ax_abort && !cull_busy && !take_tri;

@@ -376,7 +376,7 @@ module qm_prim_wr (
         job_q <= 1'b1;
         oom_q <= 1'b0;
       end
-      stop_q <= job_q && (remain_q < cfg_wm);
+      stop_q <= job_q && !ax_job_start && !ts_bin_release && (remain_q < cfg_wm);
       if (d_tri && tri_blk) oom_q <= 1'b1;
     end
   end

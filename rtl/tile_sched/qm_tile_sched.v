@@ -14,9 +14,14 @@ module qm_tile_sched (
     input  wire [159:0] ax_cfg_prim_base,
     input  wire [159:0] ax_cfg_rec_base,
     input  wire [159:0] ax_cfg_bmp_base,
+    input  wire [127:0] ax_cfg_ring_size,
+    input  wire [127:0] ax_cfg_list_wm,
+    input  wire [127:0] ax_cfg_prim_blocks,
+    input  wire [127:0] ax_cfg_prim_wm,
     input  wire         ax_job_start,
     input  wire         ax_abort,
     output wire         ts_ax_oom,
+    output wire         ts_ax_reserve,
     output wire         ts_ax_abort,
     output wire         ts_ax_done,
     output wire [  2:0] ts_ax_phase,
@@ -73,6 +78,28 @@ module qm_tile_sched (
   wire clear = ax_abort;
 
   // ---------------------------------------------------------------------------
+  // Reserve check
+  // ---------------------------------------------------------------------------
+  // Every instance checks the regions of all active instances, so all of them
+  // refuse the same job without waiting for each other.
+  reg [QM_INSTS-1:0] region_short;
+  reg                reserve_short_q;
+
+  integer r;
+  always @(*) begin
+    for (r = 0; r < QM_INSTS; r = r + 1) begin
+      region_short[r] = (r < ax_cfg_insts) &&
+                        ((ax_cfg_ring_size[r*32+:32] < ax_cfg_list_wm[r*32+:32]) ||
+                         (ax_cfg_prim_blocks[r*32+:32] < ax_cfg_prim_wm[r*32+:32]));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reserve_short_q <= 1'b0;
+    else reserve_short_q <= |region_short;
+  end
+
+  // ---------------------------------------------------------------------------
   // Phase controller and sideband
   // ---------------------------------------------------------------------------
   wire render_start;
@@ -86,6 +113,7 @@ module qm_tile_sched (
       .ax_cfg_window  (ax_cfg_window),
       .ax_job_start   (ax_job_start),
       .ax_abort       (ax_abort),
+      .reserve_short  (reserve_short_q),
       .sb_out         (sb_out),
       .sb_in          (sb_in),
       .ts_pi_limit    (ts_pi_limit),
@@ -105,6 +133,7 @@ module qm_tile_sched (
       .ts_bin_release (ts_bin_release),
       .ts_su_render   (ts_su_render),
       .ts_ax_oom      (ts_ax_oom),
+      .ts_ax_reserve  (ts_ax_reserve),
       .ts_ax_abort    (ts_ax_abort),
       .ts_ax_done     (ts_ax_done),
       .ts_ax_phase    (ts_ax_phase),

@@ -9,6 +9,7 @@ module qm_ts_phase (
     input  wire [    31:0] ax_cfg_window,
     input  wire            ax_job_start,
     input  wire            ax_abort,
+    input  wire            reserve_short,
     output wire [    70:0] sb_out,
     input  wire [4*71-1:0] sb_in,
     output reg  [    31:0] ts_pi_limit,
@@ -28,6 +29,7 @@ module qm_ts_phase (
     output reg             ts_bin_release,
     output wire            ts_su_render,
     output reg             ts_ax_oom,
+    output reg             ts_ax_reserve,
     output reg             ts_ax_abort,
     output reg             ts_ax_done,
     output wire [     2:0] ts_ax_phase,
@@ -131,7 +133,6 @@ module qm_ts_phase (
   // Sequence
   // ---------------------------------------------------------------------------
   reg         stop_q;
-  reg         stop_armed_q;
   reg         freeze_q;
   reg         frozen_q;
   reg         ended_q;
@@ -155,7 +156,6 @@ module qm_ts_phase (
       state_q        <= TS_PH_IDLE;
       phase_q        <= 2'd0;
       stop_q         <= 1'b0;
-      stop_armed_q   <= 1'b0;
       freeze_q       <= 1'b0;
       frozen_q       <= 1'b0;
       ended_q        <= 1'b0;
@@ -171,6 +171,7 @@ module qm_ts_phase (
       ts_pi_resume   <= 1'b0;
       ts_bin_release <= 1'b0;
       ts_ax_oom      <= 1'b0;
+      ts_ax_reserve  <= 1'b0;
       ts_ax_abort    <= 1'b0;
       ts_ax_done     <= 1'b0;
       render_start   <= 1'b0;
@@ -187,9 +188,10 @@ module qm_ts_phase (
       winp_q         <= pi_ts_winp;
 
       // Progress and flags while binning
+      // Both stop requests are low in the cycle after the release, so a
+      // request seen while binning always belongs to the current epoch.
       if (binning) begin
-        if (!stop_raw) stop_armed_q <= 1'b1;
-        if (stop_armed_q && stop_raw) stop_q <= 1'b1;
+        if (stop_raw) stop_q <= 1'b1;
         if (any_stop) freeze_q <= 1'b1;
         if (freeze_q && pi_ts_frozen) frozen_q <= 1'b1;
       end
@@ -210,11 +212,14 @@ module qm_ts_phase (
 
       case (state_q)
         TS_PH_IDLE: begin
-          if (ax_job_start && !ax_abort) begin
-            state_q      <= TS_PH_BIN;
-            phase_q      <= 2'd0;
-            active_q     <= 1'b1;
-            stop_armed_q <= 1'b1;
+          // A region below its watermark is refused, and the abort that
+          // follows ends the job on every instance.
+          if (ax_job_start && !ax_abort && reserve_short) begin
+            ts_ax_reserve <= 1'b1;
+          end else if (ax_job_start && !ax_abort) begin
+            state_q  <= TS_PH_BIN;
+            phase_q  <= 2'd0;
+            active_q <= 1'b1;
           end
         end
         TS_PH_BIN: begin
@@ -245,7 +250,6 @@ module qm_ts_phase (
             state_q        <= TS_PH_RELEASE;
             ts_bin_release <= 1'b1;
             stop_q         <= 1'b0;
-            stop_armed_q   <= 1'b0;
             freeze_q       <= 1'b0;
             cut_busy_q     <= 1'b0;
             cut_valid_q    <= 1'b0;
@@ -270,19 +274,19 @@ module qm_ts_phase (
 
       // Abort from software, an error or another instance
       if (ax_abort) begin
-        state_q      <= TS_PH_IDLE;
-        phase_q      <= 2'd0;
-        stop_q       <= 1'b0;
-        stop_armed_q <= 1'b0;
-        freeze_q     <= 1'b0;
-        frozen_q     <= 1'b0;
-        active_q     <= 1'b0;
-        cut_busy_q   <= 1'b0;
-        cut_wait_q   <= 2'd0;
-        cut_valid_q  <= 1'b0;
-        partial_q    <= 1'b0;
-        render_start <= 1'b0;
-        ts_ax_done   <= 1'b0;
+        state_q       <= TS_PH_IDLE;
+        phase_q       <= 2'd0;
+        stop_q        <= 1'b0;
+        freeze_q      <= 1'b0;
+        frozen_q      <= 1'b0;
+        active_q      <= 1'b0;
+        cut_busy_q    <= 1'b0;
+        cut_wait_q    <= 2'd0;
+        cut_valid_q   <= 1'b0;
+        partial_q     <= 1'b0;
+        render_start  <= 1'b0;
+        ts_ax_done    <= 1'b0;
+        ts_ax_reserve <= 1'b0;
       end
     end
   end

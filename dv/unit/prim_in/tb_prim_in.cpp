@@ -326,9 +326,20 @@ struct Tb {
   // Monitors after the edge
   // ---------------------------------------------------------------------------
   int quiet = 0;
+  uint32_t prev_winp = 0;
 
   void post() {
-    if (!top->rst_n || aborting) return;
+    if (!top->rst_n || aborting) {
+      prev_winp = 0;
+      return;
+    }
+    if (top->ax_job_start) prev_winp = 0;
+    if (top->pi_ts_winp < prev_winp) {
+      char m[96];
+      snprintf(m, sizeof m, "winp fell from %u to %u", prev_winp, (unsigned)top->pi_ts_winp);
+      fail(m);
+    }
+    prev_winp = top->pi_ts_winp;
     if (sent > popped + top->rootp->qm_prim_in__DOT__ibuf_cnt_q && errors < 3) {
       char m[160];
       snprintf(m, sizeof m, "beat lost: sent %zu popped %zu ibuf %d", sent, popped,
@@ -342,7 +353,8 @@ struct Tb {
       n_blocked++;
     if (quiet >= 6) {
       uint32_t w = std::max(ref_cutp, ref_marker);
-      if (sent > popped && popped < beats.size() && !beats[popped].marker)
+      if (sent > popped && popped < beats.size() && !beats[popped].marker &&
+          (int)beats[popped].state < ref.st_count)
         w = std::max(w, beats[popped].seq);
       if (top->pi_ts_winp != w) {
         char m[160];

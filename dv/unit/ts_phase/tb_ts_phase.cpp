@@ -86,6 +86,9 @@ struct Scenario {
   bool late_stop;     // a stop after the short instance waits at its final barrier
   int start_skew;     // job starts spread over this many cycles
   bool abort_first;   // abort one instance in mid-binning, then run the job again
+  int min_partials = 0;
+  bool stop_on_resume = false;  // instance 0 asks for a stop in the first cycle it may
+  bool reserve_first = false;   // every instance refuses the first job start
 };
 
 static void tick() {
@@ -137,8 +140,11 @@ static void run(const Scenario &s) {
   uint64_t timeout = cycle_no + 400000;
   int partials = 0, barriers = 0;
   bool done = false;
-  bool aborted = !s.abort_first;
-  uint64_t abort_at = cycle_no + 300 + urand(0, 200);
+  bool aborted = !s.abort_first && !s.reserve_first;
+  uint64_t abort_at = s.reserve_first ? ~0ull : cycle_no + 300 + urand(0, 200);
+  bool refused = false;
+  int early_stops = 0;
+  uint64_t early_at = ~0ull;
   int abort_phase = 0;
   uint64_t abort_end = 0;
   bool forced = false, late_forced = false;
@@ -157,6 +163,28 @@ static void run(const Scenario &s) {
     }
     int phase[4];
     for (int k = 0; k < 4; k++) phase[k] = (dut->ts_ax_phase >> (3 * k)) & 7;
+
+    // ---------------- refused start, answered by an abort -------------------
+    // Every instance sees the whole descriptor, so all of them refuse.
+    uint32_t all_bits = (1u << s.insts) - 1;
+    dut->reserve_short = (s.reserve_first && !aborted) ? all_bits : 0;
+    if (s.reserve_first && !aborted) {
+      for (int k = 0; k < s.insts; k++) {
+        if (bit(dut->ts_ax_reserve, k)) {
+          CHECK(phase[k] == PH_IDLE, "refused instance %d left idle", k);
+          CHECK(!bit(dut->sideband[(k * 71 + 6) / 32], (k * 71 + 6) % 32),
+                "refused instance %d shows active", k);
+        }
+      }
+      if (!refused && (dut->ts_ax_reserve & all_bits) == all_bits) {
+        refused = true;
+        abort_at = cycle_no;
+        abort_phase = 2;
+        abort_end = cycle_no + 10;
+      }
+    } else {
+      CHECK(dut->ts_ax_reserve == 0, "reserve raised without a short region");
+    }
 
     // ---------------- abort in mid-binning, then a fresh job ----------------
     uint32_t abort_in = 0;
@@ -254,6 +282,10 @@ static void run(const Scenario &s) {
         I.used = 0;
         I.releasing = false;
         I.force_stop = false;
+      }
+      if (k == 0 && cycle_no == early_at) {
+        I.force_stop = true;
+        early_stops++;
       }
       if (I.used >= I.wm || I.force_stop) stop |= 1u << k;
 
@@ -359,10 +391,12 @@ static void run(const Scenario &s) {
     }
 
     for (int k = 0; k < s.insts; k++) {
+      // the stop requests fall in the cycle after the release
       if (bit(dut->ts_bin_release, k)) {
         in[k].releasing = true;
-        in[k].drop_due = cycle_no + urand(0, 4);
+        in[k].drop_due = cycle_no + 1;
         cut_seen = false;
+        if (k == 0 && s.stop_on_resume && early_stops < 3) early_at = cycle_no + 2;
       }
       if (bit(dut->ts_pi_resume, k)) {
         CHECK(in[k].mode == M_WAIT, "resume while binning");
@@ -391,6 +425,10 @@ static void run(const Scenario &s) {
   printf("%s: %d barriers, %d partial renders, %lu cycles\n", s.name, barriers, partials,
          (unsigned long)cycle_no);
   if (s.all_at_once) CHECK(forced, "all-at-once stop not reached");
+  if (s.reserve_first) CHECK(refused, "short region not refused");
+  if (s.stop_on_resume) CHECK(early_stops == 3, "only %d stops right after a release", early_stops);
+  CHECK(partials >= s.min_partials, "%d partial renders, at least %d expected", partials,
+        s.min_partials);
   if (s.late_stop) CHECK(late_forced, "late stop not reached");
 }
 
@@ -409,6 +447,7 @@ int main(int argc, char **argv) {
   dut->ax_cfg_window = 64;
   dut->ax_job_start = 0;
   dut->ax_abort = 0;
+  dut->reserve_short = 0;
   for (int k = 0; k < 4; k++) {
     dut->pi_ts_cutp[k] = 0;
     dut->pi_ts_winp[k] = 0;
@@ -425,6 +464,9 @@ int main(int argc, char **argv) {
   for (int i = 0; i < 5; i++) tick();
   dut->rst_n = 1;
   dut->eval();
+  CHECK(!dut->ts_ax_abort && !dut->ts_ax_oom && !dut->ts_ax_reserve && !dut->ts_ax_done &&
+            !dut->ts_bin_release && !dut->ts_pi_resume && !dut->ts_pi_freeze,
+        "outputs after reset");
 
   std::vector<Scenario> sc = {
       {"four skewed", 4, 64, 3000, {0.55, 0.25, 0.15, 0.05}, 300, 900, -1, false, false, 0, false},
@@ -437,6 +479,13 @@ int main(int argc, char **argv) {
       {"four late starts", 4, 48, 2000, {0.1, 0.2, 0.3, 0.4}, 250, 700, -1, false, false, 400,
        false},
       {"four abort", 4, 64, 1500, {0.25, 0.25, 0.25, 0.25}, 300, 600, -1, false, false, 50, true},
+      {"four many partials", 4, 16, 2000, {0.25, 0.25, 0.25, 0.25}, 40, 80, -1, false, false, 0,
+       false, 6, true},
+      {"two many partials", 2, 16, 1500, {0.5, 0.5, 0, 0}, 40, 80, -1, false, false, 0, false, 6,
+       true},
+      {"one many partials", 1, 8, 800, {1, 0, 0, 0}, 30, 60, -1, false, false, 0, false, 6, true},
+      {"four refused", 4, 64, 800, {0.25, 0.25, 0.25, 0.25}, 300, 600, -1, false, false, 20, false,
+       0, false, true},
   };
   for (auto &s : sc) {
     run(s);
