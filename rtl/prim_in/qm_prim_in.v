@@ -128,7 +128,6 @@ module qm_prim_in (
   // Head decision
   // ---------------------------------------------------------------------------
   reg [31:0] prev_seq_q;
-  reg [31:0] marker_q;
   reg [31:0] cutp_q;
   reg [OUT_CNT_W-1:0] occ_q;
 
@@ -170,7 +169,6 @@ module qm_prim_in (
       cut_done_q  <= 1'b0;
       have_prev_q <= 1'b0;
       prev_seq_q  <= 32'd0;
-      marker_q    <= 32'd0;
       cutp_q      <= 32'd0;
     end else if (ax_abort) begin
       if (port_take && s_tri_tlast) port_open_q <= 1'b0;
@@ -178,7 +176,6 @@ module qm_prim_in (
       fend_pend_q <= 1'b0;
       cut_done_q  <= 1'b0;
       have_prev_q <= 1'b0;
-      marker_q    <= 32'd0;
       cutp_q      <= 32'd0;
     end else if (ax_job_start) begin
       port_open_q <= 1'b1;
@@ -187,7 +184,6 @@ module qm_prim_in (
       cut_done_q  <= 1'b0;
       have_prev_q <= 1'b0;
       prev_seq_q  <= 32'd0;
-      marker_q    <= 32'd0;
       cutp_q      <= 32'd0;
     end else begin
       if (port_take && s_tri_tlast) port_open_q <= 1'b0;
@@ -200,7 +196,6 @@ module qm_prim_in (
         ended_q     <= 1'b1;
         fend_pend_q <= 1'b1;
       end
-      if (take_marker) marker_q <= head_seq;
       if (take_tri) cutp_q <= head_seq + 32'd1;
 
       if (issue_fend) fend_pend_q <= 1'b0;
@@ -224,8 +219,10 @@ module qm_prim_in (
   reg  [ 1:0] drop_cause_q;
   wire        cull_busy;
 
-  wire        head_waits = head_valid && !head_marker;
+  wire        head_waits = head_valid && !head_marker && !state_bad;
 
+  // The base follows an accepted beat in the same edge as cutp. A base one
+  // cycle late lets winp fall back for a cycle after the head triangle leaves.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_q       <= 32'd0;
@@ -238,7 +235,8 @@ module qm_prim_in (
         base_q <= 32'd0;
         winp_q <= 32'd0;
       end else begin
-        base_q <= (marker_q > cutp_q) ? marker_q : cutp_q;
+        if (take_tri) base_q <= head_seq + 32'd1;
+        else if (take_marker) base_q <= head_seq;
         winp_q <= (head_waits && (head_seq > base_q)) ? head_seq : base_q;
       end
       frozen_q     <= ts_pi_freeze && !ax_abort && !cull_busy && !take_tri;
