@@ -96,17 +96,40 @@ empty chain instead.
 
 A return beat is registered and its payload (color, depth and discard,
 bits 355:0) is written into a 256 x 356 RAM at its tag. A returned quad is
-ready to retire when it is the head of its chain. Ready quads wait in eight
-linked lists, one for promoted successors and one for returned heads per
-context, which share a successor array indexed by tag.
+ready to retire when it is the head of its chain, and it can retire once its
+context holds a color slot.
 
-The retire stage selects one quad per cycle. Tile ends come first, then the
-lists of contexts that hold a color slot in round-robin order, then the
-return of the current cycle, which bypasses the payload RAM. The selected
-quad's attributes are read from a 256 x 26 RAM written at accept time. The
-retire beat is registered, so a quad that returns at the head of its chain
-while nothing else is ready retires two cycles after the return handshake.
-Selection stalls while ``or_rt`` is held by backpressure.
+A quad that returns at the head of its chain while its context holds a slot
+is a fresh return. It is offered to the retire stage in the cycle after the
+return handshake and bypasses the payload RAM. Every other returned quad is
+queued. A queued quad is marked as returned in a bit per tag, and it becomes
+ready when its predecessor is selected for retire. Among the ready tags of
+contexts that hold a slot, a round-robin pick is made one cycle ahead and
+registered. The pick starts after the tag picked last, skips the tag taken in
+the same cycle and is held until it is taken.
+
+The retire stage selects one quad or tile end per cycle by the rules below,
+in order of precedence. Tile ends and the pick form the queued work, and
+queued work is owed a cycle from the selection of a fresh return while it
+waited until queued work is next selected.
+
+============================================ ==================
+Condition                                    Selected
+============================================ ==================
+``or_rt`` held by backpressure, or abort     nothing
+fresh return, and no cycle owed              the fresh return
+tile end ready, and no pick or the pick last the tile end
+pick                                         the pick
+============================================ ==================
+
+Queued work therefore takes every other cycle while fresh returns keep
+arriving, and every cycle without one. The selected quad's attributes are
+read from a 256 x 26 RAM written at accept time. The retire beat is
+registered, so a fresh return retires two cycles after its return handshake
+when ``or_rt`` is ready. This holds whenever no fresh return was selected in
+the cycle before, in particular when returns arrive at most every other
+cycle. A fresh return that loses the port, or that arrives while ``or_rt`` is
+held, is queued.
 
 3.4 Color slots and tile ends
 -----------------------------
@@ -121,6 +144,20 @@ the context has a slot and its count of accepted but unselected quads is
 zero. Its beat carries the context, the slot and the tile flags taken from
 the tile start. The binding of the context ends with the tile end retire
 handshake. Retired quads carry the same tile flags.
+
+3.5 Progress of queued quads
+----------------------------
+
+No queued quad waits forever. Whenever queued work waits, it is selected in
+the first or second cycle in which the retire stage advances. A tile
+end and the pick alternate when both wait, so the pick is taken in at least
+every fourth advancing cycle. The pick moves round the tags in order and is
+held until it is taken, so a ready tag is picked before any other tag is
+picked twice, that is within 255 picks. The quads ahead of it are bounded by
+the tags, because a queued quad keeps its tag until it retires. When every
+tag is held, ``zs_or_ready`` is low for quads, dispatch stops, and so the
+returns stop and only queued work is left. A quad without a color slot is
+not ready, and it waits for qm_resolve to bind its context.
 
 4 Special Cases
 ===============
@@ -145,17 +182,25 @@ dropped. ``or_ax_stray`` pulses two cycles after the return handshake.
 4.3 Abort
 ---------
 
-While ``ax_abort`` is high, qm_order accepts and drops input from qm_zs,
-drops every return, and clears its chains, lists, bindings, tile state and
-tag allocator. A dispatch beat already offered to the shader is held until
-it is taken, and no other quad is dispatched. ``or_rt_valid`` is low. The
-in-flight bits are kept, so ``or_idle`` rises only when every dispatched
-quad has returned. The unit then starts from tag 0 again.
+``ax_abort`` is registered before it reaches the state of the unit, so the
+clear runs one cycle behind the port. While ``ax_abort`` is high, qm_order
+accepts and drops input from qm_zs, drops every return, and clears its
+chains, ready tags, bindings, tile state and tag allocator. ``or_rt_valid``
+is low while ``ax_abort`` is high and in the cycle after it falls.
+``zs_or_ready`` is low in that cycle too, because the last clear is still
+running. A dispatch beat already offered to the shader is held until it is
+taken, and no other quad is dispatched. The in-flight bits are kept, so
+``or_idle`` rises only when every dispatched quad has returned, and at the
+earliest two cycles after ``ax_abort`` rises. A binding that arrives in the
+cycle after ``ax_abort`` falls is kept. The unit then starts from tag 0
+again.
 
 5 Storage
 =========
 
-The arrays of the unit are listed below.
+The arrays of the unit are listed below. Every per-tag array in flops is
+read at two computed addresses at most, the registered return tag and the
+registered pick, so each read multiplexer starts at a flop.
 
 ===================== ============ ======= ============================================
 Array                 Entries      Bits    Implementation
@@ -164,7 +209,7 @@ return payload        256          356     ``qm_ram_1r1w``
 quad attributes       256          26      ``qm_ram_1r1w``
 chain tails           1,024        8       ``qm_ram_1r1w``
 chain tail valid      1,024        1       flops
-successor, list next  256          8 + 8   flops
+successor             256          8       flops
 tag context, position 256          2 + 8   flops
 tag state             256          4       flops (in flight, returned, head, successor valid)
 retired tag ring      256          8       flops

@@ -74,6 +74,8 @@ module qm_order_sva #(
   logic order_ok;
   logic end_ok;
   logic any_disp;
+  logic all_free;
+  logic disp_order_ok;
 
   always_comb begin
     ret_in_flight = ((ret_tag_full >> TAG_BITS) == 8'd0) && ((st[ret_tag] == S_DISP) ||
@@ -84,10 +86,14 @@ module qm_order_sva #(
     order_ok = 1'b1;
     end_ok = 1'b1;
     any_disp = 1'b0;
+    all_free = 1'b1;
+    disp_order_ok = 1'b1;
     for (int j = 0; j < TAGS; j++) begin
       if (st[j] != S_FREE && ch[j] == ch[rt_tag] && older[j][rt_tag]) order_ok = 1'b0;
       if (st[j] != S_FREE && ch[j][CHAIN_BITS-1:POS_BITS] == rt_ctx) end_ok = 1'b0;
       if (st[j] == S_DISP) any_disp = 1'b1;
+      if (st[j] != S_FREE) all_free = 1'b0;
+      if (st[j] == S_ACC && older[j][disp_tag]) disp_order_ok = 1'b0;
     end
   end
 
@@ -176,6 +182,10 @@ module qm_order_sva #(
   assert property (@(posedge clk) !rst_n || (or_ax_stray == stray_pipe[1]));
   f_abort_quiet :
   assert property (@(posedge clk) !rst_n || !ax_abort || !or_rt_valid);
+  f_disp_order :
+  assert property (@(posedge clk) !rst_n || !disp || ax_abort || disp_order_ok);
+  f_idle_clean :
+  assert property (@(posedge clk) !rst_n || !or_idle || all_free);
 `ifdef QM_ORDER_PROGRESS
   f_progress :
   assert property (@(posedge clk) !rst_n || wait_ok);
@@ -232,6 +242,12 @@ module qm_order_sva #(
 
   a_idle_empty :
   assert property (@(posedge clk) disable iff (!rst_n) or_idle |-> !any_disp);
+
+  a_disp_order :
+  assert property (@(posedge clk) disable iff (!rst_n || ax_abort) disp |-> disp_order_ok);
+
+  a_idle_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) or_idle |-> all_free);
 `endif
 
 endmodule

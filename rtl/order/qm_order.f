@@ -1,1 +1,2 @@
+rtl/order/qm_order_pick.v
 rtl/order/qm_order.v

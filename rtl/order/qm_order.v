@@ -42,8 +42,6 @@ module qm_order #(
   localparam integer CTXS = 1 << CTX_BITS;
   localparam integer CHAIN_BITS = CTX_BITS + POS_BITS;
   localparam integer CHAINS = 1 << CHAIN_BITS;
-  localparam integer LIST_BITS = CTX_BITS + 1;
-  localparam integer LISTS = 1 << LIST_BITS;
   localparam integer CNT_W = TAG_BITS + 1;
   localparam integer OUT_PTR_W = $clog2(OUT_DEPTH);
   localparam integer OUT_CNT_W = $clog2(OUT_DEPTH + 1);
@@ -60,27 +58,33 @@ module qm_order #(
   // Return payload: color, depth and discard bits of the return beat
   localparam integer PAY_W = QM_QR_TAG_LSB;
 
-  // Ready lists: one for promoted quads and one for returned heads per context
-  localparam [0:0] LIST_PROMO = 1'b0;
-  localparam [0:0] LIST_RET = 1'b1;
-
   // Dispatch queue entry: beat and the hold-tile marker
   localparam integer DQ_HOLD = QM_QD_W;
   localparam integer DQ_W = QM_QD_W + 1;
 
   integer i;
+  integer c;
 
   // ---------------------------------------------------------------------------
   // Reset release and abort flush
   // ---------------------------------------------------------------------------
+  // The abort is registered before it reaches any state, so the clear runs
+  // one cycle behind ax_abort. The handshakes are closed from ax_abort itself.
   reg ready_q;
+  reg abort_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ready_q <= 1'b0;
-    else ready_q <= 1'b1;
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+      abort_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+      abort_q <= ax_abort;
+    end
   end
 
-  wire flush = ax_abort;
+  wire flush = abort_q;
+  wire abort_any = ax_abort || abort_q;
   wire rt_ready = zs_rt_ready && bl_rt_ready;
 
   // ---------------------------------------------------------------------------
@@ -91,7 +95,6 @@ module qm_order #(
   reg [TAGS-1:0] head_q;
   reg [TAGS-1:0] succ_valid_q;
   reg [TAG_BITS-1:0] succ_q[0:TAGS-1];
-  reg [TAG_BITS-1:0] rnext_q[0:TAGS-1];
   reg [CTX_BITS-1:0] tag_ctx_q[0:TAGS-1];
   reg [POS_BITS-1:0] tag_pos_q[0:TAGS-1];
   reg [CNT_W-1:0] inflight_cnt_q;
@@ -147,9 +150,11 @@ module qm_order #(
   wire [OUT_CNT_W:0] out_used = {1'b0, out_cnt_q} + {{OUT_CNT_W{1'b0}}, link_valid_s1};
   wire out_room = (out_used < OUT_DEPTH[OUT_CNT_W:0]);
 
-  assign zs_or_ready = ready_q && (flush || !in_quad || (tag_avail && out_room));
+  // Input is taken and dropped while ax_abort is high, and held in the
+  // cycle after it falls, while the registered clear is still running
+  assign zs_or_ready = ready_q && (ax_abort || (!abort_q && (!in_quad || (tag_avail && out_room))));
 
-  wire accept = zs_or_valid && zs_or_ready && !flush;
+  wire accept = zs_or_valid && zs_or_ready && !abort_any;
   wire accept_quad = accept && in_quad;
   wire accept_start = accept && in_start;
   wire accept_end = accept && in_end;
@@ -300,17 +305,46 @@ module qm_order #(
   assign or_ax_stray = stray_q;
 
   // ---------------------------------------------------------------------------
-  // Ready lists
+  // Ready tags and round-robin pick
   // ---------------------------------------------------------------------------
-  reg  [        LISTS-1:0] list_nonempty_q;
-  reg  [     TAG_BITS-1:0] list_head_q                                   [0:LISTS-1];
-  reg  [     TAG_BITS-1:0] list_tail_q                                   [0:LISTS-1];
+  // A tag is ready when it has returned at the head of its chain. The pick
+  // for the next cycle is registered, and the pick of this cycle is masked
+  // out, so a tag taken now is never offered twice.
+  reg                      pick_valid_q;
+  reg  [     TAG_BITS-1:0] pick_tag_q;
+  reg  [         TAGS-1:0] ready_vec;
+  reg  [         TAGS-1:0] pick_vec;
+  reg  [         CTXS-1:0] ctx_ready;
+  wire                     pick_any;
+  wire [     TAG_BITS-1:0] pick_next;
+
+  always @* begin
+    for (i = 0; i < TAGS; i = i + 1) begin
+      ready_vec[i] = returned_q[i] && head_q[i];
+      pick_vec[i]  = ready_vec[i] && bound_q[tag_ctx_q[i]] &&
+          !(pick_valid_q && (pick_tag_q == i[TAG_BITS-1:0]));
+    end
+    for (c = 0; c < CTXS; c = c + 1) begin
+      ctx_ready[c] = 1'b0;
+      for (i = 0; i < TAGS; i = i + 1) begin
+        if (ready_vec[i] && (tag_ctx_q[i] == c[CTX_BITS-1:0])) ctx_ready[c] = 1'b1;
+      end
+    end
+  end
+
+  qm_order_pick #(
+      .TAG_BITS(TAG_BITS)
+  ) u_pick (
+      .ready_vec(pick_vec),
+      .last_tag (pick_tag_q),
+      .pick_any (pick_any),
+      .pick_tag (pick_next)
+  );
 
   // ---------------------------------------------------------------------------
   // Retire select
   // ---------------------------------------------------------------------------
   reg                      rt_valid_s2;
-  reg  [    LIST_BITS-1:0] rr_q;
   reg                      rt_quad_s2;
   reg                      rt_byp_s2;
   reg  [     TAG_BITS-1:0] rt_tag_s2;
@@ -319,26 +353,19 @@ module qm_order #(
   reg                      rt_cslot_s2;
   reg  [QM_PR_FLAGS_W-1:0] rt_flags_s2;
   reg  [        PAY_W-1:0] rt_pay_s2;
+  reg                      turn_q;
+  reg                      end_turn_q;
 
-  wire                     rt_fire = rt_valid_s2 && rt_ready && !flush;
-  wire                     rt_adv = (!rt_valid_s2 || rt_ready) && !flush;
+  wire                     rt_fire = rt_valid_s2 && rt_ready && !abort_any;
+  wire                     rt_adv = (!rt_valid_s2 || rt_ready) && !abort_any;
 
   reg  [         CTXS-1:0] end_req;
-  reg  [        LISTS-1:0] list_req;
   reg                      end_any;
   reg  [     CTX_BITS-1:0] end_ctx;
-  reg                      list_any;
-  reg  [    LIST_BITS-1:0] list_sel;
-  reg                      list_hi_found;
-  reg  [    LIST_BITS-1:0] list_hi;
-  reg  [    LIST_BITS-1:0] list_lo;
 
   always @* begin
     for (i = 0; i < CTXS; i = i + 1) begin
       end_req[i] = end_pend_q[i] && bound_q[i] && (ctx_cnt_q[i] == {CNT_W{1'b0}});
-    end
-    for (i = 0; i < LISTS; i = i + 1) begin
-      list_req[i] = list_nonempty_q[i] && bound_q[i>>1];
     end
 
     end_any = |end_req;
@@ -346,111 +373,63 @@ module qm_order #(
     for (i = CTXS - 1; i >= 0; i = i - 1) begin
       if (end_req[i]) end_ctx = i[CTX_BITS-1:0];
     end
-
-    // Round robin from the list after the last grant
-    list_any      = |list_req;
-    list_hi_found = 1'b0;
-    list_hi       = {LIST_BITS{1'b0}};
-    list_lo       = {LIST_BITS{1'b0}};
-    for (i = LISTS - 1; i >= 0; i = i - 1) begin
-      if (list_req[i]) list_lo = i[LIST_BITS-1:0];
-      if (list_req[i] && (i[LIST_BITS-1:0] > rr_q)) begin
-        list_hi       = i[LIST_BITS-1:0];
-        list_hi_found = 1'b1;
-      end
-    end
-    list_sel = list_hi_found ? list_hi : list_lo;
   end
 
+  // A return at the head of its chain with a slot goes straight to retire.
+  // Queued work (the pick and tile ends) wins the port every other cycle
+  // while both wait, and tile ends alternate with the pick.
   wire [CTX_BITS-1:0] ret_ctx = tag_ctx_q[ret_tag_s1];
-  wire                byp_req = ret_live && head_q[ret_tag_s1] && bound_q[ret_ctx];
+  wire fresh_req = ret_live && head_q[ret_tag_s1] && bound_q[ret_ctx];
+  wire queued_req = end_any || pick_valid_q;
 
-  wire                sel_end = rt_adv && end_any;
-  wire                sel_list = rt_adv && !end_any && list_any;
-  wire                sel_byp = rt_adv && !end_any && !list_any && byp_req;
+  wire take_fresh = fresh_req && !(queued_req && turn_q);
+  wire take_end = !take_fresh && end_any && (!pick_valid_q || end_turn_q);
+  wire take_pick = !take_fresh && !take_end && pick_valid_q;
 
-  assign sel_quad = sel_list || sel_byp;
-  assign sel_tag  = sel_list ? list_head_q[list_sel] : ret_tag_s1;
+  wire sel_fresh = rt_adv && take_fresh;
+  wire sel_end = rt_adv && take_end;
+  wire sel_pick = rt_adv && take_pick;
 
-  wire [CTX_BITS-1:0] sel_ctx = sel_list ? list_sel[LIST_BITS-1:1] : ret_ctx;
-  wire [POS_BITS-1:0] sel_pos = tag_pos_q[sel_tag];
+  assign sel_quad = sel_fresh || sel_pick;
+  assign sel_tag  = take_fresh ? ret_tag_s1 : pick_tag_q;
+
+  // Both candidates are read, the choice comes after
+  wire [CTX_BITS-1:0] pick_ctx = tag_ctx_q[pick_tag_q];
+  wire [CTX_BITS-1:0] sel_ctx = take_fresh ? ret_ctx : pick_ctx;
+  wire [POS_BITS-1:0] sel_pos = take_fresh ? tag_pos_q[ret_tag_s1] : tag_pos_q[pick_tag_q];
+  wire sel_succ_valid = take_fresh ? succ_valid_q[ret_tag_s1] : succ_valid_q[pick_tag_q];
+  wire [TAG_BITS-1:0] sel_succ = take_fresh ? succ_q[ret_tag_s1] : succ_q[pick_tag_q];
   wire [CHAIN_BITS-1:0] sel_chain = {sel_ctx, sel_pos};
 
   // Successor promotion
-  wire promo = sel_quad && succ_valid_q[sel_tag];
-  wire [TAG_BITS-1:0] promo_tag = succ_q[sel_tag];
-  wire promo_push = promo && returned_q[promo_tag];
-  wire tail_clear = sel_quad && !succ_valid_q[sel_tag];
-
-  // A return is ready at once when it heads its chain or is promoted now
-  wire ret_ready_now = head_q[ret_tag_s1] || (promo && (promo_tag == ret_tag_s1));
-  wire ret_push = ret_live && !sel_byp && ret_ready_now;
+  wire promo = sel_quad && sel_succ_valid;
+  wire tail_clear = sel_quad && !sel_succ_valid;
 
   // Link against the tail, seeing a tail retired in this cycle as gone
   wire link_tail_valid = tail_valid_q[link_chain_s1] &&
       !(tail_clear && (sel_chain == link_chain_s1));
 
-  // ---------------------------------------------------------------------------
-  // List update
-  // ---------------------------------------------------------------------------
-  reg [LISTS-1:0] list_push;
-  reg [TAG_BITS-1:0] list_push_tag[0:LISTS-1];
-  reg [LISTS-1:0] list_pop;
-
-  always @* begin
-    for (i = 0; i < LISTS; i = i + 1) begin
-      list_pop[i]      = sel_list && (list_sel == i[LIST_BITS-1:0]);
-      list_push[i]     = 1'b0;
-      list_push_tag[i] = ret_tag_s1;
-      if ({sel_ctx, LIST_PROMO} == i[LIST_BITS-1:0] && promo_push) begin
-        list_push[i]     = 1'b1;
-        list_push_tag[i] = promo_tag;
-      end
-      if ({ret_ctx, LIST_RET} == i[LIST_BITS-1:0] && ret_push) begin
-        list_push[i] = 1'b1;
-      end
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      list_nonempty_q <= {LISTS{1'b0}};
-      rr_q            <= {LIST_BITS{1'b0}};
+      pick_valid_q <= 1'b0;
+      pick_tag_q   <= {TAG_BITS{1'b0}};
+      turn_q       <= 1'b0;
+      end_turn_q   <= 1'b0;
     end else if (flush) begin
-      list_nonempty_q <= {LISTS{1'b0}};
-      rr_q            <= {LIST_BITS{1'b0}};
+      pick_valid_q <= 1'b0;
+      turn_q       <= 1'b0;
+      end_turn_q   <= 1'b0;
     end else begin
-      if (sel_list) rr_q <= list_sel;
-      for (i = 0; i < LISTS; i = i + 1) begin
-        if (list_push[i]) begin
-          list_nonempty_q[i] <= 1'b1;
-        end else if (list_pop[i] && (list_head_q[i] == list_tail_q[i])) begin
-          list_nonempty_q[i] <= 1'b0;
-        end
+      if (!pick_valid_q || sel_pick) begin
+        pick_valid_q <= pick_any;
+        if (pick_any) pick_tag_q <= pick_next;
       end
-    end
-  end
 
-  // The tail of an emptied list may name a tag now queued elsewhere, so a
-  // push into an empty list leaves the successor array alone.
-  reg [LISTS-1:0] list_keeps;
+      if (sel_fresh && queued_req) turn_q <= 1'b1;
+      else if (sel_end || sel_pick) turn_q <= 1'b0;
 
-  always @* begin
-    for (i = 0; i < LISTS; i = i + 1) begin
-      list_keeps[i] = list_nonempty_q[i] && !(list_pop[i] && (list_head_q[i] == list_tail_q[i]));
-    end
-  end
-
-  always @(posedge clk) begin
-    for (i = 0; i < LISTS; i = i + 1) begin
-      if (list_push[i]) begin
-        list_tail_q[i] <= list_push_tag[i];
-        if (list_keeps[i]) rnext_q[list_tail_q[i]] <= list_push_tag[i];
-        if (!list_keeps[i]) list_head_q[i] <= list_push_tag[i];
-        else if (list_pop[i]) list_head_q[i] <= rnext_q[list_head_q[i]];
-      end else if (list_pop[i]) begin
-        list_head_q[i] <= rnext_q[list_head_q[i]];
-      end
+      if (sel_end && pick_valid_q) end_turn_q <= 1'b0;
+      else if (sel_pick && end_any) end_turn_q <= 1'b1;
     end
   end
 
@@ -479,9 +458,9 @@ module qm_order #(
         returned_q   <= {TAGS{1'b0}};
         tail_valid_q <= {CHAINS{1'b0}};
       end else begin
-        if (ret_live) returned_q[ret_tag_s1] <= !sel_byp;
-        if (sel_list) returned_q[sel_tag] <= 1'b0;
-        if (promo) head_q[promo_tag] <= 1'b1;
+        if (ret_live) returned_q[ret_tag_s1] <= !sel_fresh;
+        if (sel_pick) returned_q[pick_tag_q] <= 1'b0;
+        if (promo) head_q[sel_succ] <= 1'b1;
         if (tail_clear) tail_valid_q[sel_chain] <= 1'b0;
         if (link) begin
           head_q[link_tag_s1]         <= !link_tail_valid;
@@ -587,6 +566,12 @@ module qm_order #(
       end_pend_q    <= {CTXS{1'b0}};
       last_active_q <= 1'b0;
       for (i = 0; i < CTXS; i = i + 1) ctx_cnt_q[i] <= {CNT_W{1'b0}};
+
+      // A binding may arrive once ax_abort has fallen, in the last clear cycle
+      if (rs_or_bind_valid && !ax_abort) begin
+        bound_q[rs_or_bind_ctx[CTX_BITS-1:0]] <= 1'b1;
+        cslot_q[rs_or_bind_ctx[CTX_BITS-1:0]] <= rs_or_bind_cslot[0];
+      end
     end else begin
       for (i = 0; i < CTXS; i = i + 1) begin
         if (accept_quad && (in_ctx == i[CTX_BITS-1:0]) &&
@@ -636,7 +621,7 @@ module qm_order #(
   wire hold_block = hold_en && out_head[DQ_HOLD] && !link_valid_s1 &&
       (out_cnt_q == {{(OUT_CNT_W - 1) {1'b0}}, 1'b1});
 
-  assign m_quad_tvalid = flush ? out_shown_q : (out_nonempty && !hold_block);
+  assign m_quad_tvalid = abort_any ? out_shown_q : (out_nonempty && !hold_block);
   assign m_quad_tdata  = out_head[QM_QD_W-1:0];
   assign disp_fire     = m_quad_tvalid && m_quad_tready;
   assign disp_tag      = out_head[QM_QD_TAG_LSB+:TAG_BITS];
@@ -689,15 +674,15 @@ module qm_order #(
       .wr_addr(ret_tag_s1),
       .wr_data(ret_pay_s1),
       .wr_mask(1'b1),
-      .rd_en  (sel_list),
-      .rd_addr(sel_tag),
+      .rd_en  (sel_pick),
+      .rd_addr(pick_tag_q),
       .rd_data(pay_rd_data)
   );
 
   // ---------------------------------------------------------------------------
   // Retire stage
   // ---------------------------------------------------------------------------
-  wire [CTX_BITS-1:0] rt_sel_ctx = sel_end ? end_ctx : sel_ctx;
+  wire [CTX_BITS-1:0] rt_sel_ctx = take_end ? end_ctx : sel_ctx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -707,21 +692,21 @@ module qm_order #(
       rt_valid_s2 <= 1'b0;
       rt_quad_s2  <= 1'b0;
     end else if (rt_adv) begin
-      rt_valid_s2 <= sel_end || sel_quad;
-      rt_quad_s2  <= sel_quad;
+      rt_valid_s2 <= fresh_req || queued_req;
+      rt_quad_s2  <= take_fresh || take_pick;
     end
   end
 
   always @(posedge clk) begin
     if (rt_adv) begin
-      rt_byp_s2   <= sel_byp;
+      rt_byp_s2   <= take_fresh;
       rt_tag_s2   <= sel_tag;
       rt_ctx_s2   <= rt_sel_ctx;
       rt_pos_s2   <= sel_pos;
       rt_cslot_s2 <= cslot_q[rt_sel_ctx];
       rt_flags_s2 <= tflags_q[rt_sel_ctx];
     end
-    if (sel_byp) rt_pay_s2 <= ret_pay_s1;
+    if (sel_fresh) rt_pay_s2 <= ret_pay_s1;
   end
 
   wire [PAY_W-1:0] rt_pay = rt_byp_s2 ? rt_pay_s2 : pay_rd_data;
@@ -731,7 +716,7 @@ module qm_order #(
   wire [QM_QPOS_W-1:0] rt_qpos = {{(QM_QPOS_W - POS_BITS) {1'b0}}, rt_pos_s2};
   wire [QM_CTX_W-1:0] rt_ctx = {{(QM_CTX_W - CTX_BITS) {1'b0}}, rt_ctx_s2};
 
-  assign or_rt_valid = rt_valid_s2 && !flush;
+  assign or_rt_valid = rt_valid_s2 && !abort_any;
   assign or_rt_data[QM_RT_KIND_LSB+:QM_KIND_W] = rt_quad_s2 ? QM_KIND_TRI : QM_KIND_TILE_END;
   assign or_rt_data[QM_RT_TAG_LSB+:QM_TAG_W] = rt_quad_s2 ? {{TAG_PAD{1'b0}}, rt_tag_s2} :
       {QM_TAG_W{1'b0}};
@@ -755,7 +740,7 @@ module qm_order #(
 
   always @* begin
     for (i = 0; i < CTXS; i = i + 1) begin
-      ctx_waiting[i] = !bound_q[i] && (list_nonempty_q[2*i] || list_nonempty_q[2*i+1]);
+      ctx_waiting[i] = !bound_q[i] && ctx_ready[i];
     end
   end
 

@@ -1,4 +1,5 @@
 rtl/common/qm_ram_1r1w.v
+rtl/order/qm_order_pick.v
 rtl/order/qm_order.v
 dv/sva/qm_order_sva.sv
 dv/sva/qm_order_bind.sv

@@ -74,6 +74,8 @@ struct Quad {
   bool dispatched = false, returned = false;
   uint32_t pay[12];
   uint64_t ret_cycle = 0;
+  uint64_t ready_cycle = 0;
+  bool ready = false;
   bool unblocked = false;
 };
 
@@ -143,12 +145,20 @@ static bool hold_returns = false;
 static bool abort_on = false;
 static bool sparse_returns = false;
 static int tiles_to_make = 0;
+static int ret_pct = 90;
 static int last_pct = 16;
 static int quads_fixed = 0;
 
 // Measurements
 static uint64_t retired_quads = 0, retired_tiles = 0;
 static int max_unblocked_lat = 0, max_sparse_lat = 0;
+static int unblocked_n = 0, unblocked_busy_n = 0;
+static int max_queued_wait = 0;
+static bool ret_prev = false;
+static const int STARVE_LIMIT = 4 * TAGS + 8;
+static const int SERVICE_LIMIT = 2;
+static int service_gap = 0, max_service_gap = 0;
+static bool queued_retired = false;
 static uint64_t lat_sum = 0, lat_n = 0;
 static int max_in_flight = 0;
 static uint64_t slot_wait_cycles = 0;
@@ -297,7 +307,7 @@ static void step() {
     std::vector<int> due;
     for (size_t i = 0; i < shader.size(); i++)
       if (shader[i].due <= cycle) due.push_back((int)i);
-    if (!due.empty() && rnd(100) < 90) {
+    if (!due.empty() && rnd(100) < ret_pct) {
       int k = due[rnd((int)due.size())];
       ret_tag = shader[k].tag;
       shader.erase(shader.begin() + k);
@@ -422,13 +432,18 @@ static void step() {
           q.returned = true;
           q.ret_cycle = cycle;
           for (int i = 0; i < 12; i++) q.pay[i] = top->s_ret_tdata[i];
-          q.unblocked = chain[q.b.ctx][q.b.qpos].front() == ret_tag && tiles[q.b.tile].bound;
-          // Nothing blocks when no other returned quad is ready to retire
-          for (auto& kv : pending) {
-            const Quad& o = kv.second;
-            if (kv.first != ret_tag && o.returned && tiles[o.b.tile].bound &&
-                chain[o.b.ctx][o.b.qpos].front() == kv.first)
-              q.unblocked = false;
+          // At the head with a slot, and no return in the cycle before, so the
+          // previous cycle cannot have given the port to a return
+          q.unblocked = chain[q.b.ctx][q.b.qpos].front() == ret_tag && tiles[q.b.tile].bound &&
+                        !ret_prev && rt_ready_pct == 100;
+          if (q.unblocked) {
+            unblocked_n++;
+            for (auto& kv : pending) {
+              if (kv.first != ret_tag && kv.second.ready) {
+                unblocked_busy_n++;
+                break;
+              }
+            }
           }
         }
       }
@@ -474,7 +489,15 @@ static void step() {
         int lat = (int)(cycle - q.ret_cycle);
         lat_sum += lat;
         lat_n++;
-        if (q.unblocked && rt_ready_pct == 100 && lat > max_unblocked_lat) max_unblocked_lat = lat;
+        if (q.unblocked && lat > max_unblocked_lat) max_unblocked_lat = lat;
+        CHECK(!q.unblocked || lat <= 2, "tag %d at the head with a slot retired %d cycles after return",
+              tag, lat);
+        if (cycle - q.ret_cycle > 2) queued_retired = true;
+        if (q.ready && !q.unblocked && rt_ready_pct == 100) {
+          int wait = (int)(cycle - q.ready_cycle);
+          if (wait > max_queued_wait) max_queued_wait = wait;
+          CHECK(wait <= STARVE_LIMIT, "tag %d retired %d cycles after it was ready", tag, wait);
+        }
         if (q.unblocked && sparse_returns && lat > max_sparse_lat) max_sparse_lat = lat;
         tiles[b.tile].quads_left--;
         pending.erase(it);
@@ -490,6 +513,7 @@ static void step() {
         CHECK((int)get_bits(d, RT_CSLOT, 1) == t.cslot, "tile end cslot");
         CHECK((int)get_bits(d, RT_FLAGS, 8) == t.flags, "tile end flags");
         t.end_retired = true;
+        queued_retired = true;
         t.bound = false;
         slot_free_delay[t.cslot] = 1 + rnd(40);
         ctx_tile[ctx] = -1;
@@ -498,6 +522,30 @@ static void step() {
       }
     }
   }
+
+  // Ready to retire: returned, at the head of its chain, with a slot. A quad
+  // ready for five cycles has left the return path and waits as queued work.
+  bool waiting = false;
+  for (auto& kv : pending) {
+    Quad& q = kv.second;
+    if (!q.ready && q.returned && tiles[q.b.tile].bound &&
+        chain[q.b.ctx][q.b.qpos].front() == kv.first) {
+      q.ready = true;
+      q.ready_cycle = cycle;
+    }
+    if (q.ready && cycle - q.ready_cycle >= 5) waiting = true;
+  }
+  ret_prev = ret_hs;
+
+  // Queued work is served in every other cycle at least
+  if (waiting && !queued_retired && rt_ready_pct == 100 && !abort_on) {
+    service_gap++;
+    if (service_gap > max_service_gap) max_service_gap = service_gap;
+    CHECK(service_gap <= SERVICE_LIMIT, "no queued quad retired for %d cycles", service_gap);
+  } else {
+    service_gap = 0;
+  }
+  queued_retired = false;
 
   top->clk = 1;
   top->eval();
@@ -629,6 +677,14 @@ int main(int argc, char** argv) {
   gap_check = false;
   phase("random", 80, 5, 300, 100, 100, 0, 256, 0);
   phase("chains", 60, 1, 400, 100, 100, 0, 2, 0);
+
+  // A return in every cycle the shader has one due, so returns at the head of
+  // their chains contend with queued quads for the retire port
+  ret_pct = 100;
+  quads_fixed = 120;
+  phase("contend", 60, 1, 12, 100, 100, 0, 8, 0);
+  quads_fixed = 0;
+  ret_pct = 90;
   phase("bp", 60, 5, 300, 70, 70, 0, 8, 0);
   phase("late-bind", 60, 20, 2000, 90, 100, 800, 16, 0);
   phase("stray", 40, 5, 200, 100, 100, 0, 64, 10);
@@ -644,9 +700,15 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 4; i++) step();
   CHECK(stray_seen == stray_expect, "stray pulses %d, expected %d", stray_seen, stray_expect);
 
+  CHECK(unblocked_busy_n >= 100, "only %d returns at the head met queued quads", unblocked_busy_n);
+
   printf("max in flight %d, return-to-retire max %d (sparse), %d (unblocked), mean %.2f (all)\n",
          max_in_flight, max_sparse_lat, max_unblocked_lat,
          lat_n ? (double)lat_sum / lat_n : 0.0);
+  printf("returns at the head with a slot %d, %d of them with queued quads ready\n", unblocked_n,
+         unblocked_busy_n);
+  printf("queued quads: ready to retire at most %d cycles (limit %d), longest run without a queued retire %d (limit %d)\n",
+         max_queued_wait, STARVE_LIMIT, max_service_gap, SERVICE_LIMIT);
   printf("tile boundaries %d, dispatch gap minus input gap at most %d cycles\n", tile_gaps,
          max_tile_gap);
   printf("slot wait cycles %llu, hold checks %d, strays %d\n",
