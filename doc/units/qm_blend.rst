@@ -41,6 +41,8 @@ Port                     Dir   Width  Description
 ``rs_bl_*``, ``bl_rs_*`` both  --     slot access port (section 6)
 ``bl_ax_discard_err``    out   1      pulse: discard by a state without the discard flag
 ``bl_idle``              out   1      no quad or tile end in the pipeline
+``bl_obs_write_valid``   out   1      pulse: the slot write of a retired quad is issued
+``bl_obs_write_tag``      out   8      tag of that quad, from ``QM_RT_TAG``
 ======================== ===== ====== ===================================================
 
 A retire beat is taken when ``or_rt_valid``, ``bl_rt_ready`` and
@@ -99,6 +101,28 @@ RGBA8 path runs beside it in 64 integer lanes and its result is held to s10,
 so both formats write in the same stage. A quad whose tile holds its slot
 and has no older quad at its position pending is therefore written 12 cycles
 after its return, counting the two retire cycles of qm_order.
+
+``bl_obs_write_valid`` is asserted for exactly one cycle per retired quad, in
+s10, where the slot write of the quad is issued. It is asserted also for a
+quad that writes nothing, because every sample was discarded, failed the
+late test or was outside the coverage mask, and for a quad dropped for a
+discard error. ``bl_obs_write_tag`` carries the tag of the retire beat in the
+same cycle. Tile ends do not assert it. The cycles from the retire handshake
+(``or_rt_valid``, ``bl_rt_ready`` and ``zs_rt_ready`` high at a clock edge,
+cycle 0) to ``bl_obs_write_valid`` are listed below.
+
+============================================ ========= ==========================
+Quad                                         Format    Cycles to the write
+============================================ ========= ==========================
+not parked                                   RGBA8     10
+not parked                                   RGBA16F   10
+not parked, late-tested (discard or depth)   either    10
+parked at the interlock (section 5)          either    10 after its replay
+============================================ ========= ==========================
+
+A late-tested quad takes no extra cycle, because its late result arrives in
+s3 and is applied there. The figures are measured by the unit test
+(``make test``, ``blend``).
 
 The write mask of a sample is its bit of the coverage mask, of the late pass
 mask and of the shader's pixel keep mask. A quad with any discarded pixel and

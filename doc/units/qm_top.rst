@@ -206,3 +206,17 @@ Assertion                    Rule
 
 Top-level behaviour is tested by the testbench of the design, which builds
 qm_top with these checkers.
+
+7 Observation Points
+====================
+
+The nets below are not ports. The top-level testbench reads them in the
+Verilator model, which exposes them through ``dv/tb/qm_top_probe.vlt``.
+
+======================== ====== ========== ==========================================
+Net                      Width  Instance   Description
+======================== ====== ========== ==========================================
+``bl_obs_write_valid``   1      u_blend    pulse: the color-slot write of a retired
+                                           quad is issued (qm_blend section 4)
+``bl_obs_write_tag``     8      u_blend    tag of that quad
+======================== ====== ========== ==========================================

@@ -5,3 +5,4 @@
 public_flat_rd -module "qm_top" -var "or_rt_*"
 public_flat_rd -module "qm_top" -var "*_rt_ready"
 public_flat_rd -module "qm_top" -var "rs_or_bind_*"
+public_flat_rd -module "qm_top" -var "bl_obs_*"

@@ -34,7 +34,9 @@ module qm_blend (
     rs_bl_wr_half,
     rs_bl_wr_data,
     bl_ax_discard_err,
-    bl_idle
+    bl_idle,
+    bl_obs_write_valid,
+    bl_obs_write_tag
 );
 
   // Shared header, most of it unused here
@@ -78,6 +80,8 @@ module qm_blend (
   input wire [BL_QUAD_W-1:0] rs_bl_wr_data;
   output wire bl_ax_discard_err;
   output wire bl_idle;
+  output wire bl_obs_write_valid;
+  output wire [QM_TAG_W-1:0] bl_obs_write_tag;
 
   // ---------------------------------------------------------------------------
   // Local fields
@@ -104,7 +108,8 @@ module qm_blend (
   localparam integer CW_CTX_LSB = 3;
   localparam integer CW_QPOS_LSB = CW_CTX_LSB + QM_CTX_W;  // {cslot, qpos} is one field
   localparam integer CW_CSLOT_LSB = CW_QPOS_LSB + QM_QPOS_W;
-  localparam integer CW_MASK_LSB = CW_CSLOT_LSB + QM_CSLOT_W;
+  localparam integer CW_TAG_LSB = CW_CSLOT_LSB + QM_CSLOT_W;
+  localparam integer CW_MASK_LSB = CW_TAG_LSB + QM_TAG_W;
   localparam integer WHERE_W = QM_CSLOT_W + QM_QPOS_W;
   localparam integer CW_W = CW_MASK_LSB + QM_QUAD_MASK_W;
 
@@ -176,6 +181,7 @@ module qm_blend (
 
   wire [CW_W-1:0] cw_in = {
     or_rt_data[QM_RT_MASK_LSB+:QM_QUAD_MASK_W],
+    or_rt_data[QM_RT_TAG_LSB+:QM_TAG_W],
     or_rt_data[QM_RT_CSLOT_LSB+:QM_CSLOT_W],
     or_rt_data[QM_RT_QPOS_LSB+:QM_QPOS_W],
     or_rt_data[QM_RT_CTX_LSB+:QM_CTX_W],
@@ -559,6 +565,8 @@ module qm_blend (
   assign bl_rs_done_ctx = cw_s10[CW_CTX_LSB+:QM_CTX_W];
   assign bl_rs_done_cslot = cw_s10[CW_CSLOT_LSB+:QM_CSLOT_W];
   assign bl_ax_discard_err = discard_err_q;
+  assign bl_obs_write_valid = cw_s10[CW_VALID] && !cw_s10[CW_END];
+  assign bl_obs_write_tag = cw_s10[CW_TAG_LSB+:QM_TAG_W];
   assign bl_idle = !(cw_s1[CW_VALID] || cw_s2[CW_VALID] || cw_s3[CW_VALID] || cw_s4[CW_VALID] ||
       cw_s5[CW_VALID] || cw_s6[CW_VALID] || cw_s7[CW_VALID] || cw_s8[CW_VALID] ||
       cw_s9[CW_VALID] || cw_s10[CW_VALID] || park_count_q != {(PARK_W + 1) {1'b0}});

@@ -207,6 +207,12 @@ module qm_top (
   wire [         HIZ_BLOCKS-1:0] ra_hiz_rejected;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Blend write observation, read by the testbench only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                           bl_obs_write_valid;
+  wire [           QM_TAG_W-1:0] bl_obs_write_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Binning controls
   wire [           QM_SEQ_W-1:0] ts_pi_limit;
   wire                           ts_pi_freeze;
@@ -919,7 +925,9 @@ module qm_top (
       .rs_bl_wr_half     (rs_bl_wr_half),
       .rs_bl_wr_data     (rs_bl_wr_data),
       .bl_ax_discard_err (bl_ax_discard_err),
-      .bl_idle           (bl_idle)
+      .bl_idle           (bl_idle),
+      .bl_obs_write_valid(bl_obs_write_valid),
+      .bl_obs_write_tag  (bl_obs_write_tag)
   );
 
   qm_resolve u_resolve (

@@ -5,6 +5,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <map>
 #include <random>
 #include <vector>
 
@@ -16,13 +17,14 @@
 // -----------------------------------------------------------------------------
 // Field positions (qm_defs.vh)
 // -----------------------------------------------------------------------------
-static const int RT_KIND = 0, RT_CTX = 11, RT_CSLOT = 13, RT_QPOS = 14, RT_STATE = 22;
-static const int RT_MASK = 32, RT_DISCARD = 48, RT_COLOR = 52;
+static const int RT_KIND = 0, RT_TAG = 3, RT_CTX = 11, RT_CSLOT = 13, RT_QPOS = 14, RT_STATE = 22;
+static const int RT_LATE = 31, RT_MASK = 32, RT_DISCARD = 48, RT_COLOR = 52, RT_DEPTH = 308;
 static const int KIND_TRI = 0, KIND_TILE_END = 2;
 static const int STE_DISCARD = 138, STE_BLEND_EN = 140, STE_SRCC = 141, STE_DSTC = 145;
 static const int STE_OPC = 149, STE_SRCA = 152, STE_DSTA = 156, STE_OPA = 160;
 static const int STE_WMASK = 163, STE_CONST = 176;
 static const int LATE_LAT = 3;
+static const int WRITE_LAT = 10;  // retire handshake to slot write
 static const int FMT_RGBA8 = 0, FMT_RGBA16F = 1;
 
 template <typename W>
@@ -49,10 +51,13 @@ static uint64_t get(const W& w, int lsb, int width) {
 // -----------------------------------------------------------------------------
 struct Quad {
   bool end = false;
+  bool late_tested = false;
+  int tag = 0;
   int ctx = 0, cslot = 0, qpos = 0, state = 0;
   uint16_t mask = 0;
   uint8_t discard = 0;
   uint16_t late = 0xffff;
+  uint32_t depth = 0;
   uint64_t color[4] = {0, 0, 0, 0};
 };
 
@@ -154,6 +159,49 @@ static long disc_errs_expected = 0;
 static long samples_blended = 0;
 static long cover[16][8][2];
 
+// -----------------------------------------------------------------------------
+// Write observation: one pulse per retired quad, WRITE_LAT cycles after its
+// handshake, or after its replay for a parked quad
+// -----------------------------------------------------------------------------
+struct WriteDue {
+  int tag;
+  uint64_t handshake;
+  bool parked;
+  bool fmt16;
+};
+
+struct WriteWatch {
+  std::map<uint64_t, WriteDue> due;  // by cycle of the write
+  std::deque<WriteDue> parked;       // in park order
+  long quads[2] = {0, 0}, back_to_back[2] = {0, 0}, discarding[2] = {0, 0};
+  long late_failed[2] = {0, 0}, late_tested[2] = {0, 0}, replays = 0;
+  long lat_min[2] = {1 << 30, 1 << 30}, lat_max[2] = {0, 0};
+};
+static WriteWatch watch;
+
+static void expect_write(uint64_t cycle, const WriteDue& w) {
+  if (watch.due.count(cycle)) error("two writes due", (int)cycle, w.tag, 0, 0);
+  watch.due[cycle] = w;
+}
+
+static void check_write(bool valid, int tag) {
+  auto it = watch.due.find(cycle_count);
+  checks++;
+  if (valid && it == watch.due.end()) {
+    error("unexpected write", (int)cycle_count, tag, 0, 0);
+  } else if (!valid && it != watch.due.end()) {
+    error("missing write", (int)cycle_count, it->second.tag, 0, 1);
+  } else if (valid && it->second.tag != tag) {
+    error("write tag", (int)cycle_count, 0, tag, it->second.tag);
+  } else if (valid && !it->second.parked) {
+    long lat = (long)(cycle_count - it->second.handshake);
+    int f = it->second.fmt16;
+    watch.lat_min[f] = std::min(watch.lat_min[f], lat);
+    watch.lat_max[f] = std::max(watch.lat_max[f], lat);
+  }
+  if (it != watch.due.end()) watch.due.erase(it);
+}
+
 static void model_quad(const Quad& q) {
   const bm::State& st = states[q.state];
   if (q.discard && !st.discard) {
@@ -218,7 +266,7 @@ int main(int argc, char** argv) {
   }
   dut->rst_n = 1;
 
-  long latency_min = 1 << 30, latency_max = 0, disc_errs = 0, parked = 0, park_full = 0;
+  long disc_errs = 0, parked = 0, park_full = 0;
 
   for (int phase = 0; phase < 4; phase++) {
     fmt16 = (phase % 2) == 0;
@@ -237,10 +285,11 @@ int main(int argc, char** argv) {
     std::deque<int> done_queue;
     std::deque<std::pair<uint64_t, uint16_t>> late_queue;
     int rd_pending_addr = -1, rd_pending_slot = -1;
-    uint64_t hs_cycle = 0;
-    bool probe_active = false;
     bool quiet = false;
+    bool burst = false;
     bool held = false;
+    bool fired_last = false;
+    int next_tag = 0;
 
     jobs.push_back({0, 0, 0, rnd(2) != 0});
     jobs.push_back({1, 0, 0, rnd(2) != 0});
@@ -263,7 +312,11 @@ int main(int argc, char** argv) {
           q.mask = rnd(3) ? 0xffff : (uint16_t)(rng() | 1);
           q.discard = states[q.state].discard ? (rnd(4) == 0 ? (uint8_t)rnd(16) : 0)
                                               : (rnd(20) == 0 ? (uint8_t)(1 + rnd(15)) : 0);
-          q.late = rnd(4) == 0 ? (uint16_t)rng() : 0xffff;
+          q.late_tested = rnd(3) == 0;
+          q.late = !q.late_tested ? 0xffff : rnd(4) == 0 ? 0 : (uint16_t)rng();
+          q.depth = q.late_tested ? (uint32_t)rnd(1 << 24) : 0;
+          q.tag = next_tag;
+          next_tag = (next_tag + 1) % 256;
           for (int p = 0; p < 4; p++) q.color[p] = rand_color(unit_range);
           stream.push_back(q);
         }
@@ -273,17 +326,20 @@ int main(int argc, char** argv) {
         e.ctx = tile_streaming % 4;
         stream.push_back(e);
         tile_streaming++;
-        quiet = rnd(4) == 0;
+        burst = rnd(3) == 0;
+        quiet = !burst && rnd(4) == 0;
       }
 
       // Retire stream, with gaps and zs backpressure
-      bool offer = !stream.empty() && (quiet ? rnd(16) == 0 : rnd(5) != 0);
-      if (probe_active) offer = false;
+      bool offer = !stream.empty() && (burst || (quiet ? rnd(16) == 0 : rnd(5) != 0));
       if (held) offer = true;
       if (offer) {
         const Quad& q = stream.front();
         for (int w = 0; w < 13; w++) dut->or_rt_data[w] = 0;
         put(dut->or_rt_data, RT_KIND, 3, q.end ? KIND_TILE_END : KIND_TRI);
+        put(dut->or_rt_data, RT_TAG, 8, q.tag);
+        put(dut->or_rt_data, RT_LATE, 1, q.late_tested);
+        put(dut->or_rt_data, RT_DEPTH, 24, q.depth);
         put(dut->or_rt_data, RT_CTX, 2, q.ctx);
         put(dut->or_rt_data, RT_CSLOT, 1, q.cslot);
         put(dut->or_rt_data, RT_QPOS, 8, q.qpos);
@@ -293,7 +349,7 @@ int main(int argc, char** argv) {
         for (int p = 0; p < 4; p++) put(dut->or_rt_data, RT_COLOR + 64 * p, 64, q.color[p]);
         dut->or_rt_valid = 1;
       }
-      dut->zs_rt_ready = rnd(8) != 0;
+      dut->zs_rt_ready = burst || rnd(8) != 0;
 
       // Late results due this cycle
       dut->zs_bl_late_valid = 0;
@@ -359,8 +415,17 @@ int main(int argc, char** argv) {
       held = dut->or_rt_valid && !fire;
       bool done = dut->bl_rs_done_valid;
       int done_slot = dut->bl_rs_done_cslot;
-      bool write_now = dut->rootp->qm_blend__DOT__bl_write_s10;
-      bool idle_before = dut->bl_idle;
+      bool parked_now = dut->rootp->qm_blend__DOT__park_push;
+      if (dut->rootp->qm_blend__DOT__replay_go) {
+        if (watch.parked.empty()) {
+          error("replay with nothing parked", 0, 0, 0, 0);
+        } else {
+          expect_write(cycle_count + WRITE_LAT, watch.parked.front());
+          watch.parked.pop_front();
+          watch.replays++;
+        }
+      }
+      check_write(dut->bl_obs_write_valid, dut->bl_obs_write_tag);
       if (dut->bl_ax_discard_err) disc_errs++;
       if (dut->rootp->qm_blend__DOT__park_push) parked++;
       if (dut->rootp->qm_blend__DOT__park_full) park_full++;
@@ -376,12 +441,21 @@ int main(int argc, char** argv) {
       last_rd_addr = dut->rs_bl_rd_valid ? rd_pending_addr : -1;
       last_rd_slot = rd_pending_slot;
 
-      if (probe_active && write_now) {
-        long lat = (long)(cycle_count - hs_cycle);
-        latency_min = std::min(latency_min, lat);
-        latency_max = std::max(latency_max, lat);
-        probe_active = false;
+      if (fire && !stream.front().end) {
+        const Quad& q = stream.front();
+        WriteDue w = {q.tag, cycle_count, parked_now, fmt16};
+        if (parked_now) {
+          watch.parked.push_back(w);
+        } else {
+          expect_write(cycle_count + WRITE_LAT, w);
+          watch.quads[fmt16]++;
+          if (fired_last) watch.back_to_back[fmt16]++;
+          if (q.discard) watch.discarding[fmt16]++;
+          if (q.late_tested) watch.late_tested[fmt16]++;
+          if (q.late_tested && q.late == 0) watch.late_failed[fmt16]++;
+        }
       }
+      fired_last = fire;
 
       half_high();
 
@@ -392,15 +466,6 @@ int main(int argc, char** argv) {
           uint16_t pass = q.late;
           late_queue.push_back({cycle_count + LATE_LAT - 1, pass});
           model_quad(q);
-          bool can_write = !(q.discard && !states[q.state].discard);
-          uint16_t on = 0;
-          for (int k = 0; k < 16; k++)
-            if (((q.mask >> k) & 1) && ((q.late >> k) & 1) && !((q.discard >> (k / 4)) & 1))
-              on |= 1 << k;
-          if (can_write && on && idle_before && !probe_active && rnd(3) == 0) {
-            probe_active = true;
-            hs_cycle = cycle_count - 1;
-          }
         }
       }
       if (done) done_queue.push_back(done_slot);
@@ -423,6 +488,10 @@ int main(int argc, char** argv) {
       printf("ERROR phase %d stalled after %d tiles\n", phase, tiles_checked);
       errors++;
     }
+    checks++;
+    if (!watch.due.empty() || !watch.parked.empty())
+      error("writes outstanding at the end of a phase", phase, 0, watch.due.size(),
+            watch.parked.size());
     // drain
     for (int i = 0; i < 20; i++) {
       idle_inputs();
@@ -464,8 +533,14 @@ int main(int argc, char** argv) {
       if (cover[f][o][0] && cover[f][o][1]) covered++;
   printf("blended samples %ld, factor x operation pairs covered in both formats %d of 75\n",
          samples_blended, covered);
-  printf("retire-to-write latency %ld..%ld cycles (handshake to last sample written)\n",
-         latency_min, latency_max);
+  static const char* fmt_name[2] = {"RGBA8", "RGBA16F"};
+  for (int f = 1; f >= 0; f--) {
+    printf("retire-to-write %s: %ld..%ld cycles over %ld quads not parked (%ld back to back, "
+           "%ld with a discard, %ld late-tested, %ld failing every late test)\n",
+           fmt_name[f], watch.lat_min[f], watch.lat_max[f], watch.quads[f], watch.back_to_back[f],
+           watch.discarding[f], watch.late_tested[f], watch.late_failed[f]);
+  }
+  printf("parked quads written %d cycles after their replay: %ld\n", WRITE_LAT, watch.replays);
   printf("quads parked at the interlock %ld, cycles with the buffer full %ld\n", parked, park_full);
   if (covered < 75) {
     printf("ERROR coverage incomplete\n");
@@ -475,8 +550,15 @@ int main(int argc, char** argv) {
     printf("ERROR interlock buffer not exercised\n");
     errors++;
   }
-  if (latency_max > 10) {
-    printf("ERROR latency above 10 stages\n");
+  for (int f = 0; f < 2; f++) {
+    if (watch.lat_min[f] != WRITE_LAT || watch.lat_max[f] != WRITE_LAT) {
+      printf("ERROR %s retire-to-write not %d cycles\n", fmt_name[f], WRITE_LAT);
+      errors++;
+    }
+  }
+  if (watch.back_to_back[1] == 0 || watch.discarding[1] == 0 || watch.late_failed[1] == 0) {
+    printf("ERROR RGBA16F write timing not exercised with back-to-back, discarding and "
+           "late-failing quads\n");
     errors++;
   }
   delete dut;
