@@ -6,8 +6,8 @@ SHELL       := /bin/bash
 SEED        ?= 1
 TOP_DIR     := build/top2
 TOP_SIM     := $(TOP_DIR)/sim
-TOP_JOBS    ?= 4
-TOP_TIMEOUT ?= 900
+TOP_JOBS    ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
+TOP_TIMEOUT ?= 1800
 
 MODEL_SRC   := dv/model/qm_ref.cpp dv/model/qm_pixel.cpp dv/model/qm_scene.cpp
 TB_SRC      := dv/tb/qm_top_tb.cpp $(MODEL_SRC)
@@ -26,26 +26,47 @@ SVA_BIND     = $(sort $(wildcard dv/sva/qm_*_bind.sv))
 # -----------------------------------------------------------------------------
 # Test lists, one run per word, arguments joined by +
 # -----------------------------------------------------------------------------
-QUICK_RUNS  := +test=random+insts=1+tris=120+target=96x64 \
-               +test=random+insts=2+tris=120+target=96x64 \
-               +test=random+insts=4+tris=120+target=96x64 \
+# Random scenes large enough to exhaust the tags, rotate the contexts and
+# slots, evict from the tail cache and chain list blocks (+cover=1 fails the
+# run when one of these is not reached)
+RANDOM_BIG   = +test=random+tris=1500+target=384x384+guard=16+cover=1
+AXI_CLASSES  = 0 1 2 3 4 5
+
+QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
+               +test=random+insts=4+tris=1500+target=256x256+seed=5 \
                +test=scene+scene=dv/tests/cases/reverse_return.txt \
                +test=scene+scene=dv/tests/cases/tile_corners.txt \
                +test=scene+scene=dv/tests/cases/guard_band.txt \
-               +test=partial+insts=4 \
+               +test=watertight+insts=4 +test=watertight_blend+insts=2 \
+               $(foreach n,1 2 4,+test=partial+insts=$(n)) \
+               +test=partial_marker+insts=4 +test=partial_sync \
                +test=reset_mid+insts=2 \
-               +test=axi_error+insts=2 \
+               $(foreach c,$(AXI_CLASSES),+test=axi_error+insts=2+class=$(c)) \
+               +test=abort_full+insts=2 +test=slot_wait \
                +test=bad_tag \
                +test=binner_rate \
                +test=tile_gap+insts=1 \
                +test=frame_end+insts=1 \
                +test=blend_latency+format=rgba8 +test=blend_latency+format=rgba16f
 
-FULL_RUNS   := +test=random+insts=1 +test=random+insts=2 +test=random+insts=4 \
-               +test=partial+insts=4 +test=partial_ended +test=partial_additive \
+# Ten seeds of each instance count, in the default memory and shader modes,
+# with a fixed read latency of 200, with 50% backpressure and with reverse
+# returns
+FULL_SEEDS  := 1 2 3 4 5 6 7 8 9 10
+FULL_MODES  := +order=random +latency=200 +backpressure=0.5 +order=reverse
+FULL_RANDOM := $(foreach m,$(FULL_MODES),$(foreach n,1 2 4,$(foreach s,$(FULL_SEEDS),$(RANDOM_BIG)+insts=$(n)$(m)+seed=$(s))))
+
+FULL_RUNS   := $(FULL_RANDOM) \
+               +test=random+insts=4+tris=1500+target=256x256+seed=5 \
+               $(foreach n,1 2 4,+test=partial+insts=$(n)) +test=partial_ended +test=partial_additive \
+               +test=partial_marker+insts=2 +test=partial_marker+insts=4 +test=partial_sync \
+               +test=watertight+insts=1 +test=watertight+insts=4 \
+               +test=watertight_blend+insts=2 +test=watertight_blend+insts=4 \
                +test=window +test=window_nomarker \
-               +test=reset_mid+insts=2 +test=axi_error+insts=2 +test=bad_tag \
-               +test=binner_rate +test=tile_gap+insts=1 +test=frame_end+insts=1 \
+               +test=reset_mid+insts=2 \
+               $(foreach c,$(AXI_CLASSES),+test=axi_error+insts=4+class=$(c)) \
+               +test=abort_full+insts=4 +test=slot_wait \
+               +test=bad_tag +test=binner_rate +test=tile_gap+insts=1 +test=frame_end+insts=1 \
                +test=frame_end+insts=4 +test=blend_latency+format=rgba8 \
                +test=blend_latency+format=rgba16f \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) \

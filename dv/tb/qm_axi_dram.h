@@ -28,6 +28,7 @@ class Dram {
     uint64_t lo, hi;   // byte range, hi exclusive
     uint8_t  resp;     // 2 SLVERR, 3 DECERR
     bool     on_read, on_write;
+    int      instance = -1;  // port that sees the error, -1 for every port
   };
 
   uint8_t read8(uint64_t addr) const {
@@ -62,9 +63,10 @@ class Dram {
     for (int i = 0; i < size; i++) write8(addr + i, (uint8_t)(value >> (8 * i)));
   }
 
-  uint8_t error_for(uint64_t addr, uint64_t bytes, bool write) const {
+  uint8_t error_for(uint64_t addr, uint64_t bytes, bool write, int instance) const {
     for (const ErrorRange &range : errors)
-      if (addr < range.hi && addr + bytes > range.lo && (write ? range.on_write : range.on_read))
+      if (addr < range.hi && addr + bytes > range.lo && (write ? range.on_write : range.on_read) &&
+          (range.instance < 0 || range.instance == instance))
         return range.resp;
     return 0;
   }
@@ -270,7 +272,7 @@ class AxiSlavePort {
     burst.id = (uint8_t)(top.m_axi_arid & 15);
     burst.addr = addr;
     burst.beats = (int)(len & 3) + 1;
-    burst.resp = dram_.error_for(addr, 32 * (uint64_t)burst.beats, false);
+    burst.resp = dram_.error_for(addr, 32 * (uint64_t)burst.beats, false, instance_);
     uint32_t span = knobs_.read_latency_max - knobs_.read_latency_min + 1;
     burst.ready_cycle = cycle_ + knobs_.read_latency_min + (uint32_t)(rng_() % span);
     dram_.read(addr, burst.data, 32 * (size_t)burst.beats);
@@ -298,7 +300,7 @@ class AxiSlavePort {
     while (!writes_.empty() && (int)wbeats_.size() >= writes_.front().beats) {
       WriteAddr aw = writes_.front();
       writes_.pop_front();
-      uint8_t resp = dram_.error_for(aw.addr, 32 * (uint64_t)aw.beats, true);
+      uint8_t resp = dram_.error_for(aw.addr, 32 * (uint64_t)aw.beats, true, instance_);
       BResp b;
       b.id = aw.id;
       b.resp = resp;
@@ -309,7 +311,7 @@ class AxiSlavePort {
         for (int k = 0; k < 32; k++) {
           if (!((w.strb >> k) & 1)) continue;
           uint64_t byte = aw.addr + 32 * beat + k;
-          if (!written_.insert(byte).second && !may_rewrite(byte)) fail("byte written twice in one phase");
+          if (mark_written(byte) && !may_rewrite(byte)) fail("byte written twice in one phase");
           if (!resp) dram_.write8(byte, w.data[k]);
         }
         b.lines.push_back((aw.addr + 32 * beat) >> 5);
@@ -318,6 +320,18 @@ class AxiSlavePort {
       b.ready_cycle = std::max<uint64_t>(earliest, cycle_ + 1 + rng_() % (knobs_.b_delay_max + 1));
       bresps_.push_back(b);
     }
+  }
+
+  // One bit per byte, by 4 KB page. Returns true when the byte was already
+  // written in this phase.
+  bool mark_written(uint64_t byte) {
+    std::vector<uint64_t> &page = written_[byte >> 12];
+    if (page.empty()) page.resize(64);
+    uint64_t &word = page[(byte >> 6) & 63];
+    uint64_t bit = 1ull << (byte & 63);
+    bool seen = (word & bit) != 0;
+    word |= bit;
+    return seen;
   }
 
   bool may_rewrite(uint64_t byte) const {
@@ -370,7 +384,7 @@ class AxiSlavePort {
   std::deque<BResp> bresps_;
   std::multiset<uint64_t> outstanding_lines_;
   std::set<std::string> kinds_;
-  std::unordered_set<uint64_t> written_;
+  std::unordered_map<uint64_t, std::vector<uint64_t>> written_;
 
   bool have_last_ar_ = false, have_last_aw_ = false, have_last_w_ = false;
   uint64_t last_ar_addr_ = 0, last_aw_addr_ = 0, last_w_digest_ = 0;

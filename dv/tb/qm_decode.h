@@ -20,6 +20,8 @@ struct DecodedLists {
   std::map<uint32_t, std::vector<ListEntry>> lists;
   std::vector<uint32_t> blocks;  // every list block of every chain
   std::vector<std::string> errors;
+  size_t chained = 0;            // lists of two or more blocks
+  size_t longest = 0;            // blocks in the longest chain
 };
 
 // Tile of order index i of owner k, the inverse of tile_order()
@@ -119,6 +121,8 @@ inline DecodedLists decode_lists(const Dram &dram, const JobDesc &d, int binner)
         ref += dref;
         list.push_back({(uint32_t)seq, (uint32_t)ref});
       }
+      if (blocks_walked > 1) out.chained++;
+      out.longest = std::max<size_t>(out.longest, (size_t)blocks_walked);
       if (!broken) {
         if (list.size() != count) fail(where + " record count does not match the entries");
         if (block == tail && pos != (int)offset) fail(where + " last entry runs past the record offset");

@@ -47,7 +47,9 @@ struct HarnessKnobs {
   uint64_t      max_cycles    = 5000000;
   uint64_t      idle_limit    = 200000;   // cycles without any handshake
   uint64_t      reset_after   = 0;        // reset in mid-traffic, then run the job again
-  uint8_t       abort_resp    = 0;        // 2 or 3: instance 0 list block writes fail once
+  uint8_t       abort_resp    = 0;        // 2 or 3: one burst class of instance 0 fails once
+  int           abort_class   = 4;        // traffic class (AXI ID) of the failing bursts
+  bool          abort_full    = false;    // CTRL.ABORT with 256 quads at the shader
   bool          load_random   = true;     // random load surfaces when a load flag is set
 };
 
@@ -62,6 +64,16 @@ struct Measurements {
   size_t   partial_renders = 0;
   uint64_t overtakes       = 0;   // cover: return ahead of an earlier quad at one position
   uint32_t peak_in_flight  = 0;   // cover: quads at the shader
+  uint64_t record_writes   = 0;   // cover: tile record writes, all phases
+  uint64_t touched_tiles   = 0;   // tiles listed, summed over binners and epochs
+  uint64_t remiss_reads    = 0;   // cover: bin read class, tile record re-misses
+  uint64_t chained_lists   = 0;   // cover: lists of two or more blocks
+  uint64_t longest_chain   = 0;   // blocks
+  uint64_t stop_rises      = 0;
+  uint64_t joint_stops     = 0;   // cover: every active instance raised stop in one cycle
+  uint64_t cuts_past_marker = 0;  // cover: cut with an instance whose winp is above it
+  uint64_t abort_cycle     = 0;   // software abort with the scoreboard full
+  uint64_t abort_returned  = 0;   // quads returned before it
 };
 
 template <class Top>
@@ -111,7 +123,7 @@ class Harness {
 
     prepare(true);
     start(true);
-    if (knobs_.abort_resp) {
+    if (knobs_.abort_resp || knobs_.abort_full) {
       // The job aborts, and the same job starts again in the first cycle
       // after the interrupt, with quads of the old job still returning
       if (!wait(0)) return finish();
@@ -136,6 +148,7 @@ class Harness {
   }
 
   Dram &dram() { return dram_; }
+  const Job &job() const { return job_; }
 
  private:
   struct Snapshot {
@@ -174,6 +187,10 @@ class Harness {
       geoms_[i]->sample(top);
       apbs_[i]->sample(top);
       if (on_sample) on_sample(top, (int)i, cycle_);
+      if (top.m_axi_awvalid && top.m_axi_awready && (top.m_axi_awid & 15) == 4 && (int)i < active()) {
+        uint64_t rec = job_.desc.inst[i].rec_base;
+        if (top.m_axi_awaddr >= rec && top.m_axi_awaddr < rec + (2ull << 20)) measured.record_writes++;
+      }
       if ((top.s_tri_tvalid && top.s_tri_tready) || (top.m_quad_tvalid && top.m_quad_tready) ||
           (top.s_ret_tvalid && top.s_ret_tready) || (top.m_axi_rvalid && top.m_axi_rready) ||
           (top.m_axi_wvalid && top.m_axi_wready) || (top.m_axi_bvalid && top.m_axi_bready))
@@ -226,7 +243,8 @@ class Harness {
     bool all_frozen = n > 0, all_active = n > 0, all_ended = n > 0, same_phase = true, any_stop = false;
     uint32_t cut = 0;
     uint64_t phase0 = wide_get(tops_[0]->sb_out, kSbPhase, 2);
-    uint64_t low_winp = ~0ull;
+    uint64_t low_winp = ~0ull, high_winp = 0;
+    int rises = 0;
     for (int i = 0; i < n; i++) {
       const Top &top = *tops_[i];
       bool shows_active = wide_get(top.sb_out, kSbActive, 1) != 0;
@@ -239,13 +257,16 @@ class Harness {
       same_phase &= phase == phase0;
       if (shows_active && ((phase - phase0) & 3) == 2)
         note("phase counters two apart, cycle " + std::to_string(cycle_));
-      if (!wide_get(top.sb_out, kSbEnded, 1))
+      if (!wide_get(top.sb_out, kSbEnded, 1)) {
         low_winp = std::min<uint64_t>(low_winp, shows_active ? wide_get(top.sb_out, kSbWinp, 32) : 0);
+        high_winp = std::max<uint64_t>(high_winp, wide_get(top.sb_out, kSbWinp, 32));
+      }
 
       // Stop rises only while binning, that is with an even phase
       bool stop = wide_get(top.sb_out, kSbStop, 1) != 0;
       if (stop && !stop_seen_[i] && (phase & 1))
         note("instance " + std::to_string(i) + " raised stop outside binning, cycle " + std::to_string(cycle_));
+      if (stop && !stop_seen_[i]) rises++;
       stop_seen_[i] = stop;
 
       // An accepted triangle lies below the window limit unless a cut is in force
@@ -255,20 +276,38 @@ class Harness {
       cutp_seen_[i] = cutp;
     }
     if (any_stop) last_stop_cycle_ = cycle_;
+    measured.stop_rises += rises;
+    if (n > 1 && rises == n) measured.joint_stops++;
 
     // The limit only grows, so the limit of this cycle bounds every earlier one
     uint64_t limit = low_winp == ~0ull ? 0xffffffffull : std::min<uint64_t>(low_winp + job_.desc.window, 0xffffffffull);
     for (const auto &check : window_checks_)
-      if (check.first >= limit)
+      if (check.first >= limit) {
+        std::string bundles;
+        for (int i = 0; i < n; i++) {
+          const Top &top = *tops_[i];
+          char text[120];
+          std::snprintf(text, sizeof text, ", [%d] phase %u stop %u frozen %u ended %u active %u cutp %u winp %u", i,
+                        (unsigned)wide_get(top.sb_out, kSbPhase, 2), (unsigned)wide_get(top.sb_out, kSbStop, 1),
+                        (unsigned)wide_get(top.sb_out, kSbFrozen, 1), (unsigned)wide_get(top.sb_out, kSbEnded, 1),
+                        (unsigned)wide_get(top.sb_out, kSbActive, 1), (unsigned)wide_get(top.sb_out, kSbCutp, 32),
+                        (unsigned)wide_get(top.sb_out, kSbWinp, 32));
+          bundles += text;
+        }
         note("instance " + std::to_string(check.second) + " accepted " + std::to_string(check.first) +
-             " at or above the window limit " + std::to_string(limit));
+             " at or above the window limit " + std::to_string(limit) + ", cycle " + std::to_string(cycle_) +
+             ", last stop in cycle " + std::to_string(last_stop_cycle_) + bundles);
+      }
     window_checks_.clear();
 
     // One cut per binning phase, in the first cycle that every bundle shows
     // frozen with a stop present. All frozen without a stop is the final
     // barrier, and frozen seen again later in the phase is not a new cut.
     bool binning = barriers_ % 2 == 0 && (int)cuts_.size() == barriers_ / 2;
-    if (all_active && all_frozen && any_stop && binning) cuts_.push_back(cut);
+    if (all_active && all_frozen && any_stop && binning) {
+      cuts_.push_back(cut);
+      if (high_winp > cut) measured.cuts_past_marker++;
+    }
 
     if (all_active && same_phase && phase0 != barrier_phase_) {
       barrier_phase_ = phase0;
@@ -290,6 +329,9 @@ class Harness {
     for (int b = 0; b < active(); b++) {
       Snapshot s;
       s.lists = decode_lists(dram_, job_.desc, b);
+      measured.chained_lists += s.lists.chained;
+      measured.longest_chain = std::max<uint64_t>(measured.longest_chain, s.lists.longest);
+      measured.touched_tiles += s.lists.lists.size();
       s.prims.resize(128ull * job_.desc.inst[b].prim_blocks);
       dram_.read(job_.desc.inst[b].prim_base, s.prims.data(), s.prims.size());
       epoch.push_back(std::move(s));
@@ -313,9 +355,12 @@ class Harness {
         port->rewrite_ok.push_back({job_.desc.inst[i].rec_base, job_.desc.inst[i].rec_base + (2ull << 20)});
       port->new_phase();
     }
-    if (with_reset && knobs_.abort_resp)
-      dram_.errors.push_back({placed_.pool_base[0], placed_.pool_base[0] + 128ull * knobs_.layout.ring_size,
-                              knobs_.abort_resp, false, true});
+    if (with_reset && knobs_.abort_resp) {
+      error_range();
+      dram_.errors.push_back({error_lo_, error_hi_, knobs_.abort_resp, knobs_.abort_class < 4,
+                              knobs_.abort_class >= 4, 0});
+    }
+    abort_sent_ = false;
     cuts_.clear();
     snapshots_.clear();
     barriers_ = 0;
@@ -333,6 +378,22 @@ class Harness {
         geoms_[i]->reset();
         apbs_[i]->results.clear();
       }
+    }
+  }
+
+  // Bursts of instance 0 that fail, by traffic class
+  void error_range() {
+    const JobDesc &d = job_.desc;
+    const InstanceDesc &own = d.inst[0];
+    int tiles_x = (d.width + 31) / 32, tiles_y = (d.height + 31) / 32;
+    uint64_t tile_span = 256ull * (tiles_y - 1) + tiles_x;
+    switch (knobs_.abort_class) {
+      case 0:  error_lo_ = own.ring_addr; error_hi_ = own.ring_addr + 4ull * own.ring_size; break;
+      case 1:  error_lo_ = own.prim_base; error_hi_ = own.prim_base + 128ull * own.prim_blocks; break;
+      case 2:  error_lo_ = d.samp_addr; error_hi_ = d.samp_addr + tile_span * placed_.tile_bytes; break;
+      case 3:  error_lo_ = own.rec_base; error_hi_ = own.rec_base + (2ull << 20); break;
+      case 5:  error_lo_ = d.color_addr; error_hi_ = d.color_addr + (uint64_t)d.pitch * d.height; break;
+      default: error_lo_ = placed_.pool_base[0]; error_hi_ = error_lo_ + 128ull * knobs_.layout.ring_size; break;
     }
   }
 
@@ -358,6 +419,12 @@ class Harness {
     last_progress_ = cycle_;
     while (true) {
       clock();
+      if (knobs_.abort_full && !abort_sent_ && shaders_[0]->in_flight() >= 256 && shaders_[0]->returned > 0) {
+        apbs_[0]->write(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+        abort_sent_ = true;
+        measured.abort_cycle = cycle_ - job_start_;
+        measured.abort_returned = shaders_[0]->returned;
+      }
       bool all_irq = true;
       for (int i = 0; i < active(); i++)
         all_irq &= tops_[i]->irq != 0 && apbs_[i]->idle() && cycle_ > apbs_[i]->last_done + 2;
@@ -449,14 +516,24 @@ class Harness {
     if (!(irq & QM_IRQ_STATUS_ABORT_MASK)) note(who + "abort not reported");
     if (i != 0) {
       if (!(err & QM_ERR_REMOTE_MASK)) note(who + "ERR.REMOTE not set by the abort of instance 0");
+      if (err & QM_ERR_AXI_MASK) note(who + "ERR.AXI set without an error response on its port");
       return;
     }
-    uint64_t lo = placed_.pool_base[0], hi = lo + 128ull * knobs_.layout.ring_size;
+    if (err & QM_ERR_REFUSED_MASK) note(who + "job start refused after abort done");
+    if (!knobs_.abort_resp) {
+      if (err & (QM_ERR_AXI_MASK | QM_ERR_OOM_MASK)) note(who + "AXI or OOM error after a software abort");
+      return;
+    }
+    char text[200];
+    std::snprintf(text, sizeof text,
+                  "AXI error capture wrong: ERR 0x%x, ERR_INFO 0x%x, address 0x%llx, expected class %d, "
+                  "response %d, address in 0x%llx to 0x%llx",
+                  err, info, (unsigned long long)addr, knobs_.abort_class, knobs_.abort_resp,
+                  (unsigned long long)error_lo_, (unsigned long long)error_hi_);
     if (!(err & QM_ERR_AXI_MASK) || !(info & QM_ERR_INFO_VALID_MASK) ||
         ((info & QM_ERR_INFO_RESP_MASK) >> QM_ERR_INFO_RESP_SHIFT) != knobs_.abort_resp ||
-        (info & QM_ERR_INFO_CLASS_MASK) != 4 || addr < lo || addr >= hi)
-      note(who + "AXI error capture wrong");
-    if (err & QM_ERR_REFUSED_MASK) note(who + "job start refused after abort done");
+        (int)(info & QM_ERR_INFO_CLASS_MASK) != knobs_.abort_class || addr < error_lo_ || addr >= error_hi_)
+      note(who + text);
   }
 
   // Expected error bits from the model and the injected faults
@@ -551,6 +628,7 @@ class Harness {
     for (auto &port : ports_) {
       last_store = std::max(last_store, port->last_store_cycle);
       measured.peak_reads = std::max(measured.peak_reads, port->peak_reads);
+      measured.remiss_reads += port->reads_by_id[3];
     }
     measured.frame_end = (int64_t)last_store - (int64_t)last_return;
     uint64_t accepted = 0, span = 0;
@@ -572,6 +650,16 @@ class Harness {
                 (unsigned long long)measured.tile_gaps_over,
                 (long long)measured.frame_end, measured.peak_reads, measured.peak_in_flight,
                 (unsigned long long)measured.overtakes);
+    std::printf("cover: record writes %llu for %llu listed tiles, record re-miss reads %llu, lists of two or more "
+                "blocks %llu, longest %llu blocks, stop rises %llu, all instances in one cycle %llu, cuts with an instance "
+                "ahead %llu\n",
+                (unsigned long long)measured.record_writes, (unsigned long long)measured.touched_tiles,
+                (unsigned long long)measured.remiss_reads, (unsigned long long)measured.chained_lists,
+                (unsigned long long)measured.longest_chain, (unsigned long long)measured.stop_rises,
+                (unsigned long long)measured.joint_stops, (unsigned long long)measured.cuts_past_marker);
+    if (knobs_.abort_full)
+      std::printf("software abort at cycle %llu with %llu quads returned before it\n",
+                  (unsigned long long)measured.abort_cycle, (unsigned long long)measured.abort_returned);
     return errors.empty();
   }
 
@@ -601,6 +689,8 @@ class Harness {
   bool stop_seen_[kMaxInstances] = {};
   uint32_t cutp_seen_[kMaxInstances] = {};
   uint64_t last_stop_cycle_ = 0;
+  uint64_t error_lo_ = 0, error_hi_ = 0;
+  bool abort_sent_ = false;
   std::vector<std::pair<uint32_t, int>> window_checks_;
 };
 

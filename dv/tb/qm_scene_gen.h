@@ -60,8 +60,11 @@ inline void gen_states(Job &job, std::mt19937_64 &rng, int count) {
   job.desc.st_count = (uint16_t)count;
 }
 
-// Random triangles spread over the instances with markers and skew
-inline Job random_scene(uint64_t seed, int insts, int triangles, int width, int height, uint8_t format) {
+// Random triangles spread over the instances with markers and skew. One in
+// eight triangles spans the guard band, or one in 8 x guard_one_in, the rest
+// of that kind staying within 64 pixels.
+inline Job random_scene(uint64_t seed, int insts, int triangles, int width, int height, uint8_t format,
+                        int guard_one_in = 1) {
   std::mt19937_64 rng(seed);
   Job job;
   job.desc.width = (uint16_t)width;
@@ -86,7 +89,8 @@ inline Job random_scene(uint64_t seed, int insts, int triangles, int width, int 
     t.state = (uint8_t)(rng() % job.states.size());
     int kind = (int)(rng() % 8);
     int32_t cx = (int32_t)(rng() % (uint64_t)(width * 256)), cy = (int32_t)(rng() % (uint64_t)(height * 256));
-    int32_t reach = kind == 0 ? 8388607 : kind < 3 ? 64 * 256 : 6 * 256;
+    bool guard = kind == 0 && n % guard_one_in == 0;
+    int32_t reach = guard ? 8388607 : kind < 3 ? 64 * 256 : 6 * 256;
     for (Vertex &v : t.v) {
       int64_t x = cx + (int64_t)(rng() % (2 * (uint64_t)reach + 1)) - reach;
       int64_t y = cy + (int64_t)(rng() % (2 * (uint64_t)reach + 1)) - reach;

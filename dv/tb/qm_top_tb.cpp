@@ -8,6 +8,8 @@
 #include <string>
 #include <vector>
 
+#include "qm_cover_probe.h"
+#include "qm_directed.h"
 #include "qm_harness.h"
 #include "qm_scene_gen.h"
 
@@ -149,10 +151,21 @@ int main(int argc, char **argv) {
   std::sscanf(plusarg(argc, argv, "target", "200x136").c_str(), "%dx%d", &width, &height);
   std::string format = plusarg(argc, argv, "format", (seed & 1) ? "rgba16f" : "rgba8");
   uint8_t format_code = format == "rgba16f" ? kFormatRgba16f : kFormatRgba8;
+  bool want_cover = plusarg(argc, argv, "cover", "0") != "0";
   RetireProbe probe;
+  CoverProbe<TopType> cover;
 
   HarnessKnobs knobs;
   knobs.seed = seed;
+
+  // Memory and shader modes, for any test
+  uint32_t latency = (uint32_t)std::atoi(plusarg(argc, argv, "latency", "0").c_str());
+  if (latency) knobs.dram.read_latency_min = knobs.dram.read_latency_max = latency;
+  double backpressure = std::atof(plusarg(argc, argv, "backpressure", "0").c_str());
+  if (backpressure > 0)
+    knobs.dram.ar_stall = knobs.dram.aw_stall = knobs.dram.w_stall = knobs.dram.r_gap = backpressure;
+  std::string order = plusarg(argc, argv, "order", "random");
+  if (order == "reverse") knobs.shader.reverse_batch = 64;
   Job job;
   std::string error;
 
@@ -176,39 +189,25 @@ int main(int argc, char **argv) {
       knobs.geom.stall_until = 4000;
     }
   } else if (test == "random") {
-    job = random_scene(seed, insts, triangles, width, height, format_code);
+    int guard_one_in = std::atoi(plusarg(argc, argv, "guard", "1").c_str());
+    job = random_scene(seed, insts, triangles, width, height, format_code, std::max(guard_one_in, 1));
   } else if (test == "partial") {
     job = random_scene(seed, insts, 1500, 256, 192, kFormatRgba8);
+    if (insts < 4) {
+      // Fewer binners each take more triangles, so the rings are smaller
+      knobs.layout.ring_size = 64;
+      knobs.layout.list_wm = 60;
+    }
     knobs.layout.ring_size = 128;
     knobs.layout.list_wm = 100;
     knobs.layout.prim_blocks = 256;
     knobs.layout.prim_wm = 240;
   } else if (test == "partial_8k") {
-    // One instance owns all 65,536 tiles of the largest target
-    job = random_scene(seed, 1, 300, 8192, 8192, kFormatRgba8);
-    job.desc.flags = kFlagStoreColor;
-    for (InputBeat &beat : job.stream[0]) {
-      if (beat.marker) continue;
-      for (int k = 1; k < 3; k++) {  // small triangles, one full-target one below
-        beat.v[k].x = beat.v[0].x + (beat.v[k].x - beat.v[0].x) / 256;
-        beat.v[k].y = beat.v[0].y + (beat.v[k].y - beat.v[0].y) / 256;
-      }
-    }
-    InputBeat &cover = job.stream[0][job.stream[0].size() / 2];
-    if (!cover.marker) {
-      cover.v[0].x = cover.v[0].y = -8192 * 256;
-      cover.v[1].x = 32767 * 256;
-      cover.v[1].y = -8192 * 256;
-      cover.v[2].x = -8192 * 256;
-      cover.v[2].y = 32767 * 256;
-      StateEntry plain = job.states[0];
-      plain.cull = 0;
-      plain.scissor_en = false;
-      job.states.push_back(plain);
-      job.desc.st_count = (uint16_t)job.states.size();
-      cover.state = (uint8_t)(job.states.size() - 1);
-    }
-    knobs.layout.ring_size = 131072;  // a full-target triangle takes 65,536 blocks
+    // Four instances own 16,384 tiles each. Every binner lists all 65,536
+    // tiles for one triangle, which takes 65,536 list blocks.
+    insts = 4;
+    job = target_8k_scene(seed, 600);
+    knobs.layout.ring_size = 131072;
     knobs.layout.list_wm = 80000;
     knobs.layout.prim_blocks = 64;
     knobs.layout.prim_wm = 40;
@@ -309,10 +308,46 @@ int main(int argc, char **argv) {
     knobs.reset_after = 3000;
     knobs.dram.b_delay_max = 200;
   } else if (test == "axi_error") {
-    job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
+    // Class 2 needs a color load, class 3 a tail cache that evicts
+    knobs.abort_class = std::atoi(plusarg(argc, argv, "class", "4").c_str());
+    int side = knobs.abort_class == 3 ? 512 : 128;
+    job = random_scene(seed, insts, knobs.abort_class == 3 ? 800 : 300, side, side, kFormatRgba8);
+    if (knobs.abort_class == 2) job.desc.flags |= kFlagColorLoad;
     knobs.abort_resp = (seed & 1) ? 2 : 3;
     knobs.shader.latency_min = 1000;
     knobs.shader.latency_max = 2000;
+  } else if (test == "abort_full") {
+    // Software abort with every tag at the shader and some quads returned
+    job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
+    knobs.abort_full = true;
+    knobs.shader.latency_min = 3000;
+    knobs.shader.latency_max = 6000;
+  } else if (test == "watertight" || test == "watertight_blend") {
+    job = watertight_scene(seed, insts, test == "watertight_blend");
+  } else if (test == "partial_marker") {
+    job = marker_jump_scene(seed, std::max(insts, 2), 1500);
+    insts = std::max(insts, 2);
+    knobs.layout.ring_size = 128;
+    knobs.layout.list_wm = 100;
+    knobs.layout.prim_blocks = 256;
+    knobs.layout.prim_wm = 240;
+  } else if (test == "partial_sync") {
+    // No random delay anywhere, so the four instances stay in step
+    insts = 4;
+    job = lockstep_scene(seed, 1500);
+    knobs.layout.ring_size = 128;
+    knobs.layout.list_wm = 100;
+    knobs.layout.prim_blocks = 256;
+    knobs.layout.prim_wm = 240;
+    knobs.layout.shuffle_ring = false;
+    knobs.geom.gap_rate = 0;
+    knobs.dram.read_latency_min = knobs.dram.read_latency_max = 60;
+    knobs.dram.ar_stall = knobs.dram.aw_stall = knobs.dram.w_stall = knobs.dram.r_gap = 0;
+    knobs.dram.b_delay_max = 0;
+  } else if (test == "slot_wait") {
+    job = slot_wait_scene(seed, 400);
+    knobs.shader.latency_min = 20;
+    knobs.shader.latency_max = 4000;
   } else if (test == "bad_tag") {
     job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
     knobs.shader.bad_tag_rate = 0.01;
@@ -325,13 +360,43 @@ int main(int argc, char **argv) {
   std::vector<TopType *> tops;
   for (int i = 0; i < std::max<int>(insts, job.desc.insts); i++) tops.push_back(make_top());
   Harness<TopType> harness(tops, job, knobs);
-  if (test == "blend_latency") {
-    probe.discards = [&job](uint8_t state) { return state < job.states.size() && job.states[state].discard; };
-    harness.on_sample = [&probe](const TopType &top, int instance, uint64_t cycle) {
-      probe.sample(top, instance, cycle);
-    };
-  }
+  probe.discards = [&job](uint8_t state) { return state < job.states.size() && job.states[state].discard; };
+  bool retire_probe = test == "blend_latency";
+  harness.on_sample = [&](const TopType &top, int instance, uint64_t cycle) {
+    cover.sample(top, instance);
+    if (retire_probe) probe.sample(top, instance, cycle);
+  };
   bool passed = harness.run();
+  cover.print();
+
+  // Directed checks on the images read back from DRAM
+  if (test == "watertight" || test == "watertight_blend") {
+    std::vector<std::string> found;
+    check_watertight(harness.dram(), harness.job().desc, test == "watertight_blend", found);
+    for (const std::string &e : found) std::printf("ERROR: %s\n", e.c_str());
+    passed &= found.empty();
+  }
+
+  // Cover points that a test exists to reach
+  const Measurements &c = harness.measured;
+  auto require = [&passed](bool reached, const char *what) {
+    if (reached) return;
+    std::printf("COVER MISSED: %s\n", what);
+    passed = false;
+  };
+  if (want_cover) {
+    require(c.peak_in_flight == 256, "256 quads at the shader");
+    require(cover.contexts_seen == 4ull * (uint64_t)insts, "every depth context bound on every instance");
+    require(cover.binds_by_slot[0] && cover.binds_by_slot[1], "both color slots bound");
+    require(c.remiss_reads > 0 && c.record_writes > c.touched_tiles, "tail cache eviction with a re-miss");
+    require(c.chained_lists > 0, "list of two or more blocks");
+  }
+  if (test == "partial" || test == "partial_marker" || test == "partial_sync" || test == "partial_8k")
+    require(c.partial_renders >= 3, "three or more partial renders");
+  if (test == "partial_sync") require(c.joint_stops > 0, "four stops raised in one cycle");
+  if (test == "partial_marker") require(c.cuts_past_marker > 0, "cut with an instance ahead by a marker");
+  if (test == "slot_wait") require(cover.slot_wait_cycles > 0, "return waiting for a color slot");
+  if (test == "abort_full") require(c.abort_cycle > 0, "abort with 256 quads at the shader");
 
   // Targets
   const Measurements &m = harness.measured;
