@@ -38,16 +38,23 @@ QUICK_RUNS  := +test=random+insts=1+tris=120+target=96x64 \
                +test=bad_tag \
                +test=binner_rate \
                +test=tile_gap+insts=1 \
-               +test=frame_end+insts=1 \
-               +test=blend_latency+format=rgba8 +test=blend_latency+format=rgba16f
+               +test=frame_end+insts=1 +test=frame_end+insts=4+seed=2 +test=frame_end+insts=1+shape=last2 \
+               +test=blend_latency+format=rgba8 +test=blend_latency+format=rgba16f+latency=long+insts=4 \
+               +test=counters+insts=2
+
+# Measurement matrices: seeds, instances, formats and shader latency
+BLEND_RUNS   = $(foreach f,rgba8 rgba16f,$(foreach l,short long,$(foreach n,1 4,$(foreach s,1 2 3 4 5,\
+               +test=blend_latency+format=$(f)+latency=$(l)+insts=$(n)+seed=$(s)))))
+FRAME_RUNS   = $(foreach n,1 2 4,$(foreach s,1 2 3 4 5 6 7 8 9 10,+test=frame_end+insts=$(n)+seed=$(s)) \
+               +test=frame_end+insts=$(n)+shape=last2 +test=frame_end+insts=$(n)+stores=all)
+COUNTER_RUNS = $(foreach n,1 2 4,$(foreach s,1 2 3 4,+test=counters+insts=$(n)+seed=$(s)))
 
 FULL_RUNS   := +test=random+insts=1 +test=random+insts=2 +test=random+insts=4 \
                +test=partial+insts=4 +test=partial_ended +test=partial_additive \
                +test=window +test=window_nomarker \
                +test=reset_mid+insts=2 +test=axi_error+insts=2 +test=bad_tag \
-               +test=binner_rate +test=tile_gap+insts=1 +test=frame_end+insts=1 \
-               +test=frame_end+insts=4 +test=blend_latency+format=rgba8 \
-               +test=blend_latency+format=rgba16f \
+               +test=binner_rate +test=tile_gap+insts=1 \
+               $(FRAME_RUNS) $(BLEND_RUNS) $(COUNTER_RUNS) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) \
                +test=partial_8k
 

@@ -363,6 +363,43 @@ uint32_t plane_depth(const Setup &s, int px, int py, int sample) {
 // -----------------------------------------------------------------------------
 // Ownership
 // -----------------------------------------------------------------------------
+int cull_reason(const InputBeat &tri, const StateEntry &state, int width, int height) {
+  Setup s = triangle_setup(tri, state, width, height);
+  if (!s.culled) return kCullNone;
+  if (s.area2 == 0) return kCullArea;
+  bool facing = (state.cull == 1 && !s.front) || (state.cull == 2 && s.front) || state.cull == 3;
+  if (facing) return kCullFacing;
+  StateEntry open = state;
+  open.scissor_en = false;
+  return triangle_setup(tri, open, width, height).pixel_box.empty() ? kCullGuard : kCullScissor;
+}
+
+// Blocks of one list: 124 entry bytes per block, and an entry never straddles
+static uint32_t varint_bytes(uint32_t value) {
+  uint32_t bytes = 1;
+  while (value >= 128) {
+    value >>= 7;
+    bytes++;
+  }
+  return bytes;
+}
+
+uint32_t list_blocks_of(const std::vector<ListEntry> &list) {
+  if (list.empty()) return 0;
+  uint32_t blocks = 1, used = 0, seq = 0xffffffffu, ref = 0;
+  for (const ListEntry &e : list) {
+    uint32_t size = varint_bytes(e.seq - seq) + varint_bytes(e.ref - ref);
+    if (used + size > 124) {
+      blocks++;
+      used = 0;
+    }
+    used += size;
+    seq = e.seq;
+    ref = e.ref;
+  }
+  return blocks;
+}
+
 int tile_owner(int insts, int tx, int ty) {
   if (insts == 4) return (tx & 1) + 2 * (ty & 1);
   if (insts == 2) return (tx + ty) & 1;
@@ -394,11 +431,13 @@ void RefModel::run() {
   for (int i = 0; i < kMaxInstances; i++) {
     binned_[i].assign(epochs(), BinnerEpoch());
     errors_[i] = ErrorCounts();
+    events_[i] = EventCounts();
   }
   for (int i = 0; i < job_.desc.insts && i < kMaxInstances; i++) bin_stream(i);
   std::sort(accepted_.begin(), accepted_.end(),
             [](const Fragment &a, const Fragment &b) { return a.seq < b.seq; });
   render();
+  count_tiles();
 }
 
 void RefModel::bin_stream(int instance) {
@@ -408,20 +447,29 @@ void RefModel::bin_stream(int instance) {
   int open_epoch = -1;
   bool block_open = false;
 
+  EventCounts &count = events_[instance];
   for (const InputBeat &beat : job_.stream[instance]) {
     bool last = beat.last;
+    if (beat.marker) {
+      count.markers++;
+    } else {
+      count.triangles++;
+    }
 
     // Input errors drop the beat and leave the previous number alone
     if (have_prev && beat.seq <= prev) {
       errors_[instance].seq_drops++;
       errors_[instance].last_drop_cause = 1;
+      count.dropped++;
     } else if (!beat.marker && (beat.state >= d.st_count || beat.state >= job_.states.size())) {
       errors_[instance].state_drops++;
       errors_[instance].last_drop_cause = 2;
+      count.dropped++;
     } else {
       prev = beat.seq;
       have_prev = true;
       if (!beat.marker) {
+        count.accepted++;
         accepted_.push_back({beat.seq, instance, beat});
         bin_triangle(instance, beat, open_epoch, block_open);
       }
@@ -433,7 +481,15 @@ void RefModel::bin_stream(int instance) {
 void RefModel::bin_triangle(int instance, const InputBeat &beat, int &open_epoch, bool &block_open) {
   const JobDesc &d = job_.desc;
   Setup s = triangle_setup(beat, job_.states[beat.state], d.width, d.height);
-  if (s.culled) return;
+  EventCounts &count = events_[instance];
+  switch (cull_reason(beat, job_.states[beat.state], d.width, d.height)) {
+    case kCullArea:   count.culled_area++; return;
+    case kCullFacing: count.culled_facing++; return;
+    case kCullGuard:  count.culled_guard++; return;
+    case kCullScissor: count.culled_scissor++; return;
+    default:          break;
+  }
+  count.binned++;
   int epoch = epoch_of(beat.seq);
   BinnerEpoch &be = binned_[instance][epoch];
   if (epoch != open_epoch) {
@@ -454,6 +510,7 @@ void RefModel::bin_triangle(int instance, const InputBeat &beat, int &open_epoch
       be.blocks.back().verts.size() + needed > kBlockVerts) {
     be.blocks.emplace_back();
     block_open = true;
+    count.prim_blocks++;
   }
   PrimBlock &blk = be.blocks.back();
   uint32_t index[3];
@@ -471,7 +528,10 @@ void RefModel::bin_triangle(int instance, const InputBeat &beat, int &open_epoch
   // Tile lists
   for (int ty = s.tile_box.y0; ty <= s.tile_box.y1; ty++)
     for (int tx = s.tile_box.x0; tx <= s.tile_box.x1; tx++)
-      if (tile_listed(s, tx, ty)) be.lists[256 * ty + tx].push_back({beat.seq, ref});
+      if (tile_listed(s, tx, ty)) {
+        be.lists[256 * ty + tx].push_back({beat.seq, ref});
+        count.tile_refs++;
+      }
 }
 
 // -----------------------------------------------------------------------------
@@ -558,6 +618,71 @@ bool RefModel::tile_rendered(int tx, int ty) const {
 }
 
 // -----------------------------------------------------------------------------
+// Tile commands and their counts
+// -----------------------------------------------------------------------------
+// A partial render scans only the tiles touched in its epoch. The final render
+// scans the untouched tiles first and then the touched ones. A tile stored by a
+// partial render is loaded by every later render that takes it.
+std::vector<TileCommand> RefModel::tile_commands(int instance, int epoch) const {
+  const JobDesc &d = job_.desc;
+  bool partial = epoch < epochs() - 1;
+  std::vector<std::pair<uint32_t, uint32_t>> owned;  // order index, tile
+  for (int ty = 0; ty < tiles_y(); ty++)
+    for (int tx = 0; tx < tiles_x(); tx++)
+      if (tile_owner(d.insts, tx, ty) == instance)
+        owned.push_back({tile_order(d.insts, tx, ty), 256 * (uint32_t)ty + (uint32_t)tx});
+  std::sort(owned.begin(), owned.end());
+
+  auto touched_in = [&](uint32_t tile, int e) {
+    for (int b = 0; b < d.insts && b < kMaxInstances; b++)
+      if (binned_[b][e].lists.count(tile)) return true;
+    return false;
+  };
+  auto stored_before = [&](uint32_t tile) {
+    for (int e = 0; e < epoch; e++)
+      if (touched_in(tile, e)) return true;
+    return false;
+  };
+
+  std::vector<TileCommand> out;
+  for (int pass = partial ? 1 : 0; pass < 2; pass++)
+    for (const auto &entry : owned) {
+      bool touched = touched_in(entry.second, epoch);
+      if (touched != (pass == 1)) continue;
+      TileCommand c;
+      c.tile = entry.second;
+      c.touched = touched;
+      c.partial = partial;
+      bool stored = stored_before(entry.second);
+      c.color_load = stored || (d.flags & kFlagColorLoad);
+      c.zs_load = stored || (d.flags & kFlagZsLoad);
+      out.push_back(c);
+    }
+  if (!out.empty()) out.back().last = true;
+  return out;
+}
+
+void RefModel::count_tiles() {
+  const JobDesc &d = job_.desc;
+  bool final_stores = (d.flags & (kFlagStoreColor | kFlagStoreSamp | kFlagStoreZs)) != 0;
+  for (int i = 0; i < d.insts && i < kMaxInstances; i++) {
+    EventCounts &count = events_[i];
+    count.partial_renders = (uint32_t)job_.cuts.size();
+    for (int e = 0; e < epochs(); e++)
+      for (const TileCommand &c : tile_commands(i, e)) {
+        count.tiles_rendered++;
+        count.tiles_touched += c.touched;
+        count.color_loaded += c.color_load;
+        count.tiles_loaded += c.color_load || c.zs_load;
+        count.tiles_cleared += !(c.color_load && c.zs_load);
+        count.tiles_stored += c.partial || final_stores;
+      }
+    for (int e = 0; e < epochs(); e++)
+      for (const auto &list : binned_[i][e].lists) count.list_blocks += list_blocks_of(list.second);
+  }
+}
+
+// -----------------------------------------------------------------------------
 // Rendering in sequence order
 // -----------------------------------------------------------------------------
 static void for_each_quad(const Setup &s, const std::function<void(int, int, uint16_t)> &visit) {
@@ -599,6 +724,7 @@ void RefModel::render() {
     Setup s = triangle_setup(frag.tri, state, job_.desc.width, job_.desc.height);
     if (s.culled) continue;
     for_each_quad(s, [&](int x, int y, uint16_t mask) {
+      events_[tile_owner(job_.desc.insts, x >> 5, y >> 5)].quads++;
       QuadWork q = make_quad(s, frag, x, y, mask);
       PixelShade shade[4];
       for (int p = 0; p < 4; p++)

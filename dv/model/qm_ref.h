@@ -221,6 +221,46 @@ struct ErrorCounts {
   uint32_t bad_discard_passing = 0;
 };
 
+// Countable events per instance. Binning figures belong to the binner of the
+// stream, render figures to the tile owner. Quads are those with coverage, so
+// they equal the dispatched quads only when no early test removes a quad.
+struct EventCounts {
+  uint32_t triangles      = 0;  // triangle beats taken up to TLAST
+  uint32_t markers        = 0;
+  uint32_t dropped        = 0;
+  uint32_t accepted       = 0;
+  uint32_t culled_area    = 0;  // zero area
+  uint32_t culled_facing  = 0;  // cull mode, nonzero area
+  uint32_t culled_guard   = 0;  // vertex box outside the target
+  uint32_t culled_scissor = 0;  // box empty only after the scissor
+  uint32_t binned         = 0;  // triangles written to primitive blocks
+  uint32_t prim_blocks    = 0;
+  uint32_t list_blocks    = 0;
+  uint32_t tile_refs      = 0;  // list entries
+  uint32_t partial_renders = 0;
+  uint32_t tiles_rendered = 0;
+  uint32_t tiles_touched  = 0;
+  uint32_t tiles_cleared  = 0;  // color or depth cleared
+  uint32_t tiles_loaded   = 0;  // color or depth loaded
+  uint32_t color_loaded   = 0;
+  uint32_t tiles_stored   = 0;  // tiles with any store
+  uint64_t quads          = 0;
+};
+
+// One tile command of a render phase
+struct TileCommand {
+  uint32_t tile       = 0;  // 256 ty + tx
+  bool     touched    = false;
+  bool     color_load = false;
+  bool     zs_load    = false;
+  bool     partial    = false;
+  bool     last       = false;
+};
+
+enum CullReason { kCullNone = 0, kCullArea = 1, kCullFacing = 2, kCullGuard = 3, kCullScissor = 4 };
+int cull_reason(const InputBeat &tri, const StateEntry &state, int width, int height);
+uint32_t list_blocks_of(const std::vector<ListEntry> &list);
+
 struct Fragment {
   uint32_t seq;
   int      instance;
@@ -237,6 +277,11 @@ class RefModel {
   const BinnerEpoch &binned(int instance, int epoch) const { return binned_[instance][epoch]; }
   const ErrorCounts &errors(int instance) const { return errors_[instance]; }
   uint32_t bad_discard_quads() const { return bad_discard_quads_; }
+
+  // Tile commands of render phase `epoch` at one owner, in scan order, and
+  // the event counts of one instance over the whole job
+  std::vector<TileCommand> tile_commands(int instance, int epoch) const;
+  const EventCounts &events(int instance) const { return events_[instance]; }
 
   // Final images
   int tiles_x() const { return (job_.desc.width + 31) / 32; }
@@ -267,6 +312,7 @@ class RefModel {
   void bin_stream(int instance);
   void bin_triangle(int instance, const InputBeat &beat, int &open_epoch, bool &block_open);
   void render();
+  void count_tiles();
   TileColor &color_tile(uint32_t tile);
   TileZs &zs_tile(uint32_t tile);
   const TileColor *find_color(uint32_t tile) const;
@@ -276,6 +322,7 @@ class RefModel {
   Job job_;
   std::vector<BinnerEpoch> binned_[kMaxInstances];
   ErrorCounts errors_[kMaxInstances];
+  EventCounts events_[kMaxInstances];
   uint32_t bad_discard_quads_ = 0;
   std::vector<Fragment> accepted_;
   std::unordered_map<uint32_t, TileColor> color_;

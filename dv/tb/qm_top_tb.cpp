@@ -5,10 +5,13 @@
 #include <cstdlib>
 #include <cstring>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
 #include "qm_harness.h"
+#include "qm_measure.h"
+#include "qm_measure_regs.h"
 #include "qm_scene_gen.h"
 
 #ifdef QM_TB_MOCK
@@ -29,111 +32,44 @@ static TopType *make_top() { return new TopType{context()}; }
 
 using namespace qm;
 
-// -----------------------------------------------------------------------------
-// Return to retire, per quad
-// -----------------------------------------------------------------------------
-// The retire stream or_rt and the color slot bindings rs_or_bind_* are read
-// through a public_flat_rd configuration (dv/tb/qm_top_probe.vlt). A quad
-// counts only when no earlier quad at its position was still unretired at
-// its return and its tile already held a color slot, as only those must meet
-// the blend target. Returns that wait for a color slot are counted apart.
-class RetireProbe {
- public:
-  struct Figures {
-    uint64_t quads = 0;
-    uint64_t counted = 0;
-    uint64_t slot_waits = 0;
-    uint64_t worst = 0;
-    uint64_t worst_ahead = 0;  // quads retired between the return and the retire of the worst one
-    uint64_t histogram[16] = {};
-  };
-  Figures figures[2];  // without and with discard
-  uint64_t stall_zs = 0;  // retire offered, qm_zs not ready
-  uint64_t stall_bl = 0;  // retire offered, qm_blend not ready
-  std::function<bool(uint8_t)> discards;
-
-  void sample(const TopType &top, int instance, uint64_t cycle) {
-    Instance &state = instances_[instance];
-    if (top.m_quad_tvalid && top.m_quad_tready) {
-      Quad &q = state.quads[wide_get(top.m_quad_tdata, 0, 8)];
-      q.position = wide_get(top.m_quad_tdata, 48, 24);
-      q.dispatch = cycle;
-      q.returned = 0;
-      q.live = true;
-      q.state = (uint8_t)wide_get(top.m_quad_tdata, 40, 8);
-    }
-    if (top.s_ret_tvalid && top.s_ret_tready) {
-      Quad &q = state.quads[wide_get(top.s_ret_tdata, 356, 8)];
-      if (q.live && !q.returned) {
-        q.returned = cycle;
-        q.retires_before = state.retires;
-        q.clear_path = true;
-        for (const Quad &other : state.quads)
-          if (&other != &q && other.live && other.position == q.position && other.dispatch < q.dispatch)
-            q.clear_path = false;
-      }
-    }
-#ifndef QM_TB_MOCK
-    const auto *root = top.rootp;
-    if (root->qm_top__DOT__or_rt_valid) {
-      stall_zs += !root->qm_top__DOT__zs_rt_ready;
-      stall_bl += !root->qm_top__DOT__bl_rt_ready;
-    }
-    if (root->qm_top__DOT__rs_or_bind_valid) state.bind_cycle[root->qm_top__DOT__rs_or_bind_ctx & 3] = cycle;
-    if (root->qm_top__DOT__or_rt_valid && root->qm_top__DOT__zs_rt_ready && root->qm_top__DOT__bl_rt_ready &&
-        wide_get(root->qm_top__DOT__or_rt_data, kRtKindLsb, 3) == kKindTri) {
-      Quad &q = state.quads[wide_get(root->qm_top__DOT__or_rt_data, kRtTagLsb, 8)];
-      state.retires++;
-      uint64_t context = wide_get(root->qm_top__DOT__or_rt_data, kRtCtxLsb, 2);
-      if (q.live && q.returned && q.clear_path) {
-        Figures &f = figures[discards(q.state) ? 1 : 0];
-        f.quads++;
-        if (state.bind_cycle[context] >= q.returned) {
-          f.slot_waits++;
-        } else {
-          uint64_t wait = cycle - q.returned;
-          f.counted++;
-          if (wait > f.worst) {
-            f.worst = wait;
-            f.worst_ahead = state.retires - 1 - q.retires_before;
-          }
-          f.histogram[std::min<uint64_t>(wait, 15)]++;
-        }
-      }
-      q.live = false;
-    }
-#endif
-  }
-
- private:
-  // QM_RT_KIND_LSB, QM_RT_TAG_LSB, QM_RT_CTX_LSB and QM_KIND_TRI of qm_defs.vh
-  static constexpr int kRtKindLsb = 0;
-  static constexpr int kRtTagLsb = 3;
-  static constexpr int kRtCtxLsb = 11;
-  static constexpr uint64_t kKindTri = 0;
-
-  struct Quad {
-    uint64_t position = 0;
-    uint64_t dispatch = 0;
-    uint64_t returned = 0;
-    uint64_t retires_before = 0;
-    uint8_t  state = 0;
-    bool     live = false;
-    bool     clear_path = false;
-  };
-  struct Instance {
-    Quad quads[256];
-    uint64_t bind_cycle[4] = {};
-    uint64_t retires = 0;
-  };
-  Instance instances_[kMaxInstances];
-};
-
 static std::string plusarg(int argc, char **argv, const char *name, const char *fallback) {
   std::string prefix = std::string("+") + name + "=";
   for (int i = 1; i < argc; i++)
     if (!std::strncmp(argv[i], prefix.c_str(), prefix.size())) return argv[i] + prefix.size();
   return fallback;
+}
+
+// Appends triangles to stream 0 after every other beat, and moves the end
+// markers of all streams above them
+static void append_tail(Job &job, const std::vector<InputBeat> &beats) {
+  uint32_t seq = 0;
+  for (int i = 0; i < job.desc.insts; i++) {
+    if (job.stream[i].empty()) continue;
+    for (const InputBeat &beat : job.stream[i]) seq = std::max(seq, beat.seq);
+  }
+  InputBeat end = job.stream[0].back();
+  job.stream[0].pop_back();
+  for (InputBeat beat : beats) {
+    if (beat.seq == 0) beat.seq = ++seq;
+    job.stream[0].push_back(beat);
+  }
+  end.seq = ++seq;
+  job.stream[0].push_back(end);
+  for (int i = 1; i < job.desc.insts; i++)
+    if (!job.stream[i].empty()) job.stream[i].back().seq = ++seq;
+}
+
+static InputBeat triangle(uint8_t state, int32_t x0, int32_t y0, int32_t x1, int32_t y1, int32_t x2, int32_t y2) {
+  InputBeat t;
+  t.state = state;
+  t.v[0].x = x0;
+  t.v[0].y = y0;
+  t.v[1].x = x1;
+  t.v[1].y = y1;
+  t.v[2].x = x2;
+  t.v[2].y = y2;
+  for (Vertex &v : t.v) v.z = 0x400000;
+  return t;
 }
 
 int main(int argc, char **argv) {
@@ -149,7 +85,9 @@ int main(int argc, char **argv) {
   std::sscanf(plusarg(argc, argv, "target", "200x136").c_str(), "%dx%d", &width, &height);
   std::string format = plusarg(argc, argv, "format", (seed & 1) ? "rgba16f" : "rgba8");
   uint8_t format_code = format == "rgba16f" ? kFormatRgba16f : kFormatRgba8;
-  RetireProbe probe;
+  std::string latency = plusarg(argc, argv, "latency", "short");
+  std::string stores = plusarg(argc, argv, "stores", "color");
+  std::string shape = plusarg(argc, argv, "shape", "random");
 
   HarnessKnobs knobs;
   knobs.seed = seed;
@@ -235,13 +173,19 @@ int main(int argc, char **argv) {
         st.blend_en = true;
         st.srcc = st.dstc = st.srca = st.dsta = 1;
         st.opc = st.opa = 0;
+        st.wmask = 0xf;
         st.discard = false;
+        st.ztest = st.sten = st.zout = false;
       }
+      job.shader.discard_rate = 0;
       job.shader.color_min = job.shader.alpha_min = 0.0f;
       job.shader.color_max = job.shader.alpha_max = 0.05f;
     }
   } else if (test == "window" || test == "window_nomarker") {
-    // Instance 1 stalls, then jumps far ahead, while instance 0 streams
+    // Instance 1 sends two triangles and is then held back, while instance 0
+    // streams and runs into the window. With the marker, instance 1 publishes
+    // its progress early and instance 0 runs on. Without it, only the far
+    // triangle reaching the input of instance 1 releases instance 0.
     job = random_scene(seed, 2, 0, 128, 128, kFormatRgba8);
     insts = 2;
     job.desc.window = 4;
@@ -272,14 +216,16 @@ int main(int argc, char **argv) {
     job.stream[0].back().last = true;
     knobs.geom.stall_instance = 1;
     knobs.geom.stall_beat = 2;
-    knobs.geom.stall_until = 20000;
+    knobs.geom.stall_until = test == "window" ? 6000 : 20000;
   } else if (test == "binner_rate") {
     job = mesh_scene(seed, 512, 256, 16);
     knobs.dram.w_stall = 0.2;
     knobs.geom.gap_rate = 0;
   } else if (test == "tile_gap" || test == "frame_end") {
     // No test or discard, so every covered quad reaches the dispatch port
-    job = random_scene(seed, insts, 600, 256, 128, kFormatRgba8);
+    width = 256;
+    height = 128;
+    job = random_scene(seed, insts, 600, width, height, kFormatRgba8);
     for (StateEntry &st : job.states) {
       st.cull = 0;
       st.scissor_en = st.ztest = st.sten = st.discard = st.zout = false;
@@ -287,23 +233,98 @@ int main(int argc, char **argv) {
     knobs.shader.latency_min = 20;
     knobs.shader.latency_max = 40;
 
-    // The frame-end budget covers the resolved store only. Sample and D24S8
-    // stores would add about 1,000 beats per tile.
-    if (test == "frame_end") job.desc.flags = kFlagStoreColor;
+    // The frame-end target covers the resolved store only. With sample and
+    // D24S8 stores the figure is reported beside it.
+    if (test == "frame_end")
+      job.desc.flags = stores == "all" ? kFlagStoreColor | kFlagStoreSamp | kFlagStoreZs : kFlagStoreColor;
+
+    // The last two tiles of every owner finish together: the triangles that
+    // reach the last tile are collapsed to zero area, and the stream ends with
+    // two triangles filling the tile before it and a small one in it. Both
+    // tiles then still need their full resolve after the last return.
+    if (shape == "last2") {
+      RefModel plain(job);
+      plain.run();
+      std::set<uint32_t> last;
+      std::vector<std::pair<uint32_t, uint32_t>> pairs;
+      for (int i = 0; i < job.desc.insts; i++) {
+        std::vector<TileCommand> order = plain.tile_commands(i, 0);
+        if (order.size() < 2) continue;
+        last.insert(order.back().tile);
+        pairs.push_back({order[order.size() - 2].tile, order.back().tile});
+      }
+      for (int i = 0; i < job.desc.insts; i++)
+        for (InputBeat &beat : job.stream[i]) {
+          if (beat.marker || beat.state >= job.states.size()) continue;
+          Setup setup = triangle_setup(beat, job.states[beat.state], width, height);
+          if (setup.culled) continue;
+          bool reaches = false;
+          for (uint32_t tile : last) {
+            int tx = (int)(tile & 255), ty = (int)(tile >> 8);
+            reaches |= tx >= setup.tile_box.x0 && tx <= setup.tile_box.x1 && ty >= setup.tile_box.y0 &&
+                       ty <= setup.tile_box.y1;
+          }
+          if (reaches) beat.v[1] = beat.v[2] = beat.v[0];
+        }
+      std::vector<InputBeat> tail;
+      for (const auto &pair : pairs) {
+        int32_t x = 8192 * (int32_t)(pair.first & 255), y = 8192 * (int32_t)(pair.first >> 8);
+        tail.push_back(triangle(0, x, y, x + 8192, y, x, y + 8192));
+        tail.push_back(triangle(0, x + 8192, y, x + 8192, y + 8192, x, y + 8192));
+        x = 8192 * (int32_t)(pair.second & 255);
+        y = 8192 * (int32_t)(pair.second >> 8);
+        tail.push_back(triangle(0, x + 256, y + 256, x + 1280, y + 256, x + 256, y + 1280));
+      }
+      append_tail(job, tail);
+    }
   } else if (test == "blend_latency") {
-    // Short shader latency keeps returns back to back. Half the states
-    // discard, and no depth or stencil test removes a quad.
-    job = random_scene(seed, 1, 500, 128, 96, format_code);
+    // Blending states, some discarding, some writing depth by the plane or by
+    // the shader. The depth test passes always, so no quad is removed early.
+    job = random_scene(seed, insts, 500, 128, 96, format_code);
     for (size_t k = 0; k < job.states.size(); k++) {
       StateEntry &st = job.states[k];
       st.cull = 0;
-      st.scissor_en = st.ztest = st.sten = st.zout = false;
-      st.discard = k % 2 == 1;
+      st.scissor_en = st.sten = false;
       st.blend_en = true;
+      st.discard = k % 4 == 1;
+      st.ztest = st.zwrite = k % 4 >= 2;
+      st.zfunc = 7;
+      st.zout = k % 4 == 3;
     }
     job.shader.discard_rate = 0.3;
     knobs.shader.latency_min = 20;
-    knobs.shader.latency_max = 40;
+    knobs.shader.latency_max = latency == "long" ? 2000 : 40;
+  } else if (test == "counters") {
+    // One triangle per cull reason, one drop per cause, loads on some seeds
+    // and every store kind. Even seeds use small rings, so partial renders
+    // happen.
+    job = random_scene(seed, insts, 600, 160, 96, format_code);
+    uint8_t loads[3] = {0, kFlagZsLoad, kFlagColorLoad | kFlagZsLoad};
+    job.desc.flags = kFlagStoreColor | kFlagStoreSamp | kFlagStoreZs | loads[seed % 3];
+    StateEntry back, scissor;
+    back.cull = 1;
+    scissor.scissor_en = true;
+    scissor.sx1 = scissor.sy1 = 16;
+    job.states.push_back(back);
+    job.states.push_back(scissor);
+    job.desc.st_count = (uint16_t)job.states.size();
+    uint8_t cull_back = (uint8_t)(job.states.size() - 2), cut_off = (uint8_t)(job.states.size() - 1);
+    std::vector<InputBeat> tail;
+    tail.push_back(triangle(0, 2560, 2560, 5120, 5120, 7680, 7680));                       // zero area
+    tail.push_back(triangle(cull_back, 2560, 2560, 7680, 2560, 2560, 7680));               // back facing
+    tail.push_back(triangle(0, -25600, 2560, -12800, 2560, -12800, 7680));                 // outside the target
+    tail.push_back(triangle(cut_off, 12800, 12800, 20480, 12800, 12800, 20480));           // outside the scissor
+    tail.push_back(triangle((uint8_t)job.desc.st_count, 2560, 2560, 7680, 2560, 2560, 7680));  // bad state
+    append_tail(job, tail);
+    InputBeat late = job.stream[0][job.stream[0].size() - 2];
+    late.seq = job.stream[0][job.stream[0].size() - 3].seq;                                   // sequence repeat
+    job.stream[0].insert(job.stream[0].end() - 1, late);
+    if (seed % 2 == 0) {
+      knobs.layout.ring_size = 128;
+      knobs.layout.list_wm = 100;
+      knobs.layout.prim_blocks = 256;
+      knobs.layout.prim_wm = 240;
+    }
   } else if (test == "reset_mid") {
     job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
     knobs.reset_after = 3000;
@@ -325,12 +346,17 @@ int main(int argc, char **argv) {
   std::vector<TopType *> tops;
   for (int i = 0; i < std::max<int>(insts, job.desc.insts); i++) tops.push_back(make_top());
   Harness<TopType> harness(tops, job, knobs);
-  if (test == "blend_latency") {
-    probe.discards = [&job](uint8_t state) { return state < job.states.size() && job.states[state].discard; };
-    harness.on_sample = [&probe](const TopType &top, int instance, uint64_t cycle) {
-      probe.sample(top, instance, cycle);
-    };
-  }
+  int active = job.desc.insts;
+  BlendProbe blend(job, active);
+  FrameEndProbe frame;
+  SidebandProbe sideband(active, job.desc.window);
+  PortEvents port_events[kMaxInstances];
+  harness.on_sample = [&](const TopType &top, int instance, uint64_t cycle) {
+    if (test == "blend_latency") blend.sample(top, instance, cycle);
+    if (instance < kMaxInstances) count_port_events(top, port_events[instance], cycle);
+    frame.sample(top, instance, cycle);
+    if (instance == (int)tops.size() - 1) sideband.sample(tops);
+  };
   bool passed = harness.run();
 
   // Targets
@@ -343,36 +369,142 @@ int main(int argc, char **argv) {
     std::printf("TARGET MISSED: tile gap %llu cycles above 16\n", (unsigned long long)m.max_warm_gap);
     passed = false;
   }
-  if (passed && test == "frame_end" && m.frame_end > 400) {
-    std::printf("TARGET MISSED: frame end %lld cycles above 400\n", (long long)m.frame_end);
-    passed = false;
+
+  // Frame end on the resolved-color store
+  if (test == "frame_end") {
+    uint8_t bytes[kDescBytes];
+    harness.dram().read(frame.desc_addr, bytes, kDescBytes);
+    FrameEndProbe::Figures f = frame.figures(JobDesc::decode(bytes));
+    std::printf("frame end, %s stores, %d instances: last return at %llu, resolved-color AW %lld cycles after it "
+                "(%zu resolved stores), last store of any kind %lld cycles after it (%zu other stores)\n",
+                stores.c_str(), active, (unsigned long long)f.last_return, (long long)f.color_end, f.color_stores,
+                (long long)f.store_end, f.other_stores);
+    RefModel plain(job);
+    plain.run();
+    for (int i = 0; i < active; i++) {
+      std::vector<TileCommand> order = plain.tile_commands(i, 0);
+      if (order.size() < 2) continue;
+      auto last_of = [&](uint32_t tile) -> long long {
+        auto it = frame.tile_last_return[i].find(tile);
+        return it == frame.tile_last_return[i].end() ? -1 : (long long)it->second;
+      };
+      long long a = last_of(order[order.size() - 2].tile), b = last_of(order.back().tile);
+      std::printf("  instance %d: last two tiles (%u, %u) and (%u, %u) last returned at %lld and %lld\n", i,
+                  order[order.size() - 2].tile & 255, order[order.size() - 2].tile >> 8, order.back().tile & 255,
+                  order.back().tile >> 8, a, b);
+    }
+    if (!f.color_stores) {
+      std::printf("FAIL: no resolved-color store seen\n");
+      passed = false;
+    } else if (passed && stores == "color" && f.color_end > 400) {
+      std::printf("TARGET MISSED: frame end %lld cycles above 400\n", (long long)f.color_end);
+      passed = false;
+    }
   }
 
-  // The slot write is at least QM_LATE_LAT cycles after the retire
+  // Return to color-slot write
   if (test == "blend_latency") {
-    const int late_lat = 3;  // QM_LATE_LAT
-    std::printf("retire stalls: %llu cycles by qm_zs, %llu cycles by qm_blend\n", (unsigned long long)probe.stall_zs,
-                (unsigned long long)probe.stall_bl);
-    for (int d = 0; d < 2; d++) {
-      const RetireProbe::Figures &f = probe.figures[d];
-      std::printf("return to retire, %s, %s: %llu quads with a clear path, %llu waited for a color slot, "
-                  "worst %llu cycles over the other %llu with %llu quads retired meanwhile, write at least %llu "
-                  "cycles after the return\n",
-                  format.c_str(), d ? "discarding states" : "other states", (unsigned long long)f.quads,
-                  (unsigned long long)f.slot_waits, (unsigned long long)f.worst, (unsigned long long)f.counted,
-                  (unsigned long long)f.worst_ahead, (unsigned long long)(f.worst + late_lat));
+    blend.finish(m.partial_renders);
+    for (const std::string &e : blend.errors) std::printf("ERROR: %s\n", e.c_str());
+    if (!blend.errors.empty()) passed = false;
+    if (!blend.observed_write) {
+      std::printf("FAIL: bl_obs_write_valid and bl_obs_write_tag are not in this build of qm_top\n");
+      passed = false;
+    }
+    uint64_t worst = 0;
+    for (int k = 0; k < BlendProbe::kKinds; k++) {
+      const BlendProbe::Figures &f = blend.figures[k];
+      std::printf("return to write, %s, latency %s, %d instances, %s: %llu returned, %llu counted, %llu behind an "
+                  "earlier quad, %llu waited for a color slot (worst %llu), %llu without a write, worst %llu\n",
+                  format.c_str(), latency.c_str(), active, BlendProbe::kind_name(k), (unsigned long long)f.returned,
+                  (unsigned long long)f.counted, (unsigned long long)f.behind, (unsigned long long)f.slot_waits,
+                  (unsigned long long)f.slot_wait_worst, (unsigned long long)f.unwritten,
+                  (unsigned long long)f.worst);
       std::printf("  histogram:");
-      for (int k = 0; k < 16; k++)
-        if (f.histogram[k]) std::printf(" %d%s:%llu", k, k == 15 ? "+" : "", (unsigned long long)f.histogram[k]);
+      for (int b = 0; b < BlendProbe::kBuckets; b++)
+        if (f.histogram[b])
+          std::printf(" %d%s:%llu", b, b == BlendProbe::kBuckets - 1 ? "+" : "", (unsigned long long)f.histogram[b]);
       std::printf("\n");
+      if (!f.worst_text.empty()) std::printf("  worst: %s\n", f.worst_text.c_str());
+      if (!blend.observed_write) continue;
       if (f.counted == 0) {
-        std::printf("FAIL: no quad with a clear path was retired\n");
-        passed = false;
-      } else if (f.worst + late_lat > 12) {
-        std::printf("TARGET MISSED: blend latency at least %llu cycles above 12, %s\n",
-                    (unsigned long long)(f.worst + late_lat), d ? "discarding states" : "other states");
+        std::printf("FAIL: no counted quad for %s\n", BlendProbe::kind_name(k));
         passed = false;
       }
+      if (f.unwritten) {
+        std::printf("FAIL: %llu counted quads without a color-slot write\n", (unsigned long long)f.unwritten);
+        passed = false;
+      }
+      worst = std::max(worst, f.worst);
+    }
+    if (blend.observed_write && worst > 12) {
+      std::printf("TARGET MISSED: blend latency %llu cycles above 12\n", (unsigned long long)worst);
+      passed = false;
+    }
+  }
+
+  // Window and partial paths
+  if (test == "window" || test == "window_nomarker") {
+    for (int i = 0; i < active; i++)
+      std::printf("instance %d: %llu cycles ahead of the window limit (longest %llu), winp above cutp for %llu "
+                  "cycles\n",
+                  i, (unsigned long long)sideband.ahead[i], (unsigned long long)sideband.longest_ahead[i],
+                  (unsigned long long)sideband.raised[i]);
+    std::printf("largest cutp above the lowest winp: %u, window %u, instance 0 released when the lowest winp "
+                "reached %u\n",
+                sideband.max_lead, job.desc.window, sideband.released_at[0]);
+    if (sideband.ahead[0] < 1000) {
+      std::printf("FAIL: instance 0 was not held by the window\n");
+      passed = false;
+    }
+  }
+  if (test == "partial" || test == "partial_ended" || test == "partial_additive") {
+    Job cut_job = job;
+    cut_job.cuts = sideband.cuts;
+    RefModel model(cut_job);
+    model.run();
+    uint32_t reloaded = 0;
+    for (int i = 0; i < active; i++)
+      for (int e = 1; e < model.epochs(); e++)
+        for (const TileCommand &c : model.tile_commands(i, e)) reloaded += c.touched && c.color_load;
+    std::printf("partial renders %zu, touched tiles loaded back after a partial store %u\n", sideband.cuts.size(),
+                reloaded);
+    if (sideband.cuts.empty() || !reloaded) {
+      std::printf("FAIL: no tile was rendered across a partial render\n");
+      passed = false;
+    }
+  }
+
+  // Event counters against the model with the cuts seen, and the ports
+  bool counted_test = test == "counters" || test == "blend_latency" || test == "frame_end" || test == "tile_gap" ||
+                      test == "binner_rate" || test == "window" || test == "window_nomarker" ||
+                      test == "partial" || test == "partial_additive";
+  if (counted_test && !kCountersInMap) {
+    std::printf("event counters are not in this register map, so they are not checked\n");
+    if (test == "counters") {
+      std::printf("FAIL: no event counters to check\n");
+      passed = false;
+    }
+  } else if (counted_test) {
+    Job cut_job = job;
+    cut_job.cuts = sideband.cuts;
+    RefModel model(cut_job);
+    model.run();
+    CounterInputs in;
+    in.model = &model;
+    in.insts = active;
+    for (int i = 0; i < active && i < kMaxInstances; i++) {
+      in.ports[i] = port_events[i];
+      in.window_ahead[i] = sideband.ahead[i];
+      in.window_episodes[i] = sideband.episodes[i];
+    }
+    for (const StateEntry &st : job.states) in.early_tests |= st.ztest || st.sten;
+    in.window_check = test == "window" || test == "window_nomarker";
+    if (m.peak_in_flight >= 256) in.tag_wait_expected = 1;
+    int failures = check_counters(tops, in);
+    if (failures) {
+      std::printf("FAIL: %d event counter checks failed\n", failures);
+      passed = false;
     }
   }
 

@@ -541,6 +541,72 @@ void test_scene_files(const std::string &dir) {
   }
 }
 
+// -----------------------------------------------------------------------------
+// Event counts and tile commands
+// -----------------------------------------------------------------------------
+// Two instances on a 4x2-tile target, one triangle per cull reason, one
+// dropped beat and a cut after the first binned triangle.
+void test_event_counts() {
+  Job job;
+  job.desc.width = 128;
+  job.desc.height = 64;
+  job.desc.insts = 2;
+  job.desc.flags = kFlagStoreColor;
+  StateEntry plain, back;
+  back.cull = 1;
+  back.front_cw = true;
+  job.states = {plain, back};
+  job.desc.st_count = 2;
+
+  // Tile (0, 0) only, then tiles (2, 0) to (3, 1)
+  job.stream[0].push_back(tri(1, 0, vtx(256, 256), vtx(4096, 256), vtx(256, 4096)));
+  job.stream[0].push_back(tri(5, 0, vtx(256, 256), vtx(512, 512), vtx(1024, 1024)));      // zero area
+  job.stream[0].push_back(tri(6, 1, vtx(256, 256), vtx(256, 4096), vtx(4096, 256)));      // back facing
+  job.stream[0].push_back(tri(4, 0, vtx(256, 256), vtx(4096, 256), vtx(256, 4096)));      // dropped
+  job.stream[1].push_back(tri(2, 0, vtx(-4096, 256), vtx(-256, 256), vtx(-256, 4096)));   // empty box
+  job.stream[1].push_back(tri(3, 0, vtx(17000, 256), vtx(32512, 256), vtx(17000, 16000)));
+  InputBeat end0, end1;
+  end0.marker = end1.marker = end0.last = end1.last = true;
+  end0.seq = 7;
+  end1.seq = 8;
+  job.stream[0].push_back(end0);
+  job.stream[1].push_back(end1);
+  job.cuts = {2};
+
+  RefModel model(job);
+  model.run();
+  const EventCounts &a = model.events(0), &b = model.events(1);
+  expect(a.triangles == 4 && a.markers == 1 && a.dropped == 1 && a.accepted == 3, "counts: instance 0 input");
+  expect(a.culled_area == 1 && a.culled_facing == 1 && a.culled_guard == 0 && a.binned == 1, "counts: instance 0 culls");
+  expect(b.culled_guard == 1 && b.culled_scissor == 0 && b.binned == 1 && a.tile_refs == 1,
+         "counts: instance 1 culls and references");
+  expect(a.list_blocks == 1 && a.prim_blocks == 1, "counts: blocks");
+  expect(a.partial_renders == 1 && b.partial_renders == 1, "counts: partial renders");
+
+  // Epoch 0 touches tile (0, 0) of owner 0, epoch 1 touches tiles of both owners
+  std::vector<TileCommand> first = model.tile_commands(0, 0);
+  expect(first.size() == 1 && first[0].tile == 0 && first[0].partial && !first[0].color_load && first[0].last,
+         "tile commands: partial render");
+  std::vector<TileCommand> last = model.tile_commands(0, 1);
+  expect(last.size() == 4 && !last[0].touched && last.back().touched && last.back().last,
+         "tile commands: untouched tiles first in the final render");
+  bool reloaded = false;
+  for (const TileCommand &c : last) reloaded |= c.tile == 0 && c.color_load;
+  expect(reloaded, "tile commands: a tile stored by a partial render is loaded");
+  expect(a.tiles_rendered == 5 && a.tiles_loaded == 1 && a.color_loaded == 1 && a.tiles_cleared == 4 &&
+             a.tiles_stored == 5,
+         "counts: instance 0 tiles");
+  expect(b.tiles_rendered == 4 && b.tiles_touched > 0, "counts: instance 1 tiles");
+  expect(a.quads + b.quads > 0, "counts: quads");
+
+  // Two-byte entries fill 62 per block; a three-byte entry does not straddle
+  std::vector<ListEntry> list;
+  for (uint32_t k = 0; k < 124; k++) list.push_back({k, k});
+  expect(list_blocks_of(list) == 2, "list blocks: two full blocks");
+  list.push_back({124 + 200, 124});
+  expect(list_blocks_of(list) == 3, "list blocks: an entry that does not fit opens a block");
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -554,6 +620,7 @@ int main(int argc, char **argv) {
   test_ownership();
   test_packing_and_errors();
   test_fp16_binades();
+  test_event_counts();
   test_scene_files(cases);
 
   if (failures) {
