@@ -32,6 +32,11 @@ module qm_prim_in (
     output wire [349:0] pi_pw_data,
     output wire         pi_ax_drop,
     output wire [  1:0] pi_ax_drop_cause,
+    output wire         pi_ax_cull_zero,
+    output wire         pi_ax_cull_face,
+    output wire         pi_ax_cull_guard,
+    output wire         pi_ax_cull_scissor,
+    output wire         pi_ax_win_wait,
     output wire         pi_idle
 );
 
@@ -123,7 +128,6 @@ module qm_prim_in (
   // Head decision
   // ---------------------------------------------------------------------------
   reg [31:0] prev_seq_q;
-  reg [31:0] marker_q;
   reg [31:0] cutp_q;
   reg [OUT_CNT_W-1:0] occ_q;
 
@@ -165,7 +169,6 @@ module qm_prim_in (
       cut_done_q  <= 1'b0;
       have_prev_q <= 1'b0;
       prev_seq_q  <= 32'd0;
-      marker_q    <= 32'd0;
       cutp_q      <= 32'd0;
     end else if (ax_abort) begin
       if (port_take && s_tri_tlast) port_open_q <= 1'b0;
@@ -173,7 +176,6 @@ module qm_prim_in (
       fend_pend_q <= 1'b0;
       cut_done_q  <= 1'b0;
       have_prev_q <= 1'b0;
-      marker_q    <= 32'd0;
       cutp_q      <= 32'd0;
     end else if (ax_job_start) begin
       port_open_q <= 1'b1;
@@ -182,7 +184,6 @@ module qm_prim_in (
       cut_done_q  <= 1'b0;
       have_prev_q <= 1'b0;
       prev_seq_q  <= 32'd0;
-      marker_q    <= 32'd0;
       cutp_q      <= 32'd0;
     end else begin
       if (port_take && s_tri_tlast) port_open_q <= 1'b0;
@@ -195,7 +196,6 @@ module qm_prim_in (
         ended_q     <= 1'b1;
         fend_pend_q <= 1'b1;
       end
-      if (take_marker) marker_q <= head_seq;
       if (take_tri) cutp_q <= head_seq + 32'd1;
 
       if (issue_fend) fend_pend_q <= 1'b0;
@@ -219,8 +219,10 @@ module qm_prim_in (
   reg  [ 1:0] drop_cause_q;
   wire        cull_busy;
 
-  wire        head_waits = head_valid && !head_marker;
+  wire        head_waits = head_valid && !head_marker && !state_bad;
 
+  // The base follows an accepted beat in the same edge as cutp. A base one
+  // cycle late lets winp fall back for a cycle after the head triangle leaves.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_q       <= 32'd0;
@@ -233,7 +235,8 @@ module qm_prim_in (
         base_q <= 32'd0;
         winp_q <= 32'd0;
       end else begin
-        base_q <= (marker_q > cutp_q) ? marker_q : cutp_q;
+        if (take_tri) base_q <= head_seq + 32'd1;
+        else if (take_marker) base_q <= head_seq;
         winp_q <= (head_waits && (head_seq > base_q)) ? head_seq : base_q;
       end
       frozen_q     <= ts_pi_freeze && !ax_abort && !cull_busy && !take_tri;
@@ -249,11 +252,24 @@ module qm_prim_in (
   assign pi_ax_drop       = drop_q;
   assign pi_ax_drop_cause = drop_cause_q;
 
+  // A triangle held at the head by the run-ahead window alone
+  reg win_wait_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) win_wait_q <= 1'b0;
+    else
+      win_wait_q <= open_head && !at_cut && !seq_bad && !state_bad && !head_marker &&
+                       !cut_mode && !ts_pi_freeze && !below_limit && !ax_abort;
+  end
+
+  assign pi_ax_win_wait = win_wait_q;
+
   // ---------------------------------------------------------------------------
   // Area, facing and culling pipeline
   // ---------------------------------------------------------------------------
   wire             cull_valid;
   wire             cull_keep;
+  wire [      3:0] cull_why;
   wire [REC_W-1:0] cull_rec;
 
   qm_prim_in_cull u_cull (
@@ -270,9 +286,15 @@ module qm_prim_in (
       .st_entry  (st_rd_data),
       .out_valid (cull_valid),
       .out_keep  (cull_keep),
+      .out_cull  (cull_why),
       .out_rec   (cull_rec),
       .busy      (cull_busy)
   );
+
+  assign pi_ax_cull_zero    = cull_why[0];
+  assign pi_ax_cull_face    = cull_why[1];
+  assign pi_ax_cull_guard   = cull_why[2];
+  assign pi_ax_cull_scissor = cull_why[3];
 
   // ---------------------------------------------------------------------------
   // Output queue, admission by credit
