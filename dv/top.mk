@@ -46,8 +46,16 @@ QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                +test=bad_tag \
                +test=binner_rate \
                +test=tile_gap+insts=1 \
-               +test=frame_end+insts=1 \
-               +test=blend_latency+format=rgba8 +test=blend_latency+format=rgba16f
+               +test=frame_end+insts=1 +test=frame_end+insts=4+seed=2 +test=frame_end+insts=1+shape=last2 \
+               +test=blend_latency+format=rgba8 +test=blend_latency+format=rgba16f+shader=long+insts=4 \
+               +test=counters+insts=2
+
+# Measurement matrices: seeds, instances, formats and shader latency
+BLEND_RUNS   = $(foreach f,rgba8 rgba16f,$(foreach l,short long,$(foreach n,1 4,$(foreach s,1 2 3 4 5,\
+               +test=blend_latency+format=$(f)+shader=$(l)+insts=$(n)+seed=$(s)))))
+FRAME_RUNS   = $(foreach n,1 2 4,$(foreach s,1 2 3 4 5 6 7 8 9 10,+test=frame_end+insts=$(n)+seed=$(s)) \
+               +test=frame_end+insts=$(n)+shape=last2 +test=frame_end+insts=$(n)+stores=all)
+COUNTER_RUNS = $(foreach n,1 2 4,$(foreach s,1 2 3 4,+test=counters+insts=$(n)+seed=$(s)))
 
 # Ten seeds of each instance count, in the default memory and shader modes,
 # with a fixed read latency of 200, with 50% backpressure and with reverse
@@ -66,9 +74,8 @@ FULL_RUNS   := $(FULL_RANDOM) \
                +test=reset_mid+insts=2 \
                $(foreach c,$(AXI_CLASSES),+test=axi_error+insts=4+class=$(c)) \
                +test=abort_full+insts=4 +test=slot_wait \
-               +test=bad_tag +test=binner_rate +test=tile_gap+insts=1 +test=frame_end+insts=1 \
-               +test=frame_end+insts=4 +test=blend_latency+format=rgba8 \
-               +test=blend_latency+format=rgba16f \
+               +test=bad_tag +test=binner_rate +test=tile_gap+insts=1 \
+               $(FRAME_RUNS) $(BLEND_RUNS) $(COUNTER_RUNS) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) \
                +test=partial_8k
 
