@@ -91,6 +91,8 @@ module qm_resolve_tb (
   logic [  15:0] rs_bl_wr_bank;
   logic [   1:0] rs_bl_wr_half;
   logic [1023:0] rs_bl_wr_data;
+  logic          bl_obs_write_valid;
+  logic [   7:0] bl_obs_write_tag;
 
   qm_blend u_blend (.*);
   qm_resolve u_resolve (.*);
