@@ -77,7 +77,7 @@ top-quick top-full:
 # -----------------------------------------------------------------------------
 # Formal proofs (SymbiYosys), one .sby per folder of dv/formal
 # -----------------------------------------------------------------------------
-FORMAL_RUNS := dv/formal/list_alloc/alloc.sby dv/formal/order/qm_order.sby:quick
+FORMAL_RUNS := dv/formal/list_alloc/alloc.sby dv/formal/order/qm_order.sby:quick dv/formal/order/qm_order.sby:kind
 
 formal:
 	@mkdir -p build/formal

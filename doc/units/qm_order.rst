@@ -233,39 +233,83 @@ Parameter     Default Meaning
 7 Verification
 ==============
 
+7.1 Unit test
+-------------
+
 The unit test ``dv/unit/order`` drives qm_order from a tile generator, a
 color-slot binder and a shader model, and checks every dispatch and retire
 against a C++ model of the chains. It covers random return order, long
-chains at one position, bypass, 256 quads in flight, tile ends behind pending
-quads, late bindings, stray tags, backpressure, abort with a full scoreboard
-and reset in mid-traffic. It measures the return-to-retire latency, which is
-2 cycles for a quad that returns at the head of its chain while nothing else
-waits.
+chains at one position, 256 quads in flight, tile ends behind pending quads,
+late bindings, stray tags, backpressure, abort with a full scoreboard and
+reset in mid-traffic. A contention phase returns a quad in every cycle in
+which one is due, so fresh returns meet queued quads at the retire port.
+
+With ``or_rt`` always ready, the test requires the following:
+
+- a quad that returns at the head of its chain with a slot, when no return
+  was taken in the cycle before, retires exactly 2 cycles after the return,
+  also while queued quads are ready (at least 100 such returns per seed)
+- while a queued quad has been ready for five cycles or more, a queued quad
+  or tile end retires in at least every second cycle
+- every queued quad retires within 1,032 cycles of becoming ready
+
+7.2 Checker
+-----------
 
 The checker ``dv/sva/qm_order_sva.sv`` keeps a shadow state of every tag and
 asserts that a retired quad was returned and not yet retired, that no
-earlier accepted quad at its position is pending, that its context holds a
-slot, that a tile end leaves no quad of its context behind, that tags and
-dispatches are unique and that stray pulses match.
+earlier accepted quad at its position and context is pending, that its
+context holds a slot, that a tile end leaves no quad of its context behind,
+that tags are unique and dispatched once and in accept order, that the unit
+reports idle only when every accepted quad has retired or been dropped by an
+abort, and that stray pulses match. Because the dispatch queue is first in,
+first out, accept order at one position is dispatch order.
+
+7.3 Proof
+---------
 
 The formal harness in ``dv/formal/order`` runs the same checker on qm_order
-with 8 tags, two contexts and two positions per context. Only the kind,
-context, position and ``QM_TF_LAST`` fields of the input and the tag of a
-return are free. It is run from ``dv/formal/order`` with
-``sby -f qm_order.sby <task>``, and the tasks are listed below. The narrow
-environment has no abort and returns only quads that are at the shader.
+with two contexts of two positions each. Only the kind, context, position
+and ``QM_TF_LAST`` fields of the input and the tag of a return are free. In
+the full environment the shader may return any tag at any time and
+``ax_abort`` may rise in any cycle, and it falls only when ``or_idle`` is
+high. The narrow environment has no abort and returns only quads that are at
+the shader. The tasks are listed below. ``make formal`` runs ``quick`` and
+``kind``.
 
-========== ================= ============ ======================================
-Task       Engine            Environment  Result
-========== ================= ============ ======================================
-bmc        smtbmc bitwuzla   full         no failure in the first 15 cycles
-nbmc       smtbmc bitwuzla   narrow       no failure in the first 16 cycles
-nsmall     smtbmc bitwuzla   narrow       4 tags, no failure in the first 17 cycles
-progress   smtbmc bitwuzla   narrow       ``or_rt`` always ready, no failure in the first 16 cycles
-prove      abc pdr           full         no result within 20 minutes
-========== ================= ============ ======================================
+========== ================= ============ ====== =====================================
+Task       Engine            Environment  Tags   Result
+========== ================= ============ ====== =====================================
+kind       smtbmc bitwuzla   full         4      proved by k-induction at depth 2
+kind8      smtbmc bitwuzla   full         8      KIND8_RESULT
+quick      smtbmc bitwuzla   narrow       4      no failure in the first 12 cycles
+bmc        smtbmc bitwuzla   full         8      bounded, not run on this version
+nbmc       smtbmc bitwuzla   narrow       8      bounded, not run on this version
+nsmall     smtbmc bitwuzla   narrow       4      bounded, not run on this version
+progress   smtbmc bitwuzla   narrow       8      bounded, not run on this version
+========== ================= ============ ====== =====================================
 
-The progress property bounds the cycles a returned quad with no earlier
-pending quad and a bound slot waits for its retire to 12. The bounded runs
-are limited by solver time (about an hour each), not by the configured
-depth of 30.
+Each task is run from the repository root with
+``sby -f dv/formal/order/qm_order.sby <task>``. The ``progress`` task bounds
+the cycles a returned quad with no earlier pending quad and a bound slot
+waits for its retire to the number of tags plus 4.
+
+The ``kind`` task adds lemmas that tie the design state to the shadow state:
+the place of every tag (free counter, retired ring, release delay, link
+stage, dispatch queue, in flight, returned, retire stage), the counters, the
+accept order, the head and successor of every pending quad, the tail of every
+chain, the context counts and tile ends, the bindings and the pick. Outside
+an abort each tag is in exactly one place. During an abort only the lemmas
+on tags in flight and the dispatch queue are kept, and the clear brings the
+unit back to a state in which all lemmas hold.
+
+The properties hold at every size for the following reasons. The unit only
+compares tags for equality and uses them as indices, except for the free
+counter and the starting point of the pick, which decide which tag is used
+but not whether the properties hold. Every lemma is a statement about every
+tag, pair or triple of tags, or chain, and the width of a tag, context or
+position changes neither the lemmas nor the step that preserves them. The
+proof at four tags therefore covers every way in which the tags named in one
+step can coincide, except for steps that name more than four distinct tags,
+and those touch tags whose places do not interact within the step. This is an
+argument, not a proof of the parameterized design.

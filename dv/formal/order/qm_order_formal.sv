@@ -332,7 +332,7 @@ module qm_order_formal (
     end
     lm_stray = (u_sva.stray_pipe[0] == (u_dut.ret_valid_s1 && !u_dut.ret_known)) &&
         (u_dut.stray_q == u_sva.stray_pipe[1]);
-    lm_queue_ptr = (u_dut.out_cnt_q <= OUT_DEPTH) &&
+    lm_queue_ptr = (u_dut.out_cnt_q + u_dut.link_valid_s1 <= OUT_DEPTH) &&
         (u_dut.out_wr_q == u_dut.out_rd_q + u_dut.out_cnt_q[$clog2(OUT_DEPTH)-1:0]);
     lm_quad_valid = !u_dut.rt_quad_s2 || u_dut.rt_valid_s2;
     lm_abort_state = !u_dut.abort_q || ((u_sva.bound == '0) && (env_bound == '0) &&
