@@ -281,7 +281,7 @@ the shader. The tasks are listed below. ``make formal`` runs ``quick`` and
 Task       Engine            Environment  Tags   Result
 ========== ================= ============ ====== =====================================
 kind       smtbmc bitwuzla   full         4      proved by k-induction at depth 2
-kind8      smtbmc bitwuzla   full         8      KIND8_RESULT
+kind8      smtbmc bitwuzla   full         8      proved by k-induction at depth 2
 quick      smtbmc bitwuzla   narrow       4      no failure in the first 12 cycles
 bmc        smtbmc bitwuzla   full         8      bounded, not run on this version
 nbmc       smtbmc bitwuzla   narrow       8      bounded, not run on this version
@@ -294,7 +294,15 @@ Each task is run from the repository root with
 the cycles a returned quad with no earlier pending quad and a bound slot
 waits for its retire to the number of tags plus 4.
 
-The ``kind`` task adds lemmas that tie the design state to the shadow state:
+The proof tasks show that a quad retires only after it has returned and
+only once, never while an earlier quad at its position and context is
+pending, and only with a slot, that a tile end leaves no quad of its context
+behind, that the unit is idle only when every accepted quad has retired or
+has been dropped by an abort, and that tags are unique and dispatched once in
+accept order. Together these mean that every dispatched quad of a job that
+is not aborted retires exactly once, in dispatch order at its position.
+
+The ``kind`` and ``kind8`` tasks add lemmas that tie the design state to the shadow state:
 the place of every tag (free counter, retired ring, release delay, link
 stage, dispatch queue, in flight, returned, retire stage), the counters, the
 accept order, the head and successor of every pending quad, the tail of every
@@ -303,13 +311,14 @@ an abort each tag is in exactly one place. During an abort only the lemmas
 on tags in flight and the dispatch queue are kept, and the clear brings the
 unit back to a state in which all lemmas hold.
 
-The properties hold at every size for the following reasons. The unit only
-compares tags for equality and uses them as indices, except for the free
-counter and the starting point of the pick, which decide which tag is used
-but not whether the properties hold. Every lemma is a statement about every
-tag, pair or triple of tags, or chain, and the width of a tag, context or
-position changes neither the lemmas nor the step that preserves them. The
-proof at four tags therefore covers every way in which the tags named in one
-step can coincide, except for steps that name more than four distinct tags,
-and those touch tags whose places do not interact within the step. This is an
-argument, not a proof of the parameterized design.
+The properties hold at every size for the following reasons. The unit
+compares tags only for equality and uses them as indices, apart from the
+free counter and the start of the pick, which choose the tag that is used
+but do not affect the properties. Every lemma is a statement about each tag,
+pair or triple of tags, or chain, so a larger size changes the number of
+instances of a lemma and not its form, and the step that preserves one
+instance reads only the tags named in that step. The proofs at four and
+eight tags cover the steps in which up to eight of those tags are distinct.
+The size of the dispatch queue enters only through its count, which a lemma
+bounds directly. This is an argument, not a proof of the parameterized
+design.
