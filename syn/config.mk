@@ -41,6 +41,18 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
+# The share pass looks for operators under exclusive conditions across the 64
+# blend lanes and did not finish in 26 minutes. Sharing would only put muxes
+# in front of the pipelined shifters and adders, so qm_blend skips it. Each
+# sample lane also stays a module of its own, so that abc maps 32 small
+# netlists instead of one flat one. slang names a module after its instance.
+ifeq ($(DESIGN),qm_blend)
+  QM_BLEND_LANES := $(shell seq 0 15)
+  export SYNTH_ARGS         = -noabc -noshare
+  export SYNTH_KEEP_MODULES = $(foreach lane,$(QM_BLEND_LANES), \
+    qm_blend_f16$$qm_blend.gen_lane[$(lane)].u_f16 qm_blend_u8$$qm_blend.gen_lane[$(lane)].u_u8)
+endif
+
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------

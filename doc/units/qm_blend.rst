@@ -83,18 +83,28 @@ listed below.
 Stage Work
 ===== ===============================================================================
 s1    state read, destination read issued, discard check, exact 1 - x of source and
-      constant, RGBA8 source and constant
-s2    destination and cleared bit, exact 1 - x of destination, leading one of the
-      source and constant 1 - x
-s3    late-test mask applied, every 1 - x normalized
-s4    every 1 - x rounded, factor selection
-s5    11x24 products, RGBA8 products
-s6    products rounded, operand order and signs from the unrounded products, RGBA8 sum
-s7    operand alignment and add, RGBA8 divide by 255 and merge
-s8    normalization and fp32 rounding
-s9    rounding to fp16, min, max, blend disable and channel write mask
+      constant with its leading one, RGBA8 source and constant scaled
+s2    destination and cleared bit, exact 1 - x of destination with its leading one,
+      source and constant 1 - x normalized, RGBA8 source and constant rounded
+s3    late-test mask applied, source and constant 1 - x rounded, source-only factors
+      chosen, destination 1 - x normalized and rounded, saturation compare
+s4    destination factors chosen, 11x24 products in two parts, RGBA8 factor selection
+s5    products summed and rounded, operand order and signs, RGBA8 products
+s6    operand alignment, RGBA8 sum
+s7    add and normalization, RGBA8 divide by 255 and merge
+s8    fp32 rounding, min and max
+s9    rounding to fp16, blend disable and channel write mask
 s10   slot write, cleared bit reset, tile done
 ===== ===============================================================================
+
+A factor that depends only on the source and the constant is chosen in s3,
+before the destination is decoded, and s4 only picks between it and the
+destination factors. The saturation factor compares the source alpha with the
+exact 1 - da in s3. Rounding 1 - da to fp32 never steps over an fp32 value, so
+the pick is the same as that of a compare against the rounded factor. The
+11x24 product is formed as a 24x6 and a 24x5 part in s4 and summed in s5.
+The operand order of the sum is taken from the unrounded products in s5,
+because rounding never reverses it.
 
 The RGBA16F path uses 64 fp32 lanes, one per channel of each sample. The
 RGBA8 path runs beside it in 64 integer lanes and its result is held to s10,
@@ -211,20 +221,14 @@ every factor with every operation, both formats  75 of 75 pairs blended
 slot contents after every tile                   equal to the model, bit for bit
 write masks, sample masks, late masks, discard   random per quad, discard errors counted
 back-to-back quads at one position               one hot position per tile
-interlock buffer                                 about 3,700 quads parked per seed, buffer full
-retire handshake to last sample written          10 cycles
-one RGBA16F sample lane, slow corner, unbuffered worst slack -180 ps (s8, fp32 normalization)
+interlock buffer                                 about 4,200 quads parked per seed, buffer full
+retire handshake to ``bl_obs_write_valid``       10 cycles in both formats, every quad checked
 ================================================ ==============================================
-
-The lane was synthesized with Yosys and ABC to the ASAP7 RVT cells against a
-1876 ps clock, without buffering or placement. The other failing paths are
-the factor selection in s4 (-176 ps), the fp16 rounding and merge in s9
-(-152 ps) and the operand alignment in s7 (-132 ps). The products, the
-conversions and every 1 - x stage meet the clock.
 
 The checker ``dv/sva/qm_blend_sva.sv`` holds the retire handshake, the
 alignment of the late result with s3 or with a parked quad, the separation of
 the slot access port from the blend's own accesses, the rule that a
 suppressed quad is never written, room in the interlock buffer at each push,
-a replay only after its late result, and a tile end only with an empty
-buffer.
+a replay only after its late result, a tile end only with an empty
+buffer, and ``bl_obs_write_valid`` with every slot write and never with a
+tile end.

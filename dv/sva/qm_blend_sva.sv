@@ -30,7 +30,8 @@ module qm_blend_sva (
     input logic replay_go,
     input logic replay_late_ok,
     input logic rt_end_fire,
-    input logic bl_idle
+    input logic bl_idle,
+    input logic bl_obs_write_valid
 );
 
   qm_hs_sva #(
@@ -78,6 +79,13 @@ module qm_blend_sva (
   a_end_after_park :
   assert property (@(posedge clk) disable iff (!rst_n || ax_abort) rt_end_fire |-> park_empty);
 
+  // Write observation marks every slot write and never a tile end
+  a_obs_write :
+  assert property (@(posedge clk) disable iff (!rst_n) bl_write_s10 |-> bl_obs_write_valid);
+
+  a_obs_not_end :
+  assert property (@(posedge clk) disable iff (!rst_n) bl_obs_write_valid |-> !bl_rs_done_valid);
+
   a_done_busy :
   assert property (@(posedge clk) disable iff (!rst_n) bl_rs_done_valid |-> !bl_idle);
 
@@ -88,6 +96,8 @@ module qm_blend_sva (
       rt_ready
   ) && !$isunknown(
       bl_rs_done_valid
+  ) && !$isunknown(
+      bl_obs_write_valid
   ));
 
 endmodule

@@ -28,8 +28,37 @@ localparam [7:0]  BL_FIX_EXP     = 8'd103;
 localparam integer BL_NORM_W     = 33;           // {round up, unrounded fp32}
 
 localparam integer BL_PROD_W     = 47;           // {class, sign, exp[8:0], product[34:0]}
-localparam integer BL_SUM_W      = 71;           // {class, pass[31:0], sign, exp, sum[27:0]}
+localparam integer BL_TOP_W      = 12;           // {class, sign, exp[8:0]}
+localparam integer BL_LO_W       = 30;           // 24 x 6 partial product
+localparam integer BL_HI_W       = 29;           // 24 x 5 partial product
 localparam integer BL_KEY_W      = 44;           // {exp, normalized product}
+
+// Factor select, {select, source factor}
+localparam integer BL_PRE_W      = 35;
+localparam [2:0]  BL_SEL_PRE     = 3'd0;
+localparam [2:0]  BL_SEL_D       = 3'd1;
+localparam [2:0]  BL_SEL_DINV    = 3'd2;
+localparam [2:0]  BL_SEL_DA      = 3'd3;
+localparam [2:0]  BL_SEL_DAINV   = 3'd4;
+
+// Aligned operands, {class, pass, sign, exp, subtract, greater, lesser}
+localparam integer BL_ALIGN_W    = 98;
+localparam integer AL_LM_LSB     = 0;
+localparam integer AL_GM_LSB     = 27;
+localparam integer AL_SUB        = 54;
+localparam integer AL_EXP_LSB    = 55;
+localparam integer AL_SIGN       = 63;
+localparam integer AL_PASS_LSB   = 64;
+localparam integer AL_CLS_LSB    = 96;
+
+// Normalized sum, {class, pass, sign, zero, exp[8:0], sum[26:0]}
+localparam integer BL_ANORM_W    = 72;
+localparam integer AN_NORM_LSB   = 0;
+localparam integer AN_EXP_LSB    = 27;
+localparam integer AN_ZERO       = 36;
+localparam integer AN_SIGN       = 37;
+localparam integer AN_PASS_LSB   = 38;
+localparam integer AN_CLS_LSB    = 70;
 
 // -----------------------------------------------------------------------------
 // Slot geometry

@@ -7,12 +7,14 @@ module qm_blend_f16 (
     input  wire [63:0] src_s1,
     input  wire [63:0] const_s1,
     input  wire [63:0] dst_s2,
-    input  wire [ 3:0] srcc_s4,
-    input  wire [ 3:0] dstc_s4,
-    input  wire [ 3:0] srca_s4,
-    input  wire [ 3:0] dsta_s4,
-    input  wire [ 2:0] opc_s6,
-    input  wire [ 2:0] opa_s6,
+    input  wire [ 3:0] srcc_s3,
+    input  wire [ 3:0] dstc_s3,
+    input  wire [ 3:0] srca_s3,
+    input  wire [ 3:0] dsta_s3,
+    input  wire [ 2:0] opc_s5,
+    input  wire [ 2:0] opa_s5,
+    input  wire [ 2:0] opc_s8,
+    input  wire [ 2:0] opa_s8,
     input  wire [ 2:0] opc_s9,
     input  wire [ 2:0] opa_s9,
     input  wire        blend_en_s9,
@@ -52,6 +54,15 @@ module qm_blend_f16 (
     end
   endfunction
 
+  // Magnitude of a finite h in units of 2^-24, exact
+  function automatic [BL_FIX_W-1:0] f16_fix;
+    input [15:0] h;
+    begin
+      if (h[14:10] == 5'd0) f16_fix = {{(BL_FIX_W - 10) {1'b0}}, h[9:0]};
+      else f16_fix = {{(BL_FIX_W - 11) {1'b0}}, 1'b1, h[9:0]} << (h[14:10] - 5'd1);
+    end
+  endfunction
+
   // 1 - h as {class, sign, magnitude} in units of 2^-24, exact
   function automatic [BL_FIX_REC_W-1:0] inv_fix;
     input [15:0] h;
@@ -59,8 +70,7 @@ module qm_blend_f16 (
     reg [BL_FIX_W-1:0] res;
     reg                neg;
     begin
-      if (h[14:10] == 5'd0) mag = {{(BL_FIX_W - 10) {1'b0}}, h[9:0]};
-      else mag = {{(BL_FIX_W - 11) {1'b0}}, 1'b1, h[9:0]} << (h[14:10] - 5'd1);
+      mag = f16_fix(h);
       neg = 1'b0;
       if (h[15]) res = BL_FIX_ONE + mag;
       else if (mag <= BL_FIX_ONE) res = BL_FIX_ONE - mag;
@@ -112,14 +122,6 @@ module qm_blend_f16 (
     end
   endfunction
 
-  function automatic [5:0] fix_msb;
-    input [BL_FIX_REC_W-1:0] rec;
-    integer i;
-    begin
-      fix_msb = 6'd0;
-      for (i = 0; i < BL_FIX_W; i = i + 1) if (rec[i]) fix_msb = i[5:0];
-    end
-  endfunction
 
   function automatic [BL_NORM_W-1:0] fix_norm;
     input [BL_FIX_REC_W-1:0] rec;
@@ -213,61 +215,119 @@ module qm_blend_f16 (
     end
   endfunction
 
-  function automatic [31:0] factor;
+  // Source alpha below 1 - destination alpha, on exact values. Rounding
+  // 1 - da never steps over an fp32 value, so the pick is the one a compare
+  // against the rounded factor makes, and the compare leaves the factor stage.
+  function automatic sat_lt;
+    input [15:0] h;
+    input [BL_FIX_REC_W-1:0] inv;
+    reg [BL_FIX_W-1:0] mag;
+    reg h_nan;
+    reg h_inf;
+    begin
+      mag   = f16_fix(h);
+      h_nan = h[14:10] == 5'd31 && h[9:0] != 10'd0;
+      h_inf = h[14:10] == 5'd31 && h[9:0] == 10'd0;
+      case (inv[BL_FIX_REC_W-1-:2])
+        BL_CLS_NAN: sat_lt = 1'b0;
+        BL_CLS_INF: sat_lt = !inv[BL_FIX_W] && !h_nan && !(h_inf && !h[15]);
+        default:
+        if (h_nan) sat_lt = 1'b0;
+        else if (h_inf) sat_lt = h[15];
+        else if (mag == {BL_FIX_W{1'b0}} && inv[BL_FIX_W-1:0] == {BL_FIX_W{1'b0}}) sat_lt = 1'b0;
+        else if (h[15] != inv[BL_FIX_W]) sat_lt = h[15];
+        else if (h[15]) sat_lt = mag > inv[BL_FIX_W-1:0];
+        else sat_lt = mag < inv[BL_FIX_W-1:0];
+      endcase
+    end
+  endfunction
+
+  // Source-only factors are chosen before the destination is known. The
+  // destination ones leave a select code for the next stage.
+  function automatic [BL_PRE_W-1:0] presel;
     input [3:0] code;
     input [31:0] s;
     input [31:0] s_inv;
     input [31:0] sa;
     input [31:0] sa_inv;
-    input [31:0] d;
-    input [31:0] d_inv;
-    input [31:0] da;
-    input [31:0] da_inv;
     input [31:0] c;
     input [31:0] c_inv;
     input [31:0] ca;
     input [31:0] ca_inv;
     input is_alpha;
+    input sat_src;
     begin
       case (code)
-        QM_BF_ONE:             factor = BL_F32_ONE;
-        QM_BF_SRC_COLOR:       factor = s;
-        QM_BF_INV_SRC_COLOR:   factor = s_inv;
-        QM_BF_DST_COLOR:       factor = d;
-        QM_BF_INV_DST_COLOR:   factor = d_inv;
-        QM_BF_SRC_ALPHA:       factor = sa;
-        QM_BF_INV_SRC_ALPHA:   factor = sa_inv;
-        QM_BF_DST_ALPHA:       factor = da;
-        QM_BF_INV_DST_ALPHA:   factor = da_inv;
-        QM_BF_CONST_COLOR:     factor = c;
-        QM_BF_INV_CONST_COLOR: factor = c_inv;
-        QM_BF_CONST_ALPHA:     factor = ca;
-        QM_BF_INV_CONST_ALPHA: factor = ca_inv;
-        QM_BF_SRC_ALPHA_SAT:   factor = is_alpha ? BL_F32_ONE : (f32_lt(sa, da_inv) ? sa : da_inv);
-        default:               factor = 32'd0;
+        QM_BF_ONE: presel = {BL_SEL_PRE, BL_F32_ONE};
+        QM_BF_SRC_COLOR: presel = {BL_SEL_PRE, s};
+        QM_BF_INV_SRC_COLOR: presel = {BL_SEL_PRE, s_inv};
+        QM_BF_DST_COLOR: presel = {BL_SEL_D, 32'd0};
+        QM_BF_INV_DST_COLOR: presel = {BL_SEL_DINV, 32'd0};
+        QM_BF_SRC_ALPHA: presel = {BL_SEL_PRE, sa};
+        QM_BF_INV_SRC_ALPHA: presel = {BL_SEL_PRE, sa_inv};
+        QM_BF_DST_ALPHA: presel = {BL_SEL_DA, 32'd0};
+        QM_BF_INV_DST_ALPHA: presel = {BL_SEL_DAINV, 32'd0};
+        QM_BF_CONST_COLOR: presel = {BL_SEL_PRE, c};
+        QM_BF_INV_CONST_COLOR: presel = {BL_SEL_PRE, c_inv};
+        QM_BF_CONST_ALPHA: presel = {BL_SEL_PRE, ca};
+        QM_BF_INV_CONST_ALPHA: presel = {BL_SEL_PRE, ca_inv};
+        QM_BF_SRC_ALPHA_SAT:
+        if (is_alpha) presel = {BL_SEL_PRE, BL_F32_ONE};
+        else if (sat_src) presel = {BL_SEL_PRE, sa};
+        else presel = {BL_SEL_DAINV, 32'd0};
+        default: presel = {BL_SEL_PRE, 32'd0};
       endcase
     end
   endfunction
 
+  function automatic [31:0] factor;
+    input [BL_PRE_W-1:0] pre;
+    input [31:0] d;
+    input [31:0] d_inv;
+    input [31:0] da;
+    input [31:0] da_inv;
+    begin
+      case (pre[BL_PRE_W-1-:3])
+        BL_SEL_D:     factor = d;
+        BL_SEL_DINV:  factor = d_inv;
+        BL_SEL_DA:    factor = da;
+        BL_SEL_DAINV: factor = da_inv;
+        default:      factor = pre[31:0];
+      endcase
+    end
+  endfunction
+
+
   // ---------------------------------------------------------------------------
   // Multiply and add
   // ---------------------------------------------------------------------------
-  // The fp16 operand has 11 significant bits, so its fp32 fraction ends in 13 zeros.
-  function automatic [BL_PROD_W-1:0] mul_raw;
+  // The fp16 operand has 11 significant bits, so its fp32 fraction ends in
+  // 13 zeros. The product is formed in two parts over two stages.
+  function automatic [BL_TOP_W-1:0] mul_top;
     input [31:0] a;
     input [31:0] f;
-    reg [ 1:0] cls;
-    reg [34:0] prod;
+    reg [1:0] cls;
     begin
-      prod = {24'd0, 1'b1, a[22:13]} * {11'd0, 1'b1, f[22:0]};
       if (f32_is_nan(a) || f32_is_nan(f)) cls = BL_CLS_NAN;
       else if ((a[30:23] == 8'hff && f[30:0] == 31'd0) || (f[30:23] == 8'hff && a[30:0] == 31'd0))
         cls = BL_CLS_NAN;
       else if (a[30:23] == 8'hff || f[30:23] == 8'hff) cls = BL_CLS_INF;
       else if (a[30:0] == 31'd0 || f[30:0] == 31'd0) cls = BL_CLS_ZERO;
       else cls = BL_CLS_FIN;
-      mul_raw = {cls, a[31] ^ f[31], {1'b0, a[30:23]} + {1'b0, f[30:23]}, prod};
+      mul_top = {cls, a[31] ^ f[31], {1'b0, a[30:23]} + {1'b0, f[30:23]}};
     end
+  endfunction
+
+  function automatic [BL_LO_W-1:0] mul_lo;
+    input [31:0] a;
+    input [31:0] f;
+    mul_lo = {6'd0, 1'b1, f[22:0]} * {24'd0, a[18:13]};
+  endfunction
+
+  function automatic [BL_HI_W-1:0] mul_hi;
+    input [31:0] a;
+    input [31:0] f;
+    mul_hi = {5'd0, 1'b1, f[22:0]} * {24'd0, 1'b1, a[22:19]};
   endfunction
 
   // Magnitude of an unrounded product, for ordering only
@@ -312,7 +372,7 @@ module qm_blend_f16 (
 
   // Operand signs are already set for the operation. The swap comes from the
   // unrounded products, because rounding never reverses their order.
-  function automatic [BL_SUM_W-1:0] add_align;
+  function automatic [BL_ALIGN_W-1:0] add_align;
     input [31:0] a;
     input [31:0] b;
     input swap;
@@ -322,7 +382,6 @@ module qm_blend_f16 (
     reg [26:0] greater_m;
     reg [26:0] lesser_full;
     reg [26:0] lesser_m;
-    reg [27:0] sum;
     reg [ 1:0] cls;
     reg [31:0] pass;
     begin
@@ -338,8 +397,6 @@ module qm_blend_f16 (
       lesser_full = {1'b1, lesser[22:0], 3'd0};
       if (diff >= 8'd27) lesser_m = 27'd1;
       else lesser_m = (lesser_full >> diff) | {26'd0, |(lesser_full & ~({27{1'b1}} << diff))};
-      if (greater[31] ^ lesser[31]) sum = {1'b0, greater_m} - {1'b0, lesser_m};
-      else sum = {1'b0, greater_m} + {1'b0, lesser_m};
       pass = 32'd0;
       if (f32_is_nan(a) || f32_is_nan(b)) cls = BL_CLS_NAN;
       else if (a[30:23] == 8'hff && b[30:23] == 8'hff && a[31] != b[31]) cls = BL_CLS_NAN;
@@ -352,34 +409,49 @@ module qm_blend_f16 (
       else if (a[30:0] == 31'd0 && b[30:0] == 31'd0) pass = {a[31] & b[31], 31'd0};
       else if (a[30:0] == 31'd0) pass = b;
       else pass = a;
-      add_align = {cls, pass, greater[31], greater[30:23], sum};
+      add_align = {
+        cls, pass, greater[31], greater[30:23], greater[31] ^ lesser[31], greater_m, lesser_m
+      };
     end
   endfunction
 
-  function automatic [31:0] add_round;
-    input [BL_SUM_W-1:0] rec;
+  // Sum and normalization, leaving the increment for the next stage
+  function automatic [BL_ANORM_W-1:0] add_norm;
+    input [BL_ALIGN_W-1:0] rec;
     reg [27:0] sum;
     reg [26:0] norm;
     reg [8:0] exp;
     reg [4:0] msb;
-    reg [30:0] body;
     integer i;
     begin
-      sum = rec[27:0];
+      if (rec[AL_SUB]) sum = {1'b0, rec[AL_GM_LSB+:27]} - {1'b0, rec[AL_LM_LSB+:27]};
+      else sum = {1'b0, rec[AL_GM_LSB+:27]} + {1'b0, rec[AL_LM_LSB+:27]};
       msb = 5'd0;
       for (i = 0; i < 27; i = i + 1) if (sum[i]) msb = i[4:0];
       if (sum[27]) begin
         norm = sum[27:1] | {26'd0, sum[0]};
-        exp  = {1'b0, rec[35:28]} + 9'd1;
+        exp  = {1'b0, rec[AL_EXP_LSB+:8]} + 9'd1;
       end else begin
         norm = sum[26:0] << (5'd26 - msb);
-        exp  = {1'b0, rec[35:28]} - {4'd0, 5'd26 - msb};
+        exp  = {1'b0, rec[AL_EXP_LSB+:8]} - {4'd0, 5'd26 - msb};
       end
+      add_norm = {rec[AL_CLS_LSB+:2], rec[AL_PASS_LSB+:32], rec[AL_SIGN], sum == 28'd0, exp, norm};
+    end
+  endfunction
+
+  function automatic [31:0] add_round;
+    input [BL_ANORM_W-1:0] rec;
+    reg [26:0] norm;
+    reg [ 8:0] exp;
+    reg [30:0] body;
+    begin
+      norm = rec[AN_NORM_LSB+:27];
+      exp  = rec[AN_EXP_LSB+:9];
       body = {exp[7:0], norm[25:3]} + {30'd0, norm[2] & ((|norm[1:0]) | norm[3])};
-      case (rec[BL_SUM_W-1-:2])
+      case (rec[AN_CLS_LSB+:2])
         BL_CLS_NAN:  add_round = BL_F32_NAN;
-        BL_CLS_PASS: add_round = rec[68:37];
-        default:     add_round = (sum == 28'd0) ? 32'd0 : {rec[36], body};
+        BL_CLS_PASS: add_round = rec[AN_PASS_LSB+:32];
+        default:     add_round = rec[AN_ZERO] ? 32'd0 : {rec[AN_SIGN], body};
       endcase
     end
   endfunction
@@ -412,35 +484,35 @@ module qm_blend_f16 (
   reg [31:0] c32_s2[0:3];
   reg [BL_FIX_REC_W-1:0] sinv_s2[0:3];
   reg [BL_FIX_REC_W-1:0] cinv_s2[0:3];
+  reg [5:0] sinv_msb_s2[0:3];
+  reg [5:0] cinv_msb_s2[0:3];
   reg [31:0] s32_s3[0:3];
-  reg [BL_FIX_REC_W-1:0] sinv_s3[0:3];
-  reg [5:0] sinv_msb_s3[0:3];
-  reg [5:0] cinv_msb_s3[0:3];
-  reg [5:0] dinv_msb_s3[0:3];
   reg [31:0] c32_s3[0:3];
-  reg [BL_FIX_REC_W-1:0] cinv_s3[0:3];
+  reg [BL_NORM_W-1:0] sinv_s3[0:3];
+  reg [BL_NORM_W-1:0] cinv_s3[0:3];
   reg [31:0] d32_s3[0:3];
   reg [BL_FIX_REC_W-1:0] dinv_s3[0:3];
+  reg [5:0] dinv_msb_s3[0:3];
   reg [31:0] s32_s4[0:3];
-  reg [BL_NORM_W-1:0] sinv_s4[0:3];
-  reg [31:0] c32_s4[0:3];
-  reg [BL_NORM_W-1:0] cinv_s4[0:3];
   reg [31:0] d32_s4[0:3];
-  reg [BL_NORM_W-1:0] dinv_s4[0:3];
-  reg [31:0] s32_s5[0:3];
-  reg [31:0] d32_s5[0:3];
-  reg [31:0] fs_s5[0:3];
-  reg [31:0] fd_s5[0:3];
-  reg [BL_PROD_W-1:0] ps_raw_s6[0:3];
-  reg [BL_PROD_W-1:0] pd_raw_s6[0:3];
-  reg [31:0] ps_s7[0:3];
-  reg [31:0] pd_s7[0:3];
-  reg [3:0] swap_s7;
-  reg [3:0] ps_sign_s7, pd_sign_s7;
-  reg [BL_SUM_W-1:0] sum_s8[0:3];
+  reg [31:0] dinv_s4[0:3];
+  reg [BL_PRE_W-1:0] fs_pre_s4[0:3];
+  reg [BL_PRE_W-1:0] fd_pre_s4[0:3];
+  reg [BL_TOP_W-1:0] ps_top_s5[0:3];
+  reg [BL_TOP_W-1:0] pd_top_s5[0:3];
+  reg [BL_LO_W-1:0] ps_lo_s5[0:3];
+  reg [BL_LO_W-1:0] pd_lo_s5[0:3];
+  reg [BL_HI_W-1:0] ps_hi_s5[0:3];
+  reg [BL_HI_W-1:0] pd_hi_s5[0:3];
+  reg [31:0] ps_s6[0:3];
+  reg [31:0] pd_s6[0:3];
+  reg [3:0] swap_s6;
+  reg [3:0] ps_sign_s6, pd_sign_s6;
+  reg [BL_ALIGN_W-1:0] align_s7[0:3];
+  reg [BL_ANORM_W-1:0] norm_s8[0:3];
   reg [31:0] r32_s9[0:3];
+  reg [15:0] pick_s9[0:3];
   reg [63:0] result_q;
-
 
   // ---------------------------------------------------------------------------
   // Source and constant unpack
@@ -449,165 +521,186 @@ module qm_blend_f16 (
     integer ch;
     src_s2 <= src_s1;
     for (ch = 0; ch < 4; ch = ch + 1) begin
-      s32_s2[ch]  <= f16_to_f32(src_s1[16*ch+:16]);
-      c32_s2[ch]  <= f16_to_f32(const_s1[16*ch+:16]);
-      sinv_s2[ch] <= inv_fix(src_s1[16*ch+:16]);
-      cinv_s2[ch] <= inv_fix(const_s1[16*ch+:16]);
+      s32_s2[ch]      <= f16_to_f32(src_s1[16*ch+:16]);
+      c32_s2[ch]      <= f16_to_f32(const_s1[16*ch+:16]);
+      sinv_s2[ch]     <= inv_fix(src_s1[16*ch+:16]);
+      cinv_s2[ch]     <= inv_fix(const_s1[16*ch+:16]);
+      sinv_msb_s2[ch] <= inv_msb(src_s1[16*ch+:16]);
+      cinv_msb_s2[ch] <= inv_msb(const_s1[16*ch+:16]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Destination unpack
+  // Destination unpack, source 1 - x normalized
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin : step2
     integer ch;
     src_s3 <= src_s2;
     dst_s3 <= dst_s2;
     for (ch = 0; ch < 4; ch = ch + 1) begin
-      s32_s3[ch] <= s32_s2[ch];
-      c32_s3[ch] <= c32_s2[ch];
-      sinv_s3[ch] <= sinv_s2[ch];
-      cinv_s3[ch] <= cinv_s2[ch];
-      sinv_msb_s3[ch] <= fix_msb(sinv_s2[ch]);
-      cinv_msb_s3[ch] <= fix_msb(cinv_s2[ch]);
-      d32_s3[ch] <= f16_to_f32(dst_s2[16*ch+:16]);
-      dinv_s3[ch] <= inv_fix(dst_s2[16*ch+:16]);
+      s32_s3[ch]      <= s32_s2[ch];
+      c32_s3[ch]      <= c32_s2[ch];
+      sinv_s3[ch]     <= fix_norm(sinv_s2[ch], sinv_msb_s2[ch]);
+      cinv_s3[ch]     <= fix_norm(cinv_s2[ch], cinv_msb_s2[ch]);
+      d32_s3[ch]      <= f16_to_f32(dst_s2[16*ch+:16]);
+      dinv_s3[ch]     <= inv_fix(dst_s2[16*ch+:16]);
       dinv_msb_s3[ch] <= inv_msb(dst_s2[16*ch+:16]);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Source factors, destination 1 - x rounded
+  // ---------------------------------------------------------------------------
+  wire sat_src_s3 = sat_lt(src_s3[63:48], dinv_s3[3]);
 
   always @(posedge clk) begin : step3
     integer ch;
     src_s4 <= src_s3;
     dst_s4 <= dst_s3;
     for (ch = 0; ch < 4; ch = ch + 1) begin
-      s32_s4[ch]  <= s32_s3[ch];
-      sinv_s4[ch] <= fix_norm(sinv_s3[ch], sinv_msb_s3[ch]);
-      c32_s4[ch]  <= c32_s3[ch];
-      cinv_s4[ch] <= fix_norm(cinv_s3[ch], cinv_msb_s3[ch]);
-      d32_s4[ch]  <= d32_s3[ch];
-      dinv_s4[ch] <= fix_norm(dinv_s3[ch], dinv_msb_s3[ch]);
+      s32_s4[ch] <= s32_s3[ch];
+      d32_s4[ch] <= d32_s3[ch];
+      dinv_s4[ch] <= norm_round(fix_norm(dinv_s3[ch], dinv_msb_s3[ch]));
+      fs_pre_s4[ch] <= presel(
+          (ch == 3) ? srca_s3 : srcc_s3,
+          s32_s3[ch],
+          norm_round(
+              sinv_s3[ch]
+          ),
+          s32_s3[3],
+          norm_round(
+              sinv_s3[3]
+          ),
+          c32_s3[ch],
+          norm_round(
+              cinv_s3[ch]
+          ),
+          c32_s3[3],
+          norm_round(
+              cinv_s3[3]
+          ),
+          ch == 3,
+          sat_src_s3
+      );
+      fd_pre_s4[ch] <= presel(
+          (ch == 3) ? dsta_s3 : dstc_s3,
+          s32_s3[ch],
+          norm_round(
+              sinv_s3[ch]
+          ),
+          s32_s3[3],
+          norm_round(
+              sinv_s3[3]
+          ),
+          c32_s3[ch],
+          norm_round(
+              cinv_s3[ch]
+          ),
+          c32_s3[3],
+          norm_round(
+              cinv_s3[3]
+          ),
+          ch == 3,
+          sat_src_s3
+      );
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Factor select
+  // Factor select and partial products
   // ---------------------------------------------------------------------------
+  reg [31:0] fs_s4[0:3];
+  reg [31:0] fd_s4[0:3];
+
+  always @(*) begin : factor4
+    integer ch;
+    for (ch = 0; ch < 4; ch = ch + 1) begin
+      fs_s4[ch] = factor(fs_pre_s4[ch], d32_s4[ch], dinv_s4[ch], d32_s4[3], dinv_s4[3]);
+      fd_s4[ch] = factor(fd_pre_s4[ch], d32_s4[ch], dinv_s4[ch], d32_s4[3], dinv_s4[3]);
+    end
+  end
+
   always @(posedge clk) begin : step4
     integer ch;
     src_s5 <= src_s4;
     dst_s5 <= dst_s4;
     for (ch = 0; ch < 4; ch = ch + 1) begin
-      s32_s5[ch] <= s32_s4[ch];
-      d32_s5[ch] <= d32_s4[ch];
-      fs_s5[ch] <= factor(
-          (ch == 3) ? srca_s4 : srcc_s4,
-          s32_s4[ch],
-          norm_round(
-              sinv_s4[ch]
-          ),
-          s32_s4[3],
-          norm_round(
-              sinv_s4[3]
-          ),
-          d32_s4[ch],
-          norm_round(
-              dinv_s4[ch]
-          ),
-          d32_s4[3],
-          norm_round(
-              dinv_s4[3]
-          ),
-          c32_s4[ch],
-          norm_round(
-              cinv_s4[ch]
-          ),
-          c32_s4[3],
-          norm_round(
-              cinv_s4[3]
-          ),
-          ch == 3
-      );
-      fd_s5[ch] <= factor(
-          (ch == 3) ? dsta_s4 : dstc_s4,
-          s32_s4[ch],
-          norm_round(
-              sinv_s4[ch]
-          ),
-          s32_s4[3],
-          norm_round(
-              sinv_s4[3]
-          ),
-          d32_s4[ch],
-          norm_round(
-              dinv_s4[ch]
-          ),
-          d32_s4[3],
-          norm_round(
-              dinv_s4[3]
-          ),
-          c32_s4[ch],
-          norm_round(
-              cinv_s4[ch]
-          ),
-          c32_s4[3],
-          norm_round(
-              cinv_s4[3]
-          ),
-          ch == 3
-      );
+      ps_top_s5[ch] <= mul_top(s32_s4[ch], fs_s4[ch]);
+      pd_top_s5[ch] <= mul_top(d32_s4[ch], fd_s4[ch]);
+      ps_lo_s5[ch]  <= mul_lo(s32_s4[ch], fs_s4[ch]);
+      pd_lo_s5[ch]  <= mul_lo(d32_s4[ch], fd_s4[ch]);
+      ps_hi_s5[ch]  <= mul_hi(s32_s4[ch], fs_s4[ch]);
+      pd_hi_s5[ch]  <= mul_hi(d32_s4[ch], fd_s4[ch]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Products
+  // Products rounded, operand order and signs
   // ---------------------------------------------------------------------------
+  reg [BL_PROD_W-1:0] ps_raw_s5[0:3];
+  reg [BL_PROD_W-1:0] pd_raw_s5[0:3];
+
+  always @(*) begin : product5
+    integer ch;
+    for (ch = 0; ch < 4; ch = ch + 1) begin
+      ps_raw_s5[ch] = {ps_top_s5[ch], {5'd0, ps_lo_s5[ch]} + {ps_hi_s5[ch], 6'd0}};
+      pd_raw_s5[ch] = {pd_top_s5[ch], {5'd0, pd_lo_s5[ch]} + {pd_hi_s5[ch], 6'd0}};
+    end
+  end
+
   always @(posedge clk) begin : step5
     integer ch;
     src_s6 <= src_s5;
     dst_s6 <= dst_s5;
-    src_s7 <= src_s6;
-    dst_s7 <= dst_s6;
     for (ch = 0; ch < 4; ch = ch + 1) begin
-      ps_raw_s6[ch]  <= mul_raw(s32_s5[ch], fs_s5[ch]);
-      pd_raw_s6[ch]  <= mul_raw(d32_s5[ch], fd_s5[ch]);
-      ps_s7[ch]      <= mul_round(ps_raw_s6[ch]);
-      pd_s7[ch]      <= mul_round(pd_raw_s6[ch]);
-      swap_s7[ch]    <= mul_key(ps_raw_s6[ch]) < mul_key(pd_raw_s6[ch]);
-      ps_sign_s7[ch] <= ps_raw_s6[ch][44] ^ (((ch == 3) ? opa_s6 : opc_s6) == QM_BO_REV_SUB);
-      pd_sign_s7[ch] <= pd_raw_s6[ch][44] ^ (((ch == 3) ? opa_s6 : opc_s6) == QM_BO_SUB);
+      ps_s6[ch]      <= mul_round(ps_raw_s5[ch]);
+      pd_s6[ch]      <= mul_round(pd_raw_s5[ch]);
+      swap_s6[ch]    <= mul_key(ps_raw_s5[ch]) < mul_key(pd_raw_s5[ch]);
+      ps_sign_s6[ch] <= ps_raw_s5[ch][44] ^ (((ch == 3) ? opa_s5 : opc_s5) == QM_BO_REV_SUB);
+      pd_sign_s6[ch] <= pd_raw_s5[ch][44] ^ (((ch == 3) ? opa_s5 : opc_s5) == QM_BO_SUB);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Sum
+  // Operand alignment, sum and normalization
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin : step6
     integer ch;
+    src_s7 <= src_s6;
+    dst_s7 <= dst_s6;
     src_s8 <= src_s7;
     dst_s8 <= dst_s7;
+    for (ch = 0; ch < 4; ch = ch + 1) begin
+      align_s7[ch] <= add_align(
+          {ps_sign_s6[ch], ps_s6[ch][30:0]}, {pd_sign_s6[ch], pd_s6[ch][30:0]}, swap_s6[ch]
+      );
+      norm_s8[ch] <= add_norm(align_s7[ch]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // fp32 rounding, min and max
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin : step8
+    integer ch;
     src_s9 <= src_s8;
     dst_s9 <= dst_s8;
     for (ch = 0; ch < 4; ch = ch + 1) begin
-      sum_s8[ch] <= add_align(
-          {ps_sign_s7[ch], ps_s7[ch][30:0]}, {pd_sign_s7[ch], pd_s7[ch][30:0]}, swap_s7[ch]
-      );
-      r32_s9[ch] <= add_round(sum_s8[ch]);
+      r32_s9[ch]  <= add_round(norm_s8[ch]);
+      pick_s9[ch] <= min_max((ch == 3) ? opa_s8 : opc_s8, src_s8[16*ch+:16], dst_s8[16*ch+:16]);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Round to fp16 and merge
   // ---------------------------------------------------------------------------
-  always @(posedge clk) begin : step7
+  always @(posedge clk) begin : step9
     integer ch;
     for (ch = 0; ch < 4; ch = ch + 1) begin
       if (!wmask_s9[ch]) result_q[16*ch+:16] <= dst_s9[16*ch+:16];
       else if (!blend_en_s9) result_q[16*ch+:16] <= src_s9[16*ch+:16];
       else if (((ch == 3) ? opa_s9 : opc_s9) == QM_BO_MIN || ((ch == 3) ? opa_s9 : opc_s9) == QM_BO_MAX)
-        result_q[16*ch+:16] <= min_max(
-            (ch == 3) ? opa_s9 : opc_s9, src_s9[16*ch+:16], dst_s9[16*ch+:16]
-        );
+        result_q[16*ch+:16] <= pick_s9[ch];
       else result_q[16*ch+:16] <= f32_to_f16(r32_s9[ch]);
     end
   end

@@ -24,27 +24,37 @@ module qm_blend_u8 (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [7:0] U8_ONE = 8'd255;
+  localparam integer U8_SCALED_W = 34;
 
   // Function temporaries are wider than the bits they return
   /* verilator lint_off UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
-  // fp16 to unorm8, round to nearest even
+  // fp16 to unorm8, round to nearest even, over two stages
   // ---------------------------------------------------------------------------
-  function automatic [7:0] f16_to_u8;
+  // {to zero, to one, 255 x value in units of 2^-24}
+  function automatic [U8_SCALED_W-1:0] u8_scale;
     input [15:0] h;
     reg [23:0] fix;
-    reg [31:0] scaled;
-    reg [31:0] rounded;
     begin
       if (h[14:10] == 5'd0) fix = {14'd0, h[9:0]};
       else fix = {13'd0, 1'b1, h[9:0]} << (h[14:10] - 5'd1);
-      scaled  = {fix, 8'd0} - {8'd0, fix};
-      rounded = scaled + 32'h007f_ffff + {31'd0, scaled[24]};
-      if (h[14:10] == 5'd31 && h[9:0] != 10'd0) f16_to_u8 = 8'd0;
-      else if (h[15]) f16_to_u8 = 8'd0;
-      else if (h[14:10] >= 5'd15) f16_to_u8 = U8_ONE;
-      else f16_to_u8 = rounded[31:24];
+      u8_scale = {
+        (h[14:10] == 5'd31 && h[9:0] != 10'd0) || h[15],
+        h[14:10] >= 5'd15,
+        {fix, 8'd0} - {8'd0, fix}
+      };
+    end
+  endfunction
+
+  function automatic [7:0] u8_round;
+    input [U8_SCALED_W-1:0] scaled;
+    reg [31:0] rounded;
+    begin
+      rounded = scaled[31:0] + 32'h007f_ffff + {31'd0, scaled[24]};
+      if (scaled[33]) u8_round = 8'd0;
+      else if (scaled[32]) u8_round = U8_ONE;
+      else u8_round = rounded[31:24];
     end
   endfunction
 
@@ -95,8 +105,8 @@ module qm_blend_u8 (
   // ---------------------------------------------------------------------------
   // Pipeline registers
   // ---------------------------------------------------------------------------
-  reg [7:0] s_s2[0:3];
-  reg [7:0] c_s2[0:3];
+  reg [U8_SCALED_W-1:0] s_s2[0:3];
+  reg [U8_SCALED_W-1:0] c_s2[0:3];
   reg [7:0] s_s3[0:3];
   reg [7:0] c_s3[0:3];
   reg [7:0] d_s3[0:3];
@@ -130,10 +140,10 @@ module qm_blend_u8 (
   always @(posedge clk) begin : step1
     integer ch;
     for (ch = 0; ch < 4; ch = ch + 1) begin
-      s_s2[ch] <= f16_to_u8(src_s1[16*ch+:16]);
-      c_s2[ch] <= f16_to_u8(const_s1[16*ch+:16]);
-      s_s3[ch] <= s_s2[ch];
-      c_s3[ch] <= c_s2[ch];
+      s_s2[ch] <= u8_scale(src_s1[16*ch+:16]);
+      c_s2[ch] <= u8_scale(const_s1[16*ch+:16]);
+      s_s3[ch] <= u8_round(s_s2[ch]);
+      c_s3[ch] <= u8_round(c_s2[ch]);
       d_s3[ch] <= dst_s2[8*ch+:8];
       s_s4[ch] <= s_s3[ch];
       c_s4[ch] <= c_s3[ch];
