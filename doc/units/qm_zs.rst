@@ -20,8 +20,11 @@ A quad goes late when its state discards or writes shader depth, or when an
 earlier quad at the same context and quad position is still waiting for its
 late test. Its 16 sample depths are kept by tag, and the whole test runs at
 retire in the late pipeline, beside the blend's destination read. The late
-test has priority on a bank, so an early stamp waits one cycle only when it
-needs the bank of the quad retiring in that cycle.
+test has priority on a bank. A late quad offered on ``or_rt`` holds its bank
+in that cycle whether or not qm_blend takes it, so an early stamp waits one
+cycle only when it needs that bank. Holding the bank on the offer keeps
+``bl_rt_ready`` out of the input readies, and no ready input of the unit
+reaches a ready output in the same cycle.
 
 The unit contains the modules below.
 
@@ -190,7 +193,7 @@ when the report brings the count to zero (qm_raster section 4.3).
 ==================
 
 Resolve commands share the early pipeline and have priority over stamps. A
-read or write waits only for a bank taken by a late retire in the same
+read or write waits only for a bank held by a late quad offered in the same
 cycle, and a read also for room in the two-entry read-data queue. The
 commands are listed below.
 
@@ -232,6 +235,7 @@ clear, write and read of every stamp                     match
 mixed early and late traffic on six addresses            match, about 6,500 late quads
 one stamp address, back-to-back quads                    match
 early and late traffic on one bank, resolve on context 3 match
+ready inputs flipped in every cycle                      input readies unchanged
 late result latency                                      exactly 3 cycles
 early test rate, one quad per stamp, no backpressure     0.97 stamps per clock, tokens included
 abort in mid-traffic, then a cleared run                 idle, then match

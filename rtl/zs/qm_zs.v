@@ -159,6 +159,10 @@ module qm_zs (
   wire rt_tri = (or_rt_data[QM_RT_KIND_LSB+:QM_KIND_W] == QM_KIND_TRI);
   wire rt_late = or_rt_data[QM_RT_LATE_LSB];
   wire late_read = rt_fire && rt_tri && rt_late;
+
+  // A late quad holds its bank while offered, whether or not qm_blend takes
+  // it, so that bl_rt_ready has no path to the input readies.
+  wire late_offer = or_rt_valid && zs_rt_ready && rt_tri && rt_late;
   wire [1:0] late_bank = {rt_qpos[5], rt_qpos[1]};
   wire [ZS_BANK_AW-1:0] late_addr = {rt_ctx, rt_qpos[7:6], rt_qpos[3:2]};
 
@@ -183,7 +187,7 @@ module qm_zs (
   wire [1:0] rs_bank = {rs_zs_cmd_stamp[3], rs_zs_cmd_stamp[0]};
   wire rs_uses_bank = (rs_zs_cmd_op == QM_ZSOP_READ) || (rs_zs_cmd_op == QM_ZSOP_WRITE);
   assign rs_zs_cmd_ready = run_q && !ax_abort && !clear_busy &&
-                           !(rs_uses_bank && late_read && (rs_bank == late_bank)) &&
+                           !(rs_uses_bank && late_offer && (rs_bank == late_bank)) &&
                            ((rs_zs_cmd_op != QM_ZSOP_READ) || read_room);
   wire rs_fire = rs_zs_cmd_valid && rs_zs_cmd_ready;
 
@@ -192,7 +196,7 @@ module qm_zs (
   wire [1:0] st_bank = {st_stamp[3], st_stamp[0]};
   wire st_tri = (ra_zs_data[QM_ST_KIND_LSB+:QM_KIND_W] == QM_KIND_TRI);
   assign ra_zs_ready = run_q && !ax_abort && !clear_busy && !rs_fire && queue_room &&
-                       !(st_tri && late_read && (st_bank == late_bank));
+                       !(st_tri && late_offer && (st_bank == late_bank));
   assign st_fire = ra_zs_valid && ra_zs_ready;
 
   // ===========================================================================

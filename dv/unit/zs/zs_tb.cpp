@@ -103,6 +103,7 @@ struct Tb {
 
   int valid_pct = 90, or_ready_pct = 90, bl_ready_pct = 90, rdata_ready_pct = 80;
   long quads_out = 0, late_out = 0, retired = 0, narrows = 0, conflicts = 0, stamps_in = 0;
+  long held_banks = 0, ready_probes = 0;
   uint64_t rt_fire_cycle = 0;
 
   void fail(const char* msg) {
@@ -374,6 +375,7 @@ struct Tb {
     dut->bl_rt_ready = (int)(rng() % 100) < bl_ready_pct;
     dut->zs_rs_rdata_ready = (int)(rng() % 100) < rdata_ready_pct;
     dut->eval();
+    probe_readies();
 
     bool in_fire = dut->ra_zs_valid && dut->ra_zs_ready;
     bool or_fire = dut->zs_or_valid && dut->zs_or_ready;
@@ -381,6 +383,7 @@ struct Tb {
     bool cmd_fire = dut->rs_zs_cmd_valid && dut->rs_zs_cmd_ready;
     bool rd_fire = dut->zs_rs_rdata_valid && dut->zs_rs_rdata_ready;
     if (dut->ra_zs_valid && !dut->ra_zs_ready && rt_fire) conflicts++;
+    if (dut->ra_zs_valid && !dut->ra_zs_ready && dut->or_rt_valid && !dut->bl_rt_ready) held_banks++;
     check_late_out();
     check_report();
     if (or_fire) take_quad();
@@ -402,6 +405,28 @@ struct Tb {
     dut->clk = 1;
     dut->eval();
     cycle++;
+  }
+
+  // No ready input reaches an input ready in the same cycle: flip each ready
+  // input and compare the three input readies
+  void probe_readies() {
+    uint8_t* inputs[3] = {&dut->bl_rt_ready, &dut->zs_or_ready, &dut->zs_rs_rdata_ready};
+    const char* names[3] = {"bl_rt_ready", "zs_or_ready", "zs_rs_rdata_ready"};
+    int before[3] = {dut->ra_zs_ready, dut->zs_rt_ready, dut->rs_zs_cmd_ready};
+    for (int k = 0; k < 3; k++) {
+      *inputs[k] ^= 1;
+      dut->eval();
+      int after[3] = {dut->ra_zs_ready, dut->zs_rt_ready, dut->rs_zs_cmd_ready};
+      *inputs[k] ^= 1;
+      dut->eval();
+      checks++;
+      ready_probes++;
+      if (after[0] != before[0] || after[1] != before[1] || after[2] != before[2]) {
+        char buf[96];
+        snprintf(buf, sizeof buf, "%s reaches an input ready", names[k]);
+        fail(buf);
+      }
+    }
   }
 
   bool busy() {
@@ -589,7 +614,7 @@ int main(int argc, char** argv) {
 
   // Early and late traffic on one bank, with a resolve stream on context 3
   random_states(tb, 40);
-  long c0 = tb.conflicts;
+  long c0 = tb.conflicts, h0 = tb.held_banks;
   traffic(tb, 3000, 8, 0, false);
   for (int n = 0; n < 40; n++) {
     Tb::Cmd cmd;
@@ -601,7 +626,8 @@ int main(int argc, char** argv) {
   }
   tb.drain();
   tb.check_quads();
-  printf("one bank: input stall cycles beside a retire %ld\n", tb.conflicts - c0);
+  printf("one bank: input stall cycles beside a retire %ld, beside a retire qm_blend held %ld\n",
+         tb.conflicts - c0, tb.held_banks - h0);
 
   // Early-only stamp rate with one quad per stamp and no backpressure
   for (int i = 0; i < 64; i++) {
@@ -693,6 +719,7 @@ int main(int argc, char** argv) {
     printf("FAIL qm_zs: %d errors in %ld checks\n", tb.errors, tb.checks);
     return 1;
   }
+  printf("ready independence probes: %ld\n", tb.ready_probes);
   printf("PASS qm_zs: %ld checks\n", tb.checks);
   return 0;
 }
