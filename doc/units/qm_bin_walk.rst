@@ -59,21 +59,21 @@ the blocks and of the groups inside each block, before its ``PRIM_END``.
 
 Every edge value is kept as a 52-bit integer, which holds E' at every corner
 of every tile of the target. qm_setup provides C at the origin of the first
-block. A three-stage setup pipeline forms, per edge, the value at the first
+block. A four-stage setup pipeline forms, per edge, the value at the first
 block's largest and smallest corners, the value at the test corner of the
 first group's first tile, the step from the first block column and row to the
 next, and the sum of the one-tile steps in x and y. The steps are shifts of A
 and B by 13 bits (one tile), 14 bits (one group) and 16 bits (one block), so
 no stage multiplies. Each value is a sum of up to nine such terms in
-``qm_csa_sum9``, whose carry-save tree shares the first stage with the low
-26-bit half of the add. The high half follows in the next stage.
+``qm_csa_sum9``: the carry-save tree in the second stage, the low 26-bit half
+of the add in the third and the high half in the fourth.
 
 The scanner and the group walker hold their edge values in carry-save form
 and step them by one carry-save adder per clock, so the loop holds no
 carry-propagate add. The signs that the tests need are resolved in a
 three-stage pipeline behind the loop: one carry-save row that adds the tile
 offset, then the low and the high 26-bit halves. This pipeline is also a
-``qm_csa_sum9``, with the tree in a stage of its own.
+``qm_csa_sum9``.
 
 4.2 Block tests
 ---------------
@@ -104,7 +104,7 @@ The walk rate is four tiles per clock: one 2x2 group per clock, whether the
 group is tested or belongs to a block that is listed in full. A skipped block
 costs one scanner clock, which overlaps the group walk of other blocks. Each
 triangle adds one ``PRIM_END`` beat, so a triangle within one tile takes two
-clocks at the output. The latency from input to the first beat is 13 cycles.
+clocks at the output. The latency from input to the first beat is 14 cycles.
 The figures measured by the unit test without backpressure are listed below.
 
 =============================================== ===================================

@@ -26,7 +26,9 @@ Module                Function
 ``qm_raster_prim``    state table, clip box, block edge test
 ``qm_raster_hiz``     HiZ table, block counts, reject and widening
 ``qm_raster_walk``    stamp walk over the emitted blocks
-``qm_raster_stamp``   coverage and depth of one stamp per clock
+``qm_raster_stamp``   stamp pipeline control and output slice
+``qm_raster_term``    row and column offsets of one edge or the plane
+``qm_raster_sample``  sample coverage and depth of one stamp
 ===================== ===================================================
 
 2 Ports

@@ -87,7 +87,9 @@ The unit is one pipeline of 59 stages followed by a two-entry output slice.
 Every stage advances in the same cycle, and only when the output slice has a
 free entry, so the stall signal comes from a flop. The input ready is taken
 from a second copy of that flop, because the first one drives the enable of
-every stage. The stages are listed below.
+every stage. For the same reason the two output valids have flops of their
+own. The slope division runs in two ``qm_setup_div`` instances of 19 stages
+each. The stages are listed below.
 
 ========= ====================================================================
 Stages    Work
@@ -108,11 +110,12 @@ Stages    Work
 ========= ====================================================================
 
 A record leaves 59 cycles after it is accepted when the output is not
-stalled. The fields that the divider does not use wait in two delay lines
-built on ``qm_ram_1r1w``, both written at stage 11 and sharing one write
-pointer that advances with the pipeline. A 64 x 74 line returns z0 and the
-offsets of vertex 0 from the origin at stage 55, and a 64 x 489 line returns
-the record header, the edges and the depth range at stage 59.
+stalled. The fields that the divider does not use wait in three delay lines
+built on ``qm_ram_1r1w``, which share one write pointer that advances with
+the pipeline. A 64 x 183 line is written at stage 3 and returns the record
+header and the depth range at stage 59. Two lines are written at stage 11. A
+64 x 74 line returns z0 and the offsets of vertex 0 from the origin at stage
+55, and a 64 x 306 line returns the edges at stage 59.
 
 5.2 Products and sums
 ---------------------
@@ -121,8 +124,10 @@ Each product of two 25-bit values is split into four partial products of at
 most 17 x 9 or 16 x 16 bits in one stage. The partial products of a sum of two
 products, plus the bias of the top-left rule, are reduced to two rows by four
 levels of carry-save adders in the next stage, and the two rows are added in
-two 26-bit halves over the following two stages. The tree and the split add
-are the shared module ``qm_csa_sum9``, which qm_bin_walk also uses. The
+two 26-bit halves over the following two stages. The partial products are
+registered as the terms of the shared module ``qm_csa_sum9``, which also holds
+the tree and the split add. qm_bin_walk uses the same module without the term
+stage. The
 positive area needs no second sum of products. The exchange of vertices 1 and
 2 negates the area, so the positive area is the magnitude of the first area,
 formed by an inversion at stage 7 and an increment at stage 8. The depth at the tile origin

@@ -59,19 +59,19 @@ module qm_bin_walk (
   // Stage 1: input record
   // ---------------------------------------------------------------------------
   wire       tri_take;
-  reg  [3:1] pre_valid_q;
-  wire       pre_adv = !pre_valid_q[3] || tri_take;
+  reg  [4:1] pre_valid_q;
+  wire       pre_adv = !pre_valid_q[4] || tri_take;
   wire       in_fire = su_bw_valid && pre_adv && !ax_abort;
 
   assign su_bw_ready = pre_adv || ax_abort;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pre_valid_q <= 3'd0;
+      pre_valid_q <= 4'd0;
     end else if (ax_abort) begin
-      pre_valid_q <= 3'd0;
+      pre_valid_q <= 4'd0;
     end else if (pre_adv) begin
-      pre_valid_q <= {pre_valid_q[2:1], in_fire};
+      pre_valid_q <= {pre_valid_q[3:1], in_fire};
     end
   end
 
@@ -116,7 +116,7 @@ module qm_bin_walk (
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 2 and 3: per-triangle corner values and steps
+  // Stages 2 to 4: per-triangle corner values and steps
   // ---------------------------------------------------------------------------
   // Values are taken at the sample-extent corners of the first block: the
   // block's maximum and minimum corners and the test corner of the first
@@ -124,12 +124,12 @@ module qm_bin_walk (
   // can be shorter than a block when the box starts inside it.
   wire [  1:0] dx = box_s1[2:1];
   wire [  1:0] dy = box_s1[10:9];
-  wire [155:0] emax_s3;
-  wire [155:0] emin_s3;
-  wire [155:0] eg_s3;
-  wire [155:0] fsx_s3;
-  wire [155:0] fsy_s3;
-  wire [155:0] sab_s3;
+  wire [155:0] emax_s4;
+  wire [155:0] emin_s4;
+  wire [155:0] eg_s4;
+  wire [155:0] fsx_s4;
+  wire [155:0] fsy_s4;
+  wire [155:0] sab_s4;
   wire [W-1:0] zero = {W{1'b0}};
 
   genvar e;
@@ -146,8 +146,8 @@ module qm_bin_walk (
       wire [W-1:0] fsy_first = first_step(b, dy);
 
       qm_csa_sum9 #(
-          .WIDTH   (W),
-          .TREE_REG(0)
+          .WIDTH (W),
+          .IN_REG(0)
       ) u_emax (
           .clk(clk),
           .en (pre_adv),
@@ -160,12 +160,12 @@ module qm_bin_walk (
           .op6(zero),
           .op7(zero),
           .op8(zero),
-          .sum(emax_s3[W*e+:W])
+          .sum(emax_s4[W*e+:W])
       );
 
       qm_csa_sum9 #(
-          .WIDTH   (W),
-          .TREE_REG(0)
+          .WIDTH (W),
+          .IN_REG(0)
       ) u_emin (
           .clk(clk),
           .en (pre_adv),
@@ -178,12 +178,12 @@ module qm_bin_walk (
           .op6(zero),
           .op7(zero),
           .op8(zero),
-          .sum(emin_s3[W*e+:W])
+          .sum(emin_s4[W*e+:W])
       );
 
       qm_csa_sum9 #(
-          .WIDTH   (W),
-          .TREE_REG(0)
+          .WIDTH (W),
+          .IN_REG(0)
       ) u_eg (
           .clk(clk),
           .en (pre_adv),
@@ -196,12 +196,12 @@ module qm_bin_walk (
           .op6(dx[1] ? shifted(a, SH_PAIR) : zero),
           .op7(dy[0] ? shifted(b, SH_GROUP) : zero),
           .op8(dy[1] ? shifted(b, SH_PAIR) : zero),
-          .sum(eg_s3[W*e+:W])
+          .sum(eg_s4[W*e+:W])
       );
 
       qm_csa_sum9 #(
-          .WIDTH   (W),
-          .TREE_REG(0)
+          .WIDTH (W),
+          .IN_REG(0)
       ) u_fsx (
           .clk(clk),
           .en (pre_adv),
@@ -214,12 +214,12 @@ module qm_bin_walk (
           .op6(zero),
           .op7(zero),
           .op8(zero),
-          .sum(fsx_s3[W*e+:W])
+          .sum(fsx_s4[W*e+:W])
       );
 
       qm_csa_sum9 #(
-          .WIDTH   (W),
-          .TREE_REG(0)
+          .WIDTH (W),
+          .IN_REG(0)
       ) u_fsy (
           .clk(clk),
           .en (pre_adv),
@@ -232,12 +232,12 @@ module qm_bin_walk (
           .op6(zero),
           .op7(zero),
           .op8(zero),
-          .sum(fsy_s3[W*e+:W])
+          .sum(fsy_s4[W*e+:W])
       );
 
       qm_csa_sum9 #(
-          .WIDTH   (W),
-          .TREE_REG(0)
+          .WIDTH (W),
+          .IN_REG(0)
       ) u_sab (
           .clk(clk),
           .en (pre_adv),
@@ -250,17 +250,17 @@ module qm_bin_walk (
           .op6(zero),
           .op7(zero),
           .op8(zero),
-          .sum(sab_s3[W*e+:W])
+          .sum(sab_s4[W*e+:W])
       );
     end
   endgenerate
 
-  reg [2:0] kind_d[2:3];
-  reg [31:0] seq_d[2:3];
-  reg [31:0] ref_d[2:3];
-  reg [31:0] box_d[2:3];
-  reg [74:0] a_d[2:3];
-  reg [74:0] b_d[2:3];
+  reg [2:0] kind_d[2:4];
+  reg [31:0] seq_d[2:4];
+  reg [31:0] ref_d[2:4];
+  reg [31:0] box_d[2:4];
+  reg [74:0] a_d[2:4];
+  reg [74:0] b_d[2:4];
 
   always @(posedge clk) begin
     if (pre_adv) begin
@@ -270,12 +270,14 @@ module qm_bin_walk (
       box_d[2]  <= box_s1;
       a_d[2]    <= a_s1;
       b_d[2]    <= b_s1;
-      kind_d[3] <= kind_d[2];
-      seq_d[3]  <= seq_d[2];
-      ref_d[3]  <= ref_d[2];
-      box_d[3]  <= box_d[2];
-      a_d[3]    <= a_d[2];
-      b_d[3]    <= b_d[2];
+      for (k = 3; k <= 4; k = k + 1) begin
+        kind_d[k] <= kind_d[k-1];
+        seq_d[k]  <= seq_d[k-1];
+        ref_d[k]  <= ref_d[k-1];
+        box_d[k]  <= box_d[k-1];
+        a_d[k]    <= a_d[k-1];
+        b_d[k]    <= b_d[k-1];
+      end
     end
   end
 
@@ -294,20 +296,20 @@ module qm_bin_walk (
       .ax_abort  (ax_abort),
       .en        (scan_adv),
       .busy      (scan_busy),
-      .tri_valid (pre_valid_q[3]),
+      .tri_valid (pre_valid_q[4]),
       .tri_take  (tri_take),
-      .tri_kind  (kind_d[3]),
-      .tri_seq   (seq_d[3]),
-      .tri_ref   (ref_d[3]),
-      .tri_box   (box_d[3]),
-      .tri_a     (a_d[3]),
-      .tri_b     (b_d[3]),
-      .tri_sab   (sab_s3),
-      .tri_fsx   (fsx_s3),
-      .tri_fsy   (fsy_s3),
-      .tri_emax  (emax_s3),
-      .tri_emin  (emin_s3),
-      .tri_eg    (eg_s3),
+      .tri_kind  (kind_d[4]),
+      .tri_seq   (seq_d[4]),
+      .tri_ref   (ref_d[4]),
+      .tri_box   (box_d[4]),
+      .tri_a     (a_d[4]),
+      .tri_b     (b_d[4]),
+      .tri_sab   (sab_s4),
+      .tri_fsx   (fsx_s4),
+      .tri_fsy   (fsy_s4),
+      .tri_emax  (emax_s4),
+      .tri_emin  (emin_s4),
+      .tri_eg    (eg_s4),
       .blk_valid (blk_push),
       .blk_kind  (blk_in[2:0]),
       .blk_last  (blk_in[3]),

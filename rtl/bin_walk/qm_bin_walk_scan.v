@@ -224,8 +224,8 @@ module qm_bin_walk_scan (
       );
 
       qm_csa_sum9 #(
-          .WIDTH   (W),
-          .TREE_REG(1)
+          .WIDTH (W),
+          .IN_REG(0)
       ) u_group (
           .clk(clk),
           .en (en),

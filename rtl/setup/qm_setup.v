@@ -37,28 +37,32 @@ module qm_setup (
   localparam integer S_LAST = S_SLOPE + 4;  // tile-origin depth ready
   localparam integer DELAY_DEPTH = 64;
   localparam integer DELAY_AW = 6;
+  localparam integer S_HEAD = 3;  // header and depth range ready
   localparam integer PLANE_BACK = S_SLOPE - S_MAC2 - 1;
   localparam integer REC_BACK = S_LAST - S_MAC2 - 1;
+  localparam integer HEAD_BACK = S_LAST - S_HEAD - 1;
 
+  // Delayed header fields, written at S_HEAD and read at S_LAST
+  localparam integer PH_KIND = 0;
+  localparam integer PH_RENDER = 3;
+  localparam integer PH_CTX = 4;
+  localparam integer PH_SEQ = 22;
+  localparam integer PH_REF = 71;
+  localparam integer PH_BOX = 103;
+  localparam integer PH_ZMIN = 135;
+  localparam integer PH_W = 183;
 
-  // Delayed record fields, written at S_MAC2 and read at S_LAST
-  localparam integer PL_KIND = 0;
-  localparam integer PL_RENDER = 3;
-  localparam integer PL_CTX = 4;
-  localparam integer PL_SEQ = 22;
-  localparam integer PL_REF = 71;
-  localparam integer PL_BOX = 103;
-  localparam integer PL_A0 = 135;
-  localparam integer PL_A1 = 160;
-  localparam integer PL_A2 = 185;
-  localparam integer PL_B0 = 210;
-  localparam integer PL_B1 = 235;
-  localparam integer PL_B2 = 260;
-  localparam integer PL_C0 = 285;
-  localparam integer PL_C1 = 337;
-  localparam integer PL_C2 = 389;
-  localparam integer PL_ZMIN = 441;
-  localparam integer PL_W = 489;
+  // Delayed edge fields, written at S_MAC2 and read at S_LAST
+  localparam integer PL_A0 = 0;
+  localparam integer PL_A1 = 25;
+  localparam integer PL_A2 = 50;
+  localparam integer PL_B0 = 75;
+  localparam integer PL_B1 = 100;
+  localparam integer PL_B2 = 125;
+  localparam integer PL_C0 = 150;
+  localparam integer PL_C1 = 202;
+  localparam integer PL_C2 = 254;
+  localparam integer PL_W = 306;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -200,13 +204,13 @@ module qm_setup (
     end
   end
 
-  // Record fields ride along to the swap
-  reg [2:0] kind_d[2:S_MAC2];
-  reg render_d[2:S_MAC2];
-  reg [66:0] head_d[2:S_MAC2];
-  reg [31:0] ref_d[2:S_MAC2];
-  reg [31:0] box_d[2:S_MAC2];
-  reg [47:0] zrange_d[3:S_MAC2];
+  // Record fields ride along to the header delay line
+  reg [2:0] kind_d[2:S_HEAD];
+  reg render_d[2:S_HEAD];
+  reg [66:0] head_d[2:S_HEAD];
+  reg [31:0] ref_d[2:S_HEAD];
+  reg [31:0] box_d[2:S_HEAD];
+  reg [47:0] zrange_s3;
   reg [215:0] vert_d[2:6];
   reg [15:0] org_d[2:6];
 
@@ -220,17 +224,12 @@ module qm_setup (
       box_d[2]    <= box_s1;
       vert_d[2]   <= {z2_s1, y2_s1, x2_s1, z1_s1, y1_s1, x1_s1, z0_s1, y0_s1, x0_s1};
       org_d[2]    <= {org_ty_s1, org_tx_s1};
-      zrange_d[3] <= {zmax_s2, zmin_s2};
-      for (k = 3; k <= S_MAC2; k = k + 1) begin
-        kind_d[k]   <= kind_d[k-1];
-        render_d[k] <= render_d[k-1];
-        head_d[k]   <= head_d[k-1];
-        ref_d[k]    <= ref_d[k-1];
-        box_d[k]    <= box_d[k-1];
-      end
-      for (k = 4; k <= S_MAC2; k = k + 1) begin
-        zrange_d[k] <= zrange_d[k-1];
-      end
+      kind_d[3]   <= kind_d[2];
+      render_d[3] <= render_d[2];
+      head_d[3]   <= head_d[2];
+      ref_d[3]    <= ref_d[2];
+      box_d[3]    <= box_d[2];
+      zrange_s3   <= {zmax_s2, zmin_s2};
       for (k = 3; k <= 6; k = k + 1) begin
         vert_d[k] <= vert_d[k-1];
         org_d[k]  <= org_d[k-1];
@@ -418,25 +417,18 @@ module qm_setup (
   wire [48:0] area_s11 = area_d[11];
 
   // ---------------------------------------------------------------------------
-  // Delay line from stage 11 to the slopes
+  // Delay lines to the slopes and the output
   // ---------------------------------------------------------------------------
   reg  [DELAY_AW-1:0] delay_wr_q;
   wire [    PL_W-1:0] payload_s11;
   wire [    PL_W-1:0] payload_s59;
   wire [        73:0] plane_s55;
 
-  assign payload_s11 = {
-    zrange_d[S_MAC2],
-    e2_s11,
-    e1_s11,
-    e0_s11,
-    ab_d[S_MAC2],
-    box_d[S_MAC2],
-    ref_d[S_MAC2],
-    head_d[S_MAC2],
-    render_d[S_MAC2],
-    kind_d[S_MAC2]
-  };
+  wire [    PH_W-1:0] header_s3;
+  wire [    PH_W-1:0] header_s59;
+
+  assign header_s3 = {zrange_s3, box_d[3], ref_d[3], head_d[3], render_d[3], kind_d[3]};
+  assign payload_s11 = {e2_s11, e1_s11, e0_s11, ab_d[S_MAC2]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -446,8 +438,23 @@ module qm_setup (
     end
   end
 
-  // Both lines are written at stage 11. The plane inputs are read for stage
-  // 55 and the record for stage 59.
+  // The header line is written at stage 3, the others at stage 11. The plane
+  // inputs are read for stage 55, the header and the edges for stage 59.
+  qm_ram_1r1w #(
+      .DEPTH (DELAY_DEPTH),
+      .WIDTH (PH_W),
+      .MASK_W(1)
+  ) u_header_delay (
+      .clk    (clk),
+      .wr_en  (adv),
+      .wr_addr(delay_wr_q),
+      .wr_data(header_s3),
+      .wr_mask(1'b1),
+      .rd_en  (adv),
+      .rd_addr(delay_wr_q - HEAD_BACK[DELAY_AW-1:0]),
+      .rd_data(header_s59)
+  );
+
   qm_ram_1r1w #(
       .DEPTH (DELAY_DEPTH),
       .WIDTH (74),
@@ -637,8 +644,8 @@ module qm_setup (
   // ---------------------------------------------------------------------------
   // Output records
   // ---------------------------------------------------------------------------
-  wire [2:0] last_kind = payload_s59[PL_KIND+:3];
-  wire last_render = payload_s59[PL_RENDER];
+  wire [2:0] last_kind = header_s59[PH_KIND+:3];
+  wire last_render = header_s59[PH_RENDER];
   wire last_tri = (last_kind == QM_KIND_TRI);
 
   wire [QM_EDGE_W-1:0] edge0 = {
@@ -667,14 +674,14 @@ module qm_setup (
   };
   wire [3*QM_EDGE_W-1:0] edges = last_tri ? {edge2, edge1, edge0} : {3 * QM_EDGE_W{1'b0}};
   wire [3*QM_ZP_W+2*QM_Z_W-1:0] plane = last_tri ?
-      {payload_s59[PL_ZMIN+:2*QM_Z_W],
+      {header_s59[PH_ZMIN+:2*QM_Z_W],
        zc_s59,
        zb_s59,
        za_s59} : {(3 * QM_ZP_W + 2 * QM_Z_W) {1'b0}};
 
-  wire [QM_SU_W-1:0] render_rec = {plane, edges, payload_s59[PL_CTX+:67], last_kind};
+  wire [QM_SU_W-1:0] render_rec = {plane, edges, header_s59[PH_CTX+:67], last_kind};
   wire [QM_BE_W-1:0] bin_rec = {
-    edges, payload_s59[PL_BOX+:32], payload_s59[PL_REF+:32], payload_s59[PL_SEQ+:32], last_kind
+    edges, header_s59[PH_BOX+:32], header_s59[PH_REF+:32], header_s59[PH_SEQ+:32], last_kind
   };
   wire [QM_SU_W-1:0] last_rec = last_render ? render_rec : {{(QM_SU_W - QM_BE_W) {1'b0}}, bin_rec};
 
