@@ -15,7 +15,16 @@ model advances every instance in one synchronous step. The choice bits of a
 step stand for what the environment decides in that cycle: input beats
 present, flushes and renders finished, and watermarks crossed. One choice
 raises the watermark of all four instances in the same cycle. A software
-abort is a separate event between two steps.
+abort is a separate event between two steps. A choice bit that an instance
+ignores in its current state is only ever left clear, because setting it
+would repeat a successor that the clear bit already reaches.
+
+A watermark can be crossed only by an instance that has binned a triangle in
+the current epoch. This follows from the refusal of a region below its
+watermark at job start: every buffer is full again after the release, so
+blocks must be taken before it can fall below the watermark. The stop is
+therefore raised again in the first epoch that binned anything after a
+release, as the phase controller does.
 
 Each instance holds its phase counter, its stop, frozen, ended and active
 flags, its cut progress (one above the last accepted triangle), its last
@@ -51,8 +60,9 @@ stop only while a job runs                            invariant
 ====================
 
 Four instances run in every scenario. Sequence numbers are 0 to 4, every
-stream has at most two beats, and at most one partial render happens per run.
-The four scenarios below are each run with a window W of 1 and of 2.
+stream has at most three beats, and at most three partial renders happen per
+run. Scenarios 0 to 3 are each run with a window W of 1 and of 2, and
+scenario 4 with W of 1.
 
 ======== ===============================================================
 Scenario Streams
@@ -61,15 +71,24 @@ Scenario Streams
 1        one instance ends early with a high sequence number
 2        one stream far ahead of the others
 3        a marker far ahead of the triangles
+4        two streams of three and two triangles, three partial renders
 ======== ===============================================================
 
-The run explores 144,582 states in about three minutes on one thread. A
-first version with seven sequence numbers, three beats per stream and two
-partial renders per run did not finish in five minutes, so it was cut down to
-the size above. The model therefore leaves out a second partial render in one
-job, streams longer than two beats, and an abort raised in the same cycle as
-other events. It also abstracts every unit's internal pipeline into the
-choice of whether the instance progresses in a cycle.
+A cover property counts the states in which a run has taken its third
+partial render, so the run shows that repeated partial renders are reached
+and not only allowed.
+
+``make model`` explores 270,982 states with 1,374,769 rule firings and finds
+no error, and the cover property is hit in 2,174 states. The verifier ran for
+238 s on a machine shared with other jobs, of which 51 s were processor time
+on its one thread. Rules whose choice bits change nothing are disabled, which
+cut the firings per state from 96 to about five.
+A first version with seven sequence numbers, three beats in every stream and
+two partial renders per run did not finish in five minutes. The model
+therefore leaves out longer streams, the refusal at job start (every instance
+decides it alone from the same descriptor) and an abort raised in the same
+cycle as other events. It also abstracts every unit's internal pipeline into
+the choice of whether the instance progresses in a cycle.
 
 4 Findings
 ==========

@@ -9,9 +9,9 @@
 
 const
   N        : 4;          -- instances
-  L        : 2;          -- beats per input stream, the last carries TLAST
+  L        : 3;          -- beats per input stream, the last carries TLAST
   TOP      : 5;          -- sequence numbers 0..TOP-1, TOP means none
-  MAXPART  : 1;          -- partial renders per run
+  MAXPART  : 3;          -- partial renders per run
 
 type
   inst_t   : 0..N-1;
@@ -55,8 +55,8 @@ var
   stream   : array [inst_t] of array [0..L-1] of entry_t;
   len      : array [inst_t] of pos_t;
   window   : 1..2;
-  binned   : array [0..TOP-1] of 0..3;    -- epoch + 1 of the binning, 0 when not binned
-  listed   : array [inst_t] of 0..3;       -- epoch + 1 of the lists in DRAM, 0 when empty
+  binned   : array [0..TOP-1] of 0..MAXPART+1;  -- epoch + 1 of the binning, 0 when not binned
+  listed   : array [inst_t] of 0..MAXPART+1;     -- epoch + 1 of the lists in DRAM, 0 when empty
   owner    : array [0..TOP-1] of 0..N;     -- stream of each triangle, N for none
   rendered : array [0..TOP-1] of 0..2;
   epoch    : 0..MAXPART;
@@ -134,10 +134,12 @@ end;
 
 function limit() : seq_t;
 var m : seq_t;
+    w : seq_t;
 begin
   m := TOP;
   for j : inst_t do
-    if winp(j) < m then m := winp(j); endif;
+    w := winp(j);
+    if w < m then m := w; endif;
   endfor;
   if m + window > TOP then return TOP; endif;
   return m + window;
@@ -276,7 +278,7 @@ begin
   stream[i][p].seq := q;
 end;
 
-ruleset scenario : 0..3; w : 1..2 do
+ruleset scenario : 0..4; w : 1..2 do
   startstate "start"
     for i : inst_t do
       inst[i].mode := BIN;
@@ -302,7 +304,8 @@ ruleset scenario : 0..3; w : 1..2 do
       rendered[t] := 0;
       owner[t] := N;
     endfor;
-    window := w;
+    -- Scenario 4 runs with W = 1 only, both choices give one start state
+    if scenario = 4 then window := 1; else window := w; endif;
     epoch := 0;
     partials := 0;
     fin := false;
@@ -332,6 +335,12 @@ ruleset scenario : 0..3; w : 1..2 do
       beat(1, 0, MARK, 3); beat(1, 1, TRI, 4); len[1] := 2;
       beat(2, 0, TRI, 2); len[2] := 1;
       beat(3, 0, MARK, 4); len[3] := 1;
+    case 4:
+      -- two long streams, room for three partial renders
+      beat(0, 0, TRI, 0); beat(0, 1, TRI, 2); beat(0, 2, TRI, 4); len[0] := 3;
+      beat(1, 0, TRI, 1); beat(1, 1, TRI, 3); len[1] := 2;
+      beat(2, 0, MARK, 4); len[2] := 1;
+      beat(3, 0, MARK, 4); len[3] := 1;
     endswitch;
     for i : inst_t do
       for p : 0..L-1 do
@@ -342,11 +351,51 @@ ruleset scenario : 0..3; w : 1..2 do
 endruleset;
 
 -- -----------------------------------------------------------------------------
+-- Choices that can change the step
+-- -----------------------------------------------------------------------------
+-- A choice bit that the instance ignores in its mode gives the same successor
+-- as the bit left clear, so such rules are disabled to save firings. Every
+-- successor stays reachable through the rule with the bit clear.
+function uses_go(i : inst_t) : boolean;
+begin
+  switch inst[i].mode
+  case BIN, CATCH, FLUSH, RENDER, DRAIN: return true;
+  else return false;
+  endswitch;
+end;
+
+function can_stop(i : inst_t) : boolean;
+begin
+  return inst[i].mode = BIN & !inst[i].stop & inst[i].grew & partials < MAXPART;
+end;
+
+function stoppers() : 0..N;
+var c : 0..N;
+begin
+  c := 0;
+  for j : inst_t do
+    if can_stop(j) then c := c + 1; endif;
+  endfor;
+  return c;
+end;
+
+function choice_counts(g0 : boolean; g1 : boolean; g2 : boolean; g3 : boolean;
+                       wi : 0..N+1) : boolean;
+begin
+  if (g0 & !uses_go(0)) | (g1 & !uses_go(1)) | (g2 & !uses_go(2)) | (g3 & !uses_go(3)) then
+    return false;
+  endif;
+  if wi < N then return can_stop(wi); endif;
+  if wi = N + 1 then return stoppers() >= 2; endif;
+  return true;
+end;
+
+-- -----------------------------------------------------------------------------
 -- One clock
 -- -----------------------------------------------------------------------------
 ruleset g0 : boolean; g1 : boolean; g2 : boolean; g3 : boolean; wi : 0..N+1 do
   rule "clock"
-    !all_in(DONE) & !all_in(ABORTED)
+    !all_in(DONE) & !all_in(ABORTED) & choice_counts(g0, g1, g2, g3, wi)
   ==>
   var next : array [inst_t] of inst_r;
       go   : array [inst_t] of boolean;
@@ -442,3 +491,6 @@ invariant "phases within one"
     inst[i].phase = inst[j].phase | inst[i].phase = (inst[j].phase + 1) % 4
     | inst[j].phase = (inst[i].phase + 1) % 4
   endforall endforall;
+
+cover "every partial render of a run taken"
+  partials = MAXPART;

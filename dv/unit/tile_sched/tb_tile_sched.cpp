@@ -783,6 +783,9 @@ int main(int argc, char **argv) {
   }
   dut->rst_n = 1;
   dut->eval();
+  CHECK(!dut->ts_ax_abort && !dut->ts_ax_oom && !dut->ts_ax_reserve && !dut->ts_ax_done &&
+            !dut->ts_bin_release && dut->ts_ax_phase == 0,
+        "outputs after reset");
 
   Memory mem;
   struct Case {
