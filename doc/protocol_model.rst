@@ -101,6 +101,11 @@ specification now makes that barrier a partial one only while at least one
 active instance has not ended (design review finding 21), and the phase
 controller follows it.
 
+The version with three partial renders per run found no fault. It was
+written when the phase controller stopped waiting for both watermark inputs
+to be seen low after a release, and it confirms that a stop taken in every
+epoch that bins anything ends in the final render without deadlock.
+
 The model also settled two choices that its writer had to make. The cut is
 taken over every active instance, ended ones included, and markers move only
 the window progress, never the cut. Both agree with the second review's

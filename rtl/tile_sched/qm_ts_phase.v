@@ -187,9 +187,8 @@ module qm_ts_phase (
       cutp_q         <= pi_ts_cutp;
       winp_q         <= pi_ts_winp;
 
-      // Progress and flags while binning
-      // Both stop requests are low in the cycle after the release, so a
-      // request seen while binning always belongs to the current epoch.
+      // Progress and flags while binning. Both stop requests are low in the
+      // cycle after the release, so every request seen here is current.
       if (binning) begin
         if (stop_raw) stop_q <= 1'b1;
         if (any_stop) freeze_q <= 1'b1;
@@ -212,8 +211,8 @@ module qm_ts_phase (
 
       case (state_q)
         TS_PH_IDLE: begin
-          // A region below its watermark is refused, and the abort that
-          // follows ends the job on every instance.
+          // Every instance sees the same short region and refuses alone,
+          // then waits for its own abort.
           if (ax_job_start && !ax_abort && reserve_short) begin
             ts_ax_reserve <= 1'b1;
           end else if (ax_job_start && !ax_abort) begin
