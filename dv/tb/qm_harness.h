@@ -269,6 +269,13 @@ class Harness {
       if (stop && !stop_seen_[i]) rises++;
       stop_seen_[i] = stop;
 
+      // Progress never falls within a job
+      uint32_t winp = (uint32_t)wide_get(top.sb_out, kSbWinp, 32);
+      if (shows_active && winp_seen_[i] && winp < winp_seen_[i])
+        note("instance " + std::to_string(i) + " winp fell from " + std::to_string(winp_seen_[i]) + " to " +
+             std::to_string(winp) + ", cycle " + std::to_string(cycle_));
+      winp_seen_[i] = shows_active ? winp : 0;
+
       // An accepted triangle lies below the window limit unless a cut is in force
       uint32_t cutp = (uint32_t)wide_get(top.sb_out, kSbCutp, 32);
       if (shows_active && cutp > cutp_seen_[i] && cycle_ > last_stop_cycle_ + 8)
@@ -368,6 +375,7 @@ class Harness {
     for (int i = 0; i < kMaxInstances; i++) {
       stop_seen_[i] = false;
       cutp_seen_[i] = 0;
+      winp_seen_[i] = 0;
     }
 
     if (with_reset) {
@@ -688,6 +696,7 @@ class Harness {
   uint64_t barrier_phase_ = 0;
   bool stop_seen_[kMaxInstances] = {};
   uint32_t cutp_seen_[kMaxInstances] = {};
+  uint32_t winp_seen_[kMaxInstances] = {};
   uint64_t last_stop_cycle_ = 0;
   uint64_t error_lo_ = 0, error_hi_ = 0;
   bool abort_sent_ = false;

@@ -1,6 +1,8 @@
 `verilator_config
-// ======================================================================// qm_top_probe.vlt : retire stream and slot nets for the testbench
-// ======================================================================public_flat_rd -module "qm_top" -var "or_rt_*"
+// =============================================================================
+// qm_top_probe.vlt : retire stream and slot nets for the testbench
+// =============================================================================
+public_flat_rd -module "qm_top" -var "or_rt_*"
 public_flat_rd -module "qm_top" -var "*_rt_ready"
 public_flat_rd -module "qm_top" -var "rs_or_bind_*"
 public_flat_rd -module "qm_top" -var "bl_obs_*"

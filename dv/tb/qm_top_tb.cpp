@@ -310,8 +310,9 @@ int main(int argc, char **argv) {
   } else if (test == "axi_error") {
     // Class 2 needs a color load, class 3 a tail cache that evicts
     knobs.abort_class = std::atoi(plusarg(argc, argv, "class", "4").c_str());
-    int side = knobs.abort_class == 3 ? 512 : 128;
-    job = random_scene(seed, insts, knobs.abort_class == 3 ? 800 : 300, side, side, kFormatRgba8);
+    int side = knobs.abort_class == 3 ? 384 : 128;
+    job = random_scene(seed, insts, knobs.abort_class == 3 ? 800 : 300, side, side, kFormatRgba8,
+                       knobs.abort_class == 3 ? 16 : 1);
     if (knobs.abort_class == 2) job.desc.flags |= kFlagColorLoad;
     knobs.abort_resp = (seed & 1) ? 2 : 3;
     knobs.shader.latency_min = 1000;
