@@ -377,7 +377,8 @@ class SidebandProbe {
   uint64_t raised[kMaxInstances]     = {};  // winp above cutp, raised by a marker or a waiting triangle
   uint64_t longest_ahead[kMaxInstances] = {};
   uint64_t episodes[kMaxInstances]   = {};  // separate runs of cycles ahead
-  uint32_t released_at[kMaxInstances] = {}; // lowest winp when the longest run ended
+  uint32_t released_at[kMaxInstances] = {}; // lowest winp of the others when the longest run ended
+  std::vector<std::pair<uint64_t, uint32_t>> run_starts[kMaxInstances];  // first runs: start, then length
   uint32_t max_lead = 0;                    // largest cutp above the lowest winp of an instance still binning
   std::vector<uint32_t> cuts;
   int renders = 0;
@@ -411,13 +412,22 @@ class SidebandProbe {
       bool is_ahead = active && !ended && winp >= limit;
       ahead[i] += is_ahead;
       episodes[i] += is_ahead && !run_[i];
-      if (!is_ahead && run_[i] && run_[i] >= longest_ahead[i]) released_at[i] = (uint32_t)low;
+      if (is_ahead && !run_[i] && episodes[i] <= 4) run_starts[i].push_back({cycle_, (uint32_t)limit});
+      if (!is_ahead && run_[i] && episodes[i] <= 4) run_starts[i].back().second = (uint32_t)run_[i];
+      if (!is_ahead && run_[i] && run_[i] >= longest_ahead[i]) {
+        uint64_t others = ~0ull;
+        for (int j = 0; j < n; j++)
+          if (j != i && !wide_get(tops[j]->sb_out, kSbFieldEnded, 1))
+            others = std::min<uint64_t>(others, wide_get(tops[j]->sb_out, kSbFieldWinp, 32));
+        released_at[i] = (uint32_t)others;
+      }
       run_[i] = is_ahead ? run_[i] + 1 : 0;
       longest_ahead[i] = std::max(longest_ahead[i], run_[i]);
       raised[i] += active && !ended && winp > cutp;
       if (active && low != ~0ull && cutp > low) max_lead = std::max<uint32_t>(max_lead, (uint32_t)(cutp - low));
     }
 
+    cycle_++;
     bool binning = barriers_ % 2 == 0 && (int)cuts.size() == barriers_ / 2;
     if (all_active && all_frozen && any_stop && binning) cuts.push_back(cut);
     if (all_active && same_phase && phase0 != phase_) {
@@ -435,6 +445,7 @@ class SidebandProbe {
   int insts_;
   uint32_t window_;
   uint64_t run_[kMaxInstances] = {};
+  uint64_t cycle_ = 0;
   int barriers_ = 0;
   uint64_t phase_ = 0;
 };

@@ -450,8 +450,14 @@ int main(int argc, char **argv) {
                   "cycles\n",
                   i, (unsigned long long)sideband.ahead[i], (unsigned long long)sideband.longest_ahead[i],
                   (unsigned long long)sideband.raised[i]);
+    for (int i = 0; i < active; i++) {
+      std::printf("instance %d: job start at %llu, first holds (cycle, length):", i,
+                  (unsigned long long)port_events[i].start_cycle);
+      for (const auto &run : sideband.run_starts[i]) std::printf(" %llu/%u", (unsigned long long)run.first, run.second);
+      std::printf("\n");
+    }
     std::printf("largest cutp above the lowest winp: %u, window %u, instance 0 released when the lowest winp "
-                "reached %u\n",
+                "of the others reached %u\n",
                 sideband.max_lead, job.desc.window, sideband.released_at[0]);
     if (sideband.ahead[0] < 1000) {
       std::printf("FAIL: instance 0 was not held by the window\n");
