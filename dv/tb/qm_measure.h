@@ -378,6 +378,8 @@ class SidebandProbe {
   uint64_t longest_ahead[kMaxInstances] = {};
   uint64_t episodes[kMaxInstances]   = {};  // separate runs of cycles ahead
   uint32_t released_at[kMaxInstances] = {}; // lowest winp of the others when the longest run ended
+  uint64_t active_from[kMaxInstances]  = {};
+  uint64_t first_accept[kMaxInstances] = {};  // first cycle with a nonzero cutp
   std::vector<std::pair<uint64_t, uint32_t>> run_starts[kMaxInstances];  // first runs: start, then length
   uint32_t max_lead = 0;                    // largest cutp above the lowest winp of an instance still binning
   std::vector<uint32_t> cuts;
@@ -424,6 +426,8 @@ class SidebandProbe {
       run_[i] = is_ahead ? run_[i] + 1 : 0;
       longest_ahead[i] = std::max(longest_ahead[i], run_[i]);
       raised[i] += active && !ended && winp > cutp;
+      if (active && !active_from[i]) active_from[i] = cycle_;
+      if (cutp && !first_accept[i]) first_accept[i] = cycle_;
       if (active && low != ~0ull && cutp > low) max_lead = std::max<uint32_t>(max_lead, (uint32_t)(cutp - low));
     }
 

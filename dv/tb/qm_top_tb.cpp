@@ -517,8 +517,10 @@ int main(int argc, char **argv) {
                   i, (unsigned long long)sideband.ahead[i], (unsigned long long)sideband.longest_ahead[i],
                   (unsigned long long)sideband.raised[i]);
     for (int i = 0; i < active; i++) {
-      std::printf("instance %d: job start at %llu, first holds (cycle, length):", i,
-                  (unsigned long long)port_events[i].start_cycle);
+      std::printf("instance %d: job start at %llu, active from %llu, first accept at %llu, first holds (cycle, "
+                  "length):",
+                  i, (unsigned long long)port_events[i].start_cycle, (unsigned long long)sideband.active_from[i],
+                  (unsigned long long)sideband.first_accept[i]);
       for (const auto &run : sideband.run_starts[i]) std::printf(" %llu/%u", (unsigned long long)run.first, run.second);
       std::printf("\n");
     }
