@@ -10,4 +10,7 @@ sources are never changed. A row leaves the table only when it does not build
 or its line is gone, and later draws only add rows. A fault that does not
 build or that only times out in wall-clock terms is not counted as caught.
 
+Row m14 left the table when its statement in `qm_blend_f16.v` was retimed
+to another stage, and m31 was added by `dv/bin/mutants draw 1 20261221`.
+
 `units.txt` lists the units whose rows run in CI (`make mutants`).
