@@ -102,42 +102,42 @@ context holds a color slot.
 A quad that returns at the head of its chain while its context holds a slot
 is a fresh return. It is offered to the retire stage in the cycle after the
 return handshake and bypasses the payload RAM. Every other returned quad is
-queued. A queued quad is marked as returned in a bit per tag, and it becomes
-ready when its predecessor is selected for retire. Among the ready tags of
+queued. A queued quad is marked as returned in a bit per tag, and it is
+ready while it is the head of its chain, at the latest once its predecessor
+is selected for retire. Among the ready tags of
 contexts that hold a slot, a round-robin pick is made one cycle ahead and
 registered. The pick starts after the tag picked last, skips the tag taken in
 the same cycle and is held until it is taken.
 
 The retire stage selects one quad or tile end per cycle by the rules below,
-in order of precedence. Tile ends and the pick form the queued work, and
-queued work is owed a cycle from the selection of a fresh return while it
-waited until queued work is next selected.
+in order of precedence. Tile ends and the pick form the queued work. A
+counter holds the cycles in which a fresh return has been selected while
+queued work waited, and it is cleared when queued work is selected.
 
-============================================ ==================
-Condition                                    Selected
-============================================ ==================
-``or_rt`` held by backpressure, or abort     nothing
-fresh return, and no cycle owed              the fresh return
-tile end ready, and no pick or the pick last the tile end
-pick                                         the pick
-============================================ ==================
+============================================== ==================
+Condition                                      Selected
+============================================== ==================
+``or_rt`` held by backpressure, or abort       nothing
+queued work waiting, counter at 255            queued work
+fresh return                                   the fresh return
+tile end ready, and no pick or the pick last   the tile end
+pick                                           the pick
+============================================== ==================
 
-Queued work therefore takes every other cycle while fresh returns keep
-arriving, and every cycle without one. The selected quad's attributes are
-read from a 256 x 26 RAM written at accept time. The retire beat is
-registered, so a fresh return retires two cycles after its return handshake
-when ``or_rt`` is ready. This holds whenever no fresh return was selected in
-the cycle before, in particular when returns arrive at most every other
-cycle. A fresh return that loses the port, or that arrives while ``or_rt`` is
-held, is queued.
+Queued work therefore takes every cycle without a fresh return. The selected
+quad's attributes are read from a 256 x 26 RAM written at accept time. The
+retire beat is registered, so a fresh return retires two cycles after its
+return handshake when ``or_rt`` is ready, unless the counter has reached 255
+in that cycle. A fresh return that loses the port, or that arrives while
+``or_rt`` is held, is queued.
 
 3.4 Color slots and tile ends
 -----------------------------
 
 A binding from qm_resolve marks its context as holding the color slot, and
 the slot number is sent with each retired beat of that context. Returned
-quads of a context without a slot stay in its lists, and ``or_ax_slot_wait``
-is high in each such cycle.
+quads of a context without a slot wait, and ``or_ax_slot_wait`` is high in
+each cycle in which such a quad is at the head of its chain.
 
 A tile end token marks its context as ending. The tile end is retired once
 the context has a slot and its count of accepted but unselected quads is
@@ -148,16 +148,18 @@ handshake. Retired quads carry the same tile flags.
 3.5 Progress of queued quads
 ----------------------------
 
-No queued quad waits forever. Whenever queued work waits, it is selected in
-the first or second cycle in which the retire stage advances. A tile
-end and the pick alternate when both wait, so the pick is taken in at least
-every fourth advancing cycle. The pick moves round the tags in order and is
-held until it is taken, so a ready tag is picked before any other tag is
-picked twice, that is within 255 picks. The quads ahead of it are bounded by
-the tags, because a queued quad keeps its tag until it retires. When every
-tag is held, ``zs_or_ready`` is low for quads, dispatch stops, and so the
-returns stop and only queued work is left. A quad without a color slot is
-not ready, and it waits for qm_resolve to bind its context.
+No queued quad waits forever. Returns arrive one per cycle at most, and each
+needs a dispatched tag. A queued quad keeps its tag until it retires, so
+queued quads that pile up take tags away from dispatch, and when every tag
+is held, ``zs_or_ready`` is low for quads, dispatch stops and so the returns
+stop. Tile tokens and gaps in the input leave further cycles without a
+return. A stream of returns that never overlap a waiting quad could still
+take every cycle, and the counter bounds that case. Queued work is selected
+at least once in every 256 cycles in which the retire stage advances. A tile
+end and the pick alternate when both wait. The pick moves round the tags in
+order and is held until it is taken, so a ready tag is picked within 255
+picks. A quad without a color slot is not ready, and it waits for qm_resolve
+to bind its context.
 
 4 Special Cases
 ===============
@@ -246,12 +248,16 @@ which one is due, so fresh returns meet queued quads at the retire port.
 
 With ``or_rt`` always ready, the test requires the following:
 
-- a quad that returns at the head of its chain with a slot, when no return
-  was taken in the cycle before, retires exactly 2 cycles after the return,
-  also while queued quads are ready (at least 100 such returns per seed)
+- a quad that returns at the head of its chain with a slot retires exactly
+  2 cycles after the return, also while queued quads are ready (at least 100
+  such returns per seed)
 - while a queued quad has been ready for five cycles or more, a queued quad
-  or tile end retires in at least every second cycle
+  or tile end retires within 260 cycles
 - every queued quad retires within 1,032 cycles of becoming ready
+
+A stream phase returns one quad per cycle at the head of its chain for 1,500
+cycles while the quad behind a late return waits. There the wait limit must
+be reached, and between one and four returns may lose the bypass.
 
 7.2 Checker
 -----------

@@ -48,6 +48,10 @@ module qm_order #(
   localparam integer FREE_DELAY = QM_LATE_LAT + 1;
   localparam integer TAG_PAD = QM_TAG_W - TAG_BITS;
 
+  // Cycles queued work may be passed over by returns before it takes the port
+  localparam integer WAIT_BITS = 8;
+  localparam integer WAIT_MAX = (1 << WAIT_BITS) - 1;
+
   // Per-tag attributes kept for the retire beat
   localparam integer META_STATE_LSB = 0;
   localparam integer META_FRONT = 8;
@@ -152,7 +156,8 @@ module qm_order #(
 
   // Input is taken and dropped while ax_abort is high, and held in the
   // cycle after it falls, while the registered clear is still running
-  assign zs_or_ready = ready_q && (ax_abort || (!abort_q && (!in_quad || (tag_avail && out_room))));
+  assign zs_or_ready = ready_q &&
+      (ax_abort || (!abort_q && (!in_quad || (tag_avail && out_room))));
 
   wire accept = zs_or_valid && zs_or_ready && !abort_any;
   wire accept_quad = accept && in_quad;
@@ -353,7 +358,7 @@ module qm_order #(
   reg                      rt_cslot_s2;
   reg  [QM_PR_FLAGS_W-1:0] rt_flags_s2;
   reg  [        PAY_W-1:0] rt_pay_s2;
-  reg                      turn_q;
+  reg  [    WAIT_BITS-1:0] queued_wait_q;
   reg                      end_turn_q;
 
   wire                     rt_fire = rt_valid_s2 && rt_ready && !abort_any;
@@ -375,14 +380,16 @@ module qm_order #(
     end
   end
 
-  // A return at the head of its chain with a slot goes straight to retire.
-  // Queued work (the pick and tile ends) wins the port every other cycle
-  // while both wait, and tile ends alternate with the pick.
+  // A return at the head of its chain with a slot goes straight to retire,
+  // ahead of queued work (the pick and tile ends). Queued work that has been
+  // passed over in WAIT_MAX cycles takes the port once, so a steady stream of
+  // returns cannot hold it back for ever.
   wire [CTX_BITS-1:0] ret_ctx = tag_ctx_q[ret_tag_s1];
   wire fresh_req = ret_live && head_q[ret_tag_s1] && bound_q[ret_ctx];
   wire queued_req = end_any || pick_valid_q;
+  wire queued_due = (queued_wait_q == WAIT_MAX[WAIT_BITS-1:0]);
 
-  wire take_fresh = fresh_req && !(queued_req && turn_q);
+  wire take_fresh = fresh_req && !(queued_req && queued_due);
   wire take_end = !take_fresh && end_any && (!pick_valid_q || end_turn_q);
   wire take_pick = !take_fresh && !take_end && pick_valid_q;
 
@@ -411,22 +418,22 @@ module qm_order #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pick_valid_q <= 1'b0;
-      pick_tag_q   <= {TAG_BITS{1'b0}};
-      turn_q       <= 1'b0;
-      end_turn_q   <= 1'b0;
+      pick_valid_q  <= 1'b0;
+      pick_tag_q    <= {TAG_BITS{1'b0}};
+      queued_wait_q <= {WAIT_BITS{1'b0}};
+      end_turn_q    <= 1'b0;
     end else if (flush) begin
-      pick_valid_q <= 1'b0;
-      turn_q       <= 1'b0;
-      end_turn_q   <= 1'b0;
+      pick_valid_q  <= 1'b0;
+      queued_wait_q <= {WAIT_BITS{1'b0}};
+      end_turn_q    <= 1'b0;
     end else begin
       if (!pick_valid_q || sel_pick) begin
         pick_valid_q <= pick_any;
         if (pick_any) pick_tag_q <= pick_next;
       end
 
-      if (sel_fresh && queued_req) turn_q <= 1'b1;
-      else if (sel_end || sel_pick) turn_q <= 1'b0;
+      if (sel_end || sel_pick) queued_wait_q <= {WAIT_BITS{1'b0}};
+      else if (sel_fresh && queued_req) queued_wait_q <= queued_wait_q + 1'b1;
 
       if (sel_end && pick_valid_q) end_turn_q <= 1'b0;
       else if (sel_pick && end_any) end_turn_q <= 1'b1;

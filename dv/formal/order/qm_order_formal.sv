@@ -451,8 +451,9 @@ module qm_order_formal (
     if (u_dut.rt_valid_s2 && u_dut.rt_quad_s2) begin
       if (u_dut.rt_ctx_s2 != u_dut.tag_ctx_q[u_dut.rt_tag_s2]) lm_s2 = 1'b0;
       for (int j = 0; j < TAGS; j++) begin
-        if (j != u_dut.rt_tag_s2 && u_sva.st[j] != S_FREE && u_sva.ch[j] == chain[u_dut.rt_tag_s2] &&
-            u_sva.older[j][u_dut.rt_tag_s2]) lm_s2 = 1'b0;
+        if (j != u_dut.rt_tag_s2 && u_sva.st[j] != S_FREE &&
+            u_sva.ch[j] == chain[u_dut.rt_tag_s2] && u_sva.older[j][u_dut.rt_tag_s2])
+          lm_s2 = 1'b0;
       end
     end
     lm_pick = !u_dut.pick_valid_q || (u_dut.returned_q[u_dut.pick_tag_q] &&

@@ -87,6 +87,7 @@ struct Tile {
   int cslot = -1;
   int bind_delay = 0;
   bool started = false;
+  uint32_t first_seq = 0;
 };
 
 struct Shader {
@@ -146,6 +147,10 @@ static bool abort_on = false;
 static bool sparse_returns = false;
 static int tiles_to_make = 0;
 static int ret_pct = 90;
+static int zs_pct = 95;
+static bool stream_mode = false;  // one slow quad, then a pass of sequential positions
+static const int STREAM_SLOW_LAT = 1200;
+static int guard_losses = 0;
 static int last_pct = 16;
 static int quads_fixed = 0;
 
@@ -154,9 +159,9 @@ static uint64_t retired_quads = 0, retired_tiles = 0;
 static int max_unblocked_lat = 0, max_sparse_lat = 0;
 static int unblocked_n = 0, unblocked_busy_n = 0;
 static int max_queued_wait = 0;
-static bool ret_prev = false;
 static const int STARVE_LIMIT = 4 * TAGS + 8;
-static const int SERVICE_LIMIT = 2;
+static const int WAIT_MAX = 255;
+static const int SERVICE_LIMIT = WAIT_MAX + 5;
 static int service_gap = 0, max_service_gap = 0;
 static bool queued_retired = false;
 static uint64_t lat_sum = 0, lat_n = 0;
@@ -215,6 +220,7 @@ static void make_tile() {
   int n = quads_fixed ? quads_fixed : rnd(4) == 0 ? rnd(4) : 1 + rnd(120);
   int npos = chain_positions;
   int base = rnd(256);
+  tiles[id].first_seq = seq_ctr;
   for (int q = 0; q < n; q++) {
     Beat b;
     b.kind = KIND_TRI;
@@ -226,6 +232,7 @@ static void make_tile() {
     b.front = rnd(2);
     b.flags = t.flags;
     b.qpos = (base + rnd(npos)) & 255;
+    if (stream_mode) b.qpos = q < 2 ? base : (base + 1 + (q - 2) % 255) & 255;
     b.mask = 1 + rnd(65535);
     b.late = rnd(2);
     b.tile = id;
@@ -265,7 +272,7 @@ static int abort_len = 0;
 static void step() {
   // Generator and binding agents
   if (!abort_on && (int)tiles.size() < tiles_to_make && script.size() < 200) make_tile();
-  if (!zs_valid_q && !script.empty() && rnd(100) < 95) {
+  if (!zs_valid_q && !script.empty() && rnd(100) < zs_pct) {
     zs_beat = script.front();
     script.pop_front();
     zs_valid_q = true;
@@ -379,7 +386,14 @@ static void step() {
     int tag = (int)get_bits(top->m_quad_tdata, QD_TAG, 8);
     CHECK(!at_shader.count(tag), "tag %d dispatched while at the shader", tag);
     at_shader.insert(tag);
-    shader.push_back({tag, cycle + ret_lat_min + rnd(ret_lat_max - ret_lat_min + 1)});
+    int lat = ret_lat_min + rnd(ret_lat_max - ret_lat_min + 1);
+    // The first quad of a stream tile returns late, so the second one at its
+    // position waits as queued work behind a steady stream of returns
+    if (stream_mode && !abort_on && pending.count(tag)) {
+      const Quad& q = pending[tag];
+      if (q.b.seq == tiles[q.b.tile].first_seq) lat = STREAM_SLOW_LAT;
+    }
+    shader.push_back({tag, cycle + lat});
     if ((int)at_shader.size() > max_in_flight) max_in_flight = (int)at_shader.size();
     if (!abort_on) {
       auto it = pending.find(tag);
@@ -432,10 +446,9 @@ static void step() {
           q.returned = true;
           q.ret_cycle = cycle;
           for (int i = 0; i < 12; i++) q.pay[i] = top->s_ret_tdata[i];
-          // At the head with a slot, and no return in the cycle before, so the
-          // previous cycle cannot have given the port to a return
+          // At the head with a slot: retired two cycles later, ahead of queued quads
           q.unblocked = chain[q.b.ctx][q.b.qpos].front() == ret_tag && tiles[q.b.tile].bound &&
-                        !ret_prev && rt_ready_pct == 100;
+                        rt_ready_pct == 100;
           if (q.unblocked) {
             unblocked_n++;
             for (auto& kv : pending) {
@@ -490,8 +503,12 @@ static void step() {
         lat_sum += lat;
         lat_n++;
         if (q.unblocked && lat > max_unblocked_lat) max_unblocked_lat = lat;
-        CHECK(!q.unblocked || lat <= 2, "tag %d at the head with a slot retired %d cycles after return",
-              tag, lat);
+        if (q.unblocked && lat > 2 && stream_mode) {
+          guard_losses++;
+        } else {
+          CHECK(!q.unblocked || lat <= 2,
+                "tag %d at the head with a slot retired %d cycles after return", tag, lat);
+        }
         if (cycle - q.ret_cycle > 2) queued_retired = true;
         if (q.ready && !q.unblocked && rt_ready_pct == 100) {
           int wait = (int)(cycle - q.ready_cycle);
@@ -535,9 +552,8 @@ static void step() {
     }
     if (q.ready && cycle - q.ready_cycle >= 5) waiting = true;
   }
-  ret_prev = ret_hs;
 
-  // Queued work is served in every other cycle at least
+  // Returns pass over queued work for WAIT_MAX cycles at most
   if (waiting && !queued_retired && rt_ready_pct == 100 && !abort_on) {
     service_gap++;
     if (service_gap > max_service_gap) max_service_gap = service_gap;
@@ -685,6 +701,30 @@ int main(int argc, char** argv) {
   phase("contend", 60, 1, 12, 100, 100, 0, 8, 0);
   quads_fixed = 0;
   ret_pct = 90;
+
+  // One return per cycle at the heads of their chains for 1,500 cycles, while
+  // the quad behind a late return waits as queued work. The wait limit must
+  // let it pass, which costs one return its bypass.
+  stream_mode = true;
+  zs_pct = 100;
+  ret_pct = 100;
+  last_pct = 0;
+  quads_fixed = 1500;
+  int gap0 = max_service_gap;
+  max_service_gap = 0;
+  phase("stream", 1, 20, 20, 100, 100, 0, 256, 0);
+  CHECK(max_service_gap >= WAIT_MAX - 8,
+        "stream: longest queued wait %d, the limit was not reached", max_service_gap);
+  CHECK(guard_losses >= 1 && guard_losses <= 4, "stream: %d returns lost their bypass",
+        guard_losses);
+  printf("phase stream: longest run without a queued retire %d, returns passed %d\n",
+         max_service_gap, guard_losses);
+  if (gap0 > max_service_gap) max_service_gap = gap0;
+  stream_mode = false;
+  zs_pct = 95;
+  ret_pct = 90;
+  last_pct = 16;
+  quads_fixed = 0;
   phase("bp", 60, 5, 300, 70, 70, 0, 8, 0);
   phase("late-bind", 60, 20, 2000, 90, 100, 800, 16, 0);
   phase("stray", 40, 5, 200, 100, 100, 0, 64, 10);
@@ -707,8 +747,10 @@ int main(int argc, char** argv) {
          lat_n ? (double)lat_sum / lat_n : 0.0);
   printf("returns at the head with a slot %d, %d of them with queued quads ready\n", unblocked_n,
          unblocked_busy_n);
-  printf("queued quads: ready to retire at most %d cycles (limit %d), longest run without a queued retire %d (limit %d)\n",
-         max_queued_wait, STARVE_LIMIT, max_service_gap, SERVICE_LIMIT);
+  printf("queued quads: ready to retire at most %d cycles (limit %d)\n", max_queued_wait,
+         STARVE_LIMIT);
+  printf("longest run without a queued retire %d cycles (limit %d)\n", max_service_gap,
+         SERVICE_LIMIT);
   printf("tile boundaries %d, dispatch gap minus input gap at most %d cycles\n", tile_gaps,
          max_tile_gap);
   printf("slot wait cycles %llu, hold checks %d, strays %d\n",
