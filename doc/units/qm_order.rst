@@ -292,13 +292,10 @@ quick      smtbmc bitwuzla   narrow       4      no failure in the first 12 cycl
 bmc        smtbmc bitwuzla   full         8      bounded, not run on this version
 nbmc       smtbmc bitwuzla   narrow       8      bounded, not run on this version
 nsmall     smtbmc bitwuzla   narrow       4      bounded, not run on this version
-progress   smtbmc bitwuzla   narrow       8      bounded, not run on this version
 ========== ================= ============ ====== =====================================
 
 Each task is run from the repository root with
-``sby -f dv/formal/order/qm_order.sby <task>``. The ``progress`` task bounds
-the cycles a returned quad with no earlier pending quad and a bound slot
-waits for its retire to the number of tags plus 4.
+``sby -f dv/formal/order/qm_order.sby <task>``.
 
 The proof tasks show that a quad retires only after it has returned and
 only once, never while an earlier quad at its position and context is

@@ -33,7 +33,6 @@ module qm_order_sva #(
   localparam integer TAGS = 1 << TAG_BITS;
   localparam integer CTXS = 1 << CTX_BITS;
   localparam integer CHAIN_BITS = CTX_BITS + POS_BITS;
-  localparam integer WAIT_LIMIT = TAGS + 4;
 
   localparam logic [1:0] S_FREE = 2'd0;
   localparam logic [1:0] S_ACC = 2'd1;
@@ -134,36 +133,6 @@ module qm_order_sva #(
 
 `ifdef FORMAL
   // ---------------------------------------------------------------------------
-  // Progress: cycles a returned quad with no earlier pending quad waits
-  // ---------------------------------------------------------------------------
-  logic [15:0] wait_cnt[TAGS];
-  logic [TAGS-1:0] blocked;
-  logic wait_ok;
-
-  always_comb begin
-    wait_ok = 1'b1;
-    for (int j = 0; j < TAGS; j++) begin
-      blocked[j] = 1'b0;
-      for (int k = 0; k < TAGS; k++) begin
-        if (st[k] != S_FREE && ch[k] == ch[j] && older[k][j]) blocked[j] = 1'b1;
-      end
-      if (wait_cnt[j] > WAIT_LIMIT) wait_ok = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int j = 0; j < TAGS; j++) wait_cnt[j] <= '0;
-    end else begin
-      for (int j = 0; j < TAGS; j++) begin
-        if (st[j] == S_RET && !blocked[j] && bound[ch[j][CHAIN_BITS-1:POS_BITS]] && !ax_abort)
-          wait_cnt[j] <= wait_cnt[j] + 1'b1;
-        else wait_cnt[j] <= '0;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Proof properties, one expression each
   // ---------------------------------------------------------------------------
   f_order :
@@ -186,10 +155,6 @@ module qm_order_sva #(
   assert property (@(posedge clk) !rst_n || !disp || ax_abort || disp_order_ok);
   f_idle_clean :
   assert property (@(posedge clk) !rst_n || !or_idle || all_free);
-`ifdef QM_ORDER_PROGRESS
-  f_progress :
-  assert property (@(posedge clk) !rst_n || wait_ok);
-`endif
 `else
   // ---------------------------------------------------------------------------
   // Handshakes

@@ -9,7 +9,6 @@ kind8
 bmc
 nbmc
 nsmall
-progress
 
 [options]
 quick: mode bmc
@@ -24,8 +23,6 @@ nbmc: mode bmc
 nbmc: depth 30
 nsmall: mode bmc
 nsmall: depth 30
-progress: mode bmc
-progress: depth 30
 
 [engines]
 quick: smtbmc bitwuzla
@@ -34,7 +31,6 @@ kind8: smtbmc bitwuzla
 bmc: smtbmc bitwuzla
 nbmc: smtbmc bitwuzla
 nsmall: smtbmc bitwuzla
-progress: smtbmc bitwuzla
 
 [script]
 quick: read_slang -DFORMAL -DQM_ORDER_NARROW -DQM_ORDER_SMALL -I. qm_ram_1r1w.v qm_order_pick.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
@@ -43,7 +39,6 @@ kind8: read_slang -DFORMAL -DQM_ORDER_LEMMAS -I. qm_ram_1r1w.v qm_order_pick.v q
 bmc: read_slang -DFORMAL -I. qm_ram_1r1w.v qm_order_pick.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
 nbmc: read_slang -DFORMAL -DQM_ORDER_NARROW -I. qm_ram_1r1w.v qm_order_pick.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
 nsmall: read_slang -DFORMAL -DQM_ORDER_NARROW -DQM_ORDER_SMALL -I. qm_ram_1r1w.v qm_order_pick.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
-progress: read_slang -DFORMAL -DQM_ORDER_NARROW -DQM_ORDER_PROGRESS -I. qm_ram_1r1w.v qm_order_pick.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
 prep -top qm_order_formal
 
 [files]

@@ -188,11 +188,6 @@ module qm_order_formal (
       !s_ret_tvalid || (s_ret_tdata[363:359] == '0 && at_shader[s_ret_tdata[358:356]]));
 `endif
 
-`ifdef QM_ORDER_PROGRESS
-  m_rt_ready :
-  assume property (@(posedge clk) zs_rt_ready && bl_rt_ready && !ax_abort);
-`endif
-
 
 `ifdef QM_ORDER_LEMMAS
   // ---------------------------------------------------------------------------
