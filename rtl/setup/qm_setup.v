@@ -696,7 +696,8 @@ module qm_setup (
   wire next_render = skid_valid_q ? skid_render_q : last_render;
 
   // The port valids have flops of their own, because out_valid_q also
-  // enables every bit of the output record.
+  // enables every bit of the output record. They and take_q also make
+  // su_idle, for the same reason.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q  <= 1'b0;
@@ -739,6 +740,6 @@ module qm_setup (
   assign su_bw_valid = bw_valid_q;
   assign su_ra_data  = out_data_q;
   assign su_bw_data  = out_data_q[QM_BE_W-1:0];
-  assign su_idle     = !(|valid_q) && !out_valid_q && !skid_valid_q;
+  assign su_idle     = !(|valid_q) && !ra_valid_q && !bw_valid_q && take_q;
 
 endmodule
