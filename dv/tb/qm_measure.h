@@ -58,14 +58,22 @@ struct Observed {
   bool    retire      = false;
   uint8_t retire_tag  = 0;
   bool    bind        = false;
+  bool    slot_wait   = false;
 };
 
 // QM_RT_KIND_LSB, QM_RT_TAG_LSB and QM_KIND_TRI of qm_defs.vh
 constexpr int kRtKindLsb = 0;
 constexpr int kRtTagLsb  = 3;
 
+template <class Root, class = void>
+struct HasSlotWaitObs : std::false_type {};
+template <class Root>
+struct HasSlotWaitObs<Root, std::void_t<decltype(std::declval<Root &>().qm_top__DOT__or_ax_slot_wait)>>
+    : std::true_type {};
+
 template <class Root>
 void observe_root(const Root *root, Observed &o) {
+  if constexpr (HasSlotWaitObs<Root>::value) o.slot_wait = root->qm_top__DOT__or_ax_slot_wait != 0;
   if constexpr (HasWriteObs<Root>::value) {
     o.have_write = true;
     o.write = root->qm_top__DOT__bl_obs_write_valid != 0;
@@ -125,6 +133,8 @@ class BlendProbe {
   }
 
   Figures figures[kKinds];
+  uint64_t slot_wait_cycles = 0;  // or_ax_slot_wait high
+  uint64_t slot_wait_seen   = 0;  // some return marked as waiting for its slot is not yet retired
   std::vector<std::string> errors;
   bool observed_write = false;
 
@@ -135,6 +145,8 @@ class BlendProbe {
     observed_write = o.have_write;
 
     if (o.bind) in.bind_cycles.push_back(cycle);
+    slot_wait_cycles += o.slot_wait;
+    if (in.slot_waiting) slot_wait_seen++;
 
     if (top.m_quad_tvalid && top.m_quad_tready) {
       Quad q;
@@ -169,6 +181,7 @@ class BlendProbe {
         } else {
           size_t k = command->second;
           q.slot_wait = k >= in.bind_cycles.size() || in.bind_cycles[k] >= cycle;
+          if (q.slot_wait) in.slot_waiting++;
         }
         // An entry left from the tag's previous quad never saw its write,
         // which comes long before the tag can return again
@@ -186,7 +199,9 @@ class BlendProbe {
         note("instance " + std::to_string(instance) + " retired tag " + std::to_string(o.retire_tag) +
              " with no return outstanding, cycle " + std::to_string(cycle));
       } else {
-        in.quads[waiting.front()].retired = cycle;
+        Quad &q = in.quads[waiting.front()];
+        q.retired = cycle;
+        if (q.slot_wait && in.slot_waiting) in.slot_waiting--;
         waiting.pop_front();
       }
     }
@@ -280,6 +295,7 @@ class BlendProbe {
     std::map<uint32_t, uint32_t> command_of;
     size_t commands = 0;
     std::vector<uint64_t> bind_cycles;
+    uint64_t slot_waiting = 0;
     Instance() {
       for (int64_t &t : by_tag) t = -1;
     }

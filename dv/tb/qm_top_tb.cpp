@@ -477,6 +477,9 @@ int main(int argc, char **argv) {
       std::printf("FAIL: bl_obs_write_valid and bl_obs_write_tag are not in this build of qm_top\n");
       passed = false;
     }
+    std::printf("slot waits: or_ax_slot_wait high in %llu instance-cycles, returns marked as waiting for their slot "
+                "unretired in %llu\n",
+                (unsigned long long)blend.slot_wait_cycles, (unsigned long long)blend.slot_wait_seen);
     uint64_t worst = 0;
     for (int k = 0; k < BlendProbe::kKinds; k++) {
       const BlendProbe::Figures &f = blend.figures[k];
