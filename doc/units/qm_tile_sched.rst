@@ -320,3 +320,10 @@ A list engine follows one chain at a time, so a list of k blocks delays the
 binner's tiles handled by the same engine by k - 1 DRAM latencies. A record read for a binner is
 issued only when the record queue has room, and the merge waits for all lists
 of a tile, so a slow binner delays the whole tile.
+
+The write mask of the list block RAMs is decoded once from the beat counter
+of qm_ts_fetch and drives about 1,280 macro and flop pins, and the abort
+clear drives about 5,100 flops. Each is one unbuffered net in the
+synthesized netlist, so the unit fails setup at WC after ``make synth``. The
+mask must be registered per decoder and macro column, and the clear
+distributed through registered copies, before the unit can meet timing.
