@@ -29,7 +29,7 @@ SVA_BIND     = $(sort $(wildcard dv/sva/qm_*_bind.sv))
 # Random scenes large enough to exhaust the tags, rotate the contexts and
 # slots, evict from the tail cache and chain list blocks (+cover=1 fails the
 # run when one of these is not reached)
-RANDOM_BIG   = +test=random+tris=1500+target=384x384+guard=16+cover=1
+RANDOM_BIG   = +test=random+tris=1500+target=384x384+guard=16+hot=4+cover=1
 AXI_CLASSES  = 0 1 2 3 4 5
 
 QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
@@ -70,7 +70,7 @@ FULL_RUNS   := $(FULL_RANDOM) \
                +test=frame_end+insts=4 +test=blend_latency+format=rgba8 \
                +test=blend_latency+format=rgba16f \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) \
-               +test=partial_8k
+               +test=partial_8k+limit=14400
 
 .PHONY: top-build top-quick top-full
 

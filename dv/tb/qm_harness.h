@@ -72,6 +72,7 @@ struct Measurements {
   uint64_t stop_rises      = 0;
   uint64_t joint_stops     = 0;   // cover: every active instance raised stop in one cycle
   uint64_t cuts_past_marker = 0;  // cover: cut with an instance whose winp is above it
+  uint64_t winp_lags       = 0;   // cycles in which a winp was one cycle behind its cutp
   uint64_t abort_cycle     = 0;   // software abort with the scoreboard full
   uint64_t abort_returned  = 0;   // quads returned before it
 };
@@ -271,10 +272,19 @@ class Harness {
 
       // Progress never falls within a job
       uint32_t winp = (uint32_t)wide_get(top.sb_out, kSbWinp, 32);
-      if (shows_active && winp_seen_[i] && winp < winp_seen_[i])
+      if (shows_active && winp_seen_[i] && winp < winp_seen_[i] && !winp_fall_noted_[i]++)
         note("instance " + std::to_string(i) + " winp fell from " + std::to_string(winp_seen_[i]) + " to " +
              std::to_string(winp) + ", cycle " + std::to_string(cycle_));
       winp_seen_[i] = shows_active ? winp : 0;
+      // winp is at least cutp. A winp one cycle behind cutp is counted and
+      // printed, because the lag only lowers the other instances' limits.
+      uint32_t own_cutp = (uint32_t)wide_get(top.sb_out, kSbCutp, 32);
+      if (shows_active && winp < own_cutp) measured.winp_lags++;
+      if (shows_active && was_active_[i] && winp < cutp_before_[i] && !winp_low_noted_[i]++)
+        note("instance " + std::to_string(i) + " winp " + std::to_string(winp) + " below the cutp " +
+             std::to_string(cutp_before_[i]) + " of the cycle before, cycle " + std::to_string(cycle_));
+      was_active_[i] = shows_active;
+      cutp_before_[i] = own_cutp;
 
       // An accepted triangle lies below the window limit unless a cut is in force
       uint32_t cutp = (uint32_t)wide_get(top.sb_out, kSbCutp, 32);
@@ -376,6 +386,7 @@ class Harness {
       stop_seen_[i] = false;
       cutp_seen_[i] = 0;
       winp_seen_[i] = 0;
+      was_active_[i] = false;
     }
 
     if (with_reset) {
@@ -660,11 +671,12 @@ class Harness {
                 (unsigned long long)measured.overtakes);
     std::printf("cover: record writes %llu for %llu listed tiles, record re-miss reads %llu, lists of two or more "
                 "blocks %llu, longest %llu blocks, stop rises %llu, all instances in one cycle %llu, cuts with an instance "
-                "ahead %llu\n",
+                "ahead %llu, winp one cycle behind cutp %llu\n",
                 (unsigned long long)measured.record_writes, (unsigned long long)measured.touched_tiles,
                 (unsigned long long)measured.remiss_reads, (unsigned long long)measured.chained_lists,
                 (unsigned long long)measured.longest_chain, (unsigned long long)measured.stop_rises,
-                (unsigned long long)measured.joint_stops, (unsigned long long)measured.cuts_past_marker);
+                (unsigned long long)measured.joint_stops, (unsigned long long)measured.cuts_past_marker,
+                (unsigned long long)measured.winp_lags);
     if (knobs_.abort_full)
       std::printf("software abort at cycle %llu with %llu quads returned before it\n",
                   (unsigned long long)measured.abort_cycle, (unsigned long long)measured.abort_returned);
@@ -697,6 +709,10 @@ class Harness {
   bool stop_seen_[kMaxInstances] = {};
   uint32_t cutp_seen_[kMaxInstances] = {};
   uint32_t winp_seen_[kMaxInstances] = {};
+  uint64_t winp_low_noted_[kMaxInstances] = {};
+  bool was_active_[kMaxInstances] = {};          // showed active in the cycle before
+  uint32_t cutp_before_[kMaxInstances] = {};
+  uint64_t winp_fall_noted_[kMaxInstances] = {};
   uint64_t last_stop_cycle_ = 0;
   uint64_t error_lo_ = 0, error_hi_ = 0;
   bool abort_sent_ = false;

@@ -60,7 +60,8 @@ class ShaderTb {
     have_prev_ = false;
   }
 
-  size_t in_flight() const { return in_flight_.size() + held_.size(); }
+  // A return on offer has left in_flight_ but holds its tag until taken
+  size_t in_flight() const { return in_flight_.size() + held_.size() + (ret_valid_ && !ret_stray_ ? 1 : 0); }
 
   void drive(Top &top, uint64_t cycle) {
     cycle_ = cycle;

@@ -191,6 +191,21 @@ int main(int argc, char **argv) {
   } else if (test == "random") {
     int guard_one_in = std::atoi(plusarg(argc, argv, "guard", "1").c_str());
     job = random_scene(seed, insts, triangles, width, height, format_code, std::max(guard_one_in, 1));
+
+    // Every Nth triangle moved into tile (1, 1), so its lists chain blocks
+    int hot = std::atoi(plusarg(argc, argv, "hot", "0").c_str());
+    std::mt19937_64 rng(seed ^ 0x707);
+    int count = 0;
+    for (auto &stream : job.stream)
+      for (InputBeat &beat : stream) {
+        if (beat.marker || hot <= 0 || count++ % hot) continue;
+        int32_t to_x = 8192 + (int32_t)(rng() % 8192), to_y = 8192 + (int32_t)(rng() % 8192);
+        int32_t dx = to_x - beat.v[0].x, dy = to_y - beat.v[0].y;
+        for (Vertex &v : beat.v) {
+          v.x = (int32_t)std::max<int64_t>(-8388608, std::min<int64_t>(8388607, (int64_t)v.x + dx));
+          v.y = (int32_t)std::max<int64_t>(-8388608, std::min<int64_t>(8388607, (int64_t)v.y + dy));
+        }
+      }
   } else if (test == "partial") {
     job = random_scene(seed, insts, 1500, 256, 192, kFormatRgba8);
     if (insts < 4) {
