@@ -171,7 +171,8 @@ W stall                      0.2          write backpressure rate
 B delay                      0 to 16      cycles from the last W beat to B
 shader latency               20 to 2,000  cycles from dispatch to return (20 to 40 for
                                           the tile-gap and frame-end measurements)
-reverse batch                0            quads held and returned last first
+reverse batch                0            quads held and returned last first (64 with
+                                          ``+order=reverse``)
 bad tag rate                 0            returns with a tag not in flight
 TVALID gap                   0.1          probability of an idle input cycle
 shader alpha, color range    0 to 1       fp16 values drawn by the shader
@@ -285,22 +286,42 @@ RTL is not changed by it.
 6.2 Tests
 ---------
 
-The tests below are in ``dv/tb/qm_top_tb.cpp``. Each test is selected with
-``+test=NAME``, and ``+insts`` and ``+seed`` apply to all of them. The random
-test also takes ``+tris=N`` and ``+target=WxH``, and the random and
+The tests below are in ``dv/tb/qm_top_tb.cpp``, with the directed scenes in
+``dv/tb/qm_directed.h``. Each test is selected with ``+test=NAME``, and
+``+insts`` and ``+seed`` apply to all of them. The random test also takes
+``+tris=N``, ``+target=WxH`` and ``+guard=N``, and the random and
 blend_latency tests take ``+format=rgba8|rgba16f`` (by default RGBA16F on odd
-seeds).
+seeds). Every test takes the memory and shader modes ``+latency=N`` (fixed
+read latency), ``+backpressure=P`` (AR, AW and W ready low and R idle with
+probability P) and ``+order=random|reverse``.
 
 =================== ========================================================================
 Test                Setup
 =================== ========================================================================
 scene               one scene file (``+scene=``), reverse returns for reverse_return, and
                     rings small enough for partial renders when the scene has cuts
-random              400 random triangles on 200x136, random states, markers
-partial             small rings and primitive regions, so watermarks force partial renders
-partial_8k          one instance, 8192x8192 target, small rings, resolved color only
+random              400 random triangles on 200x136 by default, random states, markers.
+                    One in eight triangles spans the guard band, or one in 8N with
+                    ``+guard=N``. ``+cover=1`` fails the run unless every cover point of
+                    section 9 marked "required" is reached
+partial             small rings and primitive regions, so watermarks force partial renders,
+                    with one, two or four instances, at least three partial renders required
+partial_8k          four instances, 8192x8192, resolved color only, small primitive region,
+                    a quarter of the triangles on the last tile row or column, one triangle
+                    listed in all 65,536 tiles that fails the depth test everywhere, at
+                    least three partial renders required
 partial_ended       four instances, instance 3 ends before the first stop
 partial_additive    four instances, partial renders, every state additive
+partial_marker      instance 1 takes short runs of sequence numbers 300 apart and jumps to
+                    each with a marker far beyond its last triangle, small rings, a cut
+                    taken while an instance's ``winp`` lies above it required
+partial_sync        four instances with the same triangles, no random delay in memory or
+                    input, so their binners reach the watermark together, a stop raised by
+                    all four in one cycle required
+watertight          a jittered grid mesh and three fans on 224x160, shared edges and
+                    vertices on sample positions and on tile and 8x8-block corners, both
+                    windings, stencil always passing with INCR_SAT, every sample read back
+watertight_blend    as watertight at RGBA16F with additive blend of 0.25 in every channel
 window              W of 4, instance 1 stalls before a marker and a triangle far ahead while
                     instance 0 streams
 window_nomarker     as window, with no marker before the far triangle, so only the waiting
@@ -312,43 +333,90 @@ frame_end           as tile_gap, resolved color store only, run with one and fou
 blend_latency       one instance, 500 triangles on 128x96, shader latency 20 to 40, every
                     state blending, half the states discarding at a rate of 0.3 per pixel,
                     no depth or stencil test
+slot_wait           one instance, 400 small triangles on 256x64, shader latency 20 to 4,000,
+                    returns that wait for a color slot required
 reset_mid           ``rst_n`` asserted with AXI writes outstanding, then the job again
-axi_error           SLVERR or DECERR on the list blocks of instance 0, abort, and the same
-                    job again in the first cycle after the interrupt, without a reset
+axi_error           SLVERR or DECERR on the bursts of one traffic class (``+class``) of
+                    instance 0, abort, and the same job again in the first cycle after the
+                    interrupt, without a reset
+abort_full          CTRL.ABORT on instance 0 once 256 quads are at the shader and some have
+                    returned (shader latency 3,000 to 6,000), then the same job again in
+                    the first cycle after the interrupt
 bad_tag             returns with tags not in flight
 =================== ========================================================================
+
+The failing bursts of axi_error are listed below. Each is a range of instance
+0 only, so the other instances must report ERR.REMOTE and no capture. The run
+checks ERR.AXI, the class, the response and the captured address on instance 0.
+
+===== ============== ========================================================= ==============
+Class Direction      Range                                                     Scene
+===== ============== ========================================================= ==============
+0     read           free ring                                                 128x128
+1     read           primitive region                                          128x128
+2     read           color sample surface, with color load                     128x128
+3     read           tile records, so a record re-miss fails                   384x384
+4     write          list block pool                                           128x128
+5     write          resolved color surface                                    128x128
+===== ============== ========================================================= ==============
+
+The watertight tests check the images directly as well as against the model.
+Every sample inside one of the four regions must hold a stencil of the clear
+value plus one, and every other sample the clear value. With the blend, each
+color sample must hold 0.25 where the stencil counts one and zero where it
+counts none. The region borders lie on pixel corners, where no sample lies,
+so the expected count is exact.
 
 6.3 Tiers
 ---------
 
 Two targets of ``dv/top.mk`` run the tests, each on the seed given by ``SEED``
-(1 by default) with ``TOP_JOBS`` runs in parallel (4 by default). They are
-listed below.
+(1 by default) unless a run names its own. ``TOP_JOBS`` runs go in parallel,
+by default half the processors and at least one, as for ``JOBS`` in the
+Makefile. The targets are listed below.
 
 =========== ======== =====================================================================
 Target      Where    Runs
 =========== ======== =====================================================================
-top-quick   CI       random with 120 triangles on 96x64 for one, two and four instances,
-                     the reverse_return, tile_corners and guard_band scenes, partial with
-                     four instances, reset_mid and axi_error with two, bad_tag,
+top-quick   CI       random with 1,500 triangles on 384x384 for one, two and four
+                     instances (``+guard=16 +hot=4 +cover=1``), random with 1,500
+                     triangles on 256x256 with four instances on seed 5, the
+                     reverse_return, tile_corners and guard_band scenes, watertight with
+                     four instances, watertight_blend with two, partial with one, two
+                     and four, partial_marker with four, partial_sync, reset_mid, axi_error
+                     in classes 0 to 5 and abort_full with two, slot_wait, bad_tag,
                      binner_rate, tile_gap and frame_end with one, blend_latency in both
                      formats
-top-full    outside  every test of section 6.2 and every scene, with partial_8k last
+top-full    outside  the large random scene on seeds 1 to 10 for one, two and four
+                     instances in each of four modes (default, ``+latency=200``,
+                     ``+backpressure=0.5``, ``+order=reverse``), 120 runs, then every
+                     test of section 6.2 with four instances where it takes them, every
+                     scene, and partial_8k last with a limit of four hours
 =========== ======== =====================================================================
 
-``make -f dv/unit/model/test.mk test-top`` runs top-full on seed 1. Each run
-prints one line with its result and run time, and the target ends
-with the line ``N passed, M failed``. A test named in
-``dv/known_failures.txt`` (test or scene name, a space, the reason) that fails
-is printed as ``KNOWN`` with its reason and is counted on the line before,
-neither as passed nor in M. The target fails when M is not zero. Logs are
-kept in ``build/top2/quick_s<seed>`` and ``build/top2/full_s<seed>``, with a
-copy of the simulator taken at the start, so a build during a tier does not
-change the tier's runs.
+In the large random scene every eighth of the guard-band kind spans the
+guard band (one triangle in 128), and every fourth triangle is moved into
+tile (1, 1). The target has 144 tiles, 36 in each cache bank of qm_list_wr,
+which holds 32 lines per bank, so the tail cache evicts. The moved triangles
+give tile (1, 1) lists of more than one block in every binner. ``+cover=1``
+makes the run fail unless it reaches the cover points marked "required" in
+section 9.
 
-The top-quick runs add up to about 460 seconds of simulation, of which the
-partial run takes 150. With the build of about two minutes and four runs in
-parallel, the tier takes about five minutes on an eight-core machine.
+``make -f dv/unit/model/test.mk test-top`` runs top-full on seed 1. Each run
+prints one line with its result, its run time and its CPU time (user plus
+system, from the shell's ``time``), and the target ends with the total CPU
+time and the line ``N passed, M failed``. A run that fails and is named in
+``dv/known_failures.txt`` is printed as ``KNOWN`` with its reason and is
+counted on the line before, neither as passed nor in M. A line of that file
+names a test (every run of it) or one run, as its label joined by ``+``
+(``axi_error+insts=2+class=3``), then a space and the reason. The target
+fails when M is not zero. Logs are kept in ``build/top2/quick_s<seed>`` and
+``build/top2/full_s<seed>``, with a copy of the simulator taken at the start,
+so a build during a tier does not change the tier's runs. A run may carry its
+own time limit (``+limit=N`` in seconds), otherwise ``TOP_TIMEOUT`` (1,800)
+applies.
+
+CI_TIMING_PLACEHOLDER
 
 6.4 Results
 -----------
@@ -418,10 +486,16 @@ The corner cases of the requirements map to the tests below.
 ============================================== ==================================================
 Corner case                                    Test
 ============================================== ==================================================
-vertices on tile corners                       tile_corners scene, model watertight test
+vertices on tile corners                       tile_corners scene, watertight, watertight_blend,
+                                               model watertight test
+shared edges and vertices on sample positions  watertight, watertight_blend
 guard-band triangles covering the whole target guard_band scene, random (one in eight spans the
-                                               guard band)
-parameter buffer exhausted in mid-draw         partial, partial_ended, partial_additive
+                                               guard band, one in 128 with ``+guard=16``)
+parameter buffer exhausted in mid-draw         partial with one, two and four instances,
+                                               partial_ended, partial_additive, partial_marker,
+                                               partial_sync, partial_8k
+AXI error response in every traffic class      axi_error with ``+class`` 0 to 5
+abort with the scoreboard full                 abort_full
 two quads on one pixel returned in reverse     reverse_return scene, every quad returned in
                                                reverse order of dispatch
 reset with AXI writes outstanding              reset_mid, with an INFO read in the first cycle
@@ -439,14 +513,18 @@ Row Case                                                          Test
 === ============================================================= ==================================
 1   stop raised while another instance waits at its final barrier partial_ended
 2   streams drift apart, catch-up bounded by the window           window, skewed_streams scene,
-                                                                  partial with markers
-3   abort with quads at the shader, next job reuses tags          axi_error (shader latency 1,000
-                                                                  to 2,000, job again at once)
+                                                                  partial with markers,
+                                                                  partial_marker
+3   abort with quads at the shader, next job reuses tags          abort_full (256 quads out, some
+                                                                  returned), axi_error (shader
+                                                                  latency 1,000 to 2,000), each with
+                                                                  the job again at once
 4   HiZ with ALWAYS then LESS, LESS then GREATER, stencil         depth_order scene, random states
     depth-fail back to back
 5   tile stored in a partial render and not touched again         untouched_load scene with partial
 6   last two tiles finish together at frame end                   frame_end
-7   returns of a third tile wait for a color slot                 random with 20 to 2,000 latency
+7   returns of a third tile wait for a color slot                 slot_wait (latency 20 to 4,000),
+                                                                  random
 8   RGBA16F blend latency with back-to-back returns               blend_latency, lower bound only
 9   early and late traffic on one D24S8 bank                      discard_zout scene (unit test of
                                                                   qm_zs covers the bank)
@@ -454,12 +532,16 @@ Row Case                                                          Test
 11  binner rate on mesh and scattered streams                     binner_rate
 12  touched bitmap on a full-target triangle                      guard_band scene
 13  discarding quad at the head of its chain                      blend_latency, lower bound only
-14  partial render at 8192x8192 with one instance                 partial_8k
+14  partial render at 8192x8192                                  partial_8k, four instances
 --  cut with an ended instance                                    partial_ended
 --  double draw after a partial render                            partial_additive
 --  window deadlock with a far-ahead stream                       window, window_nomarker
 --  marker moving the cut                                         partial with markers,
-                                                                  skewed_streams scene
+                                                                  skewed_streams scene,
+                                                                  partial_marker
+--  stop raised by every instance in one cycle                    partial_sync
+--  three and more partial renders in one frame                   partial, partial_marker,
+                                                                  partial_sync, partial_8k
 --  untouched tiles with load                                     untouched_load scene
 --  four tiles at frame end                                       frame_end with four instances
 === ============================================================= ==================================
@@ -468,31 +550,50 @@ Row Case                                                          Test
 ==============
 
 The harness prints, for every run, the partial renders, the peaks of quads at
-the shader and of reads outstanding, and the returns that overtake an earlier
-quad at one position. The runner checks no threshold on them. The bound
-checkers are built without ``--coverage-user``, so their cover statements are
-not counted. The cover points and their state on seed 1 are listed below.
+the shader and of reads outstanding, the returns that overtake an earlier
+quad at one position, and a cover line. The cover line counts the tile record
+writes against the tiles listed (more writes than tiles means evictions from
+the tail cache), the record re-miss reads on the bin read class, the lists of
+two or more blocks, the stops raised and those raised by every instance in
+one cycle, the cuts taken while an instance's ``winp`` lay above the cut, and
+the cycles in which a ``winp`` was one cycle behind its own ``cutp``. A second
+line counts the color-slot bindings per depth context and per slot
+(``rs_or_bind_*``) and the cycles with ``or_ax_slot_wait`` high, both read
+through the probe configuration. The bound checkers are built without
+``--coverage-user``, so their cover statements are not counted. The cover
+points and their state on seed 1 are listed below. "Required" means that a
+run fails when it does not reach the point.
 
 ======================================= ======================= ===========================================
 Cover point                             Source                  State on seed 1
 ======================================= ======================= ===========================================
-sample on a shared edge                 model                   not collected
+sample on a shared edge                 watertight scene        2,237 samples on an edge and 291 vertices
+                                                                on a sample position (model count of the
+                                                                seed 1 scene)
 triangle culled by each reason          model                   not collected
 tile listed without a covered sample    model                   not collected
 list entry straddling a block end       decoder                 not collected
+list of two or more blocks              decoder                 required in the large random runs
 primitive block closed by eleven        model packing           model self-test only
 vertices and by nine triangles
-partial render, one and two per frame   sideband cuts           printed, four per run in the partial tests
-stop while an instance is ended         sideband                not collected
-all instances frozen in one cycle       sideband                not collected
-barrier passed as partial and as final  sideband                not collected
-quad returned out of order at one       shader log              printed, 7,446 in random with one instance
+tail cache eviction and record re-miss  AXI port counts         required in the large random runs
+partial render, three or more per frame sideband cuts           required in partial, partial_marker,
+                                                                partial_sync and partial_8k
+stop while an instance is ended         sideband                partial_ended
+stop raised by all instances in one     sideband                required in partial_sync
+cycle
+cut with an instance ahead by a marker  sideband                required in partial_marker
+all instances frozen in one cycle       sideband                every cut
+quad returned out of order at one       shader log              printed in every run
 position
-tags exhausted (256 in flight)          shader in-flight peak   printed, 256 reached in random
-color-slot wait                         retire probe            counted in blend_latency, none seen
+tags exhausted (256 in flight)          shader in-flight peak   required in the large random runs
+every depth context and both color      probe                   required in the large random runs
+slots bound on every instance
+color-slot wait                         probe                   required in slot_wait
 64 reads outstanding                    DRAM port peak          printed, 32 at most, not reached
-SLVERR and DECERR on read and write     DRAM error ranges       list block writes only, SLVERR on odd
+SLVERR and DECERR on read and write     DRAM error ranges       axi_error in classes 0 to 5, SLVERR on odd
                                                                 seeds and DECERR on even ones
+software abort with 256 quads out       shader count            required in abort_full
 bad tag, bad discard, input drops       shader and model counts bad_tag test and input_errors scene
 each blend factor, operation and        state mix               not collected
 stencil operation used with a sample
