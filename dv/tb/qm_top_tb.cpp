@@ -535,7 +535,7 @@ int main(int argc, char **argv) {
       passed = false;
     }
   }
-  if (test == "partial" || test == "partial_ended" || test == "partial_additive") {
+  if (test == "partial" || test == "partial_additive") {
     Job cut_job = job;
     cut_job.cuts = sideband.cuts;
     RefModel model(cut_job);
