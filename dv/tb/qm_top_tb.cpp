@@ -129,6 +129,21 @@ int main(int argc, char **argv) {
   } else if (test == "random") {
     int guard_one_in = std::atoi(plusarg(argc, argv, "guard", "1").c_str());
     job = random_scene(seed, insts, triangles, width, height, format_code, std::max(guard_one_in, 1));
+
+    // Every Nth triangle moved into tile (1, 1), so its lists chain blocks
+    int hot = std::atoi(plusarg(argc, argv, "hot", "0").c_str());
+    std::mt19937_64 rng(seed ^ 0x707);
+    int count = 0;
+    for (auto &stream : job.stream)
+      for (InputBeat &beat : stream) {
+        if (beat.marker || hot <= 0 || count++ % hot) continue;
+        int32_t to_x = 8192 + (int32_t)(rng() % 8192), to_y = 8192 + (int32_t)(rng() % 8192);
+        int32_t dx = to_x - beat.v[0].x, dy = to_y - beat.v[0].y;
+        for (Vertex &v : beat.v) {
+          v.x = (int32_t)std::max<int64_t>(-8388608, std::min<int64_t>(8388607, (int64_t)v.x + dx));
+          v.y = (int32_t)std::max<int64_t>(-8388608, std::min<int64_t>(8388607, (int64_t)v.y + dy));
+        }
+      }
   } else if (test == "partial") {
     job = random_scene(seed, insts, 1500, 256, 192, kFormatRgba8);
     if (insts < 4) {
@@ -331,8 +346,9 @@ int main(int argc, char **argv) {
   } else if (test == "axi_error") {
     // Class 2 needs a color load, class 3 a tail cache that evicts
     knobs.abort_class = std::atoi(plusarg(argc, argv, "class", "4").c_str());
-    int side = knobs.abort_class == 3 ? 512 : 128;
-    job = random_scene(seed, insts, knobs.abort_class == 3 ? 800 : 300, side, side, kFormatRgba8);
+    int side = knobs.abort_class == 3 ? 384 : 128;
+    job = random_scene(seed, insts, knobs.abort_class == 3 ? 800 : 300, side, side, kFormatRgba8,
+                       knobs.abort_class == 3 ? 16 : 1);
     if (knobs.abort_class == 2) job.desc.flags |= kFlagColorLoad;
     knobs.abort_resp = (seed & 1) ? 2 : 3;
     knobs.shader.latency_min = 1000;

@@ -188,11 +188,6 @@ module qm_order_formal (
       !s_ret_tvalid || (s_ret_tdata[363:359] == '0 && at_shader[s_ret_tdata[358:356]]));
 `endif
 
-`ifdef QM_ORDER_PROGRESS
-  m_rt_ready :
-  assume property (@(posedge clk) zs_rt_ready && bl_rt_ready && !ax_abort);
-`endif
-
 
 `ifdef QM_ORDER_LEMMAS
   // ---------------------------------------------------------------------------
@@ -332,7 +327,7 @@ module qm_order_formal (
     end
     lm_stray = (u_sva.stray_pipe[0] == (u_dut.ret_valid_s1 && !u_dut.ret_known)) &&
         (u_dut.stray_q == u_sva.stray_pipe[1]);
-    lm_queue_ptr = (u_dut.out_cnt_q <= OUT_DEPTH) &&
+    lm_queue_ptr = (u_dut.out_cnt_q + u_dut.link_valid_s1 <= OUT_DEPTH) &&
         (u_dut.out_wr_q == u_dut.out_rd_q + u_dut.out_cnt_q[$clog2(OUT_DEPTH)-1:0]);
     lm_quad_valid = !u_dut.rt_quad_s2 || u_dut.rt_valid_s2;
     lm_abort_state = !u_dut.abort_q || ((u_sva.bound == '0) && (env_bound == '0) &&
@@ -451,8 +446,9 @@ module qm_order_formal (
     if (u_dut.rt_valid_s2 && u_dut.rt_quad_s2) begin
       if (u_dut.rt_ctx_s2 != u_dut.tag_ctx_q[u_dut.rt_tag_s2]) lm_s2 = 1'b0;
       for (int j = 0; j < TAGS; j++) begin
-        if (j != u_dut.rt_tag_s2 && u_sva.st[j] != S_FREE && u_sva.ch[j] == chain[u_dut.rt_tag_s2] &&
-            u_sva.older[j][u_dut.rt_tag_s2]) lm_s2 = 1'b0;
+        if (j != u_dut.rt_tag_s2 && u_sva.st[j] != S_FREE &&
+            u_sva.ch[j] == chain[u_dut.rt_tag_s2] && u_sva.older[j][u_dut.rt_tag_s2])
+          lm_s2 = 1'b0;
       end
     end
     lm_pick = !u_dut.pick_valid_q || (u_dut.returned_q[u_dut.pick_tag_q] &&
