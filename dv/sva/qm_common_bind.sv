@@ -42,5 +42,6 @@ bind qm_skid qm_hs_sva #(
     .rst_n(rst_n),
     .valid(out_valid),
     .ready(out_ready),
+    .flush(1'b0),
     .data (out_data)
 );

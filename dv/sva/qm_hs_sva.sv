@@ -9,15 +9,16 @@ module qm_hs_sva #(
     input logic             rst_n,
     input logic             valid,
     input logic             ready,
+    input logic             flush,
     input logic [WIDTH-1:0] data
 );
 
-  // Held until taken
+  // Held until taken, unless an abort flushes the stream
   a_valid_held : assert property (@(posedge clk) disable iff (!rst_n)
-      valid && !ready |=> valid);
+      valid && !ready && !flush |=> valid || flush);
 
   a_data_held : assert property (@(posedge clk) disable iff (!rst_n)
-      valid && !ready |=> $stable(data));
+      valid && !ready && !flush |=> $stable(data) || flush);
 
   // Known while valid
   a_valid_known : assert property (@(posedge clk) disable iff (!rst_n)

@@ -32,6 +32,7 @@ bind qm_list_wr qm_hs_sva #(
     .rst_n(rst_n),
     .valid(bw_lw_valid),
     .ready(bw_lw_ready),
+    .flush(ax_abort),
     .data (bw_lw_data)
 );
 
@@ -42,6 +43,7 @@ bind qm_list_wr qm_hs_sva #(
     .rst_n(rst_n),
     .valid(lw_mc_ar_valid),
     .ready(lw_mc_ar_ready),
+    .flush(1'b0),
     .data ({lw_mc_ar_len, lw_mc_ar_addr})
 );
 
@@ -52,6 +54,7 @@ bind qm_list_wr qm_hs_sva #(
     .rst_n(rst_n),
     .valid(lw_mr_ar_valid),
     .ready(lw_mr_ar_ready),
+    .flush(1'b0),
     .data ({lw_mr_ar_len, lw_mr_ar_addr})
 );
 
@@ -62,6 +65,7 @@ bind qm_list_wr qm_hs_sva #(
     .rst_n(rst_n),
     .valid(lw_mw_aw_valid),
     .ready(lw_mw_aw_ready),
+    .flush(1'b0),
     .data ({lw_mw_aw_len, lw_mw_aw_addr})
 );
 
@@ -72,6 +76,7 @@ bind qm_list_wr qm_hs_sva #(
     .rst_n(rst_n),
     .valid(lw_mw_w_valid),
     .ready(lw_mw_w_ready),
+    .flush(1'b0),
     .data ({lw_mw_w_last, lw_mw_w_strb, lw_mw_w_data})
 );
 

@@ -61,10 +61,16 @@ module qm_list_wr_sva (
   a_flushed_no_abort :
   assert property (@(posedge clk) disable iff (!rst_n) lw_ts_flushed |-> !ax_abort);
 
-  // Abort ends idle with nothing outstanding
+  // Abort ends idle with nothing outstanding. The state register follows
+  // the abort one clock late, and lw_idle may already be high in that first
+  // cycle when the abort finds the unit flushed.
   a_abort_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ax_abort && lw_idle |-> state_q == ST_ABORT && wb_writes_done && order_count == 5'd0);
+      ax_abort && $past(ax_abort) && lw_idle |-> state_q == ST_ABORT && wb_writes_done && order_count == 5'd0);
+
+  a_abort_first_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ax_abort && lw_idle |-> wb_writes_done && order_count == 5'd0);
 
   c_release :
   cover property (@(posedge clk) disable iff (!rst_n) state_q == ST_DONE && ts_bin_release);
