@@ -225,6 +225,11 @@ interlock buffer                                 about 4,200 quads parked per se
 retire handshake to ``bl_obs_write_valid``       10 cycles in both formats, every quad checked
 ================================================ ==============================================
 
+No timing figure exists yet for this pipeline. ``make synth UNIT=qm_blend``
+passes the Yosys coarse stage in about four minutes without the ``share``
+pass, and maps every lane as a module of its own in ABC, at about five
+minutes per RGBA16F lane. No run has reached the timing report.
+
 The checker ``dv/sva/qm_blend_sva.sv`` holds the retire handshake, the
 alignment of the late result with s3 or with a parked quad, the separation of
 the slot access port from the blend's own accesses, the rule that a
