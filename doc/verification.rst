@@ -382,16 +382,16 @@ top-quick   CI       random with 1,500 triangles on 384x384 for one, two and fou
                      instances (``+guard=16 +hot=4 +cover=1``), random with 1,500
                      triangles on 256x256 with four instances on seed 5, the
                      reverse_return, tile_corners and guard_band scenes, watertight with
-                     four instances, watertight_blend with two, partial with one, two
-                     and four, partial_marker with four, partial_sync, reset_mid, axi_error
-                     in classes 0 to 5 and abort_full with two, slot_wait, bad_tag,
-                     binner_rate, tile_gap and frame_end with one, blend_latency in both
-                     formats
+                     four instances, watertight_blend with two, partial with four,
+                     reset_mid, axi_error in classes 0 to 5 and abort_full with two,
+                     slot_wait, binner_rate, tile_gap and frame_end with one,
+                     blend_latency at RGBA16F
 top-full    outside  the large random scene on seeds 1 to 10 for one, two and four
                      instances in each of four modes (default, ``+latency=200``,
                      ``+backpressure=0.5``, ``+order=reverse``), 120 runs, then every
-                     test of section 6.2 with four instances where it takes them, every
-                     scene, and partial_8k last with a limit of four hours
+                     test of section 6.2 (partial with one, two and four instances,
+                     partial_marker, partial_sync, axi_error and abort_full with four),
+                     every scene, and partial_8k last with a limit of four hours
 =========== ======== =====================================================================
 
 In the large random scene every eighth of the guard-band kind spans the
@@ -416,67 +416,149 @@ so a build during a tier does not change the tier's runs. A run may carry its
 own time limit (``+limit=N`` in seconds), otherwise ``TOP_TIMEOUT`` (1,800)
 applies.
 
-CI_TIMING_PLACEHOLDER
+With ``TOP_JOBS`` at 1, as on a two-core machine, top-quick takes the sum of
+its CPU times plus the build. The CPU time of each top-quick run on seed 1 is
+listed below. The figures come from the runner's CPU column (``make
+top-quick`` and, for the runs marked with a star, the same runner on a list
+of its own), on the shared machine of section 6.4. The build takes about two
+CPU minutes when nothing is loaded, and far longer on that machine.
+
+=============================================== ========= ==========================================
+Run                                             CPU s     Note
+=============================================== ========= ==========================================
+random, 1,500 on 384x384, one instance          83        measured with a shader latency of up to
+                                                          2,000, before ``+cover=1`` raised it to
+                                                          4,000
+random, 1,500 on 384x384, two instances         103
+random, 1,500 on 384x384, four instances        123
+random, 1,500 on 256x256, four, seed 5          514       integration branch tier run
+scenes reverse_return, tile_corners, guard_band 6
+watertight, four instances                      23
+watertight_blend, two instances                 20
+partial, four instances                         275       integration branch tier run
+axi_error, classes 0 to 5                       104       every run but class 4 ends at an
+                                                          assertion
+abort_full                                      3         ends at an assertion
+slot_wait                                       5
+reset_mid                                       32 (*)
+binner_rate                                     50 (*)
+tile_gap                                        49 (*)
+frame_end                                       45 (*)
+blend_latency, RGBA16F                          22 (*)
+total                                           about 1,460
+=============================================== ========= ==========================================
+
+The total is within the 25 CPU minutes (1,500 seconds) that CI allows
+top-quick, with little margin, and the large random runs have not been timed
+with the longer shader latency. Longer runs are in top-full: partial with one
+instance took 509 CPU seconds (17 partial renders) and with two instances 290
+(nine partial renders) in the tier run of the integration branch, and bad_tag
+(23) and blend_latency at RGBA8 (21) moved there to keep the margin.
 
 6.4 Results
 -----------
 
-The results below were measured with the bound checkers active, on the RTL of
-the latest commit at the time (with the four-entry interlock buffer of
-qm_blend and the exported state count). No assertion fired in any run. Every
-run matched the model in the lists of every epoch and in all three images,
-the runs that missed a target included. Seed 2 was run in the top-quick tier
-only. The frame_end figures come from separate runs of the test after its
-store flags were changed.
+The results below were measured on seed 1 with the bound checkers active, on
+the RTL of the integration branch after the merge of the window-progress and
+stop re-arm changes, on a shared machine whose load average stayed between 30
+and 50 on eight cores. The CPU times are user plus system time from the
+runner. Wall times on that machine are meaningless and are not given, and the
+runner's 1,800-second limit, which is a wall-clock limit, stopped several long
+runs there, so those were run again outside the tier without a limit. The
+results are listed below.
 
-=================================== =================== ========== ========== ==============================
-Test                                Target              Seed 1     Seed 2     Figure
-=================================== =================== ========== ========== ==============================
-scene tile_corners, guard_band,     top-quick           pass       pass
-reverse_return
-scene input_errors                  top-full            pass       --
-random, 120 triangles on 96x64,     top-quick           pass       pass
-one, two and four instances
-partial with four instances         top-quick           pass       pass       four partial renders
-reset_mid, axi_error, bad_tag       top-quick           pass       pass
-binner_rate                         top-quick           pass       pass       0.512 triangles per clock on
-                                                                              seed 1
-tile_gap                            top-quick           pass       pass       10 cycles after the first four
-                                                                              tiles
-frame_end, one instance             top-quick           pass       fail       195 cycles on seed 1 and 427
-                                                                              on seed 2, against 400
-frame_end, four instances           top-full            pass       --         185 cycles
-blend_latency, RGBA16F              top-quick           fail       fail       return to retire up to 16
-                                                                              cycles on seed 1 and 55 on
-                                                                              seed 2, where at most 9 meets
-                                                                              the target
-blend_latency, RGBA8                top-quick           fail       fail       up to 27 cycles on seed 1 and
-                                                                              41 on seed 2
-=================================== =================== ========== ========== ==============================
+Runs marked "main" come from the top-quick tier of the integration branch
+with the first version of these tests (shader latency up to 2,000, no
+``+hot``, no ``winp`` checks), the others from this branch.
 
-In blend_latency, qm_blend held the retire stream in 153 to 235 cycles of a
-run only. The retire stream runs at one quad per clock, and a returned quad
-at the head of its chain queues behind quads released from the payload RAM.
-In every worst case nearly as many other quads were retired while the quad
-waited (16 of 16 cycles at RGBA16F on seed 1, 54 of 55 on seed 2).
+=================================== ========= ======== ================================================
+Run                                 Source    Result   Figure or cause
+=================================== ========= ======== ================================================
+random, 384x384, one instance       this      pass     256 quads out, evictions, chains, every context
+                                                       and slot bound
+random, 384x384, two instances      this      fail     cover: 255 quads at most with a latency of up
+                                                       to 2,000, run again with 4,000, no result yet
+random, 384x384, four instances     this      pass     as with one instance
+random, 256x256, four, seed 5       main      pass     the window check no longer fires (514 s)
+scenes, watertight,                 this      pass     126,440 samples counted once
+watertight_blend
+partial, one, two, four instances   main      pass     17, nine and four partial renders
+slot_wait                           this      pass     cycles with a return waiting for a slot counted
+reset_mid, bad_tag                  this      pass
+binner_rate                         this      pass     0.512 triangles per clock
+tile_gap                            this      pass     3 cycles after the first four tiles
+frame_end, one instance             this      pass     194 cycles against 400
+axi_error class 4                   this      pass     capture, abort and restart checked
+axi_error classes 0, 1, 2, 5        this      known    bound assertion in qm_list_wr during the abort
+abort_full                          this      known    ``a_abort_idle`` during the abort
+axi_error class 3                   this      known    instance 1 advances ``cutp`` after instance 0 has
+                                                       finished its abort (``a_valid_held`` on
+                                                       ``bw_lw`` on main)
+blend_latency, both formats         this      known    lower bound 57 and 61 cycles against 12
+partial_marker, partial_sync        --        not run  stopped twice before the end, no result
+partial_8k                          --        not run  see below
+top-full                            --        not run  over 150 runs, the random ones one and a half
+                                                       to nine CPU minutes each
+=================================== ========= ======== ================================================
 
-The top-full tier was run on seed 1 on the RTL before those two changes. The
-scenes depth_order, blend_rgba16f, discard_zout, edge_target, skewed_streams
-and untouched_load, random with 400 triangles for one, two and four
-instances, partial_ended, partial_additive, window and window_nomarker
-passed. input_errors failed there, because a triangle with state handle 7
-(``st_count`` 2) was binned and dispatched instead of dropped, and frame_end
-gave 1,681 cycles with one instance and 1,672 with four. In blend_latency the
-old qm_blend held ``bl_rt_ready`` low for up to nine cycles whenever a quad
-was offered at a quad position that an earlier quad had just retired at. It
-held the retire stream in 75,803 of 155,895 cycles on seed 1, and the worst
-return to retire reached 2,685 cycles. partial_8k did not finish within its
-limit of 2,400 seconds and printed nothing, so it has no result.
+In the large random runs the model matched the lists of every epoch and the
+three images. The cover line of the run with one instance showed 256 quads at
+the shader, 448 record writes for 144 listed tiles with 258 record re-miss
+reads, three lists of two or more blocks (the longest five blocks), all four
+depth contexts bound 36 times each and both color slots 72 times each. With
+four instances it showed 228 re-miss reads and the same bindings on every
+instance. The shader model now counts a quad whose return is on offer as
+holding its tag until the return is taken. With that count the run with two
+instances still reached only 255 quads at the shader, so the runs with
+``+cover=1`` now draw shader latencies up to 4,000 cycles.
 
-With sample and D24S8 stores enabled as well, frame_end gave 1,476 cycles
-with one instance and 1,486 with four on seed 1, and 1,706 with one instance
-on seed 2, so the test now stores the resolved color only (reading 5 of
-section 2.3). frame_end is listed in ``dv/known_failures.txt``.
+The watertight scenes held 126,440 samples inside the regions. Every one of
+them counted exactly one, no sample outside was written, and with the blend
+every color sample agreed with its stencil count.
+
+Every run printed a ``winp`` one cycle behind its own ``cutp`` after each
+accepted triangle (1,500 times in a random run with one instance). A bundle
+field is a flop that changes one cycle after its event, and ``winp`` is at
+least ``cutp`` by its definition, so this is a deviation of the design. The
+harness counts it and fails only when ``winp`` falls below the ``cutp`` of
+the cycle before, because the lag only lowers the other instances' limits.
+
+Before that merge, the random run with four instances on 384x384 reported
+triangles accepted at or above the window limit, with ``winp`` up to nine
+below the instance's own ``cutp`` (instance 3 showed ``cutp`` 2514 and
+``winp`` 2505 in cycle 1226). The window check uses the bundles of the
+current cycle, which is valid because ``winp`` never falls and the design's
+limit is the same minimum three cycles late. The failing check therefore
+pointed at a ``winp`` that fell or lagged, not at the check. The harness now
+checks both rules directly.
+
+The aborts of axi_error in classes 0, 1, 2 and 5 and of abort_full stop at a
+bound assertion of qm_list_wr before the restart. An abort in the render
+phase (classes 1, 2 and 5 and the software abort) fires ``a_abort_idle``,
+because ``lw_idle`` is already high in the flushed state when ``ax_abort``
+rises. An abort while binning after a free ring read error fires
+``a_valid_held`` on ``bw_lw``. These runs are listed in
+``dv/known_failures.txt``.
+
+In blend_latency the worst return to retire was 54 cycles at RGBA16F and 58
+at RGBA8 on seed 1, so the lower bound on the blend latency is 57 and 61
+cycles against 12. In every worst case about as many other quads retired
+while the quad waited.
+
+partial_8k was run on the RTL before the merge and was stopped after 12.5
+CPU minutes without a result. The reference model alone takes 155 CPU seconds
+and 3.1 GB for the 8192x8192 scene and runs twice per test, and reading the
+67 million resolved pixels back takes 60 seconds. The earlier version of the
+test spent most of its time elsewhere: it drew a triangle over the whole target,
+which is 16.8 million quads at one quad per clock on one instance, it stored
+65,536 tiles of 128 beats each from one instance, and its DRAM model kept every
+written byte of a phase in a hash set (268 million entries for the resolved
+surface). The test now uses four instances, which share the stores, and its
+full-target triangle fails the depth test against a clear depth of zero, so
+the tiles are still listed and rendered but HiZ rejects every block. The
+written-byte record is now a bitmap per 4 KB page. At about 4,000 instance
+cycles per CPU second, the 65,536 resolved tile stores alone need about
+35 CPU minutes, so the test has a limit of four hours in top-full.
 
 7 Corner Cases
 ==============

@@ -38,16 +38,14 @@ QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                +test=scene+scene=dv/tests/cases/tile_corners.txt \
                +test=scene+scene=dv/tests/cases/guard_band.txt \
                +test=watertight+insts=4 +test=watertight_blend+insts=2 \
-               $(foreach n,1 2 4,+test=partial+insts=$(n)) \
-               +test=partial_marker+insts=4 +test=partial_sync \
+               +test=partial+insts=4 \
                +test=reset_mid+insts=2 \
                $(foreach c,$(AXI_CLASSES),+test=axi_error+insts=2+class=$(c)) \
                +test=abort_full+insts=2 +test=slot_wait \
-               +test=bad_tag \
                +test=binner_rate \
                +test=tile_gap+insts=1 \
                +test=frame_end+insts=1 \
-               +test=blend_latency+format=rgba8 +test=blend_latency+format=rgba16f
+               +test=blend_latency+format=rgba16f
 
 # Ten seeds of each instance count, in the default memory and shader modes,
 # with a fixed read latency of 200, with 50% backpressure and with reverse
