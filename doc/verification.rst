@@ -146,7 +146,8 @@ sideband                    the largest ``cutp`` in the first cycle that every a
                             the model's epochs, phase counters never two apart, stop
                             rises only with an even phase, a triangle accepted outside
                             a partial render lies below the window limit of the current
-                            bundles
+                            bundles, ``winp`` never falls within a job and is never below
+                            the ``cutp`` of the cycle before
 registers                   INFO value, PSLVERR and zero data on an unmapped offset,
                             DONE or ABORT_DONE at the end, ERR bits against the model
                             (drops and the last cause, stray tags, discard errors), AXI
@@ -445,7 +446,7 @@ binner_rate                                     50 (*)
 tile_gap                                        49 (*)
 frame_end                                       45 (*)
 blend_latency, RGBA16F                          22 (*)
-total                                           about 1,460
+total                                           1,460     sum of the rows, rounded
 =============================================== ========= ==========================================
 
 The total is within the 25 CPU minutes (1,500 seconds) that CI allows
@@ -614,7 +615,7 @@ Row Case                                                          Test
 11  binner rate on mesh and scattered streams                     binner_rate
 12  touched bitmap on a full-target triangle                      guard_band scene
 13  discarding quad at the head of its chain                      blend_latency, lower bound only
-14  partial render at 8192x8192                                  partial_8k, four instances
+14  partial render at 8192x8192                                   partial_8k, four instances
 --  cut with an ended instance                                    partial_ended
 --  double draw after a partial render                            partial_additive
 --  window deadlock with a far-ahead stream                       window, window_nomarker
