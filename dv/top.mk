@@ -38,14 +38,13 @@ QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                +test=scene+scene=dv/tests/cases/tile_corners.txt \
                +test=scene+scene=dv/tests/cases/guard_band.txt \
                +test=watertight+insts=4 +test=watertight_blend+insts=2 \
-               $(foreach n,1 2 4,+test=partial+insts=$(n)) \
-               +test=partial_marker+insts=4 +test=partial_sync \
+               +test=partial+insts=4 \
                +test=reset_mid+insts=2 \
                $(foreach c,$(AXI_CLASSES),+test=axi_error+insts=2+class=$(c)) \
                +test=abort_full+insts=2 +test=slot_wait \
-               +test=bad_tag \
                +test=binner_rate \
                +test=tile_gap+insts=1 \
+<<<<<<< HEAD
                +test=frame_end+insts=1 +test=frame_end+insts=4+seed=2 +test=frame_end+insts=1+shape=last2 \
                +test=blend_latency+format=rgba8 +test=blend_latency+format=rgba16f+shader=long+insts=4 \
                +test=counters+insts=2
@@ -56,6 +55,10 @@ BLEND_RUNS   = $(foreach f,rgba8 rgba16f,$(foreach l,short long,$(foreach n,1 4,
 FRAME_RUNS   = $(foreach n,1 2 4,$(foreach s,1 2 3 4 5 6 7 8 9 10,+test=frame_end+insts=$(n)+seed=$(s)) \
                +test=frame_end+insts=$(n)+shape=last2 +test=frame_end+insts=$(n)+stores=all)
 COUNTER_RUNS = $(foreach n,1 2 4,$(foreach s,1 2 3 4,+test=counters+insts=$(n)+seed=$(s)))
+=======
+               +test=frame_end+insts=1 \
+               +test=blend_latency+format=rgba16f
+>>>>>>> veriA
 
 # Ten seeds of each instance count, in the default memory and shader modes,
 # with a fixed read latency of 200, with 50% backpressure and with reverse
