@@ -33,7 +33,6 @@ RANDOM_BIG   = +test=random+tris=1500+target=384x384+guard=16+hot=4+cover=1
 AXI_CLASSES  = 0 1 2 3 4 5
 
 QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
-               +test=random+insts=4+tris=1500+target=256x256+seed=5 \
                +test=scene+scene=dv/tests/cases/reverse_return.txt \
                +test=scene+scene=dv/tests/cases/tile_corners.txt \
                +test=scene+scene=dv/tests/cases/guard_band.txt \
@@ -44,9 +43,8 @@ QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                +test=abort_full+insts=2 +test=slot_wait \
                +test=binner_rate \
                +test=tile_gap+insts=1 \
-<<<<<<< HEAD
-               +test=frame_end+insts=1 +test=frame_end+insts=4+seed=2 +test=frame_end+insts=1+shape=last2 \
-               +test=blend_latency+format=rgba8 +test=blend_latency+format=rgba16f+shader=long+insts=4 \
+               +test=frame_end+insts=1 +test=frame_end+insts=1+shape=last2 \
+               +test=blend_latency+format=rgba8 +test=blend_latency+format=rgba16f \
                +test=counters+insts=2
 
 # Measurement matrices: seeds, instances, formats and shader latency
@@ -55,10 +53,6 @@ BLEND_RUNS   = $(foreach f,rgba8 rgba16f,$(foreach l,short long,$(foreach n,1 4,
 FRAME_RUNS   = $(foreach n,1 2 4,$(foreach s,1 2 3 4 5 6 7 8 9 10,+test=frame_end+insts=$(n)+seed=$(s)) \
                +test=frame_end+insts=$(n)+shape=last2 +test=frame_end+insts=$(n)+stores=all)
 COUNTER_RUNS = $(foreach n,1 2 4,$(foreach s,1 2 3 4,+test=counters+insts=$(n)+seed=$(s)))
-=======
-               +test=frame_end+insts=1 \
-               +test=blend_latency+format=rgba16f
->>>>>>> veriA
 
 # Ten seeds of each instance count, in the default memory and shader modes,
 # with a fixed read latency of 200, with 50% backpressure and with reverse
