@@ -9,6 +9,7 @@ module qm_ts_decode (
     input  wire         wr_en,
     input  wire [  3:0] wr_slot,
     input  wire [  1:0] wr_beat,
+    input  wire [  1:0] wr_beat_next,
     input  wire [255:0] wr_data,
     input  wire         wr_last,
     input  wire [  6:0] wr_off,
@@ -71,16 +72,40 @@ module qm_ts_decode (
   wire                     load_go;
   wire [  TS_BLK_BITS-1:0] rd_data;
 
+  // ---------------------------------------------------------------------------
+  // Write mask, one flop per macro column
+  // ---------------------------------------------------------------------------
+  // Every column keeps its own copy of the decoded beat, and keep stops
+  // synthesis from merging the copies back into one net with a fanout of
+  // 256 mask pins. The copies follow the beat counter with no added delay.
+  wire [TS_BLK_COLS-1:0] col_mask;
+
+  genvar c;
+  generate
+    for (c = 0; c < TS_BLK_COLS; c = c + 1) begin : gen_col_mask
+      localparam integer COL_BEAT = c / (TS_BLK_COLS / 4);
+      reg mask_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) mask_q <= (COL_BEAT == 0);
+        else mask_q <= (wr_beat_next == COL_BEAT[1:0]);
+      end
+
+      assign col_mask[c] = mask_q;
+    end
+  endgenerate
+
   qm_ram_1r1w #(
       .DEPTH (TS_LIST_SLOTS),
       .WIDTH (TS_BLK_BITS),
-      .MASK_W(4)
+      .MASK_W(TS_BLK_COLS)
   ) u_blocks (
       .clk    (clk),
       .wr_en  (wr_en),
       .wr_addr(wr_slot),
       .wr_data({4{wr_data}}),
-      .wr_mask(4'd1 << wr_beat),
+      .wr_mask(col_mask),
       .rd_en  (load_go),
       .rd_addr(rd_slot_q),
       .rd_data(rd_data)

@@ -36,6 +36,7 @@ module qm_ts_fetch (
     output wire [  3:0] lst_wr_en,
     output wire [  3:0] lst_wr_slot,
     output wire [  1:0] lst_wr_beat,
+    output wire [  1:0] wr_beat_next,
     output wire         lst_wr_last,
     output wire [  6:0] lst_wr_off,
     output wire [255:0] wr_data,
@@ -71,9 +72,11 @@ module qm_ts_fetch (
   wire [        5:0] rt_slot = head_tag[TS_TG_SLT_LSB+:6];
   wire               rt_live = r_fire && !clear;
 
+  wire [        1:0] beat_next = !r_fire ? beat_q : ts_mf_r_last ? 2'd0 : beat_q + 2'd1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) beat_q <= 2'd0;
-    else if (r_fire) beat_q <= ts_mf_r_last ? 2'd0 : beat_q + 2'd1;
+    else beat_q <= beat_next;
   end
 
   assign ts_mf_r_ready = 1'b1;
@@ -84,6 +87,7 @@ module qm_ts_fetch (
   assign lst_wr_en = (rt_live && rt_kind == TS_RD_LIST) ? (4'd1 << rt_bin) : 4'd0;
   assign lst_wr_slot = rt_slot[3:0];
   assign lst_wr_beat = beat_q;
+  assign wr_beat_next = beat_next;
   assign lst_wr_last = head_tag[TS_TG_LST];
   assign lst_wr_off = head_tag[TS_TG_OFF_LSB+:7];
   assign wr_data = ts_mf_r_data;
@@ -115,7 +119,6 @@ module qm_ts_fetch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid_q <= 1'b0;
-      cur_q       <= 28'd0;
       rem_q       <= 4'd0;
     end else if (clear) begin
       cur_valid_q <= 1'b0;
@@ -123,12 +126,18 @@ module qm_ts_fetch (
     end else begin
       if (tile_ready) begin
         cur_valid_q <= tile_valid;
-        cur_q       <= tile_data;
         rem_q       <= tile_data[TS_TL_MSK_LSB+:4];
       end else if (rec_grant) begin
         rem_q[rec_bin] <= 1'b0;
       end
     end
+  end
+
+  // Data registers stay out of the abort clear, so it fans out to the
+  // valid and count flops alone. Nothing reads them without their valid.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cur_q <= 28'd0;
+    else if (tile_ready) cur_q <= tile_data;
   end
 
   // ---------------------------------------------------------------------------
@@ -219,9 +228,6 @@ module qm_ts_fetch (
           turn_q      <= 1'b0;
           last_pick_q <= 1'b0;
           for (k = 0; k < 2; k = k + 1) begin
-            blk_q[k]  <= 32'd0;
-            tail_q[k] <= 32'd0;
-            off_q[k]  <= 7'd0;
             slot_q[k] <= 3'd0;
             used_q[k] <= 4'd0;
           end
@@ -237,9 +243,6 @@ module qm_ts_fetch (
         end else begin
           if (rec_pop) begin
             have_q[turn_q] <= 1'b1;
-            blk_q[turn_q]  <= rec_out[31:0];
-            tail_q[turn_q] <= rec_out[63:32];
-            off_q[turn_q]  <= rec_out[70:64];
             turn_q         <= !turn_q;
           end
           if (lst_grant[g]) begin
@@ -248,15 +251,30 @@ module qm_ts_fetch (
             if (is_last) have_q[pick] <= 1'b0;
             else wait_q[pick] <= 1'b1;
           end
-          if (next_valid && rt_bin == g) begin
-            wait_q[rt_slot[3]] <= 1'b0;
-            blk_q[rt_slot[3]]  <= next_blk;
-          end
+          if (next_valid && rt_bin == g) wait_q[rt_slot[3]] <= 1'b0;
           for (k = 0; k < 2; k = k + 1) begin
             if (lst_grant[g] && pick == (k == 1) && !lst_free[2*g+k]) used_q[k] <= used_q[k] + 4'd1;
             else if (lst_free[2*g+k] && !(lst_grant[g] && pick == (k == 1)))
               used_q[k] <= used_q[k] - 4'd1;
           end
+        end
+      end
+
+      // Chain pointers, outside the clear
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (k = 0; k < 2; k = k + 1) begin
+            blk_q[k]  <= 32'd0;
+            tail_q[k] <= 32'd0;
+            off_q[k]  <= 7'd0;
+          end
+        end else begin
+          if (rec_pop) begin
+            blk_q[turn_q]  <= rec_out[31:0];
+            tail_q[turn_q] <= rec_out[63:32];
+            off_q[turn_q]  <= rec_out[70:64];
+          end
+          if (next_valid && rt_bin == g) blk_q[rt_slot[3]] <= next_blk;
         end
       end
     end

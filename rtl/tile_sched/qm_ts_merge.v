@@ -78,49 +78,59 @@ module qm_ts_merge (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_tile_q   <= 1'b0;
-      tile_q      <= 28'd0;
       out_valid_q <= 1'b0;
-      out_q       <= 93'd0;
     end else if (clear) begin
       in_tile_q   <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
       if (out_ready) out_valid_q <= 1'b0;
       if (do_start) begin
-        in_tile_q <= 1'b1;
-        tile_q <= tile_data;
+        in_tile_q   <= 1'b1;
         out_valid_q <= 1'b1;
-        out_q <= {
-          tile_data[TS_TL_FLG_LSB+:8],
-          tile_data[TS_TL_TY_LSB+:8],
-          tile_data[TS_TL_TX_LSB+:8],
-          64'd0,
-          2'd0,
-          QM_KIND_TILE_START
-        };
       end else if (do_tri) begin
         out_valid_q <= 1'b1;
-        out_q <= {
-          tile_q[TS_TL_FLG_LSB+:8],
-          tile_q[TS_TL_TY_LSB+:8],
-          tile_q[TS_TL_TX_LSB+:8],
-          head_ref[win_bin],
-          head_seq[win_bin],
-          win_bin,
-          QM_KIND_TRI
-        };
       end else if (do_end) begin
-        in_tile_q <= 1'b0;
+        in_tile_q   <= 1'b0;
         out_valid_q <= 1'b1;
-        out_q <= {
-          tile_q[TS_TL_FLG_LSB+:8],
-          tile_q[TS_TL_TY_LSB+:8],
-          tile_q[TS_TL_TX_LSB+:8],
-          64'd0,
-          2'd0,
-          QM_KIND_TILE_END
-        };
       end
+    end
+  end
+
+  // Tile and item registers are left out of the clear, which reaches the
+  // two valid flops alone.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_q <= 28'd0;
+      out_q  <= 93'd0;
+    end else if (do_start) begin
+      tile_q <= tile_data;
+      out_q <= {
+        tile_data[TS_TL_FLG_LSB+:8],
+        tile_data[TS_TL_TY_LSB+:8],
+        tile_data[TS_TL_TX_LSB+:8],
+        64'd0,
+        2'd0,
+        QM_KIND_TILE_START
+      };
+    end else if (do_tri) begin
+      out_q <= {
+        tile_q[TS_TL_FLG_LSB+:8],
+        tile_q[TS_TL_TY_LSB+:8],
+        tile_q[TS_TL_TX_LSB+:8],
+        head_ref[win_bin],
+        head_seq[win_bin],
+        win_bin,
+        QM_KIND_TRI
+      };
+    end else if (do_end) begin
+      out_q <= {
+        tile_q[TS_TL_FLG_LSB+:8],
+        tile_q[TS_TL_TY_LSB+:8],
+        tile_q[TS_TL_TX_LSB+:8],
+        64'd0,
+        2'd0,
+        QM_KIND_TILE_END
+      };
     end
   end
 

@@ -34,6 +34,7 @@ module qm_ts_order (
 
   localparam integer WORDS = 256;
   localparam integer WORD_W = 8;
+  localparam integer STORED_COLS = 4;
   localparam [6:0] BMP_BURSTS = 7'd64;
   localparam [8:0] BMP_BEATS = 9'd256;
 
@@ -77,6 +78,28 @@ module qm_ts_order (
     end
   end
 
+  // Each 64-bit column gets its own copy of clr_busy_q for its write data
+  // and mask, kept apart in synthesis, so no net reaches all 512 pins.
+  wire [255:0] stored_wr_data;
+  wire [255:0] stored_wr_mask;
+
+  genvar c;
+  generate
+    for (c = 0; c < STORED_COLS; c = c + 1) begin : gen_stored_col
+      reg clr_col_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) clr_col_q <= 1'b0;
+        else if (ax_job_start) clr_col_q <= 1'b1;
+        else if (clr_busy_q && clr_addr_q == WORD_W'(WORDS - 1)) clr_col_q <= 1'b0;
+      end
+
+      assign stored_wr_data[c*64+:64] = {64{!clr_col_q}};
+      assign stored_wr_mask[c*64+:64] = clr_col_q ? {64{1'b1}} : set_mask[c*64+:64];
+    end
+  endgenerate
+
   qm_ram_1r1w #(
       .DEPTH (WORDS),
       .WIDTH (256),
@@ -85,8 +108,8 @@ module qm_ts_order (
       .clk    (clk),
       .wr_en  (clr_busy_q || set_en),
       .wr_addr(clr_busy_q ? clr_addr_q : set_idx[15:8]),
-      .wr_data(clr_busy_q ? 256'd0 : {256{1'b1}}),
-      .wr_mask(clr_busy_q ? {256{1'b1}} : set_mask),
+      .wr_data(stored_wr_data),
+      .wr_mask(stored_wr_mask),
       .rd_en  (stored_rd_en),
       .rd_addr(stored_rd_addr),
       .rd_data(stored_rd_data)

@@ -18,6 +18,7 @@ module qm_ts_primcache (
     input  wire         wr_en,
     input  wire [  5:0] wr_entry,
     input  wire [  1:0] wr_beat,
+    input  wire [  1:0] wr_beat_next,
     input  wire [255:0] wr_data,
     output wire         out_valid,
     input  wire         out_ready,
@@ -143,10 +144,7 @@ module qm_ts_primcache (
       tag_ok_q  <= {TS_PC_ENTRIES{1'b0}};
       data_ok_q <= {TS_PC_ENTRIES{1'b0}};
       rr_q      <= {TS_PC_W{1'b0}};
-      for (r = 0; r < TS_PC_ENTRIES; r = r + 1) begin
-        refs_q[r] <= {REFS_W{1'b0}};
-        tag_q[r]  <= {TAG_W{1'b0}};
-      end
+      for (r = 0; r < TS_PC_ENTRIES; r = r + 1) refs_q[r] <= {REFS_W{1'b0}};
     end else if (clear || inval) begin
       tag_ok_q  <= {TS_PC_ENTRIES{1'b0}};
       data_ok_q <= {TS_PC_ENTRIES{1'b0}};
@@ -161,11 +159,21 @@ module qm_ts_primcache (
       end
       if (wr_en && wr_beat == LAST_BEAT) data_ok_q[wr_entry] <= 1'b1;
       if (look_go && miss_go) begin
-        tag_q[vic_idx]     <= pre_tag;
         tag_ok_q[vic_idx]  <= 1'b1;
         data_ok_q[vic_idx] <= 1'b0;
         rr_q               <= vic_idx + 1'b1;
       end
+    end
+  end
+
+  // Tags stay out of the clear, which would otherwise reach every tag flop.
+  // An entry is only compared while its tag_ok_q bit is set.
+  integer t;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (t = 0; t < TS_PC_ENTRIES; t = t + 1) tag_q[t] <= {TAG_W{1'b0}};
+    end else if (look_go && miss_go) begin
+      tag_q[vic_idx] <= pre_tag;
     end
   end
 
@@ -210,16 +218,40 @@ module qm_ts_primcache (
   // ---------------------------------------------------------------------------
   wire [TS_BLK_BITS-1:0] blk;
 
+  // ---------------------------------------------------------------------------
+  // Write mask, one flop per macro column
+  // ---------------------------------------------------------------------------
+  // Every column keeps its own copy of the decoded beat, and keep stops
+  // synthesis from merging the copies back into one net with a fanout of
+  // 256 mask pins. The copies follow the beat counter with no added delay.
+  wire [TS_BLK_COLS-1:0] col_mask;
+
+  genvar c;
+  generate
+    for (c = 0; c < TS_BLK_COLS; c = c + 1) begin : gen_col_mask
+      localparam integer COL_BEAT = c / (TS_BLK_COLS / 4);
+      reg mask_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) mask_q <= (COL_BEAT == 0);
+        else mask_q <= (wr_beat_next == COL_BEAT[1:0]);
+      end
+
+      assign col_mask[c] = mask_q;
+    end
+  endgenerate
+
   qm_ram_1r1w #(
       .DEPTH (TS_PC_ENTRIES),
       .WIDTH (TS_BLK_BITS),
-      .MASK_W(4)
+      .MASK_W(TS_BLK_COLS)
   ) u_blocks (
       .clk    (clk),
       .wr_en  (wr_en),
       .wr_addr(wr_entry),
       .wr_data({4{wr_data}}),
-      .wr_mask(4'd1 << wr_beat),
+      .wr_mask(col_mask),
       .rd_en  (pop_tri),
       .rd_addr(pop_idx),
       .rd_data(blk)
