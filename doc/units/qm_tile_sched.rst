@@ -211,6 +211,13 @@ for a next pointer holds up only every second tile of its binner. Each block is 
 RAM with a per-beat write mask, together with its end offset and a flag for
 the last block.
 
+The write mask of each block RAM comes from 16 flops, one per 64-bit macro
+column, which decode the next state of the beat counter in qm_ts_fetch. They
+therefore follow the counter without delay, and each drives only the 64 mask
+pins of its column. The copies carry the keep attribute so that synthesis
+does not merge them. The stored-tile bits take their write data and mask from
+four copies of the clear-busy flag in the same way.
+
 6 Decode and Merge
 ==================
 
@@ -261,9 +268,16 @@ the pipeline holds nothing, all four contexts are free and
 ``rs_ts_stores_idle`` is high. The phase controller then increments its phase
 counter for the end-of-render barrier.
 
-An abort clears every queue and buffer of the render path at once, the
-``ts_su`` and ``ts_rs`` outputs included. Reads already issued still return,
-and ``ts_idle`` stays low until the last beat has arrived.
+An abort clears every queue and buffer of the render path, the ``ts_su`` and
+``ts_rs`` outputs included. Each block takes the clear from its own
+registered copy of ``ax_abort``, so the clear acts one cycle after
+``ax_abort`` is asserted, and ``ts_su_valid`` and ``ts_rs_valid`` can stay
+asserted for that one added cycle. The fetch arbiter and the read router take
+``ax_abort`` directly, so no read is issued and no read data is written from
+the cycle in which it is asserted. ``ax_abort`` must be held for at least two
+cycles. Reads already issued still return, and ``ts_idle`` stays low until
+the last beat has arrived. Only valid, count and pointer flops are cleared.
+Data registers keep their contents, because none is read without its valid.
 
 9 Performance
 =============
@@ -321,9 +335,6 @@ binner's tiles handled by the same engine by k - 1 DRAM latencies. A record read
 issued only when the record queue has room, and the merge waits for all lists
 of a tile, so a slow binner delays the whole tile.
 
-The write mask of the list block RAMs is decoded once from the beat counter
-of qm_ts_fetch and drives about 1,280 macro and flop pins, and the abort
-clear drives about 5,100 flops. Each is one unbuffered net in the
-synthesized netlist, so the unit fails setup at WC after ``make synth``. The
-mask must be registered per decoder and macro column, and the clear
-distributed through registered copies, before the unit can meet timing.
+In the primitive cache the clear copy and the invalidate at render start each
+still reach the 64 reference counts and both valid bits of every entry (640
+flops) on one net.

@@ -75,7 +75,39 @@ module qm_tile_sched (
   localparam integer FETCH_TILES = 16;
   localparam integer CMD_TILES = 4;
 
-  wire clear = ax_abort;
+  localparam integer CLR_TOP = 0;
+  localparam integer CLR_FETCH = 1;
+  localparam integer CLR_DECODE = 2;
+  localparam integer CLR_MERGE = 6;
+  localparam integer CLR_PRIM = 7;
+  localparam integer CLR_CTX = 8;
+  localparam integer CLR_COPIES = 9;
+
+  // ---------------------------------------------------------------------------
+  // Abort clear, one registered copy per block
+  // ---------------------------------------------------------------------------
+  // The clear reaches about 2,000 flops, so every block takes its own copy,
+  // kept apart in synthesis, one cycle after ax_abort. The fetch arbiter and
+  // the read router also take ax_abort itself, so no read is issued or
+  // written once it is asserted.
+  wire [CLR_COPIES-1:0] clear_q;
+
+  genvar n;
+  generate
+    for (n = 0; n < CLR_COPIES; n = n + 1) begin : gen_clear
+      reg copy_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) copy_q <= 1'b0;
+        else copy_q <= ax_abort;
+      end
+
+      assign clear_q[n] = copy_q;
+    end
+  endgenerate
+
+  wire clear = clear_q[CLR_TOP];
 
   // ---------------------------------------------------------------------------
   // Reserve check
@@ -254,7 +286,8 @@ module qm_tile_sched (
   qm_ts_fetch u_fetch (
       .clk            (clk),
       .rst_n          (rst_n),
-      .clear          (clear),
+      .clear          (clear_q[CLR_FETCH]),
+      .abort          (ax_abort),
       .ax_cfg_rec_base(ax_cfg_rec_base),
       .tile_valid     (fq_valid),
       .tile_ready     (fq_ready),
@@ -323,7 +356,7 @@ module qm_tile_sched (
       qm_ts_decode u_decode (
           .clk         (clk),
           .rst_n       (rst_n),
-          .clear       (clear),
+          .clear       (clear_q[CLR_DECODE+g]),
           .wr_en       (lst_wr_en[g]),
           .wr_slot     (lst_wr_slot),
           .wr_beat     (lst_wr_beat),
@@ -354,7 +387,7 @@ module qm_tile_sched (
   qm_ts_merge u_merge (
       .clk       (clk),
       .rst_n     (rst_n),
-      .clear     (clear),
+      .clear     (clear_q[CLR_MERGE]),
       .tile_valid(mtile_valid),
       .tile_ready(mtile_ready),
       .tile_data (mtile),
@@ -369,7 +402,7 @@ module qm_tile_sched (
   qm_ts_primcache u_primcache (
       .clk             (clk),
       .rst_n           (rst_n),
-      .clear           (clear),
+      .clear           (clear_q[CLR_PRIM]),
       .inval           (render_start),
       .ax_cfg_prim_base(ax_cfg_prim_base),
       .in_valid        (mi_valid),
@@ -393,7 +426,7 @@ module qm_tile_sched (
   qm_ts_ctx u_ctx (
       .clk                (clk),
       .rst_n              (rst_n),
-      .clear              (clear),
+      .clear              (clear_q[CLR_CTX]),
       .cmd_valid          (cq_valid),
       .cmd_ready          (cq_ready),
       .cmd_data           (cq_tile[TS_TL_FLG_LSB+8-1:0]),

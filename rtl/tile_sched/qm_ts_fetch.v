@@ -6,6 +6,7 @@ module qm_ts_fetch (
     input  wire         clk,
     input  wire         rst_n,
     input  wire         clear,
+    input  wire         abort,
     input  wire [159:0] ax_cfg_rec_base,
     input  wire         tile_valid,
     output wire         tile_ready,
@@ -70,7 +71,7 @@ module qm_ts_fetch (
   wire [        1:0] rt_kind = head_tag[TS_TG_KND_LSB+:2];
   wire [        1:0] rt_bin = head_tag[TS_TG_BIN_LSB+:2];
   wire [        5:0] rt_slot = head_tag[TS_TG_SLT_LSB+:6];
-  wire               rt_live = r_fire && !clear;
+  wire               rt_live = r_fire && !clear && !abort;
 
   wire [        1:0] beat_next = !r_fire ? beat_q : ts_mf_r_last ? 2'd0 : beat_q + 2'd1;
 
@@ -286,7 +287,8 @@ module qm_ts_fetch (
   reg                ar_valid_q;
   reg  [       39:0] ar_addr_q;
   reg  [        1:0] ar_len_q;
-  wire               ar_free = (!ar_valid_q || ts_mf_ar_ready) && tag_in_ready && !clear;
+  wire               ar_free = (!ar_valid_q || ts_mf_ar_ready) && tag_in_ready && !clear &&
+                             !abort;
   wire               pick_rec = rec_req;
   wire               pick_lst = !pick_rec && (lst_req != 4'd0);
   wire               pick_prim = !pick_rec && !pick_lst && prim_req_valid;
