@@ -75,7 +75,39 @@ module qm_tile_sched (
   localparam integer FETCH_TILES = 16;
   localparam integer CMD_TILES = 4;
 
-  wire clear = ax_abort;
+  localparam integer CLR_TOP = 0;
+  localparam integer CLR_FETCH = 1;
+  localparam integer CLR_DECODE = 2;
+  localparam integer CLR_MERGE = 6;
+  localparam integer CLR_PRIM = 7;
+  localparam integer CLR_CTX = 8;
+  localparam integer CLR_COPIES = 9;
+
+  // ---------------------------------------------------------------------------
+  // Abort clear, one registered copy per block
+  // ---------------------------------------------------------------------------
+  // The clear reaches about 2,000 flops, so every block takes its own copy,
+  // kept apart in synthesis, one cycle after ax_abort. The fetch arbiter and
+  // the read router also take ax_abort itself, so no read is issued or
+  // written once it is asserted.
+  wire [CLR_COPIES-1:0] clear_q;
+
+  genvar n;
+  generate
+    for (n = 0; n < CLR_COPIES; n = n + 1) begin : gen_clear
+      reg copy_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) copy_q <= 1'b0;
+        else copy_q <= ax_abort;
+      end
+
+      assign clear_q[n] = copy_q;
+    end
+  endgenerate
+
+  wire clear = clear_q[CLR_TOP];
 
   // ---------------------------------------------------------------------------
   // Reserve check
@@ -245,6 +277,7 @@ module qm_tile_sched (
   wire [        3:0] lst_wr_en;
   wire [        3:0] lst_wr_slot;
   wire [        1:0] lst_wr_beat;
+  wire [        1:0] wr_beat_next;
   wire               lst_wr_last;
   wire [        6:0] lst_wr_off;
   wire [        7:0] lst_free;
@@ -253,7 +286,8 @@ module qm_tile_sched (
   qm_ts_fetch u_fetch (
       .clk            (clk),
       .rst_n          (rst_n),
-      .clear          (clear),
+      .clear          (clear_q[CLR_FETCH]),
+      .abort          (ax_abort),
       .ax_cfg_rec_base(ax_cfg_rec_base),
       .tile_valid     (fq_valid),
       .tile_ready     (fq_ready),
@@ -284,6 +318,7 @@ module qm_tile_sched (
       .lst_wr_en      (lst_wr_en),
       .lst_wr_slot    (lst_wr_slot),
       .lst_wr_beat    (lst_wr_beat),
+      .wr_beat_next   (wr_beat_next),
       .lst_wr_last    (lst_wr_last),
       .lst_wr_off     (lst_wr_off),
       .wr_data        (fetch_wr_data),
@@ -319,19 +354,20 @@ module qm_tile_sched (
   generate
     for (g = 0; g < QM_INSTS; g = g + 1) begin : gen_decode
       qm_ts_decode u_decode (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .clear    (clear),
-          .wr_en    (lst_wr_en[g]),
-          .wr_slot  (lst_wr_slot),
-          .wr_beat  (lst_wr_beat),
-          .wr_data  (fetch_wr_data),
-          .wr_last  (lst_wr_last),
-          .wr_off   (lst_wr_off),
-          .slot_free(lst_free[2*g+:2]),
-          .out_valid(ent_valid[g]),
-          .out_ready(ent_ready[g]),
-          .out_data (ent_data[g*TS_EN_W+:TS_EN_W])
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .clear       (clear_q[CLR_DECODE+g]),
+          .wr_en       (lst_wr_en[g]),
+          .wr_slot     (lst_wr_slot),
+          .wr_beat     (lst_wr_beat),
+          .wr_beat_next(wr_beat_next),
+          .wr_data     (fetch_wr_data),
+          .wr_last     (lst_wr_last),
+          .wr_off      (lst_wr_off),
+          .slot_free   (lst_free[2*g+:2]),
+          .out_valid   (ent_valid[g]),
+          .out_ready   (ent_ready[g]),
+          .out_data    (ent_data[g*TS_EN_W+:TS_EN_W])
       );
     end
   endgenerate
@@ -351,7 +387,7 @@ module qm_tile_sched (
   qm_ts_merge u_merge (
       .clk       (clk),
       .rst_n     (rst_n),
-      .clear     (clear),
+      .clear     (clear_q[CLR_MERGE]),
       .tile_valid(mtile_valid),
       .tile_ready(mtile_ready),
       .tile_data (mtile),
@@ -366,7 +402,7 @@ module qm_tile_sched (
   qm_ts_primcache u_primcache (
       .clk             (clk),
       .rst_n           (rst_n),
-      .clear           (clear),
+      .clear           (clear_q[CLR_PRIM]),
       .inval           (render_start),
       .ax_cfg_prim_base(ax_cfg_prim_base),
       .in_valid        (mi_valid),
@@ -379,6 +415,7 @@ module qm_tile_sched (
       .wr_en           (prim_wr_en),
       .wr_entry        (prim_wr_entry),
       .wr_beat         (prim_wr_beat),
+      .wr_beat_next    (wr_beat_next),
       .wr_data         (fetch_wr_data),
       .out_valid       (pr_valid),
       .out_ready       (pr_ready),
@@ -389,7 +426,7 @@ module qm_tile_sched (
   qm_ts_ctx u_ctx (
       .clk                (clk),
       .rst_n              (rst_n),
-      .clear              (clear),
+      .clear              (clear_q[CLR_CTX]),
       .cmd_valid          (cq_valid),
       .cmd_ready          (cq_ready),
       .cmd_data           (cq_tile[TS_TL_FLG_LSB+8-1:0]),
