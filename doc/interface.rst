@@ -993,7 +993,7 @@ Offset  Name         Access Reset      Fields
 0x000   INFO         RO     0x00000100 INST[1:0], VERSION[15:8]
 0x004   CTRL         WO     0x00000000 ABORT[0]
 0x008   STATUS       RO     0x00000000 BUSY[0], ABORTING[1], ABORT_DONE[2], FETCH[3], PHASE[6:4]
-0x00C   ERR          W1C    0x00000000 AXI[0], OOM[1], DROP[2], STRAY[3], DISCARD[4], REFUSED[5], REMOTE[6], DROP_CAUSE[9:8]
+0x00C   ERR          W1C    0x00000000 AXI[0], OOM[1], DROP[2], STRAY[3], DISCARD[4], REFUSED[5], REMOTE[6], RESERVE[7], DROP_CAUSE[9:8]
 0x010   DESC_LO      RW     0x00000000 ADDR[31:7]
 0x014   DESC_HI      RW     0x00000000 ADDR[7:0]
 0x020   IRQ_STATUS   RO     0x00000000 DONE[0], ABORT[1], ERROR[2]
@@ -1024,6 +1024,7 @@ ERR.STRAY               a return beat carried a tag not in flight
 ERR.DISCARD             a discard mask was set for a state that does not discard
 ERR.REFUSED             a job start was refused
 ERR.REMOTE              another instance aborted the job
+ERR.RESERVE             a free ring or primitive region is below its watermark at job start
 ERR.DROP_CAUSE          cause of the last dropped triangle, read-only
 DESC_LO.ADDR            descriptor address bits 31:7, a write starts the job
 DESC_HI.ADDR            descriptor address bits 39:32, written before DESC_LO

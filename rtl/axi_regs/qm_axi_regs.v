@@ -166,6 +166,7 @@ module qm_axi_regs (
     input wire [2:0] ts_ax_phase,
     input wire       ts_ax_done,
     input wire       ts_ax_oom,
+    input wire       ts_ax_reserve,
     input wire       ts_ax_abort,
     input wire       pi_ax_drop,
     input wire [1:0] pi_ax_drop_cause,
@@ -245,7 +246,8 @@ module qm_axi_regs (
   localparam integer ERR_DISCARD = 4;
   localparam integer ERR_REFUSED = 5;
   localparam integer ERR_REMOTE = 6;
-  localparam integer ERR_BITS = 7;
+  localparam integer ERR_RESERVE = 7;
+  localparam integer ERR_BITS = 8;
 
   localparam integer IRQ_DONE = 0;
   localparam integer IRQ_ABORT = 1;
@@ -413,7 +415,7 @@ module qm_axi_regs (
 
   wire axi_err = rd_err_valid || wr_err_valid;
   wire sw_abort = wr_ctrl && pwdata[0];
-  wire abort_req = sw_abort || axi_err || ts_ax_oom || ts_ax_abort;
+  wire abort_req = sw_abort || axi_err || ts_ax_oom || ts_ax_reserve || ts_ax_abort;
 
   wire all_units_idle = pi_idle && pw_idle && su_idle && lw_idle && ts_idle && ra_idle &&
       zs_idle && or_idle && bl_idle && rs_idle;
@@ -709,6 +711,7 @@ module qm_axi_regs (
   assign err_set[ERR_DISCARD] = bl_ax_discard_err;
   assign err_set[ERR_REFUSED] = start_refused;
   assign err_set[ERR_REMOTE]  = ts_ax_abort && !abort_q;
+  assign err_set[ERR_RESERVE] = ts_ax_reserve;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -817,7 +820,7 @@ module qm_axi_regs (
         rdata[3]   = (state_q == J_DESC) || (state_q == J_STATE);
         rdata[6:4] = ts_ax_phase;
       end
-      REG_ERR: rdata = {22'd0, drop_cause_q, 1'b0, err_q};
+      REG_ERR: rdata = {22'd0, drop_cause_q, err_q};
       REG_DESC_LO: rdata = {desc_addr_q[31:7], 7'd0};
       REG_DESC_HI: rdata = {24'd0, desc_addr_q[39:32]};
       REG_IRQ_STATUS: rdata = {29'd0, irq_status_q};
