@@ -383,15 +383,15 @@ top-quick   CI       random with 1,500 triangles on 384x384 for one, two and fou
                      instances (``+guard=16 +hot=4 +cover=1``), random with 1,500
                      triangles on 256x256 with four instances on seed 5, the
                      reverse_return, tile_corners and guard_band scenes, watertight with
-                     four instances, watertight_blend with two, partial with four,
-                     reset_mid, axi_error in classes 0 to 5 and abort_full with two,
-                     slot_wait, binner_rate, tile_gap and frame_end with one,
-                     blend_latency at RGBA16F
+                     four instances, partial with four, axi_error in classes 0, 1, 2, 4
+                     and 5 and abort_full with two, slot_wait, binner_rate, tile_gap and
+                     frame_end with one, blend_latency at RGBA16F
 top-full    outside  the large random scene on seeds 1 to 10 for one, two and four
                      instances in each of four modes (default, ``+latency=200``,
                      ``+backpressure=0.5``, ``+order=reverse``), 120 runs, then every
                      test of section 6.2 (partial with one, two and four instances,
-                     partial_marker, partial_sync, axi_error and abort_full with four),
+                     partial_marker, partial_sync, axi_error and abort_full with four,
+                     watertight_blend, reset_mid),
                      every scene, and partial_8k last with a limit of four hours
 =========== ======== =====================================================================
 
@@ -427,34 +427,34 @@ CPU minutes when nothing is loaded, and far longer on that machine.
 =============================================== ========= ==========================================
 Run                                             CPU s     Note
 =============================================== ========= ==========================================
-random, 1,500 on 384x384, one instance          83        measured with a shader latency of up to
-                                                          2,000, before ``+cover=1`` raised it to
-                                                          4,000
-random, 1,500 on 384x384, two instances         103
-random, 1,500 on 384x384, four instances        123
+random, 1,500 on 384x384, one instance          129
+random, 1,500 on 384x384, two instances         144
+random, 1,500 on 384x384, four instances        123       shader latency up to 2,000, not yet
+                                                          timed with 4,000
 random, 1,500 on 256x256, four, seed 5          514       integration branch tier run
 scenes reverse_return, tile_corners, guard_band 6
 watertight, four instances                      23
-watertight_blend, two instances                 20
 partial, four instances                         275       integration branch tier run
-axi_error, classes 0 to 5                       104       every run but class 4 ends at an
+axi_error, classes 0, 1, 2, 4 and 5             42        every run but class 4 ends at an
                                                           assertion
 abort_full                                      3         ends at an assertion
 slot_wait                                       5
-reset_mid                                       32 (*)
 binner_rate                                     50 (*)
 tile_gap                                        49 (*)
 frame_end                                       45 (*)
 blend_latency, RGBA16F                          22 (*)
-total                                           1,460     sum of the rows, rounded
+total                                           1,430     sum of the rows
 =============================================== ========= ==========================================
 
 The total is within the 25 CPU minutes (1,500 seconds) that CI allows
-top-quick, with little margin, and the large random runs have not been timed
-with the longer shader latency. Longer runs are in top-full: partial with one
-instance took 509 CPU seconds (17 partial renders) and with two instances 290
-(nine partial renders) in the tier run of the integration branch, and bad_tag
-(23) and blend_latency at RGBA8 (21) moved there to keep the margin.
+top-quick, with little margin, and the random run with four instances has not
+been timed with the longer shader latency (the runs with one and two
+instances took 46 and 41 seconds more with it). Longer runs are in top-full:
+partial with one instance took 509 CPU seconds (17 partial renders) and with
+two instances 290 (nine partial renders) in the tier run of the integration
+branch. axi_error in class 3 (62), reset_mid (32), bad_tag (23),
+watertight_blend (20) and blend_latency at RGBA8 (21) moved there to keep the
+margin.
 
 6.4 Results
 -----------
@@ -477,9 +477,9 @@ Run                                 Source    Result   Figure or cause
 =================================== ========= ======== ================================================
 random, 384x384, one instance       this      pass     256 quads out, evictions, chains, every context
                                                        and slot bound
-random, 384x384, two instances      this      fail     cover: 255 quads at most with a latency of up
-                                                       to 2,000, run again with 4,000, no result yet
-random, 384x384, four instances     this      pass     as with one instance
+random, 384x384, two instances      this      pass     255 quads at most with a latency of up to
+                                                       2,000, 256 with 4,000
+random, 384x384, four instances     this      pass     as with one instance, latency up to 2,000
 random, 256x256, four, seed 5       main      pass     the window check no longer fires (514 s)
 scenes, watertight,                 this      pass     126,440 samples counted once
 watertight_blend

@@ -31,16 +31,16 @@ SVA_BIND     = $(sort $(wildcard dv/sva/qm_*_bind.sv))
 # run when one of these is not reached)
 RANDOM_BIG   = +test=random+tris=1500+target=384x384+guard=16+hot=4+cover=1
 AXI_CLASSES  = 0 1 2 3 4 5
+QUICK_AXI    = 0 1 2 4 5
 
 QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                +test=random+insts=4+tris=1500+target=256x256+seed=5 \
                +test=scene+scene=dv/tests/cases/reverse_return.txt \
                +test=scene+scene=dv/tests/cases/tile_corners.txt \
                +test=scene+scene=dv/tests/cases/guard_band.txt \
-               +test=watertight+insts=4 +test=watertight_blend+insts=2 \
+               +test=watertight+insts=4 \
                +test=partial+insts=4 \
-               +test=reset_mid+insts=2 \
-               $(foreach c,$(AXI_CLASSES),+test=axi_error+insts=2+class=$(c)) \
+               $(foreach c,$(QUICK_AXI),+test=axi_error+insts=2+class=$(c)) \
                +test=abort_full+insts=2 +test=slot_wait \
                +test=binner_rate \
                +test=tile_gap+insts=1 \
