@@ -429,8 +429,7 @@ Run                                             CPU s     Note
 =============================================== ========= ==========================================
 random, 1,500 on 384x384, one instance          129
 random, 1,500 on 384x384, two instances         144
-random, 1,500 on 384x384, four instances        123       shader latency up to 2,000, not yet
-                                                          timed with 4,000
+random, 1,500 on 384x384, four instances        189
 random, 1,500 on 256x256, four, seed 5          514       integration branch tier run
 scenes reverse_return, tile_corners, guard_band 6
 watertight, four instances                      23
@@ -443,13 +442,13 @@ binner_rate                                     50 (*)
 tile_gap                                        49 (*)
 frame_end                                       45 (*)
 blend_latency, RGBA16F                          22 (*)
-total                                           1,430     sum of the rows
+total                                           1,496     sum of the rows
 =============================================== ========= ==========================================
 
 The total is within the 25 CPU minutes (1,500 seconds) that CI allows
-top-quick, with little margin, and the random run with four instances has not
-been timed with the longer shader latency (the runs with one and two
-instances took 46 and 41 seconds more with it). Longer runs are in top-full:
+top-quick, with almost no margin. The longer shader latency of the cover
+runs added 46, 41 and 66 seconds to the random runs with one, two and four
+instances. Longer runs are in top-full:
 partial with one instance took 509 CPU seconds (17 partial renders) and with
 two instances 290 (nine partial renders) in the tier run of the integration
 branch. axi_error in class 3 (62), reset_mid (32), bad_tag (23),
@@ -479,7 +478,7 @@ random, 384x384, one instance       this      pass     256 quads out, evictions,
                                                        and slot bound
 random, 384x384, two instances      this      pass     255 quads at most with a latency of up to
                                                        2,000, 256 with 4,000
-random, 384x384, four instances     this      pass     as with one instance, latency up to 2,000
+random, 384x384, four instances     this      pass     as with one instance
 random, 256x256, four, seed 5       main      pass     the window check no longer fires (514 s)
 scenes, watertight,                 this      pass     126,440 samples counted once
 watertight_blend
@@ -496,7 +495,9 @@ axi_error class 3                   this      known    instance 1 advances ``cut
                                                        finished its abort (``a_valid_held`` on
                                                        ``bw_lw`` on main)
 blend_latency, both formats         this      known    lower bound 57 and 61 cycles against 12
-partial_marker, partial_sync        --        not run  stopped twice before the end, no result
+partial_marker, four instances      this      pass     six partial renders, five cuts with an instance
+                                                       ahead of the cut (255 s)
+partial_sync                        --        not run  stopped before the end (over 470 s), no result
 partial_8k                          --        not run  see below
 top-full                            --        not run  over 150 runs, the random ones one and a half
                                                        to nine CPU minutes each
