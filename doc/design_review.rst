@@ -56,9 +56,11 @@ The findings of the first review are listed below.
        drops the input up to the frame's TLAST, and then sets abort done. A job
        start before abort done is refused.
      - ``dv/unit/order`` (abort with a full scoreboard), ``dv/unit/axi_regs``
-       (start refused), top-level ``axi_error`` (same job again in the first
-       cycle after the interrupt). A top-level abort with a full scoreboard is
-       not yet written.
+       (start refused), top-level ``axi_error`` in every traffic class (same
+       job again in the first cycle after the interrupt) and ``abort_full``
+       (256 quads out, restart in the first cycle after the interrupt).
+       ``abort_full`` and the record re-miss class fail and are listed as
+       known failures.
    * - 4
      - A HiZ block rejects a visible primitive because an earlier primitive's
        write has not reached the depth buffer yet (ALWAYS then LESS, LESS then
@@ -92,9 +94,9 @@ The findings of the first review are listed below.
      - Four depth contexts for raster, early test and dispatch. The two color
        slots are bound in tile order and returns of a tile without a slot wait
        in the payload RAM, counted.
-     - ``dv/unit/order`` (late slot binding), top-level ``tile_gap``. A
-       third tile waiting for a slot under long shader latency is not yet
-       measured at the top level.
+     - ``dv/unit/order`` (late slot binding), top-level ``tile_gap`` and
+       ``slot_wait`` (a third tile's returns wait for a color slot under long
+       shader latency, images checked against the model).
    * - 8
      - RGBA16F blending at one pixel per clock queues returns past the latency
        target.
@@ -143,7 +145,7 @@ The findings of the first review are listed below.
      - minor
      - The stored bits have a 65,536-bit RAM of their own.
      - ``dv/unit/tile_sched`` (8192x8192 target). Top-level ``partial_8k``
-       exists but has not been run.
+       (four instances, in ``make top-full``) has not finished a run.
 
 The findings of the second review and of the protocol model are listed below.
 
@@ -189,8 +191,8 @@ The findings of the second review and of the protocol model are listed below.
      - serious
      - The cut is taken only from accepted triangles. Markers move only the
        window progress.
-     - ``make model`` (scenario 3). A top-level test with a far marker and a
-       watermark is not yet written.
+     - ``make model`` (scenario 3), top-level ``partial_marker`` (a partial
+       render while one stream has jumped ahead by a marker).
    * - 19
      - A job that loads the target clears every tile that no binner touched.
      - serious
