@@ -211,12 +211,12 @@ for a next pointer holds up only every second tile of its binner. Each block is 
 RAM with a per-beat write mask, together with its end offset and a flag for
 the last block.
 
-The write mask of each block RAM comes from 16 flops, one per 64-bit macro
-column, which decode the next state of the beat counter in qm_ts_fetch. They
-therefore follow the counter without delay, and each drives only the 64 mask
-pins of its column. The copies carry the keep attribute so that synthesis
-does not merge them. The stored-tile bits take their write data and mask from
-four copies of the clear-busy flag in the same way.
+The write mask of each block RAM comes from 64 flops, one per 16 mask pins,
+which decode the next state of the beat counter in qm_ts_fetch. They
+therefore follow the counter without delay. The copies carry the keep
+attribute so that synthesis does not merge them. The stored-tile bits take
+their write data and mask from 32 copies of the clear-busy flag, one per 8
+bits, in the same way.
 
 6 Decode and Merge
 ==================

@@ -68,5 +68,5 @@ localparam integer TS_PC_W       = 6;
 localparam integer TS_REC_DEPTH  = 8;            // records per binner
 localparam integer TS_TAGS       = 32;           // reads in flight
 localparam integer TS_BLK_BITS   = 1024;
-localparam integer TS_BLK_COLS   = 16;            // 64-bit RAM macro columns
+localparam integer TS_MASK_GRPS  = 64;            // block RAM write mask flops
 localparam integer TS_LIST_BYTES = 124;          // entry bytes of a list block

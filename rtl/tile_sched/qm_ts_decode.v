@@ -73,17 +73,17 @@ module qm_ts_decode (
   wire [  TS_BLK_BITS-1:0] rd_data;
 
   // ---------------------------------------------------------------------------
-  // Write mask, one flop per macro column
+  // Write mask, one flop per 16 bits
   // ---------------------------------------------------------------------------
-  // Every column keeps its own copy of the decoded beat, and keep stops
-  // synthesis from merging the copies back into one net with a fanout of
-  // 256 mask pins. The copies follow the beat counter with no added delay.
-  wire [TS_BLK_COLS-1:0] col_mask;
+  // Every 16 mask pins take their own copy of the decoded beat, and keep
+  // stops synthesis from merging the copies back into one net with a fanout
+  // of 256. The copies follow the beat counter with no added delay.
+  wire [TS_MASK_GRPS-1:0] col_mask;
 
   genvar c;
   generate
-    for (c = 0; c < TS_BLK_COLS; c = c + 1) begin : gen_col_mask
-      localparam integer COL_BEAT = c / (TS_BLK_COLS / 4);
+    for (c = 0; c < TS_MASK_GRPS; c = c + 1) begin : gen_col_mask
+      localparam integer COL_BEAT = c / (TS_MASK_GRPS / 4);
       reg mask_q;
 
       (* keep *)
@@ -99,7 +99,7 @@ module qm_ts_decode (
   qm_ram_1r1w #(
       .DEPTH (TS_LIST_SLOTS),
       .WIDTH (TS_BLK_BITS),
-      .MASK_W(TS_BLK_COLS)
+      .MASK_W(TS_MASK_GRPS)
   ) u_blocks (
       .clk    (clk),
       .wr_en  (wr_en),

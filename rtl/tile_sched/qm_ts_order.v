@@ -34,7 +34,8 @@ module qm_ts_order (
 
   localparam integer WORDS = 256;
   localparam integer WORD_W = 8;
-  localparam integer STORED_COLS = 4;
+  localparam integer STORED_GRPS = 32;
+  localparam integer STORED_GRP_W = 256 / STORED_GRPS;
   localparam [6:0] BMP_BURSTS = 7'd64;
   localparam [8:0] BMP_BEATS = 9'd256;
 
@@ -78,14 +79,14 @@ module qm_ts_order (
     end
   end
 
-  // Each 64-bit column gets its own copy of clr_busy_q for its write data
-  // and mask, kept apart in synthesis, so no net reaches all 512 pins.
+  // Every 8 bits get their own copy of clr_busy_q for write data and mask,
+  // kept apart in synthesis, so no net reaches all 512 pins.
   wire [255:0] stored_wr_data;
   wire [255:0] stored_wr_mask;
 
   genvar c;
   generate
-    for (c = 0; c < STORED_COLS; c = c + 1) begin : gen_stored_col
+    for (c = 0; c < STORED_GRPS; c = c + 1) begin : gen_stored_col
       reg clr_col_q;
 
       (* keep *)
@@ -95,8 +96,9 @@ module qm_ts_order (
         else if (clr_busy_q && clr_addr_q == WORD_W'(WORDS - 1)) clr_col_q <= 1'b0;
       end
 
-      assign stored_wr_data[c*64+:64] = {64{!clr_col_q}};
-      assign stored_wr_mask[c*64+:64] = clr_col_q ? {64{1'b1}} : set_mask[c*64+:64];
+      assign stored_wr_data[c*STORED_GRP_W+:STORED_GRP_W] = {STORED_GRP_W{!clr_col_q}};
+      assign stored_wr_mask[c*STORED_GRP_W+:STORED_GRP_W] =
+          clr_col_q ? {STORED_GRP_W{1'b1}} : set_mask[c*STORED_GRP_W+:STORED_GRP_W];
     end
   endgenerate
 
