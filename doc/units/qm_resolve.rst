@@ -11,10 +11,9 @@ a color slot in tile order and prepares it (fast clear or color sample load).
 After qm_blend reports the tile done, it resolves the slot with the box
 filter of interface section 10.8 and stores linear rows, and stores color
 samples and D24S8 when asked. The unit contains a preparation engine
-(``qm_resolve_prep``), a store engine (``qm_resolve_store``) with its filter
-(``qm_resolve_filter``) and its copy engine for color samples and D24S8
-(``qm_resolve_copy``). The preparation and copy engines share the D24S8
-command port through a small arbiter.
+(``qm_resolve_prep``), a store engine (``qm_resolve_store``) and the filter
+(``qm_resolve_filter``), which share the D24S8 command port through a small
+arbiter.
 
 2 Ports
 =======
@@ -93,30 +92,20 @@ returns in request order.
 4.1 Order of work
 -----------------
 
-Tiles done by qm_blend are taken in order by the resolve engine. The
-resolved image is stored when descriptor flag bit 2 is set and the tile is
-not marked ``QM_TF_PARTIAL``. A tile that also stores color samples
-(``QM_TF_STORE_SAMP`` or flag bit 3) or D24S8 (``QM_TF_STORE_SAMP`` or flag
-bit 4) is then passed through a four-entry queue to the copy engine, and
-the resolve engine goes on with the next tile. The next tile's resolve
-therefore runs while the previous tile's copies drain, and its first slot
-read follows the previous tile's last read by five cycles.
+A tile done by qm_blend is stored in the steps below.
 
-The copy engine takes one tile at a time. It stores the color samples, then
-D24S8 by 64 ``QM_ZSOP_READ`` commands. Resources are released as listed
-below.
+1. The resolved image is stored when descriptor flag bit 2 is set and the
+   tile is not marked ``QM_TF_PARTIAL``.
+2. Color samples are stored when ``QM_TF_STORE_SAMP`` or flag bit 3 is set.
+3. The color slot is freed in the cycle after its last read.
+4. D24S8 is stored when ``QM_TF_STORE_SAMP`` or flag bit 4 is set, by 64
+   ``QM_ZSOP_READ`` commands. The context is freed when the last stamp has
+   been received, or at the start of the store when D24S8 is not stored.
 
-=================== =========================================================
-Resource            Released
-=================== =========================================================
-color slot          in the cycle after its last read, by the resolve engine
-                    when no samples are stored and by the copy engine otherwise
-depth context       when its last stamp has been received, or at the start of
-                    the tile's store when D24S8 is not stored
-=================== =========================================================
-
-When both engines release in the same cycle, one release is held in a mask
-and reported in the next cycle.
+The next tile's first slot read follows the previous tile's last read by
+five cycles, and its bursts queue behind the previous tile's in the row
+queues. Sample and D24S8 stores add 512 beats each to an RGBA8 tile, and the
+next tile's resolve starts only after them.
 
 4.2 Resolve
 -----------
@@ -133,14 +122,6 @@ complete before the other row's burst starts. A quad-row pair is read only
 when both queues have room for its beats, counting beats still in the
 filter.
 
-At RGBA16F the four samples of a channel are summed in fp32 range as fixed
-point. Each sample is taken in one's complement and the count of negative
-samples is added as a fifth operand, so no sample is negated before the sum.
-A carry-save stage reduces the five operands to two, and the carry-propagate
-sum is split into two 22-bit halves over two stages. The lowest set bit of
-the sum is found beside its magnitude and gives the sticky bit of the single
-rounding.
-
 4.3 Clipping
 ------------
 
@@ -153,40 +134,32 @@ outside the target is written.
 4.4 Samples and D24S8
 ---------------------
 
-Sample stores read the slot once per half pixel row, in cycles without a
-resolve read. Each read yields two beats (two RGBA16F pixels or four RGBA8
-pixels of one row) into an eight-beat queue, and the tile is written as
-128-byte bursts in the order of interface section 5.6. D24S8 stores write
-each stamp as four two-beat bursts, one per pixel row of the stamp. These
-stores are never clipped.
+Sample stores read the slot once per half pixel row. Each read yields two
+beats (two RGBA16F pixels or four RGBA8 pixels of one row), and the tile is
+written as 128-byte bursts in the order of interface section 5.6. D24S8
+stores write each stamp as four two-beat bursts, one per pixel row of the
+stamp. These stores are never clipped.
 
 4.5 Store port
 --------------
 
 An AW request enters its queue together with the first beat of its burst, and
-a W beat is offered only after its burst's AW has been accepted. A burst
-keeps the write queue from its first beat to its last. When no burst is
-open, a resolve burst goes ahead of a copy burst, and a sample burst is
-offered only when its four beats are queued. The unit counts AW requests
-without a B response, and ``rs_ts_stores_idle`` is high when that count is
-zero and no store work remains.
+a W beat is offered only after its burst's AW has been accepted. The unit
+counts AW requests without a B response, and ``rs_ts_stores_idle`` is high
+when that count is zero and no store work remains.
 
 5 Throughput
 ============
 
-The measured figures of the unit test (``make test``, unit ``resolve``) are
-listed below, with the store port always ready. With sample and D24S8 stores
-the second tile's resolve is not delayed, and the stores of both tiles take
-the remaining write beats.
+The measured figures of the unit test are listed below, with the store port
+always ready.
 
-====================================================================== ==============================
-Case                                                                   Cycles
-====================================================================== ==============================
-two RGBA8 tiles ending together, to the last AW                        283 after the first tile end
-two RGBA16F tiles ending together, to the last AW                      539 after the first tile end
-two RGBA8 tiles with sample and D24S8 stores, to the last resolved AW  283 after the first tile end
-the same, to the last AW                                               2,470 after the first tile end
-====================================================================== ==============================
+=================================================== ==========================
+Case                                                Cycles
+=================================================== ==========================
+two RGBA8 tiles ending together, to the last AW     283 after the first tile end
+two RGBA16F tiles ending together, to the last AW   539 after the first tile end
+=================================================== ==========================
 
 6 Abort
 =======
@@ -214,9 +187,8 @@ sample and D24S8 stores                         every element, then loaded back
 order of ready, bind and free                   tile order, slot and context reuse
 abort in mid-store                              drains to idle, next job correct
 back-to-back tiles                              section 5 figures, RGBA8 below 290 cycles
-back-to-back tiles with sample and D24S8 stores second resolve below 290 cycles
 =============================================== ===========================================
 
 The checkers in ``dv/sva/qm_resolve_sva.sv`` hold every handshake of the
 unit, the room of the row, W and AW queues at each push, a single source of W
-beats per cycle, whole bursts on the write queue, and the B response count.
+beats per cycle, and the B response count.

@@ -95,9 +95,8 @@ module qm_resolve_store_sva (
     input logic [3:0] row0_count,
     input logic [3:0] row1_count,
     input logic       merge_go,
-    input logic       copy_go,
-    input logic       w_open,
-    input logic       w_copy,
+    input logic       samp_push,
+    input logic       z_push,
     input logic       filler,
     input logic       wq_push,
     input logic       wq_in_ready,
@@ -119,12 +118,8 @@ module qm_resolve_store_sva (
   assert property (@(posedge clk) disable iff (!rst_n) awq_push |-> awq_in_ready);
   a_one_src :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {merge_go, copy_go, filler}
+      {merge_go, samp_push, z_push, filler}
   ));
-  // A burst keeps the write queue from its first beat to its last
-  a_burst_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      w_open && (merge_go || copy_go) |-> (copy_go == w_copy));
   a_w_behind :
   assert property (@(posedge clk) disable iff (!rst_n) w_last_fire |-> aw_ahead != 0);
   a_b_owed :

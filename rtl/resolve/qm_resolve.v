@@ -167,10 +167,6 @@ module qm_resolve (
   /* verilator lint_on UNUSEDSIGNAL */
   output wire rs_idle;
 
-  // Format copy, so that no path runs from the format input to an output
-  reg format_q;
-  always @(posedge clk) format_q <= ax_cfg_format;
-
   // ---------------------------------------------------------------------------
   // Preparation
   // ---------------------------------------------------------------------------
@@ -188,7 +184,7 @@ module qm_resolve (
       .clk                 (clk),
       .rst_n               (rst_n),
       .ax_abort            (ax_abort),
-      .ax_cfg_format       (format_q),
+      .ax_cfg_format       (ax_cfg_format),
       .ax_cfg_flags        (ax_cfg_flags),
       .ax_cfg_samp_addr    (ax_cfg_samp_addr),
       .ax_cfg_zs_addr      (ax_cfg_zs_addr),
@@ -249,7 +245,7 @@ module qm_resolve (
       .ax_abort          (ax_abort),
       .ax_cfg_width      (ax_cfg_width),
       .ax_cfg_height     (ax_cfg_height),
-      .ax_cfg_format     (format_q),
+      .ax_cfg_format     (ax_cfg_format),
       .ax_cfg_flags      (ax_cfg_flags),
       .ax_cfg_color_addr (ax_cfg_color_addr),
       .ax_cfg_color_pitch(ax_cfg_color_pitch),

@@ -22,99 +22,70 @@ module qm_resolve_filter (
   output wire [RS_HALF_BEAT_W-1:0] row0_s7;
   output wire [RS_HALF_BEAT_W-1:0] row1_s7;
 
-  localparam integer FIX_W = 42;  // magnitude, units of 2^-24
+  localparam integer FIX_W = 42;  // signed, units of 2^-24
   localparam integer SUM_W = 44;
-  localparam integer HALF_W = 22;  // each half of the sum adder
   localparam integer LANES16 = 16;  // 4 pixels x 4 channels
   localparam integer LANES8 = 32;  // 8 pixels x 4 channels
 
   // ---------------------------------------------------------------------------
   // Number helpers
   // ---------------------------------------------------------------------------
-  function automatic [FIX_W-1:0] f16_mag;
-    input [14:0] h;
+  function automatic [FIX_W-1:0] f16_fix;
+    input [15:0] h;
+    reg [FIX_W-1:0] mag;
     begin
-      if (h[14:10] == 5'd0) f16_mag = {{(FIX_W - 10) {1'b0}}, h[9:0]};
-      else f16_mag = {{(FIX_W - 11) {1'b0}}, 1'b1, h[9:0]} << (h[14:10] - 5'd1);
-      if (h[14:10] == 5'd31) f16_mag = {FIX_W{1'b0}};
+      if (h[14:10] == 5'd0) mag = {{(FIX_W - 10) {1'b0}}, h[9:0]};
+      else mag = {{(FIX_W - 11) {1'b0}}, 1'b1, h[9:0]} << (h[14:10] - 5'd1);
+      if (h[14:10] == 5'd31) mag = {FIX_W{1'b0}};
+      f16_fix = h[15] ? (~mag + 1'b1) : mag;
     end
   endfunction
 
-  // Magnitude in units of 2^-26 (a quarter of the exact sum) rounded to fp16.
-  // The sticky bit comes in, from the lowest one found a stage earlier.
+  // Sum in units of 2^-26 (a quarter of the exact sum) rounded to fp16
   // The shifted temporary is wider than the fraction it returns
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [15:0] fix_f16;
     input [SUM_W-1:0] mag;
     input [5:0] msb;
-    input [5:0] shift;
-    input sticky;
     input sign;
+    reg [5:0] shift;
     reg [SUM_W-1:0] mant;
     reg guard;
+    reg sticky;
     reg [14:0] body;
     begin
-      mant  = mag >> shift;
-      guard = mag[shift-1];
+      shift  = (msb >= 6'd12) ? (msb - 6'd10) : 6'd2;
+      mant   = mag >> shift;
+      guard  = mag[shift-1];
+      sticky = |(mag & ~({SUM_W{1'b1}} << (shift - 6'd1)));
       if (msb >= 6'd12) body = {msb[4:0] - 5'd11, mant[9:0]};
       else body = {5'd0, mant[9:0]};
       fix_f16 = {sign, body + {14'd0, guard & (sticky | mant[0])}};
     end
   endfunction
+
+  function automatic [5:0] sum_msb;
+    input [SUM_W-1:0] mag;
+    integer i;
+    begin
+      sum_msb = 6'd0;
+      for (i = 0; i < SUM_W; i = i + 1) if (mag[i]) sum_msb = i[5:0];
+    end
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Leading one by halving, six levels
-  function automatic [5:0] lead_one;
-    input [SUM_W-1:0] mag;
-    reg [63:0] v;
-    integer level;
-    integer width;
-    begin
-      v = {{(64 - SUM_W) {1'b0}}, mag};
-      for (level = 5; level >= 0; level = level - 1) begin
-        width = 1 << level;
-        lead_one[level] = |(v >> width);
-        if (lead_one[level]) v = v >> width;
-        v = v & ~({64{1'b1}} << width);
-      end
-    end
-  endfunction
-
-  // Lowest one by halving, six levels
-  function automatic [5:0] trail_one;
-    input [SUM_W-1:0] mag;
-    reg [63:0] v;
-    integer level;
-    integer width;
-    begin
-      v = {{(64 - SUM_W) {1'b0}}, mag};
-      for (level = 5; level >= 0; level = level - 1) begin
-        width = 1 << level;
-        trail_one[level] = ~|(v & ~({64{1'b1}} << width));
-        if (trail_one[level]) v = v >> width;
-        v = v & ~({64{1'b1}} << width);
-      end
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------
   // RGBA16F lanes, lane 4 p + ch for pixel p
   // ---------------------------------------------------------------------------
-  reg [FIX_W-1:0] mag_s2[0:LANES16*4-1];
-  reg [LANES16*4-1:0] neg_s2;
+  reg [FIX_W-1:0] fix_s2[0:LANES16*4-1];
   reg [LANES16-1:0] nan_s2, pinf_s2, ninf_s2, negz_s2;
-  reg [SUM_W-1:0] hi_a_s3[0:LANES16-1];
-  reg [SUM_W-1:0] hi_b_s3[0:LANES16-1];
-  reg [HALF_W:0] lo_s3[0:LANES16-1];
+  reg [SUM_W-1:0] pair_s3[0:LANES16*2-1];
   reg [LANES16-1:0] nan_s3, pinf_s3, ninf_s3, negz_s3;
   reg [SUM_W-1:0] sum_s4[0:LANES16-1];
   reg [LANES16-1:0] nan_s4, pinf_s4, ninf_s4, negz_s4;
   reg [SUM_W-1:0] mag_s5[0:LANES16-1];
-  reg [5:0] low_s5[0:LANES16-1];
   reg [SUM_W-1:0] mag_s6[0:LANES16-1];
   reg [5:0] msb_s6[0:LANES16-1];
-  reg [5:0] shift_s6[0:LANES16-1];
-  reg [LANES16-1:0] inexact_s6;
   reg [15:0] value_s5[0:LANES16-1];
   reg [15:0] value_s6[0:LANES16-1];
   reg [LANES16-1:0] sign_s5, sign_s6, special_s5, special_s6;
@@ -150,41 +121,6 @@ module qm_resolve_filter (
     end
   endfunction
 
-  // Carry-save sum of the four samples in one's complement plus the count of
-  // negative samples, so no sample is negated before the adder
-  reg [SUM_W-1:0] csa_s[0:LANES16-1];
-  reg [SUM_W-1:0] csa_c[0:LANES16-1];
-
-  always @(*) begin : carry_save
-    integer lane, k;
-    reg [SUM_W-1:0] x[0:3];
-    reg [SUM_W-1:0] s1, c1, s2, c2, negs;
-    for (lane = 0; lane < LANES16; lane = lane + 1) begin
-      for (k = 0; k < QM_SAMPLES; k = k + 1)
-      x[k] = {SUM_W{neg_s2[lane*4+k]}} ^ {2'b00, mag_s2[lane*4+k]};
-      negs = {{(SUM_W - 3) {1'b0}},
-              {2'b00, neg_s2[lane*4]} + {2'b00, neg_s2[lane*4+1]} +
-              {2'b00, neg_s2[lane*4+2]} + {2'b00, neg_s2[lane*4+3]}};
-      s1 = x[0] ^ x[1] ^ x[2];
-      c1 = ((x[0] & x[1]) | (x[0] & x[2]) | (x[1] & x[2])) << 1;
-      s2 = s1 ^ c1 ^ x[3];
-      c2 = ((s1 & c1) | (s1 & x[3]) | (c1 & x[3])) << 1;
-      csa_s[lane] = s2 ^ c2 ^ negs;
-      csa_c[lane] = ((s2 & c2) | (s2 & negs) | (c2 & negs)) << 1;
-    end
-  end
-
-  reg [5:0] lead_s5[0:LANES16-1];
-  reg [5:0] shift_s5[0:LANES16-1];
-
-  always @(*) begin : leading
-    integer lane;
-    for (lane = 0; lane < LANES16; lane = lane + 1) begin
-      lead_s5[lane]  = lead_one(mag_s5[lane]);
-      shift_s5[lane] = (lead_s5[lane] >= 6'd12) ? (lead_s5[lane] - 6'd10) : 6'd2;
-    end
-  end
-
   always @(posedge clk) begin : step1
     integer lane, k;
     fmt16_s2 <= fmt16;
@@ -201,8 +137,7 @@ module qm_resolve_filter (
       ninf_s2[lane] <= 1'b0;
       negz_s2[lane] <= 1'b1;
       for (k = 0; k < QM_SAMPLES; k = k + 1) begin
-        mag_s2[lane*4+k] <= f16_mag(sample16(word_s1, lane, k)[14:0]);
-        neg_s2[lane*4+k] <= sample16(word_s1, lane, k) >= 16'h8000;
+        fix_s2[lane*4+k] <= f16_fix(sample16(word_s1, lane, k));
         if (sample16(word_s1, lane, k) > 16'h7c00 && sample16(word_s1, lane, k) < 16'h8000)
           nan_s2[lane] <= 1'b1;
         if (sample16(word_s1, lane, k) > 16'hfc00) nan_s2[lane] <= 1'b1;
@@ -212,32 +147,29 @@ module qm_resolve_filter (
       end
     end
 
-    // Low half of the sum
+    // Pair sums
     for (lane = 0; lane < LANES16; lane = lane + 1) begin
-      lo_s3[lane] <= {1'b0, csa_s[lane][HALF_W-1:0]} + {1'b0, csa_c[lane][HALF_W-1:0]};
-      hi_a_s3[lane] <= csa_s[lane];
-      hi_b_s3[lane] <= csa_c[lane];
+      pair_s3[2*lane] <= {{2{fix_s2[4*lane][FIX_W-1]}}, fix_s2[4*lane]} +
+          {{2{fix_s2[4*lane+1][FIX_W-1]}}, fix_s2[4*lane+1]};
+      pair_s3[2*lane+1] <= {{2{fix_s2[4*lane+2][FIX_W-1]}}, fix_s2[4*lane+2]} +
+          {{2{fix_s2[4*lane+3][FIX_W-1]}}, fix_s2[4*lane+3]};
     end
     nan_s3  <= nan_s2;
     pinf_s3 <= pinf_s2;
     ninf_s3 <= ninf_s2;
     negz_s3 <= negz_s2;
 
-    // High half of the sum
-    for (lane = 0; lane < LANES16; lane = lane + 1) begin
-      sum_s4[lane][HALF_W-1:0] <= lo_s3[lane][HALF_W-1:0];
-      sum_s4[lane][SUM_W-1:HALF_W] <= hi_a_s3[lane][SUM_W-1:HALF_W] + hi_b_s3[lane][SUM_W-1:HALF_W] +
-          {{(SUM_W - HALF_W - 1) {1'b0}}, lo_s3[lane][HALF_W]};
-    end
+    // Total
+    for (lane = 0; lane < LANES16; lane = lane + 1)
+    sum_s4[lane] <= pair_s3[2*lane] + pair_s3[2*lane+1];
     nan_s4  <= nan_s3;
     pinf_s4 <= pinf_s3;
     ninf_s4 <= ninf_s3;
     negz_s4 <= negz_s3;
 
-    // Magnitude, lowest one and special values
+    // Magnitude and special values
     for (lane = 0; lane < LANES16; lane = lane + 1) begin
       mag_s5[lane] <= sum_s4[lane][SUM_W-1] ? (~sum_s4[lane] + 1'b1) : sum_s4[lane];
-      low_s5[lane] <= trail_one(sum_s4[lane]);
       sign_s5[lane] <= sum_s4[lane][SUM_W-1];
       special_s5[lane] <= nan_s4[lane] || pinf_s4[lane] || ninf_s4[lane] ||
           (sum_s4[lane] == {SUM_W{1'b0}});
@@ -247,12 +179,10 @@ module qm_resolve_filter (
       else value_s5[lane] <= {negz_s4[lane], 15'd0};
     end
 
-    // Leading one, shift and sticky
+    // Leading one
     for (lane = 0; lane < LANES16; lane = lane + 1) begin
       mag_s6[lane] <= mag_s5[lane];
-      msb_s6[lane] <= lead_s5[lane];
-      shift_s6[lane] <= shift_s5[lane];
-      inexact_s6[lane] <= low_s5[lane] + 6'd1 < shift_s5[lane];
+      msb_s6[lane] <= sum_msb(mag_s5[lane]);
     end
     sign_s6    <= sign_s5;
     special_s6 <= special_s5;
@@ -261,7 +191,7 @@ module qm_resolve_filter (
     // Round
     for (lane = 0; lane < LANES16; lane = lane + 1) begin
       if (special_s6[lane]) res16_s7[lane] <= value_s6[lane];
-      else res16_s7[lane] <= fix_f16(mag_s6[lane], msb_s6[lane], shift_s6[lane], inexact_s6[lane], sign_s6[lane]);
+      else res16_s7[lane] <= fix_f16(mag_s6[lane], msb_s6[lane], sign_s6[lane]);
     end
   end
 

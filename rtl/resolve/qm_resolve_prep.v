@@ -245,7 +245,10 @@ module qm_resolve_prep (
           end
         end
         D_LOAD: begin
-          if (depth_owns && r_fire && (zs_beat == 3'd7)) stamp_full_q <= 1'b1;
+          if (depth_owns && r_fire) begin
+            stamp_q[256*zs_part+:QM_DATA_W] <= rs_ml_r_data;
+            if (zs_beat == 3'd7) stamp_full_q <= 1'b1;
+          end
           if (stamp_full_q && zcmd_ready) begin
             stamp_full_q  <= 1'b0;
             stamp_index_q <= stamp_index_q + 1'b1;
@@ -265,11 +268,6 @@ module qm_resolve_prep (
         end
       endcase
     end
-  end
-
-  // Kept out of the reset block, where rst_n would gate the load
-  always @(posedge clk) begin
-    if ((d_state_q == D_LOAD) && depth_owns && r_fire) stamp_q[256*zs_part+:QM_DATA_W] <= rs_ml_r_data;
   end
 
   always @(*) cmd_pop = (d_state_q == D_IDLE) && cmd_valid && !ax_abort;
@@ -374,16 +372,12 @@ module qm_resolve_prep (
   // ---------------------------------------------------------------------------
   wire depth_wants = (d_state_q == D_LOAD) && !d_fetched_q;
   wire color_wants = (c_state_q == C_LOAD) && !ar_done_q;
-  reg [QM_ADDR_W-1:0] zs_base_q;
-
-  // D24S8 tile base, a cycle behind the tile and ahead of its first request
-  always @(posedge clk) begin
-    zs_base_q <= ax_cfg_zs_addr + ({{(QM_ADDR_W - 16) {1'b0}}, d_tile_q} << RS_TILE8_LOG2);
-  end
+  wire [QM_ADDR_W-1:0] zs_base = ax_cfg_zs_addr +
+      ({{(QM_ADDR_W - 16) {1'b0}}, d_tile_q} << RS_TILE8_LOG2);
   wire [13:0] zs_offset = {ar_count_q[7:5], ar_count_q[1:0], ar_count_q[4:2], 6'd0};
 
   assign rs_ml_ar_valid = (depth_owns || color_owns) && !ar_done_q && !ax_abort;
-  assign rs_ml_ar_addr = depth_owns ? zs_base_q + {{(QM_ADDR_W - 14) {1'b0}}, zs_offset} :
+  assign rs_ml_ar_addr = depth_owns ? zs_base + {{(QM_ADDR_W - 14) {1'b0}}, zs_offset} :
       c_base_q + ({{(QM_ADDR_W - REQ_W) {1'b0}}, ar_count_q} << 7);
   assign rs_ml_ar_len = depth_owns ? RS_LEN_TWO : RS_LEN_FOUR;
   assign rs_ml_r_ready = color_owns || (depth_owns && !stamp_full_q) || (ld_owner_q == RS_LD_NONE) ||

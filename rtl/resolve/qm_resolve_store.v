@@ -1,5 +1,5 @@
 // =============================================================================
-// qm_resolve_store.v : tile resolve, write arbitration and store port
+// qm_resolve_store.v : tile resolve, sample and D24S8 stores
 // =============================================================================
 
 module qm_resolve_store (
@@ -102,10 +102,8 @@ module qm_resolve_store (
   localparam [2:0] T_SETUP = 3'd1;
   localparam [2:0] T_BASE = 3'd2;
   localparam [2:0] T_RESOLVE = 3'd3;
-  localparam [2:0] T_HAND = 3'd4;
-
-  localparam integer HAND_W = QM_CTX_W + QM_CSLOT_W + 2 * QM_TCOORD_W + 2;
-  localparam integer HANDQ_DEPTH = 4;
+  localparam [2:0] T_SAMPLE = 3'd4;
+  localparam [2:0] T_ZS = 3'd5;
 
   localparam integer ROWQ_DEPTH = 12;
   localparam integer AWQ_DEPTH = 4;
@@ -117,6 +115,8 @@ module qm_resolve_store (
   localparam integer RD_LAT = 7;  // slot read plus filter
   localparam integer OUT_W = 10;
   localparam integer AHEAD_W = 4;  // a one-beat burst per W entry
+  localparam [CNT_W-1:0] WQ_SAMPLE_MAX = 4'd5;  // room for three beats
+  localparam [2:0] AWQ_SAMPLE_MAX = 3'd2;
 
   // ---------------------------------------------------------------------------
   // Finished tiles
@@ -153,13 +153,13 @@ module qm_resolve_store (
   reg [QM_CTX_W-1:0] t_ctx_q;
   reg [QM_CSLOT_W-1:0] t_slot_q;
   reg [QM_TCOORD_W-1:0] t_tx_q, t_ty_q;
-  reg t_samp_q, t_zs_q, t_resolve_q;
-  reg [35:0] t_row_lo_q, t_row_hi_q;  // pitch times ty[3:0] and ty[7:4]
-  reg [39:0] t_row_off_q;  // 32 ty pitch
+  reg t_samp_q, t_zs_q, t_resolve_q, t_freed_q;
+  reg [         39:0] t_row_off_q;  // 32 ty pitch
   reg [QM_ADDR_W-1:0] t_col_q;  // color_addr + tile column
-  reg [QM_ADDR_W-1:0] t_color_base_q;
+  reg [QM_ADDR_W-1:0] t_color_base_q, t_samp_base_q, t_zs_base_q;
   reg [5:0] t_vw_q, t_vh_q;
   reg [8:0] index_q;  // slot read index
+  reg read_last_q;
 
   wire fmt16 = ax_cfg_format == QM_FMT_RGBA16F[0];
   wire [QM_PR_FLAGS_W-1:0] done_flags = done_tile[2*QM_TCOORD_W+:QM_PR_FLAGS_W];
@@ -169,31 +169,48 @@ module qm_resolve_store (
   wire [QM_PCOORD_W-1:0] tile_y0 = {1'b0, done_ty, 5'd0};
   wire [QM_PCOORD_W-1:0] width_left = ax_cfg_width - tile_x0;
   wire [QM_PCOORD_W-1:0] height_left = ax_cfg_height - tile_y0;
+  wire [15:0] tile_index = {t_ty_q, t_tx_q};
 
-  wire resolve_rd;
-  wire resolve_last = resolve_rd && (index_q == (fmt16 ? 9'd255 : 9'd127));
-  wire hand_ready;
-  wire t_leave = (t_state_q == T_HAND) && (!(t_samp_q || t_zs_q) || hand_ready) && !ax_abort;
-  wire hand_push = t_leave && (t_samp_q || t_zs_q);
+  // Merger and direct producers must be empty before a direct phase
+  wire merge_idle;
+  wire resolve_last = (t_state_q == T_RESOLVE) && rs_bl_rd_valid &&
+      (index_q == (fmt16 ? 9'd255 : 9'd127));
+  wire sample_last = (t_state_q == T_SAMPLE) && rs_bl_rd_valid &&
+      (index_q == (fmt16 ? 9'd511 : 9'd255));
+  wire zs_finished;
+  wire z_last_data;
 
   always @(*) done_pop = (t_state_q == T_IDLE) && done_valid && !ax_abort;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      t_state_q   <= T_IDLE;
-      t_ctx_q     <= {QM_CTX_W{1'b0}};
-      t_slot_q    <= {QM_CSLOT_W{1'b0}};
-      t_tx_q      <= {QM_TCOORD_W{1'b0}};
-      t_ty_q      <= {QM_TCOORD_W{1'b0}};
-      t_samp_q    <= 1'b0;
-      t_zs_q      <= 1'b0;
-      t_resolve_q <= 1'b0;
-      t_vw_q      <= 6'd0;
-      t_vh_q      <= 6'd0;
-      index_q     <= 9'd0;
+      t_state_q          <= T_IDLE;
+      t_ctx_q            <= {QM_CTX_W{1'b0}};
+      t_slot_q           <= {QM_CSLOT_W{1'b0}};
+      t_tx_q             <= {QM_TCOORD_W{1'b0}};
+      t_ty_q             <= {QM_TCOORD_W{1'b0}};
+      t_samp_q           <= 1'b0;
+      t_zs_q             <= 1'b0;
+      t_resolve_q        <= 1'b0;
+      t_freed_q          <= 1'b0;
+      t_vw_q             <= 6'd0;
+      t_vh_q             <= 6'd0;
+      index_q            <= 9'd0;
+      slot_free_valid    <= 1'b0;
+      slot_free_cslot    <= {QM_CSLOT_W{1'b0}};
+      rs_ts_ctx_free     <= 1'b0;
+      rs_ts_ctx_free_ctx <= {QM_CTX_W{1'b0}};
     end else if (ax_abort) begin
-      t_state_q <= T_IDLE;
+      t_state_q       <= T_IDLE;
+      slot_free_valid <= 1'b0;
+      rs_ts_ctx_free  <= 1'b0;
     end else begin
+      slot_free_valid <= 1'b0;
+      rs_ts_ctx_free  <= 1'b0;
+      if (z_last_data) begin
+        rs_ts_ctx_free     <= 1'b1;
+        rs_ts_ctx_free_ctx <= t_ctx_q;
+      end
       case (t_state_q)
         T_IDLE: begin
           if (done_valid) begin
@@ -206,149 +223,117 @@ module qm_resolve_store (
             t_zs_q <= ax_cfg_flags[RS_CF_STORE_ZS] || done_flags[QM_TF_STORE_SAMP];
             t_vw_q <= (width_left > 14'd32) ? 6'd32 : width_left[5:0];
             t_vh_q <= (height_left > 14'd32) ? 6'd32 : height_left[5:0];
+            t_freed_q <= 1'b0;
             t_state_q <= T_SETUP;
           end
         end
         T_SETUP: begin
           t_state_q <= T_BASE;
+          if (!t_zs_q) begin
+            rs_ts_ctx_free     <= 1'b1;
+            rs_ts_ctx_free_ctx <= t_ctx_q;
+          end
         end
         T_BASE: begin
-          index_q   <= 9'd0;
-          t_state_q <= t_resolve_q ? T_RESOLVE : T_HAND;
+          index_q <= 9'd0;
+          if (t_resolve_q) begin
+            t_state_q <= T_RESOLVE;
+          end else if (t_samp_q) begin
+            if (merge_idle) t_state_q <= T_SAMPLE;
+          end else begin
+            if (!t_freed_q) begin
+              slot_free_valid <= 1'b1;
+              slot_free_cslot <= t_slot_q;
+              t_freed_q <= 1'b1;
+            end
+            if (!t_zs_q) t_state_q <= T_IDLE;
+            else if (merge_idle) t_state_q <= T_ZS;
+          end
         end
         T_RESOLVE: begin
-          if (resolve_rd) index_q <= index_q + 1'b1;
-          if (resolve_last) t_state_q <= T_HAND;
+          if (rs_bl_rd_valid) index_q <= index_q + 1'b1;
+          if (resolve_last) begin
+            t_resolve_q <= 1'b0;
+            t_state_q   <= T_BASE;
+          end
+        end
+        T_SAMPLE: begin
+          if (rs_bl_rd_valid) index_q <= index_q + 1'b1;
+          if (sample_last) begin
+            slot_free_valid <= 1'b1;
+            slot_free_cslot <= t_slot_q;
+            t_freed_q <= 1'b1;
+            t_samp_q <= 1'b0;
+            t_state_q <= T_BASE;
+          end
         end
         default: begin
-          if (t_leave) t_state_q <= T_IDLE;
+          if (zs_finished) begin
+            t_zs_q <= 1'b0;
+            t_state_q <= T_BASE;
+          end
         end
       endcase
     end
   end
 
-  // Tile bases, pitch times ty split over two stages. The color base is
-  // ready a cycle after the first read, well before its first beat leaves
-  // the filter.
+  // Tile bases, computed over the setup cycles
   always @(posedge clk) begin
-    t_row_lo_q <= {4'd0, ax_cfg_color_pitch} * {32'd0, t_ty_q[3:0]};
-    t_row_hi_q <= {4'd0, ax_cfg_color_pitch} * {32'd0, t_ty_q[7:4]};
-    t_row_off_q <= ({4'd0, t_row_lo_q} + {t_row_hi_q, 4'd0}) << 5;
+    t_row_off_q <= ({8'd0, ax_cfg_color_pitch} * {32'd0, t_ty_q}) << 5;
     t_col_q <= ax_cfg_color_addr +
         (fmt16 ? {{(QM_ADDR_W - 16) {1'b0}}, t_tx_q, 8'd0} : {{(QM_ADDR_W - 15) {1'b0}}, t_tx_q, 7'd0});
-    t_color_base_q <= t_col_q + t_row_off_q;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Tiles waiting for their sample and D24S8 stores
-  // ---------------------------------------------------------------------------
-  wire copy_hand_valid;
-  wire copy_hand_ready;
-  wire [HAND_W-1:0] copy_hand_data;
-  wire [2:0] handq_count;
-  wire unused_handq = &{1'b0, handq_count};
-
-  qm_fifo #(
-      .WIDTH(HAND_W),
-      .DEPTH(HANDQ_DEPTH)
-  ) u_handq (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (hand_push),
-      .in_ready (hand_ready),
-      .in_data  ({t_zs_q, t_samp_q, t_ty_q, t_tx_q, t_slot_q, t_ctx_q}),
-      .out_valid(copy_hand_valid),
-      .out_ready(copy_hand_ready || ax_abort),
-      .out_data (copy_hand_data),
-      .count    (handq_count)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Slot and context frees
-  // ---------------------------------------------------------------------------
-  // Both engines free slots and contexts, so a free waits in a mask until
-  // the pulse port is clear.
-  wire copy_free_slot;
-  wire [QM_CSLOT_W-1:0] copy_free_cslot;
-  wire copy_free_ctx;
-  wire [QM_CTX_W-1:0] copy_free_ctx_id;
-  wire front_free_slot = t_leave && !t_samp_q;
-  wire front_free_ctx = (t_state_q == T_SETUP) && !t_zs_q;
-  reg [QM_CSLOTS-1:0] slot_owed_q;
-  reg [QM_CTXS-1:0] ctx_owed_q;
-  reg [QM_CSLOTS-1:0] slot_owed;
-  reg [QM_CTXS-1:0] ctx_owed;
-  reg [QM_CSLOT_W-1:0] slot_next;
-  reg [QM_CTX_W-1:0] ctx_next;
-  integer f;
-
-  always @(*) begin
-    slot_owed = slot_owed_q;
-    if (front_free_slot) slot_owed[t_slot_q] = 1'b1;
-    if (copy_free_slot) slot_owed[copy_free_cslot] = 1'b1;
-    ctx_owed = ctx_owed_q;
-    if (front_free_ctx) ctx_owed[t_ctx_q] = 1'b1;
-    if (copy_free_ctx) ctx_owed[copy_free_ctx_id] = 1'b1;
-    slot_next = {QM_CSLOT_W{1'b0}};
-    for (f = QM_CSLOTS - 1; f >= 0; f = f - 1) if (slot_owed[f]) slot_next = f[QM_CSLOT_W-1:0];
-    ctx_next = {QM_CTX_W{1'b0}};
-    for (f = QM_CTXS - 1; f >= 0; f = f - 1) if (ctx_owed[f]) ctx_next = f[QM_CTX_W-1:0];
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_owed_q        <= {QM_CSLOTS{1'b0}};
-      ctx_owed_q         <= {QM_CTXS{1'b0}};
-      slot_free_valid    <= 1'b0;
-      slot_free_cslot    <= {QM_CSLOT_W{1'b0}};
-      rs_ts_ctx_free     <= 1'b0;
-      rs_ts_ctx_free_ctx <= {QM_CTX_W{1'b0}};
-    end else if (ax_abort) begin
-      slot_owed_q     <= {QM_CSLOTS{1'b0}};
-      ctx_owed_q      <= {QM_CTXS{1'b0}};
-      slot_free_valid <= 1'b0;
-      rs_ts_ctx_free  <= 1'b0;
-    end else begin
-      slot_free_valid <= |slot_owed;
-      slot_free_cslot <= slot_next;
-      slot_owed_q     <= slot_owed & ~({{(QM_CSLOTS - 1) {1'b0}}, 1'b1} << slot_next);
-      rs_ts_ctx_free  <= |ctx_owed;
-      if (|ctx_owed) rs_ts_ctx_free_ctx <= ctx_next;
-      ctx_owed_q <= ctx_owed & ~({{(QM_CTXS - 1) {1'b0}}, 1'b1} << ctx_next);
+    if (t_state_q == T_BASE) begin
+      t_color_base_q <= t_col_q + t_row_off_q;
+      t_samp_base_q <= ax_cfg_samp_addr +
+          (fmt16 ? ({{(QM_ADDR_W - 16) {1'b0}}, tile_index} << RS_TILE16_LOG2) :
+                   ({{(QM_ADDR_W - 16) {1'b0}}, tile_index} << RS_TILE8_LOG2));
+      t_zs_base_q <= ax_cfg_zs_addr + ({{(QM_ADDR_W - 16) {1'b0}}, tile_index} << RS_TILE8_LOG2);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Slot reads, the resolve ahead of sample copies
+  // Slot reads
   // ---------------------------------------------------------------------------
   wire [CNT_W-1:0] row0_count, row1_count;
+  wire [CNT_W-1:0] wq_count;
+  wire [2:0] awq_count;
   reg [CNT_W-1:0] inflight_q;
   wire [CNT_W:0] row0_room = {1'b0, row0_count} + {1'b0, inflight_q};
   wire [CNT_W:0] row1_room = {1'b0, row1_count} + {1'b0, inflight_q};
   wire pair_ok = (row0_room < ROWQ_DEPTH[CNT_W:0]) && (row1_room < ROWQ_DEPTH[CNT_W:0]);
-  assign resolve_rd = (t_state_q == T_RESOLVE) && (index_q[0] || pair_ok) && !ax_abort;
+  wire resolve_rd = (t_state_q == T_RESOLVE) && (index_q[0] || pair_ok);
 
-  wire copy_rd_want;
-  wire [QM_CSLOT_W-1:0] copy_rd_cslot;
-  wire [RS_WADDR_W-1:0] copy_rd_addr;
-  wire copy_rd = copy_rd_want && !resolve_rd;
+  // A sample read yields two beats, one per cycle
+  wire sample_rd = (t_state_q == T_SAMPLE) && !read_last_q && (wq_count <= WQ_SAMPLE_MAX) &&
+      (awq_count <= AWQ_SAMPLE_MAX);
 
-  assign rs_bl_rd_valid = resolve_rd || copy_rd;
-  assign rs_bl_rd_cslot = resolve_rd ? t_slot_q : copy_rd_cslot;
-  assign rs_bl_rd_addr = resolve_rd ? index_q[7:0] : copy_rd_addr;
+  assign rs_bl_rd_valid = (resolve_rd || sample_rd) && !ax_abort;
+  assign rs_bl_rd_cslot = t_slot_q;
+  assign rs_bl_rd_addr = (t_state_q == T_RESOLVE) ? index_q[7:0] :
+      (fmt16 ? {index_q[8:5], index_q[3:0]} : {1'b0, index_q[7:4], index_q[2:0]});
 
   reg [RD_LAT:1] rv_q;
   reg [7:0] ri_q[1:RD_LAT];
+  reg sv_p1;
+  reg [8:0] si_p1;
   integer n;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rv_q <= {RD_LAT{1'b0}};
-    else rv_q <= ax_abort ? {RD_LAT{1'b0}} : {rv_q[RD_LAT-1:1], resolve_rd};
+    if (!rst_n) begin
+      rv_q <= {RD_LAT{1'b0}};
+      sv_p1 <= 1'b0;
+      read_last_q <= 1'b0;
+    end else begin
+      rv_q <= ax_abort ? {RD_LAT{1'b0}} : {rv_q[RD_LAT-1:1], resolve_rd && !ax_abort};
+      sv_p1 <= sample_rd && !ax_abort;
+      read_last_q <= sample_rd && !ax_abort;
+    end
   end
 
   always @(posedge clk) begin
     ri_q[1] <= index_q[7:0];
     for (n = 2; n <= RD_LAT; n = n + 1) ri_q[n] <= ri_q[n-1];
+    si_p1 <= index_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -439,11 +424,6 @@ module qm_resolve_store (
   // ---------------------------------------------------------------------------
   // Row queues and merge
   // ---------------------------------------------------------------------------
-  // A burst keeps the write queue from its first beat to its last, and a
-  // resolve burst goes ahead of a copy burst.
-  reg [1:0] beats_left_q;
-  reg w_copy_q;
-  wire w_open = beats_left_q != 2'd0;
   wire row0_valid, row1_valid;
   wire [ROW_W-1:0] row0_head, row1_head;
   reg merge_row_q;
@@ -451,7 +431,7 @@ module qm_resolve_store (
   wire [ROW_W-1:0] head = merge_row_q ? row1_head : row0_head;
   wire head_valid = merge_row_q ? row1_valid : row0_valid;
   wire head_first = head[ROW_W-3];
-  wire merge_go = head_valid && wq_in_ready && (w_open ? !w_copy_q : awq_in_ready) && !ax_abort;
+  wire merge_go = head_valid && wq_in_ready && (!head_first || awq_in_ready) && !ax_abort;
 
   // Read credits reserve room before a pair is read
   /* verilator lint_off PINCONNECTEMPTY */
@@ -495,62 +475,106 @@ module qm_resolve_store (
     else if (merge_go && head[ROW_W-1]) merge_row_q <= !merge_row_q;
   end
 
-  wire merge_idle = !row0_valid && !row1_valid && (inflight_q == {CNT_W{1'b0}}) &&
+  assign merge_idle = !row0_valid && !row1_valid && (inflight_q == {CNT_W{1'b0}}) &&
       (rv_q == {RD_LAT{1'b0}}) && !merge_row_q;
 
   // ---------------------------------------------------------------------------
-  // Sample and D24S8 copies
+  // Sample beats
   // ---------------------------------------------------------------------------
-  wire copy_valid;
-  wire copy_first;
-  wire [QM_DATA_W-1:0] copy_data;
-  wire [QM_ADDR_W-1:0] copy_addr;
-  wire [QM_LEN_W-1:0] copy_len;
-  wire copy_last;
-  wire copy_idle;
-  wire copy_go = copy_valid && wq_in_ready && !ax_abort &&
-      (w_open ? w_copy_q : (!head_valid && awq_in_ready));
+  wire s_row = fmt16 ? si_p1[4] : si_p1[3];
+  wire [QM_DATA_W-1:0] samp16[0:1];
+  wire [QM_DATA_W-1:0] samp8[0:1];
+  reg samp_hold_q;
+  reg [QM_DATA_W-1:0] samp_beat_q;
+  reg [9:0] samp_elem_q;
 
-  qm_resolve_copy u_copy (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .ax_abort         (ax_abort),
-      .ax_cfg_format    (ax_cfg_format),
-      .ax_cfg_samp_addr (ax_cfg_samp_addr),
-      .ax_cfg_zs_addr   (ax_cfg_zs_addr),
-      .hand_valid       (copy_hand_valid),
-      .hand_ready       (copy_hand_ready),
-      .hand_data        (copy_hand_data),
-      .rd_want          (copy_rd_want),
-      .rd_grant         (copy_rd),
-      .rd_cslot         (copy_rd_cslot),
-      .rd_addr          (copy_rd_addr),
-      .bl_rs_rd_data    (bl_rs_rd_data),
-      .zcmd_valid       (zcmd_valid),
-      .zcmd_ready       (zcmd_ready),
-      .zcmd_ctx         (zcmd_ctx),
-      .zcmd_stamp       (zcmd_stamp),
-      .zs_rs_rdata_valid(zs_rs_rdata_valid),
-      .zs_rs_rdata_ready(zs_rs_rdata_ready),
-      .zs_rs_rdata_data (zs_rs_rdata_data),
-      .src_valid        (copy_valid),
-      .src_first        (copy_first),
-      .src_pop          (copy_go),
-      .src_data         (copy_data),
-      .src_addr         (copy_addr),
-      .src_len          (copy_len),
-      .src_last         (copy_last),
-      .free_slot        (copy_free_slot),
-      .free_cslot       (copy_free_cslot),
-      .free_ctx         (copy_free_ctx),
-      .free_ctx_id      (copy_free_ctx_id),
-      .copy_idle        (copy_idle)
-  );
+  genvar g, h;
+  generate
+    for (h = 0; h < 2; h = h + 1) begin : gen_samp
+      assign samp16[h] = bl_rs_rd_data[512*s_row+256*h+:QM_DATA_W];
+      for (g = 0; g < 8; g = g + 1) begin : gen_bank
+        assign samp8[h][32*g+:32] = bl_rs_rd_data[QM_COLOR_W*(8*s_row+g)+32*h+:32];
+      end
+    end
+  endgenerate
+
+  wire [9:0] samp_elem0 = {si_p1, 1'b0};
+  wire samp_push0 = sv_p1;
+  wire samp_push1 = samp_hold_q;
+  wire [9:0] samp_elem = samp_push0 ? samp_elem0 : samp_elem_q;
+  wire [QM_DATA_W-1:0] samp_data = samp_push0 ? (fmt16 ? samp16[0] : samp8[0]) : samp_beat_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) samp_hold_q <= 1'b0;
+    else samp_hold_q <= sv_p1 && !ax_abort;
+  end
+
+  always @(posedge clk) begin
+    if (sv_p1) begin
+      samp_beat_q <= fmt16 ? samp16[1] : samp8[1];
+      samp_elem_q <= samp_elem0 + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // D24S8 beats
+  // ---------------------------------------------------------------------------
+  reg [6:0] zsent_q, zdata_q;
+  reg zbuf_full_q;
+  reg [QM_ZS_STAMP_W-1:0] zbuf_q;
+  reg [QM_STAMP_W-1:0] zstamp_q;
+  reg [2:0] zbeat_q;
+
+  wire z_active = t_state_q == T_ZS;
+  wire [6:0] z_ahead = zsent_q - zdata_q;
+  assign zcmd_valid = z_active && (zsent_q != 7'd64) && (z_ahead < 7'd2) && !ax_abort;
+  assign zcmd_ctx = t_ctx_q;
+  assign zcmd_stamp = zsent_q[QM_STAMP_W-1:0];
+  assign zs_rs_rdata_ready = (z_active && !zbuf_full_q) || ax_abort;
+
+  wire z_fire = zs_rs_rdata_valid && zs_rs_rdata_ready && z_active && !ax_abort;
+  wire [2:0] z_part = {zbeat_q[2], zbeat_q[0], zbeat_q[1]};
+  wire z_push = zbuf_full_q && wq_in_ready && (zbeat_q[0] || awq_in_ready) && !ax_abort;
+  wire [13:0] z_off = {zstamp_q[5:3], zbeat_q[2:1], zstamp_q[2:0], zbeat_q[0], 5'd0};
+  assign zs_finished = (zdata_q == 7'd64) && !zbuf_full_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zsent_q     <= 7'd0;
+      zdata_q     <= 7'd0;
+      zbuf_full_q <= 1'b0;
+      zbeat_q     <= 3'd0;
+      zstamp_q    <= {QM_STAMP_W{1'b0}};
+    end else if (!z_active || ax_abort) begin
+      zsent_q     <= 7'd0;
+      zdata_q     <= 7'd0;
+      zbuf_full_q <= 1'b0;
+      zbeat_q     <= 3'd0;
+    end else begin
+      if (zcmd_valid && zcmd_ready) zsent_q <= zsent_q + 1'b1;
+      if (z_fire) begin
+        zdata_q     <= zdata_q + 1'b1;
+        zbuf_full_q <= 1'b1;
+        zstamp_q    <= zdata_q[QM_STAMP_W-1:0];
+      end else if (z_push) begin
+        zbeat_q <= zbeat_q + 1'b1;
+        if (zbeat_q == 3'd7) zbuf_full_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (z_fire) zbuf_q <= zs_rs_rdata_data;
+  end
+
+  assign z_last_data = z_fire && (zdata_q == 7'd63);
 
   // ---------------------------------------------------------------------------
   // Write beat and address queues
   // ---------------------------------------------------------------------------
+  reg [1:0] beats_left_q;
   wire filler = ax_abort && (beats_left_q != 2'd0) && wq_in_ready;
+  wire samp_push = (samp_push0 || samp_push1) && !ax_abort;
 
   reg wq_push;
   reg awq_push;
@@ -579,14 +603,22 @@ module qm_resolve_store (
       awq_addr = head[QM_DATA_W+QM_STRB_W+:QM_ADDR_W];
       awq_len  = head[QM_DATA_W+QM_STRB_W+QM_ADDR_W+:QM_LEN_W];
       wq_last  = head[ROW_W-2];
-    end else if (copy_go) begin
+    end else if (samp_push) begin
       wq_push  = 1'b1;
-      awq_push = copy_first;
-      wq_data  = copy_data;
+      awq_push = samp_elem[1:0] == 2'd0;
+      wq_data  = samp_data;
       wq_strb  = {QM_STRB_W{1'b1}};
-      awq_addr = copy_addr;
-      awq_len  = copy_len;
-      wq_last  = copy_last;
+      awq_addr = t_samp_base_q + {{(QM_ADDR_W - 15) {1'b0}}, samp_elem, 5'd0};
+      awq_len  = RS_LEN_FOUR;
+      wq_last  = samp_elem[1:0] == 2'd3;
+    end else if (z_push) begin
+      wq_push  = 1'b1;
+      awq_push = !zbeat_q[0];
+      wq_data  = zbuf_q[QM_DATA_W*z_part+:QM_DATA_W];
+      wq_strb  = {QM_STRB_W{1'b1}};
+      awq_addr = t_zs_base_q + {{(QM_ADDR_W - 14) {1'b0}}, z_off};
+      awq_len  = RS_LEN_TWO;
+      wq_last  = zbeat_q[0];
     end
   end
 
@@ -596,14 +628,6 @@ module qm_resolve_store (
     else if (wq_push && beats_left_q != 2'd0) beats_left_q <= beats_left_q - 1'b1;
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) w_copy_q <= 1'b0;
-    else if (awq_push) w_copy_q <= copy_go;
-  end
-
-  wire [CNT_W-1:0] wq_count;
-  wire [2:0] awq_count;
-  wire unused_count = &{1'b0, wq_count, awq_count};
   wire awq_valid, wq_valid;
   wire [AW_W-1:0] awq_head;
   wire [W_W-1:0] wq_head;
@@ -665,8 +689,8 @@ module qm_resolve_store (
     end
   end
 
-  assign store_idle = (t_state_q == T_IDLE) && !done_valid && merge_idle && copy_idle &&
-      !copy_hand_valid && (beats_left_q == 2'd0);
+  assign store_idle = (t_state_q == T_IDLE) && !done_valid && merge_idle && !sv_p1 &&
+      !samp_hold_q && (beats_left_q == 2'd0);
   assign rs_ts_stores_idle = store_idle && !awq_valid && !wq_valid && (b_pending_q == {OUT_W{1'b0}});
 
 endmodule

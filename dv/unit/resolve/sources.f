@@ -7,7 +7,6 @@ rtl/blend/qm_blend_slot.v
 rtl/blend/qm_blend.v
 rtl/resolve/qm_resolve_filter.v
 rtl/resolve/qm_resolve_prep.v
-rtl/resolve/qm_resolve_copy.v
 rtl/resolve/qm_resolve_store.v
 rtl/resolve/qm_resolve.v
 dv/unit/resolve/qm_resolve_tb.sv

@@ -222,7 +222,7 @@ static uint64_t rand_sample() {
 // -----------------------------------------------------------------------------
 struct Timing {
   bool on = false;
-  uint64_t end0 = 0, last_aw = 0, last_w = 0, last_color_aw = 0;
+  uint64_t end0 = 0, last_aw = 0, last_w = 0;
 };
 
 static bool run_job(int quads_max, Timing* timing, long abort_at) {
@@ -567,8 +567,6 @@ static bool run_job(int quads_max, Timing* timing, long abort_at) {
       wr_q.push_back(wb);
       aw_count++;
       if (timing) timing->last_aw = now;
-      if (timing && wb.addr >= job.color_addr && wb.addr < job.color_addr + (uint64_t)job.pitch * job.height)
-        timing->last_color_aw = now;
     }
     if (dut->rs_ms_w_valid && dut->rs_ms_w_ready) {
       if (wr_q.empty()) {
@@ -764,19 +762,6 @@ int main(int argc, char** argv) {
   run_job(0, &tm16, -1);
   printf("two RGBA16F tiles back to back: last AW %ld cycles, last W %ld cycles\n",
          (long)(tm16.last_aw - tm16.end0), (long)(tm16.last_w - tm16.end0));
-
-  // The same two RGBA8 tiles with sample and D24S8 stores: the second
-  // tile's resolve runs while the first tile's copies drain
-  job.fmt16 = false;
-  job.pitch = 256;
-  job.flags = CF_STORE_COLOR | CF_STORE_SAMP | CF_STORE_ZS;
-  Timing tmc;
-  tmc.on = true;
-  run_job(0, &tmc, -1);
-  long color_aw = (long)(tmc.last_color_aw - tmc.end0);
-  printf("two RGBA8 tiles with sample and D24S8 stores: last resolved AW %ld cycles, last AW %ld "
-         "cycles\n", color_aw, (long)(tmc.last_aw - tmc.end0));
-  check(color_aw <= 290, "second resolve behind the first tile's copies", color_aw, 290);
 
   delete dut;
   if (errors) {
