@@ -56,8 +56,9 @@ Command                         Result
 =============================== ================================================
 
 ``make synth`` prints one line that starts with ``QM_SYNTH`` and gives the
-cell count, the macro count, the cell area in square microns and the worst
-setup slack at WC in picoseconds, followed by the worst path. Results are in
+cell, flop, logic and macro counts, the cell area in square microns and the
+worst setup slack at WC in picoseconds, followed by the worst path, and one
+``QM_SYNTH_MODULE`` line per kept module (section 6). Results are in
 ``build/syn``. ``make pnr`` runs the flow to its final report in
 ``build/pnr`` and prints a ``QM_PNR`` line with the unrouted net count, the
 router's final DRC count and the worst setup and hold slack at both corners.
@@ -165,95 +166,109 @@ the like). The check passes only when none of them carries an unknown bit.
 6 Measured Results
 ==================
 
-The figures below were measured on the RTL of the units whose own tests pass.
-Cell counts and areas are after synthesis and include the macros. The slack
-after synthesis is the worst setup slack at WC on the unplaced netlist. It is
-pessimistic where a net has a large fanout, because the flow buffers such
-nets only from the floorplan on. Each figure comes from the command in the
-last column with ``UNIT`` set to the unit.
+``make synth`` keeps every module above about 20,000 NAND2 equivalents as a
+module of its own (``SYNTH_HIERARCHICAL``) and prints one ``QM_SYNTH_MODULE``
+line per kept module with its cells, flops, logic cells and macros. Smaller
+modules are flattened into their parent. The figures below are after
+synthesis, include the macros, and come from ``make synth`` with ``UNIT`` set
+to the unit. The slack is the worst setup slack at WC on the unplaced
+netlist. It is pessimistic where a net has a large fanout, because the flow
+buffers such nets only from the floorplan on. The earlier figures were taken
+from flat synthesis, so cell counts of the two columns are not strictly
+comparable.
 
-============= ========= ====== =========== ============ ======================
-Unit          Cells     Macros Area (um2)  WC setup     Command
-============= ========= ====== =========== ============ ======================
-qm_prim_in    35,072    2      5,908.9     +336.4 ps    ``make synth``
-qm_prim_wr    31,130    0      4,370.1     +564.7 ps    ``make synth``
-qm_setup      200,841   10     30,171.5    -6.4 ps      ``make synth``
-qm_bin_walk   71,041    0      10,850.5    +464.9 ps    ``make synth``
-qm_raster     227,133   4      33,814.3    +17.6 ps     ``make synth``
-qm_order      100,216   22     18,573.5    -642.9 ps    ``make synth``
-============= ========= ====== =========== ============ ======================
+============= ========= ======= ====== =========== ============ ==============
+Unit          Cells     Flops   Macros Area (um2)  WC setup     Earlier figure
+============= ========= ======= ====== =========== ============ ==============
+qm_prim_in    35,321    n/a     2      5,920.3     +356.7 ps    +336.4 ps
+qm_prim_wr    31,745    4,883   0      4,404.2     +598.3 ps    +564.7 ps
+qm_setup      210,258   24,533  10     30,990.5    +373.4 ps    -6.4 ps
+qm_bin_walk   74,062    14,777  0      11,366.7    +472.1 ps    +464.9 ps
+qm_list_wr    537,017   76,114  80     87,498.4    -314.0 ps    none
+qm_raster     228,221   27,490  4      32,294.6    +286.4 ps    +17.6 ps
+qm_tile_sched 143,894   19,895  98     41,927.9    -3,041.9 ps  -50,186.3 ps
+qm_order      63,472    n/a     22     14,665.5    +219.3 ps    -642.9 ps
+qm_axi_regs   112,693   n/a     25     21,655.8    +73.9 ps     none
+============= ========= ======= ====== =========== ============ ==============
 
-A layout of ``qm_prim_wr`` was started with ``make pnr UNIT=qm_prim_wr`` and
-had not finished detailed routing when this was written. The router reported
-10,750 violations after its first pass and 2,158 after its second, and was
-still repairing them. No
-routed timing, DRC count or final verdict exists for any unit yet. The flow's
-own reports gave the figures below for the stages that completed. Slack is the
-worst over both corners, with parasitics estimated from placement and from
-global routing.
+The ``qm_order`` figure is of the first version of the fresh-return
+selection. The final version adds an eight-bit wait counter whose compare is
+ANDed into the selection off the worst path, and it has not been
+synthesized. ``qm_prim_in``, ``qm_order`` and ``qm_axi_regs`` were run
+before the per-module report existed, so their flop counts are not given.
 
-=============================== ============= ==================================
-Stage of qm_prim_wr             Figure        Value
-=============================== ============= ==================================
-clock tree                      instances     38,107
-clock tree                      cell area     4,969 um2 (46 percent of core)
-clock tree                      hold buffers  5,938
-clock tree                      setup slack   +115.0 ps, no negative endpoint
-clock tree                      hold slack    +0.02 ps, no negative endpoint
-global route                    setup slack   +94.2 ps, no negative endpoint
-global route                    hold slack    +38.7 ps, no negative endpoint
-global route                    antennas      no violating net
-detailed route                  status        not finished
-=============================== ============= ==================================
-
-Of the hold buffers, 4,388 sit in chains driven straight from input ports.
-The minimum input delay is taken from the ideal clock edge, while the
-capturing flops see about 260 ps to 300 ps of clock insertion delay after the
-clock tree is built. A virtual clock for the ports with a source latency
-equal to the expected insertion delay would remove most of them. It has not
-been tried.
+``qm_blend`` no longer stalls in Yosys's ``share`` pass. ``syn/config.mk``
+turns the pass off for that unit and keeps each sample lane as a module of
+its own, but the mapping takes about five minutes per RGBA16F lane, and no
+run has reached the timing report yet. ``qm_zs`` and ``qm_resolve`` have no
+figure of their current RTL. ``qm_top`` has not been synthesized, because the
+units above must first meet the clock one by one. No unit has been through
+``make pnr`` to the end.
 
 The gate-level reset check passed on the synthesized netlists of
 ``qm_prim_in``, ``qm_prim_wr``, ``qm_setup``, ``qm_bin_walk`` and
-``qm_order`` (``make gls``).
-
-The synthesis of ``qm_blend`` did not finish. It was stopped after 26
-minutes, still in Yosys's SAT-based resource sharing pass (``share``). The
-units ``qm_axi_regs``, ``qm_resolve``, ``qm_zs``, ``qm_list_wr`` and
-``qm_tile_sched`` pass their own tests but have not been synthesized yet. ``qm_top`` has not been synthesized, because
-``rtl/qm.f`` does not yet name every unit that it instantiates. No unit has
-been through ``make pnr`` to the end.
+``qm_order`` of the earlier RTL (``make gls``). It has not been run on the
+current netlists.
 
 7 Failing Paths
 ===============
 
-The paths below fail setup at WC after synthesis. The first two are the worst
-paths that ``make synth`` reports. The third is the worst path between two
-flops of ``qm_order``, reported by OpenSTA on the same netlist with the same
-constraints. The cell count includes the launching flop where the path starts
-at one.
+The paths below fail setup at WC after synthesis (``make synth``).
 
-=========== ============================= ============================ ========== =====
-Unit        Start point                   End point                    Slack (ps) Cells
-=========== ============================= ============================ ========== =====
-qm_setup    ``skid_valid_q``              ``pw_su_ready`` (output)     -6.4       8
-qm_order    ``ax_abort`` (input)          ``rnext_q[223][0]``          -642.9     27
-qm_order    ``rr_q[0]``                   ``rnext_q[239][0]``          -215.7     30
-=========== ============================= ============================ ========== =====
+============= ================================ ============================ ==========
+Unit          Start point                      End point                    Slack (ps)
+============= ================================ ============================ ==========
+qm_tile_sched read pointer of the fetch tag      ``filled_q`` of decoder 2    -3,041.9
+              queue
+qm_list_wr    accept logic of bank 2           input slice enable           -314.0
+============= ================================ ============================ ==========
 
-In ``qm_setup`` the input skid flop ``skid_valid_q`` drives 23 loads from the
-smallest flop, so its clock-to-Q alone takes 735 ps, and ``pw_su_ready`` is
-built from it through five buffers. A dedicated flop that holds the inverted
-state and drives only the port would remove the path.
+In ``qm_tile_sched`` the write enable of each list decoder is built in the
+cycle of the read beat from ``ts_mf_r_valid`` and the head tag, and a NAND2
+drives 89 pins with it. Registering the whole block write (enable, slot,
+data and mask) one stage in each decoder and in the primitive cache costs one
+cycle per block write and removes the path. The primitive cache's clear copy
+and its render-start invalidate still reach about 640 flops on one net each.
+The reset-recovery paths of the unbuffered ``rst_n`` are outside the
+reported slack, as section 3.2 says.
 
-In ``qm_order`` an abort is used in the same cycle as a flush. The flush gates
-the promotion and return pushes, which choose the list tail, whose decode
-writes one of 256 entries of ``rnext_q``. Registering ``ax_abort`` once at the
-port costs one cycle of abort latency and takes 563 ps of input delay out of
-the path. The same chain starts at the round-robin pointer ``rr_q``. The list
-choice, the pop, the empty test against the tail and the successor write are
-all in one cycle, which is about 30 cells. The list choice and the push and
-pop decisions must be registered, and the ``rnext_q`` and head updates made
-one cycle later with a bypass for a list touched in both cycles. The total
-negative slack of ``qm_order`` is -2,879 ns, so most of the successor
-array is likely on such paths.
+In ``qm_list_wr`` each bank's accept signal is combinational across the four
+banks, so a 2x2 group enters only when all four can take it. Each bank must
+register its own accept for the next cycle, with one entry of slack in its
+input slice.
+
+8 Layout Partition
+==================
+
+The flow here lays out at most about 60,000 cells in one block within its
+memory and time, so sign-off layout is of sub-blocks of that size, each laid
+out from its own module with the common configuration and constraints. The
+table gives the planned blocks with their cells from the per-module report of
+``make synth``. Units not listed have no per-module figure yet.
+
+============= ====================================================== ========
+Unit          Block                                                  Cells
+============= ====================================================== ========
+qm_prim_in    the unit                                               35,321
+qm_prim_wr    the unit                                               31,745
+qm_order      the unit (slightly above the size)                     63,472
+qm_setup      unit logic with ``u_plane`` and ``u_area_mac``         55,190
+qm_setup      ``u_div_hi``                                           53,963
+qm_setup      ``u_div_lo``                                           51,695
+qm_setup      the five edge and gradient multiply-accumulates        49,410
+qm_bin_walk   unit logic with the group walker                       52,075
+qm_bin_walk   ``u_scan``                                             21,987
+qm_raster     unit logic with ``u_prim``                             35,153
+qm_raster     ``u_hiz``                                              55,696
+qm_raster     ``u_stamp`` with its three edge terms                  62,880
+qm_raster     ``u_sample``                                           48,928
+qm_raster     ``u_depth``                                            25,564
+============= ====================================================== ========
+
+The five multiply-accumulates of ``qm_setup`` are one block only once a
+wrapper module holds them, and ``u_stamp`` of ``qm_raster`` is slightly over
+the size with its edge terms inside. ``qm_list_wr`` cannot be partitioned as
+it stands, because each ``qm_list_bank`` holds 108,855 to 112,404 cells and
+the unit's own logic 83,940. ``qm_axi_regs`` (112,693), ``qm_tile_sched``
+(143,894) and ``qm_resolve`` need two or three blocks each, and ``qm_blend``,
+``qm_zs`` and the glue of ``qm_top`` have no figure.

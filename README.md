@@ -36,6 +36,8 @@ ASAP7 at 533 MHz.
 - RGBA8 and RGBA16F blending (fp32 with one rounding), box-filter resolve,
   clears, loads and clipped tile stores.
 - Partial render on parameter-buffer watermarks across four instances.
+- APB registers with job descriptors, error capture and 25 event counters,
+  and AXI arbitration by traffic class with shared read credits.
 
 ## Layout
 
@@ -70,9 +72,12 @@ All twelve units are in RTL and wired into `qm_top`, and each has its own
 self-checking unit test. The top-level testbench runs one, two and four
 instances against a shared DRAM model and a shader model, and compares the
 per-tile lists of every epoch and the final color, depth and stencil images
-with the reference model bit for bit. The register and event-counter work is
-not complete: the counter space of the register map is reserved and empty.
-Coverage measurement and layout sign-off have not been run.
+with the reference model bit for bit. Random scenes of 1,500 triangles on
+384x384 run out of tags, rotate every depth context and color slot, evict
+from the tail cache and chain list blocks. Event counters are read over APB
+and checked against the model. Two of the four performance targets are met,
+and four units still miss 533 MHz or have no synthesis figure (known issues
+below). Layout sign-off has not been run.
 
 ## Measured results
 
@@ -83,10 +88,11 @@ are the customer's.
 |---|---|---|---|
 | Binner, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | 0.512 | `make top-quick` (`binner_rate`) |
 | Binner, scattered single-tile triangles (reported beside) | none | 0.39 triangle per clock (list writer alone) | `make test` (`list_wr`) |
-| Tile gap with lists prefetched | at most 16 cycles | 10 cycles | `make top-quick` (`tile_gap`) |
-| Blend latency, no earlier overlapping quad | at most 12 cycles from return | missed, up to 27 (RGBA8) and 55 (RGBA16F) at the top level; 10 cycles retire to write in the unit | `make top-quick` (`blend_latency`), `make test` (`blend`) |
-| Last tile store after the last return, RGBA8 4x | at most 400 cycles | 195 (seed 1), 427 (seed 2), one instance | `make top-quick` (`frame_end`) |
-| Clock | 533 MHz at the slow corner | see `doc/implementation.rst` and known issues | `make synth UNIT=...` |
+| Tile gap with lists prefetched | at most 16 cycles | 3 cycles | `make top-quick` (`tile_gap`) |
+| Blend latency, no earlier overlapping quad | at most 12 cycles from return to the color-slot write | missed: about 98.6% of quads at 12, worst 764 to 2,303 with 20 to 40 cycles of shader latency and 30 to 41 with 20 to 2,000 | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
+| Last tile store after the last return, RGBA8 4x | at most 400 cycles | missed on two seeds: 206 to 297 on seeds 1, 2 and 8, 417 on seed 9 and 559 on seed 4 with one instance; 207 and 208 with two and four | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
+| Clock | 533 MHz at the slow corner | met by eight units after synthesis, see `doc/implementation.rst` | `make synth UNIT=...` |
+| Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency | `make test` (`axi_regs`) |
 
 Other checks that were run:
 
@@ -95,67 +101,70 @@ Other checks that were run:
 | Verilator -Wall and slang on `qm_top` | clean, waivers in `rtl/lint_waivers.vlt` with reasons | `make lint` |
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds | `make test` |
+| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, measurements) | passes apart from the listed known failures | `make top-quick` |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
-| qm_order retire order, each tag retired once | bounded check to depth 12 at four tags passes, not a full proof | `make formal` |
-| Sideband protocol, four instances, deadlock, common cut, no double draw | no error in 144,582 states | `make model` |
-| Planted faults | 30 drawn, 21 caught, 9 listed in `dv/mutants/survivors.txt` | `make mutants` |
+| qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`, about 7 minutes) | `make formal` |
+| Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
+| Planted faults | MUTANT_RESULT | `make mutants` |
 
 ## Known issues
 
 Each line is a missed target, a failing test, a feature not yet built, or a
-weakness found by a test or by reading.
+weakness found by a test or by reading. The failing tests are also listed in
+`dv/known_failures.txt`.
 
-- Blend latency at the top level: return to retire plus the late-result
-  delay reaches 27 cycles at RGBA8 and 55 at RGBA16F on seeds 1 and 2,
-  against 12 (`make top-quick`, `blend_latency`, listed in
-  `dv/known_failures.txt`). New returns queue behind quads released from the
-  payload RAM in qm_order. The blend itself takes 10 cycles from retire.
-- Frame end: the last resolved-color store is issued 195 cycles (one
-  instance) and 185 cycles (four) after the last return on seed 1, but 427 on
-  seed 2 with one instance, against 400 (`make top-quick`, `frame_end`).
-  Sample and D24S8 stores, when the descriptor asks for them, follow the
-  resolved store and are not counted.
-- Blend latency is measured only as return to retire plus three cycles,
-  because no documented signal marks the color-slot write yet.
-- Timing after synthesis at the slow corner (`make synth UNIT=...`):
-  qm_order misses by 643 ps (abort fan-out into the successor array) and
-  216 ps (retire list choice to successor write), qm_setup by 6.4 ps
-  (high-fanout ready flop). qm_blend synthesis did not finish in 26 minutes,
-  and a one-lane estimate misses by up to 180 ps. qm_axi_regs, qm_resolve,
-  qm_zs, qm_list_wr, qm_tile_sched and qm_top have not been synthesized.
-- Layout: no unit has finished `make pnr`. qm_setup, qm_order, qm_bin_walk
-  and qm_raster are each over 40,000 cells and need reduced sizes.
+- Blend latency: most quads are written exactly 12 cycles after their return,
+  but during a sustained burst of returns the single retire port is taken by
+  fresh returns every cycle, and a quad that once lost the port waits in the
+  round-robin pool of qm_order for up to 2,303 cycles. An eight-entry
+  priority queue for such quads was tried and withdrawn, because it moved
+  more quads to 13 to 17 cycles and left the tail. The pool must be served in
+  the order quads became ready, with a wait bound far below 255 selections.
+- Frame end: 559 cycles on seed 4 and 417 on seed 9 with one instance,
+  against 400. On these seeds qm_blend's interlock parks hundreds of quads
+  per tile and each replay takes a retire cycle, so the retire stream runs
+  below the return rate and over 200 returned quads still wait in qm_order
+  when the last quad returns. A fix belongs in the retire choice (avoid a
+  position retired in the last nine cycles) or in the replay path. With
+  sample and D24S8 stores
+  also asked for, the last store of any kind came 1,470 cycles after the last
+  return on seed 1 (earlier RTL), because qm_resolve still stores one tile
+  at a time. A copy engine that lets the next tile resolve while the
+  previous tile's sample stores drain was built and backed out, because two
+  of three seeds of the resolve unit test stalled with it.
+- Timing after synthesis at the slow corner: qm_tile_sched misses by
+  3,042 ps (a decoder write enable built from the read router drives 89
+  pins) and qm_list_wr by 314 ps (each bank's accept signal is
+  combinational across the four banks). qm_blend, qm_zs, qm_resolve and
+  `qm_top` have no synthesis figure. The qm_order figure is of an earlier
+  version of the retire selection.
+- Layout: `make pnr` has not been run to the end for any unit, and
+  qm_list_wr (537,017 cells) cannot be split into layout blocks under
+  60,000 cells without RTL changes.
 - Coverage (90% of lines and branches, and the test plan's cover points) is
-  not measured yet.
-- The qm_order ordering properties are checked only to a bounded depth (12
-  cycles at four tags in `make formal`, 15 to 17 cycles at eight tags by
-  hand). The unbounded proof did not finish.
-- Nine planted faults survive the unit tests (`dv/mutants/survivors.txt`).
-  Seven are believed equivalent but not proved, and two (m06, m12) need new
-  tests.
-- Event counters are not built. The register map reserves their space.
-- `partial_8k` (one instance at 8192x8192 with partial renders) timed out
-  after 40 minutes and has no result.
-- Top-level tests not yet written: an abort with a full scoreboard, a far
-  marker together with a watermark, and a third tile waiting for a color
-  slot under long shader latency.
-- `window` and `window_nomarker` take identical cycle counts, and so do
-  `partial` and `partial_additive`, so they may exercise the same path.
+  not measured.
+- `abort_full`: after a software abort the other instance reports
+  ERR.REMOTE, which the test does not expect, and the job started after the
+  interrupt never sets DONE. Whether the test or the design is wrong has not
+  been found.
+- `axi_error` in the record re-miss class: after instance 0 has finished its
+  abort, instance 1 still accepts triangles.
+- `window` and `window_nomarker`: the window-wait counter reads 65 to 68
+  cycles more than the testbench sees at the sideband.
+- `winp` lags `cutp` by one cycle after each accepted triangle, against the
+  interface's rule that `winp` is never below `cutp`. It only lowers the other
+  instances' window limits, so it is counted and not failed.
+- `partial_8k` (four instances at 8192x8192 with partial renders) and
+  `partial_sync` (four stop requests in one cycle) have not finished a run.
+  `make top-full` as a whole has not been run.
 - On sparse frames (one or two triangles per tile) the list fetch does not
   hide three DRAM round trips per tile. The qm_tile_sched unit test saw up
-  to 1,353 cycles at the worst tile boundary of a sparse 8192x8192 frame.
-- After a partial render a new stop is taken only once both watermark
-  inputs have been seen clear. A watermark still violated after the release
-  therefore leads to out of memory instead of a second partial render.
-- qm_resolve stores one tile at a time. With sample and D24S8 stores asked
-  for, a second tile that ends together with the first waits about 1,300
-  cycles for its resolve.
-- qm_axi_regs buffers 128 beats for render fetch, so that class alone can
-  keep only 4 KB in flight, below the 8 KB that covers 200 cycles of
-  latency.
-- qm_raster and qm_zs use 42- to 48-bit adders in single stages, and qm_zs
-  passes `bl_rt_ready` combinationally to its input readies. Their timing is
-  unproven.
+  to 1,155 cycles at the worst tile boundary of a sparse frame.
+- qm_tile_sched now assumes `ax_abort` is held for at least two cycles. The
+  top-level abort tests cover it, but no assertion states it yet.
+- Planted faults that survive are listed in `dv/mutants/survivors.txt`.
+  Several are believed equivalent but are not proved by eqy.
+- `make ci` on a two-core machine: TWOCORE_RESULT
 
 ## Documents
 
