@@ -189,6 +189,7 @@ qm_raster     228,221   27,490  4      32,294.6    +286.4 ps    +17.6 ps
 qm_tile_sched 143,894   19,895  98     41,927.9    -3,041.9 ps  -50,186.3 ps
 qm_order      63,472    n/a     22     14,665.5    +219.3 ps    -642.9 ps
 qm_axi_regs   112,693   n/a     25     21,655.8    +73.9 ps     none
+qm_zs         360,258   n/a     172    88,338.7    -14,989.8 ps none
 ============= ========= ======= ====== =========== ============ ==============
 
 The ``qm_order`` figure is of the first version of the fresh-return
@@ -200,8 +201,8 @@ before the per-module report existed, so their flop counts are not given.
 ``qm_blend`` no longer stalls in Yosys's ``share`` pass. ``syn/config.mk``
 turns the pass off for that unit and keeps each sample lane as a module of
 its own, but the mapping takes about five minutes per RGBA16F lane, and no
-run has reached the timing report yet. ``qm_zs`` and ``qm_resolve`` have no
-figure of their current RTL. ``qm_top`` has not been synthesized, because the
+run has reached the timing report yet. ``qm_resolve`` has no figure of its
+current RTL. ``qm_top`` has not been synthesized, because the
 units above must first meet the clock one by one. No unit has been through
 ``make pnr`` to the end.
 
@@ -221,6 +222,7 @@ Unit          Start point                      End point                    Slac
 qm_tile_sched read pointer of the fetch tag      ``filled_q`` of decoder 2    -3,041.9
               queue
 qm_list_wr    accept logic of bank 2           input slice enable           -314.0
+qm_zs         ``u_late.l3_addr_s3``            slot bank macro address      -14,989.8
 ============= ================================ ============================ ==========
 
 In ``qm_tile_sched`` the write enable of each list decoder is built in the
@@ -231,6 +233,10 @@ cycle per block write and removes the path. The primitive cache's clear copy
 and its render-start invalidate still reach about 640 flops on one net each.
 The reset-recovery paths of the unbuffered ``rst_n`` are outside the
 reported slack, as section 3.2 says.
+
+In ``qm_zs`` the late test's bank address passes a multiplexer whose output
+drives 512 macro pins unbuffered. The address must be registered once per
+macro column beside the data it goes with.
 
 In ``qm_list_wr`` each bank's accept signal is combinational across the four
 banks, so a 2x2 group enters only when all four can take it. Each bank must
@@ -270,5 +276,6 @@ wrapper module holds them, and ``u_stamp`` of ``qm_raster`` is slightly over
 the size with its edge terms inside. ``qm_list_wr`` cannot be partitioned as
 it stands, because each ``qm_list_bank`` holds 108,855 to 112,404 cells and
 the unit's own logic 83,940. ``qm_axi_regs`` (112,693), ``qm_tile_sched``
-(143,894) and ``qm_resolve`` need two or three blocks each, and ``qm_blend``,
-``qm_zs`` and the glue of ``qm_top`` have no figure.
+(143,894) and ``qm_resolve`` need two or three blocks each, ``qm_zs``
+(360,258) needs its slot banks split out, and ``qm_blend`` and the glue of
+``qm_top`` have no figure.

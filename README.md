@@ -76,7 +76,7 @@ with the reference model bit for bit. Random scenes of 1,500 triangles on
 384x384 run out of tags, rotate every depth context and color slot, evict
 from the tail cache and chain list blocks. Event counters are read over APB
 and checked against the model. Two of the four performance targets are met,
-and four units still miss 533 MHz or have no synthesis figure (known issues
+and five units still miss 533 MHz or have no synthesis figure (known issues
 below). Layout sign-off has not been run.
 
 ## Measured results
@@ -91,7 +91,7 @@ are the customer's.
 | Tile gap with lists prefetched | at most 16 cycles | 3 cycles | `make top-quick` (`tile_gap`) |
 | Blend latency, no earlier overlapping quad | at most 12 cycles from return to the color-slot write | missed: about 98.6% of quads at 12, worst 764 to 2,303 with 20 to 40 cycles of shader latency and 30 to 41 with 20 to 2,000 | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x | at most 400 cycles | missed on two seeds: 206 to 297 on seeds 1, 2 and 8, 417 on seed 9 and 559 on seed 4 with one instance; 207 and 208 with two and four | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
-| Clock | 533 MHz at the slow corner | met by eight units after synthesis, see `doc/implementation.rst` | `make synth UNIT=...` |
+| Clock | 533 MHz at the slow corner | met by seven of the ten units synthesized, missed by qm_list_wr, qm_tile_sched and qm_zs, see `doc/implementation.rst` | `make synth UNIT=...` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency | `make test` (`axi_regs`) |
 
 Other checks that were run:
@@ -135,8 +135,9 @@ weakness found by a test or by reading. The failing tests are also listed in
 - Timing after synthesis at the slow corner: qm_tile_sched misses by
   3,042 ps (a decoder write enable built from the read router drives 89
   pins) and qm_list_wr by 314 ps (each bank's accept signal is
-  combinational across the four banks). qm_blend, qm_zs, qm_resolve and
-  `qm_top` have no synthesis figure. The qm_order figure is of an earlier
+  combinational across the four banks), and qm_zs by 14,990 ps (the late
+  test's bank address drives 512 macro pins). qm_blend, qm_resolve and
+  `qm_top` have no synthesis figure of their current RTL. The qm_order figure is of an earlier
   version of the retire selection.
 - Layout: `make pnr` has not been run to the end for any unit, and
   qm_list_wr (537,017 cells) cannot be split into layout blocks under
