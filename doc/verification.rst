@@ -419,41 +419,37 @@ applies.
 
 With ``TOP_JOBS`` at 1, as on a two-core machine, top-quick takes the sum of
 its CPU times plus the build. The CPU time of each top-quick run on seed 1 is
-listed below. The figures come from the runner's CPU column (``make
-top-quick`` and, for the runs marked with a star, the same runner on a list
-of its own), on the shared machine of section 6.4. The build takes about two
-CPU minutes when nothing is loaded, and far longer on that machine.
+listed below. The figures come from the runner's CPU column of one ``make
+top-quick`` inside ``.ci/run`` on a clean clone, with the machine lightly
+loaded.
 
 =============================================== ========= ==========================================
-Run                                             CPU s     Note
+Run                                             CPU s     Result
 =============================================== ========= ==========================================
-random, 1,500 on 384x384, one instance          129
-random, 1,500 on 384x384, two instances         144
-random, 1,500 on 384x384, four instances        189
-random, 1,500 on 256x256, four, seed 5          514       integration branch tier run
-scenes reverse_return, tile_corners, guard_band 6
-watertight, four instances                      23
-partial, four instances                         275       integration branch tier run
-axi_error, classes 0, 1, 2, 4 and 5             42        every run but class 4 ends at an
-                                                          assertion
-abort_full                                      3         ends at an assertion
-slot_wait                                       5
-binner_rate                                     50 (*)
-tile_gap                                        49 (*)
-frame_end                                       45 (*)
-blend_latency, RGBA16F                          22 (*)
-total                                           1,496     sum of the rows
+random, 1,500 on 384x384, one instance          112       pass
+random, 1,500 on 384x384, two instances         111       known failure, cover point of 256 quads
+                                                          at the shader missed by one
+random, 1,500 on 384x384, four instances        170       pass
+scenes reverse_return, tile_corners, guard_band 6         pass
+watertight, four instances                      18        pass
+partial, four instances                         205       pass
+axi_error, classes 0, 1, 2, 4 and 5             162       pass
+abort_full                                      11        known failure
+slot_wait                                       4         pass
+binner_rate                                     43        pass, 0.512 triangle per clock
+tile_gap                                        45        pass
+frame_end, and with the last two tiles together 50        pass
+blend_latency, RGBA8 and RGBA16F                33        known failure
+counters, two instances                         33        pass
+total                                           1,003     sum of the runner's column
 =============================================== ========= ==========================================
 
 The total is within the 25 CPU minutes (1,500 seconds) that CI allows
-top-quick, with almost no margin. The longer shader latency of the cover
-runs added 46, 41 and 66 seconds to the random runs with one, two and four
-instances. Longer runs are in top-full:
-partial with one instance took 509 CPU seconds (17 partial renders) and with
-two instances 290 (nine partial renders) in the tier run of the integration
-branch. axi_error in class 3 (62), reset_mid (32), bad_tag (23),
-watertight_blend (20) and blend_latency at RGBA8 (21) moved there to keep the
-margin.
+top-quick. Longer runs are in top-full: partial with one instance took 509
+CPU seconds (17 partial renders) and with two instances 290 (nine partial
+renders), the window case at 256x256 with four instances on seed 5 took 514,
+and axi_error in class 3 (62), reset_mid (32), bad_tag (23) and
+watertight_blend (20) are there as well.
 
 6.4 Results
 -----------
