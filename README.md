@@ -105,7 +105,7 @@ Other checks that were run:
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`, about 7 minutes) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
-| Planted faults | MUTANT_RESULT | `make mutants` |
+| Planted faults | 30 in the table, 22 caught, 8 listed in `dv/mutants/survivors.txt` | `make mutants` |
 
 ## Known issues
 
