@@ -165,7 +165,12 @@ weakness found by a test or by reading. The failing tests are also listed in
   top-level abort tests cover it, but no assertion states it yet.
 - Planted faults that survive are listed in `dv/mutants/survivors.txt`.
   Several are believed equivalent but are not proved by eqy.
-- `make ci` on a two-core machine: TWOCORE_RESULT
+- `make ci` takes longer than 60 minutes on two cores. Pinned to two cores
+  of this machine, lint took 26 s, elab 110 s, test 814 s, top-quick
+  1,254 s and formal 38 s, and the mutants had run 13 of 30 after 16
+  minutes, so the whole is about 74 minutes. On six cores `.ci/run` took
+  25 minutes. The mutant runs build a unit test each and need to share
+  builds or run fewer seeds.
 
 ## Documents
 
