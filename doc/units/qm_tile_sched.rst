@@ -211,7 +211,7 @@ for a next pointer holds up only every second tile of its binner. Each block is 
 RAM with a per-beat write mask, together with its end offset and a flag for
 the last block.
 
-The write mask of each block RAM comes from 64 flops, one per 16 mask pins,
+The write mask of each block RAM comes from 64 flops (qm_ts_beat_mask), one per 16 mask pins,
 which decode the next state of the beat counter in qm_ts_fetch. They
 therefore follow the counter without delay. The copies carry the keep
 attribute so that synthesis does not merge them. The stored-tile bits take

@@ -221,26 +221,16 @@ module qm_ts_primcache (
   // ---------------------------------------------------------------------------
   // Write mask, one flop per 16 bits
   // ---------------------------------------------------------------------------
-  // Every 16 mask pins take their own copy of the decoded beat, and keep
-  // stops synthesis from merging the copies back into one net with a fanout
-  // of 256. The copies follow the beat counter with no added delay.
   wire [TS_MASK_GRPS-1:0] col_mask;
 
-  genvar c;
-  generate
-    for (c = 0; c < TS_MASK_GRPS; c = c + 1) begin : gen_col_mask
-      localparam integer COL_BEAT = c / (TS_MASK_GRPS / 4);
-      reg mask_q;
-
-      (* keep *)
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) mask_q <= (COL_BEAT == 0);
-        else mask_q <= (wr_beat_next == COL_BEAT[1:0]);
-      end
-
-      assign col_mask[c] = mask_q;
-    end
-  endgenerate
+  qm_ts_beat_mask #(
+      .GROUPS(TS_MASK_GRPS)
+  ) u_beat_mask (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_beat_next(wr_beat_next),
+      .wr_mask     (col_mask)
+  );
 
   qm_ram_1r1w #(
       .DEPTH (TS_PC_ENTRIES),

@@ -1,0 +1,33 @@
+// =============================================================================
+// qm_ts_beat_mask.v : block RAM write mask, one flop per column group
+// =============================================================================
+
+module qm_ts_beat_mask #(
+    parameter integer GROUPS = 64
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire [       1:0] wr_beat_next,
+    output wire [GROUPS-1:0] wr_mask
+);
+
+  // Every column group of mask pins takes its own copy of the decoded beat,
+  // and keep stops synthesis from merging the copies back into one net with a
+  // fanout of 256. The copies follow the beat counter with no added delay.
+  genvar c;
+  generate
+    for (c = 0; c < GROUPS; c = c + 1) begin : gen_col_mask
+      localparam integer COL_BEAT = c / (GROUPS / 4);
+      reg mask_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) mask_q <= (COL_BEAT == 0);
+        else mask_q <= (wr_beat_next == COL_BEAT[1:0]);
+      end
+
+      assign wr_mask[c] = mask_q;
+    end
+  endgenerate
+
+endmodule
