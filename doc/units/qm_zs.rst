@@ -9,9 +9,12 @@ qm_zs holds the D24S8 buffers of the four depth contexts and runs the early
 and late depth and stencil tests of section 10.6 of the interface
 specification. Each context is split into four banks by stamp parity
 {sy[0], sx[0]}, so the four stamps of a HiZ block sit in four different
-banks. A bank is a 1R1W RAM of 64 words (4 contexts x 16 stamps) of 2,048
-bits, one stamp of 64 samples x {stencil[31:24], depth[23:0]} in mask order.
-Writes are masked per quad (512 bits).
+banks. A bank is 64 words (4 contexts x 16 stamps) of 2,048 bits, one stamp of 64
+samples x {stencil[31:24], depth[23:0]} in mask order. It is built from 32
+column RAMs of 64 x 64 bits, eight per quad, so a quad write is a write of
+its eight columns and needs no bit mask. Every column registers its own read
+and write address and enables one cycle before the access, so no control net
+of a bank reaches more than one RAM.
 
 The early pipeline takes one stamp per clock from qm_raster, tests the quads
 that can be tested early and writes their results, and queues the stamp for
@@ -31,7 +34,8 @@ The unit contains the modules below.
 ===================== ===================================================
 Module                Function
 ===================== ===================================================
-``qm_zs``             top level, banks, cleared bits, arbitration
+``qm_zs``             top level, cleared bits, arbitration
+``qm_zs_bank``        one bank of column RAMs with their controls
 ``qm_zs_early``       early pipeline with forwarding
 ``qm_zs_late``        late pipeline with forwarding
 ``qm_zs_sample``      stencil and depth test of one sample
@@ -88,10 +92,12 @@ room for everything already in flight.
 ===== ===================================================================
 Stage Work
 ===== ===================================================================
-0     arbitration, bank read, state read, cleared bits sampled
-1     bank and state data out, pending late counts looked up
+a     arbitration, bank read requested
+0     bank and state read, cleared bits sampled
+1     bank and state data out, pending late counts looked up, sources of
+      stage 2 decided
 2     forwarding, late decision per quad, 64 sample tests
-3     masked bank write, cleared bits updated, stamp queued
+3     quad bank write, cleared bits updated, stamp queued
 4, 5  write history for forwarding
 ===== ===================================================================
 
@@ -108,8 +114,10 @@ its stencil writes are made. A late quad is sent with its coverage mask and
 A bank read returns the word as it was before the writes of the three
 operations ahead. Stage 2 therefore takes each quad from the newest of the
 stage 3, 4 and 5 write registers that wrote it at the same context and stamp,
-and from the RAM (or the clear value) otherwise. Back-to-back stamps at one
-address see each other's writes at full rate.
+and from the RAM (or the clear value) otherwise. The source of every quad is
+decided in stage 1 and registered once per 64-bit column. Back-to-back stamps
+at one address see each other's writes at full rate. A resolve write passes
+its data through the bank read path and is not forwarded.
 
 3.3 Cleared bits
 ----------------
@@ -141,12 +149,20 @@ every cycle in which ``or_rt`` is valid and qm_blend is ready.
 ===== ===================================================================
 Cycle Work
 ===== ===================================================================
-r     retire handshake, bank, kept depth and state reads
-r+1   data out
-r+2   forwarding from the three late writes ahead, 16 sample tests
-r+3   masked quad write, ``zs_bl_late_valid`` and ``zs_bl_late_pass``
-r+5   pending late count of the position lowered
+r     retire handshake, kept depth and state reads, bank read requested
+r+1   bank read of the quad's eight columns, state and kept depths out
+r+2   bank data out, forwarding from the three late writes ahead, 16
+      sample tests
+r+3   ``zs_bl_late_valid`` and ``zs_bl_late_pass``
+r+4   quad write, cleared bit and HiZ range updated
+r+6   pending late count of the position lowered
 ===== ===================================================================
+
+Both pipelines read a bank one cycle and write it four cycles after their
+handshakes, so the input check of an early stamp against the offered late
+quad keeps them apart at both bank ports. The late test works on the RAM
+output directly, with its bank, quad and forwarding selects registered in
+cycle r+1.
 
 The tested depth of each sample is the shader depth of its pixel when the
 state has ``zout`` and the kept sample depth otherwise. With ``discard`` set,
@@ -171,7 +187,7 @@ sets the clear depth for every stamp of the context.
 The range of a written stamp is formed by a tree of six compare stages, one
 level per stage. A late write to a stamp still in the tree clears its exact
 flag. For every stamp taken from qm_raster one report follows on
-``zs_ra_hiz``, 13 cycles after the stamp was taken. The report ports are
+``zs_ra_hiz``, 14 cycles after the stamp was taken. The report ports are
 listed below.
 
 ====================== ===== ============================================
@@ -212,7 +228,9 @@ data.
 =================
 
 ``ax_abort`` empties both pipelines and both queues, clears every pending
-count and holds every ready low. ``zs_idle`` is high when no operation is in
+count and holds every ready low. The pending counts are cleared one cycle
+after the pipelines, by registered copies of ``ax_abort``, which is high for
+more than one cycle. ``zs_idle`` is high when no operation is in
 either pipeline and both queues are empty. Ready outputs are low in reset and
 rise one cycle after it.
 
@@ -241,7 +259,24 @@ early test rate, one quad per stamp, no backpressure     0.97 stamps per clock, 
 abort in mid-traffic, then a cleared run                 idle, then match
 ======================================================== ==========================
 
-The bound checker ``qm_zs_sva`` holds the handshake rules of the four
-streams, ready low in reset, the late result latency in both directions, at
-most one read and one write per bank per cycle, the queue bound, nonzero
-quad masks and balanced pending counts.
+The bound checker ``qm_zs_sva`` holds the properties below. The read-data
+queue lanes also carry the shared FIFO checker.
+
+=============================== ==============================================
+Property                        Rule
+=============================== ==============================================
+handshakes                      ``ra_zs``, ``zs_or``, ``or_rt``, resolve
+                                command and read data held until taken
+reset and abort                 readies low in reset, readies and valids low
+                                during abort, idle means no valid output
+late results                    exactly ``QM_LATE_LAT`` after a retire, pass
+                                mask within the coverage, all ones for early
+                                quads
+bank ports                      one read and one write request per bank
+queues                          bounds, no push without room, read-data lanes
+                                in step, nonzero quad masks
+duplicated selects and pointers one-hot, every copy equal to its siblings
+pending counts                  no decrement of a zero count
+HiZ reports                     minimum not above maximum, full range when
+                                not narrowing
+=============================== ==============================================

@@ -1,4 +1,5 @@
 rtl/zs/qm_zs_sample.v
+rtl/zs/qm_zs_bank.v
 rtl/zs/qm_zs_early.v
 rtl/zs/qm_zs_late.v
 rtl/zs/qm_zs_pend.v

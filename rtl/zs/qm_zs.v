@@ -120,7 +120,8 @@ module qm_zs (
 
   wire [ZS_ST_W-1:0] early_st;
   wire [ZS_ST_W-1:0] late_st;
-  wire st_fire;
+  wire early_st_rd;
+  wire [QM_STATE_W-1:0] early_st_index;
   wire rt_fire;
 
   qm_ram_1r1w #(
@@ -133,8 +134,8 @@ module qm_zs (
       .wr_addr(ax_st_index),
       .wr_data(st_wr_data),
       .wr_mask(1'b1),
-      .rd_en  (st_fire),
-      .rd_addr(ra_zs_data[QM_ST_STATE_LSB+:QM_STATE_W]),
+      .rd_en  (early_st_rd),
+      .rd_addr(early_st_index),
       .rd_data(early_st)
   );
 
@@ -166,6 +167,7 @@ module qm_zs (
   // it, so that bl_rt_ready has no path to the input readies.
   wire late_offer = or_rt_valid && zs_rt_ready && rt_tri && rt_late;
   wire [1:0] late_bank = {rt_qpos[5], rt_qpos[1]};
+  wire [1:0] late_quad = {rt_qpos[4], rt_qpos[0]};
   wire [ZS_BANK_AW-1:0] late_addr = {rt_ctx, rt_qpos[7:6], rt_qpos[3:2]};
 
   assign zs_rt_ready = run_q && !ax_abort;
@@ -199,21 +201,30 @@ module qm_zs (
   wire st_tri = (ra_zs_data[QM_ST_KIND_LSB+:QM_KIND_W] == QM_KIND_TRI);
   assign ra_zs_ready = run_q && !ax_abort && !clear_busy && !rs_fire && queue_room &&
                        !(st_tri && late_offer && (st_bank == late_bank));
-  assign st_fire = ra_zs_valid && ra_zs_ready;
+  wire st_fire = ra_zs_valid && ra_zs_ready;
+
+  wire [QM_CTX_W-1:0] acc_ctx = rs_fire ? rs_zs_cmd_ctx : st_ctx;
+  wire [QM_STAMP_W-1:0] acc_stamp = rs_fire ? rs_zs_cmd_stamp : st_stamp;
 
   // ===========================================================================
   // Cleared bits, one per quad {ctx, stamp, quad}
   // ===========================================================================
+  // Lookups and updates go through one-hot stamp decodes, so no address bit
+  // fans out across the whole array.
+  function automatic [63:0] stamp_hot(input [QM_STAMP_W-1:0] stamp);
+    reg [7:0] low;
+    reg [7:0] high;
+    integer i;
+    begin
+      low  = 8'd1 << stamp[2:0];
+      high = 8'd1 << stamp[5:3];
+      for (i = 0; i < 64; i = i + 1) stamp_hot[i] = high[i/8] && low[i%8];
+    end
+  endfunction
+
   reg [QM_CTXS*CTX_QUADS-1:0] cleared_q;
 
-  wire [QM_CTX_W-1:0] acc_ctx = rs_fire ? rs_zs_cmd_ctx : st_ctx;
-  wire [QM_STAMP_W-1:0] acc_stamp = rs_fire ? rs_zs_cmd_stamp : st_stamp;
-  wire [ZS_QUADS-1:0] acc_cleared = cleared_q[{acc_ctx, acc_stamp, 2'b00}+:ZS_QUADS];
-  wire late_cleared = cleared_q[{rt_ctx, rt_qpos[7:5], rt_qpos[3:1], rt_qpos[4], rt_qpos[0]}];
-
   wire early_wr;
-  wire [1:0] early_wr_bank;
-  wire [ZS_BANK_AW-1:0] early_wr_addr;
   wire [QM_ZS_STAMP_W-1:0] early_wr_data;
   wire [ZS_QUADS-1:0] early_wr_mask;
   wire [QM_CTX_W-1:0] early_wr_ctx;
@@ -221,72 +232,115 @@ module qm_zs (
   wire clear_valid;
   wire [QM_CTX_W-1:0] clear_ctx;
   wire late_wr;
-  wire [1:0] late_wr_bank;
-  wire [ZS_BANK_AW-1:0] late_wr_addr;
-  wire [QM_ZS_STAMP_W-1:0] late_wr_data;
-  wire [ZS_QUADS-1:0] late_wr_mask;
+  wire [ZS_QUAD_W-1:0] late_wr_data;
   wire [QM_CTX_W-1:0] late_wr_ctx;
   wire [QM_QPOS_W-1:0] late_wr_qpos;
+  wire [QM_CTX_W-1:0] s0_ctx;
+  wire [QM_STAMP_W-1:0] s0_stamp;
+  wire [QM_CTX_W-1:0] l1_ctx;
+  wire [QM_QPOS_W-1:0] l1_qpos;
 
-  wire [9:0] late_clr_index = {
-    late_wr_ctx, late_wr_qpos[7:5], late_wr_qpos[3:1], late_wr_qpos[4], late_wr_qpos[0]
-  };
+  wire [63:0] s0_hot = stamp_hot(s0_stamp);
+  wire [63:0] l1_hot = stamp_hot({l1_qpos[7:5], l1_qpos[3:1]});
+  wire [63:0] early_wr_hot = stamp_hot(early_wr_stamp);
+  wire [63:0] late_wr_hot = stamp_hot({late_wr_qpos[7:5], late_wr_qpos[3:1]});
+  wire [1:0] l1_quad = {l1_qpos[4], l1_qpos[0]};
+  wire [1:0] late_wr_quad = {late_wr_qpos[4], late_wr_qpos[0]};
 
+  reg [QM_CTXS*ZS_QUADS-1:0] s0_hit;
+  reg [QM_CTXS*ZS_QUADS-1:0] l1_hit;
   integer c;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cleared_q <= {(QM_CTXS * CTX_QUADS) {1'b0}};
-    end else begin
-      if (clear_valid) begin
-        for (c = 0; c < QM_CTXS; c = c + 1) begin
-          if (clear_ctx == c[QM_CTX_W-1:0]) cleared_q[c*CTX_QUADS+:CTX_QUADS] <= {CTX_QUADS{1'b1}};
+  integer s;
+  integer q;
+  always @(*) begin
+    for (c = 0; c < QM_CTXS; c = c + 1) begin
+      for (q = 0; q < ZS_QUADS; q = q + 1) begin
+        s0_hit[c*ZS_QUADS+q] = 1'b0;
+        l1_hit[c*ZS_QUADS+q] = 1'b0;
+        for (s = 0; s < 64; s = s + 1) begin
+          s0_hit[c*ZS_QUADS+q] = s0_hit[c*ZS_QUADS+q] ||
+                                 (s0_hot[s] && cleared_q[c*CTX_QUADS+s*ZS_QUADS+q]);
+          l1_hit[c*ZS_QUADS+q] = l1_hit[c*ZS_QUADS+q] ||
+                                 (l1_hot[s] && cleared_q[c*CTX_QUADS+s*ZS_QUADS+q]);
         end
       end
-      if (early_wr) begin
-        for (c = 0; c < ZS_QUADS; c = c + 1) begin
-          if (early_wr_mask[c]) cleared_q[{early_wr_ctx, early_wr_stamp, c[1:0]}] <= 1'b0;
-        end
-      end
-      if (late_wr) cleared_q[late_clr_index] <= 1'b0;
     end
+  end
+
+  wire [ZS_QUADS-1:0] s0_cleared = s0_hit[s0_ctx*ZS_QUADS+:ZS_QUADS];
+  wire l1_cleared = l1_hit[{l1_ctx, l1_quad}];
+
+  // A write in the cycle of a clear wins
+  reg [QM_CTXS*CTX_QUADS-1:0] cleared_next;
+  always @(*) begin
+    for (c = 0; c < QM_CTXS; c = c + 1) begin
+      for (s = 0; s < 64; s = s + 1) begin
+        for (q = 0; q < ZS_QUADS; q = q + 1) begin
+          cleared_next[c*CTX_QUADS+s*ZS_QUADS+q] =
+              (cleared_q[c*CTX_QUADS+s*ZS_QUADS+q] ||
+               (clear_valid && (clear_ctx == c[QM_CTX_W-1:0]))) &&
+              !(early_wr && early_wr_mask[q] && (early_wr_ctx == c[QM_CTX_W-1:0]) &&
+                early_wr_hot[s]) &&
+              !(late_wr && (late_wr_quad == q[1:0]) && (late_wr_ctx == c[QM_CTX_W-1:0]) &&
+                late_wr_hot[s]);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cleared_q <= {(QM_CTXS * CTX_QUADS) {1'b0}};
+    else cleared_q <= cleared_next;
   end
 
   // ===========================================================================
   // Banks
   // ===========================================================================
-  wire early_rd = (rs_fire && rs_uses_bank) || (st_fire && st_tri);
+  // Both pipelines read one cycle after their handshakes and write four
+  // cycles after them, so the input check against the offered late quad
+  // keeps them apart at both bank ports.
+  wire early_rd = (rs_fire && (rs_zs_cmd_op == QM_ZSOP_READ)) || (st_fire && st_tri);
   wire [1:0] early_bank = {acc_stamp[3], acc_stamp[0]};
   wire [ZS_BANK_AW-1:0] early_addr = {acc_ctx, acc_stamp[5:4], acc_stamp[2:1]};
-  wire [QM_ZS_STAMP_W-1:0] bank_rd[0:ZS_BANKS-1];
+  wire early_wr_next;
+  wire [1:0] early_wr_bank;
+  wire [ZS_BANK_AW-1:0] early_wr_addr;
+  wire [ZS_QUADS-1:0] early_wr_next_mask;
+  wire late_wr_next;
+  wire [1:0] late_wr_bank;
+  wire [1:0] late_wr_next_quad;
+  wire [ZS_BANK_AW-1:0] late_wr_addr;
+  wire [ZS_BANKS*QM_ZS_STAMP_W-1:0] bank_rd;
 
   genvar gb;
   generate
     for (gb = 0; gb < ZS_BANKS; gb = gb + 1) begin : gen_bank
-      wire late_rd_here = late_read && (late_bank == gb);
-      wire late_wr_here = late_wr && (late_wr_bank == gb);
-      qm_ram_1r1w #(
-          .DEPTH (ZS_BANK_DEPTH),
-          .WIDTH (QM_ZS_STAMP_W),
-          .MASK_W(ZS_QUADS)
+      qm_zs_bank #(
+          .BANK(gb)
       ) u_bank (
-          .clk    (clk),
-          .wr_en  (late_wr_here || (early_wr && (early_wr_bank == gb))),
-          .wr_addr(late_wr_here ? late_wr_addr : early_wr_addr),
-          .wr_data(late_wr_here ? late_wr_data : early_wr_data),
-          .wr_mask(late_wr_here ? late_wr_mask : early_wr_mask),
-          .rd_en  (late_rd_here || (early_rd && (early_bank == gb))),
-          .rd_addr(late_rd_here ? late_addr : early_addr),
-          .rd_data(bank_rd[gb])
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .early_rd_next     (early_rd),
+          .early_rd_bank_next(early_bank),
+          .early_rd_addr_next(early_addr),
+          .late_rd_next      (late_read),
+          .late_rd_bank_next (late_bank),
+          .late_rd_quad_next (late_quad),
+          .late_rd_addr_next (late_addr),
+          .early_wr_next     (early_wr_next),
+          .early_wr_bank_next(early_wr_bank),
+          .early_wr_addr_next(early_wr_addr),
+          .early_wr_mask_next(early_wr_next_mask),
+          .late_wr_next      (late_wr_next),
+          .late_wr_bank_next (late_wr_bank),
+          .late_wr_quad_next (late_wr_next_quad),
+          .late_wr_addr_next (late_wr_addr),
+          .early_wr_data     (early_wr_data),
+          .late_wr_data      (late_wr_data),
+          .rd_data           (bank_rd[gb*QM_ZS_STAMP_W+:QM_ZS_STAMP_W])
       );
     end
   endgenerate
-
-  reg [1:0] early_bank_q;
-  reg [1:0] late_bank_q;
-  always @(posedge clk) begin
-    early_bank_q <= early_bank;
-    late_bank_q  <= late_bank;
-  end
 
   // ===========================================================================
   // Early test
@@ -294,9 +348,9 @@ module qm_zs (
   wire [2:0] acc_op = !rs_fire ? (st_tri ? ZS_OP_STAMP : ZS_OP_TOKEN) :
                       (rs_zs_cmd_op == QM_ZSOP_READ) ? ZS_OP_READ :
                       (rs_zs_cmd_op == QM_ZSOP_WRITE) ? ZS_OP_WRITE : ZS_OP_CLEAR;
-  wire [ZS_QE_HDR_W-1:0] acc_hdr;
-  assign acc_hdr = rs_fire ? ({{(ZS_QE_HDR_W - QM_CTX_W) {1'b0}}, rs_zs_cmd_ctx} << QM_ST_CTX_LSB) :
-                             ra_zs_data[ZS_QE_HDR_W-1:0];
+  // The stamp header and mask are taken as they are, and qm_zs_early clears
+  // them for resolve commands a stage later, so rs_fire selects few bits.
+  wire [ZS_QE_HDR_W-1:0] acc_hdr = ra_zs_data[ZS_QE_HDR_W-1:0];
 
   wire [QM_CTX_W-1:0] s1_ctx;
   wire [QM_STAMP_W-1:0] s1_stamp;
@@ -306,6 +360,7 @@ module qm_zs (
   wire block_late_idle;
   wire pend_inc_valid;
   wire [ZS_QUADS-1:0] pend_inc_quads;
+  wire stage_wr_next;
   wire [ZS_QE_W-1:0] push_entry;
   wire [NS*QM_Z_W-1:0] push_depth;
   wire [QM_ZS_STAMP_W-1:0] read_data;
@@ -333,12 +388,17 @@ module qm_zs (
       .acc_valid      (rs_fire || st_fire),
       .acc_op         (acc_op),
       .acc_hdr        (acc_hdr),
+      .acc_ctx        (acc_ctx),
       .acc_stamp      (acc_stamp),
-      .acc_mask       (rs_fire ? {NS{1'b0}} : ra_zs_data[QM_ST_MASK_LSB+:NS]),
+      .acc_mask       (ra_zs_data[QM_ST_MASK_LSB+:NS]),
       .acc_depth      (ra_zs_data[QM_ST_DEPTH_LSB+:NS*QM_Z_W]),
       .acc_wdata      (rs_zs_cmd_wdata),
-      .acc_cleared    (acc_cleared),
-      .rd_data        (bank_rd[early_bank_q]),
+      .s0_ctx         (s0_ctx),
+      .s0_stamp       (s0_stamp),
+      .s0_state_rd    (early_st_rd),
+      .s0_state       (early_st_index),
+      .s0_cleared     (s0_cleared),
+      .rd_data        (bank_rd),
       .st_data        (early_st),
       .s1_ctx         (s1_ctx),
       .s1_stamp       (s1_stamp),
@@ -348,15 +408,18 @@ module qm_zs (
       .block_late_idle(block_late_idle),
       .pend_inc_valid (pend_inc_valid),
       .pend_inc_quads (pend_inc_quads),
+      .wr_next_valid  (early_wr_next),
+      .wr_next_bank   (early_wr_bank),
+      .wr_next_addr   (early_wr_addr),
+      .wr_next_mask   (early_wr_next_mask),
       .wr_valid       (early_wr),
-      .wr_bank        (early_wr_bank),
-      .wr_addr        (early_wr_addr),
       .wr_data        (early_wr_data),
       .wr_mask        (early_wr_mask),
       .wr_ctx         (early_wr_ctx),
       .wr_stamp       (early_wr_stamp),
       .clear_valid    (clear_valid),
       .clear_ctx      (clear_ctx),
+      .stage_wr_next  (stage_wr_next),
       .push_valid     (push_valid),
       .push_entry     (push_entry),
       .push_depth     (push_depth),
@@ -415,6 +478,7 @@ module qm_zs (
       .clk          (clk),
       .rst_n        (rst_n),
       .ax_abort     (ax_abort),
+      .stage_wr_next(stage_wr_next),
       .push_valid   (push_valid),
       .push_entry   (push_entry),
       .push_depth   (push_depth),
@@ -461,15 +525,18 @@ module qm_zs (
       .rt_mask         (or_rt_data[QM_RT_MASK_LSB+:QM_QUAD_MASK_W]),
       .rt_discard      (or_rt_data[QM_RT_DISCARD_LSB+:4]),
       .rt_depth        (or_rt_data[QM_RT_DEPTH_LSB+:4*QM_Z_W]),
-      .rt_cleared      (late_cleared),
-      .rd_data         (bank_rd[late_bank_q]),
+      .l1_ctx          (l1_ctx),
+      .l1_qpos         (l1_qpos),
+      .l1_cleared      (l1_cleared),
+      .rd_data         (bank_rd),
       .keep_data       (keep_rd),
       .st_data         (late_st),
+      .wr_next_valid   (late_wr_next),
+      .wr_next_bank    (late_wr_bank),
+      .wr_next_quad    (late_wr_next_quad),
+      .wr_next_addr    (late_wr_addr),
       .wr_valid        (late_wr),
-      .wr_bank         (late_wr_bank),
-      .wr_addr         (late_wr_addr),
       .wr_data         (late_wr_data),
-      .wr_mask         (late_wr_mask),
       .wr_ctx          (late_wr_ctx),
       .wr_qpos         (late_wr_qpos),
       .dec_valid       (dec_valid),
@@ -540,24 +607,46 @@ module qm_zs (
   // ===========================================================================
   // Resolve read data
   // ===========================================================================
-  // Room is reserved at accept, so the queue never refuses a read
-  wire rdata_in_ready;
-  wire unused_rdata = &{1'b0, rdata_in_ready};
+  // The queue is split into 64-bit lanes that move together, so no read
+  // pointer selects more than one lane. Room is reserved at accept, so the
+  // queue never refuses a read.
+  localparam integer RDATA_LANE_W = 64;
+  localparam integer RDATA_LANES = QM_ZS_STAMP_W / RDATA_LANE_W;
 
-  qm_fifo #(
-      .WIDTH(QM_ZS_STAMP_W),
-      .DEPTH(ZS_RDATA_DEPTH)
-  ) u_rdata (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (read_valid),
-      .in_ready (rdata_in_ready),
-      .in_data  (read_data),
-      .out_valid(zs_rs_rdata_valid),
-      .out_ready(zs_rs_rdata_ready),
-      .out_data (zs_rs_rdata_data),
-      .count    (rdata_count)
-  );
+  wire [RDATA_LANES-1:0] rdata_in_ready;
+  wire [RDATA_LANES-1:0] rdata_out_valid;
+  wire [RDATA_LANES*RCW-1:0] rdata_lane_count;
+
+  genvar gr;
+  generate
+    for (gr = 0; gr < RDATA_LANES; gr = gr + 1) begin : gen_rdata
+      qm_fifo_clr #(
+          .WIDTH(RDATA_LANE_W),
+          .DEPTH(ZS_RDATA_DEPTH)
+      ) u_rdata (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (1'b0),
+          .in_valid (read_valid),
+          .in_ready (rdata_in_ready[gr]),
+          .in_data  (read_data[gr*RDATA_LANE_W+:RDATA_LANE_W]),
+          .out_valid(rdata_out_valid[gr]),
+          .out_ready(zs_rs_rdata_ready),
+          .out_data (zs_rs_rdata_data[gr*RDATA_LANE_W+:RDATA_LANE_W]),
+          .count    (rdata_lane_count[gr*RCW+:RCW])
+      );
+    end
+  endgenerate
+
+  assign zs_rs_rdata_valid = rdata_out_valid[0];
+  assign rdata_count = rdata_lane_count[0+:RCW];
+
+  // For the bound checker: every lane holds as many entries as the first
+  wire rdata_lanes_agree = (rdata_out_valid == {RDATA_LANES{rdata_out_valid[0]}}) &&
+                           (rdata_lane_count == {RDATA_LANES{rdata_count}});
+
+  wire unused_rdata = &{1'b0, rdata_in_ready, rdata_out_valid[RDATA_LANES-1:1],
+                        rdata_lane_count[RDATA_LANES*RCW-1:RCW], rdata_lanes_agree};
 
   assign zs_idle = run_q && !early_busy && !late_busy && !range_busy && !report_busy && (queue_count == {QCW{1'b0}}) &&
                    !zs_rs_rdata_valid;

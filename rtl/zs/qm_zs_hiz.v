@@ -64,9 +64,18 @@ module qm_zs_hiz (
   // Range per stamp, one bank per stamp parity, entry {ctx, block}
   // ===========================================================================
   // A range always holds every depth of its stamp. Any write whose values are
-  // not known here (late quads, loads) sets the full range.
-  reg [QM_Z_W-1:0] min_q[0:ZS_BANKS-1][0:ZS_BANK_DEPTH-1];
-  reg [QM_Z_W-1:0] max_q[0:ZS_BANKS-1][0:ZS_BANK_DEPTH-1];
+  // not known here (late quads, loads) sets the full range. Entries are
+  // addressed by one-hot decodes, so no address bit fans out over an array.
+  function automatic [ZS_BANK_DEPTH-1:0] entry_hot(input [ZS_BANK_AW-1:0] entry);
+    reg [7:0] low;
+    reg [7:0] high;
+    integer i;
+    begin
+      low  = 8'd1 << entry[2:0];
+      high = 8'd1 << entry[5:3];
+      for (i = 0; i < ZS_BANK_DEPTH; i = i + 1) entry_hot[i] = high[i/8] && low[i%8];
+    end
+  endfunction
 
   wire [1:0] sum_bank = {sum_stamp[3], sum_stamp[0]};
   wire [ZS_BANK_AW-1:0] sum_entry = {sum_ctx, sum_stamp[5:4], sum_stamp[2:1]};
@@ -75,45 +84,78 @@ module qm_zs_hiz (
   wire sum_known = sum_exact && !sum_write;
   wire unused_quad = &{1'b0, poison_qpos[4], poison_qpos[0]};
 
-  integer b;
-  integer e;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (b = 0; b < ZS_BANKS; b = b + 1) begin
-        for (e = 0; e < ZS_BANK_DEPTH; e = e + 1) begin
-          min_q[b][e] <= {QM_Z_W{1'b0}};
-          max_q[b][e] <= Z_MAX;
-        end
+  wire [ZS_BANK_DEPTH-1:0] sum_hot = entry_hot(sum_entry);
+  wire [ZS_BANK_DEPTH-1:0] poison_hot = entry_hot(poison_entry);
+  wire [QM_Z_W-1:0] sum_min_value = sum_known ? sum_min : {QM_Z_W{1'b0}};
+  wire [QM_Z_W-1:0] sum_max_value = sum_known ? sum_max : Z_MAX;
+
+  // Report entry, one one-hot copy per bank
+  reg rep_valid_q;
+  reg [ZS_BANK_AW-1:0] rep_entry_q;
+  reg rep_exact_q;
+  wire [ZS_BANKS*QM_Z_W-1:0] rep_min;
+  wire [ZS_BANKS*QM_Z_W-1:0] rep_max;
+
+  genvar gb;
+  genvar ge;
+  generate
+    for (gb = 0; gb < ZS_BANKS; gb = gb + 1) begin : gen_bank
+      wire sum_here = sum_valid && (sum_bank == gb[1:0]);
+      wire poison_here = poison_valid && (poison_bank == gb[1:0]);
+      reg [ZS_BANK_DEPTH-1:0] rep_hot_q;
+
+      (* keep *)
+      always @(posedge clk) begin
+        rep_hot_q <= sum_hot;
       end
-    end else begin
-      if (clear_valid) begin
-        for (b = 0; b < ZS_BANKS; b = b + 1) begin
-          for (e = 0; e < ZS_BANK_DEPTH; e = e + 1) begin
-            if (e[5:4] == clear_ctx) begin
-              min_q[b][e] <= clear_depth;
-              max_q[b][e] <= clear_depth;
-            end
+
+      wire [ZS_BANK_DEPTH*QM_Z_W-1:0] min_all;
+      wire [ZS_BANK_DEPTH*QM_Z_W-1:0] max_all;
+
+      for (ge = 0; ge < ZS_BANK_DEPTH; ge = ge + 1) begin : gen_entry
+        reg [QM_Z_W-1:0] min_q;
+        reg [QM_Z_W-1:0] max_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            min_q <= {QM_Z_W{1'b0}};
+            max_q <= Z_MAX;
+          end else if (poison_here && poison_hot[ge]) begin
+            min_q <= {QM_Z_W{1'b0}};
+            max_q <= Z_MAX;
+          end else if (sum_here && sum_hot[ge]) begin
+            min_q <= sum_min_value;
+            max_q <= sum_max_value;
+          end else if (clear_valid && (clear_ctx == ge[5:4])) begin
+            min_q <= clear_depth;
+            max_q <= clear_depth;
           end
         end
+
+        assign min_all[ge*QM_Z_W+:QM_Z_W] = {QM_Z_W{rep_hot_q[ge]}} & min_q;
+        assign max_all[ge*QM_Z_W+:QM_Z_W] = {QM_Z_W{rep_hot_q[ge]}} & max_q;
       end
-      if (sum_valid) begin
-        min_q[sum_bank][sum_entry] <= sum_known ? sum_min : {QM_Z_W{1'b0}};
-        max_q[sum_bank][sum_entry] <= sum_known ? sum_max : Z_MAX;
+
+      reg [QM_Z_W-1:0] min_or;
+      reg [QM_Z_W-1:0] max_or;
+      integer e;
+      always @(*) begin
+        min_or = {QM_Z_W{1'b0}};
+        max_or = {QM_Z_W{1'b0}};
+        for (e = 0; e < ZS_BANK_DEPTH; e = e + 1) begin
+          min_or = min_or | min_all[e*QM_Z_W+:QM_Z_W];
+          max_or = max_or | max_all[e*QM_Z_W+:QM_Z_W];
+        end
       end
-      if (poison_valid) begin
-        min_q[poison_bank][poison_entry] <= {QM_Z_W{1'b0}};
-        max_q[poison_bank][poison_entry] <= Z_MAX;
-      end
+
+      assign rep_min[gb*QM_Z_W+:QM_Z_W] = min_or;
+      assign rep_max[gb*QM_Z_W+:QM_Z_W] = max_or;
     end
-  end
+  endgenerate
 
   // ===========================================================================
   // Report, one cycle after the range write
   // ===========================================================================
-  reg                  rep_valid_q;
-  reg [ZS_BANK_AW-1:0] rep_entry_q;
-  reg                  rep_exact_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rep_valid_q <= 1'b0;
     else rep_valid_q <= sum_valid && !sum_write && !ax_abort;
@@ -134,10 +176,10 @@ module qm_zs_hiz (
   integer k;
   always @(posedge clk) begin
     for (k = 0; k < 2; k = k + 1) begin
-      pair_min_q[k] <= (min_q[2*k][rep_entry_q] < min_q[2*k+1][rep_entry_q]) ?
-          min_q[2*k][rep_entry_q] : min_q[2*k+1][rep_entry_q];
-      pair_max_q[k] <= (max_q[2*k][rep_entry_q] > max_q[2*k+1][rep_entry_q]) ?
-          max_q[2*k][rep_entry_q] : max_q[2*k+1][rep_entry_q];
+      pair_min_q[k] <= (rep_min[2*k*QM_Z_W+:QM_Z_W] < rep_min[(2*k+1)*QM_Z_W+:QM_Z_W]) ?
+          rep_min[2*k*QM_Z_W+:QM_Z_W] : rep_min[(2*k+1)*QM_Z_W+:QM_Z_W];
+      pair_max_q[k] <= (rep_max[2*k*QM_Z_W+:QM_Z_W] > rep_max[(2*k+1)*QM_Z_W+:QM_Z_W]) ?
+          rep_max[2*k*QM_Z_W+:QM_Z_W] : rep_max[(2*k+1)*QM_Z_W+:QM_Z_W];
     end
     pair_entry_q <= rep_entry_q;
     pair_exact_q <= rep_exact_q;

@@ -15,15 +15,18 @@ module qm_zs_late (
     rt_mask,
     rt_discard,
     rt_depth,
-    rt_cleared,
+    l1_ctx,
+    l1_qpos,
+    l1_cleared,
     rd_data,
     keep_data,
     st_data,
+    wr_next_valid,
+    wr_next_bank,
+    wr_next_quad,
+    wr_next_addr,
     wr_valid,
-    wr_bank,
-    wr_addr,
     wr_data,
-    wr_mask,
     wr_ctx,
     wr_qpos,
     dec_valid,
@@ -43,6 +46,9 @@ module qm_zs_late (
   localparam integer NQ = QM_QUAD_MASK_W;
   localparam integer SW = QM_ZS_SAMPLE_W;
   localparam integer AW = QM_CTX_W + QM_QPOS_W;
+  localparam integer COL_W = 64;
+  localparam integer QUAD_COLS = ZS_QUAD_W / COL_W;
+  localparam integer SOURCES = ZS_BANKS * ZS_QUADS;
 
   input wire clk;
   input wire rst_n;
@@ -56,15 +62,18 @@ module qm_zs_late (
   input wire [NQ-1:0] rt_mask;
   input wire [3:0] rt_discard;
   input wire [4*QM_Z_W-1:0] rt_depth;
-  input wire rt_cleared;
-  input wire [QM_ZS_STAMP_W-1:0] rd_data;
+  output wire [QM_CTX_W-1:0] l1_ctx;
+  output wire [QM_QPOS_W-1:0] l1_qpos;
+  input wire l1_cleared;
+  input wire [ZS_BANKS*QM_ZS_STAMP_W-1:0] rd_data;
   input wire [ZS_KEEP_W-1:0] keep_data;
   input wire [ZS_ST_W-1:0] st_data;
+  output wire wr_next_valid;
+  output wire [1:0] wr_next_bank;
+  output wire [1:0] wr_next_quad;
+  output wire [ZS_BANK_AW-1:0] wr_next_addr;
   output wire wr_valid;
-  output wire [1:0] wr_bank;
-  output wire [ZS_BANK_AW-1:0] wr_addr;
-  output wire [QM_ZS_STAMP_W-1:0] wr_data;
-  output wire [ZS_QUADS-1:0] wr_mask;
+  output wire [ZS_QUAD_W-1:0] wr_data;
   output wire [QM_CTX_W-1:0] wr_ctx;
   output wire [QM_QPOS_W-1:0] wr_qpos;
   output wire dec_valid;
@@ -85,6 +94,7 @@ module qm_zs_late (
   reg l3_late_q;
   reg l4_late_q;
   reg l5_late_q;
+  reg l6_late_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,6 +106,7 @@ module qm_zs_late (
       l3_late_q  <= 1'b0;
       l4_late_q  <= 1'b0;
       l5_late_q  <= 1'b0;
+      l6_late_q  <= 1'b0;
     end else if (ax_abort) begin
       l1_valid_q <= 1'b0;
       l2_valid_q <= 1'b0;
@@ -105,6 +116,7 @@ module qm_zs_late (
       l3_late_q  <= 1'b0;
       l4_late_q  <= 1'b0;
       l5_late_q  <= 1'b0;
+      l6_late_q  <= 1'b0;
     end else begin
       l1_valid_q <= rt_valid;
       l2_valid_q <= l1_valid_q;
@@ -114,17 +126,17 @@ module qm_zs_late (
       l3_late_q  <= l2_late_q;
       l4_late_q  <= l3_late_q;
       l5_late_q  <= l4_late_q;
+      l6_late_q  <= l5_late_q;
     end
   end
 
   // ===========================================================================
-  // Stage 1: reads in flight
+  // Stage 1: bank read, state and kept depths out
   // ===========================================================================
   reg [      AW-1:0] l1_addr_s1;
   reg [      NQ-1:0] l1_mask_s1;
   reg [         3:0] l1_discard_s1;
   reg [4*QM_Z_W-1:0] l1_depth_s1;
-  reg                l1_cleared_s1;
   reg                l1_front_s1;
 
   always @(posedge clk) begin
@@ -133,34 +145,44 @@ module qm_zs_late (
     l1_mask_s1    <= rt_mask;
     l1_discard_s1 <= rt_discard;
     l1_depth_s1   <= rt_depth;
-    l1_cleared_s1 <= rt_cleared;
   end
 
-  wire [          1:0] l1_quad = {l1_addr_s1[4], l1_addr_s1[0]};
+  assign l1_ctx  = l1_addr_s1[AW-1:QM_QPOS_W];
+  assign l1_qpos = l1_addr_s1[QM_QPOS_W-1:0];
+
+  wire [1:0] l1_bank = {l1_addr_s1[5], l1_addr_s1[1]};
+  wire [1:0] l1_quad = {l1_addr_s1[4], l1_addr_s1[0]};
+
+  // Sample depths from the shader or from the early pass
+  wire l1_zout = st_data[ZS_ST_ZOUT];
+  wire [NQ*QM_Z_W-1:0] l1_depth;
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < NQ; gs = gs + 1) begin : gen_depth
+      assign l1_depth[gs*QM_Z_W+:QM_Z_W] = l1_zout ? l1_depth_s1[(gs/4)*QM_Z_W+:QM_Z_W] :
+                                                     keep_data[gs*QM_Z_W+:QM_Z_W];
+    end
+  endgenerate
 
   // ===========================================================================
-  // Stage 2: forward and test
+  // Stage 2: bank data out, forward and test
   // ===========================================================================
   reg  [       AW-1:0] l2_addr_s2;
   reg  [       NQ-1:0] l2_mask_s2;
   reg  [          3:0] l2_discard_s2;
-  reg  [ 4*QM_Z_W-1:0] l2_depth_s2;
-  reg                  l2_cleared_s2;
-  reg                  l2_front_s2;
-  reg  [ZS_QUAD_W-1:0] l2_rd_s2;
-  reg  [ZS_KEEP_W-1:0] l2_keep_s2;
+  reg  [NQ*QM_Z_W-1:0] l2_depth_s2;
   reg  [  ZS_ST_W-1:0] l2_st_s2;
+  reg  [  QM_SF_W-1:0] l2_face_s2;
 
   always @(posedge clk) begin
     l2_addr_s2    <= l1_addr_s1;
     l2_mask_s2    <= l1_mask_s1;
     l2_discard_s2 <= l1_discard_s1;
-    l2_depth_s2   <= l1_depth_s1;
-    l2_cleared_s2 <= l1_cleared_s1;
-    l2_front_s2   <= l1_front_s1;
-    l2_rd_s2      <= rd_data[l1_quad*ZS_QUAD_W+:ZS_QUAD_W];
-    l2_keep_s2    <= keep_data;
+    l2_depth_s2   <= l1_depth;
     l2_st_s2      <= st_data;
+    l2_face_s2    <= l1_front_s1 ? st_data[ZS_ST_FRONT_LSB+:QM_SF_W] :
+                                   st_data[ZS_ST_BACK_LSB+:QM_SF_W];
   end
 
   reg [AW-1:0] l3_addr_s3;
@@ -170,19 +192,78 @@ module qm_zs_late (
   reg [ZS_QUAD_W-1:0] l4_data_s4;
   reg [AW-1:0] l5_addr_s5;
   reg [ZS_QUAD_W-1:0] l5_data_s5;
+  reg [AW-1:0] l6_addr_s6;
 
-  // Back-to-back late quads at one position see each other's writes
-  wire [ZS_QUAD_W-1:0] l2_old =
-      (l3_late_q && (l3_addr_s3 == l2_addr_s2)) ? l3_data_s3 :
-      (l4_late_q && (l4_addr_s4 == l2_addr_s2)) ? l4_data_s4 :
-      (l5_late_q && (l5_addr_s5 == l2_addr_s2)) ? l5_data_s5 :
-      l2_cleared_s2 ? {(ZS_QUAD_W / SW) {clear_word}} : l2_rd_s2;
+  // Back-to-back late quads at one position see each other's writes. The
+  // sources are decided one stage ahead, against the quads that will be in
+  // stages 3 to 5.
+  wire l1_from3 = l2_late_q && (l2_addr_s2 == l1_addr_s1);
+  wire l1_from4 = !l1_from3 && l3_late_q && (l3_addr_s3 == l1_addr_s1);
+  wire l1_from5 = !l1_from3 && !l1_from4 && l4_late_q && (l4_addr_s4 == l1_addr_s1);
+  wire l1_from_clear = !l1_from3 && !l1_from4 && !l1_from5 && l1_cleared;
+  wire l1_from_bank = !l1_from3 && !l1_from4 && !l1_from5 && !l1_cleared;
+
+  // The test works on the bank output directly, so every column has its own
+  // copy of the selects.
+  wire [ZS_QUAD_W-1:0] l2_old;
+  wire [QUAD_COLS*(SOURCES+4)-1:0] source_all;
+
+  genvar gc;
+  genvar gb;
+  generate
+    for (gc = 0; gc < QUAD_COLS; gc = gc + 1) begin : gen_col
+      reg [SOURCES-1:0] src_q;
+      reg               from3_q;
+      reg               from4_q;
+      reg               from5_q;
+      reg               from_clear_q;
+
+      (* keep *)
+      always @(posedge clk) begin
+        src_q        <= {{(SOURCES - 1) {1'b0}}, l1_from_bank} << {l1_bank, l1_quad};
+        from3_q      <= l1_from3;
+        from4_q      <= l1_from4;
+        from5_q      <= l1_from5;
+        from_clear_q <= l1_from_clear;
+      end
+
+      wire [COL_W-1:0] bank_term[0:SOURCES];
+      assign bank_term[0] = {COL_W{1'b0}};
+      for (gb = 0; gb < SOURCES; gb = gb + 1) begin : gen_source
+        assign bank_term[gb+1] = bank_term[gb] |
+            ({COL_W{src_q[gb]}} & rd_data[gb*ZS_QUAD_W+gc*COL_W+:COL_W]);
+      end
+
+      assign source_all[gc*(SOURCES+4)+:SOURCES+4] = {src_q, from3_q, from4_q, from5_q, from_clear_q};
+
+      assign l2_old[gc*COL_W+:COL_W] =
+          bank_term[SOURCES] |
+          ({COL_W{from3_q}} & l3_data_s3[gc*COL_W+:COL_W]) |
+          ({COL_W{from4_q}} & l4_data_s4[gc*COL_W+:COL_W]) |
+          ({COL_W{from5_q}} & l5_data_s5[gc*COL_W+:COL_W]) |
+          ({COL_W{from_clear_q}} & {(COL_W / SW) {clear_word}});
+    end
+  endgenerate
+
+  // For the bound checker: every copy one-hot and equal to the first
+  reg select_check;
+  integer n;
+  reg [SOURCES+3:0] source;
+  always @(*) begin
+    select_check = 1'b1;
+    for (n = 0; n < QUAD_COLS; n = n + 1) begin
+      source = source_all[n*(SOURCES+4)+:SOURCES+4];
+      if ((source == {(SOURCES + 4) {1'b0}}) || ((source & (source - 1'b1)) != {(SOURCES + 4) {1'b0}}) ||
+          (source != source_all[0+:SOURCES+4])) begin
+        select_check = 1'b0;
+      end
+    end
+  end
+
+  wire unused_check = &{1'b0, select_check};
 
   // Discarded pixels leave no trace when the state allows discard
-  wire l2_zout = l2_st_s2[ZS_ST_ZOUT];
   wire [3:0] l2_drop = l2_st_s2[ZS_ST_DISCARD] ? l2_discard_s2 : 4'd0;
-  wire [QM_SF_W-1:0] l2_face = l2_front_s2 ? l2_st_s2[ZS_ST_FRONT_LSB+:QM_SF_W] :
-                                              l2_st_s2[ZS_ST_BACK_LSB+:QM_SF_W];
   wire [NQ-1:0] l2_pass;
   wire [ZS_QUAD_W-1:0] l2_result;
 
@@ -191,13 +272,13 @@ module qm_zs_late (
     for (g = 0; g < NQ; g = g + 1) begin : gen_sample
       qm_zs_sample u_sample (
           .covered(l2_mask_s2[g] && !l2_drop[g/4]),
-          .depth  (l2_zout ? l2_depth_s2[(g/4)*QM_Z_W+:QM_Z_W] : l2_keep_s2[g*QM_Z_W+:QM_Z_W]),
+          .depth  (l2_depth_s2[g*QM_Z_W+:QM_Z_W]),
           .stored (l2_old[g*SW+:SW]),
           .ztest  (l2_st_s2[ZS_ST_ZTEST]),
           .zfunc  (l2_st_s2[ZS_ST_ZFUNC_LSB+:3]),
           .zwrite (l2_st_s2[ZS_ST_ZWRITE]),
           .sten   (l2_st_s2[ZS_ST_STEN_EN]),
-          .face   (l2_face),
+          .face   (l2_face_s2),
           .pass   (l2_pass[g]),
           .result (l2_result[g*SW+:SW])
       );
@@ -205,7 +286,7 @@ module qm_zs_late (
   endgenerate
 
   // ===========================================================================
-  // Stage 3: write and result
+  // Stage 3: result, stage 4: bank write
   // ===========================================================================
   always @(posedge clk) begin
     l3_addr_s3 <= l2_addr_s2;
@@ -215,28 +296,32 @@ module qm_zs_late (
     l4_data_s4 <= l3_data_s3;
     l5_addr_s5 <= l4_addr_s4;
     l5_data_s5 <= l4_data_s4;
+    l6_addr_s6 <= l5_addr_s5;
   end
 
-  wire [QM_CTX_W-1:0] l3_ctx = l3_addr_s3[AW-1:QM_QPOS_W];
+  // The write waits a stage so that it meets early writes four cycles after
+  // the input handshake, as the reads do one cycle after it.
   wire [3:0] l3_qx = l3_addr_s3[3:0];
   wire [3:0] l3_qy = l3_addr_s3[7:4];
 
-  assign wr_valid  = l3_late_q;
-  assign wr_bank   = {l3_qy[1], l3_qx[1]};
-  assign wr_addr   = {l3_ctx, l3_qy[3:2], l3_qx[3:2]};
-  assign wr_data   = {ZS_QUADS{l3_data_s3}};
-  assign wr_mask   = 4'b0001 << {l3_qy[0], l3_qx[0]};
-  assign wr_ctx    = l3_ctx;
-  assign wr_qpos   = l3_addr_s3[QM_QPOS_W-1:0];
+  assign wr_next_valid = l3_late_q && !ax_abort;
+  assign wr_next_bank  = {l3_qy[1], l3_qx[1]};
+  assign wr_next_quad  = {l3_qy[0], l3_qx[0]};
+  assign wr_next_addr  = {l3_addr_s3[AW-1:QM_QPOS_W], l3_qy[3:2], l3_qx[3:2]};
+
+  assign wr_valid = l4_late_q;
+  assign wr_data  = l4_data_s4;
+  assign wr_ctx   = l4_addr_s4[AW-1:QM_QPOS_W];
+  assign wr_qpos  = l4_addr_s4[QM_QPOS_W-1:0];
 
   // The pending count drops two cycles after the write, so an early stamp
   // that sees it at zero has read the written data.
-  assign dec_valid = l5_late_q;
-  assign dec_ctx   = l5_addr_s5[AW-1:QM_QPOS_W];
-  assign dec_qpos  = l5_addr_s5[QM_QPOS_W-1:0];
+  assign dec_valid = l6_late_q;
+  assign dec_ctx   = l6_addr_s6[AW-1:QM_QPOS_W];
+  assign dec_qpos  = l6_addr_s6[QM_QPOS_W-1:0];
 
   assign zs_bl_late_valid = l3_valid_q && !ax_abort;
   assign zs_bl_late_pass  = l3_pass_s3;
-  assign late_busy = l1_valid_q || l2_valid_q || l3_valid_q || l4_late_q || l5_late_q;
+  assign late_busy = l1_valid_q || l2_valid_q || l3_valid_q || l4_late_q || l5_late_q || l6_late_q;
 
 endmodule

@@ -26,8 +26,6 @@ module qm_zs_pend (
   `include "../zs/qm_zs_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer ENTRIES = 1 << ZS_POS_AW;
-  localparam integer BLOCKS = QM_CTXS * 16;
 
   input wire clk;
   input wire rst_n;
@@ -45,20 +43,149 @@ module qm_zs_pend (
   input wire [QM_QPOS_W-1:0] dec_qpos;
   output wire pend_any;
 
-  // One bank per quad parity {qy[0], qx[0]}, entry {ctx, sy, sx}
-  reg  [ZS_PEND_W-1:0] pos0_q                                                    [0:ENTRIES-1];
-  reg  [ZS_PEND_W-1:0] pos1_q                                                    [0:ENTRIES-1];
-  reg  [ZS_PEND_W-1:0] pos2_q                                                    [0:ENTRIES-1];
-  reg  [ZS_PEND_W-1:0] pos3_q                                                    [0:ENTRIES-1];
-  reg  [ZS_PEND_W-1:0] block_q                                                   [ 0:BLOCKS-1];
+  localparam integer STAMPS = 64;
+  localparam integer GROUP = 8;
+  localparam integer GROUPS = STAMPS / GROUP;
+  localparam integer BLOCK_STAMPS = 16;
 
-  wire [ZS_POS_AW-1:0] look_index = {look_ctx, look_stamp};
-  wire [          5:0] look_block = {look_ctx, look_stamp[5:4], look_stamp[2:1]};
-  wire [ZS_POS_AW-1:0] inc_index = {inc_ctx, inc_stamp};
-  wire [          5:0] inc_block = {inc_ctx, inc_stamp[5:4], inc_stamp[2:1]};
-  wire [ZS_POS_AW-1:0] dec_index = {dec_ctx, dec_qpos[7:5], dec_qpos[3:1]};
-  wire [          1:0] dec_quad = {dec_qpos[4], dec_qpos[0]};
-  wire [          5:0] dec_block = {dec_ctx, dec_qpos[7:6], dec_qpos[3:2]};
+  // ===========================================================================
+  // Decodes
+  // ===========================================================================
+  // Counters are addressed by one-hot stamp decodes, so no address bit fans
+  // out over a whole counter array.
+  function automatic [STAMPS-1:0] stamp_hot(input [QM_STAMP_W-1:0] stamp);
+    reg [7:0] low;
+    reg [7:0] high;
+    integer i;
+    begin
+      low  = 8'd1 << stamp[2:0];
+      high = 8'd1 << stamp[5:3];
+      for (i = 0; i < STAMPS; i = i + 1) stamp_hot[i] = high[i/8] && low[i%8];
+    end
+  endfunction
+
+  function automatic [BLOCK_STAMPS-1:0] block_hot(input [3:0] block);
+    reg [3:0] low;
+    reg [3:0] high;
+    integer i;
+    begin
+      low  = 4'd1 << block[1:0];
+      high = 4'd1 << block[3:2];
+      for (i = 0; i < BLOCK_STAMPS; i = i + 1) block_hot[i] = high[i/4] && low[i%4];
+    end
+  endfunction
+
+  wire [QM_STAMP_W-1:0] dec_stamp = {dec_qpos[7:5], dec_qpos[3:1]};
+  wire [1:0] dec_quad = {dec_qpos[4], dec_qpos[0]};
+  wire [STAMPS-1:0] look_hot = stamp_hot(look_stamp);
+  wire [STAMPS-1:0] inc_hot = stamp_hot(inc_stamp);
+  wire [STAMPS-1:0] dec_hot = stamp_hot(dec_stamp);
+  wire [BLOCK_STAMPS-1:0] look_block_hot = block_hot({look_stamp[5:4], look_stamp[2:1]});
+  wire [BLOCK_STAMPS-1:0] inc_block_hot = block_hot({inc_stamp[5:4], inc_stamp[2:1]});
+  wire [BLOCK_STAMPS-1:0] dec_block_hot = block_hot({dec_stamp[5:4], dec_stamp[2:1]});
+
+  wire [2:0] inc_total = {2'b00, inc_quads[0]} + {2'b00, inc_quads[1]} +
+                         {2'b00, inc_quads[2]} + {2'b00, inc_quads[3]};
+
+  // Abort clear, one registered copy per group of counters. ax_abort also
+  // clears every pipeline in its own cycle, so no count moves in the cycle
+  // before the copies clear them.
+  wire [ZS_QUADS*QM_CTXS*GROUPS-1:0] clear_pos;
+  wire [QM_CTXS-1:0] clear_block;
+
+  genvar gq;
+  genvar gx;
+  genvar gg;
+  genvar gs;
+  generate
+    for (gq = 0; gq < ZS_QUADS * QM_CTXS * GROUPS; gq = gq + 1) begin : gen_clear_pos
+      reg copy_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) copy_q <= 1'b0;
+        else copy_q <= ax_abort;
+      end
+
+      assign clear_pos[gq] = copy_q;
+    end
+
+    for (gx = 0; gx < QM_CTXS; gx = gx + 1) begin : gen_clear_block
+      reg copy_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) copy_q <= 1'b0;
+        else copy_q <= ax_abort;
+      end
+
+      assign clear_block[gx] = copy_q;
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Position counters, one bank per quad parity {qy[0], qx[0]}
+  // ===========================================================================
+  wire [ZS_QUADS*QM_CTXS*STAMPS-1:0] pos_nonzero;
+  wire [ZS_QUADS*QM_CTXS*STAMPS-1:0] pos_zero_dec;
+
+  generate
+    for (gq = 0; gq < ZS_QUADS; gq = gq + 1) begin : gen_quad
+      for (gx = 0; gx < QM_CTXS; gx = gx + 1) begin : gen_ctx
+        wire inc_here = inc_valid && inc_quads[gq] && (inc_ctx == gx[QM_CTX_W-1:0]);
+        wire dec_here = dec_valid && (dec_quad == gq[1:0]) && (dec_ctx == gx[QM_CTX_W-1:0]);
+
+        for (gs = 0; gs < STAMPS; gs = gs + 1) begin : gen_stamp
+          localparam integer INDEX = (gq * QM_CTXS + gx) * STAMPS + gs;
+          localparam integer CLEAR = (gq * QM_CTXS + gx) * GROUPS + gs / GROUP;
+
+          wire up = inc_here && inc_hot[gs];
+          wire down = dec_here && dec_hot[gs];
+          reg [ZS_PEND_W-1:0] count_q;
+
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) count_q <= {ZS_PEND_W{1'b0}};
+            else if (clear_pos[CLEAR]) count_q <= {ZS_PEND_W{1'b0}};
+            else if (up != down) count_q <= count_q + {{(ZS_PEND_W - 1) {down}}, 1'b1};
+          end
+
+          assign pos_nonzero[INDEX] = (count_q != {ZS_PEND_W{1'b0}});
+          assign pos_zero_dec[INDEX] = down && (count_q == {ZS_PEND_W{1'b0}});
+        end
+      end
+    end
+  endgenerate
+
+  // ===========================================================================
+  // Block counters {ctx, sy[2:1], sx[2:1]}
+  // ===========================================================================
+  wire [QM_CTXS*BLOCK_STAMPS-1:0] block_nonzero;
+  wire [QM_CTXS*BLOCK_STAMPS-1:0] block_zero_dec;
+
+  generate
+    for (gx = 0; gx < QM_CTXS; gx = gx + 1) begin : gen_block_ctx
+      wire inc_here = inc_valid && (inc_ctx == gx[QM_CTX_W-1:0]);
+      wire dec_here = dec_valid && (dec_ctx == gx[QM_CTX_W-1:0]);
+
+      for (gg = 0; gg < BLOCK_STAMPS; gg = gg + 1) begin : gen_block
+        wire up = inc_here && inc_block_hot[gg];
+        wire down = dec_here && dec_block_hot[gg];
+        reg [ZS_PEND_W-1:0] count_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) count_q <= {ZS_PEND_W{1'b0}};
+          else if (clear_block[gx]) count_q <= {ZS_PEND_W{1'b0}};
+          else if (up || down) begin
+            count_q <= count_q + (up ? {{(ZS_PEND_W - 3) {1'b0}}, inc_total} : {ZS_PEND_W{1'b0}}) -
+                       {{(ZS_PEND_W - 1) {1'b0}}, down};
+          end
+        end
+
+        assign block_nonzero[gx*BLOCK_STAMPS+gg] = (count_q != {ZS_PEND_W{1'b0}});
+        assign block_zero_dec[gx*BLOCK_STAMPS+gg] = down && (count_q == {ZS_PEND_W{1'b0}});
+      end
+    end
+  endgenerate
 
   // ===========================================================================
   // Lookup one stage ahead
@@ -66,101 +193,54 @@ module qm_zs_pend (
   // The stamp is looked up while in stage 1 and used in stage 2. The stamp
   // ahead of it adds its late quads in the same cycle, so a match on it is
   // merged in. A decrement missed this way only sends a quad late.
-  reg  [ ZS_QUADS-1:0] busy_q;
-  reg                  idle_q;
+  reg [QM_CTXS*ZS_QUADS-1:0] look_pos;
+  reg [QM_CTXS-1:0] look_block;
+  integer q;
+  integer x;
+  integer i;
+
+  always @(*) begin
+    for (q = 0; q < ZS_QUADS; q = q + 1) begin
+      for (x = 0; x < QM_CTXS; x = x + 1) begin
+        look_pos[x*ZS_QUADS+q] = 1'b0;
+        for (i = 0; i < STAMPS; i = i + 1) begin
+          look_pos[x*ZS_QUADS+q] = look_pos[x*ZS_QUADS+q] ||
+                                  (look_hot[i] && pos_nonzero[(q*QM_CTXS+x)*STAMPS+i]);
+        end
+      end
+    end
+    for (x = 0; x < QM_CTXS; x = x + 1) begin
+      look_block[x] = 1'b0;
+      for (i = 0; i < BLOCK_STAMPS; i = i + 1) begin
+        look_block[x] = look_block[x] || (look_block_hot[i] && block_nonzero[x*BLOCK_STAMPS+i]);
+      end
+    end
+  end
+
+  wire same_look = (inc_ctx == look_ctx) && (inc_stamp == look_stamp);
+  wire same_look_block = (inc_ctx == look_ctx) && (inc_stamp[5:4] == look_stamp[5:4]) &&
+                         (inc_stamp[2:1] == look_stamp[2:1]);
+
+  reg [ZS_QUADS-1:0] busy_q;
+  reg                idle_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= {ZS_QUADS{1'b0}};
       idle_q <= 1'b0;
     end else begin
-      busy_q[0] <= (pos0_q[look_index] != {ZS_PEND_W{1'b0}}) ||
-                   (inc_valid && inc_quads[0] && (inc_index == look_index));
-      busy_q[1] <= (pos1_q[look_index] != {ZS_PEND_W{1'b0}}) ||
-                   (inc_valid && inc_quads[1] && (inc_index == look_index));
-      busy_q[2] <= (pos2_q[look_index] != {ZS_PEND_W{1'b0}}) ||
-                   (inc_valid && inc_quads[2] && (inc_index == look_index));
-      busy_q[3] <= (pos3_q[look_index] != {ZS_PEND_W{1'b0}}) ||
-                   (inc_valid && inc_quads[3] && (inc_index == look_index));
-      idle_q <= (block_q[look_block] == {ZS_PEND_W{1'b0}}) &&
-                !(inc_valid && (inc_block == look_block));
+      busy_q <= look_pos[look_ctx*ZS_QUADS+:ZS_QUADS] |
+                ({ZS_QUADS{inc_valid && same_look}} & inc_quads);
+      idle_q <= !look_block[look_ctx] && !(inc_valid && same_look_block);
     end
   end
 
   assign pend_busy = busy_q;
   assign block_late_idle = idle_q;
-
-  // ===========================================================================
-  // Count update
-  // ===========================================================================
-  function automatic [ZS_PEND_W-1:0] step(input [ZS_PEND_W-1:0] value, input up, input down);
-    step = value + {{(ZS_PEND_W - 1) {1'b0}}, up} - {{(ZS_PEND_W - 1) {1'b0}}, down};
-  endfunction
-
-  wire [2:0] inc_total = {2'b00, inc_quads[0]} + {2'b00, inc_quads[1]} +
-                         {2'b00, inc_quads[2]} + {2'b00, inc_quads[3]};
-  wire inc0 = inc_valid && inc_quads[0];
-  wire inc1 = inc_valid && inc_quads[1];
-  wire inc2 = inc_valid && inc_quads[2];
-  wire inc3 = inc_valid && inc_quads[3];
-  wire dec0 = dec_valid && (dec_quad == 2'd0);
-  wire dec1 = dec_valid && (dec_quad == 2'd1);
-  wire dec2 = dec_valid && (dec_quad == 2'd2);
-  wire dec3 = dec_valid && (dec_quad == 2'd3);
-  wire same = (dec_index == inc_index);
-  wire same_block = (dec_block == inc_block);
-
-  integer i;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (i = 0; i < ENTRIES; i = i + 1) begin
-        pos0_q[i] <= {ZS_PEND_W{1'b0}};
-        pos1_q[i] <= {ZS_PEND_W{1'b0}};
-        pos2_q[i] <= {ZS_PEND_W{1'b0}};
-        pos3_q[i] <= {ZS_PEND_W{1'b0}};
-      end
-      for (i = 0; i < BLOCKS; i = i + 1) block_q[i] <= {ZS_PEND_W{1'b0}};
-    end else if (ax_abort) begin
-      for (i = 0; i < ENTRIES; i = i + 1) begin
-        pos0_q[i] <= {ZS_PEND_W{1'b0}};
-        pos1_q[i] <= {ZS_PEND_W{1'b0}};
-        pos2_q[i] <= {ZS_PEND_W{1'b0}};
-        pos3_q[i] <= {ZS_PEND_W{1'b0}};
-      end
-      for (i = 0; i < BLOCKS; i = i + 1) block_q[i] <= {ZS_PEND_W{1'b0}};
-    end else begin
-      if (inc0 || (dec0 && same)) pos0_q[inc_index] <= step(pos0_q[inc_index], inc0, dec0 && same);
-      if (dec0 && !same) pos0_q[dec_index] <= step(pos0_q[dec_index], 1'b0, 1'b1);
-      if (inc1 || (dec1 && same)) pos1_q[inc_index] <= step(pos1_q[inc_index], inc1, dec1 && same);
-      if (dec1 && !same) pos1_q[dec_index] <= step(pos1_q[dec_index], 1'b0, 1'b1);
-      if (inc2 || (dec2 && same)) pos2_q[inc_index] <= step(pos2_q[inc_index], inc2, dec2 && same);
-      if (dec2 && !same) pos2_q[dec_index] <= step(pos2_q[dec_index], 1'b0, 1'b1);
-      if (inc3 || (dec3 && same)) pos3_q[inc_index] <= step(pos3_q[inc_index], inc3, dec3 && same);
-      if (dec3 && !same) pos3_q[dec_index] <= step(pos3_q[dec_index], 1'b0, 1'b1);
-
-      if (inc_valid || (dec_valid && same_block)) begin
-        block_q[inc_block] <= block_q[inc_block] +
-                               (inc_valid ? {{(ZS_PEND_W - 3) {1'b0}}, inc_total} :
-                                            {ZS_PEND_W{1'b0}}) -
-                               {{(ZS_PEND_W - 1) {1'b0}}, dec_valid && same_block};
-      end
-      if (dec_valid && !same_block) block_q[dec_block] <= step(block_q[dec_block], 1'b0, 1'b1);
-    end
-  end
-
-  reg any;
-  integer j;
-  always @(*) begin
-    any = 1'b0;
-    for (j = 0; j < BLOCKS; j = j + 1) begin
-      if (block_q[j] != {ZS_PEND_W{1'b0}}) any = 1'b1;
-    end
-  end
-
-  assign pend_any = any;
+  assign pend_any = |block_nonzero;
 
   // For the bound checker: a retire with no late quad counted
-  wire dec_at_zero = dec_valid && (block_q[dec_block] == {ZS_PEND_W{1'b0}});
+  wire dec_at_zero = |block_zero_dec || |pos_zero_dec;
   wire unused_check = &{1'b0, dec_at_zero};
 
 endmodule

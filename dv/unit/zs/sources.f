@@ -1,6 +1,7 @@
 rtl/common/qm_ram_1r1w.v
-rtl/common/qm_fifo.v
+rtl/common/qm_fifo_clr.v
 rtl/zs/qm_zs_sample.v
+rtl/zs/qm_zs_bank.v
 rtl/zs/qm_zs_early.v
 rtl/zs/qm_zs_late.v
 rtl/zs/qm_zs_pend.v
@@ -9,5 +10,8 @@ rtl/zs/qm_zs_range.v
 rtl/zs/qm_zs_hiz.v
 rtl/zs/qm_zs.v
 dv/sva/qm_hs_sva.sv
+dv/sva/qm_fifo_sva.sv
+dv/sva/qm_fifo_clr_sva.sv
 dv/sva/qm_zs_sva.sv
+dv/sva/qm_common_bind.sv
 dv/sva/qm_zs_bind.sv
