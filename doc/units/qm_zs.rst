@@ -187,7 +187,7 @@ sets the clear depth for every stamp of the context.
 The range of a written stamp is formed by a tree of six compare stages, one
 level per stage. A late write to a stamp still in the tree clears its exact
 flag. For every stamp taken from qm_raster one report follows on
-``zs_ra_hiz``, 14 cycles after the stamp was taken. The report ports are
+``zs_ra_hiz``, 13 cycles after the stamp was taken. The report ports are
 listed below.
 
 ====================== ===== ============================================

@@ -94,7 +94,12 @@ module qm_zs (
   output wire zs_idle;
   output wire [ZS_QUADS-1:0] zs_ax_early_kill;
 
-  wire [SW-1:0] clear_word = {ax_cfg_clear_stencil, ax_cfg_clear_depth};
+  // The clear value is registered before it reaches the sample tests. It is
+  // job configuration and holds while any operation is in flight.
+  reg [SW-1:0] clear_word;
+  always @(posedge clk) begin
+    clear_word <= {ax_cfg_clear_stencil, ax_cfg_clear_depth};
+  end
 
   // Ready outputs stay low until the first cycle out of reset
   reg run_q;
@@ -582,7 +587,7 @@ module qm_zs (
       .clk             (clk),
       .rst_n           (rst_n),
       .ax_abort        (ax_abort),
-      .clear_depth     (ax_cfg_clear_depth),
+      .clear_depth     (clear_word[QM_Z_W-1:0]),
       .sum_valid       (rng_valid),
       .sum_write       (rng_write),
       .sum_ctx         (rng_ctx),

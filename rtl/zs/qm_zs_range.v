@@ -64,26 +64,32 @@ module qm_zs_range (
   // ===========================================================================
   // One compare level per stage
   // ===========================================================================
-  reg [LEVELS:0] valid_q;
-  reg [LEVELS:0] write_q;
-  reg [LEVELS:0] exact_q;
-
-  // Level l of each pipeline sits at [l W +: W]. Flat vectors keep the
-  // levels in flops, where arrays would be taken for memories. The upper
-  // pairs of each level are idle.
-  reg [(LEVELS+1)*AW-1:0] addr_q;
+  // Level 0 is the input itself, taken from the stage 3 registers of the
+  // early pipeline. Level l of each pipeline sits at [l W +: W]. Flat
+  // vectors keep the levels in flops, where arrays would be taken for
+  // memories. The upper pairs of each level are idle.
+  reg [LEVELS:1] valid_q;
+  reg [LEVELS:1] write_q;
+  reg [LEVELS:1] exact_q;
+  reg [LEVELS*AW-1:0] addr_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [(LEVELS+1)*DW-1:0] min_q;
-  reg [(LEVELS+1)*DW-1:0] max_q;
+  reg [LEVELS*DW-1:0] min_q;
+  reg [LEVELS*DW-1:0] max_q;
+  wire [(LEVELS+1)*DW-1:0] min_all = {min_q, in_depth};
+  wire [(LEVELS+1)*DW-1:0] max_all = {max_q, in_depth};
   /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [(LEVELS+1)*AW-1:0] addr_all = {addr_q, in_ctx, in_stamp};
+  wire [LEVELS:0] write_all = {write_q, in_write};
+  wire [LEVELS:0] exact_all = {exact_q, in_exact};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_q <= {(LEVELS + 1) {1'b0}};
+      valid_q <= {LEVELS{1'b0}};
     end else if (ax_abort) begin
-      valid_q <= {(LEVELS + 1) {1'b0}};
+      valid_q <= {LEVELS{1'b0}};
     end else begin
-      valid_q <= {valid_q[LEVELS-1:0], in_valid};
+      valid_q <= {valid_q[LEVELS-1:1], in_valid};
     end
   end
 
@@ -96,10 +102,10 @@ module qm_zs_range (
     for (gl = 1; gl <= LEVELS; gl = gl + 1) begin : gen_level
       for (gn = 0; gn < NS; gn = gn + 1) begin : gen_pair
         if (gn < (NS >> gl)) begin : gen_used
-          wire [QM_Z_W-1:0] min_a = min_q[(gl-1)*DW+(2*gn)*QM_Z_W+:QM_Z_W];
-          wire [QM_Z_W-1:0] min_b = min_q[(gl-1)*DW+(2*gn+1)*QM_Z_W+:QM_Z_W];
-          wire [QM_Z_W-1:0] max_a = max_q[(gl-1)*DW+(2*gn)*QM_Z_W+:QM_Z_W];
-          wire [QM_Z_W-1:0] max_b = max_q[(gl-1)*DW+(2*gn+1)*QM_Z_W+:QM_Z_W];
+          wire [QM_Z_W-1:0] min_a = min_all[(gl-1)*DW+(2*gn)*QM_Z_W+:QM_Z_W];
+          wire [QM_Z_W-1:0] min_b = min_all[(gl-1)*DW+(2*gn+1)*QM_Z_W+:QM_Z_W];
+          wire [QM_Z_W-1:0] max_a = max_all[(gl-1)*DW+(2*gn)*QM_Z_W+:QM_Z_W];
+          wire [QM_Z_W-1:0] max_b = max_all[(gl-1)*DW+(2*gn+1)*QM_Z_W+:QM_Z_W];
           assign min_next[gl][gn*QM_Z_W+:QM_Z_W] = (min_a < min_b) ? min_a : min_b;
           assign max_next[gl][gn*QM_Z_W+:QM_Z_W] = (max_a > max_b) ? max_a : max_b;
         end else begin : gen_idle
@@ -112,27 +118,22 @@ module qm_zs_range (
 
   integer l;
   always @(posedge clk) begin
-    write_q[0] <= in_write;
-    addr_q[0+:AW] <= {in_ctx, in_stamp};
-    exact_q[0]    <= in_exact && !(poison_valid && (poison_addr == {in_ctx, in_stamp}));
-    min_q[0+:DW]  <= in_depth;
-    max_q[0+:DW]  <= in_depth;
     for (l = 1; l <= LEVELS; l = l + 1) begin
-      write_q[l]       <= write_q[l-1];
-      addr_q[l*AW+:AW] <= addr_q[(l-1)*AW+:AW];
-      exact_q[l]       <= exact_q[l-1] && !(poison_valid && (poison_addr == addr_q[(l-1)*AW+:AW]));
-      min_q[l*DW+:DW]  <= min_next[l];
-      max_q[l*DW+:DW]  <= max_next[l];
+      write_q[l] <= write_all[l-1];
+      addr_q[(l-1)*AW+:AW] <= addr_all[(l-1)*AW+:AW];
+      exact_q[l] <= exact_all[l-1] && !(poison_valid && (poison_addr == addr_all[(l-1)*AW+:AW]));
+      min_q[(l-1)*DW+:DW] <= min_next[l];
+      max_q[(l-1)*DW+:DW] <= max_next[l];
     end
   end
 
   assign sum_valid  = valid_q[LEVELS];
   assign sum_write  = write_q[LEVELS];
-  assign sum_ctx    = addr_q[LEVELS*AW+QM_STAMP_W+:QM_CTX_W];
-  assign sum_stamp  = addr_q[LEVELS*AW+:QM_STAMP_W];
-  assign sum_exact  = exact_q[LEVELS] && !(poison_valid && (poison_addr == addr_q[LEVELS*AW+:AW]));
-  assign sum_min    = min_q[LEVELS*DW+:QM_Z_W];
-  assign sum_max    = max_q[LEVELS*DW+:QM_Z_W];
+  assign sum_ctx    = addr_q[(LEVELS-1)*AW+QM_STAMP_W+:QM_CTX_W];
+  assign sum_stamp  = addr_q[(LEVELS-1)*AW+:QM_STAMP_W];
+  assign sum_exact  = exact_q[LEVELS] && !(poison_valid && (poison_addr == addr_q[(LEVELS-1)*AW+:AW]));
+  assign sum_min    = min_q[(LEVELS-1)*DW+:QM_Z_W];
+  assign sum_max    = max_q[(LEVELS-1)*DW+:QM_Z_W];
   assign range_busy = |valid_q;
 
 endmodule
