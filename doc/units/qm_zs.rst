@@ -177,8 +177,10 @@ path never needs the late path's data.
 5 HiZ Reports
 =============
 
-qm_zs keeps a depth range per stamp (4 banks x 64 entries of 48 bits). An
-early-tested stamp sets its range to the exact minimum and maximum of its 64
+qm_zs keeps a depth range per stamp (4 banks x 64 entries of 48 bits). Each
+bank holds the written ranges in a 64 x 48 RAM, and every entry has a full
+flag, set by a late write, and a cleared flag, set by a clear, which override
+the stored range. An early-tested stamp sets its range to the exact minimum and maximum of its 64
 depths after the write, when its block has no pending late quad and the stamp
 itself has none. Any other write sets the full range, so a late write, a
 stamp with late quads and a resolve write each set [0, 2^24 - 1]. A clear
@@ -228,9 +230,10 @@ data.
 =================
 
 ``ax_abort`` empties both pipelines and both queues, clears every pending
-count and holds every ready low. The pending counts are cleared one cycle
-after the pipelines, by registered copies of ``ax_abort``, which is high for
-more than one cycle. ``zs_idle`` is high when no operation is in
+count and holds every ready low. To keep the load on ``ax_abort`` small, the
+output queue is emptied one cycle and the pending counts two cycles after the
+pipelines, from registered copies of ``ax_abort``. The queue offers nothing
+in between, and no count moves, since both pipelines are already empty. ``zs_idle`` is high when no operation is in
 either pipeline and both queues are empty. Ready outputs are low in reset and
 rise one cycle after it.
 

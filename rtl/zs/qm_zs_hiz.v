@@ -64,8 +64,10 @@ module qm_zs_hiz (
   // Range per stamp, one bank per stamp parity, entry {ctx, block}
   // ===========================================================================
   // A range always holds every depth of its stamp. Any write whose values are
-  // not known here (late quads, loads) sets the full range. Entries are
-  // addressed by one-hot decodes, so no address bit fans out over an array.
+  // not known here (late quads, loads) sets the full range. Each bank keeps
+  // the written ranges in a RAM, and two flags per entry override it: full
+  // for a late write, cleared for a clear. Only the range write of a stamp
+  // goes to the RAM, so one write port is enough.
   function automatic [ZS_BANK_DEPTH-1:0] entry_hot(input [ZS_BANK_AW-1:0] entry);
     reg [7:0] low;
     reg [7:0] high;
@@ -86,13 +88,15 @@ module qm_zs_hiz (
 
   wire [ZS_BANK_DEPTH-1:0] sum_hot = entry_hot(sum_entry);
   wire [ZS_BANK_DEPTH-1:0] poison_hot = entry_hot(poison_entry);
-  wire [QM_Z_W-1:0] sum_min_value = sum_known ? sum_min : {QM_Z_W{1'b0}};
-  wire [QM_Z_W-1:0] sum_max_value = sum_known ? sum_max : Z_MAX;
+  wire [2*QM_Z_W-1:0] sum_range = sum_known ? {sum_max, sum_min} : {Z_MAX, {QM_Z_W{1'b0}}};
 
-  // Report entry, one one-hot copy per bank
-  reg rep_valid_q;
+  // The report reads the entry written one cycle before. That write is not
+  // yet in the RAM's read data, so its range is taken from a register.
+  reg                  rep_valid_q;
   reg [ZS_BANK_AW-1:0] rep_entry_q;
-  reg rep_exact_q;
+  reg [           1:0] rep_bank_q;
+  reg                  rep_exact_q;
+  reg [2*QM_Z_W-1:0]   rep_range_q;
   wire [ZS_BANKS*QM_Z_W-1:0] rep_min;
   wire [ZS_BANKS*QM_Z_W-1:0] rep_max;
 
@@ -102,54 +106,58 @@ module qm_zs_hiz (
     for (gb = 0; gb < ZS_BANKS; gb = gb + 1) begin : gen_bank
       wire sum_here = sum_valid && (sum_bank == gb[1:0]);
       wire poison_here = poison_valid && (poison_bank == gb[1:0]);
+      wire [2*QM_Z_W-1:0] ram_range;
       reg [ZS_BANK_DEPTH-1:0] rep_hot_q;
+      reg [ZS_BANK_DEPTH-1:0] full_q;
+      reg [ZS_BANK_DEPTH-1:0] cleared_q;
 
       (* keep *)
       always @(posedge clk) begin
         rep_hot_q <= sum_hot;
       end
 
-      wire [ZS_BANK_DEPTH*QM_Z_W-1:0] min_all;
-      wire [ZS_BANK_DEPTH*QM_Z_W-1:0] max_all;
+      qm_ram_1r1w #(
+          .DEPTH (ZS_BANK_DEPTH),
+          .WIDTH (2 * QM_Z_W),
+          .MASK_W(1)
+      ) u_range (
+          .clk    (clk),
+          .wr_en  (sum_here),
+          .wr_addr(sum_entry),
+          .wr_data(sum_range),
+          .wr_mask(1'b1),
+          .rd_en  (sum_valid),
+          .rd_addr(sum_entry),
+          .rd_data(ram_range)
+      );
 
+      // Flags, a late write first, then a range write, then a clear
       for (ge = 0; ge < ZS_BANK_DEPTH; ge = ge + 1) begin : gen_entry
-        reg [QM_Z_W-1:0] min_q;
-        reg [QM_Z_W-1:0] max_q;
-
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            min_q <= {QM_Z_W{1'b0}};
-            max_q <= Z_MAX;
+            full_q[ge]    <= 1'b1;
+            cleared_q[ge] <= 1'b0;
           end else if (poison_here && poison_hot[ge]) begin
-            min_q <= {QM_Z_W{1'b0}};
-            max_q <= Z_MAX;
+            full_q[ge]    <= 1'b1;
+            cleared_q[ge] <= 1'b0;
           end else if (sum_here && sum_hot[ge]) begin
-            min_q <= sum_min_value;
-            max_q <= sum_max_value;
+            full_q[ge]    <= 1'b0;
+            cleared_q[ge] <= 1'b0;
           end else if (clear_valid && (clear_ctx == ge[5:4])) begin
-            min_q <= clear_depth;
-            max_q <= clear_depth;
+            full_q[ge]    <= 1'b0;
+            cleared_q[ge] <= 1'b1;
           end
         end
-
-        assign min_all[ge*QM_Z_W+:QM_Z_W] = {QM_Z_W{rep_hot_q[ge]}} & min_q;
-        assign max_all[ge*QM_Z_W+:QM_Z_W] = {QM_Z_W{rep_hot_q[ge]}} & max_q;
       end
 
-      reg [QM_Z_W-1:0] min_or;
-      reg [QM_Z_W-1:0] max_or;
-      integer e;
-      always @(*) begin
-        min_or = {QM_Z_W{1'b0}};
-        max_or = {QM_Z_W{1'b0}};
-        for (e = 0; e < ZS_BANK_DEPTH; e = e + 1) begin
-          min_or = min_or | min_all[e*QM_Z_W+:QM_Z_W];
-          max_or = max_or | max_all[e*QM_Z_W+:QM_Z_W];
-        end
-      end
+      wire rep_full = |(rep_hot_q & full_q);
+      wire rep_cleared = |(rep_hot_q & cleared_q);
+      wire [2*QM_Z_W-1:0] stored = (rep_bank_q == gb[1:0]) ? rep_range_q : ram_range;
 
-      assign rep_min[gb*QM_Z_W+:QM_Z_W] = min_or;
-      assign rep_max[gb*QM_Z_W+:QM_Z_W] = max_or;
+      assign rep_min[gb*QM_Z_W+:QM_Z_W] = rep_full ? {QM_Z_W{1'b0}} :
+                                          rep_cleared ? clear_depth : stored[0+:QM_Z_W];
+      assign rep_max[gb*QM_Z_W+:QM_Z_W] = rep_full ? Z_MAX :
+                                          rep_cleared ? clear_depth : stored[QM_Z_W+:QM_Z_W];
     end
   endgenerate
 
@@ -163,7 +171,9 @@ module qm_zs_hiz (
 
   always @(posedge clk) begin
     rep_entry_q <= sum_entry;
+    rep_bank_q  <= sum_bank;
     rep_exact_q <= sum_exact;
+    rep_range_q <= sum_range;
   end
 
   // Pairs of banks first, then the block

@@ -60,6 +60,15 @@ module qm_zs_out (
   reg [ZS_QUADS-1:0] sent_q;
   wire pop;
 
+  // The queue is emptied one cycle into an abort, by a registered copy of
+  // ax_abort, which keeps the input's fanout small. The head is not offered
+  // in that cycle either.
+  reg abort_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_q <= 1'b0;
+    else abort_q <= ax_abort;
+  end
+
   // Every slice of the entry array has its own copy of the head pointer
   wire [ZS_QE_W-1:0] head;
   wire [SLICES*ZS_QUEUE_AW-1:0] slice_head_all;
@@ -74,7 +83,7 @@ module qm_zs_out (
       (* keep *)
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) copy_q <= {ZS_QUEUE_AW{1'b0}};
-        else if (ax_abort) copy_q <= {ZS_QUEUE_AW{1'b0}};
+        else if (abort_q) copy_q <= {ZS_QUEUE_AW{1'b0}};
         else if (pop) copy_q <= copy_q + 1'b1;
       end
 
@@ -107,7 +116,7 @@ module qm_zs_out (
       tail_q  <= {ZS_QUEUE_AW{1'b0}};
       count_q <= {CW{1'b0}};
       sent_q  <= {ZS_QUADS{1'b0}};
-    end else if (ax_abort) begin
+    end else if (abort_q) begin
       tail_q  <= {ZS_QUEUE_AW{1'b0}};
       count_q <= {CW{1'b0}};
       sent_q  <= {ZS_QUADS{1'b0}};
@@ -135,7 +144,7 @@ module qm_zs_out (
       head_mask[quad*QM_QUAD_MASK_W+:QM_QUAD_MASK_W];
   assign beat[QM_ZQ_LATE_LSB] = !head_token && head[ZS_QE_LATE_LSB+{30'd0, quad}];
 
-  assign zs_or_valid = head_valid && !ax_abort;
+  assign zs_or_valid = head_valid && !ax_abort && !abort_q;
   assign zs_or_data = beat;
   assign queue_count = count_q;
 
@@ -173,7 +182,7 @@ module qm_zs_out (
           wr_en_q     <= 1'b0;
           tail_copy_q <= {ZS_QUEUE_AW{1'b0}};
           head_copy_q <= {ZS_QUEUE_AW{1'b0}};
-        end else if (ax_abort) begin
+        end else if (abort_q) begin
           wr_en_q     <= 1'b0;
           tail_copy_q <= {ZS_QUEUE_AW{1'b0}};
           head_copy_q <= {ZS_QUEUE_AW{1'b0}};

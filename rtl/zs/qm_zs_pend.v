@@ -87,9 +87,16 @@ module qm_zs_pend (
   wire [2:0] inc_total = {2'b00, inc_quads[0]} + {2'b00, inc_quads[1]} +
                          {2'b00, inc_quads[2]} + {2'b00, inc_quads[3]};
 
-  // Abort clear, one registered copy per group of counters. ax_abort also
-  // clears every pipeline in its own cycle, so no count moves in the cycle
-  // before the copies clear them.
+  // Abort clear, one registered copy per group of counters, fed from a single
+  // flop on ax_abort so that the input drives one load. ax_abort clears every
+  // pipeline in its own cycle, so no count moves in the two cycles before
+  // the copies clear the counters.
+  reg abort_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_q <= 1'b0;
+    else abort_q <= ax_abort;
+  end
+
   wire [ZS_QUADS*QM_CTXS*GROUPS-1:0] clear_pos;
   wire [QM_CTXS-1:0] clear_block;
 
@@ -104,7 +111,7 @@ module qm_zs_pend (
       (* keep *)
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) copy_q <= 1'b0;
-        else copy_q <= ax_abort;
+        else copy_q <= abort_q;
       end
 
       assign clear_pos[gq] = copy_q;
@@ -116,7 +123,7 @@ module qm_zs_pend (
       (* keep *)
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) copy_q <= 1'b0;
-        else copy_q <= ax_abort;
+        else copy_q <= abort_q;
       end
 
       assign clear_block[gx] = copy_q;
@@ -126,6 +133,20 @@ module qm_zs_pend (
   // ===========================================================================
   // Position counters, one bank per quad parity {qy[0], qx[0]}
   // ===========================================================================
+  // A position count is a 9-bit LFSR (x^9 + x^5 + 1) that steps forward on
+  // an increment and back on a decrement, which is far smaller than 1,024
+  // binary up/down counters. Its 511 states cover the 256 tags, and the
+  // empty count is state 1.
+  localparam [ZS_PEND_W-1:0] POS_EMPTY = 9'h001;
+
+  function automatic [ZS_PEND_W-1:0] pos_up(input [ZS_PEND_W-1:0] value);
+    pos_up = {value[7:0], value[8] ^ value[4]};
+  endfunction
+
+  function automatic [ZS_PEND_W-1:0] pos_down(input [ZS_PEND_W-1:0] value);
+    pos_down = {value[0] ^ value[5], value[8:1]};
+  endfunction
+
   wire [ZS_QUADS*QM_CTXS*STAMPS-1:0] pos_nonzero;
   wire [ZS_QUADS*QM_CTXS*STAMPS-1:0] pos_zero_dec;
 
@@ -144,13 +165,14 @@ module qm_zs_pend (
           reg [ZS_PEND_W-1:0] count_q;
 
           always @(posedge clk or negedge rst_n) begin
-            if (!rst_n) count_q <= {ZS_PEND_W{1'b0}};
-            else if (clear_pos[CLEAR]) count_q <= {ZS_PEND_W{1'b0}};
-            else if (up != down) count_q <= count_q + {{(ZS_PEND_W - 1) {down}}, 1'b1};
+            if (!rst_n) count_q <= POS_EMPTY;
+            else if (clear_pos[CLEAR]) count_q <= POS_EMPTY;
+            else if (up && !down) count_q <= pos_up(count_q);
+            else if (down && !up) count_q <= pos_down(count_q);
           end
 
-          assign pos_nonzero[INDEX] = (count_q != {ZS_PEND_W{1'b0}});
-          assign pos_zero_dec[INDEX] = down && (count_q == {ZS_PEND_W{1'b0}});
+          assign pos_nonzero[INDEX] = (count_q != POS_EMPTY);
+          assign pos_zero_dec[INDEX] = down && (count_q == POS_EMPTY);
         end
       end
     end
