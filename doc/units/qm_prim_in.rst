@@ -125,7 +125,7 @@ The progress outputs are listed below.
 Output           Value
 ================ =================================================================
 ``pi_ts_cutp``   one above the sequence number of the last accepted triangle, 0 at job start
-``pi_ts_winp``   the largest of ``cutp``, the last accepted marker and the sequence number of a triangle with a valid state handle at the head, one cycle behind them
+``pi_ts_winp``   the largest of ``cutp``, the last accepted marker and the sequence number of a triangle with a valid state handle at the head
 ``pi_ts_frozen`` ``ts_pi_freeze`` was high in the previous cycle and no triangle was accepted or in the pipeline
 ``pi_ts_ended``  the beat with ``tlast`` has been accepted or dropped
 ================ =================================================================
@@ -134,11 +134,11 @@ Markers do not move ``cutp``. A triangle at the head counts in ``winp``
 whether or not the window lets it in, so a stream whose next triangle lies
 far ahead does not hold back the limit of the other instances.
 
-``winp`` never falls within a job, because the window limit of every
-instance relies on it. The base of ``winp`` (one above the last accepted
-triangle, or the last accepted marker) is therefore updated in the same edge
-as ``cutp``, and a triangle that is dropped for its state handle is never
-counted.
+``winp`` never falls within a job and is never below ``cutp``, because the
+window limit of every instance relies on it. An accepted triangle therefore
+sets ``cutp``, ``winp`` and the base of ``winp`` (one above the last accepted
+triangle, or the last accepted marker) in the same edge, and a triangle that
+is dropped for its state handle is never counted.
 
 4 Partial Render
 ================
@@ -196,4 +196,4 @@ The bound checker ``qm_prim_in_sva`` checks both handshakes, the flushing of
 the record stream only under abort, token records with no field but the
 kind, ordered tile boxes, the credit invariant of the output queue, that
 nothing leaves the head after the end or the cut, that ``cutp`` and ``winp``
-never fall within a job, and that ``winp`` trails ``cutp`` by at most one.
+never fall within a job, and that ``winp`` is never below ``cutp``.

@@ -133,7 +133,7 @@ module qm_prim_in_sva #(
       pi_ts_cutp
   ) == 32'hFFFF_FFFF);
 
-  // winp trails cutp by at most one edge and never falls within a job
+  // winp never falls within a job and is never below cutp
   a_winp_rises :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
@@ -146,8 +146,7 @@ module qm_prim_in_sva #(
   ));
 
   a_winp_cutp :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pi_ts_cutp == 32'd0 || pi_ts_winp >= pi_ts_cutp - 32'd1);
+  assert property (@(posedge clk) disable iff (!rst_n) pi_ts_winp >= pi_ts_cutp);
 
   a_drop_cause :
   assert property (@(posedge clk) disable iff (!rst_n)

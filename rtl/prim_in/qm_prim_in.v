@@ -132,6 +132,7 @@ module qm_prim_in (
   reg [OUT_CNT_W-1:0] occ_q;
 
   wire [31:0] head_seq = head[QM_BEAT_SEQ_LSB+:QM_SEQ_W];
+  wire [31:0] head_next = head_seq + 32'd1;
   wire [7:0] head_state = head[QM_BEAT_STATE_LSB+:QM_STATE_W];
   wire head_marker = head[BEAT_USER];
   wire head_last = head[BEAT_LAST];
@@ -196,7 +197,7 @@ module qm_prim_in (
         ended_q     <= 1'b1;
         fend_pend_q <= 1'b1;
       end
-      if (take_tri) cutp_q <= head_seq + 32'd1;
+      if (take_tri) cutp_q <= head_next;
 
       if (issue_fend) fend_pend_q <= 1'b0;
       if (issue_cut) cut_done_q <= 1'b1;
@@ -221,8 +222,8 @@ module qm_prim_in (
 
   wire        head_waits = head_valid && !head_marker && !state_bad;
 
-  // The base follows an accepted beat in the same edge as cutp. A base one
-  // cycle late lets winp fall back for a cycle after the head triangle leaves.
+  // Base and winp take an accepted beat in the same edge as cutp, so winp
+  // never shows the departing head below the new cutp.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       base_q       <= 32'd0;
@@ -234,9 +235,13 @@ module qm_prim_in (
       if (ax_job_start || ax_abort) begin
         base_q <= 32'd0;
         winp_q <= 32'd0;
+      end else if (take_tri) begin
+        base_q <= head_next;
+        winp_q <= head_next;
+      end else if (take_marker) begin
+        base_q <= head_seq;
+        winp_q <= head_seq;
       end else begin
-        if (take_tri) base_q <= head_seq + 32'd1;
-        else if (take_marker) base_q <= head_seq;
         winp_q <= (head_waits && (head_seq > base_q)) ? head_seq : base_q;
       end
       frozen_q     <= ts_pi_freeze && !ax_abort && !cull_busy && !take_tri;

@@ -340,6 +340,11 @@ struct Tb {
       fail(m);
     }
     prev_winp = top->pi_ts_winp;
+    if (top->pi_ts_winp < top->pi_ts_cutp) {
+      char m[96];
+      snprintf(m, sizeof m, "winp %u below cutp %u", (unsigned)top->pi_ts_winp, (unsigned)top->pi_ts_cutp);
+      fail(m);
+    }
     if (sent > popped + top->rootp->qm_prim_in__DOT__ibuf_cnt_q && errors < 3) {
       char m[160];
       snprintf(m, sizeof m, "beat lost: sent %zu popped %zu ibuf %d", sent, popped,
