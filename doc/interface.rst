@@ -580,6 +580,14 @@ abort of its own, so the job is aborted everywhere. An aborted instance
 returns to idle with phase 0, clears stop, frozen and cut, and drops
 ``active``. The job is started again on every instance after abort done.
 
+An instance shows ``abort`` and drops ``active`` in the same cycle, so it
+counts as progress 0 from then on and the exact window limit falls. The
+window rule of section 9.2 therefore holds only up to the first cycle t in
+which an active bundle shows ``abort``. Every other running instance asserts
+its own abort at t + 2, so it can still accept triangles up to cycle t + 1,
+and its ``cutp`` can rise up to cycle t + 3. These triangles are discarded
+with the job.
+
 9.6 Properties
 --------------
 
@@ -1135,6 +1143,24 @@ Offset  Name              Access Reset      Fields       Counts
 0x15C   CNT_BIN_CYCLES    RO     0x00000000 COUNT[31:0]  cycles in the binning phase, its barrier wait included
 0x160   CNT_RENDER_CYCLES RO     0x00000000 COUNT[31:0]  cycles in the render phase, its barrier wait included
 ======= ================= ====== ========== ============ =======================================================================
+
+CNT_WAIT_WINDOW counts the cycles in which the triangle at the input is held
+only by the window limit as the instance applies it, three cycles after the
+sideband (section 9.2). Cycles under a freeze or a cut are not counted. A
+triangle accepted in cycle c raises the limit that its instance applies from
+cycle c + 5, so an instance with the smallest ``winp`` advances its ``cutp``
+by at most W in any five consecutive cycles. With W below 5 such an instance
+waits for its own progress, and these cycles are counted, although no bundle
+shows a ``winp`` at or above the limit formed from the bundles of the same
+cycle.
+
+A triangle that waits in cycle c shows as ``winp`` in its bundle in cycle
+c + 2. Counted at the sideband over the cycles t in which the bundle shows
+``active`` and not ``ended``, CNT_WAIT_WINDOW is therefore at most the number
+of cycles with a ``winp`` at or above the limit formed from the bundles of
+cycle t - 5. It is at least the number with a ``winp`` at or above the limit
+formed from the bundles of cycle t, less the cycles in which ``winp`` is a
+marker or ``cutp`` rather than a waiting triangle.
 
 The C header ``sw/qm_regs.h`` defines the same names for the counters as for
 the registers of section 12.1.

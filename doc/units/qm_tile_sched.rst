@@ -324,8 +324,9 @@ The bound checkers cover the ``ts_su``, ``ts_rs`` and fetch address
 handshakes, burst alignment, read data only with a read outstanding, phase
 counters of running instances never two apart, stop requests raised only
 while binning, taken in the next cycle and held until the release, both
-request inputs low after the release, a refused job kept idle, and every
-internal queue written only when it has room.
+request inputs low after the release, a refused job kept idle, every
+internal queue written only when it has room, and ``ax_abort`` held for at
+least two cycles.
 
 11 Limitations
 ==============

@@ -87,4 +87,12 @@ module qm_tile_sched_sva (
   a_cut_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) ts_pi_cut_valid |-> ts_pi_freeze);
 
+  // ---------------------------------------------------------------------------
+  // Abort input
+  // ---------------------------------------------------------------------------
+  // The blocks clear from copies of ax_abort taken one cycle late, so a
+  // single-cycle abort would end before the clear acts.
+  a_abort_two_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(ax_abort) |=> ax_abort);
+
 endmodule
