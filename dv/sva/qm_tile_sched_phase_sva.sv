@@ -93,6 +93,9 @@ module qm_tile_sched_phase_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       ts_bin_release && !ax_abort |=> ts_pi_resume || ax_abort);
 
+  a_winp_not_below_cutp :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_out[70:39] >= sb_out[38:7]);
+
   a_active_in_job :
   assert property (@(posedge clk) disable iff (!rst_n) sb_out[6] == (state_q != PH_IDLE));
 
