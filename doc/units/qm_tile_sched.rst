@@ -336,6 +336,12 @@ binner's tiles handled by the same engine by k - 1 DRAM latencies. A record read
 issued only when the record queue has room, and the merge waits for all lists
 of a tile, so a slow binner delays the whole tile.
 
+The phase controller follows an abort on the sideband only from its job
+start, when the descriptor and the state table have been read. An instance
+that is still reading them when another instance aborts starts its job
+afterwards, counts the aborted instance as progress 0 and waits at its first
+barrier until it is aborted as well.
+
 In the primitive cache the clear copy and the invalidate at render start each
 still reach the 64 reference counts and both valid bits of every entry (640
 flops) on one net.
