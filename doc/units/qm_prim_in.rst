@@ -187,10 +187,10 @@ collinear triangles, markers, sequence and state errors, random scissors and
 target sizes, random gaps on the port and random backpressure. The test model
 of qm_tile_sched drives a window from a slower imaginary instance, stop
 requests, cuts at and above ``cutp`` and resumes. Every record, every drop
-cause and ``cutp`` in every cycle are checked, ``winp`` at rest and for never
-falling, and so is the legality of every beat taken at the head. Frames
-include aborts and resets at random points. A stream without gaps or
-backpressure measures 1.000 triangles per clock.
+cause and ``cutp`` in every cycle are checked, ``winp`` at rest, for never
+falling and for never being below ``cutp``, and so is the legality of every
+beat taken at the head. Frames include aborts and resets at random points.
+A stream without gaps or backpressure measures 1.000 triangles per clock.
 
 The bound checker ``qm_prim_in_sva`` checks both handshakes, the flushing of
 the record stream only under abort, token records with no field but the
