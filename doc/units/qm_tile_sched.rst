@@ -324,8 +324,9 @@ The bound checkers cover the ``ts_su``, ``ts_rs`` and fetch address
 handshakes, burst alignment, read data only with a read outstanding, phase
 counters of running instances never two apart, stop requests raised only
 while binning, taken in the next cycle and held until the release, both
-request inputs low after the release, a refused job kept idle, and every
-internal queue written only when it has room.
+request inputs low after the release, a refused job kept idle, every
+internal queue written only when it has room, and ``ax_abort`` held for at
+least two cycles.
 
 11 Limitations
 ==============
@@ -334,6 +335,12 @@ A list engine follows one chain at a time, so a list of k blocks delays the
 binner's tiles handled by the same engine by k - 1 DRAM latencies. A record read for a binner is
 issued only when the record queue has room, and the merge waits for all lists
 of a tile, so a slow binner delays the whole tile.
+
+The phase controller follows an abort on the sideband only from its job
+start, when the descriptor and the state table have been read. An instance
+that is still reading them when another instance aborts starts its job
+afterwards, counts the aborted instance as progress 0 and waits at its first
+barrier until it is aborted as well.
 
 In the primitive cache the clear copy and the invalidate at render start each
 still reach the 64 reference counts and both valid bits of every entry (640
