@@ -9,7 +9,13 @@ TOP         := qm_top
 LINT_TOPS   ?= $(shell cat rtl/lint_tops.txt)
 UNIT_TESTS  ?= $(sort $(notdir $(patsubst %/test.conf,%,$(wildcard dv/unit/*/test.conf))))
 KNOWN_FAIL  := $(shell grep -v '^\#' dv/known_failures.txt 2>/dev/null | cut -d' ' -f1)
-JOBS        ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
+JOBS        ?= $(shell n=$$(nproc); echo $$(( n > 4 ? n / 2 : n )))
+TOP_JOBS    ?= $(JOBS)
+
+# Compiler cache for every Verilator build, empty in a fresh clone
+export OBJCACHE       ?= $(if $(shell command -v ccache),ccache)
+export CCACHE_DIR     := $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
 
 .PHONY: all ci lint test elab formal model mutants top-quick top-full clean
 
@@ -72,7 +78,7 @@ test:
 # Top-level tests: top-quick in CI, top-full outside it
 # -----------------------------------------------------------------------------
 top-quick top-full:
-	@$(MAKE) --no-print-directory -f dv/top.mk $@
+	@$(MAKE) --no-print-directory -f dv/top.mk $@ TOP_JOBS=$(TOP_JOBS)
 
 # -----------------------------------------------------------------------------
 # Formal proofs (SymbiYosys), one .sby per folder of dv/formal
@@ -107,7 +113,7 @@ model:
 
 # Planted faults of the units whose own tests pass (dv/mutants/units.txt)
 mutants:
-	@dv/bin/mutants run $$(cat dv/mutants/units.txt)
+	@QM_JOBS=$(JOBS) dv/bin/mutants run $$(cat dv/mutants/units.txt)
 
 clean:
 	rm -rf build

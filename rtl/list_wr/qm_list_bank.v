@@ -580,12 +580,13 @@ module qm_list_bank #(
   wire read_room;
   wire [$clog2(REMISS_N+1)-1:0] read_count;
 
-  qm_fifo #(
+  qm_fifo_clr #(
       .WIDTH(IDX_W + LINE_W),
       .DEPTH(REMISS_N)
   ) u_read_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (read_push),
       .in_ready (read_room),
       .in_data  ({s5_line_q, s5_tile_q}),

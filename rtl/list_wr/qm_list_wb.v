@@ -104,12 +104,13 @@ module qm_list_wb #(
   wire [  RESP_W-1:0] resp_entry_out;
   wire [RESP_C_W-1:0] resp_count;
 
-  qm_fifo #(
+  qm_fifo_clr #(
       .WIDTH(42),
       .DEPTH(4)
   ) u_aw_queue (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (aw_push),
       .in_ready (aw_room),
       .in_data  (aw_entry),
@@ -119,12 +120,13 @@ module qm_list_wb #(
       .count    (aw_count)
   );
 
-  qm_fifo #(
+  qm_fifo_clr #(
       .WIDTH(289),
       .DEPTH(4)
   ) u_w_queue (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (w_push),
       .in_ready (w_room),
       .in_data  (w_entry),
@@ -134,12 +136,13 @@ module qm_list_wb #(
       .count    (w_count)
   );
 
-  qm_fifo #(
+  qm_fifo_clr #(
       .WIDTH(RESP_W),
       .DEPTH(RESP_N)
   ) u_resp_queue (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (resp_push),
       .in_ready (resp_room),
       .in_data  (resp_entry),

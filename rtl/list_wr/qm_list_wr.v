@@ -387,12 +387,13 @@ module qm_list_wr #(
     end
   end
 
-  qm_fifo #(
+  qm_fifo_clr #(
       .WIDTH(LINE_W + 2),
       .DEPTH(ORDER_N)
   ) u_read_order (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (ar_fire),
       .in_ready (order_room),
       .in_data  ({ar_line_q, ar_bank_q}),

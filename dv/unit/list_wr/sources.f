@@ -1,4 +1,4 @@
-rtl/common/qm_fifo.v
+rtl/common/qm_fifo_clr.v
 rtl/common/qm_skid.v
 rtl/common/qm_ram_1r1w.v
 rtl/list_wr/qm_list_enc.v
@@ -9,7 +9,7 @@ rtl/list_wr/qm_list_bank.v
 rtl/list_wr/qm_list_wb.v
 rtl/list_wr/qm_list_wr.v
 dv/sva/qm_hs_sva.sv
-dv/sva/qm_fifo_sva.sv
+dv/sva/qm_fifo_clr_sva.sv
 dv/sva/qm_common_bind.sv
 dv/sva/qm_list_wr_sva.sv
 dv/sva/qm_list_wr_alloc_sva.sv
