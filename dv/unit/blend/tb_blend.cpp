@@ -245,6 +245,24 @@ static uint64_t model_word(int cs, int addr, int bank) {
 // -----------------------------------------------------------------------------
 // Main
 // -----------------------------------------------------------------------------
+// Reset with nothing in flight: no tile end and no write may leave
+static void idle_after_reset() {
+  idle_inputs();
+  dut->rst_n = 0;
+  for (int i = 0; i < 4; i++) {
+    half_low();
+    half_high();
+  }
+  dut->rst_n = 1;
+  for (int i = 0; i < 2 * WRITE_LAT; i++) {
+    half_low();
+    checks += 2;
+    if (dut->bl_rs_done_valid) error("tile end after reset", i, dut->bl_rs_done_ctx, 1, 0);
+    if (dut->bl_obs_write_valid) error("slot write after reset", i, dut->bl_obs_write_tag, 1, 0);
+    half_high();
+  }
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   int seed = 1;
@@ -561,6 +579,7 @@ int main(int argc, char** argv) {
            "late-failing quads\n");
     errors++;
   }
+  idle_after_reset();
   delete dut;
   if (errors) {
     printf("FAIL qm_blend: %ld errors in %ld checks\n", errors, checks);

@@ -715,6 +715,76 @@ static void abort_case(Tb& tb) {
   tb.tick();
 }
 
+// Hidden primitives: every block the walk reaches is rejected, and the walk
+// reaches a block only when each edge is non-negative at the block's best
+// sample corner and the block meets the clip box
+static int walked_blocks(const Tb& tb, const Item& it) {
+  const State& st = tb.states[it.state];
+  auto rel = [](int coord, int tile) { return std::min(std::max(coord - 32 * tile, 0), 32); };
+  int xhi = rel(tb.width, it.tx), yhi = rel(tb.height, it.ty), xlo = 0, ylo = 0;
+  if (st.scis) {
+    xlo = rel(st.sx0, it.tx);
+    ylo = rel(st.sy0, it.ty);
+    xhi = std::min(xhi, rel(st.sx1, it.tx));
+    yhi = std::min(yhi, rel(st.sy1, it.ty));
+  }
+  int count = 0;
+  for (int blk = 0; blk < 16; blk++) {
+    int bx = blk % 4, by = blk / 4;
+    bool reach = 8 * bx < xhi && xlo < 8 * bx + 8 && 8 * by < yhi && ylo < 8 * by + 8;
+    for (int e = 0; e < 3; e++) {
+      int64_t u = 2048 * bx + (it.a[e] > 0 ? 2016 : 32);
+      int64_t v = 2048 * by + (it.b[e] > 0 ? 2016 : 32);
+      if (it.c[e] + (i128)it.a[e] * u + (i128)it.b[e] * v < 0) reach = false;
+    }
+    count += reach;
+  }
+  return count;
+}
+
+static void block_walk_case(Tb& tb) {
+  const uint32_t near = (uint32_t)(0.3 * ZMAXV), far = (uint32_t)(0.6 * ZMAXV);
+  State open_less;
+  State clipped_less;
+  clipped_less.scis = true;
+  tb.states[6] = open_less;
+  tb.states[7] = clipped_less;
+  tb.broadcast_state(6);
+  tb.ready_pct = 100;
+  tb.valid_pct = 100;
+
+  long expected = 0, rej0 = tb.rejected_blocks;
+  for (int round = 0; round < 24; round++) {
+    int ctx = round % 4, tx = tb.rng() % 7, ty = tb.rng() % 5;
+    State& clip = tb.states[7];
+    clip.sx0 = 32 * tx + tb.rng() % 24;
+    clip.sy0 = 32 * ty + tb.rng() % 24;
+    clip.sx1 = clip.sx0 + 1 + tb.rng() % 32;
+    clip.sy1 = clip.sy0 + 1 + tb.rng() % 32;
+    tb.broadcast_state(7);
+    init_ctx(tb, ctx, near);
+    tb.to_send.push_back(tb.token(KIND_TILE_START, ctx, tx, ty));
+    for (int i = 0; i < 6; i++) {
+      Item it;
+      int spread = (i % 2) ? 1500 : 6000;
+      if (!tb.tri(it, ctx, tx, ty, 6 + (i % 3 == 2), spread, far, 0)) continue;
+      it.zmin = it.zmax = far;
+      expected += walked_blocks(tb, it);
+      tb.to_send.push_back(it);
+    }
+    tb.to_send.push_back(tb.token(KIND_TILE_END, ctx, tx, ty));
+    tb.drain();
+  }
+  long got = tb.rejected_blocks - rej0;
+  tb.checks++;
+  if (got != expected) {
+    char buf[200];
+    snprintf(buf, sizeof buf, "hidden primitives: %ld blocks rejected, expected %ld", got, expected);
+    tb.fail(buf);
+  }
+  printf("directed %-40s blocks rejected %ld\n", "hidden, block walk", got);
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   int seed = 1;
@@ -752,6 +822,7 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 256; i++) tb.broadcast_state(i);
   directed(tb);
   random_traffic(tb, 6);
+  block_walk_case(tb);
   printf("primitives emitted %ld, stamps %ld, blocks rejected %ld, reports %ld\n",
          tb.emitted_prims, tb.stamps_out, tb.rejected_blocks, tb.narrow_sent);
   tb.dut->final();
