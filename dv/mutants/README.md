@@ -14,3 +14,29 @@ Row m14 left the table when its statement in `qm_blend_f16.v` was retimed
 to another stage, and m31 was added by `dv/bin/mutants draw 1 20261221`.
 
 `units.txt` lists the units whose rows run in CI (`make mutants`).
+
+## Copies and builds
+
+Each row is applied to a copy of `rtl`, `dv` and `sw` under
+`build/mutants/<id>`, and its test is built there with the seed 1 only. The
+unit builds of `make test` fill the compiler cache in `build/ccache`, and
+the cache hashes paths relative to the tree, so a copy recompiles only the
+Verilator output of the module that holds the fault. `QM_JOBS` rows run at
+once, by default every core on a machine of up to four and half of them on a
+larger one.
+
+## Survivors
+
+A fault that no test catches is listed in `survivors.txt` with one of two
+states.
+
+| State | Meaning | What `make mutants` does |
+|---|---|---|
+| equivalent | the fault cannot change any output | proves it with `equiv.ys` instead of running the test |
+| waived | the fault changes a value that no reader uses | runs the test and accepts a survivor |
+
+`equiv.ys` reads the product source and the copy with the fault, flattens
+both at the module that holds the fault, matches their signals by name,
+merges the cells that are identical in both and proves every remaining match
+(Yosys `equiv_simple`, then `equiv_induct` for those that need induction). A proof that fails or does not finish fails the target,
+as does a survivor that is not listed. At most two rows may be waived.
