@@ -38,5 +38,10 @@ states.
 `equiv.ys` reads the product source and the copy with the fault, flattens
 both at the module that holds the fault, matches their signals by name,
 merges the cells that are identical in both and proves every remaining match
-(Yosys `equiv_simple`, then `equiv_induct` for those that need induction). A proof that fails or does not finish fails the target,
-as does a survivor that is not listed. At most two rows may be waived.
+(Yosys `equiv_simple`, then `equiv_induct` for those that need induction).
+A proof that fails or runs past 30 minutes fails the target, as does a
+survivor that is not listed. At most two rows may be waived.
+
+Words between the state and the colon are options of the proof:
+`top=MODULE` proves at an enclosing module, so that the fault's readers are
+inside the proof, and any other word names a signal that is left unmatched.
