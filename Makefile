@@ -17,7 +17,7 @@ export OBJCACHE       ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR     := $(CURDIR)/build/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 
-.PHONY: all ci lint test elab formal model mutants top-quick top-full clean
+.PHONY: all ci lint test elab formal model mutants top-build top-quick top-full clean
 
 all: lint elab test
 
@@ -77,7 +77,7 @@ test:
 # -----------------------------------------------------------------------------
 # Top-level tests: top-quick in CI, top-full outside it
 # -----------------------------------------------------------------------------
-top-quick top-full:
+top-build top-quick top-full:
 	@$(MAKE) --no-print-directory -f dv/top.mk $@ TOP_JOBS=$(TOP_JOBS)
 
 # -----------------------------------------------------------------------------
