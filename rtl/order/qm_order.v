@@ -49,9 +49,12 @@ module qm_order #(
   localparam integer FREE_DELAY = QM_LATE_LAT + 1;
   localparam integer TAG_PAD = QM_TAG_W - TAG_BITS;
 
-  // Cycles queued work may be passed over by returns before it takes the port
+  // Fresh returns passed over queued work before new quads are held back
   localparam integer WAIT_BITS = 8;
   localparam integer WAIT_MAX = (1 << WAIT_BITS) - 1;
+
+  // Retire stage advances a promoted quad sits out, so qm_blend never parks it
+  localparam integer COOL_DEPTH = 9;
 
   // Per-tag attributes kept for the retire beat
   localparam integer META_STATE_LSB = 0;
@@ -102,6 +105,7 @@ module qm_order #(
   reg [TAG_BITS-1:0] succ_q[0:TAGS-1];
   reg [CTX_BITS-1:0] tag_ctx_q[0:TAGS-1];
   reg [POS_BITS-1:0] tag_pos_q[0:TAGS-1];
+  reg [TAGS-1:0] cool_q;
   reg [CNT_W-1:0] inflight_cnt_q;
   reg [CNT_W-1:0] alloc_cnt_q;
 
@@ -157,8 +161,10 @@ module qm_order #(
 
   // Input is taken and dropped while ax_abort is high, and held in the
   // cycle after it falls, while the registered clear is still running
+  wire queued_due;
+
   assign zs_or_ready = ready_q &&
-      (ax_abort || (!abort_q && (!in_quad || (tag_avail && out_room))));
+      (ax_abort || (!abort_q && (!in_quad || (tag_avail && out_room && !queued_due))));
 
   wire accept = zs_or_valid && zs_or_ready && !abort_any;
   wire accept_quad = accept && in_quad;
@@ -326,7 +332,7 @@ module qm_order #(
 
   always @* begin
     for (i = 0; i < TAGS; i = i + 1) begin
-      ready_vec[i] = returned_q[i] && head_q[i];
+      ready_vec[i] = returned_q[i] && head_q[i] && !cool_q[i];
       pick_vec[i]  = ready_vec[i] && bound_q[tag_ctx_q[i]] &&
           !(pick_valid_q && (pick_tag_q == i[TAG_BITS-1:0]));
     end
@@ -382,15 +388,16 @@ module qm_order #(
   end
 
   // A return at the head of its chain with a slot goes straight to retire,
-  // ahead of queued work (the pick and tile ends). Queued work that has been
-  // passed over in WAIT_MAX cycles takes the port once, so a steady stream of
-  // returns cannot hold it back for ever.
+  // ahead of queued work (the pick and tile ends), and never loses the port to
+  // it. Once queued work has been passed over WAIT_MAX times, new quads are
+  // held at the input instead, so the returns run out behind it.
   wire [CTX_BITS-1:0] ret_ctx = tag_ctx_q[ret_tag_s1];
-  wire fresh_req = ret_live && head_q[ret_tag_s1] && bound_q[ret_ctx];
+  wire fresh_req = ret_live && head_q[ret_tag_s1] && !cool_q[ret_tag_s1] && bound_q[ret_ctx];
   wire queued_req = end_any || pick_valid_q;
-  wire queued_due = (queued_wait_q == WAIT_MAX[WAIT_BITS-1:0]);
 
-  wire take_fresh = fresh_req && !(queued_req && queued_due);
+  assign queued_due = (queued_wait_q == WAIT_MAX[WAIT_BITS-1:0]);
+
+  wire take_fresh = fresh_req;
   wire take_end = !take_fresh && end_any && (!pick_valid_q || end_turn_q);
   wire take_pick = !take_fresh && !take_end && pick_valid_q;
 
@@ -434,10 +441,44 @@ module qm_order #(
       end
 
       if (sel_end || sel_pick) queued_wait_q <= {WAIT_BITS{1'b0}};
-      else if (sel_fresh && queued_req) queued_wait_q <= queued_wait_q + 1'b1;
+      else if (sel_fresh && queued_req && !queued_due) queued_wait_q <= queued_wait_q + 1'b1;
 
       if (sel_end && pick_valid_q) end_turn_q <= 1'b0;
       else if (sel_pick && end_any) end_turn_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Promotion cool-down
+  // ---------------------------------------------------------------------------
+  // qm_blend reads a quad's destination in s1 and writes it in s10, and parks
+  // a quad that meets an older one at its position in s1 to s9. A promoted
+  // quad is therefore kept from retire until the stage has advanced
+  // COOL_DEPTH + 1 times after its predecessor was selected. The line moves
+  // with the stage, so backpressure cannot close the gap.
+  reg [COOL_DEPTH-1:0] cool_valid_q;
+  reg [  TAG_BITS-1:0] cool_tag_q   [0:COOL_DEPTH-1];
+
+  wire                 cool_done = rt_adv && cool_valid_q[COOL_DEPTH-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cool_valid_q <= {COOL_DEPTH{1'b0}};
+      cool_q       <= {TAGS{1'b0}};
+    end else if (flush) begin
+      cool_valid_q <= {COOL_DEPTH{1'b0}};
+      cool_q       <= {TAGS{1'b0}};
+    end else if (rt_adv) begin
+      cool_valid_q <= {cool_valid_q[COOL_DEPTH-2:0], promo};
+      if (cool_done) cool_q[cool_tag_q[COOL_DEPTH-1]] <= 1'b0;
+      if (promo) cool_q[sel_succ] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rt_adv) begin
+      cool_tag_q[0] <= sel_succ;
+      for (i = 1; i < COOL_DEPTH; i = i + 1) cool_tag_q[i] <= cool_tag_q[i-1];
     end
   end
 

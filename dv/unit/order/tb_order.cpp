@@ -121,6 +121,7 @@ static int errors = 0;
 // -----------------------------------------------------------------------------
 static std::map<int, Quad> pending;                   // by tag: accepted, not retired
 static std::deque<int> chain[CTXS][256];              // tags in accept order
+static uint64_t chain_retired[CTXS][256];              // last retire handshake
 static std::vector<Tile> tiles;
 static int ctx_tile[CTXS];                            // tile holding each context, -1 free
 static int ctx_free_delay[CTXS];
@@ -151,6 +152,7 @@ static int zs_pct = 95;
 static bool stream_mode = false;  // one slow quad, then a pass of sequential positions
 static const int STREAM_SLOW_LAT = 1200;
 static int guard_losses = 0;
+static int input_held = 0;
 static int last_pct = 16;
 static int quads_fixed = 0;
 
@@ -161,7 +163,11 @@ static int unblocked_n = 0, unblocked_busy_n = 0;
 static int max_queued_wait = 0;
 static const int STARVE_LIMIT = 4 * TAGS + 8;
 static const int WAIT_MAX = 255;
-static const int SERVICE_LIMIT = WAIT_MAX + 5;
+// Past the wait limit no quad is accepted, so only the quads already at the
+// shader can still pass over queued work
+static const int SERVICE_LIMIT = WAIT_MAX + TAGS + 8;
+// A successor is held back until its predecessor's retire is this far behind
+static const int COOL_CYCLES = 8;
 static int service_gap = 0, max_service_gap = 0;
 static bool queued_retired = false;
 static uint64_t lat_sum = 0, lat_n = 0;
@@ -176,7 +182,10 @@ static int max_tile_gap = -1000000, tile_gaps = 0;
 static void model_reset() {
   pending.clear();
   for (int c = 0; c < CTXS; c++)
-    for (int p = 0; p < 256; p++) chain[c][p].clear();
+    for (int p = 0; p < 256; p++) {
+      chain[c][p].clear();
+      chain_retired[c][p] = 0;
+    }
   tiles.clear();
   for (int c = 0; c < CTXS; c++) {
     ctx_tile[c] = -1;
@@ -360,6 +369,11 @@ static void step() {
   }
   if (top->s_ret_tvalid) CHECK(top->s_ret_tready, "return stalled");
 
+  // A quad refused with tags to spare is held by the wait limit
+  if (stream_mode && top->zs_or_valid && !top->zs_or_ready && zs_beat.kind == KIND_TRI &&
+      (int)pending.size() < TAGS - 16)
+    input_held++;
+
   // Accept
   if (zs_hs) {
     zs_valid_q = false;
@@ -446,8 +460,11 @@ static void step() {
           q.returned = true;
           q.ret_cycle = cycle;
           for (int i = 0; i < 12; i++) q.pay[i] = top->s_ret_tdata[i];
-          // At the head with a slot: retired two cycles later, ahead of queued quads
+          // At the head with a slot and clear of the blend window of the quad
+          // before it: retired two cycles later, ahead of queued quads
+          uint64_t last = chain_retired[q.b.ctx][q.b.qpos];
           q.unblocked = chain[q.b.ctx][q.b.qpos].front() == ret_tag && tiles[q.b.tile].bound &&
+                        (last == 0 || cycle >= last + COOL_CYCLES) &&
                         rt_ready_pct == 100;
           if (q.unblocked) {
             unblocked_n++;
@@ -483,6 +500,7 @@ static void step() {
               "tag %d retired out of order at ctx %d qpos %d", tag, b.ctx, b.qpos);
         if (!chain[b.ctx][b.qpos].empty() && chain[b.ctx][b.qpos].front() == tag)
           chain[b.ctx][b.qpos].pop_front();
+        chain_retired[b.ctx][b.qpos] = cycle;
         const Tile& t = tiles[b.tile];
         CHECK(t.bound, "tag %d retired without a color slot", tag);
         CHECK((int)get_bits(d, RT_CSLOT, 1) == t.cslot, "retire cslot");
@@ -704,7 +722,7 @@ int main(int argc, char** argv) {
 
   // One return per cycle at the heads of their chains for 1,500 cycles, while
   // the quad behind a late return waits as queued work. The wait limit must
-  // let it pass, which costs one return its bypass.
+  // let it pass by holding new quads, and no return may lose its bypass.
   stream_mode = true;
   zs_pct = 100;
   ret_pct = 100;
@@ -715,10 +733,10 @@ int main(int argc, char** argv) {
   phase("stream", 1, 20, 20, 100, 100, 0, 256, 0);
   CHECK(max_service_gap >= WAIT_MAX - 8,
         "stream: longest queued wait %d, the limit was not reached", max_service_gap);
-  CHECK(guard_losses >= 1 && guard_losses <= 4, "stream: %d returns lost their bypass",
-        guard_losses);
-  printf("phase stream: longest run without a queued retire %d, returns passed %d\n",
-         max_service_gap, guard_losses);
+  CHECK(guard_losses == 0, "stream: %d returns lost their bypass", guard_losses);
+  CHECK(input_held > 0, "stream: the wait limit never held a quad at the input");
+  printf("phase stream: longest run without a queued retire %d, returns passed %d, input held %d\n",
+         max_service_gap, guard_losses, input_held);
   if (gap0 > max_service_gap) max_service_gap = gap0;
   stream_mode = false;
   zs_pct = 95;
