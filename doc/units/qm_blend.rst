@@ -157,6 +157,12 @@ cycles after the retire handshake whether or not the quad was parked. A
 replay owns s1 in its cycle. Entries leave in the order they arrived, so the
 writes of every position stay in retire order.
 
+qm_order holds a quad back from retire while the quad before it at its
+position can still be in s1 to s9 (qm_order section 3.4). The buffer
+therefore takes only a quad that linked to an empty chain in qm_order and
+came back from the shader within a few cycles of its dispatch, and the retire
+stream otherwise runs at one quad per clock without replays.
+
 ``bl_rt_ready`` is low in the cases below.
 
 ========================================= ================================================

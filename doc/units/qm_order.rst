@@ -61,8 +61,8 @@ each tag has been used, tags come from a ring of retired tags. A retired tag
 enters the ring four cycles after its retire handshake, so qm_zs has read the
 late-test depths it keeps under that tag (``QM_LATE_LAT`` is 3) before the
 tag can name a new quad. ``zs_or_ready`` is low for a quad while no tag is
-free or while the dispatch queue has no room. Tokens are accepted in every
-cycle and never wait for a tag.
+free, while the dispatch queue has no room and during the wait hold of
+section 3.6. Tokens are accepted in every cycle and never wait for a tag.
 
 An accepted quad moves through one link stage and a four-entry dispatch
 queue, which drives ``m_quad_tdata`` directly. The link stage reads the tail
@@ -99,39 +99,57 @@ bits 355:0) is written into a 256 x 356 RAM at its tag. A returned quad is
 ready to retire when it is the head of its chain, and it can retire once its
 context holds a color slot.
 
-A quad that returns at the head of its chain while its context holds a slot
-is a fresh return. It is offered to the retire stage in the cycle after the
-return handshake and bypasses the payload RAM. Every other returned quad is
-queued. A queued quad is marked as returned in a bit per tag, and it is
-ready while it is the head of its chain, at the latest once its predecessor
-is selected for retire. Among the ready tags of
-contexts that hold a slot, a round-robin pick is made one cycle ahead and
-registered. The pick starts after the tag picked last, skips the tag taken in
-the same cycle and is held until it is taken.
+A quad that returns at the head of its chain while its context holds a slot,
+and that is not cooling (section 3.4), is a fresh return. It is offered to
+the retire stage in the cycle after the return handshake and bypasses the
+payload RAM. Every other returned quad is queued. A queued quad is marked as
+returned in a bit per tag, and it is ready while it is the head of its chain
+and not cooling. Among the ready tags of contexts that hold a slot, a
+round-robin pick is made one cycle ahead and registered. The pick starts
+after the tag picked last, skips the tag taken in the same cycle and is held
+until it is taken.
 
 The retire stage selects one quad or tile end per cycle by the rules below,
-in order of precedence. Tile ends and the pick form the queued work. A
-counter holds the cycles in which a fresh return has been selected while
-queued work waited, and it is cleared when queued work is selected.
+in order of precedence. Tile ends and the pick form the queued work.
 
 ============================================== ==================
 Condition                                      Selected
 ============================================== ==================
 ``or_rt`` held by backpressure, or abort       nothing
-queued work waiting, counter at 255            queued work
 fresh return                                   the fresh return
 tile end ready, and no pick or the pick last   the tile end
 pick                                           the pick
 ============================================== ==================
 
-Queued work therefore takes every cycle without a fresh return. The selected
-quad's attributes are read from a 256 x 26 RAM written at accept time. The
-retire beat is registered, so a fresh return retires two cycles after its
-return handshake when ``or_rt`` is ready, unless the counter has reached 255
-in that cycle. A fresh return that loses the port, or that arrives while
-``or_rt`` is held, is queued.
+A fresh return never loses the port to queued work, and queued work takes
+every cycle without a fresh return. The selected quad's attributes are read
+from a 256 x 26 RAM written at accept time. The retire beat is registered, so
+a fresh return retires two cycles after its return handshake when ``or_rt``
+is ready. With the 10 stages of qm_blend, its color-slot write follows 12
+cycles after the return handshake. A fresh return that arrives while
+``or_rt`` is held is queued.
 
-3.4 Color slots and tile ends
+3.4 Blend window
+----------------
+
+qm_blend reads the destination of a quad in its s1 and writes it in s10. A
+quad that reaches s1 while an older quad at the same slot and position is in
+s1 to s9 is parked in the qm_blend interlock buffer, and its replay later
+takes a cycle of the retire port. qm_order keeps promoted quads out of that
+window. When a selected quad has a successor, the successor becomes head and
+is marked as cooling, and its tag enters a nine-stage line. The line moves
+in each cycle in which the retire stage advances, and the mark is cleared
+as the tag leaves it. A cooling quad is neither fresh nor ready. The
+successor is therefore selected in the tenth advance after its predecessor
+at the earliest, and its retire handshake follows that of the predecessor
+by at least 10 cycles, also under backpressure.
+
+A quad that links to an empty chain is not marked, even when the quad
+before it at its position was selected a few cycles earlier. It can meet the
+interlock only if the shader returns it within about eight cycles of its
+dispatch, and qm_blend parks it then.
+
+3.5 Color slots and tile ends
 -----------------------------
 
 A binding from qm_resolve marks its context as holding the color slot, and
@@ -145,21 +163,24 @@ zero. Its beat carries the context, the slot and the tile flags taken from
 the tile start. The binding of the context ends with the tile end retire
 handshake. Retired quads carry the same tile flags.
 
-3.5 Progress of queued quads
+3.6 Progress of queued quads
 ----------------------------
 
-No queued quad waits forever. Returns arrive one per cycle at most, and each
-needs a dispatched tag. A queued quad keeps its tag until it retires, so
-queued quads that pile up take tags away from dispatch, and when every tag
-is held, ``zs_or_ready`` is low for quads, dispatch stops and so the returns
-stop. Tile tokens and gaps in the input leave further cycles without a
-return. A stream of returns that never overlap a waiting quad could still
-take every cycle, and the counter bounds that case. Queued work is selected
-at least once in every 256 cycles in which the retire stage advances. A tile
-end and the pick alternate when both wait. The pick moves round the tags in
-order and is held until it is taken, so a ready tag is picked within 255
-picks. A quad without a color slot is not ready, and it waits for qm_resolve
-to bind its context.
+No queued quad waits forever. Queued work is selected in every cycle in
+which the retire stage advances without a fresh return. A wait counter holds
+the number of fresh returns selected while queued work waited, and it is
+cleared when queued work is selected. When it reaches 15, ``zs_or_ready``
+is held low for quads until no queued work is left. Each accepted quad
+returns once, and at most 256 quads hold a tag, so at most 256 further fresh
+returns can pass the queued work, which then takes the free cycles. Tile tokens are still accepted during the hold. A tile end and the
+pick alternate when both wait. The pick moves round the tags in order and is
+held until it is taken, so a ready tag is picked within 255 picks. A cooling
+quad becomes ready within nine advances. A quad without a color slot is not
+ready, and it waits for qm_resolve to bind its context.
+
+The hold costs dispatch cycles only while returns arrive in nearly every
+cycle. It is the only case in which qm_order refuses a quad with tags and
+queue room to spare.
 
 4 Special Cases
 ===============
@@ -213,7 +234,8 @@ chain tails           1,024        8       ``qm_ram_1r1w``
 chain tail valid      1,024        1       flops
 successor             256          8       flops
 tag context, position 256          2 + 8   flops
-tag state             256          4       flops (in flight, returned, head, successor valid)
+tag state             256          5       flops (in flight, returned, head, successor valid, cooling)
+cooling line          9            1 + 8   flops
 retired tag ring      256          8       flops
 ===================== ============ ======= ============================================
 
@@ -248,16 +270,19 @@ which one is due, so fresh returns meet queued quads at the retire port.
 
 With ``or_rt`` always ready, the test requires the following:
 
-- a quad that returns at the head of its chain with a slot retires exactly
-  2 cycles after the return, also while queued quads are ready (at least 100
-  such returns per seed)
+- a quad that returns at the head of its chain with a slot, 8 cycles or more
+  after the retire of the quad before it, retires exactly 2 cycles after the
+  return, also while queued quads are ready (at least 100 such returns per
+  seed)
+- a quad linked behind another retires at least 10 cycles after it (at
+  least 100 such quads per seed)
 - while a queued quad has been ready for five cycles or more, a queued quad
-  or tile end retires within 260 cycles
+  or tile end retires within 279 cycles
 - every queued quad retires within 1,032 cycles of becoming ready
 
 A stream phase returns one quad per cycle at the head of its chain for 1,500
 cycles while the quad behind a late return waits. There the wait limit must
-be reached, and between one and four returns may lose the bypass.
+be reached and hold quads at the input, and no return may lose the bypass.
 
 7.2 Checker
 -----------
@@ -309,7 +334,9 @@ The ``kind`` and ``kind8`` tasks add lemmas that tie the design state to the sha
 the place of every tag (free counter, retired ring, release delay, link
 stage, dispatch queue, in flight, returned, retire stage), the counters, the
 accept order, the head and successor of every pending quad, the tail of every
-chain, the context counts and tile ends, the bindings and the pick. Outside
+chain, the context counts and tile ends, the bindings and the pick. The cooling marks, the cooling line and the wait
+hold carry no lemma, because they only withhold a quad from selection or from
+accept. Outside
 an abort each tag is in exactly one place. During an abort only the lemmas
 on tags in flight and the dispatch queue are kept, and the clear brings the
 unit back to a state in which all lemmas hold.

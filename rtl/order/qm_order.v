@@ -50,7 +50,7 @@ module qm_order #(
   localparam integer TAG_PAD = QM_TAG_W - TAG_BITS;
 
   // Fresh returns passed over queued work before new quads are held back
-  localparam integer WAIT_BITS = 8;
+  localparam integer WAIT_BITS = 4;
   localparam integer WAIT_MAX = (1 << WAIT_BITS) - 1;
 
   // Retire stage advances a promoted quad sits out, so qm_blend never parks it
@@ -161,10 +161,10 @@ module qm_order #(
 
   // Input is taken and dropped while ax_abort is high, and held in the
   // cycle after it falls, while the registered clear is still running
-  wire queued_due;
+  reg input_hold_q;
 
   assign zs_or_ready = ready_q &&
-      (ax_abort || (!abort_q && (!in_quad || (tag_avail && out_room && !queued_due))));
+      (ax_abort || (!abort_q && (!in_quad || (tag_avail && out_room && !input_hold_q))));
 
   wire accept = zs_or_valid && zs_or_ready && !abort_any;
   wire accept_quad = accept && in_quad;
@@ -390,12 +390,12 @@ module qm_order #(
   // A return at the head of its chain with a slot goes straight to retire,
   // ahead of queued work (the pick and tile ends), and never loses the port to
   // it. Once queued work has been passed over WAIT_MAX times, new quads are
-  // held at the input instead, so the returns run out behind it.
+  // held at the input until no queued work is left, so the returns run out
+  // and the queued work drains in the free cycles.
   wire [CTX_BITS-1:0] ret_ctx = tag_ctx_q[ret_tag_s1];
   wire fresh_req = ret_live && head_q[ret_tag_s1] && !cool_q[ret_tag_s1] && bound_q[ret_ctx];
   wire queued_req = end_any || pick_valid_q;
-
-  assign queued_due = (queued_wait_q == WAIT_MAX[WAIT_BITS-1:0]);
+  wire queued_due = (queued_wait_q == WAIT_MAX[WAIT_BITS-1:0]);
 
   wire take_fresh = fresh_req;
   wire take_end = !take_fresh && end_any && (!pick_valid_q || end_turn_q);
@@ -429,10 +429,12 @@ module qm_order #(
       pick_valid_q  <= 1'b0;
       pick_tag_q    <= {TAG_BITS{1'b0}};
       queued_wait_q <= {WAIT_BITS{1'b0}};
+      input_hold_q  <= 1'b0;
       end_turn_q    <= 1'b0;
     end else if (flush) begin
       pick_valid_q  <= 1'b0;
       queued_wait_q <= {WAIT_BITS{1'b0}};
+      input_hold_q  <= 1'b0;
       end_turn_q    <= 1'b0;
     end else begin
       if (!pick_valid_q || sel_pick) begin
@@ -442,6 +444,9 @@ module qm_order #(
 
       if (sel_end || sel_pick) queued_wait_q <= {WAIT_BITS{1'b0}};
       else if (sel_fresh && queued_req && !queued_due) queued_wait_q <= queued_wait_q + 1'b1;
+
+      if (queued_due) input_hold_q <= 1'b1;
+      else if (!queued_req) input_hold_q <= 1'b0;
 
       if (sel_end && pick_valid_q) end_turn_q <= 1'b0;
       else if (sel_pick && end_any) end_turn_q <= 1'b1;

@@ -77,6 +77,8 @@ struct Quad {
   uint64_t ready_cycle = 0;
   bool ready = false;
   bool unblocked = false;
+  int behind = -1;          // tail of the chain at accept
+  uint64_t promoted = 0;    // retire of that tail, when it was linked behind it
 };
 
 struct Tile {
@@ -153,6 +155,7 @@ static bool stream_mode = false;  // one slow quad, then a pass of sequential po
 static const int STREAM_SLOW_LAT = 1200;
 static int guard_losses = 0;
 static int input_held = 0;
+static int cool_checks = 0;
 static int last_pct = 16;
 static int quads_fixed = 0;
 
@@ -162,7 +165,7 @@ static int max_unblocked_lat = 0, max_sparse_lat = 0;
 static int unblocked_n = 0, unblocked_busy_n = 0;
 static int max_queued_wait = 0;
 static const int STARVE_LIMIT = 4 * TAGS + 8;
-static const int WAIT_MAX = 255;
+static const int WAIT_MAX = 15;
 // Past the wait limit no quad is accepted, so only the quads already at the
 // shader can still pass over queued work
 static const int SERVICE_LIMIT = WAIT_MAX + TAGS + 8;
@@ -387,6 +390,7 @@ static void step() {
         q.acc_cycle = cycle;
         pending[zs_tag] = q;
         newest_seq = b.seq;
+        if (!chain[b.ctx][b.qpos].empty()) pending[zs_tag].behind = chain[b.ctx][b.qpos].back();
         chain[b.ctx][b.qpos].push_back(zs_tag);
         tiles[b.tile].quads_left++;
       } else if (b.kind == KIND_TILE_END) {
@@ -534,6 +538,21 @@ static void step() {
           CHECK(wait <= STARVE_LIMIT, "tag %d retired %d cycles after it was ready", tag, wait);
         }
         if (q.unblocked && sparse_returns && lat > max_sparse_lat) max_sparse_lat = lat;
+
+        // A quad linked behind this one keeps out of the blend window. The
+        // link sees a tail selected up to two cycles before this handshake
+        // as gone, with the port always ready.
+        for (auto& kv : pending) {
+          Quad& n = kv.second;
+          if (n.behind != tag) continue;
+          n.behind = -1;
+          if (cycle > n.acc_cycle + 2 && rt_ready_pct == 100) n.promoted = cycle;
+        }
+        if (q.promoted && rt_ready_pct == 100) {
+          CHECK(cycle >= q.promoted + 10, "tag %d retired %d cycles after the quad before it",
+                tag, (int)(cycle - q.promoted));
+          cool_checks++;
+        }
         tiles[b.tile].quads_left--;
         pending.erase(it);
         retired_quads++;
@@ -571,7 +590,8 @@ static void step() {
     if (q.ready && cycle - q.ready_cycle >= 5) waiting = true;
   }
 
-  // Returns pass over queued work for WAIT_MAX cycles at most
+  // Returns pass over queued work for WAIT_MAX cycles, then only the quads
+  // already accepted may pass
   if (waiting && !queued_retired && rt_ready_pct == 100 && !abort_on) {
     service_gap++;
     if (service_gap > max_service_gap) max_service_gap = service_gap;
@@ -731,7 +751,7 @@ int main(int argc, char** argv) {
   int gap0 = max_service_gap;
   max_service_gap = 0;
   phase("stream", 1, 20, 20, 100, 100, 0, 256, 0);
-  CHECK(max_service_gap >= WAIT_MAX - 8,
+  CHECK(max_service_gap >= WAIT_MAX,
         "stream: longest queued wait %d, the limit was not reached", max_service_gap);
   CHECK(guard_losses == 0, "stream: %d returns lost their bypass", guard_losses);
   CHECK(input_held > 0, "stream: the wait limit never held a quad at the input");
@@ -759,6 +779,7 @@ int main(int argc, char** argv) {
   CHECK(stray_seen == stray_expect, "stray pulses %d, expected %d", stray_seen, stray_expect);
 
   CHECK(unblocked_busy_n >= 100, "only %d returns at the head met queued quads", unblocked_busy_n);
+  CHECK(cool_checks >= 100, "only %d promoted quads checked against the blend window", cool_checks);
 
   printf("max in flight %d, return-to-retire max %d (sparse), %d (unblocked), mean %.2f (all)\n",
          max_in_flight, max_sparse_lat, max_unblocked_lat,
@@ -771,6 +792,7 @@ int main(int argc, char** argv) {
          SERVICE_LIMIT);
   printf("tile boundaries %d, dispatch gap minus input gap at most %d cycles\n", tile_gaps,
          max_tile_gap);
+  printf("promoted quads checked against the blend window %d\n", cool_checks);
   printf("slot wait cycles %llu, hold checks %d, strays %d\n",
          (unsigned long long)slot_wait_cycles, hold_checks, stray_seen);
   top->final();
