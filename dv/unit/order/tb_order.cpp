@@ -123,7 +123,7 @@ static int errors = 0;
 // -----------------------------------------------------------------------------
 static std::map<int, Quad> pending;                   // by tag: accepted, not retired
 static std::deque<int> chain[CTXS][256];              // tags in accept order
-static uint64_t chain_retired[CTXS][256];              // last retire handshake
+static uint64_t chain_retired[CTXS][256];             // last retire handshake
 static std::vector<Tile> tiles;
 static int ctx_tile[CTXS];                            // tile holding each context, -1 free
 static int ctx_free_delay[CTXS];
