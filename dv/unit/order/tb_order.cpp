@@ -77,6 +77,8 @@ struct Quad {
   uint64_t ready_cycle = 0;
   bool ready = false;
   bool unblocked = false;
+  int behind = -1;          // tail of the chain at accept
+  uint64_t promoted = 0;    // retire of that tail, when it was linked behind it
 };
 
 struct Tile {
@@ -121,6 +123,7 @@ static int errors = 0;
 // -----------------------------------------------------------------------------
 static std::map<int, Quad> pending;                   // by tag: accepted, not retired
 static std::deque<int> chain[CTXS][256];              // tags in accept order
+static uint64_t chain_retired[CTXS][256];             // last retire handshake
 static std::vector<Tile> tiles;
 static int ctx_tile[CTXS];                            // tile holding each context, -1 free
 static int ctx_free_delay[CTXS];
@@ -151,6 +154,8 @@ static int zs_pct = 95;
 static bool stream_mode = false;  // one slow quad, then a pass of sequential positions
 static const int STREAM_SLOW_LAT = 1200;
 static int guard_losses = 0;
+static int input_held = 0;
+static int cool_checks = 0;
 static int last_pct = 16;
 static int quads_fixed = 0;
 
@@ -160,8 +165,12 @@ static int max_unblocked_lat = 0, max_sparse_lat = 0;
 static int unblocked_n = 0, unblocked_busy_n = 0;
 static int max_queued_wait = 0;
 static const int STARVE_LIMIT = 4 * TAGS + 8;
-static const int WAIT_MAX = 255;
-static const int SERVICE_LIMIT = WAIT_MAX + 5;
+static const int WAIT_MAX = 15;
+// Past the wait limit no quad is accepted, so only the quads already at the
+// shader can still pass over queued work
+static const int SERVICE_LIMIT = WAIT_MAX + TAGS + 8;
+// A successor is held back until its predecessor's retire is this far behind
+static const int COOL_CYCLES = 8;
 static int service_gap = 0, max_service_gap = 0;
 static bool queued_retired = false;
 static uint64_t lat_sum = 0, lat_n = 0;
@@ -176,7 +185,10 @@ static int max_tile_gap = -1000000, tile_gaps = 0;
 static void model_reset() {
   pending.clear();
   for (int c = 0; c < CTXS; c++)
-    for (int p = 0; p < 256; p++) chain[c][p].clear();
+    for (int p = 0; p < 256; p++) {
+      chain[c][p].clear();
+      chain_retired[c][p] = 0;
+    }
   tiles.clear();
   for (int c = 0; c < CTXS; c++) {
     ctx_tile[c] = -1;
@@ -360,6 +372,11 @@ static void step() {
   }
   if (top->s_ret_tvalid) CHECK(top->s_ret_tready, "return stalled");
 
+  // A quad refused with tags to spare is held by the wait limit
+  if (stream_mode && top->zs_or_valid && !top->zs_or_ready && zs_beat.kind == KIND_TRI &&
+      (int)pending.size() < TAGS - 16)
+    input_held++;
+
   // Accept
   if (zs_hs) {
     zs_valid_q = false;
@@ -373,6 +390,7 @@ static void step() {
         q.acc_cycle = cycle;
         pending[zs_tag] = q;
         newest_seq = b.seq;
+        if (!chain[b.ctx][b.qpos].empty()) pending[zs_tag].behind = chain[b.ctx][b.qpos].back();
         chain[b.ctx][b.qpos].push_back(zs_tag);
         tiles[b.tile].quads_left++;
       } else if (b.kind == KIND_TILE_END) {
@@ -446,8 +464,11 @@ static void step() {
           q.returned = true;
           q.ret_cycle = cycle;
           for (int i = 0; i < 12; i++) q.pay[i] = top->s_ret_tdata[i];
-          // At the head with a slot: retired two cycles later, ahead of queued quads
+          // At the head with a slot and clear of the blend window of the quad
+          // before it: retired two cycles later, ahead of queued quads
+          uint64_t last = chain_retired[q.b.ctx][q.b.qpos];
           q.unblocked = chain[q.b.ctx][q.b.qpos].front() == ret_tag && tiles[q.b.tile].bound &&
+                        (last == 0 || cycle >= last + COOL_CYCLES) &&
                         rt_ready_pct == 100;
           if (q.unblocked) {
             unblocked_n++;
@@ -483,6 +504,7 @@ static void step() {
               "tag %d retired out of order at ctx %d qpos %d", tag, b.ctx, b.qpos);
         if (!chain[b.ctx][b.qpos].empty() && chain[b.ctx][b.qpos].front() == tag)
           chain[b.ctx][b.qpos].pop_front();
+        chain_retired[b.ctx][b.qpos] = cycle;
         const Tile& t = tiles[b.tile];
         CHECK(t.bound, "tag %d retired without a color slot", tag);
         CHECK((int)get_bits(d, RT_CSLOT, 1) == t.cslot, "retire cslot");
@@ -516,6 +538,21 @@ static void step() {
           CHECK(wait <= STARVE_LIMIT, "tag %d retired %d cycles after it was ready", tag, wait);
         }
         if (q.unblocked && sparse_returns && lat > max_sparse_lat) max_sparse_lat = lat;
+
+        // A quad linked behind this one keeps out of the blend window. The
+        // link sees a tail selected up to two cycles before this handshake
+        // as gone, with the port always ready.
+        for (auto& kv : pending) {
+          Quad& n = kv.second;
+          if (n.behind != tag) continue;
+          n.behind = -1;
+          if (cycle > n.acc_cycle + 2 && rt_ready_pct == 100) n.promoted = cycle;
+        }
+        if (q.promoted && rt_ready_pct == 100) {
+          CHECK(cycle >= q.promoted + 10, "tag %d retired %d cycles after the quad before it",
+                tag, (int)(cycle - q.promoted));
+          cool_checks++;
+        }
         tiles[b.tile].quads_left--;
         pending.erase(it);
         retired_quads++;
@@ -553,7 +590,8 @@ static void step() {
     if (q.ready && cycle - q.ready_cycle >= 5) waiting = true;
   }
 
-  // Returns pass over queued work for WAIT_MAX cycles at most
+  // Returns pass over queued work for WAIT_MAX cycles, then only the quads
+  // already accepted may pass
   if (waiting && !queued_retired && rt_ready_pct == 100 && !abort_on) {
     service_gap++;
     if (service_gap > max_service_gap) max_service_gap = service_gap;
@@ -704,7 +742,7 @@ int main(int argc, char** argv) {
 
   // One return per cycle at the heads of their chains for 1,500 cycles, while
   // the quad behind a late return waits as queued work. The wait limit must
-  // let it pass, which costs one return its bypass.
+  // let it pass by holding new quads, and no return may lose its bypass.
   stream_mode = true;
   zs_pct = 100;
   ret_pct = 100;
@@ -713,12 +751,12 @@ int main(int argc, char** argv) {
   int gap0 = max_service_gap;
   max_service_gap = 0;
   phase("stream", 1, 20, 20, 100, 100, 0, 256, 0);
-  CHECK(max_service_gap >= WAIT_MAX - 8,
+  CHECK(max_service_gap >= WAIT_MAX,
         "stream: longest queued wait %d, the limit was not reached", max_service_gap);
-  CHECK(guard_losses >= 1 && guard_losses <= 4, "stream: %d returns lost their bypass",
-        guard_losses);
-  printf("phase stream: longest run without a queued retire %d, returns passed %d\n",
-         max_service_gap, guard_losses);
+  CHECK(guard_losses == 0, "stream: %d returns lost their bypass", guard_losses);
+  CHECK(input_held > 0, "stream: the wait limit never held a quad at the input");
+  printf("phase stream: longest run without a queued retire %d, returns passed %d, input held %d\n",
+         max_service_gap, guard_losses, input_held);
   if (gap0 > max_service_gap) max_service_gap = gap0;
   stream_mode = false;
   zs_pct = 95;
@@ -741,6 +779,7 @@ int main(int argc, char** argv) {
   CHECK(stray_seen == stray_expect, "stray pulses %d, expected %d", stray_seen, stray_expect);
 
   CHECK(unblocked_busy_n >= 100, "only %d returns at the head met queued quads", unblocked_busy_n);
+  CHECK(cool_checks >= 100, "only %d promoted quads checked against the blend window", cool_checks);
 
   printf("max in flight %d, return-to-retire max %d (sparse), %d (unblocked), mean %.2f (all)\n",
          max_in_flight, max_sparse_lat, max_unblocked_lat,
@@ -753,6 +792,7 @@ int main(int argc, char** argv) {
          SERVICE_LIMIT);
   printf("tile boundaries %d, dispatch gap minus input gap at most %d cycles\n", tile_gaps,
          max_tile_gap);
+  printf("promoted quads checked against the blend window %d\n", cool_checks);
   printf("slot wait cycles %llu, hold checks %d, strays %d\n",
          (unsigned long long)slot_wait_cycles, hold_checks, stray_seen);
   top->final();
