@@ -11,9 +11,11 @@ a color slot in tile order and prepares it (fast clear or color sample load).
 After qm_blend reports the tile done, it resolves the slot with the box
 filter of interface section 10.8 and stores linear rows, and stores color
 samples and D24S8 when asked. The unit contains a preparation engine
-(``qm_resolve_prep``), a store engine (``qm_resolve_store``) and the filter
-(``qm_resolve_filter``), which share the D24S8 command port through a small
-arbiter.
+(``qm_resolve_prep``), a resolve engine that also owns the store port
+(``qm_resolve_store``), a copy engine for sample and D24S8 stores
+(``qm_resolve_copy``) and the filter (``qm_resolve_filter``). The copy engine
+works behind the resolve engine, so the next tile is resolved while the
+previous tile's copies drain.
 
 2 Ports
 =======
@@ -92,22 +94,48 @@ returns in request order.
 4.1 Order of work
 -----------------
 
-A tile done by qm_blend is stored in the steps below.
+Tiles are taken in the order qm_blend reports them done. The resolve engine
+stores the resolved image when descriptor flag bit 2 is set and the tile is
+not marked ``QM_TF_PARTIAL``. A tile that also needs color samples
+(``QM_TF_STORE_SAMP`` or flag bit 3) or D24S8 (``QM_TF_STORE_SAMP`` or flag
+bit 4) is then passed to the copy engine through a queue of two tiles, and
+the resolve engine goes on with the next tile. The copy engine stores the
+color samples first and D24S8 second.
 
-1. The resolved image is stored when descriptor flag bit 2 is set and the
-   tile is not marked ``QM_TF_PARTIAL``.
-2. Color samples are stored when ``QM_TF_STORE_SAMP`` or flag bit 3 is set.
-3. The color slot is freed in the cycle after its last read.
-4. D24S8 is stored when ``QM_TF_STORE_SAMP`` or flag bit 4 is set, by 64
-   ``QM_ZSOP_READ`` commands. The context is freed when the last stamp has
-   been received, or at the start of the store when D24S8 is not stored.
+The color slot and the depth context are released at the points listed
+below. A slot is bound again, and a context is prepared again, only after its
+release, so the clear or load of a later tile never overwrites a buffer that
+is still being stored.
 
-The next tile's first slot read follows the previous tile's last read by
-five cycles, and its bursts queue behind the previous tile's in the row
-queues. Sample and D24S8 stores add 512 beats each to an RGBA8 tile, and the
-next tile's resolve starts only after them.
+=========================== ==================================================
+Buffer                      Released
+=========================== ==================================================
+slot, no sample store       cycle after the last resolve read, or when the
+                            tile is taken if it is not resolved
+slot, sample store          cycle after the last sample read
+context, no D24S8 store     when the resolve engine takes the tile
+context, D24S8 store        when the 64th stamp has been received
+=========================== ==================================================
 
-4.2 Resolve
+Both engines can release a context in the same cycle. Releases wait in a
+four-bit mask and leave as ``rs_ts_ctx_free`` pulses, one per cycle, lowest
+context first.
+
+4.2 Sharing the slot and store ports
+------------------------------------
+
+The slot read port goes to the resolve engine first. The copy engine reads in
+the cycles the resolve engine leaves free, at most every second cycle,
+because each sample read yields two beats.
+
+The store port is granted by bursts, and a burst keeps the port from its
+first beat to its last. At a burst boundary the resolve row queues win over
+the copy engine. The copy engine places every beat with its address in an
+eight-entry copy queue and offers a burst only when all of its beats are
+queued, so a copy burst never holds the port while it waits for a slot read.
+A sample read is made only when the queue has room for both of its beats.
+
+4.3 Resolve
 -----------
 
 The resolve reads one slot word per clock in raster order of quads. At RGBA8
@@ -122,7 +150,7 @@ complete before the other row's burst starts. A quad-row pair is read only
 when both queues have room for its beats, counting beats still in the
 filter.
 
-4.3 Clipping
+4.4 Clipping
 ------------
 
 With vw = min(32, width - 32 tx) visible pixels in the row, a row keeps
@@ -131,16 +159,18 @@ byte vw x bpp. Bursts hold at most four beats and start at 128-byte
 boundaries. Rows at or beyond ``height`` are read but not stored, so no byte
 outside the target is written.
 
-4.4 Samples and D24S8
+4.5 Samples and D24S8
 ---------------------
 
 Sample stores read the slot once per half pixel row. Each read yields two
 beats (two RGBA16F pixels or four RGBA8 pixels of one row), and the tile is
 written as 128-byte bursts in the order of interface section 5.6. D24S8
 stores write each stamp as four two-beat bursts, one per pixel row of the
-stamp. These stores are never clipped.
+stamp. These stores are never clipped. The copy engine takes its next tile only
+after the last sample beat of the previous tile has been queued, because
+beat addresses are formed from the tile's base.
 
-4.5 Store port
+4.6 Store port
 --------------
 
 An AW request enters its queue together with the first beat of its burst, and
@@ -151,24 +181,35 @@ when that count is zero and no store work remains.
 5 Throughput
 ============
 
-The measured figures of the unit test are listed below, with the store port
-always ready.
+The figures below are measured by the unit test, with the store port always
+ready, from the first tile end retired to the last AW request named.
 
-=================================================== ==========================
-Case                                                Cycles
-=================================================== ==========================
-two RGBA8 tiles ending together, to the last AW     283 after the first tile end
-two RGBA16F tiles ending together, to the last AW   539 after the first tile end
-=================================================== ==========================
+=============================================== ==============================
+Case                                            Cycles
+=============================================== ==============================
+two RGBA8 tiles ending together, last AW        283
+two RGBA16F tiles ending together, last AW      539
+two RGBA8 tiles with sample and D24S8 stores,   283
+last resolved AW
+the same, last AW of any kind                   2,463 to 2,473 (seeds 1 to 4)
+=============================================== ==============================
 
-6 Abort
-=======
+With sample and D24S8 stores the store port carries 1,152 beats per RGBA8
+tile, so the last AW of any kind is bound by the port and not by the resolve.
 
-During ``ax_abort`` every engine returns to idle and queued commands and
-tiles are dropped. Load data of issued bursts is accepted and discarded. An
-open store burst is completed with beats whose strobes are all clear, queued
-AW and W entries are issued, and B responses are counted. ``rs_idle`` is high
-when no burst of either port is outstanding.
+6 Abort and Reset
+=================
+
+During ``ax_abort`` every engine returns to idle, and queued commands, done
+tiles, tiles waiting for the copy engine and queued copy beats are dropped.
+Load data of issued bursts is accepted and discarded. An open store burst is
+completed with beats whose strobes are all clear, queued AW and W entries
+are issued, and B responses are counted. Pending context releases are
+dropped, because the tile scheduler frees every context on an abort.
+``rs_idle`` is high when no burst of either port is outstanding.
+
+Every control register is reset by ``rst_n``, so a reset in the middle of a
+store leaves the unit idle with empty queues.
 
 7 Verification
 ==============
@@ -185,10 +226,31 @@ resolved image, both formats                    every pixel against the section 
 edge tiles                                      random target sizes, no byte outside written
 sample and D24S8 stores                         every element, then loaded back
 order of ready, bind and free                   tile order, slot and context reuse
-abort in mid-store                              drains to idle, next job correct
-back-to-back tiles                              section 5 figures, RGBA8 below 290 cycles
+abort and reset in mid-store                    three of each, idle after, next job correct
+back-to-back tiles                              section 5 figures, resolved store of the
+                                                second RGBA8 tile within 290 cycles, with
+                                                and without copies
 =============================================== ===========================================
 
 The checkers in ``dv/sva/qm_resolve_sva.sv`` hold every handshake of the
-unit, the room of the row, W and AW queues at each push, a single source of W
-beats per cycle, and the B response count.
+unit, including the hand-off to the copy engine, and the rules below.
+
+=============================================== ===========================================
+Rule                                            Checker
+=============================================== ===========================================
+no slot read outside the slot's life            ``a_slot_read_live``
+no init of a live slot, no double release       ``a_slot_init_free``, ``a_slot_free_live``
+D24S8 reads only of a live context              ``a_ctx_read_live``
+no clear or load of a live context              ``a_ctx_prep_free``
+context released after its last stamp           ``a_ctx_last``
+a burst keeps the store port                    ``a_port_resolve``, ``a_port_copy``
+copy bursts offered whole                       ``a_copy_whole``, ``a_copy_opens``
+room in the row, copy, W and AW queues          ``a_row0_room``, ``a_cq_room``, ``a_w_room``
+one beat source and one slot read per cycle     ``a_one_src``, ``a_one_read``
+B responses owed                                ``a_b_owed``
+progress of each engine within 16,384 cycles    ``a_resolve_progress``, ``a_copy_progress``
+=============================================== ===========================================
+
+A slot lives from its init to its release and a context from
+``rs_ts_ctx_ready`` to ``rs_ts_ctx_free``. An engine makes progress when it
+reads the slot, sends or receives D24S8 data, or moves a beat or a tile.

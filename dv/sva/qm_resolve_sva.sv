@@ -22,8 +22,21 @@ module qm_resolve_sva (
     input logic         rs_ms_w_ready,
     input logic [288:0] rs_ms_w_beat,
     input logic         rs_ts_stores_idle,
-    input logic         rs_idle
+    input logic         rs_idle,
+    input logic [  1:0] rs_zs_cmd_op,
+    input logic [  1:0] rs_zs_cmd_ctx,
+    input logic         rs_ts_ctx_ready,
+    input logic [  1:0] rs_ts_ctx_ready_ctx,
+    input logic         rs_ts_ctx_free,
+    input logic [  1:0] rs_ts_ctx_free_ctx,
+    input logic         rs_bl_init_valid,
+    input logic         rs_bl_init_cslot,
+    input logic         rs_bl_rd_valid,
+    input logic         rs_bl_rd_cslot,
+    input logic [  1:0] slot_free_mask
 );
+
+  localparam logic [1:0] ZSOP_READ = 2'd2;
 
   wire live_n = rst_n && !ax_abort;
 
@@ -32,6 +45,7 @@ module qm_resolve_sva (
   ) u_ts_rs (
       .clk  (clk),
       .rst_n(live_n),
+      .flush(1'b0),
       .valid(ts_rs_valid),
       .ready(ts_rs_ready),
       .data (ts_rs_data)
@@ -42,6 +56,7 @@ module qm_resolve_sva (
   ) u_zs_cmd (
       .clk  (clk),
       .rst_n(live_n),
+      .flush(1'b0),
       .valid(rs_zs_cmd_valid),
       .ready(rs_zs_cmd_ready),
       .data (rs_zs_cmd_head)
@@ -52,6 +67,7 @@ module qm_resolve_sva (
   ) u_ml_ar (
       .clk  (clk),
       .rst_n(live_n),
+      .flush(1'b0),
       .valid(rs_ml_ar_valid),
       .ready(rs_ml_ar_ready),
       .data (rs_ml_ar_head)
@@ -63,6 +79,7 @@ module qm_resolve_sva (
   ) u_ms_aw (
       .clk  (clk),
       .rst_n(rst_n),
+      .flush(1'b0),
       .valid(rs_ms_aw_valid),
       .ready(rs_ms_aw_ready),
       .data (rs_ms_aw_head)
@@ -73,6 +90,7 @@ module qm_resolve_sva (
   ) u_ms_w (
       .clk  (clk),
       .rst_n(rst_n),
+      .flush(1'b0),
       .valid(rs_ms_w_valid),
       .ready(rs_ms_w_ready),
       .data (rs_ms_w_beat)
@@ -81,6 +99,48 @@ module qm_resolve_sva (
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       rs_idle |-> !rs_ms_aw_valid && !rs_ms_w_valid && !rs_ml_ar_valid && rs_ts_stores_idle);
+
+  // ---------------------------------------------------------------------------
+  // Slot and context lifetimes
+  // ---------------------------------------------------------------------------
+  // A slot lives from its init to its release and a context from its ready
+  // pulse to its release. An abort ends every life.
+  logic [1:0] slot_live_q;
+  logic [3:0] ctx_live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n || ax_abort) begin
+      slot_live_q <= '0;
+      ctx_live_q  <= '0;
+    end else begin
+      slot_live_q <= (slot_live_q & ~slot_free_mask) | (2'(rs_bl_init_valid) << rs_bl_init_cslot);
+      ctx_live_q <= (ctx_live_q & ~(4'(rs_ts_ctx_free) << rs_ts_ctx_free_ctx)) |
+          (4'(rs_ts_ctx_ready) << rs_ts_ctx_ready_ctx);
+    end
+  end
+
+  a_slot_read_live :
+  assert property (@(posedge clk) disable iff (!live_n)
+      rs_bl_rd_valid |-> slot_live_q[rs_bl_rd_cslot] && !slot_free_mask[rs_bl_rd_cslot]);
+
+  a_slot_free_live :
+  assert property (@(posedge clk) disable iff (!live_n) (slot_free_mask & ~slot_live_q) == 0);
+
+  a_slot_init_free :
+  assert property (@(posedge clk) disable iff (!live_n)
+      rs_bl_init_valid |-> !slot_live_q[rs_bl_init_cslot]);
+
+  a_ctx_read_live :
+  assert property (@(posedge clk) disable iff (!live_n)
+      rs_zs_cmd_valid && rs_zs_cmd_op == ZSOP_READ |-> ctx_live_q[rs_zs_cmd_ctx]);
+
+  a_ctx_prep_free :
+  assert property (@(posedge clk) disable iff (!live_n)
+      rs_zs_cmd_valid && rs_zs_cmd_op != ZSOP_READ |-> !ctx_live_q[rs_zs_cmd_ctx]);
+
+  a_ctx_free_live :
+  assert property (@(posedge clk) disable iff (!live_n)
+      rs_ts_ctx_free |-> ctx_live_q[rs_ts_ctx_free_ctx]);
 
 endmodule
 
@@ -95,9 +155,19 @@ module qm_resolve_store_sva (
     input logic [3:0] row0_count,
     input logic [3:0] row1_count,
     input logic       merge_go,
-    input logic       samp_push,
-    input logic       z_push,
+    input logic       copy_pop,
+    input logic       copy_valid,
+    input logic       copy_first,
     input logic       filler,
+    input logic       burst_open,
+    input logic       port_copy,
+    input logic       ax_abort,
+    input logic       resolve_rd,
+    input logic       copy_rd_grant,
+    input logic       resolve_busy,
+    input logic       resolve_step,
+    input logic       copy_busy,
+    input logic       copy_step,
     input logic       wq_push,
     input logic       wq_in_ready,
     input logic       awq_push,
@@ -117,12 +187,97 @@ module qm_resolve_store_sva (
   a_aw_room :
   assert property (@(posedge clk) disable iff (!rst_n) awq_push |-> awq_in_ready);
   a_one_src :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {merge_go, samp_push, z_push, filler}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({merge_go, copy_pop, filler}));
+
+  // A burst keeps the store port from its first beat to its last
+  a_port_resolve :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_open && !port_copy |-> !copy_pop);
+  a_port_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) burst_open && port_copy |-> !merge_go);
+  a_copy_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_open && port_copy && !ax_abort |-> copy_valid && !copy_first);
+  a_copy_opens :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_pop && !burst_open |-> copy_first);
+
+  a_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(resolve_rd && copy_rd_grant));
+
+  // Progress: neither engine waits this long without a step
+  localparam integer PROGRESS_MAX = 16384;
+  int resolve_wait, copy_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resolve_wait <= 0;
+      copy_wait    <= 0;
+    end else begin
+      resolve_wait <= (resolve_busy && !resolve_step && !ax_abort) ? resolve_wait + 1 : 0;
+      copy_wait    <= (copy_busy && !copy_step && !ax_abort) ? copy_wait + 1 : 0;
+    end
+  end
+
+  a_resolve_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) resolve_wait < PROGRESS_MAX);
+  a_copy_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) copy_wait < PROGRESS_MAX);
   a_w_behind :
   assert property (@(posedge clk) disable iff (!rst_n) w_last_fire |-> aw_ahead != 0);
   a_b_owed :
   assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> b_pending != 0);
+
+endmodule
+
+// -----------------------------------------------------------------------------
+// Copy engine invariants
+// -----------------------------------------------------------------------------
+module qm_resolve_copy_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        ax_abort,
+    input logic        hand_valid,
+    input logic        hand_ready,
+    input logic [20:0] hand_data,
+    input logic        samp_push,
+    input logic        z_push,
+    input logic        cq_in_ready,
+    input logic        rd_grant,
+    input logic        sv_p1,
+    input logic        ctx_done,
+    input logic [ 6:0] zsent,
+    input logic [ 6:0] zdata,
+    input logic        free_valid,
+    input logic        sampling
+);
+
+  wire live_n = rst_n && !ax_abort;
+
+  qm_hs_sva #(
+      .WIDTH(21)
+  ) u_hand (
+      .clk  (clk),
+      .rst_n(live_n),
+      .flush(1'b0),
+      .valid(hand_valid),
+      .ready(hand_ready),
+      .data (hand_data)
+  );
+
+  a_cq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) samp_push || z_push |-> cq_in_ready);
+  a_cq_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(samp_push && z_push));
+  a_read_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> !sv_p1);
+  a_read_sampling :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> sampling);
+
+  // The context is released only with the last of its 64 stamps
+  a_ctx_last :
+  assert property (@(posedge clk) disable iff (!live_n) ctx_done |-> zsent == 64 && zdata == 63);
+
+  // The slot is released once, after the last read
+  a_free_once :
+  assert property (@(posedge clk) disable iff (!live_n) free_valid |=> !free_valid);
 
 endmodule

@@ -1,4 +1,5 @@
 rtl/resolve/qm_resolve_filter.v
 rtl/resolve/qm_resolve_prep.v
+rtl/resolve/qm_resolve_copy.v
 rtl/resolve/qm_resolve_store.v
 rtl/resolve/qm_resolve.v

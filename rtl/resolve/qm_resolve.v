@@ -175,8 +175,7 @@ module qm_resolve (
   wire [QM_CTX_W-1:0] prep_zcmd_ctx;
   wire [QM_STAMP_W-1:0] prep_zcmd_stamp;
   wire [QM_ZS_STAMP_W-1:0] prep_zcmd_wdata;
-  wire slot_free_valid;
-  wire [QM_CSLOT_W-1:0] slot_free_cslot;
+  wire [QM_CSLOTS-1:0] slot_free_mask;
   wire [QM_CTXS*TILE_W-1:0] tile_table;
   wire prep_idle;
 
@@ -225,8 +224,7 @@ module qm_resolve (
       .rs_bl_wr_bank       (rs_bl_wr_bank),
       .rs_bl_wr_half       (rs_bl_wr_half),
       .rs_bl_wr_data       (rs_bl_wr_data),
-      .slot_free_valid     (slot_free_valid),
-      .slot_free_cslot     (slot_free_cslot),
+      .slot_free_mask      (slot_free_mask),
       .tile_table          (tile_table),
       .prep_idle           (prep_idle)
   );
@@ -276,8 +274,7 @@ module qm_resolve (
       .rs_ms_w_strb      (rs_ms_w_strb),
       .rs_ms_w_last      (rs_ms_w_last),
       .rs_ms_b_valid     (rs_ms_b_valid),
-      .slot_free_valid   (slot_free_valid),
-      .slot_free_cslot   (slot_free_cslot),
+      .slot_free_mask    (slot_free_mask),
       .rs_ts_ctx_free    (rs_ts_ctx_free),
       .rs_ts_ctx_free_ctx(rs_ts_ctx_free_ctx),
       .rs_ts_stores_idle (rs_ts_stores_idle),

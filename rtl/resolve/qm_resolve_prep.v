@@ -47,8 +47,7 @@ module qm_resolve_prep (
     rs_bl_wr_bank,
     rs_bl_wr_half,
     rs_bl_wr_data,
-    slot_free_valid,
-    slot_free_cslot,
+    slot_free_mask,
     tile_table,
     prep_idle
 );
@@ -105,8 +104,7 @@ module qm_resolve_prep (
   output wire [RS_BANKS-1:0] rs_bl_wr_bank;
   output wire [1:0] rs_bl_wr_half;
   output wire [RS_WORD_W-1:0] rs_bl_wr_data;
-  input wire slot_free_valid;
-  input wire [QM_CSLOT_W-1:0] slot_free_cslot;
+  input wire [QM_CSLOTS-1:0] slot_free_mask;
   output wire [QM_CTXS*TILE_W-1:0] tile_table;
   output wire prep_idle;
 
@@ -137,12 +135,13 @@ module qm_resolve_prep (
 
   // Occupancy of the command queue is not needed
   /* verilator lint_off PINCONNECTEMPTY */
-  qm_fifo #(
+  qm_fifo_clr #(
       .WIDTH(QM_TC_W),
       .DEPTH(2)
   ) u_cmd (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (ts_rs_valid && !ax_abort),
       .in_ready (ts_rs_ready),
       .in_data  (ts_rs_data),
@@ -281,12 +280,13 @@ module qm_resolve_prep (
 
   // Occupancy of the color queue is not needed
   /* verilator lint_off PINCONNECTEMPTY */
-  qm_fifo #(
+  qm_fifo_clr #(
       .WIDTH(CQ_W),
       .DEPTH(QM_CTXS)
   ) u_color_queue (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid ((d_state_q == D_READY) && !ax_abort),
       .in_ready (cq_in_ready),
       .in_data  ({tiles_q[d_ctx_q], d_ctx_q}),
@@ -340,7 +340,7 @@ module qm_resolve_prep (
     end else begin
       rs_bl_init_valid <= 1'b0;
       rs_or_bind_valid <= 1'b0;
-      if (slot_free_valid) slot_busy_q[slot_free_cslot] <= 1'b0;
+      slot_busy_q <= slot_busy_q & ~slot_free_mask;
       case (c_state_q)
         C_IDLE: begin
           if (cq_pop) begin

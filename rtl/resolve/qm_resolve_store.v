@@ -39,8 +39,7 @@ module qm_resolve_store (
     rs_ms_w_strb,
     rs_ms_w_last,
     rs_ms_b_valid,
-    slot_free_valid,
-    slot_free_cslot,
+    slot_free_mask,
     rs_ts_ctx_free,
     rs_ts_ctx_free_ctx,
     rs_ts_stores_idle,
@@ -91,8 +90,7 @@ module qm_resolve_store (
   output wire [QM_STRB_W-1:0] rs_ms_w_strb;
   output wire rs_ms_w_last;
   input wire rs_ms_b_valid;
-  output reg slot_free_valid;
-  output reg [QM_CSLOT_W-1:0] slot_free_cslot;
+  output wire [QM_CSLOTS-1:0] slot_free_mask;
   output reg rs_ts_ctx_free;
   output reg [QM_CTX_W-1:0] rs_ts_ctx_free_ctx;
   output wire rs_ts_stores_idle;
@@ -102,8 +100,7 @@ module qm_resolve_store (
   localparam [2:0] T_SETUP = 3'd1;
   localparam [2:0] T_BASE = 3'd2;
   localparam [2:0] T_RESOLVE = 3'd3;
-  localparam [2:0] T_SAMPLE = 3'd4;
-  localparam [2:0] T_ZS = 3'd5;
+  localparam [2:0] T_HAND = 3'd4;
 
   localparam integer ROWQ_DEPTH = 12;
   localparam integer AWQ_DEPTH = 4;
@@ -115,8 +112,6 @@ module qm_resolve_store (
   localparam integer RD_LAT = 7;  // slot read plus filter
   localparam integer OUT_W = 10;
   localparam integer AHEAD_W = 4;  // a one-beat burst per W entry
-  localparam [CNT_W-1:0] WQ_SAMPLE_MAX = 4'd5;  // room for three beats
-  localparam [2:0] AWQ_SAMPLE_MAX = 3'd2;
 
   // ---------------------------------------------------------------------------
   // Finished tiles
@@ -127,12 +122,13 @@ module qm_resolve_store (
 
   // At most one tile per color slot is done, so the queue never fills
   /* verilator lint_off PINCONNECTEMPTY */
-  qm_fifo #(
+  qm_fifo_clr #(
       .WIDTH(QM_CTX_W + QM_CSLOT_W),
       .DEPTH(QM_CSLOTS)
   ) u_done (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (bl_rs_done_valid && !ax_abort),
       .in_ready (),
       .in_data  ({bl_rs_done_ctx, bl_rs_done_cslot}),
@@ -147,7 +143,7 @@ module qm_resolve_store (
   wire [TILE_W-1:0] done_tile = tile_table[TILE_W*done_ctx+:TILE_W];
 
   // ---------------------------------------------------------------------------
-  // Tile controller
+  // Resolve controller
   // ---------------------------------------------------------------------------
   reg [2:0] t_state_q;
   reg [QM_CTX_W-1:0] t_ctx_q;
@@ -156,10 +152,13 @@ module qm_resolve_store (
   reg t_samp_q, t_zs_q, t_resolve_q, t_freed_q;
   reg [         39:0] t_row_off_q;  // 32 ty pitch
   reg [QM_ADDR_W-1:0] t_col_q;  // color_addr + tile column
-  reg [QM_ADDR_W-1:0] t_color_base_q, t_samp_base_q, t_zs_base_q;
+  reg [QM_ADDR_W-1:0] t_color_base_q;
   reg [5:0] t_vw_q, t_vh_q;
-  reg [8:0] index_q;  // slot read index
-  reg read_last_q;
+  reg [7:0] index_q;  // slot read index
+  reg slot_free_valid;
+  reg [QM_CSLOT_W-1:0] slot_free_cslot;
+  wire copy_free_valid;
+  wire [QM_CSLOT_W-1:0] copy_free_cslot;
 
   wire fmt16 = ax_cfg_format == QM_FMT_RGBA16F[0];
   wire [QM_PR_FLAGS_W-1:0] done_flags = done_tile[2*QM_TCOORD_W+:QM_PR_FLAGS_W];
@@ -169,48 +168,39 @@ module qm_resolve_store (
   wire [QM_PCOORD_W-1:0] tile_y0 = {1'b0, done_ty, 5'd0};
   wire [QM_PCOORD_W-1:0] width_left = ax_cfg_width - tile_x0;
   wire [QM_PCOORD_W-1:0] height_left = ax_cfg_height - tile_y0;
-  wire [15:0] tile_index = {t_ty_q, t_tx_q};
 
-  // Merger and direct producers must be empty before a direct phase
-  wire merge_idle;
-  wire resolve_last = (t_state_q == T_RESOLVE) && rs_bl_rd_valid &&
-      (index_q == (fmt16 ? 9'd255 : 9'd127));
-  wire sample_last = (t_state_q == T_SAMPLE) && rs_bl_rd_valid &&
-      (index_q == (fmt16 ? 9'd511 : 9'd255));
-  wire zs_finished;
-  wire z_last_data;
+  wire resolve_rd;
+  wire resolve_last = resolve_rd && (index_q == (fmt16 ? 8'd255 : 8'd127));
+  wire hand_ready;
+  wire hand_copy = t_samp_q || t_zs_q;
+  wire hand_go = (t_state_q == T_HAND) && (!hand_copy || hand_ready) && !ax_abort;
+
+  // Without a D24S8 store the context is no longer needed
+  wire setup_free = (t_state_q == T_SETUP) && !t_zs_q && !ax_abort;
 
   always @(*) done_pop = (t_state_q == T_IDLE) && done_valid && !ax_abort;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      t_state_q          <= T_IDLE;
-      t_ctx_q            <= {QM_CTX_W{1'b0}};
-      t_slot_q           <= {QM_CSLOT_W{1'b0}};
-      t_tx_q             <= {QM_TCOORD_W{1'b0}};
-      t_ty_q             <= {QM_TCOORD_W{1'b0}};
-      t_samp_q           <= 1'b0;
-      t_zs_q             <= 1'b0;
-      t_resolve_q        <= 1'b0;
-      t_freed_q          <= 1'b0;
-      t_vw_q             <= 6'd0;
-      t_vh_q             <= 6'd0;
-      index_q            <= 9'd0;
-      slot_free_valid    <= 1'b0;
-      slot_free_cslot    <= {QM_CSLOT_W{1'b0}};
-      rs_ts_ctx_free     <= 1'b0;
-      rs_ts_ctx_free_ctx <= {QM_CTX_W{1'b0}};
+      t_state_q       <= T_IDLE;
+      t_ctx_q         <= {QM_CTX_W{1'b0}};
+      t_slot_q        <= {QM_CSLOT_W{1'b0}};
+      t_tx_q          <= {QM_TCOORD_W{1'b0}};
+      t_ty_q          <= {QM_TCOORD_W{1'b0}};
+      t_samp_q        <= 1'b0;
+      t_zs_q          <= 1'b0;
+      t_resolve_q     <= 1'b0;
+      t_freed_q       <= 1'b0;
+      t_vw_q          <= 6'd0;
+      t_vh_q          <= 6'd0;
+      index_q         <= 8'd0;
+      slot_free_valid <= 1'b0;
+      slot_free_cslot <= {QM_CSLOT_W{1'b0}};
     end else if (ax_abort) begin
       t_state_q       <= T_IDLE;
       slot_free_valid <= 1'b0;
-      rs_ts_ctx_free  <= 1'b0;
     end else begin
       slot_free_valid <= 1'b0;
-      rs_ts_ctx_free  <= 1'b0;
-      if (z_last_data) begin
-        rs_ts_ctx_free     <= 1'b1;
-        rs_ts_ctx_free_ctx <= t_ctx_q;
-      end
       case (t_state_q)
         T_IDLE: begin
           if (done_valid) begin
@@ -227,51 +217,23 @@ module qm_resolve_store (
             t_state_q <= T_SETUP;
           end
         end
-        T_SETUP: begin
-          t_state_q <= T_BASE;
-          if (!t_zs_q) begin
-            rs_ts_ctx_free     <= 1'b1;
-            rs_ts_ctx_free_ctx <= t_ctx_q;
-          end
-        end
+        T_SETUP: t_state_q <= T_BASE;
         T_BASE: begin
-          index_q <= 9'd0;
-          if (t_resolve_q) begin
-            t_state_q <= T_RESOLVE;
-          end else if (t_samp_q) begin
-            if (merge_idle) t_state_q <= T_SAMPLE;
-          end else begin
-            if (!t_freed_q) begin
-              slot_free_valid <= 1'b1;
-              slot_free_cslot <= t_slot_q;
-              t_freed_q <= 1'b1;
-            end
-            if (!t_zs_q) t_state_q <= T_IDLE;
-            else if (merge_idle) t_state_q <= T_ZS;
-          end
+          index_q   <= 8'd0;
+          t_state_q <= t_resolve_q ? T_RESOLVE : T_HAND;
         end
         T_RESOLVE: begin
-          if (rs_bl_rd_valid) index_q <= index_q + 1'b1;
-          if (resolve_last) begin
-            t_resolve_q <= 1'b0;
-            t_state_q   <= T_BASE;
-          end
+          if (resolve_rd) index_q <= index_q + 1'b1;
+          if (resolve_last) t_state_q <= T_HAND;
         end
-        T_SAMPLE: begin
-          if (rs_bl_rd_valid) index_q <= index_q + 1'b1;
-          if (sample_last) begin
+        default: begin
+          // Without sample stores the slot has had its last read
+          if (!t_samp_q && !t_freed_q) begin
             slot_free_valid <= 1'b1;
             slot_free_cslot <= t_slot_q;
             t_freed_q <= 1'b1;
-            t_samp_q <= 1'b0;
-            t_state_q <= T_BASE;
           end
-        end
-        default: begin
-          if (zs_finished) begin
-            t_zs_q <= 1'b0;
-            t_state_q <= T_BASE;
-          end
+          if (hand_go) t_state_q <= T_IDLE;
         end
       endcase
     end
@@ -282,58 +244,124 @@ module qm_resolve_store (
     t_row_off_q <= ({8'd0, ax_cfg_color_pitch} * {32'd0, t_ty_q}) << 5;
     t_col_q <= ax_cfg_color_addr +
         (fmt16 ? {{(QM_ADDR_W - 16) {1'b0}}, t_tx_q, 8'd0} : {{(QM_ADDR_W - 15) {1'b0}}, t_tx_q, 7'd0});
-    if (t_state_q == T_BASE) begin
-      t_color_base_q <= t_col_q + t_row_off_q;
-      t_samp_base_q <= ax_cfg_samp_addr +
-          (fmt16 ? ({{(QM_ADDR_W - 16) {1'b0}}, tile_index} << RS_TILE16_LOG2) :
-                   ({{(QM_ADDR_W - 16) {1'b0}}, tile_index} << RS_TILE8_LOG2));
-      t_zs_base_q <= ax_cfg_zs_addr + ({{(QM_ADDR_W - 16) {1'b0}}, tile_index} << RS_TILE8_LOG2);
+    if (t_state_q == T_BASE) t_color_base_q <= t_col_q + t_row_off_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sample and D24S8 stores
+  // ---------------------------------------------------------------------------
+  wire copy_rd_request;
+  wire copy_rd_grant;
+  wire [QM_CSLOT_W-1:0] copy_rd_cslot;
+  wire [RS_WADDR_W-1:0] copy_rd_addr;
+  wire copy_valid, copy_pop, copy_first, copy_last;
+  wire [QM_LEN_W-1:0] copy_len;
+  wire [QM_ADDR_W-1:0] copy_addr;
+  wire [QM_DATA_W-1:0] copy_data;
+  wire ctx_done;
+  wire [QM_CTX_W-1:0] ctx_done_id;
+  wire copy_idle;
+
+  qm_resolve_copy u_copy (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .ax_abort         (ax_abort),
+      .ax_cfg_format    (ax_cfg_format),
+      .ax_cfg_samp_addr (ax_cfg_samp_addr),
+      .ax_cfg_zs_addr   (ax_cfg_zs_addr),
+      .hand_valid       ((t_state_q == T_HAND) && hand_copy),
+      .hand_ready       (hand_ready),
+      .hand_ctx         (t_ctx_q),
+      .hand_cslot       (t_slot_q),
+      .hand_tile        ({t_ty_q, t_tx_q}),
+      .hand_samp        (t_samp_q),
+      .hand_zs          (t_zs_q),
+      .rd_request       (copy_rd_request),
+      .rd_grant         (copy_rd_grant),
+      .rd_cslot         (copy_rd_cslot),
+      .rd_addr          (copy_rd_addr),
+      .bl_rs_rd_data    (bl_rs_rd_data),
+      .zcmd_valid       (zcmd_valid),
+      .zcmd_ready       (zcmd_ready),
+      .zcmd_ctx         (zcmd_ctx),
+      .zcmd_stamp       (zcmd_stamp),
+      .zs_rs_rdata_valid(zs_rs_rdata_valid),
+      .zs_rs_rdata_ready(zs_rs_rdata_ready),
+      .zs_rs_rdata_data (zs_rs_rdata_data),
+      .copy_valid       (copy_valid),
+      .copy_pop         (copy_pop),
+      .copy_first       (copy_first),
+      .copy_last        (copy_last),
+      .copy_len         (copy_len),
+      .copy_addr        (copy_addr),
+      .copy_data        (copy_data),
+      .free_valid       (copy_free_valid),
+      .free_cslot       (copy_free_cslot),
+      .ctx_done         (ctx_done),
+      .ctx_done_id      (ctx_done_id),
+      .copy_idle        (copy_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Context release
+  // ---------------------------------------------------------------------------
+  // Both engines can finish with a context in one cycle, so releases wait in
+  // a mask and leave one per cycle, lowest first.
+  reg [QM_CTXS-1:0] ctx_owed_q;
+  wire [QM_CTXS-1:0] ctx_owed_pick = ctx_owed_q & ~(ctx_owed_q - 1'b1);
+  wire [QM_CTXS-1:0] ctx_owed_set = ({{(QM_CTXS - 1) {1'b0}}, setup_free} << t_ctx_q) |
+      ({{(QM_CTXS - 1) {1'b0}}, ctx_done} << ctx_done_id);
+  reg [QM_CTX_W-1:0] ctx_owed_id;
+  integer c;
+
+  always @(*) begin
+    ctx_owed_id = {QM_CTX_W{1'b0}};
+    for (c = QM_CTXS - 1; c >= 0; c = c - 1) if (ctx_owed_q[c]) ctx_owed_id = c[QM_CTX_W-1:0];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_owed_q         <= {QM_CTXS{1'b0}};
+      rs_ts_ctx_free     <= 1'b0;
+      rs_ts_ctx_free_ctx <= {QM_CTX_W{1'b0}};
+    end else if (ax_abort) begin
+      ctx_owed_q     <= {QM_CTXS{1'b0}};
+      rs_ts_ctx_free <= 1'b0;
+    end else begin
+      ctx_owed_q     <= (ctx_owed_q & ~ctx_owed_pick) | ctx_owed_set;
+      rs_ts_ctx_free <= |ctx_owed_q;
+      if (|ctx_owed_q) rs_ts_ctx_free_ctx <= ctx_owed_id;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Slot reads
+  // Slot reads, resolve first
   // ---------------------------------------------------------------------------
   wire [CNT_W-1:0] row0_count, row1_count;
-  wire [CNT_W-1:0] wq_count;
-  wire [2:0] awq_count;
   reg [CNT_W-1:0] inflight_q;
   wire [CNT_W:0] row0_room = {1'b0, row0_count} + {1'b0, inflight_q};
   wire [CNT_W:0] row1_room = {1'b0, row1_count} + {1'b0, inflight_q};
   wire pair_ok = (row0_room < ROWQ_DEPTH[CNT_W:0]) && (row1_room < ROWQ_DEPTH[CNT_W:0]);
-  wire resolve_rd = (t_state_q == T_RESOLVE) && (index_q[0] || pair_ok);
 
-  // A sample read yields two beats, one per cycle
-  wire sample_rd = (t_state_q == T_SAMPLE) && !read_last_q && (wq_count <= WQ_SAMPLE_MAX) &&
-      (awq_count <= AWQ_SAMPLE_MAX);
+  assign resolve_rd = (t_state_q == T_RESOLVE) && (index_q[0] || pair_ok) && !ax_abort;
+  assign copy_rd_grant = copy_rd_request && !resolve_rd;
 
-  assign rs_bl_rd_valid = (resolve_rd || sample_rd) && !ax_abort;
-  assign rs_bl_rd_cslot = t_slot_q;
-  assign rs_bl_rd_addr = (t_state_q == T_RESOLVE) ? index_q[7:0] :
-      (fmt16 ? {index_q[8:5], index_q[3:0]} : {1'b0, index_q[7:4], index_q[2:0]});
+  assign rs_bl_rd_valid = resolve_rd || copy_rd_grant;
+  assign rs_bl_rd_cslot = resolve_rd ? t_slot_q : copy_rd_cslot;
+  assign rs_bl_rd_addr = resolve_rd ? index_q : copy_rd_addr;
 
   reg [RD_LAT:1] rv_q;
   reg [7:0] ri_q[1:RD_LAT];
-  reg sv_p1;
-  reg [8:0] si_p1;
   integer n;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rv_q <= {RD_LAT{1'b0}};
-      sv_p1 <= 1'b0;
-      read_last_q <= 1'b0;
-    end else begin
-      rv_q <= ax_abort ? {RD_LAT{1'b0}} : {rv_q[RD_LAT-1:1], resolve_rd && !ax_abort};
-      sv_p1 <= sample_rd && !ax_abort;
-      read_last_q <= sample_rd && !ax_abort;
-    end
+    if (!rst_n) rv_q <= {RD_LAT{1'b0}};
+    else rv_q <= ax_abort ? {RD_LAT{1'b0}} : {rv_q[RD_LAT-1:1], resolve_rd};
   end
 
   always @(posedge clk) begin
-    ri_q[1] <= index_q[7:0];
+    ri_q[1] <= index_q;
     for (n = 2; n <= RD_LAT; n = n + 1) ri_q[n] <= ri_q[n-1];
-    si_p1 <= index_q;
   end
 
   // ---------------------------------------------------------------------------
@@ -415,11 +443,12 @@ module qm_resolve_store (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) inflight_q <= {CNT_W{1'b0}};
     else if (ax_abort) inflight_q <= {CNT_W{1'b0}};
-    else if ((rs_bl_rd_valid && resolve_rd && !index_q[0]) && !(rv_q[RD_LAT] && out_odd))
+    else if ((resolve_rd && !index_q[0]) && !(rv_q[RD_LAT] && out_odd))
       inflight_q <= inflight_q + 1'b1;
-    else if (!(rs_bl_rd_valid && resolve_rd && !index_q[0]) && (rv_q[RD_LAT] && out_odd))
+    else if (!(resolve_rd && !index_q[0]) && (rv_q[RD_LAT] && out_odd))
       inflight_q <= inflight_q - 1'b1;
   end
+
 
   // ---------------------------------------------------------------------------
   // Row queues and merge
@@ -431,16 +460,28 @@ module qm_resolve_store (
   wire [ROW_W-1:0] head = merge_row_q ? row1_head : row0_head;
   wire head_valid = merge_row_q ? row1_valid : row0_valid;
   wire head_first = head[ROW_W-3];
-  wire merge_go = head_valid && wq_in_ready && (!head_first || awq_in_ready) && !ax_abort;
+
+  // Store port owner: a burst keeps the port from its first beat to its last
+  reg [1:0] beats_left_q;
+  reg port_copy_q;
+  wire burst_open = beats_left_q != 2'd0;
+  wire resolve_turn = burst_open ? !port_copy_q : head_valid;
+  wire copy_turn = burst_open ? port_copy_q : !head_valid;
+
+  wire merge_go = resolve_turn && head_valid && wq_in_ready && (!head_first || awq_in_ready) &&
+      !ax_abort;
+  assign copy_pop = copy_turn && copy_valid && wq_in_ready && (!copy_first || awq_in_ready) &&
+      !ax_abort;
 
   // Read credits reserve room before a pair is read
   /* verilator lint_off PINCONNECTEMPTY */
-  qm_fifo #(
+  qm_fifo_clr #(
       .WIDTH(ROW_W),
       .DEPTH(ROWQ_DEPTH)
   ) u_row0 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (push0 && !ax_abort),
       .in_ready (),
       .in_data  (entry0),
@@ -453,12 +494,13 @@ module qm_resolve_store (
 
   // Read credits reserve room before a pair is read
   /* verilator lint_off PINCONNECTEMPTY */
-  qm_fifo #(
+  qm_fifo_clr #(
       .WIDTH(ROW_W),
       .DEPTH(ROWQ_DEPTH)
   ) u_row1 (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (push1 && !ax_abort),
       .in_ready (),
       .in_data  (entry1),
@@ -475,106 +517,13 @@ module qm_resolve_store (
     else if (merge_go && head[ROW_W-1]) merge_row_q <= !merge_row_q;
   end
 
-  assign merge_idle = !row0_valid && !row1_valid && (inflight_q == {CNT_W{1'b0}}) &&
+  wire merge_idle = !row0_valid && !row1_valid && (inflight_q == {CNT_W{1'b0}}) &&
       (rv_q == {RD_LAT{1'b0}}) && !merge_row_q;
-
-  // ---------------------------------------------------------------------------
-  // Sample beats
-  // ---------------------------------------------------------------------------
-  wire s_row = fmt16 ? si_p1[4] : si_p1[3];
-  wire [QM_DATA_W-1:0] samp16[0:1];
-  wire [QM_DATA_W-1:0] samp8[0:1];
-  reg samp_hold_q;
-  reg [QM_DATA_W-1:0] samp_beat_q;
-  reg [9:0] samp_elem_q;
-
-  genvar g, h;
-  generate
-    for (h = 0; h < 2; h = h + 1) begin : gen_samp
-      assign samp16[h] = bl_rs_rd_data[512*s_row+256*h+:QM_DATA_W];
-      for (g = 0; g < 8; g = g + 1) begin : gen_bank
-        assign samp8[h][32*g+:32] = bl_rs_rd_data[QM_COLOR_W*(8*s_row+g)+32*h+:32];
-      end
-    end
-  endgenerate
-
-  wire [9:0] samp_elem0 = {si_p1, 1'b0};
-  wire samp_push0 = sv_p1;
-  wire samp_push1 = samp_hold_q;
-  wire [9:0] samp_elem = samp_push0 ? samp_elem0 : samp_elem_q;
-  wire [QM_DATA_W-1:0] samp_data = samp_push0 ? (fmt16 ? samp16[0] : samp8[0]) : samp_beat_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) samp_hold_q <= 1'b0;
-    else samp_hold_q <= sv_p1 && !ax_abort;
-  end
-
-  always @(posedge clk) begin
-    if (sv_p1) begin
-      samp_beat_q <= fmt16 ? samp16[1] : samp8[1];
-      samp_elem_q <= samp_elem0 + 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // D24S8 beats
-  // ---------------------------------------------------------------------------
-  reg [6:0] zsent_q, zdata_q;
-  reg zbuf_full_q;
-  reg [QM_ZS_STAMP_W-1:0] zbuf_q;
-  reg [QM_STAMP_W-1:0] zstamp_q;
-  reg [2:0] zbeat_q;
-
-  wire z_active = t_state_q == T_ZS;
-  wire [6:0] z_ahead = zsent_q - zdata_q;
-  assign zcmd_valid = z_active && (zsent_q != 7'd64) && (z_ahead < 7'd2) && !ax_abort;
-  assign zcmd_ctx = t_ctx_q;
-  assign zcmd_stamp = zsent_q[QM_STAMP_W-1:0];
-  assign zs_rs_rdata_ready = (z_active && !zbuf_full_q) || ax_abort;
-
-  wire z_fire = zs_rs_rdata_valid && zs_rs_rdata_ready && z_active && !ax_abort;
-  wire [2:0] z_part = {zbeat_q[2], zbeat_q[0], zbeat_q[1]};
-  wire z_push = zbuf_full_q && wq_in_ready && (zbeat_q[0] || awq_in_ready) && !ax_abort;
-  wire [13:0] z_off = {zstamp_q[5:3], zbeat_q[2:1], zstamp_q[2:0], zbeat_q[0], 5'd0};
-  assign zs_finished = (zdata_q == 7'd64) && !zbuf_full_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      zsent_q     <= 7'd0;
-      zdata_q     <= 7'd0;
-      zbuf_full_q <= 1'b0;
-      zbeat_q     <= 3'd0;
-      zstamp_q    <= {QM_STAMP_W{1'b0}};
-    end else if (!z_active || ax_abort) begin
-      zsent_q     <= 7'd0;
-      zdata_q     <= 7'd0;
-      zbuf_full_q <= 1'b0;
-      zbeat_q     <= 3'd0;
-    end else begin
-      if (zcmd_valid && zcmd_ready) zsent_q <= zsent_q + 1'b1;
-      if (z_fire) begin
-        zdata_q     <= zdata_q + 1'b1;
-        zbuf_full_q <= 1'b1;
-        zstamp_q    <= zdata_q[QM_STAMP_W-1:0];
-      end else if (z_push) begin
-        zbeat_q <= zbeat_q + 1'b1;
-        if (zbeat_q == 3'd7) zbuf_full_q <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (z_fire) zbuf_q <= zs_rs_rdata_data;
-  end
-
-  assign z_last_data = z_fire && (zdata_q == 7'd63);
 
   // ---------------------------------------------------------------------------
   // Write beat and address queues
   // ---------------------------------------------------------------------------
-  reg [1:0] beats_left_q;
-  wire filler = ax_abort && (beats_left_q != 2'd0) && wq_in_ready;
-  wire samp_push = (samp_push0 || samp_push1) && !ax_abort;
+  wire filler = ax_abort && burst_open && wq_in_ready;
 
   reg wq_push;
   reg awq_push;
@@ -603,29 +552,27 @@ module qm_resolve_store (
       awq_addr = head[QM_DATA_W+QM_STRB_W+:QM_ADDR_W];
       awq_len  = head[QM_DATA_W+QM_STRB_W+QM_ADDR_W+:QM_LEN_W];
       wq_last  = head[ROW_W-2];
-    end else if (samp_push) begin
+    end else if (copy_pop) begin
       wq_push  = 1'b1;
-      awq_push = samp_elem[1:0] == 2'd0;
-      wq_data  = samp_data;
+      awq_push = copy_first;
+      wq_data  = copy_data;
       wq_strb  = {QM_STRB_W{1'b1}};
-      awq_addr = t_samp_base_q + {{(QM_ADDR_W - 15) {1'b0}}, samp_elem, 5'd0};
-      awq_len  = RS_LEN_FOUR;
-      wq_last  = samp_elem[1:0] == 2'd3;
-    end else if (z_push) begin
-      wq_push  = 1'b1;
-      awq_push = !zbeat_q[0];
-      wq_data  = zbuf_q[QM_DATA_W*z_part+:QM_DATA_W];
-      wq_strb  = {QM_STRB_W{1'b1}};
-      awq_addr = t_zs_base_q + {{(QM_ADDR_W - 14) {1'b0}}, z_off};
-      awq_len  = RS_LEN_TWO;
-      wq_last  = zbeat_q[0];
+      awq_addr = copy_addr;
+      awq_len  = copy_len;
+      wq_last  = copy_last;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) beats_left_q <= 2'd0;
-    else if (wq_push && awq_push) beats_left_q <= awq_len;
-    else if (wq_push && beats_left_q != 2'd0) beats_left_q <= beats_left_q - 1'b1;
+    if (!rst_n) begin
+      beats_left_q <= 2'd0;
+      port_copy_q  <= 1'b0;
+    end else if (wq_push && awq_push) begin
+      beats_left_q <= awq_len;
+      port_copy_q  <= copy_pop;
+    end else if (wq_push && burst_open) begin
+      beats_left_q <= beats_left_q - 1'b1;
+    end
   end
 
   wire awq_valid, wq_valid;
@@ -636,35 +583,39 @@ module qm_resolve_store (
   wire aw_fire = rs_ms_aw_valid && rs_ms_aw_ready;
   wire w_fire = rs_ms_w_valid && rs_ms_w_ready;
 
-  qm_fifo #(
+  /* verilator lint_off PINCONNECTEMPTY */
+  qm_fifo_clr #(
       .WIDTH(AW_W),
       .DEPTH(AWQ_DEPTH)
   ) u_awq (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (awq_push),
       .in_ready (awq_in_ready),
       .in_data  ({awq_len, awq_addr}),
       .out_valid(awq_valid),
       .out_ready(rs_ms_aw_ready),
       .out_data (awq_head),
-      .count    (awq_count)
+      .count    ()
   );
 
-  qm_fifo #(
+  qm_fifo_clr #(
       .WIDTH(W_W),
       .DEPTH(WQ_DEPTH)
   ) u_wq (
       .clk      (clk),
       .rst_n    (rst_n),
+      .clear    (1'b0),
       .in_valid (wq_push),
       .in_ready (wq_in_ready),
       .in_data  ({wq_last, wq_strb, wq_data}),
       .out_valid(wq_valid),
       .out_ready(rs_ms_w_ready && (aw_ahead_q != {AHEAD_W{1'b0}})),
       .out_data (wq_head),
-      .count    (wq_count)
+      .count    ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
   // Store port
@@ -689,8 +640,14 @@ module qm_resolve_store (
     end
   end
 
-  assign store_idle = (t_state_q == T_IDLE) && !done_valid && merge_idle && !sv_p1 &&
-      !samp_hold_q && (beats_left_q == 2'd0);
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+  assign slot_free_mask = ({{(QM_CSLOTS - 1) {1'b0}}, slot_free_valid} << slot_free_cslot) |
+      ({{(QM_CSLOTS - 1) {1'b0}}, copy_free_valid} << copy_free_cslot);
+
+  assign store_idle = (t_state_q == T_IDLE) && !done_valid && merge_idle && copy_idle &&
+      !burst_open && (ctx_owed_q == {QM_CTXS{1'b0}}) && !slot_free_valid;
   assign rs_ts_stores_idle = store_idle && !awq_valid && !wq_valid && (b_pending_q == {OUT_W{1'b0}});
 
 endmodule

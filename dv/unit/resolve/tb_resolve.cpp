@@ -175,7 +175,7 @@ static std::deque<uint64_t> b_q;
 static std::deque<ZsRead> zs_q;
 static uint32_t zs_ctx[4][64 * 64];
 static std::deque<uint64_t> late_q;
-static long aw_count = 0, b_count = 0, aborts = 0;
+static long aw_count = 0, b_count = 0, aborts = 0, resets = 0;
 
 static int ready_pct = 70;
 static int lat_min = 10, lat_max = 80;
@@ -222,10 +222,35 @@ static uint64_t rand_sample() {
 // -----------------------------------------------------------------------------
 struct Timing {
   bool on = false;
-  uint64_t end0 = 0, last_aw = 0, last_w = 0;
+  uint64_t end0 = 0, last_aw = 0, last_w = 0, last_color_aw = 0;
 };
 
-static bool run_job(int quads_max, Timing* timing, long abort_at) {
+static void reset_pulse() {
+  dut->rst_n = 0;
+  dut->ax_abort = 0;
+  dut->ts_rs_valid = 0;
+  dut->or_rt_valid = 0;
+  dut->zs_bl_late_valid = 0;
+  dut->zs_rs_rdata_valid = 0;
+  dut->rs_ml_r_valid = 0;
+  dut->rs_ms_b_valid = 0;
+  for (int i = 0; i < 3; i++) {
+    tick_low();
+    tick_high();
+  }
+  rd_q.clear();
+  rd_beat = 0;
+  wr_q.clear();
+  b_q.clear();
+  zs_q.clear();
+  late_q.clear();
+  dut->rst_n = 1;
+  tick_low();
+  tick_high();
+  write_state0();
+}
+
+static bool run_job(int quads_max, Timing* timing, long abort_at, long reset_at = -1) {
   // Configuration
   dut->ax_cfg_width = job.width;
   dut->ax_cfg_height = job.height;
@@ -278,6 +303,13 @@ static bool run_job(int quads_max, Timing* timing, long abort_at) {
       return false;
     }
     if (abort_at >= 0 && (long)guard == abort_at) aborting = true;
+    if (reset_at >= 0 && (long)guard == reset_at) {
+      // Reset in mid-traffic: the memory models lose their transactions too
+      reset_pulse();
+      check(dut->rs_idle && dut->rs_ts_stores_idle, "idle after reset");
+      resets++;
+      return true;
+    }
     dut->ax_abort = aborting;
 
     // Tile commands in tile order, one context each
@@ -566,7 +598,11 @@ static bool run_job(int quads_max, Timing* timing, long abort_at) {
             (long)wb.addr, wb.beats);
       wr_q.push_back(wb);
       aw_count++;
-      if (timing) timing->last_aw = now;
+      if (timing) {
+        timing->last_aw = now;
+        if (wb.addr >= job.color_addr && wb.addr < job.color_addr + (uint64_t)job.pitch * job.height)
+          timing->last_color_aw = now;
+      }
     }
     if (dut->rs_ms_w_valid && dut->rs_ms_w_ready) {
       if (wr_q.empty()) {
@@ -728,16 +764,23 @@ int main(int argc, char** argv) {
     run_job(40, nullptr, -1);
   }
 
-  // Abort in mid-store, then a clean job
-  random_job(true);
-  job.width = 64 + (int)rnd(64);
-  job.height = 33 + (int)rnd(64);
-  job.pitch = ((job.width * job.bpp() + 255) / 256) * 256;
-  job.flags |= CF_STORE_SAMP | CF_STORE_ZS;
-  run_job(60, nullptr, 1500 + (long)rnd(2000));
-  check(aborts == 1, "abort in mid-traffic exercised", aborts, 1);
-  random_job(true);
-  run_job(60, nullptr, -1);
+  // Abort, then reset, in mid-store, each followed by a clean job
+  for (int k = 0; k < 6; k++) {
+    random_job(true);
+    job.width = 64 + (int)rnd(64);
+    job.height = 33 + (int)rnd(64);
+    job.pitch = ((job.width * job.bpp() + 255) / 256) * 256;
+    job.flags |= CF_STORE_SAMP | CF_STORE_ZS;
+    long at = 1500 + (long)rnd(4000);
+    if (k < 3)
+      run_job(60, nullptr, at);
+    else
+      run_job(60, nullptr, -1, at);
+    random_job(true);
+    run_job(60, nullptr, -1);
+  }
+  check(aborts == 3, "abort in mid-traffic exercised", aborts, 3);
+  check(resets == 3, "reset in mid-traffic exercised", resets, 3);
 
   // Two RGBA8 tiles ending together, store port always ready
   ready_pct = 100;
@@ -755,6 +798,18 @@ int main(int argc, char** argv) {
          "tile end retired\n", last_aw, last_w);
   check(last_aw <= 290, "back-to-back store time", last_aw, 290);
 
+  // The same with sample and D24S8 stores: the second resolve does not wait
+  // for the first tile's copies
+  job.flags = CF_STORE_COLOR | CF_STORE_SAMP | CF_STORE_ZS;
+  Timing tma;
+  tma.on = true;
+  run_job(0, &tma, -1);
+  long color_all = (long)(tma.last_color_aw - tma.end0), store_all = (long)(tma.last_aw - tma.end0);
+  printf("two RGBA8 tiles back to back with all stores: last resolved AW %ld cycles, last AW of any "
+         "kind %ld cycles\n", color_all, store_all);
+  check(color_all <= 290, "back-to-back resolve time with copies", color_all, 290);
+
+  job.flags = CF_STORE_COLOR;
   job.fmt16 = true;
   job.pitch = 512;
   Timing tm16;
