@@ -37,7 +37,7 @@ module qm_resolve_filter (
       if (h[14:10] == 5'd0) mag = {{(FIX_W - 10) {1'b0}}, h[9:0]};
       else mag = {{(FIX_W - 11) {1'b0}}, 1'b1, h[9:0]} << (h[14:10] - 5'd1);
       if (h[14:10] == 5'd31) mag = {FIX_W{1'b0}};
-      f16_fix = h[15] ? (~mag + 1'b1) : mag;
+      f16_fix = h[15] ? ~mag : mag;
     end
   endfunction
 
@@ -77,7 +77,10 @@ module qm_resolve_filter (
   // ---------------------------------------------------------------------------
   // RGBA16F lanes, lane 4 p + ch for pixel p
   // ---------------------------------------------------------------------------
+  // Negative samples are held in ones' complement, and the missing one is
+  // added with the pair sums to keep the negation off the input path.
   reg [FIX_W-1:0] fix_s2[0:LANES16*4-1];
+  reg [LANES16*4-1:0] neg_s2;
   reg [LANES16-1:0] nan_s2, pinf_s2, ninf_s2, negz_s2;
   reg [SUM_W-1:0] pair_s3[0:LANES16*2-1];
   reg [LANES16-1:0] nan_s3, pinf_s3, ninf_s3, negz_s3;
@@ -138,6 +141,7 @@ module qm_resolve_filter (
       negz_s2[lane] <= 1'b1;
       for (k = 0; k < QM_SAMPLES; k = k + 1) begin
         fix_s2[lane*4+k] <= f16_fix(sample16(word_s1, lane, k));
+        neg_s2[lane*4+k] <= sample16(word_s1, lane, k) >= 16'h8000;
         if (sample16(word_s1, lane, k) > 16'h7c00 && sample16(word_s1, lane, k) < 16'h8000)
           nan_s2[lane] <= 1'b1;
         if (sample16(word_s1, lane, k) > 16'hfc00) nan_s2[lane] <= 1'b1;
@@ -150,9 +154,11 @@ module qm_resolve_filter (
     // Pair sums
     for (lane = 0; lane < LANES16; lane = lane + 1) begin
       pair_s3[2*lane] <= {{2{fix_s2[4*lane][FIX_W-1]}}, fix_s2[4*lane]} +
-          {{2{fix_s2[4*lane+1][FIX_W-1]}}, fix_s2[4*lane+1]};
+          {{2{fix_s2[4*lane+1][FIX_W-1]}}, fix_s2[4*lane+1]} +
+          {{(SUM_W - 2) {1'b0}}, neg_s2[4*lane] & neg_s2[4*lane+1], neg_s2[4*lane] ^ neg_s2[4*lane+1]};
       pair_s3[2*lane+1] <= {{2{fix_s2[4*lane+2][FIX_W-1]}}, fix_s2[4*lane+2]} +
-          {{2{fix_s2[4*lane+3][FIX_W-1]}}, fix_s2[4*lane+3]};
+          {{2{fix_s2[4*lane+3][FIX_W-1]}}, fix_s2[4*lane+3]} +
+          {{(SUM_W - 2) {1'b0}}, neg_s2[4*lane+2] & neg_s2[4*lane+3], neg_s2[4*lane+2] ^ neg_s2[4*lane+3]};
     end
     nan_s3  <= nan_s2;
     pinf_s3 <= pinf_s2;

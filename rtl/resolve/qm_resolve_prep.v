@@ -244,10 +244,7 @@ module qm_resolve_prep (
           end
         end
         D_LOAD: begin
-          if (depth_owns && r_fire) begin
-            stamp_q[256*zs_part+:QM_DATA_W] <= rs_ml_r_data;
-            if (zs_beat == 3'd7) stamp_full_q <= 1'b1;
-          end
+          if (depth_owns && r_fire && (zs_beat == 3'd7)) stamp_full_q <= 1'b1;
           if (stamp_full_q && zcmd_ready) begin
             stamp_full_q  <= 1'b0;
             stamp_index_q <= stamp_index_q + 1'b1;
@@ -267,6 +264,12 @@ module qm_resolve_prep (
         end
       endcase
     end
+  end
+
+  // The stamp buffer stays out of the reset block, so the reset does not gate its enables
+  always @(posedge clk) begin
+    if ((d_state_q == D_LOAD) && depth_owns && r_fire && !ax_abort)
+      stamp_q[256*zs_part+:QM_DATA_W] <= rs_ml_r_data;
   end
 
   always @(*) cmd_pop = (d_state_q == D_IDLE) && cmd_valid && !ax_abort;
