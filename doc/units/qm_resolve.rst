@@ -100,7 +100,9 @@ not marked ``QM_TF_PARTIAL``. A tile that also needs color samples
 (``QM_TF_STORE_SAMP`` or flag bit 3) or D24S8 (``QM_TF_STORE_SAMP`` or flag
 bit 4) is then passed to the copy engine through a queue of two tiles, and
 the resolve engine goes on with the next tile. The copy engine stores the
-color samples first and D24S8 second.
+color samples first and D24S8 second. The next tile's first slot read
+follows the previous tile's last resolve read by five cycles when the queue
+to the copy engine has room.
 
 The color slot and the depth context are released at the points listed
 below. A slot is bound again, and a context is prepared again, only after its
@@ -110,8 +112,9 @@ is still being stored.
 =========================== ==================================================
 Buffer                      Released
 =========================== ==================================================
-slot, no sample store       cycle after the last resolve read, or when the
-                            tile is taken if it is not resolved
+slot, no sample store       two cycles after the last resolve read, or four
+                            cycles after the tile is taken if it is not
+                            resolved
 slot, sample store          cycle after the last sample read
 context, no D24S8 store     when the resolve engine takes the tile
 context, D24S8 store        when the 64th stamp has been received
@@ -191,7 +194,7 @@ two RGBA8 tiles ending together, last AW        283
 two RGBA16F tiles ending together, last AW      539
 two RGBA8 tiles with sample and D24S8 stores,   283
 last resolved AW
-the same, last AW of any kind                   2,463 to 2,473 (seeds 1 to 4)
+the same, last AW of any kind                   2,467 to 2,474 (seeds 1 to 8)
 =============================================== ==============================
 
 With sample and D24S8 stores the store port carries 1,152 beats per RGBA8
