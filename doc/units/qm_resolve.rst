@@ -12,10 +12,10 @@ After qm_blend reports the tile done, it resolves the slot with the box
 filter of interface section 10.8 and stores linear rows, and stores color
 samples and D24S8 when asked. The unit contains a preparation engine
 (``qm_resolve_prep``), a resolve engine that also owns the store port
-(``qm_resolve_store``), a copy engine for sample and D24S8 stores
-(``qm_resolve_copy``) and the filter (``qm_resolve_filter``). The copy engine
-works behind the resolve engine, so the next tile is resolved while the
-previous tile's copies drain.
+(``qm_resolve_store``), a sample engine and a D24S8 engine for the copies
+(``qm_resolve_copy``) and the filter (``qm_resolve_filter``). The copy
+engines work behind the resolve engine, so the next tile is resolved while
+the previous tile's copies drain.
 
 2 Ports
 =======
@@ -98,11 +98,11 @@ Tiles are taken in the order qm_blend reports them done. The resolve engine
 stores the resolved image when descriptor flag bit 2 is set and the tile is
 not marked ``QM_TF_PARTIAL``. A tile that also needs color samples
 (``QM_TF_STORE_SAMP`` or flag bit 3) or D24S8 (``QM_TF_STORE_SAMP`` or flag
-bit 4) is then passed to the copy engine through a queue of two tiles, and
-the resolve engine goes on with the next tile. The copy engine stores the
-color samples first and D24S8 second. The next tile's first slot read
-follows the previous tile's last resolve read by five cycles when the queue
-to the copy engine has room.
+bit 4) is then passed to the sample engine, the D24S8 engine or both, each
+through a queue of two tiles, and the resolve engine goes on with the next
+tile. The two copy engines work independently. The next tile's first slot
+read follows the previous tile's last resolve read by five cycles when the
+copy queues have room.
 
 The color slot and the depth context are released at the points listed
 below. A slot is bound again, and a context is prepared again, only after its
@@ -127,16 +127,20 @@ context first.
 4.2 Sharing the slot and store ports
 ------------------------------------
 
-The slot read port goes to the resolve engine first. The copy engine reads in
-the cycles the resolve engine leaves free, at most every second cycle,
+The slot read port goes to the resolve engine first. The sample engine reads
+in the cycles the resolve engine leaves free, at most every second cycle,
 because each sample read yields two beats.
 
 The store port is granted by bursts, and a burst keeps the port from its
-first beat to its last. At a burst boundary the resolve row queues win over
-the copy engine. The copy engine places every beat with its address in an
-eight-entry copy queue and offers a burst only when all of its beats are
-queued, so a copy burst never holds the port while it waits for a slot read.
-A sample read is made only when the queue has room for both of its beats.
+first beat to its last. At a burst boundary the resolve row queues go first,
+the sample engine second and the D24S8 engine last, so the resource that
+holds back the next tile is released first (the color slot, ahead of the
+context). The sample engine places every beat with its address in an
+eight-entry sample queue and offers a burst only when all of its beats are
+queued, so a sample burst never holds the port while it waits for a slot
+read. A sample read is made only when the queue has room for both of its
+beats. The D24S8 engine offers its bursts from the stamp buffer, which always
+holds both beats of a burst.
 
 4.3 Resolve
 -----------
@@ -169,7 +173,7 @@ Sample stores read the slot once per half pixel row. Each read yields two
 beats (two RGBA16F pixels or four RGBA8 pixels of one row), and the tile is
 written as 128-byte bursts in the order of interface section 5.6. D24S8
 stores write each stamp as four two-beat bursts, one per pixel row of the
-stamp. These stores are never clipped. The copy engine takes its next tile only
+stamp. These stores are never clipped. The sample engine takes its next tile only
 after the last sample beat of the previous tile has been queued, because
 beat addresses are formed from the tile's base.
 
@@ -194,7 +198,7 @@ two RGBA8 tiles ending together, last AW        283
 two RGBA16F tiles ending together, last AW      539
 two RGBA8 tiles with sample and D24S8 stores,   283
 last resolved AW
-the same, last AW of any kind                   2,467 to 2,474 (seeds 1 to 8)
+the same, last AW of any kind                   2,463 to 2,467 (seeds 1 to 8)
 =============================================== ==============================
 
 With sample and D24S8 stores the store port carries 1,152 beats per RGBA8
@@ -204,7 +208,8 @@ tile, so the last AW of any kind is bound by the port and not by the resolve.
 =================
 
 During ``ax_abort`` every engine returns to idle, and queued commands, done
-tiles, tiles waiting for the copy engine and queued copy beats are dropped.
+tiles, tiles waiting for the copy engines and queued sample beats are
+dropped.
 Load data of issued bursts is accepted and discarded. An open store burst is
 completed with beats whose strobes are all clear, queued AW and W entries
 are issued, and B responses are counted. Pending context releases are
@@ -236,7 +241,7 @@ back-to-back tiles                              section 5 figures, resolved stor
 =============================================== ===========================================
 
 The checkers in ``dv/sva/qm_resolve_sva.sv`` hold every handshake of the
-unit, including the hand-off to the copy engine, and the rules below.
+unit, including the hand-off to the copy engines, and the rules below.
 
 =============================================== ===========================================
 Rule                                            Checker
@@ -246,12 +251,15 @@ no init of a live slot, no double release       ``a_slot_init_free``, ``a_slot_f
 D24S8 reads only of a live context              ``a_ctx_read_live``
 no clear or load of a live context              ``a_ctx_prep_free``
 context released after its last stamp           ``a_ctx_last``
-a burst keeps the store port                    ``a_port_resolve``, ``a_port_copy``
-copy bursts offered whole                       ``a_copy_whole``, ``a_copy_opens``
+a burst keeps the store port                    ``a_port_resolve``, ``a_port_samp``,
+                                                ``a_port_zs``
+copy bursts offered whole                       ``a_samp_whole``, ``a_zs_whole``,
+                                                ``a_burst_opens``
 room in the row, copy, W and AW queues          ``a_row0_room``, ``a_cq_room``, ``a_w_room``
 one beat source and one slot read per cycle     ``a_one_src``, ``a_one_read``
 B responses owed                                ``a_b_owed``
-progress of each engine within 16,384 cycles    ``a_resolve_progress``, ``a_copy_progress``
+progress of each engine within 16,384 cycles    ``a_resolve_progress``, ``a_samp_progress``,
+                                                ``a_zs_progress``
 =============================================== ===========================================
 
 A slot lives from its init to its release and a context from

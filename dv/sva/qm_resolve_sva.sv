@@ -155,19 +155,24 @@ module qm_resolve_store_sva (
     input logic [3:0] row0_count,
     input logic [3:0] row1_count,
     input logic       merge_go,
-    input logic       copy_pop,
-    input logic       copy_valid,
-    input logic       copy_first,
+    input logic       samp_pop,
+    input logic       samp_valid,
+    input logic       samp_first,
+    input logic       zs_pop,
+    input logic       zs_valid,
+    input logic       zs_first,
     input logic       filler,
     input logic       burst_open,
-    input logic       port_copy,
+    input logic [1:0] port_owner,
     input logic       ax_abort,
     input logic       resolve_rd,
     input logic       copy_rd_grant,
     input logic       resolve_busy,
     input logic       resolve_step,
-    input logic       copy_busy,
-    input logic       copy_step,
+    input logic       samp_busy,
+    input logic       samp_step,
+    input logic       zs_busy,
+    input logic       zs_step,
     input logic       wq_push,
     input logic       wq_in_ready,
     input logic       awq_push,
@@ -187,40 +192,60 @@ module qm_resolve_store_sva (
   a_aw_room :
   assert property (@(posedge clk) disable iff (!rst_n) awq_push |-> awq_in_ready);
   a_one_src :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({merge_go, copy_pop, filler}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {merge_go, samp_pop, zs_pop, filler}
+  ));
 
   // A burst keeps the store port from its first beat to its last
+  localparam logic [1:0] PORT_RESOLVE = 2'd0;
+  localparam logic [1:0] PORT_SAMP = 2'd1;
+  localparam logic [1:0] PORT_ZS = 2'd2;
+
   a_port_resolve :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_open && !port_copy |-> !copy_pop);
-  a_port_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) burst_open && port_copy |-> !merge_go);
-  a_copy_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
-      burst_open && port_copy && !ax_abort |-> copy_valid && !copy_first);
-  a_copy_opens :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_pop && !burst_open |-> copy_first);
+      burst_open && port_owner == PORT_RESOLVE |-> !samp_pop && !zs_pop);
+  a_port_samp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_open && port_owner == PORT_SAMP |-> !merge_go && !zs_pop);
+  a_port_zs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_open && port_owner == PORT_ZS |-> !merge_go && !samp_pop);
+  a_samp_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_open && !ax_abort && port_owner == PORT_SAMP |-> samp_valid && !samp_first);
+  a_zs_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      burst_open && !ax_abort && port_owner == PORT_ZS |-> zs_valid && !zs_first);
+  a_burst_opens :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !burst_open |-> (!samp_pop || samp_first) && (!zs_pop || zs_first));
 
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(resolve_rd && copy_rd_grant));
 
-  // Progress: neither engine waits this long without a step
+  // Progress: no engine waits this long without a step
   localparam integer PROGRESS_MAX = 16384;
-  int resolve_wait, copy_wait;
+  int resolve_wait, samp_wait, zs_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resolve_wait <= 0;
-      copy_wait    <= 0;
+      samp_wait    <= 0;
+      zs_wait      <= 0;
     end else begin
       resolve_wait <= (resolve_busy && !resolve_step && !ax_abort) ? resolve_wait + 1 : 0;
-      copy_wait    <= (copy_busy && !copy_step && !ax_abort) ? copy_wait + 1 : 0;
+      samp_wait    <= (samp_busy && !samp_step && !ax_abort) ? samp_wait + 1 : 0;
+      zs_wait      <= (zs_busy && !zs_step && !ax_abort) ? zs_wait + 1 : 0;
     end
   end
 
   a_resolve_progress :
   assert property (@(posedge clk) disable iff (!rst_n) resolve_wait < PROGRESS_MAX);
-  a_copy_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_wait < PROGRESS_MAX);
+  a_samp_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) samp_wait < PROGRESS_MAX);
+  a_zs_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) zs_wait < PROGRESS_MAX);
+
   a_w_behind :
   assert property (@(posedge clk) disable iff (!rst_n) w_last_fire |-> aw_ahead != 0);
   a_b_owed :
@@ -239,7 +264,6 @@ module qm_resolve_copy_sva (
     input logic        hand_ready,
     input logic [20:0] hand_data,
     input logic        samp_push,
-    input logic        z_push,
     input logic        cq_in_ready,
     input logic        rd_grant,
     input logic        sv_p1,
@@ -264,9 +288,7 @@ module qm_resolve_copy_sva (
   );
 
   a_cq_room :
-  assert property (@(posedge clk) disable iff (!rst_n) samp_push || z_push |-> cq_in_ready);
-  a_cq_one :
-  assert property (@(posedge clk) disable iff (!rst_n) !(samp_push && z_push));
+  assert property (@(posedge clk) disable iff (!rst_n) samp_push |-> cq_in_ready);
   a_read_apart :
   assert property (@(posedge clk) disable iff (!rst_n) rd_grant |-> !sv_p1);
   a_read_sampling :

@@ -28,13 +28,18 @@ module qm_resolve_copy (
     zs_rs_rdata_valid,
     zs_rs_rdata_ready,
     zs_rs_rdata_data,
-    copy_valid,
-    copy_pop,
-    copy_first,
-    copy_last,
-    copy_len,
-    copy_addr,
-    copy_data,
+    samp_valid,
+    samp_pop,
+    samp_first,
+    samp_last,
+    samp_addr,
+    samp_data,
+    zs_valid,
+    zs_pop,
+    zs_first,
+    zs_last,
+    zs_addr,
+    zs_data,
     free_valid,
     free_cslot,
     ctx_done,
@@ -48,16 +53,16 @@ module qm_resolve_copy (
   `include "../resolve/qm_resolve_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [1:0] C_IDLE = 2'd0;
-  localparam [1:0] C_BASE = 2'd1;
-  localparam [1:0] C_SAMPLE = 2'd2;
-  localparam [1:0] C_ZS = 2'd3;
+  localparam [1:0] E_IDLE = 2'd0;
+  localparam [1:0] E_BASE = 2'd1;
+  localparam [1:0] E_RUN = 2'd2;
 
   localparam integer HAND_DEPTH = 2;
-  localparam integer HAND_W = QM_CTX_W + QM_CSLOT_W + 2 * QM_TCOORD_W + 2;
+  localparam integer SAMP_TILE_W = QM_CSLOT_W + 2 * QM_TCOORD_W;
+  localparam integer ZS_TILE_W = QM_CTX_W + 2 * QM_TCOORD_W;
   localparam integer CQ_DEPTH = 8;
   localparam integer CQ_CNT_W = 4;
-  localparam integer CQ_W = 2 + QM_LEN_W + QM_ADDR_W + QM_DATA_W;
+  localparam integer CQ_W = 2 + QM_ADDR_W + QM_DATA_W;
   localparam [CQ_CNT_W-1:0] CQ_READ_MAX = 4'd6;  // room for both beats of a read
 
   input wire clk;
@@ -85,13 +90,18 @@ module qm_resolve_copy (
   input wire zs_rs_rdata_valid;
   output wire zs_rs_rdata_ready;
   input wire [QM_ZS_STAMP_W-1:0] zs_rs_rdata_data;
-  output wire copy_valid;
-  input wire copy_pop;
-  output wire copy_first;
-  output wire copy_last;
-  output wire [QM_LEN_W-1:0] copy_len;
-  output wire [QM_ADDR_W-1:0] copy_addr;
-  output wire [QM_DATA_W-1:0] copy_data;
+  output wire samp_valid;
+  input wire samp_pop;
+  output wire samp_first;
+  output wire samp_last;
+  output wire [QM_ADDR_W-1:0] samp_addr;
+  output wire [QM_DATA_W-1:0] samp_data;
+  output wire zs_valid;
+  input wire zs_pop;
+  output wire zs_first;
+  output wire zs_last;
+  output wire [QM_ADDR_W-1:0] zs_addr;
+  output wire [QM_DATA_W-1:0] zs_data;
   output reg free_valid;
   output reg [QM_CSLOT_W-1:0] free_cslot;
   output wire ctx_done;
@@ -101,111 +111,158 @@ module qm_resolve_copy (
   // ---------------------------------------------------------------------------
   // Tiles from the resolve engine
   // ---------------------------------------------------------------------------
-  wire tile_valid;
-  reg tile_pop;
-  wire [HAND_W-1:0] tile_data;
+  // A tile enters the sample queue, the D24S8 queue or both in one cycle
+  wire samp_tile_room, zs_tile_room;
+  wire samp_tile_valid, zs_tile_valid;
+  reg samp_tile_pop, zs_tile_pop;
+  wire [SAMP_TILE_W-1:0] samp_tile_data;
+  wire [  ZS_TILE_W-1:0] zs_tile_data;
+
+  assign hand_ready = (!hand_samp || samp_tile_room) && (!hand_zs || zs_tile_room);
 
   /* verilator lint_off PINCONNECTEMPTY */
   qm_fifo_clr #(
-      .WIDTH(HAND_W),
+      .WIDTH(SAMP_TILE_W),
       .DEPTH(HAND_DEPTH)
-  ) u_hand (
+  ) u_samp_tiles (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (hand_valid && !ax_abort),
-      .in_ready (hand_ready),
-      .in_data  ({hand_zs, hand_samp, hand_tile, hand_cslot, hand_ctx}),
-      .out_valid(tile_valid),
-      .out_ready(tile_pop || ax_abort),
-      .out_data (tile_data),
+      .in_valid (hand_valid && hand_samp && hand_ready && !ax_abort),
+      .in_ready (samp_tile_room),
+      .in_data  ({hand_tile, hand_cslot}),
+      .out_valid(samp_tile_valid),
+      .out_ready(samp_tile_pop || ax_abort),
+      .out_data (samp_tile_data),
+      .count    ()
+  );
+
+  qm_fifo_clr #(
+      .WIDTH(ZS_TILE_W),
+      .DEPTH(HAND_DEPTH)
+  ) u_zs_tiles (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (1'b0),
+      .in_valid (hand_valid && hand_zs && hand_ready && !ax_abort),
+      .in_ready (zs_tile_room),
+      .in_data  ({hand_tile, hand_ctx}),
+      .out_valid(zs_tile_valid),
+      .out_ready(zs_tile_pop || ax_abort),
+      .out_data (zs_tile_data),
       .count    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ---------------------------------------------------------------------------
-  // Tile controller
+  // Sample engine
   // ---------------------------------------------------------------------------
-  reg [1:0] c_state_q;
-  reg [QM_CTX_W-1:0] c_ctx_q;
-  reg [QM_CSLOT_W-1:0] c_slot_q;
-  reg [2*QM_TCOORD_W-1:0] c_tile_q;
-  reg c_samp_q, c_zs_q;
-  reg [QM_ADDR_W-1:0] c_samp_base_q, c_zs_base_q;
+  reg [1:0] s_state_q;
+  reg [QM_CSLOT_W-1:0] s_slot_q;
+  reg [2*QM_TCOORD_W-1:0] s_tile_q;
+  reg [QM_ADDR_W-1:0] s_base_q;
   reg [8:0] sindex_q;
   reg sv_p1;
   reg samp_hold_q;
-  wire zs_finished;
 
   wire fmt16 = ax_cfg_format == QM_FMT_RGBA16F[0];
   wire sample_last = rd_grant && (sindex_q == (fmt16 ? 9'd511 : 9'd255));
 
   // A sample read still in flight takes its address from this tile's base
-  always @(*) tile_pop = (c_state_q == C_IDLE) && tile_valid && !sv_p1 && !samp_hold_q && !ax_abort;
+  always @(*)
+    samp_tile_pop = (s_state_q == E_IDLE) && samp_tile_valid && !sv_p1 && !samp_hold_q && !ax_abort;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c_state_q  <= C_IDLE;
-      c_ctx_q    <= {QM_CTX_W{1'b0}};
-      c_slot_q   <= {QM_CSLOT_W{1'b0}};
-      c_tile_q   <= {2 * QM_TCOORD_W{1'b0}};
-      c_samp_q   <= 1'b0;
-      c_zs_q     <= 1'b0;
+      s_state_q  <= E_IDLE;
+      s_slot_q   <= {QM_CSLOT_W{1'b0}};
+      s_tile_q   <= {2 * QM_TCOORD_W{1'b0}};
       sindex_q   <= 9'd0;
       free_valid <= 1'b0;
       free_cslot <= {QM_CSLOT_W{1'b0}};
     end else if (ax_abort) begin
-      c_state_q  <= C_IDLE;
+      s_state_q  <= E_IDLE;
       free_valid <= 1'b0;
     end else begin
       free_valid <= 1'b0;
-      case (c_state_q)
-        C_IDLE: begin
-          if (tile_pop) begin
-            {c_zs_q, c_samp_q, c_tile_q, c_slot_q, c_ctx_q} <= tile_data;
-            c_state_q <= C_BASE;
+      case (s_state_q)
+        E_IDLE: begin
+          if (samp_tile_pop) begin
+            {s_tile_q, s_slot_q} <= samp_tile_data;
+            s_state_q <= E_BASE;
           end
         end
-        C_BASE: begin
-          sindex_q <= 9'd0;
-          if (c_samp_q) c_state_q <= C_SAMPLE;
-          else if (c_zs_q) c_state_q <= C_ZS;
-          else c_state_q <= C_IDLE;
+        E_BASE: begin
+          sindex_q  <= 9'd0;
+          s_state_q <= E_RUN;
         end
-        C_SAMPLE: begin
+        default: begin
           if (rd_grant) sindex_q <= sindex_q + 1'b1;
           if (sample_last) begin
             free_valid <= 1'b1;
-            free_cslot <= c_slot_q;
-            c_state_q  <= c_zs_q ? C_ZS : C_IDLE;
+            free_cslot <= s_slot_q;
+            s_state_q  <= E_IDLE;
           end
-        end
-        default: begin
-          if (zs_finished) c_state_q <= C_IDLE;
         end
       endcase
     end
   end
 
   always @(posedge clk) begin
-    if (c_state_q == C_BASE) begin
-      c_samp_base_q <= ax_cfg_samp_addr +
-          (fmt16 ? ({{(QM_ADDR_W - 16) {1'b0}}, c_tile_q} << RS_TILE16_LOG2) :
-                   ({{(QM_ADDR_W - 16) {1'b0}}, c_tile_q} << RS_TILE8_LOG2));
-      c_zs_base_q <= ax_cfg_zs_addr + ({{(QM_ADDR_W - 16) {1'b0}}, c_tile_q} << RS_TILE8_LOG2);
+    if (s_state_q == E_BASE)
+      s_base_q <= ax_cfg_samp_addr +
+          (fmt16 ? ({{(QM_ADDR_W - 16) {1'b0}}, s_tile_q} << RS_TILE16_LOG2) :
+                   ({{(QM_ADDR_W - 16) {1'b0}}, s_tile_q} << RS_TILE8_LOG2));
+  end
+
+  // ---------------------------------------------------------------------------
+  // D24S8 engine
+  // ---------------------------------------------------------------------------
+  reg [1:0] z_state_q;
+  reg [QM_CTX_W-1:0] z_ctx_q;
+  reg [2*QM_TCOORD_W-1:0] z_tile_q;
+  reg [QM_ADDR_W-1:0] z_base_q;
+  wire zs_finished;
+
+  always @(*) zs_tile_pop = (z_state_q == E_IDLE) && zs_tile_valid && !ax_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      z_state_q <= E_IDLE;
+      z_ctx_q   <= {QM_CTX_W{1'b0}};
+      z_tile_q  <= {2 * QM_TCOORD_W{1'b0}};
+    end else if (ax_abort) begin
+      z_state_q <= E_IDLE;
+    end else begin
+      case (z_state_q)
+        E_IDLE: begin
+          if (zs_tile_pop) begin
+            {z_tile_q, z_ctx_q} <= zs_tile_data;
+            z_state_q <= E_BASE;
+          end
+        end
+        E_BASE: z_state_q <= E_RUN;
+        default: begin
+          if (zs_finished) z_state_q <= E_IDLE;
+        end
+      endcase
     end
+  end
+
+  always @(posedge clk) begin
+    if (z_state_q == E_BASE)
+      z_base_q <= ax_cfg_zs_addr + ({{(QM_ADDR_W - 16) {1'b0}}, z_tile_q} << RS_TILE8_LOG2);
   end
 
   // ---------------------------------------------------------------------------
   // Sample reads
   // ---------------------------------------------------------------------------
   wire [CQ_CNT_W-1:0] cq_count;
-  wire cq_in_ready;
 
   // A read yields two beats on consecutive cycles, so reads are a cycle apart
-  assign rd_request = (c_state_q == C_SAMPLE) && !sv_p1 &&
+  assign rd_request = (s_state_q == E_RUN) && !sv_p1 &&
       (cq_count + {3'd0, samp_hold_q} <= CQ_READ_MAX) && !ax_abort;
-  assign rd_cslot = c_slot_q;
+  assign rd_cslot = s_slot_q;
   assign rd_addr = fmt16 ? {sindex_q[8:5], sindex_q[3:0]} : {1'b0, sindex_q[7:4], sindex_q[2:0]};
 
   reg [8:0] si_p1;
@@ -244,8 +301,8 @@ module qm_resolve_copy (
   wire [9:0] samp_elem0 = {si_p1, 1'b0};
   wire samp_push = (sv_p1 || samp_hold_q) && !ax_abort;
   wire [9:0] samp_elem = sv_p1 ? samp_elem0 : samp_elem_q;
-  wire [QM_DATA_W-1:0] samp_data = sv_p1 ? (fmt16 ? samp16[0] : samp8[0]) : samp_beat_q;
-  wire [QM_ADDR_W-1:0] samp_addr = c_samp_base_q + {{(QM_ADDR_W - 15) {1'b0}}, samp_elem, 5'd0};
+  wire [QM_DATA_W-1:0] push_data = sv_p1 ? (fmt16 ? samp16[0] : samp8[0]) : samp_beat_q;
+  wire [QM_ADDR_W-1:0] push_addr = s_base_q + {{(QM_ADDR_W - 15) {1'b0}}, samp_elem, 5'd0};
 
   always @(posedge clk) begin
     if (sv_p1) begin
@@ -263,16 +320,16 @@ module qm_resolve_copy (
   reg [QM_STAMP_W-1:0] zstamp_q;
   reg [2:0] zbeat_q;
 
-  wire z_active = c_state_q == C_ZS;
+  wire z_active = z_state_q == E_RUN;
   wire [6:0] z_ahead = zsent_q - zdata_q;
   assign zcmd_valid = z_active && (zsent_q != 7'd64) && (z_ahead < 7'd2) && !ax_abort;
-  assign zcmd_ctx = c_ctx_q;
+  assign zcmd_ctx = z_ctx_q;
   assign zcmd_stamp = zsent_q[QM_STAMP_W-1:0];
   assign zs_rs_rdata_ready = (z_active && !zbuf_full_q) || ax_abort;
 
   wire z_fire = zs_rs_rdata_valid && zs_rs_rdata_ready && z_active && !ax_abort;
   wire [2:0] z_part = {zbeat_q[2], zbeat_q[0], zbeat_q[1]};
-  wire z_push = zbuf_full_q && cq_in_ready && !samp_push && !ax_abort;
+  wire z_push = zs_pop && !ax_abort;
   wire [13:0] z_off = {zstamp_q[5:3], zbeat_q[2:1], zstamp_q[2:0], zbeat_q[0], 5'd0};
   assign zs_finished = (zdata_q == 7'd64) && !zbuf_full_q;
 
@@ -307,35 +364,23 @@ module qm_resolve_copy (
 
   // Every read of the context is back with the last stamp
   assign ctx_done    = z_fire && (zdata_q == 7'd63);
-  assign ctx_done_id = c_ctx_q;
+  assign ctx_done_id = z_ctx_q;
+
+  // The stamp buffer holds whole bursts, so it feeds the store port directly
+  assign zs_valid = zbuf_full_q;
+  assign zs_first = !zbeat_q[0];
+  assign zs_last  = zbeat_q[0];
+  assign zs_addr  = z_base_q + {{(QM_ADDR_W - 14) {1'b0}}, z_off};
+  assign zs_data  = zbuf_q[QM_DATA_W*z_part+:QM_DATA_W];
 
   // ---------------------------------------------------------------------------
-  // Copy beat queue
+  // Sample beat queue
   // ---------------------------------------------------------------------------
-  reg cq_first, cq_last;
-  reg [ QM_LEN_W-1:0] cq_len;
-  reg [QM_ADDR_W-1:0] cq_addr;
-  reg [QM_DATA_W-1:0] cq_data;
-
-  always @(*) begin
-    if (samp_push) begin
-      cq_first = samp_elem[1:0] == 2'd0;
-      cq_last  = samp_elem[1:0] == 2'd3;
-      cq_len   = RS_LEN_FOUR;
-      cq_addr  = samp_addr;
-      cq_data  = samp_data;
-    end else begin
-      cq_first = !zbeat_q[0];
-      cq_last  = zbeat_q[0];
-      cq_len   = RS_LEN_TWO;
-      cq_addr  = c_zs_base_q + {{(QM_ADDR_W - 14) {1'b0}}, z_off};
-      cq_data  = zbuf_q[QM_DATA_W*z_part+:QM_DATA_W];
-    end
-  end
-
   wire cq_valid;
   wire [CQ_W-1:0] cq_head;
 
+  // Reads reserve room for their beats
+  /* verilator lint_off PINCONNECTEMPTY */
   qm_fifo_clr #(
       .WIDTH(CQ_W),
       .DEPTH(CQ_DEPTH)
@@ -343,25 +388,25 @@ module qm_resolve_copy (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (1'b0),
-      .in_valid (samp_push || z_push),
-      .in_ready (cq_in_ready),
-      .in_data  ({cq_first, cq_last, cq_len, cq_addr, cq_data}),
+      .in_valid (samp_push),
+      .in_ready (),
+      .in_data  ({samp_elem[1:0] == 2'd0, samp_elem[1:0] == 2'd3, push_addr, push_data}),
       .out_valid(cq_valid),
-      .out_ready(copy_pop || ax_abort),
+      .out_ready(samp_pop || ax_abort),
       .out_data (cq_head),
       .count    (cq_count)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // A burst is offered only when all of its beats are queued, so the store
-  // port is never held by a copy burst waiting for a slot read.
-  assign copy_first = cq_head[CQ_W-1];
-  assign copy_last = cq_head[CQ_W-2];
-  assign copy_len = cq_head[QM_ADDR_W+QM_DATA_W+:QM_LEN_W];
-  assign copy_addr = cq_head[QM_DATA_W+:QM_ADDR_W];
-  assign copy_data = cq_head[QM_DATA_W-1:0];
-  assign copy_valid = cq_valid && (!copy_first || (cq_count > {2'd0, copy_len}));
+  // port is never held by a sample burst waiting for a slot read.
+  assign samp_first = cq_head[CQ_W-1];
+  assign samp_last = cq_head[CQ_W-2];
+  assign samp_addr = cq_head[QM_DATA_W+:QM_ADDR_W];
+  assign samp_data = cq_head[QM_DATA_W-1:0];
+  assign samp_valid = cq_valid && (!samp_first || (cq_count >= 4'd4));
 
-  assign copy_idle = (c_state_q == C_IDLE) && !tile_valid && !sv_p1 && !samp_hold_q && !cq_valid &&
-      !free_valid;
+  assign copy_idle = (s_state_q == E_IDLE) && (z_state_q == E_IDLE) && !samp_tile_valid &&
+      !zs_tile_valid && !sv_p1 && !samp_hold_q && !cq_valid && !free_valid;
 
 endmodule

@@ -113,6 +113,10 @@ module qm_resolve_store (
   localparam integer OUT_W = 10;
   localparam integer AHEAD_W = 4;  // a one-beat burst per W entry
 
+  localparam [1:0] PORT_RESOLVE = 2'd0;
+  localparam [1:0] PORT_SAMP = 2'd1;
+  localparam [1:0] PORT_ZS = 2'd2;
+
   // ---------------------------------------------------------------------------
   // Finished tiles
   // ---------------------------------------------------------------------------
@@ -254,10 +258,12 @@ module qm_resolve_store (
   wire copy_rd_grant;
   wire [QM_CSLOT_W-1:0] copy_rd_cslot;
   wire [RS_WADDR_W-1:0] copy_rd_addr;
-  wire copy_valid, copy_pop, copy_first, copy_last;
-  wire [QM_LEN_W-1:0] copy_len;
-  wire [QM_ADDR_W-1:0] copy_addr;
-  wire [QM_DATA_W-1:0] copy_data;
+  wire samp_valid, samp_pop, samp_first, samp_last;
+  wire [QM_ADDR_W-1:0] samp_addr;
+  wire [QM_DATA_W-1:0] samp_data;
+  wire zs_valid, zs_pop, zs_first, zs_last;
+  wire [QM_ADDR_W-1:0] zs_addr;
+  wire [QM_DATA_W-1:0] zs_data;
   wire ctx_done;
   wire [QM_CTX_W-1:0] ctx_done_id;
   wire copy_idle;
@@ -288,13 +294,18 @@ module qm_resolve_store (
       .zs_rs_rdata_valid(zs_rs_rdata_valid),
       .zs_rs_rdata_ready(zs_rs_rdata_ready),
       .zs_rs_rdata_data (zs_rs_rdata_data),
-      .copy_valid       (copy_valid),
-      .copy_pop         (copy_pop),
-      .copy_first       (copy_first),
-      .copy_last        (copy_last),
-      .copy_len         (copy_len),
-      .copy_addr        (copy_addr),
-      .copy_data        (copy_data),
+      .samp_valid       (samp_valid),
+      .samp_pop         (samp_pop),
+      .samp_first       (samp_first),
+      .samp_last        (samp_last),
+      .samp_addr        (samp_addr),
+      .samp_data        (samp_data),
+      .zs_valid         (zs_valid),
+      .zs_pop           (zs_pop),
+      .zs_first         (zs_first),
+      .zs_last          (zs_last),
+      .zs_addr          (zs_addr),
+      .zs_data          (zs_data),
       .free_valid       (copy_free_valid),
       .free_cslot       (copy_free_cslot),
       .ctx_done         (ctx_done),
@@ -461,17 +472,20 @@ module qm_resolve_store (
   wire head_valid = merge_row_q ? row1_valid : row0_valid;
   wire head_first = head[ROW_W-3];
 
-  // Store port owner: a burst keeps the port from its first beat to its last
+  // Store port owner: a burst keeps the port from its first beat to its
+  // last, and at a burst boundary resolve goes first, then samples, then D24S8
   reg [1:0] beats_left_q;
-  reg port_copy_q;
+  reg [1:0] port_owner_q;
   wire burst_open = beats_left_q != 2'd0;
-  wire resolve_turn = burst_open ? !port_copy_q : head_valid;
-  wire copy_turn = burst_open ? port_copy_q : !head_valid;
+  wire resolve_turn = burst_open ? (port_owner_q == PORT_RESOLVE) : head_valid;
+  wire samp_turn = burst_open ? (port_owner_q == PORT_SAMP) : !head_valid;
+  wire zs_turn = burst_open ? (port_owner_q == PORT_ZS) : (!head_valid && !samp_valid);
 
   wire merge_go = resolve_turn && head_valid && wq_in_ready && (!head_first || awq_in_ready) &&
       !ax_abort;
-  assign copy_pop = copy_turn && copy_valid && wq_in_ready && (!copy_first || awq_in_ready) &&
+  assign samp_pop = samp_turn && samp_valid && wq_in_ready && (!samp_first || awq_in_ready) &&
       !ax_abort;
+  assign zs_pop = zs_turn && zs_valid && wq_in_ready && (!zs_first || awq_in_ready) && !ax_abort;
 
   // Read credits reserve room before a pair is read
   /* verilator lint_off PINCONNECTEMPTY */
@@ -552,24 +566,32 @@ module qm_resolve_store (
       awq_addr = head[QM_DATA_W+QM_STRB_W+:QM_ADDR_W];
       awq_len  = head[QM_DATA_W+QM_STRB_W+QM_ADDR_W+:QM_LEN_W];
       wq_last  = head[ROW_W-2];
-    end else if (copy_pop) begin
+    end else if (samp_pop) begin
       wq_push  = 1'b1;
-      awq_push = copy_first;
-      wq_data  = copy_data;
+      awq_push = samp_first;
+      wq_data  = samp_data;
       wq_strb  = {QM_STRB_W{1'b1}};
-      awq_addr = copy_addr;
-      awq_len  = copy_len;
-      wq_last  = copy_last;
+      awq_addr = samp_addr;
+      awq_len  = RS_LEN_FOUR;
+      wq_last  = samp_last;
+    end else if (zs_pop) begin
+      wq_push  = 1'b1;
+      awq_push = zs_first;
+      wq_data  = zs_data;
+      wq_strb  = {QM_STRB_W{1'b1}};
+      awq_addr = zs_addr;
+      awq_len  = RS_LEN_TWO;
+      wq_last  = zs_last;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beats_left_q <= 2'd0;
-      port_copy_q  <= 1'b0;
+      port_owner_q <= PORT_RESOLVE;
     end else if (wq_push && awq_push) begin
       beats_left_q <= awq_len;
-      port_copy_q  <= copy_pop;
+      port_owner_q <= samp_pop ? PORT_SAMP : (zs_pop ? PORT_ZS : PORT_RESOLVE);
     end else if (wq_push && burst_open) begin
       beats_left_q <= beats_left_q - 1'b1;
     end
