@@ -12,6 +12,9 @@ build or that only times out in wall-clock terms is not counted as caught.
 
 Row m14 left the table when its statement in `qm_blend_f16.v` was retimed
 to another stage, and m31 was added by `dv/bin/mutants draw 1 20261221`.
+Rows m01, m09 and m15 left it when the store sequence of
+`qm_resolve_store.v` gave way to the copy engines, and m32 to m34 were added
+by `dv/bin/mutants draw 3 20261222`.
 
 `units.txt` lists the units whose rows run in CI (`make mutants`).
 
