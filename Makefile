@@ -11,7 +11,7 @@ UNIT_TESTS  ?= $(sort $(notdir $(patsubst %/test.conf,%,$(wildcard dv/unit/*/tes
 KNOWN_FAIL  := $(shell grep -v '^\#' dv/known_failures.txt 2>/dev/null | cut -d' ' -f1)
 JOBS        ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
 
-.PHONY: all ci lint test elab formal model mutants top-quick top-full clean
+.PHONY: all ci lint test elab formal model mutants top-quick top-full coverage clean
 
 all: lint elab test
 
@@ -69,9 +69,9 @@ test:
 	test $$fail -eq 0
 
 # -----------------------------------------------------------------------------
-# Top-level tests: top-quick in CI, top-full outside it
+# Top-level tests: top-quick in CI, top-full and coverage outside it
 # -----------------------------------------------------------------------------
-top-quick top-full:
+top-quick top-full coverage:
 	@$(MAKE) --no-print-directory -f dv/top.mk $@
 
 # -----------------------------------------------------------------------------

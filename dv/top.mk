@@ -8,6 +8,7 @@ TOP_DIR     := build/top2
 TOP_SIM     := $(TOP_DIR)/sim
 TOP_JOBS    ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
 TOP_TIMEOUT ?= 1800
+VL_JOBS     ?= 4
 
 MODEL_SRC   := dv/model/qm_ref.cpp dv/model/qm_pixel.cpp dv/model/qm_scene.cpp
 TB_SRC      := dv/tb/qm_top_tb.cpp $(MODEL_SRC)
@@ -76,7 +77,7 @@ FULL_RUNS   := $(FULL_RANDOM) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) \
                +test=partial_8k+limit=14400
 
-.PHONY: top-build top-quick top-full
+.PHONY: top-build top-quick top-full coverage
 
 # -----------------------------------------------------------------------------
 # Verilated qm_top with the bound checkers
@@ -85,7 +86,7 @@ $(TOP_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT)
 	@test -f rtl/top/qm_top.v || { echo "FAILED: the top-level tests need rtl/top/qm_top.v"; exit 1; }
 	@mkdir -p $(TOP_DIR)
 	@echo "build $(TOP_SIM)"
-	@verilator --cc --exe --build -j 4 --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+	@verilator --cc --exe --build -j $(VL_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
 	  -CFLAGS "-O1 -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
 	  -Irtl/include $(TB_VLT) -f rtl/qm.f $(foreach f,$(TOP_LISTS),-f $(f)) \
 	  $(SVA_LIB) $(SVA_UNIT) $(SVA_BIND) \
@@ -102,3 +103,47 @@ top-quick: $(TOP_SIM)
 
 top-full: $(TOP_SIM)
 	@dv/tb/run_top $(TOP_SIM) $(TOP_DIR)/full_s$(SEED) $(SEED) $(TOP_JOBS) $(TOP_TIMEOUT) $(FULL_RUNS)
+
+# -----------------------------------------------------------------------------
+# Line and branch coverage of the RTL: unit tests and top-quick
+# -----------------------------------------------------------------------------
+COV_DIR     := build/cov
+COV_SIM     := $(COV_DIR)/top/sim
+COV_UNITS    = $(sort $(notdir $(patsubst %/test.conf,%,$(wildcard dv/unit/*/test.conf))))
+COV_EXCLUDE := dv/cov/exclusions.txt
+
+$(COV_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT)
+	@test -f rtl/top/qm_top.v || { echo "FAILED: the coverage run needs rtl/top/qm_top.v"; exit 1; }
+	@mkdir -p $(COV_DIR)/top
+	@echo "build $(COV_SIM)"
+	@verilator --cc --exe --build -j $(VL_JOBS) --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -O2 \
+	  -CFLAGS "-O1 -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
+	  -Irtl/include $(TB_VLT) -f rtl/qm.f $(foreach f,$(TOP_LISTS),-f $(f)) \
+	  $(SVA_LIB) $(SVA_UNIT) $(SVA_BIND) \
+	  $(TB_SRC) --top-module qm_top -Mdir $(COV_DIR)/top -o sim \
+	  > $(COV_DIR)/top/build.log 2>&1 || { tail -30 $(COV_DIR)/top/build.log; exit 1; }
+
+# Every test that fails unexpectedly fails the target, after the report
+coverage: $(COV_SIM)
+	@rm -rf $(COV_DIR)/data $(COV_DIR)/annotated
+	@mkdir -p $(COV_DIR)/data/top
+	@status=0; \
+	for u in $(COV_UNITS); do \
+	  dv/cov/run_unit_cov $$u $(COV_DIR)/data/$$u > $(COV_DIR)/unit_$$u.log 2>&1 || status=1; \
+	  tail -1 $(COV_DIR)/unit_$$u.log; \
+	done; \
+	QM_COVERAGE_DIR=$(CURDIR)/$(COV_DIR)/data/top dv/tb/run_top $(COV_SIM) $(COV_DIR)/quick_s$(SEED) $(SEED) \
+	  $(TOP_JOBS) $(TOP_TIMEOUT) $(QUICK_RUNS) || status=1; \
+	files=$$(find $(COV_DIR)/data -name '*.dat' | sort); \
+	test -n "$$files" || { echo "FAILED: no coverage files"; exit 1; }; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $$files || exit 1; \
+	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-all --annotate-min 1 \
+	  $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log 2>&1 || { cat $(COV_DIR)/annotate.log; exit 1; }; \
+	python3 dv/cov/cov_report.py $(COV_DIR)/merged.dat $(COV_EXCLUDE) $(COV_DIR)/uncovered.txt \
+	  | tee $(COV_DIR)/report.txt; \
+	test $${PIPESTATUS[0]} -eq 0 || status=1; \
+	echo "annotated sources in $(COV_DIR)/annotated, lines marked %000000 never ran"; \
+	exit $$status
+
+print-%:
+	@echo $($*)

@@ -457,6 +457,7 @@ class Harness {
           return true;
         }
       }
+      if ((cycle_ - job_start_) % 1000000 == 0) progress();
       if (cycle_ - job_start_ > knobs_.max_cycles) {
         note("job did not finish within " + std::to_string(knobs_.max_cycles) + " cycles");
         return false;
@@ -483,6 +484,19 @@ class Harness {
     if (started_after_reset_)
       for (int i = 0; i < active(); i++) check_start(i);
     return true;
+  }
+
+  // One line per instance on long runs, so a run stopped by its time limit
+  // still shows how far it got
+  void progress() {
+    std::printf("cycle %llu, %zu cuts\n", (unsigned long long)(cycle_ - job_start_), cuts_.size());
+    for (int i = 0; i < active(); i++) {
+      const Top &top = *tops_[i];
+      std::printf("  instance %d: phase %u stop %u ended %u cutp %u, %zu beats taken, %llu quads returned\n", i,
+                  (unsigned)wide_get(top.sb_out, kSbPhase, 2), (unsigned)wide_get(top.sb_out, kSbStop, 1),
+                  (unsigned)wide_get(top.sb_out, kSbEnded, 1), (unsigned)wide_get(top.sb_out, kSbCutp, 32),
+                  geoms_[i]->accepted, (unsigned long long)shaders_[i]->returned);
+    }
   }
 
   // Status, errors and interrupt clear

@@ -9,6 +9,8 @@
 #include <string>
 #include <vector>
 
+#include <unistd.h>
+
 #include "qm_cover_probe.h"
 #include "qm_directed.h"
 #include "qm_harness.h"
@@ -24,6 +26,7 @@ static TopType *make_top() { return new TopType(); }
 #include "Vqm_top.h"
 #include "Vqm_top___024root.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 using TopType = Vqm_top;
 static VerilatedContext *context() {
   static VerilatedContext *ctx = new VerilatedContext;
@@ -78,6 +81,8 @@ int main(int argc, char **argv) {
 #ifndef QM_TB_MOCK
   context()->commandArgs(argc, argv);
 #endif
+  // Line buffered, so a run ended by its time limit keeps its log
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   std::string test = plusarg(argc, argv, "test", "random");
   uint64_t seed = std::strtoull(plusarg(argc, argv, "seed", "1").c_str(), nullptr, 0);
   int insts = std::atoi(plusarg(argc, argv, "insts", "1").c_str());
@@ -395,6 +400,13 @@ int main(int argc, char **argv) {
     std::printf("FAIL qm_top: unknown test %s\n", test.c_str());
     return 1;
   }
+
+  // Shader latency bounds over those of the test
+  int shader_min = std::atoi(plusarg(argc, argv, "shader_min", "0").c_str());
+  int shader_max = std::atoi(plusarg(argc, argv, "shader_max", "0").c_str());
+  if (shader_min > 0) knobs.shader.latency_min = (uint32_t)shader_min;
+  if (shader_max > 0) knobs.shader.latency_max = (uint32_t)shader_max;
+  if (knobs.shader.latency_max < knobs.shader.latency_min) knobs.shader.latency_max = knobs.shader.latency_min;
   if (insts > job.desc.insts) job.desc.insts = (uint8_t)insts;
 
   std::vector<TopType *> tops;
@@ -604,6 +616,11 @@ int main(int argc, char **argv) {
     }
   }
 
+  // Coverage of every instance, written before the models go
+#if !defined(QM_TB_MOCK) && VM_COVERAGE
+  if (const char *dir = std::getenv("QM_COVERAGE_DIR"))
+    context()->coveragep()->write(std::string(dir) + "/top_" + std::to_string((long)getpid()) + ".dat");
+#endif
   for (TopType *top : tops) {
     top->final();
     delete top;
