@@ -377,7 +377,8 @@ class Harness {
       dram_.errors.push_back({error_lo_, error_hi_, knobs_.abort_resp, knobs_.abort_class < 4,
                               knobs_.abort_class >= 4, 0});
     }
-    abort_sent_ = false;
+    // The restart after an abort must not be aborted again
+    if (with_reset) abort_sent_ = false;
     cuts_.clear();
     snapshots_.clear();
     barriers_ = 0;
