@@ -9,6 +9,7 @@ TOP_SIM     := $(TOP_DIR)/sim
 TOP_JOBS    ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
 TOP_TIMEOUT ?= 1800
 VL_JOBS     ?= 4
+export VL_JOBS
 
 MODEL_SRC   := dv/model/qm_ref.cpp dv/model/qm_pixel.cpp dv/model/qm_scene.cpp
 TB_SRC      := dv/tb/qm_top_tb.cpp $(MODEL_SRC)
@@ -29,12 +30,14 @@ SVA_BIND     = $(sort $(wildcard dv/sva/qm_*_bind.sv))
 # -----------------------------------------------------------------------------
 # Random scenes large enough to exhaust the tags, rotate the contexts and
 # slots, evict from the tail cache and chain list blocks (+cover=1 fails the
-# run when one of these is not reached)
+# run when one of these is not reached). Two instances on seed 1 stay one
+# quad short of 256 at the shader with +hot=4, so a run with +hot=2 is added.
 RANDOM_BIG   = +test=random+tris=1500+target=384x384+guard=16+hot=4+cover=1
 AXI_CLASSES  = 0 1 2 3 4 5
 QUICK_AXI    = 0 1 2 4 5
 
 QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
+               $(subst +hot=4,+hot=2,$(RANDOM_BIG))+insts=2 \
                +test=scene+scene=dv/tests/cases/reverse_return.txt \
                +test=scene+scene=dv/tests/cases/tile_corners.txt \
                +test=scene+scene=dv/tests/cases/guard_band.txt \
@@ -77,7 +80,7 @@ FULL_RUNS   := $(FULL_RANDOM) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) \
                +test=partial_8k+limit=14400
 
-.PHONY: top-build top-quick top-full coverage
+.PHONY: top-build top-quick top-full coverage coverage-units coverage-top coverage-report
 
 # -----------------------------------------------------------------------------
 # Verilated qm_top with the bound checkers
@@ -123,27 +126,43 @@ $(COV_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT)
 	  $(TB_SRC) --top-module qm_top -Mdir $(COV_DIR)/top -o sim \
 	  > $(COV_DIR)/top/build.log 2>&1 || { tail -30 $(COV_DIR)/top/build.log; exit 1; }
 
-# Every test that fails unexpectedly fails the target, after the report
-coverage: $(COV_SIM)
-	@rm -rf $(COV_DIR)/data $(COV_DIR)/annotated
-	@mkdir -p $(COV_DIR)/data/top
+# Unit tests, top-quick, then the report. A failed test fails the target,
+# after the report.
+coverage:
+	@rm -rf $(COV_DIR)/data
+	@status=0; \
+	$(MAKE) --no-print-directory -f dv/top.mk coverage-units || status=1; \
+	$(MAKE) --no-print-directory -f dv/top.mk coverage-top || status=1; \
+	$(MAKE) --no-print-directory -f dv/top.mk coverage-report || status=1; \
+	exit $$status
+
+coverage-units:
+	@rm -rf $(COV_DIR)/data/unit_*
+	@mkdir -p $(COV_DIR)/data
 	@status=0; \
 	for u in $(COV_UNITS); do \
-	  dv/cov/run_unit_cov $$u $(COV_DIR)/data/$$u > $(COV_DIR)/unit_$$u.log 2>&1 || status=1; \
+	  dv/cov/run_unit_cov $$u $(COV_DIR)/data/unit_$$u > $(COV_DIR)/unit_$$u.log 2>&1 || status=1; \
 	  tail -1 $(COV_DIR)/unit_$$u.log; \
 	done; \
-	QM_COVERAGE_DIR=$(CURDIR)/$(COV_DIR)/data/top dv/tb/run_top $(COV_SIM) $(COV_DIR)/quick_s$(SEED) $(SEED) \
-	  $(TOP_JOBS) $(TOP_TIMEOUT) $(QUICK_RUNS) || status=1; \
-	files=$$(find $(COV_DIR)/data -name '*.dat' | sort); \
-	test -n "$$files" || { echo "FAILED: no coverage files"; exit 1; }; \
+	exit $$status
+
+coverage-top: $(COV_SIM)
+	@rm -rf $(COV_DIR)/data/top
+	@mkdir -p $(COV_DIR)/data/top
+	@QM_COVERAGE_DIR=$(CURDIR)/$(COV_DIR)/data/top dv/tb/run_top $(COV_SIM) $(COV_DIR)/quick_s$(SEED) $(SEED) \
+	  $(TOP_JOBS) $(TOP_TIMEOUT) $(QUICK_RUNS)
+
+coverage-report:
+	@files=$$(find $(COV_DIR)/data -name '*.dat' | sort); \
+	test -n "$$files" || { echo "FAILED: no coverage files in $(COV_DIR)/data"; exit 1; }; \
+	rm -rf $(COV_DIR)/annotated; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $$files || exit 1; \
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-all --annotate-min 1 \
 	  $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log 2>&1 || { cat $(COV_DIR)/annotate.log; exit 1; }; \
+	echo "annotated sources in $(COV_DIR)/annotated, points never reached marked with %"; \
 	python3 dv/cov/cov_report.py $(COV_DIR)/merged.dat $(COV_EXCLUDE) $(COV_DIR)/uncovered.txt \
 	  | tee $(COV_DIR)/report.txt; \
-	test $${PIPESTATUS[0]} -eq 0 || status=1; \
-	echo "annotated sources in $(COV_DIR)/annotated, lines marked %000000 never ran"; \
-	exit $$status
+	exit $${PIPESTATUS[0]}
 
 print-%:
 	@echo $($*)
