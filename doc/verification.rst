@@ -294,7 +294,11 @@ The tests below are in ``dv/tb/qm_top_tb.cpp``, with the directed scenes in
 blend_latency tests take ``+format=rgba8|rgba16f`` (by default RGBA16F on odd
 seeds). Every test takes the memory and shader modes ``+latency=N`` (fixed
 read latency), ``+backpressure=P`` (AR, AW and W ready low and R idle with
-probability P) and ``+order=random|reverse``.
+probability P), ``+order=random|reverse`` and ``+shader_min=N`` and
+``+shader_max=N``, which replace the bounds of the shader latency that the
+test sets. A run prints one progress line per instance every million cycles,
+and its log is line buffered, so a run stopped by its time limit still shows
+how far it got.
 
 =================== ========================================================================
 Test                Setup
@@ -380,15 +384,17 @@ Makefile. The targets are listed below.
 Target      Where    Runs
 =========== ======== =====================================================================
 top-quick   CI       random with 1,500 triangles on 384x384 for one, two and four
-                     instances (``+guard=16 +hot=4 +cover=1``), random with 1,500
-                     triangles on 256x256 with four instances on seed 5, the
-                     reverse_return, tile_corners and guard_band scenes, watertight with
-                     four instances, partial with four, axi_error in classes 0, 1, 2, 4
-                     and 5 and abort_full with two, slot_wait, binner_rate, tile_gap and
-                     frame_end with one, blend_latency at RGBA16F
+                     instances (``+guard=16 +hot=4 +cover=1``) and for two instances
+                     with ``+hot=2``, the reverse_return, tile_corners and guard_band
+                     scenes, watertight with four instances, partial with four,
+                     axi_error in classes 0, 1, 2, 4 and 5 and abort_full with two,
+                     slot_wait, binner_rate, tile_gap and frame_end with one (also with
+                     the last two tiles together), blend_latency at RGBA8 and RGBA16F,
+                     counters with two instances
 top-full    outside  the large random scene on seeds 1 to 10 for one, two and four
                      instances in each of four modes (default, ``+latency=200``,
-                     ``+backpressure=0.5``, ``+order=reverse``), 120 runs, then every
+                     ``+backpressure=0.5``, ``+order=reverse``), 120 runs, random with
+                     1,500 triangles on 256x256 with four instances on seed 5, then every
                      test of section 6.2 (partial with one, two and four instances,
                      partial_marker, partial_sync, axi_error and abort_full with four,
                      watertight_blend, reset_mid),

@@ -115,12 +115,17 @@ COV_SIM     := $(COV_DIR)/top/sim
 COV_UNITS    = $(sort $(notdir $(patsubst %/test.conf,%,$(wildcard dv/unit/*/test.conf))))
 COV_EXCLUDE := dv/cov/exclusions.txt
 
+# The cold code holds one call per coverage point, and at -O1 the compiler
+# spends most of an hour on it, so it is built at -O0
+COV_OPT     := OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
+
 $(COV_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT)
 	@test -f rtl/top/qm_top.v || { echo "FAILED: the coverage run needs rtl/top/qm_top.v"; exit 1; }
 	@mkdir -p $(COV_DIR)/top
 	@echo "build $(COV_SIM)"
 	@verilator --cc --exe --build -j $(VL_JOBS) --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -O2 \
-	  -CFLAGS "-O1 -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
+	  -MAKEFLAGS "$(COV_OPT)" \
+	  -CFLAGS "-std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
 	  -Irtl/include $(TB_VLT) -f rtl/qm.f $(foreach f,$(TOP_LISTS),-f $(f)) \
 	  $(SVA_LIB) $(SVA_UNIT) $(SVA_BIND) \
 	  $(TB_SRC) --top-module qm_top -Mdir $(COV_DIR)/top -o sim \
