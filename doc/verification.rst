@@ -478,8 +478,9 @@ Run                                 Source    Result   Figure or cause
 =================================== ========= ======== ================================================
 random, 384x384, one instance       this      pass     256 quads out, evictions, chains, every context
                                                        and slot bound
-random, 384x384, two instances      this      pass     255 quads at most with a latency of up to
-                                                       2,000, 256 with 4,000
+random, 384x384, two instances      this      known    255 quads at most on seed 1 with a latency of
+                                                       up to 4,000, one short of the cover point
+random, 384x384, two, ``+hot=2``    this      pass     256 quads at the shader, 147 CPU s
 random, 384x384, four instances     this      pass     as with one instance
 random, 256x256, four, seed 5       main      pass     the window check no longer fires (514 s)
 scenes, watertight,                 this      pass     126,440 samples counted once
@@ -499,10 +500,10 @@ axi_error class 3                   this      known    instance 1 advances ``cut
 blend_latency, both formats         this      known    lower bound 57 and 61 cycles against 12
 partial_marker, four instances      this      pass     six partial renders, five cuts with an instance
                                                        ahead of the cut (255 s)
-partial_sync                        --        not run  stopped before the end (over 470 s), no result
-partial_8k                          --        not run  see below
-top-full                            --        not run  over 150 runs, the random ones one and a half
-                                                       to nine CPU minutes each
+partial_sync                        this      timeout  no result within the 1,800-second limit
+                                                       (532 CPU s), see section 6.5
+partial_8k                          this      none     see section 6.5
+top-full                            this      partial  see section 6.5
 =================================== ========= ======== ================================================
 
 In the large random runs the model matched the lists of every epoch and the
@@ -563,6 +564,31 @@ the tiles are still listed and rendered but HiZ rejects every block. The
 written-byte record is now a bitmap per 4 KB page. At about 4,000 instance
 cycles per CPU second, the 65,536 resolved tile stores alone need about
 35 CPU minutes, so the test has a limit of four hours in top-full.
+
+6.5 Full tier
+-------------
+
+The top-full list was started on seed 1 with the runs split so that at most
+two simulations ran at once, partial_8k and partial_sync first. The machine
+was shared with seven other jobs and a synthesis and stayed at a load of 20
+to 30 on eight cores, so every run got about a quarter of a processor and the
+1,800-second wall-clock limit of the tier stopped runs that need far less CPU
+time. The results are listed below.
+
+=========================================== ======== ========= ==============================================
+Run                                         CPU s    Result    Note
+=========================================== ======== ========= ==============================================
+partial_sync                                532      timeout   no output, the log was block buffered then
+partial_8k                                  1,188    stopped   paused for the coverage run, no result
+random, two instances, random order, seed 2 271      timeout   stopped at 1,800 s of wall time
+random, two instances, ``+hot=2``, seed 1   147      pass      256 quads at the shader
+=========================================== ======== ========= ==============================================
+
+The random runs of top-quick took 112 to 170 CPU seconds each, and the run on
+seed 2 above had not ended after 271, so the 120 random runs of top-full need
+about five to nine CPU hours. The other top-full runs need about two CPU hours
+by the figures of sections 6.3 and 6.4, and partial_8k needs about 45 CPU
+minutes by the estimate of section 6.4. The rest of the tier was not run.
 
 7 Corner Cases
 ==============
@@ -728,3 +754,45 @@ The upper side needs the cycle of the slot write itself. A named signal of
 qm_blend at its slot write, carrying the tag or the retire order of the
 quad, documented by the designer and read through the same probe
 configuration, would complete the figure. No such signal is documented yet.
+
+11 Code Coverage
+================
+
+11.1 Measurement
+----------------
+
+``make coverage`` measures the line and branch coverage of the RTL. It
+builds every unit test of ``dv/unit`` and the top-level simulator with
+Verilator's ``--coverage-line`` (toggle and user coverage off), runs the unit
+tests on their own seeds and the top-quick list on seed 1, merges the results
+with ``verilator_coverage`` and writes the report below ``build/cov``. The
+steps are also targets of their own (``coverage-units``, ``coverage-top`` and
+``coverage-report``). Its outputs are listed below.
+
+============================ ===================================================
+File                         Content
+============================ ===================================================
+``build/cov/merged.dat``     every run merged
+``build/cov/annotated``      annotated sources, a point never reached marked
+                             with ``%``
+``build/cov/report.txt``     lines and branches per unit and overall
+``build/cov/uncovered.txt``  every point never reached, as file, line and kind
+============================ ===================================================
+
+Verilator counts a line point for each block of statements and a branch point
+for each arm of an ``if``, ``case`` or conditional operator. A point is
+counted once over every instance and every test, and only files under
+``rtl/`` are counted, so the bound checkers and the unit wrappers are left
+out. Continuous assignments carry no point. The target fails when the line
+or the branch figure over the whole RTL is below 90%, when a unit test or a
+top-level run fails other than as a listed known failure, or when an
+exclusion matches no point. Units below 90% are named in the report.
+
+Exclusions are listed in ``dv/cov/exclusions.txt``, one per line, with the
+file, a line or range of lines and the reason. The list is empty.
+
+The unit testbenches do not write coverage themselves. ``dv/cov/run_unit_cov``
+therefore adds a call to the model's constructor and destructor in the
+generated C++ (``dv/cov/qm_cov_write.cpp``), which writes the counts before
+the model is deleted. The top-level testbench writes them itself when
+``QM_COVERAGE_DIR`` is set.
