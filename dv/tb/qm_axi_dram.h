@@ -29,6 +29,7 @@ class Dram {
     uint8_t  resp;     // 2 SLVERR, 3 DECERR
     bool     on_read, on_write;
     int      instance = -1;  // port that sees the error, -1 for every port
+    int      id       = -1;  // AXI ID that sees the error, -1 for every ID
   };
 
   uint8_t read8(uint64_t addr) const {
@@ -63,10 +64,10 @@ class Dram {
     for (int i = 0; i < size; i++) write8(addr + i, (uint8_t)(value >> (8 * i)));
   }
 
-  uint8_t error_for(uint64_t addr, uint64_t bytes, bool write, int instance) const {
+  uint8_t error_for(uint64_t addr, uint64_t bytes, bool write, int instance, int id) const {
     for (const ErrorRange &range : errors)
       if (addr < range.hi && addr + bytes > range.lo && (write ? range.on_write : range.on_read) &&
-          (range.instance < 0 || range.instance == instance))
+          (range.instance < 0 || range.instance == instance) && (range.id < 0 || range.id == id))
         return range.resp;
     return 0;
   }
@@ -272,7 +273,7 @@ class AxiSlavePort {
     burst.id = (uint8_t)(top.m_axi_arid & 15);
     burst.addr = addr;
     burst.beats = (int)(len & 3) + 1;
-    burst.resp = dram_.error_for(addr, 32 * (uint64_t)burst.beats, false, instance_);
+    burst.resp = dram_.error_for(addr, 32 * (uint64_t)burst.beats, false, instance_, burst.id);
     uint32_t span = knobs_.read_latency_max - knobs_.read_latency_min + 1;
     burst.ready_cycle = cycle_ + knobs_.read_latency_min + (uint32_t)(rng_() % span);
     dram_.read(addr, burst.data, 32 * (size_t)burst.beats);
@@ -300,7 +301,7 @@ class AxiSlavePort {
     while (!writes_.empty() && (int)wbeats_.size() >= writes_.front().beats) {
       WriteAddr aw = writes_.front();
       writes_.pop_front();
-      uint8_t resp = dram_.error_for(aw.addr, 32 * (uint64_t)aw.beats, true, instance_);
+      uint8_t resp = dram_.error_for(aw.addr, 32 * (uint64_t)aw.beats, true, instance_, aw.id);
       BResp b;
       b.id = aw.id;
       b.resp = resp;

@@ -286,9 +286,12 @@ class Harness {
       was_active_[i] = shows_active;
       cutp_before_[i] = own_cutp;
 
-      // An accepted triangle lies below the window limit unless a cut is in force
+      // An accepted triangle lies below the window limit unless a cut is in
+      // force. From the first bundle showing abort the limit falls while the
+      // others still take triangles up to three cycles, so no check applies.
+      if (wide_get(top.sb_out, kSbAbort, 1)) abort_seen_ = true;
       uint32_t cutp = (uint32_t)wide_get(top.sb_out, kSbCutp, 32);
-      if (shows_active && cutp > cutp_seen_[i] && cycle_ > last_stop_cycle_ + 8)
+      if (shows_active && cutp > cutp_seen_[i] && cycle_ > last_stop_cycle_ + 8 && !abort_seen_)
         window_checks_.push_back({cutp - 1, i});
       cutp_seen_[i] = cutp;
     }
@@ -376,6 +379,10 @@ class Harness {
       error_range();
       dram_.errors.push_back({error_lo_, error_hi_, knobs_.abort_resp, knobs_.abort_class < 4,
                               knobs_.abort_class >= 4, 0});
+
+      // The render fetch reads the same records first, so only the re-miss
+      // reads (ID 3) see the error
+      if (knobs_.abort_class == 3) dram_.errors.back().id = 3;
     }
     // The restart after an abort must not be aborted again
     if (with_reset) abort_sent_ = false;
@@ -431,6 +438,7 @@ class Harness {
     }
     started_after_reset_ = after_reset;
     job_start_ = cycle_;
+    abort_seen_ = false;
   }
 
   // Runs until every instance interrupts with its register accesses done,
@@ -731,6 +739,7 @@ class Harness {
   uint64_t last_stop_cycle_ = 0;
   uint64_t error_lo_ = 0, error_hi_ = 0;
   bool abort_sent_ = false;
+  bool abort_seen_ = false;
   std::vector<std::pair<uint32_t, int>> window_checks_;
 };
 
