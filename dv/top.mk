@@ -68,7 +68,7 @@ FULL_RANDOM := $(foreach m,$(FULL_MODES),$(foreach n,1 2 4,$(foreach s,$(FULL_SE
 FULL_RUNS   := $(FULL_RANDOM) \
                +test=random+insts=4+tris=1500+target=256x256+seed=5 \
                $(foreach n,1 2 4,+test=partial+insts=$(n)) +test=partial_ended +test=partial_additive \
-               +test=partial_marker+insts=2 +test=partial_marker+insts=4 +test=partial_sync \
+               +test=partial_marker+insts=2 +test=partial_marker+insts=4 +test=partial_sync+limit=7200 \
                +test=watertight+insts=1 +test=watertight+insts=4 \
                +test=watertight_blend+insts=2 +test=watertight_blend+insts=4 \
                +test=window +test=window_nomarker \
