@@ -4,6 +4,7 @@
 # =============================================================================
 import argparse
 import collections
+import glob
 import re
 import sys
 
@@ -138,6 +139,12 @@ def main():
         for source, line, column, kind, comment in missed:
             handle.write(f"{source}:{line}:{column} {kind} {comment}\n")
     print(f"{len(missed)} points never reached, listed in {args.uncovered}")
+
+    # Files that carry continuous assignments only, or that no build reads
+    sources = {key[0] for key in points}
+    bare = [name for name in sorted(glob.glob("rtl/*/*.v")) if name not in sources]
+    if bare:
+        print("files without a coverage point: " + " ".join(bare))
 
     status = 0
     for rule in rules:
