@@ -398,7 +398,8 @@ top-full    outside  the large random scene on seeds 1 to 10 for one, two and fo
                      test of section 6.2 (partial with one, two and four instances,
                      partial_marker, partial_sync, axi_error and abort_full with four,
                      watertight_blend, reset_mid),
-                     every scene, and partial_8k last with a limit of four hours
+                     every scene, and partial_8k last with a limit of four hours (partial_sync
+                     has two)
 =========== ======== =====================================================================
 
 In the large random scene every eighth of the guard-band kind spans the
@@ -698,7 +699,9 @@ cut with an instance ahead by a marker  sideband                required in part
 all instances frozen in one cycle       sideband                every cut
 quad returned out of order at one       shader log              printed in every run
 position
-tags exhausted (256 in flight)          shader in-flight peak   required in the large random runs
+tags exhausted (256 in flight)          shader in-flight peak   required in the large random runs, missed
+                                                                by one with two instances and ``+hot=4``,
+                                                                reached with ``+hot=2``
 every depth context and both color      probe                   required in the large random runs
 slots bound on every instance
 color-slot wait                         probe                   required in slot_wait
@@ -796,3 +799,57 @@ therefore adds a call to the model's constructor and destructor in the
 generated C++ (``dv/cov/qm_cov_write.cpp``), which writes the counts before
 the model is deleted. The top-level testbench writes them itself when
 ``QM_COVERAGE_DIR`` is set.
+
+11.2 Results
+------------
+
+``make coverage`` was run once on seed 1, with the top-quick part split over
+two runner calls because the first was stopped and restarted with a longer
+time limit. Every unit test passed on its three seeds. Of the top-quick runs,
+19 ended before the figures below were taken: all but counters, partial with
+four instances and random with four instances and with ``+hot=2``, which
+were still running or not started. The figures are listed below.
+
+=========== ============= ============= ========
+Unit        Lines         Branches      Both
+=========== ============= ============= ========
+axi_regs    98/99         148/148       99.6%
+bin_walk    57/57         96/96         100.0%
+blend       191/191       110/110       100.0%
+common      19/19         48/48         100.0%
+list_wr     125/125       295/296       99.8%
+order       54/54         140/142       99.0%
+prim_in     38/38         94/94         100.0%
+prim_wr     41/41         112/112       100.0%
+raster      128/129       98/98         99.6%
+resolve     90/90         205/206       99.7%
+setup       41/41         92/92         100.0%
+tile_sched  177/179       286/286       99.6%
+top         1/1           4/4           100.0%
+zs          95/95         144/144       100.0%
+overall     1155/1159     1872/1876     99.7%
+=========== ============= ============= ========
+
+The unit tests alone give the same figure, so the top-level runs reach no
+point that the unit tests miss. The eight points never reached are listed
+below by file and line. They have not been classified, because that needs
+the RTL source, and no exclusion is made for them.
+
+================================== ======= ====================
+File                               Line    Point
+================================== ======= ====================
+``rtl/axi_regs/qm_axi_regs.v``     470     case item
+``rtl/list_wr/qm_list_wr.v``       546     else arm
+``rtl/order/qm_order.v``           579     if arm
+``rtl/order/qm_order.v``           651     else arm
+``rtl/raster/qm_raster_term.v``    65      case item
+``rtl/resolve/qm_resolve_prep.v``  259     else arm
+``rtl/tile_sched/qm_ts_order.v``   404     case item
+``rtl/tile_sched/qm_ts_phase.v``   271     case item
+================================== ======= ====================
+
+Five files carry no point at all (``qm_blend_slot``, ``qm_ram_sp``,
+``qm_raster``, ``qm_setup_div`` and ``qm_setup_mac``), because their logic is
+made of continuous assignments or instances. The figure therefore says
+nothing about them, and toggle and expression coverage were not measured.
+
