@@ -352,10 +352,11 @@ int main(int argc, char **argv) {
     knobs.reset_after = 3000;
     knobs.dram.b_delay_max = 200;
   } else if (test == "axi_error") {
-    // Class 2 needs a color load, class 3 a tail cache that evicts
+    // Class 2 needs a color load, class 3 a tail cache that evicts. Each
+    // binner of class 3 takes 400 triangles, so instance 0 re-misses too.
     knobs.abort_class = std::atoi(plusarg(argc, argv, "class", "4").c_str());
     int side = knobs.abort_class == 3 ? 384 : 128;
-    job = random_scene(seed, insts, knobs.abort_class == 3 ? 800 : 300, side, side, kFormatRgba8,
+    job = random_scene(seed, insts, knobs.abort_class == 3 ? 400 * std::max(insts, 2) : 300, side, side, kFormatRgba8,
                        knobs.abort_class == 3 ? 16 : 1);
     if (knobs.abort_class == 2) job.desc.flags |= kFlagColorLoad;
     knobs.abort_resp = (seed & 1) ? 2 : 3;
