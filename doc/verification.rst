@@ -582,9 +582,12 @@ time. The results are listed below.
 Run                                         CPU s    Result    Note
 =========================================== ======== ========= ==============================================
 partial_sync                                532      timeout   no output, the log was block buffered then
-partial_8k                                  1,188    stopped   paused for the coverage run, no result
+partial_8k                                  1,187    stopped   paused for the coverage run, no result
 random, two instances, random order, seed 2 271      timeout   stopped at 1,800 s of wall time
 random, two instances, ``+hot=2``, seed 1   147      pass      256 quads at the shader
+axi_error class 3, two instances            60       pass      harness fixes of section 6.4
+axi_error class 3, four instances           136      fail      with 200 triangles per binner, no re-miss
+                                                               read on instance 0, so no abort
 =========================================== ======== ========= ==============================================
 
 The random runs of top-quick took 112 to 170 CPU seconds each, and the run on
