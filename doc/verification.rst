@@ -458,6 +458,12 @@ renders), the window case at 256x256 with four instances on seed 5 took 514,
 and axi_error in class 3 (62), reset_mid (32), bad_tag (23) and
 watertight_blend (20) are there as well.
 
+Two changes since that run add to the total. Random with two instances and
+``+hot=2`` took 147 CPU seconds on a loaded machine, and abort_full now runs
+its restarted job to the end, which took 193 CPU seconds under coverage, so
+about 80 without it by the ratio of section 11.2. The total is then about
+1,230 seconds, still within the 1,500 allowed, but not measured in CI.
+
 6.4 Results
 -----------
 
