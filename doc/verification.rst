@@ -360,7 +360,8 @@ Class Direction      Range                                                     S
 0     read           free ring                                                 128x128
 1     read           primitive region                                          128x128
 2     read           color sample surface, with color load                     128x128
-3     read           tile records, so a record re-miss fails                   384x384
+3     read           tile records, re-miss reads (ID 3) only, 400 triangles    384x384
+                     per binner
 4     write          list block pool                                           128x128
 5     write          resolved color surface                                    128x128
 ===== ============== ========================================================= ==============
@@ -502,10 +503,11 @@ axi_error class 4                   this      pass     capture, abort and restar
 axi_error classes 0, 1, 2, 5        this      pass     two instances, in the coverage run of section 11
 abort_full                          this      pass     two instances, one software abort, after the
                                                        harness stopped aborting the restarted job
-axi_error class 3                   this      pass     two instances, after the window check was
+axi_error class 3                   this      pass     two and four instances, after the window check was
                                                        dropped from the first bundle showing abort
                                                        (interface 9.5) and the error was limited to
-                                                       re-miss reads (ID 3)
+                                                       re-miss reads (ID 3), with 400 triangles per
+                                                       binner
 blend_latency, both formats         this      known    lower bound 57 and 61 cycles against 12
 partial_marker, four instances      this      pass     six partial renders, five cuts with an instance
                                                        ahead of the cut (255 s)
@@ -594,6 +596,7 @@ random, two instances, ``+hot=2``, seed 1   147      pass      256 quads at the 
 axi_error class 3, two instances            60       pass      harness fixes of section 6.4
 axi_error class 3, four instances           136      fail      with 200 triangles per binner, no re-miss
                                                                read on instance 0, so no abort
+axi_error class 3, four instances           223      pass      400 triangles per binner, 264 re-miss reads
 =========================================== ======== ========= ==============================================
 
 The random runs of top-quick took 112 to 170 CPU seconds each, and the run on
