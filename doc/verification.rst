@@ -593,15 +593,17 @@ partial_sync                                532      timeout   no output, the lo
 partial_8k                                  1,187    stopped   paused for the coverage run, no result
 random, two instances, random order, seed 2 271      timeout   stopped at 1,800 s of wall time
 random, two instances, ``+hot=2``, seed 1   147      pass      256 quads at the shader
+random, two, ``+latency=200``, seed 2       285      pass
+random, two, ``+backpressure=0.5``, seed 2  321      pass
 axi_error class 3, two instances            60       pass      harness fixes of section 6.4
 axi_error class 3, four instances           136      fail      with 200 triangles per binner, no re-miss
                                                                read on instance 0, so no abort
 axi_error class 3, four instances           223      pass      400 triangles per binner, 264 re-miss reads
 =========================================== ======== ========= ==============================================
 
-The random runs of top-quick took 112 to 170 CPU seconds each, and the run on
-seed 2 above had not ended after 271, so the 120 random runs of top-full need
-about five to nine CPU hours. The other top-full runs need about two CPU hours
+The random runs of top-quick took 112 to 170 CPU seconds each, and those of
+seed 2 with two instances took 285 and 321 in the latency and backpressure
+modes, so the 120 random runs of top-full need about five to nine CPU hours. The other top-full runs need about two CPU hours
 by the figures of sections 6.3 and 6.4, and partial_8k needs about 45 CPU
 minutes by the estimate of section 6.4. The rest of the tier was not run.
 
