@@ -581,8 +581,8 @@ cycles per CPU second, the 65,536 resolved tile stores alone need about
 
 The top-full list was started on seed 1 with the runs split so that at most
 two simulations ran at once, partial_8k and partial_sync first. The machine
-was shared with seven other jobs and a synthesis and stayed at a load of 20
-to 30 on eight cores, so every run got about a quarter of a processor and the
+was shared with seven other jobs and a synthesis and was at a load of 20 to
+30 on eight cores for most runs, so a run got about a quarter of a processor and the
 1,800-second wall-clock limit of the tier stopped runs that need far less CPU
 time. The results are listed below.
 
@@ -603,9 +603,11 @@ axi_error class 3, four instances           223      pass      400 triangles per
 
 The random runs of top-quick took 112 to 170 CPU seconds each, and those of
 seed 2 with two instances took 285 and 321 in the latency and backpressure
-modes, so the 120 random runs of top-full need about five to nine CPU hours. The other top-full runs need about two CPU hours
-by the figures of sections 6.3 and 6.4, and partial_8k needs about 45 CPU
-minutes by the estimate of section 6.4. The rest of the tier was not run.
+modes, so the 120 random runs of top-full need about four to eleven CPU
+hours. The other top-full runs need about two CPU hours by the figures of
+sections 6.3 and 6.4, partial_sync about 18 CPU minutes (936,713 cycles in a
+passing run of another branch) and partial_8k about 45 by the estimate of
+section 6.4. The rest of the tier was not run.
 
 7 Corner Cases
 ==============
