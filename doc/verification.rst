@@ -595,6 +595,8 @@ random, two instances, random order, seed 2 271      timeout   stopped at 1,800 
 random, two instances, ``+hot=2``, seed 1   147      pass      256 quads at the shader
 random, two, ``+latency=200``, seed 2       285      pass
 random, two, ``+backpressure=0.5``, seed 2  321      pass
+random, two, ``+order=reverse``, seed 2     65       fail      84 quads at the shader at most, so the cover
+                                                               point of 256 is missed, lists and images match
 axi_error class 3, two instances            60       pass      harness fixes of section 6.4
 axi_error class 3, four instances           136      fail      with 200 triangles per binner, no re-miss
                                                                read on instance 0, so no abort
@@ -607,7 +609,11 @@ modes, so the 120 random runs of top-full need about four to eleven CPU
 hours. The other top-full runs need about two CPU hours by the figures of
 sections 6.3 and 6.4, partial_sync about 18 CPU minutes (936,713 cycles in a
 passing run of another branch) and partial_8k about 45 by the estimate of
-section 6.4. The rest of the tier was not run.
+section 6.4. The rest of the tier was not run. In the reverse mode the shader
+model releases a held batch at its shortest latency plus the position in the
+batch, so no ``+order=reverse`` run with ``+cover=1`` can exhaust the tags,
+and all 30 of them are expected to fail that cover point until the model
+draws those delays from the latency range.
 
 7 Corner Cases
 ==============
