@@ -17,7 +17,7 @@ export OBJCACHE       ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR     := $(CURDIR)/build/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 
-.PHONY: all ci lint test elab formal model mutants top-build top-quick top-full clean
+.PHONY: all ci lint test elab formal model mutants top-build top-quick top-full coverage clean
 
 all: lint elab test
 
@@ -75,9 +75,9 @@ test:
 	test $$fail -eq 0
 
 # -----------------------------------------------------------------------------
-# Top-level tests: top-quick in CI, top-full outside it
+# Top-level tests: top-quick in CI, top-full and coverage outside it
 # -----------------------------------------------------------------------------
-top-build top-quick top-full:
+top-build top-quick top-full coverage:
 	@$(MAKE) --no-print-directory -f dv/top.mk $@ TOP_JOBS=$(TOP_JOBS)
 
 # -----------------------------------------------------------------------------

@@ -294,7 +294,11 @@ The tests below are in ``dv/tb/qm_top_tb.cpp``, with the directed scenes in
 blend_latency tests take ``+format=rgba8|rgba16f`` (by default RGBA16F on odd
 seeds). Every test takes the memory and shader modes ``+latency=N`` (fixed
 read latency), ``+backpressure=P`` (AR, AW and W ready low and R idle with
-probability P) and ``+order=random|reverse``.
+probability P), ``+order=random|reverse`` and ``+shader_min=N`` and
+``+shader_max=N``, which replace the bounds of the shader latency that the
+test sets. A run prints one progress line per instance every million cycles,
+and its log is line buffered, so a run stopped by its time limit still shows
+how far it got.
 
 =================== ========================================================================
 Test                Setup
@@ -356,7 +360,8 @@ Class Direction      Range                                                     S
 0     read           free ring                                                 128x128
 1     read           primitive region                                          128x128
 2     read           color sample surface, with color load                     128x128
-3     read           tile records, so a record re-miss fails                   384x384
+3     read           tile records, re-miss reads (ID 3) only, 400 triangles    384x384
+                     per binner
 4     write          list block pool                                           128x128
 5     write          resolved color surface                                    128x128
 ===== ============== ========================================================= ==============
@@ -380,19 +385,22 @@ Makefile. The targets are listed below.
 Target      Where    Runs
 =========== ======== =====================================================================
 top-quick   CI       random with 1,500 triangles on 384x384 for one, two and four
-                     instances (``+guard=16 +hot=4 +cover=1``), random with 1,500
-                     triangles on 256x256 with four instances on seed 5, the
-                     reverse_return, tile_corners and guard_band scenes, watertight with
-                     four instances, partial with four, axi_error in classes 0, 1, 2, 4
-                     and 5 and abort_full with two, slot_wait, binner_rate, tile_gap and
-                     frame_end with one, blend_latency at RGBA16F
+                     instances (``+guard=16 +hot=4 +cover=1``) and for two instances
+                     with ``+hot=2``, the reverse_return, tile_corners and guard_band
+                     scenes, watertight with four instances, partial with four,
+                     axi_error in classes 0, 1, 2, 4 and 5 and abort_full with two,
+                     slot_wait, binner_rate, tile_gap and frame_end with one (also with
+                     the last two tiles together), blend_latency at RGBA8 and RGBA16F,
+                     counters with two instances
 top-full    outside  the large random scene on seeds 1 to 10 for one, two and four
                      instances in each of four modes (default, ``+latency=200``,
-                     ``+backpressure=0.5``, ``+order=reverse``), 120 runs, then every
+                     ``+backpressure=0.5``, ``+order=reverse``), 120 runs, random with
+                     1,500 triangles on 256x256 with four instances on seed 5, then every
                      test of section 6.2 (partial with one, two and four instances,
                      partial_marker, partial_sync, axi_error and abort_full with four,
                      watertight_blend, reset_mid),
-                     every scene, and partial_8k last with a limit of four hours
+                     every scene, and partial_8k last with a limit of four hours (partial_sync
+                     has two)
 =========== ======== =====================================================================
 
 In the large random scene every eighth of the guard-band kind spans the
@@ -451,6 +459,12 @@ renders), the window case at 256x256 with four instances on seed 5 took 514,
 and axi_error in class 3 (62), reset_mid (32), bad_tag (23) and
 watertight_blend (20) are there as well.
 
+Two changes since that run add to the total. Random with two instances and
+``+hot=2`` took 147 CPU seconds on a loaded machine, and abort_full now runs
+its restarted job to the end, which took 193 CPU seconds under coverage, so
+about 80 without it by the ratio of section 11.2. The total is then about
+1,230 seconds, still within the 1,500 allowed, but not measured in CI.
+
 6.4 Results
 -----------
 
@@ -472,8 +486,9 @@ Run                                 Source    Result   Figure or cause
 =================================== ========= ======== ================================================
 random, 384x384, one instance       this      pass     256 quads out, evictions, chains, every context
                                                        and slot bound
-random, 384x384, two instances      this      pass     255 quads at most with a latency of up to
-                                                       2,000, 256 with 4,000
+random, 384x384, two instances      this      known    255 quads at most on seed 1 with a latency of
+                                                       up to 4,000, one short of the cover point
+random, 384x384, two, ``+hot=2``    this      pass     256 quads at the shader, 147 CPU s
 random, 384x384, four instances     this      pass     as with one instance
 random, 256x256, four, seed 5       main      pass     the window check no longer fires (514 s)
 scenes, watertight,                 this      pass     126,440 samples counted once
@@ -485,18 +500,21 @@ binner_rate                         this      pass     0.512 triangles per clock
 tile_gap                            this      pass     3 cycles after the first four tiles
 frame_end, one instance             this      pass     194 cycles against 400
 axi_error class 4                   this      pass     capture, abort and restart checked
-axi_error classes 0, 1, 2, 5        this      known    bound assertion in qm_list_wr during the abort
-abort_full                          this      known    ``a_abort_idle`` during the abort
-axi_error class 3                   this      known    instance 1 advances ``cutp`` after instance 0 has
-                                                       finished its abort (``a_valid_held`` on
-                                                       ``bw_lw`` on main)
+axi_error classes 0, 1, 2, 5        this      pass     two instances, in the coverage run of section 11
+abort_full                          this      pass     two instances, one software abort, after the
+                                                       harness stopped aborting the restarted job
+axi_error class 3                   this      pass     two and four instances, after the window check was
+                                                       dropped from the first bundle showing abort
+                                                       (interface 9.5) and the error was limited to
+                                                       re-miss reads (ID 3), with 400 triangles per
+                                                       binner
 blend_latency, both formats         this      known    lower bound 57 and 61 cycles against 12
 partial_marker, four instances      this      pass     six partial renders, five cuts with an instance
                                                        ahead of the cut (255 s)
-partial_sync                        --        not run  stopped before the end (over 470 s), no result
-partial_8k                          --        not run  see below
-top-full                            --        not run  over 150 runs, the random ones one and a half
-                                                       to nine CPU minutes each
+partial_sync                        this      timeout  no result within the 1,800-second limit
+                                                       (532 CPU s), see section 6.5
+partial_8k                          this      none     see section 6.5
+top-full                            this      partial  see section 6.5
 =================================== ========= ======== ================================================
 
 In the large random runs the model matched the lists of every epoch and the
@@ -557,6 +575,45 @@ the tiles are still listed and rendered but HiZ rejects every block. The
 written-byte record is now a bitmap per 4 KB page. At about 4,000 instance
 cycles per CPU second, the 65,536 resolved tile stores alone need about
 35 CPU minutes, so the test has a limit of four hours in top-full.
+
+6.5 Full tier
+-------------
+
+The top-full list was started on seed 1 with the runs split so that at most
+two simulations ran at once, partial_8k and partial_sync first. The machine
+was shared with seven other jobs and a synthesis and was at a load of 20 to
+30 on eight cores for most runs, so a run got about a quarter of a processor and the
+1,800-second wall-clock limit of the tier stopped runs that need far less CPU
+time. The results are listed below.
+
+=========================================== ======== ========= ==============================================
+Run                                         CPU s    Result    Note
+=========================================== ======== ========= ==============================================
+partial_sync                                532      timeout   no output, the log was block buffered then
+partial_8k                                  1,187    stopped   paused for the coverage run, no result
+random, two instances, random order, seed 2 271      timeout   stopped at 1,800 s of wall time
+random, two instances, ``+hot=2``, seed 1   147      pass      256 quads at the shader
+random, two, ``+latency=200``, seed 2       285      pass
+random, two, ``+backpressure=0.5``, seed 2  321      pass
+random, two, ``+order=reverse``, seed 2     65       fail      84 quads at the shader at most, so the cover
+                                                               point of 256 is missed, lists and images match
+axi_error class 3, two instances            60       pass      harness fixes of section 6.4
+axi_error class 3, four instances           136      fail      with 200 triangles per binner, no re-miss
+                                                               read on instance 0, so no abort
+axi_error class 3, four instances           223      pass      400 triangles per binner, 264 re-miss reads
+=========================================== ======== ========= ==============================================
+
+The random runs of top-quick took 112 to 170 CPU seconds each, and those of
+seed 2 with two instances took 285 and 321 in the latency and backpressure
+modes, so the 120 random runs of top-full need about four to eleven CPU
+hours. The other top-full runs need about two CPU hours by the figures of
+sections 6.3 and 6.4, partial_sync about 18 CPU minutes (936,713 cycles in a
+passing run of another branch) and partial_8k about 45 by the estimate of
+section 6.4. The rest of the tier was not run. In the reverse mode the shader
+model releases a held batch at its shortest latency plus the position in the
+batch, so no ``+order=reverse`` run with ``+cover=1`` can exhaust the tags,
+and all 30 of them are expected to fail that cover point until the model
+draws those delays from the latency range.
 
 7 Corner Cases
 ==============
@@ -666,7 +723,9 @@ cut with an instance ahead by a marker  sideband                required in part
 all instances frozen in one cycle       sideband                every cut
 quad returned out of order at one       shader log              printed in every run
 position
-tags exhausted (256 in flight)          shader in-flight peak   required in the large random runs
+tags exhausted (256 in flight)          shader in-flight peak   required in the large random runs, missed
+                                                                by one with two instances and ``+hot=4``,
+                                                                reached with ``+hot=2``
 every depth context and both color      probe                   required in the large random runs
 slots bound on every instance
 color-slot wait                         probe                   required in slot_wait
@@ -722,3 +781,102 @@ The upper side needs the cycle of the slot write itself. A named signal of
 qm_blend at its slot write, carrying the tag or the retire order of the
 quad, documented by the designer and read through the same probe
 configuration, would complete the figure. No such signal is documented yet.
+
+11 Code Coverage
+================
+
+11.1 Measurement
+----------------
+
+``make coverage`` measures the line and branch coverage of the RTL. It
+builds every unit test of ``dv/unit`` and the top-level simulator with
+Verilator's ``--coverage-line`` (toggle and user coverage off), runs the unit
+tests on their own seeds and the top-quick list on seed 1, merges the results
+with ``verilator_coverage`` and writes the report below ``build/cov``. The
+steps are also targets of their own (``coverage-units``, ``coverage-top`` and
+``coverage-report``). Its outputs are listed below.
+
+============================ ===================================================
+File                         Content
+============================ ===================================================
+``build/cov/merged.dat``     every run merged
+``build/cov/annotated``      annotated sources, a point never reached marked
+                             with ``%``
+``build/cov/report.txt``     lines and branches per unit and overall
+``build/cov/uncovered.txt``  every point never reached, as file, line and kind
+============================ ===================================================
+
+Verilator counts a line point for each block of statements and a branch point
+for each arm of an ``if``, ``case`` or conditional operator. A point is
+counted once over every instance and every test, and only files under
+``rtl/`` are counted, so the bound checkers and the unit wrappers are left
+out. Continuous assignments carry no point. The target fails when the line
+or the branch figure over the whole RTL is below 90%, when a unit test or a
+top-level run fails other than as a listed known failure, or when an
+exclusion matches no point. Units below 90% are named in the report.
+
+Exclusions are listed in ``dv/cov/exclusions.txt``, one per line, with the
+file, a line or range of lines and the reason. The list is empty.
+
+The unit testbenches do not write coverage themselves. ``dv/cov/run_unit_cov``
+therefore adds a call to the model's constructor and destructor in the
+generated C++ (``dv/cov/qm_cov_write.cpp``), which writes the counts before
+the model is deleted. The top-level testbench writes them itself when
+``QM_COVERAGE_DIR`` is set.
+
+11.2 Results
+------------
+
+``make coverage`` was run once on seed 1, with the top-quick part split over
+two runner calls because the first was stopped and restarted with a longer
+time limit. Every unit test passed on its three seeds. Of the 23 top-quick
+runs, 21 ended before the figures below were taken, and the random runs with
+four instances and with ``+hot=2`` were left out for lack of time. Each of the
+21 passed except the known failures (random with two instances and the two
+blend_latency runs). Under coverage a run takes about two and a half times
+its CPU time of section 6.3 (284 CPU seconds for random with one instance).
+The figures are listed below.
+
+=========== ============= ============= ========
+Unit        Lines         Branches      Both
+=========== ============= ============= ========
+axi_regs    98/99         148/148       99.6%
+bin_walk    57/57         96/96         100.0%
+blend       191/191       110/110       100.0%
+common      19/19         48/48         100.0%
+list_wr     125/125       295/296       99.8%
+order       54/54         140/142       99.0%
+prim_in     38/38         94/94         100.0%
+prim_wr     41/41         112/112       100.0%
+raster      128/129       98/98         99.6%
+resolve     90/90         205/206       99.7%
+setup       41/41         92/92         100.0%
+tile_sched  177/179       286/286       99.6%
+top         1/1           4/4           100.0%
+zs          95/95         144/144       100.0%
+overall     1155/1159     1872/1876     99.7%
+=========== ============= ============= ========
+
+The unit tests alone give the same figure, so the top-level runs reach no
+point that the unit tests miss. The eight points never reached are listed
+below by file and line. They have not been classified, because that needs
+the RTL source, and no exclusion is made for them.
+
+================================== ======= ====================
+File                               Line    Point
+================================== ======= ====================
+``rtl/axi_regs/qm_axi_regs.v``     470     case item
+``rtl/list_wr/qm_list_wr.v``       546     else arm
+``rtl/order/qm_order.v``           579     if arm
+``rtl/order/qm_order.v``           651     else arm
+``rtl/raster/qm_raster_term.v``    65      case item
+``rtl/resolve/qm_resolve_prep.v``  259     else arm
+``rtl/tile_sched/qm_ts_order.v``   404     case item
+``rtl/tile_sched/qm_ts_phase.v``   271     case item
+================================== ======= ====================
+
+Five files carry no point at all (``qm_blend_slot``, ``qm_ram_sp``,
+``qm_raster``, ``qm_setup_div`` and ``qm_setup_mac``), because their logic is
+made of continuous assignments or instances. The figure therefore says
+nothing about them, and toggle and expression coverage were not measured.
+

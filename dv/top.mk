@@ -8,6 +8,8 @@ TOP_DIR     := build/top2
 TOP_SIM     := $(TOP_DIR)/sim
 TOP_JOBS    ?= $(shell n=$$(nproc); echo $$(( n > 2 ? n / 2 : 1 )))
 TOP_TIMEOUT ?= 1800
+VL_JOBS     ?= 4
+export VL_JOBS
 
 MODEL_SRC   := dv/model/qm_ref.cpp dv/model/qm_pixel.cpp dv/model/qm_scene.cpp
 TB_SRC      := dv/tb/qm_top_tb.cpp $(MODEL_SRC)
@@ -28,12 +30,14 @@ SVA_BIND     = $(sort $(wildcard dv/sva/qm_*_bind.sv))
 # -----------------------------------------------------------------------------
 # Random scenes large enough to exhaust the tags, rotate the contexts and
 # slots, evict from the tail cache and chain list blocks (+cover=1 fails the
-# run when one of these is not reached)
+# run when one of these is not reached). Two instances on seed 1 stay one
+# quad short of 256 at the shader with +hot=4, so a run with +hot=2 is added.
 RANDOM_BIG   = +test=random+tris=1500+target=384x384+guard=16+hot=4+cover=1
 AXI_CLASSES  = 0 1 2 3 4 5
 QUICK_AXI    = 0 1 2 4 5
 
 QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
+               $(subst +hot=4,+hot=2,$(RANDOM_BIG))+insts=2 \
                +test=scene+scene=dv/tests/cases/reverse_return.txt \
                +test=scene+scene=dv/tests/cases/tile_corners.txt \
                +test=scene+scene=dv/tests/cases/guard_band.txt \
@@ -64,7 +68,7 @@ FULL_RANDOM := $(foreach m,$(FULL_MODES),$(foreach n,1 2 4,$(foreach s,$(FULL_SE
 FULL_RUNS   := $(FULL_RANDOM) \
                +test=random+insts=4+tris=1500+target=256x256+seed=5 \
                $(foreach n,1 2 4,+test=partial+insts=$(n)) +test=partial_ended +test=partial_additive \
-               +test=partial_marker+insts=2 +test=partial_marker+insts=4 +test=partial_sync \
+               +test=partial_marker+insts=2 +test=partial_marker+insts=4 +test=partial_sync+limit=7200 \
                +test=watertight+insts=1 +test=watertight+insts=4 \
                +test=watertight_blend+insts=2 +test=watertight_blend+insts=4 \
                +test=window +test=window_nomarker \
@@ -76,7 +80,7 @@ FULL_RUNS   := $(FULL_RANDOM) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) \
                +test=partial_8k+limit=14400
 
-.PHONY: top-build top-quick top-full
+.PHONY: top-build top-quick top-full coverage coverage-units coverage-top coverage-report
 
 # -----------------------------------------------------------------------------
 # Verilated qm_top with the bound checkers
@@ -85,7 +89,7 @@ $(TOP_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT)
 	@test -f rtl/top/qm_top.v || { echo "FAILED: the top-level tests need rtl/top/qm_top.v"; exit 1; }
 	@mkdir -p $(TOP_DIR)
 	@echo "build $(TOP_SIM)"
-	@verilator --cc --exe --build -j 4 --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+	@verilator --cc --exe --build -j $(VL_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
 	  -CFLAGS "-O1 -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
 	  -Irtl/include $(TB_VLT) -f rtl/qm.f $(foreach f,$(TOP_LISTS),-f $(f)) \
 	  $(SVA_LIB) $(SVA_UNIT) $(SVA_BIND) \
@@ -102,3 +106,68 @@ top-quick: $(TOP_SIM)
 
 top-full: $(TOP_SIM)
 	@dv/tb/run_top $(TOP_SIM) $(TOP_DIR)/full_s$(SEED) $(SEED) $(TOP_JOBS) $(TOP_TIMEOUT) $(FULL_RUNS)
+
+# -----------------------------------------------------------------------------
+# Line and branch coverage of the RTL: unit tests and top-quick
+# -----------------------------------------------------------------------------
+COV_DIR     := build/cov
+COV_SIM     := $(COV_DIR)/top/sim
+COV_UNITS    = $(sort $(notdir $(patsubst %/test.conf,%,$(wildcard dv/unit/*/test.conf))))
+COV_EXCLUDE := dv/cov/exclusions.txt
+
+# The cold code holds one call per coverage point, and at -O1 the compiler
+# spends most of an hour on it, so it is built at -O0
+COV_OPT     := OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
+
+$(COV_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT)
+	@test -f rtl/top/qm_top.v || { echo "FAILED: the coverage run needs rtl/top/qm_top.v"; exit 1; }
+	@mkdir -p $(COV_DIR)/top
+	@echo "build $(COV_SIM)"
+	@verilator --cc --exe --build -j $(VL_JOBS) --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -O2 \
+	  -MAKEFLAGS "$(COV_OPT)" \
+	  -CFLAGS "-std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
+	  -Irtl/include $(TB_VLT) -f rtl/qm.f $(foreach f,$(TOP_LISTS),-f $(f)) \
+	  $(SVA_LIB) $(SVA_UNIT) $(SVA_BIND) \
+	  $(TB_SRC) --top-module qm_top -Mdir $(COV_DIR)/top -o sim \
+	  > $(COV_DIR)/top/build.log 2>&1 || { tail -30 $(COV_DIR)/top/build.log; exit 1; }
+
+# Unit tests, top-quick, then the report. A failed test fails the target,
+# after the report.
+coverage:
+	@rm -rf $(COV_DIR)/data
+	@status=0; \
+	$(MAKE) --no-print-directory -f dv/top.mk coverage-units || status=1; \
+	$(MAKE) --no-print-directory -f dv/top.mk coverage-top || status=1; \
+	$(MAKE) --no-print-directory -f dv/top.mk coverage-report || status=1; \
+	exit $$status
+
+coverage-units:
+	@rm -rf $(COV_DIR)/data/unit_*
+	@mkdir -p $(COV_DIR)/data
+	@status=0; \
+	for u in $(COV_UNITS); do \
+	  dv/cov/run_unit_cov $$u $(COV_DIR)/data/unit_$$u > $(COV_DIR)/unit_$$u.log 2>&1 || status=1; \
+	  tail -1 $(COV_DIR)/unit_$$u.log; \
+	done; \
+	exit $$status
+
+coverage-top: $(COV_SIM)
+	@rm -rf $(COV_DIR)/data/top
+	@mkdir -p $(COV_DIR)/data/top
+	@QM_COVERAGE_DIR=$(CURDIR)/$(COV_DIR)/data/top dv/tb/run_top $(COV_SIM) $(COV_DIR)/quick_s$(SEED) $(SEED) \
+	  $(TOP_JOBS) $(TOP_TIMEOUT) $(QUICK_RUNS)
+
+coverage-report:
+	@files=$$(find $(COV_DIR)/data -name '*.dat' | sort); \
+	test -n "$$files" || { echo "FAILED: no coverage files in $(COV_DIR)/data"; exit 1; }; \
+	rm -rf $(COV_DIR)/annotated; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $$files || exit 1; \
+	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-all --annotate-min 1 \
+	  $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log 2>&1 || { cat $(COV_DIR)/annotate.log; exit 1; }; \
+	echo "annotated sources in $(COV_DIR)/annotated, points never reached marked with %"; \
+	python3 dv/cov/cov_report.py $(COV_DIR)/merged.dat $(COV_EXCLUDE) $(COV_DIR)/uncovered.txt \
+	  | tee $(COV_DIR)/report.txt; \
+	exit $${PIPESTATUS[0]}
+
+print-%:
+	@echo $($*)
