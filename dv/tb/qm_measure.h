@@ -390,6 +390,7 @@ class SidebandProbe {
   SidebandProbe(int insts, uint32_t window) : insts_(insts), window_(window) {}
 
   uint64_t ahead[kMaxInstances]      = {};
+  uint64_t ahead_lagged[kMaxInstances] = {};  // winp at or above the limit of five cycles earlier
   uint64_t raised[kMaxInstances]     = {};  // winp above cutp, raised by a marker or a waiting triangle
   uint64_t longest_ahead[kMaxInstances] = {};
   uint64_t episodes[kMaxInstances]   = {};  // separate runs of cycles ahead
@@ -421,12 +422,15 @@ class SidebandProbe {
       if (!ended) low = std::min<uint64_t>(low, active ? wide_get(top.sb_out, kSbFieldWinp, 32) : 0);
     }
     uint64_t limit = low == ~0ull ? 0xffffffffull : std::min<uint64_t>(low + window_, 0xffffffffull);
+    limits_[cycle_ % kLimitHistory] = limit;
+    uint64_t limit_lagged = cycle_ >= kLimitLag ? limits_[(cycle_ - kLimitLag) % kLimitHistory] : 0;
     for (int i = 0; i < n; i++) {
       const Top &top = *tops[i];
       bool active = wide_get(top.sb_out, kSbFieldAct, 1) != 0;
       bool ended = wide_get(top.sb_out, kSbFieldEnded, 1) != 0;
       uint32_t winp = (uint32_t)wide_get(top.sb_out, kSbFieldWinp, 32);
       uint32_t cutp = (uint32_t)wide_get(top.sb_out, kSbFieldCutp, 32);
+      ahead_lagged[i] += active && !ended && winp >= limit_lagged;
       bool is_ahead = active && !ended && winp >= limit;
       ahead[i] += is_ahead;
       episodes[i] += is_ahead && !run_[i];
@@ -462,8 +466,14 @@ class SidebandProbe {
   }
 
  private:
+  // A counted wait shows at the sideband two cycles late, against a limit
+  // that the instance applied from bundles three cycles older still
+  static constexpr uint64_t kLimitLag = 5;
+  static constexpr uint64_t kLimitHistory = 8;
+
   int insts_;
   uint32_t window_;
+  uint64_t limits_[kLimitHistory] = {};
   uint64_t run_[kMaxInstances] = {};
   uint64_t cycle_ = 0;
   int barriers_ = 0;

@@ -138,6 +138,7 @@ struct CounterInputs {
   bool            early_tests = false;   // some state tests depth or stencil
   bool            window_check = false;  // the sideband view of the window is exact in this test
   uint64_t        window_ahead[kMaxInstances] = {};
+  uint64_t        window_ahead_lagged[kMaxInstances] = {};
   uint64_t        window_episodes[kMaxInstances] = {};
   int             tag_wait_expected = -1;  // 1 nonzero, 0 zero, -1 not checked
 };
@@ -195,13 +196,15 @@ int check_counters(std::vector<Top *> &tops, const CounterInputs &in) {
     if (in.tag_wait_expected >= 0)
       rows.push_back({kCntWaitTag, in.tag_wait_expected ? "nonzero, the shader held every tag" : "zero",
                       (value[kCntWaitTag] != 0) == (in.tag_wait_expected != 0)});
-    // The limit trails the sideband by three cycles, so each hold can differ
-    // by a few cycles from the sideband view
+    // The applied limit trails the sideband, so the count lies between the
+    // cycles ahead of the limit of the same cycle and of five cycles earlier
     if (in.window_check) {
       uint64_t ahead = in.window_ahead[i], slack = 8 + 4 * in.window_episodes[i];
-      rows.push_back({kCntWaitWindow, "within " + std::to_string(slack) + " of the " + std::to_string(ahead) +
-                                          " cycles ahead on the sideband",
-                      value[kCntWaitWindow] + slack >= ahead && value[kCntWaitWindow] <= ahead + slack});
+      rows.push_back({kCntWaitWindow, "between " + std::to_string(ahead) + " and " +
+                                          std::to_string(in.window_ahead_lagged[i]) +
+                                          " cycles ahead on the sideband, within " + std::to_string(slack),
+                      value[kCntWaitWindow] + slack >= ahead &&
+                          value[kCntWaitWindow] <= in.window_ahead_lagged[i] + slack});
     }
     uint64_t phases = (uint64_t)value[kCntBinCycles] + value[kCntRenderCycles];
     rows.push_back({kCntBinCycles, "binning and render together within the " + std::to_string(job_cycles) +

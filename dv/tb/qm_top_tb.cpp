@@ -605,6 +605,7 @@ int main(int argc, char **argv) {
     for (int i = 0; i < active && i < kMaxInstances; i++) {
       in.ports[i] = port_events[i];
       in.window_ahead[i] = sideband.ahead[i];
+      in.window_ahead_lagged[i] = sideband.ahead_lagged[i];
       in.window_episodes[i] = sideband.episodes[i];
     }
     for (const StateEntry &st : job.states) in.early_tests |= st.ztest || st.sten;
