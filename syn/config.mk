@@ -53,6 +53,14 @@ ifeq ($(DESIGN),qm_blend)
     qm_blend_f16$$qm_blend.gen_lane[$(lane)].u_f16 qm_blend_u8$$qm_blend.gen_lane[$(lane)].u_u8)
 endif
 
+# A sample lane can be synthesized alone (DESIGN=qm_blend_f16 or qm_blend_u8)
+# from the unit's list, with the settings of the whole unit.
+ifneq ($(filter qm_blend_f16 qm_blend_u8,$(DESIGN)),)
+  QM_SOURCES   := $(call qm_common,$(QM_ROOT)/rtl/qm.f) $(call qm_flist,$(QM_ROOT)/rtl/blend/qm_blend.f)
+  export VERILOG_FILES := $(sort $(QM_SOURCES))
+  export SYNTH_ARGS     = -noabc -noshare
+endif
+
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------

@@ -29,7 +29,12 @@ qm-flow-check:
 # Modules above about 20,000 NAND2 equivalents keep their hierarchy, so the
 # report can give cells per module. Smaller ones, such as the adder trees
 # whose unused inputs are tied to zero, are flattened into their parent.
-QM_SYNTH_HIER = SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=20000
+# qm_blend and its lanes are synthesized flat instead, because the flow's
+# hierarchical branch runs its first coarse pass without SYNTH_ARGS and so
+# without -noshare. The blend lanes stay modules through SYNTH_KEEP_MODULES.
+QM_BLEND_DESIGNS = qm_blend qm_blend_f16 qm_blend_u8
+QM_SYNTH_HIER    = $(if $(filter $(QM_BLEND_DESIGNS),$(QM_DESIGN)),SYNTH_HIERARCHICAL=0,SYNTH_HIERARCHICAL=1 \
+                   SYNTH_MINIMUM_KEEP_SIZE=20000)
 
 synth: qm-flow-check
 	$(call qm_orfs,$(QM_DESIGN),syn) $(QM_SYNTH_HIER) synth

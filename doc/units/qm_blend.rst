@@ -82,12 +82,12 @@ listed below.
 ===== ===============================================================================
 Stage Work
 ===== ===============================================================================
-s1    state read, destination read issued, discard check, exact 1 - x of source and
-      constant with its leading one, RGBA8 source and constant scaled
-s2    destination and cleared bit, exact 1 - x of destination with its leading one,
-      source and constant 1 - x normalized, RGBA8 source and constant rounded
-s3    late-test mask applied, source and constant 1 - x rounded, source-only factors
-      chosen, destination 1 - x normalized and rounded, saturation compare
+s1    state read, destination read issued, discard check, source and constant
+      converted to fp32, RGBA8 source and constant scaled
+s2    destination and cleared bit, destination converted to fp32, 1 - x of source
+      and constant before rounding, RGBA8 source and constant rounded
+s3    late-test mask applied, 1 - x of destination, every 1 - x rounded, source-only
+      factors chosen, saturation compare
 s4    destination factors chosen, 11x24 products in two parts, RGBA8 factor selection
 s5    products summed and rounded, operand order and signs, RGBA8 products
 s6    operand alignment, RGBA8 sum
@@ -97,14 +97,22 @@ s9    rounding to fp16, blend disable and channel write mask
 s10   slot write, cleared bit reset, tile done
 ===== ===============================================================================
 
+The factor 1 - x is formed from the fp16 fields of x. Below one it is
+1 + |x| or 1 - x on the grid of 2^-24, and from one up it is |x| + 1 or
+|x| - 1 on the grid of x, so no add is wider than 17 bits. Every result fits
+the fp32 significand except 1 + |x| for a subnormal x, which carries one
+guard bit and no sticky bit into the rounding. Each 1 - x is computed in the
+stage after its input arrives, because the constant and the destination come
+from RAM late in their cycle.
+
 A factor that depends only on the source and the constant is chosen in s3,
 before the destination is decoded, and s4 only picks between it and the
 destination factors. The saturation factor compares the source alpha with the
-exact 1 - da in s3. Rounding 1 - da to fp32 never steps over an fp32 value, so
-the pick is the same as that of a compare against the rounded factor. The
-11x24 product is formed as a 24x6 and a 24x5 part in s4 and summed in s5.
-The operand order of the sum is taken from the unrounded products in s5,
-because rounding never reverses it.
+exact 1 - da in s3, taken as the truncated value and its guard bit. Rounding
+1 - da to fp32 never steps over an fp32 value, so the pick is the same as that
+of a compare against the rounded factor. The 11x24 product is formed as a
+24x6 and a 24x5 part in s4 and summed in s5. The operand order of the sum is
+taken from the unrounded products in s5, because rounding never reverses it.
 
 The RGBA16F path uses 64 fp32 lanes, one per channel of each sample. The
 RGBA8 path runs beside it in 64 integer lanes and its result is held to s10,

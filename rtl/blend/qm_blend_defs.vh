@@ -20,12 +20,7 @@ localparam [15:0] BL_F16_NAN     = 16'h7e00;
 localparam [7:0]  BL_F16_REBIAS  = 8'd112;       // 127 - 15
 localparam [7:0]  BL_F16_SUB_EXP = 8'd103;       // 127 - 24, fp16 subnormal msb 0
 
-// Exact fixed point in units of 2^-24, wide enough for 1 + 65504
-localparam integer BL_FIX_W      = 41;
-localparam integer BL_FIX_REC_W  = BL_FIX_W + 3;
-localparam [BL_FIX_W-1:0] BL_FIX_ONE = 41'd1 << 24;
-localparam [7:0]  BL_FIX_EXP     = 8'd103;
-localparam integer BL_NORM_W     = 33;           // {round up, unrounded fp32}
+localparam integer BL_INV_W      = 33;           // 1 - x, {guard, truncated fp32}
 
 localparam integer BL_PROD_W     = 47;           // {class, sign, exp[8:0], product[34:0]}
 localparam integer BL_TOP_W      = 12;           // {class, sign, exp[8:0]}
@@ -33,13 +28,13 @@ localparam integer BL_LO_W       = 30;           // 24 x 6 partial product
 localparam integer BL_HI_W       = 29;           // 24 x 5 partial product
 localparam integer BL_KEY_W      = 44;           // {exp, normalized product}
 
-// Factor select, {select, source factor}
-localparam integer BL_PRE_W      = 35;
-localparam [2:0]  BL_SEL_PRE     = 3'd0;
-localparam [2:0]  BL_SEL_D       = 3'd1;
-localparam [2:0]  BL_SEL_DINV    = 3'd2;
-localparam [2:0]  BL_SEL_DA      = 3'd3;
-localparam [2:0]  BL_SEL_DAINV   = 3'd4;
+// Factor select, {one-hot select, source factor or zero}
+localparam integer BL_PRE_W      = 36;
+localparam [3:0]  BL_SEL_PRE     = 4'b0000;
+localparam [3:0]  BL_SEL_D       = 4'b0001;
+localparam [3:0]  BL_SEL_DINV    = 4'b0010;
+localparam [3:0]  BL_SEL_DA      = 4'b0100;
+localparam [3:0]  BL_SEL_DAINV   = 4'b1000;
 
 // Aligned operands, {class, pass, sign, exp, subtract, greater, lesser}
 localparam integer BL_ALIGN_W    = 98;

@@ -54,114 +54,84 @@ module qm_blend_f16 (
     end
   endfunction
 
-  // Magnitude of a finite h in units of 2^-24, exact
-  function automatic [BL_FIX_W-1:0] f16_fix;
-    input [15:0] h;
-    begin
-      if (h[14:10] == 5'd0) f16_fix = {{(BL_FIX_W - 10) {1'b0}}, h[9:0]};
-      else f16_fix = {{(BL_FIX_W - 11) {1'b0}}, 1'b1, h[9:0]} << (h[14:10] - 5'd1);
-    end
-  endfunction
-
-  // 1 - h as {class, sign, magnitude} in units of 2^-24, exact
-  function automatic [BL_FIX_REC_W-1:0] inv_fix;
-    input [15:0] h;
-    reg [BL_FIX_W-1:0] mag;
-    reg [BL_FIX_W-1:0] res;
-    reg                neg;
-    begin
-      mag = f16_fix(h);
-      neg = 1'b0;
-      if (h[15]) res = BL_FIX_ONE + mag;
-      else if (mag <= BL_FIX_ONE) res = BL_FIX_ONE - mag;
-      else begin
-        res = mag - BL_FIX_ONE;
-        neg = 1'b1;
-      end
-      if (h[14:10] == 5'd31 && h[9:0] != 10'd0) inv_fix = {BL_CLS_NAN, 1'b0, {BL_FIX_W{1'b0}}};
-      else if (h[14:10] == 5'd31) inv_fix = {BL_CLS_INF, ~h[15], {BL_FIX_W{1'b0}}};
-      else inv_fix = {BL_CLS_FIN, neg, res};
-    end
-  endfunction
-
-  // Normalize only, leaving the increment for the next stage
-  function automatic [5:0] msb10;
+  // Leading one of a 10-bit field
+  function automatic [3:0] msb10;
     input [9:0] v;
     integer i;
     begin
-      msb10 = 6'd0;
-      for (i = 0; i < 10; i = i + 1) if (v[i]) msb10 = i[5:0];
+      msb10 = 4'd0;
+      for (i = 0; i < 10; i = i + 1) if (v[i]) msb10 = i[3:0];
     end
   endfunction
 
-  // Leading one of 1 - h, found from the fp16 fields beside the subtraction so
-  // that the destination needs no search after it.
-  function automatic [5:0] inv_msb;
+  // 1 - h as {guard, truncated fp32}, taken apart by the fp16 exponent so that
+  // no add is wider than the fp16 significand. Every result fits in 24 bits
+  // except 1 + |h| for a subnormal h, which keeps one guard bit and never a
+  // sticky bit.
+  function automatic [BL_INV_W-1:0] inv_split;
     input [15:0] h;
     reg [ 4:0] exp;
     reg [ 9:0] frac;
-    reg [ 5:0] top;
-    reg [ 4:0] place;
-    reg [10:0] step;
+    reg [10:0] sig;
+    reg [ 3:0] shift;
+    reg [23:0] near;
+    reg [ 3:0] place;
+    reg [16:0] step;
+    reg [16:0] far;
+    reg [ 9:0] low;
+    reg [ 3:0] low_msb;
+    reg [ 9:0] low_norm;
+    reg [ 7:0] far_exp;
+    reg [22:0] far_mant;
     begin
       exp   = h[14:10];
       frac  = h[9:0];
-      top   = {1'b0, exp} + 6'd9;
-      place = 5'd25 - exp;
-      step  = 11'd1 << place[3:0];
-      if (h[15] || h[14:0] == 15'd0) begin
-        if (exp < 5'd15) inv_msb = 6'd24;
-        else if (exp == 5'd15) inv_msb = 6'd25;
-        else if (exp <= 5'd25 && {1'b0, frac} >= 11'd1024 - step) inv_msb = top + 6'd1;
-        else inv_msb = top;
-      end else if (exp <= 5'd13 || (exp == 5'd14 && frac == 10'd0)) inv_msb = 6'd23;
-      else if (exp == 5'd14) inv_msb = msb10(10'd0 - frac) + 6'd13;
-      else if (exp == 5'd15) inv_msb = msb10(frac) + 6'd14;
-      else if (exp <= 5'd25) inv_msb = ({1'b0, frac} < step) ? top - 6'd1 : top;
-      else inv_msb = (frac == 10'd0) ? top - 6'd1 : top;
-    end
-  endfunction
+      sig   = {exp != 5'd0, frac};
+      shift = (exp == 5'd0) ? 4'd0 : exp[3:0] - 4'd1;
 
+      // Below one, 1 + |h| or 1 - h on the fixed grid of 2^-24
+      near  = (h[15] ? {13'd0, sig} : {13'h1fff, 11'd0 - sig}) << shift;
 
-  function automatic [BL_NORM_W-1:0] fix_norm;
-    input [BL_FIX_REC_W-1:0] rec;
-    input [5:0] msb;
-    reg [BL_FIX_W-1:0] mag;
-    reg [BL_FIX_W-1:0] norm;
-    reg [5:0] shift;
-    reg [23:0] mant;
-    reg guard;
-    reg sticky;
-    begin
-      mag = rec[BL_FIX_W-1:0];
-      guard = 1'b0;
-      sticky = 1'b0;
-      if (msb <= 6'd23) begin
-        norm = mag << (6'd23 - msb);
-        mant = norm[23:0];
+      // From one up, |h| + 1 or |h| - 1 on the grid of h, from bit 8 of the
+      // fp32 fraction up. The one is 2^place, added or as its negation.
+      place = 4'd14 - exp[3:0];
+      step  = h[15] ? 17'd1 << place : {17{1'b1}} << place;
+      far   = {1'b0, sig, 5'd0} + step;
+      if (far[16]) begin
+        far_exp  = {3'd0, exp} + 8'd113;
+        far_mant = {far[15:0], 7'd0};
+      end else if (far[15]) begin
+        far_exp  = {3'd0, exp} + 8'd112;
+        far_mant = {far[14:0], 8'd0};
       end else begin
-        shift  = msb - 6'd23;
-        norm   = mag >> shift;
-        mant   = norm[23:0];
-        guard  = mag[shift-1];
-        sticky = |(mag & ~({BL_FIX_W{1'b1}} << (shift - 6'd1)));
+        far_exp  = {3'd0, exp} + 8'd111;
+        far_mant = {far[13:0], 9'd0};
       end
-      case (rec[BL_FIX_REC_W-1-:2])
-        BL_CLS_NAN: fix_norm = {1'b0, BL_F32_NAN};
-        BL_CLS_INF: fix_norm = {1'b0, rec[BL_FIX_W], 8'hff, 23'd0};
-        default:
-        if (mag == {BL_FIX_W{1'b0}}) fix_norm = {1'b0, 32'd0};
-        else
-          fix_norm = {
-            guard & (sticky | mant[0]), rec[BL_FIX_W], {2'd0, msb} + BL_FIX_EXP, mant[22:0]
-          };
-      endcase
+
+      // 1 - h for h in (1/2, 1) and h - 1 for h in (1, 2)
+      low      = (exp == 5'd14) ? 10'd0 - frac : frac;
+      low_msb  = msb10(low);
+      low_norm = low << (4'd9 - low_msb);
+
+      if (exp == 5'd31 && frac != 10'd0) inv_split = {1'b0, BL_F32_NAN};
+      else if (exp == 5'd31) inv_split = {1'b0, ~h[15], 8'hff, 23'd0};
+      else if (h[14:0] == 15'd0) inv_split = {1'b0, BL_F32_ONE};
+      else if (exp <= 5'd14 && h[15]) inv_split = {near[0], 1'b0, 8'd127, near[23:1]};
+      else if (exp <= 5'd13 || (exp == 5'd14 && frac == 10'd0))
+        inv_split = {1'b0, 1'b0, 8'd126, near[22:0]};
+      else if (exp == 5'd15 && frac == 10'd0 && !h[15]) inv_split = {1'b0, 32'd0};
+      else if (exp <= 5'd15 && !h[15])
+        inv_split = {
+          1'b0, exp[0], {4'd0, low_msb} + (exp[0] ? 8'd117 : 8'd116), low_norm[8:0], 14'd0
+        };
+      else inv_split = {1'b0, !h[15], far_exp, far_mant};
     end
   endfunction
 
-  function automatic [31:0] norm_round;
-    input [BL_NORM_W-1:0] rec;
-    norm_round = {rec[31], rec[30:0] + {30'd0, rec[32]}};
+  // Only a subnormal h rounds, and then the fraction is below 2^10
+  function automatic [31:0] inv_round;
+    input [BL_INV_W-1:0] rec;
+    inv_round = {rec[31:11], rec[10:0] + {10'd0, rec[32] & rec[0]}};
   endfunction
 
   function automatic [15:0] f32_to_f16;
@@ -218,32 +188,17 @@ module qm_blend_f16 (
   // Source alpha below 1 - destination alpha, on exact values. Rounding
   // 1 - da never steps over an fp32 value, so the pick is the one a compare
   // against the rounded factor makes, and the compare leaves the factor stage.
+  // An fp16 alpha equal to the truncated 1 - da lies below it when the guard
+  // bit is set.
   function automatic sat_lt;
-    input [15:0] h;
-    input [BL_FIX_REC_W-1:0] inv;
-    reg [BL_FIX_W-1:0] mag;
-    reg h_nan;
-    reg h_inf;
-    begin
-      mag   = f16_fix(h);
-      h_nan = h[14:10] == 5'd31 && h[9:0] != 10'd0;
-      h_inf = h[14:10] == 5'd31 && h[9:0] == 10'd0;
-      case (inv[BL_FIX_REC_W-1-:2])
-        BL_CLS_NAN: sat_lt = 1'b0;
-        BL_CLS_INF: sat_lt = !inv[BL_FIX_W] && !h_nan && !(h_inf && !h[15]);
-        default:
-        if (h_nan) sat_lt = 1'b0;
-        else if (h_inf) sat_lt = h[15];
-        else if (mag == {BL_FIX_W{1'b0}} && inv[BL_FIX_W-1:0] == {BL_FIX_W{1'b0}}) sat_lt = 1'b0;
-        else if (h[15] != inv[BL_FIX_W]) sat_lt = h[15];
-        else if (h[15]) sat_lt = mag > inv[BL_FIX_W-1:0];
-        else sat_lt = mag < inv[BL_FIX_W-1:0];
-      endcase
-    end
+    input [31:0] sa;
+    input [BL_INV_W-1:0] inv;
+    sat_lt = f32_lt(sa, inv[31:0]) || (inv[32] && sa == inv[31:0]);
   endfunction
 
   // Source-only factors are chosen before the destination is known. The
-  // destination ones leave a select code for the next stage.
+  // destination ones leave a one-hot select and a zero value, so the next
+  // stage only ORs the candidates.
   function automatic [BL_PRE_W-1:0] presel;
     input [3:0] code;
     input [31:0] s;
@@ -286,15 +241,8 @@ module qm_blend_f16 (
     input [31:0] d_inv;
     input [31:0] da;
     input [31:0] da_inv;
-    begin
-      case (pre[BL_PRE_W-1-:3])
-        BL_SEL_D:     factor = d;
-        BL_SEL_DINV:  factor = d_inv;
-        BL_SEL_DA:    factor = da;
-        BL_SEL_DAINV: factor = da_inv;
-        default:      factor = pre[31:0];
-      endcase
-    end
+    factor = pre[31:0] | ({32{pre[32]}} & d) | ({32{pre[33]}} & d_inv) | ({32{pre[34]}} & da) |
+        ({32{pre[35]}} & da_inv);
   endfunction
 
 
@@ -456,19 +404,33 @@ module qm_blend_f16 (
     end
   endfunction
 
+  // The fp16 order is that of the fp32 values, so no conversion is needed
+  function automatic f16_is_nan;
+    input [15:0] h;
+    f16_is_nan = (h[14:10] == 5'd31) && (h[9:0] != 10'd0);
+  endfunction
+
+  function automatic f16_lt;
+    input [15:0] a;
+    input [15:0] b;
+    begin
+      if (f16_is_nan(a) || f16_is_nan(b)) f16_lt = 1'b0;
+      else if (a[14:0] == 15'd0 && b[14:0] == 15'd0) f16_lt = 1'b0;
+      else if (a[15] != b[15]) f16_lt = a[15];
+      else if (a[15]) f16_lt = a[14:0] > b[14:0];
+      else f16_lt = a[14:0] < b[14:0];
+    end
+  endfunction
+
   function automatic [15:0] min_max;
     input [2:0] op;
     input [15:0] s;
     input [15:0] d;
-    reg [31:0] s32;
-    reg [31:0] d32;
     reg [15:0] pick;
     begin
-      s32 = f16_to_f32(s);
-      d32 = f16_to_f32(d);
-      if (op == QM_BO_MIN) pick = f32_lt(s32, d32) ? s : d;
-      else pick = f32_lt(d32, s32) ? s : d;
-      min_max = f32_is_nan(f16_to_f32(pick)) ? BL_F16_NAN : pick;
+      if (op == QM_BO_MIN) pick = f16_lt(s, d) ? s : d;
+      else pick = f16_lt(d, s) ? s : d;
+      min_max = f16_is_nan(pick) ? BL_F16_NAN : pick;
     end
   endfunction
 
@@ -482,17 +444,12 @@ module qm_blend_f16 (
   reg [63:0] dst_s3, dst_s4, dst_s5, dst_s6, dst_s7, dst_s8, dst_s9;
   reg [31:0] s32_s2[0:3];
   reg [31:0] c32_s2[0:3];
-  reg [BL_FIX_REC_W-1:0] sinv_s2[0:3];
-  reg [BL_FIX_REC_W-1:0] cinv_s2[0:3];
-  reg [5:0] sinv_msb_s2[0:3];
-  reg [5:0] cinv_msb_s2[0:3];
+  reg [63:0] const_s2;
   reg [31:0] s32_s3[0:3];
   reg [31:0] c32_s3[0:3];
-  reg [BL_NORM_W-1:0] sinv_s3[0:3];
-  reg [BL_NORM_W-1:0] cinv_s3[0:3];
+  reg [BL_INV_W-1:0] sinv_s3[0:3];
+  reg [BL_INV_W-1:0] cinv_s3[0:3];
   reg [31:0] d32_s3[0:3];
-  reg [BL_FIX_REC_W-1:0] dinv_s3[0:3];
-  reg [5:0] dinv_msb_s3[0:3];
   reg [31:0] s32_s4[0:3];
   reg [31:0] d32_s4[0:3];
   reg [31:0] dinv_s4[0:3];
@@ -517,41 +474,46 @@ module qm_blend_f16 (
   // ---------------------------------------------------------------------------
   // Source and constant unpack
   // ---------------------------------------------------------------------------
+  // Every 1 - x starts from a registered copy of its input. The constant and
+  // the destination come late from RAM, and abc maps the logic behind a port
+  // as if the input arrived at the clock edge.
   always @(posedge clk) begin : step1
     integer ch;
-    src_s2 <= src_s1;
+    src_s2   <= src_s1;
+    const_s2 <= const_s1;
     for (ch = 0; ch < 4; ch = ch + 1) begin
-      s32_s2[ch]      <= f16_to_f32(src_s1[16*ch+:16]);
-      c32_s2[ch]      <= f16_to_f32(const_s1[16*ch+:16]);
-      sinv_s2[ch]     <= inv_fix(src_s1[16*ch+:16]);
-      cinv_s2[ch]     <= inv_fix(const_s1[16*ch+:16]);
-      sinv_msb_s2[ch] <= inv_msb(src_s1[16*ch+:16]);
-      cinv_msb_s2[ch] <= inv_msb(const_s1[16*ch+:16]);
+      s32_s2[ch] <= f16_to_f32(src_s1[16*ch+:16]);
+      c32_s2[ch] <= f16_to_f32(const_s1[16*ch+:16]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Destination unpack, source 1 - x normalized
+  // Destination unpack, source and constant 1 - x
   // ---------------------------------------------------------------------------
   always @(posedge clk) begin : step2
     integer ch;
     src_s3 <= src_s2;
     dst_s3 <= dst_s2;
     for (ch = 0; ch < 4; ch = ch + 1) begin
-      s32_s3[ch]      <= s32_s2[ch];
-      c32_s3[ch]      <= c32_s2[ch];
-      sinv_s3[ch]     <= fix_norm(sinv_s2[ch], sinv_msb_s2[ch]);
-      cinv_s3[ch]     <= fix_norm(cinv_s2[ch], cinv_msb_s2[ch]);
-      d32_s3[ch]      <= f16_to_f32(dst_s2[16*ch+:16]);
-      dinv_s3[ch]     <= inv_fix(dst_s2[16*ch+:16]);
-      dinv_msb_s3[ch] <= inv_msb(dst_s2[16*ch+:16]);
+      s32_s3[ch]  <= s32_s2[ch];
+      c32_s3[ch]  <= c32_s2[ch];
+      sinv_s3[ch] <= inv_split(src_s2[16*ch+:16]);
+      cinv_s3[ch] <= inv_split(const_s2[16*ch+:16]);
+      d32_s3[ch]  <= f16_to_f32(dst_s2[16*ch+:16]);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Source factors, destination 1 - x rounded
+  // Source factors, destination 1 - x
   // ---------------------------------------------------------------------------
-  wire sat_src_s3 = sat_lt(src_s3[63:48], dinv_s3[3]);
+  reg [BL_INV_W-1:0] dinv_s3[0:3];
+
+  always @(*) begin : inverse3
+    integer ch;
+    for (ch = 0; ch < 4; ch = ch + 1) dinv_s3[ch] = inv_split(dst_s3[16*ch+:16]);
+  end
+
+  wire sat_src_s3 = sat_lt(s32_s3[3], dinv_s3[3]);
 
   always @(posedge clk) begin : step3
     integer ch;
@@ -560,46 +522,30 @@ module qm_blend_f16 (
     for (ch = 0; ch < 4; ch = ch + 1) begin
       s32_s4[ch] <= s32_s3[ch];
       d32_s4[ch] <= d32_s3[ch];
-      dinv_s4[ch] <= norm_round(fix_norm(dinv_s3[ch], dinv_msb_s3[ch]));
+      dinv_s4[ch] <= inv_round(dinv_s3[ch]);
       fs_pre_s4[ch] <= presel(
           (ch == 3) ? srca_s3 : srcc_s3,
           s32_s3[ch],
-          norm_round(
-              sinv_s3[ch]
-          ),
+          inv_round(sinv_s3[ch]),
           s32_s3[3],
-          norm_round(
-              sinv_s3[3]
-          ),
+          inv_round(sinv_s3[3]),
           c32_s3[ch],
-          norm_round(
-              cinv_s3[ch]
-          ),
+          inv_round(cinv_s3[ch]),
           c32_s3[3],
-          norm_round(
-              cinv_s3[3]
-          ),
+          inv_round(cinv_s3[3]),
           ch == 3,
           sat_src_s3
       );
       fd_pre_s4[ch] <= presel(
           (ch == 3) ? dsta_s3 : dstc_s3,
           s32_s3[ch],
-          norm_round(
-              sinv_s3[ch]
-          ),
+          inv_round(sinv_s3[ch]),
           s32_s3[3],
-          norm_round(
-              sinv_s3[3]
-          ),
+          inv_round(sinv_s3[3]),
           c32_s3[ch],
-          norm_round(
-              cinv_s3[ch]
-          ),
+          inv_round(cinv_s3[ch]),
           c32_s3[3],
-          norm_round(
-              cinv_s3[3]
-          ),
+          inv_round(cinv_s3[3]),
           ch == 3,
           sat_src_s3
       );
