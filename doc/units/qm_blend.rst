@@ -86,9 +86,9 @@ s1    state read, destination read issued, discard check, source and constant
       converted to fp32, RGBA8 source and constant scaled
 s2    destination and cleared bit, destination converted to fp32, 1 - x of source
       and constant before rounding, RGBA8 source and constant rounded
-s3    late-test mask applied, 1 - x of destination, every 1 - x rounded, source-only
-      factors chosen, saturation compare
-s4    destination factors chosen, 11x24 products in two parts, RGBA8 factor selection
+s3    late-test mask applied, 1 - x of destination, every 1 - x rounded, saturation
+      compare, factors chosen
+s4    11x24 products in two parts, RGBA8 factor selection
 s5    products summed and rounded, operand order and signs, RGBA8 products
 s6    operand alignment, RGBA8 sum
 s7    add and normalization, RGBA8 divide by 255 and merge
@@ -105,9 +105,9 @@ guard bit and no sticky bit into the rounding. Each 1 - x is computed in the
 stage after its input arrives, because the constant and the destination come
 from RAM late in their cycle.
 
-A factor that depends only on the source and the constant is chosen in s3,
-before the destination is decoded, and s4 only picks between it and the
-destination factors. The saturation factor compares the source alpha with the
+Every factor is chosen in s3. The source and constant candidates are picked
+by the factor code alone, so the destination 1 - x, which is formed in s3,
+passes only the final AND-OR. The saturation factor compares the source alpha with the
 exact 1 - da in s3, taken as the truncated value and its guard bit. Rounding
 1 - da to fp32 never steps over an fp32 value, so the pick is the same as that
 of a compare against the rounded factor. The 11x24 product is formed as a
@@ -233,10 +233,22 @@ interlock buffer                                 about 4,200 quads parked per se
 retire handshake to ``bl_obs_write_valid``       10 cycles in both formats, every quad checked
 ================================================ ==============================================
 
-No timing figure exists yet for this pipeline. ``make synth UNIT=qm_blend``
-passes the Yosys coarse stage in about four minutes without the ``share``
-pass, and maps every lane as a module of its own in ABC, at about five
-minutes per RGBA16F lane. No run has reached the timing report.
+Each sample lane can be synthesized alone (``make synth UNIT=qm_blend_f16``
+and ``make synth UNIT=qm_blend_u8``) with the settings and constraints of the
+unit, so its inputs and outputs carry the 563 ps port delays. The figures of
+the current RTL are listed below.
+
+============== ======== ====== ============ ============
+Design         Cells    Flops  WC setup     ABC CPU time
+============== ======== ====== ============ ============
+qm_blend_f16   40,663   3,764  +492.6 ps    192 s
+qm_blend_u8    9,473    1,189  +890.8 ps    29 s
+============== ======== ====== ============ ============
+
+The worst RGBA16F paths are the partial products of s4, and every stage of
+the lane has at least 490 ps of slack. The unit holds 16 lanes of each kind,
+each a module of its own in ABC, so ABC takes about an hour of CPU time
+for the unit. ``make synth UNIT=qm_blend`` has no figure of the current RTL.
 
 The checker ``dv/sva/qm_blend_sva.sv`` holds the retire handshake, the
 alignment of the late result with s3 or with a parked quad, the separation of

@@ -187,18 +187,18 @@ module qm_blend_f16 (
 
   // Source alpha below 1 - destination alpha, on exact values. Rounding
   // 1 - da never steps over an fp32 value, so the pick is the one a compare
-  // against the rounded factor makes, and the compare leaves the factor stage.
-  // An fp16 alpha equal to the truncated 1 - da lies below it when the guard
-  // bit is set.
+  // against the rounded factor makes, and the compare need not wait for the
+  // rounding. An fp16 alpha equal to the truncated 1 - da lies below it when
+  // the guard bit is set.
   function automatic sat_lt;
     input [31:0] sa;
     input [BL_INV_W-1:0] inv;
     sat_lt = f32_lt(sa, inv[31:0]) || (inv[32] && sa == inv[31:0]);
   endfunction
 
-  // Source-only factors are chosen before the destination is known. The
-  // destination ones leave a one-hot select and a zero value, so the next
-  // stage only ORs the candidates.
+  // The code picks the source-only factors at once. A destination factor
+  // leaves a one-hot select and a zero value, so the late destination 1 - x
+  // passes only an AND-OR.
   function automatic [BL_PRE_W-1:0] presel;
     input [3:0] code;
     input [31:0] s;
@@ -452,9 +452,8 @@ module qm_blend_f16 (
   reg [31:0] d32_s3[0:3];
   reg [31:0] s32_s4[0:3];
   reg [31:0] d32_s4[0:3];
-  reg [31:0] dinv_s4[0:3];
-  reg [BL_PRE_W-1:0] fs_pre_s4[0:3];
-  reg [BL_PRE_W-1:0] fd_pre_s4[0:3];
+  reg [31:0] fs_s4[0:3];
+  reg [31:0] fd_s4[0:3];
   reg [BL_TOP_W-1:0] ps_top_s5[0:3];
   reg [BL_TOP_W-1:0] pd_top_s5[0:3];
   reg [BL_LO_W-1:0] ps_lo_s5[0:3];
@@ -504,7 +503,7 @@ module qm_blend_f16 (
   end
 
   // ---------------------------------------------------------------------------
-  // Source factors, destination 1 - x
+  // Destination 1 - x, factors
   // ---------------------------------------------------------------------------
   reg [BL_INV_W-1:0] dinv_s3[0:3];
 
@@ -522,50 +521,50 @@ module qm_blend_f16 (
     for (ch = 0; ch < 4; ch = ch + 1) begin
       s32_s4[ch] <= s32_s3[ch];
       d32_s4[ch] <= d32_s3[ch];
-      dinv_s4[ch] <= inv_round(dinv_s3[ch]);
-      fs_pre_s4[ch] <= presel(
-          (ch == 3) ? srca_s3 : srcc_s3,
-          s32_s3[ch],
-          inv_round(sinv_s3[ch]),
-          s32_s3[3],
-          inv_round(sinv_s3[3]),
-          c32_s3[ch],
-          inv_round(cinv_s3[ch]),
-          c32_s3[3],
-          inv_round(cinv_s3[3]),
-          ch == 3,
-          sat_src_s3
+      fs_s4[ch] <= factor(
+          presel(
+              (ch == 3) ? srca_s3 : srcc_s3,
+              s32_s3[ch],
+              inv_round(sinv_s3[ch]),
+              s32_s3[3],
+              inv_round(sinv_s3[3]),
+              c32_s3[ch],
+              inv_round(cinv_s3[ch]),
+              c32_s3[3],
+              inv_round(cinv_s3[3]),
+              ch == 3,
+              sat_src_s3
+          ),
+          d32_s3[ch],
+          inv_round(dinv_s3[ch]),
+          d32_s3[3],
+          inv_round(dinv_s3[3])
       );
-      fd_pre_s4[ch] <= presel(
-          (ch == 3) ? dsta_s3 : dstc_s3,
-          s32_s3[ch],
-          inv_round(sinv_s3[ch]),
-          s32_s3[3],
-          inv_round(sinv_s3[3]),
-          c32_s3[ch],
-          inv_round(cinv_s3[ch]),
-          c32_s3[3],
-          inv_round(cinv_s3[3]),
-          ch == 3,
-          sat_src_s3
+      fd_s4[ch] <= factor(
+          presel(
+              (ch == 3) ? dsta_s3 : dstc_s3,
+              s32_s3[ch],
+              inv_round(sinv_s3[ch]),
+              s32_s3[3],
+              inv_round(sinv_s3[3]),
+              c32_s3[ch],
+              inv_round(cinv_s3[ch]),
+              c32_s3[3],
+              inv_round(cinv_s3[3]),
+              ch == 3,
+              sat_src_s3
+          ),
+          d32_s3[ch],
+          inv_round(dinv_s3[ch]),
+          d32_s3[3],
+          inv_round(dinv_s3[3])
       );
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Factor select and partial products
+  // Partial products
   // ---------------------------------------------------------------------------
-  reg [31:0] fs_s4[0:3];
-  reg [31:0] fd_s4[0:3];
-
-  always @(*) begin : factor4
-    integer ch;
-    for (ch = 0; ch < 4; ch = ch + 1) begin
-      fs_s4[ch] = factor(fs_pre_s4[ch], d32_s4[ch], dinv_s4[ch], d32_s4[3], dinv_s4[3]);
-      fd_s4[ch] = factor(fd_pre_s4[ch], d32_s4[ch], dinv_s4[ch], d32_s4[3], dinv_s4[3]);
-    end
-  end
-
   always @(posedge clk) begin : step4
     integer ch;
     src_s5 <= src_s4;
