@@ -235,20 +235,21 @@ retire handshake to ``bl_obs_write_valid``       10 cycles in both formats, ever
 
 Each sample lane can be synthesized alone (``make synth UNIT=qm_blend_f16``
 and ``make synth UNIT=qm_blend_u8``) with the settings and constraints of the
-unit, so its inputs and outputs carry the 563 ps port delays. The figures of
+unit, so its inputs and outputs carry the 563 ps port delays. The unit and its
+lanes are mapped with the area script of ABC, which on the RGBA16F lane took a
+third of the CPU time of the speed script and left more slack. The figures of
 the current RTL are listed below.
 
 ============== ======== ====== ============ ============
 Design         Cells    Flops  WC setup     ABC CPU time
 ============== ======== ====== ============ ============
-qm_blend_f16   40,663   3,764  +492.6 ps    192 s
-qm_blend_u8    9,473    1,189  +890.8 ps    29 s
+qm_blend_f16   41,068   3,764  +703.0 ps    63 s
+qm_blend_u8    13,334   1,045  +649.0 ps    15 s
 ============== ======== ====== ============ ============
 
-The worst RGBA16F paths are the partial products of s4, and every stage of
-the lane has at least 490 ps of slack. The unit holds 16 lanes of each kind,
-each a module of its own in ABC, so ABC takes about an hour of CPU time
-for the unit. ``make synth UNIT=qm_blend`` has no figure of the current RTL.
+The worst RGBA16F path is the factor select of s3, and every stage of the
+lane has at least 700 ps of slack. ``make synth UNIT=qm_blend`` has no figure
+of the current RTL.
 
 The checker ``dv/sva/qm_blend_sva.sv`` holds the retire handshake, the
 alignment of the late result with s3 or with a parked quad, the separation of
