@@ -21,7 +21,7 @@ TOP_LISTS    = $(filter-out $(shell grep -o 'rtl/[^ ]*\.f' rtl/qm.f),$(wildcard 
 TOP_RTL      = $(wildcard rtl/*/*.v rtl/*/*.f rtl/qm.f rtl/include/*.vh)
 
 # Checkers first, binds last
-SVA_LIB     := dv/sva/qm_hs_sva.sv dv/sva/qm_fifo_sva.sv
+SVA_LIB     := dv/sva/qm_hs_sva.sv
 SVA_UNIT     = $(filter-out $(SVA_LIB),$(sort $(wildcard dv/sva/qm_*_sva.sv)))
 SVA_BIND     = $(sort $(wildcard dv/sva/qm_*_bind.sv))
 

@@ -2,22 +2,6 @@
 // qm_common_bind.sv : binds of the shared FIFO and slice checkers
 // =============================================================================
 
-bind qm_fifo qm_fifo_sva #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH),
-    .CNT_W(CNT_W)
-) u_fifo_sva (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .in_data  (in_data),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_data),
-    .count    (count)
-);
-
 bind qm_fifo_clr qm_fifo_clr_sva #(
     .WIDTH(WIDTH),
     .DEPTH(DEPTH),

@@ -1,5 +1,4 @@
 rtl/common/qm_ram_1r1w.v
-rtl/common/qm_fifo.v
 rtl/common/qm_fifo_clr.v
 rtl/common/qm_skid.v
 rtl/blend/qm_blend_f16.v
@@ -13,7 +12,6 @@ rtl/resolve/qm_resolve_store.v
 rtl/resolve/qm_resolve.v
 dv/unit/resolve/qm_resolve_tb.sv
 dv/sva/qm_hs_sva.sv
-dv/sva/qm_fifo_sva.sv
 dv/sva/qm_fifo_clr_sva.sv
 dv/sva/qm_common_bind.sv
 dv/sva/qm_blend_sva.sv

@@ -10,7 +10,6 @@ rtl/zs/qm_zs_range.v
 rtl/zs/qm_zs_hiz.v
 rtl/zs/qm_zs.v
 dv/sva/qm_hs_sva.sv
-dv/sva/qm_fifo_sva.sv
 dv/sva/qm_fifo_clr_sva.sv
 dv/sva/qm_zs_sva.sv
 dv/sva/qm_common_bind.sv
