@@ -59,8 +59,8 @@ The findings of the first review are listed below.
        (start refused), top-level ``axi_error`` in every traffic class (same
        job again in the first cycle after the interrupt) and ``abort_full``
        (256 quads out, restart in the first cycle after the interrupt).
-       ``abort_full`` and the record re-miss class fail and are listed as
-       known failures.
+       ``axi_error`` in the record re-miss class runs with two and four
+       instances in ``make top-full``.
    * - 4
      - A HiZ block rejects a visible primitive because an earlier primitive's
        write has not reached the depth buffer yet (ALWAYS then LESS, LESS then
@@ -103,7 +103,9 @@ The findings of the first review are listed below.
      - serious
      - Both formats blend one quad per clock. RGBA16F has 64 fp32 lanes and
        source-only factors are computed before the destination read.
-     - ``dv/unit/blend`` (latency with back-to-back returns).
+     - ``dv/unit/blend`` (latency with back-to-back returns), top-level
+       ``blend_latency`` in both formats (the 12-cycle target is missed for
+       a few quads in a thousand and listed as a known failure).
    * - 9
      - The early test occupies the only port of the depth buffer, so a late
        test waits as long as raster streams stamps.

@@ -180,31 +180,48 @@ comparable.
 ============= ========= ======= ====== =========== ============ ==============
 Unit          Cells     Flops   Macros Area (um2)  WC setup     Earlier figure
 ============= ========= ======= ====== =========== ============ ==============
-qm_prim_in    35,321    n/a     2      5,920.3     +356.7 ps    +336.4 ps
+qm_prim_in    35,664    7,293   2      5,966.9     +579.1 ps    +356.7 ps
 qm_prim_wr    31,745    4,883   0      4,404.2     +598.3 ps    +564.7 ps
 qm_setup      210,258   24,533  10     30,990.5    +373.4 ps    -6.4 ps
 qm_bin_walk   74,062    14,777  0      11,366.7    +472.1 ps    +464.9 ps
 qm_list_wr    537,017   76,114  80     87,498.4    -314.0 ps    none
 qm_raster     228,221   27,490  4      32,294.6    +286.4 ps    +17.6 ps
 qm_tile_sched 143,894   19,895  98     41,927.9    -3,041.9 ps  -50,186.3 ps
-qm_order      63,472    n/a     22     14,665.5    +219.3 ps    -642.9 ps
+qm_order      66,944    10,468  22     15,038.2    +160.1 ps    +219.3 ps
 qm_axi_regs   112,693   n/a     25     21,655.8    +73.9 ps     none
-qm_zs         360,258   n/a     172    88,338.7    -14,989.8 ps none
+qm_zs         229,881   44,464  176    75,764.9    +390.9 ps    -14,989.8 ps
+qm_resolve    161,109   26,280  n/a    n/a         +204.4 ps    +33.1 ps
+qm_blend      1,014,253 90,481  68     146,551.8   -15,668.9 ps none
 ============= ========= ======= ====== =========== ============ ==============
 
-The ``qm_order`` figure is of the first version of the fresh-return
-selection. The final version adds an eight-bit wait counter whose compare is
-ANDed into the selection off the worst path, and it has not been
-synthesized. ``qm_prim_in``, ``qm_order`` and ``qm_axi_regs`` were run
-before the per-module report existed, so their flop counts are not given.
+The ``qm_order`` figure is of the retire selection with the cooling line of
+``doc/units/qm_order.rst``. ``qm_axi_regs`` was run before the per-module
+report existed, so its flop count is not given. The earlier ``qm_resolve``
+figure is of a copy engine that was withdrawn, and the current one holds the
+two copy engines of ``doc/units/qm_resolve.rst``.
 
-``qm_blend`` no longer stalls in Yosys's ``share`` pass. ``syn/config.mk``
-turns the pass off for that unit and keeps each sample lane as a module of
-its own, but the mapping takes about five minutes per RGBA16F lane, and no
-run has reached the timing report yet. ``qm_resolve`` has no figure of its
-current RTL. ``qm_top`` has not been synthesized, because the
-units above must first meet the clock one by one. No unit has been through
-``make pnr`` to the end.
+The ``qm_blend`` row is of the RTL before its RGBA16F lane was reworked.
+That run took two hours, 79 minutes of it in abc, because ``qm_blend`` is
+synthesized flat with each sample lane kept as a module of its own
+(``syn/syn.mk`` sets ``SYNTH_HIERARCHICAL=0`` for it, or the hierarchical
+branch of the flow runs Yosys's ``share`` pass, which did not finish). Its
+failing path is the write mask of the color slots (section 7). The current
+lanes were synthesized alone, and the whole unit has not been run again.
+The table below gives them.
+
+============================ ======= ====== =========== ========= ============
+Design                       Cells   Flops  Area (um2)  WC setup  Earlier
+============================ ======= ====== =========== ========= ============
+qm_blend_f16 (RGBA16F lane)  41,068  3,764  5,036.6     +703.0 ps +32.9 ps
+qm_blend_u8 (RGBA8 lane)     13,334  1,045  n/a         +649.0 ps +890.8 ps
+============================ ======= ====== =========== ========= ============
+
+Both lanes come from ``make synth UNIT=qm_blend_f16`` and ``UNIT=qm_blend_u8``
+with the area script of abc (``ABC_AREA=1``), which both mapped faster and
+left more slack than the speed script. The RGBA8 lane's RTL is unchanged,
+and its cell count differs only by the script. ``qm_top`` has not been
+synthesized. The units add up to about 2.8 million cells, and with
+``qm_blend`` alone taking two hours such a run was not started.
 
 The gate-level reset check passed on the synthesized netlists of
 ``qm_prim_in``, ``qm_prim_wr``, ``qm_setup``, ``qm_bin_walk`` and
@@ -222,7 +239,8 @@ Unit          Start point                      End point                    Slac
 qm_tile_sched read pointer of the fetch tag      ``filled_q`` of decoder 2    -3,041.9
               queue
 qm_list_wr    accept logic of bank 2           input slice enable           -314.0
-qm_zs         ``u_late.l3_addr_s3``            slot bank macro address      -14,989.8
+qm_blend      input ``ax_cfg_format``          ``wmask_in`` of the slot     -15,668.9
+                                               macros
 ============= ================================ ============================ ==========
 
 In ``qm_tile_sched`` the write enable of each list decoder is built in the
@@ -234,9 +252,16 @@ and its render-start invalidate still reach about 640 flops on one net each.
 The reset-recovery paths of the unbuffered ``rst_n`` are outside the
 reported slack, as section 3.2 says.
 
-In ``qm_zs`` the late test's bank address passes a multiplexer whose output
-drives 512 macro pins unbuffered. The address must be registered once per
-macro column beside the data it goes with.
+In ``qm_blend`` the write mask of the color slots is selected by the format
+(``wr_half``) in the cycle of the write, and one OA21 drives the
+``wmask_in`` pins of all 1,024 slot macros. The mask must be formed in s9
+and registered per bank into s10, which costs the blend nothing. The resolve
+side writes the same pins and would need one more write cycle unless
+``qm_resolve`` sends its write a cycle earlier. The worst output,
+``bl_rs_rd_data``, meets the clock by 130 ps only.
+
+``qm_zs`` met the clock once each bank was split into 32 column RAMs, each
+registering its own address and enables.
 
 In ``qm_list_wr`` each bank's accept signal is combinational across the four
 banks, so a 2x2 group enters only when all four can take it. Each bank must
@@ -255,9 +280,9 @@ table gives the planned blocks with their cells from the per-module report of
 ============= ====================================================== ========
 Unit          Block                                                  Cells
 ============= ====================================================== ========
-qm_prim_in    the unit                                               35,321
+qm_prim_in    the unit                                               35,664
 qm_prim_wr    the unit                                               31,745
-qm_order      the unit (slightly above the size)                     63,472
+qm_order      the unit (slightly above the size)                     66,944
 qm_setup      unit logic with ``u_plane`` and ``u_area_mac``         55,190
 qm_setup      ``u_div_hi``                                           53,963
 qm_setup      ``u_div_lo``                                           51,695
@@ -269,13 +294,23 @@ qm_raster     ``u_hiz``                                              55,696
 qm_raster     ``u_stamp`` with its three edge terms                  62,880
 qm_raster     ``u_sample``                                           48,928
 qm_raster     ``u_depth``                                            25,564
+qm_zs         ``u_pend``                                             71,880
+qm_zs         ``u_early``                                            58,893
+qm_zs         ``u_range``, ``u_late``, ``u_out`` and ``u_hiz``       52,209
+qm_zs         the slot banks, a few at a time, about 5,260 each      n/a
+qm_resolve    ``u_filter``                                           64,134
+qm_resolve    the two copy engines                                   27,196
+qm_resolve    ``u_prep`` with the unit logic                         n/a
+qm_blend      one RGBA16F lane, sixteen blocks                       41,068
+qm_blend      four RGBA8 lanes, four blocks                          53,336
 ============= ====================================================== ========
 
 The five multiply-accumulates of ``qm_setup`` are one block only once a
 wrapper module holds them, and ``u_stamp`` of ``qm_raster`` is slightly over
-the size with its edge terms inside. ``qm_list_wr`` cannot be partitioned as
-it stands, because each ``qm_list_bank`` holds 108,855 to 112,404 cells and
-the unit's own logic 83,940. ``qm_axi_regs`` (112,693), ``qm_tile_sched``
-(143,894) and ``qm_resolve`` need two or three blocks each, ``qm_zs``
-(360,258) needs its slot banks split out, and ``qm_blend`` and the glue of
-``qm_top`` have no figure.
+the size with its edge terms inside. ``u_pend`` of ``qm_zs`` and
+``u_filter`` of ``qm_resolve`` are above it and must be split. ``qm_list_wr``
+cannot be partitioned as it stands, because each ``qm_list_bank`` holds
+108,855 to 112,404 cells and the unit's own logic 83,940. ``qm_axi_regs``
+(112,693) and ``qm_tile_sched`` (143,894) need two or three blocks each. The
+logic of ``qm_blend`` outside its lanes and the glue of ``qm_top`` have no
+figure.

@@ -498,7 +498,7 @@ slot_wait                           this      pass     cycles with a return wait
 reset_mid, bad_tag                  this      pass
 binner_rate                         this      pass     0.512 triangles per clock
 tile_gap                            this      pass     3 cycles after the first four tiles
-frame_end, one instance             this      pass     194 cycles against 400
+frame_end, one instance             this      pass     175 to 209 cycles against 400 on seeds 1 to 6
 axi_error class 4                   this      pass     capture, abort and restart checked
 axi_error classes 0, 1, 2, 5        this      pass     two instances, in the coverage run of section 11
 abort_full                          this      pass     two instances, one software abort, after the
@@ -508,7 +508,8 @@ axi_error class 3                   this      pass     two and four instances, a
                                                        (interface 9.5) and the error was limited to
                                                        re-miss reads (ID 3), with 400 triangles per
                                                        binner
-blend_latency, both formats         this      known    lower bound 57 and 61 cycles against 12
+blend_latency, both formats         this      known    99.7 to 99.8% of counted quads written 12 cycles
+                                                       after their return, worst 93 (seeds 1 to 5)
 partial_marker, four instances      this      pass     six partial renders, five cuts with an instance
                                                        ahead of the cut (255 s)
 partial_sync                        this      timeout  no result within the 1,800-second limit
@@ -532,34 +533,21 @@ The watertight scenes held 126,440 samples inside the regions. Every one of
 them counted exactly one, no sample outside was written, and with the blend
 every color sample agreed with its stencil count.
 
-Every run printed a ``winp`` one cycle behind its own ``cutp`` after each
-accepted triangle (1,500 times in a random run with one instance). A bundle
-field is a flop that changes one cycle after its event, and ``winp`` is at
-least ``cutp`` by its definition, so this is a deviation of the design. The
-harness counts it and fails only when ``winp`` falls below the ``cutp`` of
-the cycle before, because the lag only lowers the other instances' limits.
+Earlier runs showed ``winp`` one cycle behind the instance's own ``cutp``
+after each accepted triangle. qm_prim_in now moves both from the same
+accepted triangle, and the harness fails a run when ``winp`` is below
+``cutp`` in any cycle. The window and window_nomarker runs pass with the
+window-wait counter between the two bounds of interface section 12.6 (5,743
+between 5,715 and 5,843 for window on seed 1).
 
-Before that merge, the random run with four instances on 384x384 reported
-triangles accepted at or above the window limit, with ``winp`` up to nine
-below the instance's own ``cutp`` (instance 3 showed ``cutp`` 2514 and
-``winp`` 2505 in cycle 1226). The window check uses the bundles of the
-current cycle, which is valid because ``winp`` never falls and the design's
-limit is the same minimum three cycles late. The failing check therefore
-pointed at a ``winp`` that fell or lagged, not at the check. The harness now
-checks both rules directly.
-
-The aborts of axi_error in classes 0, 1, 2 and 5 and of abort_full stop at a
-bound assertion of qm_list_wr before the restart. An abort in the render
-phase (classes 1, 2 and 5 and the software abort) fires ``a_abort_idle``,
-because ``lw_idle`` is already high in the flushed state when ``ax_abort``
-rises. An abort while binning after a free ring read error fires
-``a_valid_held`` on ``bw_lw``. These runs are listed in
-``dv/known_failures.txt``.
-
-In blend_latency the worst return to retire was 54 cycles at RGBA16F and 58
-at RGBA8 on seed 1, so the lower bound on the blend latency is 57 and 61
-cycles against 12. In every worst case about as many other quads retired
-while the quad waited.
+In blend_latency with 20 to 40 cycles of shader latency, 369,057 of 369,678
+counted quads (seeds 1 to 5, one instance, RGBA8) were written 12 cycles
+after their return, and the worst was 93. With 20 to 2,000 cycles, 319,444
+of 320,397 were, and the worst was 46. Four instances and RGBA16F give
+figures within a few quads of these. Of the late quads, 81 to 93% returned
+fewer than ten cycles after an earlier quad at the same position (section
+10). These figures were taken on the qm_order branch before the merge and
+match the seed-1 runs on the merged RTL.
 
 partial_8k was run on the RTL before the merge and was stopped after 12.5
 CPU minutes without a result. The reference model alone takes 155 CPU seconds
@@ -753,9 +741,9 @@ binner rate             at least 0.5      triangles taken per clock at the input
 tile gap                at most 16 cycles cycles from the last dispatch of a tile to the
                                           first of the next, per instance, after the
                                           first four tiles, tile_gap test
-blend latency           at most 12 cycles lower bound from the return beat to the retire
-                                          of the same tag plus ``QM_LATE_LAT``,
-                                          blend_latency test in both formats
+blend latency           at most 12 cycles cycles from the return beat to the color-slot
+                                          write of the same tag, blend_latency test in
+                                          both formats
 frame end               at most 400       last tile store AW after the last quad return,
                         cycles            frame_end test at RGBA8
 ======================= ================= ===============================================
@@ -763,24 +751,23 @@ frame end               at most 400       last tile store AW after the last quad
 The blended value of a sample cannot be seen at the ports until its tile is
 stored, and the store follows the end of the tile by hundreds of cycles, so
 no black-box figure can resolve 12 cycles. The blend_latency test therefore
-reads the retire stream through the probe configuration of section 6.1. For
-every quad it records the cycle of its return beat at ``s_ret`` and the cycle
-of the ``or_rt`` handshake with the same tag (``or_rt_valid``,
-``zs_rt_ready`` and ``bl_rt_ready`` high). A quad is counted only when no
-quad dispatched earlier at the same tile and quad position was still
-unretired at its return, and when its context was bound to a color slot
+reads qm_blend's observation point through the probe configuration of
+section 6.1. For every quad it records the cycle of its return beat at
+``s_ret`` and the cycle in which ``bl_obs_write_valid`` is high with its tag
+on ``bl_obs_write_tag``. A quad is counted only when no quad dispatched
+earlier at the same tile and quad position was still out at the shader at
+its return, and when its context was bound to a color slot
 (``rs_or_bind_valid``) before the return. Quads whose slot was bound later
-are counted apart as color-slot waits. qm_blend writes the slot no earlier
-than the late pass mask, which arrives ``QM_LATE_LAT`` (3) cycles after the
-retire, so the worst return-to-retire figure plus 3 is a lower bound on the
-blend latency. The test fails when this bound exceeds 12. Quads of
-discarding and other states are reported separately, with a histogram and
-the cycles in which each of qm_zs and qm_blend held the retire stream.
+are counted apart as color-slot waits. The test fails when a counted quad is
+written more than 12 cycles after its return. Quads of discarding,
+depth-writing and other states are reported separately, each with a
+histogram.
 
-The upper side needs the cycle of the slot write itself. A named signal of
-qm_blend at its slot write, carrying the tag or the retire order of the
-quad, documented by the designer and read through the same probe
-configuration, would complete the figure. No such signal is documented yet.
+Note that a counted quad can follow an earlier quad at its position that has
+returned but is not yet written. qm_blend writes a quad ten cycles after
+reading its destination, so such a quad is written at the earliest 22 - k
+cycles after its return when it returned k cycles after the earlier one.
+Most of the quads that miss 12 cycles are of this kind (section 6.4).
 
 11 Code Coverage
 ================
