@@ -498,7 +498,8 @@ slot_wait                           this      pass     cycles with a return wait
 reset_mid, bad_tag                  this      pass
 binner_rate                         this      pass     0.512 triangles per clock
 tile_gap                            this      pass     3 cycles after the first four tiles
-frame_end, one instance             this      pass     175 to 209 cycles against 400 on seeds 1 to 6
+frame_end, one instance             this      pass     175 to 209 cycles against 400 on seeds 1 to 10,
+                                                       1,477 to the last store with ``stores=all``
 axi_error class 4                   this      pass     capture, abort and restart checked
 axi_error classes 0, 1, 2, 5        this      pass     two instances, in the coverage run of section 11
 abort_full                          this      pass     two instances, one software abort, after the
@@ -546,8 +547,9 @@ after their return, and the worst was 93. With 20 to 2,000 cycles, 319,444
 of 320,397 were, and the worst was 46. Four instances and RGBA16F give
 figures within a few quads of these. Of the late quads, 81 to 93% returned
 fewer than ten cycles after an earlier quad at the same position (section
-10). These figures were taken on the qm_order branch before the merge and
-match the seed-1 runs on the merged RTL.
+10). These figures were taken on the qm_order branch before the merge. On
+the merged RTL, seed 1 gives a worst case of 77 cycles (RGBA8, 20 to 40) and
+42 (RGBA16F, 20 to 2,000).
 
 partial_8k was run on the RTL before the merge and was stopped after 12.5
 CPU minutes without a result. The reference model alone takes 155 CPU seconds

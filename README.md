@@ -91,8 +91,8 @@ are the customer's.
 | Binner, scattered single-tile triangles (reported beside) | none | 0.39 triangle per clock (list writer alone) | `make test` (`list_wr`) |
 | Tile gap with lists prefetched | at most 16 cycles | 3 cycles | `make top-quick` (`tile_gap`) |
 | Blend latency, no earlier overlapping quad | at most 12 cycles from return to the color-slot write | missed: 99.7 to 99.8% of counted quads at 12, the rest up to 93 cycles with 20 to 40 cycles of shader latency and up to 46 with 20 to 2,000 (seeds 1 to 5, one and four instances, both formats) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
-| Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | FRAME_END_FIGURE | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
-| Last store of any kind, sample and D24S8 stores as well (reported beside) | none | STORES_ALL_FIGURE | `make top-full` (`frame_end` with `stores=all`) |
+| Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 175 to 209 cycles on seeds 1 to 10 with one instance, 194 with four on seed 4; 174 to 197 with two and four instances on seeds 1 to 10 and 342 to 354 with the last two tiles together, measured before the copy engines were merged | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
+| Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,477 cycles (resolved color 194) on seed 1, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
 | Clock | 533 MHz at the slow corner | met by nine units, missed by qm_blend (-15,669 ps), qm_tile_sched (-3,042 ps) and qm_list_wr (-314 ps), see `doc/implementation.rst` | `make synth UNIT=...` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency | `make test` (`axi_regs`) |
 
