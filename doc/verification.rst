@@ -463,7 +463,11 @@ Two changes since that run add to the total. Random with two instances and
 ``+hot=2`` took 147 CPU seconds on a loaded machine, and abort_full now runs
 its restarted job to the end, which took 193 CPU seconds under coverage, so
 about 80 without it by the ratio of section 11.2. The total is then about
-1,230 seconds, still within the 1,500 allowed, but not measured in CI.
+1,230 seconds. The final ``.ci/run`` of the session measured 2,016 CPU
+seconds for the runs of top-quick, with four runs at once on a machine that
+also ran partial_8k, partial_sync and a layout, so the 1,500 allowed is
+exceeded on that machine. The random runs took 191 to 270 CPU seconds each
+and partial with four instances 333.
 
 6.4 Results
 -----------
@@ -486,8 +490,8 @@ Run                                 Source    Result   Figure or cause
 =================================== ========= ======== ================================================
 random, 384x384, one instance       this      pass     256 quads out, evictions, chains, every context
                                                        and slot bound
-random, 384x384, two instances      this      known    255 quads at most on seed 1 with a latency of
-                                                       up to 4,000, one short of the cover point
+random, 384x384, two instances      this      pass     255 quads at most on seed 1 before the qm_order
+                                                       merge, 256 after it
 random, 384x384, two, ``+hot=2``    this      pass     256 quads at the shader, 147 CPU s
 random, 384x384, four instances     this      pass     as with one instance
 random, 256x256, four, seed 5       main      pass     the window check no longer fires (514 s)
@@ -513,8 +517,9 @@ blend_latency, both formats         this      known    99.7 to 99.8% of counted 
                                                        after their return, worst 93 (seeds 1 to 5)
 partial_marker, four instances      this      pass     six partial renders, five cuts with an instance
                                                        ahead of the cut (255 s)
-partial_sync                        this      timeout  no result within the 1,800-second limit
-                                                       (532 CPU s), see section 6.5
+partial_sync                        this      pass     17 partial renders, all four instances raised
+                                                       stop in one cycle 18 times, 940,723 cycles,
+                                                       1,101 CPU s with a limit of two hours
 partial_8k                          this      none     see section 6.5
 top-full                            this      partial  see section 6.5
 =================================== ========= ======== ================================================
@@ -713,9 +718,9 @@ cut with an instance ahead by a marker  sideband                required in part
 all instances frozen in one cycle       sideband                every cut
 quad returned out of order at one       shader log              printed in every run
 position
-tags exhausted (256 in flight)          shader in-flight peak   required in the large random runs, missed
-                                                                by one with two instances and ``+hot=4``,
-                                                                reached with ``+hot=2``
+tags exhausted (256 in flight)          shader in-flight peak   required in the large random runs, reached
+                                                                with two instances and ``+hot=4`` since the
+                                                                qm_order merge, and with ``+hot=2``
 every depth context and both color      probe                   required in the large random runs
 slots bound on every instance
 color-slot wait                         probe                   required in slot_wait

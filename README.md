@@ -107,6 +107,7 @@ Other checks that were run:
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`, about 7 minutes) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
+| Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s | `make top-full` |
 | Planted faults | 30 in the table, 27 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` |
 | Line and branch coverage of the RTL | 99.7% of lines and 99.8% of branches as Verilator counts them, from the unit tests and 21 of the 23 top-quick runs | `make coverage` |
 | Time of `make ci` on two cores | 49 minutes (lint 23 s, elab 108 s, test 742 s, top-quick 1,446 s, formal 54 s, mutants 579 s) on a loaded machine, before the last merges | `make ci` pinned with `taskset -c 0,1` |
@@ -143,15 +144,10 @@ weakness found by a test or by reading. The failing tests are also listed in
   `qm_ram_sp`, `qm_raster`, `qm_setup_div`, `qm_setup_mac`). Two of the
   top-quick runs were left out of the measured figure. Eight branches are
   never reached and have not been classified.
-- Random 384x384 with two instances and `+hot=4` peaks at 255 quads at the
-  shader on seed 1, one short of the cover point. The same run with `+hot=2`
-  reaches 256 and is in `make top-quick`.
 - `make top-full` has not been run as a whole (an estimated 6 to 13 CPU
   hours). `partial_8k` (four instances at 8192x8192) has not finished a run.
-  `partial_sync` passed once on a development branch in about 20 minutes
-  and timed out at 30 minutes on the loaded machine here; it now has two
-  hours. One random run with random return order (two instances, seed 2)
-  timed out at 30 minutes on the loaded machine.
+  One random run with random return order (two instances, seed 2) timed out
+  at 30 minutes on a loaded machine.
 - With `+order=reverse` the shader model releases each reversed batch at
   its shortest latency, so the tags never run out and the 30 reverse-order
   random runs of `make top-full` miss the cover point. This is a fault of the
