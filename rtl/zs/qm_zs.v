@@ -47,6 +47,7 @@ module qm_zs (
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
+  `include "../zs/qm_zs_hot.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer NS = QM_STAMP_MASK_W;
@@ -216,16 +217,6 @@ module qm_zs (
   // ===========================================================================
   // Lookups and updates go through one-hot stamp decodes, so no address bit
   // fans out across the whole array.
-  function automatic [63:0] stamp_hot(input [QM_STAMP_W-1:0] stamp);
-    reg [7:0] low;
-    reg [7:0] high;
-    integer i;
-    begin
-      low  = 8'd1 << stamp[2:0];
-      high = 8'd1 << stamp[5:3];
-      for (i = 0; i < 64; i = i + 1) stamp_hot[i] = high[i/8] && low[i%8];
-    end
-  endfunction
 
   reg [QM_CTXS*CTX_QUADS-1:0] cleared_q;
 
@@ -245,10 +236,10 @@ module qm_zs (
   wire [QM_CTX_W-1:0] l1_ctx;
   wire [QM_QPOS_W-1:0] l1_qpos;
 
-  wire [63:0] s0_hot = stamp_hot(s0_stamp);
-  wire [63:0] l1_hot = stamp_hot({l1_qpos[7:5], l1_qpos[3:1]});
-  wire [63:0] early_wr_hot = stamp_hot(early_wr_stamp);
-  wire [63:0] late_wr_hot = stamp_hot({late_wr_qpos[7:5], late_wr_qpos[3:1]});
+  wire [63:0] s0_hot = zs_hot64(s0_stamp);
+  wire [63:0] l1_hot = zs_hot64({l1_qpos[7:5], l1_qpos[3:1]});
+  wire [63:0] early_wr_hot = zs_hot64(early_wr_stamp);
+  wire [63:0] late_wr_hot = zs_hot64({late_wr_qpos[7:5], late_wr_qpos[3:1]});
   wire [1:0] l1_quad = {l1_qpos[4], l1_qpos[0]};
   wire [1:0] late_wr_quad = {late_wr_qpos[4], late_wr_qpos[0]};
 

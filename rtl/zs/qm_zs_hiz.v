@@ -32,6 +32,7 @@ module qm_zs_hiz (
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
+  `include "../zs/qm_zs_hot.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [QM_Z_W-1:0] Z_MAX = {QM_Z_W{1'b1}};
@@ -68,16 +69,6 @@ module qm_zs_hiz (
   // the written ranges in a RAM, and two flags per entry override it: full
   // for a late write, cleared for a clear. Only the range write of a stamp
   // goes to the RAM, so one write port is enough.
-  function automatic [ZS_BANK_DEPTH-1:0] entry_hot(input [ZS_BANK_AW-1:0] entry);
-    reg [7:0] low;
-    reg [7:0] high;
-    integer i;
-    begin
-      low  = 8'd1 << entry[2:0];
-      high = 8'd1 << entry[5:3];
-      for (i = 0; i < ZS_BANK_DEPTH; i = i + 1) entry_hot[i] = high[i/8] && low[i%8];
-    end
-  endfunction
 
   wire [1:0] sum_bank = {sum_stamp[3], sum_stamp[0]};
   wire [ZS_BANK_AW-1:0] sum_entry = {sum_ctx, sum_stamp[5:4], sum_stamp[2:1]};
@@ -86,8 +77,8 @@ module qm_zs_hiz (
   wire sum_known = sum_exact && !sum_write;
   wire unused_quad = &{1'b0, poison_qpos[4], poison_qpos[0]};
 
-  wire [ZS_BANK_DEPTH-1:0] sum_hot = entry_hot(sum_entry);
-  wire [ZS_BANK_DEPTH-1:0] poison_hot = entry_hot(poison_entry);
+  wire [ZS_BANK_DEPTH-1:0] sum_hot = zs_hot64(sum_entry);
+  wire [ZS_BANK_DEPTH-1:0] poison_hot = zs_hot64(poison_entry);
   wire [2*QM_Z_W-1:0] sum_range = sum_known ? {sum_max, sum_min} : {Z_MAX, {QM_Z_W{1'b0}}};
 
   // The report reads the entry written one cycle before. That write is not

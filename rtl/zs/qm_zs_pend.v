@@ -24,8 +24,8 @@ module qm_zs_pend (
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
+  `include "../zs/qm_zs_hot.vh"
   /* verilator lint_on UNUSEDPARAM */
-
 
   input wire clk;
   input wire rst_n;
@@ -53,16 +53,6 @@ module qm_zs_pend (
   // ===========================================================================
   // Counters are addressed by one-hot stamp decodes, so no address bit fans
   // out over a whole counter array.
-  function automatic [STAMPS-1:0] stamp_hot(input [QM_STAMP_W-1:0] stamp);
-    reg [7:0] low;
-    reg [7:0] high;
-    integer i;
-    begin
-      low  = 8'd1 << stamp[2:0];
-      high = 8'd1 << stamp[5:3];
-      for (i = 0; i < STAMPS; i = i + 1) stamp_hot[i] = high[i/8] && low[i%8];
-    end
-  endfunction
 
   function automatic [BLOCK_STAMPS-1:0] block_hot(input [3:0] block);
     reg [3:0] low;
@@ -77,9 +67,9 @@ module qm_zs_pend (
 
   wire [QM_STAMP_W-1:0] dec_stamp = {dec_qpos[7:5], dec_qpos[3:1]};
   wire [1:0] dec_quad = {dec_qpos[4], dec_qpos[0]};
-  wire [STAMPS-1:0] look_hot = stamp_hot(look_stamp);
-  wire [STAMPS-1:0] inc_hot = stamp_hot(inc_stamp);
-  wire [STAMPS-1:0] dec_hot = stamp_hot(dec_stamp);
+  wire [STAMPS-1:0] look_hot = zs_hot64(look_stamp);
+  wire [STAMPS-1:0] inc_hot = zs_hot64(inc_stamp);
+  wire [STAMPS-1:0] dec_hot = zs_hot64(dec_stamp);
   wire [BLOCK_STAMPS-1:0] look_block_hot = block_hot({look_stamp[5:4], look_stamp[2:1]});
   wire [BLOCK_STAMPS-1:0] inc_block_hot = block_hot({inc_stamp[5:4], inc_stamp[2:1]});
   wire [BLOCK_STAMPS-1:0] dec_block_hot = block_hot({dec_stamp[5:4], dec_stamp[2:1]});
