@@ -339,59 +339,31 @@ module qm_setup (
   wire signed [51:0] nx_s11;
   wire signed [51:0] ny_s11;
 
-  qm_setup_mac u_e0_mac (
-      .clk(clk),
-      .en (adv),
-      .a1 (a0_s7),
-      .b1 (dxo0_s7),
-      .a2 (b0_s7),
-      .b2 (dyo0_s7),
-      .dec(!top_left0),
-      .sum(e0_s11)
-  );
-
-  qm_setup_mac u_e1_mac (
-      .clk(clk),
-      .en (adv),
-      .a1 (a1_s7),
-      .b1 (dxo1_s7),
-      .a2 (b1_s7),
-      .b2 (dyo1_s7),
-      .dec(!top_left1),
-      .sum(e1_s11)
-  );
-
-  qm_setup_mac u_e2_mac (
-      .clk(clk),
-      .en (adv),
-      .a1 (a2_s7),
-      .b1 (dxo2_s7),
-      .a2 (b2_s7),
-      .b2 (dyo2_s7),
-      .dec(!top_left2),
-      .sum(e2_s11)
-  );
-
-  qm_setup_mac u_nx_mac (
-      .clk(clk),
-      .en (adv),
-      .a1 (a1_s7),
-      .b1 (dz1_s7),
-      .a2 (a2_s7),
-      .b2 (dz2_s7),
-      .dec(1'b0),
-      .sum(nx_s11)
-  );
-
-  qm_setup_mac u_ny_mac (
-      .clk(clk),
-      .en (adv),
-      .a1 (b1_s7),
-      .b1 (dz1_s7),
-      .a2 (b2_s7),
-      .b2 (dz2_s7),
-      .dec(1'b0),
-      .sum(ny_s11)
+  qm_setup_edge_mac u_edge_mac (
+      .clk      (clk),
+      .en       (adv),
+      .a0       (a0_s7),
+      .a1       (a1_s7),
+      .a2       (a2_s7),
+      .b0       (b0_s7),
+      .b1       (b1_s7),
+      .b2       (b2_s7),
+      .dxo0     (dxo0_s7),
+      .dyo0     (dyo0_s7),
+      .dxo1     (dxo1_s7),
+      .dyo1     (dyo1_s7),
+      .dxo2     (dxo2_s7),
+      .dyo2     (dyo2_s7),
+      .dz1      (dz1_s7),
+      .dz2      (dz2_s7),
+      .top_left0(top_left0),
+      .top_left1(top_left1),
+      .top_left2(top_left2),
+      .e0       (e0_s11),
+      .e1       (e1_s11),
+      .e2       (e2_s11),
+      .nx       (nx_s11),
+      .ny       (ny_s11)
   );
 
   // ---------------------------------------------------------------------------
