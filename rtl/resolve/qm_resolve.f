@@ -1,3 +1,4 @@
+rtl/resolve/qm_resolve_filter_row.v
 rtl/resolve/qm_resolve_filter.v
 rtl/resolve/qm_resolve_prep.v
 rtl/resolve/qm_resolve_copy.v

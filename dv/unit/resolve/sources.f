@@ -5,6 +5,7 @@ rtl/blend/qm_blend_f16.v
 rtl/blend/qm_blend_u8.v
 rtl/blend/qm_blend_slot.v
 rtl/blend/qm_blend.v
+rtl/resolve/qm_resolve_filter_row.v
 rtl/resolve/qm_resolve_filter.v
 rtl/resolve/qm_resolve_prep.v
 rtl/resolve/qm_resolve_copy.v
