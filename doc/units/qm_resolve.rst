@@ -13,7 +13,8 @@ filter of interface section 10.8 and stores linear rows, and stores color
 samples and D24S8 when asked. The unit contains a preparation engine
 (``qm_resolve_prep``), a resolve engine that also owns the store port
 (``qm_resolve_store``), a sample engine and a D24S8 engine for the copies
-(``qm_resolve_copy``) and the filter (``qm_resolve_filter``). The copy
+(``qm_resolve_copy``) and the filter (``qm_resolve_filter``), which holds
+one ``qm_resolve_filter_row`` for each pixel row of a quad row. The copy
 engines work behind the resolve engine, so the next tile is resolved while
 the previous tile's copies drain.
 

@@ -127,13 +127,15 @@ levels of carry-save adders in the next stage, and the two rows are added in
 two 26-bit halves over the following two stages. The partial products are
 registered as the terms of the shared module ``qm_csa_sum9``, which also holds
 the tree and the split add. qm_bin_walk uses the same module without the term
-stage. The
-positive area needs no second sum of products. The exchange of vertices 1 and
-2 negates the area, so the positive area is the magnitude of the first area,
-formed by an inversion at stage 7 and an increment at stage 8. The depth at the tile origin
-uses fifteen partial products (seven for each slope times a 25-bit offset,
-and z0), six carry-save levels and two 28-bit halves. No stage holds more than
-one carry-propagate add of 32 bits or one 16 x 16 multiply.
+stage. The five sums of stages 8 to 11 (the three edges, NX and NY) are placed
+in one module, ``qm_setup_edge_mac``, so that they can be laid out as one
+block. The positive area needs no second sum of products. The exchange of
+vertices 1 and 2 negates the area, so the positive area is the magnitude of
+the first area, formed by an inversion at stage 7 and an increment at stage 8.
+The depth at the tile origin uses fifteen partial products (seven for each
+slope times a 25-bit offset, and z0), six carry-save levels and two 28-bit
+halves. No stage holds more than one carry-propagate add of 32 bits or one 16
+x 16 multiply.
 
 5.3 Slope division
 ------------------

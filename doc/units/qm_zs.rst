@@ -39,7 +39,9 @@ Module                Function
 ``qm_zs_early``       early pipeline with forwarding
 ``qm_zs_late``        late pipeline with forwarding
 ``qm_zs_sample``      stencil and depth test of one sample
-``qm_zs_pend``        pending late quads per position and per block
+``qm_zs_pend``        pending late quads, lookup merge
+``qm_zs_pend_ctx``    pending late quads of one context per position
+                      and per block
 ``qm_zs_out``         tested stamp queue, quad serializer, kept depths
 ``qm_zs_range``       depth range of a written stamp
 ``qm_zs_hiz``         stamp depth ranges and HiZ reports
