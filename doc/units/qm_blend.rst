@@ -18,7 +18,8 @@ slot access port of section 6. The numerics are those of interface section
 =======
 
 The ports are listed below. Configuration signals are stable while a job
-runs.
+runs. ``ax_cfg_format`` is registered on entry and takes effect one cycle
+after it changes.
 
 ======================== ===== ====== ===================================================
 Port                     Dir   Width  Description
@@ -93,7 +94,8 @@ s5    products summed and rounded, operand order and signs, RGBA8 products
 s6    operand alignment, RGBA8 sum
 s7    add and normalization, RGBA8 divide by 255 and merge
 s8    fp32 rounding, min and max
-s9    rounding to fp16, blend disable and channel write mask
+s9    rounding to fp16, blend disable and channel write mask, slot write
+      command registered in each bank
 s10   slot write, cleared bit reset, tile done
 ===== ===============================================================================
 
@@ -211,6 +213,33 @@ Signal                  Dir   Width  Description
 
 ``bl_rs_rd_data`` is valid in the cycle after ``rs_bl_rd_valid``. Writes do
 not change the cleared bits, so a load resets them with an init pulse first.
+
+Every slot registers its write command (enable, word address and half mask)
+in each of its 16 banks, because one mask bit drives the mask pins of all the
+macros of a bank. A blend write forms the command in s9 and its data arrives
+from the lanes in s10, so its timing is unchanged. A resolve write is held in
+qm_blend with its data and reaches the banks in the cycle after
+``rs_bl_wr_valid``. The read address of a slot is taken from the blend
+whenever the blend reads that slot, and from ``rs_bl_rd_addr`` otherwise.
+
+The delayed resolve write creates one read-after-write case. A read of a
+word in the cycle after the resolve write to it returns the old word, both
+from the resolve port and from s1. qm_resolve never reads a slot that it is
+loading. A quad of a loaded tile can retire only after qm_resolve has bound
+the slot in qm_order, which is two cycles after the last load write, so its
+s1 read comes at least three cycles after that write's port cycle. The
+table below gives the cycle of the bank access for each kind of access,
+counted from its port cycle.
+
+====================== ============== ======================================
+Access                 Bank cycle     Note
+====================== ============== ======================================
+resolve read           0              data on ``bl_rs_rd_data`` in cycle 1
+resolve write          1              data held in qm_blend for one cycle
+resolve init           0              cleared bits only
+blend read             s1             destination of the quad
+blend write            s10            command registered in s9
+====================== ============== ======================================
 
 7 Tile End and Abort
 ====================

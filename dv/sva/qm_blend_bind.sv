@@ -14,6 +14,8 @@ bind qm_blend qm_blend_sva u_blend_sva (
     .late_park         (park_late_v_q[QM_LATE_LAT]),
     .bl_rd_s1          (bl_rd_s1),
     .bl_rd_cslot       (cw_s1[CW_CSLOT_LSB]),
+    .bl_write_s9       (bl_write_s9 && !ax_abort),
+    .bl_cmd_cslot      (cw_s9[CW_CSLOT_LSB]),
     .bl_write_s10      (bl_write_s10),
     .bl_wr_cslot       (cw_s10[CW_CSLOT_LSB]),
     .rs_bl_rd_valid    (rs_bl_rd_valid),

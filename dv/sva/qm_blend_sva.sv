@@ -14,6 +14,8 @@ module qm_blend_sva (
     input logic late_park,
     input logic bl_rd_s1,
     input logic bl_rd_cslot,
+    input logic bl_write_s9,
+    input logic bl_cmd_cslot,
     input logic bl_write_s10,
     input logic bl_wr_cslot,
     input logic rs_bl_rd_valid,
@@ -54,9 +56,10 @@ module qm_blend_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       rs_bl_rd_valid && bl_rd_s1 |-> rs_bl_rd_cslot != bl_rd_cslot);
 
+  // Both write commands are registered in the slot, so they meet there
   a_rs_wr_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rs_bl_wr_valid && bl_write_s10 |-> rs_bl_wr_cslot != bl_wr_cslot);
+      rs_bl_wr_valid && bl_write_s9 |-> rs_bl_wr_cslot != bl_cmd_cslot);
 
   a_init_apart :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -417,21 +417,35 @@ module qm_blend (
   end
 
   // ---------------------------------------------------------------------------
+  // Format
+  // ---------------------------------------------------------------------------
+  // The format is taken a cycle late. It changes only between jobs, and the
+  // register keeps the input port out of the slot address and data paths.
+  reg fmt16_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fmt16_q <= 1'b0;
+    else fmt16_q <= ax_cfg_format == QM_FMT_RGBA16F[0];
+  end
+
+  // ---------------------------------------------------------------------------
   // Cleared bits
   // ---------------------------------------------------------------------------
   reg [QM_CSLOTS*BL_WORDS-1:0] cleared_q;
-  reg [1:0] rs_cleared_q;
   reg [QM_CSLOT_W-1:0] rs_rd_cslot_q;
+  reg [BL_WADDR_W-1:0] rs_rd_addr_q;
 
-  wire fmt16 = ax_cfg_format == QM_FMT_RGBA16F[0];
   wire bl_write_s10 = cw_s10[CW_VALID] && !cw_s10[CW_END] && !cw_s10[CW_SUPPRESS] &&
       (cw_s10[CW_MASK_LSB+:QM_QUAD_MASK_W] != {QM_QUAD_MASK_W{1'b0}});
   wire [WHERE_W-1:0] where_s1 = cw_s1[CW_QPOS_LSB+:WHERE_W];
   wire [WHERE_W-1:0] where_s10 = cw_s10[CW_QPOS_LSB+:WHERE_W];
 
-  // Resolve reads two RGBA8 quads per word, qx[0] selecting the half
-  wire [WHERE_W-1:0] rs_where = fmt16 ? {rs_bl_rd_cslot, rs_bl_rd_addr} :
-      {rs_bl_rd_cslot, rs_bl_rd_addr[BL_WADDR_W-2:0], 1'b0};
+  // Resolve reads two RGBA8 quads per word, qx[0] selecting the half. The
+  // cleared bits are looked up in the cycle after the read from a registered
+  // address, so the address port drives little more than the macro pins.
+  wire [WHERE_W-1:0] rs_where = fmt16_q ? {rs_rd_cslot_q, rs_rd_addr_q} :
+      {rs_rd_cslot_q, rs_rd_addr_q[BL_WADDR_W-2:0], 1'b0};
+  wire [1:0] rs_cleared = {cleared_q[rs_where+1'b1], cleared_q[rs_where]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -445,8 +459,32 @@ module qm_blend (
 
   always @(posedge clk) begin
     cleared_s2    <= cleared_q[where_s1];
-    rs_cleared_q  <= {cleared_q[rs_where+1'b1], cleared_q[rs_where]};
     rs_rd_cslot_q <= rs_bl_rd_cslot;
+    rs_rd_addr_q  <= rs_bl_rd_addr;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot write commands
+  // ---------------------------------------------------------------------------
+  // Blend writes are formed in s9 and resolve writes in the cycle they
+  // arrive. The slot registers the command, so a resolve write reaches the
+  // banks one cycle after its port cycle, with its data held here.
+  wire bl_write_s9 = cw_s9[CW_VALID] && !cw_s9[CW_END] && !cw_s9[CW_SUPPRESS] &&
+      (cw_s9[CW_MASK_LSB+:QM_QUAD_MASK_W] != {QM_QUAD_MASK_W{1'b0}});
+  wire [BL_WADDR_W-1:0] bl_wr_addr_s9 = fmt16_q ? cw_s9[CW_QPOS_LSB+:QM_QPOS_W] :
+      {1'b0, cw_s9[CW_QPOS_LSB+1+:QM_QPOS_W-1]};
+  wire [1:0] bl_wr_half_s9 = fmt16_q ? 2'b11 : (cw_s9[CW_QPOS_LSB] ? 2'b10 : 2'b01);
+
+  reg [QM_CSLOTS-1:0] rs_wr_q;
+  reg [BL_QUAD_W-1:0] rs_wr_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rs_wr_q <= {QM_CSLOTS{1'b0}};
+    else rs_wr_q <= {{(QM_CSLOTS - 1) {1'b0}}, rs_bl_wr_valid} << rs_bl_wr_cslot;
+  end
+
+  always @(posedge clk) begin
+    if (rs_bl_wr_valid) rs_wr_data_q <= rs_bl_wr_data;
   end
 
   // ---------------------------------------------------------------------------
@@ -454,11 +492,8 @@ module qm_blend (
   // ---------------------------------------------------------------------------
   wire [BL_QUAD_W-1:0] slot_rd_data[0:QM_CSLOTS-1];
   wire [BL_QUAD_W-1:0] bl_wr_data;
-  wire [BL_WADDR_W-1:0] bl_rd_addr_s1 = fmt16 ? cw_s1[CW_QPOS_LSB+:QM_QPOS_W] :
+  wire [BL_WADDR_W-1:0] bl_rd_addr_s1 = fmt16_q ? cw_s1[CW_QPOS_LSB+:QM_QPOS_W] :
       {1'b0, cw_s1[CW_QPOS_LSB+1+:QM_QPOS_W-1]};
-  wire [BL_WADDR_W-1:0] bl_wr_addr_s10 = fmt16 ? cw_s10[CW_QPOS_LSB+:QM_QPOS_W] :
-      {1'b0, cw_s10[CW_QPOS_LSB+1+:QM_QPOS_W-1]};
-  wire [1:0] bl_wr_half_s10 = fmt16 ? 2'b11 : (cw_s10[CW_QPOS_LSB] ? 2'b10 : 2'b01);
   wire bl_rd_s1 = cw_s1[CW_VALID] && !cw_s1[CW_END];
 
   genvar s;
@@ -468,18 +503,27 @@ module qm_blend (
       wire rs_rd = rs_bl_rd_valid && rs_bl_rd_cslot == SLOT;
       wire rs_wr = rs_bl_wr_valid && rs_bl_wr_cslot == SLOT;
       wire bl_rd = bl_rd_s1 && cw_s1[CW_CSLOT_LSB+:QM_CSLOT_W] == SLOT;
-      wire bl_wr = bl_write_s10 && cw_s10[CW_CSLOT_LSB+:QM_CSLOT_W] == SLOT;
+      wire bl_wr = bl_write_s9 && cw_s9[CW_CSLOT_LSB+:QM_CSLOT_W] == SLOT;
+
+      // Each half of the banks takes its read address through its own select.
+      // The two selects disagree only when neither or both of blend and resolve
+      // read the slot, and the banks are then idle or the case never happens.
+      // Because they differ, synthesis keeps one driver per 16 macro address
+      // pins instead of merging them into one driver of 32.
+      wire [BL_WADDR_W-1:0] rd_addr_low = bl_rd ? bl_rd_addr_s1 : rs_bl_rd_addr;
+      wire [BL_WADDR_W-1:0] rd_addr_high = rs_rd ? rs_bl_rd_addr : bl_rd_addr_s1;
 
       qm_blend_slot u_slot (
-          .clk    (clk),
-          .wr_en  (rs_wr || bl_wr),
-          .wr_addr(rs_wr ? rs_bl_wr_addr : bl_wr_addr_s10),
-          .wr_bank(rs_wr ? rs_bl_wr_bank : {BL_BANKS{1'b1}}),
-          .wr_half(rs_wr ? rs_bl_wr_half : bl_wr_half_s10),
-          .wr_data(rs_wr ? rs_bl_wr_data : bl_wr_data),
-          .rd_en  (rs_rd || bl_rd),
-          .rd_addr(rs_rd ? rs_bl_rd_addr : bl_rd_addr_s1),
-          .rd_data(slot_rd_data[s])
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .cmd_valid(!ax_abort && (rs_wr || bl_wr)),
+          .cmd_addr (rs_wr ? rs_bl_wr_addr : bl_wr_addr_s9),
+          .cmd_bank (rs_wr ? rs_bl_wr_bank : {BL_BANKS{1'b1}}),
+          .cmd_half (rs_wr ? rs_bl_wr_half : bl_wr_half_s9),
+          .wr_data  (rs_wr_q[s] ? rs_wr_data_q : bl_wr_data),
+          .rd_en    (rs_rd || bl_rd),
+          .rd_addr  ({rd_addr_high, rd_addr_low}),
+          .rd_data  (slot_rd_data[s])
       );
     end
   endgenerate
@@ -496,10 +540,10 @@ module qm_blend (
   generate
     for (g = 0; g < BL_BANKS; g = g + 1) begin : gen_rs_word
       wire [QM_COLOR_W-1:0] word = rs_word[QM_COLOR_W*g+:QM_COLOR_W];
-      assign bl_rs_rd_data[QM_COLOR_W*g+:QM_COLOR_W] = fmt16 ?
-          (rs_cleared_q[0] ? clear16 : word) :
-          {rs_cleared_q[1] ? clear8 : word[QM_COLOR_W-1:QM_COLOR_W/2],
-           rs_cleared_q[0] ? clear8 : word[QM_COLOR_W/2-1:0]};
+      assign bl_rs_rd_data[QM_COLOR_W*g+:QM_COLOR_W] = fmt16_q ?
+          (rs_cleared[0] ? clear16 : word) :
+          {rs_cleared[1] ? clear8 : word[QM_COLOR_W-1:QM_COLOR_W/2],
+           rs_cleared[0] ? clear8 : word[QM_COLOR_W/2-1:0]};
     end
   endgenerate
 
@@ -556,7 +600,7 @@ module qm_blend (
           .result_s10 (res8_s10)
       );
 
-      assign bl_wr_data[QM_COLOR_W*g+:QM_COLOR_W] = fmt16 ? res16_s10 : {res8_s10, res8_s10};
+      assign bl_wr_data[QM_COLOR_W*g+:QM_COLOR_W] = fmt16_q ? res16_s10 : {res8_s10, res8_s10};
     end
   endgenerate
 
