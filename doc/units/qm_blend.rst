@@ -216,10 +216,9 @@ not change the cleared bits, so a load resets them with an init pulse first.
 
 Every slot registers its write command (enable, word address and half mask)
 in each of its 16 banks, because one mask bit drives the mask pins of all the
-macros of a bank. A blend write forms the command in s9 and its data arrives
-from the lanes in s10, so its timing is unchanged. A resolve write is held in
-qm_blend with its data and reaches the banks in the cycle after
-``rs_bl_wr_valid``. The read address of a slot is taken from the blend
+macros of a bank. A blend write forms the command in s9 and takes its data
+from the lanes in s10. A resolve write is held in qm_blend with its data and
+reaches the banks in the cycle after ``rs_bl_wr_valid``. The read address of a slot is taken from the blend
 whenever the blend reads that slot, and from ``rs_bl_rd_addr`` otherwise.
 
 The delayed resolve write creates one read-after-write case. A read of a
