@@ -282,8 +282,24 @@ qm_blend_u8    13,334   1,045  +649.0 ps    15 s
 ============== ======== ====== ============ ============
 
 The worst RGBA16F path is the factor select of s3, and every stage of the
-lane has at least 700 ps of slack. ``make synth UNIT=qm_blend`` has no figure
-of the current RTL.
+lane has at least 700 ps of slack.
+
+The whole unit is synthesized by ``make synth UNIT=qm_blend``, with the lanes
+kept as modules. The figure of the current RTL is given below.
+
+============== ======== ======= ====== =========== ============ ============
+Design         Cells    Flops   Macros Area (um2)  WC setup     TNS
+============== ======== ======= ====== =========== ============ ============
+qm_blend       909,388  80,748  68     128,926.1   -30.2 ps     -519.3 ps
+============== ======== ======= ====== =========== ============ ============
+
+Every failing endpoint is a scaled constant of an RGBA8 lane in s1
+(``c_s2``). The constant comes from the state table macros, and the row
+select of the RAM wrapper drives 142 lane input pins with one small gate
+(700 ps). The constant conversion of the RGBA16F lanes hangs on the same
+nets. Splitting the state table by the top bit of the state index into two
+tables of one macro row each would let qm_blend select the constant
+separately for the two kinds of lane and halve that load.
 
 The checker ``dv/sva/qm_blend_sva.sv`` holds the retire handshake, the
 alignment of the late result with s3 or with a parked quad, the separation of
