@@ -18,7 +18,8 @@ slot access port of section 6. The numerics are those of interface section
 =======
 
 The ports are listed below. Configuration signals are stable while a job
-runs.
+runs. ``ax_cfg_format`` is registered on entry and takes effect one cycle
+after it changes.
 
 ======================== ===== ====== ===================================================
 Port                     Dir   Width  Description
@@ -93,7 +94,8 @@ s5    products summed and rounded, operand order and signs, RGBA8 products
 s6    operand alignment, RGBA8 sum
 s7    add and normalization, RGBA8 divide by 255 and merge
 s8    fp32 rounding, min and max
-s9    rounding to fp16, blend disable and channel write mask
+s9    rounding to fp16, blend disable and channel write mask, slot write
+      command registered in each bank
 s10   slot write, cleared bit reset, tile done
 ===== ===============================================================================
 
@@ -212,6 +214,32 @@ Signal                  Dir   Width  Description
 ``bl_rs_rd_data`` is valid in the cycle after ``rs_bl_rd_valid``. Writes do
 not change the cleared bits, so a load resets them with an init pulse first.
 
+Every slot registers its write command (enable, word address and half mask)
+in each of its 16 banks, because one mask bit drives the mask pins of all the
+macros of a bank. A blend write forms the command in s9 and takes its data
+from the lanes in s10. A resolve write is held in qm_blend with its data and
+reaches the banks in the cycle after ``rs_bl_wr_valid``. The read address of a slot is taken from the blend
+whenever the blend reads that slot, and from ``rs_bl_rd_addr`` otherwise.
+
+The delayed resolve write creates one read-after-write case. A read of a
+word in the cycle after the resolve write to it returns the old word, both
+from the resolve port and from s1. qm_resolve never reads a slot that it is
+loading. A quad of a loaded tile can retire only after qm_resolve has bound
+the slot in qm_order, which is two cycles after the last load write, so its
+s1 read comes at least three cycles after that write's port cycle. The
+table below gives the cycle of the bank access for each kind of access,
+counted from its port cycle.
+
+====================== ============== ======================================
+Access                 Bank cycle     Note
+====================== ============== ======================================
+resolve read           0              data on ``bl_rs_rd_data`` in cycle 1
+resolve write          1              data held in qm_blend for one cycle
+resolve init           0              cleared bits only
+blend read             s1             destination of the quad
+blend write            s10            command registered in s9
+====================== ============== ======================================
+
 7 Tile End and Abort
 ====================
 
@@ -254,8 +282,24 @@ qm_blend_u8    13,334   1,045  +649.0 ps    15 s
 ============== ======== ====== ============ ============
 
 The worst RGBA16F path is the factor select of s3, and every stage of the
-lane has at least 700 ps of slack. ``make synth UNIT=qm_blend`` has no figure
-of the current RTL.
+lane has at least 700 ps of slack.
+
+The whole unit is synthesized by ``make synth UNIT=qm_blend``, with the lanes
+kept as modules. The figure of the current RTL is given below.
+
+============== ======== ======= ====== =========== ============ ============
+Design         Cells    Flops   Macros Area (um2)  WC setup     TNS
+============== ======== ======= ====== =========== ============ ============
+qm_blend       909,388  80,748  68     128,926.1   -30.2 ps     -519.3 ps
+============== ======== ======= ====== =========== ============ ============
+
+Every failing endpoint is a scaled constant of an RGBA8 lane in s1
+(``c_s2``). The constant comes from the state table macros, and the row
+select of the RAM wrapper drives 142 lane input pins with one small gate
+(700 ps). The constant conversion of the RGBA16F lanes hangs on the same
+nets. Splitting the state table by the top bit of the state index into two
+tables of one macro row each would let qm_blend select the constant
+separately for the two kinds of lane and halve that load.
 
 The checker ``dv/sva/qm_blend_sva.sv`` holds the retire handshake, the
 alignment of the late result with s3 or with a parked quad, the separation of
