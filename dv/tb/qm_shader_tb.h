@@ -67,7 +67,7 @@ class ShaderTb {
     cycle_ = cycle;
     top.m_quad_tready = chance(knobs_.dispatch_stall) ? 0 : 1;
 
-    if (!held_.empty() && cycle_ > held_.back().quad.cycle + knobs_.latency_max) release_held();
+    if (batch_due()) release_held();
     if (!ret_valid_) pick_return(top);
     top.s_ret_tvalid = ret_valid_ ? 1 : 0;
     if (ret_valid_) {
@@ -149,19 +149,37 @@ class ShaderTb {
     Pending pending{q, cycle_ + knobs_.latency_min + (uint32_t)(rng_() % span)};
     if (knobs_.reverse_batch) {
       held_.push_back(pending);
-      if (held_.size() >= knobs_.reverse_batch) release_held();
+      if (held_.size() >= knobs_.reverse_batch || batch_due()) release_held();
     } else {
       in_flight_.push_back(pending);
     }
     peak_in_flight = std::max<uint32_t>(peak_in_flight, (uint32_t)in_flight());
   }
 
-  // Held quads go last first. A batch that does not fill is released too,
-  // because the block need not dispatch more before a return.
+  // A held batch is released once its oldest quad could not return any
+  // later within the latency bound, after the rest of the batch
+  bool batch_due() const {
+    if (held_.empty()) return false;
+    uint64_t last_start = held_.front().quad.cycle + knobs_.latency_max;
+    return cycle_ + 1 + knobs_.latency_min + held_.size() - 1 >= last_start;
+  }
+
+  // Held quads go last first, one per cycle from a common start. The oldest
+  // quad draws its latency from the upper half of the range, so the tags run
+  // out, and every quad stays within the latency bounds where the batch span
+  // allows. A batch that does not fill is released by batch_due(), because
+  // the block need not dispatch more before a return.
   void release_held() {
-    for (size_t i = 0; i < held_.size(); i++) {
-      held_[held_.size() - 1 - i].due = cycle_ + knobs_.latency_min + i;
-      in_flight_.push_back(held_[held_.size() - 1 - i]);
+    uint64_t count = held_.size();
+    uint64_t oldest = held_.front().quad.cycle, newest = held_.back().quad.cycle;
+    uint64_t low = (knobs_.latency_min + knobs_.latency_max) / 2;
+    uint64_t drawn = oldest + low + rng_() % (knobs_.latency_max - low + 1);
+    uint64_t earliest = std::max(cycle_ + 1, newest + knobs_.latency_min) + count - 1;
+    uint64_t last = std::max(earliest, std::min(oldest + knobs_.latency_max, drawn));
+    uint64_t start = last - (count - 1);
+    for (uint64_t i = 0; i < count; i++) {
+      held_[count - 1 - i].due = start + i;
+      in_flight_.push_back(held_[count - 1 - i]);
     }
     held_.clear();
   }

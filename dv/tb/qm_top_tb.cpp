@@ -135,8 +135,10 @@ int main(int argc, char **argv) {
     int guard_one_in = std::atoi(plusarg(argc, argv, "guard", "1").c_str());
     job = random_scene(seed, insts, triangles, width, height, format_code, std::max(guard_one_in, 1));
 
-    // Longer shader latency keeps every tag out in the cover runs
-    if (want_cover) knobs.shader.latency_max = 4000;
+    // Longer shader latency keeps every tag out in the cover runs. Reverse
+    // batches hold their quads near the top of the range instead, so they
+    // keep the bound of 2,000.
+    if (want_cover && !knobs.shader.reverse_batch) knobs.shader.latency_max = 4000;
 
     // Every Nth triangle moved into tile (1, 1), so its lists chain blocks
     int hot = std::atoi(plusarg(argc, argv, "hot", "0").c_str());
