@@ -50,6 +50,7 @@ struct HarnessKnobs {
   uint8_t       abort_resp    = 0;        // 2 or 3: one burst class of instance 0 fails once
   int           abort_class   = 4;        // traffic class (AXI ID) of the failing bursts
   bool          abort_full    = false;    // CTRL.ABORT with 256 quads at the shader
+  int           abort_start   = 0;        // 1 abort while instance 1 fetches, 2 start while abort shown
   bool          load_random   = true;     // random load surfaces when a load flag is set
 };
 
@@ -75,6 +76,10 @@ struct Measurements {
   uint64_t winp_lags       = 0;   // cycles in which a winp was one cycle behind its cutp
   uint64_t abort_cycle     = 0;   // software abort with the scoreboard full
   uint64_t abort_returned  = 0;   // quads returned before it
+  uint64_t abort_rise      = 0;   // abort_start: first cycle instance 0 shows abort
+  uint64_t late_desc_lo    = 0;   // abort_start: cycle of the DESC_LO write to instance 1
+  bool     late_in_fetch   = false;  // cover: abort shown while instance 1 fetches
+  bool     late_in_abort   = false;  // cover: DESC_LO written while the abort is shown
 };
 
 template <class Top>
@@ -123,6 +128,7 @@ class Harness {
     }
 
     prepare(true);
+    if (knobs_.abort_start) return run_abort_start();
     start(true);
     if (knobs_.abort_resp || knobs_.abort_full) {
       // The job aborts, and the same job starts again in the first cycle
@@ -152,6 +158,100 @@ class Harness {
   const Job &job() const { return job_; }
 
  private:
+  // ---------------------------------------------------------------------------
+  // Abort at job start
+  // ---------------------------------------------------------------------------
+  // Instance 0 starts and bins. Instance 1 gets its descriptor either just
+  // before instance 0 is aborted (1) or while instance 0 shows the abort (2).
+  // Instance 1 must abort without starting, and then the same job runs on both.
+  bool run_abort_start() {
+    const int late = 1;
+    start(true, late);
+    watch_late_ = late;
+    for (int k = 0; k < 2000; k++) clock();
+
+    if (knobs_.abort_start == 1) {
+      apbs_[late]->write(QM_REG_DESC_HI, (uint32_t)(placed_.desc_addr >> 32));
+      apbs_[late]->write(QM_REG_DESC_LO, (uint32_t)placed_.desc_addr);
+      apbs_[late]->read(QM_REG_STATUS);
+      if (!clock_until([&] { return apbs_[late]->results.size() >= 5; })) return finish();
+      apbs_[0]->write(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+    } else {
+      apbs_[late]->write(QM_REG_DESC_HI, (uint32_t)(placed_.desc_addr >> 32));
+      apbs_[0]->write(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+      if (!clock_until([&] { return measured.abort_rise != 0; })) return finish();
+      apbs_[late]->write(QM_REG_DESC_LO, (uint32_t)placed_.desc_addr);
+      apbs_[late]->read(QM_REG_STATUS);
+    }
+    if (!clock_until([&] { return apbs_[late]->results.size() >= 6; })) return finish();
+    measured.late_desc_lo = apbs_[late]->results[4].cycle;
+    uint32_t status = apbs_[late]->results[5].data;
+    if (knobs_.abort_start == 1)
+      measured.late_in_fetch = (status & QM_STATUS_FETCH_MASK) && measured.abort_rise > measured.late_desc_lo &&
+                               !late_active_;
+    else
+      measured.late_in_abort = measured.late_desc_lo >= measured.abort_rise &&
+                               (!abort_fall_ || measured.late_desc_lo < abort_fall_);
+    if (!wait(0)) return finish();
+
+    // Both report the abort, and only instance 1 a remote one
+    for (int i = 0; i < active(); i++) {
+      apbs_[i]->results.clear();
+      for (uint16_t addr : {QM_REG_IRQ_STATUS, QM_REG_STATUS, QM_REG_ERR}) apbs_[i]->read(addr);
+    }
+    if (!clock_until([&] {
+          for (int i = 0; i < active(); i++)
+            if (!apbs_[i]->idle()) return false;
+          return true;
+        }))
+      return finish();
+    for (int i = 0; i < active(); i++) check_abort_start(i, i == late);
+    watch_late_ = -1;
+
+    // The same job again on both
+    prepare(false);
+    for (int i = 0; i < active(); i++) {
+      apbs_[i]->write(QM_REG_IRQ_CLEAR, QM_IRQ_CLEAR_DONE_MASK | QM_IRQ_CLEAR_ABORT_MASK | QM_IRQ_CLEAR_ERROR_MASK);
+      apbs_[i]->write(QM_REG_ERR, 0xffffffffu);
+    }
+    start(false);
+    if (!wait(0)) return finish();
+    for (int i = 0; i < active(); i++)
+      for (const ApbResult &r : apbs_[i]->results)
+        if (r.slverr) note("instance " + std::to_string(i) + " restart refused");
+    collect_status();
+    check_results();
+    return finish();
+  }
+
+  // Clocks until done() holds, or fails after the idle limit
+  template <class Done>
+  bool clock_until(Done done) {
+    for (uint64_t k = 0; k < knobs_.idle_limit; k++) {
+      if (done()) return true;
+      clock();
+    }
+    note("abort_start: step not reached within " + std::to_string(knobs_.idle_limit) + " cycles");
+    return false;
+  }
+
+  // IRQ_STATUS, STATUS and ERR read once both instances interrupted
+  void check_abort_start(int i, bool late) {
+    std::string who = "instance " + std::to_string(i) + " ";
+    const std::deque<ApbResult> &r = apbs_[i]->results;
+    if (r.size() < 3) {
+      note(who + "abort status reads did not complete");
+      return;
+    }
+    uint32_t irq = r[0].data, status = r[1].data, err = r[2].data;
+    char text[160];
+    std::snprintf(text, sizeof text, "after the abort: IRQ_STATUS 0x%x, STATUS 0x%x, ERR 0x%x", irq, status, err);
+    bool good = (irq & (QM_IRQ_STATUS_ABORT_MASK | QM_IRQ_STATUS_DONE_MASK)) == QM_IRQ_STATUS_ABORT_MASK &&
+                status == QM_STATUS_ABORT_DONE_MASK && !(err & (QM_ERR_AXI_MASK | QM_ERR_OOM_MASK | QM_ERR_REFUSED_MASK));
+    good &= late ? (err & QM_ERR_REMOTE_MASK) != 0 : (err & QM_ERR_REMOTE_MASK) == 0;
+    if (!good) note(who + text);
+  }
+
   struct Snapshot {
     DecodedLists lists;
     std::vector<uint8_t> prims;
@@ -297,6 +397,21 @@ class Harness {
     }
     if (any_stop) last_stop_cycle_ = cycle_;
     measured.stop_rises += rises;
+
+    // Abort at job start: the late instance never starts. The values seen
+    // here are those of the next cycle.
+    if (watch_late_ >= 0) {
+      const Top &late = *tops_[watch_late_];
+      bool shown = wide_get(tops_[0]->sb_out, kSbAbort, 1) != 0;
+      if (shown && !measured.abort_rise) {
+        measured.abort_rise = cycle_ + 1;
+        late_active_ = wide_get(late.sb_out, kSbActive, 1) != 0;
+      }
+      if (!shown && measured.abort_rise && !abort_fall_) abort_fall_ = cycle_ + 1;
+      if ((wide_get(late.sb_out, kSbActive, 1) || wide_get(late.sb_out, kSbPhase, 2)) && !late_started_noted_++)
+        note("instance " + std::to_string(watch_late_) + " shows active or a phase before the restart, cycle " +
+             std::to_string(cycle_ + 1));
+    }
     if (n > 1 && rises == n) measured.joint_stops++;
 
     // The limit only grows, so the limit of this cycle bounds every earlier one
@@ -424,8 +539,9 @@ class Harness {
     }
   }
 
-  // After a reset the first access comes in the first cycle it may
-  void start(bool after_reset) {
+  // After a reset the first access comes in the first cycle it may. The
+  // descriptor of instance held is written later by the test.
+  void start(bool after_reset, int held = -1) {
     for (int i = 0; i < active(); i++) {
       apbs_[i]->results.clear();
       if (after_reset) {
@@ -433,6 +549,7 @@ class Harness {
         apbs_[i]->read(0x0fc);
         apbs_[i]->write(QM_REG_IRQ_ENABLE, QM_IRQ_ENABLE_DONE_MASK | QM_IRQ_ENABLE_ABORT_MASK);
       }
+      if (i == held) continue;
       apbs_[i]->write(QM_REG_DESC_HI, (uint32_t)(placed_.desc_addr >> 32));
       apbs_[i]->write(QM_REG_DESC_LO, (uint32_t)placed_.desc_addr);
     }
@@ -700,6 +817,11 @@ class Harness {
                 (unsigned long long)measured.longest_chain, (unsigned long long)measured.stop_rises,
                 (unsigned long long)measured.joint_stops, (unsigned long long)measured.cuts_past_marker,
                 (unsigned long long)measured.winp_lags);
+    if (knobs_.abort_start)
+      std::printf("abort at job start: instance 0 shows abort from cycle %llu to %llu, DESC_LO of instance 1 in "
+                  "cycle %llu\n",
+                  (unsigned long long)measured.abort_rise, (unsigned long long)abort_fall_,
+                  (unsigned long long)measured.late_desc_lo);
     if (knobs_.abort_full)
       std::printf("software abort at cycle %llu with %llu quads returned before it\n",
                   (unsigned long long)measured.abort_cycle, (unsigned long long)measured.abort_returned);
@@ -740,6 +862,10 @@ class Harness {
   uint64_t error_lo_ = 0, error_hi_ = 0;
   bool abort_sent_ = false;
   bool abort_seen_ = false;
+  int watch_late_ = -1;
+  bool late_active_ = false;
+  uint64_t abort_fall_ = 0;
+  uint64_t late_started_noted_ = 0;
   std::vector<std::pair<uint32_t, int>> window_checks_;
 };
 

@@ -370,6 +370,15 @@ int main(int argc, char **argv) {
     knobs.abort_full = true;
     knobs.shader.latency_min = 3000;
     knobs.shader.latency_max = 6000;
+  } else if (test == "abort_start") {
+    // Instance 1 is started just before instance 0 is aborted (+when=fetch)
+    // or while instance 0 shows the abort (+when=shown). Reads of 100 cycles
+    // and more keep instance 1 fetching its descriptor when the abort rises.
+    job = random_scene(seed, std::max(insts, 2), 300, 128, 128, kFormatRgba8);
+    insts = std::max(insts, 2);
+    knobs.abort_start = plusarg(argc, argv, "when", "fetch") == "shown" ? 2 : 1;
+    knobs.dram.read_latency_min = std::max<uint32_t>(knobs.dram.read_latency_min, 100);
+    knobs.dram.read_latency_max = std::max(knobs.dram.read_latency_max, knobs.dram.read_latency_min);
   } else if (test == "watertight" || test == "watertight_blend") {
     job = watertight_scene(seed, insts, test == "watertight_blend");
   } else if (test == "partial_marker") {
@@ -458,6 +467,10 @@ int main(int argc, char **argv) {
   if (test == "partial_marker") require(c.cuts_past_marker > 0, "cut with an instance ahead by a marker");
   if (test == "slot_wait") require(cover.slot_wait_cycles > 0, "return waiting for a color slot");
   if (test == "abort_full") require(c.abort_cycle > 0, "abort with 256 quads at the shader");
+  if (test == "abort_start" && knobs.abort_start == 1)
+    require(c.late_in_fetch, "abort shown while instance 1 fetches its descriptor");
+  if (test == "abort_start" && knobs.abort_start == 2)
+    require(c.late_in_abort, "DESC_LO of instance 1 written while instance 0 shows the abort");
 
   // Targets
   const Measurements &m = harness.measured;
