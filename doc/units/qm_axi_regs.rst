@@ -57,10 +57,12 @@ Port                    Dir    Width Description
 ``ax_st_data``          out    256   entry, ``QM_STE_*``
 ``ax_job_start``        out    1     pulse after the last state entry
 ``ax_abort``            out    1     abort in progress
+``ax_abort_drain``      out    1     pulse when a job that has not started is aborted
 ``ts_ax_phase``         in     3     phase controller state, shown in STATUS.PHASE
 ``ts_ax_done``          in     1     pulse when the job completes
 ``ts_ax_oom``           in     1     out of free blocks
 ``ts_ax_abort``         in     1     another instance shows an abort
+``sb_abort``            in     4     abort field of every instance's bundle
 ``pi_ax_drop``          in     1     pulse when a triangle is dropped
 ``pi_ax_drop_cause``    in     2     cause of the drop, shown in ERR.DROP_CAUSE
 ``or_ax_stray``         in     1     pulse when a stray return is dropped
@@ -166,6 +168,15 @@ abort ends when ``ax_abort`` has been high for at least four cycles, every
 write address, write burst or response is pending. In that cycle the read
 buffers and the write queues are cleared, STATUS.ABORT_DONE and
 IRQ_STATUS.ABORT are set, and the job returns to idle.
+
+qm_tile_sched reports the aborts of other instances only while its job
+runs. From the write of DESC_LO until then, the unit watches ``sb_abort``
+itself. Bits seen before the first descriptor beat are held, and the abort
+begins in the cycle after the held bits meet an active instance
+(``ax_cfg_insts``). When an abort begins in the desc or state state,
+``ax_abort_drain`` pulses in the first cycle of ``ax_abort``. qm_prim_in then
+opens its port and drops the frame up to its TLAST, because the port is
+otherwise opened only by ``ax_job_start``.
 
 Because the units report idle only when they hold no outstanding
 transaction, a complete write burst still queued when the abort starts is

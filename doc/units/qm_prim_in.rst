@@ -36,6 +36,7 @@ Port                    Dir   Width  Description
 ``ax_cfg_st_count``     in    9      state entries of the job, 1 to 256
 ``ax_job_start``        in    1      pulse: a job starts
 ``ax_abort``            in    1      level: the job is aborted
+``ax_abort_drain``      in    1      pulse: the aborted job had not started
 ``ts_pi_limit``         in    32     accept a triangle only below this sequence number
 ``ts_pi_freeze``        in    1      accept no new triangle
 ``ts_pi_cut_valid``     in    1      a cut is in force, held until ``ts_pi_resume``
@@ -172,6 +173,9 @@ including the beat with ``tlast``, unless that beat had already been taken.
 ``pi_idle`` rises when the frame's input has been consumed and nothing is
 held. The abort also clears the progress, the cut state and the last
 sequence number, and the next ``ax_job_start`` opens the port again.
+A job aborted before its ``ax_job_start`` has its whole frame still at the
+input, so ``ax_abort_drain`` opens the port during the abort and the frame
+is dropped up to its TLAST in the same way.
 
 In reset every flop of control state is cleared, ``s_tri_tready`` and
 ``pi_pw_valid`` are low, and the port stays closed until ``ax_job_start``.

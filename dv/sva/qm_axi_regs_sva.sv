@@ -32,6 +32,7 @@ module qm_axi_regs_sva (
     input logic         m_axi_wlast,
     input logic         m_axi_bready,
     input logic         ax_abort,
+    input logic         ax_abort_drain,
     input logic         units_idle,
     input logic         rd_idle,
     input logic         wr_idle,
@@ -141,5 +142,9 @@ module qm_axi_regs_sva (
   ) |-> $past(
       units_idle && rd_idle && wr_idle
   ));
+
+  a_drain_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ax_abort_drain |-> ax_abort && $rose(ax_abort));
 
 endmodule

@@ -161,6 +161,7 @@ module qm_axi_regs (
     output wire [255:0] ax_st_data,
     output wire         ax_job_start,
     output wire         ax_abort,
+    output wire         ax_abort_drain,
 
     // Job progress and unit reports
     input wire [2:0] ts_ax_phase,
@@ -168,6 +169,7 @@ module qm_axi_regs (
     input wire       ts_ax_oom,
     input wire       ts_ax_reserve,
     input wire       ts_ax_abort,
+    input wire [3:0] sb_abort,
     input wire       pi_ax_drop,
     input wire [1:0] pi_ax_drop_cause,
     input wire       or_ax_stray,
@@ -415,7 +417,9 @@ module qm_axi_regs (
 
   wire axi_err = rd_err_valid || wr_err_valid;
   wire sw_abort = wr_ctrl && pwdata[0];
-  wire abort_req = sw_abort || axi_err || ts_ax_oom || ts_ax_reserve || ts_ax_abort;
+  wire start_remote;
+  wire remote_abort = ts_ax_abort || start_remote;
+  wire abort_req = sw_abort || axi_err || ts_ax_oom || ts_ax_reserve || remote_abort;
 
   wire all_units_idle = pi_idle && pw_idle && su_idle && lw_idle && ts_idle && ra_idle &&
       zs_idle && or_idle && bl_idle && rs_idle;
@@ -474,6 +478,18 @@ module qm_axi_regs (
   end
 
   assign ax_abort = abort_q;
+
+  // qm_prim_in opens its port only at job start. A job aborted before that
+  // has its frame still waiting at the input, so the port is opened here to
+  // drop the frame up to its TLAST.
+  reg abort_drain_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_drain_q <= 1'b0;
+    else abort_drain_q <= abort_req && !abort_q && ((state_q == J_DESC) || (state_q == J_STATE));
+  end
+
+  assign ax_abort_drain = abort_drain_q;
 
   // ---------------------------------------------------------------------------
   // Descriptor and state table fetch
@@ -664,6 +680,36 @@ module qm_axi_regs (
   endgenerate
 
   // ---------------------------------------------------------------------------
+  // Sideband abort while the job is started
+  // ---------------------------------------------------------------------------
+  // The instance count arrives with the first descriptor beat, so abort bits
+  // seen earlier are held and masked once it is known. qm_ts_phase reports
+  // the aborts of a running job, and the two overlap in J_RUN.
+  reg  [QM_INSTS-1:0] start_seen_q;
+  reg  [QM_INSTS-1:0] start_on;
+  reg                 start_remote_q;
+
+  wire                starting = (state_q == J_DESC) || (state_q == J_STATE) || (state_q == J_RUN);
+  wire                insts_known = (state_q == J_STATE) || (state_q == J_RUN) ||
+                                    ((state_q == J_DESC) && (rcv_cnt_q != 9'd0));
+
+  always @(*) begin
+    for (k = 0; k < QM_INSTS; k = k + 1) start_on[k] = (k < cfg_insts_q);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_seen_q   <= {QM_INSTS{1'b0}};
+      start_remote_q <= 1'b0;
+    end else begin
+      start_seen_q   <= starting ? (start_seen_q | sb_abort) : {QM_INSTS{1'b0}};
+      start_remote_q <= starting && insts_known && !abort_q && |(start_seen_q & start_on);
+    end
+  end
+
+  assign start_remote = start_remote_q;
+
+  // ---------------------------------------------------------------------------
   // State broadcast and job start
   // ---------------------------------------------------------------------------
   reg         st_valid_q;
@@ -710,7 +756,7 @@ module qm_axi_regs (
   assign err_set[ERR_STRAY]   = or_ax_stray;
   assign err_set[ERR_DISCARD] = bl_ax_discard_err;
   assign err_set[ERR_REFUSED] = start_refused;
-  assign err_set[ERR_REMOTE]  = ts_ax_abort && !abort_q;
+  assign err_set[ERR_REMOTE]  = remote_abort && !abort_q;
   assign err_set[ERR_RESERVE] = ts_ax_reserve;
 
   always @(posedge clk or negedge rst_n) begin

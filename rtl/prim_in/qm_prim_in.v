@@ -18,6 +18,7 @@ module qm_prim_in (
     input  wire [  8:0] ax_cfg_st_count,
     input  wire         ax_job_start,
     input  wire         ax_abort,
+    input  wire         ax_abort_drain,
     input  wire [ 31:0] ts_pi_limit,
     input  wire         ts_pi_freeze,
     input  wire         ts_pi_cut_valid,
@@ -173,6 +174,7 @@ module qm_prim_in (
       cutp_q      <= 32'd0;
     end else if (ax_abort) begin
       if (port_take && s_tri_tlast) port_open_q <= 1'b0;
+      else if (ax_abort_drain) port_open_q <= 1'b1;
       ended_q     <= 1'b0;
       fend_pend_q <= 1'b0;
       cut_done_q  <= 1'b0;

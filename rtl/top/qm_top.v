@@ -188,6 +188,8 @@ module qm_top (
   wire [           QM_STE_W-1:0] ax_st_data;
   wire                           ax_job_start;
   wire                           ax_abort;
+  wire                           ax_abort_drain;
+  wire [           QM_INSTS-1:0] sb_abort;
 
   // Job progress, errors and idle
   wire [         TS_STATE_W-1:0] ts_ax_phase;
@@ -496,6 +498,13 @@ module qm_top (
   // ===========================================================================
   // AXI master, registers and job control
   // ===========================================================================
+  genvar inst;
+  generate
+    for (inst = 0; inst < QM_INSTS; inst = inst + 1) begin : gen_sb_abort
+      assign sb_abort[inst] = sb_in[inst*QM_SB_W+QM_SB_ABORT];
+    end
+  endgenerate
+
   qm_axi_regs u_axi_regs (
       .clk                 (clk),
       .rst_n               (core_rst_n),
@@ -635,11 +644,13 @@ module qm_top (
       .ax_st_data          (ax_st_data),
       .ax_job_start        (ax_job_start),
       .ax_abort            (ax_abort),
+      .ax_abort_drain      (ax_abort_drain),
       .ts_ax_phase         (ts_ax_phase),
       .ts_ax_done          (ts_ax_done),
       .ts_ax_oom           (ts_ax_oom),
       .ts_ax_reserve       (ts_ax_reserve),
       .ts_ax_abort         (ts_ax_abort),
+      .sb_abort            (sb_abort),
       .pi_ax_drop          (pi_ax_drop),
       .pi_ax_drop_cause    (pi_ax_drop_cause),
       .or_ax_stray         (or_ax_stray),
@@ -696,6 +707,7 @@ module qm_top (
       .ax_cfg_st_count   (ax_cfg_st_count),
       .ax_job_start      (ax_job_start),
       .ax_abort          (ax_abort),
+      .ax_abort_drain    (ax_abort_drain),
       .ts_pi_limit       (ts_pi_limit),
       .ts_pi_freeze      (ts_pi_freeze),
       .ts_pi_cut_valid   (ts_pi_cut_valid),

@@ -418,6 +418,7 @@ static int job_starts = 0;
 static uint64_t abort_rise = 0, abort_fall = 0;
 static bool abort_prev = false;
 static int aborts = 0, refused_in_abort = 0;
+static int drains = 0;
 
 static void monitor() {
   if (top->ax_st_valid) {
@@ -431,6 +432,10 @@ static void monitor() {
   if (top->ax_job_start) {
     CHECK(st_next == st_expect, "job start after %d of %d entries", st_next, st_expect);
     job_starts++;
+  }
+  if (top->ax_abort_drain) {
+    CHECK(top->ax_abort, "input drain outside an abort");
+    drains++;
   }
   if (top->ax_abort && !abort_prev) abort_rise = cycle;
   if (!top->ax_abort && abort_prev) {
@@ -834,6 +839,7 @@ int main(int argc, char** argv) {
   top->ts_ax_oom = 0;
   top->ts_ax_reserve = 0;
   top->ts_ax_abort = 0;
+  top->sb_abort = 0;
   top->pi_ax_drop = 0;
   top->pi_ax_drop_cause = 0;
   top->or_ax_stray = 0;
@@ -1097,6 +1103,7 @@ int main(int argc, char** argv) {
     st_next = 0;
     starts = job_starts;
     start_job(DESC_BASE);
+    drains = 0;
     for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
     top->ts_ax_phase = 5;
     tick();
@@ -1107,6 +1114,81 @@ int main(int argc, char** argv) {
     CHECK(top->ax_abort, "remote abort");
     while (top->ax_abort) tick();
     CHECK(rd(QM_REG_ERR) & QM_ERR_REMOTE_MASK, "ERR.REMOTE");
+    CHECK(drains == 0, "input drain for an abort of a running job");
+  }
+
+  // Sideband abort while the job is started
+  {
+    wr(QM_REG_ERR, 0xFF);
+    wr(QM_REG_IRQ_CLEAR, 7);
+    uint32_t irq_enable = rd(QM_REG_IRQ_ENABLE);
+    wr(QM_REG_IRQ_ENABLE, QM_IRQ_ENABLE_ABORT_MASK);
+    Desc d = make_desc(8);
+    d.insts = 2;
+    put8(DESC_BASE + 0x06, d.insts, 1);
+
+    // An abort of an instance outside the job is ignored
+    st_next = 0;
+    st_expect = 8;
+    int starts = job_starts;
+    start_job(DESC_BASE);
+    top->sb_abort = 0x8;
+    for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
+    top->sb_abort = 0;
+    CHECK(job_starts == starts + 1, "abort of instance 3 stopped a two-instance job");
+    CHECK(!top->ax_abort, "abort of instance 3 taken");
+    wr(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+    while (top->ax_abort) tick();
+    wr(QM_REG_ERR, 0xFF);
+    wr(QM_REG_IRQ_CLEAR, 7);
+
+    // Abort of instance 1 for four cycles in the first cycles of the descriptor read
+    for (int late = 0; late < 2; late++) {
+      st_next = 0;
+      starts = job_starts;
+      drains = 0;
+      int aborts_before = aborts;
+      if (late) {
+        top->sb_abort = 0x2;
+        for (int i = 0; i < 3; i++) tick();
+      }
+      start_job(DESC_BASE);
+      CHECK(rd(QM_REG_STATUS) & QM_STATUS_FETCH_MASK, "descriptor read");
+      top->sb_abort = 0x2;
+      for (int i = 0; i < 4; i++) tick();
+      top->sb_abort = 0;
+      for (int i = 0; i < 3000 && !top->ax_abort; i++) tick();
+      CHECK(top->ax_abort, "sideband abort during the descriptor read not taken");
+      wr(QM_REG_DESC_LO, (uint32_t)DESC_BASE);
+      CHECK(rd(QM_REG_ERR) & QM_ERR_REFUSED_MASK, "job start during the abort not refused");
+      while (top->ax_abort) tick();
+      for (int i = 0; i < 4; i++) tick();
+      CHECK(job_starts == starts, "job started after a sideband abort");
+      CHECK(aborts == aborts_before + 1, "one abort expected");
+      CHECK(drains == 1, "input drain pulses %d, expected 1", drains);
+      uint32_t e = rd(QM_REG_ERR);
+      CHECK(e & QM_ERR_REMOTE_MASK, "ERR.REMOTE after a sideband abort at job start");
+      uint32_t status = rd(QM_REG_STATUS);
+      CHECK((status & (QM_STATUS_ABORT_DONE_MASK | QM_STATUS_BUSY_MASK)) == QM_STATUS_ABORT_DONE_MASK,
+            "status %x after a sideband abort at job start", status);
+      CHECK(rd(QM_REG_IRQ_STATUS) & QM_IRQ_STATUS_ABORT_MASK, "abort interrupt");
+      CHECK(top->irq, "irq after a sideband abort at job start");
+      wr(QM_REG_ERR, 0xFF);
+      wr(QM_REG_IRQ_CLEAR, 7);
+    }
+
+    // The next job starts normally
+    st_next = 0;
+    starts = job_starts;
+    start_job(DESC_BASE);
+    for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
+    CHECK(job_starts == starts + 1, "job after a sideband abort did not start");
+    CHECK(!(rd(QM_REG_ERR) & QM_ERR_REFUSED_MASK), "job after a sideband abort refused");
+    wr(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+    while (top->ax_abort) tick();
+    wr(QM_REG_IRQ_ENABLE, irq_enable);
+    wr(QM_REG_ERR, 0xFF);
+    wr(QM_REG_IRQ_CLEAR, 7);
   }
 
   // Error pulses from units

@@ -184,6 +184,7 @@ struct Tb {
     top->ax_st_valid = 0;
     top->ax_job_start = 0;
     top->ax_abort = 0;
+    top->ax_abort_drain = 0;
     top->ts_pi_limit = 0xFFFFFFFFu;
     top->ts_pi_freeze = 0;
     top->ts_pi_cut_valid = 0;
