@@ -277,7 +277,6 @@ module qm_tile_sched (
   wire [        3:0] lst_wr_en;
   wire [        3:0] lst_wr_slot;
   wire [        1:0] lst_wr_beat;
-  wire [        1:0] wr_beat_next;
   wire               lst_wr_last;
   wire [        6:0] lst_wr_off;
   wire [        7:0] lst_free;
@@ -318,7 +317,6 @@ module qm_tile_sched (
       .lst_wr_en      (lst_wr_en),
       .lst_wr_slot    (lst_wr_slot),
       .lst_wr_beat    (lst_wr_beat),
-      .wr_beat_next   (wr_beat_next),
       .lst_wr_last    (lst_wr_last),
       .lst_wr_off     (lst_wr_off),
       .wr_data        (fetch_wr_data),
@@ -354,20 +352,19 @@ module qm_tile_sched (
   generate
     for (g = 0; g < QM_INSTS; g = g + 1) begin : gen_decode
       qm_ts_decode u_decode (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .clear       (clear_q[CLR_DECODE+g]),
-          .wr_en       (lst_wr_en[g]),
-          .wr_slot     (lst_wr_slot),
-          .wr_beat     (lst_wr_beat),
-          .wr_beat_next(wr_beat_next),
-          .wr_data     (fetch_wr_data),
-          .wr_last     (lst_wr_last),
-          .wr_off      (lst_wr_off),
-          .slot_free   (lst_free[2*g+:2]),
-          .out_valid   (ent_valid[g]),
-          .out_ready   (ent_ready[g]),
-          .out_data    (ent_data[g*TS_EN_W+:TS_EN_W])
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (clear_q[CLR_DECODE+g]),
+          .wr_en    (lst_wr_en[g]),
+          .wr_slot  (lst_wr_slot),
+          .wr_beat  (lst_wr_beat),
+          .wr_data  (fetch_wr_data),
+          .wr_last  (lst_wr_last),
+          .wr_off   (lst_wr_off),
+          .slot_free(lst_free[2*g+:2]),
+          .out_valid(ent_valid[g]),
+          .out_ready(ent_ready[g]),
+          .out_data (ent_data[g*TS_EN_W+:TS_EN_W])
       );
     end
   endgenerate
@@ -415,7 +412,6 @@ module qm_tile_sched (
       .wr_en           (prim_wr_en),
       .wr_entry        (prim_wr_entry),
       .wr_beat         (prim_wr_beat),
-      .wr_beat_next    (wr_beat_next),
       .wr_data         (fetch_wr_data),
       .out_valid       (pr_valid),
       .out_ready       (pr_ready),

@@ -7,13 +7,14 @@ module qm_ts_beat_mask #(
 ) (
     input  wire              clk,
     input  wire              rst_n,
-    input  wire [       1:0] wr_beat_next,
+    input  wire [       1:0] wr_beat,
     output wire [GROUPS-1:0] wr_mask
 );
 
   // Every column group of mask pins takes its own copy of the decoded beat,
   // and keep stops synthesis from merging the copies back into one net with a
-  // fanout of 256. The copies follow the beat counter with no added delay.
+  // fanout of 256. The copies take the beat of the incoming write, so they
+  // line up with the write registered beside them.
   genvar c;
   generate
     for (c = 0; c < GROUPS; c = c + 1) begin : gen_col_mask
@@ -23,7 +24,7 @@ module qm_ts_beat_mask #(
       (* keep *)
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) mask_q <= (COL_BEAT == 0);
-        else mask_q <= (wr_beat_next == COL_BEAT[1:0]);
+        else mask_q <= (wr_beat == COL_BEAT[1:0]);
       end
 
       assign wr_mask[c] = mask_q;

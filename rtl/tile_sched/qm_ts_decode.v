@@ -9,7 +9,6 @@ module qm_ts_decode (
     input  wire         wr_en,
     input  wire [  3:0] wr_slot,
     input  wire [  1:0] wr_beat,
-    input  wire [  1:0] wr_beat_next,
     input  wire [255:0] wr_data,
     input  wire         wr_last,
     input  wire [  6:0] wr_off,
@@ -73,6 +72,32 @@ module qm_ts_decode (
   wire [  TS_BLK_BITS-1:0] rd_data;
 
   // ---------------------------------------------------------------------------
+  // Block write, registered
+  // ---------------------------------------------------------------------------
+  // The write enable is decoded from the head tag in the cycle of the beat,
+  // so every beat is taken into flops here and written one cycle later.
+  reg                  blk_wr_q;
+  reg  [          3:0] blk_slot_q;
+  reg  [          1:0] blk_beat_q;
+  reg  [        255:0] blk_data_q;
+  reg                  blk_last_q;
+  reg  [          6:0] blk_off_q;
+  wire                 blk_done = blk_wr_q && (blk_beat_q == LAST_BEAT[1:0]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) blk_wr_q <= 1'b0;
+    else blk_wr_q <= wr_en;
+  end
+
+  always @(posedge clk) begin
+    blk_slot_q <= wr_slot;
+    blk_beat_q <= wr_beat;
+    blk_data_q <= wr_data;
+    blk_last_q <= wr_last;
+    blk_off_q  <= wr_off;
+  end
+
+  // ---------------------------------------------------------------------------
   // Write mask, one flop per 16 bits
   // ---------------------------------------------------------------------------
   wire [TS_MASK_GRPS-1:0] col_mask;
@@ -80,10 +105,10 @@ module qm_ts_decode (
   qm_ts_beat_mask #(
       .GROUPS(TS_MASK_GRPS)
   ) u_beat_mask (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .wr_beat_next(wr_beat_next),
-      .wr_mask     (col_mask)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_beat(wr_beat),
+      .wr_mask(col_mask)
   );
 
   qm_ram_1r1w #(
@@ -92,9 +117,9 @@ module qm_ts_decode (
       .MASK_W(TS_MASK_GRPS)
   ) u_blocks (
       .clk    (clk),
-      .wr_en  (wr_en),
-      .wr_addr(wr_slot),
-      .wr_data({4{wr_data}}),
+      .wr_en  (blk_wr_q),
+      .wr_addr(blk_slot_q),
+      .wr_data({4{blk_data_q}}),
       .wr_mask(col_mask),
       .rd_en  (load_go),
       .rd_addr(rd_slot_q),
@@ -102,7 +127,7 @@ module qm_ts_decode (
   );
 
   always @(posedge clk) begin
-    if (wr_en && wr_beat == LAST_BEAT[1:0]) off_q[wr_slot] <= wr_off;
+    if (blk_done) off_q[blk_slot_q] <= blk_off_q;
   end
 
   assign load_go = !blk_valid_q && !load_pend_q && filled_q[rd_slot_q];
@@ -177,9 +202,9 @@ module qm_ts_decode (
       load_pend_q <= load_go;
       s1_valid    <= 1'b0;
 
-      if (wr_en && wr_beat == LAST_BEAT[1:0]) begin
-        filled_q[wr_slot] <= 1'b1;
-        last_q[wr_slot]   <= wr_last;
+      if (blk_done) begin
+        filled_q[blk_slot_q] <= 1'b1;
+        last_q[blk_slot_q]   <= blk_last_q;
       end
 
       if (load_pend_q) begin

@@ -37,7 +37,6 @@ module qm_ts_fetch (
     output wire [  3:0] lst_wr_en,
     output wire [  3:0] lst_wr_slot,
     output wire [  1:0] lst_wr_beat,
-    output wire [  1:0] wr_beat_next,
     output wire         lst_wr_last,
     output wire [  6:0] lst_wr_off,
     output wire [255:0] wr_data,
@@ -88,7 +87,6 @@ module qm_ts_fetch (
   assign lst_wr_en = (rt_live && rt_kind == TS_RD_LIST) ? (4'd1 << rt_bin) : 4'd0;
   assign lst_wr_slot = rt_slot[3:0];
   assign lst_wr_beat = beat_q;
-  assign wr_beat_next = beat_next;
   assign lst_wr_last = head_tag[TS_TG_LST];
   assign lst_wr_off = head_tag[TS_TG_OFF_LSB+:7];
   assign wr_data = ts_mf_r_data;

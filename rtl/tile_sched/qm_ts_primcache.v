@@ -18,7 +18,6 @@ module qm_ts_primcache (
     input  wire         wr_en,
     input  wire [  5:0] wr_entry,
     input  wire [  1:0] wr_beat,
-    input  wire [  1:0] wr_beat_next,
     input  wire [255:0] wr_data,
     output wire         out_valid,
     input  wire         out_ready,
@@ -42,6 +41,8 @@ module qm_ts_primcache (
   localparam [1:0] LAST_BEAT = 2'd3;
   localparam integer TRI_LSB = 32;
   localparam integer VTX_LSB = 288;
+  localparam integer FLUSH_COPIES = 8;
+  localparam integer FLUSH_SPAN = TS_PC_ENTRIES / FLUSH_COPIES;
 
   // ---------------------------------------------------------------------------
   // Input register with the block address
@@ -75,9 +76,9 @@ module qm_ts_primcache (
   // Tags, data-valid bits and pin counts
   // ---------------------------------------------------------------------------
   reg [TAG_W-1:0] tag_q[0:TS_PC_ENTRIES-1];
-  reg [TS_PC_ENTRIES-1:0] tag_ok_q;
-  reg [TS_PC_ENTRIES-1:0] data_ok_q;
-  reg [REFS_W-1:0] refs_q[0:TS_PC_ENTRIES-1];
+  wire [TS_PC_ENTRIES-1:0] tag_ok_q;
+  wire [TS_PC_ENTRIES-1:0] data_ok_q;
+  wire [REFS_W-1:0] refs_q[0:TS_PC_ENTRIES-1];
   reg [TS_PC_W-1:0] rr_q;
 
   wire [2:0] pre_kind = pre_q[TS_MI_KND_LSB+:3];
@@ -138,32 +139,98 @@ module qm_ts_primcache (
 
   assign look_go = pre_valid_q && pend_in_ready && (!pre_tri || hit || miss_go);
 
-  integer r;
+  // ---------------------------------------------------------------------------
+  // Block write, registered
+  // ---------------------------------------------------------------------------
+  // The write enable is decoded from the head tag in the cycle of the beat,
+  // so every beat is taken into flops here and written one cycle later.
+  reg                blk_wr_q;
+  reg  [        5:0] blk_entry_q;
+  reg  [        1:0] blk_beat_q;
+  reg  [      255:0] blk_data_q;
+  wire               blk_done = blk_wr_q && (blk_beat_q == LAST_BEAT);
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tag_ok_q  <= {TS_PC_ENTRIES{1'b0}};
-      data_ok_q <= {TS_PC_ENTRIES{1'b0}};
-      rr_q      <= {TS_PC_W{1'b0}};
-      for (r = 0; r < TS_PC_ENTRIES; r = r + 1) refs_q[r] <= {REFS_W{1'b0}};
-    end else if (clear || inval) begin
-      tag_ok_q  <= {TS_PC_ENTRIES{1'b0}};
-      data_ok_q <= {TS_PC_ENTRIES{1'b0}};
-      for (r = 0; r < TS_PC_ENTRIES; r = r + 1) refs_q[r] <= {REFS_W{1'b0}};
-    end else begin
-      for (r = 0; r < TS_PC_ENTRIES; r = r + 1) begin
-        if (look_go && pre_tri && look_idx == r[TS_PC_W-1:0]) begin
-          if (!(pop_tri && pop_idx == r[TS_PC_W-1:0])) refs_q[r] <= refs_q[r] + 1'b1;
-        end else if (pop_tri && pop_idx == r[TS_PC_W-1:0]) begin
-          refs_q[r] <= refs_q[r] - 1'b1;
+    if (!rst_n) blk_wr_q <= 1'b0;
+    else blk_wr_q <= wr_en;
+  end
+
+  always @(posedge clk) begin
+    blk_entry_q <= wr_entry;
+    blk_beat_q  <= wr_beat;
+    blk_data_q  <= wr_data;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Clear and invalidate, one registered copy per eight entries
+  // ---------------------------------------------------------------------------
+  // Both reach about 640 flops, so they act one cycle late from kept copies.
+  // Nothing is looked up, requested or written in that cycle, because the
+  // input register and the queues are cleared by clear itself, and the
+  // render phase has fetched nothing yet when inval pulses.
+  wire [FLUSH_COPIES-1:0] flush_q;
+
+  genvar f;
+  generate
+    for (f = 0; f < FLUSH_COPIES; f = f + 1) begin : gen_flush
+      reg copy_q;
+
+      (* keep *)
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) copy_q <= 1'b0;
+        else copy_q <= clear || inval;
+      end
+
+      assign flush_q[f] = copy_q;
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Entry state
+  // ---------------------------------------------------------------------------
+  genvar en;
+  generate
+    for (en = 0; en < TS_PC_ENTRIES; en = en + 1) begin : gen_entry
+      wire flush = flush_q[en/FLUSH_SPAN];
+      wire take = look_go && pre_tri && (look_idx == en[TS_PC_W-1:0]);
+      wire fill = look_go && miss_go && (vic_idx == en[TS_PC_W-1:0]);
+      wire drop = pop_tri && (pop_idx == en[TS_PC_W-1:0]);
+      wire arrive = blk_done && (blk_entry_q == en[5:0]);
+      reg tag_ok;
+      reg data_ok;
+      reg [REFS_W-1:0] refs;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tag_ok  <= 1'b0;
+          data_ok <= 1'b0;
+          refs    <= {REFS_W{1'b0}};
+        end else if (flush) begin
+          tag_ok  <= 1'b0;
+          data_ok <= 1'b0;
+          refs    <= {REFS_W{1'b0}};
+        end else begin
+          if (take && !drop) refs <= refs + 1'b1;
+          else if (drop && !take) refs <= refs - 1'b1;
+
+          if (fill) begin
+            tag_ok  <= 1'b1;
+            data_ok <= 1'b0;
+          end else if (arrive) begin
+            data_ok <= 1'b1;
+          end
         end
       end
-      if (wr_en && wr_beat == LAST_BEAT) data_ok_q[wr_entry] <= 1'b1;
-      if (look_go && miss_go) begin
-        tag_ok_q[vic_idx]  <= 1'b1;
-        data_ok_q[vic_idx] <= 1'b0;
-        rr_q               <= vic_idx + 1'b1;
-      end
+
+      assign tag_ok_q[en]  = tag_ok;
+      assign data_ok_q[en] = data_ok;
+      assign refs_q[en]    = refs;
     end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rr_q <= {TS_PC_W{1'b0}};
+    else if (look_go && miss_go) rr_q <= vic_idx + 1'b1;
   end
 
   // Tags stay out of the clear, which would otherwise reach every tag flop.
@@ -226,10 +293,10 @@ module qm_ts_primcache (
   qm_ts_beat_mask #(
       .GROUPS(TS_MASK_GRPS)
   ) u_beat_mask (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .wr_beat_next(wr_beat_next),
-      .wr_mask     (col_mask)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .wr_beat(wr_beat),
+      .wr_mask(col_mask)
   );
 
   qm_ram_1r1w #(
@@ -238,9 +305,9 @@ module qm_ts_primcache (
       .MASK_W(TS_MASK_GRPS)
   ) u_blocks (
       .clk    (clk),
-      .wr_en  (wr_en),
-      .wr_addr(wr_entry),
-      .wr_data({4{wr_data}}),
+      .wr_en  (blk_wr_q),
+      .wr_addr(blk_entry_q),
+      .wr_data({4{blk_data_q}}),
       .wr_mask(col_mask),
       .rd_en  (pop_tri),
       .rd_addr(pop_idx),
