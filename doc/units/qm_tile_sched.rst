@@ -211,10 +211,13 @@ for a next pointer holds up only every second tile of its binner. Each block is 
 RAM with a per-beat write mask, together with its end offset and a flag for
 the last block.
 
-The write mask of each block RAM comes from 64 flops (qm_ts_beat_mask), one per 16 mask pins,
-which decode the next state of the beat counter in qm_ts_fetch. They
-therefore follow the counter without delay. The copies carry the keep
-attribute so that synthesis does not merge them. The stored-tile bits take
+Each decoder and the primitive cache take every beat into flops (write
+enable, slot, data, last flag and end offset) and write it to the RAM in the
+next cycle. The write enable is decoded from the head tag in the cycle the
+beat arrives, so it drives one flop per block. The write mask comes from 64
+flops (qm_ts_beat_mask), one per 16 mask pins, which decode the beat of the
+incoming write and are therefore in step with the registered write. The
+copies carry the keep attribute so that synthesis does not merge them. The stored-tile bits take
 their write data and mask from 32 copies of the clear-busy flag, one per 8
 bits, in the same way.
 
@@ -248,6 +251,12 @@ the queue a triangle waits until its block has arrived, reads the block word,
 unpins the entry and picks the triangle word of its slot and the three
 vertices it names. The cache is invalidated at the start of every render
 phase because the next epoch reuses the primitive region.
+
+The valid bits, data-valid bits and pin counts of the 64 entries are cleared
+one cycle after the abort clear or the render start, from eight registered
+copies that serve eight entries each. Nothing reaches the entries in that
+cycle, because the input register and the queues take the clear directly and
+a new render phase has not fetched anything yet.
 
 The output record carries kind, vertices, sequence number, state, front flag
 and reference. The tile coordinates go into ``TX``, ``TY`` and the tile box.

@@ -342,7 +342,7 @@ module qm_tile_sched (
   );
 
   // ---------------------------------------------------------------------------
-  // List decode, one per binner
+  // List decode, one block per two binners
   // ---------------------------------------------------------------------------
   wire [          3:0] ent_valid;
   wire [          3:0] ent_ready;
@@ -350,21 +350,21 @@ module qm_tile_sched (
 
   genvar g;
   generate
-    for (g = 0; g < QM_INSTS; g = g + 1) begin : gen_decode
-      qm_ts_decode u_decode (
+    for (g = 0; g < QM_INSTS / 2; g = g + 1) begin : gen_lists
+      qm_ts_lists u_lists (
           .clk      (clk),
           .rst_n    (rst_n),
-          .clear    (clear_q[CLR_DECODE+g]),
-          .wr_en    (lst_wr_en[g]),
+          .clear    (clear_q[CLR_DECODE+2*g+:2]),
+          .wr_en    (lst_wr_en[2*g+:2]),
           .wr_slot  (lst_wr_slot),
           .wr_beat  (lst_wr_beat),
           .wr_data  (fetch_wr_data),
           .wr_last  (lst_wr_last),
           .wr_off   (lst_wr_off),
-          .slot_free(lst_free[2*g+:2]),
-          .out_valid(ent_valid[g]),
-          .out_ready(ent_ready[g]),
-          .out_data (ent_data[g*TS_EN_W+:TS_EN_W])
+          .slot_free(lst_free[4*g+:4]),
+          .out_valid(ent_valid[2*g+:2]),
+          .out_ready(ent_ready[2*g+:2]),
+          .out_data (ent_data[2*g*TS_EN_W+:2*TS_EN_W])
       );
     end
   endgenerate

@@ -2,6 +2,8 @@
 // qm_ts_primcache.v : primitive block cache and triangle assembly
 // =============================================================================
 
+// Kept through synthesis as one of the unit's layout blocks
+(* keep_hierarchy *)
 module qm_ts_primcache (
     input  wire         clk,
     input  wire         rst_n,

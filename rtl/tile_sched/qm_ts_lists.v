@@ -1,0 +1,44 @@
+// =============================================================================
+// qm_ts_lists.v : list decoders of two binners
+// =============================================================================
+
+// Kept through synthesis as one of the unit's layout blocks
+(* keep_hierarchy *)
+module qm_ts_lists (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [  1:0] clear,
+    input  wire [  1:0] wr_en,
+    input  wire [  3:0] wr_slot,
+    input  wire [  1:0] wr_beat,
+    input  wire [255:0] wr_data,
+    input  wire         wr_last,
+    input  wire [  6:0] wr_off,
+    output wire [  3:0] slot_free,
+    output wire [  1:0] out_valid,
+    input  wire [  1:0] out_ready,
+    output wire [129:0] out_data
+);
+
+  genvar b;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : gen_decode
+      qm_ts_decode u_decode (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (clear[b]),
+          .wr_en    (wr_en[b]),
+          .wr_slot  (wr_slot),
+          .wr_beat  (wr_beat),
+          .wr_data  (wr_data),
+          .wr_last  (wr_last),
+          .wr_off   (wr_off),
+          .slot_free(slot_free[2*b+:2]),
+          .out_valid(out_valid[b]),
+          .out_ready(out_ready[b]),
+          .out_data (out_data[65*b+:65])
+      );
+    end
+  endgenerate
+
+endmodule
