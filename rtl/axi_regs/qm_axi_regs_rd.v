@@ -2,6 +2,8 @@
 // qm_axi_regs_rd.v : read arbitration, credits and return buffers
 // =============================================================================
 
+// Kept through synthesis as one of the unit's layout blocks
+(* keep_hierarchy *)
 module qm_axi_regs_rd #(
     parameter integer REQS = 5
 ) (
@@ -59,6 +61,12 @@ module qm_axi_regs_rd #(
   localparam [39:0] BUF_MAP = {10'd32, 10'd64, 10'd256, 10'd16};
   localparam [27:0] RES_MAP = {7'd4, 7'd8, 7'd8, 7'd4};
   localparam [9:0] CLASS_MAP = {2'd3, 2'd2, 2'd1, 2'd0, 2'd0};
+
+  // Burst address RAM: first and last entry of each class's region
+  localparam integer ADDR_RAM_D = 176;
+  localparam [31:0] REGION_FIRST = {8'd128, 8'd64, 8'd0, 8'd160};
+  localparam [31:0] REGION_LAST = {8'd159, 8'd127, 8'd63, 8'd175};
+  localparam [27:0] OST_MAP = {7'd32, 7'd64, 7'd64, 7'd16};
 
   integer i;
 
@@ -189,14 +197,11 @@ module qm_axi_regs_rd #(
   wire [CLASSES-1:0] rb_valid;
   wire [CLASSES-1:0] rb_pop;
   wire [   RB_W-1:0] rb_data                                                       [0:CLASSES-1];
-  wire [CLASSES-1:0] ost_valid;
-  wire [       39:0] ost_addr                                                      [0:CLASSES-1];
 
   generate
     for (g = 0; g < CLASSES; g = g + 1) begin : gen_class
       localparam [1:0] CLS = g;
       localparam integer BEATS = {22'd0, BUF_MAP[10*g+:10]};
-      localparam integer OST_D = (BEATS < CREDITS) ? BEATS : CREDITS;
 
       qm_axi_regs_rbuf #(
           .WIDTH(RB_W),
@@ -211,29 +216,66 @@ module qm_axi_regs_rd #(
           .out_ready(rb_pop[g]),
           .out_data (rb_data[g])
       );
+    end
+  endgenerate
 
-      // Burst addresses in issue order, for error capture
-      wire [$clog2(OST_D+1)-1:0] ost_count;
+  // ---------------------------------------------------------------------------
+  // Burst addresses in issue order, for error capture
+  // ---------------------------------------------------------------------------
+  // Each class has a ring in one RAM. An address is written in the cycle
+  // after its grant, which is still before the first beat of its burst can
+  // arrive, and the ring head is read only for a beat with an error.
+  reg         push_q;
+  reg  [ 7:0] tail_q[0:CLASSES-1];
+  reg  [ 7:0] head_q[0:CLASSES-1];
+  wire [39:0] head_addr;
 
-      qm_fifo_clr #(
-          .WIDTH(40),
-          .DEPTH(OST_D)
-      ) u_ost (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .clear    (flush),
-          .in_valid (grant && (grant_class == CLS)),
-          .in_ready (ost_room[g]),
-          .in_data  (grant_addr),
-          .out_valid(ost_valid[g]),
-          .out_ready(r_fire && (r_class == CLS) && m_axi_rlast),
-          .out_data (ost_addr[g]),
-          .count    (ost_count)
-      );
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) push_q <= 1'b0;
+    else push_q <= grant;
+  end
 
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire ost_spare = |ost_count;
-      /* verilator lint_on UNUSEDSIGNAL */
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < CLASSES; i = i + 1) begin
+        tail_q[i] <= REGION_FIRST[8*i+:8];
+        head_q[i] <= REGION_FIRST[8*i+:8];
+      end
+    end else if (flush) begin
+      for (i = 0; i < CLASSES; i = i + 1) begin
+        tail_q[i] <= REGION_FIRST[8*i+:8];
+        head_q[i] <= REGION_FIRST[8*i+:8];
+      end
+    end else begin
+      for (i = 0; i < CLASSES; i = i + 1) begin
+        if (push_q && (ar_class_q == i[1:0])) begin
+          tail_q[i] <= (tail_q[i] == REGION_LAST[8*i+:8]) ? REGION_FIRST[8*i+:8] : tail_q[i] + 8'd1;
+        end
+        if (r_fire && m_axi_rlast && (r_class == i[1:0])) begin
+          head_q[i] <= (head_q[i] == REGION_LAST[8*i+:8]) ? REGION_FIRST[8*i+:8] : head_q[i] + 8'd1;
+        end
+      end
+    end
+  end
+
+  qm_ram_1r1w #(
+      .DEPTH (ADDR_RAM_D),
+      .WIDTH (40),
+      .MASK_W(1)
+  ) u_addr (
+      .clk    (clk),
+      .wr_en  (push_q),
+      .wr_addr(tail_q[ar_class_q]),
+      .wr_data(ar_addr_q),
+      .wr_mask(1'b1),
+      .rd_en  (r_fire && m_axi_rresp[1]),
+      .rd_addr(head_q[r_class]),
+      .rd_data(head_addr)
+  );
+
+  generate
+    for (g = 0; g < CLASSES; g = g + 1) begin : gen_ost_room
+      assign ost_room[g] = (ost_q[g] != OST_MAP[7*g+:7]);
     end
   endgenerate
 
@@ -296,7 +338,6 @@ module qm_axi_regs_rd #(
   // ---------------------------------------------------------------------------
   reg        err_valid_q;
   reg [ 2:0] err_class_q;
-  reg [39:0] err_addr_q;
   reg [ 1:0] err_resp_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -306,13 +347,12 @@ module qm_axi_regs_rd #(
 
   always @(posedge clk) begin
     err_class_q <= {1'b0, r_class};
-    err_addr_q  <= ost_addr[r_class];
     err_resp_q  <= m_axi_rresp;
   end
 
   assign err_valid = err_valid_q;
   assign err_class = err_class_q;
-  assign err_addr  = err_addr_q;
+  assign err_addr  = head_addr;
   assign err_resp  = err_resp_q;
 
   // ---------------------------------------------------------------------------
@@ -368,7 +408,7 @@ module qm_axi_regs_rd #(
 
   // Route depth matches the control class limit, so its ready is implied
   /* verilator lint_off UNUSEDSIGNAL */
-  wire route_spare = route_in_ready | (|route_count) | (|ost_valid);
+  wire route_spare = route_in_ready | (|route_count);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

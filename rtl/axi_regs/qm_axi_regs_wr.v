@@ -2,6 +2,8 @@
 // qm_axi_regs_wr.v : write arbitration, data buffers and B routing
 // =============================================================================
 
+// Kept through synthesis as one of the unit's layout blocks
+(* keep_hierarchy *)
 module qm_axi_regs_wr #(
     parameter integer CLIENTS = 3
 ) (
