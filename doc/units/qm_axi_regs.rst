@@ -14,6 +14,20 @@ state table, drives the ``ax_cfg_*`` signals, broadcasts the state entries and
 starts the units. It collects errors, raises the interrupt and runs the
 abort. The register map is given in interface section 12.
 
+The unit is built from the modules below. ``qm_axi_regs_rd`` and
+``qm_axi_regs_wr`` keep their hierarchy through synthesis, so the unit is
+laid out as three blocks: these two and the logic of ``qm_axi_regs``.
+
+===================== ======================================================
+Module                Role
+===================== ======================================================
+``qm_axi_regs``       APB registers, job control, errors, interrupt
+``qm_axi_regs_rd``    read arbitration, credits, return buffers, kept block
+``qm_axi_regs_rbuf``  RAM return buffer of one class
+``qm_axi_regs_wr``    write arbitration, data buffers, B routing, kept block
+``qm_axi_regs_cnt``   event counters
+===================== ======================================================
+
 2 Ports
 =======
 
@@ -80,7 +94,8 @@ Port                    Dir    Width Description
 One request is granted per cycle, in round-robin order over the five read
 requesters, into a registered AR stage. A request is eligible only when its
 class has a credit, its class buffer has room for the whole burst, and the
-class address queue has room. At most 64 reads are outstanding. Each class
+class has fewer bursts outstanding than its address ring holds. At most 64
+reads are outstanding. Each class
 has a reserved share of the 64 credits. A class below its share always has a
 credit while fewer than 64 reads are outstanding. A class at or above its
 share has one only while the outstanding reads plus the unused shares of the
@@ -187,6 +202,13 @@ The first error response is captured with its class, the start address of
 its burst and the response code. Unit error pulses set their ERR bits and
 IRQ_STATUS.ERROR but do not abort the job.
 
+The start addresses of the read bursts are kept in issue order in one ring
+per class, held in a 176 x 40 RAM. An address is written in the cycle after
+its grant, before the first beat of its burst can arrive, and the ring head
+of the beat's class is read only for a beat with an error response. The
+address is then available one cycle after that beat, together with the class
+and the response code.
+
 6 Storage
 =========
 
@@ -196,7 +218,7 @@ The arrays of the unit are listed below.
 Array                 Organisation              Implementation
 ===================== ========================= =====================================
 read return buffers   16, 256, 64, 32 x 259     ``qm_ram_1r1w``
-read address queues   16, 64, 64, 32 x 40       ``qm_fifo_clr``, flops
+read address rings    176 x 40                  ``qm_ram_1r1w``
 control routing       16 x 1                    ``qm_fifo_clr``, flops
 write address queues  3 x 2 x 42                ``qm_fifo_clr``, flops
 write data queues     3 x 8 x 289               ``qm_fifo_clr``, flops

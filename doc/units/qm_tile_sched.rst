@@ -14,7 +14,10 @@ qm_resolve, fetches each tile's records, list blocks and primitive blocks from
 DRAM, merges the lists of all binners by sequence number and sends the tile's
 triangles to qm_setup between a tile start and a tile end.
 
-The unit is built from the modules below.
+The unit is built from the modules below. ``qm_ts_lists`` (two instances)
+and ``qm_ts_primcache`` keep their hierarchy through synthesis, so the unit
+is laid out as four blocks: these three and the logic of ``qm_tile_sched``
+with the modules it flattens.
 
 ==================== =========================================================
 Module               Role
@@ -23,11 +26,12 @@ Module               Role
 ``qm_ts_phase``      phase controller and sideband bundle
 ``qm_ts_order``      touched bitmaps, stored-tile bits, tile scan
 ``qm_ts_fetch``      render-fetch port, record and list block requests
+``qm_ts_lists``      list decoders of two binners, kept block
 ``qm_ts_decode``     list block buffer and entry decode, one per binner
+``qm_ts_beat_mask``  write mask flops of a block RAM
 ``qm_ts_merge``      four-way merge by sequence number
-``qm_ts_primcache``  primitive block cache and triangle assembly
+``qm_ts_primcache``  primitive block cache and triangle assembly, kept block
 ``qm_ts_ctx``        depth contexts, tile commands, ``ts_su`` output
-``qm_ts_queue``      flop queue with synchronous clear
 ``qm_ts_ramq``       RAM-backed queue
 ==================== =========================================================
 
