@@ -14,7 +14,10 @@ qm_resolve, fetches each tile's records, list blocks and primitive blocks from
 DRAM, merges the lists of all binners by sequence number and sends the tile's
 triangles to qm_setup between a tile start and a tile end.
 
-The unit is built from the modules below.
+The unit is built from the modules below. ``qm_ts_lists`` (two instances)
+and ``qm_ts_primcache`` keep their hierarchy through synthesis, so the unit
+is laid out as four blocks: these three and the logic of ``qm_tile_sched``
+with the modules it flattens.
 
 ==================== =========================================================
 Module               Role
@@ -23,11 +26,12 @@ Module               Role
 ``qm_ts_phase``      phase controller and sideband bundle
 ``qm_ts_order``      touched bitmaps, stored-tile bits, tile scan
 ``qm_ts_fetch``      render-fetch port, record and list block requests
+``qm_ts_lists``      list decoders of two binners, kept block
 ``qm_ts_decode``     list block buffer and entry decode, one per binner
+``qm_ts_beat_mask``  write mask flops of a block RAM
 ``qm_ts_merge``      four-way merge by sequence number
-``qm_ts_primcache``  primitive block cache and triangle assembly
+``qm_ts_primcache``  primitive block cache and triangle assembly, kept block
 ``qm_ts_ctx``        depth contexts, tile commands, ``ts_su`` output
-``qm_ts_queue``      flop queue with synchronous clear
 ``qm_ts_ramq``       RAM-backed queue
 ==================== =========================================================
 
@@ -211,10 +215,13 @@ for a next pointer holds up only every second tile of its binner. Each block is 
 RAM with a per-beat write mask, together with its end offset and a flag for
 the last block.
 
-The write mask of each block RAM comes from 64 flops (qm_ts_beat_mask), one per 16 mask pins,
-which decode the next state of the beat counter in qm_ts_fetch. They
-therefore follow the counter without delay. The copies carry the keep
-attribute so that synthesis does not merge them. The stored-tile bits take
+Each decoder and the primitive cache take every beat into flops (write
+enable, slot, data, last flag and end offset) and write it to the RAM in the
+next cycle. The write enable is decoded from the head tag in the cycle the
+beat arrives, so it drives one flop per block. The write mask comes from 64
+flops (qm_ts_beat_mask), one per 16 mask pins, which decode the beat of the
+incoming write and are therefore in step with the registered write. The
+copies carry the keep attribute so that synthesis does not merge them. The stored-tile bits take
 their write data and mask from 32 copies of the clear-busy flag, one per 8
 bits, in the same way.
 
@@ -248,6 +255,12 @@ the queue a triangle waits until its block has arrived, reads the block word,
 unpins the entry and picks the triangle word of its slot and the three
 vertices it names. The cache is invalidated at the start of every render
 phase because the next epoch reuses the primitive region.
+
+The valid bits, data-valid bits and pin counts of the 64 entries are cleared
+one cycle after the abort clear or the render start, from eight registered
+copies that serve eight entries each. Nothing reaches the entries in that
+cycle, because the input register and the queues take the clear directly and
+a new render phase has not fetched anything yet.
 
 The output record carries kind, vertices, sequence number, state, front flag
 and reference. The tile coordinates go into ``TX``, ``TY`` and the tile box.
