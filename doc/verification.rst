@@ -173,7 +173,8 @@ B delay                      0 to 16      cycles from the last W beat to B
 shader latency               20 to 2,000  cycles from dispatch to return (20 to 40 for
                                           the tile-gap and frame-end measurements)
 reverse batch                0            quads held and returned last first (64 with
-                                          ``+order=reverse``)
+                                          ``+order=reverse``), the oldest of a batch
+                                          after 50 to 100% of the latency maximum
 bad tag rate                 0            returns with a tag not in flight
 TVALID gap                   0.1          probability of an idle input cycle
 shader alpha, color range    0 to 1       fp16 values drawn by the shader
@@ -347,6 +348,11 @@ axi_error           SLVERR or DECERR on the bursts of one traffic class (``+clas
 abort_full          CTRL.ABORT on instance 0 once 256 quads are at the shader and some have
                     returned (shader latency 3,000 to 6,000), then the same job again in
                     the first cycle after the interrupt
+abort_start         two instances, CTRL.ABORT on instance 0 once instance 1 reads
+                    STATUS.FETCH high (``+when=fetch``), or instance 1 started while
+                    instance 0 shows the abort (``+when=shown``), read latency 100 to 200.
+                    Instance 1 must abort without showing ``active``, with ERR.REMOTE
+                    and STATUS at ABORT_DONE, then the same job runs on both
 bad_tag             returns with tags not in flight
 =================== ========================================================================
 
@@ -533,7 +539,9 @@ four instances it showed 228 re-miss reads and the same bindings on every
 instance. The shader model now counts a quad whose return is on offer as
 holding its tag until the return is taken. With that count the run with two
 instances still reached only 255 quads at the shader, so the runs with
-``+cover=1`` now draw shader latencies up to 4,000 cycles.
+``+cover=1`` now draw shader latencies up to 4,000 cycles. With
+``+order=reverse`` they keep 2,000, and every batch of 64 is held until its
+oldest quad has waited at least half of that.
 
 The watertight scenes held 126,440 samples inside the regions. Every one of
 them counted exactly one, no sample outside was written, and with the blend

@@ -161,9 +161,10 @@ class Harness {
   // ---------------------------------------------------------------------------
   // Abort at job start
   // ---------------------------------------------------------------------------
-  // Instance 0 starts and bins. Instance 1 gets its descriptor either just
-  // before instance 0 is aborted (1) or while instance 0 shows the abort (2).
-  // Instance 1 must abort without starting, and then the same job runs on both.
+  // Instance 0 starts and bins. Instance 0 is then aborted while instance 1
+  // fetches its descriptor (1), or instance 1 gets its descriptor while
+  // instance 0 shows the abort (2). Instance 1 must abort without starting,
+  // and then the same job runs on both.
   bool run_abort_start() {
     const int late = 1;
     start(true, late);
@@ -171,27 +172,30 @@ class Harness {
     for (int k = 0; k < 2000; k++) clock();
 
     if (knobs_.abort_start == 1) {
+      // STATUS is read until FETCH shows, and then instance 0 is aborted
       apbs_[late]->write(QM_REG_DESC_HI, (uint32_t)(placed_.desc_addr >> 32));
       apbs_[late]->write(QM_REG_DESC_LO, (uint32_t)placed_.desc_addr);
-      apbs_[late]->read(QM_REG_STATUS);
-      if (!clock_until([&] { return apbs_[late]->results.size() >= 5; })) return finish();
+      bool fetching = false;
+      for (size_t reads = 0; reads < 64 && !fetching; reads++) {
+        apbs_[late]->read(QM_REG_STATUS);
+        if (!clock_until([&] { return apbs_[late]->results.size() >= 6 + reads; })) return finish();
+        fetching = (apbs_[late]->results.back().data & QM_STATUS_FETCH_MASK) != 0;
+      }
+      if (!fetching) note("instance 1 STATUS.FETCH not read high in 64 reads after DESC_LO");
       apbs_[0]->write(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+      if (!clock_until([&] { return measured.abort_rise != 0; })) return finish();
+      measured.late_desc_lo = apbs_[late]->results[4].cycle;
+      measured.late_in_fetch = fetching && measured.abort_rise > measured.late_desc_lo && !late_active_;
     } else {
       apbs_[late]->write(QM_REG_DESC_HI, (uint32_t)(placed_.desc_addr >> 32));
       apbs_[0]->write(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
       if (!clock_until([&] { return measured.abort_rise != 0; })) return finish();
       apbs_[late]->write(QM_REG_DESC_LO, (uint32_t)placed_.desc_addr);
-      apbs_[late]->read(QM_REG_STATUS);
-    }
-    if (!clock_until([&] { return apbs_[late]->results.size() >= 6; })) return finish();
-    measured.late_desc_lo = apbs_[late]->results[4].cycle;
-    uint32_t status = apbs_[late]->results[5].data;
-    if (knobs_.abort_start == 1)
-      measured.late_in_fetch = (status & QM_STATUS_FETCH_MASK) && measured.abort_rise > measured.late_desc_lo &&
-                               !late_active_;
-    else
+      if (!clock_until([&] { return apbs_[late]->results.size() >= 5; })) return finish();
+      measured.late_desc_lo = apbs_[late]->results[4].cycle;
       measured.late_in_abort = measured.late_desc_lo >= measured.abort_rise &&
                                (!abort_fall_ || measured.late_desc_lo < abort_fall_);
+    }
     if (!wait(0)) return finish();
 
     // Both report the abort, and only instance 1 a remote one

@@ -371,9 +371,10 @@ int main(int argc, char **argv) {
     knobs.shader.latency_min = 3000;
     knobs.shader.latency_max = 6000;
   } else if (test == "abort_start") {
-    // Instance 1 is started just before instance 0 is aborted (+when=fetch)
-    // or while instance 0 shows the abort (+when=shown). Reads of 100 cycles
-    // and more keep instance 1 fetching its descriptor when the abort rises.
+    // Instance 0 is aborted once instance 1 reads STATUS.FETCH high
+    // (+when=fetch), or instance 1 is started while instance 0 shows the
+    // abort (+when=shown). Reads of 100 cycles and more keep instance 1
+    // fetching its descriptor when the abort rises.
     job = random_scene(seed, std::max(insts, 2), 300, 128, 128, kFormatRgba8);
     insts = std::max(insts, 2);
     knobs.abort_start = plusarg(argc, argv, "when", "fetch") == "shown" ? 2 : 1;
