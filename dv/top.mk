@@ -11,6 +11,11 @@ TOP_TIMEOUT ?= 1800
 VL_JOBS     ?= 4
 export VL_JOBS
 
+# Cold code (constructors, initial and settle) runs once, so it is built at
+# -O0, which halves its compile time. The levels go in OPT_*, because a -O in
+# the C flags would come after them and override every one.
+TOP_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
 MODEL_SRC   := dv/model/qm_ref.cpp dv/model/qm_pixel.cpp dv/model/qm_scene.cpp
 TB_SRC      := dv/tb/qm_top_tb.cpp $(MODEL_SRC)
 TB_HDR      := $(wildcard dv/model/*.h dv/tb/*.h sw/*.h)
@@ -75,6 +80,7 @@ FULL_RUNS   := $(FULL_RANDOM) \
                +test=reset_mid+insts=2 \
                $(foreach c,$(AXI_CLASSES),+test=axi_error+insts=4+class=$(c)) \
                +test=abort_full+insts=4 +test=slot_wait \
+               +test=abort_start+insts=2+when=fetch +test=abort_start+insts=2+when=shown \
                +test=bad_tag +test=binner_rate +test=tile_gap+insts=1 \
                $(FRAME_RUNS) $(BLEND_RUNS) $(COUNTER_RUNS) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) \
@@ -90,7 +96,8 @@ $(TOP_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT)
 	@mkdir -p $(TOP_DIR)
 	@echo "build $(TOP_SIM)"
 	@verilator --cc --exe --build -j $(VL_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
-	  -CFLAGS "-O1 -std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
+	  -MAKEFLAGS "$(TOP_OPT)" \
+	  -CFLAGS "-std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
 	  -Irtl/include $(TB_VLT) -f rtl/qm.f $(foreach f,$(TOP_LISTS),-f $(f)) \
 	  $(SVA_LIB) $(SVA_UNIT) $(SVA_BIND) \
 	  $(TB_SRC) --top-module qm_top -Mdir $(TOP_DIR) -o sim \

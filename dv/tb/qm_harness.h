@@ -311,8 +311,10 @@ class Harness {
   }
 
   static void copy_sideband(Top &to, const Top &from, int slot) {
-    for (int b = 0; b < kSbWidth; b++)
-      wide_set(to.sb_in, kSbWidth * slot + b, 1, wide_get(from.sb_out, b, 1));
+    for (int b = 0; b < kSbWidth; b += 32) {
+      int width = std::min(32, kSbWidth - b);
+      wide_set(to.sb_in, kSbWidth * slot + b, width, wide_get(from.sb_out, b, width));
+    }
   }
 
   // In reset and for two cycles after, no ready, no valid, no interrupt and

@@ -7,26 +7,30 @@
 
 namespace qm {
 
-// Works on VlWide and on plain uint32_t arrays
+// Works on VlWide and on plain uint32_t arrays, up to 64 bits, one word
+// piece at a time
 template <class Wide>
 uint64_t wide_get(const Wide &wide, int lsb, int width) {
   uint64_t value = 0;
-  for (int i = 0; i < width; i++) {
-    int bit = lsb + i;
-    value |= (uint64_t)((wide[bit >> 5] >> (bit & 31)) & 1u) << i;
+  for (int done = 0; done < width;) {
+    int bit = lsb + done, shift = bit & 31;
+    int take = width - done < 32 - shift ? width - done : 32 - shift;
+    uint64_t mask = take == 32 ? 0xffffffffull : (1ull << take) - 1;
+    value |= (((uint64_t)wide[bit >> 5] >> shift) & mask) << done;
+    done += take;
   }
   return value;
 }
 
 template <class Wide>
 void wide_set(Wide &wide, int lsb, int width, uint64_t value) {
-  for (int i = 0; i < width; i++) {
-    int bit = lsb + i;
-    uint32_t mask = 1u << (bit & 31);
-    if ((value >> i) & 1)
-      wide[bit >> 5] |= mask;
-    else
-      wide[bit >> 5] &= ~mask;
+  for (int done = 0; done < width;) {
+    int bit = lsb + done, shift = bit & 31;
+    int take = width - done < 32 - shift ? width - done : 32 - shift;
+    uint64_t mask = take == 32 ? 0xffffffffull : (1ull << take) - 1;
+    uint32_t field = (uint32_t)(mask << shift);
+    wide[bit >> 5] = (wide[bit >> 5] & ~field) | ((uint32_t)(((value >> done) & mask) << shift) & field);
+    done += take;
   }
 }
 
