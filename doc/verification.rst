@@ -404,7 +404,7 @@ top-full    outside  the large random scene on seeds 1 to 10 for one, two and fo
                      1,500 triangles on 256x256 with four instances on seed 5, then every
                      test of section 6.2 (partial with one, two and four instances,
                      partial_marker, partial_sync, axi_error and abort_full with four,
-                     watertight_blend, reset_mid),
+                     abort_start in both modes, watertight_blend, reset_mid),
                      every scene, and partial_8k last with a limit of four hours (partial_sync
                      has two)
 =========== ======== =====================================================================
@@ -475,6 +475,26 @@ also ran partial_8k, partial_sync and a layout, so the 1,500 allowed is
 exceeded on that machine. The random runs took 191 to 270 CPU seconds each
 and partial with four instances 333.
 
+A profile of the random run with one instance (``perf record`` at 499 Hz,
+seed 1) puts 92% of the samples in the Verilated model and about 6% in the
+testbench and the reference model, so the build options decide the run time.
+The simulator is built with the fast code and the testbench at -O1 and the
+cold code (constructors, initial and settle) at -O0. The measurements behind
+that choice were taken on a machine at a load of about 18 on eight cores and
+are listed below.
+
+=============================================== ================ ================
+Build option                                    Build CPU s      Run CPU s
+=============================================== ================ ================
+everything at -O1                               429              82.7 (tile_gap)
+fast code and testbench at -O2                  1,688            77.5 (tile_gap)
+the two cold files at -O1                       110              none
+the two cold files at -O0                       39               none
+=============================================== ================ ================
+
+The two tile_gap runs went side by side on one seed. At -O2 the run is 6%
+faster, which does not repay 1,259 more CPU seconds of build in CI.
+
 6.4 Results
 -----------
 
@@ -514,6 +534,8 @@ axi_error class 4                   this      pass     capture, abort and restar
 axi_error classes 0, 1, 2, 5        this      pass     two instances, in the coverage run of section 11
 abort_full                          this      pass     two instances, one software abort, after the
                                                        harness stopped aborting the restarted job
+abort_start, both modes             this      pass     with the abort-at-start rule of interface
+                                                       section 9.5, 40 and 38 CPU s
 axi_error class 3                   this      pass     two and four instances, after the window check was
                                                        dropped from the first bundle showing abort
                                                        (interface 9.5) and the error was limited to
