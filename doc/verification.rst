@@ -616,12 +616,13 @@ Run                                         CPU s    Result    Note
 =========================================== ======== ========= ==============================================
 partial_sync                                532      timeout   no output, the log was block buffered then
 partial_8k                                  1,187    stopped   paused for the coverage run, no result
-random, two instances, random order, seed 2 271      timeout   stopped at 1,800 s of wall time
+random, two instances, random order, seed 2 445      pass      run again alone, 629 s of wall time at a
+                                                               load of 17
 random, two instances, ``+hot=2``, seed 1   147      pass      256 quads at the shader
 random, two, ``+latency=200``, seed 2       285      pass
 random, two, ``+backpressure=0.5``, seed 2  321      pass
-random, two, ``+order=reverse``, seed 2     65       fail      84 quads at the shader at most, so the cover
-                                                               point of 256 is missed, lists and images match
+random, two, ``+order=reverse``, seed 2     317      pass      256 quads at the shader with the longer
+                                                               reverse hold described below
 axi_error class 3, two instances            60       pass      harness fixes of section 6.4
 axi_error class 3, four instances           136      fail      with 200 triangles per binner, no re-miss
                                                                read on instance 0, so no abort
@@ -634,11 +635,23 @@ modes, so the 120 random runs of top-full need about four to eleven CPU
 hours. The other top-full runs need about two CPU hours by the figures of
 sections 6.3 and 6.4, partial_sync about 18 CPU minutes (936,713 cycles in a
 passing run of another branch) and partial_8k about 45 by the estimate of
-section 6.4. The rest of the tier was not run. In the reverse mode the shader
-model releases a held batch at its shortest latency plus the position in the
-batch, so no ``+order=reverse`` run with ``+cover=1`` can exhaust the tags,
-and all 30 of them are expected to fail that cover point until the model
-draws those delays from the latency range.
+section 6.4. The rest of the tier was not run.
+
+An earlier shader model released each reverse batch at the shortest latency
+plus the position in the batch, so the reverse runs never had more than 84
+quads at the shader. The model now holds a batch until its oldest quad has
+waited 1,010 to 2,000 cycles and then returns it last first, one quad per
+cycle. The reverse runs on seeds 1 to 3 with one, two and four instances
+were run with ``dv/tb/run_top`` on the RTL with the abort-at-start rule, and
+all nine passed with 256 quads at the shader. The CPU times are listed below.
+
+========= ================ ================ ================
+Instances Seed 1 (CPU s)   Seed 2 (CPU s)   Seed 3 (CPU s)
+========= ================ ================ ================
+1         151              248              273
+2         163              317              249
+4         229              299              274
+========= ================ ================ ================
 
 7 Corner Cases
 ==============
