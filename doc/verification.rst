@@ -561,9 +561,9 @@ four instances it showed 228 re-miss reads and the same bindings on every
 instance. The shader model now counts a quad whose return is on offer as
 holding its tag until the return is taken. With that count the run with two
 instances still reached only 255 quads at the shader, so the runs with
-``+cover=1`` now draw shader latencies up to 4,000 cycles. With
-``+order=reverse`` they keep 2,000, and every batch of 64 is held until its
-oldest quad has waited at least half of that.
+``+cover=1`` now draw shader latencies up to 4,000 cycles, except with
+``+order=reverse``, which keeps 2,000 and holds its batches instead (section
+6.5).
 
 The watertight scenes held 126,440 samples inside the regions. Every one of
 them counted exactly one, no sample outside was written, and with the blend
