@@ -495,6 +495,14 @@ the two cold files at -O0                       39               none
 The two tile_gap runs went side by side on one seed. At -O2 the run is 6%
 faster, which does not repay 1,259 more CPU seconds of build in CI.
 
+With these options, ``make top-quick`` on seed 1 passed (21 runs passed, the
+two blend_latency runs known) in 2,290 CPU seconds for the runs and 401 for
+the build, with one or two runs at once on a machine at a load of 14 to 16.
+tile_gap took 73 CPU seconds there and 45 in the lightly loaded run of the
+table above, and the random run with one instance 219 against 112, so most of
+the excess over 1,500 seconds comes from the load on the machine rather than
+from the runs.
+
 6.4 Results
 -----------
 
