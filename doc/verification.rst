@@ -173,7 +173,8 @@ B delay                      0 to 16      cycles from the last W beat to B
 shader latency               20 to 2,000  cycles from dispatch to return (20 to 40 for
                                           the tile-gap and frame-end measurements)
 reverse batch                0            quads held and returned last first (64 with
-                                          ``+order=reverse``)
+                                          ``+order=reverse``), the oldest of a batch
+                                          after 50 to 100% of the latency maximum
 bad tag rate                 0            returns with a tag not in flight
 TVALID gap                   0.1          probability of an idle input cycle
 shader alpha, color range    0 to 1       fp16 values drawn by the shader
@@ -347,6 +348,11 @@ axi_error           SLVERR or DECERR on the bursts of one traffic class (``+clas
 abort_full          CTRL.ABORT on instance 0 once 256 quads are at the shader and some have
                     returned (shader latency 3,000 to 6,000), then the same job again in
                     the first cycle after the interrupt
+abort_start         two instances, CTRL.ABORT on instance 0 once instance 1 reads
+                    STATUS.FETCH high (``+when=fetch``), or instance 1 started while
+                    instance 0 shows the abort (``+when=shown``), read latency 100 to 200.
+                    Instance 1 must abort without showing ``active``, with ERR.REMOTE
+                    and STATUS at ABORT_DONE, then the same job runs on both
 bad_tag             returns with tags not in flight
 =================== ========================================================================
 
@@ -398,7 +404,7 @@ top-full    outside  the large random scene on seeds 1 to 10 for one, two and fo
                      1,500 triangles on 256x256 with four instances on seed 5, then every
                      test of section 6.2 (partial with one, two and four instances,
                      partial_marker, partial_sync, axi_error and abort_full with four,
-                     watertight_blend, reset_mid),
+                     abort_start in both modes, watertight_blend, reset_mid),
                      every scene, and partial_8k last with a limit of four hours (partial_sync
                      has two)
 =========== ======== =====================================================================
@@ -469,6 +475,34 @@ also ran partial_8k, partial_sync and a layout, so the 1,500 allowed is
 exceeded on that machine. The random runs took 191 to 270 CPU seconds each
 and partial with four instances 333.
 
+A profile of the random run with one instance (``perf record`` at 499 Hz,
+seed 1) puts 92% of the samples in the Verilated model and about 6% in the
+testbench and the reference model, so the build options decide the run time.
+The simulator is built with the fast code and the testbench at -O1 and the
+cold code (constructors, initial and settle) at -O0. The measurements behind
+that choice were taken on a machine at a load of about 18 on eight cores and
+are listed below.
+
+=============================================== ================ ================
+Build option                                    Build CPU s      Run CPU s
+=============================================== ================ ================
+everything at -O1                               429              82.7 (tile_gap)
+fast code and testbench at -O2                  1,688            77.5 (tile_gap)
+the two cold files at -O1                       110              none
+the two cold files at -O0                       39               none
+=============================================== ================ ================
+
+The two tile_gap runs went side by side on one seed. At -O2 the run is 6%
+faster, which does not repay 1,259 more CPU seconds of build in CI.
+
+With these options, ``make top-quick`` on seed 1 passed (21 runs passed, the
+two blend_latency runs known) in 2,290 CPU seconds for the runs and 401 for
+the build, with one or two runs at once on a machine at a load of 14 to 16.
+tile_gap took 73 CPU seconds there and 45 in the lightly loaded run of the
+table above, and the random run with one instance 219 against 112, so most of
+the excess over 1,500 seconds comes from the load on the machine rather than
+from the runs.
+
 6.4 Results
 -----------
 
@@ -508,6 +542,8 @@ axi_error class 4                   this      pass     capture, abort and restar
 axi_error classes 0, 1, 2, 5        this      pass     two instances, in the coverage run of section 11
 abort_full                          this      pass     two instances, one software abort, after the
                                                        harness stopped aborting the restarted job
+abort_start, both modes             this      pass     with the abort-at-start rule of interface
+                                                       section 9.5, 40 and 38 CPU s
 axi_error class 3                   this      pass     two and four instances, after the window check was
                                                        dropped from the first bundle showing abort
                                                        (interface 9.5) and the error was limited to
@@ -533,7 +569,9 @@ four instances it showed 228 re-miss reads and the same bindings on every
 instance. The shader model now counts a quad whose return is on offer as
 holding its tag until the return is taken. With that count the run with two
 instances still reached only 255 quads at the shader, so the runs with
-``+cover=1`` now draw shader latencies up to 4,000 cycles.
+``+cover=1`` now draw shader latencies up to 4,000 cycles, except with
+``+order=reverse``, which keeps 2,000 and holds its batches instead (section
+6.5).
 
 The watertight scenes held 126,440 samples inside the regions. Every one of
 them counted exactly one, no sample outside was written, and with the blend
@@ -586,12 +624,13 @@ Run                                         CPU s    Result    Note
 =========================================== ======== ========= ==============================================
 partial_sync                                532      timeout   no output, the log was block buffered then
 partial_8k                                  1,187    stopped   paused for the coverage run, no result
-random, two instances, random order, seed 2 271      timeout   stopped at 1,800 s of wall time
+random, two instances, random order, seed 2 445      pass      run again alone, 629 s of wall time at a
+                                                               load of 17
 random, two instances, ``+hot=2``, seed 1   147      pass      256 quads at the shader
 random, two, ``+latency=200``, seed 2       285      pass
 random, two, ``+backpressure=0.5``, seed 2  321      pass
-random, two, ``+order=reverse``, seed 2     65       fail      84 quads at the shader at most, so the cover
-                                                               point of 256 is missed, lists and images match
+random, two, ``+order=reverse``, seed 2     317      pass      256 quads at the shader with the longer
+                                                               reverse hold described below
 axi_error class 3, two instances            60       pass      harness fixes of section 6.4
 axi_error class 3, four instances           136      fail      with 200 triangles per binner, no re-miss
                                                                read on instance 0, so no abort
@@ -604,11 +643,23 @@ modes, so the 120 random runs of top-full need about four to eleven CPU
 hours. The other top-full runs need about two CPU hours by the figures of
 sections 6.3 and 6.4, partial_sync about 18 CPU minutes (936,713 cycles in a
 passing run of another branch) and partial_8k about 45 by the estimate of
-section 6.4. The rest of the tier was not run. In the reverse mode the shader
-model releases a held batch at its shortest latency plus the position in the
-batch, so no ``+order=reverse`` run with ``+cover=1`` can exhaust the tags,
-and all 30 of them are expected to fail that cover point until the model
-draws those delays from the latency range.
+section 6.4. The rest of the tier was not run.
+
+An earlier shader model released each reverse batch at the shortest latency
+plus the position in the batch, so the reverse runs never had more than 84
+quads at the shader. The model now holds a batch until its oldest quad has
+waited 1,010 to 2,000 cycles and then returns it last first, one quad per
+cycle. The reverse runs on seeds 1 to 3 with one, two and four instances
+were run with ``dv/tb/run_top`` on the RTL with the abort-at-start rule, and
+all nine passed with 256 quads at the shader. The CPU times are listed below.
+
+========= ================ ================ ================
+Instances Seed 1 (CPU s)   Seed 2 (CPU s)   Seed 3 (CPU s)
+========= ================ ================ ================
+1         151              248              273
+2         163              317              249
+4         229              299              274
+========= ================ ================ ================
 
 7 Corner Cases
 ==============

@@ -135,8 +135,10 @@ int main(int argc, char **argv) {
     int guard_one_in = std::atoi(plusarg(argc, argv, "guard", "1").c_str());
     job = random_scene(seed, insts, triangles, width, height, format_code, std::max(guard_one_in, 1));
 
-    // Longer shader latency keeps every tag out in the cover runs
-    if (want_cover) knobs.shader.latency_max = 4000;
+    // Longer shader latency keeps every tag out in the cover runs. Reverse
+    // batches hold their quads near the top of the range instead, so they
+    // keep the bound of 2,000.
+    if (want_cover && !knobs.shader.reverse_batch) knobs.shader.latency_max = 4000;
 
     // Every Nth triangle moved into tile (1, 1), so its lists chain blocks
     int hot = std::atoi(plusarg(argc, argv, "hot", "0").c_str());
@@ -368,6 +370,16 @@ int main(int argc, char **argv) {
     knobs.abort_full = true;
     knobs.shader.latency_min = 3000;
     knobs.shader.latency_max = 6000;
+  } else if (test == "abort_start") {
+    // Instance 0 is aborted once instance 1 reads STATUS.FETCH high
+    // (+when=fetch), or instance 1 is started while instance 0 shows the
+    // abort (+when=shown). Reads of 100 cycles and more keep instance 1
+    // fetching its descriptor when the abort rises.
+    job = random_scene(seed, std::max(insts, 2), 300, 128, 128, kFormatRgba8);
+    insts = std::max(insts, 2);
+    knobs.abort_start = plusarg(argc, argv, "when", "fetch") == "shown" ? 2 : 1;
+    knobs.dram.read_latency_min = std::max<uint32_t>(knobs.dram.read_latency_min, 100);
+    knobs.dram.read_latency_max = std::max(knobs.dram.read_latency_max, knobs.dram.read_latency_min);
   } else if (test == "watertight" || test == "watertight_blend") {
     job = watertight_scene(seed, insts, test == "watertight_blend");
   } else if (test == "partial_marker") {
@@ -456,6 +468,10 @@ int main(int argc, char **argv) {
   if (test == "partial_marker") require(c.cuts_past_marker > 0, "cut with an instance ahead by a marker");
   if (test == "slot_wait") require(cover.slot_wait_cycles > 0, "return waiting for a color slot");
   if (test == "abort_full") require(c.abort_cycle > 0, "abort with 256 quads at the shader");
+  if (test == "abort_start" && knobs.abort_start == 1)
+    require(c.late_in_fetch, "abort shown while instance 1 fetches its descriptor");
+  if (test == "abort_start" && knobs.abort_start == 2)
+    require(c.late_in_abort, "DESC_LO of instance 1 written while instance 0 shows the abort");
 
   // Targets
   const Measurements &m = harness.measured;
