@@ -61,6 +61,14 @@ ifneq ($(filter qm_blend_f16 qm_blend_u8,$(DESIGN)),)
   export SYNTH_ARGS     = -noabc -noshare
 endif
 
+# qm_top is synthesized bottom-up. Its own run maps only the logic outside
+# the units, which stay black boxes and are linked from their own netlists
+# for timing.
+ifeq ($(DESIGN),qm_top)
+  export SYNTH_BLACKBOXES = $(filter-out qm_top,$(foreach dir,$(notdir $(wildcard $(QM_ROOT)/rtl/*)),$(if \
+    $(wildcard $(QM_ROOT)/rtl/$(dir)/qm_$(dir).f),qm_$(dir))))
+endif
+
 # The blend maps with the area script of abc. On an RGBA16F lane it took a
 # third of the CPU time of the speed script and left more setup slack.
 ifneq ($(filter qm_blend qm_blend_f16 qm_blend_u8,$(DESIGN)),)

@@ -14,8 +14,9 @@ qm_orfs = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 QM_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
                  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+QM_RESULTS     = build/syn/results/asap7
 QM_GLS_DIR     = build/syn/gls/$(QM_DESIGN)
-QM_NETLIST     = build/syn/results/asap7/$(QM_DESIGN)/base/1_2_yosys.v
+QM_NETLIST     = $(QM_RESULTS)/$(QM_DESIGN)/base/1_2_yosys.v
 
 .PHONY: synth pnr gls qm-flow-check
 
@@ -36,10 +37,99 @@ QM_BLEND_DESIGNS = qm_blend qm_blend_f16 qm_blend_u8
 QM_SYNTH_HIER    = $(if $(filter $(QM_BLEND_DESIGNS),$(QM_DESIGN)),SYNTH_HIERARCHICAL=0,SYNTH_HIERARCHICAL=1 \
                    SYNTH_MINIMUM_KEEP_SIZE=20000)
 
+ifneq ($(UNIT),)
 synth: qm-flow-check
 	$(call qm_orfs,$(QM_DESIGN),syn) $(QM_SYNTH_HIER) synth
 	$(call qm_orfs,$(QM_DESIGN),syn) $(QM_SYNTH_HIER) run \
 	  RUN_SCRIPT=$(CURDIR)/syn/synth_report.tcl RUN_LOG_NAME_STEM=qm_synth_report
+else
+synth: synth-top
+endif
+
+# -----------------------------------------------------------------------------
+# qm_top, bottom-up
+# -----------------------------------------------------------------------------
+# Every unit has its own netlist, and qm_top maps only the logic around the
+# units. A unit netlist of this tree is synthesized again when it is missing
+# or older than the unit's RTL. SYN_RESULTS names another results folder, and
+# NETLIST_<unit> a single netlist. Netlists found there are used as they are.
+SYN_RESULTS ?= $(QM_RESULTS)
+STA         ?= sta
+QM_TOP_DIR   = build/syn/top
+QM_TOP_LOG   = $(QM_TOP_DIR)/qm_top_sta.log
+QM_TOP_TIME  = $(QM_TOP_DIR)/qm_top_sta_time.txt
+QM_TOP_GLUE  = $(QM_RESULTS)/qm_top/base/1_2_yosys.v
+
+qm_unit_netlist = $(or $(NETLIST_$(1)),$(SYN_RESULTS)/$(1)/base/1_2_yosys.v)
+QM_TOP_PARTS    = $(foreach unit,$(QM_UNITS),$(unit)=$(call qm_unit_netlist,$(unit)))
+
+# Result lines of the timing run
+QM_NUM          = -?[0-9]+(\.[0-9]+)?
+QM_TOP_UNIT_RE  = ^QM_TOP_UNIT +[^ ]+ +[^ ]+ +cells +[0-9]+ +flops +[0-9]+ +logic +[0-9]+ +macros +[0-9]+$$
+QM_TOP_PATH_RE  = ^QM_TOP_PATH +[^ ]+ +slack_ps +$(QM_NUM) +from +[^ ]+ +to +[^ ]+$$
+QM_TOP_RE       = ^QM_TOP qm_top cells [0-9]+ flops [0-9]+ macros [0-9]+ wc_setup_slack_ps $(QM_NUM) wc_tns_ps $(QM_NUM) (MET|VIOLATED)$$
+
+.PHONY: synth-top synth-top-units synth-top-glue sta-top
+
+synth-top: synth-top-units synth-top-glue
+	@$(MAKE) --no-print-directory sta-top
+
+# Unit netlists
+synth-top-units: qm-flow-check
+	@set -e; for unit in $(QM_UNITS); do \
+	  if grep -Eq "^ *$$unit +#" rtl/top/qm_top.v; then \
+	    echo "$$unit takes parameters in qm_top, so its own netlist does not fit"; exit 1; \
+	  fi; \
+	done
+	@set -e; for part in $(QM_TOP_PARTS); do \
+	  unit=$${part%%=*}; netlist=$${part#*=}; \
+	  if [ "$$netlist" != "$(QM_RESULTS)/$$unit/base/1_2_yosys.v" ]; then \
+	    test -f $$netlist || { echo "no netlist $$netlist"; exit 1; }; \
+	    echo "synth $$unit from $$netlist"; \
+	  elif [ -f $$netlist ] && [ -z "$$(find rtl/$${unit#qm_} rtl/common rtl/include rtl/qm.f \
+	         -newer $$netlist -print -quit)" ]; then \
+	    echo "synth $$unit up to date"; \
+	  else \
+	    echo "synth $$unit"; \
+	    $(MAKE) --no-print-directory synth UNIT=$$unit; \
+	  fi; \
+	done
+
+# Logic outside the units, which stay black boxes. It takes seconds, so it is
+# always run again to pick up a change in the black box list.
+synth-top-glue: qm-flow-check
+	rm -f $(QM_RESULTS)/qm_top/base/1_*
+	$(call qm_orfs,qm_top,syn) SYNTH_HIERARCHICAL=0 $(CURDIR)/$(QM_TOP_GLUE)
+
+# Setup timing of the linked netlists at WC
+sta-top: qm-flow-check
+	@mkdir -p $(QM_TOP_DIR)
+	@set -e; for part in $(QM_TOP_PARTS); do \
+	  unit=$${part%%=*}; netlist=$${part#*=}; \
+	  test -f $$netlist || { echo "no netlist $$netlist"; exit 1; }; \
+	  awk -v unit=$$unit -f syn/unit_netlist.awk $$netlist $$netlist > $(QM_TOP_DIR)/$$unit.v; \
+	done
+	@test -f $(QM_TOP_GLUE) || { echo "no netlist $(QM_TOP_GLUE), run make synth-top-glue"; exit 1; }
+	@libs="$$($(call qm_orfs,qm_top,syn) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
+	test -n "$$libs" || { echo "no WC Liberty files"; exit 1; }; \
+	echo "sta qm_top, log in $(QM_TOP_LOG)"; \
+	QM_STA_LIBS="$$libs" QM_STA_SDC=syn/constraint.sdc QM_STA_UNITS="$(QM_UNITS)" \
+	QM_STA_NETLISTS="$(QM_TOP_GLUE) $(addprefix $(QM_TOP_DIR)/,$(addsuffix .v,$(QM_UNITS)))" \
+	  /usr/bin/time -v -o $(QM_TOP_TIME) $(STA) -no_init -no_splash -exit syn/top_sta.tcl \
+	  > $(QM_TOP_LOG) 2>&1 || { tail -20 $(QM_TOP_LOG); exit 1; }
+	@units=$(words $(QM_UNITS)); log=$(QM_TOP_LOG); \
+	test $$(grep -Ec '$(QM_TOP_UNIT_RE)' $$log) -eq $$((units + 1)) || { echo "unit lines missing in $$log"; exit 1; }; \
+	test $$(grep -Ec '$(QM_TOP_PATH_RE)' $$log) -eq $$((units + 4)) || { echo "path lines missing in $$log"; exit 1; }; \
+	test $$(grep -Ec '$(QM_TOP_RE)' $$log) -eq 1 || { echo "no result line in $$log"; exit 1; }; \
+	test $$(grep -c '^QM_TOP' $$log) -eq $$((2 * units + 6)) || { echo "unparsed result line in $$log"; exit 1; }; \
+	for unit in $(QM_UNITS); do \
+	  grep -Eq "^QM_TOP_UNIT +[^ ]+ +$$unit " $$log || { echo "no cell count of $$unit"; exit 1; }; \
+	done; \
+	grep '^QM_TOP' $$log
+	@seconds=$$(sed -n 's/.*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' $(QM_TOP_TIME)); \
+	peak=$$(sed -n 's/.*Maximum resident set size (kbytes): //p' $(QM_TOP_TIME)); \
+	test -n "$$seconds" && test -n "$$peak" || { echo "no run time in $(QM_TOP_TIME)"; exit 1; }; \
+	echo "QM_TOP_STA wall $$seconds peak_rss_kb $$peak"
 
 # -----------------------------------------------------------------------------
 # Place and route, one design after another
