@@ -101,7 +101,9 @@ synth-top-glue: qm-flow-check
 	rm -f $(QM_RESULTS)/qm_top/base/1_*
 	$(call qm_orfs,qm_top,syn) SYNTH_HIERARCHICAL=0 $(CURDIR)/$(QM_TOP_GLUE)
 
-# Setup timing of the linked netlists at WC
+# Setup timing of the linked netlists at WC. The OpenSTA reader takes no
+# parameter list on an instance, so the black box parameters that Yosys
+# writes into the glue netlist are dropped.
 sta-top: qm-flow-check
 	@mkdir -p $(QM_TOP_DIR)
 	@set -e; for part in $(QM_TOP_PARTS); do \
@@ -110,11 +112,14 @@ sta-top: qm-flow-check
 	  awk -v unit=$$unit -f syn/unit_netlist.awk $$netlist $$netlist > $(QM_TOP_DIR)/$$unit.v; \
 	done
 	@test -f $(QM_TOP_GLUE) || { echo "no netlist $(QM_TOP_GLUE), run make synth-top-glue"; exit 1; }
+	@awk '/^  [^ ]+ #\($$/ { type = $$1; params = 1; next } \
+	  params && /^  \) / { sub(/^  \) /, "  " type " "); params = 0 } \
+	  !params' $(QM_TOP_GLUE) > $(QM_TOP_DIR)/qm_top.v
 	@libs="$$($(call qm_orfs,qm_top,syn) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"; \
 	test -n "$$libs" || { echo "no WC Liberty files"; exit 1; }; \
 	echo "sta qm_top, log in $(QM_TOP_LOG)"; \
 	QM_STA_LIBS="$$libs" QM_STA_SDC=syn/constraint.sdc QM_STA_UNITS="$(QM_UNITS)" \
-	QM_STA_NETLISTS="$(QM_TOP_GLUE) $(addprefix $(QM_TOP_DIR)/,$(addsuffix .v,$(QM_UNITS)))" \
+	QM_STA_NETLISTS="$(addprefix $(QM_TOP_DIR)/,$(addsuffix .v,qm_top $(QM_UNITS)))" \
 	  /usr/bin/time -v -o $(QM_TOP_TIME) $(STA) -no_init -no_splash -exit syn/top_sta.tcl \
 	  > $(QM_TOP_LOG) 2>&1 || { tail -20 $(QM_TOP_LOG); exit 1; }
 	@units=$(words $(QM_UNITS)); log=$(QM_TOP_LOG); \
