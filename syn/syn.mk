@@ -122,6 +122,8 @@ sta-top: qm-flow-check
 	QM_STA_NETLISTS="$(addprefix $(QM_TOP_DIR)/,$(addsuffix .v,qm_top $(QM_UNITS)))" \
 	  /usr/bin/time -v -o $(QM_TOP_TIME) $(STA) -no_init -no_splash -exit syn/top_sta.tcl \
 	  > $(QM_TOP_LOG) 2>&1 || { tail -20 $(QM_TOP_LOG); exit 1; }
+	@! grep -E '^Warning [0-9]+: .*\.(v|sdc) line' $(QM_TOP_LOG) || \
+	  { echo "netlist or constraint warnings in $(QM_TOP_LOG)"; exit 1; }
 	@units=$(words $(QM_UNITS)); log=$(QM_TOP_LOG); \
 	test $$(grep -Ec '$(QM_TOP_UNIT_RE)' $$log) -eq $$((units + 1)) || { echo "unit lines missing in $$log"; exit 1; }; \
 	test $$(grep -Ec '$(QM_TOP_PATH_RE)' $$log) -eq $$((units + 4)) || { echo "path lines missing in $$log"; exit 1; }; \
