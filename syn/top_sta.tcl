@@ -44,28 +44,36 @@ foreach module $unit_modules {
   }
 }
 
-# Leaf cells of every unit, counted and put in a path group of their own
-set flop_filter "ref_name =~ DFF* || ref_name =~ SDF* || ref_name =~ DHL* || ref_name =~ DLL*"
+# Leaf cells of every unit, counted and put in a path group of their own.
+# The counts filter by pattern, because get_cells with a filter on a list of
+# objects takes quadratic time and did not finish on a million cells.
+set flop_filter "(ref_name =~ DFF* || ref_name =~ SDF* || ref_name =~ DHL* || ref_name =~ DLL*)"
 set macro_filter "ref_name =~ fake*"
 
-proc cell_count {cells} {
+proc leaf_count {hierarchy filter} {
+  return [llength [get_cells {*}$hierarchy -quiet -filter "is_hierarchical == 0 && $filter" *]]
+}
+
+proc cell_count {hierarchy} {
   global flop_filter macro_filter
-  set flops [llength [get_cells -quiet -filter $flop_filter $cells]]
-  set macros [llength [get_cells -quiet -filter $macro_filter $cells]]
-  return [list [llength $cells] $flops $macros]
+  return [list [leaf_count $hierarchy "ref_name =~ *"] [leaf_count $hierarchy $flop_filter] \
+    [leaf_count $hierarchy $macro_filter]]
 }
 
 foreach unit $units {
   current_instance $unit
   set leaves [get_cells -hierarchical -quiet -filter "is_hierarchical == 0" *]
+  set count($unit) [cell_count -hierarchical]
   current_instance
   if {[llength $leaves] == 0} {
     error "$unit has no leaf cells"
   }
-  set count($unit) [cell_count $leaves]
   group_path -name $unit -from $leaves -to $leaves
 }
-set count(glue) [cell_count $glue_cells]
+set count(glue) [cell_count {}]
+if {[lindex $count(glue) 0] != [llength $glue_cells]} {
+  error "glue cell count [lindex $count(glue) 0] differs from [llength $glue_cells]"
+}
 group_path -name glue -from $glue_cells -to $glue_cells
 
 # Paths from or to a port form their own groups. Whatever is left in the clock
