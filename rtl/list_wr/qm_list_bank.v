@@ -136,6 +136,15 @@ module qm_list_bank #(
   // ===========================================================================
   // Pipeline registers
   // ===========================================================================
+  reg                      spare_valid_q;
+  reg                      spare_fresh_q;
+  reg                      spare_touched_q;
+  reg                      spare_flush_q;
+  reg     [    LINE_W-1:0] spare_line_q;
+  reg     [     IDX_W-1:0] spare_tile_q;
+  reg     [          31:0] spare_seq_q;
+  reg     [          31:0] spare_ref_q;
+
   reg                      s2_valid_q;
   reg                      s2_flush_q;
   reg     [    LINE_W-1:0] s2_line_q;
@@ -241,7 +250,7 @@ module qm_list_bank #(
     end
   end
 
-  wire s2_touched = s2_fresh_q ? look_bit : s2_touched_q;
+  wire s2_touched = s2_touched_q || (s2_fresh_q && look_bit);
   wire s2_hit = |hit_vec;
   wire s2_vb_hit;
   wire [31:0] vb_seq;
@@ -284,30 +293,77 @@ module qm_list_bank #(
       (op_hit ? hit_line : (op_flush ? s2_line_q : victim_line));
   wire op_victim = (op_flush && tag_valid_q[s2_line_q]) || (op_install && tag_valid_q[victim_line]);
 
-  assign in_ready  = !s2_valid_q || s2_done;
   assign set_en    = op_first;
   assign set_index = s2_tile_q;
 
+  // ---------------------------------------------------------------------------
+  // Input slack entry
+  // ---------------------------------------------------------------------------
+  // The bank accepts an op whenever its spare entry is empty, so in_ready is a
+  // flop and the four banks do not chain their s2 decisions into the input
+  // slice. An op that finds s2 busy waits in the spare entry.
+  wire s2_free = !s2_valid_q || s2_done;
+  wire in_take = in_valid && !spare_valid_q;
+  wire s2_from_in = in_take && s2_free;
+  wire s2_from_spare = spare_valid_q && s2_free;
+  wire spare_load = in_take && !s2_free;
+
+  // A bitmap read returns the word as it was before a write in the same
+  // cycle. Ops that wait behind s2 therefore also watch the bits set by s2.
+  wire in_snoop = set_en && (in_tile == s2_tile_q);
+  wire spare_snoop = set_en && (spare_tile_q == s2_tile_q);
+  wire spare_touched = spare_touched_q || (spare_fresh_q && look_bit) || spare_snoop;
+
+  assign in_ready = !spare_valid_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_valid_q <= 1'b0;
-      s2_fresh_q <= 1'b0;
+      spare_valid_q <= 1'b0;
+      spare_fresh_q <= 1'b0;
+      s2_valid_q    <= 1'b0;
+      s2_fresh_q    <= 1'b0;
     end else begin
-      if (in_valid && in_ready) s2_valid_q <= 1'b1;
+      if (spare_load) spare_valid_q <= 1'b1;
+      else if (s2_from_spare) spare_valid_q <= 1'b0;
+      spare_fresh_q <= spare_load;
+
+      if (s2_from_in || s2_from_spare) s2_valid_q <= 1'b1;
       else if (s2_done) s2_valid_q <= 1'b0;
-      s2_fresh_q <= in_valid && in_ready;
+      s2_fresh_q <= s2_from_in;
     end
   end
 
   always @(posedge clk) begin
-    if (in_valid && in_ready) begin
-      s2_flush_q <= in_flush;
-      s2_line_q  <= in_line;
-      s2_tile_q  <= in_tile;
-      s2_seq_q   <= in_seq;
-      s2_ref_q   <= in_ref;
+    if (spare_load) begin
+      spare_flush_q   <= in_flush;
+      spare_line_q    <= in_line;
+      spare_tile_q    <= in_tile;
+      spare_seq_q     <= in_seq;
+      spare_ref_q     <= in_ref;
+      spare_touched_q <= in_snoop;
+    end else begin
+      spare_touched_q <= spare_touched;
     end
-    s2_touched_q <= s2_touched;
+  end
+
+  always @(posedge clk) begin
+    if (s2_from_spare) begin
+      s2_flush_q   <= spare_flush_q;
+      s2_line_q    <= spare_line_q;
+      s2_tile_q    <= spare_tile_q;
+      s2_seq_q     <= spare_seq_q;
+      s2_ref_q     <= spare_ref_q;
+      s2_touched_q <= spare_touched;
+    end else if (s2_from_in) begin
+      s2_flush_q   <= in_flush;
+      s2_line_q    <= in_line;
+      s2_tile_q    <= in_tile;
+      s2_seq_q     <= in_seq;
+      s2_ref_q     <= in_ref;
+      s2_touched_q <= in_snoop;
+    end else begin
+      s2_touched_q <= s2_touched;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -739,7 +795,7 @@ module qm_list_bank #(
   assign job_b_offset = head_meta[JB_OFFSET+:7];
   assign job_b_next = head_meta[JB_NEXT+:32];
 
-  assign empty = !s2_valid_q && !s3_valid_q && !s4_valid_q && !s5_valid_q && !s6_job_q &&
+  assign empty = !spare_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q && !s5_valid_q && !s6_job_q &&
       !s7_job_q && (pend_count_q == {PEND_C_W{1'b0}}) &&
       (remiss_count_q == {REMISS_C_W{1'b0}}) && !rd_valid;
   assign jobs_empty = (job_count_q == {JOB_C_W{1'b0}});
