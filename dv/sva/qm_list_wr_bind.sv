@@ -87,7 +87,7 @@ bind qm_list_bank qm_list_wr_bank_sva #(
     .JOBS   (JOBS),
     .IDX_W(IDX_W),
     .PEND_C_W(PEND_C_W),
-    .JOB_C_W (JOB_C_W)
+    .JOB_C_W ($clog2(JOBS + 1))
 ) u_bank_sva (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -97,7 +97,7 @@ bind qm_list_bank qm_list_wr_bank_sva #(
     .vb_live_q   (u_victim.live_q),
     .vb_tile_q   (u_victim.tile_q),
     .pend_count_q(pend_count_q),
-    .job_count_q (job_count_q),
+    .job_count_q (u_line.job_count_q),
     .new_off     (new_off),
     .s5_fire     (s5_fire),
     .s5_append_q (s5_append_q),

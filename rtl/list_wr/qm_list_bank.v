@@ -91,8 +91,6 @@ module qm_list_bank #(
   localparam integer PEND_W = $clog2(PEND_N);
   localparam integer PEND_C_W = $clog2(PEND_N + 1);
   localparam integer REMISS_C_W = $clog2(REMISS_N + 1);
-  localparam integer JOB_C_W = $clog2(JOBS + 1);
-  localparam integer JOB_P_W = (JOBS > 1) ? $clog2(JOBS) : 1;
   localparam [1:0] SRC_FIRST = 2'd0;
   localparam [1:0] SRC_VB = 2'd1;
   localparam [1:0] SRC_DRAM = 2'd2;
@@ -105,6 +103,14 @@ module qm_list_bank #(
   localparam integer REC_REF_LSB = 128;
   localparam integer REC_CNT_LSB = 160;
 
+  // Tail state fields
+  localparam integer TS_HEAD = 0;
+  localparam integer TS_TAIL = 32;
+  localparam integer TS_OFF = 64;
+  localparam integer TS_WRITTEN = 71;
+  localparam integer TS_COUNT = 78;
+  localparam integer TS_W = 110;
+
   integer                  i;
   integer                  r;
 
@@ -116,13 +122,6 @@ module qm_list_bank #(
   reg     [     LINES-1:0] nru_q;
   reg     [     LINES-1:0] pend_q;
   reg     [  PEND_C_W-1:0] queued_q          [ 0:LINES-1];
-  reg     [          31:0] last_seq_q        [ 0:LINES-1];
-  reg     [          31:0] last_ref_q        [ 0:LINES-1];
-  reg     [          31:0] count_q           [ 0:LINES-1];
-  reg     [          31:0] head_q            [ 0:LINES-1];
-  reg     [          31:0] tail_q            [ 0:LINES-1];
-  reg     [           6:0] off_q             [ 0:LINES-1];
-  reg     [           6:0] written_q         [ 0:LINES-1];
 
   // Pending appends of lines waiting for a record
   reg     [    LINE_W-1:0] pend_line_q       [0:PEND_N-1];
@@ -164,10 +163,10 @@ module qm_list_bank #(
   reg     [     IDX_W-1:0] s3_tile_q;
   reg     [          31:0] s3_seq_q;
   reg     [          31:0] s3_ref_q;
+  reg                      s3_prev_ram_q;
   reg     [          31:0] s3_prev_seq_q;
   reg     [          31:0] s3_prev_ref_q;
   reg     [     IDX_W-1:0] s3_victim_tile_q;
-  reg     [          63:0] s3_victim_state_q;
   reg     [         102:0] s3_load_q;
 
   reg                      s4_valid_q;
@@ -196,17 +195,6 @@ module qm_list_bank #(
   reg     [          63:0] s5_victim_state_q;
   reg     [         102:0] s5_load_q;
 
-  reg                      s6_write_q;
-  reg                      s6_cap_q;
-  reg                      s6_job_q;
-  reg     [    LINE_W-1:0] s6_line_q;
-  reg     [          79:0] s6_entry_q;
-  reg     [           3:0] s6_len_q;
-  reg     [           6:0] s6_pos_q;
-  reg     [    META_W-1:0] s6_meta_q;
-
-  reg                      s7_job_q;
-  reg     [    META_W-1:0] s7_meta_q;
 
   // ===========================================================================
   // s2: lookup and install
@@ -273,8 +261,11 @@ module qm_list_bank #(
   wire [LINE_W-1:0] replay_line = pend_line_q[pend_head_q];
   wire replay_ready = (pend_count_q != {PEND_C_W{1'b0}}) && !pend_q[replay_line] && !job_abort;
 
+  // A record response owns both line state RAM write ports for one cycle
+  wire s2_go = go && !rsp_valid;
+
   // Decode the s2 op
-  wire op_live = s2_valid_q && !job_abort && !replay_ready && go;
+  wire op_live = s2_valid_q && !job_abort && !replay_ready && s2_go;
   wire op_flush = op_live && s2_flush_q;
   wire op_append = op_live && !s2_flush_q;
   wire op_hit = op_append && s2_hit && !s2_locked;
@@ -284,7 +275,7 @@ module qm_list_bank #(
   wire op_vb = op_miss_ok && s2_touched && s2_vb_hit;
   wire op_dram = op_miss_ok && s2_touched && !s2_vb_hit && pend_room && remiss_room;
   wire op_install = op_first || op_vb || op_dram;
-  wire op_replay = replay_ready && go;
+  wire op_replay = replay_ready && s2_go;
   wire s2_done = op_flush || op_hit || op_queue || op_install || (s2_valid_q && job_abort);
   wire pend_push = op_queue || op_dram;
   wire pend_pop = op_replay;
@@ -398,21 +389,31 @@ module qm_list_bank #(
 
   always @(posedge clk) begin
     if (op_install) tag_q[op_line] <= s2_tile_q;
-    if (op_hit || op_replay) begin
-      last_seq_q[op_line] <= op_seq;
-      last_ref_q[op_line] <= op_ref;
-    end else if (op_first) begin
-      last_seq_q[op_line] <= op_seq;
-      last_ref_q[op_line] <= op_ref;
-    end else if (op_vb) begin
-      last_seq_q[op_line] <= op_seq;
-      last_ref_q[op_line] <= op_ref;
-    end
-    if (rsp_valid) begin
-      last_seq_q[rsp_line] <= rsp_data[REC_SEQ_LSB+:32];
-      last_ref_q[rsp_line] <= rsp_data[REC_REF_LSB+:32];
-    end
   end
+
+  // ---------------------------------------------------------------------------
+  // Last entry RAM
+  // ---------------------------------------------------------------------------
+  // Read in s2 for the op moving to s3, so an op reads the value before its
+  // own write and the next op on the line reads it after.
+  wire              last_write = op_hit || op_replay || op_first || op_vb;
+  wire [      63:0] last_rdata;
+
+  qm_ram_1r1w #(
+      .DEPTH (LINES),
+      .WIDTH (64),
+      .MASK_W(1)
+  ) u_last (
+      .clk    (clk),
+      .wr_en  (last_write || rsp_valid),
+      .wr_addr(rsp_valid ? rsp_line : op_line),
+      .wr_data(rsp_valid ? {rsp_data[REC_REF_LSB+:32], rsp_data[REC_SEQ_LSB+:32]} :
+          {op_ref, op_seq}),
+      .wr_mask(1'b1),
+      .rd_en  (go),
+      .rd_addr(op_line),
+      .rd_data(last_rdata)
+  );
 
   // ---------------------------------------------------------------------------
   // Pending queue
@@ -471,10 +472,10 @@ module qm_list_bank #(
       s3_tile_q <= s2_tile_q;
       s3_seq_q <= op_seq;
       s3_ref_q <= op_ref;
-      s3_prev_seq_q <= op_first ? 32'hFFFF_FFFF : (op_vb ? vb_seq : last_seq_q[op_line]);
-      s3_prev_ref_q <= op_first ? 32'd0 : (op_vb ? vb_ref : last_ref_q[op_line]);
+      s3_prev_ram_q <= !op_first && !op_vb;
+      s3_prev_seq_q <= op_first ? 32'hFFFF_FFFF : vb_seq;
+      s3_prev_ref_q <= op_first ? 32'd0 : vb_ref;
       s3_victim_tile_q <= tag_q[op_line];
-      s3_victim_state_q <= {last_ref_q[op_line], last_seq_q[op_line]};
       s3_load_q <= vb_load;
     end
   end
@@ -482,6 +483,9 @@ module qm_list_bank #(
   // ===========================================================================
   // s3: deltas
   // ===========================================================================
+  wire [31:0] s3_prev_seq = s3_prev_ram_q ? last_rdata[31:0] : s3_prev_seq_q;
+  wire [31:0] s3_prev_ref = s3_prev_ram_q ? last_rdata[63:32] : s3_prev_ref_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s4_valid_q <= 1'b0;
@@ -500,10 +504,10 @@ module qm_list_bank #(
       s4_victim_q       <= s3_victim_q;
       s4_line_q         <= s3_line_q;
       s4_tile_q         <= s3_tile_q;
-      s4_seq_delta_q    <= s3_seq_q - s3_prev_seq_q;
-      s4_ref_delta_q    <= s3_ref_q - s3_prev_ref_q;
+      s4_seq_delta_q    <= s3_seq_q - s3_prev_seq;
+      s4_ref_delta_q    <= s3_ref_q - s3_prev_ref;
       s4_victim_tile_q  <= s3_victim_tile_q;
-      s4_victim_state_q <= s3_victim_state_q;
+      s4_victim_state_q <= last_rdata;
       s4_load_q         <= s3_load_q;
     end
   end
@@ -555,13 +559,64 @@ module qm_list_bank #(
   wire install_vb = s5_install_q && (s5_src_q == SRC_VB);
   wire install_dram = s5_install_q && (s5_src_q == SRC_DRAM);
 
-  // Tail state the entry is appended to
-  wire [31:0] cur_head = install_vb ? s5_load_q[31:0] : head_q[cur_line];
-  wire [31:0] cur_tail = install_vb ? s5_load_q[63:32] : tail_q[cur_line];
-  wire [6:0] cur_off = install_first ? 7'd0 : (install_vb ? s5_load_q[70:64] : off_q[cur_line]);
-  wire [6:0] cur_written = install_vb ? s5_load_q[70:64] : written_q[cur_line];
-  wire [31:0] cur_count = install_first ? 32'd0 :
-      (install_vb ? s5_load_q[102:71] : count_q[cur_line]);
+  // ---------------------------------------------------------------------------
+  // Tail state RAM
+  // ---------------------------------------------------------------------------
+  // Read for the op moving from s4 to s5. The op leaving s5 in the same cycle
+  // writes after that read, so its state is forwarded when the lines match.
+  wire            tail_write;
+  wire [TS_W-1:0] tail_wdata;
+  wire [TS_W-1:0] tail_rdata;
+  reg             tail_fwd_q;
+  reg  [TS_W-1:0] tail_fwd_data_q;
+
+  wire [TS_W-1:0] rsp_state = {
+    rsp_data[REC_CNT_LSB+:32],
+    rsp_data[REC_OFF_LSB+:7],
+    rsp_data[REC_OFF_LSB+:7],
+    rsp_data[REC_TAIL_LSB+:32],
+    rsp_data[REC_HEAD_LSB+:32]
+  };
+
+  qm_ram_1r1w #(
+      .DEPTH (LINES),
+      .WIDTH (TS_W),
+      .MASK_W(1)
+  ) u_tail (
+      .clk    (clk),
+      .wr_en  (tail_write || rsp_valid),
+      .wr_addr(rsp_valid ? rsp_line : cur_line),
+      .wr_data(rsp_valid ? rsp_state : tail_wdata),
+      .wr_mask(1'b1),
+      .rd_en  (go),
+      .rd_addr(s4_line_q),
+      .rd_data(tail_rdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tail_fwd_q <= 1'b0;
+    else if (go) tail_fwd_q <= tail_write && (s4_line_q == cur_line);
+  end
+
+  always @(posedge clk) begin
+    if (tail_write) tail_fwd_data_q <= tail_wdata;
+  end
+
+  wire [TS_W-1:0] line_state = tail_fwd_q ? tail_fwd_data_q : tail_rdata;
+  wire [    31:0] line_head = line_state[TS_HEAD+:32];
+  wire [    31:0] line_tail = line_state[TS_TAIL+:32];
+  wire [     6:0] line_off = line_state[TS_OFF+:7];
+  wire [     6:0] line_written = line_state[TS_WRITTEN+:7];
+  wire [    31:0] line_count = line_state[TS_COUNT+:32];
+
+  // ---------------------------------------------------------------------------
+  // Placement
+  // ---------------------------------------------------------------------------
+  wire [31:0] cur_head = install_vb ? s5_load_q[31:0] : line_head;
+  wire [31:0] cur_tail = install_vb ? s5_load_q[63:32] : line_tail;
+  wire [6:0] cur_off = install_first ? 7'd0 : (install_vb ? s5_load_q[70:64] : line_off);
+  wire [6:0] cur_written = install_vb ? s5_load_q[70:64] : line_written;
+  wire [31:0] cur_count = install_first ? 32'd0 : (install_vb ? s5_load_q[102:71] : line_count);
   wire [7:0] end_off = {1'b0, cur_off} + {4'd0, s5_len_q};
   wire fits = (end_off <= {1'b0, ENTRY_LIMIT}) && !install_first;
   wire need_block = s5_append_q && !fits;
@@ -573,18 +628,15 @@ module qm_list_bank #(
   wire b_close = close_old && install_vb;
   wire has_job = a_victim || a_close || b_close;
 
-  reg [JOB_C_W-1:0] job_count_q;
-  wire [ JOB_C_W-1:0] job_pending = job_count_q + {{(JOB_C_W - 1) {1'b0}}, s6_job_q} +
-      {{(JOB_C_W - 1) {1'b0}}, s7_job_q};
-  wire job_room = (job_pending < JOBS[JOB_C_W-1:0]);
-
+  wire job_room;
   wire [VB_W-1:0] vb_free_idx;
   wire vb_free_any;
 
-  wire s5_ok = (!need_block || alloc_grant) && (!has_job || job_room) && (!a_victim || vb_free_any);
+  wire s5_ok = (!need_block || alloc_grant) && (!has_job || job_room) &&
+      (!a_victim || vb_free_any) && !rsp_valid;
   assign go = !s5_valid_q || s5_ok;
   assign alloc_req = s5_valid_q && need_block && (!has_job || job_room) &&
-      (!a_victim || vb_free_any) && !job_abort;
+      (!a_victim || vb_free_any) && !rsp_valid && !job_abort;
 
   wire s5_fire = s5_valid_q && s5_ok && !job_abort && !clear;
   wire [6:0] pos = fits ? cur_off : 7'd0;
@@ -594,9 +646,9 @@ module qm_list_bank #(
   wire [6:0] new_written = need_block ? 7'd0 : cur_written;
 
   wire a_valid = a_victim || a_close;
-  wire [31:0] a_block = a_victim ? tail_q[cur_line] : cur_tail;
-  wire [6:0] a_start = a_victim ? written_q[cur_line] : cur_written;
-  wire [6:0] a_end = a_victim ? off_q[cur_line] : cur_off;
+  wire [31:0] a_block = a_victim ? line_tail : cur_tail;
+  wire [6:0] a_start = a_victim ? line_written : cur_written;
+  wire [6:0] a_end = a_victim ? line_off : cur_off;
   wire [META_W-1:0] s5_meta = {
     alloc_block,
     cur_off,
@@ -612,22 +664,8 @@ module qm_list_bank #(
     a_valid
   };
 
-  always @(posedge clk) begin
-    if (s5_fire && s5_append_q) begin
-      head_q[cur_line] <= new_head;
-      tail_q[cur_line] <= new_tail;
-      off_q[cur_line] <= new_off;
-      written_q[cur_line] <= new_written;
-      count_q[cur_line] <= cur_count + 32'd1;
-    end
-    if (rsp_valid) begin
-      head_q[rsp_line] <= rsp_data[REC_HEAD_LSB+:32];
-      tail_q[rsp_line] <= rsp_data[REC_TAIL_LSB+:32];
-      off_q[rsp_line] <= rsp_data[REC_OFF_LSB+:7];
-      written_q[rsp_line] <= rsp_data[REC_OFF_LSB+:7];
-      count_q[rsp_line] <= rsp_data[REC_CNT_LSB+:32];
-    end
-  end
+  assign tail_write = s5_fire && s5_append_q;
+  assign tail_wdata = {cur_count + 32'd1, new_written, new_off, new_tail, new_head};
 
   // ---------------------------------------------------------------------------
   // Re-miss read requests
@@ -673,12 +711,12 @@ module qm_list_bank #(
       .room       (vb_free_any),
       .write      (vb_write),
       .write_tile (s5_victim_tile_q),
-      .write_head (head_q[cur_line]),
-      .write_tail (tail_q[cur_line]),
-      .write_off  (off_q[cur_line]),
+      .write_head (line_head),
+      .write_tail (line_tail),
+      .write_off  (line_off),
       .write_seq  (s5_victim_state_q[31:0]),
       .write_ref  (s5_victim_state_q[63:32]),
-      .write_count(count_q[cur_line]),
+      .write_count(line_count),
       .write_slot (vb_free_idx),
       .rd_slot    (vb_rd_slot),
       .rd_tile    (vb_rd_tile),
@@ -690,104 +728,43 @@ module qm_list_bank #(
   );
 
   // ===========================================================================
-  // s6: line write and capture
+  // s6 and s7: lines and write jobs
   // ===========================================================================
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s6_write_q <= 1'b0;
-      s6_cap_q   <= 1'b0;
-      s6_job_q   <= 1'b0;
-      s7_job_q   <= 1'b0;
-    end else begin
-      s6_write_q <= s5_fire && s5_append_q;
-      s6_cap_q   <= s5_fire && a_valid;
-      s6_job_q   <= s5_fire && has_job;
-      s7_job_q   <= s6_job_q && !job_abort;
-    end
-  end
+  wire              line_busy;
+  wire [META_W-1:0] head_meta;
 
-  always @(posedge clk) begin
-    s6_line_q  <= cur_line;
-    s6_entry_q <= s5_entry_q;
-    s6_len_q   <= s5_len_q;
-    s6_pos_q   <= pos;
-    s6_meta_q  <= s5_meta;
-    s7_meta_q  <= s6_meta_q;
-  end
-
-  wire [LINE_BYTES*8-1:0] line_wdata = {{(LINE_BYTES * 8 - 80) {1'b0}}, s6_entry_q} <<
-      {s6_pos_q, 3'b000};
-  wire [  LINE_BYTES-1:0] entry_mask = ({{(LINE_BYTES - 1) {1'b0}}, 1'b1} << s6_len_q) -
-      {{(LINE_BYTES - 1) {1'b0}}, 1'b1};
-  wire [LINE_BYTES-1:0] line_wmask = entry_mask << s6_pos_q;
-  wire [LINE_BYTES*8-1:0] line_rdata;
-
-  // A capture read returns the line as it was before this cycle's write. A
-  // closing or evicted block is therefore read out in the same cycle as the
-  // first entry of its successor is written, and the line is reused at once.
-
-  qm_ram_1r1w #(
-      .DEPTH (LINES),
-      .WIDTH (LINE_BYTES * 8),
-      .MASK_W(LINE_BYTES)
-  ) u_lines (
-      .clk    (clk),
-      .wr_en  (s6_write_q),
-      .wr_addr(s6_line_q),
-      .wr_data(line_wdata),
-      .wr_mask(line_wmask),
-      .rd_en  (s6_cap_q),
-      .rd_addr(s6_line_q),
-      .rd_data(line_rdata)
+  qm_list_line #(
+      .LINES     (LINES),
+      .JOBS      (JOBS),
+      .META_W    (META_W),
+      .LINE_BYTES(LINE_BYTES)
+  ) u_line (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .job_abort(job_abort),
+      .write    (s5_fire && s5_append_q),
+      .capture  (s5_fire && a_valid),
+      .job      (s5_fire && has_job),
+      .line     (cur_line),
+      .entry    (s5_entry_q),
+      .entry_len(s5_len_q),
+      .pos      (pos),
+      .meta     (s5_meta),
+      .job_room (job_room),
+      .job_valid(job_valid),
+      .job_pop  (job_pop),
+      .job_meta (head_meta),
+      .job_data (job_a_data),
+      .busy     (line_busy)
   );
 
-  // ===========================================================================
-  // s7: job queue
-  // ===========================================================================
-  reg  [      META_W-1:0] job_meta_q                                             [0:JOBS-1];
-  reg  [LINE_BYTES*8-1:0] job_data_q                                             [0:JOBS-1];
-  reg  [     JOB_P_W-1:0] job_head_q;
-  reg  [     JOB_P_W-1:0] job_tail_q;
-  wire                    job_push = s7_job_q;
-  wire                    job_take = job_pop && (job_count_q != {JOB_C_W{1'b0}});
-  localparam integer JOB_LAST = JOBS - 1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      job_head_q  <= {JOB_P_W{1'b0}};
-      job_tail_q  <= {JOB_P_W{1'b0}};
-      job_count_q <= {JOB_C_W{1'b0}};
-    end else if (clear) begin
-      job_head_q  <= {JOB_P_W{1'b0}};
-      job_tail_q  <= {JOB_P_W{1'b0}};
-      job_count_q <= {JOB_C_W{1'b0}};
-    end else begin
-      if (job_push)
-        job_tail_q <= (job_tail_q == JOB_LAST[JOB_P_W-1:0]) ? {JOB_P_W{1'b0}} : job_tail_q + 1'b1;
-      if (job_take)
-        job_head_q <= (job_head_q == JOB_LAST[JOB_P_W-1:0]) ? {JOB_P_W{1'b0}} : job_head_q + 1'b1;
-      job_count_q <= job_count_q + {{(JOB_C_W - 1) {1'b0}}, job_push} -
-          {{(JOB_C_W - 1) {1'b0}}, job_take};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (job_push) begin
-      job_meta_q[job_tail_q] <= s7_meta_q;
-      job_data_q[job_tail_q] <= line_rdata;
-    end
-  end
-
-  wire [META_W-1:0] head_meta = job_meta_q[job_head_q];
-
-  assign job_valid = (job_count_q != {JOB_C_W{1'b0}});
   assign job_a_valid = head_meta[JA_VALID];
   assign job_a_block = head_meta[JA_BLOCK+:32];
   assign job_a_start = head_meta[JA_START+:7];
   assign job_a_end = head_meta[JA_END+:7];
   assign job_a_close = head_meta[JA_CLOSE];
   assign job_a_next = head_meta[JA_NEXT+:32];
-  assign job_a_data = job_data_q[job_head_q];
   assign job_r_valid = head_meta[JR_VALID];
   assign job_r_slot = head_meta[JR_SLOT+:VB_W];
   assign job_b_valid = head_meta[JB_VALID];
@@ -795,10 +772,13 @@ module qm_list_bank #(
   assign job_b_offset = head_meta[JB_OFFSET+:7];
   assign job_b_next = head_meta[JB_NEXT+:32];
 
-  assign empty = !spare_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q && !s5_valid_q && !s6_job_q &&
-      !s7_job_q && (pend_count_q == {PEND_C_W{1'b0}}) &&
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+  assign empty = !spare_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q && !s5_valid_q &&
+      !line_busy && (pend_count_q == {PEND_C_W{1'b0}}) &&
       (remiss_count_q == {REMISS_C_W{1'b0}}) && !rd_valid;
-  assign jobs_empty = (job_count_q == {JOB_C_W{1'b0}});
+  assign jobs_empty = !job_valid;
 
   wire unused_ok = &{1'b0, rsp_data[255:192], rsp_data[95:71], read_room, read_count};
 

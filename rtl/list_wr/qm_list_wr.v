@@ -168,8 +168,9 @@ module qm_list_wr #(
   wire [       BANKS-1:0] rd_ready;
   wire [ BANKS*IDX_W-1:0] rd_tile;
   wire [BANKS*LINE_W-1:0] rd_line;
-  wire [       BANKS-1:0] rsp_valid;
-  wire [      LINE_W-1:0] rsp_line;
+  reg  [       BANKS-1:0] rsp_valid_q;
+  reg  [      LINE_W-1:0] rsp_line_q;
+  reg  [           255:0] rsp_data_q;
 
   wire [       BANKS-1:0] job_valid;
   wire [       BANKS-1:0] job_pop;
@@ -225,9 +226,9 @@ module qm_list_wr #(
           .rd_ready     (rd_ready[g]),
           .rd_tile      (rd_tile[g*IDX_W+:IDX_W]),
           .rd_line      (rd_line[g*LINE_W+:LINE_W]),
-          .rsp_valid    (rsp_valid[g]),
-          .rsp_line     (rsp_line),
-          .rsp_data     (lw_mr_r_data),
+          .rsp_valid    (rsp_valid_q[g]),
+          .rsp_line     (rsp_line_q),
+          .rsp_data     (rsp_data_q),
           .job_valid    (job_valid[g]),
           .job_pop      (job_pop[g]),
           .job_a_valid  (job_a_valid[g]),
@@ -407,8 +408,23 @@ module qm_list_wr #(
   assign lw_mr_ar_addr  = ar_addr_q;
   assign lw_mr_ar_len   = 2'd0;
   assign lw_mr_r_ready  = 1'b1;
-  assign rsp_line       = order_data[LINE_W+1:2];
-  assign rsp_valid      = (lw_mr_r_valid && !bank_abort) ? (4'b0001 << order_data[1:0]) : 4'b0000;
+
+  // Record data is registered here, so each bank writes it into its line
+  // state RAMs one cycle after the beat.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= {BANKS{1'b0}};
+    end else begin
+      rsp_valid_q <= (lw_mr_r_valid && !bank_abort) ? (4'b0001 << order_data[1:0]) : 4'b0000;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lw_mr_r_valid) begin
+      rsp_line_q <= order_data[LINE_W+1:2];
+      rsp_data_q <= lw_mr_r_data;
+    end
+  end
 
   // ===========================================================================
   // Write-back engine
