@@ -2,6 +2,7 @@
 // qm_list_bank.v : one parity bank of the tail cache
 // =============================================================================
 
+(* keep_hierarchy *)
 module qm_list_bank #(
     parameter integer LINES    = 32,
     parameter integer VB_N     = 8,
