@@ -19,8 +19,9 @@ The unit is built from the modules below.
 Module           Contents
 ================ ====================================================
 qm_list_wr       input slice, phase sequence, record re-miss reads
-qm_list_bank     tags, tail state, pending queue, write-combining lines
-                 and write jobs of one bank
+qm_list_bank     spare input entry, tags, line state RAMs, pending queue
+                 and pipeline of one bank
+qm_list_line     write-combining lines and write jobs of one bank
 qm_list_victim   victim buffer of one bank
 qm_list_enc      entry encoder (two varints)
 qm_list_alloc    free ring indices, prefetch buffer, watermark
@@ -81,38 +82,53 @@ accepted and dropped. The stages are listed below.
 Stage   Work
 ======= ==================================================================
 s1      input slice, touched bitmap read of the group's four tiles
-s2      tag lookup, hit or miss, line install, last sequence and reference
+s2      tag lookup, hit or miss, line install, last entry RAM read and
+        write
 s3      sequence and reference deltas (two 32-bit subtractions)
-s4      varint encoding, entry length 2 to 10 bytes
-s5      placement, block allocation, tail state update, write job
+s4      varint encoding, entry length 2 to 10 bytes, tail state RAM read
+s5      placement, block allocation, tail state write, write job
 s6      byte-masked line write, line capture for a write job
 s7      job queue push with the captured line
 ======= ==================================================================
 
-The last sequence number and reference of a line are updated in s2 and the
-offset, head and tail in s5, each in program order, so back-to-back appends
-to one tile need no forwarding.
+Each bank holds one spare entry in front of s2. An op that arrives while s2
+is busy waits there, and the bank's ready to the input slice is the
+registered state "spare entry empty". The accept of a group is therefore the
+AND of four flops, and no s2 decision of one bank reaches the input slice or
+another bank. A bank that stalls takes one more op into its spare entry and
+then holds the input, so a stall costs the input as many cycles as it lasts
+and a stream without stalls keeps four tiles per clock.
+
+The last sequence number and reference of a line are read and written in s2,
+so an op reads the value written by the op before it. The tail state is read
+in s4 and written in s5. When the op in s5 writes the line that the op moving
+from s4 reads in the same cycle, the written state is forwarded to s5 in
+place of the RAM data.
 
 3.2 Tail cache
 --------------
 
-Each bank holds 32 lines, 128 for the unit. A line holds the tile's record
-state in flops and a write-combining copy of its open block in a 32 x 1024
-``qm_ram_1r1w`` with byte write mask. The line state is listed below.
+Each bank holds 32 lines, 128 for the unit. The tags and flags of a line are
+flops, because the lookup compares all 32 at once. The record state is held
+in two 32-deep ``qm_ram_1r1w`` arrays, one read in s2 (last entry) and one
+read in s4 (tail state), and the write-combining copy of the open block in a
+32 x 1024 ``qm_ram_1r1w`` with byte write mask in qm_list_line. The line
+state is listed below.
 
-============ ====== ===================================================
-Field        Bits   Meaning
-============ ====== ===================================================
-tag          14     bank index of the tile
-last_seq     32     sequence number of the last entry
-last_ref     32     reference of the last entry
-count        32     entries in the list
-head, tail   2x32   first and last block numbers
-offset       7      bytes used in the tail block
-written      7      bytes of the tail block already in DRAM
-pending      1      waiting for the tile record
-queued       5      appends waiting in the pending queue
-============ ====== ===================================================
+============ ====== ============= =========================================
+Field        Bits   Storage       Meaning
+============ ====== ============= =========================================
+tag          14     flops         bank index of the tile
+valid, nru   2      flops         line valid, not recently used
+pending      1      flops         waiting for the tile record
+queued       5      flops         appends waiting in the pending queue
+last_seq     32     last entry    sequence number of the last entry
+last_ref     32     last entry    reference of the last entry
+head, tail   2x32   tail state    first and last block numbers
+offset       7      tail state    bytes used in the tail block
+written      7      tail state    bytes of the tail block already in DRAM
+count        32     tail state    entries in the list
+============ ====== ============= =========================================
 
 The victim is a free line if there is one, else the first line whose
 not-recently-used bit is clear, else any line. Lines that are pending or have
@@ -151,6 +167,10 @@ same tile wait in the bank's 16-entry pending queue, in order, and the bank
 goes on with other tiles. When the record returns the queue is replayed in
 front of new input. Up to four record reads per bank are outstanding.
 
+The record beat is registered in qm_list_wr and written into both line state
+RAMs of its bank one cycle later. In that cycle the response owns both RAM
+write ports, so the bank starts no op in s2 and holds s5.
+
 An evicted line becomes a write job for its open block piece and a record
 write, and its record is kept in one of the bank's 32 victim buffer slots
 until the record write has its B response. A re-miss is served from the
@@ -162,9 +182,10 @@ record write waits for it.
 
 The touched bitmap is set with a bit-granular write mask, so no
 read-modify-write is needed and a read in the same cycle as a write to
-another bit of the word is still correct. The only tile whose bit can be in
-flight is the one installed in the previous cycle, and that tile hits in the
-tags.
+another bit of the word is still correct. A bitmap read in s1 does not see a
+bit set by s2 in the same cycle or later. An op in the spare entry, and an op
+entering s2, therefore compare their tile with the tile whose bit s2 sets and
+take the bit from there.
 
 3.5 Block allocation
 --------------------
@@ -302,7 +323,9 @@ Array                               Bits         Implementation
 =================================== ============ ===================================
 line copies, 4 banks x 32 x 1024    131,072      ``qm_ram_1r1w``, byte mask
 touched bitmap, 4 banks x 64 x 256  65,536       ``qm_ram_1r1w``, bit mask
-line state, 4 banks x 32 x 196      25,088       flops
+tail state, 4 banks x 32 x 110      14,080       ``qm_ram_1r1w``
+last entry, 4 banks x 32 x 64       8,192        ``qm_ram_1r1w``
+line tags and flags, 4 x 32 x 22    2,816        flops
 victim buffer, 4 banks x 32 x 184   23,552       flops
 write responses awaited, 256 x 8    2,048        flops
 pending queue, 4 banks x 16 x 69    4,416        flops

@@ -2,7 +2,6 @@
 // qm_list_alloc.v : list block allocator on the free ring
 // =============================================================================
 
-(* keep_hierarchy *)
 module qm_list_alloc #(
     parameter integer BANKS       = 4,
     parameter integer BUF         = 64,

@@ -2,7 +2,6 @@
 // qm_list_bank.v : one parity bank of the tail cache
 // =============================================================================
 
-(* keep_hierarchy *)
 module qm_list_bank #(
     parameter integer LINES    = 32,
     parameter integer VB_N     = 8,
@@ -696,6 +695,7 @@ module qm_list_bank #(
   // ===========================================================================
   wire vb_write = s5_fire && a_victim;
 
+  (* keep_hierarchy *)
   qm_list_victim #(
       .VB_N (VB_N),
       .IDX_W(IDX_W)
@@ -734,6 +734,7 @@ module qm_list_bank #(
   wire              line_busy;
   wire [META_W-1:0] head_meta;
 
+  (* keep_hierarchy *)
   qm_list_line #(
       .LINES     (LINES),
       .JOBS      (JOBS),

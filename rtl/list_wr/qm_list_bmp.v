@@ -2,7 +2,6 @@
 // qm_list_bmp.v : touched-tile bitmap in four parity banks
 // =============================================================================
 
-(* keep_hierarchy *)
 module qm_list_bmp #(
     parameter integer BANKS = 4,
     parameter integer IDX_W = 14

@@ -2,7 +2,6 @@
 // qm_list_line.v : write-combining lines and write job queue
 // =============================================================================
 
-(* keep_hierarchy *)
 module qm_list_line #(
     parameter integer LINES      = 32,
     parameter integer JOBS       = 2,

@@ -2,7 +2,6 @@
 // qm_list_victim.v : victim buffer of evicted tile records
 // =============================================================================
 
-(* keep_hierarchy *)
 module qm_list_victim #(
     parameter integer VB_N  = 32,
     parameter integer IDX_W = 14,

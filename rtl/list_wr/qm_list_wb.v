@@ -2,7 +2,6 @@
 // qm_list_wb.v : list write-back engine on the bin-write port
 // =============================================================================
 
-(* keep_hierarchy *)
 module qm_list_wb #(
     parameter integer BANKS  = 4,
     parameter integer VB_W   = 3,

@@ -198,6 +198,7 @@ module qm_list_wr #(
   genvar g;
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : gen_bank
+      (* keep_hierarchy *)
       qm_list_bank #(
           .LINES(LINES),
           .VB_N(VB_N),
@@ -266,6 +267,7 @@ module qm_list_wr #(
   wire [255:0] dump_data;
   reg          clear_start_q;
 
+  (* keep_hierarchy *)
   qm_list_bmp #(
       .BANKS(BANKS),
       .IDX_W(IDX_W)
@@ -295,6 +297,7 @@ module qm_list_wr #(
   wire [31:0] alloc_used;
   wire epoch_release = (state_q == ST_DONE) && ts_bin_release;
 
+  (* keep_hierarchy *)
   qm_list_alloc #(
       .BANKS(BANKS),
       .BUF  (BUF)
@@ -434,6 +437,7 @@ module qm_list_wr #(
   wire bmp_busy;
   reg  bmp_start_q;
 
+  (* keep_hierarchy *)
   qm_list_wb #(
       .BANKS(BANKS),
       .VB_W (VB_W),
