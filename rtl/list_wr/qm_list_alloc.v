@@ -117,8 +117,18 @@ module qm_list_alloc #(
   // ---------------------------------------------------------------------------
   // Prefetch request
   // ---------------------------------------------------------------------------
-  wire [31:0] ring_mask = cfg_ring_size - 32'd1;
-  wire [31:0] fetch_pos = fetch_q & ring_mask;
+  // The ring address and mask are copied every cycle. A fetch is never issued
+  // in the job start cycle, so the copies are current whenever they are used,
+  // and the configuration ports stay off the address adder.
+  reg  [39:0] ring_addr_q;
+  reg  [31:0] ring_mask_q;
+
+  always @(posedge clk) begin
+    ring_addr_q <= cfg_ring_addr;
+    ring_mask_q <= cfg_ring_size - 32'd1;
+  end
+
+  wire [31:0] fetch_pos = fetch_q & ring_mask_q;
   wire        fetch_ok = run_q && !job_abort && !job_start && (!ar_valid_q || ar_fire) &&
       (inflight_q <= FETCH_ROOM[CNT_W-1:0]) && (out_q != OUT_MAX) &&
       ({{(32 - CNT_W) {1'b0}}, inflight_q} < free_q);
@@ -129,7 +139,7 @@ module qm_list_alloc #(
       ar_addr_q  <= 40'd0;
     end else if (fetch_ok) begin
       ar_valid_q <= 1'b1;
-      ar_addr_q  <= cfg_ring_addr + {6'd0, fetch_pos, 2'b00};
+      ar_addr_q  <= ring_addr_q + {6'd0, fetch_pos, 2'b00};
     end else if (ar_fire) begin
       ar_valid_q <= 1'b0;
     end

@@ -191,6 +191,8 @@ module qm_list_bank #(
   reg     [     IDX_W-1:0] s5_tile_q;
   reg     [          79:0] s5_entry_q;
   reg     [           3:0] s5_len_q;
+  reg     [           6:0] s5_room_q;
+  reg                      s5_vb_fits_q;
   reg     [     IDX_W-1:0] s5_victim_tile_q;
   reg     [          63:0] s5_victim_state_q;
   reg     [         102:0] s5_load_q;
@@ -525,6 +527,10 @@ module qm_list_bank #(
       .entry_len(s4_len)
   );
 
+  // The fit test in s5 compares the offset from the tail state RAM with a
+  // limit computed here, to keep the adder off the path into the allocator.
+  wire [6:0] s4_room = ENTRY_LIMIT - {3'd0, s4_len};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s5_valid_q <= 1'b0;
@@ -545,6 +551,8 @@ module qm_list_bank #(
       s5_tile_q   <= s4_tile_q;
       s5_entry_q  <= s4_entry;
       s5_len_q    <= s4_len;
+      s5_room_q   <= s4_room;
+      s5_vb_fits_q <= (s4_load_q[70:64] <= s4_room);
       s5_victim_tile_q  <= s4_victim_tile_q;
       s5_victim_state_q <= s4_victim_state_q;
       s5_load_q   <= s4_load_q;
@@ -617,8 +625,11 @@ module qm_list_bank #(
   wire [6:0] cur_off = install_first ? 7'd0 : (install_vb ? s5_load_q[70:64] : line_off);
   wire [6:0] cur_written = install_vb ? s5_load_q[70:64] : line_written;
   wire [31:0] cur_count = install_first ? 32'd0 : (install_vb ? s5_load_q[102:71] : line_count);
-  wire [7:0] end_off = {1'b0, cur_off} + {4'd0, s5_len_q};
-  wire fits = (end_off <= {1'b0, ENTRY_LIMIT}) && !install_first;
+  wire [6:0] end_off = cur_off + {3'd0, s5_len_q};
+  wire fits_ram = (tail_rdata[TS_OFF+:7] <= s5_room_q);
+  wire fits_fwd = (tail_fwd_data_q[TS_OFF+:7] <= s5_room_q);
+  wire fits_line = tail_fwd_q ? fits_fwd : fits_ram;
+  wire fits = install_vb ? s5_vb_fits_q : (fits_line && !install_first);
   wire need_block = s5_append_q && !fits;
   wire close_old = s5_append_q && !fits && !install_first;
 
@@ -640,7 +651,7 @@ module qm_list_bank #(
 
   wire s5_fire = s5_valid_q && s5_ok && !job_abort && !clear;
   wire [6:0] pos = fits ? cur_off : 7'd0;
-  wire [6:0] new_off = fits ? end_off[6:0] : {3'd0, s5_len_q};
+  wire [6:0] new_off = fits ? end_off : {3'd0, s5_len_q};
   wire [31:0] new_head = install_first ? alloc_block : cur_head;
   wire [31:0] new_tail = need_block ? alloc_block : cur_tail;
   wire [6:0] new_written = need_block ? 7'd0 : cur_written;
