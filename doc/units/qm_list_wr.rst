@@ -196,7 +196,9 @@ burst on ``lw_mc`` as long as the buffer has room for a further 32 and the
 ring holds a free entry beyond those already fetched. Entries beyond the
 producer index may be fetched, because the ring is never written, but they
 are not handed out. Banks that need a block in s5 are served in bank order
-from the head of the buffer, up to four per clock.
+from the head of the buffer, up to four per clock. The fetch address is
+computed from copies of the ring address and size registered one cycle
+earlier, so the configuration must not change during a job.
 
 ``lw_ts_stop_req`` is high while the free count is below ``list_wm``.
 ``lw_ts_oom`` is set when a bank needs a block and the ring holds none for
@@ -332,6 +334,23 @@ pending queue, 4 banks x 16 x 69    4,416        flops
 write jobs, 4 banks x 2 x 1181      9,448        flops
 ring prefetch buffer, 128 x 32      4,096        flops
 =================================== ============ ===================================
+
+The unit is laid out as the blocks below, each kept as a module of its own by
+a ``keep_hierarchy`` attribute on its instance. A bank block holds its own
+logic and RAMs, and its victim buffer and line store are separate blocks. The
+cells are those of ``make synth UNIT=qm_list_wr`` and include the macros.
+
+================ ========= ================ ======
+Block            Instances Cells per block  Macros
+================ ========= ================ ======
+qm_list_wr       1         4,304            0
+qm_list_bank     4         18,146 to 18,636 3
+qm_list_victim   4         42,226 to 43,806 0
+qm_list_line     4         13,640           16
+qm_list_alloc    1         50,493           0
+qm_list_wb       1         31,483           0
+qm_list_bmp      1         9,622            16
+================ ========= ================ ======
 
 8 Verification
 ==============
