@@ -646,8 +646,12 @@ module qm_list_bank #(
   wire s5_ok = (!need_block || alloc_grant) && (!has_job || job_room) &&
       (!a_victim || vb_free_any) && !rsp_valid;
   assign go = !s5_valid_q || s5_ok;
-  assign alloc_req = s5_valid_q && need_block && (!has_job || job_room) &&
+
+  // A request always closes or starts a block, so its job test is known
+  // before the fit test, which is left as the last gate into the allocator.
+  wire req_ok = s5_valid_q && ((!a_victim && install_first) || job_room) &&
       (!a_victim || vb_free_any) && !rsp_valid && !job_abort;
+  assign alloc_req = need_block && req_ok;
 
   wire s5_fire = s5_valid_q && s5_ok && !job_abort && !clear;
   wire [6:0] pos = fits ? cur_off : 7'd0;
