@@ -343,11 +343,11 @@ cells are those of ``make synth UNIT=qm_list_wr`` and include the macros.
 ================ ========= ================ ======
 Block            Instances Cells per block  Macros
 ================ ========= ================ ======
-qm_list_wr       1         4,304            0
-qm_list_bank     4         18,146 to 18,636 3
+qm_list_wr       1         5,304            0
+qm_list_bank     4         18,273 to 18,594 3
 qm_list_victim   4         42,226 to 43,806 0
-qm_list_line     4         13,640           16
-qm_list_alloc    1         50,493           0
+qm_list_line     4         13,638           16
+qm_list_alloc    1         51,486           0
 qm_list_wb       1         31,483           0
 qm_list_bmp      1         9,622            16
 ================ ========= ================ ======
