@@ -14,17 +14,17 @@ qm_resolve, fetches each tile's records, list blocks and primitive blocks from
 DRAM, merges the lists of all binners by sequence number and sends the tile's
 triangles to qm_setup between a tile start and a tile end.
 
-The unit is built from the modules below. ``qm_ts_lists`` (two instances)
-and ``qm_ts_primcache`` keep their hierarchy through synthesis, so the unit
-is laid out as four blocks: these three and the logic of ``qm_tile_sched``
-with the modules it flattens.
+The unit is built from the modules below. ``qm_ts_order``, ``qm_ts_lists``
+(two instances) and ``qm_ts_primcache`` keep their hierarchy through
+synthesis, so the unit is laid out as five blocks: these four and the logic
+of ``qm_tile_sched`` with the modules it flattens.
 
 ==================== =========================================================
 Module               Role
 ==================== =========================================================
 ``qm_tile_sched``    wrapper, tile queues, end of the render phase
 ``qm_ts_phase``      phase controller and sideband bundle
-``qm_ts_order``      touched bitmaps, stored-tile bits, tile scan
+``qm_ts_order``      touched bitmaps, stored-tile bits, tile scan, kept block
 ``qm_ts_fetch``      render-fetch port, record and list block requests
 ``qm_ts_lists``      list decoders of two binners, kept block
 ``qm_ts_decode``     list block buffer and entry decode, one per binner

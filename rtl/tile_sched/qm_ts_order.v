@@ -2,6 +2,8 @@
 // qm_ts_order.v : tile order, touched bitmaps and stored-tile bits
 // =============================================================================
 
+// Kept through synthesis as one of the unit's layout blocks
+(* keep_hierarchy *)
 module qm_ts_order (
     input  wire         clk,
     input  wire         rst_n,
