@@ -221,7 +221,9 @@ next cycle. The write enable is decoded from the head tag in the cycle the
 beat arrives, so it drives one flop per block. The write mask comes from 64
 flops (qm_ts_beat_mask), one per 16 mask pins, which decode the beat of the
 incoming write and are therefore in step with the registered write. The
-copies carry the keep attribute so that synthesis does not merge them. The stored-tile bits take
+copies carry the keep attribute so that synthesis does not merge them.
+Records and next pointers are registered in the same way before they enter
+the record queues and the list engines. The stored-tile bits take
 their write data and mask from 32 copies of the clear-busy flag, one per 8
 bits, in the same way.
 

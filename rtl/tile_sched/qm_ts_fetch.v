@@ -96,6 +96,34 @@ module qm_ts_fetch (
   wire [31:0] next_blk = ts_mf_r_data[255:224];
   wire rec_arrive = rt_live && (rt_kind == TS_RD_REC);
 
+  // Records and next pointers are taken into flops and used one cycle later,
+  // for the same reason as the block writes.
+  reg         rec_wr_q;
+  reg  [ 1:0] rec_bin_q;
+  reg  [70:0] rec_data_q;
+  reg         next_wr_q;
+  reg  [ 1:0] next_bin_q;
+  reg         next_eng_q;
+  reg  [31:0] next_blk_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_wr_q  <= 1'b0;
+      next_wr_q <= 1'b0;
+    end else begin
+      rec_wr_q  <= rec_arrive;
+      next_wr_q <= next_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    rec_bin_q  <= rt_bin;
+    rec_data_q <= ts_mf_r_data[70:0];
+    next_bin_q <= rt_bin;
+    next_eng_q <= rt_slot[3];
+    next_blk_q <= next_blk;
+  end
+
   // ---------------------------------------------------------------------------
   // Record requests, one per binner that touched the tile
   // ---------------------------------------------------------------------------
@@ -157,7 +185,7 @@ module qm_ts_fetch (
       wire             rec_pop;
       wire             rec_in_ready;
 
-      wire             rec_push = rec_arrive && (rt_bin == g);
+      wire             rec_push = rec_wr_q && (rec_bin_q == g);
       wire             rec_issue = rec_grant && (rec_bin == g);
 
       // Credits cover records in the queue and in flight.
@@ -179,7 +207,7 @@ module qm_ts_fetch (
           .clear    (clear),
           .in_valid (rec_push),
           .in_ready (rec_in_ready),
-          .in_data  ({ts_mf_r_data[70:64], ts_mf_r_data[63:32], ts_mf_r_data[31:0]}),
+          .in_data  (rec_data_q),
           .out_valid(rec_valid),
           .out_ready(rec_pop),
           .out_data (rec_out),
@@ -250,7 +278,7 @@ module qm_ts_fetch (
             if (is_last) have_q[pick] <= 1'b0;
             else wait_q[pick] <= 1'b1;
           end
-          if (next_valid && rt_bin == g) wait_q[rt_slot[3]] <= 1'b0;
+          if (next_wr_q && next_bin_q == g) wait_q[next_eng_q] <= 1'b0;
           for (k = 0; k < 2; k = k + 1) begin
             if (lst_grant[g] && pick == (k == 1) && !lst_free[2*g+k]) used_q[k] <= used_q[k] + 4'd1;
             else if (lst_free[2*g+k] && !(lst_grant[g] && pick == (k == 1)))
@@ -273,7 +301,7 @@ module qm_ts_fetch (
             tail_q[turn_q] <= rec_out[63:32];
             off_q[turn_q]  <= rec_out[70:64];
           end
-          if (next_valid && rt_bin == g) blk_q[rt_slot[3]] <= next_blk;
+          if (next_wr_q && next_bin_q == g) blk_q[next_eng_q] <= next_blk_q;
         end
       end
     end
