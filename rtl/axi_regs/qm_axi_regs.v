@@ -288,6 +288,7 @@ module qm_axi_regs (
   wire         fetch_r_last;
   wire [  1:0] fetch_r_resp;
   wire         flush;
+  wire         abort_ending;
   wire         rd_err_valid;
   wire [  2:0] rd_err_class;
   wire [ 39:0] rd_err_addr;
@@ -305,6 +306,7 @@ module qm_axi_regs (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),
+      .hold(abort_ending),
       .req_valid({lw_mr_ar_valid, rs_ml_ar_valid, ts_mf_ar_valid, lw_mc_ar_valid, fetch_ar_valid}),
       .req_ready({lw_mr_ar_ready, rs_ml_ar_ready, ts_mf_ar_ready, lw_mc_ar_ready, fetch_ar_ready}),
       .req_addr({lw_mr_ar_addr, rs_ml_ar_addr, ts_mf_ar_addr, lw_mc_ar_addr, fetch_ar_addr}),
@@ -424,9 +426,13 @@ module qm_axi_regs (
   wire all_units_idle = pi_idle && pw_idle && su_idle && lw_idle && ts_idle && ra_idle &&
       zs_idle && or_idle && bl_idle && rs_idle;
 
-  // Idle reports are taken only once every unit has seen the abort
-  wire abort_finish = abort_q && (abort_age_q == ABORT_SETTLE[1:0]) && units_idle_q &&
-      all_units_idle && rd_idle && wr_idle && !fetch_ar_valid;
+  // Idle reports are taken only once every unit has seen the abort. Grants
+  // are held in every cycle in which the abort may end, so the idle inputs
+  // do not reach the request ready outputs. A read requested then waits a
+  // cycle.
+  assign abort_ending = abort_q && (abort_age_q == ABORT_SETTLE[1:0]) && units_idle_q &&
+      rd_idle && wr_idle && !fetch_ar_valid;
+  wire abort_finish = abort_ending && all_units_idle;
 
   assign flush = abort_finish;
 

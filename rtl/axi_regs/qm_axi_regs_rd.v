@@ -10,6 +10,7 @@ module qm_axi_regs_rd #(
     input  wire                clk,
     input  wire                rst_n,
     input  wire                flush,
+    input  wire                hold,
     input  wire [    REQS-1:0] req_valid,
     output wire [    REQS-1:0] req_ready,
     input  wire [ REQS*40-1:0] req_addr,
@@ -132,7 +133,7 @@ module qm_axi_regs_rd #(
       room_need = {1'b0, alloc_q[CLASS_MAP[2*i+:2]]} + {{(BEAT_W - 1) {1'b0}}, req_len[2*i+:2]} +
           {{BEAT_W{1'b0}}, 1'b1};
       eligible[i] = req_valid[i] && credit_ok[CLASS_MAP[2*i+:2]] && ost_room[CLASS_MAP[2*i+:2]] &&
-          (room_need <= BUF_MAP[10*CLASS_MAP[2*i+:2]+:10]) && ready_q && !flush;
+          (room_need <= BUF_MAP[10*CLASS_MAP[2*i+:2]+:10]) && ready_q && !hold;
     end
     grant_any    = |eligible;
     grant_hi     = 1'b0;
