@@ -262,7 +262,9 @@ The valid bits, data-valid bits and pin counts of the 64 entries are cleared
 one cycle after the abort clear or the render start, from eight registered
 copies that serve eight entries each. Nothing reaches the entries in that
 cycle, because the input register and the queues take the clear directly and
-a new render phase has not fetched anything yet.
+a new render phase has not fetched anything yet. A popped triangle unpins
+its entry one cycle after the pop, so the entry can be passed over once by
+the victim search.
 
 The output record carries kind, vertices, sequence number, state, front flag
 and reference. The tile coordinates go into ``TX``, ``TY`` and the tile box.

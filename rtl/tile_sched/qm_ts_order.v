@@ -52,9 +52,31 @@ module qm_ts_order (
   localparam integer DF_COLOR_LOAD = 0;
   localparam integer DF_ZS_LOAD = 1;
 
-  wire              one_inst = (ax_cfg_insts == 3'd1);
-  wire              two_inst = (ax_cfg_insts == 3'd2);
-  wire              four_inst = (ax_cfg_insts == 3'd4);
+  // The configuration holds still from the descriptor read to the end of the
+  // job, so the scan works from registered copies and the input delay of the
+  // ports stays off its paths.
+  reg  [       2:0] insts_q;
+  reg  [       1:0] inst_q;
+  reg  [       8:0] tiles_w_q;
+  reg  [       8:0] tiles_h_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      insts_q   <= 3'd0;
+      inst_q    <= 2'd0;
+      tiles_w_q <= 9'd0;
+      tiles_h_q <= 9'd0;
+    end else begin
+      insts_q   <= ax_cfg_insts;
+      inst_q    <= ax_cfg_inst;
+      tiles_w_q <= ax_cfg_width[13:5] + {8'd0, |ax_cfg_width[4:0]};
+      tiles_h_q <= ax_cfg_height[13:5] + {8'd0, |ax_cfg_height[4:0]};
+    end
+  end
+
+  wire              one_inst = (insts_q == 3'd1);
+  wire              two_inst = (insts_q == 3'd2);
+  wire              four_inst = (insts_q == 3'd4);
 
   // ---------------------------------------------------------------------------
   // Stored-tile bits, cleared after job start
@@ -66,7 +88,21 @@ module qm_ts_order (
   wire              stored_rd_en;
   wire [WORD_W-1:0] stored_rd_addr;
   wire [     255:0] stored_rd_data;
-  wire [     255:0] set_mask = 256'd1 << set_idx[7:0];
+  reg               set_q;
+  reg  [      15:0] set_idx_q;
+  wire [     255:0] set_mask = 256'd1 << set_idx_q[7:0];
+
+  // A stored bit is written one cycle after its tile is picked, which keeps
+  // the scan decision off the RAM pins. The word is not read again in the
+  // same render phase.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) set_q <= 1'b0;
+    else set_q <= set_en;
+  end
+
+  always @(posedge clk) begin
+    set_idx_q <= set_idx;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -110,8 +146,8 @@ module qm_ts_order (
       .MASK_W(256)
   ) u_stored (
       .clk    (clk),
-      .wr_en  (clr_busy_q || set_en),
-      .wr_addr(clr_busy_q ? clr_addr_q : set_idx[15:8]),
+      .wr_en  (clr_busy_q || set_q),
+      .wr_addr(clr_busy_q ? clr_addr_q : set_idx_q[15:8]),
       .wr_data(stored_wr_data),
       .wr_mask(stored_wr_mask),
       .rd_en  (stored_rd_en),
@@ -153,8 +189,8 @@ module qm_ts_order (
   wire [1:0] burst_bin = one_inst ? 2'd0 : two_inst ? {1'b0, burst_q[5]} : burst_q[5:4];
   wire [ 5:0] burst_in_part = one_inst ? burst_q[5:0] : two_inst ? {1'b0, burst_q[4:0]} :
                                                                    {2'b0, burst_q[3:0]};
-  wire [13:0] part_off = one_inst ? 14'd0 : two_inst ? {1'b0, ax_cfg_inst[0], 12'd0} :
-                                                       {1'b0, ax_cfg_inst, 11'd0};
+  wire [13:0] part_off = one_inst ? 14'd0 : two_inst ? {1'b0, inst_q[0], 12'd0} :
+                                                       {1'b0, inst_q, 11'd0};
   wire [39:0] bmp_base = ax_cfg_bmp_base[burst_bin*40+:40];
   wire [39:0] burst_addr = bmp_base + {26'd0, part_off} + {27'd0, burst_in_part, 7'd0};
 
@@ -195,11 +231,11 @@ module qm_ts_order (
   reg pass_q;
   reg partial_q;
 
-  wire [8:0] tiles_w = ax_cfg_width[13:5] + {8'd0, |ax_cfg_width[4:0]};
-  wire [8:0] tiles_h = ax_cfg_height[13:5] + {8'd0, |ax_cfg_height[4:0]};
-  wire x_phase = two_inst ? (row_q[0] ^ ax_cfg_inst[0]) : ax_cfg_inst[0];
+  wire [8:0] tiles_w = tiles_w_q;
+  wire [8:0] tiles_h = tiles_h_q;
+  wire x_phase = two_inst ? (row_q[0] ^ inst_q[0]) : inst_q[0];
   wire [7:0] pos_tx = one_inst ? col_q : {col_q[6:0], x_phase};
-  wire [7:0] pos_ty = four_inst ? {row_q[6:0], ax_cfg_inst[1]} : row_q;
+  wire [7:0] pos_ty = four_inst ? {row_q[6:0], inst_q[1]} : row_q;
   wire [15:0] pos_idx = one_inst ? {row_q, col_q} : {1'b0, row_q, col_q[6:0]};
   wire [7:0] col_max = one_inst ? 8'd255 : 8'd127;
   wire [7:0] row_max = four_inst ? 8'd127 : 8'd255;
@@ -217,7 +253,7 @@ module qm_ts_order (
   reg fill_pend_q;
   reg [1:0] fill_bin_q;
 
-  wire [2:0] bin_cnt = ax_cfg_insts;
+  wire [2:0] bin_cnt = insts_q;
   wire [WORD_W-1:0] part_start = one_inst ? 8'd0 : two_inst ? {fill_cnt_q[0], 7'd0} :
                                                              {fill_cnt_q[1:0], 6'd0};
   wire fill_issue = (state_q == SC_WORD) && (fill_cnt_q < bin_cnt);

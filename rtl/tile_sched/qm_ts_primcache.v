@@ -188,6 +188,24 @@ module qm_ts_primcache (
   endgenerate
 
   // ---------------------------------------------------------------------------
+  // Unpin, registered
+  // ---------------------------------------------------------------------------
+  // The pop decision reads the data-valid bit of the head entry, so the pin
+  // count is reduced one cycle later. An entry stays pinned for that cycle
+  // and is at worst passed over once by the victim search.
+  reg               unpin_q;
+  reg [TS_PC_W-1:0] unpin_idx_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) unpin_q <= 1'b0;
+    else unpin_q <= pop_tri;
+  end
+
+  always @(posedge clk) begin
+    unpin_idx_q <= pop_idx;
+  end
+
+  // ---------------------------------------------------------------------------
   // Entry state
   // ---------------------------------------------------------------------------
   genvar en;
@@ -196,7 +214,7 @@ module qm_ts_primcache (
       wire flush = flush_q[en/FLUSH_SPAN];
       wire take = look_go && pre_tri && (look_idx == en[TS_PC_W-1:0]);
       wire fill = look_go && miss_go && (vic_idx == en[TS_PC_W-1:0]);
-      wire drop = pop_tri && (pop_idx == en[TS_PC_W-1:0]);
+      wire drop = unpin_q && (unpin_idx_q == en[TS_PC_W-1:0]);
       wire arrive = blk_done && (blk_entry_q == en[5:0]);
       reg tag_ok;
       reg data_ok;
