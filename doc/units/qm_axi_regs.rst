@@ -183,8 +183,9 @@ abort ends when ``ax_abort`` has been high for at least four cycles, every
 write address, write burst or response is pending. In that cycle the read
 buffers and the write queues are cleared, STATUS.ABORT_DONE and
 IRQ_STATUS.ABORT are set, and the job returns to idle. No read is granted
-in a cycle in which every condition but the current idle reports holds, so
-that the idle inputs do not reach the ``*_ar_ready`` outputs.
+once ``ax_abort`` has been high for four cycles while every ``<unit>_idle``
+was high in the cycle before, so that no input reaches the ``*_ar_ready``
+outputs through the end of the abort.
 
 qm_tile_sched reports the aborts of other instances only while its job
 runs. From the write of DESC_LO until then, the unit watches ``sb_abort``

@@ -427,12 +427,11 @@ module qm_axi_regs (
       zs_idle && or_idle && bl_idle && rs_idle;
 
   // Idle reports are taken only once every unit has seen the abort. Grants
-  // are held in every cycle in which the abort may end, so the idle inputs
-  // do not reach the request ready outputs. A read requested then waits a
-  // cycle.
-  assign abort_ending = abort_q && (abort_age_q == ABORT_SETTLE[1:0]) && units_idle_q &&
-      rd_idle && wr_idle && !fetch_ar_valid;
-  wire abort_finish = abort_ending && all_units_idle;
+  // are held from registered terms in every cycle in which the abort may
+  // end, so neither the idle inputs nor the B channel reach the request
+  // ready outputs. The units are idle then and request nothing.
+  assign abort_ending = abort_q && (abort_age_q == ABORT_SETTLE[1:0]) && units_idle_q;
+  wire abort_finish = abort_ending && all_units_idle && rd_idle && wr_idle && !fetch_ar_valid;
 
   assign flush = abort_finish;
 
