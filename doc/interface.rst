@@ -582,12 +582,12 @@ returns to idle with phase 0, clears stop, frozen and cut, and drops
 
 An instance whose job is still being started (STATUS.FETCH high) also takes
 an abort shown by an active instance, including an abort that was already
-shown when DESC_LO was written.
-The instance count is known from the first descriptor beat, so an abort seen
-before that beat is held until it arrives. The instance then aborts in the
-way of section 11.3. It reads no further descriptor or state beats, waits
-for the reads outstanding, drops its triangle input up to and including the
-frame's TLAST and sets ERR.REMOTE, STATUS.ABORT_DONE and IRQ_STATUS.ABORT.
+shown when DESC_LO was written. The instance count is known from the first
+descriptor beat, so an abort seen before that beat is held until it arrives.
+The instance then aborts in the way of section 11.3. It issues no further
+descriptor or state table reads, waits for the reads outstanding, drops its
+triangle input up to and including the frame's TLAST and sets ERR.REMOTE,
+STATUS.ABORT_DONE and IRQ_STATUS.ABORT.
 Its job does not start, and a write of DESC_LO before abort done sets
 ERR.REFUSED. An abort that has ended before DESC_LO is written is not seen,
 and such a job waits at its first barrier until it is aborted. Software must
