@@ -14,17 +14,17 @@ qm_resolve, fetches each tile's records, list blocks and primitive blocks from
 DRAM, merges the lists of all binners by sequence number and sends the tile's
 triangles to qm_setup between a tile start and a tile end.
 
-The unit is built from the modules below. ``qm_ts_lists`` (two instances)
-and ``qm_ts_primcache`` keep their hierarchy through synthesis, so the unit
-is laid out as four blocks: these three and the logic of ``qm_tile_sched``
-with the modules it flattens.
+The unit is built from the modules below. ``qm_ts_order``, ``qm_ts_lists``
+(two instances) and ``qm_ts_primcache`` keep their hierarchy through
+synthesis, so the unit is laid out as five blocks: these four and the logic
+of ``qm_tile_sched`` with the modules it flattens.
 
 ==================== =========================================================
 Module               Role
 ==================== =========================================================
 ``qm_tile_sched``    wrapper, tile queues, end of the render phase
 ``qm_ts_phase``      phase controller and sideband bundle
-``qm_ts_order``      touched bitmaps, stored-tile bits, tile scan
+``qm_ts_order``      touched bitmaps, stored-tile bits, tile scan, kept block
 ``qm_ts_fetch``      render-fetch port, record and list block requests
 ``qm_ts_lists``      list decoders of two binners, kept block
 ``qm_ts_decode``     list block buffer and entry decode, one per binner
@@ -221,7 +221,9 @@ next cycle. The write enable is decoded from the head tag in the cycle the
 beat arrives, so it drives one flop per block. The write mask comes from 64
 flops (qm_ts_beat_mask), one per 16 mask pins, which decode the beat of the
 incoming write and are therefore in step with the registered write. The
-copies carry the keep attribute so that synthesis does not merge them. The stored-tile bits take
+copies carry the keep attribute so that synthesis does not merge them.
+Records and next pointers are registered in the same way before they enter
+the record queues and the list engines. The stored-tile bits take
 their write data and mask from 32 copies of the clear-busy flag, one per 8
 bits, in the same way.
 
@@ -260,7 +262,9 @@ The valid bits, data-valid bits and pin counts of the 64 entries are cleared
 one cycle after the abort clear or the render start, from eight registered
 copies that serve eight entries each. Nothing reaches the entries in that
 cycle, because the input register and the queues take the clear directly and
-a new render phase has not fetched anything yet.
+a new render phase has not fetched anything yet. A popped triangle unpins
+its entry one cycle after the pop, so the entry can be passed over once by
+the victim search.
 
 The output record carries kind, vertices, sequence number, state, front flag
 and reference. The tile coordinates go into ``TX``, ``TY`` and the tile box.
