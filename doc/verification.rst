@@ -312,9 +312,13 @@ random              400 random triangles on 200x136 by default, random states, m
 partial             small rings and primitive regions, so watermarks force partial renders,
                     with one, two or four instances, at least three partial renders required
 partial_8k          four instances, 8192x8192, resolved color only, small primitive region,
-                    a quarter of the triangles on the last tile row or column, one triangle
-                    listed in all 65,536 tiles that fails the depth test everywhere, at
-                    least three partial renders required
+                    a quarter of the triangles on the last tile row or column, at least
+                    three partial renders and a load of a tile at owner order index 4,096
+                    or above required. The last triangle of the frame is listed in all
+                    65,536 tiles and fails the depth test everywhere. Its sequence number
+                    lies one window above every other end marker, so it is binned only
+                    after the other instances have ended and is rendered in the final
+                    render only
 partial_ended       four instances, instance 3 ends before the first stop
 partial_additive    four instances, partial renders, every state additive
 partial_marker      instance 1 takes short runs of sequence numbers 300 apart and jumps to

@@ -378,15 +378,30 @@ inline Job target_8k_scene(uint64_t seed, int triangles) {
   hidden.discard = hidden.zout = false;
   job.states.push_back(hidden);
   job.desc.st_count = (uint16_t)job.states.size();
-  InputBeat &cover = job.stream[0][job.stream[0].size() / 2];
-  if (!cover.marker) {
-    cover.v[0].x = cover.v[0].y = -8192 * 256;
-    cover.v[1].x = 32767 * 256;
-    cover.v[1].y = -8192 * 256;
-    cover.v[2].x = -8192 * 256;
-    cover.v[2].y = 32767 * 256;
-    cover.state = (uint8_t)(job.states.size() - 1);
-  }
+
+  // The triangle over the whole target ends stream 0, one window above every
+  // other end marker, so instance 0 takes it only after the others have
+  // ended. It then falls in the final epoch. In an earlier epoch it would make
+  // a partial render store samples and D24S8 for all 65,536 tiles and the
+  // final render load them back, about 35 million cycles per instance.
+  uint32_t last_end = 0;
+  for (int i = 0; i < 4; i++) last_end = std::max(last_end, job.stream[i].back().seq);
+  job.stream[0].pop_back();
+  InputBeat marker;
+  marker.marker = true;
+  marker.seq = last_end + job.desc.window - 1;
+  job.stream[0].push_back(marker);
+  InputBeat cover = job.stream[0].front();
+  cover.marker = false;
+  cover.last = true;
+  cover.seq = last_end + job.desc.window;
+  cover.v[0].x = cover.v[0].y = -8192 * 256;
+  cover.v[1].x = 32767 * 256;
+  cover.v[1].y = -8192 * 256;
+  cover.v[2].x = -8192 * 256;
+  cover.v[2].y = 32767 * 256;
+  cover.state = (uint8_t)(job.states.size() - 1);
+  job.stream[0].push_back(cover);
   return job;
 }
 

@@ -53,6 +53,19 @@ struct HarnessKnobs {
   bool          load_random   = true;     // random load surfaces when a load flag is set
 };
 
+// Beats of one instance by traffic class, with the tile stores and loads
+// split by surface
+struct Traffic {
+  uint64_t read_beats[8]   = {};
+  uint64_t write_beats[8]  = {};
+  uint64_t store_resolved  = 0;
+  uint64_t store_samples   = 0;
+  uint64_t store_zs        = 0;
+  uint64_t load_samples    = 0;
+  uint64_t load_zs         = 0;
+  uint64_t far_loads       = 0;   // load bursts of tiles at owner order index 4,096 and above
+};
+
 struct Measurements {
   uint64_t cycles          = 0;
   double   binner_rate     = 0;   // triangles per clock at the input
@@ -108,6 +121,7 @@ class Harness {
 
   std::vector<std::string> errors;
   Measurements measured;
+  Traffic traffic[kMaxInstances];
 
   // Called for every instance after the falling-edge evaluation, when the
   // handshakes of the coming edge are visible
@@ -192,6 +206,7 @@ class Harness {
         uint64_t rec = job_.desc.inst[i].rec_base;
         if (top.m_axi_awaddr >= rec && top.m_axi_awaddr < rec + (2ull << 20)) measured.record_writes++;
       }
+      if ((int)i < kMaxInstances) count_traffic(top, traffic[i]);
       if ((top.s_tri_tvalid && top.s_tri_tready) || (top.m_quad_tvalid && top.m_quad_tready) ||
           (top.s_ret_tvalid && top.s_ret_tready) || (top.m_axi_rvalid && top.m_axi_rready) ||
           (top.m_axi_wvalid && top.m_axi_wready) || (top.m_axi_bvalid && top.m_axi_bready))
@@ -204,6 +219,48 @@ class Harness {
     if (quiet_cycles_ > 0) quiet_cycles_--;
     watch_sideband();
     cycle_++;
+  }
+
+  // Surface of a tile store or load from its address
+  void count_traffic(const Top &top, Traffic &t) {
+    const JobDesc &d = job_.desc;
+    uint64_t tile_bytes = d.format == kFormatRgba8 ? 16384 : 32768;
+    uint64_t tiles = 256ull * (((d.height + 31) / 32) - 1) + (d.width + 31) / 32;
+    if (top.m_axi_arvalid && top.m_axi_arready) {
+      uint64_t addr = top.m_axi_araddr, beats = (top.m_axi_arlen & 3) + 1;
+      unsigned id = top.m_axi_arid & 7;
+      t.read_beats[id] += beats;
+      uint64_t tile = ~0ull;
+      if (id == 2 && addr >= d.samp_addr && addr < d.samp_addr + tiles * tile_bytes) {
+        t.load_samples += beats;
+        tile = (addr - d.samp_addr) / tile_bytes;
+      } else if (id == 2 && addr >= d.zs_addr && addr < d.zs_addr + tiles * 16384) {
+        t.load_zs += beats;
+        tile = (addr - d.zs_addr) / 16384;
+      }
+      if (tile != ~0ull && order_index(tile) >= 4096) t.far_loads++;
+    }
+    if (top.m_axi_awvalid && top.m_axi_awready) {
+      uint64_t addr = top.m_axi_awaddr, beats = (top.m_axi_awlen & 3) + 1;
+      unsigned id = top.m_axi_awid & 7;
+      t.write_beats[id] += beats;
+      if (id == 5 && addr >= d.samp_addr && addr < d.samp_addr + tiles * tile_bytes)
+        t.store_samples += beats;
+      else if (id == 5 && addr >= d.zs_addr && addr < d.zs_addr + tiles * 16384)
+        t.store_zs += beats;
+      else if (id == 5)
+        t.store_resolved += beats;
+    }
+  }
+
+  // Position of tile t = 256 ty + tx in its owner's order
+  uint64_t order_index(uint64_t tile) const {
+    uint64_t tx = tile & 255, ty = tile >> 8;
+    switch (active()) {
+      case 4:  return 128 * (ty / 2) + tx / 2;
+      case 2:  return 128 * ty + tx / 2;
+      default: return tile;
+    }
   }
 
   static void copy_sideband(Top &to, const Top &from, int slot) {
@@ -505,7 +562,20 @@ class Harness {
                   (unsigned)wide_get(top.sb_out, kSbPhase, 2), (unsigned)wide_get(top.sb_out, kSbStop, 1),
                   (unsigned)wide_get(top.sb_out, kSbEnded, 1), (unsigned)wide_get(top.sb_out, kSbCutp, 32),
                   geoms_[i]->accepted, (unsigned long long)shaders_[i]->returned);
+      print_traffic(i);
     }
+  }
+
+  void print_traffic(int i) {
+    const Traffic &t = traffic[i];
+    std::printf("    read beats: control %llu, fetch %llu, load %llu (samples %llu, D24S8 %llu), re-miss %llu\n",
+                (unsigned long long)t.read_beats[0], (unsigned long long)t.read_beats[1],
+                (unsigned long long)t.read_beats[2], (unsigned long long)t.load_samples,
+                (unsigned long long)t.load_zs, (unsigned long long)t.read_beats[3]);
+    std::printf("    write beats: bin %llu, store %llu (resolved %llu, samples %llu, D24S8 %llu)\n",
+                (unsigned long long)t.write_beats[4], (unsigned long long)t.write_beats[5],
+                (unsigned long long)t.store_resolved, (unsigned long long)t.store_samples,
+                (unsigned long long)t.store_zs);
   }
 
   // Status, errors and interrupt clear
@@ -700,6 +770,10 @@ class Harness {
                 (unsigned long long)measured.longest_chain, (unsigned long long)measured.stop_rises,
                 (unsigned long long)measured.joint_stops, (unsigned long long)measured.cuts_past_marker,
                 (unsigned long long)measured.winp_lags);
+    for (int i = 0; i < active(); i++) {
+      std::printf("traffic of instance %d\n", i);
+      print_traffic(i);
+    }
     if (knobs_.abort_full)
       std::printf("software abort at cycle %llu with %llu quads returned before it\n",
                   (unsigned long long)measured.abort_cycle, (unsigned long long)measured.abort_returned);

@@ -164,15 +164,20 @@ int main(int argc, char **argv) {
     knobs.layout.prim_blocks = 256;
     knobs.layout.prim_wm = 240;
   } else if (test == "partial_8k") {
-    // Four instances own 16,384 tiles each. Every binner lists all 65,536
-    // tiles for one triangle, which takes 65,536 list blocks.
+    // Four instances own 16,384 tiles each. Binner 0 lists all 65,536 tiles
+    // for one triangle, which takes 65,536 list blocks, so the list watermark
+    // is set out of reach and the primitive watermark makes the cuts.
     insts = 4;
     job = target_8k_scene(seed, 600);
     knobs.layout.ring_size = 131072;
-    knobs.layout.list_wm = 80000;
+    knobs.layout.list_wm = 1024;
     knobs.layout.prim_blocks = 64;
-    knobs.layout.prim_wm = 40;
-    knobs.max_cycles = 200000000;
+    knobs.layout.prim_wm = 56;
+    knobs.max_cycles = 8000000;
+
+    // The 65,536 resolved stores of the final render bound the run time, so
+    // WREADY is held low less often than by default
+    knobs.dram.w_stall = 0.05;
   } else if (test == "partial_ended" || test == "partial_additive") {
     job = random_scene(seed, 4, 1500, 256, 192, kFormatRgba8);
     insts = 4;
@@ -453,6 +458,11 @@ int main(int argc, char **argv) {
   if (test == "partial" || test == "partial_marker" || test == "partial_sync" || test == "partial_8k")
     require(c.partial_renders >= 3, "three or more partial renders");
   if (test == "partial_sync") require(c.joint_stops > 0, "four stops raised in one cycle");
+  if (test == "partial_8k") {
+    uint64_t far = 0;
+    for (const Traffic &t : harness.traffic) far += t.far_loads;
+    require(far > 0, "tile at owner order index 4,096 or above loaded after a partial store");
+  }
   if (test == "partial_marker") require(c.cuts_past_marker > 0, "cut with an instance ahead by a marker");
   if (test == "slot_wait") require(cover.slot_wait_cycles > 0, "return waiting for a color slot");
   if (test == "abort_full") require(c.abort_cycle > 0, "abort with 256 quads at the shader");
