@@ -84,11 +84,11 @@ listed below.
 Stage Work
 ===== ===============================================================================
 s1    state read, destination read issued, discard check, source and constant
-      converted to fp32, RGBA8 source and constant scaled
+      converted to fp32, RGBA8 source scaled, RGBA8 constant registered
 s2    destination and cleared bit, destination converted to fp32, 1 - x of source
-      and constant before rounding, RGBA8 source and constant rounded
+      and constant before rounding, RGBA8 source rounded, RGBA8 constant scaled
 s3    late-test mask applied, 1 - x of destination, every 1 - x rounded, saturation
-      compare, factors chosen
+      compare, factors chosen, RGBA8 constant rounded
 s4    11x24 products in two parts, RGBA8 factor selection
 s5    products summed and rounded, operand order and signs, RGBA8 products
 s6    operand alignment, RGBA8 sum
@@ -118,7 +118,11 @@ taken from the unrounded products in s5, because rounding never reverses it.
 
 The RGBA16F path uses 64 fp32 lanes, one per channel of each sample. The
 RGBA8 path runs beside it in 64 integer lanes and its result is held to s10,
-so both formats write in the same stage. A quad whose tile holds its slot
+so both formats write in the same stage. The RGBA8 lane registers the
+constant as read in s1 and converts it one stage behind the source, because
+the state table read leaves too little of s1 for the scale. The rounded
+constant is still ready in s4 where the factors are selected, and the lane
+has no stall, so the constant travels with its own quad. A quad whose tile holds its slot
 and has no older quad at its position pending is therefore written 12 cycles
 after its return, counting the two retire cycles of qm_order.
 

@@ -106,9 +106,9 @@ module qm_blend_u8 (
   // Pipeline registers
   // ---------------------------------------------------------------------------
   reg [U8_SCALED_W-1:0] s_s2[0:3];
-  reg [U8_SCALED_W-1:0] c_s2[0:3];
+  reg [63:0] const_s2;
   reg [7:0] s_s3[0:3];
-  reg [7:0] c_s3[0:3];
+  reg [U8_SCALED_W-1:0] c_s3[0:3];
   reg [7:0] d_s3[0:3];
   reg [7:0] s_s4[0:3];
   reg [7:0] c_s4[0:3];
@@ -137,16 +137,18 @@ module qm_blend_u8 (
   // ---------------------------------------------------------------------------
   // Unpack
   // ---------------------------------------------------------------------------
+  // The constant is registered raw and converted one stage behind the source,
+  // because the state table read leaves no room for the scale in s1.
   always @(posedge clk) begin : step1
     integer ch;
+    const_s2 <= const_s1;
     for (ch = 0; ch < 4; ch = ch + 1) begin
       s_s2[ch] <= u8_scale(src_s1[16*ch+:16]);
-      c_s2[ch] <= u8_scale(const_s1[16*ch+:16]);
       s_s3[ch] <= u8_round(s_s2[ch]);
-      c_s3[ch] <= u8_round(c_s2[ch]);
+      c_s3[ch] <= u8_scale(const_s2[16*ch+:16]);
       d_s3[ch] <= dst_s2[8*ch+:8];
       s_s4[ch] <= s_s3[ch];
-      c_s4[ch] <= c_s3[ch];
+      c_s4[ch] <= u8_round(c_s3[ch]);
       d_s4[ch] <= d_s3[ch];
     end
   end
