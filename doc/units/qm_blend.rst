@@ -282,7 +282,7 @@ the current RTL are listed below.
 Design         Cells    Flops  WC setup     ABC CPU time
 ============== ======== ====== ============ ============
 qm_blend_f16   41,068   3,764  +703.0 ps    63 s
-qm_blend_u8    13,334   1,045  +649.0 ps    15 s
+qm_blend_u8    13,492   1,077  +652.5 ps    12 s
 ============== ======== ====== ============ ============
 
 The worst RGBA16F path is the factor select of s3, and every stage of the
