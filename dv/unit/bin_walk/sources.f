@@ -1,6 +1,7 @@
 rtl/common/qm_ram_1r1w.v
 rtl/common/qm_csa_sum9.v
 rtl/setup/qm_setup_mac.v
+rtl/setup/qm_setup_edge_mac.v
 rtl/setup/qm_setup_srt.v
 rtl/setup/qm_setup_div.v
 rtl/setup/qm_setup_plane.v
