@@ -192,8 +192,9 @@ take the bit from there.
 
 The allocator keeps the free count (producer minus consumer), the count taken
 in the epoch and a 128-entry prefetch buffer. It reads 32 ring entries per
-burst on ``lw_mc`` as long as the buffer has room for a further 32 and the
-ring holds a free entry beyond those already fetched. Entries beyond the
+burst on ``lw_mc`` as long as the buffer has room for a further 32, the
+ring holds a free entry beyond those already fetched and no earlier burst
+waits for its grant. Entries beyond the
 producer index may be fetched, because the ring is never written, but they
 are not handed out. Banks that need a block in s5 are served in bank order
 from the head of the buffer, up to four per clock. The fetch address is

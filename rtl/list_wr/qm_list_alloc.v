@@ -129,7 +129,10 @@ module qm_list_alloc #(
   end
 
   wire [31:0] fetch_pos = fetch_q & ring_mask_q;
-  wire        fetch_ok = run_q && !job_abort && !job_start && (!ar_valid_q || ar_fire) &&
+  // A burst is requested only while none waits for its grant. The grant comes
+  // late through the read arbiter, and one burst of 32 entries every two
+  // cycles is still far above the four entries a clock the banks can take.
+  wire        fetch_ok = run_q && !job_abort && !job_start && !ar_valid_q &&
       (inflight_q <= FETCH_ROOM[CNT_W-1:0]) && (out_q != OUT_MAX) &&
       ({{(32 - CNT_W) {1'b0}}, inflight_q} < free_q);
 
