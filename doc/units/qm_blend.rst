@@ -294,16 +294,14 @@ kept as modules. The figure of the current RTL is given below.
 ============== ======== ======= ====== =========== ============ ============
 Design         Cells    Flops   Macros Area (um2)  WC setup     TNS
 ============== ======== ======= ====== =========== ============ ============
-qm_blend       909,388  80,748  68     128,926.1   -30.2 ps     -519.3 ps
+qm_blend       904,494  81,260  68     128,499.3   +355.6 ps    0.0 ps
 ============== ======== ======= ====== =========== ============ ============
 
-Every failing endpoint is a scaled constant of an RGBA8 lane in s1
-(``c_s2``). The constant comes from the state table macros, and the row
-select of the RAM wrapper drives 142 lane input pins with one small gate
-(700 ps). The constant conversion of the RGBA16F lanes hangs on the same
-nets. Splitting the state table by the top bit of the state index into two
-tables of one macro row each would let qm_blend select the constant
-separately for the two kinds of lane and halve that load.
+The worst path runs from the retire data (``or_rt_data``) to
+``bl_rt_ready`` between the two port delays. The state table read in s1
+reaches 142 lane input pins through one gate of the row select in the RAM
+wrapper (700 ps). The RGBA8 lanes therefore register the constant before any
+logic, as described in section 4.
 
 The checker ``dv/sva/qm_blend_sva.sv`` holds the retire handshake, the
 alignment of the late result with s3 or with a parked quad, the separation of
