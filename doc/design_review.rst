@@ -106,6 +106,7 @@ The findings of the first review are listed below.
      - ``dv/unit/blend`` (latency with back-to-back returns), top-level
        ``blend_latency`` in both formats (the 12-cycle target is missed for
        a few quads in a thousand and listed as a known failure).
+       ``make synth UNIT=qm_blend`` meets 533 MHz at WC (+355.6 ps).
    * - 9
      - The early test occupies the only port of the depth buffer, so a late
        test waits as long as raster streams stamps.

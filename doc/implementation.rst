@@ -25,6 +25,8 @@ File                            Content
 ``syn/synth_report.tcl``        size and slow-corner timing after synthesis
 ``syn/pnr_report.tcl``          routing and two-corner timing after the flow
 ``syn/gls_tb.py``               reset testbench written from a netlist
+``syn/top_sta.tcl``             timing of ``qm_top`` from the unit netlists
+``syn/unit_netlist.awk``        unit prefix on the submodules of a netlist
 ``dv/models/*.v``               simulation models of the RAM macros
 =============================== ================================================
 
@@ -33,6 +35,19 @@ defined, so the RAM wrappers instantiate macros. ``SYNTH_ARGS`` is
 ``-noabc`` and ``ADDER_MAP_FILE`` is empty. Yosys then maps adders with its
 own carry-lookahead structures instead of the platform's ripple full adders,
 and the flow's ABC speed script maps the logic against the slow corner.
+``qm_top`` is synthesized bottom-up. ``make synth`` without ``UNIT`` runs
+``make synth UNIT=<unit>`` for every unit whose netlist is missing or older
+than its RTL, then maps the logic outside the units with the units as black
+boxes. The submodules of each unit netlist get the unit's name as a prefix,
+so the twelve netlists link without a name clash. OpenSTA links ``qm_top`` at
+WC with ``syn/constraint.sdc`` and reports the worst setup slack, the total
+negative slack and the worst path of each path group. Each unit forms a group
+of the paths that start and end inside it, the logic outside the units forms
+``glue``, and the port paths form ``inputs`` and ``outputs``. The paths left
+in the clock group cross a unit boundary (``cross``). ``SYN_RESULTS`` or
+``NETLIST_<unit>`` point the run at netlists built elsewhere. The timing run
+of about 2.6 million cells takes about 9 minutes and 9.5 GB.
+
 Layout is the stock flow from floorplan to final report with the platform's
 defaults, a core utilization of 40 percent and a placement density of 0.60.
 The flow runs on four cores unless ``NUM_CORES`` is given.
@@ -48,7 +63,8 @@ measures.
 =============================== ================================================
 Command                         Result
 =============================== ================================================
-``make synth``                  ``qm_top`` synthesized and timed at WC
+``make synth``                  ``qm_top`` from the unit netlists, timed at WC
+``make sta-top``                timing of ``qm_top`` from existing netlists
 ``make synth UNIT=qm_prim_wr``  one unit synthesized and timed at WC
 ``make pnr UNIT=qm_prim_wr``    one unit placed, routed and timed at WC and BC
 ``make pnr``                    every unit in turn, as ``make pnr UNIT=...``
@@ -67,10 +83,11 @@ negative. Every target fails when a tool, an input file or a report line that
 it reads is missing or cannot be parsed.
 
 The whole design is far past 40,000 cells, so ``make pnr`` without ``UNIT``
-lays out the units one after another rather than ``qm_top``. Several units
-are past that size on their own (section 6), and a layout of those needs a
-reduced size set by their parameters. ``make pnr UNIT=qm_top`` runs the
-whole design.
+lays out the units one after another rather than ``qm_top``. Most units
+are past the size that the flow here can lay out in one block (section 6).
+Their sign-off layout is of the blocks of section 8, each from its own
+module, and a target that runs the flow on such a module has not been
+written yet.
 
 3 Constraints
 =============
@@ -169,104 +186,113 @@ the like). The check passes only when none of them carries an unknown bit.
 ``make synth`` keeps every module above about 20,000 NAND2 equivalents as a
 module of its own (``SYNTH_HIERARCHICAL``) and prints one ``QM_SYNTH_MODULE``
 line per kept module with its cells, flops, logic cells and macros. Smaller
-modules are flattened into their parent. The figures below are after
-synthesis, include the macros, and come from ``make synth`` with ``UNIT`` set
-to the unit. The slack is the worst setup slack at WC on the unplaced
-netlist. It is pessimistic where a net has a large fanout, because the flow
-buffers such nets only from the floorplan on. The earlier figures were taken
-from flat synthesis, so cell counts of the two columns are not strictly
-comparable.
+modules are flattened into their parent, unless an instance carries
+``keep_hierarchy`` because it is a layout block of section 8. The figures
+below are after synthesis, include the macros, and come from ``make synth``
+with ``UNIT`` set to the unit. The slack is the worst setup slack at WC on the
+unplaced netlist. It is pessimistic where a net has a large fanout, because
+the flow buffers such nets only from the floorplan on. The earlier figure is
+the one this document gave before the current RTL.
 
 ============= ========= ======= ====== =========== ============ ==============
 Unit          Cells     Flops   Macros Area (um2)  WC setup     Earlier figure
 ============= ========= ======= ====== =========== ============ ==============
-qm_prim_in    35,664    7,293   2      5,966.9     +579.1 ps    +356.7 ps
-qm_prim_wr    31,745    4,883   0      4,404.2     +598.3 ps    +564.7 ps
-qm_setup      210,258   24,533  10     30,990.5    +373.4 ps    -6.4 ps
+qm_prim_in    35,543    7,293   2      5,960.2     +579.1 ps    +579.1 ps
+qm_prim_wr    31,155    4,884   0      4,381.0     +590.9 ps    +598.3 ps
+qm_setup      208,181   24,533  10     30,759.4    +359.2 ps    +373.4 ps
 qm_bin_walk   74,062    14,777  0      11,366.7    +472.1 ps    +464.9 ps
-qm_list_wr    537,017   76,114  80     87,498.4    -314.0 ps    none
+qm_list_wr    395,487   55,251  92     71,751.6    +43.9 ps     -314.0 ps
 qm_raster     228,221   27,490  4      32,294.6    +286.4 ps    +17.6 ps
-qm_tile_sched 143,894   19,895  98     41,927.9    -3,041.9 ps  -50,186.3 ps
+qm_tile_sched 146,071   20,987  98     42,461.3    +194.0 ps    -3,041.9 ps
 qm_order      66,944    10,468  22     15,038.2    +160.1 ps    +219.3 ps
-qm_axi_regs   112,693   n/a     25     21,655.8    +73.9 ps     none
-qm_zs         229,881   44,464  176    75,764.9    +390.9 ps    -14,989.8 ps
-qm_resolve    161,109   26,280  n/a    n/a         +204.4 ps    +33.1 ps
-qm_blend      1,014,253 90,481  68     146,551.8   -15,668.9 ps none
+qm_axi_regs   71,480    13,905  27     16,846.0    +119.1 ps    +73.9 ps
+qm_zs         231,118   44,464  176    75,991.1    +390.0 ps    +390.9 ps
+qm_resolve    161,798   26,286  0      22,632.3    +138.6 ps    +204.4 ps
+qm_blend      904,494   81,260  68     128,499.3   +355.6 ps    -15,668.9 ps
 ============= ========= ======= ====== =========== ============ ==============
 
-The ``qm_order`` figure is of the retire selection with the cooling line of
-``doc/units/qm_order.rst``. ``qm_axi_regs`` was run before the per-module
-report existed, so its flop count is not given. The earlier ``qm_resolve``
-figure is of a copy engine that was withdrawn, and the current one holds the
-two copy engines of ``doc/units/qm_resolve.rst``.
+``qm_list_wr`` holds the last sequence, reference and tail state of each
+line in RAMs instead of flops, and each bank's ready is a flop of its own
+(``doc/units/qm_list_wr.rst``). Its allocator requests a ring burst only
+while no earlier burst waits for its grant, because in ``qm_top`` the grant
+of the read arbiter reached the fetch index through two other units (the
+``qm_top`` figures below). A run before that change gave +116.9 ps.
+``qm_axi_regs`` moved its error-capture address queues into a RAM, so its
+earlier figure was of a different unit size (112,693 cells). The unit's RTL
+before that change gave -132.7 ps, because the idle inputs reached the
+read-ready outputs through the end of an abort. ``qm_tile_sched`` registers
+each list decoder's block write and the primitive cache's clear and invalidate.
+The ``qm_resolve`` slack fell when its filter was split into two rows, and
+the worst path now runs from ``ax_cfg_zs_addr`` to the read address output.
 
-The ``qm_blend`` row is of the RTL before its RGBA16F lane was reworked.
-That run took two hours, 79 minutes of it in abc, because ``qm_blend`` is
-synthesized flat with each sample lane kept as a module of its own
-(``syn/syn.mk`` sets ``SYNTH_HIERARCHICAL=0`` for it, or the hierarchical
-branch of the flow runs Yosys's ``share`` pass, which did not finish). Its
-failing path is the write mask of the color slots (section 7). The current
-lanes were synthesized alone, and the whole unit has not been run again.
-The table below gives them.
+``qm_blend`` is synthesized flat with each sample lane kept as a module of
+its own (``syn/syn.mk`` sets ``SYNTH_HIERARCHICAL=0`` for it, because the
+hierarchical branch of the flow runs Yosys's ``share`` pass, which did not
+finish), with the area script of abc (``ABC_AREA=1``). Each of the 16 banks
+of a color slot registers its own write enable and mask, so no gate drives
+the mask pins of all 1,024 slot macros, which was the earlier failing path.
+A run with only that change left -30.2 ps, from the state table through one
+gate with 142 loads into the scaled blend constant of the RGBA8 lanes. The
+RGBA8 lane now registers the raw constant and scales it one stage later, in
+a stage that only copied it before. The run of the current RTL took 48
+minutes and 3.9 GB, and its worst path runs from the ``or_rt_data`` input to
+the ``bl_rt_ready`` output. The lanes can also be synthesized alone (``make
+synth UNIT=qm_blend_f16`` and ``UNIT=qm_blend_u8``).
 
-============================ ======= ====== =========== ========= ============
-Design                       Cells   Flops  Area (um2)  WC setup  Earlier
-============================ ======= ====== =========== ========= ============
-qm_blend_f16 (RGBA16F lane)  41,068  3,764  5,036.6     +703.0 ps +32.9 ps
-qm_blend_u8 (RGBA8 lane)     13,334  1,045  n/a         +649.0 ps +890.8 ps
-============================ ======= ====== =========== ========= ============
+The table below gives ``qm_top`` from ``make synth`` without ``UNIT``, by
+path group of section 1. The unit netlists are those of the table above.
 
-Both lanes come from ``make synth UNIT=qm_blend_f16`` and ``UNIT=qm_blend_u8``
-with the area script of abc (``ABC_AREA=1``), which both mapped faster and
-left more slack than the speed script. The RGBA8 lane's RTL is unchanged,
-and its cell count differs only by the script. ``qm_top`` has not been
-synthesized. The units add up to about 2.8 million cells, and with
-``qm_blend`` alone taking two hours such a run was not started.
+=============================== ============ ==================================
+Path group                      WC setup     Worst path
+=============================== ============ ==================================
+inputs                          +9.5 ps      ``strap_inst`` to the allocator's
+                                             stop request in ``qm_list_wr``
+``qm_list_wr``                  +138.3 ps    tail RAM to the allocator's count
+cross                           +145.9 ps    ``ax_abort`` to the burst count of
+                                             the tile order
+``qm_order``                    +160.1 ps    return tag to the chain heads
+``qm_tile_sched``               +194.0 ps    primitive cache unpin
+outputs                         +226.8 ps    ``paddr`` to ``prdata``
+``qm_axi_regs``                 +259.0 ps    ``ax_abort`` to the fetch address
+``qm_setup``                    +359.2 ps    divider input
+``qm_blend``                    +462.4 ps    state table to an RGBA16F lane
+``qm_raster``                   +475.4 ps    walk to the HiZ range
+``qm_resolve``                  +550.3 ps    filter sum to magnitude
+``qm_prim_in``                  +684.8 ps    cull arithmetic
+``qm_zs``                       +798.5 ps    slot bank to the late test
+``qm_bin_walk``                 +991.0 ps    edge sum to the tile range
+``qm_prim_wr``                  +1,048.5 ps  next block index
+glue                            +1,746.8 ps  late-test live flags
+=============================== ============ ==================================
 
-The gate-level reset check passed on the synthesized netlists of
-``qm_prim_in``, ``qm_prim_wr``, ``qm_setup``, ``qm_bin_walk`` and
-``qm_order`` of the earlier RTL (``make gls``). It has not been run on the
-current netlists.
+The whole block has 2,554,607 cells, 331,603 flops and 499 macros, and
+meets the clock with a worst slack of +9.5 ps and no negative slack. Every
+unit netlist is of the current RTL. A unit's slack differs from its own run
+because its ports see the other units instead of the port delays of section
+3. The thinnest path starts at the instance strap, which is timed as an
+ordinary input although it is held constant. A run with the earlier
+``qm_list_wr`` gave -95.6 ps on a path from ``ax_abort`` through the read
+request of ``qm_resolve`` and the grant of the read arbiter into the
+allocator's fetch index, which the allocator change of section 6 removed. The timing run took 8
+minutes and 9.5 GB.
+
+The gate-level reset check (``make gls``) passes on the netlists of the
+current RTL of ``qm_prim_in`` (11 control outputs), ``qm_prim_wr`` (8),
+``qm_bin_walk`` (3), ``qm_list_wr`` (11), ``qm_order`` (8),
+``qm_tile_sched`` (14) and ``qm_axi_regs`` (30). It has not been run on the
+other units, nor has a top-level test been run on a netlist.
 
 7 Failing Paths
 ===============
 
-The paths below fail setup at WC after synthesis (``make synth``).
-
-============= ================================ ============================ ==========
-Unit          Start point                      End point                    Slack (ps)
-============= ================================ ============================ ==========
-qm_tile_sched read pointer of the fetch tag      ``filled_q`` of decoder 2    -3,041.9
-              queue
-qm_list_wr    accept logic of bank 2           input slice enable           -314.0
-qm_blend      input ``ax_cfg_format``          ``wmask_in`` of the slot     -15,668.9
-                                               macros
-============= ================================ ============================ ==========
-
-In ``qm_tile_sched`` the write enable of each list decoder is built in the
-cycle of the read beat from ``ts_mf_r_valid`` and the head tag, and a NAND2
-drives 89 pins with it. Registering the whole block write (enable, slot,
-data and mask) one stage in each decoder and in the primitive cache costs one
-cycle per block write and removes the path. The primitive cache's clear copy
-and its render-start invalidate still reach about 640 flops on one net each.
-The reset-recovery paths of the unbuffered ``rst_n`` are outside the
-reported slack, as section 3.2 says.
-
-In ``qm_blend`` the write mask of the color slots is selected by the format
-(``wr_half``) in the cycle of the write, and one OA21 drives the
-``wmask_in`` pins of all 1,024 slot macros. The mask must be formed in s9
-and registered per bank into s10, which costs the blend nothing. The resolve
-side writes the same pins and would need one more write cycle unless
-``qm_resolve`` sends its write a cycle earlier. The worst output,
-``bl_rs_rd_data``, meets the clock by 130 ps only.
-
-``qm_zs`` met the clock once each bank was split into 32 column RAMs, each
-registering its own address and enables.
-
-In ``qm_list_wr`` each bank's accept signal is combinational across the four
-banks, so a 2x2 group enters only when all four can take it. Each bank must
-register its own accept for the next cycle, with one entry of slack in its
-input slice.
+No path fails setup at WC after synthesis, in any unit or in ``qm_top``.
+The thinnest margins are the instance strap into ``qm_list_wr`` at the top
+(+9.5 ps) and ``qm_list_wr`` in its own run (+43.9 ps, which varies by
+about 70 ps between runs of nearly the same RTL). The recovery paths of the
+unbuffered ``rst_n`` are outside the reported slack, as section 3.2 says. An
+OpenSTA query on a ``qm_list_wr`` netlist showed recovery slack of -3.4 to
+-4.5 ns on the asynchronous reset pins before the reset is buffered, and the
+layout has not been run to check them.
 
 8 Layout Partition
 ==================
@@ -274,43 +300,69 @@ input slice.
 The flow here lays out at most about 60,000 cells in one block within its
 memory and time, so sign-off layout is of sub-blocks of that size, each laid
 out from its own module with the common configuration and constraints. The
-table gives the planned blocks with their cells from the per-module report of
-``make synth``. Units not listed have no per-module figure yet.
+table gives the blocks with their cells from the per-module report of
+``make synth UNIT=<unit>``. Where a row names several instances, each is a
+block of its own and the figure is per block.
 
-============= ====================================================== ========
-Unit          Block                                                  Cells
-============= ====================================================== ========
-qm_prim_in    the unit                                               35,664
-qm_prim_wr    the unit                                               31,745
-qm_order      the unit (slightly above the size)                     66,944
-qm_setup      unit logic with ``u_plane`` and ``u_area_mac``         55,190
-qm_setup      ``u_div_hi``                                           53,963
-qm_setup      ``u_div_lo``                                           51,695
-qm_setup      the five edge and gradient multiply-accumulates        49,410
-qm_bin_walk   unit logic with the group walker                       52,075
-qm_bin_walk   ``u_scan``                                             21,987
-qm_raster     unit logic with ``u_prim``                             35,153
-qm_raster     ``u_hiz``                                              55,696
-qm_raster     ``u_stamp`` with its three edge terms                  62,880
-qm_raster     ``u_sample``                                           48,928
-qm_raster     ``u_depth``                                            25,564
-qm_zs         ``u_pend``                                             71,880
-qm_zs         ``u_early``                                            58,893
-qm_zs         ``u_range``, ``u_late``, ``u_out`` and ``u_hiz``       52,209
-qm_zs         the slot banks, a few at a time, about 5,260 each      n/a
-qm_resolve    ``u_filter``                                           64,134
-qm_resolve    the two copy engines                                   27,196
-qm_resolve    ``u_prep`` with the unit logic                         n/a
-qm_blend      one RGBA16F lane, sixteen blocks                       41,068
-qm_blend      four RGBA8 lanes, four blocks                          53,336
-============= ====================================================== ========
+============= ===================================================== ========
+Unit          Block                                                 Cells
+============= ===================================================== ========
+qm_prim_in    the unit                                              35,543
+qm_prim_wr    the unit                                              31,155
+qm_order      the unit (slightly above the size)                    66,944
+qm_setup      unit logic with ``u_plane`` and ``u_area_mac``        55,073
+qm_setup      ``u_div_hi``                                          49,374
+qm_setup      ``u_div_lo``                                          54,324
+qm_setup      ``u_edge_mac``, the five edge and gradient MACs       49,410
+qm_bin_walk   unit logic with the group walker                      52,075
+qm_bin_walk   ``u_scan``                                            21,987
+qm_list_wr    unit logic                                            4,304
+qm_list_wr    each of four ``qm_list_bank`` (own logic, line RAMs)  18,586
+qm_list_wr    each of four ``qm_list_victim``                       42,698
+qm_list_wr    each of four ``qm_list_line``                         13,638
+qm_list_wr    ``u_alloc``                                           51,397
+qm_list_wr    ``u_wb``                                              31,483
+qm_list_wr    ``u_bmp``                                             9,622
+qm_raster     unit logic with ``u_prim``                            35,153
+qm_raster     ``u_hiz``                                             55,696
+qm_raster     ``u_stamp`` with its three edge terms                 62,880
+qm_raster     ``u_sample``                                          48,928
+qm_raster     ``u_depth``                                           25,564
+qm_tile_sched unit logic (phase, fetch, queues, merge, contexts)    34,280
+qm_tile_sched ``u_order``                                           12,380
+qm_tile_sched each of two ``qm_ts_lists`` (two binners' decoders)   34,334
+qm_tile_sched ``u_primcache``                                       31,114
+qm_axi_regs   unit logic (registers, job control, counters)         13,543
+qm_axi_regs   ``u_rd``                                              12,626
+qm_axi_regs   ``u_wr``                                              45,311
+qm_zs         each of four ``qm_zs_pend_ctx`` in ``u_pend``         18,205
+qm_zs         ``u_early``                                           59,725
+qm_zs         ``u_range``, ``u_late``, ``u_out`` and ``u_hiz``      51,750
+qm_zs         unit logic with ``u_keep`` and the pending merge      25,858
+qm_zs         the slot banks, a few at a time                       5,270
+qm_resolve    each of two ``qm_resolve_filter_row``                 32,574
+qm_resolve    ``u_copy``, the two copy engines                      27,197
+qm_resolve    ``u_store`` own logic                                 56,557
+qm_resolve    ``u_prep`` with the unit logic                        13,199
+qm_blend      each of sixteen RGBA16F lanes                         41,021
+qm_blend      RGBA8 lanes, four at a time                           53,347
+qm_blend      unit logic with the slots and the state table         40,552
+qm_top        glue outside the units                                53
+============= ===================================================== ========
 
-The five multiply-accumulates of ``qm_setup`` are one block only once a
-wrapper module holds them, and ``u_stamp`` of ``qm_raster`` is slightly over
-the size with its edge terms inside. ``u_pend`` of ``qm_zs`` and
-``u_filter`` of ``qm_resolve`` are above it and must be split. ``qm_list_wr``
-cannot be partitioned as it stands, because each ``qm_list_bank`` holds
-108,855 to 112,404 cells and the unit's own logic 83,940. ``qm_axi_regs``
-(112,693) and ``qm_tile_sched`` (143,894) need two or three blocks each. The
-logic of ``qm_blend`` outside its lanes and the glue of ``qm_top`` have no
-figure.
+The largest figure of a multi-instance row is given. ``u_stamp`` of
+``qm_raster`` and ``qm_order`` are slightly over the size. The wrappers
+``qm_setup_edge_mac`` and ``qm_resolve_filter`` and the pending counters of
+``qm_zs`` hold no logic of their own, so synthesis flattens them, and their
+blocks exist in the netlist as the group of kept modules under their
+instance path. No block has been laid out (section 9).
+
+9 Layout
+========
+
+No unit and no block of section 8 has been laid out with the current RTL.
+The last attempt, ``make pnr UNIT=qm_prim_wr`` on earlier RTL, was in its
+first detailed-routing iteration after an hour, with 3,653 violations left
+at 90 percent of it, when it was stopped. ``make pnr`` therefore has no
+figure, and the hold, BC and recovery checks of section 3 have been run on
+no layout.

@@ -437,47 +437,43 @@ applies.
 
 With ``TOP_JOBS`` at 1, as on a two-core machine, top-quick takes the sum of
 its CPU times plus the build. The CPU time of each top-quick run on seed 1 is
-listed below. The figures come from the runner's CPU column of one ``make
-top-quick`` inside ``.ci/run`` on a clean clone, with the machine lightly
-loaded.
+listed below. The figures come from the runner's CPU column of the last
+``.ci/run`` on a clean clone, on eight cores with four runs at once and a
+load of about 4 to 7 from other jobs.
 
 =============================================== ========= ==========================================
 Run                                             CPU s     Result
 =============================================== ========= ==========================================
-random, 1,500 on 384x384, one instance          112       pass
-random, 1,500 on 384x384, two instances         111       known failure, cover point of 256 quads
-                                                          at the shader missed by one
-random, 1,500 on 384x384, four instances        170       pass
-scenes reverse_return, tile_corners, guard_band 6         pass
-watertight, four instances                      18        pass
-partial, four instances                         205       pass
-axi_error, classes 0, 1, 2, 4 and 5             162       pass
-abort_full                                      11        known failure
-slot_wait                                       4         pass
-binner_rate                                     43        pass, 0.512 triangle per clock
-tile_gap                                        45        pass
-frame_end, and with the last two tiles together 50        pass
-blend_latency, RGBA8 and RGBA16F                33        known failure
-counters, two instances                         33        pass
-total                                           1,003     sum of the runner's column
+random, 1,500 on 384x384, one instance          190       pass
+random, 1,500 on 384x384, two instances         203       pass
+random, 1,500 on 384x384, four instances        260       pass
+random, two instances, ``+hot=2``               207       pass
+scenes reverse_return, tile_corners, guard_band 10        pass
+watertight, four instances                      33        pass
+partial, four instances                         301       pass
+axi_error, classes 0, 1, 2, 4 and 5             242       pass
+abort_full                                      125       pass
+slot_wait                                       6         pass
+binner_rate                                     64        pass, 0.512 triangle per clock
+tile_gap                                        65        pass
+frame_end, and with the last two tiles together 73        pass
+blend_latency, RGBA8 and RGBA16F                52        known failure
+counters, two instances                         55        pass
+total                                           1,886     sum of the runner's column
 =============================================== ========= ==========================================
 
-The total is within the 25 CPU minutes (1,500 seconds) that CI allows
-top-quick. Longer runs are in top-full: partial with one instance took 509
-CPU seconds (17 partial renders) and with two instances 290 (nine partial
-renders), the window case at 256x256 with four instances on seed 5 took 514,
-and axi_error in class 3 (62), reset_mid (32), bad_tag (23) and
+The total is above the 25 CPU minutes (1,500 seconds) that CI allows
+top-quick, and the build adds about 400 CPU seconds. Longer runs are in
+top-full: partial with one instance took 509 CPU seconds (17 partial
+renders) and with two instances 290 (nine partial renders), the window
+case at 256x256 with four instances on seed 5 took 514, and axi_error in class 3 (62), reset_mid (32), bad_tag (23) and
 watertight_blend (20) are there as well.
 
-Two changes since that run add to the total. Random with two instances and
-``+hot=2`` took 147 CPU seconds on a loaded machine, and abort_full now runs
-its restarted job to the end, which took 193 CPU seconds under coverage, so
-about 80 without it by the ratio of section 11.2. The total is then about
-1,230 seconds. The final ``.ci/run`` of the session measured 2,016 CPU
-seconds for the runs of top-quick, with four runs at once on a machine that
-also ran partial_8k, partial_sync and a layout, so the 1,500 allowed is
-exceeded on that machine. The random runs took 191 to 270 CPU seconds each
-and partial with four instances 333.
+The figures of the random runs in the table are about 70% above those of
+an earlier run on a lightly loaded machine (112 CPU seconds for one
+instance), because CPU time grows with the load of a shared machine. The
+runs themselves have grown too. Random with two instances now reaches 256
+quads at the shader, and abort_full runs its restarted job to the end.
 
 A profile of the random run with one instance (``perf record`` at 499 Hz,
 seed 1) puts 92% of the samples in the Verilated model and about 6% in the
@@ -560,7 +556,8 @@ partial_marker, four instances      this      pass     six partial renders, five
 partial_sync                        this      pass     17 partial renders, all four instances raised
                                                        stop in one cycle 18 times, 940,723 cycles,
                                                        1,101 CPU s with a limit of two hours
-partial_8k                          this      none     see section 6.5
+partial_8k                          this      pass     four partial renders, 2,937,315 cycles,
+                                                       3,966 CPU s
 top-full                            this      partial  see section 6.5
 =================================== ========= ======== ================================================
 
@@ -598,20 +595,19 @@ fewer than ten cycles after an earlier quad at the same position (section
 the merged RTL, seed 1 gives a worst case of 77 cycles (RGBA8, 20 to 40) and
 42 (RGBA16F, 20 to 2,000).
 
-partial_8k was run on the RTL before the merge and was stopped after 12.5
-CPU minutes without a result. The reference model alone takes 155 CPU seconds
-and 3.1 GB for the 8192x8192 scene and runs twice per test, and reading the
-67 million resolved pixels back takes 60 seconds. The earlier version of the
-test spent most of its time elsewhere: it drew a triangle over the whole target,
-which is 16.8 million quads at one quad per clock on one instance, it stored
-65,536 tiles of 128 beats each from one instance, and its DRAM model kept every
-written byte of a phase in a hash set (268 million entries for the resolved
-surface). The test now uses four instances, which share the stores, and its
-full-target triangle fails the depth test against a clear depth of zero, so
-the tiles are still listed and rendered but HiZ rejects every block. The
-written-byte record is now a bitmap per 4 KB page. At about 4,000 instance
-cycles per CPU second, the 65,536 resolved tile stores alone need about
-35 CPU minutes, so the test has a limit of four hours in top-full.
+partial_8k passes in 2,937,315 cycles with four partial renders (3,966
+CPU seconds, 92 minutes of wall time, simulator of the RTL at the start of
+the last round of changes with the current testbench). Each instance stored
+2,097,152 resolved beats (16,384 tiles of 128), and stored and later loaded
+100, 119, 112 and 143 tiles. The stops came from the primitive watermark
+only. The reference model alone takes 155 CPU seconds and 3.1 GB for the
+8192x8192 scene and runs twice per test. An earlier version of the scene put
+the full-target triangle in the middle of stream 0, so the first partial
+render had to store samples and D24S8 of all 16,384 tiles of each instance
+(1,024 beats per tile) and the final render had to load them back, about
+33.6 million cycles per instance. That run was still in its first partial
+render at 5 million cycles. The triangle is now the last of the frame and is
+binned in the final epoch only, as the test table says.
 
 6.5 Full tier
 -------------
@@ -648,6 +644,26 @@ hours. The other top-full runs need about two CPU hours by the figures of
 sections 6.3 and 6.4, partial_sync about 18 CPU minutes (936,713 cycles in a
 passing run of another branch) and partial_8k about 45 by the estimate of
 section 6.4. The rest of the tier was not run.
+
+The tier was then started again on the simulator of the RTL at the start of
+the last round of changes, three runs at a time with ``TOP_TIMEOUT`` at
+7,200 seconds, because a first attempt at 1,800 seconds timed out a run
+that needed 533 CPU seconds at a load of 21. It was stopped after two hours
+to free the machine. The random runs in random order with one and two
+instances passed on seeds 1 to 10 (194 to 632 CPU seconds each), and with
+four instances on seeds 1 to 4. Four instances on seed 6 reached no list of
+two or more blocks and failed its cover point, with lists and images equal
+to the model, and it fails the same way on the current RTL (listed as a
+known failure, cause not analysed). On the current RTL the directed runs of
+the tier were started two at a time and stopped after 50 minutes. The 20
+that ended all passed (CPU seconds in parentheses): partial with one, two
+and four instances (702, 430, 307), partial_ended (250), partial_additive
+(557), partial_marker with two and four instances (602, 330), watertight
+with one and four (24, 30), watertight_blend with two and four (27, 34),
+window (84), window_nomarker (97), reset_mid (41), axi_error in classes 0
+to 4 with four instances (53, 57, 50, 249, 54) and random at 256x256 with
+four instances on seed 5 (658). partial_sync was still running, and the
+other directed runs had not started.
 
 An earlier shader model released each reverse batch at the shortest latency
 plus the position in the batch, so the reverse runs never had more than 84

@@ -76,9 +76,10 @@ with the reference model bit for bit. Random scenes of 1,500 triangles on
 384x384 run out of tags, rotate every depth context and color slot, evict
 from the tail cache and chain list blocks. Event counters are read over APB
 and checked against the model. Three of the four performance targets are
-met. Nine of the twelve units meet 533 MHz after synthesis, and qm_blend,
-qm_list_wr and qm_tile_sched miss it (known issues below). Layout sign-off
-has not been run.
+met. Every unit meets 533 MHz at the slow corner after synthesis, and
+`qm_top`, synthesized bottom-up from the unit netlists and timed as a whole,
+meets it too (2.55 million cells, worst slack +9.5 ps). Layout
+sign-off has not been run.
 
 ## Measured results
 
@@ -93,7 +94,7 @@ are the customer's.
 | Blend latency, no earlier overlapping quad | at most 12 cycles from return to the color-slot write | missed: 99.7 to 99.8% of counted quads at 12, the rest up to 93 cycles with 20 to 40 cycles of shader latency and up to 46 with 20 to 2,000 (seeds 1 to 5, one and four instances, both formats) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 175 to 209 cycles on seeds 1 to 10 with one instance, 194 with four on seed 4; 174 to 197 with two and four instances on seeds 1 to 10 and 342 to 354 with the last two tiles together, measured before the copy engines were merged | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
 | Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,477 cycles (resolved color 194) on seed 1, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
-| Clock | 533 MHz at the slow corner | met by nine units, missed by qm_blend (-15,669 ps), qm_tile_sched (-3,042 ps) and qm_list_wr (-314 ps), see `doc/implementation.rst` | `make synth UNIT=...` |
+| Clock | 533 MHz at the slow corner | met: every unit at +43.9 ps (qm_list_wr) or more, `qm_top` at +9.5 ps with no negative slack, see `doc/implementation.rst` | `make synth UNIT=...`, `make synth` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency | `make test` (`axi_regs`) |
 
 Other checks that were run:
@@ -107,9 +108,12 @@ Other checks that were run:
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`, about 7 minutes) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
+| Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,937,315 cycles, 3,966 CPU s | `make top-full` |
+| Sideband abort while another instance reads its descriptor (`abort_start`, both variants) | passes, 26 to 40 CPU s per run | `make top-full` |
 | Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s | `make top-full` |
-| Planted faults | 30 in the table, 27 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` |
-| Line and branch coverage of the RTL | 99.7% of lines and 99.8% of branches as Verilator counts them, from the unit tests and 21 of the 23 top-quick runs | `make coverage` |
+| Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` |
+| Line and branch coverage of the RTL | 99.7% of lines and 99.8% of branches as Verilator counts them, from the unit tests and 21 of the 23 top-quick runs, measured before the layout split | `make coverage` |
+| Time of `make ci` on eight cores | 25 min 51 s from a clean clone, top-quick 1,886 CPU s | `.ci/run` |
 | Time of `make ci` on two cores | 49 minutes (lint 23 s, elab 108 s, test 742 s, top-quick 1,446 s, formal 54 s, mutants 579 s) on a loaded machine, before the last merges | `make ci` pinned with `taskset -c 0,1` |
 
 ## Known issues
@@ -126,41 +130,50 @@ weakness found by a test or by reading. The failing tests are also listed in
   first stage and writes it in its tenth, so such a quad cannot be written
   within 12 cycles of its return by any retire choice. The others wait for a
   retire cycle that no fresh return takes. The cooling line costs 3.1% of the
-  cycles of a blend-bound scene (RGBA8, seed 1).
-- Timing after synthesis at the slow corner: qm_blend misses by 15,669 ps
-  (one gate drives the write mask pins of all 1,024 color-slot macros; the
-  run is of the RTL before its RGBA16F lane was reworked, and the reworked
-  lanes meet the clock alone), qm_tile_sched by 3,042 ps (a decoder write
-  enable built from the read router drives 89 pins) and qm_list_wr by
-  314 ps (each bank's accept signal is combinational across the four banks).
-  qm_tile_sched and qm_list_wr have had two attempts each. `qm_top` has not
-  been synthesized.
-- Layout: `make pnr` has not finished for any unit. qm_list_wr (537,017
-  cells) cannot be split into layout blocks under 60,000 cells without RTL
-  changes, and `u_pend` of qm_zs and `u_filter` of qm_resolve are above that
-  size.
-- Coverage counts only what Verilator instruments (procedural blocks and
-  their branches), and five files have no point in it (`qm_blend_slot`,
-  `qm_ram_sp`, `qm_raster`, `qm_setup_div`, `qm_setup_mac`). Two of the
-  top-quick runs were left out of the measured figure. Eight branches are
-  never reached and have not been classified.
-- `make top-full` has not been run as a whole (an estimated 6 to 13 CPU
-  hours). `partial_8k` (four instances at 8192x8192) has not finished a run.
-  One random run with random return order (two instances, seed 2) timed out
-  at 30 minutes on a loaded machine.
-- With `+order=reverse` the shader model releases each reversed batch at
-  its shortest latency, so the tags never run out and the 30 reverse-order
-  random runs of `make top-full` miss the cover point. This is a fault of the
-  testbench, not fixed.
-- An instance follows a sideband abort only once its own job has started. If
-  it is still reading its descriptor when another instance aborts, it starts
-  the job alone and waits at its first barrier until it is aborted as well.
+  cycles of a blend-bound scene (RGBA8, seed 1). Three designs of the retire
+  choice (fresh returns first, a priority queue, the cooling line) have
+  missed the target. The test counts a quad as having no earlier overlapping quad
+  pending once the earlier quad has returned, not once it is written.
+- Timing margins are thin in two places: `qm_top` meets the clock by 9.5 ps
+  on a path from the instance strap, which is timed as an ordinary input,
+  and qm_list_wr by 43.9 ps in its own run. The reset recovery checks and
+  every figure after placement are open until a layout runs.
+- Layout: `make pnr` has not finished for any unit, and no layout was run
+  with the current RTL. Every block of the layout partition is under 60,000
+  cells except `qm_order` (66,944) and `u_stamp` of qm_raster (62,880).
+- Coverage was measured on the RTL before the layout split, so the modules
+  added for it (`qm_list_line`, `qm_zs_pend_ctx`, `qm_resolve_filter_row`,
+  `qm_setup_edge_mac`, `qm_ts_lists`) are not in the figure. Verilator
+  counts only procedural blocks and their branches, five files have no point
+  in it, and eight branches are never reached and have not been classified.
+- `make top-full` has not been run as a whole. On the RTL at the start of the
+  last round of changes, 25 of its random runs (random order, one and two
+  instances on seeds 1 to 10, four instances on seeds 1 to 4 and 6) were run with a limit of 7,200 s per run because of
+  machine load, and all passed except four instances on seed 6, which misses
+  the cover point of a list of two or more blocks (also on the current RTL,
+  listed). On the current RTL, 20 directed runs of the tier passed with none
+  failing: partial with one, two and four instances, partial_ended,
+  partial_additive, partial_marker with two and four, watertight and
+  watertight_blend, window, window_nomarker, reset_mid, axi_error in
+  classes 0 to 4 with four instances, and random at 256x256 on seed 5. The
+  rest of the tier, including every random run with a fixed read latency,
+  with backpressure or in reverse order, was not run in it (nine
+  reverse-order runs, seeds 1 to 3 at each instance count, passed alone).
+- The CPU time of `make top-quick` (2,290 s plus a 401 s build at a load of
+  14 to 16) is above the 1,500 s that the verification plan sets for it.
+- An instance whose job is started after another instance's abort has
+  already ended does not see that abort, and it waits at its first barrier
+  until software aborts it. Software must start the next job only when every
+  instance shows abort done.
+- If another instance aborts in the one cycle between the end of a job and
+  its return to idle, the instance runs a short abort of its own after the
+  job has completed.
+- The performance table of `doc/units/qm_tile_sched.rst` was not measured
+  again after block writes, records and next pointers each took one more
+  register stage. The tile gap of the quick tier is still 3 cycles.
 - On sparse frames (one or two triangles per tile) the list fetch does not
   hide three DRAM round trips per tile. The qm_tile_sched unit test saw up
   to 1,155 cycles at the worst tile boundary of a sparse frame.
-- qm_zs allows two resolve reads in flight across one more pipeline stage
-  than before, so its peak resolve read rate fell from two in three cycles
-  to about two in four. This has not been measured at the top level.
 - Two planted faults in qm_resolve are waived, because each register they
   change is read only while a valid pulse that loads it is high. The proof
   at `qm_resolve` level ran past 20 minutes and 6 GB. The survivors are
@@ -168,8 +181,7 @@ weakness found by a test or by reading. The failing tests are also listed in
   eqy split one module into 9,712 partitions and its partition merge
   crashed.
 - The `make ci` time of 49 minutes on two cores was measured before the
-  final merges of qm_order, qm_resolve and qm_blend, and on a machine at a
-  load of 15 to 33.
+  last two rounds of changes and on a loaded machine.
 
 ## Documents
 
