@@ -24,11 +24,13 @@ namespace qm {
 // Port fields
 // -----------------------------------------------------------------------------
 constexpr int kDispTagLsb   = 0;
+constexpr int kDispSeqLsb   = 8;
 constexpr int kDispStateLsb = 40;
 constexpr int kDispTxLsb    = 48;
 constexpr int kDispTyLsb    = 56;
 constexpr int kDispQxLsb    = 64;
 constexpr int kDispQyLsb    = 68;
+constexpr int kDispMaskLsb  = 72;
 constexpr int kRetDiscLsb   = 352;
 constexpr int kRetTagLsb    = 356;
 constexpr int kSbFieldPhase = 0;
@@ -55,6 +57,8 @@ struct Observed {
   bool    have_write  = false;
   bool    write       = false;
   uint8_t write_tag   = 0;
+  bool    rt_valid    = false;
+  bool    rt_taken    = false;
   bool    retire      = false;
   uint8_t retire_tag  = 0;
   bool    bind        = false;
@@ -79,8 +83,9 @@ void observe_root(const Root *root, Observed &o) {
     o.write = root->qm_top__DOT__bl_obs_write_valid != 0;
     o.write_tag = (uint8_t)root->qm_top__DOT__bl_obs_write_tag;
   }
-  o.retire = root->qm_top__DOT__or_rt_valid && root->qm_top__DOT__zs_rt_ready &&
-             root->qm_top__DOT__bl_rt_ready && wide_get(root->qm_top__DOT__or_rt_data, kRtKindLsb, 3) == 0;
+  o.rt_valid = root->qm_top__DOT__or_rt_valid != 0;
+  o.rt_taken = o.rt_valid && root->qm_top__DOT__zs_rt_ready && root->qm_top__DOT__bl_rt_ready;
+  o.retire = o.rt_taken && wide_get(root->qm_top__DOT__or_rt_data, kRtKindLsb, 3) == 0;
   o.retire_tag = (uint8_t)wide_get(root->qm_top__DOT__or_rt_data, kRtTagLsb, 8);
   o.bind = root->qm_top__DOT__rs_or_bind_valid != 0;
 }
@@ -99,26 +104,46 @@ Observed observe(const Top &top) {
 // -----------------------------------------------------------------------------
 // Blend latency: return to color-slot write
 // -----------------------------------------------------------------------------
-// A quad counts when every quad dispatched before it at the same tile and
-// quad position had returned before it, as seen on the two streams, and its
-// tile held a color slot at the return. Tiles are bound to slots in the order
-// of their tile commands, which the reference model gives, so the k-th
-// binding of a render phase is the k-th command.
+// An earlier quad at the same tile and quad position is pending from its
+// dispatch until its color-slot write, or until its retire handshake when it
+// has no sample to write. A returned quad is counted when no such quad is
+// pending at its return and its tile held a color slot then. A quad that
+// returned while one was pending is reported apart, measured from the end of
+// the last pending quad to its own write.
+//
+// Returns are on the s_ret port, retires on or_rt and writes on
+// bl_obs_write_*. Tiles are bound to slots in the order of their tile
+// commands, which the reference model gives, so the k-th binding of a
+// render phase is the k-th command.
 class BlendProbe {
  public:
   static constexpr int kBuckets = 32;
+  static constexpr uint64_t kTarget = 12;
+  static constexpr size_t kMissesKept = 40;
   enum Kind { kPlain = 0, kDiscarding = 1, kDepthWriting = 2, kKinds = 3 };
+
+  struct Group {
+    uint64_t quads = 0;
+    uint64_t late  = 0;
+    uint64_t worst = 0;
+    uint64_t histogram[kBuckets] = {};
+    std::string worst_text;
+
+    void add(uint64_t cycles) {
+      quads++;
+      late += cycles > kTarget;
+      histogram[std::min<uint64_t>(cycles, kBuckets - 1)]++;
+      worst = std::max(worst, cycles);
+    }
+  };
 
   struct Figures {
     uint64_t returned   = 0;
-    uint64_t counted    = 0;
-    uint64_t behind     = 0;  // an earlier quad at the position still out
-    uint64_t slot_waits = 0;
     uint64_t unwritten  = 0;
-    uint64_t worst      = 0;
-    uint64_t histogram[kBuckets] = {};
-    std::string worst_text;
+    uint64_t slot_waits = 0;
     uint64_t slot_wait_worst = 0;
+    Group counted;  // return to write
+    Group waited;   // end of the pending quad to write
   };
 
   BlendProbe(const Job &job, int insts) : job_(job), insts_(insts) {
@@ -130,11 +155,21 @@ class BlendProbe {
         instances_[i].commands++;
       }
     }
+
+    // A failed late test would end a quad with nothing to write, which the
+    // probe does not model
+    for (size_t k = 0; k < job.states.size(); k++) {
+      const StateEntry &st = job.states[k];
+      if (st.sten || (st.ztest && st.zfunc != 7))
+        note("state " + std::to_string(k) + " can fail the late test, so the end of a pending quad is not known");
+    }
   }
 
   Figures figures[kKinds];
-  uint64_t slot_wait_cycles = 0;  // or_ax_slot_wait high
-  uint64_t slot_wait_seen   = 0;  // some return marked as waiting for its slot is not yet retired
+  Figures total;
+  std::vector<std::string> misses;  // counted quads written late, first few
+  uint64_t slot_wait_cycles = 0;    // or_ax_slot_wait high
+  uint64_t slot_wait_seen   = 0;    // some return marked as waiting for its slot is not yet retired
   std::vector<std::string> errors;
   bool observed_write = false;
 
@@ -148,6 +183,10 @@ class BlendProbe {
     slot_wait_cycles += o.slot_wait;
     if (in.slot_waiting) slot_wait_seen++;
 
+    // Retire port per cycle, for the miss reports
+    if (in.port.size() <= cycle) in.port.resize(cycle + 1, kPortIdle);
+    in.port[cycle] = !o.rt_valid ? kPortIdle : !o.rt_taken ? kPortHeld : o.retire ? kPortQuad : kPortTileEnd;
+
     if (top.m_quad_tvalid && top.m_quad_tready) {
       Quad q;
       uint8_t tag = (uint8_t)wide_get(top.m_quad_tdata, kDispTagLsb, 8);
@@ -156,12 +195,14 @@ class BlendProbe {
       q.position = 16 * (uint32_t)wide_get(top.m_quad_tdata, kDispQyLsb, 4) +
                    (uint32_t)wide_get(top.m_quad_tdata, kDispQxLsb, 4);
       q.state = (uint8_t)wide_get(top.m_quad_tdata, kDispStateLsb, 8);
+      q.seq = (uint32_t)wide_get(top.m_quad_tdata, kDispSeqLsb, 32);
+      q.mask = (uint16_t)wide_get(top.m_quad_tdata, kDispMaskLsb, 16);
       q.dispatch = cycle;
       q.tag = tag;
       size_t index = in.quads.size();
       in.quads.push_back(q);
       in.by_tag[tag] = (int64_t)index;
-      in.out[key(q)].insert(index);
+      in.chains[key(q)].push_back(index);
     }
 
     if (top.s_ret_tvalid && top.s_ret_tready) {
@@ -170,10 +211,15 @@ class BlendProbe {
       if (index >= 0 && !in.quads[index].returned) {
         Quad &q = in.quads[index];
         q.returned = cycle;
-        q.discards = wide_get(top.s_ret_tdata, kRetDiscLsb, 4) != 0;
-        std::set<size_t> &chain = in.out[key(q)];
-        chain.erase((size_t)index);
-        q.clear = chain.empty() || *chain.begin() > (size_t)index;
+        in.return_cycles.push_back(cycle);
+
+        // Nothing to write when every pixel with a covered sample is discarded
+        unsigned discard = (unsigned)wide_get(top.s_ret_tdata, kRetDiscLsb, 4);
+        bool discards = q.state < job_.states.size() && job_.states[q.state].discard;
+        q.no_write = discards;
+        for (int p = 0; p < 4; p++)
+          if ((q.mask >> (4 * p)) & 15) q.no_write &= ((discard >> p) & 1) != 0;
+
         auto command = in.command_of.find(q.tile);
         if (command == in.command_of.end()) {
           note("instance " + std::to_string(instance) + " dispatched a quad of tile " + std::to_string(q.tile) +
@@ -181,6 +227,7 @@ class BlendProbe {
         } else {
           size_t k = command->second;
           q.slot_wait = k >= in.bind_cycles.size() || in.bind_cycles[k] >= cycle;
+          q.bound = k < in.bind_cycles.size() ? in.bind_cycles[k] : 0;
           if (q.slot_wait) in.slot_waiting++;
         }
         // An entry left from the tag's previous quad never saw its write,
@@ -217,8 +264,9 @@ class BlendProbe {
     }
   }
 
-  // Figures per kind of state; also checks the binding count against the
-  // tile commands, since the slot wait rests on it
+  // Walks every chain in dispatch order with the latest end of the quads
+  // before. Also checks the binding count against the tile commands, since
+  // the slot wait rests on it.
   void finish(size_t partial_renders) {
     if (partial_renders) note("the slot-wait split assumes one render phase, " + std::to_string(partial_renders) +
                               " partial renders seen");
@@ -227,42 +275,20 @@ class BlendProbe {
       if (in.bind_cycles.size() != in.commands)
         note("instance " + std::to_string(i) + ": " + std::to_string(in.bind_cycles.size()) +
              " color-slot bindings for " + std::to_string(in.commands) + " tile commands");
-      for (const Quad &q : in.quads) {
-        if (!q.returned) continue;
-        const StateEntry *st = q.state < job_.states.size() ? &job_.states[q.state] : nullptr;
-        Kind kind = st && st->discard ? kDiscarding : st && (st->zout || (st->ztest && st->zwrite)) ? kDepthWriting
-                                                                                                    : kPlain;
-        Figures &f = figures[kind];
-        f.returned++;
-        if (!q.clear) {
-          f.behind++;
-          continue;
-        }
-        if (!q.written) {
-          f.unwritten++;
-          continue;
-        }
-        uint64_t wait = q.written - q.returned;
-        if (q.slot_wait) {
-          f.slot_waits++;
-          f.slot_wait_worst = std::max(f.slot_wait_worst, wait);
-          continue;
-        }
-        f.counted++;
-        f.histogram[std::min<uint64_t>(wait, kBuckets - 1)]++;
-        if (wait > f.worst || f.worst_text.empty()) {
-          f.worst = wait;
-          uint64_t returns_before = 0;
-          for (const Quad &other : in.quads)
-            if (other.returned && other.returned <= q.returned && other.returned + 12 > q.returned) returns_before++;
-          char text[240];
-          std::snprintf(text, sizeof text,
-                        "instance %d tag %u tile (%u, %u) quad %u: return %llu, retire +%lld, write +%llu, "
-                        "%llu returns in the 12 cycles up to it",
-                        i, q.tag, q.tile & 255, q.tile >> 8, q.position, (unsigned long long)q.returned,
-                        q.retired ? (long long)(q.retired - q.returned) : -1LL, (unsigned long long)wait,
-                        (unsigned long long)returns_before);
-          f.worst_text = text;
+      for (const auto &chain : in.chains) {
+        uint64_t latest_end = 0;
+        int64_t latest = -1;
+        bool open = false;  // an earlier quad never ended
+        for (size_t index : chain.second) {
+          const Quad &q = in.quads[index];
+          if (q.returned) classify(i, in, q, latest, latest_end, open);
+          uint64_t end = q.no_write ? q.retired : q.written;
+          if (!end) {
+            open = true;
+          } else if (end >= latest_end) {
+            latest_end = end;
+            latest = (int64_t)index;
+          }
         }
       }
     }
@@ -273,28 +299,34 @@ class BlendProbe {
   }
 
  private:
+  enum Port : uint8_t { kPortIdle = 0, kPortQuad = 1, kPortTileEnd = 2, kPortHeld = 3 };
+
   struct Quad {
     uint32_t tile      = 0;
     uint32_t position  = 0;
+    uint32_t seq       = 0;
+    uint16_t mask      = 0;
     uint8_t  state     = 0;
     uint8_t  tag       = 0;
     uint64_t dispatch  = 0;
     uint64_t returned  = 0;
     uint64_t retired   = 0;
     uint64_t written   = 0;
-    bool     clear     = false;
+    uint64_t bound     = 0;
     bool     slot_wait = false;
-    bool     discards  = false;
+    bool     no_write  = false;
   };
   struct Instance {
     std::vector<Quad> quads;
     int64_t by_tag[256];
-    std::map<uint64_t, std::set<size_t>> out;  // unreturned quads per tile and position
+    std::map<uint64_t, std::vector<size_t>> chains;  // quads per tile and position, in dispatch order
     std::deque<size_t> awaiting_retire[256];
     std::deque<size_t> awaiting_write[256];
     std::map<uint32_t, uint32_t> command_of;
     size_t commands = 0;
     std::vector<uint64_t> bind_cycles;
+    std::vector<uint64_t> return_cycles;
+    std::vector<uint8_t> port;
     uint64_t slot_waiting = 0;
     Instance() {
       for (int64_t &t : by_tag) t = -1;
@@ -302,6 +334,91 @@ class BlendProbe {
   };
 
   static uint64_t key(const Quad &q) { return ((uint64_t)q.tile << 8) | q.position; }
+
+  Kind kind_of(const Quad &q) const {
+    const StateEntry *st = q.state < job_.states.size() ? &job_.states[q.state] : nullptr;
+    return st && st->discard ? kDiscarding : st && (st->zout || (st->ztest && st->zwrite)) ? kDepthWriting : kPlain;
+  }
+
+  std::string describe(int instance, const Instance &in, const Quad &q, int64_t latest, uint64_t latest_end) const {
+    uint64_t returns_before = 0;
+    for (uint64_t r : in.return_cycles) returns_before += r <= q.returned && r + kTarget > q.returned;
+    uint64_t counts[4] = {};
+    uint64_t stop = q.retired ? q.retired : q.written;
+    for (uint64_t c = q.returned + 1; c < stop && c < in.port.size(); c++) counts[in.port[c]]++;
+    char text[640];
+    int n = std::snprintf(
+        text, sizeof text,
+        "instance %d tag %u seq %u state %u (%s) tile (%u, %u) quad (%u, %u): dispatch %llu, return %llu, retire "
+        "+%lld, write +%lld; slot bound at %llu; %llu returns in the 12 cycles up to it; between return and retire "
+        "the retire port took %llu other quads and %llu tile ends, was held %llu cycles and idle %llu",
+        instance, q.tag, q.seq, q.state, kind_name(kind_of(q)), q.tile & 255, q.tile >> 8, q.position & 15,
+        q.position >> 4, (unsigned long long)q.dispatch, (unsigned long long)q.returned,
+        q.retired ? (long long)(q.retired - q.returned) : -1LL, q.written ? (long long)(q.written - q.returned) : -1LL,
+        (unsigned long long)q.bound, (unsigned long long)returns_before, (unsigned long long)counts[kPortQuad],
+        (unsigned long long)counts[kPortTileEnd], (unsigned long long)counts[kPortHeld],
+        (unsigned long long)counts[kPortIdle]);
+    if (latest < 0) {
+      std::snprintf(text + n, sizeof text - n, "; no earlier quad at its position");
+    } else {
+      const Quad &p = in.quads[(size_t)latest];
+      bool before = latest_end <= q.returned;
+      std::snprintf(text + n, sizeof text - n,
+                    "; last earlier quad at its position tag %u seq %u %s, return %llu, retire %llu, write %llu, "
+                    "its end %llu cycles %s this return",
+                    p.tag, p.seq, p.no_write ? "with nothing to write" : "writing", (unsigned long long)p.returned,
+                    (unsigned long long)p.retired, (unsigned long long)p.written,
+                    (unsigned long long)(before ? q.returned - latest_end : latest_end - q.returned),
+                    before ? "before" : "after");
+    }
+    return text;
+  }
+
+  void classify(int instance, const Instance &in, const Quad &q, int64_t latest, uint64_t latest_end, bool open) {
+    Kind kind = kind_of(q);
+    Figures *both[2] = {&figures[kind], &total};
+    for (Figures *f : both) f->returned++;
+    if (!q.written) {
+      for (Figures *f : both) f->unwritten++;
+      return;
+    }
+
+    // Waited for a pending quad
+    if (open || latest_end > q.returned) {
+      if (open) {
+        note("instance " + std::to_string(instance) + " tag " + std::to_string(q.tag) + " written at " +
+             std::to_string(q.written) + " behind an earlier quad at its position that never ended");
+        return;
+      }
+      if (q.written < latest_end) {
+        note("instance " + std::to_string(instance) + " tag " + std::to_string(q.tag) + " written at " +
+             std::to_string(q.written) + " before an earlier quad at its position ended at " +
+             std::to_string(latest_end));
+        return;
+      }
+      for (Figures *f : both) {
+        bool worse = f->waited.quads == 0 || q.written - latest_end > f->waited.worst;
+        f->waited.add(q.written - latest_end);
+        if (worse) f->waited.worst_text = describe(instance, in, q, latest, latest_end);
+      }
+      return;
+    }
+
+    uint64_t wait = q.written - q.returned;
+    if (q.slot_wait) {
+      for (Figures *f : both) {
+        f->slot_waits++;
+        f->slot_wait_worst = std::max(f->slot_wait_worst, wait);
+      }
+      return;
+    }
+    for (Figures *f : both) {
+      bool worse = f->counted.quads == 0 || wait > f->counted.worst;
+      f->counted.add(wait);
+      if (worse) f->counted.worst_text = describe(instance, in, q, latest, latest_end);
+    }
+    if (wait > kTarget && misses.size() < kMissesKept) misses.push_back(describe(instance, in, q, latest, latest_end));
+  }
 
   void note(const std::string &what) {
     if (errors.size() < 20) errors.push_back(what);

@@ -538,34 +538,39 @@ int main(int argc, char **argv) {
     std::printf("slot waits: or_ax_slot_wait high in %llu instance-cycles, returns marked as waiting for their slot "
                 "unretired in %llu\n",
                 (unsigned long long)blend.slot_wait_cycles, (unsigned long long)blend.slot_wait_seen);
-    uint64_t worst = 0;
-    for (int k = 0; k < BlendProbe::kKinds; k++) {
-      const BlendProbe::Figures &f = blend.figures[k];
-      std::printf("return to write, %s, latency %s, %d instances, %s: %llu returned, %llu counted, %llu behind an "
-                  "earlier quad, %llu waited for a color slot (worst %llu), %llu without a write, worst %llu\n",
-                  format.c_str(), shader_latency.c_str(), active, BlendProbe::kind_name(k), (unsigned long long)f.returned,
-                  (unsigned long long)f.counted, (unsigned long long)f.behind, (unsigned long long)f.slot_waits,
-                  (unsigned long long)f.slot_wait_worst, (unsigned long long)f.unwritten,
-                  (unsigned long long)f.worst);
-      std::printf("  histogram:");
+    auto print_group = [](const char *what, const BlendProbe::Group &g) {
+      std::printf("  %s: %llu quads, %llu above 12, worst %llu\n  histogram:", what, (unsigned long long)g.quads,
+                  (unsigned long long)g.late, (unsigned long long)g.worst);
       for (int b = 0; b < BlendProbe::kBuckets; b++)
-        if (f.histogram[b])
-          std::printf(" %d%s:%llu", b, b == BlendProbe::kBuckets - 1 ? "+" : "", (unsigned long long)f.histogram[b]);
+        if (g.histogram[b])
+          std::printf(" %d%s:%llu", b, b == BlendProbe::kBuckets - 1 ? "+" : "", (unsigned long long)g.histogram[b]);
       std::printf("\n");
-      if (!f.worst_text.empty()) std::printf("  worst: %s\n", f.worst_text.c_str());
+      if (!g.worst_text.empty()) std::printf("  worst: %s\n", g.worst_text.c_str());
+    };
+    for (int k = 0; k <= BlendProbe::kKinds; k++) {
+      const BlendProbe::Figures &f = k < BlendProbe::kKinds ? blend.figures[k] : blend.total;
+      std::printf("return to write, %s, latency %s, %d instances, %s: %llu returned, %llu waited for a color slot "
+                  "(worst %llu), %llu without a write\n",
+                  format.c_str(), shader_latency.c_str(), active,
+                  k < BlendProbe::kKinds ? BlendProbe::kind_name(k) : "all states", (unsigned long long)f.returned,
+                  (unsigned long long)f.slot_waits, (unsigned long long)f.slot_wait_worst,
+                  (unsigned long long)f.unwritten);
+      print_group("counted, return to write", f.counted);
+      print_group("behind a pending quad, its end to write", f.waited);
       if (!blend.observed_write) continue;
-      if (f.counted == 0) {
+      if (k < BlendProbe::kKinds && f.counted.quads == 0) {
         std::printf("FAIL: no counted quad for %s\n", BlendProbe::kind_name(k));
         passed = false;
       }
-      if (f.unwritten) {
-        std::printf("FAIL: %llu counted quads without a color-slot write\n", (unsigned long long)f.unwritten);
+      if (k == BlendProbe::kKinds && f.unwritten) {
+        std::printf("FAIL: %llu returned quads without a color-slot write\n", (unsigned long long)f.unwritten);
         passed = false;
       }
-      worst = std::max(worst, f.worst);
     }
-    if (blend.observed_write && worst > 12) {
-      std::printf("TARGET MISSED: blend latency %llu cycles above 12\n", (unsigned long long)worst);
+    for (const std::string &miss : blend.misses) std::printf("MISS: %s\n", miss.c_str());
+    if (blend.observed_write && blend.total.counted.late) {
+      std::printf("TARGET MISSED: blend latency of %llu counted quads above 12 cycles, worst %llu\n",
+                  (unsigned long long)blend.total.counted.late, (unsigned long long)blend.total.counted.worst);
       passed = false;
     }
   }
