@@ -168,6 +168,25 @@ Bits       Field     Description
 at most one cycle after a return beat with a tag not in flight. Such a beat
 is dropped, counted and sets the return error status.
 
+3.3 Blend latency
+-----------------
+
+Quads at the same tile and quad position overlap. They are blended in
+dispatch order, and each is blended on top of the result of the quads
+dispatched before it. An earlier overlapping quad is therefore pending from
+its dispatch until its color-slot write. A quad with no sample to write,
+because every covered pixel was discarded or every covered sample failed the
+late test, is pending until its retire handshake on ``or_rt`` instead
+(qm_order unit description, section 3.3).
+
+A returned quad with no earlier overlapping quad pending is blended within
+12 cycles. The cycles are counted from the clock edge of its return handshake
+on ``s_ret`` to the edge at which ``bl_obs_write_valid`` is high with its tag
+on ``bl_obs_write_tag`` (qm_top unit description, section 7). A quad with no
+sample to write is timed to the same pulse. A quad whose tile is not yet
+bound to a color slot at its return waits for the binding (design
+description, section 2.6), and it is measured apart.
+
 4 Memory Master
 ===============
 
