@@ -175,9 +175,9 @@ Quads at the same tile and quad position overlap. They are blended in
 dispatch order, and each is blended on top of the result of the quads
 dispatched before it. An earlier overlapping quad is therefore pending from
 its dispatch until its color-slot write. A quad with no sample to write,
-because every covered pixel was discarded or every covered sample failed the
-late test, is pending until its retire handshake on ``or_rt`` instead
-(qm_order unit description, section 3.3).
+because every covered sample was discarded or failed the late test, is
+pending until its retire handshake on ``or_rt`` instead (qm_order unit
+description, section 3.3).
 
 A returned quad with no earlier overlapping quad pending is blended within
 12 cycles. The cycles are counted from the clock edge of its return handshake
