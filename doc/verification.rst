@@ -340,9 +340,10 @@ binner_rate         mesh-ordered single-tile strips, 20% write backpressure, no 
 tile_gap            shader latency 20 to 40, no depth, stencil or discard, so every covered
                     quad is dispatched
 frame_end           as tile_gap, resolved color store only, run with one and four instances
-blend_latency       one instance, 500 triangles on 128x96, shader latency 20 to 40, every
-                    state blending, half the states discarding at a rate of 0.3 per pixel,
-                    no depth or stencil test
+blend_latency       500 triangles on 128x96, shader latency 20 to 40 (``+shader=short``) or
+                    20 to 2,000 (``+shader=long``), every state blending, one state in four
+                    discarding at a rate of 0.3 per pixel, one in four writing depth by the
+                    plane and one in four by the shader, depth test ALWAYS, no stencil
 slot_wait           one instance, 400 small triangles on 256x64, shader latency 20 to 4,000,
                     returns that wait for a color slot required
 reset_mid           ``rst_n`` asserted with AXI writes outstanding, then the job again
@@ -549,8 +550,8 @@ axi_error class 3                   this      pass     two and four instances, a
                                                        (interface 9.5) and the error was limited to
                                                        re-miss reads (ID 3), with 400 triangles per
                                                        binner
-blend_latency, both formats         this      known    99.7 to 99.8% of counted quads written 12 cycles
-                                                       after their return, worst 93 (seeds 1 to 5)
+blend_latency, both formats         this      known    53 of 2,751,694 counted quads written later than
+                                                       12 cycles, worst 77 (seeds 1 to 5, below)
 partial_marker, four instances      this      pass     six partial renders, five cuts with an instance
                                                        ahead of the cut (255 s)
 partial_sync                        this      pass     17 partial renders, all four instances raised
@@ -585,15 +586,42 @@ accepted triangle, and the harness fails a run when ``winp`` is below
 window-wait counter between the two bounds of interface section 12.6 (5,743
 between 5,715 and 5,843 for window on seed 1).
 
-In blend_latency with 20 to 40 cycles of shader latency, 369,057 of 369,678
-counted quads (seeds 1 to 5, one instance, RGBA8) were written 12 cycles
-after their return, and the worst was 93. With 20 to 2,000 cycles, 319,444
-of 320,397 were, and the worst was 46. Four instances and RGBA16F give
-figures within a few quads of these. Of the late quads, 81 to 93% returned
-fewer than ten cycles after an earlier quad at the same position (section
-10). These figures were taken on the qm_order branch before the merge. On
-the merged RTL, seed 1 gives a worst case of 77 cycles (RGBA8, 20 to 40) and
-42 (RGBA16F, 20 to 2,000).
+The blend_latency matrix (``BLEND_RUNS`` of ``dv/top.mk``, the blend_latency
+runs of top-full, run alone with ``dv/tb/run_top`` and three runs at once)
+was measured with the pending rule of interface section 3.3 on seeds 1 to 5.
+Every counted quad of every run was written 12 cycles after its return except
+the 53 listed below, and no run had a color-slot wait or a returned quad
+without a write. The table gives the five seeds of each configuration
+together. Waited quads are those that returned while an earlier quad at
+their position was pending, measured from the end of that quad to their own
+write.
+
+========== ======== ===== =============== ======= ===== ====== ===== =======
+Format     Latency  Inst. Counted         Late    Worst Waited Late  Worst
+========== ======== ===== =============== ======= ===== ====== ===== =======
+RGBA8      20-40    1     368,852         13      77    1,027  698   76
+RGBA8      20-40    4     368,831         11      72    1,048  723   79
+RGBA8      20-2,000 1     319,277         4       20    50,602 3,251 26
+RGBA8      20-2,000 4     318,908         3       20    50,971 3,297 29
+RGBA16F    20-40    1     368,826         5       69    1,053  770   83
+RGBA16F    20-40    4     368,815         10      72    1,064  744   79
+RGBA16F    20-2,000 1     319,277         4       20    50,602 3,251 26
+RGBA16F    20-2,000 4     318,908         3       20    50,971 3,297 29
+========== ======== ===== =============== ======= ===== ====== ===== =======
+
+Every late counted quad returned 0 to 7 cycles after the retire handshake of
+the last earlier quad at its position, and that quad had nothing to write
+because every covered pixel was discarded. Its write pulse came 3 to 10
+cycles after the return of the late quad. In 34 of the 53 cases the late
+quad retired 11 to 23 cycles after that handshake and was written 14 to 30
+cycles after its return. In the other 19, all with 20 to 40 cycles of shader
+latency, the retire port took 33 to 64 other quads first, without being
+held, and the late quad was written 44 to 77 cycles after its return. With
+20 to 2,000 cycles the two formats gave the same quad timing on every seed.
+Before the pending rule, an earlier quad was taken as pending only until its
+return. With that rule, on the RTL before the qm_order merge, 621 of 369,678
+counted quads were late with 20 to 40 cycles (one instance, RGBA8, worst 93)
+and 953 of 320,397 with 20 to 2,000 (worst 46).
 
 partial_8k passes in 2,937,315 cycles with four partial renders (3,966
 CPU seconds, 92 minutes of wall time, simulator of the RTL at the start of
@@ -820,8 +848,9 @@ tile gap                at most 16 cycles cycles from the last dispatch of a til
                                           first of the next, per instance, after the
                                           first four tiles, tile_gap test
 blend latency           at most 12 cycles cycles from the return beat to the color-slot
-                                          write of the same tag, blend_latency test in
-                                          both formats
+                                          write of the same tag, with no earlier
+                                          overlapping quad pending, blend_latency test
+                                          in both formats
 frame end               at most 400       last tile store AW after the last quad return,
                         cycles            frame_end test at RGBA8
 ======================= ================= ===============================================
@@ -831,21 +860,26 @@ stored, and the store follows the end of the tile by hundreds of cycles, so
 no black-box figure can resolve 12 cycles. The blend_latency test therefore
 reads qm_blend's observation point through the probe configuration of
 section 6.1. For every quad it records the cycle of its return beat at
-``s_ret`` and the cycle in which ``bl_obs_write_valid`` is high with its tag
-on ``bl_obs_write_tag``. A quad is counted only when no quad dispatched
-earlier at the same tile and quad position was still out at the shader at
-its return, and when its context was bound to a color slot
-(``rs_or_bind_valid``) before the return. Quads whose slot was bound later
-are counted apart as color-slot waits. The test fails when a counted quad is
-written more than 12 cycles after its return. Quads of discarding,
-depth-writing and other states are reported separately, each with a
-histogram.
+``s_ret``, of its retire handshake on ``or_rt`` and of the pulse of
+``bl_obs_write_valid`` with its tag on ``bl_obs_write_tag``. The quads of
+each tile and quad position are then taken in dispatch order. An earlier
+quad is pending until its write pulse, or until its retire handshake when
+every pixel with a covered sample was discarded (interface section 3.3).
+The depth test of the scene is ALWAYS and no state uses stencil, so no quad
+fails the late test. The test fails on a state that could, because the end
+of a quad killed there is not seen. A quad that ends in the cycle of a
+return is no longer pending for it.
 
-Note that a counted quad can follow an earlier quad at its position that has
-returned but is not yet written. qm_blend writes a quad ten cycles after
-reading its destination, so such a quad is written at the earliest 22 - k
-cycles after its return when it returned k cycles after the earlier one.
-Most of the quads that miss 12 cycles are of this kind (section 6.4).
+A quad is counted when no earlier quad at its position is pending at its
+return and its context was bound to a color slot (``rs_or_bind_valid``)
+before the return. The test fails when a counted quad is written more than
+12 cycles after its return, and it prints each such quad (up to 40) with the
+retire-port traffic between its return and its retire and the last earlier
+quad at its position. A quad that returned while an earlier one was pending
+is reported apart with the cycles from the end of that quad to its own write.
+Quads whose slot was bound later are counted apart as color-slot waits.
+Quads of discarding, depth-writing and other states are reported separately
+and together, each with a histogram.
 
 11 Code Coverage
 ================
