@@ -1046,36 +1046,36 @@ Offset  Name         Access Reset      Fields
 
 The fields are described below.
 
-======================= ==============================================================
-Field                   Meaning
-======================= ==============================================================
-INFO.INST               instance number from ``strap_inst``, so the reset value varies
-INFO.VERSION            register map version, 1
-CTRL.ABORT              write 1 to abort the job
-STATUS.BUSY             a job or an abort is in progress
-STATUS.ABORTING         ``ax_abort`` is high
-STATUS.ABORT_DONE       the last abort has completed, cleared by the next job start
-STATUS.FETCH            the descriptor or the state table is being read
-STATUS.PHASE            phase controller state of qm_tile_sched, 0 when no job runs
-ERR.AXI                 SLVERR or DECERR response, details in ERR_INFO
-ERR.OOM                 out of free blocks, the job was aborted
-ERR.DROP                a triangle was dropped at the input
-ERR.STRAY               a return beat carried a tag not in flight
-ERR.DISCARD             a discard mask was set for a state that does not discard
-ERR.REFUSED             a job start was refused
-ERR.REMOTE              another instance aborted the job
-ERR.RESERVE             a free ring or primitive region is below its watermark at job start
-ERR.DROP_CAUSE          cause of the last dropped triangle, read-only
-DESC_LO.ADDR            descriptor address bits 31:7, a write starts the job
-DESC_HI.ADDR            descriptor address bits 39:32, written before DESC_LO
-IRQ_*.DONE              the job completed
-IRQ_*.ABORT             an abort completed
-IRQ_*.ERROR             an ERR bit was set
-ERR_INFO.CLASS          traffic class (the AXI ID) of the failing transaction
-ERR_INFO.RESP           response code, 2 SLVERR or 3 DECERR
-ERR_INFO.VALID          ERR_INFO and ERR_ADDR hold a captured error
+======================== ==============================================================
+Field                    Meaning
+======================== ==============================================================
+INFO.INST                instance number from ``strap_inst``, so the reset value varies
+INFO.VERSION             register map version, 1
+CTRL.ABORT               write 1 to abort the job
+STATUS.BUSY              a job or an abort is in progress
+STATUS.ABORTING          ``ax_abort`` is high
+STATUS.ABORT_DONE        the last abort has completed, cleared by the next job start
+STATUS.FETCH             the descriptor or the state table is being read
+STATUS.PHASE             phase controller state of qm_tile_sched, 0 when no job runs
+ERR.AXI                  SLVERR or DECERR response, details in ERR_INFO
+ERR.OOM                  out of free blocks, the job was aborted
+ERR.DROP                 a triangle was dropped at the input
+ERR.STRAY                a return beat carried a tag not in flight
+ERR.DISCARD              a discard mask was set for a state that does not discard
+ERR.REFUSED              a job start was refused
+ERR.REMOTE               another instance aborted the job
+ERR.RESERVE              a free ring or primitive region is below its watermark at job start
+ERR.DROP_CAUSE           cause of the last dropped triangle, read-only
+DESC_LO.ADDR             descriptor address bits 31:7, a write starts the job
+DESC_HI.ADDR             descriptor address bits 39:32, written before DESC_LO
+IRQ_*.DONE               the job completed
+IRQ_*.ABORT              an abort completed
+IRQ_*.ERROR              an ERR bit was set
+ERR_INFO.CLASS           traffic class (the AXI ID) of the failing transaction
+ERR_INFO.RESP            response code, 2 SLVERR or 3 DECERR
+ERR_INFO.VALID           ERR_INFO and ERR_ADDR hold a captured error
 ERR_ADDR_LO, ERR_ADDR_HI start address of the failing burst, bits 31:0 and 39:32
-======================= ==============================================================
+======================== ==============================================================
 
 The C header ``sw/qm_regs.h`` defines ``QM_REG_<NAME>`` for each offset,
 ``QM_<NAME>_RESET``, ``QM_<NAME>_ACCESS`` and ``QM_<NAME>_<FIELD>_SHIFT`` and
