@@ -256,19 +256,6 @@ module qm_axi_regs (
   localparam integer IRQ_ERROR = 2;
   localparam integer IRQ_BITS = 3;
 
-  // ---------------------------------------------------------------------------
-  // Job states
-  // ---------------------------------------------------------------------------
-  localparam [2:0] J_IDLE = 3'd0;
-  localparam [2:0] J_DESC = 3'd1;
-  localparam [2:0] J_STATE = 3'd2;
-  localparam [2:0] J_RUN = 3'd3;
-  localparam [2:0] J_ABORT = 3'd4;
-
-  localparam [8:0] DESC_BEATS = 9'd12;
-  localparam [8:0] DESC_LAST = 9'd11;
-  localparam integer ABORT_SETTLE = 3;
-
   reg ready_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -405,344 +392,85 @@ module qm_axi_regs (
   wire wr_irq_clear = apb_wr && (paddr == REG_IRQ_CLEAR);
 
   // ---------------------------------------------------------------------------
-  // Job control
+  // Job control, descriptor fetch and configuration
   // ---------------------------------------------------------------------------
-  reg [2:0] state_q;
-  reg [39:7] desc_addr_q;
-  reg abort_q;
-  reg [1:0] abort_age_q;
-  reg abort_done_q;
-  reg units_idle_q;
-
-  wire start_ok = wr_desc_lo && (state_q == J_IDLE) && !abort_q;
-  wire start_refused = wr_desc_lo && !start_ok;
-
   wire axi_err = rd_err_valid || wr_err_valid;
-  wire sw_abort = wr_ctrl && pwdata[0];
-  wire start_remote;
-  wire remote_abort = ts_ax_abort || start_remote;
-  wire abort_req = sw_abort || axi_err || ts_ax_oom || ts_ax_reserve || remote_abort;
-
-  wire all_units_idle = pi_idle && pw_idle && su_idle && lw_idle && ts_idle && ra_idle &&
+  wire        all_units_idle = pi_idle && pw_idle && su_idle && lw_idle && ts_idle && ra_idle &&
       zs_idle && or_idle && bl_idle && rs_idle;
+  wire start_ok;
+  wire start_refused;
+  wire remote_abort;
+  wire abort_finish;
+  wire job_done;
+  wire job_busy;
+  wire job_fetching;
+  wire abort_done;
+  wire [39:7] desc_addr;
 
-  // Idle reports are taken only once every unit has seen the abort. Grants
-  // are held from registered terms in every cycle in which the abort may
-  // end, so neither the idle inputs nor the B channel reach the request
-  // ready outputs. The units are idle then and request nothing.
-  assign abort_ending = abort_q && (abort_age_q == ABORT_SETTLE[1:0]) && units_idle_q;
-  wire abort_finish = abort_ending && all_units_idle && rd_idle && wr_idle && !fetch_ar_valid;
+  qm_axi_regs_job u_job (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .pwdata              (pwdata),
+      .wr_ctrl             (wr_ctrl),
+      .wr_desc_lo          (wr_desc_lo),
+      .wr_desc_hi          (wr_desc_hi),
+      .fetch_ar_valid      (fetch_ar_valid),
+      .fetch_ar_ready      (fetch_ar_ready),
+      .fetch_ar_addr       (fetch_ar_addr),
+      .fetch_ar_len        (fetch_ar_len),
+      .fetch_r_valid       (fetch_r_valid),
+      .fetch_r_data        (fetch_r_data),
+      .axi_err             (axi_err),
+      .ts_ax_done          (ts_ax_done),
+      .ts_ax_oom           (ts_ax_oom),
+      .ts_ax_reserve       (ts_ax_reserve),
+      .ts_ax_abort         (ts_ax_abort),
+      .sb_abort            (sb_abort),
+      .all_units_idle      (all_units_idle),
+      .rd_idle             (rd_idle),
+      .wr_idle             (wr_idle),
+      .start_ok            (start_ok),
+      .start_refused       (start_refused),
+      .remote_abort        (remote_abort),
+      .abort_ending        (abort_ending),
+      .abort_finish        (abort_finish),
+      .done                (job_done),
+      .busy                (job_busy),
+      .fetching            (job_fetching),
+      .abort_done          (abort_done),
+      .desc_addr           (desc_addr),
+      .ax_cfg_width        (ax_cfg_width),
+      .ax_cfg_height       (ax_cfg_height),
+      .ax_cfg_format       (ax_cfg_format),
+      .ax_cfg_flags        (ax_cfg_flags),
+      .ax_cfg_insts        (ax_cfg_insts),
+      .ax_cfg_clear_color  (ax_cfg_clear_color),
+      .ax_cfg_clear_depth  (ax_cfg_clear_depth),
+      .ax_cfg_clear_stencil(ax_cfg_clear_stencil),
+      .ax_cfg_window       (ax_cfg_window),
+      .ax_cfg_st_count     (ax_cfg_st_count),
+      .ax_cfg_color_addr   (ax_cfg_color_addr),
+      .ax_cfg_color_pitch  (ax_cfg_color_pitch),
+      .ax_cfg_samp_addr    (ax_cfg_samp_addr),
+      .ax_cfg_zs_addr      (ax_cfg_zs_addr),
+      .ax_cfg_ring_addr    (ax_cfg_ring_addr),
+      .ax_cfg_ring_size    (ax_cfg_ring_size),
+      .ax_cfg_list_wm      (ax_cfg_list_wm),
+      .ax_cfg_prim_base    (ax_cfg_prim_base),
+      .ax_cfg_prim_blocks  (ax_cfg_prim_blocks),
+      .ax_cfg_prim_wm      (ax_cfg_prim_wm),
+      .ax_cfg_rec_base     (ax_cfg_rec_base),
+      .ax_cfg_bmp_base     (ax_cfg_bmp_base),
+      .ax_st_valid         (ax_st_valid),
+      .ax_st_index         (ax_st_index),
+      .ax_st_data          (ax_st_data),
+      .ax_job_start        (ax_job_start),
+      .ax_abort            (ax_abort),
+      .ax_abort_drain      (ax_abort_drain)
+  );
 
-  assign flush = abort_finish;
-
-  wire desc_done;
-  wire state_done;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q      <= J_IDLE;
-      desc_addr_q  <= 33'd0;
-      abort_q      <= 1'b0;
-      abort_age_q  <= 2'd0;
-      abort_done_q <= 1'b0;
-      units_idle_q <= 1'b0;
-    end else begin
-      units_idle_q <= all_units_idle;
-
-      if (wr_desc_hi) desc_addr_q[39:32] <= pwdata[7:0];
-      if (start_ok) desc_addr_q[31:7] <= pwdata[31:7];
-
-      if (abort_q) begin
-        if (abort_age_q != ABORT_SETTLE[1:0]) abort_age_q <= abort_age_q + 1'b1;
-      end else begin
-        abort_age_q <= 2'd0;
-      end
-
-      if (abort_finish) begin
-        abort_q      <= 1'b0;
-        abort_done_q <= 1'b1;
-        state_q      <= J_IDLE;
-      end else if (abort_req || abort_q) begin
-        abort_q <= 1'b1;
-        state_q <= J_ABORT;
-      end else begin
-        case (state_q)
-          J_IDLE: begin
-            if (start_ok) begin
-              state_q      <= J_DESC;
-              abort_done_q <= 1'b0;
-            end
-          end
-          J_DESC:  if (desc_done) state_q <= J_STATE;
-          J_STATE: if (state_done) state_q <= J_RUN;
-          J_RUN:   if (ts_ax_done) state_q <= J_IDLE;
-          default: state_q <= J_IDLE;
-        endcase
-      end
-    end
-  end
-
-  assign ax_abort = abort_q;
-
-  // qm_prim_in opens its port only at job start. A job aborted before that
-  // has its frame still waiting at the input, so the port is opened here to
-  // drop the frame up to its TLAST.
-  reg abort_drain_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) abort_drain_q <= 1'b0;
-    else abort_drain_q <= abort_req && !abort_q && ((state_q == J_DESC) || (state_q == J_STATE));
-  end
-
-  assign ax_abort_drain = abort_drain_q;
-
-  // ---------------------------------------------------------------------------
-  // Descriptor and state table fetch
-  // ---------------------------------------------------------------------------
-  reg  [39:0] req_addr_q;
-  reg  [ 8:0] req_left_q;
-  reg  [ 8:0] rcv_cnt_q;
-  reg  [ 8:0] st_total_q;
-  reg  [39:0] st_addr_q;
-  reg         st_pend_q;
-
-  wire [ 2:0] to_boundary = 3'd4 - {1'b0, req_addr_q[6:5]};
-  wire [ 2:0] burst_beats = (req_left_q < {6'd0, to_boundary}) ? req_left_q[2:0] : to_boundary;
-
-  assign fetch_ar_valid = ((state_q == J_DESC) || (state_q == J_STATE)) && !st_pend_q &&
-      (req_left_q != 9'd0);
-  assign fetch_ar_addr = req_addr_q;
-  assign fetch_ar_len = burst_beats[1:0] - 2'd1;
-
-  wire fetch_beat = fetch_r_valid && !abort_q;
-  wire desc_beat = fetch_beat && (state_q == J_DESC);
-  wire st_beat = fetch_beat && (state_q == J_STATE);
-
-  assign desc_done  = desc_beat && (rcv_cnt_q == DESC_LAST);
-  assign state_done = (state_q == J_STATE) && !st_pend_q && (rcv_cnt_q == st_total_q);
-
-  // State entry count, 1 to 256
-  wire [15:0] st_count_raw = fetch_r_data[79:64];
-  wire [ 8:0] st_count = (st_count_raw > 16'd256) ? 9'd256 : st_count_raw[8:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_addr_q <= 40'd0;
-      req_left_q <= 9'd0;
-      rcv_cnt_q  <= 9'd0;
-      st_total_q <= 9'd0;
-      st_addr_q  <= 40'd0;
-      st_pend_q  <= 1'b0;
-    end else if (abort_q || state_q == J_IDLE || state_q == J_RUN) begin
-      req_left_q <= 9'd0;
-      rcv_cnt_q  <= 9'd0;
-      st_pend_q  <= 1'b0;
-      if (start_ok) begin
-        req_addr_q <= {desc_addr_q[39:32], pwdata[31:7], 7'd0};
-        req_left_q <= DESC_BEATS;
-      end
-    end else begin
-      if (fetch_ar_valid && fetch_ar_ready) begin
-        req_addr_q <= req_addr_q + {32'd0, burst_beats, 5'd0};
-        req_left_q <= req_left_q - {6'd0, burst_beats};
-      end
-
-      if (fetch_beat) rcv_cnt_q <= rcv_cnt_q + 1'b1;
-
-      // The table is requested once the descriptor has arrived
-      if (desc_beat && rcv_cnt_q == 9'd2) begin
-        st_addr_q  <= fetch_r_data[39:0];
-        st_total_q <= st_count;
-      end
-      if (desc_done) begin
-        st_pend_q <= 1'b1;
-        rcv_cnt_q <= 9'd0;
-      end
-      if (st_pend_q) begin
-        st_pend_q  <= 1'b0;
-        req_addr_q <= st_addr_q;
-        req_left_q <= st_total_q;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Configuration registers
-  // ---------------------------------------------------------------------------
-  reg     [13:0] cfg_width_q;
-  reg     [13:0] cfg_height_q;
-  reg            cfg_format_q;
-  reg     [ 7:0] cfg_flags_q;
-  reg     [ 2:0] cfg_insts_q;
-  reg     [63:0] cfg_clear_color_q;
-  reg     [23:0] cfg_clear_depth_q;
-  reg     [ 7:0] cfg_clear_stencil_q;
-  reg     [31:0] cfg_window_q;
-  reg     [39:0] cfg_color_addr_q;
-  reg     [31:0] cfg_color_pitch_q;
-  reg     [39:0] cfg_samp_addr_q;
-  reg     [39:0] cfg_zs_addr_q;
-  reg     [39:0] cfg_ring_addr_q     [0:QM_INSTS-1];
-  reg     [31:0] cfg_ring_size_q     [0:QM_INSTS-1];
-  reg     [31:0] cfg_list_wm_q       [0:QM_INSTS-1];
-  reg     [39:0] cfg_prim_base_q     [0:QM_INSTS-1];
-  reg     [31:0] cfg_prim_blocks_q   [0:QM_INSTS-1];
-  reg     [31:0] cfg_prim_wm_q       [0:QM_INSTS-1];
-  reg     [39:0] cfg_rec_base_q      [0:QM_INSTS-1];
-  reg     [39:0] cfg_bmp_base_q      [0:QM_INSTS-1];
-
-  integer        k;
-
-  // Descriptor beats: 0 to 2 global fields, 4 + 2 i and 5 + 2 i instance i
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cfg_width_q         <= 14'd0;
-      cfg_height_q        <= 14'd0;
-      cfg_format_q        <= 1'b0;
-      cfg_flags_q         <= 8'd0;
-      cfg_insts_q         <= 3'd0;
-      cfg_clear_color_q   <= 64'd0;
-      cfg_clear_depth_q   <= 24'd0;
-      cfg_clear_stencil_q <= 8'd0;
-      cfg_window_q        <= 32'd0;
-      cfg_color_addr_q    <= 40'd0;
-      cfg_color_pitch_q   <= 32'd0;
-      cfg_samp_addr_q     <= 40'd0;
-      cfg_zs_addr_q       <= 40'd0;
-      for (k = 0; k < QM_INSTS; k = k + 1) begin
-        cfg_ring_addr_q[k]   <= 40'd0;
-        cfg_ring_size_q[k]   <= 32'd0;
-        cfg_list_wm_q[k]     <= 32'd0;
-        cfg_prim_base_q[k]   <= 40'd0;
-        cfg_prim_blocks_q[k] <= 32'd0;
-        cfg_prim_wm_q[k]     <= 32'd0;
-        cfg_rec_base_q[k]    <= 40'd0;
-        cfg_bmp_base_q[k]    <= 40'd0;
-      end
-    end else if (desc_beat) begin
-      if (rcv_cnt_q == 9'd0) begin
-        cfg_width_q         <= fetch_r_data[13:0];
-        cfg_height_q        <= fetch_r_data[29:16];
-        cfg_format_q        <= fetch_r_data[32];
-        cfg_flags_q         <= fetch_r_data[47:40];
-        cfg_insts_q         <= fetch_r_data[50:48];
-        cfg_clear_color_q   <= fetch_r_data[127:64];
-        cfg_clear_depth_q   <= fetch_r_data[151:128];
-        cfg_clear_stencil_q <= fetch_r_data[167:160];
-        cfg_window_q        <= fetch_r_data[223:192];
-      end
-      if (rcv_cnt_q == 9'd1) begin
-        cfg_color_addr_q  <= fetch_r_data[39:0];
-        cfg_color_pitch_q <= fetch_r_data[95:64];
-        cfg_samp_addr_q   <= fetch_r_data[167:128];
-        cfg_zs_addr_q     <= fetch_r_data[231:192];
-      end
-      for (k = 0; k < QM_INSTS; k = k + 1) begin
-        if (rcv_cnt_q == {k[7:0], 1'b0} + 9'd4) begin
-          cfg_ring_addr_q[k]   <= fetch_r_data[39:0];
-          cfg_ring_size_q[k]   <= fetch_r_data[95:64];
-          cfg_list_wm_q[k]     <= fetch_r_data[127:96];
-          cfg_prim_base_q[k]   <= fetch_r_data[167:128];
-          cfg_prim_blocks_q[k] <= fetch_r_data[223:192];
-          cfg_prim_wm_q[k]     <= fetch_r_data[255:224];
-        end
-        if (rcv_cnt_q == {k[7:0], 1'b0} + 9'd5) begin
-          cfg_rec_base_q[k] <= fetch_r_data[39:0];
-          cfg_bmp_base_q[k] <= fetch_r_data[103:64];
-        end
-      end
-    end
-  end
-
-  assign ax_cfg_width         = cfg_width_q;
-  assign ax_cfg_height        = cfg_height_q;
-  assign ax_cfg_format        = cfg_format_q;
-  assign ax_cfg_flags         = cfg_flags_q;
-  assign ax_cfg_insts         = cfg_insts_q;
-  assign ax_cfg_inst          = strap_inst;
-  assign ax_cfg_clear_color   = cfg_clear_color_q;
-  assign ax_cfg_clear_depth   = cfg_clear_depth_q;
-  assign ax_cfg_clear_stencil = cfg_clear_stencil_q;
-  assign ax_cfg_window        = cfg_window_q;
-  assign ax_cfg_st_count      = st_total_q;
-  assign ax_cfg_color_addr    = cfg_color_addr_q;
-  assign ax_cfg_color_pitch   = cfg_color_pitch_q;
-  assign ax_cfg_samp_addr     = cfg_samp_addr_q;
-  assign ax_cfg_zs_addr       = cfg_zs_addr_q;
-
-  genvar g;
-  generate
-    for (g = 0; g < QM_INSTS; g = g + 1) begin : gen_inst_cfg
-      assign ax_cfg_ring_addr[40*g+:40]   = cfg_ring_addr_q[g];
-      assign ax_cfg_ring_size[32*g+:32]   = cfg_ring_size_q[g];
-      assign ax_cfg_list_wm[32*g+:32]     = cfg_list_wm_q[g];
-      assign ax_cfg_prim_base[40*g+:40]   = cfg_prim_base_q[g];
-      assign ax_cfg_prim_blocks[32*g+:32] = cfg_prim_blocks_q[g];
-      assign ax_cfg_prim_wm[32*g+:32]     = cfg_prim_wm_q[g];
-      assign ax_cfg_rec_base[40*g+:40]    = cfg_rec_base_q[g];
-      assign ax_cfg_bmp_base[40*g+:40]    = cfg_bmp_base_q[g];
-    end
-  endgenerate
-
-  // ---------------------------------------------------------------------------
-  // Sideband abort while the job is started
-  // ---------------------------------------------------------------------------
-  // The instance count arrives with the first descriptor beat, so abort bits
-  // seen earlier are held and masked once it is known. qm_ts_phase reports
-  // the aborts of a running job, and the two overlap in J_RUN.
-  reg  [QM_INSTS-1:0] start_seen_q;
-  reg  [QM_INSTS-1:0] start_on;
-  reg                 start_remote_q;
-
-  wire                starting = (state_q == J_DESC) || (state_q == J_STATE) || (state_q == J_RUN);
-  wire                insts_known = (state_q == J_STATE) || (state_q == J_RUN) ||
-                                    ((state_q == J_DESC) && (rcv_cnt_q != 9'd0));
-
-  always @(*) begin
-    for (k = 0; k < QM_INSTS; k = k + 1) start_on[k] = (k < cfg_insts_q);
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_seen_q   <= {QM_INSTS{1'b0}};
-      start_remote_q <= 1'b0;
-    end else begin
-      start_seen_q   <= starting ? (start_seen_q | sb_abort) : {QM_INSTS{1'b0}};
-      start_remote_q <= starting && insts_known && !abort_q && |(start_seen_q & start_on);
-    end
-  end
-
-  assign start_remote = start_remote_q;
-
-  // ---------------------------------------------------------------------------
-  // State broadcast and job start
-  // ---------------------------------------------------------------------------
-  reg         st_valid_q;
-  reg [  7:0] st_index_q;
-  reg [255:0] st_data_q;
-  reg         job_start_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      st_valid_q  <= 1'b0;
-      job_start_q <= 1'b0;
-    end else begin
-      st_valid_q  <= st_beat;
-      job_start_q <= state_done && !abort_q && !abort_req;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (st_beat) begin
-      st_index_q <= rcv_cnt_q[7:0];
-      st_data_q  <= fetch_r_data;
-    end
-  end
-
-  assign ax_st_valid  = st_valid_q;
-  assign ax_st_index  = st_index_q;
-  assign ax_st_data   = st_data_q;
-  assign ax_job_start = job_start_q;
+  assign flush       = abort_finish;
+  assign ax_cfg_inst = strap_inst;
 
   // ---------------------------------------------------------------------------
   // Error status and capture
@@ -761,7 +489,7 @@ module qm_axi_regs (
   assign err_set[ERR_STRAY]   = or_ax_stray;
   assign err_set[ERR_DISCARD] = bl_ax_discard_err;
   assign err_set[ERR_REFUSED] = start_refused;
-  assign err_set[ERR_REMOTE]  = remote_abort && !abort_q;
+  assign err_set[ERR_REMOTE]  = remote_abort && !ax_abort;
   assign err_set[ERR_RESERVE] = ts_ax_reserve;
 
   always @(posedge clk or negedge rst_n) begin
@@ -795,7 +523,7 @@ module qm_axi_regs (
   reg                 irq_q;
 
   wire [IRQ_BITS-1:0] irq_set;
-  assign irq_set[IRQ_DONE]  = (state_q == J_RUN) && ts_ax_done && !abort_q && !abort_req;
+  assign irq_set[IRQ_DONE]  = job_done;
   assign irq_set[IRQ_ABORT] = abort_finish;
   assign irq_set[IRQ_ERROR] = |err_set;
 
@@ -865,15 +593,15 @@ module qm_axi_regs (
     case (paddr)
       REG_INFO: rdata = {16'd0, VERSION, 6'd0, strap_inst};
       REG_STATUS: begin
-        rdata[0]   = (state_q != J_IDLE);
-        rdata[1]   = abort_q;
-        rdata[2]   = abort_done_q;
-        rdata[3]   = (state_q == J_DESC) || (state_q == J_STATE);
+        rdata[0]   = job_busy;
+        rdata[1]   = ax_abort;
+        rdata[2]   = abort_done;
+        rdata[3]   = job_fetching;
         rdata[6:4] = ts_ax_phase;
       end
       REG_ERR: rdata = {22'd0, drop_cause_q, err_q};
-      REG_DESC_LO: rdata = {desc_addr_q[31:7], 7'd0};
-      REG_DESC_HI: rdata = {24'd0, desc_addr_q[39:32]};
+      REG_DESC_LO: rdata = {desc_addr[31:7], 7'd0};
+      REG_DESC_HI: rdata = {24'd0, desc_addr[39:32]};
       REG_IRQ_STATUS: rdata = {29'd0, irq_status_q};
       REG_IRQ_ENABLE: rdata = {29'd0, irq_enable_q};
       REG_ERR_INFO: rdata = {cap_valid_q, 25'd0, cap_resp_q, 1'b0, cap_class_q};
@@ -889,7 +617,7 @@ module qm_axi_regs (
 
   // Response codes of the fetch are checked through the error capture
   /* verilator lint_off UNUSEDSIGNAL */
-  wire fetch_spare = fetch_r_last | (|fetch_r_resp) | (|pwdata[6:0] & wr_desc_lo);
+  wire fetch_spare = fetch_r_last | (|fetch_r_resp);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1,0 +1,437 @@
+// =============================================================================
+// qm_axi_regs_job.v : job control, descriptor fetch and configuration
+// =============================================================================
+
+module qm_axi_regs_job (
+    input wire clk,
+    input wire rst_n,
+
+    // APB writes
+    input wire [31:0] pwdata,
+    input wire        wr_ctrl,
+    input wire        wr_desc_lo,
+    input wire        wr_desc_hi,
+
+    // Fetch port of the read path
+    output wire         fetch_ar_valid,
+    input  wire         fetch_ar_ready,
+    output wire [ 39:0] fetch_ar_addr,
+    output wire [  1:0] fetch_ar_len,
+    input  wire         fetch_r_valid,
+    input  wire [255:0] fetch_r_data,
+
+    // Abort sources and idle reports
+    input wire       axi_err,
+    input wire       ts_ax_done,
+    input wire       ts_ax_oom,
+    input wire       ts_ax_reserve,
+    input wire       ts_ax_abort,
+    input wire [3:0] sb_abort,
+    input wire       all_units_idle,
+    input wire       rd_idle,
+    input wire       wr_idle,
+
+    // Job status
+    output wire        start_ok,
+    output wire        start_refused,
+    output wire        remote_abort,
+    output wire        abort_ending,
+    output wire        abort_finish,
+    output wire        done,
+    output wire        busy,
+    output wire        fetching,
+    output wire        abort_done,
+    output wire [39:7] desc_addr,
+
+    // Job configuration and state broadcast
+    output wire [ 13:0] ax_cfg_width,
+    output wire [ 13:0] ax_cfg_height,
+    output wire         ax_cfg_format,
+    output wire [  7:0] ax_cfg_flags,
+    output wire [  2:0] ax_cfg_insts,
+    output wire [ 63:0] ax_cfg_clear_color,
+    output wire [ 23:0] ax_cfg_clear_depth,
+    output wire [  7:0] ax_cfg_clear_stencil,
+    output wire [ 31:0] ax_cfg_window,
+    output wire [  8:0] ax_cfg_st_count,
+    output wire [ 39:0] ax_cfg_color_addr,
+    output wire [ 31:0] ax_cfg_color_pitch,
+    output wire [ 39:0] ax_cfg_samp_addr,
+    output wire [ 39:0] ax_cfg_zs_addr,
+    output wire [159:0] ax_cfg_ring_addr,
+    output wire [127:0] ax_cfg_ring_size,
+    output wire [127:0] ax_cfg_list_wm,
+    output wire [159:0] ax_cfg_prim_base,
+    output wire [127:0] ax_cfg_prim_blocks,
+    output wire [127:0] ax_cfg_prim_wm,
+    output wire [159:0] ax_cfg_rec_base,
+    output wire [159:0] ax_cfg_bmp_base,
+    output wire         ax_st_valid,
+    output wire [  7:0] ax_st_index,
+    output wire [255:0] ax_st_data,
+    output wire         ax_job_start,
+    output wire         ax_abort,
+    output wire         ax_abort_drain
+);
+
+  // The shared definitions hold constants of every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // ---------------------------------------------------------------------------
+  // Job states
+  // ---------------------------------------------------------------------------
+  localparam [2:0] J_IDLE = 3'd0;
+  localparam [2:0] J_DESC = 3'd1;
+  localparam [2:0] J_STATE = 3'd2;
+  localparam [2:0] J_RUN = 3'd3;
+  localparam [2:0] J_ABORT = 3'd4;
+
+  localparam [8:0] DESC_BEATS = 9'd12;
+  localparam [8:0] DESC_LAST = 9'd11;
+  localparam integer ABORT_SETTLE = 3;
+
+  // ---------------------------------------------------------------------------
+  // Job control
+  // ---------------------------------------------------------------------------
+  reg [2:0] state_q;
+  reg [39:7] desc_addr_q;
+  reg abort_q;
+  reg [1:0] abort_age_q;
+  reg abort_done_q;
+  reg units_idle_q;
+
+  assign start_ok = wr_desc_lo && (state_q == J_IDLE) && !abort_q;
+  assign start_refused = wr_desc_lo && !start_ok;
+
+  wire sw_abort = wr_ctrl && pwdata[0];
+  wire start_remote;
+  assign remote_abort = ts_ax_abort || start_remote;
+  wire abort_req = sw_abort || axi_err || ts_ax_oom || ts_ax_reserve || remote_abort;
+
+  // Idle reports are taken only once every unit has seen the abort. Grants
+  // are held from registered terms in every cycle in which the abort may
+  // end, so neither the idle inputs nor the B channel reach the request
+  // ready outputs. The units are idle then and request nothing.
+  assign abort_ending = abort_q && (abort_age_q == ABORT_SETTLE[1:0]) && units_idle_q;
+  assign abort_finish = abort_ending && all_units_idle && rd_idle && wr_idle && !fetch_ar_valid;
+
+  wire desc_done;
+  wire state_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= J_IDLE;
+      desc_addr_q  <= 33'd0;
+      abort_q      <= 1'b0;
+      abort_age_q  <= 2'd0;
+      abort_done_q <= 1'b0;
+      units_idle_q <= 1'b0;
+    end else begin
+      units_idle_q <= all_units_idle;
+
+      if (wr_desc_hi) desc_addr_q[39:32] <= pwdata[7:0];
+      if (start_ok) desc_addr_q[31:7] <= pwdata[31:7];
+
+      if (abort_q) begin
+        if (abort_age_q != ABORT_SETTLE[1:0]) abort_age_q <= abort_age_q + 1'b1;
+      end else begin
+        abort_age_q <= 2'd0;
+      end
+
+      if (abort_finish) begin
+        abort_q      <= 1'b0;
+        abort_done_q <= 1'b1;
+        state_q      <= J_IDLE;
+      end else if (abort_req || abort_q) begin
+        abort_q <= 1'b1;
+        state_q <= J_ABORT;
+      end else begin
+        case (state_q)
+          J_IDLE: begin
+            if (start_ok) begin
+              state_q      <= J_DESC;
+              abort_done_q <= 1'b0;
+            end
+          end
+          J_DESC:  if (desc_done) state_q <= J_STATE;
+          J_STATE: if (state_done) state_q <= J_RUN;
+          J_RUN:   if (ts_ax_done) state_q <= J_IDLE;
+          default: state_q <= J_IDLE;
+        endcase
+      end
+    end
+  end
+
+  assign ax_abort = abort_q;
+
+  // qm_prim_in opens its port only at job start. A job aborted before that
+  // has its frame still waiting at the input, so the port is opened here to
+  // drop the frame up to its TLAST.
+  reg abort_drain_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_drain_q <= 1'b0;
+    else abort_drain_q <= abort_req && !abort_q && ((state_q == J_DESC) || (state_q == J_STATE));
+  end
+
+  assign ax_abort_drain = abort_drain_q;
+
+  // ---------------------------------------------------------------------------
+  // Descriptor and state table fetch
+  // ---------------------------------------------------------------------------
+  reg  [39:0] req_addr_q;
+  reg  [ 8:0] req_left_q;
+  reg  [ 8:0] rcv_cnt_q;
+  reg  [ 8:0] st_total_q;
+  reg  [39:0] st_addr_q;
+  reg         st_pend_q;
+
+  wire [ 2:0] to_boundary = 3'd4 - {1'b0, req_addr_q[6:5]};
+  wire [ 2:0] burst_beats = (req_left_q < {6'd0, to_boundary}) ? req_left_q[2:0] : to_boundary;
+
+  assign fetch_ar_valid = ((state_q == J_DESC) || (state_q == J_STATE)) && !st_pend_q &&
+      (req_left_q != 9'd0);
+  assign fetch_ar_addr = req_addr_q;
+  assign fetch_ar_len = burst_beats[1:0] - 2'd1;
+
+  wire fetch_beat = fetch_r_valid && !abort_q;
+  wire desc_beat = fetch_beat && (state_q == J_DESC);
+  wire st_beat = fetch_beat && (state_q == J_STATE);
+
+  assign desc_done  = desc_beat && (rcv_cnt_q == DESC_LAST);
+  assign state_done = (state_q == J_STATE) && !st_pend_q && (rcv_cnt_q == st_total_q);
+
+  // State entry count, 1 to 256
+  wire [15:0] st_count_raw = fetch_r_data[79:64];
+  wire [ 8:0] st_count = (st_count_raw > 16'd256) ? 9'd256 : st_count_raw[8:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_addr_q <= 40'd0;
+      req_left_q <= 9'd0;
+      rcv_cnt_q  <= 9'd0;
+      st_total_q <= 9'd0;
+      st_addr_q  <= 40'd0;
+      st_pend_q  <= 1'b0;
+    end else if (abort_q || state_q == J_IDLE || state_q == J_RUN) begin
+      req_left_q <= 9'd0;
+      rcv_cnt_q  <= 9'd0;
+      st_pend_q  <= 1'b0;
+      if (start_ok) begin
+        req_addr_q <= {desc_addr_q[39:32], pwdata[31:7], 7'd0};
+        req_left_q <= DESC_BEATS;
+      end
+    end else begin
+      if (fetch_ar_valid && fetch_ar_ready) begin
+        req_addr_q <= req_addr_q + {32'd0, burst_beats, 5'd0};
+        req_left_q <= req_left_q - {6'd0, burst_beats};
+      end
+
+      if (fetch_beat) rcv_cnt_q <= rcv_cnt_q + 1'b1;
+
+      // The table is requested once the descriptor has arrived
+      if (desc_beat && rcv_cnt_q == 9'd2) begin
+        st_addr_q  <= fetch_r_data[39:0];
+        st_total_q <= st_count;
+      end
+      if (desc_done) begin
+        st_pend_q <= 1'b1;
+        rcv_cnt_q <= 9'd0;
+      end
+      if (st_pend_q) begin
+        st_pend_q  <= 1'b0;
+        req_addr_q <= st_addr_q;
+        req_left_q <= st_total_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Configuration registers
+  // ---------------------------------------------------------------------------
+  reg     [13:0] cfg_width_q;
+  reg     [13:0] cfg_height_q;
+  reg            cfg_format_q;
+  reg     [ 7:0] cfg_flags_q;
+  reg     [ 2:0] cfg_insts_q;
+  reg     [63:0] cfg_clear_color_q;
+  reg     [23:0] cfg_clear_depth_q;
+  reg     [ 7:0] cfg_clear_stencil_q;
+  reg     [31:0] cfg_window_q;
+  reg     [39:0] cfg_color_addr_q;
+  reg     [31:0] cfg_color_pitch_q;
+  reg     [39:0] cfg_samp_addr_q;
+  reg     [39:0] cfg_zs_addr_q;
+  reg     [39:0] cfg_ring_addr_q     [0:QM_INSTS-1];
+  reg     [31:0] cfg_ring_size_q     [0:QM_INSTS-1];
+  reg     [31:0] cfg_list_wm_q       [0:QM_INSTS-1];
+  reg     [39:0] cfg_prim_base_q     [0:QM_INSTS-1];
+  reg     [31:0] cfg_prim_blocks_q   [0:QM_INSTS-1];
+  reg     [31:0] cfg_prim_wm_q       [0:QM_INSTS-1];
+  reg     [39:0] cfg_rec_base_q      [0:QM_INSTS-1];
+  reg     [39:0] cfg_bmp_base_q      [0:QM_INSTS-1];
+
+  integer        k;
+
+  // Descriptor beats: 0 to 2 global fields, 4 + 2 i and 5 + 2 i instance i
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_width_q         <= 14'd0;
+      cfg_height_q        <= 14'd0;
+      cfg_format_q        <= 1'b0;
+      cfg_flags_q         <= 8'd0;
+      cfg_insts_q         <= 3'd0;
+      cfg_clear_color_q   <= 64'd0;
+      cfg_clear_depth_q   <= 24'd0;
+      cfg_clear_stencil_q <= 8'd0;
+      cfg_window_q        <= 32'd0;
+      cfg_color_addr_q    <= 40'd0;
+      cfg_color_pitch_q   <= 32'd0;
+      cfg_samp_addr_q     <= 40'd0;
+      cfg_zs_addr_q       <= 40'd0;
+      for (k = 0; k < QM_INSTS; k = k + 1) begin
+        cfg_ring_addr_q[k]   <= 40'd0;
+        cfg_ring_size_q[k]   <= 32'd0;
+        cfg_list_wm_q[k]     <= 32'd0;
+        cfg_prim_base_q[k]   <= 40'd0;
+        cfg_prim_blocks_q[k] <= 32'd0;
+        cfg_prim_wm_q[k]     <= 32'd0;
+        cfg_rec_base_q[k]    <= 40'd0;
+        cfg_bmp_base_q[k]    <= 40'd0;
+      end
+    end else if (desc_beat) begin
+      if (rcv_cnt_q == 9'd0) begin
+        cfg_width_q         <= fetch_r_data[13:0];
+        cfg_height_q        <= fetch_r_data[29:16];
+        cfg_format_q        <= fetch_r_data[32];
+        cfg_flags_q         <= fetch_r_data[47:40];
+        cfg_insts_q         <= fetch_r_data[50:48];
+        cfg_clear_color_q   <= fetch_r_data[127:64];
+        cfg_clear_depth_q   <= fetch_r_data[151:128];
+        cfg_clear_stencil_q <= fetch_r_data[167:160];
+        cfg_window_q        <= fetch_r_data[223:192];
+      end
+      if (rcv_cnt_q == 9'd1) begin
+        cfg_color_addr_q  <= fetch_r_data[39:0];
+        cfg_color_pitch_q <= fetch_r_data[95:64];
+        cfg_samp_addr_q   <= fetch_r_data[167:128];
+        cfg_zs_addr_q     <= fetch_r_data[231:192];
+      end
+      for (k = 0; k < QM_INSTS; k = k + 1) begin
+        if (rcv_cnt_q == {k[7:0], 1'b0} + 9'd4) begin
+          cfg_ring_addr_q[k]   <= fetch_r_data[39:0];
+          cfg_ring_size_q[k]   <= fetch_r_data[95:64];
+          cfg_list_wm_q[k]     <= fetch_r_data[127:96];
+          cfg_prim_base_q[k]   <= fetch_r_data[167:128];
+          cfg_prim_blocks_q[k] <= fetch_r_data[223:192];
+          cfg_prim_wm_q[k]     <= fetch_r_data[255:224];
+        end
+        if (rcv_cnt_q == {k[7:0], 1'b0} + 9'd5) begin
+          cfg_rec_base_q[k] <= fetch_r_data[39:0];
+          cfg_bmp_base_q[k] <= fetch_r_data[103:64];
+        end
+      end
+    end
+  end
+
+  assign ax_cfg_width         = cfg_width_q;
+  assign ax_cfg_height        = cfg_height_q;
+  assign ax_cfg_format        = cfg_format_q;
+  assign ax_cfg_flags         = cfg_flags_q;
+  assign ax_cfg_insts         = cfg_insts_q;
+  assign ax_cfg_clear_color   = cfg_clear_color_q;
+  assign ax_cfg_clear_depth   = cfg_clear_depth_q;
+  assign ax_cfg_clear_stencil = cfg_clear_stencil_q;
+  assign ax_cfg_window        = cfg_window_q;
+  assign ax_cfg_st_count      = st_total_q;
+  assign ax_cfg_color_addr    = cfg_color_addr_q;
+  assign ax_cfg_color_pitch   = cfg_color_pitch_q;
+  assign ax_cfg_samp_addr     = cfg_samp_addr_q;
+  assign ax_cfg_zs_addr       = cfg_zs_addr_q;
+
+  genvar g;
+  generate
+    for (g = 0; g < QM_INSTS; g = g + 1) begin : gen_inst_cfg
+      assign ax_cfg_ring_addr[40*g+:40]   = cfg_ring_addr_q[g];
+      assign ax_cfg_ring_size[32*g+:32]   = cfg_ring_size_q[g];
+      assign ax_cfg_list_wm[32*g+:32]     = cfg_list_wm_q[g];
+      assign ax_cfg_prim_base[40*g+:40]   = cfg_prim_base_q[g];
+      assign ax_cfg_prim_blocks[32*g+:32] = cfg_prim_blocks_q[g];
+      assign ax_cfg_prim_wm[32*g+:32]     = cfg_prim_wm_q[g];
+      assign ax_cfg_rec_base[40*g+:40]    = cfg_rec_base_q[g];
+      assign ax_cfg_bmp_base[40*g+:40]    = cfg_bmp_base_q[g];
+    end
+  endgenerate
+
+  // ---------------------------------------------------------------------------
+  // Sideband abort while the job is started
+  // ---------------------------------------------------------------------------
+  // The instance count arrives with the first descriptor beat, so abort bits
+  // seen earlier are held and masked once it is known. qm_ts_phase reports
+  // the aborts of a running job, and the two overlap in J_RUN.
+  reg [QM_INSTS-1:0] start_seen_q;
+  reg [QM_INSTS-1:0] start_on;
+  reg start_remote_q;
+
+  wire starting = (state_q == J_DESC) || (state_q == J_STATE) || (state_q == J_RUN);
+  wire                insts_known = (state_q == J_STATE) || (state_q == J_RUN) ||
+                                    ((state_q == J_DESC) && (rcv_cnt_q != 9'd0));
+
+  always @(*) begin
+    for (k = 0; k < QM_INSTS; k = k + 1) start_on[k] = (k < cfg_insts_q);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_seen_q   <= {QM_INSTS{1'b0}};
+      start_remote_q <= 1'b0;
+    end else begin
+      start_seen_q   <= starting ? (start_seen_q | sb_abort) : {QM_INSTS{1'b0}};
+      start_remote_q <= starting && insts_known && !abort_q && |(start_seen_q & start_on);
+    end
+  end
+
+  assign start_remote = start_remote_q;
+
+  // ---------------------------------------------------------------------------
+  // State broadcast and job start
+  // ---------------------------------------------------------------------------
+  reg         st_valid_q;
+  reg [  7:0] st_index_q;
+  reg [255:0] st_data_q;
+  reg         job_start_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_valid_q  <= 1'b0;
+      job_start_q <= 1'b0;
+    end else begin
+      st_valid_q  <= st_beat;
+      job_start_q <= state_done && !abort_q && !abort_req;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (st_beat) begin
+      st_index_q <= rcv_cnt_q[7:0];
+      st_data_q  <= fetch_r_data;
+    end
+  end
+
+  assign ax_st_valid  = st_valid_q;
+  assign ax_st_index  = st_index_q;
+  assign ax_st_data   = st_data_q;
+  assign ax_job_start = job_start_q;
+
+  // ---------------------------------------------------------------------------
+  // Job status
+  // ---------------------------------------------------------------------------
+  assign done         = (state_q == J_RUN) && ts_ax_done && !abort_q && !abort_req;
+  assign busy         = (state_q != J_IDLE);
+  assign fetching     = (state_q == J_DESC) || (state_q == J_STATE);
+  assign abort_done   = abort_done_q;
+  assign desc_addr    = desc_addr_q;
+
+endmodule
