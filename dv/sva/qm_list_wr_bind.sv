@@ -86,22 +86,22 @@ bind qm_list_bank qm_list_wr_bank_sva #(
     .PEND_N (PEND_N),
     .JOBS   (JOBS),
     .IDX_W(IDX_W),
-    .PEND_C_W(PEND_C_W),
+    .PEND_C_W($clog2(PEND_N + 1)),
     .JOB_C_W ($clog2(JOBS + 1))
 ) u_bank_sva (
     .clk         (clk),
     .rst_n       (rst_n),
-    .tag_valid_q (tag_valid_q),
-    .tag_q       (tag_q),
+    .tag_valid_q (u_look.tag_valid_q),
+    .tag_q       (u_look.tag_q),
     .vb_valid_q  (u_victim.valid_q),
     .vb_live_q   (u_victim.live_q),
     .vb_tile_q   (u_victim.tile_q),
-    .pend_count_q(pend_count_q),
+    .pend_count_q(u_look.pend_count_q),
     .job_count_q (u_line.job_count_q),
-    .new_off     (new_off),
-    .s5_fire     (s5_fire),
-    .s5_append_q (s5_append_q),
+    .new_off     (u_place.new_off),
+    .s5_fire     (u_place.s5_fire),
+    .s5_append_q (u_place.s5_append_q),
     .alloc_req   (alloc_req),
     .alloc_grant (alloc_grant),
-    .need_block  (need_block)
+    .need_block  (u_place.need_block)
 );
