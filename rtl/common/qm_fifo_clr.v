@@ -20,7 +20,8 @@ module qm_fifo_clr #(
 );
 
   localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam [PTR_W-1:0] PTR_LAST = PTR_W'(DEPTH - 1);
+  localparam integer LAST = DEPTH - 1;
+  localparam [PTR_W-1:0] PTR_LAST = LAST[PTR_W-1:0];
 
   reg [WIDTH-1:0] mem_q   [0:DEPTH-1];
   reg [PTR_W-1:0] wr_ptr_q;

@@ -117,7 +117,7 @@ module qm_raster_hiz (
   always @(*) begin
     for (b = 0; b < RA_BLOCKS; b = b + 1) begin
       reject[b] = prim_can_reject && fails_all(
-          prim_zfunc, prim_zlo, prim_zhi, hmin_q[{prim_ctx, 4'(b)}], hmax_q[{prim_ctx, 4'(b)}]);
+          prim_zfunc, prim_zlo, prim_zhi, hmin_q[{prim_ctx, b[3:0]}], hmax_q[{prim_ctx, b[3:0]}]);
     end
   end
 

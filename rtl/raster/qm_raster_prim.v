@@ -203,7 +203,7 @@ module qm_raster_prim (
     begin
       diff = $signed({2'b00, coord}) - $signed({3'b000, tile, {QM_TILE_LOG2{1'b0}}});
       if (diff < 0) rel_bound = {RA_BOX_W{1'b0}};
-      else if (diff > $signed((QM_PCOORD_W + 2)'(QM_TILE_PX))) rel_bound = RA_BOX_W'(QM_TILE_PX);
+      else if (diff > $signed(QM_TILE_PX[QM_PCOORD_W+1:0])) rel_bound = QM_TILE_PX[RA_BOX_W-1:0];
       else rel_bound = diff[RA_BOX_W-1:0];
     end
   endfunction
@@ -235,11 +235,15 @@ module qm_raster_prim (
 
   // Edge constant limited to 2^40 in magnitude, which keeps its sign over the
   // tile because every product term stays below 2^39.
+  localparam [RA_EC_W-1:0] EDGE_LIMIT = {
+    {(RA_EC_W - RA_EC_LIMIT - 1) {1'b0}}, 1'b1, {RA_EC_LIMIT{1'b0}}
+  };
+
   function automatic [RA_EC_W-1:0] limit_edge(input [QM_EDGE_C_W-1:0] c);
     if (c[QM_EDGE_C_W-1:RA_EC_LIMIT] == {(QM_EDGE_C_W - RA_EC_LIMIT) {c[QM_EDGE_C_W-1]}})
       limit_edge = c[RA_EC_W-1:0];
-    else if (c[QM_EDGE_C_W-1]) limit_edge = -(RA_EC_W'(1) << RA_EC_LIMIT);
-    else limit_edge = RA_EC_W'(1) << RA_EC_LIMIT;
+    else if (c[QM_EDGE_C_W-1]) limit_edge = -EDGE_LIMIT;
+    else limit_edge = EDGE_LIMIT;
   endfunction
 
   function automatic [RA_EC_W-1:0] extend(input [QM_EDGE_AB_W-1:0] value);
@@ -349,11 +353,22 @@ module qm_raster_prim (
 
   integer bx;
   integer by;
+  // Block bounds in pixels, compared in their low RA_BOX_W bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  integer box_x0;
+  integer box_x1;
+  integer box_y0;
+  integer box_y1;
+  /* verilator lint_on UNUSEDSIGNAL */
   always @(*) begin
     for (by = 0; by < 4; by = by + 1) begin
       for (bx = 0; bx < 4; bx = bx + 1) begin
-        p2_box_blks[4*by+bx] = (RA_BOX_W'(8 * bx) < p2_xhi) && (p2_xlo < RA_BOX_W'(8 * bx + 8)) &&
-                               (RA_BOX_W'(8 * by) < p2_yhi) && (p2_ylo < RA_BOX_W'(8 * by + 8));
+        box_x0 = 8 * bx;
+        box_x1 = 8 * bx + 8;
+        box_y0 = 8 * by;
+        box_y1 = 8 * by + 8;
+        p2_box_blks[4*by+bx] = (box_x0[RA_BOX_W-1:0] < p2_xhi) && (p2_xlo < box_x1[RA_BOX_W-1:0]) &&
+                               (box_y0[RA_BOX_W-1:0] < p2_yhi) && (p2_ylo < box_y1[RA_BOX_W-1:0]);
       end
     end
   end

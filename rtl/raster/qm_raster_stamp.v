@@ -113,8 +113,8 @@ module qm_raster_stamp (
   integer p;
   always @(*) begin
     for (p = 0; p < 16; p = p + 1) begin
-      w_px = {1'b0, walk_sx, 2'b00} + 6'(p % 4);
-      w_py = {1'b0, walk_sy, 2'b00} + 6'(p / 4);
+      w_px = {1'b0, walk_sx, 2'b00} + {4'd0, p[1:0]};
+      w_py = {1'b0, walk_sy, 2'b00} + {4'd0, p[3:2]};
       w_inbox[p] = (w_px >= w_xlo) && (w_px < w_xhi) && (w_py >= w_ylo) && (w_py < w_yhi);
     end
   end

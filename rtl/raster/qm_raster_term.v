@@ -74,10 +74,12 @@ module qm_raster_term #(
 
   // The edge value is limited to 2^37 in magnitude, which keeps its sign
   // everywhere inside the stamp because the offsets stay below 2^36.
+  localparam [ZW-1:0] ORIGIN_LIMIT = {{(ZW - RA_ES_LIMIT - 1) {1'b0}}, 1'b1, {RA_ES_LIMIT{1'b0}}};
+
   function automatic [ZW-1:0] limit_origin(input [ZW-1:0] v);
     if (v[ZW-1:RA_ES_LIMIT] == {(ZW - RA_ES_LIMIT) {v[ZW-1]}}) limit_origin = v;
-    else if (v[ZW-1]) limit_origin = -(ZW'(1) << RA_ES_LIMIT);
-    else limit_origin = ZW'(1) << RA_ES_LIMIT;
+    else if (v[ZW-1]) limit_origin = -ORIGIN_LIMIT;
+    else limit_origin = ORIGIN_LIMIT;
   endfunction
 
   // ===========================================================================
@@ -169,8 +171,8 @@ module qm_raster_term #(
   always @(*) begin
     for (k = 0; k < 4; k = k + 1) begin
       for (s = 0; s < 4; s = s + 1) begin
-        dv_full[4*k+s] = offset(y1_s3, y3_s3, y10_s3, y14_s3, 2'(k), SPOS_Y[4*s+:4]);
-        du_full[4*k+s] = offset(x1_s4, x3_s4, x10_s4, x14_s4, 2'(k), SPOS_X[4*s+:4]);
+        dv_full[4*k+s] = offset(y1_s3, y3_s3, y10_s3, y14_s3, k[1:0], SPOS_Y[4*s+:4]);
+        du_full[4*k+s] = offset(x1_s4, x3_s4, x10_s4, x14_s4, k[1:0], SPOS_X[4*s+:4]);
       end
     end
   end

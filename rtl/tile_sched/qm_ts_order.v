@@ -36,6 +36,7 @@ module qm_ts_order (
 
   localparam integer WORDS = 256;
   localparam integer WORD_W = 8;
+  localparam integer WORD_LAST = WORDS - 1;
   localparam integer STORED_GRPS = 32;
   localparam integer STORED_GRP_W = 256 / STORED_GRPS;
   localparam [6:0] BMP_BURSTS = 7'd64;
@@ -113,7 +114,7 @@ module qm_ts_order (
       clr_addr_q <= {WORD_W{1'b0}};
     end else if (clr_busy_q) begin
       clr_addr_q <= clr_addr_q + 1'b1;
-      if (clr_addr_q == WORD_W'(WORDS - 1)) clr_busy_q <= 1'b0;
+      if (clr_addr_q == WORD_LAST[WORD_W-1:0]) clr_busy_q <= 1'b0;
     end
   end
 
@@ -131,7 +132,7 @@ module qm_ts_order (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) clr_col_q <= 1'b0;
         else if (ax_job_start) clr_col_q <= 1'b1;
-        else if (clr_busy_q && clr_addr_q == WORD_W'(WORDS - 1)) clr_col_q <= 1'b0;
+        else if (clr_busy_q && clr_addr_q == WORD_LAST[WORD_W-1:0]) clr_col_q <= 1'b0;
       end
 
       assign stored_wr_data[c*STORED_GRP_W+:STORED_GRP_W] = {STORED_GRP_W{!clr_col_q}};

@@ -191,8 +191,8 @@ module qm_zs (
                               {{(QCW + 1) {1'b0}}, push_valid};
   wire [RCW+1:0] read_used = {2'b00, rdata_count} + {{RCW{1'b0}}, read_inflight} +
                              {{(RCW + 1) {1'b0}}, read_valid};
-  wire queue_room = (queue_used < (QCW + 2)'(ZS_QUEUE_DEPTH));
-  wire read_room = (read_used < (RCW + 2)'(ZS_RDATA_DEPTH));
+  wire queue_room = (queue_used < ZS_QUEUE_DEPTH[QCW+1:0]);
+  wire read_room = (read_used < ZS_RDATA_DEPTH[RCW+1:0]);
 
   wire [1:0] rs_bank = {rs_zs_cmd_stamp[3], rs_zs_cmd_stamp[0]};
   wire rs_uses_bank = (rs_zs_cmd_op == QM_ZSOP_READ) || (rs_zs_cmd_op == QM_ZSOP_WRITE);
