@@ -17,7 +17,7 @@ export OBJCACHE       ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR     := $(CURDIR)/build/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 
-.PHONY: all ci lint test elab formal model mutants top-build top-quick top-full coverage clean
+.PHONY: all ci lint lint-v2005 test elab formal model mutants top-build top-quick top-full coverage clean
 
 all: lint elab test
 
@@ -27,8 +27,16 @@ ci: lint elab test top-quick formal mutants
 -include syn/syn.mk
 
 # -----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on every shipped top
+# Lint: Verilator -Wall and slang on every shipped top, Verilog-2005 parsing
 # -----------------------------------------------------------------------------
+# File lists with their "-f" lines expanded, paths relative to the tree
+qm_flist     = $(foreach line,$(shell sed -e 's/\#.*//' -e 's/^ *-f  */@/' $(1)),$(if \
+               $(filter @%,$(line)),$(call qm_flist,$(patsubst @%,%,$(line))),$(if \
+               $(filter -% +%,$(line)),,$(line))))
+RTL_FILES    = $(call qm_flist,$(RTL_F))
+RTL_COMMON   = $(shell sed -e 's/\#.*//' -e '/^ *[-+]/d' $(RTL_F))
+UNIT_LISTS   = $(filter-out rtl/top/%,$(wildcard rtl/*/qm_*.f))
+
 lint:
 	@set -e; for t in $(LINT_TOPS); do \
 	  echo "lint verilator $$t"; \
@@ -36,6 +44,27 @@ lint:
 	  echo "lint slang $$t"; \
 	  slang -q $(INC) -f $(RTL_F) --top $$t; \
 	done
+	@$(MAKE) --no-print-directory lint-v2005
+
+# Icarus elaborates every shipped top and every unit as synthesized alone,
+# and Yosys parses every file with the ASAP7 macro wrappers, both without
+# SystemVerilog.
+lint-v2005:
+	@command -v iverilog >/dev/null || { echo "FAILED: iverilog not found"; exit 1; }
+	@command -v yosys >/dev/null || { echo "FAILED: yosys not found"; exit 1; }
+	@mkdir -p build/lint
+	@set -e; for t in $(LINT_TOPS); do \
+	  echo "lint verilog-2005 $$t"; \
+	  iverilog -g2005 -t null $(INC) -s $$t $(RTL_FILES); \
+	done
+	@set -e; for f in $(UNIT_LISTS); do \
+	  t=$$(basename $$f .f); \
+	  echo "lint verilog-2005 $$t"; \
+	  iverilog -g2005 -t null $(INC) -s $$t $(RTL_COMMON) $$(sed -e 's/\#.*//' -e '/^ *[-+]/d' $$f); \
+	done
+	@echo "lint verilog-2005 QM_ASAP7_MACROS"; \
+	yosys -q -l build/lint/v2005_macros.log -p "read_verilog -DQM_ASAP7_MACROS $(INC) $(RTL_FILES)" \
+	  > /dev/null 2>&1 || { tail -5 build/lint/v2005_macros.log; echo "FAILED: Verilog-2005 parse with QM_ASAP7_MACROS"; exit 1; }
 
 # -----------------------------------------------------------------------------
 # Elaboration: Yosys finds no latch, loop, undriven or multiply driven net
