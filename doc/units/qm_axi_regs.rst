@@ -16,12 +16,15 @@ abort. The register map is given in interface section 12.
 
 The unit is built from the modules below. ``qm_axi_regs_rd`` and
 ``qm_axi_regs_wr`` keep their hierarchy through synthesis, so the unit is
-laid out as three blocks: these two and the logic of ``qm_axi_regs``.
+laid out as three blocks: these two and the logic of ``qm_axi_regs``, into
+which ``qm_axi_regs_job`` and ``qm_axi_regs_cnt`` are flattened.
 
 ===================== ======================================================
 Module                Role
 ===================== ======================================================
-``qm_axi_regs``       APB registers, job control, errors, interrupt
+``qm_axi_regs``       APB decode and read data, errors, interrupt
+``qm_axi_regs_job``   job states, abort, descriptor and state table fetch,
+                      configuration registers, state broadcast
 ``qm_axi_regs_rd``    read arbitration, credits, return buffers, kept block
 ``qm_axi_regs_rbuf``  RAM return buffer of one class
 ``qm_axi_regs_wr``    write arbitration, data buffers, B routing, kept block

@@ -15,19 +15,23 @@ reports ``lw_ts_flushed`` after the last B response.
 
 The unit is built from the modules below.
 
-================ ====================================================
-Module           Contents
-================ ====================================================
-qm_list_wr       input slice, phase sequence, record re-miss reads
-qm_list_bank     spare input entry, tags, line state RAMs, pending queue
-                 and pipeline of one bank
-qm_list_line     write-combining lines and write jobs of one bank
-qm_list_victim   victim buffer of one bank
-qm_list_enc      entry encoder (two varints)
-qm_list_alloc    free ring indices, prefetch buffer, watermark
-qm_list_bmp      touched bitmap in four parity banks, bitmap layout
-qm_list_wb       write-back engine on the bin-write port
-================ ====================================================
+================== =======================================================
+Module             Contents
+================== =======================================================
+qm_list_wr         input slice, phase sequence, record re-miss reads
+qm_list_bank       one bank: the two modules below, victim buffer and line
+                   store
+qm_list_bank_look  s2 of a bank: spare input entry, tags, line state,
+                   pending queue, last entry RAM
+qm_list_bank_place s3 to s5 of a bank: deltas, entry encoding, tail state
+                   RAM, placement, block requests, record re-miss queue
+qm_list_line       write-combining lines and write jobs of one bank
+qm_list_victim     victim buffer of one bank
+qm_list_enc        entry encoder (two varints)
+qm_list_alloc      free ring indices, prefetch buffer, watermark
+qm_list_bmp        touched bitmap in four parity banks, bitmap layout
+qm_list_wb         write-back engine on the bin-write port
+================== =======================================================
 
 Tile (tx, ty) lives in bank 2 (ty & 1) + (tx & 1), under the bank index
 128 (ty >> 1) + (tx >> 1). The bit of a group's mask, the cache bank, the
@@ -338,8 +342,11 @@ ring prefetch buffer, 128 x 32      4,096        flops
 
 The unit is laid out as the blocks below, each kept as a module of its own by
 a ``keep_hierarchy`` attribute on its instance. A bank block holds its own
-logic and RAMs, and its victim buffer and line store are separate blocks. The
-cells are those of ``make synth UNIT=qm_list_wr`` and include the macros.
+logic and RAMs, with ``qm_list_bank_look`` and ``qm_list_bank_place``
+flattened into it, and its victim buffer and line store are separate blocks.
+The cells are those of ``make synth UNIT=qm_list_wr`` and include the macros.
+They were measured before the bank logic was divided into those two modules,
+and the unit has not been synthesized since.
 
 ================ ========= ================ ======
 Block            Instances Cells per block  Macros
