@@ -3,15 +3,15 @@
 // =============================================================================
 
 module qm_raster_sample (
-    clk,
-    en,
-    inbox_s5,
-    edge_row_s5,
-    edge_col_s5,
-    depth_row_s5,
-    depth_col_s5,
-    mask_s7,
-    z_s7
+    input  wire          clk,
+    input  wire          en,
+    input  wire [  15:0] inbox_s5,
+    input  wire [1919:0] edge_row_s5,
+    input  wire [1919:0] edge_col_s5,
+    input  wire [ 767:0] depth_row_s5,
+    input  wire [ 767:0] depth_col_s5,
+    output reg  [  63:0] mask_s7,
+    output wire [1535:0] z_s7
 );
 
   // Shared definitions, not all used here
@@ -23,16 +23,6 @@ module qm_raster_sample (
   localparam integer NS = QM_STAMP_MASK_W;
   localparam integer ZW = QM_ZP_W;
   localparam integer EW = RA_ER_W;
-
-  input wire clk;
-  input wire en;
-  input wire [15:0] inbox_s5;
-  input wire [3*16*EW-1:0] edge_row_s5;
-  input wire [3*16*EW-1:0] edge_col_s5;
-  input wire [16*ZW-1:0] depth_row_s5;
-  input wire [16*ZW-1:0] depth_col_s5;
-  output reg [NS-1:0] mask_s7;
-  output wire [NS*QM_Z_W-1:0] z_s7;
 
   // Mask bit of pixel (px, py) of the stamp and sample s
   function automatic integer bit_of(input integer px, input integer py, input integer s);

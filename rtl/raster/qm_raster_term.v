@@ -5,15 +5,15 @@
 module qm_raster_term #(
     parameter integer EDGE = 1
 ) (
-    clk,
-    en,
-    x_in,
-    y_in,
-    c_in,
-    sx_s1,
-    sy_s1,
-    row_s5,
-    col_s5
+    input  wire                               clk,
+    input  wire                               en,
+    input  wire [                       47:0] x_in,
+    input  wire [                       47:0] y_in,
+    input  wire [                       47:0] c_in,
+    input  wire [                        2:0] sx_s1,
+    input  wire [                        2:0] sy_s1,
+    output wire [((EDGE != 0) ? 639 : 767):0] row_s5,
+    output wire [((EDGE != 0) ? 639 : 767):0] col_s5
 );
 
   // Shared definitions, not all used here
@@ -29,16 +29,6 @@ module qm_raster_term #(
   localparam integer STAMP_SH = (EDGE != 0) ? 10 : 6;
   localparam integer PIXEL_SH = (EDGE != 0) ? 8 : 4;
   localparam integer SAMPLE_SH = (EDGE != 0) ? 4 : 0;
-
-  input wire clk;
-  input wire en;
-  input wire [ZW-1:0] x_in;
-  input wire [ZW-1:0] y_in;
-  input wire [ZW-1:0] c_in;
-  input wire [2:0] sx_s1;
-  input wire [2:0] sy_s1;
-  output wire [16*OW-1:0] row_s5;
-  output wire [16*OW-1:0] col_s5;
 
   // Sample offsets in 1/16 pixel, sample s at bits 4s
   localparam [15:0] SPOS_X = {QM_SPOS_X3, QM_SPOS_X2, QM_SPOS_X1, QM_SPOS_X0};

@@ -3,10 +3,10 @@
 // =============================================================================
 
 module qm_resolve_filter_row (
-    clk,
-    fmt16,
-    word_s1,
-    row_s7
+    input  wire         clk,
+    input  wire         fmt16,
+    input  wire [511:0] word_s1,
+    output wire [127:0] row_s7
 );
 
   // Shared header, most of it unused here
@@ -16,11 +16,6 @@ module qm_resolve_filter_row (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam integer ROW_W = RS_WORD_W / 2;
-
-  input wire clk;
-  input wire fmt16;
-  input wire [ROW_W-1:0] word_s1;
-  output wire [RS_HALF_BEAT_W-1:0] row_s7;
 
   localparam integer FIX_W = 42;  // signed, units of 2^-24
   localparam integer SUM_W = 44;
