@@ -7,7 +7,7 @@ module qm_list_bank_place #(
     parameter integer REMISS_N = 4,
     parameter integer IDX_W    = 14,
     parameter integer VB_W     = 3,
-    parameter integer META_W   = 123,
+    parameter integer META_W   = 156,
     parameter integer LINE_W   = $clog2(LINES)
 ) (
     input  wire              clk,
