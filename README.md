@@ -57,11 +57,12 @@ The test command, which CI runs, is
 make ci
 ```
 
-It runs `make lint` (Verilator -Wall and slang), `make elab` (Yosys finds no
-latch, loop, undriven or multiply driven net), `make test` (unit tests, the
-reference model's self-test and the FP16 cross-check, on fixed seeds with
-assertions on), `make top-quick` (top-level tests with every checker bound),
-`make formal` and `make mutants` (planted faults of the units listed in
+It runs `make lint` (Verilator -Wall, slang, and Verilog-2005 parsing by
+Icarus and Yosys), `make elab` (Yosys finds no latch, loop, undriven or
+multiply driven net), `make test` (unit tests, the reference model's
+self-test and the FP16 cross-check, on fixed seeds with assertions on),
+`make top-quick` (top-level tests with every checker bound), `make formal`
+and `make mutants` (planted faults of the units listed in
 `dv/mutants/units.txt`). Outside CI, `make top-full` runs every top-level
 test, `make model` runs the sideband protocol model (Debian package rumur),
 and `make synth`, `make pnr` and `make gls` run the OpenROAD flow.
@@ -102,6 +103,7 @@ Other checks that were run:
 | Check | Result | Make target |
 |---|---|---|
 | Verilator -Wall and slang on `qm_top` | clean, waivers in `rtl/lint_waivers.vlt` with reasons | `make lint` |
+| Verilog-2005 parsing: Icarus `-g2005` elaboration of `qm_top` and of each unit alone, Yosys `read_verilog` of every file with `QM_ASAP7_MACROS` | clean | `make lint` |
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds | `make test` |
 | Top-level quick tier (random scenes, watertight meshes, partial renders, errors, measurements) | passes apart from the listed known failures | `make top-quick` |
