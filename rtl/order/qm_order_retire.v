@@ -1,0 +1,350 @@
+// =============================================================================
+// qm_order_retire.v : ready tags, retire choice and retire stage
+// =============================================================================
+
+module qm_order_retire #(
+    parameter integer TAG_BITS = 8,
+    parameter integer POS_BITS = 8,
+    parameter integer CTX_BITS = 2
+) (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire                              flush,
+    input  wire                              abort_any,
+    input  wire                              rt_ready,
+    input  wire                              accept_quad,
+    input  wire [              TAG_BITS-1:0] new_tag,
+    input  wire [                      94:0] zs_or_data,
+    input  wire                              ret_live,
+    input  wire [              TAG_BITS-1:0] ret_tag_s1,
+    input  wire [                     355:0] ret_pay_s1,
+    input  wire [         (1<<TAG_BITS)-1:0] head_vec,
+    input  wire [(1<<TAG_BITS)*CTX_BITS-1:0] ctx_vec,
+    input  wire                              ret_head,
+    input  wire [              CTX_BITS-1:0] ret_ctx,
+    input  wire [              POS_BITS-1:0] ret_pos,
+    input  wire                              ret_succ_valid,
+    input  wire [              TAG_BITS-1:0] ret_succ,
+    input  wire [              CTX_BITS-1:0] pick_ctx,
+    input  wire [              POS_BITS-1:0] pick_pos,
+    input  wire                              pick_succ_valid,
+    input  wire [              TAG_BITS-1:0] pick_succ,
+    input  wire [         (1<<CTX_BITS)-1:0] bound_q,
+    input  wire [         (1<<CTX_BITS)-1:0] cslot_q,
+    input  wire [       (1<<CTX_BITS)*8-1:0] tflags_vec,
+    input  wire                              end_any,
+    input  wire [              CTX_BITS-1:0] end_ctx,
+    output reg  [              TAG_BITS-1:0] pick_tag_q,
+    output wire                              promo,
+    output wire [              TAG_BITS-1:0] sel_succ,
+    output wire                              tail_clear,
+    output wire [     CTX_BITS+POS_BITS-1:0] sel_chain,
+    output wire                              sel_quad,
+    output wire [              CTX_BITS-1:0] sel_ctx,
+    output wire                              sel_end,
+    output reg                               input_hold_q,
+    output reg  [         (1<<CTX_BITS)-1:0] ctx_ready,
+    output reg                               rt_valid_s2,
+    output reg  [              TAG_BITS-1:0] rt_tag_s2,
+    output reg  [              CTX_BITS-1:0] rt_ctx_s2,
+    output wire                              rt_free,
+    output wire                              rt_end_fire,
+    output wire                              or_rt_valid,
+    output wire [                     411:0] or_rt_data
+);
+
+  // The shared definitions hold constants of every unit
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam integer TAGS = 1 << TAG_BITS;
+  localparam integer CTXS = 1 << CTX_BITS;
+  localparam integer TAG_PAD = QM_TAG_W - TAG_BITS;
+
+  // Fresh returns passed over queued work before new quads are held back
+  localparam integer WAIT_BITS = 4;
+  localparam integer WAIT_MAX = (1 << WAIT_BITS) - 1;
+
+  // Retire stage advances a promoted quad sits out, so qm_blend never parks it
+  localparam integer COOL_DEPTH = 9;
+
+  // Per-tag attributes kept for the retire beat
+  localparam integer META_STATE_LSB = 0;
+  localparam integer META_FRONT = 8;
+  localparam integer META_LATE = 9;
+  localparam integer META_MASK_LSB = 10;
+  localparam integer META_W = 26;
+
+  // Return payload: color, depth and discard bits of the return beat
+  localparam integer PAY_W = QM_QR_TAG_LSB;
+
+  integer                i;
+  integer                c;
+
+  // ---------------------------------------------------------------------------
+  // Ready tags and round-robin pick
+  // ---------------------------------------------------------------------------
+  // A tag is ready when it has returned at the head of its chain. The pick
+  // for the next cycle is registered, and the pick of this cycle is masked
+  // out, so a tag taken now is never offered twice.
+  reg     [    TAGS-1:0] returned_q;
+  reg     [    TAGS-1:0] cool_q;
+  reg                    pick_valid_q;
+  reg     [    TAGS-1:0] ready_vec;
+  reg     [    TAGS-1:0] pick_vec;
+  wire                   pick_any;
+  wire    [TAG_BITS-1:0] pick_next;
+
+  always @* begin
+    for (i = 0; i < TAGS; i = i + 1) begin
+      ready_vec[i] = returned_q[i] && head_vec[i] && !cool_q[i];
+      pick_vec[i]  = ready_vec[i] && bound_q[ctx_vec[i*CTX_BITS+:CTX_BITS]] &&
+          !(pick_valid_q && (pick_tag_q == i[TAG_BITS-1:0]));
+    end
+    for (c = 0; c < CTXS; c = c + 1) begin
+      ctx_ready[c] = 1'b0;
+      for (i = 0; i < TAGS; i = i + 1) begin
+        if (ready_vec[i] && (ctx_vec[i*CTX_BITS+:CTX_BITS] == c[CTX_BITS-1:0])) begin
+          ctx_ready[c] = 1'b1;
+        end
+      end
+    end
+  end
+
+  qm_order_pick #(
+      .TAG_BITS(TAG_BITS)
+  ) u_pick (
+      .ready_vec(pick_vec),
+      .last_tag (pick_tag_q),
+      .pick_any (pick_any),
+      .pick_tag (pick_next)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Retire select
+  // ---------------------------------------------------------------------------
+  reg                      rt_quad_s2;
+  reg                      rt_byp_s2;
+  reg  [     POS_BITS-1:0] rt_pos_s2;
+  reg                      rt_cslot_s2;
+  reg  [QM_PR_FLAGS_W-1:0] rt_flags_s2;
+  reg  [        PAY_W-1:0] rt_pay_s2;
+  reg  [    WAIT_BITS-1:0] queued_wait_q;
+  reg                      end_turn_q;
+
+  wire                     rt_fire = rt_valid_s2 && rt_ready && !abort_any;
+  wire                     rt_adv = (!rt_valid_s2 || rt_ready) && !abort_any;
+
+  assign rt_free     = rt_fire && rt_quad_s2;
+  assign rt_end_fire = rt_fire && !rt_quad_s2;
+
+  // A return at the head of its chain with a slot goes straight to retire,
+  // ahead of queued work (the pick and tile ends), and never loses the port to
+  // it. Once queued work has been passed over WAIT_MAX times, new quads are
+  // held at the input until no queued work is left, so the returns run out
+  // and the queued work drains in the free cycles.
+  wire fresh_req = ret_live && ret_head && !cool_q[ret_tag_s1] && bound_q[ret_ctx];
+  wire queued_req = end_any || pick_valid_q;
+  wire queued_due = (queued_wait_q == WAIT_MAX[WAIT_BITS-1:0]);
+
+  wire take_fresh = fresh_req;
+  wire take_end = !take_fresh && end_any && (!pick_valid_q || end_turn_q);
+  wire take_pick = !take_fresh && !take_end && pick_valid_q;
+
+  wire sel_fresh = rt_adv && take_fresh;
+  wire sel_pick = rt_adv && take_pick;
+
+  assign sel_end  = rt_adv && take_end;
+  assign sel_quad = sel_fresh || sel_pick;
+
+  wire [TAG_BITS-1:0] sel_tag = take_fresh ? ret_tag_s1 : pick_tag_q;
+
+  // Both candidates are read, the choice comes after
+  wire [POS_BITS-1:0] sel_pos = take_fresh ? ret_pos : pick_pos;
+  wire sel_succ_valid = take_fresh ? ret_succ_valid : pick_succ_valid;
+
+  assign sel_ctx    = take_fresh ? ret_ctx : pick_ctx;
+  assign sel_succ   = take_fresh ? ret_succ : pick_succ;
+  assign sel_chain  = {sel_ctx, sel_pos};
+
+  // Successor promotion
+  assign promo      = sel_quad && sel_succ_valid;
+  assign tail_clear = sel_quad && !sel_succ_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid_q  <= 1'b0;
+      pick_tag_q    <= {TAG_BITS{1'b0}};
+      queued_wait_q <= {WAIT_BITS{1'b0}};
+      input_hold_q  <= 1'b0;
+      end_turn_q    <= 1'b0;
+    end else if (flush) begin
+      pick_valid_q  <= 1'b0;
+      queued_wait_q <= {WAIT_BITS{1'b0}};
+      input_hold_q  <= 1'b0;
+      end_turn_q    <= 1'b0;
+    end else begin
+      if (!pick_valid_q || sel_pick) begin
+        pick_valid_q <= pick_any;
+        if (pick_any) pick_tag_q <= pick_next;
+      end
+
+      if (sel_end || sel_pick) queued_wait_q <= {WAIT_BITS{1'b0}};
+      else if (sel_fresh && queued_req && !queued_due) queued_wait_q <= queued_wait_q + 1'b1;
+
+      if (queued_due) input_hold_q <= 1'b1;
+      else if (!queued_req) input_hold_q <= 1'b0;
+
+      if (sel_end && pick_valid_q) end_turn_q <= 1'b0;
+      else if (sel_pick && end_any) end_turn_q <= 1'b1;
+    end
+  end
+
+  // Returned and queued, cleared when picked
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      returned_q <= {TAGS{1'b0}};
+    end else if (flush) begin
+      returned_q <= {TAGS{1'b0}};
+    end else begin
+      if (ret_live) returned_q[ret_tag_s1] <= !sel_fresh;
+      if (sel_pick) returned_q[pick_tag_q] <= 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Promotion cool-down
+  // ---------------------------------------------------------------------------
+  // qm_blend reads a quad's destination in s1 and writes it in s10, and parks
+  // a quad that meets an older one at its position in s1 to s9. A promoted
+  // quad is therefore kept from retire until the stage has advanced
+  // COOL_DEPTH + 1 times after its predecessor was selected. The line moves
+  // with the stage, so backpressure cannot close the gap.
+  reg  [COOL_DEPTH-1:0] cool_valid_q;
+  reg  [  TAG_BITS-1:0] cool_tag_q                                       [0:COOL_DEPTH-1];
+
+  wire                  cool_done = rt_adv && cool_valid_q[COOL_DEPTH-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cool_valid_q <= {COOL_DEPTH{1'b0}};
+      cool_q       <= {TAGS{1'b0}};
+    end else if (flush) begin
+      cool_valid_q <= {COOL_DEPTH{1'b0}};
+      cool_q       <= {TAGS{1'b0}};
+    end else if (rt_adv) begin
+      cool_valid_q <= {cool_valid_q[COOL_DEPTH-2:0], promo};
+      if (cool_done) cool_q[cool_tag_q[COOL_DEPTH-1]] <= 1'b0;
+      if (promo) cool_q[sel_succ] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rt_adv) begin
+      cool_tag_q[0] <= sel_succ;
+      for (i = 1; i < COOL_DEPTH; i = i + 1) cool_tag_q[i] <= cool_tag_q[i-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Attribute and payload RAMs
+  // ---------------------------------------------------------------------------
+  wire [META_W-1:0] in_meta;
+  assign in_meta[META_STATE_LSB+:QM_STATE_W]    = zs_or_data[QM_ZQ_STATE_LSB+:QM_STATE_W];
+  assign in_meta[META_FRONT]                    = zs_or_data[QM_ZQ_FRONT_LSB];
+  assign in_meta[META_LATE]                     = zs_or_data[QM_ZQ_LATE_LSB];
+  assign in_meta[META_MASK_LSB+:QM_QUAD_MASK_W] = zs_or_data[QM_ZQ_MASK_LSB+:QM_QUAD_MASK_W];
+
+  // Only the attribute fields are kept here
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire in_spare = |zs_or_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [META_W-1:0] meta_rd_data;
+  wire [PAY_W-1:0] pay_rd_data;
+
+  qm_ram_1r1w #(
+      .DEPTH (TAGS),
+      .WIDTH (META_W),
+      .MASK_W(1)
+  ) u_meta_ram (
+      .clk    (clk),
+      .wr_en  (accept_quad),
+      .wr_addr(new_tag),
+      .wr_data(in_meta),
+      .wr_mask(1'b1),
+      .rd_en  (sel_quad),
+      .rd_addr(sel_tag),
+      .rd_data(meta_rd_data)
+  );
+
+  qm_ram_1r1w #(
+      .DEPTH (TAGS),
+      .WIDTH (PAY_W),
+      .MASK_W(1)
+  ) u_pay_ram (
+      .clk    (clk),
+      .wr_en  (ret_live),
+      .wr_addr(ret_tag_s1),
+      .wr_data(ret_pay_s1),
+      .wr_mask(1'b1),
+      .rd_en  (sel_pick),
+      .rd_addr(pick_tag_q),
+      .rd_data(pay_rd_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Retire stage
+  // ---------------------------------------------------------------------------
+  wire [CTX_BITS-1:0] rt_sel_ctx = take_end ? end_ctx : sel_ctx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rt_valid_s2 <= 1'b0;
+      rt_quad_s2  <= 1'b0;
+    end else if (flush) begin
+      rt_valid_s2 <= 1'b0;
+      rt_quad_s2  <= 1'b0;
+    end else if (rt_adv) begin
+      rt_valid_s2 <= fresh_req || queued_req;
+      rt_quad_s2  <= take_fresh || take_pick;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rt_adv) begin
+      rt_byp_s2   <= take_fresh;
+      rt_tag_s2   <= sel_tag;
+      rt_ctx_s2   <= rt_sel_ctx;
+      rt_pos_s2   <= sel_pos;
+      rt_cslot_s2 <= cslot_q[rt_sel_ctx];
+      rt_flags_s2 <= tflags_vec[rt_sel_ctx*QM_PR_FLAGS_W+:QM_PR_FLAGS_W];
+    end
+    if (sel_fresh) rt_pay_s2 <= ret_pay_s1;
+  end
+
+  wire [PAY_W-1:0] rt_pay = rt_byp_s2 ? rt_pay_s2 : pay_rd_data;
+  wire [META_W-1:0] rt_meta = rt_quad_s2 ? meta_rd_data : {META_W{1'b0}};
+  wire [PAY_W-1:0] rt_pay_q = rt_quad_s2 ? rt_pay : {PAY_W{1'b0}};
+
+  wire [QM_QPOS_W-1:0] rt_qpos = {{(QM_QPOS_W - POS_BITS) {1'b0}}, rt_pos_s2};
+  wire [QM_CTX_W-1:0] rt_ctx = {{(QM_CTX_W - CTX_BITS) {1'b0}}, rt_ctx_s2};
+
+  assign or_rt_valid = rt_valid_s2 && !abort_any;
+  assign or_rt_data[QM_RT_KIND_LSB+:QM_KIND_W] = rt_quad_s2 ? QM_KIND_TRI : QM_KIND_TILE_END;
+  assign or_rt_data[QM_RT_TAG_LSB+:QM_TAG_W] = rt_quad_s2 ? {{TAG_PAD{1'b0}}, rt_tag_s2} :
+      {QM_TAG_W{1'b0}};
+  assign or_rt_data[QM_RT_CTX_LSB+:QM_CTX_W] = rt_ctx;
+  assign or_rt_data[QM_RT_CSLOT_LSB] = rt_cslot_s2;
+  assign or_rt_data[QM_RT_QPOS_LSB+:QM_QPOS_W] = rt_quad_s2 ? rt_qpos : {QM_QPOS_W{1'b0}};
+  assign or_rt_data[QM_RT_STATE_LSB+:QM_STATE_W] = rt_meta[META_STATE_LSB+:QM_STATE_W];
+  assign or_rt_data[QM_RT_FRONT_LSB] = rt_meta[META_FRONT];
+  assign or_rt_data[QM_RT_LATE_LSB] = rt_meta[META_LATE];
+  assign or_rt_data[QM_RT_MASK_LSB+:QM_QUAD_MASK_W] = rt_meta[META_MASK_LSB+:QM_QUAD_MASK_W];
+  assign or_rt_data[QM_RT_DISCARD_LSB+:4] = rt_pay_q[QM_QR_DISCARD_LSB+:4];
+  assign or_rt_data[QM_RT_COLOR_LSB+:256] = rt_pay_q[QM_QR_COLOR_LSB+:256];
+  assign or_rt_data[QM_RT_DEPTH_LSB+:96] = rt_pay_q[QM_QR_DEPTH_LSB+:96];
+  assign or_rt_data[QM_RT_FLAGS_LSB+:QM_PR_FLAGS_W] = rt_flags_s2;
+
+endmodule
