@@ -33,18 +33,21 @@ nbmc: smtbmc bitwuzla
 nsmall: smtbmc bitwuzla
 
 [script]
-quick: read_slang -DFORMAL -DQM_ORDER_NARROW -DQM_ORDER_SMALL -I. qm_ram_1r1w.v qm_order_pick.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
-kind: read_slang -DFORMAL -DQM_ORDER_SMALL -DQM_ORDER_LEMMAS -I. qm_ram_1r1w.v qm_order_pick.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
-kind8: read_slang -DFORMAL -DQM_ORDER_LEMMAS -I. qm_ram_1r1w.v qm_order_pick.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
-bmc: read_slang -DFORMAL -I. qm_ram_1r1w.v qm_order_pick.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
-nbmc: read_slang -DFORMAL -DQM_ORDER_NARROW -I. qm_ram_1r1w.v qm_order_pick.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
-nsmall: read_slang -DFORMAL -DQM_ORDER_NARROW -DQM_ORDER_SMALL -I. qm_ram_1r1w.v qm_order_pick.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
+quick: read_slang -DFORMAL -DQM_ORDER_NARROW -DQM_ORDER_SMALL -I. qm_ram_1r1w.v qm_order_pick.v qm_order_alloc.v qm_order_chain.v qm_order_retire.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
+kind: read_slang -DFORMAL -DQM_ORDER_SMALL -DQM_ORDER_LEMMAS -I. qm_ram_1r1w.v qm_order_pick.v qm_order_alloc.v qm_order_chain.v qm_order_retire.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
+kind8: read_slang -DFORMAL -DQM_ORDER_LEMMAS -I. qm_ram_1r1w.v qm_order_pick.v qm_order_alloc.v qm_order_chain.v qm_order_retire.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
+bmc: read_slang -DFORMAL -I. qm_ram_1r1w.v qm_order_pick.v qm_order_alloc.v qm_order_chain.v qm_order_retire.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
+nbmc: read_slang -DFORMAL -DQM_ORDER_NARROW -I. qm_ram_1r1w.v qm_order_pick.v qm_order_alloc.v qm_order_chain.v qm_order_retire.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
+nsmall: read_slang -DFORMAL -DQM_ORDER_NARROW -DQM_ORDER_SMALL -I. qm_ram_1r1w.v qm_order_pick.v qm_order_alloc.v qm_order_chain.v qm_order_retire.v qm_order.v qm_order_sva.sv qm_order_formal.sv --top qm_order_formal
 prep -top qm_order_formal
 
 [files]
 rtl/include/qm_defs.vh
 rtl/common/qm_ram_1r1w.v
 rtl/order/qm_order_pick.v
+rtl/order/qm_order_alloc.v
+rtl/order/qm_order_chain.v
+rtl/order/qm_order_retire.v
 rtl/order/qm_order.v
 dv/sva/qm_order_sva.sv
 dv/formal/order/qm_order_formal.sv

@@ -280,19 +280,20 @@ module qm_order_formal (
         end
       end
       at_s1[t] = u_dut.ret_valid_s1 && u_dut.ret_tag_ok_s1 && (u_dut.ret_tag_s1 == t[TAG_BITS-1:0]);
-      at_s2[t] = u_dut.rt_valid_s2 && u_dut.rt_quad_s2 && (u_dut.rt_tag_s2 == t[TAG_BITS-1:0]);
-      live[t] = at_queue[t] || u_dut.inflight_q[t] || u_dut.returned_q[t];
-      unused[t] = !u_dut.fresh_done_q && (t[TAG_BITS-1:0] >= u_dut.fresh_q);
-      chain[t] = {u_dut.tag_ctx_q[t], u_dut.tag_pos_q[t]};
+      at_s2[t] = u_dut.u_retire.rt_valid_s2 && u_dut.u_retire.rt_quad_s2 &&
+          (u_dut.u_retire.rt_tag_s2 == t[TAG_BITS-1:0]);
+      live[t] = at_queue[t] || u_dut.inflight_q[t] || u_dut.u_retire.returned_q[t];
+      unused[t] = !u_dut.u_alloc.fresh_done_q && (t[TAG_BITS-1:0] >= u_dut.u_alloc.fresh_q);
+      chain[t] = {u_dut.u_chain.tag_ctx_q[t], u_dut.u_chain.tag_pos_q[t]};
       places[t] = places[t] + unused[t] + at_link[t] + u_dut.inflight_q[t] +
-          u_dut.returned_q[t] + at_s2[t];
+          u_dut.u_retire.returned_q[t] + at_s2[t];
       for (int k = 0; k < TAGS; k++) begin
-        ring_idx = u_dut.ring_rd_q + k[TAG_BITS-1:0];
-        if (k < u_dut.ring_cnt_q && u_dut.ring_q[ring_idx] == t[TAG_BITS-1:0])
+        ring_idx = u_dut.u_alloc.ring_rd_q + k[TAG_BITS-1:0];
+        if (k < u_dut.u_alloc.ring_cnt_q && u_dut.u_alloc.ring_q[ring_idx] == t[TAG_BITS-1:0])
           places[t] = places[t] + 1'b1;
       end
       for (int k = 0; k < 4; k++) begin
-        if (u_dut.fdel_valid_q[k] && u_dut.fdel_tag_q[k] == t[TAG_BITS-1:0])
+        if (u_dut.u_alloc.fdel_valid_q[k] && u_dut.u_alloc.fdel_tag_q[k] == t[TAG_BITS-1:0])
           places[t] = places[t] + 1'b1;
       end
       inflight_n = inflight_n + u_dut.inflight_q[t];
@@ -301,8 +302,8 @@ module qm_order_formal (
     for (int c = 0; c < CTXS; c++) begin
       ctx_n[c] = '0;
       for (int t = 0; t < TAGS; t++) begin
-        if (u_dut.tag_ctx_q[t] == c[CTX_BITS-1:0] &&
-            (at_link[t] || at_queue[t] || u_dut.inflight_q[t] || u_dut.returned_q[t]))
+        if (u_dut.u_chain.tag_ctx_q[t] == c[CTX_BITS-1:0] &&
+            (at_link[t] || at_queue[t] || u_dut.inflight_q[t] || u_dut.u_retire.returned_q[t]))
           ctx_n[c] = ctx_n[c] + 1'b1;
       end
     end
@@ -329,7 +330,7 @@ module qm_order_formal (
         (u_dut.stray_q == u_sva.stray_pipe[1]);
     lm_queue_ptr = (u_dut.out_cnt_q + u_dut.link_valid_s1 <= OUT_DEPTH) &&
         (u_dut.out_wr_q == u_dut.out_rd_q + u_dut.out_cnt_q[$clog2(OUT_DEPTH)-1:0]);
-    lm_quad_valid = !u_dut.rt_quad_s2 || u_dut.rt_valid_s2;
+    lm_quad_valid = !u_dut.u_retire.rt_quad_s2 || u_dut.u_retire.rt_valid_s2;
     lm_abort_state = !u_dut.abort_q || ((u_sva.bound == '0) && (env_bound == '0) &&
         (env_end == '0) && (abort_q == u_dut.abort_q));
     for (int t = 0; t < TAGS; t++) begin
@@ -344,14 +345,16 @@ module qm_order_formal (
     for (int t = 0; t < TAGS; t++) begin
       if ((u_sva.st[t] == S_ACC) != (at_link[t] || at_queue[t])) lm_acc = 1'b0;
       if ((u_sva.st[t] == S_RET) != ((at_s1[t] && u_dut.inflight_q[t]) ||
-          u_dut.returned_q[t] || at_s2[t])) lm_ret = 1'b0;
+          u_dut.u_retire.returned_q[t] || at_s2[t])) lm_ret = 1'b0;
       if (places[t] != 1) lm_places = 1'b0;
       if (u_sva.st[t] != S_FREE && u_sva.ch[t] != chain[t]) lm_chain = 1'b0;
     end
-    lm_fresh = !u_dut.fresh_done_q || (u_dut.fresh_q == '0);
-    lm_ring_ptr = (u_dut.ring_cnt_q <= TAGS) &&
-        (u_dut.ring_wr_q == u_dut.ring_rd_q + u_dut.ring_cnt_q[TAG_BITS-1:0]);
-    lm_alloc_cnt = ({1'b0, u_dut.alloc_cnt_q} + unused_n[TAG_BITS:0] + u_dut.ring_cnt_q == TAGS);
+    lm_fresh = !u_dut.u_alloc.fresh_done_q || (u_dut.u_alloc.fresh_q == '0);
+    lm_ring_ptr = (u_dut.u_alloc.ring_cnt_q <= TAGS) &&
+        (u_dut.u_alloc.ring_wr_q ==
+         u_dut.u_alloc.ring_rd_q + u_dut.u_alloc.ring_cnt_q[TAG_BITS-1:0]);
+    lm_alloc_cnt = ({1'b0, u_dut.u_alloc.alloc_cnt_q} + unused_n[TAG_BITS:0] +
+        u_dut.u_alloc.ring_cnt_q == TAGS);
 
     // Accept order
     lm_link_young = !u_dut.link_valid_s1 || (u_dut.link_chain_s1 == chain[u_dut.link_tag_s1]);
@@ -393,15 +396,17 @@ module qm_order_formal (
           if (u != t && live[u] && chain[u] == chain[t] && u_sva.older[u][t]) has_older = 1'b1;
           if (u != t && live[u] && chain[u] == chain[t] && u_sva.older[t][u]) has_younger = 1'b1;
         end
-        if (u_dut.head_q[t] == has_older) lm_head = 1'b0;
-        if (u_dut.succ_valid_q[t] != has_younger) lm_succ = 1'b0;
-        if (u_dut.succ_valid_q[t]) begin
-          if (!live[u_dut.succ_q[t]] || chain[u_dut.succ_q[t]] != chain[t] ||
-              !u_sva.older[t][u_dut.succ_q[t]] || u_dut.succ_q[t] == t[TAG_BITS-1:0])
+        if (u_dut.u_chain.head_q[t] == has_older) lm_head = 1'b0;
+        if (u_dut.u_chain.succ_valid_q[t] != has_younger) lm_succ = 1'b0;
+        if (u_dut.u_chain.succ_valid_q[t]) begin
+          if (!live[u_dut.u_chain.succ_q[t]] || chain[u_dut.u_chain.succ_q[t]] != chain[t] ||
+              !u_sva.older[t][u_dut.u_chain.succ_q[t]] ||
+              u_dut.u_chain.succ_q[t] == t[TAG_BITS-1:0])
             lm_succ = 1'b0;
           for (int w = 0; w < TAGS; w++) begin
             if (live[w] && chain[w] == chain[t] && u_sva.older[t][w] &&
-                u_sva.older[w][u_dut.succ_q[t]] && w != u_dut.succ_q[t]) lm_succ = 1'b0;
+                u_sva.older[w][u_dut.u_chain.succ_q[t]] && w != u_dut.u_chain.succ_q[t])
+              lm_succ = 1'b0;
           end
         end
       end
@@ -415,44 +420,51 @@ module qm_order_formal (
       for (int t = 0; t < TAGS; t++) begin
         if (live[t] && chain[t] == c[CHAIN_BITS-1:0]) any_live = 1'b1;
       end
-      if (u_dut.tail_valid_q[c] != any_live) lm_tail_valid = 1'b0;
-      if (u_dut.tail_valid_q[c] && !youngest(u_dut.u_tail_ram.mem[c], c[CHAIN_BITS-1:0]))
+      if (u_dut.u_chain.tail_valid_q[c] != any_live) lm_tail_valid = 1'b0;
+      if (u_dut.u_chain.tail_valid_q[c] &&
+          !youngest(u_dut.u_chain.u_tail_ram.mem[c], c[CHAIN_BITS-1:0]))
         lm_tail_ram = 1'b0;
     end
-    lm_twr = !u_dut.twr_valid_q || youngest(u_dut.twr_tag_q, u_dut.twr_chain_q);
-    lm_link_tail = !u_dut.link_valid_s1 || !u_dut.tail_valid_q[u_dut.link_chain_s1] ||
-        youngest(u_dut.link_tail, u_dut.link_chain_s1);
+    lm_twr = !u_dut.u_chain.twr_valid_q ||
+        youngest(u_dut.u_chain.twr_tag_q, u_dut.u_chain.twr_chain_q);
+    lm_link_tail = !u_dut.link_valid_s1 || !u_dut.u_chain.tail_valid_q[u_dut.link_chain_s1] ||
+        youngest(u_dut.u_chain.link_tail, u_dut.link_chain_s1);
 
     // Contexts and tile ends
     lm_ctx_cnt = 1'b1;
     lm_end = 1'b1;
     for (int c = 0; c < CTXS; c++) begin
       if (u_dut.ctx_cnt_q[c] != ctx_n[c][TAG_BITS:0]) lm_ctx_cnt = 1'b0;
-      if (env_end[c] != (u_dut.end_pend_q[c] || (u_dut.rt_valid_s2 && !u_dut.rt_quad_s2 &&
-          u_dut.rt_ctx_s2 == c[CTX_BITS-1:0]))) lm_end = 1'b0;
-      if (u_dut.end_pend_q[c] && u_dut.rt_valid_s2 && !u_dut.rt_quad_s2 &&
-          u_dut.rt_ctx_s2 == c[CTX_BITS-1:0]) lm_end = 1'b0;
+      if (env_end[c] != (u_dut.end_pend_q[c] ||
+          (u_dut.u_retire.rt_valid_s2 && !u_dut.u_retire.rt_quad_s2 &&
+           u_dut.u_retire.rt_ctx_s2 == c[CTX_BITS-1:0]))) lm_end = 1'b0;
+      if (u_dut.end_pend_q[c] && u_dut.u_retire.rt_valid_s2 && !u_dut.u_retire.rt_quad_s2 &&
+          u_dut.u_retire.rt_ctx_s2 == c[CTX_BITS-1:0]) lm_end = 1'b0;
     end
     lm_end_clean = 1'b1;
     for (int t = 0; t < TAGS; t++) begin
-      if (u_dut.rt_valid_s2 && !u_dut.rt_quad_s2 && u_sva.st[t] != S_FREE &&
-          u_sva.ch[t][CHAIN_BITS-1:POS_BITS] == u_dut.rt_ctx_s2) lm_end_clean = 1'b0;
+      if (u_dut.u_retire.rt_valid_s2 && !u_dut.u_retire.rt_quad_s2 && u_sva.st[t] != S_FREE &&
+          u_sva.ch[t][CHAIN_BITS-1:POS_BITS] == u_dut.u_retire.rt_ctx_s2) lm_end_clean = 1'b0;
     end
     lm_bound = (u_dut.bound_q == u_sva.bound) && (u_sva.bound == env_bound) &&
-        (!u_dut.rt_valid_s2 || u_dut.bound_q[u_dut.rt_ctx_s2]);
+        (!u_dut.u_retire.rt_valid_s2 || u_dut.bound_q[u_dut.u_retire.rt_ctx_s2]);
 
     // Retire stage and pick
     lm_s2 = 1'b1;
-    if (u_dut.rt_valid_s2 && u_dut.rt_quad_s2) begin
-      if (u_dut.rt_ctx_s2 != u_dut.tag_ctx_q[u_dut.rt_tag_s2]) lm_s2 = 1'b0;
+    if (u_dut.u_retire.rt_valid_s2 && u_dut.u_retire.rt_quad_s2) begin
+      if (u_dut.u_retire.rt_ctx_s2 != u_dut.u_chain.tag_ctx_q[u_dut.u_retire.rt_tag_s2])
+        lm_s2 = 1'b0;
       for (int j = 0; j < TAGS; j++) begin
-        if (j != u_dut.rt_tag_s2 && u_sva.st[j] != S_FREE &&
-            u_sva.ch[j] == chain[u_dut.rt_tag_s2] && u_sva.older[j][u_dut.rt_tag_s2])
+        if (j != u_dut.u_retire.rt_tag_s2 && u_sva.st[j] != S_FREE &&
+            u_sva.ch[j] == chain[u_dut.u_retire.rt_tag_s2] &&
+            u_sva.older[j][u_dut.u_retire.rt_tag_s2])
           lm_s2 = 1'b0;
       end
     end
-    lm_pick = !u_dut.pick_valid_q || (u_dut.returned_q[u_dut.pick_tag_q] &&
-        u_dut.head_q[u_dut.pick_tag_q] && u_dut.bound_q[u_dut.tag_ctx_q[u_dut.pick_tag_q]]);
+    lm_pick = !u_dut.u_retire.pick_valid_q ||
+        (u_dut.u_retire.returned_q[u_dut.u_retire.pick_tag_q] &&
+         u_dut.u_chain.head_q[u_dut.u_retire.pick_tag_q] &&
+         u_dut.bound_q[u_dut.u_chain.tag_ctx_q[u_dut.u_retire.pick_tag_q]]);
   end
 
   m_reset_quiet :
