@@ -264,11 +264,14 @@ module qm_order #(
   // ---------------------------------------------------------------------------
   // Chain table
   // ---------------------------------------------------------------------------
-  wire [TAG_BITS-1:0] pick_tag_q;
+  wire pick_load;
+  wire [TAG_BITS-1:0] pick_next;
   wire promo;
   wire [TAG_BITS-1:0] sel_succ;
   wire tail_clear;
   wire [CHAIN_BITS-1:0] sel_chain;
+  wire sel_quad;
+  wire take_fresh;
   wire [TAGS-1:0] head_vec;
   wire [TAGS*CTX_BITS-1:0] ctx_vec;
   wire ret_head;
@@ -299,11 +302,14 @@ module qm_order #(
       .link_tag_s1    (link_tag_s1),
       .link_chain_s1  (link_chain_s1),
       .ret_tag_s1     (ret_tag_s1),
-      .pick_tag_q     (pick_tag_q),
+      .pick_load      (pick_load),
+      .pick_next      (pick_next),
       .promo          (promo),
       .sel_succ       (sel_succ),
       .tail_clear     (tail_clear),
       .sel_chain      (sel_chain),
+      .sel_quad       (sel_quad),
+      .take_fresh     (take_fresh),
       .head_vec       (head_vec),
       .ctx_vec        (ctx_vec),
       .ret_head       (ret_head),
@@ -324,7 +330,6 @@ module qm_order #(
   reg end_any;
   reg [CTX_BITS-1:0] end_ctx;
   reg [CTXS-1:0] end_req;
-  wire sel_quad;
   wire [CTX_BITS-1:0] sel_ctx;
   wire sel_end;
   wire [CTXS-1:0] ctx_ready;
@@ -379,12 +384,14 @@ module qm_order #(
       .tflags_vec     (tflags_vec),
       .end_any        (end_any),
       .end_ctx        (end_ctx),
-      .pick_tag_q     (pick_tag_q),
+      .pick_load      (pick_load),
+      .pick_next      (pick_next),
       .promo          (promo),
       .sel_succ       (sel_succ),
       .tail_clear     (tail_clear),
       .sel_chain      (sel_chain),
       .sel_quad       (sel_quad),
+      .take_fresh     (take_fresh),
       .sel_ctx        (sel_ctx),
       .sel_end        (sel_end),
       .input_hold_q   (input_hold_q),

@@ -18,10 +18,13 @@ module qm_order_chain #(
     input  wire [              TAG_BITS-1:0] link_tag_s1,
     input  wire [     CTX_BITS+POS_BITS-1:0] link_chain_s1,
     input  wire [              TAG_BITS-1:0] ret_tag_s1,
-    input  wire [              TAG_BITS-1:0] pick_tag_q,
+    input  wire                              pick_load,
+    input  wire [              TAG_BITS-1:0] pick_next,
     input  wire                              promo,
     input  wire [              TAG_BITS-1:0] sel_succ,
     input  wire                              tail_clear,
+    input  wire                              sel_quad,
+    input  wire                              take_fresh,
     input  wire [     CTX_BITS+POS_BITS-1:0] sel_chain,
     output wire [         (1<<TAG_BITS)-1:0] head_vec,
     output wire [(1<<TAG_BITS)*CTX_BITS-1:0] ctx_vec,
@@ -92,9 +95,49 @@ module qm_order_chain #(
     twr_tag_q   <= link_tag_s1;
   end
 
-  // Link against the tail, seeing a tail retired in this cycle as gone
-  wire link_tail_valid = tail_valid_q[link_chain_s1] &&
-      !(tail_clear && (sel_chain == link_chain_s1));
+  // ---------------------------------------------------------------------------
+  // Reads
+  // ---------------------------------------------------------------------------
+  // The pick is loaded here as well as in qm_order_retire, so the read
+  // multiplexers are not driven from the other block. Yosys merges two copies
+  // that sit in one module, so the copy must stay in this one.
+  reg [TAG_BITS-1:0] pick_rd_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_rd_q <= {TAG_BITS{1'b0}};
+    end else if (pick_load) begin
+      pick_rd_q <= pick_next;
+    end
+  end
+
+  // Every per-tag array is read at the registered return tag and the
+  // registered pick only, so each read multiplexer starts at a flop
+  assign head_vec        = head_q;
+  assign ret_head        = head_q[ret_tag_s1];
+  assign ret_ctx         = tag_ctx_q[ret_tag_s1];
+  assign ret_pos         = tag_pos_q[ret_tag_s1];
+  assign ret_succ_valid  = succ_valid_q[ret_tag_s1];
+  assign ret_succ        = succ_q[ret_tag_s1];
+  assign pick_ctx        = tag_ctx_q[pick_rd_q];
+  assign pick_pos        = tag_pos_q[pick_rd_q];
+  assign pick_succ_valid = succ_valid_q[pick_rd_q];
+  assign pick_succ       = succ_q[pick_rd_q];
+
+  genvar t;
+  generate
+    for (t = 0; t < TAGS; t = t + 1) begin : gen_ctx
+      assign ctx_vec[t*CTX_BITS+:CTX_BITS] = tag_ctx_q[t];
+    end
+  endgenerate
+
+  // Link against the tail, seeing a tail retired in this cycle as gone. The
+  // chain is compared for both candidates of the retire choice, so the
+  // comparison does not wait for the choice.
+  wire ret_gone = !ret_succ_valid && ({ret_ctx, ret_pos} == link_chain_s1);
+  wire pick_gone = !pick_succ_valid && ({pick_ctx, pick_pos} == link_chain_s1);
+  wire link_tail_gone = sel_quad && (take_fresh ? ret_gone : pick_gone);
+  wire link_tail_valid = tail_valid_q[link_chain_s1] && !link_tail_gone;
 
   // ---------------------------------------------------------------------------
   // Link and promotion
@@ -125,28 +168,5 @@ module qm_order_chain #(
       tag_pos_q[new_tag] <= in_pos;
     end
   end
-
-  // ---------------------------------------------------------------------------
-  // Reads
-  // ---------------------------------------------------------------------------
-  // Every per-tag array is read at the registered return tag and the
-  // registered pick only, so each read multiplexer starts at a flop.
-  assign head_vec        = head_q;
-  assign ret_head        = head_q[ret_tag_s1];
-  assign ret_ctx         = tag_ctx_q[ret_tag_s1];
-  assign ret_pos         = tag_pos_q[ret_tag_s1];
-  assign ret_succ_valid  = succ_valid_q[ret_tag_s1];
-  assign ret_succ        = succ_q[ret_tag_s1];
-  assign pick_ctx        = tag_ctx_q[pick_tag_q];
-  assign pick_pos        = tag_pos_q[pick_tag_q];
-  assign pick_succ_valid = succ_valid_q[pick_tag_q];
-  assign pick_succ       = succ_q[pick_tag_q];
-
-  genvar t;
-  generate
-    for (t = 0; t < TAGS; t = t + 1) begin : gen_ctx
-      assign ctx_vec[t*CTX_BITS+:CTX_BITS] = tag_ctx_q[t];
-    end
-  endgenerate
 
 endmodule

@@ -34,12 +34,14 @@ module qm_order_retire #(
     input  wire [       (1<<CTX_BITS)*8-1:0] tflags_vec,
     input  wire                              end_any,
     input  wire [              CTX_BITS-1:0] end_ctx,
-    output reg  [              TAG_BITS-1:0] pick_tag_q,
+    output wire                              pick_load,
+    output wire [              TAG_BITS-1:0] pick_next,
     output wire                              promo,
     output wire [              TAG_BITS-1:0] sel_succ,
     output wire                              tail_clear,
     output wire [     CTX_BITS+POS_BITS-1:0] sel_chain,
     output wire                              sel_quad,
+    output wire                              take_fresh,
     output wire [              CTX_BITS-1:0] sel_ctx,
     output wire                              sel_end,
     output reg                               input_hold_q,
@@ -91,10 +93,10 @@ module qm_order_retire #(
   reg     [    TAGS-1:0] returned_q;
   reg     [    TAGS-1:0] cool_q;
   reg                    pick_valid_q;
+  reg     [TAG_BITS-1:0] pick_tag_q;
   reg     [    TAGS-1:0] ready_vec;
   reg     [    TAGS-1:0] pick_vec;
   wire                   pick_any;
-  wire    [TAG_BITS-1:0] pick_next;
 
   always @* begin
     for (i = 0; i < TAGS; i = i + 1) begin
@@ -148,7 +150,8 @@ module qm_order_retire #(
   wire queued_req = end_any || pick_valid_q;
   wire queued_due = (queued_wait_q == WAIT_MAX[WAIT_BITS-1:0]);
 
-  wire take_fresh = fresh_req;
+  assign take_fresh = fresh_req;
+
   wire take_end = !take_fresh && end_any && (!pick_valid_q || end_turn_q);
   wire take_pick = !take_fresh && !take_end && pick_valid_q;
 
@@ -171,6 +174,9 @@ module qm_order_retire #(
   // Successor promotion
   assign promo      = sel_quad && sel_succ_valid;
   assign tail_clear = sel_quad && !sel_succ_valid;
+
+  // The chain table loads its copy of the pick under the same condition
+  assign pick_load  = !flush && (!pick_valid_q || sel_pick) && pick_any;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
