@@ -250,6 +250,7 @@ module qm_order_formal (
   logic lm_bound;
   logic lm_s2;
   logic lm_pick;
+  logic lm_pick_rd;
 
   wire normal = !u_dut.abort_q;
 
@@ -465,6 +466,7 @@ module qm_order_formal (
         (u_dut.u_retire.returned_q[u_dut.u_retire.pick_tag_q] &&
          u_dut.u_chain.head_q[u_dut.u_retire.pick_tag_q] &&
          u_dut.bound_q[u_dut.u_chain.tag_ctx_q[u_dut.u_retire.pick_tag_q]]);
+    lm_pick_rd = (u_dut.u_chain.pick_rd_q == u_dut.u_retire.pick_tag_q);
   end
 
   m_reset_quiet :
@@ -530,6 +532,8 @@ module qm_order_formal (
   assert property (@(posedge clk) !rst_n || !normal || lm_s2);
   l_pick :
   assert property (@(posedge clk) !rst_n || !normal || lm_pick);
+  l_pick_rd :
+  assert property (@(posedge clk) !rst_n || lm_pick_rd);
 `endif
 
 endmodule
