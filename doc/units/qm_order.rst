@@ -13,6 +13,33 @@ context and quad position is still pending. Quads at other positions retire
 as they return. A quad also needs a color slot bound to its context, and the
 tile end token of a context is retired only after every quad of that tile.
 
+The unit is built from the modules below. ``qm_order_alloc``,
+``qm_order_chain`` and ``qm_order_retire`` keep their hierarchy through
+synthesis, so the unit is laid out as four blocks: these three and the logic
+of ``qm_order`` itself.
+
+=================== ==========================================================
+Module              Role
+=================== ==========================================================
+``qm_order``        input, link stage, return capture, contexts, dispatch queue
+``qm_order_alloc``  tag counter, release delay and retired-tag ring, kept block
+``qm_order_chain``  chain tails and per-tag chain state, kept block
+``qm_order_retire`` ready tags, retire choice, cooling line, retire stage and
+                    the attribute and payload RAMs, kept block
+``qm_order_pick``   round-robin search of the ready tags, flattened into
+                    ``qm_order_retire``
+=================== ==========================================================
+
+``qm_order_chain`` is read at the registered return tag and the registered
+pick, and ``qm_order_retire`` chooses between the two reads and returns the
+chain update in the same cycle. The chain table addresses its reads with its
+own copy of the pick, loaded in the same cycles as the pick in
+``qm_order_retire``, so no read multiplexer is driven from the other block.
+The chain of the link stage is compared with the chains of both candidates
+before the choice, so the choice, which arrives late in the cycle from the
+other block, only selects the result. The copy is the only register the
+split adds, and the cycle timing of section 3 is that of the unit as a whole.
+
 2 Ports
 =======
 
@@ -45,6 +72,7 @@ Port                   Dir    Width Description
 ``or_idle``            out    1     no quad held and none at the shader
 ``or_ax_stray``        out    1     pulse when a return beat is dropped
 ``or_ax_slot_wait``    out    1     high in each cycle a returned quad waits for a color slot
+``or_ax_tag_wait``     out    1     high in the cycle after a quad at the input finds no free tag
 ====================== ====== ===== ================================================
 
 The retire handshake takes place when ``or_rt_valid``, ``zs_rt_ready`` and
@@ -225,19 +253,21 @@ The arrays of the unit are listed below. Every per-tag array in flops is
 read at two computed addresses at most, the registered return tag and the
 registered pick, so each read multiplexer starts at a flop.
 
-===================== ============ ======= ============================================
-Array                 Entries      Bits    Implementation
-===================== ============ ======= ============================================
-return payload        256          356     ``qm_ram_1r1w``
-quad attributes       256          26      ``qm_ram_1r1w``
-chain tails           1,024        8       ``qm_ram_1r1w``
-chain tail valid      1,024        1       flops
-successor             256          8       flops
-tag context, position 256          2 + 8   flops
-tag state             256          5       flops (in flight, returned, head, successor valid, cooling)
-cooling line          9            1 + 8   flops
-retired tag ring      256          8       flops
-===================== ============ ======= ============================================
+===================== ============ ======= ==================== ===================
+Array                 Entries      Bits    Implementation       Module
+===================== ============ ======= ==================== ===================
+return payload        256          356     ``qm_ram_1r1w``      ``qm_order_retire``
+quad attributes       256          26      ``qm_ram_1r1w``      ``qm_order_retire``
+chain tails           1,024        8       ``qm_ram_1r1w``      ``qm_order_chain``
+chain tail valid      1,024        1       flops                ``qm_order_chain``
+successor             256          8       flops                ``qm_order_chain``
+tag context, position 256          2 + 8   flops                ``qm_order_chain``
+head, successor valid 256          2       flops                ``qm_order_chain``
+returned, cooling     256          2       flops                ``qm_order_retire``
+in flight             256          1       flops                ``qm_order``
+cooling line          9            1 + 8   flops                ``qm_order_retire``
+retired tag ring      256          8       flops                ``qm_order_alloc``
+===================== ============ ======= ==================== ===================
 
 6 Parameters
 ============
@@ -334,11 +364,12 @@ The ``kind`` and ``kind8`` tasks add lemmas that tie the design state to the sha
 the place of every tag (free counter, retired ring, release delay, link
 stage, dispatch queue, in flight, returned, retire stage), the counters, the
 accept order, the head and successor of every pending quad, the tail of every
-chain, the context counts and tile ends, the bindings and the pick. The cooling marks, the cooling line and the wait
+chain, the context counts and tile ends, the bindings, the pick and its copy in
+the chain table. The cooling marks, the cooling line and the wait
 hold carry no lemma, because they only withhold a quad from selection or from
 accept. Outside
 an abort each tag is in exactly one place. During an abort only the lemmas
-on tags in flight and the dispatch queue are kept, and the clear brings the
+on tags in flight, the dispatch queue and the pick copy are kept, and the clear brings the
 unit back to a state in which all lemmas hold.
 
 The properties hold at every size for the following reasons. The unit
