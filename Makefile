@@ -17,12 +17,34 @@ export OBJCACHE       ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR     := $(CURDIR)/build/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 
-.PHONY: all ci lint test elab formal model mutants top-build top-quick top-full coverage clean
+# 1: the unit tests and top-quick run on the coverage build and leave their
+# counts in build/cov/data
+COVERAGE    ?= 0
+COV_DATA    := build/cov/data
+
+.PHONY: all ci lint test elab formal model mutants top-build top-quick top-full coverage coverage-check clean
 
 all: lint elab test
 
+# -----------------------------------------------------------------------------
 # Continuous integration: the README's test command
-ci: lint elab test top-quick formal mutants
+# -----------------------------------------------------------------------------
+# The unit tests and top-quick run once, on the coverage build with the
+# assertions on, and the coverage check reads their counts and logs. Every
+# stage runs even when one before it fails, and the target fails at the end.
+CI_STAGES   := lint elab test top-quick coverage-check formal mutants
+
+ci:
+	@rm -rf $(COV_DATA) build/ci
+	@mkdir -p build/ci
+	@status=0; \
+	for s in $(CI_STAGES); do \
+	  echo "== $$s"; start=$$(date +%s); \
+	  if $(MAKE) --no-print-directory $$s COVERAGE=1; then r=passed; else r=FAILED; status=1; fi; \
+	  printf '%-16s %-7s %6d s\n' $$s $$r $$(( $$(date +%s) - start )) >> build/ci/stages.txt; \
+	done; \
+	echo "== stages"; cat build/ci/stages.txt; \
+	exit $$status
 
 -include syn/syn.mk
 
@@ -56,7 +78,8 @@ EXTRA_CHECKS ?= model:test-model fp16_blend:test-fp16-blend tb_selftest:test-tb-
 test:
 	@mkdir -p build/unit
 	@printf '%s\n' $(UNIT_TESTS) | xargs -P $(JOBS) -I{} sh -c \
-	  'dv/bin/run_unit {} > build/unit/{}.result 2>&1; echo $$? > build/unit/{}.rc'
+	  '$(if $(filter 1,$(COVERAGE)),QM_COVERAGE_DIR=$(COV_DATA)/unit_{}) dv/bin/run_unit {} \
+	  > build/unit/{}.result 2>&1; echo $$? > build/unit/{}.rc'
 	@for c in $(EXTRA_CHECKS); do \
 	  n=$${c%%:*}; t=$${c#*:}; \
 	  if $(MAKE) --no-print-directory -f dv/unit/model/test.mk $$t > build/unit/$$n.result 2>&1; \
@@ -75,10 +98,24 @@ test:
 	test $$fail -eq 0
 
 # -----------------------------------------------------------------------------
-# Top-level tests: top-quick in CI, top-full and coverage outside it
+# Top-level tests: top-quick in CI, top-full outside it
 # -----------------------------------------------------------------------------
-top-build top-quick top-full coverage:
-	@$(MAKE) --no-print-directory -f dv/top.mk $@ TOP_JOBS=$(TOP_JOBS)
+top-build top-quick top-full:
+	@$(MAKE) --no-print-directory -f dv/top.mk $@ TOP_JOBS=$(TOP_JOBS) COVERAGE=$(COVERAGE)
+
+# -----------------------------------------------------------------------------
+# Coverage: the CI runs of the unit tests and top-quick, then the check
+# -----------------------------------------------------------------------------
+coverage:
+	@rm -rf $(COV_DATA)
+	@status=0; \
+	$(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory top-quick COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory coverage-check || status=1; \
+	exit $$status
+
+coverage-check:
+	@$(MAKE) --no-print-directory -k -f dv/top.mk coverage-report cover-check
 
 # -----------------------------------------------------------------------------
 # Formal proofs (SymbiYosys), one .sby per folder of dv/formal

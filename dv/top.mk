@@ -86,7 +86,7 @@ FULL_RUNS   := $(FULL_RANDOM) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) \
                +test=partial_8k+limit=14400
 
-.PHONY: top-build top-quick top-full coverage coverage-units coverage-top coverage-report
+.PHONY: top-build top-quick top-full coverage-report cover-check
 
 # -----------------------------------------------------------------------------
 # Verilated qm_top with the bound checkers
@@ -103,23 +103,12 @@ $(TOP_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT)
 	  $(TB_SRC) --top-module qm_top -Mdir $(TOP_DIR) -o sim \
 	  > $(TOP_DIR)/build.log 2>&1 || { tail -30 $(TOP_DIR)/build.log; exit 1; }
 
-top-build: $(TOP_SIM)
-
 # -----------------------------------------------------------------------------
-# Tiers: top-quick in CI, top-full outside it
-# -----------------------------------------------------------------------------
-top-quick: $(TOP_SIM)
-	@dv/tb/run_top $(TOP_SIM) $(TOP_DIR)/quick_s$(SEED) $(SEED) $(TOP_JOBS) $(TOP_TIMEOUT) $(QUICK_RUNS)
-
-top-full: $(TOP_SIM)
-	@dv/tb/run_top $(TOP_SIM) $(TOP_DIR)/full_s$(SEED) $(SEED) $(TOP_JOBS) $(TOP_TIMEOUT) $(FULL_RUNS)
-
-# -----------------------------------------------------------------------------
-# Line and branch coverage of the RTL: unit tests and top-quick
+# Coverage build: the same with line and branch points
 # -----------------------------------------------------------------------------
 COV_DIR     := build/cov
 COV_SIM     := $(COV_DIR)/top/sim
-COV_UNITS    = $(sort $(notdir $(patsubst %/test.conf,%,$(wildcard dv/unit/*/test.conf))))
+COV_LISTS    = rtl/qm.f $(TOP_LISTS)
 COV_EXCLUDE := dv/cov/exclusions.txt
 
 # The cold code holds one call per coverage point, and at -O1 the compiler
@@ -127,7 +116,7 @@ COV_EXCLUDE := dv/cov/exclusions.txt
 COV_OPT     := OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
 
 $(COV_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT)
-	@test -f rtl/top/qm_top.v || { echo "FAILED: the coverage run needs rtl/top/qm_top.v"; exit 1; }
+	@test -f rtl/top/qm_top.v || { echo "FAILED: the coverage build needs rtl/top/qm_top.v"; exit 1; }
 	@mkdir -p $(COV_DIR)/top
 	@echo "build $(COV_SIM)"
 	@verilator --cc --exe --build -j $(VL_JOBS) --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -O2 \
@@ -138,42 +127,55 @@ $(COV_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT)
 	  $(TB_SRC) --top-module qm_top -Mdir $(COV_DIR)/top -o sim \
 	  > $(COV_DIR)/top/build.log 2>&1 || { tail -30 $(COV_DIR)/top/build.log; exit 1; }
 
-# Unit tests, top-quick, then the report. A failed test fails the target,
-# after the report.
-coverage:
-	@rm -rf $(COV_DIR)/data
-	@status=0; \
-	$(MAKE) --no-print-directory -f dv/top.mk coverage-units || status=1; \
-	$(MAKE) --no-print-directory -f dv/top.mk coverage-top || status=1; \
-	$(MAKE) --no-print-directory -f dv/top.mk coverage-report || status=1; \
-	exit $$status
+# -----------------------------------------------------------------------------
+# Tiers: top-quick in CI, top-full outside it
+# -----------------------------------------------------------------------------
+# With COVERAGE=1 top-quick runs on the coverage build, which also holds the
+# checkers, and each run writes its counts into build/cov/data/top
+COVERAGE    ?= 0
+ifeq ($(COVERAGE),1)
+QUICK_SIM   := $(COV_SIM)
+QUICK_DIR   := $(COV_DIR)/quick_s$(SEED)
+QUICK_ENV   := QM_COVERAGE_DIR=$(CURDIR)/$(COV_DIR)/data/top
+else
+QUICK_SIM   := $(TOP_SIM)
+QUICK_DIR   := $(TOP_DIR)/quick_s$(SEED)
+QUICK_ENV   :=
+endif
 
-coverage-units:
-	@rm -rf $(COV_DIR)/data/unit_*
-	@mkdir -p $(COV_DIR)/data
-	@status=0; \
-	for u in $(COV_UNITS); do \
-	  dv/cov/run_unit_cov $$u $(COV_DIR)/data/unit_$$u > $(COV_DIR)/unit_$$u.log 2>&1 || status=1; \
-	  tail -1 $(COV_DIR)/unit_$$u.log; \
-	done; \
-	exit $$status
+top-build: $(QUICK_SIM)
 
-coverage-top: $(COV_SIM)
-	@rm -rf $(COV_DIR)/data/top
-	@mkdir -p $(COV_DIR)/data/top
-	@QM_COVERAGE_DIR=$(CURDIR)/$(COV_DIR)/data/top dv/tb/run_top $(COV_SIM) $(COV_DIR)/quick_s$(SEED) $(SEED) \
-	  $(TOP_JOBS) $(TOP_TIMEOUT) $(QUICK_RUNS)
+top-quick: $(QUICK_SIM)
+	@$(if $(QUICK_ENV),rm -rf $(COV_DIR)/data/top; mkdir -p $(COV_DIR)/data/top)
+	@$(QUICK_ENV) dv/tb/run_top $(QUICK_SIM) $(QUICK_DIR) $(SEED) $(TOP_JOBS) $(TOP_TIMEOUT) $(QUICK_RUNS)
 
+top-full: $(TOP_SIM)
+	@dv/tb/run_top $(TOP_SIM) $(TOP_DIR)/full_s$(SEED) $(SEED) $(TOP_JOBS) $(TOP_TIMEOUT) $(FULL_RUNS)
+
+# -----------------------------------------------------------------------------
+# Coverage check on the counts and logs of the CI runs
+# -----------------------------------------------------------------------------
+# Line, branch and toggle figures per module of the file lists, then the
+# cover points of the verification plan in the top-quick logs
 coverage-report:
-	@files=$$(find $(COV_DIR)/data -name '*.dat' | sort); \
+	@files=$$(find $(COV_DIR)/data -name '*.dat' 2>/dev/null | sort); \
 	test -n "$$files" || { echo "FAILED: no coverage files in $(COV_DIR)/data"; exit 1; }; \
+	test -n "$$(find $(COV_DIR)/data/top -name '*.dat' 2>/dev/null)" || { echo "FAILED: no top-level coverage file"; exit 1; }; \
 	rm -rf $(COV_DIR)/annotated; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $$files || exit 1; \
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-all --annotate-min 1 \
 	  $(COV_DIR)/merged.dat > $(COV_DIR)/annotate.log 2>&1 || { cat $(COV_DIR)/annotate.log; exit 1; }; \
 	echo "annotated sources in $(COV_DIR)/annotated, points never reached marked with %"; \
-	python3 dv/cov/cov_report.py $(COV_DIR)/merged.dat $(COV_EXCLUDE) $(COV_DIR)/uncovered.txt \
-	  | tee $(COV_DIR)/report.txt; \
+	python3 dv/cov/cov_report.py $(COV_DIR)/merged.dat $(COV_EXCLUDE) $(COV_DIR)/uncovered.txt $(COV_LISTS) \
+	  > $(COV_DIR)/report.txt; status=$$?; \
+	grep -v '^FAILED: .* has no coverage point' $(COV_DIR)/report.txt | grep -E '^(overall|[0-9]+ points|no cover|FAILED|TARGET|modules below|PASSED)'; \
+	grep '^FAILED: .* has no coverage point' $(COV_DIR)/report.txt; \
+	echo "report per module in $(COV_DIR)/report.txt"; \
+	exit $$status
+
+cover-check:
+	@python3 dv/cov/cover_check.py $(COV_DIR)/quick_s$(SEED) build/unit/model.result dv/known_failures.txt \
+	  --seed $(SEED) | tee $(COV_DIR)/cover.txt; \
 	exit $${PIPESTATUS[0]}
 
 print-%:
