@@ -37,11 +37,14 @@ CI_STAGES   := lint elab test top-quick coverage-check formal mutants
 ci:
 	@rm -rf $(COV_DATA) build/ci
 	@mkdir -p build/ci
-	@status=0; \
+	@printf '%-16s %-7s %8s %8s\n' stage result "wall s" "CPU s" > build/ci/stages.txt
+	@status=0; TIMEFORMAT='%0R %0U %0S'; \
 	for s in $(CI_STAGES); do \
-	  echo "== $$s"; start=$$(date +%s); \
-	  if $(MAKE) --no-print-directory $$s COVERAGE=1; then r=passed; else r=FAILED; status=1; fi; \
-	  printf '%-16s %-7s %6d s\n' $$s $$r $$(( $$(date +%s) - start )) >> build/ci/stages.txt; \
+	  echo "== $$s"; \
+	  { time $(MAKE) --no-print-directory $$s COVERAGE=1 > >(tee build/ci/$$s.log) 2>&1; } 2> build/ci/$$s.time; \
+	  rc=$$?; [ $$rc = 0 ] && r=passed || { r=FAILED; status=1; }; \
+	  read wall user sys < <(tail -1 build/ci/$$s.time); \
+	  printf '%-16s %-7s %8d %8d\n' $$s $$r $$wall $$(( user + sys )) >> build/ci/stages.txt; \
 	done; \
 	echo "== stages"; cat build/ci/stages.txt; \
 	exit $$status
