@@ -72,7 +72,7 @@ def read_points(path):
                 if "\x02" in item:
                     key, value = item.split("\x02", 1)
                     fields[key] = value
-            source = fields.get("f", "")
+            source = os.path.normpath(fields.get("f", ""))
             if not source.startswith("rtl/"):
                 continue
             kind = fields.get("t", "")
@@ -84,7 +84,8 @@ def read_points(path):
 
 
 # -----------------------------------------------------------------------------
-# Exclusions: file, line or range or *, then the reason
+# Exclusions: file, line or range or *, the text of the line in quotes
+# (optional), then the reason
 # -----------------------------------------------------------------------------
 def read_exclusions(path, modules):
     rules = []
@@ -107,6 +108,14 @@ def read_exclusions(path, modules):
                 first, last = bounds[0], bounds[-1]
             else:
                 sys.exit(f"FAILED: {where} has no line range: {span}")
+            # A quoted fragment must still stand on the first line of the range
+            quoted = re.match(r'"([^"]+)"\s+(.+)', reason)
+            if quoted and span != "*":
+                with open(source, encoding="latin-1") as text_file:
+                    lines = text_file.read().split("\n")
+                if first > len(lines) or quoted.group(1) not in lines[first - 1]:
+                    sys.exit(f"FAILED: {where}: line {first} of {source} no longer holds \"{quoted.group(1)}\"")
+                reason = quoted.group(2)
             rules.append({"file": source, "first": first, "last": last, "whole": span == "*",
                           "reason": reason, "where": where, "used": 0})
     return rules
@@ -145,6 +154,11 @@ def main():
     points = read_points(args.merged)
     if not points:
         sys.exit("FAILED: no RTL coverage points in " + args.merged)
+
+    # An include file with statements of its own gets a row of its own
+    for source in sorted({key[0] for key in points}):
+        if source.endswith(".vh") and os.path.isfile(source):
+            modules[source] = os.path.basename(source)
     rules = read_exclusions(args.exclusions, modules)
     status = 0
 
