@@ -421,6 +421,11 @@ give tile (1, 1) lists of more than one block in every binner. ``+cover=1``
 makes the run fail unless it reaches the cover points marked "required" in
 section 9.
 
+In CI, ``make ci`` runs top-quick with ``COVERAGE=1``, on the coverage build
+of section 11.1 (``build/cov/top``, logs in ``build/cov/quick_s<seed>``),
+which holds the same checkers. No run of the list is made twice, and the
+plain build of ``build/top2`` is not made in CI.
+
 ``make -f dv/unit/model/test.mk test-top`` runs top-full on seed 1. Each run
 prints one line with its result, its run time and its CPU time (user plus
 system, from the shell's ``time``), and the target ends with the total CPU
@@ -853,13 +858,59 @@ Most of the quads that miss 12 cycles are of this kind (section 6.4).
 11.1 Measurement
 ----------------
 
-``make coverage`` measures the line and branch coverage of the RTL. It
-builds every unit test of ``dv/unit`` and the top-level simulator with
-Verilator's ``--coverage-line`` (toggle and user coverage off), runs the unit
-tests on their own seeds and the top-quick list on seed 1, merges the results
-with ``verilator_coverage`` and writes the report below ``build/cov``. The
-steps are also targets of their own (``coverage-units``, ``coverage-top`` and
-``coverage-report``). Its outputs are listed below.
+The unit tests and top-quick run once in CI, on builds that carry both the
+bound checkers (``--assert``) and Verilator's coverage counters, and the
+coverage check reads the counts and logs of those runs. ``make ci`` and
+``make coverage`` pass ``COVERAGE=1`` to ``make test`` and ``make top-quick``
+for this. Without it the two targets use the plain builds of ``build/unit``
+and ``build/top2``. The coverage builds are listed below.
+
+=================== ============================ ==================================================
+Build               Directory                    Coverage options
+=================== ============================ ==================================================
+unit test           ``build/cov/unit/<name>``    ``--coverage-line``, and ``--coverage-toggle``
+                                                 when a file of the unit's list holds no
+                                                 ``always`` or ``initial`` block
+qm_top              ``build/cov/top``            ``--coverage-line``
+=================== ============================ ==================================================
+
+The unit testbenches delete their model without writing the counts, so
+``dv/bin/run_unit`` adds a call to the model's constructor and destructor in
+the generated C++ (``dv/cov/qm_cov_write.cpp``), and every seed writes its
+own file. The top-level testbench writes one file per run when
+``QM_COVERAGE_DIR`` is set. The counts go to ``build/cov/data``.
+
+``make coverage-check`` merges the counts with ``verilator_coverage``,
+writes the annotated sources and runs two checks. The first
+(``dv/cov/cov_report.py``) takes the modules from the file lists
+(``rtl/qm.f`` and every ``rtl/*/qm_*.f``), so a module added to a list is
+counted without any change to the check. Verilator counts a line point for
+each block of statements and a branch point for each arm of an ``if``,
+``case`` or conditional operator, and a point is counted once over every
+instance and every test. Only files under ``rtl/`` are counted. A module
+without an ``always`` block carries no line or branch point, so its toggle
+points (each bit of each signal rising and falling) are counted instead,
+from the unit tests. Toggle points of modules that have line points are
+left out. The check fails when any of the following holds:
+
+- the line, branch or toggle figure over the whole RTL is below 90%,
+- a module of the file lists carries no point and has no exclusion of the
+  whole file,
+- a file outside the lists carries a point (an include file that holds
+  statements of its own is counted as a row of its own),
+- an exclusion matches no point, or names a file that no list holds.
+
+Exclusions are listed in ``dv/cov/exclusions.txt``, one per line, with the
+file, a line, a range of lines or ``*`` for the whole file, a fragment of the
+line in double quotes and the reason. The fragment must still stand on that
+line, so an exclusion cannot slide onto another statement when the file is
+edited.
+
+The second check (``dv/cov/cover_check.py``) reads the logs of the top-quick
+runs and the output of the model self-test and looks for every cover point
+of section 9. A point that none of these runs reaches fails the check
+unless ``dv/known_failures.txt`` names it as ``cover:<point>`` with its
+reason, in which case it is printed as KNOWN. The outputs are listed below.
 
 ============================ ===================================================
 File                         Content
@@ -867,81 +918,187 @@ File                         Content
 ``build/cov/merged.dat``     every run merged
 ``build/cov/annotated``      annotated sources, a point never reached marked
                              with ``%``
-``build/cov/report.txt``     lines and branches per unit and overall
+``build/cov/report.txt``     lines, branches and toggles per module and overall
 ``build/cov/uncovered.txt``  every point never reached, as file, line and kind
+``build/cov/cover.txt``      every cover point with its state and evidence
 ============================ ===================================================
 
-Verilator counts a line point for each block of statements and a branch point
-for each arm of an ``if``, ``case`` or conditional operator. A point is
-counted once over every instance and every test, and only files under
-``rtl/`` are counted, so the bound checkers and the unit wrappers are left
-out. Continuous assignments carry no point. The target fails when the line
-or the branch figure over the whole RTL is below 90%, when a unit test or a
-top-level run fails other than as a listed known failure, or when an
-exclusion matches no point. Units below 90% are named in the report.
-
-Exclusions are listed in ``dv/cov/exclusions.txt``, one per line, with the
-file, a line or range of lines and the reason. The list is empty.
-
-The unit testbenches do not write coverage themselves. ``dv/cov/run_unit_cov``
-therefore adds a call to the model's constructor and destructor in the
-generated C++ (``dv/cov/qm_cov_write.cpp``), which writes the counts before
-the model is deleted. The top-level testbench writes them itself when
-``QM_COVERAGE_DIR`` is set.
+Each point never reached is either excluded with its reason or listed in
+section 11.2 with the test that would reach it. Only points that no input
+sequence can reach are excluded. A reachable point is left in the figure.
 
 11.2 Results
 ------------
 
-``make coverage`` was run once on seed 1, with the top-quick part split over
-two runner calls because the first was stopped and restarted with a longer
-time limit. Every unit test passed on its three seeds. Of the 23 top-quick
-runs, 21 ended before the figures below were taken, and the random runs with
-four instances and with ``+hot=2`` were left out for lack of time. Each of the
-21 passed except the known failures (random with two instances and the two
-blend_latency runs). Under coverage a run takes about two and a half times
-its CPU time of section 6.3 (284 CPU seconds for random with one instance).
-The figures are listed below.
+``make coverage JOBS=3 TOP_JOBS=3`` was run once on seed 1, with the
+coverage flow of this branch (``dv/bin/run_unit``, ``dv/top.mk`` and the
+Makefile as at commit 1e149a2) on the RTL of the integration branch at
+e6bc9fa, which this branch does not change. The machine was shared and at a load of 20 to 30 on eight cores, so
+a run got about a quarter of a processor. Every unit test passed on its own
+seeds. Of the 23 top-quick runs, 19 passed, the two blend_latency runs failed
+as listed known failures, and random with four instances (483 CPU seconds)
+and partial with four instances (464 CPU seconds) were stopped by the
+1,800-second wall-clock limit. These two were run again alone on the same
+simulator with ``dv/tb/run_top``, a limit of 7,200 seconds and
+``QM_COVERAGE_DIR`` set to the same folder. Both passed (random in 614 CPU
+seconds and 1,480 wall seconds, partial in 708 and 1,608), and their logs
+replaced those of the stopped runs. The figures below were then taken with
+``make coverage-check`` at the commit that adds the exclusions.
 
-=========== ============= ============= ========
-Unit        Lines         Branches      Both
-=========== ============= ============= ========
-axi_regs    98/99         148/148       99.6%
-bin_walk    57/57         96/96         100.0%
-blend       191/191       110/110       100.0%
-common      19/19         48/48         100.0%
-list_wr     125/125       295/296       99.8%
-order       54/54         140/142       99.0%
-prim_in     38/38         94/94         100.0%
-prim_wr     41/41         112/112       100.0%
-raster      128/129       98/98         99.6%
-resolve     90/90         205/206       99.7%
-setup       41/41         92/92         100.0%
-tile_sched  177/179       286/286       99.6%
-top         1/1           4/4           100.0%
-zs          95/95         144/144       100.0%
-overall     1155/1159     1872/1876     99.7%
-=========== ============= ============= ========
+=========== ============= ======== ============= ======== ============= ========
+Unit        Lines                  Branches               Toggles
+=========== ============= ======== ============= ======== ============= ========
+axi_regs    110/110       100.0%   164/164       100.0%
+bin_walk    57/57         100.0%   96/96         100.0%
+blend       179/179       100.0%   118/118       100.0%
+common      16/16         100.0%   34/34         100.0%
+list_wr     133/133       100.0%   301/302       99.7%
+order       60/60         100.0%   150/152       98.7%
+prim_in     42/42         100.0%   89/90         98.9%
+prim_wr     41/41         100.0%   112/112       100.0%
+raster      128/128       100.0%   98/98         100.0%   988/1042      94.8%
+resolve     111/111       100.0%   221/222       99.5%    516/516       100.0%
+setup       41/41         100.0%   92/92         100.0%   3948/4236     93.2%
+tile_sched  189/189       100.0%   298/298       100.0%   826/828       99.8%
+top         1/1           100.0%   4/4           100.0%
+zs          128/128       100.0%   132/132       100.0%
+overall     1236/1236     100.0%   1909/1914     99.7%    6278/6622     94.8%
+=========== ============= ======== ============= ======== ============= ========
 
-The unit tests alone give the same figure, so the top-level runs reach no
-point that the unit tests miss. The eight points never reached are listed
-below by file and line. They have not been classified, because that needs
-the RTL source, and no exclusion is made for them.
+Toggle points are counted only in the modules without a procedural block
+(qm_raster, qm_resolve_filter, qm_setup_div, qm_setup_edge_mac, qm_setup_mac
+and qm_ts_lists), from the unit tests of raster, resolve, setup and
+tile_sched. Of qm_setup_div's toggle points 87.4% are reached, because the
+upper bits of its wide operands never change in the unit test, and the
+other five are at 94.8% to 100%. The include file ``qm_zs_hot.vh`` holds
+statements of its own and is counted in zs. The modules added since the last
+report (qm_list_line, qm_zs_pend_ctx, qm_resolve_filter_row,
+qm_setup_edge_mac and qm_ts_lists) are all counted and fully reached.
 
-================================== ======= ====================
-File                               Line    Point
-================================== ======= ====================
-``rtl/axi_regs/qm_axi_regs.v``     470     case item
-``rtl/list_wr/qm_list_wr.v``       546     else arm
-``rtl/order/qm_order.v``           579     if arm
-``rtl/order/qm_order.v``           651     else arm
-``rtl/raster/qm_raster_term.v``    65      case item
-``rtl/resolve/qm_resolve_prep.v``  259     else arm
-``rtl/tile_sched/qm_ts_order.v``   404     case item
-``rtl/tile_sched/qm_ts_phase.v``   271     case item
-================================== ======= ====================
+``rtl/qm.f`` lists qm_ram_sp, but no module instantiates it, so it carries no
+point and is excluded as a whole. Four case items are excluded, because no
+input can select them. They are listed below.
 
-Five files carry no point at all (``qm_blend_slot``, ``qm_ram_sp``,
-``qm_raster``, ``qm_setup_div`` and ``qm_setup_mac``), because their logic is
-made of continuous assignments or instances. The figure therefore says
-nothing about them, and toggle and expression coverage were not measured.
+================================== ======= ===============================================
+File                               Line    Reason
+================================== ======= ===============================================
+``rtl/axi_regs/qm_axi_regs.v``     479     default item, J_ABORT is taken by the branch
+                                           above the case and codes 5 to 7 are never written
+``rtl/raster/qm_raster_term.v``    65      default item of times_pos, called only with the
+                                           sample positions 2, 6, 10 and 14
+``rtl/tile_sched/qm_ts_order.v``   442     default item, all six states listed, codes 6
+                                           and 7 never written
+``rtl/tile_sched/qm_ts_phase.v``   271     default item, all six phases listed, codes 6
+                                           and 7 never written
+================================== ======= ===============================================
 
+Five branch arms are reachable but never reached. They are left in the
+figure and are listed below with the case that would reach them. No test
+for them has been written.
+
+================================== ======= ===============================================
+File                               Line    Case that reaches the arm
+================================== ======= ===============================================
+``rtl/list_wr/qm_list_wr.v``       567     ax_abort falls while writes or reads are still
+                                           open (else arm of ``quiet`` in ST_ABORT).
+                                           qm_axi_regs ends an abort only when lw_idle, which
+                                           includes ``quiet``, so only a unit testbench that
+                                           drops ax_abort early can reach it
+``rtl/order/qm_order.v``           625     a color-slot binding in the last clear cycle,
+                                           after ax_abort has fallen
+``rtl/order/qm_order.v``           697     a quad beat shown to the shader and not taken
+                                           when the flush starts
+``rtl/prim_in/qm_prim_in.v``       177     ax_abort_drain during an abort without a last
+                                           beat taken in the same cycle (not analysed
+                                           further)
+``rtl/resolve/qm_resolve_prep.v``  255     context queue not ready in the final state of
+                                           the depth prepare
+================================== ======= ===============================================
+
+The cover points of section 9 in the same runs are listed below.
+
+======================================= ========= ===============================================
+Cover point                             State     Evidence or reason
+======================================= ========= ===============================================
+sample on a shared edge                 reached   watertight with four instances passes
+triangle culled by each reason          known     not counted by any run
+tile listed without a covered sample    reached   158 tiles in the model self-test, seeds 1 to 3
+list entry straddling a block end       known     not counted by the decoder
+list of two or more blocks              reached   every large random run, up to 12 lists
+primitive block closed by eleven        known     not reported, the self-test closes a block
+vertices and by nine triangles                    at eight triangles and ten vertices
+tail cache eviction and record re-miss  reached   every large random run
+partial render, three or more per frame reached   four in partial with four instances
+stop while an instance is ended         known     partial_ended, top-full only
+stop raised by all instances in one     known     partial_sync, top-full only
+cycle
+cut with an instance ahead by a marker  reached   four cuts in partial with four instances
+all instances frozen in one cycle       reached   every cut of a passing run
+quad returned out of order at one       reached   12,706 returns in random with two
+position                                          instances
+tags exhausted (256 in flight)          reached   peak of 256 quads at the shader
+every depth context and both color      reached   every large random run
+slots bound on every instance
+color-slot wait                         reached   181,144 cycles in random with ``+hot=2``
+64 reads outstanding                    reached   counters with two instances
+SLVERR on read and on write             reached   axi_error in classes 0, 1, 2, 4 and 5
+DECERR on read and on write             known     even seeds of axi_error, top-full only
+software abort with 256 quads out       reached   abort_full with two instances
+bad tag                                 known     bad_tag, top-full only
+bad discard and input drops             known     input_errors scene, top-full only
+each blend factor, operation and        known     not counted by any run
+stencil operation used with a sample
+======================================= ========= ===============================================
+
+The points marked "known" are named in ``dv/known_failures.txt``. Five of
+them are reached only by tests of top-full (partial_ended, partial_sync,
+bad_tag, the input_errors scene and axi_error on an even seed), and four are
+not counted by any run or self-test. The check fails when one of them is
+removed from that file and is still not reached. Partial with four instances
+reaches the cover points of partial renders only when it ends, so a run
+stopped by its time limit fails the check.
+
+11.3 Time of ``make ci``
+------------------------
+
+``make ci`` runs its stages in the order below and records the wall and CPU
+time (user plus system) of each in ``build/ci/stages.txt``. A failing stage
+does not stop the later ones, and the target fails at the end. The stages
+were timed on a clean clone of this branch at commit 0174cb1 with
+``taskset -c 0,1 make ci``, on the shared machine at a load average of 20 to
+30 on eight cores throughout (one reading a minute). The pinned processes got
+about 40% of their two processors, so every pinned wall time below is about
+two and a half times what an idle two-core machine would take. The run was
+stopped in top-quick after two of its runs, because at that rate it would
+have needed about three more hours. formal and mutants were then timed in
+the same clone, pinned in the same way, and the other figures come from the
+``make coverage`` run of section 11.2. The figures are listed below.
+
+============== ========== ========= ==================================================
+Stage          Wall s     CPU s     Note
+============== ========== ========= ==================================================
+lint           42         32        pinned
+elab           101        79        pinned
+test           1,816      1,488     pinned, 14 unit tests on the coverage build and
+                                    the three self-tests
+top-quick      929        about 500 pinned, coverage build of qm_top (CPU from an
+                                    unpinned build)
+               not timed  4,020     the 23 runs, from section 11.2, with the two
+                                    runs made again at their full length
+coverage-check 54         44        unpinned
+formal         62         51        pinned
+mutants        1,534      1,287     pinned, 30 rows, 25 killed, 3 proved equivalent,
+                                    2 survivors waived
+============== ========== ========= ==================================================
+
+At equal load the coverage build runs tile_gap in 1.59 times the CPU time of
+the plain build (123.4 against 77.5 CPU seconds, seed 1, one run after the
+other), and the coverage build of qm_top takes about 500 CPU seconds against
+350. Taken at face value, the CPU figures give about 68 minutes on two
+processors that do nothing else: the single-threaded stages in full, the
+others at half their CPU time, and the qm_top build at about 450 seconds,
+because one large file dominates it. The CPU times were taken at a load of
+20 to 30, and section 6.3 shows CPU times 60% higher at a load of 14 to 16
+than on a lightly loaded machine, so the time on an idle machine is likely
+lower. It has not been measured, and the limit of 60 minutes is not shown
+to be met.
