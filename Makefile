@@ -17,12 +17,37 @@ export OBJCACHE       ?= $(if $(shell command -v ccache),ccache)
 export CCACHE_DIR     := $(CURDIR)/build/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 
-.PHONY: all ci lint lint-v2005 test elab formal model mutants top-build top-quick top-full coverage clean
+# 1: the unit tests and top-quick run on the coverage build and leave their
+# counts in build/cov/data
+COVERAGE    ?= 0
+COV_DATA    := build/cov/data
+
+.PHONY: all ci lint lint-v2005 test elab formal model mutants top-build top-quick top-full coverage coverage-check clean
 
 all: lint elab test
 
+# -----------------------------------------------------------------------------
 # Continuous integration: the README's test command
-ci: lint elab test top-quick formal mutants
+# -----------------------------------------------------------------------------
+# The unit tests and top-quick run once, on the coverage build with the
+# assertions on, and the coverage check reads their counts and logs. Every
+# stage runs even when one before it fails, and the target fails at the end.
+CI_STAGES   := lint elab test top-quick coverage-check formal mutants
+
+ci:
+	@rm -rf $(COV_DATA) build/ci
+	@mkdir -p build/ci
+	@printf '%-16s %-7s %8s %8s\n' stage result "wall s" "CPU s" > build/ci/stages.txt
+	@status=0; TIMEFORMAT='%0R %0U %0S'; \
+	for s in $(CI_STAGES); do \
+	  echo "== $$s"; \
+	  { time $(MAKE) --no-print-directory $$s COVERAGE=1 > >(tee build/ci/$$s.log) 2>&1; } 2> build/ci/$$s.time; \
+	  rc=$$?; [ $$rc = 0 ] && r=passed || { r=FAILED; status=1; }; \
+	  read wall user sys < <(tail -1 build/ci/$$s.time); \
+	  printf '%-16s %-7s %8d %8d\n' $$s $$r $$wall $$(( user + sys )) >> build/ci/stages.txt; \
+	done; \
+	echo "== stages"; cat build/ci/stages.txt; \
+	exit $$status
 
 -include syn/syn.mk
 
@@ -85,7 +110,8 @@ EXTRA_CHECKS ?= model:test-model fp16_blend:test-fp16-blend tb_selftest:test-tb-
 test:
 	@mkdir -p build/unit
 	@printf '%s\n' $(UNIT_TESTS) | xargs -P $(JOBS) -I{} sh -c \
-	  'dv/bin/run_unit {} > build/unit/{}.result 2>&1; echo $$? > build/unit/{}.rc'
+	  '$(if $(filter 1,$(COVERAGE)),QM_COVERAGE_DIR=$(COV_DATA)/unit_{}) dv/bin/run_unit {} \
+	  > build/unit/{}.result 2>&1; echo $$? > build/unit/{}.rc'
 	@for c in $(EXTRA_CHECKS); do \
 	  n=$${c%%:*}; t=$${c#*:}; \
 	  if $(MAKE) --no-print-directory -f dv/unit/model/test.mk $$t > build/unit/$$n.result 2>&1; \
@@ -104,10 +130,24 @@ test:
 	test $$fail -eq 0
 
 # -----------------------------------------------------------------------------
-# Top-level tests: top-quick in CI, top-full and coverage outside it
+# Top-level tests: top-quick in CI, top-full outside it
 # -----------------------------------------------------------------------------
-top-build top-quick top-full coverage:
-	@$(MAKE) --no-print-directory -f dv/top.mk $@ TOP_JOBS=$(TOP_JOBS)
+top-build top-quick top-full:
+	@$(MAKE) --no-print-directory -f dv/top.mk $@ TOP_JOBS=$(TOP_JOBS) COVERAGE=$(COVERAGE)
+
+# -----------------------------------------------------------------------------
+# Coverage: the CI runs of the unit tests and top-quick, then the check
+# -----------------------------------------------------------------------------
+coverage:
+	@rm -rf $(COV_DATA)
+	@status=0; \
+	$(MAKE) --no-print-directory test COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory top-quick COVERAGE=1 || status=1; \
+	$(MAKE) --no-print-directory coverage-check || status=1; \
+	exit $$status
+
+coverage-check:
+	@$(MAKE) --no-print-directory -k -f dv/top.mk coverage-report cover-check
 
 # -----------------------------------------------------------------------------
 # Formal proofs (SymbiYosys), one .sby per folder of dv/formal
