@@ -17,6 +17,8 @@ struct GeomKnobs {
   int      stall_instance = -1;  // this instance holds one beat back
   size_t   stall_beat     = 0;
   uint64_t stall_until    = 0;  // cycle
+  size_t   late_beat      = 0;  // a later beat of the same instance held longer
+  uint64_t late_until     = 0;
 };
 
 template <class Top>
@@ -41,7 +43,8 @@ class GeomTb {
 
   void drive(Top &top, uint64_t cycle) {
     cycle_ = cycle;
-    bool held = instance_ == knobs_.stall_instance && next_ == knobs_.stall_beat && cycle < knobs_.stall_until;
+    bool held = instance_ == knobs_.stall_instance && ((next_ == knobs_.stall_beat && cycle < knobs_.stall_until) ||
+                                                       (next_ == knobs_.late_beat && cycle < knobs_.late_until));
     if (!valid_ && next_ < beats_.size() && !held &&
         !(knobs_.gap_rate > 0 && std::uniform_real_distribution<double>(0, 1)(rng_) < knobs_.gap_rate))
       valid_ = true;

@@ -3,6 +3,7 @@
 // =============================================================================
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <string>
@@ -144,14 +145,16 @@ struct CounterInputs {
 };
 
 // Reads every counter of every instance, prints them and returns the number
-// of mismatches; a counter that cannot be read is one
+// of mismatches; a counter that cannot be read is one. The values read are
+// kept in read_back when it is given.
 template <class Top>
-int check_counters(std::vector<Top *> &tops, const CounterInputs &in) {
+int check_counters(std::vector<Top *> &tops, const CounterInputs &in, uint32_t (*read_back)[kCounters] = nullptr) {
   int failures = 0;
   for (int i = 0; i < in.insts; i++) {
     uint32_t value[kCounters] = {};
     bool readable[kCounters] = {};
     for (int k = 0; k < kCounters; k++) readable[k] = apb_read_after(tops, i, (uint16_t)(kCounterBase + 4 * k), value[k]);
+    if (read_back) std::copy(value, value + kCounters, read_back[i]);
 
     const EventCounts &m = in.model->events(i);
     const PortEvents &p = in.ports[i];

@@ -16,6 +16,7 @@
 #include "qm_harness.h"
 #include "qm_measure.h"
 #include "qm_measure_regs.h"
+#include "qm_read_depth.h"
 #include "qm_scene_gen.h"
 
 #ifdef QM_TB_MOCK
@@ -63,6 +64,12 @@ static void append_tail(Job &job, const std::vector<InputBeat> &beats) {
   for (int i = 1; i < job.desc.insts; i++)
     if (!job.stream[i].empty()) job.stream[i].back().seq = ++seq;
 }
+
+constexpr int kTriSeqLsb = 216;
+
+// Input holds of the window tests, in cycles
+constexpr uint64_t kWindowMarkerAt = 6000;
+constexpr uint64_t kWindowFarAt    = 20000;
 
 static InputBeat triangle(uint8_t state, int32_t x0, int32_t y0, int32_t x1, int32_t y1, int32_t x2, int32_t y2) {
   InputBeat t;
@@ -156,11 +163,6 @@ int main(int argc, char **argv) {
       }
   } else if (test == "partial") {
     job = random_scene(seed, insts, 1500, 256, 192, kFormatRgba8);
-    if (insts < 4) {
-      // Fewer binners each take more triangles, so the rings are smaller
-      knobs.layout.ring_size = 64;
-      knobs.layout.list_wm = 60;
-    }
     knobs.layout.ring_size = 128;
     knobs.layout.list_wm = 100;
     knobs.layout.prim_blocks = 256;
@@ -243,9 +245,13 @@ int main(int argc, char **argv) {
     job.stream[1].push_back(far);
     job.stream[1].back().last = true;
     job.stream[0].back().last = true;
+    // With the marker, the far triangle is held until 20,000 as well, so
+    // only the marker can release instance 0 at 6,000
     knobs.geom.stall_instance = 1;
     knobs.geom.stall_beat = 2;
-    knobs.geom.stall_until = test == "window" ? 6000 : 20000;
+    knobs.geom.stall_until = test == "window" ? kWindowMarkerAt : kWindowFarAt;
+    knobs.geom.late_beat = 3;
+    knobs.geom.late_until = kWindowFarAt;
   } else if (test == "binner_rate") {
     job = mesh_scene(seed, 512, 256, 16);
     knobs.dram.w_stall = 0.2;
@@ -411,6 +417,14 @@ int main(int argc, char **argv) {
     job = slot_wait_scene(seed, 400);
     knobs.shader.latency_min = 20;
     knobs.shader.latency_max = 4000;
+  } else if (test == "read_depth") {
+    // Fixed read latency of 200 with AR and R never stalled. The D24S8 load
+    // reads two-beat bursts, so the tile-load class can hold 32 of them in its
+    // 64-beat buffer beside the render fetch of the tiles ahead.
+    job = random_scene(seed, insts, triangles, width, height, kFormatRgba8);
+    job.desc.flags |= kFlagColorLoad | kFlagZsLoad;
+    knobs.dram.read_latency_min = knobs.dram.read_latency_max = 200;
+    knobs.dram.ar_stall = knobs.dram.r_gap = 0;
   } else if (test == "bad_tag") {
     job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
     knobs.shader.bad_tag_rate = 0.01;
@@ -432,15 +446,39 @@ int main(int argc, char **argv) {
   Harness<TopType> harness(tops, job, knobs);
   int active = job.desc.insts;
   BlendProbe blend(job, active);
+  ReadDepthProbe reads;
   FrameEndProbe frame;
   SidebandProbe sideband(active, job.desc.window);
   PortEvents port_events[kMaxInstances];
+
+  // Cycles ahead of the window on the sideband with no triangle waiting, so
+  // that winp is the last marker or cutp. The counter does not count these.
+  // A triangle may wait while one is at the port or one taken at the port
+  // has a sequence number at or above cutp.
+  uint8_t presented[kMaxInstances] = {};
+  uint64_t last_taken[kMaxInstances] = {};  // one above the last triangle taken at the port
+  uint64_t ahead_unwaited[kMaxInstances] = {};
   harness.on_sample = [&](const TopType &top, int instance, uint64_t cycle) {
     cover.sample(top, instance);
     if (test == "blend_latency") blend.sample(top, instance, cycle);
+    if (test == "read_depth") reads.sample(top, instance, cycle);
     if (instance < kMaxInstances) count_port_events(top, port_events[instance], cycle);
     frame.sample(top, instance, cycle);
-    if (instance == (int)tops.size() - 1) sideband.sample(tops);
+    if (instance < kMaxInstances) {
+      bool triangle = top.s_tri_tvalid && !top.s_tri_tuser;
+      presented[instance] = (uint8_t)(presented[instance] << 1 | triangle);
+      if (triangle && top.s_tri_tready) last_taken[instance] = wide_get(top.s_tri_tdata, kTriSeqLsb, 32) + 1;
+    }
+    if (instance == (int)tops.size() - 1) {
+      uint64_t before[kMaxInstances];
+      std::copy(sideband.ahead, sideband.ahead + kMaxInstances, before);
+      sideband.sample(tops);
+      for (int i = 0; i < active && i < kMaxInstances; i++) {
+        uint64_t cutp = wide_get(tops[i]->sb_out, kSbFieldCutp, 32);
+        bool waiting = (presented[i] & 7) || last_taken[i] > cutp;
+        ahead_unwaited[i] += sideband.ahead[i] > before[i] && !waiting;
+      }
+    }
   };
   bool passed = harness.run();
   cover.print();
@@ -461,6 +499,33 @@ int main(int argc, char **argv) {
     passed = false;
   };
   if (want_cover) {
+    // The model's lists of the same epochs tell whether the scene holds a
+    // list of two or more blocks at all
+    Job cut_job = job;
+    cut_job.cuts = sideband.cuts;
+    RefModel model(cut_job);
+    model.run();
+    uint32_t hot_tile = 256 + 1;
+    std::printf("model lists of two or more blocks by binner:");
+    uint64_t model_chained = 0;
+    for (int b = 0; b < active; b++) {
+      uint64_t chained = 0, hot_entries = 0, hot_blocks = 0, longest = 0;
+      for (int e = 0; e < model.epochs(); e++)
+        for (const auto &list : model.binned(b, e).lists) {
+          uint32_t blocks = list_blocks_of(list.second);
+          chained += blocks >= 2;
+          longest = std::max<uint64_t>(longest, blocks);
+          if (list.first != hot_tile) continue;
+          hot_entries += list.second.size();
+          hot_blocks += blocks;
+        }
+      model_chained += chained;
+      std::printf(" [%d] %llu (longest %llu, tile (1, 1) %llu entries in %llu blocks)", b, (unsigned long long)chained,
+                  (unsigned long long)longest, (unsigned long long)hot_entries, (unsigned long long)hot_blocks);
+    }
+    std::printf("\n");
+    if (!c.chained_lists && !model_chained)
+      std::printf("no list of two or more blocks in the model either, so the scene has none\n");
     require(c.peak_in_flight == 256, "256 quads at the shader");
     require(cover.contexts_seen == 4ull * (uint64_t)insts, "every depth context bound on every instance");
     require(cover.binds_by_slot[0] && cover.binds_by_slot[1], "both color slots bound");
@@ -482,6 +547,15 @@ int main(int argc, char **argv) {
     require(c.late_in_fetch, "abort shown while instance 1 fetches its descriptor");
   if (test == "abort_start" && knobs.abort_start == 2)
     require(c.late_in_abort, "DESC_LO of instance 1 written while instance 0 shows the abort");
+
+  if (test == "read_depth") {
+    reads.print(active);
+    for (const std::string &e : reads.errors) std::printf("ERROR: %s\n", e.c_str());
+    passed &= reads.errors.empty();
+    uint32_t peak = 0;
+    for (int i = 0; i < active; i++) peak = std::max(peak, reads.figures(i).peak);
+    require(peak == ReadDepthProbe::kLimit, "64 reads outstanding on one instance");
+  }
 
   // Targets
   const Measurements &m = harness.measured;
@@ -573,10 +647,10 @@ int main(int argc, char **argv) {
   // Window and partial paths
   if (test == "window" || test == "window_nomarker") {
     for (int i = 0; i < active; i++)
-      std::printf("instance %d: %llu cycles ahead of the window limit (longest %llu), winp above cutp for %llu "
-                  "cycles\n",
+      std::printf("instance %d: %llu cycles ahead of the window limit (longest %llu, %llu with no triangle at the "
+                  "input), winp above cutp for %llu cycles\n",
                   i, (unsigned long long)sideband.ahead[i], (unsigned long long)sideband.longest_ahead[i],
-                  (unsigned long long)sideband.raised[i]);
+                  (unsigned long long)ahead_unwaited[i], (unsigned long long)sideband.raised[i]);
     for (int i = 0; i < active; i++) {
       std::printf("instance %d: job start at %llu, active from %llu, first accept at %llu, first holds (cycle, "
                   "length):",
@@ -630,17 +704,46 @@ int main(int argc, char **argv) {
     in.insts = active;
     for (int i = 0; i < active && i < kMaxInstances; i++) {
       in.ports[i] = port_events[i];
-      in.window_ahead[i] = sideband.ahead[i];
+      in.window_ahead[i] = sideband.ahead[i] - ahead_unwaited[i];
       in.window_ahead_lagged[i] = sideband.ahead_lagged[i];
       in.window_episodes[i] = sideband.episodes[i];
     }
     for (const StateEntry &st : job.states) in.early_tests |= st.ztest || st.sten;
     in.window_check = test == "window" || test == "window_nomarker";
     if (m.peak_in_flight >= 256) in.tag_wait_expected = 1;
-    int failures = check_counters(tops, in);
+    uint32_t counted[kMaxInstances][kCounters] = {};
+    int failures = check_counters(tops, in, counted);
     if (failures) {
       std::printf("FAIL: %d event counter checks failed\n", failures);
       passed = false;
+    }
+
+    // The path each test is named for, as the counters show it. Instance 0
+    // waits for the window from its start until instance 1 raises winp, by
+    // the marker at 6,000 or by the far triangle waiting at its input from
+    // 20,000. Without the marker the far triangle itself waits for the
+    // window, because instance 0 is still far behind it.
+    uint64_t midway = (kWindowMarkerAt + kWindowFarAt) / 2;
+    if (test == "window") {
+      require(counted[0][kCntWaitWindow] >= 1000 && counted[0][kCntWaitWindow] < midway,
+              "CNT_WAIT_WINDOW of instance 0 from 1,000 to 12,999 (held until the marker)");
+    }
+    if (test == "window_nomarker") {
+      require(counted[0][kCntWaitWindow] >= midway, "CNT_WAIT_WINDOW of instance 0 at 13,000 or more (held until "
+                                                    "the far triangle waits)");
+      require(counted[1][kCntWaitWindow] > 0, "CNT_WAIT_WINDOW of instance 1 nonzero (far triangle held by the "
+                                              "window while its winp released instance 0)");
+    }
+    if (test == "partial" || test == "partial_additive") {
+      uint32_t fewest = ~0u, loaded = 0;
+      for (int i = 0; i < active; i++) {
+        fewest = std::min(fewest, counted[i][kCntPartials]);
+        loaded += counted[i][kCntTilesLoaded];
+      }
+      std::printf("counters: fewest partial renders of an instance %u, tiles loaded %u\n", fewest, loaded);
+      require(fewest >= (test == "partial" ? 3u : 1u), test == "partial" ? "CNT_PARTIALS of 3 or more on every instance"
+                                                                          : "CNT_PARTIALS nonzero on every instance");
+      require(loaded > 0, "CNT_TILES_LOADED nonzero (a tile loaded back after a partial store)");
     }
   }
 
