@@ -54,7 +54,8 @@ QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                +test=tile_gap+insts=1 \
                +test=frame_end+insts=1 +test=frame_end+insts=1+shape=last2 \
                +test=blend_latency+format=rgba8 +test=blend_latency+format=rgba16f \
-               +test=counters+insts=2
+               +test=counters+insts=2 \
+               +test=read_depth+target=128x96
 
 # Measurement matrices: seeds, instances, formats and shader latency
 BLEND_RUNS   = $(foreach f,rgba8 rgba16f,$(foreach l,short long,$(foreach n,1 4,$(foreach s,1 2 3 4 5,\
@@ -70,8 +71,13 @@ FULL_SEEDS  := 1 2 3 4 5 6 7 8 9 10
 FULL_MODES  := +order=random +latency=200 +backpressure=0.5 +order=reverse
 FULL_RANDOM := $(foreach m,$(FULL_MODES),$(foreach n,1 2 4,$(foreach s,$(FULL_SEEDS),$(RANDOM_BIG)+insts=$(n)$(m)+seed=$(s))))
 
+# Four instances on seed 6 list at most 53 references in tile (1, 1) per
+# binner with +hot=4, which fit in one block, so that seed is run again with
+# +hot=2 as well
 FULL_RUNS   := $(FULL_RANDOM) \
+               $(subst +hot=4,+hot=2,$(RANDOM_BIG))+insts=4+seed=6 \
                +test=random+insts=4+tris=1500+target=256x256+seed=5 \
+               +test=read_depth+target=128x96 +test=read_depth+insts=4+tris=1500+target=256x256 \
                $(foreach n,1 2 4,+test=partial+insts=$(n)) +test=partial_ended +test=partial_additive \
                +test=partial_marker+insts=2 +test=partial_marker+insts=4 +test=partial_sync+limit=7200 \
                +test=watertight+insts=1 +test=watertight+insts=4 \
