@@ -312,6 +312,8 @@ random              400 random triangles on 200x136 by default, random states, m
                     section 9 marked "required" is reached
 partial             small rings and primitive regions, so watermarks force partial renders,
                     with one, two or four instances, at least three partial renders required
+                    on the sideband and in CNT_PARTIALS of every instance, and a nonzero
+                    CNT_TILES_LOADED summed over the instances
 partial_8k          four instances, 8192x8192, resolved color only, small primitive region,
                     a quarter of the triangles on the last tile row or column, at least
                     three partial renders and a load of a tile at owner order index 4,096
@@ -321,7 +323,10 @@ partial_8k          four instances, 8192x8192, resolved color only, small primit
                     after the other instances have ended and is rendered in the final
                     render only
 partial_ended       four instances, instance 3 ends before the first stop
-partial_additive    four instances, partial renders, every state additive
+partial_additive    four instances, partial renders, every state additive. A nonzero
+                    CNT_PARTIALS on every instance and a nonzero CNT_TILES_LOADED summed
+                    over the instances are required, so a tile is drawn again after its
+                    partial store
 partial_marker      instance 1 takes short runs of sequence numbers 300 apart and jumps to
                     each with a marker far beyond its last triangle, small rings, a cut
                     taken while an instance's ``winp`` lies above it required
@@ -332,10 +337,14 @@ watertight          a jittered grid mesh and three fans on 224x160, shared edges
                     vertices on sample positions and on tile and 8x8-block corners, both
                     windings, stencil always passing with INCR_SAT, every sample read back
 watertight_blend    as watertight at RGBA16F with additive blend of 0.25 in every channel
-window              W of 4, instance 1 stalls before a marker and a triangle far ahead while
-                    instance 0 streams
+window              W of 4, instance 1 holds a marker back to cycle 6,000 and a triangle far
+                    ahead to cycle 20,000 while instance 0 streams, so only the marker can
+                    release instance 0. CNT_WAIT_WINDOW of instance 0 must lie from 1,000
+                    to 12,999
 window_nomarker     as window, with no marker before the far triangle, so only the waiting
-                    triangle moves ``winp``
+                    triangle moves ``winp``. CNT_WAIT_WINDOW of instance 0 must be 13,000
+                    or more, and that of instance 1 nonzero, because the far triangle
+                    waits for the window while its ``winp`` releases instance 0
 binner_rate         mesh-ordered single-tile strips, 20% write backpressure, no input gaps
 tile_gap            shader latency 20 to 40, no depth, stencil or discard, so every covered
                     quad is dispatched
@@ -358,6 +367,11 @@ abort_start         two instances, CTRL.ABORT on instance 0 once instance 1 read
                     Instance 1 must abort without showing ``active``, with ERR.REMOTE
                     and STATUS at ABORT_DONE, then the same job runs on both
 bad_tag             returns with tags not in flight
+read_depth          color and D24S8 loads, a fixed read latency of 200 cycles, AR and R
+                    never stalled. The count of reads outstanding on each master, from
+                    the AR handshake to the beat with RLAST, must stay at or below 64 in
+                    every cycle and reach 64 on some instance. The run reports the read
+                    bandwidth over the job and in its best 1,000 cycles
 =================== ========================================================================
 
 The failing bursts of axi_error are listed below. Each is a range of instance
@@ -401,11 +415,15 @@ top-quick   CI       random with 1,500 triangles on 384x384 for one, two and fou
                      axi_error in classes 0, 1, 2, 4 and 5 and abort_full with two,
                      slot_wait, binner_rate, tile_gap and frame_end with one (also with
                      the last two tiles together), blend_latency at RGBA8 and RGBA16F,
-                     counters with two instances
+                     counters with two instances, read_depth with one instance on
+                     128x96
 top-full    outside  the large random scene on seeds 1 to 10 for one, two and four
                      instances in each of four modes (default, ``+latency=200``,
-                     ``+backpressure=0.5``, ``+order=reverse``), 120 runs, random with
-                     1,500 triangles on 256x256 with four instances on seed 5, then every
+                     ``+backpressure=0.5``, ``+order=reverse``), 120 runs, the same
+                     scene with ``+hot=2`` and four instances on seed 6, random with
+                     1,500 triangles on 256x256 with four instances on seed 5,
+                     read_depth with one instance on 128x96 and with four on 256x256
+                     (1,500 triangles), then every
                      test of section 6.2 (partial with one, two and four instances,
                      partial_marker, partial_sync, axi_error and abort_full with four,
                      abort_start in both modes, watertight_blend, reset_mid),
@@ -417,7 +435,13 @@ In the large random scene every eighth of the guard-band kind spans the
 guard band (one triangle in 128), and every fourth triangle is moved into
 tile (1, 1). The target has 144 tiles, 36 in each cache bank of qm_list_wr,
 which holds 32 lines per bank, so the tail cache evicts. The moved triangles
-give tile (1, 1) lists of more than one block in every binner. ``+cover=1``
+give tile (1, 1) lists of more than one block in most binners, but not in
+every one. With four instances a binner lists 43 to 99 references in tile
+(1, 1) on seeds 1 to 10, and a list of up to about 60 references fits in
+one block of 124 bytes. On seed 6 the four binners list 43, 49, 48 and 53, so the scene
+holds no list of two or more blocks (model lists, section 6.5). That seed
+is therefore also run with ``+hot=2``, which gives 92 to 96 references per
+binner and a two-block list in each. ``+cover=1``
 makes the run fail unless it reaches the cover points marked "required" in
 section 9.
 
@@ -463,8 +487,9 @@ total                                           1,886     sum of the runner's co
 =============================================== ========= ==========================================
 
 The total is above the 25 CPU minutes (1,500 seconds) that CI allows
-top-quick, and the build adds about 400 CPU seconds. Longer runs are in
-top-full: partial with one instance took 509 CPU seconds (17 partial
+top-quick, and the build adds about 400 CPU seconds. read_depth, added to
+top-quick after that run, took 24 CPU seconds alone at a load of about 22.
+Longer runs are in top-full: partial with one instance took 509 CPU seconds (17 partial
 renders) and with two instances 290 (nine partial renders), the window
 case at 256x256 with four instances on seed 5 took 514, and axi_error in class 3 (62), reset_mid (32), bad_tag (23) and
 watertight_blend (20) are there as well.
@@ -517,7 +542,11 @@ results are listed below.
 
 Runs marked "main" come from the top-quick tier of the integration branch
 with the first version of these tests (shader latency up to 2,000, no
-``+hot``, no ``winp`` checks), the others from this branch.
+``+hot``, no ``winp`` checks), the others from this branch. Runs marked
+"e6bc9fa" were run one at a time on the RTL of commit e6bc9fa with the
+current testbench (read_depth, the counter requirements of window,
+window_nomarker, partial and partial_additive, and the ``+hot=2`` run on
+seed 6), at a load of 20 to 26 on eight cores.
 
 =================================== ========= ======== ================================================
 Run                                 Source    Result   Figure or cause
@@ -558,6 +587,27 @@ partial_sync                        this      pass     17 partial renders, all f
                                                        1,101 CPU s with a limit of two hours
 partial_8k                          this      pass     four partial renders, 2,937,315 cycles,
                                                        3,966 CPU s
+read_depth, one instance, 128x96    e6bc9fa   pass     64 reads outstanding in 139 cycles (32 render
+                                                       fetch and 32 tile load), 19.5 bytes per clock
+                                                       in the best 1,000 cycles, 24 CPU s. Seeds 2 and
+                                                       3 pass with 109 and 121 cycles at 64, 17.7 and
+                                                       18.7 bytes per clock, 45 and 35 CPU s
+read_depth, four instances,         e6bc9fa   pass     64 reads outstanding on every instance in 272
+256x256                                                to 410 cycles, 23.1 to 23.2 bytes per clock in
+                                                       the best 1,000 cycles, 597 CPU s
+random, 384x384, four, seed 6       e6bc9fa   known    no list of two or more blocks in the hardware
+                                                       or in the model, 43 to 53 references per binner
+                                                       in tile (1, 1), 229 CPU s
+random, 384x384, four, ``+hot=2``,  e6bc9fa   pass     a two-block list in every binner, 256 quads
+seed 6                                                 at the shader, two re-miss reads, 202 CPU s
+window, window_nomarker             e6bc9fa   pass     CNT_WAIT_WINDOW of instance 0 5,743 and 19,742,
+                                                       of instance 1 0 and 1,145
+partial, two instances              e6bc9fa   pass     CNT_PARTIALS 9 on both instances, CNT_TILES_LOADED
+                                                       432 in all, 508 CPU s
+partial, four instances             e6bc9fa   pass     CNT_PARTIALS 4 and CNT_TILES_LOADED 48 on every
+                                                       instance, 64 reads outstanding, 251 CPU s
+partial_additive                    e6bc9fa   pass     CNT_PARTIALS 4 and CNT_TILES_LOADED 48 on every
+                                                       instance, 566 CPU s
 top-full                            this      partial  see section 6.5
 =================================== ========= ======== ================================================
 
@@ -583,7 +633,34 @@ after each accepted triangle. qm_prim_in now moves both from the same
 accepted triangle, and the harness fails a run when ``winp`` is below
 ``cutp`` in any cycle. The window and window_nomarker runs pass with the
 window-wait counter between the two bounds of interface section 12.6 (5,743
-between 5,715 and 5,843 for window on seed 1).
+between 5,715 and 5,843 for window on seed 1). In the window run the far
+triangle used to reach instance 1 one cycle after the marker, so the
+counters could not tell which of the two released instance 0. It is now held
+to cycle 20,000, and the counters show the marker path (5,743 cycles of
+instance 0, none of instance 1) and the waiting-triangle path of
+window_nomarker (19,742 cycles of instance 0, 1,145 of instance 1, whose far
+triangle waits while its ``winp`` releases instance 0). With the marker,
+instance 1 shows a ``winp`` at or above the limit for 1,140 cycles with no
+triangle waiting, which the counter rightly leaves out. The lower bound of
+the counter check therefore leaves out the cycles in which no triangle was at
+the port in the three cycles before and no triangle taken at the port lies at
+or above ``cutp``, because ``winp`` is then a marker or ``cutp``, as interface
+section 12.6 allows.
+
+read_depth reaches 64 reads outstanding only with the render fetch and a
+D24S8 load together. The render fetch of qm_tile_sched holds at most 32 reads,
+because its tag queue has 32 entries, and the tile-load class holds at most 32
+two-beat bursts in its 64-beat buffer. The 64 are reached early in a render
+phase, when the fetch works ahead for the first tiles while the first tile
+loads its D24S8. Runs without loads show at most 32 reads outstanding. With
+one instance on 128x96 the best 1,000 cycles carry 19.5 bytes per clock and
+the whole job 4.3 (read_depth in ``make top-quick``), and with four instances
+on 256x256 the best 1,000 cycles carry 23.1 to 23.2 per instance (read_depth
+in ``make top-full``), against 32.0 for the render-fetch class alone in the
+unit test (axi_regs in ``make test``). At a latency of 200 cycles, 32 reads
+of at most 128 bytes carry at most 20.5 bytes per clock and 32 two-beat
+loads 10.2, so the render fetch alone cannot reach the unit figure at the
+top level, although interface section 4.1 lets that class use all 64 reads.
 
 In blend_latency with 20 to 40 cycles of shader latency, 369,057 of 369,678
 counted quads (seeds 1 to 5, one instance, RGBA8) were written 12 cycles
@@ -776,7 +853,10 @@ sample on a shared edge                 watertight scene        2,237 samples on
 triangle culled by each reason          model                   not collected
 tile listed without a covered sample    model                   not collected
 list entry straddling a block end       decoder                 not collected
-list of two or more blocks              decoder                 required in the large random runs
+list of two or more blocks              decoder, model lists    required in the large random runs, with
+                                                                the model's count per binner printed beside
+                                                                it. Missed by four instances on seed 6, whose
+                                                                model lists hold none (section 6.5)
 primitive block closed by eleven        model packing           model self-test only
 vertices and by nine triangles
 tail cache eviction and record re-miss  AXI port counts         required in the large random runs
@@ -795,7 +875,10 @@ tags exhausted (256 in flight)          shader in-flight peak   required in the 
 every depth context and both color      probe                   required in the large random runs
 slots bound on every instance
 color-slot wait                         probe                   required in slot_wait
-64 reads outstanding                    DRAM port peak          printed, 32 at most, not reached
+64 reads outstanding                    AR and R handshakes     required in read_depth, reached there with
+                                                                32 render-fetch and 32 tile-load reads;
+                                                                the DRAM port peak is printed in every run
+                                                                (64 in partial with four instances)
 SLVERR and DECERR on read and write     DRAM error ranges       axi_error in classes 0 to 5, SLVERR on odd
                                                                 seeds and DECERR on even ones
 software abort with 256 quads out       shader count            required in abort_full
