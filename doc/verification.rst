@@ -689,58 +689,150 @@ binned in the final epoch only, as the test table says.
 6.5 Full tier
 -------------
 
-The top-full list was started on seed 1 with the runs split so that at most
-two simulations ran at once, partial_8k and partial_sync first. The machine
-was shared with seven other jobs and a synthesis and was at a load of 20 to
-30 on eight cores for most runs, so a run got about a quarter of a processor and the
-1,800-second wall-clock limit of the tier stopped runs that need far less CPU
-time. The results are listed below.
+``make top-full`` was started once on seed 1 with ``TOP_JOBS=3`` and
+``VL_JOBS=3``, on the RTL and testbench of commit e6bc9fa, in a separate clone
+so that the testbench changes made meanwhile did not rebuild its simulator.
+The machine ran seven other jobs and a layout queue beside it, at a load of 20
+to 26 on eight cores, so each run got about a third of a processor and the
+1,800-second wall-clock limit of the tier stood for about 600 CPU seconds.
+When the table below was taken, after two hours and 25 minutes, 20 of the 248
+runs of its list had ended. The runs added to the list since (read_depth and
+random with ``+hot=2`` on seed 6) were run alone on the same RTL with the
+current testbench, and so were directed runs that the tier had not reached,
+some one at a time and the rest two at a time with ``dv/tb/run_top``. Their
+notes say so. A run marked "not finished" had then ended neither in the tier
+nor alone, and such runs are grouped where they form a block of the list. The
+large random scene (1,500 triangles on 384x384, ``+guard=16 +hot=4 +cover=1``)
+is written as ``random`` with its remaining options. The results are listed
+below.
 
-=========================================== ======== ========= ==============================================
-Run                                         CPU s    Result    Note
-=========================================== ======== ========= ==============================================
-partial_sync                                532      timeout   no output, the log was block buffered then
-partial_8k                                  1,187    stopped   paused for the coverage run, no result
-random, two instances, random order, seed 2 445      pass      run again alone, 629 s of wall time at a
-                                                               load of 17
-random, two instances, ``+hot=2``, seed 1   147      pass      256 quads at the shader
-random, two, ``+latency=200``, seed 2       285      pass
-random, two, ``+backpressure=0.5``, seed 2  321      pass
-random, two, ``+order=reverse``, seed 2     317      pass      256 quads at the shader with the longer
-                                                               reverse hold described below
-axi_error class 3, two instances            60       pass      harness fixes of section 6.4
-axi_error class 3, four instances           136      fail      with 200 triangles per binner, no re-miss
-                                                               read on instance 0, so no abort
-axi_error class 3, four instances           223      pass      400 triangles per binner, 264 re-miss reads
-=========================================== ======== ========= ==============================================
+================================================== ============ ====== ==========================================================
+Run                                                Result       CPU s  Note
+================================================== ============ ====== ==========================================================
+``random insts=1 order=random seed=1``             pass         161
+``random insts=1 order=random seed=2``             pass         306
+``random insts=1 order=random seed=3``             pass         346
+``random insts=1 order=random seed=4``             pass         221
+``random insts=1 order=random seed=5``             pass         440
+``random insts=1 order=random seed=6``             pass         164
+``random insts=1 order=random seed=7``             pass         250
+``random insts=1 order=random seed=8``             pass         397
+``random insts=1 order=random seed=9``             pass         372
+``random insts=1 order=random seed=10``            pass         375
+``random insts=2 order=random seed=1``             pass         207
+``random insts=2 order=random seed=2``             pass         456
+``random insts=2 order=random seed=3``             pass         358
+``random insts=2 order=random seed=4``             pass         288
+``random insts=2 order=random seed=5``             timeout      483    stopped by the 1,800-second wall-clock limit at 483 CPU s,
+                                                                       passed alone without the limit in 1,080,479 cycles and 516
+                                                                       CPU s
+``random insts=2 order=random seed=6``             pass         176
+``random insts=2 order=random seed=7``             pass         339
+``random insts=2 order=random seed=8``             pass         490
+``random insts=2 order=random seed=9``             timeout      505    stopped by the 1,800-second wall-clock limit at 505 CPU s
+                                                                       before its first progress line (one million cycles), not
+                                                                       run again
+``random insts=2 order=random seed=10``            pass         456
+``random insts=4 order=random`` seeds 1 to 5       not finished
+``random insts=4 order=random seed=6``             known        229    run alone with the current testbench, no list of two or
+                                                                       more blocks in the hardware or in the model
+``random insts=4 order=random`` seeds 7 to 10      not finished
+``random insts=1 latency=200`` seeds 1 to 10       not finished
+``random insts=2 latency=200`` seeds 1 to 10       not finished
+``random insts=4 latency=200`` seeds 1 to 10       not finished
+``random insts=1 backpressure=0.5`` seeds 1 to 10  not finished
+``random insts=2 backpressure=0.5`` seeds 1 to 10  not finished
+``random insts=4 backpressure=0.5`` seeds 1 to 10  not finished
+``random insts=1 order=reverse`` seeds 1 to 10     not finished
+``random insts=2 order=reverse`` seeds 1 to 10     not finished
+``random insts=4 order=reverse`` seeds 1 to 10     not finished
+``random hot=2 insts=4 seed=6``                    pass         202    run alone, a two-block list in every binner
+``random insts=4 tris=1500 target=256x256 seed=5`` not finished
+``read_depth target=128x96``                       pass         24     run alone, 64 reads outstanding in 139 cycles, 19.5 bytes
+                                                                       per clock in the best 1,000 cycles
+``read_depth insts=4 tris=1500 target=256x256``    pass         597    run alone, 64 reads outstanding on every instance (272 to
+                                                                       410 cycles), 23.2 bytes per clock in the best 1,000 cycles
+``partial insts=1``                                pass         761    run alone with the current testbench, 17 partial renders,
+                                                                       CNT_TILES_LOADED 805
+``partial insts=2``                                pass         508    run alone with the current testbench, nine partial
+                                                                       renders, CNT_TILES_LOADED 432 in all
+``partial insts=4``                                pass         251    run alone with the current testbench, CNT_PARTIALS 4 and
+                                                                       CNT_TILES_LOADED 48 per instance
+``partial_ended``                                  pass         300    run alone with the current testbench
+``partial_additive``                               pass         566    run alone with the current testbench, CNT_PARTIALS 4 and
+                                                                       CNT_TILES_LOADED 48 per instance
+``partial_marker``, 2 runs                         not finished
+``partial_sync limit=7200``                        not finished
+``watertight insts=1``                             pass         29     run alone with the current testbench
+``watertight insts=4``                             pass         43     run alone with the current testbench
+``watertight_blend insts=2``                       pass         34     run alone with the current testbench
+``watertight_blend insts=4``                       pass         51     run alone with the current testbench
+``window``                                         pass         116    run alone with the current testbench, CNT_WAIT_WINDOW
+                                                                       5,743 and 0
+``window_nomarker``                                pass         117    run alone with the current testbench, CNT_WAIT_WINDOW
+                                                                       19,742 and 1,145
+``reset_mid insts=2``                              pass         46     run alone with the current testbench
+``axi_error insts=4 class=0``                      pass         57     run alone with the current testbench
+``axi_error insts=4 class=1``                      pass         55     run alone with the current testbench
+``axi_error insts=4 class=2``                      pass         52     run alone with the current testbench
+``axi_error insts=4 class=3``                      pass         327    run alone with the current testbench
+``axi_error insts=4 class=4``                      pass         57     run alone with the current testbench
+``axi_error insts=4 class=5``                      pass         61     run alone with the current testbench
+``abort_full insts=4``                             pass         158    run alone with the current testbench
+``slot_wait``                                      pass         6      run alone with the current testbench
+``abort_start insts=2 when=fetch``                 pass         37     run alone with the current testbench
+``abort_start insts=2 when=shown``                 pass         32     run alone with the current testbench
+``bad_tag``                                        pass         33     run alone with the current testbench
+``binner_rate``                                    pass         71     run alone with the current testbench, 0.512 triangles per
+                                                                       clock
+``tile_gap insts=1``                               pass         63     run alone with the current testbench
+``frame_end``, 36 runs                             not finished
+``blend_latency``, 40 runs                         not finished
+``counters``, 12 runs                              not finished
+``blend_rgba16f``                                  pass         4      run alone with the current testbench
+``depth_order``                                    pass         2      run alone with the current testbench
+``discard_zout``                                   pass         3      run alone with the current testbench
+``edge_target``                                    pass         8      run alone with the current testbench
+``guard_band``                                     pass         6      run alone with the current testbench
+``input_errors``                                   pass         1      run alone with the current testbench
+``reverse_return``                                 pass         1      run alone with the current testbench
+``skewed_streams``                                 pass         29     run alone with the current testbench
+``tile_corners``                                   pass         3      run alone with the current testbench
+``untouched_load``                                 pass         11     run alone with the current testbench
+``partial_8k limit=14400``                         not finished
+================================================== ============ ====== ==========================================================
 
-The random runs of top-quick took 112 to 170 CPU seconds each, and those of
-seed 2 with two instances took 285 and 321 in the latency and backpressure
-modes, so the 120 random runs of top-full need about four to eleven CPU
-hours. The other top-full runs need about two CPU hours by the figures of
-sections 6.3 and 6.4, partial_sync about 18 CPU minutes (936,713 cycles in a
-passing run of another branch) and partial_8k about 45 by the estimate of
-section 6.4. The rest of the tier was not run.
+Every run that ended passed or failed as a listed known failure, except two
+time-outs. Random with two instances on seed 5 was stopped by the wall-clock
+limit of the tier after 483 CPU seconds, at a third of a processor. Run alone
+without the limit it passed in 1,080,479 cycles and 516 CPU seconds, so that
+time-out comes from the load on the machine. The same run on seed 9 was
+stopped after 505 CPU seconds before it printed its first progress line at
+one million cycles. The passing runs with two instances took up to 456 CPU
+seconds for 760,000 cycles, so it was probably still making progress, but it
+was not run again and its result is open.
 
-The tier was then started again on the simulator of the RTL at the start of
-the last round of changes, three runs at a time with ``TOP_TIMEOUT`` at
-7,200 seconds, because a first attempt at 1,800 seconds timed out a run
-that needed 533 CPU seconds at a load of 21. It was stopped after two hours
-to free the machine. The random runs in random order with one and two
-instances passed on seeds 1 to 10 (194 to 632 CPU seconds each), and with
-four instances on seeds 1 to 4. Four instances on seed 6 reached no list of
-two or more blocks and failed its cover point, with lists and images equal
-to the model, and it fails the same way on the current RTL (listed as a
-known failure, cause not analysed). On the current RTL the directed runs of
-the tier were started two at a time and stopped after 50 minutes. The 20
-that ended all passed (CPU seconds in parentheses): partial with one, two
-and four instances (702, 430, 307), partial_ended (250), partial_additive
-(557), partial_marker with two and four instances (602, 330), watertight
-with one and four (24, 30), watertight_blend with two and four (27, 34),
-window (84), window_nomarker (97), reset_mid (41), axi_error in classes 0
-to 4 with four instances (53, 57, 50, 249, 54) and random at 256x256 with
-four instances on seed 5 (658). partial_sync was still running, and the
-other directed runs had not started.
+Four instances on seed 6 miss the cover point of a list of two or more blocks,
+because the scene holds no such list. The model's lists of that scene hold 43,
+49, 48 and 53 references in tile (1, 1) for binners 0 to 3, and every list of
+every binner fits in one block (section 6.3). The hardware lists and the
+images match the model. The same seed with ``+hot=2`` reaches the point in
+every binner. The run stays in the list as a known failure with this cause,
+and so do the runs of that seed in the other three modes, which the tier had
+not reached when the table was taken, because the memory and shader modes do
+not change the lists.
+
+Earlier runs of the tier on earlier RTL, recorded in an earlier version of
+this section, passed the random runs in random order with one and two
+instances on seeds 1 to 10 and with four instances on seeds 1 to 4, and the
+directed runs below (CPU seconds in parentheses): partial with one, two and
+four instances (702, 430, 307), partial_ended (250), partial_additive (557),
+partial_marker with two and four instances (602, 330), watertight with one
+and four (24, 30), watertight_blend with two and four (27, 34), window (84),
+window_nomarker (97), reset_mid (41), axi_error in classes 0 to 4 with four
+instances (53, 57, 50, 249, 54) and random at 256x256 with four instances on
+seed 5 (658). partial_sync and partial_8k passed on an earlier RTL (section
+6.4).
 
 An earlier shader model released each reverse batch at the shortest latency
 plus the position in the batch, so the reverse runs never had more than 84
