@@ -312,6 +312,8 @@ random              400 random triangles on 200x136 by default, random states, m
                     section 9 marked "required" is reached
 partial             small rings and primitive regions, so watermarks force partial renders,
                     with one, two or four instances, at least three partial renders required
+                    on the sideband and in CNT_PARTIALS of every instance, and a nonzero
+                    CNT_TILES_LOADED summed over the instances
 partial_8k          four instances, 8192x8192, resolved color only, small primitive region,
                     a quarter of the triangles on the last tile row or column, at least
                     three partial renders and a load of a tile at owner order index 4,096
@@ -321,7 +323,10 @@ partial_8k          four instances, 8192x8192, resolved color only, small primit
                     after the other instances have ended and is rendered in the final
                     render only
 partial_ended       four instances, instance 3 ends before the first stop
-partial_additive    four instances, partial renders, every state additive
+partial_additive    four instances, partial renders, every state additive. A nonzero
+                    CNT_PARTIALS on every instance and a nonzero CNT_TILES_LOADED summed
+                    over the instances are required, so a tile is drawn again after its
+                    partial store
 partial_marker      instance 1 takes short runs of sequence numbers 300 apart and jumps to
                     each with a marker far beyond its last triangle, small rings, a cut
                     taken while an instance's ``winp`` lies above it required
@@ -332,10 +337,14 @@ watertight          a jittered grid mesh and three fans on 224x160, shared edges
                     vertices on sample positions and on tile and 8x8-block corners, both
                     windings, stencil always passing with INCR_SAT, every sample read back
 watertight_blend    as watertight at RGBA16F with additive blend of 0.25 in every channel
-window              W of 4, instance 1 stalls before a marker and a triangle far ahead while
-                    instance 0 streams
+window              W of 4, instance 1 holds a marker back to cycle 6,000 and a triangle far
+                    ahead to cycle 20,000 while instance 0 streams, so only the marker can
+                    release instance 0. CNT_WAIT_WINDOW of instance 0 must lie from 1,000
+                    to 12,999
 window_nomarker     as window, with no marker before the far triangle, so only the waiting
-                    triangle moves ``winp``
+                    triangle moves ``winp``. CNT_WAIT_WINDOW of instance 0 must be 13,000
+                    or more, and that of instance 1 nonzero, because the far triangle
+                    waits for the window while its ``winp`` releases instance 0
 binner_rate         mesh-ordered single-tile strips, 20% write backpressure, no input gaps
 tile_gap            shader latency 20 to 40, no depth, stencil or discard, so every covered
                     quad is dispatched
@@ -359,6 +368,11 @@ abort_start         two instances, CTRL.ABORT on instance 0 once instance 1 read
                     Instance 1 must abort without showing ``active``, with ERR.REMOTE
                     and STATUS at ABORT_DONE, then the same job runs on both
 bad_tag             returns with tags not in flight
+read_depth          color and D24S8 loads, a fixed read latency of 200 cycles, AR and R
+                    never stalled. The count of reads outstanding on each master, from
+                    the AR handshake to the beat with RLAST, must stay at or below 64 in
+                    every cycle and reach 64 on some instance. The run reports the read
+                    bandwidth over the job and in its best 1,000 cycles
 =================== ========================================================================
 
 The failing bursts of axi_error are listed below. Each is a range of instance
@@ -402,11 +416,15 @@ top-quick   CI       random with 1,500 triangles on 384x384 for one, two and fou
                      axi_error in classes 0, 1, 2, 4 and 5 and abort_full with two,
                      slot_wait, binner_rate, tile_gap and frame_end with one (also with
                      the last two tiles together), blend_latency at RGBA8 and RGBA16F,
-                     counters with two instances
+                     counters with two instances, read_depth with one instance on
+                     128x96
 top-full    outside  the large random scene on seeds 1 to 10 for one, two and four
                      instances in each of four modes (default, ``+latency=200``,
-                     ``+backpressure=0.5``, ``+order=reverse``), 120 runs, random with
-                     1,500 triangles on 256x256 with four instances on seed 5, then every
+                     ``+backpressure=0.5``, ``+order=reverse``), 120 runs, the same
+                     scene with ``+hot=2`` and four instances on seed 6, random with
+                     1,500 triangles on 256x256 with four instances on seed 5,
+                     read_depth with one instance on 128x96 and with four on 256x256
+                     (1,500 triangles), then every
                      test of section 6.2 (partial with one, two and four instances,
                      partial_marker, partial_sync, axi_error and abort_full with four,
                      abort_start in both modes, watertight_blend, reset_mid),
@@ -418,7 +436,13 @@ In the large random scene every eighth of the guard-band kind spans the
 guard band (one triangle in 128), and every fourth triangle is moved into
 tile (1, 1). The target has 144 tiles, 36 in each cache bank of qm_list_wr,
 which holds 32 lines per bank, so the tail cache evicts. The moved triangles
-give tile (1, 1) lists of more than one block in every binner. ``+cover=1``
+give tile (1, 1) lists of more than one block in most binners, but not in
+every one. With four instances a binner lists 43 to 99 references in tile
+(1, 1) on seeds 1 to 10, and a list of up to about 60 references fits in
+one block of 124 bytes. On seed 6 the four binners list 43, 49, 48 and 53, so the scene
+holds no list of two or more blocks (model lists, section 6.5). That seed
+is therefore also run with ``+hot=2``, which gives 92 to 96 references per
+binner and a two-block list in each. ``+cover=1``
 makes the run fail unless it reaches the cover points marked "required" in
 section 9.
 
@@ -469,8 +493,9 @@ total                                           1,886     sum of the runner's co
 =============================================== ========= ==========================================
 
 The total is above the 25 CPU minutes (1,500 seconds) that CI allows
-top-quick, and the build adds about 400 CPU seconds. Longer runs are in
-top-full: partial with one instance took 509 CPU seconds (17 partial
+top-quick, and the build adds about 400 CPU seconds. read_depth, added to
+top-quick after that run, took 24 CPU seconds alone at a load of about 22.
+Longer runs are in top-full: partial with one instance took 509 CPU seconds (17 partial
 renders) and with two instances 290 (nine partial renders), the window
 case at 256x256 with four instances on seed 5 took 514, and axi_error in class 3 (62), reset_mid (32), bad_tag (23) and
 watertight_blend (20) are there as well.
@@ -523,7 +548,11 @@ results are listed below.
 
 Runs marked "main" come from the top-quick tier of the integration branch
 with the first version of these tests (shader latency up to 2,000, no
-``+hot``, no ``winp`` checks), the others from this branch.
+``+hot``, no ``winp`` checks), the others from this branch. Runs marked
+"e6bc9fa" were run one at a time on the RTL of commit e6bc9fa with the
+current testbench (read_depth, the counter requirements of window,
+window_nomarker, partial and partial_additive, and the ``+hot=2`` run on
+seed 6), at a load of 20 to 26 on eight cores.
 
 =================================== ========= ======== ================================================
 Run                                 Source    Result   Figure or cause
@@ -564,6 +593,27 @@ partial_sync                        this      pass     17 partial renders, all f
                                                        1,101 CPU s with a limit of two hours
 partial_8k                          this      pass     four partial renders, 2,937,315 cycles,
                                                        3,966 CPU s
+read_depth, one instance, 128x96    e6bc9fa   pass     64 reads outstanding in 139 cycles (32 render
+                                                       fetch and 32 tile load), 19.5 bytes per clock
+                                                       in the best 1,000 cycles, 24 CPU s. Seeds 2 and
+                                                       3 pass with 109 and 121 cycles at 64, 17.7 and
+                                                       18.7 bytes per clock, 45 and 35 CPU s
+read_depth, four instances,         e6bc9fa   pass     64 reads outstanding on every instance in 272
+256x256                                                to 410 cycles, 23.1 to 23.2 bytes per clock in
+                                                       the best 1,000 cycles, 597 CPU s
+random, 384x384, four, seed 6       e6bc9fa   known    no list of two or more blocks in the hardware
+                                                       or in the model, 43 to 53 references per binner
+                                                       in tile (1, 1), 229 CPU s
+random, 384x384, four, ``+hot=2``,  e6bc9fa   pass     a two-block list in every binner, 256 quads
+seed 6                                                 at the shader, two re-miss reads, 202 CPU s
+window, window_nomarker             e6bc9fa   pass     CNT_WAIT_WINDOW of instance 0 5,743 and 19,742,
+                                                       of instance 1 0 and 1,145
+partial, two instances              e6bc9fa   pass     CNT_PARTIALS 9 on both instances, CNT_TILES_LOADED
+                                                       432 in all, 508 CPU s
+partial, four instances             e6bc9fa   pass     CNT_PARTIALS 4 and CNT_TILES_LOADED 48 on every
+                                                       instance, 64 reads outstanding, 251 CPU s
+partial_additive                    e6bc9fa   pass     CNT_PARTIALS 4 and CNT_TILES_LOADED 48 on every
+                                                       instance, 566 CPU s
 top-full                            this      partial  see section 6.5
 =================================== ========= ======== ================================================
 
@@ -589,7 +639,34 @@ after each accepted triangle. qm_prim_in now moves both from the same
 accepted triangle, and the harness fails a run when ``winp`` is below
 ``cutp`` in any cycle. The window and window_nomarker runs pass with the
 window-wait counter between the two bounds of interface section 12.6 (5,743
-between 5,715 and 5,843 for window on seed 1).
+between 5,715 and 5,843 for window on seed 1). In the window run the far
+triangle used to reach instance 1 one cycle after the marker, so the
+counters could not tell which of the two released instance 0. It is now held
+to cycle 20,000, and the counters show the marker path (5,743 cycles of
+instance 0, none of instance 1) and the waiting-triangle path of
+window_nomarker (19,742 cycles of instance 0, 1,145 of instance 1, whose far
+triangle waits while its ``winp`` releases instance 0). With the marker,
+instance 1 shows a ``winp`` at or above the limit for 1,140 cycles with no
+triangle waiting, which the counter rightly leaves out. The lower bound of
+the counter check therefore leaves out the cycles in which no triangle was at
+the port in the three cycles before and no triangle taken at the port lies at
+or above ``cutp``, because ``winp`` is then a marker or ``cutp``, as interface
+section 12.6 allows.
+
+read_depth reaches 64 reads outstanding only with the render fetch and a
+D24S8 load together. The render fetch of qm_tile_sched holds at most 32 reads,
+because its tag queue has 32 entries, and the tile-load class holds at most 32
+two-beat bursts in its 64-beat buffer. The 64 are reached early in a render
+phase, when the fetch works ahead for the first tiles while the first tile
+loads its D24S8. Runs without loads show at most 32 reads outstanding. With
+one instance on 128x96 the best 1,000 cycles carry 19.5 bytes per clock and
+the whole job 4.3 (read_depth in ``make top-quick``), and with four instances
+on 256x256 the best 1,000 cycles carry 23.1 to 23.2 per instance (read_depth
+in ``make top-full``), against 32.0 for the render-fetch class alone in the
+unit test (axi_regs in ``make test``). At a latency of 200 cycles, 32 reads
+of at most 128 bytes carry at most 20.5 bytes per clock and 32 two-beat
+loads 10.2, so the render fetch alone cannot reach the unit figure at the
+top level, although interface section 4.1 lets that class use all 64 reads.
 
 The blend_latency matrix (``BLEND_RUNS`` of ``dv/top.mk``, the blend_latency
 runs of top-full, run alone with ``dv/tb/run_top`` and three runs at once)
@@ -645,58 +722,150 @@ binned in the final epoch only, as the test table says.
 6.5 Full tier
 -------------
 
-The top-full list was started on seed 1 with the runs split so that at most
-two simulations ran at once, partial_8k and partial_sync first. The machine
-was shared with seven other jobs and a synthesis and was at a load of 20 to
-30 on eight cores for most runs, so a run got about a quarter of a processor and the
-1,800-second wall-clock limit of the tier stopped runs that need far less CPU
-time. The results are listed below.
+``make top-full`` was started once on seed 1 with ``TOP_JOBS=3`` and
+``VL_JOBS=3``, on the RTL and testbench of commit e6bc9fa, in a separate clone
+so that the testbench changes made meanwhile did not rebuild its simulator.
+The machine ran seven other jobs and a layout queue beside it, at a load of 20
+to 26 on eight cores, so each run got about a third of a processor and the
+1,800-second wall-clock limit of the tier stood for about 600 CPU seconds.
+When the table below was taken, after two hours and 25 minutes, 20 of the 248
+runs of its list had ended. The runs added to the list since (read_depth and
+random with ``+hot=2`` on seed 6) were run alone on the same RTL with the
+current testbench, and so were directed runs that the tier had not reached,
+some one at a time and the rest two at a time with ``dv/tb/run_top``. Their
+notes say so. A run marked "not finished" had then ended neither in the tier
+nor alone, and such runs are grouped where they form a block of the list. The
+large random scene (1,500 triangles on 384x384, ``+guard=16 +hot=4 +cover=1``)
+is written as ``random`` with its remaining options. The results are listed
+below.
 
-=========================================== ======== ========= ==============================================
-Run                                         CPU s    Result    Note
-=========================================== ======== ========= ==============================================
-partial_sync                                532      timeout   no output, the log was block buffered then
-partial_8k                                  1,187    stopped   paused for the coverage run, no result
-random, two instances, random order, seed 2 445      pass      run again alone, 629 s of wall time at a
-                                                               load of 17
-random, two instances, ``+hot=2``, seed 1   147      pass      256 quads at the shader
-random, two, ``+latency=200``, seed 2       285      pass
-random, two, ``+backpressure=0.5``, seed 2  321      pass
-random, two, ``+order=reverse``, seed 2     317      pass      256 quads at the shader with the longer
-                                                               reverse hold described below
-axi_error class 3, two instances            60       pass      harness fixes of section 6.4
-axi_error class 3, four instances           136      fail      with 200 triangles per binner, no re-miss
-                                                               read on instance 0, so no abort
-axi_error class 3, four instances           223      pass      400 triangles per binner, 264 re-miss reads
-=========================================== ======== ========= ==============================================
+================================================== ============ ====== ==========================================================
+Run                                                Result       CPU s  Note
+================================================== ============ ====== ==========================================================
+``random insts=1 order=random seed=1``             pass         161
+``random insts=1 order=random seed=2``             pass         306
+``random insts=1 order=random seed=3``             pass         346
+``random insts=1 order=random seed=4``             pass         221
+``random insts=1 order=random seed=5``             pass         440
+``random insts=1 order=random seed=6``             pass         164
+``random insts=1 order=random seed=7``             pass         250
+``random insts=1 order=random seed=8``             pass         397
+``random insts=1 order=random seed=9``             pass         372
+``random insts=1 order=random seed=10``            pass         375
+``random insts=2 order=random seed=1``             pass         207
+``random insts=2 order=random seed=2``             pass         456
+``random insts=2 order=random seed=3``             pass         358
+``random insts=2 order=random seed=4``             pass         288
+``random insts=2 order=random seed=5``             timeout      483    stopped by the 1,800-second wall-clock limit at 483 CPU s,
+                                                                       passed alone without the limit in 1,080,479 cycles and 516
+                                                                       CPU s
+``random insts=2 order=random seed=6``             pass         176
+``random insts=2 order=random seed=7``             pass         339
+``random insts=2 order=random seed=8``             pass         490
+``random insts=2 order=random seed=9``             timeout      505    stopped by the 1,800-second wall-clock limit at 505 CPU s
+                                                                       before its first progress line (one million cycles), not
+                                                                       run again
+``random insts=2 order=random seed=10``            pass         456
+``random insts=4 order=random`` seeds 1 to 5       not finished
+``random insts=4 order=random seed=6``             known        229    run alone with the current testbench, no list of two or
+                                                                       more blocks in the hardware or in the model
+``random insts=4 order=random`` seeds 7 to 10      not finished
+``random insts=1 latency=200`` seeds 1 to 10       not finished
+``random insts=2 latency=200`` seeds 1 to 10       not finished
+``random insts=4 latency=200`` seeds 1 to 10       not finished
+``random insts=1 backpressure=0.5`` seeds 1 to 10  not finished
+``random insts=2 backpressure=0.5`` seeds 1 to 10  not finished
+``random insts=4 backpressure=0.5`` seeds 1 to 10  not finished
+``random insts=1 order=reverse`` seeds 1 to 10     not finished
+``random insts=2 order=reverse`` seeds 1 to 10     not finished
+``random insts=4 order=reverse`` seeds 1 to 10     not finished
+``random hot=2 insts=4 seed=6``                    pass         202    run alone, a two-block list in every binner
+``random insts=4 tris=1500 target=256x256 seed=5`` not finished
+``read_depth target=128x96``                       pass         24     run alone, 64 reads outstanding in 139 cycles, 19.5 bytes
+                                                                       per clock in the best 1,000 cycles
+``read_depth insts=4 tris=1500 target=256x256``    pass         597    run alone, 64 reads outstanding on every instance (272 to
+                                                                       410 cycles), 23.2 bytes per clock in the best 1,000 cycles
+``partial insts=1``                                pass         761    run alone with the current testbench, 17 partial renders,
+                                                                       CNT_TILES_LOADED 805
+``partial insts=2``                                pass         508    run alone with the current testbench, nine partial
+                                                                       renders, CNT_TILES_LOADED 432 in all
+``partial insts=4``                                pass         251    run alone with the current testbench, CNT_PARTIALS 4 and
+                                                                       CNT_TILES_LOADED 48 per instance
+``partial_ended``                                  pass         300    run alone with the current testbench
+``partial_additive``                               pass         566    run alone with the current testbench, CNT_PARTIALS 4 and
+                                                                       CNT_TILES_LOADED 48 per instance
+``partial_marker``, 2 runs                         not finished
+``partial_sync limit=7200``                        not finished
+``watertight insts=1``                             pass         29     run alone with the current testbench
+``watertight insts=4``                             pass         43     run alone with the current testbench
+``watertight_blend insts=2``                       pass         34     run alone with the current testbench
+``watertight_blend insts=4``                       pass         51     run alone with the current testbench
+``window``                                         pass         116    run alone with the current testbench, CNT_WAIT_WINDOW
+                                                                       5,743 and 0
+``window_nomarker``                                pass         117    run alone with the current testbench, CNT_WAIT_WINDOW
+                                                                       19,742 and 1,145
+``reset_mid insts=2``                              pass         46     run alone with the current testbench
+``axi_error insts=4 class=0``                      pass         57     run alone with the current testbench
+``axi_error insts=4 class=1``                      pass         55     run alone with the current testbench
+``axi_error insts=4 class=2``                      pass         52     run alone with the current testbench
+``axi_error insts=4 class=3``                      pass         327    run alone with the current testbench
+``axi_error insts=4 class=4``                      pass         57     run alone with the current testbench
+``axi_error insts=4 class=5``                      pass         61     run alone with the current testbench
+``abort_full insts=4``                             pass         158    run alone with the current testbench
+``slot_wait``                                      pass         6      run alone with the current testbench
+``abort_start insts=2 when=fetch``                 pass         37     run alone with the current testbench
+``abort_start insts=2 when=shown``                 pass         32     run alone with the current testbench
+``bad_tag``                                        pass         33     run alone with the current testbench
+``binner_rate``                                    pass         71     run alone with the current testbench, 0.512 triangles per
+                                                                       clock
+``tile_gap insts=1``                               pass         63     run alone with the current testbench
+``frame_end``, 36 runs                             not finished
+``blend_latency``, 40 runs                         not finished
+``counters``, 12 runs                              not finished
+``blend_rgba16f``                                  pass         4      run alone with the current testbench
+``depth_order``                                    pass         2      run alone with the current testbench
+``discard_zout``                                   pass         3      run alone with the current testbench
+``edge_target``                                    pass         8      run alone with the current testbench
+``guard_band``                                     pass         6      run alone with the current testbench
+``input_errors``                                   pass         1      run alone with the current testbench
+``reverse_return``                                 pass         1      run alone with the current testbench
+``skewed_streams``                                 pass         29     run alone with the current testbench
+``tile_corners``                                   pass         3      run alone with the current testbench
+``untouched_load``                                 pass         11     run alone with the current testbench
+``partial_8k limit=14400``                         not finished
+================================================== ============ ====== ==========================================================
 
-The random runs of top-quick took 112 to 170 CPU seconds each, and those of
-seed 2 with two instances took 285 and 321 in the latency and backpressure
-modes, so the 120 random runs of top-full need about four to eleven CPU
-hours. The other top-full runs need about two CPU hours by the figures of
-sections 6.3 and 6.4, partial_sync about 18 CPU minutes (936,713 cycles in a
-passing run of another branch) and partial_8k about 45 by the estimate of
-section 6.4. The rest of the tier was not run.
+Every run that ended passed or failed as a listed known failure, except two
+time-outs. Random with two instances on seed 5 was stopped by the wall-clock
+limit of the tier after 483 CPU seconds, at a third of a processor. Run alone
+without the limit it passed in 1,080,479 cycles and 516 CPU seconds, so that
+time-out comes from the load on the machine. The same run on seed 9 was
+stopped after 505 CPU seconds before it printed its first progress line at
+one million cycles. The passing runs with two instances took up to 456 CPU
+seconds for 760,000 cycles, so it was probably still making progress, but it
+was not run again and its result is open.
 
-The tier was then started again on the simulator of the RTL at the start of
-the last round of changes, three runs at a time with ``TOP_TIMEOUT`` at
-7,200 seconds, because a first attempt at 1,800 seconds timed out a run
-that needed 533 CPU seconds at a load of 21. It was stopped after two hours
-to free the machine. The random runs in random order with one and two
-instances passed on seeds 1 to 10 (194 to 632 CPU seconds each), and with
-four instances on seeds 1 to 4. Four instances on seed 6 reached no list of
-two or more blocks and failed its cover point, with lists and images equal
-to the model, and it fails the same way on the current RTL (listed as a
-known failure, cause not analysed). On the current RTL the directed runs of
-the tier were started two at a time and stopped after 50 minutes. The 20
-that ended all passed (CPU seconds in parentheses): partial with one, two
-and four instances (702, 430, 307), partial_ended (250), partial_additive
-(557), partial_marker with two and four instances (602, 330), watertight
-with one and four (24, 30), watertight_blend with two and four (27, 34),
-window (84), window_nomarker (97), reset_mid (41), axi_error in classes 0
-to 4 with four instances (53, 57, 50, 249, 54) and random at 256x256 with
-four instances on seed 5 (658). partial_sync was still running, and the
-other directed runs had not started.
+Four instances on seed 6 miss the cover point of a list of two or more blocks,
+because the scene holds no such list. The model's lists of that scene hold 43,
+49, 48 and 53 references in tile (1, 1) for binners 0 to 3, and every list of
+every binner fits in one block (section 6.3). The hardware lists and the
+images match the model. The same seed with ``+hot=2`` reaches the point in
+every binner. The run stays in the list as a known failure with this cause,
+and so do the runs of that seed in the other three modes, which the tier had
+not reached when the table was taken, because the memory and shader modes do
+not change the lists.
+
+Earlier runs of the tier on earlier RTL, recorded in an earlier version of
+this section, passed the random runs in random order with one and two
+instances on seeds 1 to 10 and with four instances on seeds 1 to 4, and the
+directed runs below (CPU seconds in parentheses): partial with one, two and
+four instances (702, 430, 307), partial_ended (250), partial_additive (557),
+partial_marker with two and four instances (602, 330), watertight with one
+and four (24, 30), watertight_blend with two and four (27, 34), window (84),
+window_nomarker (97), reset_mid (41), axi_error in classes 0 to 4 with four
+instances (53, 57, 50, 249, 54) and random at 256x256 with four instances on
+seed 5 (658). partial_sync and partial_8k passed on an earlier RTL (section
+6.4).
 
 An earlier shader model released each reverse batch at the shortest latency
 plus the position in the batch, so the reverse runs never had more than 84
@@ -809,7 +978,10 @@ sample on a shared edge                 watertight scene        2,237 samples on
 triangle culled by each reason          model                   not collected
 tile listed without a covered sample    model                   not collected
 list entry straddling a block end       decoder                 not collected
-list of two or more blocks              decoder                 required in the large random runs
+list of two or more blocks              decoder, model lists    required in the large random runs, with
+                                                                the model's count per binner printed beside
+                                                                it. Missed by four instances on seed 6, whose
+                                                                model lists hold none (section 6.5)
 primitive block closed by eleven        model packing           model self-test only
 vertices and by nine triangles
 tail cache eviction and record re-miss  AXI port counts         required in the large random runs
@@ -828,7 +1000,10 @@ tags exhausted (256 in flight)          shader in-flight peak   required in the 
 every depth context and both color      probe                   required in the large random runs
 slots bound on every instance
 color-slot wait                         probe                   required in slot_wait
-64 reads outstanding                    DRAM port peak          printed, 32 at most, not reached
+64 reads outstanding                    AR and R handshakes     required in read_depth, reached there with
+                                                                32 render-fetch and 32 tile-load reads;
+                                                                the DRAM port peak is printed in every run
+                                                                (64 in partial with four instances)
 SLVERR and DECERR on read and write     DRAM error ranges       axi_error in classes 0 to 5, SLVERR on odd
                                                                 seeds and DECERR on even ones
 software abort with 256 quads out       shader count            required in abort_full
