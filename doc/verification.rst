@@ -728,7 +728,7 @@ so that the testbench changes made meanwhile did not rebuild its simulator.
 The machine ran seven other jobs and a layout queue beside it, at a load of 20
 to 26 on eight cores, so each run got about a third of a processor and the
 1,800-second wall-clock limit of the tier stood for about 600 CPU seconds.
-When the table below was taken, after two hours and 25 minutes, 20 of the 248
+The tier was stopped after two hours and 40 minutes, when 21 of the 248
 runs of its list had ended. The runs added to the list since (read_depth and
 random with ``+hot=2`` on seed 6) were run alone on the same RTL with the
 current testbench, and so were directed runs that the tier had not reached,
@@ -766,7 +766,8 @@ Run                                                Result       CPU s  Note
                                                                        before its first progress line (one million cycles), not
                                                                        run again
 ``random insts=2 order=random seed=10``            pass         456
-``random insts=4 order=random`` seeds 1 to 5       not finished
+``random insts=4 order=random seed=1``             pass         283
+``random insts=4 order=random`` seeds 2 to 5       not finished
 ``random insts=4 order=random seed=6``             known        229    run alone with the current testbench, no list of two or
                                                                        more blocks in the hardware or in the model
 ``random insts=4 order=random`` seeds 7 to 10      not finished
