@@ -160,3 +160,6 @@ gls: qm-flow-check
 	  $(QM_NETLIST) $(QM_CELL_MODELS) $(wildcard dv/models/*.v)
 	vvp -n $(QM_GLS_DIR)/sim | tee $(QM_GLS_DIR)/gls.log
 	@! grep -q "^FAIL" $(QM_GLS_DIR)/gls.log && grep -q "^PASS gls $(QM_DESIGN):" $(QM_GLS_DIR)/gls.log
+
+# Top-level test on the qm_top netlist
+include syn/gls_top.mk
