@@ -167,8 +167,11 @@ kinds return the old word on a read of the address written in the same cycle
 and hold their output while no read is enabled, as the behavioural arrays in
 the wrappers do. An unknown enable or address writes X over the whole array.
 
-5 Gate-Level Reset Check
-========================
+5 Gate-Level Simulation
+=======================
+
+5.1 Reset check
+---------------
 
 ``make gls`` simulates the synthesized netlist in Icarus Verilog with the
 platform's ``*RVT*.v`` and ``empty.v`` cell models and the macro models. All
@@ -179,6 +182,59 @@ is any one-bit output other than a last flag, and any output whose name holds
 a handshake, interrupt or status word as a whole word (``valid``,
 ``tready``, ``irq``, ``idle``, ``busy``, ``req``, ``stop``, ``err`` and
 the like). The check passes only when none of them carries an unknown bit.
+Icarus needs about 10 KB per cell (2.2 GB for ``qm_setup``).
+
+The table below gives the result of ``make gls UNIT=<unit>`` on a netlist
+that ``make synth UNIT=<unit>`` built from the RTL of commit ``e6bc9fa``.
+A unit marked "not run" had no netlist of that RTL in time, and its earlier
+pass on older RTL is not counted.
+
+============= ======= ======================================= =========
+Unit          Outputs Result                                  Commit
+============= ======= ======================================= =========
+qm_prim_in    \-      not run                                 \-
+qm_prim_wr    \-      not run                                 \-
+qm_setup      5       pass                                    e6bc9fa
+qm_bin_walk   \-      not run                                 \-
+qm_list_wr    \-      not run                                 \-
+qm_raster     \-      not run                                 \-
+qm_tile_sched \-      not run                                 \-
+qm_order      \-      not run                                 \-
+qm_axi_regs   \-      not run                                 \-
+qm_zs         \-      not run                                 \-
+qm_resolve    \-      not run                                 \-
+qm_blend      \-      not run                                 \-
+============= ======= ======================================= =========
+
+The control outputs of ``qm_setup`` are ``su_idle``, ``pw_su_ready``,
+``ts_su_ready``, ``su_bw_valid`` and ``su_ra_valid``.
+
+5.2 Top-level test on the netlist
+---------------------------------
+
+``make gls-top`` runs one top-level test on ``qm_top`` built from the glue
+netlist and the twelve unit netlists, linked as for the timing run of
+section 1. The netlist replaces the RTL in the Verilator harness of the
+top-level tests, with the same cell and macro models as the reset check.
+Verilator 5.052 takes those models as they are, sequential tables included,
+and simulates two states, so the check is of function and not of unknowns.
+The bound checkers refer to RTL signals and are left out. Yosys splits each
+bus between two units into one wire per bit, so the buses that the harness
+probes (``or_rt_data``, ``rs_or_bind_ctx`` and ``bl_obs_write_tag``) are put
+together again under their RTL names (``syn/gls_top_glue.py``). The test is
+the ``reverse_return`` scene on seed 1, one instance with two triangles on a
+32x32 RGBA8 target through to the color and sample stores, and it passes
+only on its own ``PASS`` line. ``GLS_TOP_RTL`` names units that are taken
+from their RTL instead, for a mixed run, and the build prints which parts are
+netlists. The target prints a ``QM_GLS_TOP`` line with the wall time and
+peak memory of the build and of the run.
+
+The full netlist has not been simulated. Not every unit netlist of the
+current RTL was built in time, and Verilator needs more memory than the
+machine has. It used 2.2 GB on a mixed build whose only gate-level unit was
+``qm_setup`` (24,533 flops), and about 50 KB per sequential cell of the
+platform in a build of 4,000 flops alone, which puts the 331,603 flops of
+``qm_top`` near 17 GB before the logic cells.
 
 6 Measured Results
 ==================
