@@ -197,7 +197,7 @@ qm_prim_wr    \-      not run                                 \-
 qm_setup      5       pass                                    e6bc9fa
 qm_bin_walk   \-      not run                                 \-
 qm_list_wr    \-      not run                                 \-
-qm_raster     \-      not run                                 \-
+qm_raster     3       pass                                    e6bc9fa
 qm_tile_sched \-      not run                                 \-
 qm_order      \-      not run                                 \-
 qm_axi_regs   \-      not run                                 \-
@@ -207,7 +207,8 @@ qm_blend      \-      not run                                 \-
 ============= ======= ======================================= =========
 
 The control outputs of ``qm_setup`` are ``su_idle``, ``pw_su_ready``,
-``ts_su_ready``, ``su_bw_valid`` and ``su_ra_valid``.
+``ts_su_ready``, ``su_bw_valid`` and ``su_ra_valid``, and those of
+``qm_raster`` are ``su_ra_ready``, ``ra_zs_valid`` and ``ra_idle``.
 
 5.2 Top-level test on the netlist
 ---------------------------------
