@@ -231,14 +231,12 @@ netlists. The target prints a ``QM_GLS_TOP`` line with the wall time and
 peak memory of the build and of the run.
 
 The full netlist has not been simulated, and no top-level test has passed
-on a netlist. Not every unit netlist of the current RTL was built in time,
-and Verilator needs more memory and time than the machine has. A mixed
-build (``make gls-top`` with every unit but ``qm_setup`` in
+on a netlist. Not every unit netlist of the current RTL was built in time.
+A mixed build (``make gls-top`` with every unit but ``qm_setup`` in
 ``GLS_TOP_RTL``) was stopped still in Verilator after 1,478 CPU seconds
 (1 hour 41 minutes on a loaded machine) and a peak of 5.2 GB, before any
-C++ was compiled. A build of 4,000 flops of the platform alone needed
-about 50 KB per flop, so the 331,603 flops of ``qm_top`` would take near
-17 GB before the logic cells.
+C++ was compiled, so a build of the whole netlist of 2.55 million cells is
+not expected to fit in the 24 GB of the machine here.
 
 6 Measured Results
 ==================
