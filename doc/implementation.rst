@@ -182,33 +182,37 @@ is any one-bit output other than a last flag, and any output whose name holds
 a handshake, interrupt or status word as a whole word (``valid``,
 ``tready``, ``irq``, ``idle``, ``busy``, ``req``, ``stop``, ``err`` and
 the like). The check passes only when none of them carries an unknown bit.
-Icarus needs about 10 KB per cell (2.2 GB for ``qm_setup``).
 
 The table below gives the result of ``make gls UNIT=<unit>`` on a netlist
 that ``make synth UNIT=<unit>`` built from the RTL of commit ``e6bc9fa``.
 A unit marked "not run" had no netlist of that RTL in time, and its earlier
 pass on older RTL is not counted.
 
-============= ======= ======================================= =========
-Unit          Outputs Result                                  Commit
-============= ======= ======================================= =========
-qm_prim_in    \-      not run                                 \-
-qm_prim_wr    \-      not run                                 \-
-qm_setup      5       pass                                    e6bc9fa
-qm_bin_walk   \-      not run                                 \-
-qm_list_wr    \-      not run                                 \-
-qm_raster     3       pass                                    e6bc9fa
-qm_tile_sched \-      not run                                 \-
-qm_order      \-      not run                                 \-
-qm_axi_regs   \-      not run                                 \-
-qm_zs         \-      not run                                 \-
-qm_resolve    \-      not run                                 \-
-qm_blend      \-      not run                                 \-
-============= ======= ======================================= =========
+============= ======= ======== =========
+Unit          Outputs Result   Commit
+============= ======= ======== =========
+qm_prim_in    \-      not run  \-
+qm_prim_wr    \-      not run  \-
+qm_setup      5       pass     e6bc9fa
+qm_bin_walk   \-      not run  \-
+qm_list_wr    \-      not run  \-
+qm_raster     3       pass     e6bc9fa
+qm_tile_sched \-      not run  \-
+qm_order      \-      not run  \-
+qm_axi_regs   \-      not run  \-
+qm_zs         \-      not run  \-
+qm_resolve    \-      not run  \-
+qm_blend      7       pass     e6bc9fa
+============= ======= ======== =========
 
 The control outputs of ``qm_setup`` are ``su_idle``, ``pw_su_ready``,
-``ts_su_ready``, ``su_bw_valid`` and ``su_ra_valid``, and those of
-``qm_raster`` are ``su_ra_ready``, ``ra_zs_valid`` and ``ra_idle``.
+``ts_su_ready``, ``su_bw_valid`` and ``su_ra_valid``. Those of
+``qm_raster`` are ``su_ra_ready``, ``ra_zs_valid`` and ``ra_idle``, and
+those of ``qm_blend`` are ``bl_rt_ready``, ``bl_rs_done_valid``,
+``bl_rs_done_ctx``, ``bl_rs_done_cslot``, ``bl_ax_discard_err``, ``bl_idle``
+and ``bl_obs_write_valid``. The synthesis figures of these three netlists
+equal those of section 6. The ``qm_blend`` check took 12 minutes and a peak
+of 9.2 GB, most of it in the Icarus compiler.
 
 5.2 Top-level test on the netlist
 ---------------------------------
