@@ -728,8 +728,8 @@ so that the testbench changes made meanwhile did not rebuild its simulator.
 The machine ran seven other jobs and a layout queue beside it, at a load of 20
 to 26 on eight cores, so each run got about a third of a processor and the
 1,800-second wall-clock limit of the tier stood for about 600 CPU seconds.
-The tier was stopped after two hours and 40 minutes, when 21 of the 248
-runs of its list had ended. The runs added to the list since (read_depth and
+The tier was stopped after three hours, when 25 of the 248 runs of its
+list had ended. The runs added to the list since (read_depth and
 random with ``+hot=2`` on seed 6) were run alone on the same RTL with the
 current testbench, and so were directed runs that the tier had not reached,
 some one at a time and the rest two at a time with ``dv/tb/run_top``. Their
@@ -767,7 +767,10 @@ Run                                                Result       CPU s  Note
                                                                        run again
 ``random insts=2 order=random seed=10``            pass         456
 ``random insts=4 order=random seed=1``             pass         283
-``random insts=4 order=random`` seeds 2 to 5       not finished
+``random insts=4 order=random seed=2``             pass         318
+``random insts=4 order=random seed=3``             pass         268
+``random insts=4 order=random seed=4``             pass         272
+``random insts=4 order=random seed=5``             not finished
 ``random insts=4 order=random seed=6``             known        229    run alone with the current testbench, no list of two or
                                                                        more blocks in the hardware or in the model
 ``random insts=4 order=random`` seeds 7 to 10      not finished
