@@ -23,7 +23,13 @@ File                            Content
 ``syn/constraint.sdc``          clock, port delays, reset exception
 ``syn/syn.mk``                  the ``synth``, ``pnr`` and ``gls`` targets
 ``syn/synth_report.tcl``        size and slow-corner timing after synthesis
+``syn/pnr_blocks.txt``          layout blocks in queue order (section 8)
+``syn/pnr_block.sh``            one layout block from synthesis to report
+``syn/pnr_cut.tcl``             cells left out of a block become its ports
+``syn/pnr_die.sh``              die of a block from its pins and cells
+``syn/pnr_queue.sh``            the blocks as a queue, two flows at a time
 ``syn/pnr_report.tcl``          routing and two-corner timing after the flow
+``syn/pnr_table.sh``            table of every block from its last run
 ``syn/gls_tb.py``               reset testbench written from a netlist
 ``syn/top_sta.tcl``             timing of ``qm_top`` from the unit netlists
 ``syn/unit_netlist.awk``        unit prefix on the submodules of a netlist
@@ -48,9 +54,24 @@ in the clock group cross a unit boundary (``cross``). ``SYN_RESULTS`` or
 ``NETLIST_<unit>`` point the run at netlists built elsewhere. The timing run
 of about 2.6 million cells takes about 9 minutes and 9.5 GB.
 
-Layout is the stock flow from floorplan to final report with the platform's
-defaults, a core utilization of 40 percent and a placement density of 0.60.
-The flow runs on four cores unless ``NUM_CORES`` is given.
+Layout is the stock flow from synthesis to final report with the
+platform's defaults and a placement density of 0.60, run on one block of
+section 8 at a time. A block is named in ``syn/pnr_blocks.txt`` with its top
+module, the parameters that its instance receives in the unit, and the cells
+of that module that are left out. The block takes the common files and the
+list of the unit whose folder holds its module, and is elaborated from its
+module with those parameters. The cells left out (a Yosys selection such as
+``c:u_depth`` or ``t:qm_blend_f16*``) are cut in the elaborated design
+before synthesis. Every net that a cut cell drives becomes an input port of
+the block and every net that it reads becomes an output port, so the logic
+of the block keeps its own pins and the cut cells are laid out as blocks of
+their own. A module instantiated several times is laid out once.
+
+After synthesis ``syn/pnr_die.sh`` sizes a square core for the larger of two
+needs: the cell and macro area at 40 percent utilization, and a die edge that
+holds every port bit at four routing tracks (0.192 um) per pin. The core
+margin is 2 um. The flow places the RAM macros itself with a 2 um halo. A
+layout run uses two cores (``NUM_CORES``).
 
 2 Make Targets
 ==============
@@ -66,8 +87,10 @@ Command                         Result
 ``make synth``                  ``qm_top`` from the unit netlists, timed at WC
 ``make sta-top``                timing of ``qm_top`` from existing netlists
 ``make synth UNIT=qm_prim_wr``  one unit synthesized and timed at WC
-``make pnr UNIT=qm_prim_wr``    one unit placed, routed and timed at WC and BC
-``make pnr``                    every unit in turn, as ``make pnr UNIT=...``
+``make pnr BLOCK=qm_zs_early``  one layout block, timed at WC and BC
+``make pnr``                    the queue of every layout block
+``make pnr PNR_BLOCKS="a b"``   the queue of the blocks named
+``make pnr-table``              table of every block from its last run
 ``make gls UNIT=qm_prim_wr``    reset check of the netlist from ``make synth``
 =============================== ================================================
 
@@ -75,19 +98,35 @@ Command                         Result
 cell, flop, logic and macro counts, the cell area in square microns and the
 worst setup slack at WC in picoseconds, followed by the worst path, and one
 ``QM_SYNTH_MODULE`` line per kept module (section 6). Results are in
-``build/syn``. ``make pnr`` runs the flow to its final report in
-``build/pnr`` and prints a ``QM_PNR`` line with the unrouted net count, the
-router's final DRC count and the worst setup and hold slack at both corners.
-It fails when a net is unrouted, a DRC violation remains or any slack is
-negative. Every target fails when a tool, an input file or a report line that
-it reads is missing or cannot be parsed.
+``build/syn``.
 
-The whole design is far past 40,000 cells, so ``make pnr`` without ``UNIT``
-lays out the units one after another rather than ``qm_top``. Most units
-are past the size that the flow here can lay out in one block (section 6).
-Their sign-off layout is of the blocks of section 8, each from its own
-module, and a target that runs the flow on such a module has not been
-written yet.
+``make pnr BLOCK=<block>`` runs synthesis, the die script and the flow to
+its final report in ``build/pnr``, then ``syn/pnr_report.tcl`` prints one
+``QM_PNR`` line. The line gives the cells and macros (fillers, tap cells and
+decaps are not counted), the cell area in square microns, the utilization of
+the core, the unrouted nets, the router's final DRC count, the worst setup,
+hold, recovery and removal slack at WC and BC, and the run time and peak
+memory of synthesis and layout together (from ``/usr/bin/time``). The line
+is kept in ``qm_pnr.txt`` beside the results of the block, with the commit
+of the tree (``qm_pnr.commit``). The target fails when a net is unrouted, a
+DRC violation remains or any slack is negative, and when a report, a log
+or one of its figures is missing. A name that has no line in
+``syn/pnr_blocks.txt`` is laid out as a whole module, so a new module can be
+run by name before it is added to the list.
+
+``make pnr`` without ``BLOCK`` takes the blocks in the order of
+``syn/pnr_blocks.txt``, highest risk first, or those of ``PNR_BLOCKS``. It
+runs up to ``PNR_JOBS`` flows (2) at a time, and a block starts only while
+its memory estimate (third column of the list) fits beside the running
+flows within ``PNR_MEMORY_GB`` (14 GB), so a large block runs alone. A block
+is skipped when its last run passed on the same sources. The source hash
+covers the RTL files of the block, ``syn/config.mk``, ``syn/constraint.sdc``
+and the block's line, and it is stored as ``qm_pnr.hash`` beside the results
+when a run passes. A block that fails does not stop the queue. Each block
+logs to ``build/pnr/queue/<block>.log``. ``make pnr-table`` prints the table
+of section 9 from the ``qm_pnr.txt`` files, with blocks not yet run and
+blocks still running marked as such. Every target fails when a tool, an
+input file or a report line that it reads is missing or cannot be parsed.
 
 3 Constraints
 =============
@@ -98,8 +137,8 @@ written yet.
 Every neighbour of the block launches and captures on ``clk``. The maximum
 port delays give 30 percent of the period to the neighbour and its wiring and
 leave 1,313 ps inside the block. A path from an input straight to an output
-has 750 ps. The minimum delays set the hold checks at the ports. The values
-are listed below.
+has 750 ps. The minimum delays set the hold checks at the ports. Every port
+has its own minimum and maximum delay, as listed below.
 
 =============================== ============ ===================================
 Constraint                      Value        Reason
@@ -109,9 +148,30 @@ input delay, maximum            563 ps       30 percent of the period outside
 input delay, minimum            20 ps        fast clock-to-Q of a driving flop
 output delay, maximum           563 ps       30 percent of the period outside
 output delay, minimum           -20 ps       20 ps hold at the receiving flop
+delay reference                 one flop     neighbour on the same clock tree
 input drive                     BUFx2        a typical driving cell
 output load                     2 fF         one small gate and a short wire
+``strap_*`` inputs              false path   tied at the die, never change
 =============================== ============ ===================================
+
+A neighbour hangs on the same clock tree as the block, so its flops launch
+and capture later than the clock port by about the insertion delay of the
+block's own flops. Every port delay is therefore given with
+``-reference_pin``, relative to the clock at the first register clock pin of
+the block in name order. Before clock tree synthesis that is the ideal
+edge. After it, each corner's propagated insertion delay at that pin is added
+to the neighbour's launch and capture. A port path is thus not charged the
+whole tree as a hold requirement at the capturing flop. The 20 ps minimum
+input delay, measured from the clock port, was what made the flow insert
+4,388 hold buffers at the ports of ``qm_prim_wr`` in an earlier run. The
+remaining error is the skew between the reference flop and the flop at the
+other end of a port path.
+
+The instance straps (``strap_inst``, a port of ``qm_top`` and
+``qm_axi_regs``) are tied at the die and held constant while the clock runs.
+No path from them is timed, because their only transition happens before
+``rst_n`` is released. Before this exception the thinnest path of ``qm_top``
+(+9.5 ps, section 6) started at ``strap_inst``.
 
 No clock uncertainty is set. After clock tree synthesis the clock is
 propagated, so the reported slack includes the real skew.
@@ -123,12 +183,15 @@ propagated, so the reported slack includes the real skew.
 instance of ``qm_rst_sync`` (the instance name contains ``rst_sync``). That
 wrapper asserts its output asynchronously and releases it two clocks after
 ``rst_n`` rises, so the port needs no timing check. This holds
-for ``qm_top``. A unit receives its ``rst_n`` from that synchronizer, so on a
-unit ``rst_n`` keeps its port delays and its recovery and removal checks.
+for ``qm_top``. A unit or block receives its ``rst_n`` from that
+synchronizer, so there ``rst_n`` keeps its port delays and its recovery and
+removal checks.
 
 Recovery and removal are not checked after synthesis. Before placement the
 reset is one unbuffered net to every flop, and its slew means nothing until
-the flow has buffered it. The layout reports check them at both corners.
+the flow has buffered it. The layout report of every block checks both at
+WC and BC (the ``asynchronous`` path group of OpenSTA), and a block with an
+``rst_n`` port fails when the check finds no path.
 
 4 Corners and Macros
 ====================
@@ -301,61 +364,72 @@ The flow here lays out at most about 60,000 cells in one block within its
 memory and time, so sign-off layout is of sub-blocks of that size, each laid
 out from its own module with the common configuration and constraints. The
 table gives the blocks with their cells from the per-module report of
-``make synth UNIT=<unit>``. Where a row names several instances, each is a
-block of its own and the figure is per block.
+``make synth UNIT=<unit>``, and the name under which each is laid out (the
+first column of ``syn/pnr_blocks.txt``). Where a row names several
+instances, the figure is per instance and the module is laid out once.
 
-============= ===================================================== ========
-Unit          Block                                                 Cells
-============= ===================================================== ========
-qm_prim_in    the unit                                              35,543
-qm_prim_wr    the unit                                              31,155
-qm_order      the unit (slightly above the size)                    66,944
-qm_setup      unit logic with ``u_plane`` and ``u_area_mac``        55,073
-qm_setup      ``u_div_hi``                                          49,374
-qm_setup      ``u_div_lo``                                          54,324
-qm_setup      ``u_edge_mac``, the five edge and gradient MACs       49,410
-qm_bin_walk   unit logic with the group walker                      52,075
-qm_bin_walk   ``u_scan``                                            21,987
-qm_list_wr    unit logic                                            4,304
-qm_list_wr    each of four ``qm_list_bank`` (own logic, line RAMs)  18,586
-qm_list_wr    each of four ``qm_list_victim``                       42,698
-qm_list_wr    each of four ``qm_list_line``                         13,638
-qm_list_wr    ``u_alloc``                                           51,397
-qm_list_wr    ``u_wb``                                              31,483
-qm_list_wr    ``u_bmp``                                             9,622
-qm_raster     unit logic with ``u_prim``                            35,153
-qm_raster     ``u_hiz``                                             55,696
-qm_raster     ``u_stamp`` with its three edge terms                 62,880
-qm_raster     ``u_sample``                                          48,928
-qm_raster     ``u_depth``                                           25,564
-qm_tile_sched unit logic (phase, fetch, queues, merge, contexts)    34,280
-qm_tile_sched ``u_order``                                           12,380
-qm_tile_sched each of two ``qm_ts_lists`` (two binners' decoders)   34,334
-qm_tile_sched ``u_primcache``                                       31,114
-qm_axi_regs   unit logic (registers, job control, counters)         13,543
-qm_axi_regs   ``u_rd``                                              12,626
-qm_axi_regs   ``u_wr``                                              45,311
-qm_zs         each of four ``qm_zs_pend_ctx`` in ``u_pend``         18,205
-qm_zs         ``u_early``                                           59,725
-qm_zs         ``u_range``, ``u_late``, ``u_out`` and ``u_hiz``      51,750
-qm_zs         unit logic with ``u_keep`` and the pending merge      25,858
-qm_zs         the slot banks, a few at a time                       5,270
-qm_resolve    each of two ``qm_resolve_filter_row``                 32,574
-qm_resolve    ``u_copy``, the two copy engines                      27,197
-qm_resolve    ``u_store`` own logic                                 56,557
-qm_resolve    ``u_prep`` with the unit logic                        13,199
-qm_blend      each of sixteen RGBA16F lanes                         41,021
-qm_blend      RGBA8 lanes, four at a time                           53,347
-qm_blend      unit logic with the slots and the state table         40,552
-qm_top        glue outside the units                                53
-============= ===================================================== ========
+============= ===================================================== ====================== ========
+Unit          Block                                                 Layout block           Cells
+============= ===================================================== ====================== ========
+qm_prim_in    the unit                                              qm_prim_in             35,543
+qm_prim_wr    the unit                                              qm_prim_wr             31,155
+qm_order      the unit (slightly above the size)                    after the split        66,944
+qm_setup      unit logic with ``u_plane`` and ``u_area_mac``        qm_setup               55,073
+qm_setup      ``u_div_hi``                                          qm_setup_div_hi        49,374
+qm_setup      ``u_div_lo``                                          qm_setup_div_lo        54,324
+qm_setup      ``u_edge_mac``, the five edge and gradient MACs       qm_setup_edge_mac      49,410
+qm_bin_walk   unit logic with the group walker                      qm_bin_walk            52,075
+qm_bin_walk   ``u_scan``                                            qm_bin_walk_scan       21,987
+qm_list_wr    unit logic with ``u_bmp``                             qm_list_wr             13,926
+qm_list_wr    each of four ``qm_list_bank`` (own logic, line RAMs)  after the split        18,586
+qm_list_wr    each of four ``qm_list_victim``                       after the split        42,698
+qm_list_wr    each of four ``qm_list_line``                         after the split        13,638
+qm_list_wr    ``u_alloc``                                           qm_list_alloc          51,397
+qm_list_wr    ``u_wb``                                              qm_list_wb             31,483
+qm_raster     unit logic with ``u_prim``                            qm_raster              35,153
+qm_raster     ``u_hiz``                                             qm_raster_hiz          55,696
+qm_raster     ``u_stamp`` with its three edge terms                 qm_raster_stamp        62,880
+qm_raster     ``u_sample``                                          qm_raster_sample       48,928
+qm_raster     ``u_depth``                                           qm_raster_depth        25,564
+qm_tile_sched unit logic (phase, fetch, queues, merge, contexts)    qm_tile_sched          34,280
+qm_tile_sched ``u_order``                                           with qm_tile_sched     12,380
+qm_tile_sched each of two ``qm_ts_lists`` (two binners' decoders)   qm_ts_lists            34,334
+qm_tile_sched ``u_primcache``                                       qm_ts_primcache        31,114
+qm_axi_regs   unit logic (registers, job control, counters)         after the split        13,543
+qm_axi_regs   ``u_rd``                                              after the split        12,626
+qm_axi_regs   ``u_wr``                                              after the split        45,311
+qm_zs         each of four ``qm_zs_pend_ctx`` in ``u_pend``         qm_zs_pend_ctx         18,205
+qm_zs         ``u_early``                                           qm_zs_early            59,725
+qm_zs         ``u_range``, ``u_late``, ``u_out`` and ``u_hiz``      one block each         51,750
+qm_zs         unit logic with ``u_keep`` and the pending merge      qm_zs                  25,858
+qm_zs         the slot banks, a few at a time                       with qm_zs             5,270
+qm_resolve    each of two ``qm_resolve_filter_row``                 qm_resolve_filter_row  32,574
+qm_resolve    ``u_copy``, the two copy engines                      qm_resolve_copy        27,197
+qm_resolve    ``u_store`` own logic                                 qm_resolve_store       56,557
+qm_resolve    ``u_prep`` with the unit logic                        qm_resolve             13,199
+qm_blend      each of sixteen RGBA16F lanes                         qm_blend_f16           41,021
+qm_blend      RGBA8 lanes, four at a time                           qm_blend_u8, one lane  53,347
+qm_blend      unit logic with the slots and the state table         qm_blend               40,552
+qm_top        glue outside the units                                not laid out           53
+============= ===================================================== ====================== ========
 
 The largest figure of a multi-instance row is given. ``u_stamp`` of
 ``qm_raster`` and ``qm_order`` are slightly over the size. The wrappers
 ``qm_setup_edge_mac`` and ``qm_resolve_filter`` and the pending counters of
-``qm_zs`` hold no logic of their own, so synthesis flattens them, and their
-blocks exist in the netlist as the group of kept modules under their
-instance path. No block has been laid out (section 9).
+``qm_zs`` hold no logic of their own, so synthesis flattens them.
+``qm_setup_edge_mac`` is laid out whole, and ``qm_resolve_filter`` and
+``qm_zs_pend`` are cut from their parents and laid out as one row
+(``qm_resolve_filter_row``) and one context (``qm_zs_pend_ctx`` with
+``CTX`` 0). The group of ``u_range``, ``u_late``, ``u_out`` and ``u_hiz`` of
+``qm_zs`` has no module of its own, and with its parent it would reach about
+100,000 cells, so each of the four is a block (``qm_zs_range``,
+``qm_zs_late``, ``qm_zs_out`` and ``qm_zs_hiz``). The RGBA8 lanes are laid
+out as one ``qm_blend_u8`` lane. ``u_order`` of ``qm_tile_sched`` and
+``u_bmp`` of ``qm_list_wr`` stay with their parents. The rows marked "after
+the split" (``qm_order``, ``qm_axi_regs`` and ``qm_list_bank`` with its
+victim and line stores) are not in the queue while their files are being
+split into new modules. They can be run by module name at any time (section
+2) and get lines in the list once the split is in.
 
 9 Layout
 ========

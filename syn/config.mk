@@ -19,7 +19,17 @@ qm_flist = $(foreach line,$(shell sed -e 's/\#.*//' -e 's/^ *-f  */@/' $(1)),$(i
   $(filter -% +%,$(line)),,$(QM_ROOT)/$(line))))
 qm_common = $(addprefix $(QM_ROOT)/,$(shell sed -e 's/\#.*//' -e '/^ *[-+]/d' $(1)))
 
-QM_UNIT_LIST := $(wildcard $(QM_ROOT)/rtl/$(QM_UNIT)/$(DESIGN).f)
+# A layout block of syn/pnr_blocks.txt names its top module, parameters and
+# the cells left out, and applies only to a layout run (QM_PNR set). A block
+# below a unit takes the list of the unit whose folder holds the module.
+QM_PNR        ?=
+QM_BLOCK_LINE := $(if $(QM_PNR),$(shell awk '$$1 == "$(DESIGN)"' $(QM_ROOT)/syn/pnr_blocks.txt))
+QM_MODULE     := $(or $(word 2,$(QM_BLOCK_LINE)),$(DESIGN))
+QM_UNIT_LIST  := $(wildcard $(QM_ROOT)/rtl/$(QM_UNIT)/$(DESIGN).f)
+ifeq ($(QM_UNIT_LIST),)
+  QM_BLOCK_DIR := $(notdir $(patsubst %/,%,$(dir $(firstword $(wildcard $(QM_ROOT)/rtl/*/$(QM_MODULE).v)))))
+  QM_UNIT_LIST := $(wildcard $(QM_ROOT)/rtl/$(QM_BLOCK_DIR)/qm_$(QM_BLOCK_DIR).f)
+endif
 ifeq ($(DESIGN),qm_top)
   QM_SOURCES := $(call qm_flist,$(QM_ROOT)/rtl/qm.f) $(call qm_flist,$(QM_UNIT_LIST))
 else
@@ -27,7 +37,7 @@ else
 endif
 
 export PLATFORM             = asap7
-export DESIGN_NAME          = $(DESIGN)
+export DESIGN_NAME          = $(QM_MODULE)
 export DESIGN_NICKNAME      = $(DESIGN)
 export VERILOG_FILES       := $(sort $(QM_SOURCES))
 export VERILOG_INCLUDE_DIRS = $(QM_ROOT)/rtl/include
@@ -55,7 +65,7 @@ endif
 
 # A sample lane can be synthesized alone (DESIGN=qm_blend_f16 or qm_blend_u8)
 # from the unit's list, with the settings of the whole unit.
-ifneq ($(filter qm_blend_f16 qm_blend_u8,$(DESIGN)),)
+ifneq ($(filter qm_blend_f16 qm_blend_u8,$(QM_MODULE)),)
   QM_SOURCES   := $(call qm_common,$(QM_ROOT)/rtl/qm.f) $(call qm_flist,$(QM_ROOT)/rtl/blend/qm_blend.f)
   export VERILOG_FILES := $(sort $(QM_SOURCES))
   export SYNTH_ARGS     = -noabc -noshare
@@ -71,7 +81,7 @@ endif
 
 # The blend maps with the area script of abc. On an RGBA16F lane it took a
 # third of the CPU time of the speed script and left more setup slack.
-ifneq ($(filter qm_blend qm_blend_f16 qm_blend_u8,$(DESIGN)),)
+ifneq ($(filter qm_blend qm_blend_f16 qm_blend_u8,$(QM_MODULE)),)
   export ABC_AREA = 1
 endif
 
@@ -97,9 +107,35 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # -----------------------------------------------------------------------------
+# Layout blocks
+# -----------------------------------------------------------------------------
+# Parameters go to the top module. The cells left out are cut in the
+# elaborated block before synthesis, and their lanes of a unit-wide run are
+# not kept as modules.
+QM_BLOCK_PARAMS := $(word 4,$(QM_BLOCK_LINE))
+QM_BLOCK_CUT    := $(word 5,$(QM_BLOCK_LINE))
+QM_COMMA        := ,
+
+ifneq ($(filter-out -,$(QM_BLOCK_PARAMS)),)
+  export VERILOG_TOP_PARAMS = $(subst =, ,$(subst $(QM_COMMA), ,$(QM_BLOCK_PARAMS)))
+endif
+ifneq ($(filter-out -,$(QM_BLOCK_CUT)),)
+  export QM_PNR_CUT            = $(subst $(QM_COMMA), ,$(QM_BLOCK_CUT))
+  export SYNTH_CANONICALIZE_TCL = $(QM_ROOT)/syn/pnr_cut.tcl
+  export SYNTH_KEEP_MODULES     =
+endif
+
+# -----------------------------------------------------------------------------
 # Floorplan and placement
 # -----------------------------------------------------------------------------
-export CORE_UTILIZATION  ?= 40
+# syn/pnr_die.sh writes a die sized for the pins and cells of the synthesized
+# block. Without it the core is sized from the utilization.
+QM_DIE_FILE = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN)/base/qm_die.mk
+-include $(QM_DIE_FILE)
+
+ifeq ($(CORE_AREA),)
+  export CORE_UTILIZATION ?= 40
+endif
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.60

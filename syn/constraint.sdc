@@ -21,15 +21,38 @@ create_clock -name $clk_name -period $clk_period [get_ports clk]
 # leave 30 percent of the period to the neighbour and its wiring. The minimum
 # input delay is a neighbour flop's fast clock-to-Q, and the negative minimum
 # output delay asks for 20 ps of hold at the receiving flop.
+#
+# A neighbour hangs on the same clock tree, so its flops see about the same
+# insertion delay as the flops of this block. Every port delay is therefore
+# taken from the clock at one register clock pin of the block. Before clock
+# tree synthesis that is the ideal edge. After it, the delay includes that
+# pin's propagated insertion delay at each corner, so a port path is not
+# charged the whole tree as a hold requirement at the capturing flop.
 set data_inputs [all_inputs -no_clocks]
+set reference_pin [lindex [lsort [lmap pin [all_registers -edge_triggered -clock_pins] {get_full_name $pin}]] 0]
+if {$reference_pin ne ""} {
+  set reference [list -reference_pin [get_pins $reference_pin]]
+} else {
+  set reference {}
+}
 
-set_input_delay  -max $in_delay_max  -clock $clk_name $data_inputs
-set_input_delay  -min $in_delay_min  -clock $clk_name $data_inputs
-set_output_delay -max $out_delay_max -clock $clk_name [all_outputs]
-set_output_delay -min $out_delay_min -clock $clk_name [all_outputs]
+set_input_delay  -max $in_delay_max  -clock $clk_name {*}$reference $data_inputs
+set_input_delay  -min $in_delay_min  -clock $clk_name {*}$reference $data_inputs
+set_output_delay -max $out_delay_max -clock $clk_name {*}$reference [all_outputs]
+set_output_delay -min $out_delay_min -clock $clk_name {*}$reference [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
+
+# -----------------------------------------------------------------------------
+# Static configuration
+# -----------------------------------------------------------------------------
+# The instance straps are tied at the die and never change while the clock
+# runs, so no path from them is timed.
+set static_inputs [get_ports -quiet strap_*]
+if {[llength $static_inputs] > 0} {
+  set_false_path -from $static_inputs
+}
 
 # -----------------------------------------------------------------------------
 # Reset

@@ -5,7 +5,6 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 
-set design $::env(DESIGN_NAME)
 set block [ord::get_db_block]
 
 # -----------------------------------------------------------------------------
@@ -49,25 +48,80 @@ if {[llength $drc_counts] == 0} {
 set drc_violations [lindex $drc_counts end]
 
 # -----------------------------------------------------------------------------
-# Setup and hold at both corners
+# Cells, area and utilization
 # -----------------------------------------------------------------------------
+# Fillers, tap cells and decaps are physical only and are not counted.
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set cell_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] ne "CORE" && [$master getType] ne "BLOCK"} {
+    continue
+  }
+  if {[string match "TAPCELL*" [$master getName]] || [string match "DECAP*" [$master getName]]} {
+    continue
+  }
+  incr cells
+  if {[$master getType] eq "BLOCK"} {
+    incr macros
+  }
+  set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+if {$cells == 0 || $core_area <= 0} {
+  error "no cells or no core area in 6_final.odb"
+}
+set utilization [expr {100.0 * $cell_area / $core_area}]
+
+# -----------------------------------------------------------------------------
+# Setup, hold, recovery and removal at both corners
+# -----------------------------------------------------------------------------
+proc qm_slack_ps {value what} {
+  set slack [sta::time_sta_ui $value]
+  if {![string is double -strict $slack]} {
+    error "$what is not a number: $slack"
+  }
+  return $slack
+}
+
 set failures {}
 set summary {}
+set has_reset [expr {[llength [get_ports -quiet rst_n]] > 0}]
 foreach corner {WC BC} {
   set scene [sta::find_scene $corner]
   if {$scene eq "NULL" || $scene eq ""} {
     error "no $corner scene"
   }
   foreach {check min_max} {setup max hold min} {
-    set slack [sta::time_sta_ui [sta::worst_slack_scene $scene $min_max]]
-    if {![string is double -strict $slack]} {
-      error "$check slack at $corner is not a number: $slack"
-    }
+    set slack [qm_slack_ps [sta::worst_slack_scene $scene $min_max] "$check slack at $corner"]
     lappend summary [format "%s_%s_ps %.1f" [string tolower $corner] $check $slack]
     if {$slack < 0} {
       lappend failures "$corner $check"
       report_checks -path_delay $min_max -scenes $corner -format full_clock_expanded \
         -fields {fanout slew cap} -digits 1
+    }
+  }
+
+  # Recovery and removal are the asynchronous path group.
+  foreach {check min_max} {recovery max removal min} {
+    set ends [find_timing_paths -path_group asynchronous -path_delay $min_max -scenes $corner \
+      -group_path_count 1 -sort_by_slack]
+    if {[llength $ends] == 0} {
+      if {$has_reset} {
+        error "no $check check at $corner although the block has rst_n"
+      }
+      lappend summary [format "%s_%s_ps none" [string tolower $corner] $check]
+      continue
+    }
+    set slack [qm_slack_ps [get_property [lindex $ends 0] slack] "$check slack at $corner"]
+    lappend summary [format "%s_%s_ps %.1f" [string tolower $corner] $check $slack]
+    if {$slack < 0} {
+      lappend failures "$corner $check"
+      report_checks -path_group asynchronous -path_delay $min_max -scenes $corner \
+        -format full_clock_expanded -fields {fanout slew cap} -digits 1
     }
   }
 }
@@ -79,11 +133,26 @@ if {$drc_violations > 0} {
   lappend failures "router DRC"
 }
 
-set instances [llength [$block getInsts]]
+# -----------------------------------------------------------------------------
+# Run time and peak memory of the flow
+# -----------------------------------------------------------------------------
+foreach name {QM_RUN_SECONDS QM_PEAK_KB} {
+  if {![info exists ::env($name)] || ![string is integer -strict $::env($name)]} {
+    error "no $name from the flow run"
+  }
+}
+set run_minutes [expr {$::env(QM_RUN_SECONDS) / 60.0}]
+set peak_gb [expr {$::env(QM_PEAK_KB) / 1048576.0}]
+
+# -----------------------------------------------------------------------------
+# Result line
+# -----------------------------------------------------------------------------
+set name $::env(DESIGN_NICKNAME)
 set verdict [expr {[llength $failures] == 0 ? "PASS" : "FAIL"}]
-puts [format "QM_PNR %s instances %d unrouted %d drc %d %s %s" \
-  $design $instances $unrouted $drc_violations [join $summary " "] $verdict]
+puts [format "QM_PNR %s cells %d macros %d area_um2 %.1f util_pct %.1f unrouted %d drc %d %s run_min %.1f peak_gb %.2f %s" \
+  $name $cells $macros $cell_area $utilization $unrouted $drc_violations [join $summary " "] \
+  $run_minutes $peak_gb $verdict]
 if {[llength $failures] > 0} {
-  puts "QM_PNR $design failing: [join $failures {, }]"
+  puts "QM_PNR $name failing: [join $failures {, }]"
   exit 1
 }

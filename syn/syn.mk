@@ -6,7 +6,6 @@ UNIT        ?=
 QM_DESIGN    = $(if $(UNIT),$(UNIT),qm_top)
 QM_UNITS     = $(filter-out qm_top,$(foreach dir,$(notdir $(wildcard rtl/*)),$(if \
                $(wildcard rtl/$(dir)/qm_$(dir).f),qm_$(dir))))
-PNR_DESIGNS ?= $(if $(UNIT),$(UNIT),$(QM_UNITS))
 
 # Run the flow for design $(1) in build/$(2)
 qm_orfs = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -139,15 +138,33 @@ sta-top: qm-flow-check
 	echo "QM_TOP_STA wall $$seconds peak_rss_kb $$peak"
 
 # -----------------------------------------------------------------------------
-# Place and route, one design after another
+# Place and route of the layout blocks
 # -----------------------------------------------------------------------------
+# BLOCK names one block of syn/pnr_blocks.txt. Without it the queue lays out
+# every block of that list, or of PNR_BLOCKS, two at a time within
+# PNR_MEMORY_GB, and skips a block whose last run passed on the same sources.
+BLOCK         ?=
+PNR_BLOCKS    ?=
+PNR_JOBS      ?= 2
+PNR_MEMORY_GB ?= 14
+
+.PHONY: pnr-table pnr-report
+
 pnr: qm-flow-check
-	@set -e; for design in $(PNR_DESIGNS); do \
-	  echo "pnr $$design"; \
-	  $(call qm_orfs,$$design,pnr) finish; \
-	  $(call qm_orfs,$$design,pnr) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl \
-	    RUN_LOG_NAME_STEM=qm_pnr_report; \
-	done
+ifneq ($(BLOCK),)
+	NUM_CORES=$(or $(NUM_CORES),2) syn/pnr_block.sh $(BLOCK)
+else
+	NUM_CORES=$(or $(NUM_CORES),2) PNR_JOBS=$(PNR_JOBS) PNR_MEMORY_GB=$(PNR_MEMORY_GB) \
+	  syn/pnr_queue.sh $(PNR_BLOCKS)
+endif
+
+# Report of a finished layout again, without a new run
+pnr-report: qm-flow-check
+	NUM_CORES=$(or $(NUM_CORES),2) syn/pnr_block.sh $(BLOCK) report
+
+# Table of every block from the results of its last run
+pnr-table:
+	@syn/pnr_table.sh
 
 # -----------------------------------------------------------------------------
 # Gate-level reset check in Icarus

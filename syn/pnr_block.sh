@@ -1,0 +1,104 @@
+#!/bin/bash
+# =============================================================================
+# pnr_block.sh : lay out one block of the layout partition
+# =============================================================================
+# Usage: pnr_block.sh <block> [skip|report]
+# With "skip", a block whose last run passed on the same sources is left.
+# With "report", only the report of a finished layout is run again.
+set -uo pipefail
+export TMPDIR=/tmp
+
+block=$1
+mode=${2:-run}
+root=$(pwd)
+work=$root/build/pnr
+results=$work/results/asap7/$block/base
+logs=$work/logs/asap7/$block/base
+reports=$work/reports/asap7/$block/base
+objects=$work/objects/asap7/$block/base
+
+flow_command=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
+  DESIGN="$block" WORK_HOME="$work" QM_PNR=1 ${QM_FLOW_ARGS:-})
+flow() {
+  "${flow_command[@]}" "$@"
+}
+
+fail() {
+  echo "QM_PNR $block FAIL $*" | tee "$results/qm_pnr.txt"
+  exit 1
+}
+
+# A module without a line in syn/pnr_blocks.txt is laid out whole.
+if ! ls rtl/*/"$(awk -v block="$block" '$1 == block { print $2 }' syn/pnr_blocks.txt | grep . || echo "$block")".v > /dev/null 2>&1; then
+  echo "pnr: no module for block $block" >&2
+  exit 1
+fi
+
+# Sources, settings and the block's own line without its memory estimate
+sources=$(flow print-VERILOG_FILES | sed -n 's/^VERILOG_FILES: //p')
+if [ -z "$sources" ]; then
+  echo "pnr: no sources for $block" >&2
+  exit 1
+fi
+hash=$( (cat $sources syn/config.mk syn/constraint.sdc
+  awk -v block="$block" '$1 == block { $3 = ""; print }' syn/pnr_blocks.txt) |
+  sha256sum | cut -c1-16)
+
+if [ "$mode" = skip ] && [ -f "$results/qm_pnr.hash" ] &&
+   [ "$(cat "$results/qm_pnr.hash")" = "$hash" ] && grep -q " PASS$" "$results/qm_pnr.txt" 2>/dev/null; then
+  echo "pnr $block passed on these sources, skipped"
+  exit 0
+fi
+
+if [ "$mode" = report ]; then
+  [ "$(cat "$results/qm_pnr.source_hash" 2>/dev/null)" = "$hash" ] ||
+    fail "the layout is not of the current sources"
+else
+  rm -rf "$results" "$logs" "$reports" "$objects"
+  mkdir -p "$results"
+  echo "$hash" > "$results/qm_pnr.source_hash"
+  # Last commit of the block's RTL
+  git log -1 --format=%H -- $sources > "$results/qm_pnr.commit" 2>/dev/null
+  [ -s "$results/qm_pnr.commit" ] || echo unknown > "$results/qm_pnr.commit"
+
+  # Synthesis, then the die, then the rest of the flow
+  echo "pnr $block synthesis"
+  /usr/bin/time -v -o "$results/qm_time_synth.txt" "${flow_command[@]}" synth > "$results/qm_flow_synth.log" 2>&1 ||
+    fail "synthesis, see $results/qm_flow_synth.log"
+
+  syn/pnr_die.sh "$results/1_2_yosys.v" "$reports/synth_stat.txt" \
+    "$(flow print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')" "$results/qm_die.mk" || fail "die size"
+
+  echo "pnr $block layout"
+  /usr/bin/time -v -o "$results/qm_time_layout.txt" "${flow_command[@]}" finish > "$results/qm_flow_layout.log" 2>&1 ||
+    fail "layout, see $results/qm_flow_layout.log"
+fi
+
+# Run time and peak memory of both runs
+seconds=0
+peak=0
+for stage in synth layout; do
+  wall=$(sed -n 's/.*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' "$results/qm_time_$stage.txt")
+  rss=$(sed -n 's/.*Maximum resident set size (kbytes): //p' "$results/qm_time_$stage.txt")
+  [ -n "$wall" ] && [ -n "$rss" ] || fail "no run time in $results/qm_time_$stage.txt"
+  seconds=$(awk -v total="$seconds" -v wall="$wall" 'BEGIN {
+    n = split(wall, part, ":"); s = 0
+    for (i = 1; i <= n; i++) s = s * 60 + part[i]
+    printf "%d", total + s }')
+  peak=$((rss > peak ? rss : peak))
+done
+
+echo "pnr $block report"
+QM_RUN_SECONDS=$seconds QM_PEAK_KB=$peak flow run RUN_SCRIPT="$root/syn/pnr_report.tcl" \
+  RUN_LOG_NAME_STEM=qm_pnr_report > "$results/qm_flow_report.log" 2>&1
+status=$?
+line=$(grep -E "^QM_PNR $block " "$results/qm_flow_report.log" | grep -v "failing:" | tail -1)
+[ -n "$line" ] || fail "no result line, see $results/qm_flow_report.log"
+echo "$line" | tee "$results/qm_pnr.txt"
+grep -E "^QM_PNR $block failing:" "$results/qm_flow_report.log"
+
+if [ $status -eq 0 ] && [[ "$line" == *" PASS" ]]; then
+  echo "$hash" > "$results/qm_pnr.hash"
+  exit 0
+fi
+exit 1

@@ -1,0 +1,81 @@
+#!/bin/bash
+# =============================================================================
+# pnr_queue.sh : lay out the blocks of the partition as a queue
+# =============================================================================
+# Usage: pnr_queue.sh [block ...]
+# Without blocks, every block of syn/pnr_blocks.txt is taken in its order.
+set -uo pipefail
+
+jobs=${PNR_JOBS:-2}
+budget=${PNR_MEMORY_GB:-14}
+logs=build/pnr/queue
+mkdir -p "$logs"
+
+if [ $# -gt 0 ]; then
+  blocks=("$@")
+else
+  mapfile -t blocks < <(awk '!/^#/ && NF { print $1 }' syn/pnr_blocks.txt)
+fi
+
+# A block without a line is a whole module, and is given a large estimate.
+memory_of() {
+  awk -v block="$1" '$1 == block { estimate = $3 } END { print estimate ? estimate : 12 }' syn/pnr_blocks.txt
+}
+
+# Running flows by process id, with their block and memory estimate
+declare -A running_block running_memory
+failed=()
+
+reap() {
+  local pid
+  for pid in "${!running_block[@]}"; do
+    if ! kill -0 "$pid" 2>/dev/null; then
+      wait "$pid"
+      local status=$?
+      local block=${running_block[$pid]}
+      if [ $status -ne 0 ]; then
+        failed+=("$block")
+      fi
+      echo "$(date -u +%H:%M) pnr queue: $block done, status $status"
+      unset "running_block[$pid]" "running_memory[$pid]"
+    fi
+  done
+}
+
+used_memory() {
+  local total=0 pid
+  for pid in "${!running_memory[@]}"; do
+    total=$((total + running_memory[$pid]))
+  done
+  echo $total
+}
+
+# A block starts when a slot is free and its estimate fits beside the
+# flows already running. The queue keeps its order.
+for block in "${blocks[@]}"; do
+  memory=$(memory_of "$block")
+  while true; do
+    reap
+    count=${#running_block[@]}
+    if [ "$count" -eq 0 ] || { [ "$count" -lt "$jobs" ] && [ $(($(used_memory) + memory)) -le "$budget" ]; }; then
+      break
+    fi
+    sleep 20
+  done
+  echo "$(date -u +%H:%M) pnr queue: $block started, estimate $memory GB, log $logs/$block.log"
+  syn/pnr_block.sh "$block" skip > "$logs/$block.log" 2>&1 &
+  running_block[$!]=$block
+  running_memory[$!]=$memory
+done
+
+while [ ${#running_block[@]} -gt 0 ]; do
+  sleep 20
+  reap
+done
+
+syn/pnr_table.sh || true
+if [ ${#failed[@]} -gt 0 ]; then
+  echo "pnr queue: failed ${failed[*]}"
+  exit 1
+fi
+echo "pnr queue: every block passed"
