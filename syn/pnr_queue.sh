@@ -23,8 +23,7 @@ memory_of() {
 }
 
 # Running flows by process id, with their block and memory estimate
-declare -A running_block running_memory
-failed=()
+declare -A running_block=() running_memory=()
 
 reap() {
   local pid
@@ -33,9 +32,6 @@ reap() {
       wait "$pid"
       local status=$?
       local block=${running_block[$pid]}
-      if [ $status -ne 0 ]; then
-        failed+=("$block")
-      fi
       echo "$(date -u +%H:%M) pnr queue: $block done, status $status"
       unset "running_block[$pid]" "running_memory[$pid]"
     fi
@@ -74,8 +70,14 @@ while [ ${#running_block[@]} -gt 0 ]; do
 done
 
 syn/pnr_table.sh || true
+
+# Every block of the queue must have passed in its last run.
+failed=()
+for block in "${blocks[@]}"; do
+  grep -q " PASS$" "build/pnr/results/asap7/$block/base/qm_pnr.txt" 2>/dev/null || failed+=("$block")
+done
 if [ ${#failed[@]} -gt 0 ]; then
-  echo "pnr queue: failed ${failed[*]}"
+  echo "pnr queue: not passed ${failed[*]}"
   exit 1
 fi
 echo "pnr queue: every block passed"
