@@ -79,8 +79,8 @@ set utilization [expr {100.0 * $cell_area / $core_area}]
 # -----------------------------------------------------------------------------
 # Setup, hold, recovery and removal at both corners
 # -----------------------------------------------------------------------------
-proc qm_slack_ps {value what} {
-  set slack [sta::time_sta_ui $value]
+# Slack of a path end, in the user unit (ps)
+proc qm_slack_ps {slack what} {
   if {![string is double -strict $slack]} {
     error "$what is not a number: $slack"
   }
@@ -90,18 +90,25 @@ proc qm_slack_ps {value what} {
 set failures {}
 set summary {}
 set has_reset [expr {[llength [get_ports -quiet rst_n]] > 0}]
+set timing_groups [lsearch -all -inline -not -exact [sta::path_group_names] asynchronous]
 foreach corner {WC BC} {
   set scene [sta::find_scene $corner]
   if {$scene eq "NULL" || $scene eq ""} {
     error "no $corner scene"
   }
+  # Setup and hold leave out the asynchronous group, which follows.
   foreach {check min_max} {setup max hold min} {
-    set slack [qm_slack_ps [sta::worst_slack_scene $scene $min_max] "$check slack at $corner"]
+    set ends [find_timing_paths -path_group $timing_groups -path_delay $min_max -scenes $corner \
+      -group_path_count 1 -sort_by_slack]
+    if {[llength $ends] == 0} {
+      error "no $check path at $corner"
+    }
+    set slack [qm_slack_ps [get_property [lindex $ends 0] slack] "$check slack at $corner"]
     lappend summary [format "%s_%s_ps %.1f" [string tolower $corner] $check $slack]
     if {$slack < 0} {
       lappend failures "$corner $check"
-      report_checks -path_delay $min_max -scenes $corner -format full_clock_expanded \
-        -fields {fanout slew cap} -digits 1
+      report_checks -path_group $timing_groups -path_delay $min_max -scenes $corner \
+        -format full_clock_expanded -fields {fanout slew cap} -digits 1
     }
   }
 
