@@ -413,7 +413,9 @@ qm_blend      unit logic with the slots and the state table         qm_blend    
 qm_top        glue outside the units                                not laid out           53
 ============= ===================================================== ====================== ========
 
-The largest figure of a multi-instance row is given. ``u_stamp`` of
+The largest figure of a multi-instance row is given, and the figure of
+``qm_list_wr`` is the sum of its unit logic (4,304) and ``u_bmp`` (9,622).
+``u_stamp`` of
 ``qm_raster`` and ``qm_order`` are slightly over the size. The wrappers
 ``qm_setup_edge_mac`` and ``qm_resolve_filter`` and the pending counters of
 ``qm_zs`` hold no logic of their own, so synthesis flattens them.

@@ -136,6 +136,13 @@ QM_DIE_FILE = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN)/base/qm_die.mk
 ifeq ($(CORE_AREA),)
   export CORE_UTILIZATION ?= 40
 endif
+
+# Pins go on two layers per edge, three tracks apart, so that a block with
+# wide buses gets a die sized for its cells rather than a sparse one, whose
+# long clock wires cost hundreds of picoseconds of skew.
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.60

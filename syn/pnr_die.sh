@@ -12,7 +12,7 @@ output=$4
 
 # Die sizing rules
 utilization=0.40
-pin_pitch=0.192
+pin_pitch=0.100
 margin=2
 minimum_side=20
 
@@ -39,7 +39,8 @@ if [ "$pins" -le 0 ] || [ -z "$area" ]; then
 fi
 
 # A square core large enough for the cells at the target utilization, and
-# a die edge long enough for every pin at four routing tracks per pin.
+# a die edge long enough for every pin. Two layers three tracks apart give
+# about 0.084 um of edge per pin slot, and 0.1 um leaves a sixth free.
 read -r side reason < <(awk -v area="$area" -v pins="$pins" -v util="$utilization" \
   -v pitch="$pin_pitch" -v margin="$margin" -v minimum="$minimum_side" 'BEGIN {
     by_cells = sqrt(area / util)
