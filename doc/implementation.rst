@@ -69,7 +69,10 @@ their own. A module instantiated several times is laid out once.
 
 After synthesis ``syn/pnr_die.sh`` sizes a square core for the larger of two
 needs: the cell and macro area at 40 percent utilization, and a die edge that
-holds every port bit at four routing tracks (0.192 um) per pin. The core
+holds every port bit. Pins are placed on two layers per edge (M4 and M6 on
+the left and right, M5 and M7 on the top and bottom), at least three tracks
+apart, which gives a pin slot every 0.084 um of edge. The die script allows
+0.1 um of edge per pin, so about a sixth of the slots stay free. The core
 margin is 2 um. The flow places the RAM macros itself with a 2 um halo. A
 layout run uses two cores (``NUM_CORES``).
 
@@ -90,6 +93,7 @@ Command                         Result
 ``make pnr BLOCK=qm_zs_early``  one layout block, timed at WC and BC
 ``make pnr``                    the queue of every layout block
 ``make pnr PNR_BLOCKS="a b"``   the queue of the blocks named
+``make pnr-report BLOCK=...``   the report of a finished layout again
 ``make pnr-table``              table of every block from its last run
 ``make gls UNIT=qm_prim_wr``    reset check of the netlist from ``make synth``
 =============================== ================================================
@@ -107,8 +111,8 @@ decaps are not counted), the cell area in square microns, the utilization of
 the core, the unrouted nets, the router's final DRC count, the worst setup,
 hold, recovery and removal slack at WC and BC, and the run time and peak
 memory of synthesis and layout together (from ``/usr/bin/time``). The line
-is kept in ``qm_pnr.txt`` beside the results of the block, with the commit
-of the tree (``qm_pnr.commit``). The target fails when a net is unrouted, a
+is kept in ``qm_pnr.txt`` beside the results of the block, with the last
+commit of the block's sources (``qm_pnr.commit``). The target fails when a net is unrouted, a
 DRC violation remains or any slack is negative, and when a report, a log
 or one of its figures is missing. A name that has no line in
 ``syn/pnr_blocks.txt`` is laid out as a whole module, so a new module can be
@@ -121,11 +125,13 @@ its memory estimate (third column of the list) fits beside the running
 flows within ``PNR_MEMORY_GB`` (14 GB), so a large block runs alone. A block
 is skipped when its last run passed on the same sources. The source hash
 covers the RTL files of the block, ``syn/config.mk``, ``syn/constraint.sdc``
-and the block's line, and it is stored as ``qm_pnr.hash`` beside the results
+and the block's line without its memory estimate, and it is stored as ``qm_pnr.hash`` beside the results
 when a run passes. A block that fails does not stop the queue. Each block
 logs to ``build/pnr/queue/<block>.log``. ``make pnr-table`` prints the table
-of section 9 from the ``qm_pnr.txt`` files, with blocks not yet run and
-blocks still running marked as such. Every target fails when a tool, an
+of section 9 from the ``qm_pnr.txt`` files under ``build/pnr``, or under
+the results folder given as ``PNR_RESULTS``, with blocks not yet run and
+blocks still running marked as such. ``make pnr-report BLOCK=<block>`` runs
+the report again on a finished layout of the current sources. Every target fails when a tool, an
 input file or a report line that it reads is missing or cannot be parsed.
 
 3 Constraints

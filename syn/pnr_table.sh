@@ -13,6 +13,7 @@ results=${1:-build/pnr/results/asap7}
   for base in "$results"/*/base; do
     [ -f "$base/qm_pnr.source_hash" ] && basename "$(dirname "$base")"
   done | grep -vxF -f <(awk '!/^#/ && NF { print $1 }' syn/pnr_blocks.txt)
+  true
 } | while read -r block; do
   base=$results/$block/base
   line=$(cat "$base/qm_pnr.txt" 2>/dev/null)

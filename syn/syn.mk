@@ -163,8 +163,10 @@ pnr-report: qm-flow-check
 	NUM_CORES=$(or $(NUM_CORES),2) syn/pnr_block.sh $(BLOCK) report
 
 # Table of every block from the results of its last run
+PNR_RESULTS ?= build/pnr/results/asap7
+
 pnr-table:
-	@syn/pnr_table.sh
+	@syn/pnr_table.sh $(PNR_RESULTS)
 
 # -----------------------------------------------------------------------------
 # Gate-level reset check in Icarus
