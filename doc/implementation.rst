@@ -442,9 +442,79 @@ split into new modules. They can be run by module name at any time (section
 9 Layout
 ========
 
-No unit and no block of section 8 has been laid out with the current RTL.
-The last attempt, ``make pnr UNIT=qm_prim_wr`` on earlier RTL, was in its
-first detailed-routing iteration after an hour, with 3,653 violations left
-at 90 percent of it, when it was stopped. ``make pnr`` therefore has no
-figure, and the hold, BC and recovery checks of section 3 have been run on
-no layout.
+The layout queue (``make pnr``) lays out the blocks of section 8 in the
+order of ``syn/pnr_blocks.txt``. The table below is the output of ``make
+pnr-table`` over the results of that queue. Slacks are in picoseconds, the
+recovery and removal columns give the worse of WC and BC, the run time is in
+minutes and the peak memory in GB, and the RTL column is the last commit of
+the block's sources. A block marked "running" has results but no report yet.
+
+===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
+Block                 Cells   Macros Area um2  Util  Unrouted DRC   WC setup WC hold  BC setup BC hold  Recovery  Removal   Min   GB    RTL     Result
+===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
+qm_raster_stamp       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       running
+qm_zs_early           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_blend_f16          -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_blend              -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_list_alloc         -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_resolve_store      -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_setup              -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_setup_div_hi       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_setup_div_lo       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_setup_edge_mac     -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_raster_hiz         -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_raster_sample      -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_raster_depth       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_raster             -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_bin_walk           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_bin_walk_scan      -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs                 -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_range           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_late            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_out             -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_hiz             -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_pend_ctx        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_resolve_filter_row -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_resolve_copy       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_resolve            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_prim_in            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_prim_wr            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_tile_sched         -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_ts_lists           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_ts_primcache       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_list_wb            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_list_wr            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_blend_u8           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
+
+The first block of the queue, ``qm_raster_stamp``, has 9,789 port bits
+once ``u_depth`` and ``u_sample`` are cut, against 9,027 square microns of
+cells. With pins on one layer per edge, four tracks apart, its die was 470
+um on a side at 4 percent utilization. The flow spread the flops along the
+edges, the clock tree reached its sinks through 724 um of wire on average,
+and the insertion delay ranged from 544 to 1,190 ps over the two corners.
+Clock tree synthesis then inserted 7,626 hold buffers for 1,174 endpoints.
+The worst was a skid flop behind the inputs whose clock arrived through one
+slow leaf buffer (323 ps at BC). That run was stopped after clock tree synthesis and the pins were
+moved to two layers per edge (section 1), which gives the block a 245 um die
+at 16 percent utilization. The queue was started again on that rule.
+
+The first run end to end was of ``qm_blend_u8`` (``make pnr
+BLOCK=qm_blend_u8``), with an earlier form of the constraints in which the
+minimum port delays were taken from the clock port, and with the earlier
+pin rule. It passed with 15,015 cells, 1,754 square microns, 43.0 percent
+utilization, no unrouted net and no DRC violation left, WC setup +521.8 ps,
+WC hold +62.5 ps, BC setup +977.7 ps and BC hold +27.8 ps. The lane has no
+reset. It took 106 minutes, and its peak memory was 4.1 GB, in detailed
+routing. Clock tree synthesis of that run inserted 1,427 hold buffers,
+while a run of the same lane to clock tree synthesis with the port delays of
+section 3 found no hold violation. The figure is therefore not a sign-off
+figure, and the lane is laid out again at the end of the queue.
+
+The memory estimates of ``syn/pnr_blocks.txt`` scale that peak, about 0.3
+GB per thousand cells. A block above the 14 GB budget runs alone. No block
+of the current RTL has finished its layout yet, so the hold, BC, recovery
+and removal checks of section 3 have no sign-off figure. Detailed routing of
+``qm_blend_u8`` took six iterations to clear 1,697 violations and 83 of the
+106 minutes, and on the shared machine the pin access of global and detailed
+routing took about 11 minutes each for 15,000 cells.
