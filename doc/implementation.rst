@@ -493,11 +493,21 @@ cells. With pins on one layer per edge, four tracks apart, its die was 470
 um on a side at 4 percent utilization. The flow spread the flops along the
 edges, the clock tree reached its sinks through 724 um of wire on average,
 and the insertion delay ranged from 544 to 1,190 ps over the two corners.
-Clock tree synthesis then inserted 7,626 hold buffers for 1,174 endpoints.
-The worst was a skid flop behind the inputs whose clock arrived through one
-slow leaf buffer (323 ps at BC). That run was stopped after clock tree synthesis and the pins were
-moved to two layers per edge (section 1), which gives the block a 245 um die
-at 16 percent utilization. The queue was started again on that rule.
+The worst hold slack before repair was -278.7 ps at a skid flop behind the
+inputs, whose clock arrived through one slow leaf buffer (323 ps at BC), and
+clock tree synthesis inserted 7,626 hold buffers for 1,174 endpoints. That
+run was stopped after clock tree synthesis and the pins were moved to two
+layers per edge (section 1), which gives the block a 245 um die at 16
+percent utilization. The worst setup slack after global placement
+rose from +26.5 ps on the sparse die to +138.1 ps, both on paths from
+``walk_job`` straight to the ``w_c`` outputs that feed the cut ``u_depth``.
+The queue was started again on that rule. After clock tree synthesis the
+tree of the new run is 7 to 8 buffers deep instead of 11 to 12, its sinks
+are reached through 403 um of wire on average, the WC setup skew is 87.4
+ps, and the worst hold slack before repair was -61.5 ps at 499 endpoints,
+for which 917 hold buffers were inserted. The worst setup slack after clock
+tree synthesis is +151.3 ps. The block was in global routing when this
+table was taken.
 
 The first run end to end was of ``qm_blend_u8`` (``make pnr
 BLOCK=qm_blend_u8``), with an earlier form of the constraints in which the
