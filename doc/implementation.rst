@@ -441,7 +441,10 @@ Unit          Block                                                 Layout block
 ============= ===================================================== ====================== ========
 qm_prim_in    the unit                                              qm_prim_in             35,543
 qm_prim_wr    the unit                                              qm_prim_wr             31,155
-qm_order      the unit (slightly above the size)                    after the split        66,944
+qm_order      unit logic (input, link, return capture, dispatch)    qm_order               4,732
+qm_order      ``u_alloc``, the tag allocator                        qm_order_alloc         11,454
+qm_order      ``u_chain``, the chain table with its tail RAM        qm_order_chain         46,583
+qm_order      ``u_retire``, ready tags, pick and retire stage       qm_order_retire        13,216
 qm_setup      unit logic with ``u_plane`` and ``u_area_mac``        qm_setup               55,073
 qm_setup      ``u_div_hi``                                          qm_setup_div_hi        49,374
 qm_setup      ``u_div_lo``                                          qm_setup_div_lo        54,324
@@ -449,9 +452,8 @@ qm_setup      ``u_edge_mac``, the five edge and gradient MACs       qm_setup_edg
 qm_bin_walk   unit logic with the group walker                      qm_bin_walk            52,075
 qm_bin_walk   ``u_scan``                                            qm_bin_walk_scan       21,987
 qm_list_wr    unit logic with ``u_bmp``                             qm_list_wr             13,926
-qm_list_wr    each of four ``qm_list_bank`` (own logic, line RAMs)  after the split        18,586
-qm_list_wr    each of four ``qm_list_victim``                       after the split        42,698
-qm_list_wr    each of four ``qm_list_line``                         after the split        13,638
+qm_list_wr    each of four ``qm_list_bank`` with its line store     qm_list_bank           32,224
+qm_list_wr    each of four ``qm_list_victim``                       qm_list_victim         42,698
 qm_list_wr    ``u_alloc``                                           qm_list_alloc          51,397
 qm_list_wr    ``u_wb``                                              qm_list_wb             31,483
 qm_raster     unit logic with ``u_prim``                            qm_raster              35,153
@@ -463,9 +465,9 @@ qm_tile_sched unit logic (phase, fetch, queues, merge, contexts)    qm_tile_sche
 qm_tile_sched ``u_order``                                           with qm_tile_sched     12,380
 qm_tile_sched each of two ``qm_ts_lists`` (two binners' decoders)   qm_ts_lists            34,334
 qm_tile_sched ``u_primcache``                                       qm_ts_primcache        31,114
-qm_axi_regs   unit logic (registers, job control, counters)         after the split        13,543
-qm_axi_regs   ``u_rd``                                              after the split        12,626
-qm_axi_regs   ``u_wr``                                              after the split        45,311
+qm_axi_regs   unit logic (registers, job control, counters)         qm_axi_regs            13,669
+qm_axi_regs   ``u_rd``                                              qm_axi_regs_rd         12,639
+qm_axi_regs   ``u_wr``                                              qm_axi_regs_wr         45,996
 qm_zs         each of four ``qm_zs_pend_ctx`` in ``u_pend``         qm_zs_pend_ctx         18,205
 qm_zs         ``u_early``                                           qm_zs_early            59,725
 qm_zs         ``u_range``, ``u_late``, ``u_out`` and ``u_hiz``      one block each         51,750
@@ -484,7 +486,7 @@ qm_top        glue outside the units                                not laid out
 The largest figure of a multi-instance row is given, and the figure of
 ``qm_list_wr`` is the sum of its unit logic (4,304) and ``u_bmp`` (9,622).
 ``u_stamp`` of
-``qm_raster`` and ``qm_order`` are slightly over the size. The wrappers
+``qm_raster`` is slightly over the size. The wrappers
 ``qm_setup_edge_mac`` and ``qm_resolve_filter`` and the pending counters of
 ``qm_zs`` hold no logic of their own, so synthesis flattens them.
 ``qm_setup_edge_mac`` is laid out whole, and ``qm_resolve_filter`` and
@@ -495,11 +497,14 @@ The largest figure of a multi-instance row is given, and the figure of
 100,000 cells, so each of the four is a block (``qm_zs_range``,
 ``qm_zs_late``, ``qm_zs_out`` and ``qm_zs_hiz``). The RGBA8 lanes are laid
 out as one ``qm_blend_u8`` lane. ``u_order`` of ``qm_tile_sched`` and
-``u_bmp`` of ``qm_list_wr`` stay with their parents. The rows marked "after
-the split" (``qm_order``, ``qm_axi_regs`` and ``qm_list_bank`` with its
-victim and line stores) are not in the queue while their files are being
-split into new modules. They can be run by module name at any time (section
-2) and get lines in the list once the split is in.
+``u_bmp`` of ``qm_list_wr`` stay with their parents. The ``qm_order`` rows come from ``make synth UNIT=qm_order`` after its
+split, and the ``qm_axi_regs`` rows from ``make synth UNIT=qm_axi_regs``
+after its split. ``qm_list_wr`` has not been synthesized since
+``qm_list_bank`` was split, so its bank row is the sum of the earlier bank
+(18,586) and line store (13,638) figures, and the bank's new lookup and
+placement modules are flattened into it. The lines of these blocks in
+``syn/pnr_blocks.txt`` were added after the queue of section 9 was started,
+and no flow has run on them yet.
 
 9 Layout
 ========
