@@ -11,13 +11,21 @@ import sys
 # -----------------------------------------------------------------------------
 # Log lines of the top-level testbench and the model self-test
 # -----------------------------------------------------------------------------
-RESULT = re.compile(r"^(PASS|FAIL) qm_top (\S+):")
+RESULT = re.compile(r"^(PASS|FAIL) qm_top (\S+):(?: (\d+) errors)?")
 SUMMARY = re.compile(r"^cycles \d+, partial renders (\d+), .*peak reads (\d+), peak quads (\d+), overtakes (\d+)$")
 LISTS = re.compile(r"^cover: record writes (\d+) for (\d+) listed tiles, record re-miss reads (\d+), lists of two or "
                    r"more blocks (\d+), longest \d+ blocks, stop rises (\d+), all instances in one cycle (\d+), cuts "
                    r"with an instance ahead (\d+), winp one cycle behind cutp \d+$")
 SLOTS = re.compile(r"^cover: color slot bindings by context (\d+) (\d+) (\d+) (\d+), by slot (\d+) (\d+), cycles "
                    r"with a return waiting for a color slot (\d+)$")
+BINNING = re.compile(r"^cover: list entries moved past bytes left in a block (\d+), primitive blocks closed by the "
+                     r"ninth slot (\d+), by the eleventh vertex (\d+), by both (\d+), model culls by zero area (\d+), "
+                     r"facing (\d+), guard band (\d+), scissor (\d+)$")
+BLEND = re.compile(r"^cover: blended with a sample, color factors 0x([0-9a-f]+), alpha factors 0x([0-9a-f]+), "
+                   r"color operations 0x([0-9a-f]+), alpha operations 0x([0-9a-f]+), stencil operations "
+                   r"0x([0-9a-f]+)$")
+CULL_ROW = re.compile(r"^  (CNT_CULL_ZERO|CNT_CULL_FACE|CNT_CULL_GUARD|CNT_CULL_SCISSOR) +(\d+)  (ok|MISMATCH), model "
+                      r"(\d+)$")
 ABORT = re.compile(r"^software abort at cycle (\d+) with \d+ quads returned before it$")
 SEED = "1"
 CONSERVATIVE = re.compile(r"^conservative seed \d+: \d+ tiles listed, (\d+) of them without a covered sample$")
@@ -26,7 +34,8 @@ CONSERVATIVE = re.compile(r"^conservative seed \d+: \d+ tiles listed, (\d+) of t
 def read_run(path):
     """One run's log: options from the file name, counts from its lines."""
     name = os.path.basename(path)[:-4]
-    run = {"name": name, "test": name.split("_")[0], "options": {}, "passed": False, "lines": {}}
+    run = {"name": name, "test": name.split("_")[0], "options": {}, "passed": False, "lines": {},
+           "errors": None, "error_lines": 0, "culls": {}}
     for word in name.split("_")[1:]:
         if "-" in word:
             key, value = word.split("-", 1)
@@ -38,10 +47,21 @@ def read_run(path):
             if match:
                 run["passed"] = match.group(1) == "PASS"
                 run["test"] = match.group(2)
-            for key, pattern in (("summary", SUMMARY), ("lists", LISTS), ("slots", SLOTS), ("abort", ABORT)):
+                run["errors"] = int(match.group(3)) if match.group(3) else None
+            run["error_lines"] += line.startswith("ERROR:")
+            for key, pattern in (("summary", SUMMARY), ("lists", LISTS), ("slots", SLOTS), ("abort", ABORT),
+                                 ("binning", BINNING)):
                 match = pattern.match(line)
                 if match:
                     run["lines"][key] = [int(x) for x in match.groups()]
+            match = BLEND.match(line)
+            if match:
+                run["lines"]["blend"] = [int(x, 16) for x in match.groups()]
+            match = CULL_ROW.match(line)
+            if match:
+                counted = run["culls"].setdefault(match.group(1), [0, True])
+                counted[0] += int(match.group(2))
+                counted[1] &= match.group(3) == "ok"
     return run
 
 
@@ -101,15 +121,90 @@ def check_untouched(model_log):
     return f"{sum(counts)} tiles in the model self-test" if counts and sum(counts) > 0 else None
 
 
+# A run whose lists, primitive blocks and images matched the model, so the
+# model's counts of its job hold for the design as well. Runs that fail only
+# a target (blend_latency) still count.
+def matched(runs):
+    return [r for r in runs if r["errors"] == 0 and r["error_lines"] == 0]
+
+
+# Culls by reason as the event counters report them, each equal to the model
+CULL_COUNTERS = ("CNT_CULL_ZERO", "CNT_CULL_FACE", "CNT_CULL_GUARD", "CNT_CULL_SCISSOR")
+
+
+def check_culls(runs):
+    found = []
+    for counter in CULL_COUNTERS:
+        best = None
+        for run in runs:
+            value, agreed = run["culls"].get(counter, (0, False))
+            if run["passed"] and agreed and value > 0 and (best is None or value > best[0]):
+                best = (value, run["name"])
+        if best is None:
+            return None
+        found.append(f"{counter} {best[0]} in {best[1]}")
+    return ", ".join(found)
+
+
+def check_block_close(runs):
+    by_slot = most(matched(runs), "binning", 1, 1)
+    by_vertex = most(matched(runs), "binning", 2, 1)
+    if not by_slot or not by_vertex:
+        return None
+    return f"ninth slot alone {by_slot}, eleventh vertex alone {by_vertex}"
+
+
+BLEND_FIELDS = (("color factors", 15), ("alpha factors", 15), ("color operations", 5), ("alpha operations", 5),
+                ("stencil operations", 8))
+
+
+def blend_union(runs):
+    union = [0] * len(BLEND_FIELDS)
+    for run in matched(runs):
+        for k, value in enumerate(run["lines"].get("blend", [])):
+            union[k] |= value
+    return union
+
+
+def check_blend(runs):
+    union = blend_union(runs)
+    if any(union[k] != (1 << size) - 1 for k, (_, size) in enumerate(BLEND_FIELDS)):
+        return None
+    return "every code over " + ", ".join(r["name"] for r in matched(runs) if r["lines"].get("blend"))
+
+
+def blend_missing(runs):
+    union = blend_union(runs)
+    parts = []
+    for k, (text, size) in enumerate(BLEND_FIELDS):
+        missing = [str(code) for code in range(size) if not (union[k] >> code) & 1]
+        if missing:
+            parts.append(f"{text} {' '.join(missing)}")
+    return "codes never used with a sample: " + ", ".join(parts)
+
+
+def block_counts(runs):
+    totals = [sum(field(r, "binning", k) or 0 for r in matched(runs)) for k in (1, 2, 3)]
+    return (f"blocks closed by the ninth slot alone {totals[0]}, by the eleventh vertex alone {totals[1]}, "
+            f"by both {totals[2]}")
+
+
+# What a missed point did reach, printed beside it
+PROGRESS = {
+    "block_close": block_counts,
+    "blend_mix": blend_missing,
+}
+
 POINTS = [
     ("shared_edge", "sample on a shared edge",
      lambda runs, model: ", ".join(r["name"] for r in passing(runs, "watertight")) or None),
-    ("cull_reason", "triangle culled by each reason", lambda runs, model: None),
+    ("cull_reason", "triangle culled by each reason", lambda runs, model: check_culls(runs)),
     ("listed_uncovered", "tile listed without a covered sample", lambda runs, model: check_untouched(model)),
-    ("entry_straddle", "list entry straddling a block end", lambda runs, model: None),
+    ("entry_straddle", "list entry straddling a block end",
+     lambda runs, model: most(matched(runs), "binning", 0, 1)),
     ("chained_list", "list of two or more blocks", lambda runs, model: most(runs, "lists", 3, 1)),
     ("block_close", "primitive block closed by eleven vertices and by nine triangles",
-     lambda runs, model: None),
+     lambda runs, model: check_block_close(runs)),
     ("tail_eviction", "tail cache eviction and record re-miss", lambda runs, model: check_tail(runs)),
     ("partial_three", "partial render, three or more per frame",
      lambda runs, model: most(runs, "summary", 0, 3)),
@@ -136,7 +231,7 @@ POINTS = [
     ("bad_discard", "bad discard and input drops",
      lambda runs, model: ", ".join(r["name"] for r in passing(runs, "input_errors")) or None),
     ("blend_mix", "each blend factor, operation and stencil operation used with a sample",
-     lambda runs, model: None),
+     lambda runs, model: check_blend(runs)),
 ]
 
 
@@ -175,6 +270,8 @@ def main():
         else:
             missed.append(key)
             print(f"MISS  {key:<17} {text}: not reached in these runs")
+        if not evidence and key in PROGRESS:
+            print(f"      {'':<17} {PROGRESS[key](runs)}")
     stale = sorted(set(known) - {key for key, _, _ in POINTS})
     for key in stale:
         print(f"FAILED: known failure cover:{key} names no cover point")

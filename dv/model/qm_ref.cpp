@@ -428,6 +428,7 @@ void RefModel::run() {
   color_.clear();
   zs_.clear();
   bad_discard_quads_ = 0;
+  cover_ = CoverCounts();
   for (int i = 0; i < kMaxInstances; i++) {
     binned_[i].assign(epochs(), BinnerEpoch());
     errors_[i] = ErrorCounts();
@@ -506,8 +507,12 @@ void RefModel::bin_triangle(int instance, const InputBeat &beat, int &open_epoch
     for (int j = 0; j < k; j++) found |= beat.v[j] == beat.v[k];
     if (!found) needed++;
   }
-  if (!block_open || be.blocks.back().tri_words.size() == kBlockTris ||
-      be.blocks.back().verts.size() + needed > kBlockVerts) {
+  bool slots_full = block_open && be.blocks.back().tri_words.size() == kBlockTris;
+  bool verts_full = block_open && be.blocks.back().verts.size() + needed > kBlockVerts;
+  cover_.closed_by_slot += slots_full && !verts_full;
+  cover_.closed_by_vertex += verts_full && !slots_full;
+  cover_.closed_by_both += slots_full && verts_full;
+  if (!block_open || slots_full || verts_full) {
     be.blocks.emplace_back();
     block_open = true;
     count.prim_blocks++;
@@ -734,6 +739,17 @@ void RefModel::render() {
   }
 }
 
+void RefModel::note_blend(const StateEntry &st) {
+  if (st.wmask & 7) {
+    cover_.color_ops |= (uint8_t)(1u << st.opc);
+    if (st.opc != 3 && st.opc != 4) cover_.color_factors |= (uint16_t)((1u << st.srcc) | (1u << st.dstc));
+  }
+  if (st.wmask & 8) {
+    cover_.alpha_ops |= (uint8_t)(1u << st.opa);
+    if (st.opa != 3 && st.opa != 4) cover_.alpha_factors |= (uint16_t)((1u << st.srca) | (1u << st.dsta));
+  }
+}
+
 void RefModel::apply_quad(const QuadWork &q, const PixelShade shade[4]) {
   const StateEntry &st = job_.states[q.state];
   const StencilFace &face = q.front ? st.sfront : st.sback;
@@ -763,6 +779,7 @@ void RefModel::apply_quad(const QuadWork &q, const PixelShade shade[4]) {
       if (st.sten) {
         uint8_t op = !stencil_pass ? face.fail : !depth_pass ? face.zfail : face.zpass;
         uint8_t next = stencil_op(op, stored_s, face.ref);
+        if (face.wmask) cover_.stencil_ops |= (uint8_t)(1u << op);
         stored_s = (uint8_t)((stored_s & ~face.wmask) | (next & face.wmask));
       }
       if (depth_pass && st.ztest && st.zwrite) stored_z = z;
@@ -776,6 +793,7 @@ void RefModel::apply_quad(const QuadWork &q, const PixelShade shade[4]) {
                        ((uint64_t)src[3] << 48);
       uint64_t dst = color.sample[at];
       uint64_t out, keep = 0;
+      if (st.blend_en) note_blend(st);
       if (job_.desc.format == kFormatRgba8) {
         out = st.blend_en ? blend_rgba8(st, src64, (uint32_t)dst) : rgba16f_to_rgba8(src64);
         for (int c = 0; c < 4; c++)

@@ -257,6 +257,21 @@ struct TileCommand {
   bool     last       = false;
 };
 
+// Cover counts of the binning and pixel paths. A primitive block is closed
+// by the triangle that opens the next one, for its ninth slot, its eleventh
+// vertex or both. Factors and operations count only where they reach a
+// written channel, so min and max leave the factors out.
+struct CoverCounts {
+  uint32_t closed_by_slot   = 0;
+  uint32_t closed_by_vertex = 0;
+  uint32_t closed_by_both   = 0;
+  uint16_t color_factors    = 0;  // bit per factor code, source or destination
+  uint16_t alpha_factors    = 0;
+  uint8_t  color_ops        = 0;
+  uint8_t  alpha_ops        = 0;
+  uint8_t  stencil_ops      = 0;  // applied with a nonzero write mask
+};
+
 enum CullReason { kCullNone = 0, kCullArea = 1, kCullFacing = 2, kCullGuard = 3, kCullScissor = 4 };
 int cull_reason(const InputBeat &tri, const StateEntry &state, int width, int height);
 uint32_t list_blocks_of(const std::vector<ListEntry> &list);
@@ -282,6 +297,7 @@ class RefModel {
   // the event counts of one instance over the whole job
   std::vector<TileCommand> tile_commands(int instance, int epoch) const;
   const EventCounts &events(int instance) const { return events_[instance]; }
+  const CoverCounts &cover() const { return cover_; }
 
   // Final images
   int tiles_x() const { return (job_.desc.width + 31) / 32; }
@@ -313,6 +329,7 @@ class RefModel {
   void bin_triangle(int instance, const InputBeat &beat, int &open_epoch, bool &block_open);
   void render();
   void count_tiles();
+  void note_blend(const StateEntry &st);
   TileColor &color_tile(uint32_t tile);
   TileZs &zs_tile(uint32_t tile);
   const TileColor *find_color(uint32_t tile) const;
@@ -323,6 +340,7 @@ class RefModel {
   std::vector<BinnerEpoch> binned_[kMaxInstances];
   ErrorCounts errors_[kMaxInstances];
   EventCounts events_[kMaxInstances];
+  CoverCounts cover_;
   uint32_t bad_discard_quads_ = 0;
   std::vector<Fragment> accepted_;
   std::unordered_map<uint32_t, TileColor> color_;

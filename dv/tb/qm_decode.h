@@ -22,6 +22,7 @@ struct DecodedLists {
   std::vector<std::string> errors;
   size_t chained = 0;            // lists of two or more blocks
   size_t longest = 0;            // blocks in the longest chain
+  size_t straddles = 0;          // entries moved to the next block with bytes left
 };
 
 // Tile of order index i of owner k, the inverse of tile_order()
@@ -90,6 +91,7 @@ inline DecodedLists decode_lists(const Dram &dram, const JobDesc &d, int binner)
       uint64_t ref = 0;
       int blocks_walked = 1;
       bool broken = false;
+      int room = 0;  // bytes left unused at the end of the block before
 
       // Entries end at the record's offset in the tail block
       while (!(block == tail && pos >= (int)offset)) {
@@ -100,6 +102,12 @@ inline DecodedLists decode_lists(const Dram &dram, const JobDesc &d, int binner)
             broken = true;
             break;
           }
+          room = 124 - pos;
+          for (int b = pos; b < 124; b++)
+            if (dram.read8(at + b)) {
+              fail(where + " nonzero byte after the end of the entries of a block");
+              break;
+            }
           block = (uint32_t)dram.read_le(at + 124, 4);
           out.blocks.push_back(block);
           pos = 0;
@@ -117,6 +125,14 @@ inline DecodedLists decode_lists(const Dram &dram, const JobDesc &d, int binner)
           break;
         }
         if (dseq == 0) fail(where + " sequence delta of zero");
+
+        // The first entry of a block after a padded one must not have fit
+        if (room > 0 && pos <= room)
+          fail(where + " entry of " + std::to_string(pos) + " bytes moved to the next block with " +
+               std::to_string(room) + " bytes left");
+        else if (room > 0)
+          out.straddles++;
+        room = 0;
         seq += (int64_t)dseq;
         ref += dref;
         list.push_back({(uint32_t)seq, (uint32_t)ref});

@@ -83,6 +83,9 @@ struct Measurements {
   uint64_t remiss_reads    = 0;   // cover: bin read class, tile record re-misses
   uint64_t chained_lists   = 0;   // cover: lists of two or more blocks
   uint64_t longest_chain   = 0;   // blocks
+  uint64_t straddles       = 0;   // cover: list entry moved past bytes left in a block
+  CoverCounts model_cover;        // model of the job with the cuts seen
+  uint64_t model_culls[4]  = {};  // zero area, facing, guard band, scissor
   uint64_t stop_rises      = 0;
   uint64_t joint_stops     = 0;   // cover: every active instance raised stop in one cycle
   uint64_t cuts_past_marker = 0;  // cover: cut with an instance whose winp is above it
@@ -528,6 +531,7 @@ class Harness {
       Snapshot s;
       s.lists = decode_lists(dram_, job_.desc, b);
       measured.chained_lists += s.lists.chained;
+      measured.straddles += s.lists.straddles;
       measured.longest_chain = std::max<uint64_t>(measured.longest_chain, s.lists.longest);
       measured.touched_tiles += s.lists.lists.size();
       s.prims.resize(128ull * job_.desc.inst[b].prim_blocks);
@@ -812,6 +816,14 @@ class Harness {
     final_job.cuts = cuts_;
     RefModel model(final_job);
     model.run();
+    measured.model_cover = model.cover();
+    for (int i = 0; i < active(); i++) {
+      const EventCounts &e = model.events(i);
+      measured.model_culls[0] += e.culled_area;
+      measured.model_culls[1] += e.culled_facing;
+      measured.model_culls[2] += e.culled_guard;
+      measured.model_culls[3] += e.culled_scissor;
+    }
 
     if ((int)snapshots_.size() != model.epochs())
       note(std::to_string(snapshots_.size()) + " binning phases seen, " + std::to_string(cuts_.size()) + " cuts");
@@ -893,6 +905,16 @@ class Harness {
                 (unsigned long long)measured.longest_chain, (unsigned long long)measured.stop_rises,
                 (unsigned long long)measured.joint_stops, (unsigned long long)measured.cuts_past_marker,
                 (unsigned long long)measured.winp_lags);
+    const CoverCounts &mc = measured.model_cover;
+    std::printf("cover: list entries moved past bytes left in a block %llu, primitive blocks closed by the ninth "
+                "slot %u, by the eleventh vertex %u, by both %u, model culls by zero area %llu, facing %llu, guard "
+                "band %llu, scissor %llu\n",
+                (unsigned long long)measured.straddles, mc.closed_by_slot, mc.closed_by_vertex, mc.closed_by_both,
+                (unsigned long long)measured.model_culls[0], (unsigned long long)measured.model_culls[1],
+                (unsigned long long)measured.model_culls[2], (unsigned long long)measured.model_culls[3]);
+    std::printf("cover: blended with a sample, color factors 0x%04x, alpha factors 0x%04x, color operations 0x%02x, "
+                "alpha operations 0x%02x, stencil operations 0x%02x\n",
+                mc.color_factors, mc.alpha_factors, mc.color_ops, mc.alpha_ops, mc.stencil_ops);
     if (knobs_.abort_start)
       std::printf("abort at job start: instance 0 shows abort from cycle %llu to %llu, DESC_LO of instance 1 in "
                   "cycle %llu\n",
