@@ -965,7 +965,19 @@ one cycle, the cuts taken while an instance's ``winp`` lay above the cut, and
 the cycles in which a ``winp`` was one cycle behind its own ``cutp``. A second
 line counts the color-slot bindings per depth context and per slot
 (``rs_or_bind_*``) and the cycles with ``or_ax_slot_wait`` high, both read
-through the probe configuration. The bound checkers are built without
+through the probe configuration. Two more cover lines are taken from the
+list decoder and from the model of the job with the cuts seen. The first
+counts the list entries that start a block while bytes are left unused at
+the end of the block before, the model's primitive blocks closed by the
+ninth triangle slot alone, by the eleventh vertex alone and by both, and the
+model's culled triangles by reason. The second gives, as bit masks, the
+blend factor, blend operation and stencil operation codes that the model
+applied to a sample. A factor is counted only under an add or subtract
+operation of a written channel, and a stencil operation only with a
+nonzero write mask. The decoder fails a run when an entry moved to the next
+block would have fit in the bytes left, or when one of those bytes is not
+zero. The model's counts are used only from runs whose lists, primitive
+blocks and images match the model. The bound checkers are built without
 ``--coverage-user``, so their cover statements are not counted. The cover
 points and their state on seed 1 are listed below. "Required" means that a
 run fails when it does not reach the point.
@@ -976,15 +988,25 @@ Cover point                             Source                  State on seed 1
 sample on a shared edge                 watertight scene        2,237 samples on an edge and 291 vertices
                                                                 on a sample position (model count of the
                                                                 seed 1 scene)
-triangle culled by each reason          model                   not collected
+triangle culled by each reason          event counters          CNT_CULL_ZERO, CNT_CULL_FACE, CNT_CULL_GUARD
+                                                                and CNT_CULL_SCISSOR each nonzero and equal
+                                                                to the model (counters with two instances,
+                                                                which appends one triangle per reason)
 tile listed without a covered sample    model                   not collected
-list entry straddling a block end       decoder                 not collected
+list entry straddling a block end       decoder                 3 entries in random with ``+hot=2``, and 1
+                                                                each in random with one and with four
+                                                                instances. The other lists of two or more
+                                                                blocks fill their blocks exactly
 list of two or more blocks              decoder, model lists    required in the large random runs, with
                                                                 the model's count per binner printed beside
                                                                 it. Missed by four instances on seed 6, whose
                                                                 model lists hold none (section 6.5)
-primitive block closed by eleven        model packing           model self-test only
-vertices and by nine triangles
+primitive block closed by eleven        model packing           eleventh vertex alone in every random run
+vertices and by nine triangles                                  (372 to 375 blocks). The ninth slot alone in
+                                                                no run, because binner_rate and tile_corners
+                                                                close their blocks at eight triangles and
+                                                                ten vertices, where the next triangle needs
+                                                                an eleventh vertex as well
 tail cache eviction and record re-miss  AXI port counts         required in the large random runs
 partial render, three or more per frame sideband cuts           required in partial, partial_marker,
                                                                 partial_sync and partial_8k
@@ -1009,9 +1031,18 @@ SLVERR and DECERR on read and write     DRAM error ranges       axi_error in cla
                                                                 seeds and DECERR on even ones
 software abort with 256 quads out       shader count            required in abort_full
 bad tag, bad discard, input drops       shader and model counts bad_tag test and input_errors scene
-each blend factor, operation and        state mix               not collected
-stencil operation used with a sample
+each blend factor, operation and        model blend             not reached. Every stencil operation is
+stencil operation used with a sample                            applied, but the states of seed 1 leave
+                                                                color factors 4, 8, 9, 10, 12 and 14, alpha
+                                                                factors 2, 3, 5, 6, 8, 11, 13 and 14 and the
+                                                                subtract operation unused
 ======================================= ======================= ===========================================
+
+The rows of culls by reason, list entries straddling a block end, primitive
+block closes and the blend mix give the top-quick runs on seed 1, run with
+``dv/tb/run_top`` on the simulator of ``make top-build`` and read with
+``dv/cov/cover_check.py``. The runs of the coverage build were not repeated
+for them.
 
 10 Target Measurements
 ======================
@@ -1259,6 +1290,11 @@ bad discard and input drops             known     input_errors scene, top-full o
 each blend factor, operation and        known     not counted by any run
 stencil operation used with a sample
 ======================================= ========= ===============================================
+
+The four points that this run marks as not counted (culls by reason, list
+entries straddling a block end, primitive block closes and the blend mix)
+are now collected. Their state in the top-quick runs of the current
+testbench is given in section 9.
 
 The points marked "known" are named in ``dv/known_failures.txt``. Five of
 them are reached only by tests of top-full (partial_ended, partial_sync,
