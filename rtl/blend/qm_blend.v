@@ -179,8 +179,13 @@ module qm_blend (
 
   wire rt_end = or_rt_data[QM_RT_KIND_LSB+:QM_KIND_W] == QM_KIND_TILE_END;
 
+  // Samples of pixels the shader discarded leave the mask at entry, so the
+  // interlock sees a quad with nothing left to write as no writer.
+  wire [QM_QUAD_MASK_W-1:0] rt_discard_exp;
+  wire [QM_QUAD_MASK_W-1:0] rt_keep = or_rt_data[QM_RT_MASK_LSB+:QM_QUAD_MASK_W] & ~rt_discard_exp;
+
   wire [CW_W-1:0] cw_in = {
-    or_rt_data[QM_RT_MASK_LSB+:QM_QUAD_MASK_W],
+    rt_keep,
     or_rt_data[QM_RT_TAG_LSB+:QM_TAG_W],
     or_rt_data[QM_RT_CSLOT_LSB+:QM_CSLOT_W],
     or_rt_data[QM_RT_QPOS_LSB+:QM_QPOS_W],
@@ -207,6 +212,7 @@ module qm_blend (
   genvar g;
   generate
     for (g = 0; g < QM_QUAD_MASK_W; g = g + 1) begin : gen_disc
+      assign rt_discard_exp[g] = or_rt_data[QM_RT_DISCARD_LSB+g/QM_SAMPLES];
       assign discard_exp_s3[g] = discard_s3[g/QM_SAMPLES];
     end
   endgenerate
@@ -281,37 +287,39 @@ module qm_blend (
   // Read-modify-write interlock
   // ---------------------------------------------------------------------------
   // A quad reads its destination in s1 and writes it in s10, so a new quad at
-  // the same position waits while an older one sits in s1 to s9.
+  // the same position waits while an older one sits in s1 to s9. An older
+  // quad with no sample left to write is no hazard. From s4 on its mask also
+  // holds the late test result.
   wire [WHERE_W-1:0] rt_where = {
     or_rt_data[QM_RT_CSLOT_LSB+:QM_CSLOT_W], or_rt_data[QM_RT_QPOS_LSB+:QM_QPOS_W]
   };
 
   function automatic busy;
-    input valid;
-    input tile_end;
-    input [WHERE_W-1:0] where;
+    input [CW_W-1:0] cw;
     input [WHERE_W-1:0] other;
-    busy = valid && !tile_end && (where == other);
+    busy = cw[CW_VALID] && !cw[CW_END] && !cw[CW_SUPPRESS] &&
+        (cw[CW_MASK_LSB+:QM_QUAD_MASK_W] != {QM_QUAD_MASK_W{1'b0}}) &&
+        (cw[CW_QPOS_LSB+:WHERE_W] == other);
   endfunction
 
   wire hazard = !rt_end && (busy(
-      cw_s1[CW_VALID], cw_s1[CW_END], cw_s1[CW_QPOS_LSB+:WHERE_W], rt_where
+      cw_s1, rt_where
   ) || busy(
-      cw_s2[CW_VALID], cw_s2[CW_END], cw_s2[CW_QPOS_LSB+:WHERE_W], rt_where
+      cw_s2, rt_where
   ) || busy(
-      cw_s3[CW_VALID], cw_s3[CW_END], cw_s3[CW_QPOS_LSB+:WHERE_W], rt_where
+      cw_s3, rt_where
   ) || busy(
-      cw_s4[CW_VALID], cw_s4[CW_END], cw_s4[CW_QPOS_LSB+:WHERE_W], rt_where
+      cw_s4, rt_where
   ) || busy(
-      cw_s5[CW_VALID], cw_s5[CW_END], cw_s5[CW_QPOS_LSB+:WHERE_W], rt_where
+      cw_s5, rt_where
   ) || busy(
-      cw_s6[CW_VALID], cw_s6[CW_END], cw_s6[CW_QPOS_LSB+:WHERE_W], rt_where
+      cw_s6, rt_where
   ) || busy(
-      cw_s7[CW_VALID], cw_s7[CW_END], cw_s7[CW_QPOS_LSB+:WHERE_W], rt_where
+      cw_s7, rt_where
   ) || busy(
-      cw_s8[CW_VALID], cw_s8[CW_END], cw_s8[CW_QPOS_LSB+:WHERE_W], rt_where
+      cw_s8, rt_where
   ) || busy(
-      cw_s9[CW_VALID], cw_s9[CW_END], cw_s9[CW_QPOS_LSB+:WHERE_W], rt_where
+      cw_s9, rt_where
   ));
 
   // ---------------------------------------------------------------------------
@@ -334,23 +342,23 @@ module qm_blend (
   assign replay_cw = park_cw_q[park_head_q];
   wire [WHERE_W-1:0] replay_where = replay_cw[CW_QPOS_LSB+:WHERE_W];
   wire replay_hazard = busy(
-      cw_s1[CW_VALID], cw_s1[CW_END], cw_s1[CW_QPOS_LSB+:WHERE_W], replay_where
+      cw_s1, replay_where
   ) || busy(
-      cw_s2[CW_VALID], cw_s2[CW_END], cw_s2[CW_QPOS_LSB+:WHERE_W], replay_where
+      cw_s2, replay_where
   ) || busy(
-      cw_s3[CW_VALID], cw_s3[CW_END], cw_s3[CW_QPOS_LSB+:WHERE_W], replay_where
+      cw_s3, replay_where
   ) || busy(
-      cw_s4[CW_VALID], cw_s4[CW_END], cw_s4[CW_QPOS_LSB+:WHERE_W], replay_where
+      cw_s4, replay_where
   ) || busy(
-      cw_s5[CW_VALID], cw_s5[CW_END], cw_s5[CW_QPOS_LSB+:WHERE_W], replay_where
+      cw_s5, replay_where
   ) || busy(
-      cw_s6[CW_VALID], cw_s6[CW_END], cw_s6[CW_QPOS_LSB+:WHERE_W], replay_where
+      cw_s6, replay_where
   ) || busy(
-      cw_s7[CW_VALID], cw_s7[CW_END], cw_s7[CW_QPOS_LSB+:WHERE_W], replay_where
+      cw_s7, replay_where
   ) || busy(
-      cw_s8[CW_VALID], cw_s8[CW_END], cw_s8[CW_QPOS_LSB+:WHERE_W], replay_where
+      cw_s8, replay_where
   ) || busy(
-      cw_s9[CW_VALID], cw_s9[CW_END], cw_s9[CW_QPOS_LSB+:WHERE_W], replay_where
+      cw_s9, replay_where
   );
 
   // qm_zs sends the late result of a parked quad on its own schedule, so the

@@ -168,6 +168,17 @@ struct WriteDue {
   uint64_t handshake;
   bool parked;
   bool fmt16;
+  int where;
+  uint16_t keep, late;
+  bool bad;
+};
+
+// A quad entering s1, for the interlock model
+struct Entry {
+  uint64_t cycle;
+  int where;
+  uint16_t keep, late;
+  bool bad;
 };
 
 struct WriteWatch {
@@ -175,6 +186,8 @@ struct WriteWatch {
   std::deque<WriteDue> parked;       // in park order
   long quads[2] = {0, 0}, back_to_back[2] = {0, 0}, discarding[2] = {0, 0};
   long late_failed[2] = {0, 0}, late_tested[2] = {0, 0}, replays = 0;
+  long passed_empty = 0, passed_killed = 0;
+  std::deque<Entry> entered;  // the last nine cycles
   long lat_min[2] = {1 << 30, 1 << 30}, lat_max[2] = {0, 0};
 };
 static WriteWatch watch;
@@ -200,6 +213,41 @@ static void check_write(bool valid, int tag) {
     watch.lat_max[f] = std::max(watch.lat_max[f], lat);
   }
   if (it != watch.due.end()) watch.due.erase(it);
+}
+
+// The interlock parks a quad while an older one at its slot and position with
+// a sample left to write is in s1 to s9, or while one is parked. Samples of
+// discarded pixels leave at s1, a discard without permission suppresses the
+// quad from s2, and the late test clears samples from s4.
+static uint16_t kept_samples(const Quad& q) {
+  uint16_t keep = q.mask;
+  for (int p = 0; p < 4; p++)
+    if ((q.discard >> p) & 1) keep &= (uint16_t)~(0xf << (4 * p));
+  return keep;
+}
+
+static bool expect_park(int where) {
+  bool hit = false;
+  for (const WriteDue& w : watch.parked)
+    if (w.where == where) hit = true;
+  bool older = false, older_quiet = false, older_killed = false;
+  for (const Entry& e : watch.entered) {
+    int stage = (int)(cycle_count - e.cycle);
+    if (e.where != where || stage < 1 || stage > 9) continue;
+    bool busy = e.keep != 0 && !(stage >= 2 && e.bad) && !(stage >= 4 && (e.keep & e.late) == 0);
+    if (busy) older = true;
+    else if (e.keep == 0 || e.bad) older_quiet = true;
+    else older_killed = true;
+  }
+  if (!hit && !older && older_quiet) watch.passed_empty++;
+  if (!hit && !older && older_killed) watch.passed_killed++;
+  return hit || older;
+}
+
+static void enter_s1(const WriteDue& w) {
+  watch.entered.push_back({cycle_count, w.where, w.keep, w.late, w.bad});
+  while (!watch.entered.empty() && watch.entered.front().cycle + 9 < cycle_count)
+    watch.entered.pop_front();
 }
 
 static void model_quad(const Quad& q) {
@@ -439,6 +487,7 @@ int main(int argc, char** argv) {
           error("replay with nothing parked", 0, 0, 0, 0);
         } else {
           expect_write(cycle_count + WRITE_LAT, watch.parked.front());
+          enter_s1(watch.parked.front());
           watch.parked.pop_front();
           watch.replays++;
         }
@@ -461,10 +510,15 @@ int main(int argc, char** argv) {
 
       if (fire && !stream.front().end) {
         const Quad& q = stream.front();
-        WriteDue w = {q.tag, cycle_count, parked_now, fmt16};
+        WriteDue w = {q.tag,          cycle_count, parked_now, fmt16, q.cslot * 256 + q.qpos,
+                      kept_samples(q), q.late,     q.discard && !states[q.state].discard};
+        checks++;
+        if (parked_now != expect_park(w.where))
+          error("interlock", q.qpos, q.tag, parked_now, !parked_now);
         if (parked_now) {
           watch.parked.push_back(w);
         } else {
+          enter_s1(w);
           expect_write(cycle_count + WRITE_LAT, w);
           watch.quads[fmt16]++;
           if (fired_last) watch.back_to_back[fmt16]++;
@@ -560,12 +614,19 @@ int main(int argc, char** argv) {
   }
   printf("parked quads written %d cycles after their replay: %ld\n", WRITE_LAT, watch.replays);
   printf("quads parked at the interlock %ld, cycles with the buffer full %ld\n", parked, park_full);
+  printf("quads passing an older one at their position with nothing to write %ld, "
+         "with every sample failing the late test %ld\n",
+         watch.passed_empty, watch.passed_killed);
   if (covered < 75) {
     printf("ERROR coverage incomplete\n");
     errors++;
   }
   if (parked == 0 || park_full == 0) {
     printf("ERROR interlock buffer not exercised\n");
+    errors++;
+  }
+  if (watch.passed_empty == 0 || watch.passed_killed == 0) {
+    printf("ERROR no quad passed an older one with nothing to write\n");
     errors++;
   }
   for (int f = 0; f < 2; f++) {
