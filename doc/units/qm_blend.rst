@@ -159,8 +159,15 @@ cleared bit is kept.
 
 A quad reads its destination in s1 and writes it in s10, and a read in the
 cycle of the write returns the old word. A quad must therefore not enter s1
-while any quad at the same slot and position is in s1 to s9. Both halves of
-an RGBA8 word count as different positions.
+while any quad at the same slot and position that still has a sample to
+write is in s1 to s9. Both halves of an RGBA8 word count as different
+positions.
+
+The sample mask of a quad is cleared for its discarded pixels as the quad
+enters s1, a quad with a discard error is suppressed from s2, and from s4 the
+mask also holds the late pass mask. An older quad whose mask is empty, or
+that is suppressed, is no hazard, so a quad behind one that writes nothing
+is not held.
 
 Such a quad is accepted from the retire stream all the same and is placed in
 a four-entry interlock buffer, so the quads behind it in qm_order keep
@@ -172,10 +179,11 @@ replay owns s1 in its cycle. Entries leave in the order they arrived, so the
 writes of every position stay in retire order.
 
 qm_order holds a quad back from retire while the quad before it at its
-position can still be in s1 to s9 (qm_order section 3.4). The buffer
-therefore takes only a quad that linked to an empty chain in qm_order and
-came back from the shader within a few cycles of its dispatch, and the retire
-stream otherwise runs at one quad per clock without replays.
+position can still be in s1 to s9, unless that quad has every covered pixel
+discarded (qm_order section 3.4). The buffer therefore takes only a quad that
+linked to an empty chain in qm_order and came back from the shader within a
+few cycles of its dispatch, and the retire stream otherwise runs at one quad
+per clock without replays.
 
 ``bl_rt_ready`` is low in the cases below.
 
@@ -267,7 +275,11 @@ every factor with every operation, both formats  75 of 75 pairs blended
 slot contents after every tile                   equal to the model, bit for bit
 write masks, sample masks, late masks, discard   random per quad, discard errors counted
 back-to-back quads at one position               one hot position per tile
-interlock buffer                                 about 4,200 quads parked per seed, buffer full
+interlock buffer                                 about 4,000 quads parked per seed, buffer full
+interlock decision of every retired quad         equal to a model of section 5; per seed 7 to 13
+                                                 quads passed an older quad with every pixel
+                                                 discarded, 16 to 27 one with every sample
+                                                 failing the late test
 retire handshake to ``bl_obs_write_valid``       10 cycles in both formats, every quad checked
 ================================================ ==============================================
 

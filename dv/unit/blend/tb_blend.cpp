@@ -510,8 +510,9 @@ int main(int argc, char** argv) {
 
       if (fire && !stream.front().end) {
         const Quad& q = stream.front();
-        WriteDue w = {q.tag,          cycle_count, parked_now, fmt16, q.cslot * 256 + q.qpos,
-                      kept_samples(q), q.late,     q.discard && !states[q.state].discard};
+        bool bad = q.discard && !states[q.state].discard;
+        WriteDue w = {q.tag, cycle_count, parked_now, fmt16, q.cslot * 256 + q.qpos,
+                      kept_samples(q), q.late, bad};
         checks++;
         if (parked_now != expect_park(w.where))
           error("interlock", q.qpos, q.tag, parked_now, !parked_now);
