@@ -164,13 +164,22 @@ qm_blend reads the destination of a quad in its s1 and writes it in s10. A
 quad that reaches s1 while an older quad at the same slot and position is in
 s1 to s9 is parked in the qm_blend interlock buffer, and its replay later
 takes a cycle of the retire port. qm_order keeps promoted quads out of that
-window. When a selected quad has a successor, the successor becomes head and
-is marked as cooling, and its tag enters a nine-stage line. The line moves
-in each cycle in which the retire stage advances, and the mark is cleared
-as the tag leaves it. A cooling quad is neither fresh nor ready. The
+window. When a selected quad has a successor, the successor becomes head. It
+is marked as cooling, and its tag enters a nine-stage line, unless the
+selected quad has nothing to write. The line moves in each cycle in which
+the retire stage advances, and the mark is cleared as the tag leaves it. A cooling quad is neither fresh nor ready. The
 successor is therefore selected in the tenth advance after its predecessor
 at the earliest, and its retire handshake follows that of the predecessor
 by at least 10 cycles, also under backpressure.
+
+A quad has nothing to write when the shader discarded every pixel that its
+sample mask covers. qm_blend does not park a quad behind such a quad
+(qm_blend section 5), so its successor can retire in the next cycle. A pixel
+coverage bit per pixel (any of its four samples in the mask) is kept per tag
+from accept, and a flag per tag is set from the discard bits of the return
+beat. For a fresh return the flag is formed in the return stage. A quad whose
+every sample fails the late test in qm_zs also writes nothing, but that is
+known only in s3 of qm_blend, so its successor still cools.
 
 A quad that links to an empty chain is not marked, even when the quad
 before it at its position was selected a few cycles earlier. It can meet the
@@ -264,6 +273,8 @@ successor             256          8       flops                ``qm_order_chain
 tag context, position 256          2 + 8   flops                ``qm_order_chain``
 head, successor valid 256          2       flops                ``qm_order_chain``
 returned, cooling     256          2       flops                ``qm_order_retire``
+nothing to write      256          1       flops                ``qm_order_retire``
+pixel coverage        256          4       flops                ``qm_order_retire``
 in flight             256          1       flops                ``qm_order``
 cooling line          9            1 + 8   flops                ``qm_order_retire``
 retired tag ring      256          8       flops                ``qm_order_alloc``
@@ -301,11 +312,14 @@ which one is due, so fresh returns meet queued quads at the retire port.
 With ``or_rt`` always ready, the test requires the following:
 
 - a quad that returns at the head of its chain with a slot, 8 cycles or more
-  after the retire of the quad before it, retires exactly 2 cycles after the
-  return, also while queued quads are ready (at least 100 such returns per
-  seed)
-- a quad linked behind another retires at least 10 cycles after it (at
-  least 100 such quads per seed)
+  after the retire of the quad before it or at any time after the retire of a
+  quad with nothing to write, retires exactly 2 cycles after the return, also
+  while queued quads are ready (at least 100 such returns per seed)
+- a quad linked behind another that has something to write retires at least
+  10 cycles after it (at least 100 such quads per seed)
+- at least 200 quads per seed retire within 10 cycles of a quad with nothing
+  to write before them, and at least 5 of them return within 8 cycles of its
+  retire and retire 2 cycles later
 - while a queued quad has been ready for five cycles or more, a queued quad
   or tile end retires within 279 cycles
 - every queued quad retires within 1,032 cycles of becoming ready
@@ -365,9 +379,9 @@ the place of every tag (free counter, retired ring, release delay, link
 stage, dispatch queue, in flight, returned, retire stage), the counters, the
 accept order, the head and successor of every pending quad, the tail of every
 chain, the context counts and tile ends, the bindings, the pick and its copy in
-the chain table. The cooling marks, the cooling line and the wait
-hold carry no lemma, because they only withhold a quad from selection or from
-accept. Outside
+the chain table. The cooling marks, the cooling line, the pixel
+coverage, the nothing-to-write flags and the wait hold carry no lemma,
+because they only withhold a quad from selection or from accept. Outside
 an abort each tag is in exactly one place. During an abort only the lemmas
 on tags in flight, the dispatch queue and the pick copy are kept, and the clear brings the
 unit back to a state in which all lemmas hold.

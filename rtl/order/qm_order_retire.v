@@ -71,6 +71,9 @@ module qm_order_retire #(
   // Retire stage advances a promoted quad sits out, so qm_blend never parks it
   localparam integer COOL_DEPTH = 9;
 
+  // Pixels of a quad, each with QM_SAMPLES mask bits and one discard bit
+  localparam integer PIXELS = QM_QUAD_MASK_W / QM_SAMPLES;
+
   // Per-tag attributes kept for the retire beat
   localparam integer META_STATE_LSB = 0;
   localparam integer META_FRONT = 8;
@@ -175,8 +178,35 @@ module qm_order_retire #(
   assign promo      = sel_quad && sel_succ_valid;
   assign tail_clear = sel_quad && !sel_succ_valid;
 
+  // ---------------------------------------------------------------------------
+  // Quads with nothing to write
+  // ---------------------------------------------------------------------------
+  // A quad whose every covered pixel was discarded writes nothing in qm_blend,
+  // so its successor is promoted without cooling. The pixel coverage is kept
+  // per tag from accept, and the flag is formed at the return. A quad killed
+  // by the late test is not known here, and its successor still cools.
+  reg  [PIXELS-1:0] cover_q  [0:TAGS-1];
+  reg  [  TAGS-1:0] empty_q;
+  wire [PIXELS-1:0] in_cover;
+
+  genvar g;
+  generate
+    for (g = 0; g < PIXELS; g = g + 1) begin : gen_cover
+      assign in_cover[g] = |zs_or_data[QM_ZQ_MASK_LSB+g*QM_SAMPLES+:QM_SAMPLES];
+    end
+  endgenerate
+
+  wire ret_empty = (cover_q[ret_tag_s1] & ~ret_pay_s1[QM_QR_DISCARD_LSB+:PIXELS]) == {PIXELS{1'b0}};
+  wire sel_empty = take_fresh ? ret_empty : empty_q[pick_tag_q];
+  wire promo_cool = promo && !sel_empty;
+
+  always @(posedge clk) begin
+    if (accept_quad) cover_q[new_tag] <= in_cover;
+    if (ret_live) empty_q[ret_tag_s1] <= ret_empty;
+  end
+
   // The chain table loads its copy of the pick under the same condition
-  assign pick_load  = !flush && (!pick_valid_q || sel_pick) && pick_any;
+  assign pick_load = !flush && (!pick_valid_q || sel_pick) && pick_any;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,9 +270,9 @@ module qm_order_retire #(
       cool_valid_q <= {COOL_DEPTH{1'b0}};
       cool_q       <= {TAGS{1'b0}};
     end else if (rt_adv) begin
-      cool_valid_q <= {cool_valid_q[COOL_DEPTH-2:0], promo};
+      cool_valid_q <= {cool_valid_q[COOL_DEPTH-2:0], promo_cool};
       if (cool_done) cool_q[cool_tag_q[COOL_DEPTH-1]] <= 1'b0;
-      if (promo) cool_q[sel_succ] <= 1'b1;
+      if (promo_cool) cool_q[sel_succ] <= 1'b1;
     end
   end
 

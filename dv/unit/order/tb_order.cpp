@@ -77,8 +77,10 @@ struct Quad {
   uint64_t ready_cycle = 0;
   bool ready = false;
   bool unblocked = false;
-  int behind = -1;          // tail of the chain at accept
-  uint64_t promoted = 0;    // retire of that tail, when it was linked behind it
+  bool empty = false;          // every covered pixel discarded
+  int behind = -1;             // tail of the chain at accept
+  uint64_t promoted = 0;       // retire of that tail, when it was linked behind it
+  uint64_t behind_empty = 0;   // the same for a tail with nothing to write
 };
 
 struct Tile {
@@ -124,6 +126,7 @@ static int errors = 0;
 static std::map<int, Quad> pending;                   // by tag: accepted, not retired
 static std::deque<int> chain[CTXS][256];              // tags in accept order
 static uint64_t chain_retired[CTXS][256];             // last retire handshake
+static bool chain_empty[CTXS][256];                   // that quad had nothing to write
 static std::vector<Tile> tiles;
 static int ctx_tile[CTXS];                            // tile holding each context, -1 free
 static int ctx_free_delay[CTXS];
@@ -156,6 +159,7 @@ static const int STREAM_SLOW_LAT = 1200;
 static int guard_losses = 0;
 static int input_held = 0;
 static int cool_checks = 0;
+static int empty_quick = 0, empty_skips = 0;
 static int last_pct = 16;
 static int quads_fixed = 0;
 
@@ -188,6 +192,7 @@ static void model_reset() {
     for (int p = 0; p < 256; p++) {
       chain[c][p].clear();
       chain_retired[c][p] = 0;
+      chain_empty[c][p] = false;
     }
   tiles.clear();
   for (int c = 0; c < CTXS; c++) {
@@ -464,12 +469,19 @@ static void step() {
           q.returned = true;
           q.ret_cycle = cycle;
           for (int i = 0; i < 12; i++) q.pay[i] = top->s_ret_tdata[i];
+          int cover = 0;
+          for (int p = 0; p < 4; p++)
+            if ((q.b.mask >> (4 * p)) & 15) cover |= 1 << p;
+          q.empty = (cover & ~(int)get_bits(q.pay, 352, 4)) == 0;
           // At the head with a slot and clear of the blend window of the quad
-          // before it: retired two cycles later, ahead of queued quads
+          // before it, or behind a quad with nothing to write: retired two
+          // cycles later, ahead of queued quads
           uint64_t last = chain_retired[q.b.ctx][q.b.qpos];
+          bool after_empty = last != 0 && chain_empty[q.b.ctx][q.b.qpos];
           q.unblocked = chain[q.b.ctx][q.b.qpos].front() == ret_tag && tiles[q.b.tile].bound &&
-                        (last == 0 || cycle >= last + COOL_CYCLES) &&
+                        (last == 0 || after_empty || cycle >= last + COOL_CYCLES) &&
                         rt_ready_pct == 100;
+          if (q.unblocked && after_empty && cycle < last + COOL_CYCLES) empty_quick++;
           if (q.unblocked) {
             unblocked_n++;
             for (auto& kv : pending) {
@@ -505,6 +517,7 @@ static void step() {
         if (!chain[b.ctx][b.qpos].empty() && chain[b.ctx][b.qpos].front() == tag)
           chain[b.ctx][b.qpos].pop_front();
         chain_retired[b.ctx][b.qpos] = cycle;
+        chain_empty[b.ctx][b.qpos] = q.empty;
         const Tile& t = tiles[b.tile];
         CHECK(t.bound, "tag %d retired without a color slot", tag);
         CHECK((int)get_bits(d, RT_CSLOT, 1) == t.cslot, "retire cslot");
@@ -539,15 +552,20 @@ static void step() {
         }
         if (q.unblocked && sparse_returns && lat > max_sparse_lat) max_sparse_lat = lat;
 
-        // A quad linked behind this one keeps out of the blend window. The
-        // link sees a tail selected up to two cycles before this handshake
-        // as gone, with the port always ready.
+        // A quad linked behind this one keeps out of the blend window, unless
+        // this one has nothing to write. The link sees a tail selected up to
+        // two cycles before this handshake as gone, with the port always
+        // ready.
         for (auto& kv : pending) {
           Quad& n = kv.second;
           if (n.behind != tag) continue;
           n.behind = -1;
-          if (cycle > n.acc_cycle + 2 && rt_ready_pct == 100) n.promoted = cycle;
+          if (cycle > n.acc_cycle + 2 && rt_ready_pct == 100) {
+            if (q.empty) n.behind_empty = cycle;
+            else n.promoted = cycle;
+          }
         }
+        if (q.behind_empty && cycle < q.behind_empty + 10) empty_skips++;
         if (q.promoted && rt_ready_pct == 100) {
           CHECK(cycle >= q.promoted + 10, "tag %d retired %d cycles after the quad before it",
                 tag, (int)(cycle - q.promoted));
@@ -780,6 +798,9 @@ int main(int argc, char** argv) {
 
   CHECK(unblocked_busy_n >= 100, "only %d returns at the head met queued quads", unblocked_busy_n);
   CHECK(cool_checks >= 100, "only %d promoted quads checked against the blend window", cool_checks);
+  CHECK(empty_skips >= 200, "only %d quads retired within 10 cycles of a quad with nothing to write",
+        empty_skips);
+  CHECK(empty_quick >= 5, "only %d quick returns behind a quad with nothing to write", empty_quick);
 
   printf("max in flight %d, return-to-retire max %d (sparse), %d (unblocked), mean %.2f (all)\n",
          max_in_flight, max_sparse_lat, max_unblocked_lat,
@@ -793,6 +814,9 @@ int main(int argc, char** argv) {
   printf("tile boundaries %d, dispatch gap minus input gap at most %d cycles\n", tile_gaps,
          max_tile_gap);
   printf("promoted quads checked against the blend window %d\n", cool_checks);
+  printf("quads behind a quad with nothing to write: %d retired within 10 cycles of it, %d "
+         "returned within 8 cycles of its retire and retired 2 cycles later\n",
+         empty_skips, empty_quick);
   printf("slot wait cycles %llu, hold checks %d, strays %d\n",
          (unsigned long long)slot_wait_cycles, hold_checks, stray_seen);
   top->final();
