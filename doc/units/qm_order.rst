@@ -176,10 +176,13 @@ A quad has nothing to write when the shader discarded every pixel that its
 sample mask covers. qm_blend does not park a quad behind such a quad
 (qm_blend section 5), so its successor can retire in the next cycle. A pixel
 coverage bit per pixel (any of its four samples in the mask) is kept per tag
-from accept, and a flag per tag is set from the discard bits of the return
-beat. For a fresh return the flag is formed in the return stage. A quad whose
-every sample fails the late test in qm_zs also writes nothing, but that is
-known only in s3 of qm_blend, so its successor still cools.
+from accept. It is read at the tag of the return beat as the beat arrives and
+combined with the beat's discard bits, and the result is registered with the
+return, so a fresh return has it in the cycle of its selection. It is also
+kept per tag for the pick. The registered return tag, which already drives
+the chain heads, therefore gets no further load. A quad whose every sample
+fails the late test in qm_zs also writes nothing, but that is known only in
+s3 of qm_blend, so its successor still cools.
 
 A quad that links to an empty chain is not marked, even when the quad
 before it at its position was selected a few cycles earlier. It can meet the

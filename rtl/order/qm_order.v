@@ -366,6 +366,8 @@ module qm_order #(
       .new_tag        (new_tag),
       .zs_or_data     (zs_or_data),
       .ret_live       (ret_live),
+      .ret_tag_in     (ret_tag_full[TAG_BITS-1:0]),
+      .ret_discard_in (s_ret_tdata[QM_QR_DISCARD_LSB+:4]),
       .ret_tag_s1     (ret_tag_s1),
       .ret_pay_s1     (ret_pay_s1),
       .head_vec       (head_vec),

@@ -16,6 +16,8 @@ module qm_order_retire #(
     input  wire [              TAG_BITS-1:0] new_tag,
     input  wire [                      94:0] zs_or_data,
     input  wire                              ret_live,
+    input  wire [              TAG_BITS-1:0] ret_tag_in,
+    input  wire [                       3:0] ret_discard_in,
     input  wire [              TAG_BITS-1:0] ret_tag_s1,
     input  wire [                     355:0] ret_pay_s1,
     input  wire [         (1<<TAG_BITS)-1:0] head_vec,
@@ -183,8 +185,10 @@ module qm_order_retire #(
   // ---------------------------------------------------------------------------
   // A quad whose every covered pixel was discarded writes nothing in qm_blend,
   // so its successor is promoted without cooling. The pixel coverage is kept
-  // per tag from accept, and the flag is formed at the return. A quad killed
-  // by the late test is not known here, and its successor still cools.
+  // per tag from accept. It is read with the return beat as it arrives, so the
+  // registered return tag, which already drives the chain heads, gets no
+  // further load. A quad killed by the late test is not known here, and its
+  // successor still cools.
   reg  [PIXELS-1:0] cover_q  [0:TAGS-1];
   reg  [  TAGS-1:0] empty_q;
   wire [PIXELS-1:0] in_cover;
@@ -196,13 +200,14 @@ module qm_order_retire #(
     end
   endgenerate
 
-  wire ret_empty = (cover_q[ret_tag_s1] & ~ret_pay_s1[QM_QR_DISCARD_LSB+:PIXELS]) == {PIXELS{1'b0}};
-  wire sel_empty = take_fresh ? ret_empty : empty_q[pick_tag_q];
+  reg  ret_empty_s1;
+  wire sel_empty = take_fresh ? ret_empty_s1 : empty_q[pick_tag_q];
   wire promo_cool = promo && !sel_empty;
 
   always @(posedge clk) begin
     if (accept_quad) cover_q[new_tag] <= in_cover;
-    if (ret_live) empty_q[ret_tag_s1] <= ret_empty;
+    ret_empty_s1 <= (cover_q[ret_tag_in] & ~ret_discard_in) == {PIXELS{1'b0}};
+    if (ret_live) empty_q[ret_tag_s1] <= ret_empty_s1;
   end
 
   // The chain table loads its copy of the pick under the same condition
