@@ -167,10 +167,14 @@ takes a cycle of the retire port. qm_order keeps promoted quads out of that
 window. When a selected quad has a successor, the successor becomes head. It
 is marked as cooling, and its tag enters a nine-stage line, unless the
 selected quad has nothing to write. The line moves in each cycle in which
-the retire stage advances, and the mark is cleared as the tag leaves it. A cooling quad is neither fresh nor ready. The
-successor is therefore selected in the tenth advance after its predecessor
-at the earliest, and its retire handshake follows that of the predecessor
-by at least 10 cycles, also under backpressure.
+the retire stage advances. The mark is set as the tag leaves the first stage,
+a tag in the first stage counts as cooling, and the mark is cleared as the
+tag leaves the line. The per-tag mark is thus written from a register and not
+from the retire choice, which settles late in the cycle. A cooling quad is
+neither fresh nor ready. The successor is therefore selected in the tenth
+advance after its predecessor at the earliest, and its retire handshake
+follows that of the predecessor by at least 10 cycles, also under
+backpressure.
 
 A quad has nothing to write when the shader discarded every pixel that its
 sample mask covers. qm_blend does not park a quad behind such a quad

@@ -86,8 +86,8 @@ module qm_order_retire #(
   // Return payload: color, depth and discard bits of the return beat
   localparam integer PAY_W = QM_QR_TAG_LSB;
 
-  integer                i;
-  integer                c;
+  integer                  i;
+  integer                  c;
 
   // ---------------------------------------------------------------------------
   // Ready tags and round-robin pick
@@ -95,17 +95,20 @@ module qm_order_retire #(
   // A tag is ready when it has returned at the head of its chain. The pick
   // for the next cycle is registered, and the pick of this cycle is masked
   // out, so a tag taken now is never offered twice.
-  reg     [    TAGS-1:0] returned_q;
-  reg     [    TAGS-1:0] cool_q;
-  reg                    pick_valid_q;
-  reg     [TAG_BITS-1:0] pick_tag_q;
-  reg     [    TAGS-1:0] ready_vec;
-  reg     [    TAGS-1:0] pick_vec;
-  wire                   pick_any;
+  reg     [      TAGS-1:0] returned_q;
+  reg     [      TAGS-1:0] cool_q;
+  reg     [COOL_DEPTH-1:0] cool_valid_q;
+  reg     [  TAG_BITS-1:0] cool_tag_q   [0:COOL_DEPTH-1];
+  reg                      pick_valid_q;
+  reg     [  TAG_BITS-1:0] pick_tag_q;
+  reg     [      TAGS-1:0] ready_vec;
+  reg     [      TAGS-1:0] pick_vec;
+  wire                     pick_any;
 
   always @* begin
     for (i = 0; i < TAGS; i = i + 1) begin
-      ready_vec[i] = returned_q[i] && head_vec[i] && !cool_q[i];
+      ready_vec[i] = returned_q[i] && head_vec[i] && !cool_q[i] &&
+          !(cool_valid_q[0] && (cool_tag_q[0] == i[TAG_BITS-1:0]));
       pick_vec[i]  = ready_vec[i] && bound_q[ctx_vec[i*CTX_BITS+:CTX_BITS]] &&
           !(pick_valid_q && (pick_tag_q == i[TAG_BITS-1:0]));
     end
@@ -151,7 +154,8 @@ module qm_order_retire #(
   // it. Once queued work has been passed over WAIT_MAX times, new quads are
   // held at the input until no queued work is left, so the returns run out
   // and the queued work drains in the free cycles.
-  wire fresh_req = ret_live && ret_head && !cool_q[ret_tag_s1] && bound_q[ret_ctx];
+  wire ret_cool = cool_q[ret_tag_s1] || (cool_valid_q[0] && (cool_tag_q[0] == ret_tag_s1));
+  wire fresh_req = ret_live && ret_head && !ret_cool && bound_q[ret_ctx];
   wire queued_req = end_any || pick_valid_q;
   wire queued_due = (queued_wait_q == WAIT_MAX[WAIT_BITS-1:0]);
 
@@ -261,11 +265,11 @@ module qm_order_retire #(
   // a quad that meets an older one at its position in s1 to s9. A promoted
   // quad is therefore kept from retire until the stage has advanced
   // COOL_DEPTH + 1 times after its predecessor was selected. The line moves
-  // with the stage, so backpressure cannot close the gap.
-  reg  [COOL_DEPTH-1:0] cool_valid_q;
-  reg  [  TAG_BITS-1:0] cool_tag_q                                       [0:COOL_DEPTH-1];
-
-  wire                  cool_done = rt_adv && cool_valid_q[COOL_DEPTH-1];
+  // with the stage, so backpressure cannot close the gap. The mark is set as
+  // the tag leaves the first stage, and until then the tag is matched against
+  // that stage. The per-tag write decode thus hangs off a register rather
+  // than off the retire choice, which is late in the cycle.
+  wire cool_done = rt_adv && cool_valid_q[COOL_DEPTH-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -277,7 +281,7 @@ module qm_order_retire #(
     end else if (rt_adv) begin
       cool_valid_q <= {cool_valid_q[COOL_DEPTH-2:0], promo_cool};
       if (cool_done) cool_q[cool_tag_q[COOL_DEPTH-1]] <= 1'b0;
-      if (promo_cool) cool_q[sel_succ] <= 1'b1;
+      if (cool_valid_q[0]) cool_q[cool_tag_q[0]] <= 1'b1;
     end
   end
 
