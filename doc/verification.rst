@@ -550,8 +550,8 @@ axi_error class 3                   this      pass     two and four instances, a
                                                        (interface 9.5) and the error was limited to
                                                        re-miss reads (ID 3), with 400 triangles per
                                                        binner
-blend_latency, both formats         this      known    53 of 2,751,694 counted quads written later than
-                                                       12 cycles, worst 77 (seeds 1 to 5, below)
+blend_latency, both formats         this      pass     2,752,627 counted quads, every one written
+                                                       12 cycles after its return (seeds 1 to 5, below)
 partial_marker, four instances      this      pass     six partial renders, five cuts with an instance
                                                        ahead of the cut (255 s)
 partial_sync                        this      pass     17 partial renders, all four instances raised
@@ -589,35 +589,44 @@ between 5,715 and 5,843 for window on seed 1).
 The blend_latency matrix (``BLEND_RUNS`` of ``dv/top.mk``, the blend_latency
 runs of top-full, run alone with ``dv/tb/run_top`` and three runs at once)
 was measured with the pending rule of interface section 3.3 on seeds 1 to 5.
-Every counted quad of every run was written 12 cycles after its return except
-the 53 listed below, and no run had a color-slot wait or a returned quad
-without a write. The table gives the five seeds of each configuration
-together. Waited quads are those that returned while an earlier quad at
-their position was pending, measured from the end of that quad to their own
-write.
+All 40 runs passed in 2,914 CPU seconds. Every counted quad of every run was
+written exactly 12 cycles after its return, and no run had a color-slot wait
+or a returned quad without a write. The matrix ran on a build that held the
+current qm_blend and the nothing-to-write rule of qm_order section 3.4 in its
+first form. The later revisions of qm_order (the chain table's copy of the
+pick, the flag registered with the return and the cooling mark set from the
+cooling line) are meant to change no cycle. The qm_order unit test gave the
+same check counts on every seed before and after them, and on the current
+RTL the run with RGBA8, 20 to 40 cycles, one instance and seed 5 gave a log
+identical to the one of the matrix. The table gives the five seeds of each configuration together.
+Waited quads are those that returned while an earlier quad at their position
+was pending, measured from the end of that quad to their own write. The
+target does not cover them.
 
 ========== ======== ===== =============== ======= ===== ====== ===== =======
 Format     Latency  Inst. Counted         Late    Worst Waited Late  Worst
 ========== ======== ===== =============== ======= ===== ====== ===== =======
-RGBA8      20-40    1     368,852         13      77    1,027  698   76
-RGBA8      20-40    4     368,831         11      72    1,048  723   79
-RGBA8      20-2,000 1     319,277         4       20    50,602 3,251 26
-RGBA8      20-2,000 4     318,908         3       20    50,971 3,297 29
-RGBA16F    20-40    1     368,826         5       69    1,053  770   83
-RGBA16F    20-40    4     368,815         10      72    1,064  744   79
-RGBA16F    20-2,000 1     319,277         4       20    50,602 3,251 26
-RGBA16F    20-2,000 4     318,908         3       20    50,971 3,297 29
+RGBA8      20-40    1     368,858         0       12    1,021  704   75
+RGBA8      20-40    4     368,839         0       12    1,040  722   79
+RGBA8      20-2,000 1     319,298         0       12    50,581 3,037 21
+RGBA8      20-2,000 4     319,330         0       12    50,549 3,023 24
+RGBA16F    20-40    1     368,839         0       12    1,040  753   83
+RGBA16F    20-40    4     368,835         0       12    1,044  737   79
+RGBA16F    20-2,000 1     319,298         0       12    50,581 3,037 21
+RGBA16F    20-2,000 4     319,330         0       12    50,549 3,023 24
 ========== ======== ===== =============== ======= ===== ====== ===== =======
 
-Every late counted quad returned 0 to 7 cycles after the retire handshake of
-the last earlier quad at its position, and that quad had nothing to write
-because every covered pixel was discarded. Its write pulse came 3 to 10
-cycles after the return of the late quad. In 34 of the 53 cases the late
-quad retired 11 to 23 cycles after that handshake and was written 14 to 30
-cycles after its return. In the other 19, all with 20 to 40 cycles of shader
-latency, the retire port took 33 to 64 other quads first, without being
-held, and the late quad was written 44 to 77 cycles after its return. With
-20 to 2,000 cycles the two formats gave the same quad timing on every seed.
+Before qm_order and qm_blend treated a quad with nothing to write apart, 53
+of 2,751,694 counted quads were late (worst 77). Each returned 0 to 7 cycles
+after the retire handshake of the last earlier quad at its position, and
+that quad had every covered pixel discarded. qm_order still cooled its
+successor for nine retire advances, which sent a successor that returned in
+that time to the round-robin pick, and qm_blend parked a successor that met
+it in s1 to s9. A quad whose every sample fails the late test also writes
+nothing, but qm_order cannot know it at selection, so its successor still
+cools. The matrix does not exercise this case, because its depth test is
+ALWAYS.
+
 Before the pending rule, an earlier quad was taken as pending only until its
 return. With that rule, on the RTL before the qm_order merge, 621 of 369,678
 counted quads were late with 20 to 40 cycles (one instance, RGBA8, worst 93)

@@ -306,7 +306,7 @@ kept as modules. The figure of the current RTL is given below.
 ============== ======== ======= ====== =========== ============ ============
 Design         Cells    Flops   Macros Area (um2)  WC setup     TNS
 ============== ======== ======= ====== =========== ============ ============
-qm_blend       904,494  81,260  68     128,499.3   +355.6 ps    0.0 ps
+qm_blend       912,754  81,260  68     129,592.1   +356.3 ps    0.0 ps
 ============== ======== ======= ====== =========== ============ ============
 
 The worst path runs from the retire data (``or_rt_data``) to
