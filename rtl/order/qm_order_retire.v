@@ -16,6 +16,8 @@ module qm_order_retire #(
     input  wire [              TAG_BITS-1:0] new_tag,
     input  wire [                      94:0] zs_or_data,
     input  wire                              ret_live,
+    input  wire [              TAG_BITS-1:0] ret_tag_in,
+    input  wire [                       3:0] ret_discard_in,
     input  wire [              TAG_BITS-1:0] ret_tag_s1,
     input  wire [                     355:0] ret_pay_s1,
     input  wire [         (1<<TAG_BITS)-1:0] head_vec,
@@ -71,6 +73,9 @@ module qm_order_retire #(
   // Retire stage advances a promoted quad sits out, so qm_blend never parks it
   localparam integer COOL_DEPTH = 9;
 
+  // Pixels of a quad, each with QM_SAMPLES mask bits and one discard bit
+  localparam integer PIXELS = QM_QUAD_MASK_W / QM_SAMPLES;
+
   // Per-tag attributes kept for the retire beat
   localparam integer META_STATE_LSB = 0;
   localparam integer META_FRONT = 8;
@@ -81,8 +86,8 @@ module qm_order_retire #(
   // Return payload: color, depth and discard bits of the return beat
   localparam integer PAY_W = QM_QR_TAG_LSB;
 
-  integer                i;
-  integer                c;
+  integer                  i;
+  integer                  c;
 
   // ---------------------------------------------------------------------------
   // Ready tags and round-robin pick
@@ -90,17 +95,20 @@ module qm_order_retire #(
   // A tag is ready when it has returned at the head of its chain. The pick
   // for the next cycle is registered, and the pick of this cycle is masked
   // out, so a tag taken now is never offered twice.
-  reg     [    TAGS-1:0] returned_q;
-  reg     [    TAGS-1:0] cool_q;
-  reg                    pick_valid_q;
-  reg     [TAG_BITS-1:0] pick_tag_q;
-  reg     [    TAGS-1:0] ready_vec;
-  reg     [    TAGS-1:0] pick_vec;
-  wire                   pick_any;
+  reg     [      TAGS-1:0] returned_q;
+  reg     [      TAGS-1:0] cool_q;
+  reg     [COOL_DEPTH-1:0] cool_valid_q;
+  reg     [  TAG_BITS-1:0] cool_tag_q   [0:COOL_DEPTH-1];
+  reg                      pick_valid_q;
+  reg     [  TAG_BITS-1:0] pick_tag_q;
+  reg     [      TAGS-1:0] ready_vec;
+  reg     [      TAGS-1:0] pick_vec;
+  wire                     pick_any;
 
   always @* begin
     for (i = 0; i < TAGS; i = i + 1) begin
-      ready_vec[i] = returned_q[i] && head_vec[i] && !cool_q[i];
+      ready_vec[i] = returned_q[i] && head_vec[i] && !cool_q[i] &&
+          !(cool_valid_q[0] && (cool_tag_q[0] == i[TAG_BITS-1:0]));
       pick_vec[i]  = ready_vec[i] && bound_q[ctx_vec[i*CTX_BITS+:CTX_BITS]] &&
           !(pick_valid_q && (pick_tag_q == i[TAG_BITS-1:0]));
     end
@@ -146,7 +154,8 @@ module qm_order_retire #(
   // it. Once queued work has been passed over WAIT_MAX times, new quads are
   // held at the input until no queued work is left, so the returns run out
   // and the queued work drains in the free cycles.
-  wire fresh_req = ret_live && ret_head && !cool_q[ret_tag_s1] && bound_q[ret_ctx];
+  wire ret_cool = cool_q[ret_tag_s1] || (cool_valid_q[0] && (cool_tag_q[0] == ret_tag_s1));
+  wire fresh_req = ret_live && ret_head && !ret_cool && bound_q[ret_ctx];
   wire queued_req = end_any || pick_valid_q;
   wire queued_due = (queued_wait_q == WAIT_MAX[WAIT_BITS-1:0]);
 
@@ -175,8 +184,38 @@ module qm_order_retire #(
   assign promo      = sel_quad && sel_succ_valid;
   assign tail_clear = sel_quad && !sel_succ_valid;
 
+  // ---------------------------------------------------------------------------
+  // Quads with nothing to write
+  // ---------------------------------------------------------------------------
+  // A quad whose every covered pixel was discarded writes nothing in qm_blend,
+  // so its successor is promoted without cooling. The pixel coverage is kept
+  // per tag from accept. It is read with the return beat as it arrives, so the
+  // registered return tag, which already drives the chain heads, gets no
+  // further load. A quad killed by the late test is not known here, and its
+  // successor still cools.
+  reg  [PIXELS-1:0] cover_q  [0:TAGS-1];
+  reg  [  TAGS-1:0] empty_q;
+  wire [PIXELS-1:0] in_cover;
+
+  genvar g;
+  generate
+    for (g = 0; g < PIXELS; g = g + 1) begin : gen_cover
+      assign in_cover[g] = |zs_or_data[QM_ZQ_MASK_LSB+g*QM_SAMPLES+:QM_SAMPLES];
+    end
+  endgenerate
+
+  reg  ret_empty_s1;
+  wire sel_empty = take_fresh ? ret_empty_s1 : empty_q[pick_tag_q];
+  wire promo_cool = promo && !sel_empty;
+
+  always @(posedge clk) begin
+    if (accept_quad) cover_q[new_tag] <= in_cover;
+    ret_empty_s1 <= (cover_q[ret_tag_in] & ~ret_discard_in) == {PIXELS{1'b0}};
+    if (ret_live) empty_q[ret_tag_s1] <= ret_empty_s1;
+  end
+
   // The chain table loads its copy of the pick under the same condition
-  assign pick_load  = !flush && (!pick_valid_q || sel_pick) && pick_any;
+  assign pick_load = !flush && (!pick_valid_q || sel_pick) && pick_any;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,11 +265,11 @@ module qm_order_retire #(
   // a quad that meets an older one at its position in s1 to s9. A promoted
   // quad is therefore kept from retire until the stage has advanced
   // COOL_DEPTH + 1 times after its predecessor was selected. The line moves
-  // with the stage, so backpressure cannot close the gap.
-  reg  [COOL_DEPTH-1:0] cool_valid_q;
-  reg  [  TAG_BITS-1:0] cool_tag_q                                       [0:COOL_DEPTH-1];
-
-  wire                  cool_done = rt_adv && cool_valid_q[COOL_DEPTH-1];
+  // with the stage, so backpressure cannot close the gap. The mark is set as
+  // the tag leaves the first stage, and until then the tag is matched against
+  // that stage. The per-tag write decode thus hangs off a register rather
+  // than off the retire choice, which is late in the cycle.
+  wire cool_done = rt_adv && cool_valid_q[COOL_DEPTH-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,9 +279,9 @@ module qm_order_retire #(
       cool_valid_q <= {COOL_DEPTH{1'b0}};
       cool_q       <= {TAGS{1'b0}};
     end else if (rt_adv) begin
-      cool_valid_q <= {cool_valid_q[COOL_DEPTH-2:0], promo};
+      cool_valid_q <= {cool_valid_q[COOL_DEPTH-2:0], promo_cool};
       if (cool_done) cool_q[cool_tag_q[COOL_DEPTH-1]] <= 1'b0;
-      if (promo) cool_q[sel_succ] <= 1'b1;
+      if (cool_valid_q[0]) cool_q[cool_tag_q[0]] <= 1'b1;
     end
   end
 
