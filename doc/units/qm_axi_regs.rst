@@ -62,31 +62,31 @@ AXI4 channel signals named in design section 2.7, with ``m_axi_arlen`` and
 ``m_axi_awlen`` 8 bits wide. Cache, protection, lock and QoS signals are not
 driven, so the interconnect uses its defaults.
 
-======================= ====== ===== ==================================================
-Port                    Dir    Width Description
-======================= ====== ===== ==================================================
-``strap_inst``          in     2     instance number, drives ``ax_cfg_inst``
-``psel`` ... ``pslverr``             APB slave, interface section 12
-``irq``                 out    1     interrupt, level
-``ax_cfg_*``            out          job configuration, design section 2.4
-``ax_st_valid``         out    1     state entry broadcast
-``ax_st_index``         out    8     entry number
-``ax_st_data``          out    256   entry, ``QM_STE_*``
-``ax_job_start``        out    1     pulse after the last state entry
-``ax_abort``            out    1     abort in progress
-``ax_abort_drain``      out    1     pulse when a job that has not started is aborted
-``ts_ax_phase``         in     3     phase controller state, shown in STATUS.PHASE
-``ts_ax_done``          in     1     pulse when the job completes
-``ts_ax_oom``           in     1     out of free blocks
-``ts_ax_abort``         in     1     another instance shows an abort
-``sb_abort``            in     4     abort field of every instance's bundle
-``pi_ax_drop``          in     1     pulse when a triangle is dropped
-``pi_ax_drop_cause``    in     2     cause of the drop, shown in ERR.DROP_CAUSE
-``or_ax_stray``         in     1     pulse when a stray return is dropped
-``bl_ax_discard_err``   in     1     pulse on an unexpected discard mask
-``<unit>_idle``         in     1     one per unit, high when the unit holds no work
-``ev_*``                in           event inputs of the counters, section 7
-======================= ====== ===== ==================================================
+========================= ====== ===== ==================================================
+Port                      Dir    Width Description
+========================= ====== ===== ==================================================
+``strap_inst``            in     2     instance number, drives ``ax_cfg_inst``
+``psel`` ... ``pslverr``               APB slave, interface section 12
+``irq``                   out    1     interrupt, level
+``ax_cfg_*``              out          job configuration, design section 2.4
+``ax_st_valid``           out    1     state entry broadcast
+``ax_st_index``           out    8     entry number
+``ax_st_data``            out    256   entry, ``QM_STE_*``
+``ax_job_start``          out    1     pulse after the last state entry
+``ax_abort``              out    1     abort in progress
+``ax_abort_drain``        out    1     pulse when a job that has not started is aborted
+``ts_ax_phase``           in     3     phase controller state, shown in STATUS.PHASE
+``ts_ax_done``            in     1     pulse when the job completes
+``ts_ax_oom``             in     1     out of free blocks
+``ts_ax_abort``           in     1     another instance shows an abort
+``sb_abort``              in     4     abort field of every instance's bundle
+``pi_ax_drop``            in     1     pulse when a triangle is dropped
+``pi_ax_drop_cause``      in     2     cause of the drop, shown in ERR.DROP_CAUSE
+``or_ax_stray``           in     1     pulse when a stray return is dropped
+``bl_ax_discard_err``     in     1     pulse on an unexpected discard mask
+``<unit>_idle``           in     1     one per unit, high when the unit holds no work
+``ev_*``                  in           event inputs of the counters, section 7
+========================= ====== ===== ==================================================
 
 3 Read Path
 ===========

@@ -100,9 +100,9 @@ s10   slot write, cleared bit reset, tile done
 ===== ===============================================================================
 
 The factor 1 - x is formed from the fp16 fields of x. Below one it is
-1 + |x| or 1 - x on the grid of 2^-24, and from one up it is |x| + 1 or
-|x| - 1 on the grid of x, so no add is wider than 17 bits. Every result fits
-the fp32 significand except 1 + |x| for a subnormal x, which carries one
+1 + abs(x) or 1 - x on the grid of 2^-24, and from one up it is abs(x) + 1
+or abs(x) - 1 on the grid of x, so no add is wider than 17 bits. Every result fits
+the fp32 significand except 1 + abs(x) for a subnormal x, which carries one
 guard bit and no sticky bit into the rounding. Each 1 - x is computed in the
 stage after its input arrives, because the constant and the destination come
 from RAM late in their cycle.
