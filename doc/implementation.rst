@@ -416,14 +416,17 @@ other units, nor has a top-level test been run on a netlist.
 7 Failing Paths
 ===============
 
-No path fails setup at WC after synthesis, in any unit or in ``qm_top``.
-The thinnest margins are the instance strap into ``qm_list_wr`` at the top
-(+9.5 ps) and ``qm_list_wr`` in its own run (+43.9 ps, which varies by
-about 70 ps between runs of nearly the same RTL). The recovery paths of the
-unbuffered ``rst_n`` are outside the reported slack, as section 3.2 says. An
-OpenSTA query on a ``qm_list_wr`` netlist showed recovery slack of -3.4 to
--4.5 ns on the asynchronous reset pins before the reset is buffered, and the
-layout has not been run to check them.
+No path fails setup at WC after synthesis in any unit. The thinnest unit
+margins are ``qm_order`` (+20.2 ps, return tag to the chain heads, after the
+split and the nothing-to-write flag of its retire choice) and ``qm_list_wr``
+(+43.9 ps, which varies by about 70 ps between runs of nearly the same RTL,
+not synthesized again since ``qm_list_bank`` was split). ``qm_top`` was last
+timed before those splits, at +9.5 ps on a path from the instance strap, which
+the constraints now treat as a false path (section 3). The recovery paths of
+the unbuffered ``rst_n`` are outside the reported slack, as section 3.2 says.
+An OpenSTA query on a ``qm_list_wr`` netlist showed recovery slack of -3.4 to
+-4.5 ns on the asynchronous reset pins before the reset is buffered, and no
+finished layout has checked them yet.
 
 8 Layout Partition
 ==================

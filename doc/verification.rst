@@ -1235,18 +1235,19 @@ input can select them. They are listed below.
 ================================== ======= ===============================================
 File                               Line    Reason
 ================================== ======= ===============================================
-``rtl/axi_regs/qm_axi_regs.v``     479     default item, J_ABORT is taken by the branch
+``rtl/axi_regs/qm_axi_regs_job.v`` 161     default item, J_ABORT is taken by the branch
                                            above the case and codes 5 to 7 are never written
-``rtl/raster/qm_raster_term.v``    65      default item of times_pos, called only with the
+``rtl/raster/qm_raster_term.v``    55      default item of times_pos, called only with the
                                            sample positions 2, 6, 10 and 14
-``rtl/tile_sched/qm_ts_order.v``   442     default item, all six states listed, codes 6
+``rtl/tile_sched/qm_ts_order.v``   443     default item, all six states listed, codes 6
                                            and 7 never written
 ``rtl/tile_sched/qm_ts_phase.v``   271     default item, all six phases listed, codes 6
                                            and 7 never written
 ================================== ======= ===============================================
 
 Five branch arms are reachable but never reached. They are left in the
-figure and are listed below with the case that would reach them. No test
+figure and are listed below with the case that would reach them, at their
+lines in the RTL of commit e6bc9fa (qm_order has been split since). No test
 for them has been written.
 
 ================================== ======= ===============================================
