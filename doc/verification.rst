@@ -1323,41 +1323,36 @@ stopped by its time limit fails the check.
 ``make ci`` runs its stages in the order below and records the wall and CPU
 time (user plus system) of each in ``build/ci/stages.txt``. A failing stage
 does not stop the later ones, and the target fails at the end. The stages
-were timed on a clean clone of this branch at commit 0174cb1 with
-``taskset -c 0,1 make ci``, on the shared machine at a load average of 20 to
-30 on eight cores throughout (one reading a minute). The pinned processes got
-about 40% of their two processors, so every pinned wall time below is about
-two and a half times what an idle two-core machine would take. The run was
-stopped in top-quick after two of its runs, because at that rate it would
-have needed about three more hours. formal and mutants were then timed in
-the same clone, pinned in the same way, and the other figures come from the
-``make coverage`` run of section 11.2. The figures are listed below.
+were timed by ``.ci/run`` on a clean clone of commit 9bc1a61, with an empty
+home folder and pinned with ``taskset -c 0,1``. Every other process of the
+machine was moved to the other six processors first, where a layout flow,
+a second ``.ci/run`` and several simulations kept the load at about 11 to 20.
+The whole run took 66 minutes and 18 seconds of wall time, including the
+package installation of ``.ci/run``, and 124 minutes of CPU time. The
+stages are listed below.
 
 ============== ========== ========= ==================================================
 Stage          Wall s     CPU s     Note
 ============== ========== ========= ==================================================
-lint           42         32        pinned
-elab           101        79        pinned
-test           1,816      1,488     pinned, 14 unit tests on the coverage build and
-                                    the three self-tests
-top-quick      929        about 500 pinned, coverage build of qm_top (CPU from an
-                                    unpinned build)
-               not timed  4,020     the 23 runs, from section 11.2, with the two
-                                    runs made again at their full length
-coverage-check 54         44        unpinned
-formal         62         51        pinned
-mutants        1,534      1,287     pinned, 30 rows, 25 killed, 3 proved equivalent,
-                                    2 survivors waived
+lint           52         52
+elab           69         79
+test           818        1,529     14 unit tests on the coverage build and the three
+                                    self-tests
+top-quick      1,994      3,835     coverage build of qm_top and the 24 runs, two at a
+                                    time
+coverage-check 47         47        failed on three stale exclusion lines after the
+                                    splits, since corrected (see below)
+formal         63         63
+mutants        919        1,801     30 rows on the coverage build, 25 killed, 3 proved
+                                    equivalent, 2 survivors waived
 ============== ========== ========= ==================================================
 
-At equal load the coverage build runs tile_gap in 1.59 times the CPU time of
-the plain build (123.4 against 77.5 CPU seconds, seed 1, one run after the
-other), and the coverage build of qm_top takes about 500 CPU seconds against
-350. Taken at face value, the CPU figures give about 68 minutes on two
-processors that do nothing else: the single-threaded stages in full, the
-others at half their CPU time, and the qm_top build at about 450 seconds,
-because one large file dominates it. The CPU times were taken at a load of
-20 to 30, and section 6.3 shows CPU times 60% higher at a load of 14 to 16
-than on a lightly loaded machine, so the time on an idle machine is likely
-lower. It has not been measured, and the limit of 60 minutes is not shown
-to be met.
+The 60 minutes that CI allows on two processors is missed by about six
+minutes. The exclusion file was corrected afterwards, and the coverage report
+of that run then passes (1,246 of 1,246 lines, 1,909 of 1,914 branches,
+10,289 of 10,648 toggle points of the modules without a procedural block).
+The mutant copies are built with coverage, like the unit tests, so that they
+find the unit objects in the compiler cache. Built plain, they took 1,534
+seconds pinned on a more heavily loaded machine. The four large random runs
+of top-quick take about 1,700 of its CPU seconds on the coverage build, which
+runs tile_gap in 1.59 times the CPU time of the plain build at equal load.
