@@ -184,22 +184,22 @@ a handshake, interrupt or status word as a whole word (``valid``,
 the like). The check passes only when none of them carries an unknown bit.
 
 The table below gives the result of ``make gls UNIT=<unit>`` on a netlist
-that ``make synth UNIT=<unit>`` built from the RTL of commit ``e6bc9fa``.
-A unit marked "not run" had no netlist of that RTL in time, and its earlier
-pass on older RTL is not counted.
+that ``make synth UNIT=<unit>`` built from the RTL of the commit in the last
+column. A unit marked "not run" had no netlist of recent RTL in time, and its
+earlier pass on older RTL is not counted.
 
 ============= ======= ======== =========
 Unit          Outputs Result   Commit
 ============= ======= ======== =========
-qm_prim_in    \-      not run  \-
-qm_prim_wr    \-      not run  \-
+qm_prim_in    11      pass     434d0b1
+qm_prim_wr    8       pass     434d0b1
 qm_setup      5       pass     e6bc9fa
 qm_bin_walk   \-      not run  \-
 qm_list_wr    \-      not run  \-
 qm_raster     3       pass     e6bc9fa
 qm_tile_sched \-      not run  \-
-qm_order      \-      not run  \-
-qm_axi_regs   \-      not run  \-
+qm_order      8       pass     434d0b1
+qm_axi_regs   30      pass     434d0b1
 qm_zs         \-      not run  \-
 qm_resolve    \-      not run  \-
 qm_blend      7       pass     e6bc9fa
@@ -266,8 +266,8 @@ qm_bin_walk   74,062    14,777  0      11,366.7    +472.1 ps    +464.9 ps
 qm_list_wr    395,487   55,251  92     71,751.6    +43.9 ps     -314.0 ps
 qm_raster     228,221   27,490  4      32,294.6    +286.4 ps    +17.6 ps
 qm_tile_sched 146,071   20,987  98     42,461.3    +194.0 ps    -3,041.9 ps
-qm_order      66,944    10,468  22     15,038.2    +160.1 ps    +219.3 ps
-qm_axi_regs   71,480    13,905  27     16,846.0    +119.1 ps    +73.9 ps
+qm_order      75,985    10,476  22     15,840.9    +57.5 ps     +160.1 ps
+qm_axi_regs   72,304    13,905  27     16,911.3    +79.1 ps     +119.1 ps
 qm_zs         231,118   44,464  176    75,991.1    +390.0 ps    +390.9 ps
 qm_resolve    161,798   26,286  0      22,632.3    +138.6 ps    +204.4 ps
 qm_blend      904,494   81,260  68     128,499.3   +355.6 ps    -15,668.9 ps
