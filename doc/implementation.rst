@@ -194,7 +194,7 @@ Unit          Outputs Result   Commit
 qm_prim_in    11      pass     434d0b1
 qm_prim_wr    8       pass     434d0b1
 qm_setup      5       pass     e6bc9fa
-qm_bin_walk   \-      not run  \-
+qm_bin_walk   3       pass     434d0b1
 qm_list_wr    \-      not run  \-
 qm_raster     3       pass     e6bc9fa
 qm_tile_sched \-      not run  \-
