@@ -332,14 +332,14 @@ qm_prim_in    35,543    7,293   2      5,960.2     +579.1 ps    +579.1 ps
 qm_prim_wr    31,155    4,884   0      4,381.0     +590.9 ps    +598.3 ps
 qm_setup      208,181   24,533  10     30,759.4    +359.2 ps    +373.4 ps
 qm_bin_walk   74,062    14,777  0      11,366.7    +472.1 ps    +464.9 ps
-qm_list_wr    395,487   55,251  92     71,751.6    +43.9 ps     -314.0 ps
+qm_list_wr    397,994   55,251  92     72,117.2    +70.8 ps     +43.9 ps
 qm_raster     228,221   27,490  4      32,294.6    +286.4 ps    +17.6 ps
 qm_tile_sched 146,071   20,987  98     42,461.3    +194.0 ps    -3,041.9 ps
-qm_order      75,985    10,476  22     15,840.9    +57.5 ps     +160.1 ps
+qm_order      83,880    11,757  22     16,859.5    +20.2 ps     +160.1 ps
 qm_axi_regs   72,304    13,905  27     16,911.3    +79.1 ps     +119.1 ps
 qm_zs         231,118   44,464  176    75,991.1    +390.0 ps    +390.9 ps
 qm_resolve    161,798   26,286  0      22,632.3    +138.6 ps    +204.4 ps
-qm_blend      904,494   81,260  68     128,499.3   +355.6 ps    -15,668.9 ps
+qm_blend      912,754   81,260  68     129,592.1   +356.3 ps    +355.6 ps
 ============= ========= ======= ====== =========== ============ ==============
 
 ``qm_list_wr`` holds the last sequence, reference and tail state of each
@@ -355,6 +355,17 @@ read-ready outputs through the end of an abort. ``qm_tile_sched`` registers
 each list decoder's block write and the primitive cache's clear and invalidate.
 The ``qm_resolve`` slack fell when its filter was split into two rows, and
 the worst path now runs from ``ax_cfg_zs_addr`` to the read address output.
+``qm_list_wr`` was synthesized again after ``qm_list_bank`` was split into
+its lookup and placement modules. ``qm_order`` was split into its tag
+allocator, chain table and retire choice, which cost 9,041 cells and took its
+slack from +160.1 ps to +57.5 ps, because synthesis no longer optimizes
+across the kept block boundaries. The nothing-to-write flag of its retire
+choice (``doc/units/qm_order.rst`` section 3.4) then took it to +20.2 ps and
+83,880 cells. The worst path still runs from the registered return tag
+through the chain table and the retire choice back into the chain heads.
+``qm_axi_regs`` gave +79.1 ps after its job control moved to
+``qm_axi_regs_job``, on a path inside the unchanged ``u_rd``. The ``qm_blend``
+figure is of its interlock that ignores quads with nothing to write.
 
 ``qm_blend`` is synthesized flat with each sample lane kept as a module of
 its own (``syn/syn.mk`` sets ``SYNTH_HIERARCHICAL=0`` for it, because the
@@ -371,7 +382,9 @@ the ``bl_rt_ready`` output. The lanes can also be synthesized alone (``make
 synth UNIT=qm_blend_f16`` and ``UNIT=qm_blend_u8``).
 
 The table below gives ``qm_top`` from ``make synth`` without ``UNIT``, by
-path group of section 1. The unit netlists are those of the table above.
+path group of section 1. It was run on the unit netlists of commit e6bc9fa,
+before the splits of ``qm_order``, ``qm_axi_regs`` and ``qm_list_bank`` and
+before the strap false path of section 3, and has not been run again.
 
 =============================== ============ ==================================
 Path group                      WC setup     Worst path
@@ -397,8 +410,8 @@ glue                            +1,746.8 ps  late-test live flags
 =============================== ============ ==================================
 
 The whole block has 2,554,607 cells, 331,603 flops and 499 macros, and
-meets the clock with a worst slack of +9.5 ps and no negative slack. Every
-unit netlist is of the current RTL. A unit's slack differs from its own run
+met the clock with a worst slack of +9.5 ps and no negative slack on those
+netlists. A unit's slack differs from its own run
 because its ports see the other units instead of the port delays of section
 3. The thinnest path starts at the instance strap, which is timed as an
 ordinary input although it is held constant. A run with the earlier
@@ -407,11 +420,7 @@ request of ``qm_resolve`` and the grant of the read arbiter into the
 allocator's fetch index, which the allocator change of section 6 removed. The timing run took 8
 minutes and 9.5 GB.
 
-The gate-level reset check (``make gls``) passes on the netlists of the
-current RTL of ``qm_prim_in`` (11 control outputs), ``qm_prim_wr`` (8),
-``qm_bin_walk`` (3), ``qm_list_wr`` (11), ``qm_order`` (8),
-``qm_tile_sched`` (14) and ``qm_axi_regs`` (30). It has not been run on the
-other units, nor has a top-level test been run on a netlist.
+The gate-level reset check of every unit is given in section 5.
 
 7 Failing Paths
 ===============
@@ -419,8 +428,8 @@ other units, nor has a top-level test been run on a netlist.
 No path fails setup at WC after synthesis in any unit. The thinnest unit
 margins are ``qm_order`` (+20.2 ps, return tag to the chain heads, after the
 split and the nothing-to-write flag of its retire choice) and ``qm_list_wr``
-(+43.9 ps, which varies by about 70 ps between runs of nearly the same RTL,
-not synthesized again since ``qm_list_bank`` was split). ``qm_top`` was last
+(+70.8 ps after the split of ``qm_list_bank``, a figure that has varied by
+about 70 ps between runs of nearly the same RTL). ``qm_top`` was last
 timed before those splits, at +9.5 ps on a path from the instance strap, which
 the constraints now treat as a false path (section 3). The recovery paths of
 the unbuffered ``rst_n`` are outside the reported slack, as section 3.2 says.
@@ -502,10 +511,9 @@ The largest figure of a multi-instance row is given, and the figure of
 out as one ``qm_blend_u8`` lane. ``u_order`` of ``qm_tile_sched`` and
 ``u_bmp`` of ``qm_list_wr`` stay with their parents. The ``qm_order`` rows come from ``make synth UNIT=qm_order`` after its
 split, and the ``qm_axi_regs`` rows from ``make synth UNIT=qm_axi_regs``
-after its split. ``qm_list_wr`` has not been synthesized since
-``qm_list_bank`` was split, so its bank row is the sum of the earlier bank
-(18,586) and line store (13,638) figures, and the bank's new lookup and
-placement modules are flattened into it. The lines of these blocks in
+after its split. The ``qm_list_bank`` row is the sum of the bank
+(18,586) and line store (13,638) figures of the run before the bank's split,
+because the per-module figures of the later run were not read out. The lines of these blocks in
 ``syn/pnr_blocks.txt`` were added after the queue of section 9 was started,
 and no flow has run on them yet.
 
