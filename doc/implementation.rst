@@ -464,8 +464,8 @@ qm_setup      ``u_edge_mac``, the five edge and gradient MACs       qm_setup_edg
 qm_bin_walk   unit logic with the group walker                      qm_bin_walk            52,075
 qm_bin_walk   ``u_scan``                                            qm_bin_walk_scan       21,987
 qm_list_wr    unit logic with ``u_bmp``                             qm_list_wr             13,926
-qm_list_wr    each of four ``qm_list_bank`` with its line store     qm_list_bank           32,224
-qm_list_wr    each of four ``qm_list_victim``                       qm_list_victim         42,698
+qm_list_wr    each of four ``qm_list_bank`` with its line store     qm_list_bank           31,961
+qm_list_wr    each of four ``qm_list_victim``                       qm_list_victim         43,840
 qm_list_wr    ``u_alloc``                                           qm_list_alloc          51,397
 qm_list_wr    ``u_wb``                                              qm_list_wb             31,483
 qm_raster     unit logic with ``u_prim``                            qm_raster              35,153
@@ -511,9 +511,9 @@ The largest figure of a multi-instance row is given, and the figure of
 out as one ``qm_blend_u8`` lane. ``u_order`` of ``qm_tile_sched`` and
 ``u_bmp`` of ``qm_list_wr`` stay with their parents. The ``qm_order`` rows come from ``make synth UNIT=qm_order`` after its
 split, and the ``qm_axi_regs`` rows from ``make synth UNIT=qm_axi_regs``
-after its split. The ``qm_list_bank`` row is the sum of the bank
-(18,586) and line store (13,638) figures of the run before the bank's split,
-because the per-module figures of the later run were not read out. The lines of these blocks in
+after its split. The ``qm_list_wr`` rows are of its run after the
+split of ``qm_list_bank``, whose lookup and placement modules are flattened
+into the bank. The lines of these blocks in
 ``syn/pnr_blocks.txt`` were added after the queue of section 9 was started,
 and no flow has run on them yet.
 
