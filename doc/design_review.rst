@@ -104,9 +104,9 @@ The findings of the first review are listed below.
      - Both formats blend one quad per clock. RGBA16F has 64 fp32 lanes and
        source-only factors are computed before the destination read.
      - ``dv/unit/blend`` (latency with back-to-back returns), top-level
-       ``blend_latency`` in both formats (the 12-cycle target is missed for
-       a few quads in a thousand and listed as a known failure).
-       ``make synth UNIT=qm_blend`` meets 533 MHz at WC (+355.6 ps).
+       ``blend_latency`` in both formats (every counted quad written
+       within 12 cycles on seeds 1 to 5, one and four instances).
+       ``make synth UNIT=qm_blend`` meets 533 MHz at WC (+356.3 ps).
    * - 9
      - The early test occupies the only port of the depth buffer, so a late
        test waits as long as raster streams stamps.
@@ -141,7 +141,8 @@ The findings of the first review are listed below.
      - minor
      - The late test runs beside the blend's destination read and gates the
        writes.
-     - ``dv/unit/zs`` (late latency), ``dv/unit/blend``.
+     - ``dv/unit/zs`` (late latency), ``dv/unit/blend``, and top-level
+       ``blend_latency`` with discarding states among the draws.
    * - 14
      - The stored-tile bits of one instance at 8192x8192 need 8 KB, more than
        was planned for them and the fetch buffers together.

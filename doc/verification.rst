@@ -943,13 +943,13 @@ Row Case                                                          Test
 6   last two tiles finish together at frame end                   frame_end
 7   returns of a third tile wait for a color slot                 slot_wait (latency 20 to 4,000),
                                                                   random
-8   RGBA16F blend latency with back-to-back returns               blend_latency, lower bound only
+8   RGBA16F blend latency with back-to-back returns               blend_latency
 9   early and late traffic on one D24S8 bank                      discard_zout scene (unit test of
                                                                   qm_zs covers the bank)
 10  render fetch lookahead                                        tile_gap
 11  binner rate on mesh and scattered streams                     binner_rate
 12  touched bitmap on a full-target triangle                      guard_band scene
-13  discarding quad at the head of its chain                      blend_latency, lower bound only
+13  discarding quad at the head of its chain                      blend_latency
 14  partial render at 8192x8192                                   partial_8k, four instances
 --  cut with an ended instance                                    partial_ended
 --  double draw after a partial render                            partial_additive
