@@ -673,14 +673,13 @@ runs of top-full, run alone with ``dv/tb/run_top`` and three runs at once)
 was measured with the pending rule of interface section 3.3 on seeds 1 to 5.
 All 40 runs passed in 2,914 CPU seconds. Every counted quad of every run was
 written exactly 12 cycles after its return, and no run had a color-slot wait
-or a returned quad without a write. The matrix ran on a build that held the
-current qm_blend and the nothing-to-write rule of qm_order section 3.4 in its
-first form. The later revisions of qm_order (the chain table's copy of the
-pick, the flag registered with the return and the cooling mark set from the
-cooling line) are meant to change no cycle. The qm_order unit test gave the
-same check counts on every seed before and after them, and on the current
-RTL the run with RGBA8, 20 to 40 cycles, one instance and seed 5 gave a log
-identical to the one of the matrix. The table gives the five seeds of each configuration together.
+or a returned quad without a write. That matrix ran on a build with the
+nothing-to-write rule of qm_order section 3.4 in its first form. It was run
+again, two runs at a time, on the RTL of commit 33dc7f2, which holds the
+later revisions of qm_order (the chain table's copy of the pick, the flag
+registered with the return and the cooling mark set from the cooling line).
+All 40 runs passed again in 2,596 CPU seconds with the same 2,752,627 counted
+quads, none written later than 12 cycles after its return. The table gives the five seeds of each configuration together.
 Waited quads are those that returned while an earlier quad at their position
 was pending, measured from the end of that quad to their own write. The
 target does not cover them.
