@@ -1182,10 +1182,17 @@ sequence can reach are excluded. A reachable point is left in the figure.
 11.2 Results
 ------------
 
+The last ``.ci/run``, on a clean clone of commit 33dc7f2, reached 1,247 of
+1,247 lines, 1,915 of 1,920 branches and 10,289 of 10,648 toggle points of
+the modules without a procedural block, and 17 of the 25 cover points, the
+other 8 being listed. Its own coverage-check stage failed on three exclusion
+lines that the splits of qm_axi_regs, qm_raster_term and qm_ts_order had
+moved. They were corrected in commit b9b261f, and the report of that run's
+data with the corrected file passes. The per-unit figures below come from an
+earlier run.
+
 ``make coverage JOBS=3 TOP_JOBS=3`` was run once on seed 1, with the
-coverage flow of this branch (``dv/bin/run_unit``, ``dv/top.mk`` and the
-Makefile as at commit 1e149a2) on the RTL of the integration branch at
-e6bc9fa, which this branch does not change. The machine was shared and at a load of 20 to 30 on eight cores, so
+coverage flow as at commit 1e149a2, on the RTL of commit e6bc9fa. The machine was shared and at a load of 20 to 30 on eight cores, so
 a run got about a quarter of a processor. Every unit test passed on its own
 seeds. Of the 23 top-quick runs, 19 passed, the two blend_latency runs failed
 as listed known failures, and random with four instances (483 CPU seconds)
