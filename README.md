@@ -60,12 +60,18 @@ make ci
 It runs `make lint` (Verilator -Wall, slang, and Verilog-2005 parsing by
 Icarus and Yosys), `make elab` (Yosys finds no latch, loop, undriven or
 multiply driven net), `make test` (unit tests, the reference model's
-self-test and the FP16 cross-check, on fixed seeds with assertions on),
-`make top-quick` (top-level tests with every checker bound), `make formal`
-and `make mutants` (planted faults of the units listed in
-`dv/mutants/units.txt`). Outside CI, `make top-full` runs every top-level
-test, `make model` runs the sideband protocol model (Debian package rumur),
-and `make synth`, `make pnr` and `make gls` run the OpenROAD flow.
+self-test and the FP16 cross-check, on fixed seeds) and `make top-quick`
+(top-level tests with every checker bound), both once on a build with
+coverage and assertions on, then `make coverage-check` (line, branch and
+toggle figures against 90%, exclusions in `dv/cov/exclusions.txt`, and the
+cover points of the verification plan), `make formal` and `make mutants`
+(planted faults of the units listed in `dv/mutants/units.txt`). Each stage's
+time goes to `build/ci/stages.txt`. Outside CI, `make top-full` runs every
+top-level test, `make model` runs the sideband protocol model (Debian
+package rumur), `make synth` synthesizes the units and times `qm_top`,
+`make pnr` lays out the partition blocks of `doc/implementation.rst` one
+module at a time (`make pnr BLOCK=<block>` for one), and `make gls` and
+`make gls-top` simulate netlists.
 
 ## Status
 
@@ -76,11 +82,11 @@ per-tile lists of every epoch and the final color, depth and stencil images
 with the reference model bit for bit. Random scenes of 1,500 triangles on
 384x384 run out of tags, rotate every depth context and color slot, evict
 from the tail cache and chain list blocks. Event counters are read over APB
-and checked against the model. Three of the four performance targets are
-met. Every unit meets 533 MHz at the slow corner after synthesis, and
-`qm_top`, synthesized bottom-up from the unit netlists and timed as a whole,
-meets it too (2.55 million cells, worst slack +9.5 ps). Layout
-sign-off has not been run.
+and checked against the model. All four performance targets are met. Every
+unit meets 533 MHz at the slow corner after synthesis. The layout of the
+partition blocks, unit by unit, is set up (`make pnr`, table in
+`doc/implementation.rst` section 9), and no block of the current RTL has
+finished it.
 
 ## Measured results
 
@@ -92,11 +98,11 @@ are the customer's.
 | Binner, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | 0.512 | `make top-quick` (`binner_rate`) |
 | Binner, scattered single-tile triangles (reported beside) | none | 0.39 triangle per clock (list writer alone) | `make test` (`list_wr`) |
 | Tile gap with lists prefetched | at most 16 cycles | 3 cycles | `make top-quick` (`tile_gap`) |
-| Blend latency, no earlier overlapping quad | at most 12 cycles from return to the color-slot write | missed: 99.7 to 99.8% of counted quads at 12, the rest up to 93 cycles with 20 to 40 cycles of shader latency and up to 46 with 20 to 2,000 (seeds 1 to 5, one and four instances, both formats) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
+| Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met: 2,752,627 counted quads, every one written 12 cycles after its return (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 175 to 209 cycles on seeds 1 to 10 with one instance, 194 with four on seed 4; 174 to 197 with two and four instances on seeds 1 to 10 and 342 to 354 with the last two tiles together, measured before the copy engines were merged | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
 | Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,477 cycles (resolved color 194) on seed 1, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
-| Clock | 533 MHz at the slow corner | met: every unit at +43.9 ps (qm_list_wr) or more, `qm_top` at +9.5 ps with no negative slack, see `doc/implementation.rst` | `make synth UNIT=...`, `make synth` |
-| Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency | `make test` (`axi_regs`) |
+| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_order at +20.2 ps and qm_list_wr at +70.8 ps, see `doc/implementation.rst` section 6 | `make synth UNIT=...` |
+| Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency; 23.2 at the top level with four instances and 64 reads outstanding (`read_depth`) | `make test` (`axi_regs`), `make top-full` (`read_depth`) |
 
 Other checks that were run:
 
@@ -105,18 +111,19 @@ Other checks that were run:
 | Verilator -Wall and slang on `qm_top` | clean, waivers in `rtl/lint_waivers.vlt` with reasons | `make lint` |
 | Verilog-2005 parsing: Icarus `-g2005` elaboration of `qm_top` and of each unit alone, Yosys `read_verilog` of every file with `QM_ASAP7_MACROS` | clean | `make lint` |
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
-| Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds | `make test` |
-| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, measurements) | passes apart from the listed known failures | `make top-quick` |
+| Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds, on the coverage build with assertions on | `make test` in `make ci` |
+| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 24 runs pass | `make top-quick` in `make ci` |
+| Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,247), 99.7% of branches (1,915 of 1,920) and 96.6% of the toggle points of the modules without a procedural block; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
+| Cover points of the verification plan | 17 of 25 reached, the other 8 listed as known issues with their reasons | `make coverage-check` in `make ci` |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
-| qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`, about 7 minutes) | `make formal` |
+| qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
-| Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,937,315 cycles, 3,966 CPU s | `make top-full` |
-| Sideband abort while another instance reads its descriptor (`abort_start`, both variants) | passes, 26 to 40 CPU s per run | `make top-full` |
-| Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s | `make top-full` |
-| Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` |
-| Line and branch coverage of the RTL | 99.7% of lines and 99.8% of branches as Verilator counts them, from the unit tests and 21 of the 23 top-quick runs, measured before the layout split | `make coverage` |
-| Time of `make ci` on eight cores | 25 min 51 s from a clean clone, top-quick 1,886 CPU s | `.ci/run` |
-| Time of `make ci` on two cores | 49 minutes (lint 23 s, elab 108 s, test 742 s, top-quick 1,446 s, formal 54 s, mutants 579 s) on a loaded machine, before the last merges | `make ci` pinned with `taskset -c 0,1` |
+| Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,937,315 cycles, 3,966 CPU s, on earlier RTL | `make top-full` |
+| Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
+| Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
+| Gate-level reset check, every control output known after reset | passes on ten units: qm_prim_in, qm_prim_wr, qm_bin_walk, qm_list_wr, qm_tile_sched, qm_order and qm_axi_regs at commit 434d0b1, qm_setup, qm_raster and qm_blend at e6bc9fa; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
+| Time of `make ci` | 55 min 3 s on six processors of a loaded machine, commit 33dc7f2; every stage passed except coverage-check, which found three exclusion lines moved by the splits (corrected in b9b261f, after which the report of that run's data passes) | `.ci/run` pinned with `taskset -c 2-7` |
+| Time of `make ci` on two cores | 66 min 18 s with every stage on commit 9bc1a61 (top-quick 1,994 s, mutants 919 s, test 818 s), the other six processors loaded; missed | `.ci/run` pinned with `taskset -c 0,1` |
 
 ## Known issues
 
@@ -124,45 +131,63 @@ Each line is a missed target, a failing test, a feature not yet built, or a
 weakness found by a test or by reading. The failing tests are also listed in
 `dv/known_failures.txt`.
 
-- Blend latency: with fresh returns always taking the retire port and the
-  successors of a retired quad held in a ten-cycle cooling line, 99.7 to
-  99.8% of counted quads are written 12 cycles after their return. Of the
-  rest, 81 to 93% returned fewer than ten cycles after an earlier quad at
-  the same position had returned. qm_blend reads the destination in its
-  first stage and writes it in its tenth, so such a quad cannot be written
-  within 12 cycles of its return by any retire choice. The others wait for a
-  retire cycle that no fresh return takes. The cooling line costs 3.1% of the
-  cycles of a blend-bound scene (RGBA8, seed 1). Three designs of the retire
-  choice (fresh returns first, a priority queue, the cooling line) have
-  missed the target. The test counts a quad as having no earlier overlapping quad
-  pending once the earlier quad has returned, not once it is written.
-- Timing margins are thin in two places: `qm_top` meets the clock by 9.5 ps
-  on a path from the instance strap, which is timed as an ordinary input,
-  and qm_list_wr by 43.9 ps in its own run. The reset recovery checks and
-  every figure after placement are open until a layout runs.
-- Layout: `make pnr` has not finished for any unit, and no layout was run
-  with the current RTL. Every block of the layout partition is under 60,000
-  cells except `qm_order` (66,944) and `u_stamp` of qm_raster (62,880).
-- Coverage was measured on the RTL before the layout split, so the modules
-  added for it (`qm_list_line`, `qm_zs_pend_ctx`, `qm_resolve_filter_row`,
-  `qm_setup_edge_mac`, `qm_ts_lists`) are not in the figure. Verilator
-  counts only procedural blocks and their branches, five files have no point
-  in it, and eight branches are never reached and have not been classified.
-- `make top-full` has not been run as a whole. On the RTL at the start of the
-  last round of changes, 25 of its random runs (random order, one and two
-  instances on seeds 1 to 10, four instances on seeds 1 to 4 and 6) were run with a limit of 7,200 s per run because of
-  machine load, and all passed except four instances on seed 6, which misses
-  the cover point of a list of two or more blocks (also on the current RTL,
-  listed). On the current RTL, 20 directed runs of the tier passed with none
-  failing: partial with one, two and four instances, partial_ended,
-  partial_additive, partial_marker with two and four, watertight and
-  watertight_blend, window, window_nomarker, reset_mid, axi_error in
-  classes 0 to 4 with four instances, and random at 256x256 on seed 5. The
-  rest of the tier, including every random run with a fixed read latency,
-  with backpressure or in reverse order, was not run in it (nine
-  reverse-order runs, seeds 1 to 3 at each instance count, passed alone).
-- The CPU time of `make top-quick` (2,290 s plus a 401 s build at a load of
-  14 to 16) is above the 1,500 s that the verification plan sets for it.
+- Layout: no block of the partition has finished `make pnr` on the current
+  RTL. The first block of the queue, `u_stamp` of qm_raster, was in
+  detailed routing when the queue was last stopped (+151.3 ps of setup after
+  clock tree synthesis, 917 hold buffers). One RGBA8 lane laid out end to
+  end on the earlier port constraints passed with no DRC violation and
+  positive setup and hold at both corners. The queue takes well over a day
+  of flow time and is restarted on a copy of main until every block has
+  passed. The blocks of the split qm_order, qm_axi_regs and qm_list_bank
+  modules are in the queue list and have not run. Port minimum delays come
+  from one reference flop's clock pin, which leaves the skew to the
+  capturing flops to hold repair, and a block cut from its unit gets the
+  full port budgets on its cut boundary. Hold, BC and recovery checks have
+  run on no finished layout of the current RTL.
+- Timing margins after synthesis are thin in qm_order (+20.2 ps, 83,880
+  cells, after the split and the nothing-to-write rule) and qm_list_wr
+  (+70.8 ps). `qm_top` was last timed as a whole (+9.5 ps, from the
+  instance strap, now a false path) before the qm_order, qm_axi_regs and
+  qm_list_bank splits, and has not been timed again.
+- Gate-level: qm_zs and qm_resolve have not been through `make gls`, and the passes of qm_setup, qm_raster, qm_blend and qm_order are of netlists of RTL that has changed since (port headers, size casts, the nothing-to-write rule). The top-level test on the `qm_top` netlist
+  (`make gls-top`) has not completed. A mixed build with one unit as a
+  netlist was still in Verilator after 1,478 CPU s, and the whole netlist
+  would need about 17 GB for its flops alone in Verilator.
+- Blend latency: a quad whose every sample fails the late test still makes
+  its successor cool for nine retire advances in qm_order, because qm_order
+  selects it before the late test runs. Such a successor can be written
+  later than 12 cycles after its return. The measurement matrix does not
+  exercise it, because the probe refuses states that can fail the late test.
+  A quad parked in qm_blend with nothing to write still parks the later
+  quads at its position.
+- `make top-full` has not been run as a whole. Its one run on the RTL at the
+  start of this round ended 25 of its 248 runs in three hours on a loaded
+  machine (23 passed, 2 stopped by the wall-clock limit, one of which passed
+  alone), and about 45 more were run alone and passed apart from the known
+  seed 6 cover miss. The random runs with a fixed read latency, with
+  backpressure and in reverse order, and the frame-end and counter matrices,
+  have not been run on the current RTL. The results are in
+  `doc/verification.rst` section 6.5.
+- Four instances on seed 6 of the large random scene never build a list of
+  two or more blocks, in the design or in the model (the scene's busiest
+  tile holds 43 to 53 references per binner, which fit one block), so the run
+  misses that cover point in every mode. The same seed with `+hot=2`
+  reaches it and is in top-full.
+- Eight cover points of the verification plan are not reached by the CI
+  runs and are listed: six only by top-full tests (`stop_ended`,
+  `stop_joint`, `decerr_read`, `decerr_write`, `bad_tag`, `bad_discard`),
+  and `block_close` and `blend_mix` by no run, because the random scenes
+  share no vertex and the top-quick states use few blend codes.
+  `entry_straddle` is reached by the seed 1 scenes and no run requires it.
+- The render fetch alone reaches at most 32 reads outstanding, the depth of
+  the tag queue of qm_tile_sched, although interface section 4.1 lets that
+  class use all 64. At 200 cycles of latency this caps a fetch-only phase at
+  about 20.5 bytes per clock. Tile loads together with the fetch reach 64.
+- `make ci` time: `.ci/run` on two processors took 66 minutes and 18 seconds with every stage, against the 60 minutes that CI allows. top-quick on the coverage build takes 1,994 s of it and the mutants 919 s. No test was moved to top-full, because the test lists are the architect's to change.
+- Port widths of the RTL modules are numbers, because a Verilog-2005 ANSI
+  header cannot use the constants of an include file. A changed field width
+  must be carried to the ports by hand, and only Verilator's width warnings
+  at the connections catch a miss.
 - An instance whose job is started after another instance's abort has
   already ended does not see that abort, and it waits at its first barrier
   until software aborts it. Software must start the next job only when every
@@ -182,8 +207,6 @@ weakness found by a test or by reading. The failing tests are also listed in
   proved equivalent with Yosys's own equivalence passes, not eqy, because
   eqy split one module into 9,712 partitions and its partition merge
   crashed.
-- The `make ci` time of 49 minutes on two cores was measured before the
-  last two rounds of changes and on a loaded machine.
 
 ## Documents
 
