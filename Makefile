@@ -55,11 +55,10 @@ ci:
 # Lint: Verilator -Wall and slang on every shipped top, Verilog-2005 parsing
 # -----------------------------------------------------------------------------
 # File lists with their "-f" lines expanded, paths relative to the tree
-qm_flist     = $(foreach line,$(shell sed -e 's/\#.*//' -e 's/^ *-f  */@/' $(1)),$(if \
-               $(filter @%,$(line)),$(call qm_flist,$(patsubst @%,%,$(line))),$(if \
-               $(filter -% +%,$(line)),,$(line))))
+QM_FLIST_ROOT :=
+include syn/flist.mk
 RTL_FILES    = $(call qm_flist,$(RTL_F))
-RTL_COMMON   = $(shell sed -e 's/\#.*//' -e '/^ *[-+]/d' $(RTL_F))
+RTL_COMMON   = $(call qm_common,$(RTL_F))
 UNIT_LISTS   = $(filter-out rtl/top/%,$(wildcard rtl/*/qm_*.f))
 
 lint:

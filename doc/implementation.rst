@@ -20,6 +20,7 @@ The files below hold the implementation set-up.
 File                            Content
 =============================== ================================================
 ``syn/config.mk``               flow variables, sources, macros and corners
+``syn/flist.mk``                file list expansion, shared with the Makefile
 ``syn/constraint.sdc``          clock, port delays, reset exception
 ``syn/syn.mk``                  the ``synth``, ``pnr`` and ``gls`` targets
 ``syn/synth_report.tcl``        size and slow-corner timing after synthesis
@@ -124,8 +125,8 @@ runs up to ``PNR_JOBS`` flows (2) at a time, and a block starts only while
 its memory estimate (third column of the list) fits beside the running
 flows within ``PNR_MEMORY_GB`` (14 GB), so a large block runs alone. A block
 is skipped when its last run passed on the same sources. The source hash
-covers the RTL files of the block, ``syn/config.mk``, ``syn/constraint.sdc``
-and the block's line without its memory estimate, and it is stored as ``qm_pnr.hash`` beside the results
+covers the RTL files of the block, ``syn/config.mk``, ``syn/flist.mk``,
+``syn/constraint.sdc`` and the block's line without its memory estimate, and it is stored as ``qm_pnr.hash`` beside the results
 when a run passes. A block that fails does not stop the queue. Each block
 logs to ``build/pnr/queue/<block>.log``. ``make pnr-table`` prints the table
 of section 9 from the ``qm_pnr.txt`` files under ``build/pnr``, or under

@@ -10,14 +10,11 @@ QM_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 DESIGN  ?= qm_top
 QM_UNIT := $(patsubst qm_%,%,$(DESIGN))
 
-# A line "-f other.f" pulls in another list. Paths in every list are relative
-# to the repository root. qm_top takes rtl/qm.f with all the unit lists it
-# names, and a unit takes only the common files of rtl/qm.f and its own list,
-# so a change in another unit neither breaks nor reruns its synthesis.
-qm_flist = $(foreach line,$(shell sed -e 's/\#.*//' -e 's/^ *-f  */@/' $(1)),$(if \
-  $(filter @%,$(line)),$(call qm_flist,$(QM_ROOT)/$(patsubst @%,%,$(line))),$(if \
-  $(filter -% +%,$(line)),,$(QM_ROOT)/$(line))))
-qm_common = $(addprefix $(QM_ROOT)/,$(shell sed -e 's/\#.*//' -e '/^ *[-+]/d' $(1)))
+# qm_top takes rtl/qm.f with all the unit lists it names, and a unit takes
+# only the common files of rtl/qm.f and its own list, so a change in another
+# unit neither breaks nor reruns its synthesis.
+QM_FLIST_ROOT := $(QM_ROOT)/
+include $(QM_ROOT)/syn/flist.mk
 
 # A layout block of syn/pnr_blocks.txt names its top module, parameters and
 # the cells left out, and applies only to a layout run (QM_PNR set). A block

@@ -40,7 +40,7 @@ if [ -z "$sources" ]; then
   echo "pnr: no sources for $block" >&2
   exit 1
 fi
-hash=$( (cat $sources syn/config.mk syn/constraint.sdc
+hash=$( (cat $sources syn/config.mk syn/flist.mk syn/constraint.sdc
   awk -v block="$block" '$1 == block { $3 = ""; print }' syn/pnr_blocks.txt) |
   sha256sum | cut -c1-16)
 
