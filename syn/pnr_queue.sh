@@ -8,6 +8,8 @@ set -uo pipefail
 
 jobs=${PNR_JOBS:-2}
 budget=${PNR_MEMORY_GB:-14}
+cores=${NUM_CORES:-2}
+alone_cores=${PNR_ALONE_CORES:-$((cores * 2))}
 logs=build/pnr/queue
 mkdir -p "$logs"
 
@@ -58,8 +60,11 @@ for block in "${blocks[@]}"; do
     fi
     sleep 20
   done
-  echo "$(date -u +%H:%M) pnr queue: $block started, estimate $memory GB, log $logs/$block.log"
-  syn/pnr_block.sh "$block" skip > "$logs/$block.log" 2>&1 &
+  # A block above the budget runs alone, so it takes the cores of both slots
+  block_cores=$cores
+  [ "$memory" -gt "$budget" ] && block_cores=$alone_cores
+  echo "$(date -u +%H:%M) pnr queue: $block started, estimate $memory GB, $block_cores cores, log $logs/$block.log"
+  NUM_CORES=$block_cores syn/pnr_block.sh "$block" skip > "$logs/$block.log" 2>&1 &
   running_block[$!]=$block
   running_memory[$!]=$memory
 done

@@ -143,6 +143,7 @@ sta-top: qm-flow-check
 # BLOCK names one block of syn/pnr_blocks.txt. Without it the queue lays out
 # every block of that list, or of PNR_BLOCKS, two at a time within
 # PNR_MEMORY_GB, and skips a block whose last run passed on the same sources.
+# A block whose estimate is above PNR_MEMORY_GB runs alone on PNR_ALONE_CORES.
 BLOCK         ?=
 PNR_BLOCKS    ?=
 PNR_JOBS      ?= 2
