@@ -17,8 +17,10 @@ logs=$work/logs/asap7/$block/base
 reports=$work/reports/asap7/$block/base
 objects=$work/objects/asap7/$block/base
 
+# NUM_CORES goes on the command line, because a value given to an outer make
+# reaches the flow through MAKEFLAGS and would override the environment.
 flow_command=(make --no-print-directory -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk"
-  DESIGN="$block" WORK_HOME="$work" QM_PNR=1 ${QM_FLOW_ARGS:-})
+  DESIGN="$block" WORK_HOME="$work" QM_PNR=1 NUM_CORES="${NUM_CORES:-2}" ${QM_FLOW_ARGS:-})
 flow() {
   "${flow_command[@]}" "$@"
 }
