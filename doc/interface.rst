@@ -31,8 +31,8 @@ Port               Dir       Width       Description
 ``m_axi_*``        both      --          AXI4 master, 256-bit data, 40-bit address (section 4)
 ``psel`` ...       both      --          APB slave, 32-bit (section 12)
 ``irq``            out       1           interrupt, active high, level
-``sb_out``         out       71          this instance's sideband bundle (section 9)
-``sb_in``          in        4 x 71      every instance's bundle, instance 0 lowest
+``sb_out``         out       75          this instance's sideband bundle (section 9)
+``sb_in``          in        4 x 75      every instance's bundle, instance 0 lowest
 ================== ========= =========== ==========================================
 
 2 Triangle Input
@@ -377,8 +377,9 @@ it stays high until the abort.
 6 Job Descriptor
 ================
 
-A job starts with an APB write of the descriptor address. The descriptor is
-384 bytes, aligned to 128 bytes. Its layout is given below.
+A job starts with an APB write of the descriptor address and the instance
+count (section 12.2). The descriptor is 384 bytes, aligned to 128 bytes. Its
+layout is given below.
 
 ========= ========== ==============================================
 Offset    Field      Description
@@ -387,7 +388,7 @@ Offset    Field      Description
 0x002     height     u16, render target height in pixels, 1 to 8192
 0x004     format     u8, 0 RGBA8, 1 RGBA16F
 0x005     flags      u8, bit 0 color load, bit 1 D24S8 load, bit 2 store resolved color, bit 3 store color samples, bit 4 store D24S8
-0x006     insts      u8, active instances: 1, 2 or 4
+0x006     insts      u8, active instances: 1, 2 or 4, equal to DESC_LO.INSTS
 0x007     --         zero
 0x008     clear      u64, clear color as a sample in the target's format (RGBA8 in the low 32 bits)
 0x010     zclear     u32, clear depth in bits 23:0
@@ -484,12 +485,13 @@ Bits      Field        Description
 ========= ============ ==============================================
 1:0       phase        barrier counter, incremented at each barrier
 2         stop         stop request, held until the release
-3         abort        job abort
+3         abort        abort of a started job
 4         frozen       binning frozen for a partial render
 5         ended        the frame's input has ended
 6         active       this instance takes part in the job
 38:7      cutp         one above the last accepted triangle
 70:39     winp         lowest sequence number this instance may still bin
+74:71     owe          bit i: instance i has not yet taken part in this instance's aborted job
 ========= ============ ==============================================
 
 9.1 Instances and bundle values
@@ -506,12 +508,13 @@ Field     Value
 ========= ==============================================================
 phase     0 at job start, incremented at each barrier the instance reaches, 0 after the job
 stop      set while binning when the instance's list or primitive blocks fall below a watermark, cleared by the release
-abort     the instance's own abort, high until every unit is idle
+abort     the instance's own abort of a started job, high until every unit is idle
 frozen    set when the instance has frozen its input for a cut, or waits at its end-of-binning barrier, cleared when that barrier is passed
 ended     the instance's input has ended (frame TLAST accepted)
 active    high from job start until the job ends or is aborted
 cutp      one above the last triangle accepted
 winp      the largest of cutp, the last marker, and the sequence number of a triangle with a valid state handle waiting at the input
+owe       the active instances noted since job start and not yet seen to take part (section 9.5), zero while a job is started and not aborting
 ========= ==============================================================
 
 An active instance that does not yet show ``active`` (its job has not
@@ -593,24 +596,51 @@ The others continue from the item left at their input.
 9.5 Abort
 ---------
 
-An abort of any instance (software, an error response, out of memory) shows
-in its bundle. Every other instance that runs a job and sees it requests an
-abort of its own, so the job is aborted everywhere. An aborted instance
-returns to idle with phase 0, clears stop, frozen and cut, and drops
-``active``. The job is started again on every instance after abort done.
+A job is started on an instance from the write of DESC_LO that starts it
+until it completes or its abort ends. An abort of a started job (software,
+an error response, out of memory, a refused descriptor) shows in the
+instance's bundle. Every other instance with a started job that sees an
+active instance show ``abort`` requests an abort of its own, so the job is
+aborted everywhere. An aborted instance returns to idle with phase 0, clears
+stop, frozen and cut, and drops ``active``. An abort of an instance without a
+started job completes alone and is not shown on the sideband.
 
-An instance whose job is still being started (STATUS.FETCH high) also takes
-an abort shown by an active instance, including an abort that was already
-shown when DESC_LO was written. The instance count is known from the first
-descriptor beat, so an abort seen before that beat is held until it arrives.
-The instance then aborts in the way of section 11.3. It issues no further
-descriptor or state table reads, waits for the reads outstanding, drops its
-triangle input up to and including the frame's TLAST and sets ERR.REMOTE,
-STATUS.ABORT_DONE and IRQ_STATUS.ABORT.
+Software starts the instances of a job one after the other, so an instance
+can be started after another instance of the job has aborted and ended. The
+``owe`` field carries such an abort to it. From its job start on, each
+instance notes the other active instances. A noted instance is cleared once
+it has taken part in the job, that is, once its bundle shows ``active``,
+``abort``, or the owe bit of the noting instance. The instances still noted
+are shown in ``owe`` while the instance has no started job or aborts, until
+its next job start. A completed job has seen every instance active and leaves
+no owe bit.
+
+An instance whose job is started but does not yet show ``active`` aborts when
+an active instance shows ``abort`` or its owe bit. The instance count comes
+with DESC_LO (section 12.2), so the active instances are known from the first
+cycle. The instance issues no further descriptor or state table reads, waits
+for the reads outstanding, drops its triangle input up to and including the
+frame's TLAST and sets ERR.REMOTE, STATUS.ABORT_DONE and IRQ_STATUS.ABORT.
 Its job does not start, and a write of DESC_LO before abort done sets
-ERR.REFUSED. An abort that has ended before DESC_LO is written is not seen,
-and such a job waits at its first barrier until it is aborted. Software must
-therefore start the next job only when every instance shows abort done.
+ERR.REFUSED. The instances that owe it count as having taken part, because
+each of them has already started this job. Its own owe bits are therefore
+exactly the instances not yet started, and every instance of the job ends in
+an abort, however late it is started.
+
+Software must keep the two rules below, which a driver that starts every
+instance of a frame and waits for all of their interrupts keeps.
+
+1. Every active instance of a job is started with the same descriptor
+   address and instance count, in any order and at any time, also after
+   another instance has reported an abort. CTRL.ABORT written to an instance
+   without a started job has no effect on the job, and the instance must
+   still be started.
+2. The next job is started on any instance only when every instance of the
+   current job shows STATUS.BUSY low, after job done or abort done.
+
+A started instance then always ends in job done or abort done. The job can be
+started again on every instance in the first cycle after the last abort done,
+and it leaves no owe bit behind.
 
 An instance shows ``abort`` and drops ``active`` in the same cycle, so it
 counts as progress 0 from then on and the exact window limit falls. The
@@ -639,6 +669,9 @@ sideband and at the binning outputs.
 6. Four instances that raise ``stop`` in the same cycle, and a stop raised
    while another instance waits at its final barrier, both end in one partial
    render followed by binning or the final barrier, without deadlock.
+7. With software that keeps the rules of section 9.5, every started instance
+   ends in job done or abort done, and a job started on every instance after
+   the last abort done with no error completes.
 
 10 Numeric Definitions
 ======================
@@ -960,7 +993,9 @@ any active instance has a ``ring_size`` below its ``list_wm`` or a
 and is refused at job start. Every instance reads the whole descriptor and
 checks the regions of all active instances, so all of them refuse the job.
 Each sets the reserve status and aborts, and its window limit stays at zero,
-so no triangle is accepted.
+so no triangle is accepted. An instance started after another has refused
+and ended may abort on its owe bit first and set ERR.REMOTE instead (section
+9.5).
 
 11 Errors, Reset and Abort
 ==========================
@@ -1001,7 +1036,9 @@ is active.
 ----------
 
 An abort is raised by software, by an AXI error response or by out of
-memory, and is broadcast on the sideband, so every active instance aborts.
+memory. The abort of a started job is broadcast on the sideband, so every
+active instance aborts, including one started after the abort has ended
+(section 9.5).
 Each instance stops issuing new AXI transactions and waits for every
 outstanding response, stops dispatching quads and accepts and drops every
 quad still at the shader, and drops triangle input up to and including the
@@ -1034,7 +1071,7 @@ Offset  Name         Access Reset      Fields
 0x004   CTRL         WO     0x00000000 ABORT[0]
 0x008   STATUS       RO     0x00000000 BUSY[0], ABORTING[1], ABORT_DONE[2], FETCH[3], PHASE[6:4]
 0x00C   ERR          W1C    0x00000000 AXI[0], OOM[1], DROP[2], STRAY[3], DISCARD[4], REFUSED[5], REMOTE[6], RESERVE[7], DROP_CAUSE[9:8]
-0x010   DESC_LO      RW     0x00000000 ADDR[31:7]
+0x010   DESC_LO      RW     0x00000000 INSTS[2:0], ADDR[31:7]
 0x014   DESC_HI      RW     0x00000000 ADDR[7:0]
 0x020   IRQ_STATUS   RO     0x00000000 DONE[0], ABORT[1], ERROR[2]
 0x024   IRQ_ENABLE   RW     0x00000000 DONE[0], ABORT[1], ERROR[2]
@@ -1051,7 +1088,7 @@ Field                    Meaning
 ======================== ==============================================================
 INFO.INST                instance number from ``strap_inst``, so the reset value varies
 INFO.VERSION             register map version, 1
-CTRL.ABORT               write 1 to abort the job
+CTRL.ABORT               write 1 to abort the job, or with no job, to run an abort of this instance alone
 STATUS.BUSY              a job or an abort is in progress
 STATUS.ABORTING          ``ax_abort`` is high
 STATUS.ABORT_DONE        the last abort has completed, cleared by the next job start
@@ -1062,10 +1099,11 @@ ERR.OOM                  out of free blocks, the job was aborted
 ERR.DROP                 a triangle was dropped at the input
 ERR.STRAY                a return beat carried a tag not in flight
 ERR.DISCARD              a discard mask was set for a state that does not discard
-ERR.REFUSED              a job start was refused
+ERR.REFUSED              a job start was refused, or DESC_LO.INSTS differed from the descriptor's instance count
 ERR.REMOTE               another instance aborted the job
 ERR.RESERVE              a free ring or primitive region is below its watermark at job start
 ERR.DROP_CAUSE           cause of the last dropped triangle, read-only
+DESC_LO.INSTS            instance count of the job, 1, 2 or 4, written with the address
 DESC_LO.ADDR             descriptor address bits 31:7, a write starts the job
 DESC_HI.ADDR             descriptor address bits 39:32, written before DESC_LO
 IRQ_*.DONE               the job completed
@@ -1084,13 +1122,17 @@ The C header ``sw/qm_regs.h`` defines ``QM_REG_<NAME>`` for each offset,
 12.2 Job start
 --------------
 
-Software writes DESC_HI and then DESC_LO. The write of DESC_LO starts the
-job when STATUS.BUSY is low. The block reads the 384-byte descriptor
-(section 6) and then the state table, broadcasts the entries to the units,
-and starts the phases. A write of DESC_LO while STATUS.BUSY is high, which
-includes the time until an abort has completed, does not start a job. It
-sets ERR.REFUSED and leaves the running job and DESC_LO unchanged. A
-``st_count`` above 256 is taken as 256.
+Software writes DESC_HI and then DESC_LO, which holds the descriptor
+address and the instance count of the job. The write of DESC_LO starts the
+job when STATUS.BUSY is low and INSTS is 1, 2 or 4. The block reads the
+384-byte descriptor (section 6) and then the state table, broadcasts the
+entries to the units, and starts the phases. A write of DESC_LO while
+STATUS.BUSY is high, which includes the time until an abort has completed,
+or with another INSTS value, does not start a job. It sets ERR.REFUSED and
+leaves the running job and DESC_LO unchanged. A descriptor whose ``insts``
+differs from INSTS aborts the job when its first beat arrives and sets
+ERR.REFUSED. A ``st_count`` above 256 is taken as 256. The rules of section
+9.5 apply to the start of a job on several instances.
 
 When the final render has stored its last tile, STATUS.BUSY falls and
 IRQ_STATUS.DONE is set.
@@ -1109,13 +1151,15 @@ was already set. The ERR bits stay set until software clears them.
 ----------
 
 An abort starts on a write of one to CTRL.ABORT, on a SLVERR or DECERR
-response on any AXI channel, when the instance runs out of free blocks, and
-when another instance shows an abort on the sideband.
+response on any AXI channel, when the instance runs out of free blocks, when
+another instance shows an abort on the sideband or owes this instance its
+abort (section 9.5), and when DESC_LO.INSTS differs from the descriptor.
 ``ax_abort`` then stays high until every unit reports idle and every AXI
 transaction of the instance has completed. Read data and write bursts still
 buffered for the units at that point are discarded. STATUS.ABORT_DONE and
 IRQ_STATUS.ABORT are then set, STATUS.BUSY falls, and a new job can be
-started. An abort while no job runs completes in a few cycles.
+started. An abort while no job runs completes in a few cycles and is not
+shown on the sideband.
 
 The first SLVERR or DECERR is captured in ERR_INFO, ERR_ADDR_LO and
 ERR_ADDR_HI, which keep their values until software clears ERR.AXI. Later

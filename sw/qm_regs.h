@@ -78,11 +78,13 @@
 // -----------------------------------------------------------------------------
 // DESC_LO
 // -----------------------------------------------------------------------------
-#define QM_REG_DESC_LO        0x010u
-#define QM_DESC_LO_ACCESS     QM_ACCESS_RW
-#define QM_DESC_LO_RESET      0x00000000u
-#define QM_DESC_LO_ADDR_SHIFT 7u
-#define QM_DESC_LO_ADDR_MASK  0xFFFFFF80u
+#define QM_REG_DESC_LO         0x010u
+#define QM_DESC_LO_ACCESS      QM_ACCESS_RW
+#define QM_DESC_LO_RESET       0x00000000u
+#define QM_DESC_LO_INSTS_SHIFT 0u
+#define QM_DESC_LO_INSTS_MASK  0x00000007u
+#define QM_DESC_LO_ADDR_SHIFT  7u
+#define QM_DESC_LO_ADDR_MASK   0xFFFFFF80u
 
 // -----------------------------------------------------------------------------
 // DESC_HI

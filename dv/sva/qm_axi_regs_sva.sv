@@ -31,8 +31,14 @@ module qm_axi_regs_sva (
     input logic [ 31:0] m_axi_wstrb,
     input logic         m_axi_wlast,
     input logic         m_axi_bready,
+    input logic [  1:0] strap_inst,
     input logic         ax_abort,
     input logic         ax_abort_drain,
+    input logic         ax_abort_shown,
+    input logic [  3:0] ax_owe,
+    input logic [  3:0] sb_owed,
+    input logic         job_started,
+    input logic [  3:0] job_members,
     input logic         units_idle,
     input logic         rd_idle,
     input logic         wr_idle,
@@ -146,5 +152,19 @@ module qm_axi_regs_sva (
   a_drain_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       ax_abort_drain |-> ax_abort && $rose(ax_abort));
+
+  // ---------------------------------------------------------------------------
+  // Sideband abort and owe bits
+  // ---------------------------------------------------------------------------
+  a_shown_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) ax_abort_shown |-> ax_abort);
+
+  a_owe_not_self :
+  assert property (@(posedge clk) disable iff (!rst_n) ax_owe[strap_inst] == 1'b0);
+
+  // A member that owes a started instance ends its job within three cycles
+  a_owed_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_started && !ax_abort && |(sb_owed & job_members & ~(4'd1 << strap_inst)) |-> ##[1:3] ax_abort);
 
 endmodule

@@ -10,8 +10,8 @@ module qm_tile_sched_phase_sva (
     input logic         lw_ts_stop_req,
     input logic         pw_ts_stop_req,
     input logic         ts_ax_reserve,
-    input logic [283:0] sb_in,
-    input logic [ 70:0] sb_out,
+    input logic [299:0] sb_in,
+    input logic [ 74:0] sb_out,
     input logic [  2:0] state_q,
     input logic         render_start,
     input logic         ts_bin_release,
@@ -25,13 +25,13 @@ module qm_tile_sched_phase_sva (
   localparam logic [2:0] PH_RELEASE = 3'd5;
 
   // Phases of running instances differ by at most one barrier.
-  function automatic logic phases_close(input logic [283:0] sb, input logic [2:0] insts);
+  function automatic logic phases_close(input logic [299:0] sb, input logic [2:0] insts);
     logic ok;
     ok = 1'b1;
     for (int i = 0; i < 4; i++) begin
       for (int j = 0; j < 4; j++) begin
-        if (i < insts && j < insts && sb[i*71+6] && sb[j*71+6]) begin
-          if (2'(sb[i*71+:2] - sb[j*71+:2]) == 2'd2) ok = 1'b0;
+        if (i < insts && j < insts && sb[i*75+6] && sb[j*75+6]) begin
+          if (2'(sb[i*75+:2] - sb[j*75+:2]) == 2'd2) ok = 1'b0;
         end
       end
     end
@@ -98,6 +98,10 @@ module qm_tile_sched_phase_sva (
 
   a_active_in_job :
   assert property (@(posedge clk) disable iff (!rst_n) sb_out[6] == (state_q != PH_IDLE));
+
+  // Owe bits are hidden while the job runs
+  a_owe_hidden_active :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_out[6] |-> sb_out[74:71] == 4'd0);
 
   a_release_state :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -28,7 +28,7 @@ namespace qm {
 // -----------------------------------------------------------------------------
 // Sideband fields
 // -----------------------------------------------------------------------------
-constexpr int kSbWidth     = 71;
+constexpr int kSbWidth     = 75;
 constexpr int kSbPhase     = 0;
 constexpr int kSbStop      = 2;
 constexpr int kSbAbort     = 3;
@@ -37,6 +37,7 @@ constexpr int kSbEnded     = 5;
 constexpr int kSbActive    = 6;
 constexpr int kSbCutp      = 7;
 constexpr int kSbWinp      = 39;
+constexpr int kSbOwe       = 71;
 
 struct HarnessKnobs {
   uint64_t      seed          = 1;
@@ -51,6 +52,7 @@ struct HarnessKnobs {
   int           abort_class   = 4;        // traffic class (AXI ID) of the failing bursts
   bool          abort_full    = false;    // CTRL.ABORT with 256 quads at the shader
   int           abort_start   = 0;        // 1 abort while instance 1 fetches, 2 start while abort shown
+  bool          abort_late    = false;    // descriptor DECERR on instance 0, last instance started after it
   bool          load_random   = true;     // random load surfaces when a load flag is set
 };
 
@@ -96,6 +98,10 @@ struct Measurements {
   uint64_t late_desc_lo    = 0;   // abort_start: cycle of the DESC_LO write to instance 1
   bool     late_in_fetch   = false;  // cover: abort shown while instance 1 fetches
   bool     late_in_abort   = false;  // cover: DESC_LO written while the abort is shown
+  uint64_t mid_desc_lo     = 0;      // abort_late: DESC_LO of the instance started during the abort
+  uint64_t last_desc_lo    = 0;      // abort_late: DESC_LO of the last instance
+  bool     mid_in_abort    = false;  // cover: an instance started while instance 0 shows the abort
+  bool     last_by_owe     = false;  // cover: last instance started with an owe bit and no abort shown
 };
 
 template <class Top>
@@ -146,6 +152,7 @@ class Harness {
 
     prepare(true);
     if (knobs_.abort_start) return run_abort_start();
+    if (knobs_.abort_late) return run_abort_late();
     start(true);
     if (knobs_.abort_resp || knobs_.abort_full) {
       // The job aborts, and the same job starts again in the first cycle
@@ -184,14 +191,14 @@ class Harness {
   // and then the same job runs on both.
   bool run_abort_start() {
     const int late = 1;
-    start(true, late);
+    start(true, 1u << late);
     watch_late_ = late;
     for (int k = 0; k < 2000; k++) clock();
 
     if (knobs_.abort_start == 1) {
       // STATUS is read until FETCH shows, and then instance 0 is aborted
       apbs_[late]->write(QM_REG_DESC_HI, (uint32_t)(placed_.desc_addr >> 32));
-      apbs_[late]->write(QM_REG_DESC_LO, (uint32_t)placed_.desc_addr);
+      apbs_[late]->write(QM_REG_DESC_LO, desc_lo());
       bool fetching = false;
       for (size_t reads = 0; reads < 64 && !fetching; reads++) {
         apbs_[late]->read(QM_REG_STATUS);
@@ -207,7 +214,7 @@ class Harness {
       apbs_[late]->write(QM_REG_DESC_HI, (uint32_t)(placed_.desc_addr >> 32));
       apbs_[0]->write(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
       if (!clock_until([&] { return measured.abort_rise != 0; })) return finish();
-      apbs_[late]->write(QM_REG_DESC_LO, (uint32_t)placed_.desc_addr);
+      apbs_[late]->write(QM_REG_DESC_LO, desc_lo());
       if (!clock_until([&] { return apbs_[late]->results.size() >= 5; })) return finish();
       measured.late_desc_lo = apbs_[late]->results[4].cycle;
       measured.late_in_abort = measured.late_desc_lo >= measured.abort_rise &&
@@ -245,6 +252,114 @@ class Harness {
     return finish();
   }
 
+  // ---------------------------------------------------------------------------
+  // Abort during the job start, last instance started after it
+  // ---------------------------------------------------------------------------
+  // The descriptor read of instance 0 fails with DECERR. Instance 1 starts
+  // with it, the next once instance 0 shows the abort, and the last one only
+  // after every started instance shows abort done. Every instance must end
+  // in an abort, and then the same job runs on all.
+  bool run_abort_late() {
+    const int last = active() - 1, mid = active() - 2;
+    dram_.errors.push_back({placed_.desc_addr, placed_.desc_addr + 384, 3, true, false, 0, 0});
+    start(true, (1u << mid) | (1u << last));
+    watch_late_ = last;
+    if (!clock_until([&] { return measured.abort_rise != 0; })) return finish();
+
+    apbs_[mid]->write(QM_REG_DESC_HI, (uint32_t)(placed_.desc_addr >> 32));
+    apbs_[mid]->write(QM_REG_DESC_LO, desc_lo());
+    if (!clock_until([&] { return apbs_[mid]->idle(); })) return finish();
+    measured.mid_desc_lo = apbs_[mid]->results.back().cycle;
+    measured.mid_in_abort = measured.mid_desc_lo >= measured.abort_rise &&
+                            (!abort_fall_ || measured.mid_desc_lo < abort_fall_);
+
+    // STATUS of every started instance until each shows abort done
+    for (int i = 0; i < last; i++) {
+      bool ended = false;
+      for (int reads = 0; reads < 2000 && !ended; reads++) {
+        apbs_[i]->results.clear();
+        apbs_[i]->read(QM_REG_STATUS);
+        if (!clock_until([&] { return apbs_[i]->idle(); })) return finish();
+        uint32_t status = apbs_[i]->results.back().data;
+        ended = (status & (QM_STATUS_ABORT_DONE_MASK | QM_STATUS_BUSY_MASK)) == QM_STATUS_ABORT_DONE_MASK;
+      }
+      if (!ended) {
+        note("instance " + std::to_string(i) + " shows no abort done before the last start");
+        return finish();
+      }
+    }
+    for (int k = 0; k < 100; k++) clock();
+
+    // Nothing on the sideband but the owe bits tells the last instance
+    bool shown = false, owed = false;
+    for (int i = 0; i < last; i++) {
+      shown |= wide_get(tops_[i]->sb_out, kSbAbort, 1) != 0;
+      owed |= wide_get(tops_[i]->sb_out, kSbOwe + last, 1) != 0;
+    }
+    measured.last_by_owe = !shown && owed;
+    apbs_[last]->write(QM_REG_DESC_HI, (uint32_t)(placed_.desc_addr >> 32));
+    apbs_[last]->write(QM_REG_DESC_LO, desc_lo());
+    if (!clock_until([&] { return apbs_[last]->idle(); })) return finish();
+    measured.last_desc_lo = apbs_[last]->results.back().cycle;
+    if (!wait(0)) return finish();
+
+    for (int i = 0; i < active(); i++) {
+      apbs_[i]->results.clear();
+      for (uint16_t addr : {QM_REG_IRQ_STATUS, QM_REG_STATUS, QM_REG_ERR, QM_REG_ERR_INFO, QM_REG_ERR_ADDR_LO,
+                            QM_REG_ERR_ADDR_HI})
+        apbs_[i]->read(addr);
+    }
+    if (!clock_until([&] {
+          for (int i = 0; i < active(); i++)
+            if (!apbs_[i]->idle()) return false;
+          return true;
+        }))
+      return finish();
+    for (int i = 0; i < active(); i++) check_abort_late(i);
+    watch_late_ = -1;
+
+    // The same job again on all, with no error
+    dram_.errors.clear();
+    prepare(false);
+    for (int i = 0; i < active(); i++) {
+      apbs_[i]->write(QM_REG_IRQ_CLEAR, QM_IRQ_CLEAR_DONE_MASK | QM_IRQ_CLEAR_ABORT_MASK | QM_IRQ_CLEAR_ERROR_MASK);
+      apbs_[i]->write(QM_REG_ERR, 0xffffffffu);
+    }
+    start(false);
+    if (!wait(0)) return finish();
+    for (int i = 0; i < active(); i++)
+      for (const ApbResult &r : apbs_[i]->results)
+        if (r.slverr) note("instance " + std::to_string(i) + " restart refused");
+    collect_status();
+    check_results();
+    return finish();
+  }
+
+  // Instance 0 reports the DECERR of its descriptor read, the others a
+  // remote abort. Every one shows abort done and no job done.
+  void check_abort_late(int i) {
+    std::string who = "instance " + std::to_string(i) + " ";
+    if (apbs_[i]->results.size() < 6) {
+      note(who + "abort status reads did not complete");
+      return;
+    }
+    uint32_t irq = register_value(i, 0), status = register_value(i, 1), err = register_value(i, 2);
+    uint32_t info = register_value(i, 3);
+    uint64_t addr = register_value(i, 4) | ((uint64_t)(register_value(i, 5) & 0xff) << 32);
+    char text[200];
+    std::snprintf(text, sizeof text, "after the abort: IRQ_STATUS 0x%x, STATUS 0x%x, ERR 0x%x, ERR_INFO 0x%x, address 0x%llx",
+                  irq, status, err, info, (unsigned long long)addr);
+    bool good = (irq & (QM_IRQ_STATUS_ABORT_MASK | QM_IRQ_STATUS_DONE_MASK)) == QM_IRQ_STATUS_ABORT_MASK &&
+                status == QM_STATUS_ABORT_DONE_MASK && !(err & (QM_ERR_OOM_MASK | QM_ERR_REFUSED_MASK));
+    if (i == 0)
+      good &= (err & (QM_ERR_AXI_MASK | QM_ERR_REMOTE_MASK)) == QM_ERR_AXI_MASK && (info & QM_ERR_INFO_VALID_MASK) &&
+              ((info & QM_ERR_INFO_RESP_MASK) >> QM_ERR_INFO_RESP_SHIFT) == 3 && (info & QM_ERR_INFO_CLASS_MASK) == 0 &&
+              addr >= placed_.desc_addr && addr < placed_.desc_addr + 384;
+    else
+      good &= (err & (QM_ERR_AXI_MASK | QM_ERR_REMOTE_MASK)) == QM_ERR_REMOTE_MASK && !(info & QM_ERR_INFO_VALID_MASK);
+    if (!good) note(who + text);
+  }
+
   // Clocks until done() holds, or fails after the idle limit
   template <class Done>
   bool clock_until(Done done) {
@@ -280,6 +395,11 @@ class Harness {
 
   int active() const { return std::min<int>(job_.desc.insts, (int)tops_.size()); }
 
+  // DESC_LO: address bits 31:7 and the instance count
+  uint32_t desc_lo() const {
+    return ((uint32_t)placed_.desc_addr & QM_DESC_LO_ADDR_MASK) | ((uint32_t)job_.desc.insts << QM_DESC_LO_INSTS_SHIFT);
+  }
+
   void note(const std::string &what) {
     if (errors.size() < 100) errors.push_back(what);
   }
@@ -296,7 +416,7 @@ class Harness {
       apbs_[i]->drive(top, cycle_);
     }
     for (Top *top : tops_) {
-      for (int w = 0; w < 9; w++) top->sb_in[w] = 0;
+      for (int w = 0; w < 10; w++) top->sb_in[w] = 0;
       for (size_t k = 0; k < tops_.size(); k++) copy_sideband(*top, *tops_[k], (int)k);
       top->clk = 0;
       top->eval();
@@ -607,8 +727,8 @@ class Harness {
   }
 
   // After a reset the first access comes in the first cycle it may. The
-  // descriptor of instance held is written later by the test.
-  void start(bool after_reset, int held = -1) {
+  // descriptors of the instances in held are written later by the test.
+  void start(bool after_reset, unsigned held = 0) {
     for (int i = 0; i < active(); i++) {
       apbs_[i]->results.clear();
       if (after_reset) {
@@ -616,9 +736,9 @@ class Harness {
         apbs_[i]->read(0x0fc);
         apbs_[i]->write(QM_REG_IRQ_ENABLE, QM_IRQ_ENABLE_DONE_MASK | QM_IRQ_ENABLE_ABORT_MASK);
       }
-      if (i == held) continue;
+      if (held >> i & 1) continue;
       apbs_[i]->write(QM_REG_DESC_HI, (uint32_t)(placed_.desc_addr >> 32));
-      apbs_[i]->write(QM_REG_DESC_LO, (uint32_t)placed_.desc_addr);
+      apbs_[i]->write(QM_REG_DESC_LO, desc_lo());
     }
     started_after_reset_ = after_reset;
     job_start_ = cycle_;
@@ -920,6 +1040,12 @@ class Harness {
                   "cycle %llu\n",
                   (unsigned long long)measured.abort_rise, (unsigned long long)abort_fall_,
                   (unsigned long long)measured.late_desc_lo);
+    if (knobs_.abort_late)
+      std::printf("abort at job start: instance 0 shows abort from cycle %llu to %llu, DESC_LO of instance %d in "
+                  "cycle %llu, of instance %d in cycle %llu with %s\n",
+                  (unsigned long long)measured.abort_rise, (unsigned long long)abort_fall_, active() - 2,
+                  (unsigned long long)measured.mid_desc_lo, active() - 1, (unsigned long long)measured.last_desc_lo,
+                  measured.last_by_owe ? "an owe bit and no abort shown" : "an abort still shown or no owe bit");
     for (int i = 0; i < active(); i++) {
       std::printf("traffic of instance %d\n", i);
       print_traffic(i);

@@ -81,7 +81,7 @@ struct MockTop {
 
   // Sideband
   MockWide<3>    sb_out;
-  MockWide<9>    sb_in;
+  MockWide<10>   sb_in;
 
   // An idle block: every ready low, nothing valid
   void eval() {}

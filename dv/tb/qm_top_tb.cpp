@@ -391,6 +391,12 @@ int main(int argc, char **argv) {
     knobs.abort_start = plusarg(argc, argv, "when", "fetch") == "shown" ? 2 : 1;
     knobs.dram.read_latency_min = std::max<uint32_t>(knobs.dram.read_latency_min, 100);
     knobs.dram.read_latency_max = std::max(knobs.dram.read_latency_max, knobs.dram.read_latency_min);
+  } else if (test == "abort_late") {
+    // The descriptor read of instance 0 fails, and the last of four
+    // instances is started only once the others show abort done
+    insts = 4;
+    job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
+    knobs.abort_late = true;
   } else if (test == "watertight" || test == "watertight_blend") {
     job = watertight_scene(seed, insts, test == "watertight_blend");
   } else if (test == "partial_marker") {
@@ -547,6 +553,10 @@ int main(int argc, char **argv) {
     require(c.late_in_fetch, "abort shown while instance 1 fetches its descriptor");
   if (test == "abort_start" && knobs.abort_start == 2)
     require(c.late_in_abort, "DESC_LO of instance 1 written while instance 0 shows the abort");
+  if (test == "abort_late") {
+    require(c.mid_in_abort, "DESC_LO of instance 2 written while instance 0 shows the abort");
+    require(c.last_by_owe, "DESC_LO of instance 3 written with an owe bit and no abort shown");
+  }
 
   if (test == "read_depth") {
     reads.print(active);

@@ -162,6 +162,8 @@ module qm_axi_regs (
     output wire         ax_job_start,
     output wire         ax_abort,
     output wire         ax_abort_drain,
+    output wire         ax_abort_shown,
+    output wire [  3:0] ax_owe,
 
     // Job progress and unit reports
     input wire [2:0] ts_ax_phase,
@@ -170,6 +172,8 @@ module qm_axi_regs (
     input wire       ts_ax_reserve,
     input wire       ts_ax_abort,
     input wire [3:0] sb_abort,
+    input wire [3:0] sb_active,
+    input wire [3:0] sb_owed,
     input wire       pi_ax_drop,
     input wire [1:0] pi_ax_drop_cause,
     input wire       or_ax_stray,
@@ -399,6 +403,7 @@ module qm_axi_regs (
       zs_idle && or_idle && bl_idle && rs_idle;
   wire start_ok;
   wire start_refused;
+  wire insts_refused;
   wire remote_abort;
   wire abort_finish;
   wire job_done;
@@ -406,10 +411,12 @@ module qm_axi_regs (
   wire job_fetching;
   wire abort_done;
   wire [39:7] desc_addr;
+  wire [ 2:0] desc_insts;
 
   qm_axi_regs_job u_job (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .strap_inst          (strap_inst),
       .pwdata              (pwdata),
       .wr_ctrl             (wr_ctrl),
       .wr_desc_lo          (wr_desc_lo),
@@ -426,11 +433,14 @@ module qm_axi_regs (
       .ts_ax_reserve       (ts_ax_reserve),
       .ts_ax_abort         (ts_ax_abort),
       .sb_abort            (sb_abort),
+      .sb_active           (sb_active),
+      .sb_owed             (sb_owed),
       .all_units_idle      (all_units_idle),
       .rd_idle             (rd_idle),
       .wr_idle             (wr_idle),
       .start_ok            (start_ok),
       .start_refused       (start_refused),
+      .insts_refused       (insts_refused),
       .remote_abort        (remote_abort),
       .abort_ending        (abort_ending),
       .abort_finish        (abort_finish),
@@ -439,6 +449,7 @@ module qm_axi_regs (
       .fetching            (job_fetching),
       .abort_done          (abort_done),
       .desc_addr           (desc_addr),
+      .desc_insts          (desc_insts),
       .ax_cfg_width        (ax_cfg_width),
       .ax_cfg_height       (ax_cfg_height),
       .ax_cfg_format       (ax_cfg_format),
@@ -466,7 +477,9 @@ module qm_axi_regs (
       .ax_st_data          (ax_st_data),
       .ax_job_start        (ax_job_start),
       .ax_abort            (ax_abort),
-      .ax_abort_drain      (ax_abort_drain)
+      .ax_abort_drain      (ax_abort_drain),
+      .ax_abort_shown      (ax_abort_shown),
+      .ax_owe              (ax_owe)
   );
 
   assign flush       = abort_finish;
@@ -488,7 +501,7 @@ module qm_axi_regs (
   assign err_set[ERR_DROP]    = pi_ax_drop;
   assign err_set[ERR_STRAY]   = or_ax_stray;
   assign err_set[ERR_DISCARD] = bl_ax_discard_err;
-  assign err_set[ERR_REFUSED] = start_refused;
+  assign err_set[ERR_REFUSED] = start_refused || insts_refused;
   assign err_set[ERR_REMOTE]  = remote_abort && !ax_abort;
   assign err_set[ERR_RESERVE] = ts_ax_reserve;
 
@@ -600,7 +613,7 @@ module qm_axi_regs (
         rdata[6:4] = ts_ax_phase;
       end
       REG_ERR: rdata = {22'd0, drop_cause_q, err_q};
-      REG_DESC_LO: rdata = {desc_addr[31:7], 7'd0};
+      REG_DESC_LO: rdata = {desc_addr[31:7], 4'd0, desc_insts};
       REG_DESC_HI: rdata = {24'd0, desc_addr[39:32]};
       REG_IRQ_STATUS: rdata = {29'd0, irq_status_q};
       REG_IRQ_ENABLE: rdata = {29'd0, irq_enable_q};

@@ -3,8 +3,9 @@
 // =============================================================================
 
 module qm_axi_regs_job (
-    input wire clk,
-    input wire rst_n,
+    input wire       clk,
+    input wire       rst_n,
+    input wire [1:0] strap_inst,
 
     // APB writes
     input wire [31:0] pwdata,
@@ -27,6 +28,8 @@ module qm_axi_regs_job (
     input wire       ts_ax_reserve,
     input wire       ts_ax_abort,
     input wire [3:0] sb_abort,
+    input wire [3:0] sb_active,
+    input wire [3:0] sb_owed,
     input wire       all_units_idle,
     input wire       rd_idle,
     input wire       wr_idle,
@@ -34,6 +37,7 @@ module qm_axi_regs_job (
     // Job status
     output wire        start_ok,
     output wire        start_refused,
+    output wire        insts_refused,
     output wire        remote_abort,
     output wire        abort_ending,
     output wire        abort_finish,
@@ -42,6 +46,7 @@ module qm_axi_regs_job (
     output wire        fetching,
     output wire        abort_done,
     output wire [39:7] desc_addr,
+    output wire [ 2:0] desc_insts,
 
     // Job configuration and state broadcast
     output wire [ 13:0] ax_cfg_width,
@@ -71,7 +76,9 @@ module qm_axi_regs_job (
     output wire [255:0] ax_st_data,
     output wire         ax_job_start,
     output wire         ax_abort,
-    output wire         ax_abort_drain
+    output wire         ax_abort_drain,
+    output wire         ax_abort_shown,
+    output wire [  3:0] ax_owe
 );
 
   // The shared definitions hold constants of every unit
@@ -102,13 +109,18 @@ module qm_axi_regs_job (
   reg abort_done_q;
   reg units_idle_q;
 
-  assign start_ok = wr_desc_lo && (state_q == J_IDLE) && !abort_q;
+  // DESC_LO carries the instance count, 1, 2 or 4
+  wire [2:0] wr_insts = pwdata[2:0];
+  wire insts_ok = (wr_insts == 3'd1) || (wr_insts == 3'd2) || (wr_insts == 3'd4);
+
+  assign start_ok = wr_desc_lo && (state_q == J_IDLE) && !abort_q && insts_ok;
   assign start_refused = wr_desc_lo && !start_ok;
 
   wire sw_abort = wr_ctrl && pwdata[0];
   wire start_remote;
+  reg insts_refused_q;
   assign remote_abort = ts_ax_abort || start_remote;
-  wire abort_req = sw_abort || axi_err || ts_ax_oom || ts_ax_reserve || remote_abort;
+  wire abort_req = sw_abort || axi_err || ts_ax_oom || ts_ax_reserve || remote_abort || insts_refused_q;
 
   // Idle reports are taken only once every unit has seen the abort. Grants
   // are held from registered terms in every cycle in which the abort may
@@ -165,6 +177,20 @@ module qm_axi_regs_job (
   end
 
   assign ax_abort = abort_q;
+
+  // Only the abort of a started job goes on the sideband. An abort without a
+  // job leaves the other instances and their owe bits alone, because such an
+  // instance still has to be started for the job.
+  reg abort_shown_q;
+  wire started = (state_q == J_DESC) || (state_q == J_STATE) || (state_q == J_RUN);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_shown_q <= 1'b0;
+    else if (abort_finish) abort_shown_q <= 1'b0;
+    else if (abort_req && !abort_q && started) abort_shown_q <= 1'b1;
+  end
+
+  assign ax_abort_shown = abort_shown_q;
 
   // qm_prim_in opens its port only at job start. A job aborted before that
   // has its frame still waiting at the input, so the port is opened here to
@@ -282,7 +308,6 @@ module qm_axi_regs_job (
       cfg_height_q        <= 14'd0;
       cfg_format_q        <= 1'b0;
       cfg_flags_q         <= 8'd0;
-      cfg_insts_q         <= 3'd0;
       cfg_clear_color_q   <= 64'd0;
       cfg_clear_depth_q   <= 24'd0;
       cfg_clear_stencil_q <= 8'd0;
@@ -307,7 +332,6 @@ module qm_axi_regs_job (
         cfg_height_q        <= fetch_r_data[29:16];
         cfg_format_q        <= fetch_r_data[32];
         cfg_flags_q         <= fetch_r_data[47:40];
-        cfg_insts_q         <= fetch_r_data[50:48];
         cfg_clear_color_q   <= fetch_r_data[127:64];
         cfg_clear_depth_q   <= fetch_r_data[151:128];
         cfg_clear_stencil_q <= fetch_r_data[167:160];
@@ -336,6 +360,19 @@ module qm_axi_regs_job (
     end
   end
 
+  // The count of DESC_LO must match the descriptor's, checked on beat 0
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_insts_q     <= 3'd0;
+      insts_refused_q <= 1'b0;
+    end else begin
+      if (start_ok) cfg_insts_q <= wr_insts;
+      insts_refused_q <= desc_beat && (rcv_cnt_q == 9'd0) && !abort_q &&
+          (fetch_r_data[50:48] != cfg_insts_q);
+    end
+  end
+
+  assign insts_refused        = insts_refused_q;
   assign ax_cfg_width         = cfg_width_q;
   assign ax_cfg_height        = cfg_height_q;
   assign ax_cfg_format        = cfg_format_q;
@@ -366,30 +403,46 @@ module qm_axi_regs_job (
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Sideband abort while the job is started
+  // Sideband abort and owe bits
   // ---------------------------------------------------------------------------
-  // The instance count arrives with the first descriptor beat, so abort bits
-  // seen earlier are held and masked once it is known. qm_ts_phase reports
-  // the aborts of a running job, and the two overlap in J_RUN.
+  // The members not yet seen to take part are noted from the start on. A
+  // member takes part when it shows active or an abort, or owes this
+  // instance. Once the job has ended, the noted members are shown as owe bits
+  // until the next start, so a member started after the abort has ended still
+  // aborts.
+  reg [QM_INSTS-1:0] pend_q;
   reg [QM_INSTS-1:0] start_seen_q;
   reg [QM_INSTS-1:0] start_on;
+  reg [QM_INSTS-1:0] wr_on;
   reg start_remote_q;
 
-  wire starting = (state_q == J_DESC) || (state_q == J_STATE) || (state_q == J_RUN);
-  wire                insts_known = (state_q == J_STATE) || (state_q == J_RUN) ||
-                                    ((state_q == J_DESC) && (rcv_cnt_q != 9'd0));
+  wire [QM_INSTS-1:0] self_bit = {{(QM_INSTS - 1) {1'b0}}, 1'b1} << strap_inst;
 
   always @(*) begin
-    for (k = 0; k < QM_INSTS; k = k + 1) start_on[k] = (k < cfg_insts_q);
+    for (k = 0; k < QM_INSTS; k = k + 1) begin
+      start_on[k] = (k < cfg_insts_q);
+      wr_on[k]    = (k < wr_insts);
+    end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pend_q <= {QM_INSTS{1'b0}};
+    else if (start_ok) pend_q <= wr_on & ~self_bit;
+    else pend_q <= pend_q & ~(sb_active | sb_abort | sb_owed);
+  end
+
+  assign ax_owe = started ? {QM_INSTS{1'b0}} : pend_q;
+
+  // A member that shows an abort or owes this instance aborts the start.
+  // qm_ts_phase reports the aborts of a running job, and the two overlap in
+  // J_RUN.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_seen_q   <= {QM_INSTS{1'b0}};
       start_remote_q <= 1'b0;
     end else begin
-      start_seen_q   <= starting ? (start_seen_q | sb_abort) : {QM_INSTS{1'b0}};
-      start_remote_q <= starting && insts_known && !abort_q && |(start_seen_q & start_on);
+      start_seen_q   <= started ? (start_seen_q | sb_abort | sb_owed) : {QM_INSTS{1'b0}};
+      start_remote_q <= started && !abort_q && |(start_seen_q & start_on & ~self_bit);
     end
   end
 
@@ -433,5 +486,6 @@ module qm_axi_regs_job (
   assign fetching     = (state_q == J_DESC) || (state_q == J_STATE);
   assign abort_done   = abort_done_q;
   assign desc_addr    = desc_addr_q;
+  assign desc_insts   = cfg_insts_q;
 
 endmodule

@@ -365,7 +365,8 @@ localparam integer QM_SB_ENDED       = 5;            // frame input ended
 localparam integer QM_SB_ACTIVE      = 6;            // instance runs the job
 localparam integer QM_SB_CUTP_LSB    = 7;            // one above last accepted triangle
 localparam integer QM_SB_WINP_LSB    = 39;           // lowest sequence still to bin
-localparam integer QM_SB_W           = 71;
+localparam integer QM_SB_OWE_LSB     = 71;           // bit per instance owed this abort
+localparam integer QM_SB_W           = 75;
 
 // -----------------------------------------------------------------------------
 // qm_prim_in: input drop cause reported to qm_axi_regs

@@ -9,9 +9,11 @@ module qm_ts_phase (
     input  wire [    31:0] ax_cfg_window,
     input  wire            ax_job_start,
     input  wire            ax_abort,
+    input  wire            ax_abort_shown,
+    input  wire [     3:0] ax_owe,
     input  wire            reserve_short,
-    output wire [    70:0] sb_out,
-    input  wire [4*71-1:0] sb_in,
+    output wire [    74:0] sb_out,
+    input  wire [4*75-1:0] sb_in,
     output reg  [    31:0] ts_pi_limit,
     output wire            ts_pi_freeze,
     output wire            ts_pi_cut_valid,
@@ -82,6 +84,11 @@ module qm_ts_phase (
       assign sb_cutp[g] = bundle[QM_SB_CUTP_LSB+:32];
       assign sb_winp[g] = bundle[QM_SB_WINP_LSB+:32];
 
+      // The owe bits are read by qm_axi_regs at job start
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire owe_spare = |bundle[QM_SB_OWE_LSB+:4];
+      /* verilator lint_on UNUSEDSIGNAL */
+
       // An instance that has not started yet counts as progress zero.
       assign win_term[g] = !inst_on[g] ? SEQ_TOP :
                            !sb_active[g] ? 32'd0 :
@@ -138,6 +145,7 @@ module qm_ts_phase (
   reg         ended_q;
   reg         active_q;
   reg         abort_q;
+  reg  [ 3:0] owe_q;
   reg  [31:0] cutp_q;
   reg  [31:0] winp_q;
   reg         cut_busy_q;
@@ -161,6 +169,7 @@ module qm_ts_phase (
       ended_q        <= 1'b0;
       active_q       <= 1'b0;
       abort_q        <= 1'b0;
+      owe_q          <= 4'd0;
       cutp_q         <= 32'd0;
       winp_q         <= 32'd0;
       cut_busy_q     <= 1'b0;
@@ -180,7 +189,8 @@ module qm_ts_phase (
       ts_bin_release <= 1'b0;
       ts_ax_done     <= 1'b0;
       render_start   <= 1'b0;
-      abort_q        <= ax_abort;
+      abort_q        <= ax_abort_shown;
+      owe_q          <= ax_owe;
       ts_ax_oom      <= in_job && !ax_abort && (lw_ts_oom || pw_ts_oom);
       ts_ax_abort    <= in_job && !ax_abort && any_abort;
       ended_q        <= in_job && pi_ts_ended;
@@ -301,6 +311,7 @@ module qm_ts_phase (
   assign sb_out[QM_SB_ACTIVE]       = active_q;
   assign sb_out[QM_SB_CUTP_LSB+:32] = cutp_q;
   assign sb_out[QM_SB_WINP_LSB+:32] = winp_q;
+  assign sb_out[QM_SB_OWE_LSB+:4]   = owe_q;
 
   assign ts_pi_freeze               = freeze_q;
   assign ts_pi_cut_valid            = cut_valid_q;

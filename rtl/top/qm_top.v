@@ -61,8 +61,8 @@ module qm_top (
     output wire        pslverr,
     output wire        irq,
 
-    output wire [ 70:0] sb_out,
-    input  wire [283:0] sb_in
+    output wire [ 74:0] sb_out,
+    input  wire [299:0] sb_in
 );
 
   // Shared definitions, not all used here
@@ -129,7 +129,11 @@ module qm_top (
   wire                           ax_job_start;
   wire                           ax_abort;
   wire                           ax_abort_drain;
+  wire                           ax_abort_shown;
+  wire [           QM_INSTS-1:0] ax_owe;
   wire [           QM_INSTS-1:0] sb_abort;
+  wire [           QM_INSTS-1:0] sb_active;
+  wire [           QM_INSTS-1:0] sb_owed;
 
   // Job progress, errors and idle
   wire [         TS_STATE_W-1:0] ts_ax_phase;
@@ -441,7 +445,11 @@ module qm_top (
   genvar inst;
   generate
     for (inst = 0; inst < QM_INSTS; inst = inst + 1) begin : gen_sb_abort
-      assign sb_abort[inst] = sb_in[inst*QM_SB_W+QM_SB_ABORT];
+      assign sb_abort[inst]  = sb_in[inst*QM_SB_W+QM_SB_ABORT];
+      assign sb_active[inst] = sb_in[inst*QM_SB_W+QM_SB_ACTIVE];
+
+      wire [QM_INSTS-1:0] owe_field = sb_in[inst*QM_SB_W+QM_SB_OWE_LSB+:QM_INSTS];
+      assign sb_owed[inst] = owe_field[strap_inst];
     end
   endgenerate
 
@@ -591,6 +599,10 @@ module qm_top (
       .ts_ax_reserve       (ts_ax_reserve),
       .ts_ax_abort         (ts_ax_abort),
       .sb_abort            (sb_abort),
+      .sb_active           (sb_active),
+      .sb_owed             (sb_owed),
+      .ax_abort_shown      (ax_abort_shown),
+      .ax_owe              (ax_owe),
       .pi_ax_drop          (pi_ax_drop),
       .pi_ax_drop_cause    (pi_ax_drop_cause),
       .or_ax_stray         (or_ax_stray),
@@ -815,6 +827,8 @@ module qm_top (
       .ts_ax_done         (ts_ax_done),
       .ts_ax_phase        (ts_ax_phase),
       .ts_idle            (ts_idle),
+      .ax_abort_shown     (ax_abort_shown),
+      .ax_owe             (ax_owe),
       .sb_out             (sb_out),
       .sb_in              (sb_in),
       .ts_pi_limit        (ts_pi_limit),

@@ -419,6 +419,7 @@ static uint64_t abort_rise = 0, abort_fall = 0;
 static bool abort_prev = false;
 static int aborts = 0, refused_in_abort = 0;
 static int drains = 0;
+static int shown_cycles = 0;
 
 static void monitor() {
   if (top->ax_st_valid) {
@@ -432,6 +433,10 @@ static void monitor() {
   if (top->ax_job_start) {
     CHECK(st_next == st_expect, "job start after %d of %d entries", st_next, st_expect);
     job_starts++;
+  }
+  if (top->ax_abort_shown) {
+    CHECK(top->ax_abort, "abort shown outside an abort");
+    shown_cycles++;
   }
   if (top->ax_abort_drain) {
     CHECK(top->ax_abort, "input drain outside an abort");
@@ -651,9 +656,15 @@ static void check_cfg(const Desc& d) {
   }
 }
 
+// DESC_LO with the instance count that the descriptor in memory holds
+static uint32_t desc_lo(uint64_t addr) {
+  uint32_t insts = (mem_word((addr & ~0x7Full) + 4) >> 16) & 7;
+  return ((uint32_t)addr & QM_DESC_LO_ADDR_MASK) | (insts << QM_DESC_LO_INSTS_SHIFT);
+}
+
 static void start_job(uint64_t addr) {
   wr(QM_REG_DESC_HI, (uint32_t)(addr >> 32));
-  wr(QM_REG_DESC_LO, (uint32_t)addr);
+  wr(QM_REG_DESC_LO, desc_lo(addr));
 }
 
 static bool wait_for(bool (*cond)(), int limit) {
@@ -840,6 +851,8 @@ int main(int argc, char** argv) {
   top->ts_ax_reserve = 0;
   top->ts_ax_abort = 0;
   top->sb_abort = 0;
+  top->sb_active = 0;
+  top->sb_owed = 0;
   top->pi_ax_drop = 0;
   top->pi_ax_drop_cause = 0;
   top->or_ax_stray = 0;
@@ -896,7 +909,7 @@ int main(int argc, char** argv) {
     set_clients(job > 0);
     start_job(DESC_BASE);
     CHECK(rd(QM_REG_STATUS) & QM_STATUS_BUSY_MASK, "not busy after start");
-    CHECK(rd(QM_REG_DESC_LO) == (uint32_t)(DESC_BASE & 0xFFFFFF80u), "DESC_LO");
+    CHECK(rd(QM_REG_DESC_LO) == ((uint32_t)(DESC_BASE & 0xFFFFFF80u) | d.insts), "DESC_LO");
     for (int i = 0; i < 20000 && job_starts == starts; i++) tick();
     CHECK(job_starts == starts + 1, "no job start");
     check_cfg(d);
@@ -904,7 +917,7 @@ int main(int argc, char** argv) {
     // Start refused while busy
     start_job(DESC_BASE + 0x1000);
     CHECK(rd(QM_REG_ERR) & QM_ERR_REFUSED_MASK, "refused start not flagged");
-    CHECK(rd(QM_REG_DESC_LO) == (uint32_t)(DESC_BASE & 0xFFFFFF80u), "refused start changed DESC_LO");
+    CHECK(rd(QM_REG_DESC_LO) == ((uint32_t)(DESC_BASE & 0xFFFFFF80u) | d.insts), "refused start changed DESC_LO");
     wr(QM_REG_ERR, QM_ERR_REFUSED_MASK);
     wr(QM_REG_IRQ_CLEAR, 7);
 
@@ -1159,7 +1172,7 @@ int main(int argc, char** argv) {
       top->sb_abort = 0;
       for (int i = 0; i < 3000 && !top->ax_abort; i++) tick();
       CHECK(top->ax_abort, "sideband abort during the descriptor read not taken");
-      wr(QM_REG_DESC_LO, (uint32_t)DESC_BASE);
+      wr(QM_REG_DESC_LO, desc_lo(DESC_BASE));
       CHECK(rd(QM_REG_ERR) & QM_ERR_REFUSED_MASK, "job start during the abort not refused");
       while (top->ax_abort) tick();
       for (int i = 0; i < 4; i++) tick();
@@ -1173,6 +1186,68 @@ int main(int argc, char** argv) {
             "status %x after a sideband abort at job start", status);
       CHECK(rd(QM_REG_IRQ_STATUS) & QM_IRQ_STATUS_ABORT_MASK, "abort interrupt");
       CHECK(top->irq, "irq after a sideband abort at job start");
+      wr(QM_REG_ERR, 0xFF);
+      wr(QM_REG_IRQ_CLEAR, 7);
+    }
+
+    // A member that owes this instance its abort ends the start. Once the
+    // abort has ended, the member not seen is owed in turn.
+    {
+      st_next = 0;
+      starts = job_starts;
+      drains = 0;
+      shown_cycles = 0;
+      int aborts_before = aborts;
+      top->sb_owed = 0x1;
+      start_job(DESC_BASE);
+      for (int i = 0; i < 3000 && !top->ax_abort; i++) tick();
+      CHECK(top->ax_abort, "owe bit at job start not taken");
+      top->sb_owed = 0;
+      while (top->ax_abort) tick();
+      tick();
+      CHECK(job_starts == starts, "job started with an owe bit");
+      CHECK(aborts == aborts_before + 1 && drains == 1, "one abort with one drain expected");
+      CHECK(shown_cycles > 0, "abort of a started job not shown");
+      CHECK(rd(QM_REG_ERR) & QM_ERR_REMOTE_MASK, "ERR.REMOTE after an owe bit at job start");
+      CHECK(top->ax_owe == 0x2, "owe bits %x after the abort, expected 2", top->ax_owe);
+      top->sb_active = 0x2;
+      tick();
+      top->sb_active = 0;
+      tick();
+      CHECK(top->ax_owe == 0, "owe bit kept after instance 1 showed active");
+      wr(QM_REG_ERR, 0xFF);
+      wr(QM_REG_IRQ_CLEAR, 7);
+
+      // An abort without a job is not shown
+      shown_cycles = 0;
+      wr(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+      for (int i = 0; i < 3000 && top->ax_abort; i++) tick();
+      CHECK(!top->ax_abort, "abort without a job did not end");
+      CHECK(shown_cycles == 0, "abort without a job shown on the sideband");
+      wr(QM_REG_IRQ_CLEAR, 7);
+    }
+
+    // A count that is not 1, 2 or 4 is refused, and one that differs from
+    // the descriptor's aborts the job
+    {
+      starts = job_starts;
+      int aborts_before = aborts;
+      wr(QM_REG_DESC_LO, (uint32_t)(DESC_BASE & QM_DESC_LO_ADDR_MASK) | 3u);
+      CHECK(rd(QM_REG_ERR) & QM_ERR_REFUSED_MASK, "instance count 3 not refused");
+      CHECK(!(rd(QM_REG_STATUS) & QM_STATUS_BUSY_MASK), "busy after a refused count");
+      wr(QM_REG_ERR, 0xFF);
+      wr(QM_REG_IRQ_CLEAR, 7);
+      wr(QM_REG_DESC_LO, (uint32_t)(DESC_BASE & QM_DESC_LO_ADDR_MASK) | 4u);
+      for (int i = 0; i < 3000 && !top->ax_abort; i++) tick();
+      while (top->ax_abort) tick();
+      tick();
+      uint32_t e = rd(QM_REG_ERR);
+      CHECK(job_starts == starts && aborts == aborts_before + 1, "count differing from the descriptor not aborted");
+      CHECK((e & (QM_ERR_REFUSED_MASK | QM_ERR_REMOTE_MASK)) == QM_ERR_REFUSED_MASK,
+            "ERR %x after a count differing from the descriptor", e);
+      top->sb_active = 0x3;
+      tick();
+      top->sb_active = 0;
       wr(QM_REG_ERR, 0xFF);
       wr(QM_REG_IRQ_CLEAR, 7);
     }

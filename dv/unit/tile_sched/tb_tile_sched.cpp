@@ -47,7 +47,7 @@ enum {
   TC_CTX = 0, TC_TX = 2, TC_TY = 10, TC_FLAGS = 18,
   TF_LAST = 1, TF_PARTIAL = 2, TF_NO_RASTER = 4, TF_ZS_LOAD = 8, TF_COLOR_LOAD = 16,
   TF_STORE_SAMP = 32,
-  SB_W = 71
+  SB_W = 75
 };
 
 static std::mt19937_64 rng;
@@ -753,6 +753,8 @@ int main(int argc, char **argv) {
   dut->rst_n = 0;
   dut->ax_job_start = 0;
   dut->ax_abort = 0;
+  dut->ax_abort_shown = 0;
+  dut->ax_owe = 0;
   dut->pi_ts_cutp = 0;
   dut->pi_ts_winp = 0;
   dut->pi_ts_frozen = 0;
@@ -773,7 +775,7 @@ int main(int argc, char **argv) {
   dut->ts_mf_r_valid = 0;
   dut->ts_mf_r_last = 0;
   dut->ts_mf_r_resp = 0;
-  for (int i = 0; i < 9; i++) dut->sb_in[i] = 0;
+  for (int i = 0; i < 10; i++) dut->sb_in[i] = 0;
   dut->eval();
   for (int i = 0; i < 5; i++) {
     dut->clk = 1;

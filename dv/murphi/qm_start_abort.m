@@ -1,0 +1,254 @@
+-- =============================================================================
+-- qm_start_abort.m : job start and abort across instances
+-- =============================================================================
+-- Every instance reads the registered bundles of the cycle before, so one
+-- rule steps all instances together. Software acts between two clocks: it
+-- starts the instances of a job one by one, in any order and after any
+-- delay, aborts any instance at any time, and starts the next job once every
+-- instance of the job has been started and has ended. An abort of an
+-- instance without a job is not shown on the bundle. The calm rule ends
+-- errors and software aborts for good, so the liveness property asks that
+-- every job can still end from every state without their help.
+
+const
+  N        : 3;          -- instances
+
+type
+  inst_t   : 0..N-1;
+  count_t  : 1..N;
+  mode_t   : enum { IDLE, START, WAIT, RUN, ABORT, IABORT };
+  inst_r   : record
+               mode  : mode_t;
+               insts : count_t;                   -- instance count of its last job
+               pend  : array [inst_t] of boolean; -- members not yet seen in the job
+             end;
+
+var
+  inst     : array [inst_t] of inst_r;
+  job      : count_t;                     -- instance count of the current job
+  handled  : array [inst_t] of boolean;   -- started by software in the job
+  calm     : boolean;
+  clean    : boolean;                     -- the job began after the calm rule
+  aborted  : boolean;                     -- an abort has been raised
+  doomed   : boolean;                     -- cover: a start that only owe bits abort
+  redone   : boolean;                     -- cover: a job completed after an abort
+
+-- -----------------------------------------------------------------------------
+-- Bundle fields, as registered at the start of the cycle
+-- -----------------------------------------------------------------------------
+function active(p : inst_t) : boolean;
+begin
+  return inst[p].mode = WAIT | inst[p].mode = RUN;
+end;
+
+function shows_abort(p : inst_t) : boolean;
+begin
+  return inst[p].mode = ABORT;
+end;
+
+-- owe bit q of instance p, hidden while p starts or runs a job
+function owes(p : inst_t; q : inst_t) : boolean;
+begin
+  return inst[p].pend[q] & (inst[p].mode = IDLE | inst[p].mode = ABORT | inst[p].mode = IABORT);
+end;
+
+function member(i : inst_t; p : inst_t) : boolean;
+begin
+  return p < inst[i].insts;
+end;
+
+function member_abort(i : inst_t) : boolean;
+begin
+  for p : inst_t do
+    if p != i & member(i, p) & shows_abort(p) then return true; endif;
+  endfor;
+  return false;
+end;
+
+function owed_to(i : inst_t) : boolean;
+begin
+  for p : inst_t do
+    if p != i & member(i, p) & owes(p, i) then return true; endif;
+  endfor;
+  return false;
+end;
+
+function members_in(i : inst_t; m : mode_t) : boolean;
+begin
+  for p : inst_t do
+    if member(i, p) & inst[p].mode != m then return false; endif;
+  endfor;
+  return true;
+end;
+
+function members_active(i : inst_t) : boolean;
+begin
+  for p : inst_t do
+    if member(i, p) & !active(p) then return false; endif;
+  endfor;
+  return true;
+end;
+
+function all_idle() : boolean;
+begin
+  for p : inst_t do
+    if inst[p].mode != IDLE then return false; endif;
+  endfor;
+  return true;
+end;
+
+function job_ended() : boolean;
+begin
+  for p : inst_t do
+    if p < job & !handled[p] then return false; endif;
+  endfor;
+  return all_idle();
+end;
+
+-- -----------------------------------------------------------------------------
+-- One instance for one clock
+-- -----------------------------------------------------------------------------
+procedure step(var s : inst_r; i : inst_t; go : boolean; fin : boolean);
+begin
+  switch s.mode
+  case IDLE:
+
+  case START:
+    -- A member that shows abort, or owes this instance its abort, ends the
+    -- start. Otherwise the descriptor and state table arrive at some time.
+    if member_abort(i) | owed_to(i) then
+      if !member_abort(i) then doomed := true; endif;
+      s.mode := ABORT;
+    elsif go then
+      s.mode := WAIT;
+    endif;
+
+  case WAIT:
+    if member_abort(i) then
+      s.mode := ABORT;
+    elsif members_active(i) then
+      s.mode := RUN;
+    endif;
+
+  case RUN:
+    if member_abort(i) then
+      s.mode := ABORT;
+    elsif fin & members_in(i, RUN) then
+      s.mode := IDLE;
+      if aborted then redone := true; endif;
+    endif;
+
+  case ABORT, IABORT:
+    if go then s.mode := IDLE; endif;
+  endswitch;
+
+  -- A member seen active or aborting, or owing this instance, has taken part
+  for p : inst_t do
+    if active(p) | shows_abort(p) | owes(p, i) then s.pend[p] := false; endif;
+  endfor;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Start: reset
+-- -----------------------------------------------------------------------------
+startstate "reset"
+  for i : inst_t do
+    inst[i].mode := IDLE;
+    inst[i].insts := 1;
+    for p : inst_t do inst[i].pend[p] := false; endfor;
+  endfor;
+  job := 1;
+  for p : inst_t do handled[p] := true; endfor;
+  calm := false;
+  clean := false;
+  aborted := false;
+  doomed := false;
+  redone := false;
+endstartstate;
+
+-- -----------------------------------------------------------------------------
+-- Clock
+-- -----------------------------------------------------------------------------
+ruleset g0 : boolean; g1 : boolean; g2 : boolean; fin : boolean do
+  rule "clock"
+    !all_idle()
+  ==>
+  var next : array [inst_t] of inst_r;
+      go   : array [inst_t] of boolean;
+  begin
+    go[0] := g0; go[1] := g1; go[2] := g2;
+    for i : inst_t do
+      next[i] := inst[i];
+      step(next[i], i, go[i], fin);
+    endfor;
+    inst := next;
+  end;
+endruleset;
+
+-- -----------------------------------------------------------------------------
+-- Software
+-- -----------------------------------------------------------------------------
+ruleset n : count_t do
+  rule "next job"
+    job_ended()
+  ==>
+  begin
+    job := n;
+    for p : inst_t do handled[p] := p >= n; endfor;
+    clean := calm;
+  end;
+endruleset;
+
+ruleset i : inst_t do
+  rule "start"
+    !handled[i] & inst[i].mode = IDLE
+  ==>
+  begin
+    handled[i] := true;
+    inst[i].mode := START;
+    inst[i].insts := job;
+    for p : inst_t do inst[i].pend[p] := p < job & p != i; endfor;
+  end;
+
+  -- CTRL.ABORT at any time, or an error of a started job
+  rule "abort"
+    !calm & inst[i].mode != ABORT & inst[i].mode != IABORT
+  ==>
+  begin
+    if inst[i].mode = IDLE then
+      inst[i].mode := IABORT;
+    else
+      inst[i].mode := ABORT;
+    endif;
+    aborted := true;
+  end;
+endruleset;
+
+rule "calm"
+  !calm
+==>
+begin
+  calm := true;
+end;
+
+-- -----------------------------------------------------------------------------
+-- Properties
+-- -----------------------------------------------------------------------------
+liveness "every job ends"
+  job_ended();
+
+invariant "a job started after the last abort completes"
+  clean -> forall i : inst_t do inst[i].mode != ABORT & inst[i].mode != IABORT endforall;
+
+invariant "the first barrier passes only with every member active"
+  forall i : inst_t do
+    inst[i].mode = RUN -> forall p : inst_t do
+      member(i, p) -> (inst[p].mode != START & inst[p].mode != WAIT)
+    endforall
+  endforall;
+
+cover "a start ended by owe bits alone"
+  doomed;
+
+cover "a job completed after an abort"
+  redone;
