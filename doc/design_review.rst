@@ -151,7 +151,8 @@ The findings of the first review are listed below.
      - ``dv/unit/tile_sched`` (8192x8192 target). Top-level ``partial_8k``
        (four instances, in ``make top-full``) has not finished a run.
 
-The findings of the second review and of the protocol model are listed below.
+The findings of the second review and of the protocol models, and one found
+after them by reading (22), are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -219,3 +220,22 @@ The findings of the second review and of the protocol model are listed below.
      - The end-of-binning barrier is partial only when a stop is present and
        at least one active instance has not ended.
      - ``make model`` (found by it, scenario 1).
+   * - 22
+     - Software starts the instances of a job one after the other. Instance 0
+       aborts on a DECERR of its descriptor read and has ended before DESC_LO
+       of instance 3 is written. Instance 3 never sees the abort, starts, and
+       waits at its first barrier for instance 0 forever.
+     - serious
+     - Each instance notes the active instances it has not seen take part in
+       its job and shows them as owe bits once its job has aborted. A start
+       that sees an owe bit for itself aborts, and counts the owing instances
+       as taken part, so the chain of owe bits ends with the last instance
+       started. The instance count is written with DESC_LO, because an
+       instance whose first descriptor beat fails cannot otherwise tell which
+       instances it owes. A job on fewer instances that failed so would leave
+       owe bits for instances outside it, and the job model then finds either
+       a hang or aborts that never end. An abort without a started job is not
+       shown on the sideband, because the model showed that software which
+       aborts an instance before starting it would otherwise hang the job.
+     - ``make model`` (``dv/murphi/qm_start_abort.m``, found the idle abort
+       case), ``dv/unit/axi_regs``, top-level ``abort_late``.

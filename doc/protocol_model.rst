@@ -8,7 +8,8 @@ Quamash-TBR Sideband Protocol Model
 The barrier and partial-render protocol of the interface specification
 (section 9) is checked in Murphi before and beside its RTL. The model is
 ``dv/murphi/qm_sideband.m`` and runs with ``make model`` (Debian package
-rumur, verifier compiled with ``-O2 -mcx16``). It is not part of CI.
+rumur, verifier compiled with ``-O2 -mcx16``), together with the job start
+and abort model of section 5. Neither is part of CI.
 
 All instances run on one clock and read the same registered sideband, so the
 model advances every instance in one synchronous step. The choice bits of a
@@ -113,3 +114,91 @@ cases 15 and 18. Each scenario above is a case for the multi-instance
 top-level tests, and the top-level tests ``partial_ended``, ``window`` and
 ``window_nomarker`` cover scenarios 1 and 2. Scenario 3 at the top level
 (a far marker with a watermark) is not yet written.
+
+5 Job Start and Abort Model
+===========================
+
+5.1 Model
+---------
+
+The abort rules of interface section 9.5 are checked in a second model,
+``dv/murphi/qm_start_abort.m``, with three instances and jobs on one, two or
+three of them. The protocol does not depend on the count being a power of
+two, so the counts 1 to 3 include every pattern of 1, 2 and 4 at this size.
+As in the first model, one rule steps every instance on the registered
+bundles of the cycle before. Each instance is idle, starting (DESC_LO
+written, not yet active), waiting at its first barrier, past it, or aborting,
+and holds its instance count and the instances it has noted since its start.
+The bundle shows ``active``, ``abort`` of a started job and the ``owe`` bits.
+The later barriers are left out, because every instance of the job is active
+once the first one has passed. Choice bits decide when a descriptor arrives,
+when an abort ends and when a job completes.
+
+Software picks the instance count of each job, starts every instance of it
+one at a time in any order and after any delay, and picks the next job once
+every instance of the job has been started and is idle. It can abort any
+instance at any time, which also stands for an error of a started job. An
+abort of an idle instance is not shown and does not release software from
+starting it. A calm rule ends errors and aborts for good.
+
+5.2 Properties
+--------------
+
+The properties are listed below.
+
+===================================================== ==============================================
+Property                                              Where it is checked
+===================================================== ==============================================
+every job ends, from every reachable state            liveness (every state reaches one in which
+                                                      every instance of the job has been started
+                                                      and is idle), and rumur deadlock detection
+a job started after the calm rule completes with no   invariant
+abort, so no owe bit is left over from earlier jobs
+the first barrier passes only with every instance     invariant
+of the job active
+a start is aborted by owe bits alone                  cover
+a job completes after an abort                        cover
+===================================================== ==============================================
+
+Because the calm rule can fire in any state, the liveness property fails
+whenever some state can reach one from which an instance waits forever
+without the help of a further error.
+
+5.3 Results
+-----------
+
+``make model`` explores 16,749 states with 286,578 rule firings in 4 s of
+processor time and finds no error. Both cover properties are hit. With four
+instances and a fourth choice bit (edited by hand, not a make target) the
+model explored 242,380 states in 197 s and found no error, which is too long
+for ``make model`` beside the first model.
+
+Versions of the protocol that the model rejects are listed below. Each was
+run by editing one line of the model.
+
+================================================ ============================================================
+Version                                          Result
+================================================ ============================================================
+no owe bits, only the live abort (the previous   deadlock with two instances: instance 0 starts and aborts,
+rule)                                            instance 1 starts after it and waits at its barrier
+owing instances not counted as taken part        a job after the calm rule aborts: the late instance owes
+                                                 the instance whose owe bit it took, which has already
+                                                 started the job
+an abort not counted as taking part              a job after the calm rule aborts on an owe bit left by an
+                                                 instance that aborted with the first
+an abort without a started job shown on the      deadlock: an instance aborted before its start clears the
+sideband                                         owe bits for it, then starts and waits
+================================================ ============================================================
+
+The last version was the first one written. Its fault made the RTL hide the
+abort of an instance without a started job.
+
+The model has no instance that aborts before it knows the instance count.
+With the count taken from the descriptor, an instance whose first descriptor
+beat fails cannot tell which instances it owes. If it owes all of them, a job
+on fewer instances leaves owe bits for instances outside it. An instance of
+a later, larger job started before the owner cannot tell such a bit from one
+of its own job, so it must abort on it and owe the owner, and the owner in
+turn cannot tell whether it has started that job. Either choice then gives a
+hang or aborts without end. The count is therefore written with DESC_LO.
+

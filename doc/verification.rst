@@ -367,6 +367,15 @@ abort_start         two instances, CTRL.ABORT on instance 0 once instance 1 read
                     instance 0 shows the abort (``+when=shown``), read latency 100 to 200.
                     Instance 1 must abort without showing ``active``, with ERR.REMOTE
                     and STATUS at ABORT_DONE, then the same job runs on both
+abort_late          four instances, DECERR on the descriptor read of instance 0, which
+                    is started with instance 1. Instance 2 is started while instance 0
+                    shows the abort, and instance 3 once instances 0 to 2 read
+                    STATUS at ABORT_DONE and 100 cycles more, when only owe bits
+                    remain (both required). Every instance must end with
+                    IRQ_STATUS.ABORT and STATUS at ABORT_DONE, instance 0 with ERR.AXI
+                    and the capture of its descriptor read, the others with ERR.REMOTE,
+                    and instance 3 must never show ``active``. The same job then runs on
+                    all four and is compared with the model
 bad_tag             returns with tags not in flight
 read_depth          color and D24S8 loads, a fixed read latency of 200 cycles, AR and R
                     never stalled. The count of reads outstanding on each master, from
@@ -414,7 +423,7 @@ top-quick   CI       random with 1,500 triangles on 384x384 for one, two and fou
                      with ``+hot=2``, the reverse_return, tile_corners and guard_band
                      scenes, watertight with four instances, partial with four,
                      axi_error in classes 0, 1, 2, 4 and 5 and abort_full with two,
-                     slot_wait, binner_rate, tile_gap and frame_end with one (also with
+                     abort_late, slot_wait, binner_rate, tile_gap and frame_end with one (also with
                      the last two tiles together), blend_latency at RGBA8 and RGBA16F,
                      counters with two instances, read_depth with one instance on
                      128x96
@@ -427,7 +436,7 @@ top-full    outside  the large random scene on seeds 1 to 10 for one, two and fo
                      (1,500 triangles), then every
                      test of section 6.2 (partial with one, two and four instances,
                      partial_marker, partial_sync, axi_error and abort_full with four,
-                     abort_start in both modes, watertight_blend, reset_mid),
+                     abort_start in both modes, abort_late, watertight_blend, reset_mid),
                      every scene, and partial_8k last with a limit of four hours (partial_sync
                      has two)
 =========== ======== =====================================================================
@@ -913,6 +922,8 @@ parameter buffer exhausted in mid-draw         partial with one, two and four in
                                                partial_sync, partial_8k
 AXI error response in every traffic class      axi_error with ``+class`` 0 to 5
 abort with the scoreboard full                 abort_full
+instance started after another's abort has     abort_late
+ended
 two quads on one pixel returned in reverse     reverse_return scene, every quad returned in
                                                reverse order of dispatch
 reset with AXI writes outstanding              reset_mid, with an INFO read in the first cycle
@@ -961,6 +972,8 @@ Row Case                                                          Test
                                                                   partial_sync, partial_8k
 --  untouched tiles with load                                     untouched_load scene
 --  four tiles at frame end                                       frame_end with four instances
+22  instance started after another instance's abort has ended     abort_late, ``make model``
+                                                                  (``qm_start_abort.m``)
 === ============================================================= ==================================
 
 9 Cover Points
@@ -1241,13 +1254,13 @@ input can select them. They are listed below.
 ================================== ======= ===============================================
 File                               Line    Reason
 ================================== ======= ===============================================
-``rtl/axi_regs/qm_axi_regs_job.v`` 161     default item, J_ABORT is taken by the branch
+``rtl/axi_regs/qm_axi_regs_job.v`` 173     default item, J_ABORT is taken by the branch
                                            above the case and codes 5 to 7 are never written
 ``rtl/raster/qm_raster_term.v``    55      default item of times_pos, called only with the
                                            sample positions 2, 6, 10 and 14
 ``rtl/tile_sched/qm_ts_order.v``   443     default item, all six states listed, codes 6
                                            and 7 never written
-``rtl/tile_sched/qm_ts_phase.v``   271     default item, all six phases listed, codes 6
+``rtl/tile_sched/qm_ts_phase.v``   281     default item, all six phases listed, codes 6
                                            and 7 never written
 ================================== ======= ===============================================
 

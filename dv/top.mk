@@ -49,7 +49,7 @@ QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                +test=watertight+insts=4 \
                +test=partial+insts=4 \
                $(foreach c,$(QUICK_AXI),+test=axi_error+insts=2+class=$(c)) \
-               +test=abort_full+insts=2 +test=slot_wait \
+               +test=abort_full+insts=2 +test=abort_late +test=slot_wait \
                +test=binner_rate \
                +test=tile_gap+insts=1 \
                +test=frame_end+insts=1 +test=frame_end+insts=1+shape=last2 \
@@ -86,7 +86,7 @@ FULL_RUNS   := $(FULL_RANDOM) \
                +test=reset_mid+insts=2 \
                $(foreach c,$(AXI_CLASSES),+test=axi_error+insts=4+class=$(c)) \
                +test=abort_full+insts=4 +test=slot_wait \
-               +test=abort_start+insts=2+when=fetch +test=abort_start+insts=2+when=shown \
+               +test=abort_start+insts=2+when=fetch +test=abort_start+insts=2+when=shown +test=abort_late \
                +test=bad_tag +test=binner_rate +test=tile_gap+insts=1 \
                $(FRAME_RUNS) $(BLEND_RUNS) $(COUNTER_RUNS) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) \

@@ -75,11 +75,15 @@ Port                      Dir    Width Description
 ``ax_job_start``          out    1     pulse after the last state entry
 ``ax_abort``              out    1     abort in progress
 ``ax_abort_drain``        out    1     pulse when a job that has not started is aborted
+``ax_abort_shown``        out    1     abort of a started job, for the bundle's ``abort`` field
+``ax_owe``                out    4     owe bits for the bundle, zero while a job is started and not aborting
 ``ts_ax_phase``           in     3     phase controller state, shown in STATUS.PHASE
 ``ts_ax_done``            in     1     pulse when the job completes
 ``ts_ax_oom``             in     1     out of free blocks
 ``ts_ax_abort``           in     1     another instance shows an abort
 ``sb_abort``              in     4     abort field of every instance's bundle
+``sb_active``             in     4     active field of every instance's bundle
+``sb_owed``               in     4     owe bit of this instance in every instance's bundle
 ``pi_ax_drop``            in     1     pulse when a triangle is dropped
 ``pi_ax_drop_cause``      in     2     cause of the drop, shown in ERR.DROP_CAUSE
 ``or_ax_stray``           in     1     pulse when a stray return is dropped
@@ -161,7 +165,7 @@ The job moves through the states below.
 ======== ===================================================================
 State    Work
 ======== ===================================================================
-idle     waits for a write of DESC_LO
+idle     waits for a write of DESC_LO with an instance count of 1, 2 or 4
 desc     reads the 384-byte descriptor as three 4-beat bursts
 state    reads ``st_count`` entries of 32 bytes in bursts that stop at 128-byte boundaries
 run      waits for ``ts_ax_done``
@@ -171,8 +175,11 @@ abort    waits for the units and the master to drain
 Descriptor beats are decoded as they arrive, beat n holding bytes 32 n to
 32 n + 31. Each state entry is broadcast on ``ax_st_valid`` one cycle after
 its beat arrives, with its index. ``ax_job_start`` pulses one cycle after
-the last entry. The configuration registers change only while the
-descriptor is read, so ``ax_cfg_*`` is stable for the whole job.
+the last entry. ``ax_cfg_insts`` is taken from DESC_LO at the start, and the
+other configuration registers change only while the descriptor is read, so
+``ax_cfg_*`` is stable for the whole job. A descriptor whose instance count
+differs from DESC_LO sets ERR.REFUSED and aborts the job two cycles after its
+first beat.
 
 5.2 Errors and abort
 --------------------
@@ -191,13 +198,24 @@ was high in the cycle before, so that no input reaches the ``*_ar_ready``
 outputs through the end of the abort.
 
 qm_tile_sched reports the aborts of other instances only while its job
-runs. From the write of DESC_LO until then, the unit watches ``sb_abort``
-itself. Bits seen before the first descriptor beat are held, and the abort
-begins in the cycle after the held bits meet an active instance
-(``ax_cfg_insts``). When an abort begins in the desc or state state,
+runs. From the write of DESC_LO until then, the unit watches ``sb_abort`` and
+``sb_owed`` itself. The bits are gathered in a register, and the abort
+begins two cycles after a bit of another active instance is seen. When an
+abort begins in the desc or state state,
 ``ax_abort_drain`` pulses in the first cycle of ``ax_abort``. qm_prim_in then
 opens its port and drops the frame up to its TLAST, because the port is
 otherwise opened only by ``ax_job_start``.
+
+``ax_abort_shown`` rises with ``ax_abort`` when the abort begins in the
+desc, state or run state, and falls when the abort ends. An abort in the idle
+state is not shown, so it leaves the other instances alone.
+
+The owe bits of interface section 9.5 are a 4-bit register. The write of
+DESC_LO that starts a job sets it to the active instances other than this
+one. Every cycle, the bit of each instance whose bundle shows ``active``,
+``abort`` or the owe bit of this instance is cleared. ``ax_owe`` shows the
+register in the idle and abort states, and qm_ts_phase puts it on the
+bundle one cycle later, in step with ``abort``.
 
 Because the units report idle only when they hold no outstanding
 transaction, a complete write burst still queued when the abort starts is

@@ -59,14 +59,16 @@ Port                      Dir   Width Description
 ``ax_cfg_prim_wm``        in    4x32  primitive block watermark per instance
 ``ax_job_start``          in    1     pulse at job start
 ``ax_abort``              in    1     abort in progress
+``ax_abort_shown``        in    1     abort of a started job, drives the bundle's ``abort`` field
+``ax_owe``                in    4     owe bits, drive the bundle's ``owe`` field
 ``ts_ax_oom``             out   1     out of blocks reported by qm_list_wr or qm_prim_wr
 ``ts_ax_reserve``         out   1     job start refused, a region is below its watermark
 ``ts_ax_abort``           out   1     another instance shows an abort during a job
 ``ts_ax_done``            out   1     pulse when the final end-of-render barrier is passed
 ``ts_ax_phase``           out   3     phase controller state (section 3)
 ``ts_idle``               out   1     no job and no read outstanding
-``sb_out``                out   71    this instance's sideband bundle
-``sb_in``                 in    4x71  every instance's bundle, instance 0 lowest
+``sb_out``                out   75    this instance's sideband bundle
+``sb_in``                 in    4x75  every instance's bundle, instance 0 lowest
 ``ts_pi_*``, ``pi_ts_*``  --    --    binning controls, Design Description, section 2.5
 ``lw_ts_*``, ``pw_ts_*``  in    --    stop requests, out of memory, flushed
 ``ts_bin_release``        out   1     pulse to release the epoch's blocks
@@ -84,6 +86,9 @@ Port                      Dir   Width Description
 ==================
 
 The phase controller follows the sequence of the Design Description, section 2.8.
+It follows an abort on the sideband only from its job start. Before that,
+qm_axi_regs watches the abort and owe bits itself (qm_axi_regs datasheet,
+section 5.2), and it drives the bundle's ``abort`` and ``owe`` fields.
 Its bundle fields are flops, so the sideband seen on ``sb_in`` is registered
 and every instance evaluates the same values in the same cycle. The rules as
 they appear at the sideband are specified in the Interface Specification,
@@ -342,8 +347,8 @@ handshakes, burst alignment, read data only with a read outstanding, phase
 counters of running instances never two apart, stop requests raised only
 while binning, taken in the next cycle and held until the release, both
 request inputs low after the release, a refused job kept idle, every
-internal queue written only when it has room, and ``ax_abort`` held for at
-least two cycles.
+internal queue written only when it has room, ``ax_abort`` held for at
+least two cycles, and the owe bits zero while the bundle shows ``active``.
 
 11 Limitations
 ==============
@@ -352,12 +357,6 @@ A list engine follows one chain at a time, so a list of k blocks delays the
 binner's tiles handled by the same engine by k - 1 DRAM latencies. A record read for a binner is
 issued only when the record queue has room, and the merge waits for all lists
 of a tile, so a slow binner delays the whole tile.
-
-The phase controller follows an abort on the sideband only from its job
-start, when the descriptor and the state table have been read. An instance
-that is still reading them when another instance aborts starts its job
-afterwards, counts the aborted instance as progress 0 and waits at its first
-barrier until it is aborted as well.
 
 In the primitive cache the clear copy and the invalidate at render start each
 still reach the 64 reference counts and both valid bits of every entry (640

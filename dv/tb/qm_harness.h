@@ -272,6 +272,7 @@ class Harness {
     measured.mid_desc_lo = apbs_[mid]->results.back().cycle;
     measured.mid_in_abort = measured.mid_desc_lo >= measured.abort_rise &&
                             (!abort_fall_ || measured.mid_desc_lo < abort_fall_);
+    for (int i = 0; i <= mid; i++) check_start(i);
 
     // STATUS of every started instance until each shows abort done
     for (int i = 0; i < last; i++) {
@@ -301,6 +302,8 @@ class Harness {
     apbs_[last]->write(QM_REG_DESC_LO, desc_lo());
     if (!clock_until([&] { return apbs_[last]->idle(); })) return finish();
     measured.last_desc_lo = apbs_[last]->results.back().cycle;
+    check_start(last);
+    started_after_reset_ = false;
     if (!wait(0)) return finish();
 
     for (int i = 0; i < active(); i++) {

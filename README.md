@@ -118,6 +118,7 @@ Other checks that were run:
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
+| Job start and abort, three instances started in any order and at any delay, aborts at any time: every job ends, a job after the last abort completes | no error in 16,749 states, 4 s | `make model` (`dv/murphi/qm_start_abort.m`) |
 | Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,937,315 cycles, 3,966 CPU s, on earlier RTL | `make top-full` |
 | Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
@@ -188,10 +189,6 @@ weakness found by a test or by reading. The failing tests are also listed in
   header cannot use the constants of an include file. A changed field width
   must be carried to the ports by hand, and only Verilator's width warnings
   at the connections catch a miss.
-- An instance whose job is started after another instance's abort has
-  already ended does not see that abort, and it waits at its first barrier
-  until software aborts it. Software must start the next job only when every
-  instance shows abort done.
 - If another instance aborts in the one cycle between the end of a job and
   its return to idle, the instance runs a short abort of its own after the
   job has completed.
