@@ -638,9 +638,10 @@ instance of a frame and waits for all of their interrupts keeps.
 2. The next job is started on any instance only when every instance of the
    current job shows STATUS.BUSY low, after job done or abort done.
 
-A started instance then always ends in job done or abort done. The job can be
-started again on every instance in the first cycle after the last abort done,
-and it leaves no owe bit behind.
+A started instance then always ends in job done or abort done. Once every
+instance of an aborted job has been started and has ended, no owe bit is
+left, so the next job can be started on every instance from the first cycle
+after the last abort done.
 
 An instance shows ``abort`` and drops ``active`` in the same cycle, so it
 counts as progress 0 from then on and the exact window limit falls. The

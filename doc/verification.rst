@@ -423,10 +423,10 @@ top-quick   CI       random with 1,500 triangles on 384x384 for one, two and fou
                      with ``+hot=2``, the reverse_return, tile_corners and guard_band
                      scenes, watertight with four instances, partial with four,
                      axi_error in classes 0, 1, 2, 4 and 5 and abort_full with two,
-                     abort_late, slot_wait, binner_rate, tile_gap and frame_end with one (also with
-                     the last two tiles together), blend_latency at RGBA8 and RGBA16F,
-                     counters with two instances, read_depth with one instance on
-                     128x96
+                     abort_late, slot_wait, binner_rate, tile_gap and frame_end with
+                     one (also with the last two tiles together), blend_latency at
+                     RGBA8 and RGBA16F, counters with two instances, read_depth with
+                     one instance on 128x96
 top-full    outside  the large random scene on seeds 1 to 10 for one, two and four
                      instances in each of four modes (default, ``+latency=200``,
                      ``+backpressure=0.5``, ``+order=reverse``), 120 runs, the same
@@ -503,7 +503,9 @@ total                                           1,886     sum of the runner's co
 
 The total is above the 25 CPU minutes (1,500 seconds) that CI allows
 top-quick, and the build adds about 400 CPU seconds. read_depth, added to
-top-quick after that run, took 24 CPU seconds alone at a load of about 22.
+top-quick after that run, took 24 CPU seconds alone at a load of about 22,
+and abort_late, added later, 39 CPU seconds on the simulator without
+coverage. Its time on the coverage build was not measured.
 Longer runs are in top-full: partial with one instance took 509 CPU seconds (17 partial
 renders) and with two instances 290 (nine partial renders), the window
 case at 256x256 with four instances on seed 5 took 514, and axi_error in class 3 (62), reset_mid (32), bad_tag (23) and
@@ -735,6 +737,28 @@ render had to store samples and D24S8 of all 16,384 tiles of each instance
 33.6 million cycles per instance. That run was still in its first partial
 render at 5 million cycles. The triangle is now the last of the frame and is
 binned in the final epoch only, as the test table says.
+
+The runs below were made on the RTL with the owe bits of interface section
+9.5, seed 1, with ``dv/tb/run_top`` on the simulator of ``make top-build``
+(checkers bound, no coverage), two runs at a time on a shared machine. They
+are the top-quick runs that abort, one partial and one random run, and
+abort_start in both modes. The other top-quick runs were not run on this
+RTL.
+
+=================================== ======== ====== ================================================
+Run                                 Result   CPU s  Figure
+=================================== ======== ====== ================================================
+abort_late                          pass     39     instance 0 shows the abort in cycles 59 to 197,
+                                                    instance 2 started in cycle 62, instance 3 in
+                                                    cycle 320 with only owe bits shown, all four end
+                                                    in abort done, the job again matches the model
+abort_start, both modes             pass     35, 37
+axi_error, classes 0, 1, 2, 4, 5,   pass     44-54
+two instances
+abort_full, two instances           pass     132
+partial, four instances             pass     315
+random, 384x384, four instances     pass     265
+=================================== ======== ====== ================================================
 
 6.5 Full tier
 -------------

@@ -360,7 +360,10 @@ that every client keeps being served. It runs jobs with 256 and random
 state entry counts and checks every ``ax_cfg_*`` field and state entry,
 refused starts while busy and during an abort, SLVERR and DECERR on reads
 and writes with the captured class, address and code, software,
-out-of-memory and remote aborts, unit error pulses, interrupt enable and clear,
+out-of-memory and remote aborts, an owe bit at job start and the owe bits
+left after that abort, an abort without a job kept off the sideband, an
+instance count that is refused or differs from the descriptor, unit error
+pulses, interrupt enable and clear,
 unmapped APB offsets and those past the last counter, and APB accesses in
 the first cycle after reset. It clears the counters with a job start, checks
 the descriptor and state table beats in CNT_READ_BEATS, drives every event
@@ -387,8 +390,10 @@ not by the credits.
 The checker ``dv/sva/qm_axi_regs_sva.sv`` asserts the AR, AW and W
 handshakes, the burst shape and IDs, RREADY and BREADY, the credit and
 buffer limits, the credit total against the class counts, PSLVERR only in an
-access phase, and that ``ax_abort`` falls only after every unit and both
-paths were idle. Every ``qm_fifo_clr`` carries the generic checker
+access phase, that ``ax_abort`` falls only after every unit and both
+paths were idle, ``ax_abort_shown`` only during ``ax_abort``, no owe bit for
+the instance itself, and an abort within three cycles of an owe bit seen
+while a job is started. Every ``qm_fifo_clr`` carries the generic checker
 ``dv/sva/qm_fifo_clr_sva.sv``. The write queues of this unit take pushes by
 a valid and ready handshake with the units, so a push can be offered while a
 queue is full, and the queues of this unit are not bound to

@@ -67,7 +67,7 @@ toggle figures against 90%, exclusions in `dv/cov/exclusions.txt`, and the
 cover points of the verification plan), `make formal` and `make mutants`
 (planted faults of the units listed in `dv/mutants/units.txt`). Each stage's
 time goes to `build/ci/stages.txt`. Outside CI, `make top-full` runs every
-top-level test, `make model` runs the sideband protocol model (Debian
+top-level test, `make model` runs the sideband protocol models (Debian
 package rumur), `make synth` synthesizes the units and times `qm_top`,
 `make pnr` lays out the partition blocks of `doc/implementation.rst` one
 module at a time (`make pnr BLOCK=<block>` for one), and `make gls` and
@@ -112,7 +112,7 @@ Other checks that were run:
 | Verilog-2005 parsing: Icarus `-g2005` elaboration of `qm_top` and of each unit alone, Yosys `read_verilog` of every file with `QM_ASAP7_MACROS` | clean | `make lint` |
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds, on the coverage build with assertions on | `make test` in `make ci` |
-| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 24 runs pass | `make top-quick` in `make ci` |
+| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 24 runs passed before the owe bits; on the RTL with them, the runs that abort (abort_full, axi_error in five classes, the new abort_late), partial and random with four instances pass, and the rest were not run again | `make top-quick` in `make ci` |
 | Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,247), 99.7% of branches (1,915 of 1,920) and 96.6% of the toggle points of the modules without a procedural block; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
 | Cover points of the verification plan | 17 of 25 reached, the other 8 listed as known issues with their reasons | `make coverage-check` in `make ci` |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
