@@ -431,9 +431,10 @@ The gate-level reset check of every unit is given in section 5.
 
 No path fails setup at WC after synthesis in any unit. The thinnest unit
 margins are ``qm_order`` (+20.2 ps, return tag to the chain heads, after the
-split and the nothing-to-write flag of its retire choice) and ``qm_list_wr``
-(+70.8 ps after the split of ``qm_list_bank``, a figure that has varied by
-about 70 ps between runs of nearly the same RTL). ``qm_top`` was last
+split and the nothing-to-write flag of its retire choice), ``qm_axi_regs``
+(+64.3 ps, in its read arbiter) and ``qm_list_wr`` (+70.8 ps after the split
+of ``qm_list_bank``, a figure that has varied by about 70 ps between runs of
+nearly the same RTL). ``qm_top`` was last
 timed before those splits, at +9.5 ps on a path from the instance strap, which
 the constraints now treat as a false path (section 3). The recovery paths of
 the unbuffered ``rst_n`` are outside the reported slack, as section 3.2 says.

@@ -101,7 +101,7 @@ are the customer's.
 | Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met: 2,752,627 counted quads, every one written 12 cycles after its return (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 175 to 209 cycles on seeds 1 to 10 with one instance, 194 with four on seed 4; 174 to 197 with two and four instances on seeds 1 to 10 and 342 to 354 with the last two tiles together, measured before the copy engines were merged | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
 | Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,477 cycles (resolved color 194) on seed 1, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
-| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_order at +20.2 ps and qm_list_wr at +70.8 ps, see `doc/implementation.rst` section 6 | `make synth UNIT=...` |
+| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_order at +20.2 ps, qm_axi_regs at +64.3 ps and qm_list_wr at +70.8 ps, see `doc/implementation.rst` section 6 | `make synth UNIT=...` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency; 23.2 at the top level with four instances and 64 reads outstanding (`read_depth`) | `make test` (`axi_regs`), `make top-full` (`read_depth`) |
 
 Other checks that were run:
@@ -146,8 +146,8 @@ weakness found by a test or by reading. The failing tests are also listed in
   full port budgets on its cut boundary. Hold, BC and recovery checks have
   run on no finished layout of the current RTL.
 - Timing margins after synthesis are thin in qm_order (+20.2 ps, 83,880
-  cells, after the split and the nothing-to-write rule) and qm_list_wr
-  (+70.8 ps). `qm_top` was last timed as a whole (+9.5 ps, from the
+  cells, after the split and the nothing-to-write rule), qm_axi_regs
+  (+64.3 ps, a path in the unchanged read arbiter) and qm_list_wr (+70.8 ps). `qm_top` was last timed as a whole (+9.5 ps, from the
   instance strap, now a false path) before the qm_order, qm_axi_regs and
   qm_list_bank splits, and has not been timed again.
 - Gate-level: qm_zs and qm_resolve have not been through `make gls`, and the passes of qm_setup, qm_raster, qm_blend and qm_order are of netlists of RTL that has changed since (port headers, size casts, the nothing-to-write rule). The top-level test on the `qm_top` netlist
