@@ -67,7 +67,7 @@ toggle figures against 90%, exclusions in `dv/cov/exclusions.txt`, and the
 cover points of the verification plan), `make formal` and `make mutants`
 (planted faults of the units listed in `dv/mutants/units.txt`). Each stage's
 time goes to `build/ci/stages.txt`. Outside CI, `make top-full` runs every
-top-level test, `make model` runs the sideband protocol model (Debian
+top-level test, `make model` runs the sideband protocol models (Debian
 package rumur), `make synth` synthesizes the units and times `qm_top`,
 `make pnr` lays out the partition blocks of `doc/implementation.rst` one
 module at a time (`make pnr BLOCK=<block>` for one), and `make gls` and
@@ -101,7 +101,7 @@ are the customer's.
 | Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met: 2,752,627 counted quads, every one written 12 cycles after its return (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 175 to 209 cycles on seeds 1 to 10 with one instance, 194 with four on seed 4; 174 to 197 with two and four instances on seeds 1 to 10 and 342 to 354 with the last two tiles together, measured before the copy engines were merged | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
 | Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,477 cycles (resolved color 194) on seed 1, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
-| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_order at +20.2 ps and qm_list_wr at +70.8 ps, see `doc/implementation.rst` section 6 | `make synth UNIT=...` |
+| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_order at +20.2 ps, qm_axi_regs at +64.3 ps and qm_list_wr at +70.8 ps, see `doc/implementation.rst` section 6 | `make synth UNIT=...` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency; 23.2 at the top level with four instances and 64 reads outstanding (`read_depth`) | `make test` (`axi_regs`), `make top-full` (`read_depth`) |
 
 Other checks that were run:
@@ -112,12 +112,13 @@ Other checks that were run:
 | Verilog-2005 parsing: Icarus `-g2005` elaboration of `qm_top` and of each unit alone, Yosys `read_verilog` of every file with `QM_ASAP7_MACROS` | clean | `make lint` |
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds, on the coverage build with assertions on | `make test` in `make ci` |
-| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 24 runs pass | `make top-quick` in `make ci` |
+| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 24 runs passed before the owe bits; on the RTL with them, the runs that abort (abort_full, axi_error in five classes, the new abort_late), partial and random with four instances pass, and the rest were not run again | `make top-quick` in `make ci` |
 | Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,247), 99.7% of branches (1,915 of 1,920) and 96.6% of the toggle points of the modules without a procedural block; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
 | Cover points of the verification plan | 17 of 25 reached, the other 8 listed as known issues with their reasons | `make coverage-check` in `make ci` |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
+| Job start and abort, three instances started in any order and at any delay, aborts at any time: every job ends, a job after the last abort completes | no error in 16,749 states, 4 s | `make model` (`dv/murphi/qm_start_abort.m`) |
 | Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,937,315 cycles, 3,966 CPU s, on earlier RTL | `make top-full` |
 | Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
@@ -145,8 +146,8 @@ weakness found by a test or by reading. The failing tests are also listed in
   full port budgets on its cut boundary. Hold, BC and recovery checks have
   run on no finished layout of the current RTL.
 - Timing margins after synthesis are thin in qm_order (+20.2 ps, 83,880
-  cells, after the split and the nothing-to-write rule) and qm_list_wr
-  (+70.8 ps). `qm_top` was last timed as a whole (+9.5 ps, from the
+  cells, after the split and the nothing-to-write rule), qm_axi_regs
+  (+64.3 ps, a path in the unchanged read arbiter) and qm_list_wr (+70.8 ps). `qm_top` was last timed as a whole (+9.5 ps, from the
   instance strap, now a false path) before the qm_order, qm_axi_regs and
   qm_list_bank splits, and has not been timed again.
 - Gate-level: qm_zs and qm_resolve have not been through `make gls`, and the passes of qm_setup, qm_raster, qm_blend and qm_order are of netlists of RTL that has changed since (port headers, size casts, the nothing-to-write rule). The top-level test on the `qm_top` netlist
@@ -188,10 +189,6 @@ weakness found by a test or by reading. The failing tests are also listed in
   header cannot use the constants of an include file. A changed field width
   must be carried to the ports by hand, and only Verilator's width warnings
   at the connections catch a miss.
-- An instance whose job is started after another instance's abort has
-  already ended does not see that abort, and it waits at its first barrier
-  until software aborts it. Software must start the next job only when every
-  instance shows abort done.
 - If another instance aborts in the one cycle between the end of a job and
   its return to idle, the instance runs a short abort of its own after the
   job has completed.
