@@ -189,6 +189,16 @@ weakness found by a test or by reading. The failing tests are also listed in
   header cannot use the constants of an include file. A changed field width
   must be carried to the ports by hand, and only Verilator's width warnings
   at the connections catch a miss.
+- Job start after an abort relies on software rule 1 of interface section
+  9.5 (every instance of a job is started, even after one has reported an
+  abort). A driver that stops starting instances after an error leaves owe
+  bits behind: the next job can then abort once, and a later job that does
+  not include the instance holding a stale bit can wait at its first
+  barrier. The start and abort model (`dv/murphi/qm_start_abort.m`) runs
+  three instances in `make model`; four instances pass (242,380 states) but
+  take 197 s and are not in the target. The model reacts to an abort in one
+  step, so the RTL's margin (an abort shown at least four cycles against a
+  three-cycle reaction) is checked by simulation only.
 - If another instance aborts in the one cycle between the end of a job and
   its return to idle, the instance runs a short abort of its own after the
   job has completed.
