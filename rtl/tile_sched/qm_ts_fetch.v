@@ -63,7 +63,7 @@ module qm_ts_fetch (
   wire [TS_TG_W-1:0] head_tag;
   wire               tag_valid;
   wire               tag_in_ready;
-  wire [        5:0] tag_count;
+  wire [TS_TAG_CNT_W-1:0] tag_count;
   reg  [        1:0] beat_q;
   wire               r_fire = ts_mf_r_valid && tag_valid;
 
@@ -365,10 +365,12 @@ module qm_ts_fetch (
   end
 
   // A read is outstanding from the cycle its tag is written until its last
-  // beat, aborts included, so ts_idle waits for the drain.
-  qm_fifo_clr #(
-      .WIDTH(TS_TG_W),
-      .DEPTH(TS_TAGS)
+  // beat, aborts included, so ts_idle waits for the drain. The bypass puts a
+  // tag at the head one cycle after its push, well before its first beat.
+  qm_ts_ramq #(
+      .WIDTH (TS_TG_W),
+      .DEPTH (TS_TAGS),
+      .BYPASS(1)
   ) u_tags (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -385,7 +387,7 @@ module qm_ts_fetch (
   assign ts_mf_ar_valid = ar_valid_q;
   assign ts_mf_ar_addr  = ar_addr_q;
   assign ts_mf_ar_len   = ar_len_q;
-  assign quiet          = (tag_count == 6'd0);
+  assign quiet          = (tag_count == {TS_TAG_CNT_W{1'b0}});
 
   wire unused_resp = ^ts_mf_r_resp;
 

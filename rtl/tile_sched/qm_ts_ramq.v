@@ -3,9 +3,10 @@
 // =============================================================================
 
 module qm_ts_ramq #(
-    parameter integer WIDTH = 64,
-    parameter integer DEPTH = 128,
-    parameter integer CNT_W = $clog2(DEPTH + 3)
+    parameter integer WIDTH  = 64,
+    parameter integer DEPTH  = 128,
+    parameter integer BYPASS = 0,
+    parameter integer CNT_W  = $clog2(DEPTH + 3)
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -38,13 +39,20 @@ module qm_ts_ramq #(
   wire rd_go = (ram_cnt_q != {CNT_W{1'b0}}) &&
                (({1'b0, buf_cnt_q} + {2'b00, rd_pend_q}) - {2'b00, pop} < 3'd2);
 
+  // With BYPASS set, a push into an otherwise empty RAM path goes straight to
+  // the output buffer, so the entry is at the head in the next cycle as in a
+  // flop queue. The read data of the fetch port depends on that.
+  wire byp_room = (buf_cnt_q != 2'd2) || pop;
+  wire byp = (BYPASS != 0) && push && (ram_cnt_q == {CNT_W{1'b0}}) && !rd_pend_q && byp_room;
+  wire ram_push = push && !byp;
+
   qm_ram_1r1w #(
       .DEPTH (DEPTH),
       .WIDTH (WIDTH),
       .MASK_W(1)
   ) u_ram (
       .clk    (clk),
-      .wr_en  (push),
+      .wr_en  (ram_push),
       .wr_addr(wr_ptr_q),
       .wr_data(in_data),
       .wr_mask(1'b1),
@@ -56,6 +64,8 @@ module qm_ts_ramq #(
   // ---------------------------------------------------------------------------
   // Pointers and counts
   // ---------------------------------------------------------------------------
+  wire buf_fill = rd_pend_q || byp;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr_q   <= {PTR_W{1'b0}};
@@ -74,15 +84,15 @@ module qm_ts_ramq #(
       buf_cnt_q  <= 2'd0;
       buf_head_q <= 1'b0;
     end else begin
-      if (push) wr_ptr_q <= wr_ptr_q + 1'b1;
+      if (ram_push) wr_ptr_q <= wr_ptr_q + 1'b1;
       if (rd_go) rd_ptr_q <= rd_ptr_q + 1'b1;
-      if (push && !rd_go) ram_cnt_q <= ram_cnt_q + 1'b1;
-      else if (rd_go && !push) ram_cnt_q <= ram_cnt_q - 1'b1;
+      if (ram_push && !rd_go) ram_cnt_q <= ram_cnt_q + 1'b1;
+      else if (rd_go && !ram_push) ram_cnt_q <= ram_cnt_q - 1'b1;
       if (push && !pop) count_q <= count_q + 1'b1;
       else if (pop && !push) count_q <= count_q - 1'b1;
       rd_pend_q <= rd_go;
-      if (rd_pend_q && !pop) buf_cnt_q <= buf_cnt_q + 2'd1;
-      else if (pop && !rd_pend_q) buf_cnt_q <= buf_cnt_q - 2'd1;
+      if (buf_fill && !pop) buf_cnt_q <= buf_cnt_q + 2'd1;
+      else if (pop && !buf_fill) buf_cnt_q <= buf_cnt_q - 2'd1;
       if (pop) buf_head_q <= !buf_head_q;
     end
   end
@@ -93,7 +103,7 @@ module qm_ts_ramq #(
   wire buf_tail = buf_head_q ^ buf_cnt_q[0];
 
   always @(posedge clk) begin
-    if (rd_pend_q) buf_q[buf_tail] <= rd_data;
+    if (buf_fill) buf_q[buf_tail] <= (BYPASS != 0 && !rd_pend_q) ? in_data : rd_data;
   end
 
   assign in_ready  = (count_q < DEPTH[CNT_W-1:0]);

@@ -52,6 +52,7 @@ enum {
 
 static std::mt19937_64 rng;
 static size_t max_blocks = 0;  // longest list chain written
+static size_t max_reads = 0;   // most reads outstanding on the fetch port
 static uint64_t urand(uint64_t lo, uint64_t hi) {
   return lo + rng() % (hi - lo + 1);
 }
@@ -603,6 +604,10 @@ static void run_job(const Config &c, int epochs, int ntri, Memory &mem, int spee
       }
     }
 
+    // Reads from the AR handshake to the beat with last, interface section 4.1
+    CHECK(reads.size() <= 64, "%zu reads outstanding", reads.size());
+    max_reads = std::max(max_reads, reads.size());
+
     // ---------------- resolve stub -----------------------------------------
     bool rs_fire = dut->ts_rs_valid && dut->ts_rs_ready;
     if (rs_fire && !aborting) {
@@ -851,6 +856,7 @@ int main(int argc, char **argv) {
     gs.gaps.clear();
     if (errors) break;
   }
+  if (!errors) CHECK(max_reads == 64, "at most %zu reads outstanding, the fetch may hold 64", max_reads);
   dut->final();
   delete dut;
   if (errors) {
@@ -858,6 +864,7 @@ int main(int argc, char **argv) {
     return 1;
   }
   printf("longest list: %zu blocks\n", max_blocks);
+  printf("most reads outstanding: %zu of 64\n", max_reads);
   printf("PASS qm_tile_sched: %ld checks\n", checks);
   return 0;
 }
