@@ -78,6 +78,7 @@ FULL_RUNS   := $(FULL_RANDOM) \
                $(subst +hot=4,+hot=2,$(RANDOM_BIG))+insts=4+seed=6 \
                +test=random+insts=4+tris=1500+target=256x256+seed=5 \
                +test=read_depth+target=128x96 +test=read_depth+insts=4+tris=1500+target=256x256 \
+               +test=read_depth+target=128x96+fetch_only=1 \
                $(foreach n,1 2 4,+test=partial+insts=$(n)) +test=partial_ended +test=partial_additive \
                +test=partial_marker+insts=2 +test=partial_marker+insts=4 +test=partial_sync+limit=7200 \
                +test=watertight+insts=1 +test=watertight+insts=4 \

@@ -19,6 +19,7 @@ bind qm_tile_sched qm_tile_sched_sva u_sva (
     .ts_mf_r_valid  (ts_mf_r_valid),
     .ts_mf_r_ready  (ts_mf_r_ready),
     .quiet          (quiet),
+    .tag_head_valid (u_fetch.tag_valid),
     .ts_pi_freeze   (ts_pi_freeze),
     .ts_pi_cut_valid(ts_pi_cut_valid),
     .ax_abort       (ax_abort)

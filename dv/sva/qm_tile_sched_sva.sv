@@ -19,6 +19,7 @@ module qm_tile_sched_sva (
     input logic         ts_mf_r_valid,
     input logic         ts_mf_r_ready,
     input logic         quiet,
+    input logic         tag_head_valid,
     input logic         ts_pi_freeze,
     input logic         ts_pi_cut_valid,
     input logic         ax_abort
@@ -77,6 +78,11 @@ module qm_tile_sched_sva (
 
   a_r_expected :
   assert property (@(posedge clk) disable iff (!rst_n) ts_mf_r_valid |-> !quiet);
+
+  // A beat is routed by the tag at the head of the RAM-backed tag queue, so
+  // that tag must have reached the queue's output buffer when the beat arrives.
+  a_r_tagged :
+  assert property (@(posedge clk) disable iff (!rst_n) ts_mf_r_valid |-> tag_head_valid);
 
   // ---------------------------------------------------------------------------
   // Phase outputs

@@ -420,9 +420,10 @@ int main(int argc, char **argv) {
   } else if (test == "read_depth") {
     // Fixed read latency of 200 with AR and R never stalled. The D24S8 load
     // reads two-beat bursts, so the tile-load class can hold 32 of them in its
-    // 64-beat buffer beside the render fetch of the tiles ahead.
+    // 64-beat buffer beside the render fetch of the tiles ahead. +fetch_only=1
+    // leaves the descriptor loads out, so that the render fetch reads alone.
     job = random_scene(seed, insts, triangles, width, height, kFormatRgba8);
-    job.desc.flags |= kFlagColorLoad | kFlagZsLoad;
+    if (plusarg(argc, argv, "fetch_only", "0") == "0") job.desc.flags |= kFlagColorLoad | kFlagZsLoad;
     knobs.dram.read_latency_min = knobs.dram.read_latency_max = 200;
     knobs.dram.ar_stall = knobs.dram.r_gap = 0;
   } else if (test == "bad_tag") {
@@ -552,9 +553,13 @@ int main(int argc, char **argv) {
     reads.print(active);
     for (const std::string &e : reads.errors) std::printf("ERROR: %s\n", e.c_str());
     passed &= reads.errors.empty();
-    uint32_t peak = 0;
-    for (int i = 0; i < active; i++) peak = std::max(peak, reads.figures(i).peak);
+    uint32_t peak = 0, fetch_peak = 0;
+    for (int i = 0; i < active; i++) {
+      peak = std::max(peak, reads.figures(i).peak);
+      fetch_peak = std::max(fetch_peak, reads.figures(i).id_peak[ReadDepthProbe::kFetchId]);
+    }
     require(peak == ReadDepthProbe::kLimit, "64 reads outstanding on one instance");
+    require(fetch_peak == ReadDepthProbe::kLimit, "64 render-fetch reads outstanding on one instance");
   }
 
   // Targets
