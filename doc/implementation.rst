@@ -267,7 +267,7 @@ qm_setup      5       pass     e6bc9fa
 qm_bin_walk   3       pass     434d0b1
 qm_list_wr    11      pass     434d0b1
 qm_raster     3       pass     e6bc9fa
-qm_tile_sched 14      pass     434d0b1
+qm_tile_sched 14      pass     54c8c0f
 qm_order      8       pass     434d0b1
 qm_axi_regs   30      pass     434d0b1
 qm_zs         \-      not run  \-
@@ -335,7 +335,7 @@ qm_setup      208,181   24,533  10     30,759.4    +359.2 ps    +373.4 ps
 qm_bin_walk   74,062    14,777  0      11,366.7    +472.1 ps    +464.9 ps
 qm_list_wr    397,994   55,251  92     72,117.2    +70.8 ps     +43.9 ps
 qm_raster     228,221   27,490  4      32,294.6    +286.4 ps    +17.6 ps
-qm_tile_sched 146,071   20,987  98     42,461.3    +194.0 ps    -3,041.9 ps
+qm_tile_sched 142,777   20,431  99     42,291.3    +178.8 ps    +194.0 ps
 qm_order      83,880    11,757  22     16,859.5    +20.2 ps     +160.1 ps
 qm_axi_regs   72,304    13,905  27     16,911.3    +79.1 ps     +119.1 ps
 qm_zs         231,118   44,464  176    75,991.1    +390.0 ps    +390.9 ps
@@ -352,8 +352,19 @@ of the read arbiter reached the fetch index through two other units (the
 ``qm_axi_regs`` moved its error-capture address queues into a RAM, so its
 earlier figure was of a different unit size (112,693 cells). The unit's RTL
 before that change gave -132.7 ps, because the idle inputs reached the
-read-ready outputs through the end of an abort. ``qm_tile_sched`` registers
-each list decoder's block write and the primitive cache's clear and invalidate.
+read-ready outputs through the end of an abort. ``qm_tile_sched`` keeps the
+tags of its 64 render-fetch reads in a 64 x 64 register-file macro instead of
+32 entries of flops, which took 556 flops out of the unit and added one
+macro. With 64 tags the render fetch alone holds all 64 reads of the port
+and carries 32.0 bytes per clock in its best 256 cycles at a read latency of
+200 cycles (read_depth in ``make top-quick``, and with ``+fetch_only=1`` in
+``make top-full``), where the earlier RTL with 32 tags gave 21.9 on the same
+runs. The unit's worst path
+is still the primitive cache unpin, from the head of the pending-triangle
+queue, which uses the same queue module with its bypass off. Synthesis
+removes the bypass there, and the 15 ps between the two runs come from a
+different mapping of the same path. A run of the RTL before the change gave
+the earlier figures again.
 The ``qm_resolve`` slack fell when its filter was split into two rows, and
 the worst path now runs from ``ax_cfg_zs_addr`` to the read address output.
 ``qm_list_wr`` was synthesized again after ``qm_list_bank`` was split into
@@ -474,10 +485,10 @@ qm_raster     ``u_hiz``                                             qm_raster_hi
 qm_raster     ``u_stamp`` with its three edge terms                 qm_raster_stamp        62,880
 qm_raster     ``u_sample``                                          qm_raster_sample       48,928
 qm_raster     ``u_depth``                                           qm_raster_depth        25,564
-qm_tile_sched unit logic (phase, fetch, queues, merge, contexts)    qm_tile_sched          34,280
+qm_tile_sched unit logic (phase, fetch, queues, merge, contexts)    qm_tile_sched          31,252
 qm_tile_sched ``u_order``                                           with qm_tile_sched     12,380
-qm_tile_sched each of two ``qm_ts_lists`` (two binners' decoders)   qm_ts_lists            34,334
-qm_tile_sched ``u_primcache``                                       qm_ts_primcache        31,114
+qm_tile_sched each of two ``qm_ts_lists`` (two binners' decoders)   qm_ts_lists            34,170
+qm_tile_sched ``u_primcache``                                       qm_ts_primcache        31,186
 qm_axi_regs   unit logic (registers, job control, counters)         qm_axi_regs            13,669
 qm_axi_regs   ``u_rd``                                              qm_axi_regs_rd         12,639
 qm_axi_regs   ``u_wr``                                              qm_axi_regs_wr         45,996

@@ -371,8 +371,11 @@ bad_tag             returns with tags not in flight
 read_depth          color and D24S8 loads, a fixed read latency of 200 cycles, AR and R
                     never stalled. The count of reads outstanding on each master, from
                     the AR handshake to the beat with RLAST, must stay at or below 64 in
-                    every cycle and reach 64 on some instance. The run reports the read
-                    bandwidth over the job and in its best 1,000 cycles
+                    every cycle and reach 64 on some instance, and the render-fetch
+                    class (ID 1) must reach 64 of its own on some instance. The run
+                    reports the read bandwidth over the job and in its best 1,000
+                    cycles, and the render-fetch bandwidth in its best 256 cycles.
+                    ``+fetch_only=1`` leaves the descriptor loads out
 =================== ========================================================================
 
 The failing bursts of axi_error are listed below. Each is a range of instance
@@ -424,7 +427,8 @@ top-full    outside  the large random scene on seeds 1 to 10 for one, two and fo
                      scene with ``+hot=2`` and four instances on seed 6, random with
                      1,500 triangles on 256x256 with four instances on seed 5,
                      read_depth with one instance on 128x96 and with four on 256x256
-                     (1,500 triangles), then every
+                     (1,500 triangles), read_depth with ``+fetch_only=1`` on 128x96,
+                     then every
                      test of section 6.2 (partial with one, two and four instances,
                      partial_marker, partial_sync, axi_error and abort_full with four,
                      abort_start in both modes, watertight_blend, reset_mid),
@@ -653,20 +657,50 @@ the port in the three cycles before and no triangle taken at the port lies at
 or above ``cutp``, because ``winp`` is then a marker or ``cutp``, as interface
 section 12.6 allows.
 
-read_depth reaches 64 reads outstanding only with the render fetch and a
-D24S8 load together. The render fetch of qm_tile_sched holds at most 32 reads,
-because its tag queue has 32 entries, and the tile-load class holds at most 32
-two-beat bursts in its 64-beat buffer. The 64 are reached early in a render
-phase, when the fetch works ahead for the first tiles while the first tile
-loads its D24S8. Runs without loads show at most 32 reads outstanding. With
-one instance on 128x96 the best 1,000 cycles carry 19.5 bytes per clock and
-the whole job 4.3 (read_depth in ``make top-quick``), and with four instances
-on 256x256 the best 1,000 cycles carry 23.1 to 23.2 per instance (read_depth
-in ``make top-full``), against 32.0 for the render-fetch class alone in the
-unit test (axi_regs in ``make test``). At a latency of 200 cycles, 32 reads
-of at most 128 bytes carry at most 20.5 bytes per clock and 32 two-beat
-loads 10.2, so the render fetch alone cannot reach the unit figure at the
-top level, although interface section 4.1 lets that class use all 64 reads.
+In the runs of commit e6bc9fa, read_depth reached 64 reads outstanding only
+with the render fetch and a D24S8 load together, because the tag queue of
+qm_tile_sched had 32 entries. That queue now has 64 (qm_tile_sched unit
+description, section 5), and the render fetch alone reaches 64 in the 8 KB
+touched-bitmap read at the start of each render phase, which no other class
+shares. The runs of this branch on seed 1, one at a time at a load of about
+10 on eight cores, are listed below. Every one passed with no cycle above 64.
+
+=============================================== ======= ==================================================
+Run                                             CPU s   Figures
+=============================================== ======= ==================================================
+read_depth target=128x96                        24      64 render-fetch reads at cycle 1,840, 363 cycles at
+                                                        64, 19.5 bytes per clock in the best 1,000 cycles,
+                                                        render fetch 32.0 in its best 256 cycles
+read_depth target=128x96 fetch_only=1           21      64 render-fetch reads at cycle 1,840, 237 cycles at
+                                                        64, 11.8 bytes per clock in the best 1,000 cycles,
+                                                        render fetch 32.0 in its best 256 cycles
+read_depth insts=4 tris=1500 target=256x256     367     64 render-fetch reads on every instance at cycle
+                                                        2,192, 535 to 718 cycles at 64, 23.0 to 23.2
+                                                        bytes per clock in the best 1,000 cycles, render
+                                                        fetch 32.0 in its best 256 cycles on every instance
+=============================================== ======= ==================================================
+
+At a latency of 200 cycles, 32 reads of 128 bytes carry at most 20.5 bytes
+per clock, and the port rate of 32 bytes per clock needs 50 reads of 128
+bytes outstanding. The best 256 cycles of the render fetch are the 256 beats
+of the bitmap read arriving back to back. The RTL of commit 00e4806, built
+with the same testbench, gives 21.9 bytes per clock in those 256 cycles and a
+render-fetch peak of 32 in both runs on 128x96, and both fail the new
+requirement (the run with ``+fetch_only=1`` also misses 64 reads in all).
+Over a whole job the render fetch carries far less (1.3 to 1.8
+bytes per clock over the cycles with one of its reads outstanding), because
+after the bitmap read it runs only as far ahead as its buffers allow, and
+the scenes of these runs need little data per tile. The unit figure for the
+render-fetch class alone remains 32.0 (axi_regs in ``make test``).
+On the same RTL the large random scene with four instances (304 CPU s), the
+tile_corners and guard_band scenes and tile_gap (3 cycles after warm-up, 67
+CPU s) passed on seed 1, each run alone, and the tile_sched unit test passed
+on its three seeds. The checker of qm_tile_sched now also requires the tag of
+a read at the head of its queue when a beat arrives. A random run with a read
+latency of one cycle (``+latency=1``, 300 triangles on 128x128) passes with
+it. The same run also passes with the bypass of the tag queue turned off,
+because qm_axi_regs puts enough cycles between the address and the first
+beat, so the bypass matters only for the unit's own port.
 
 The blend_latency matrix (``BLEND_RUNS`` of ``dv/top.mk``, the blend_latency
 runs of top-full, run alone with ``dv/tb/run_top`` and three runs at once)
@@ -797,6 +831,8 @@ Run                                                Result       CPU s  Note
                                                                        per clock in the best 1,000 cycles
 ``read_depth insts=4 tris=1500 target=256x256``    pass         597    run alone, 64 reads outstanding on every instance (272 to
                                                                        410 cycles), 23.2 bytes per clock in the best 1,000 cycles
+``read_depth target=128x96 fetch_only=1``          pass         21     added after the tier run and run alone on the RTL with the
+                                                                       64-entry tag queue of qm_tile_sched (section 6.4)
 ``partial insts=1``                                pass         761    run alone with the current testbench, 17 partial renders,
                                                                        CNT_TILES_LOADED 805
 ``partial insts=2``                                pass         508    run alone with the current testbench, nine partial
@@ -1034,8 +1070,9 @@ tags exhausted (256 in flight)          shader in-flight peak   required in the 
 every depth context and both color      probe                   required in the large random runs
 slots bound on every instance
 color-slot wait                         probe                   required in slot_wait
-64 reads outstanding                    AR and R handshakes     required in read_depth, reached there with
-                                                                32 render-fetch and 32 tile-load reads;
+64 reads outstanding                    AR and R handshakes     required in read_depth, together with 64
+                                                                of the render fetch alone, both reached
+                                                                there in the bitmap read at render start;
                                                                 the DRAM port peak is printed in every run
                                                                 (64 in partial with four instances)
 SLVERR and DECERR on read and write     DRAM error ranges       axi_error in classes 0 to 5, SLVERR on odd

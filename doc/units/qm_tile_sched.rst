@@ -32,7 +32,7 @@ Module               Role
 ``qm_ts_merge``      four-way merge by sequence number
 ``qm_ts_primcache``  primitive block cache and triangle assembly, kept block
 ``qm_ts_ctx``        depth contexts, tile commands, ``ts_su`` output
-``qm_ts_ramq``       RAM-backed queue
+``qm_ts_ramq``       RAM-backed queue of the read tags and pending triangles
 ==================== =========================================================
 
 2 Ports
@@ -174,9 +174,15 @@ other tile.
 =======
 
 All reads use the render-fetch port and return in request order. Each
-request writes a tag (kind, binner, buffer slot, list end) into a 32-entry
+request writes a tag (kind, binner, buffer slot, list end) into a 64-entry
 queue, and the data beats are routed by the tag at the head, so ``r_ready``
-is always high. Requests are chosen with fixed priority: records, then list
+is always high. The queue holds one tag for each read the port may have
+outstanding (Interface Specification, section 4.1), so the fetch alone can
+use all 64. Its tags are kept in a 64 x 19-bit RAM behind a two-entry output
+buffer (``qm_ts_ramq``). A tag pushed while the RAM and the buffer's refill
+are empty goes straight into the buffer, so it reaches the head in the cycle
+after the push, as in a queue of flops, and before the read's address leaves
+the unit. Requests are chosen with fixed priority: records, then list
 blocks (binner 0 first), then primitive blocks, then bitmaps. The earlier
 stages of the chain go first because they gate the later ones. Each source
 requests only when its buffer has room for the data, so a lower source is
@@ -191,6 +197,7 @@ run ahead as far as two rings of 8 slots per binner allow, and primitive blocks 
 ========================= ============================ ===========
 Buffer                    Organisation                 Storage
 ========================= ============================ ===========
+read tags                 64 x 19 bits                 RAM
 fetch tile queue          16 tiles                     flops
 merge tile queue          16 tiles                     flops
 tile command queue        4 tiles                      flops
@@ -302,13 +309,14 @@ Data registers keep their contents, because none is read without its valid.
 The unit test measures the cycles in which a raster model (one triangle per 2
 to 8 cycles) waits at ``ts_su`` between the last triangle of a tile and the
 first triangle of the next. With DRAM latencies of 20 to 250 cycles the
-results of seed 1 are given below.
+results of seed 1 (``dv/bin/run_unit tile_sched`` in ``make test``) are given
+below.
 
 =================================== ========== ========== ====================
 Case                                Median     Maximum    Boundaries within 16
 =================================== ========== ========== ====================
-512 x 512, four instances, mesh     0          30         62 of 63
-8192 x 8192, one instance, sparse   2          1155       455 of 801
+512 x 512, four instances, mesh     0          20         62 of 63
+8192 x 8192, one instance, sparse   1          1126       422 of 712
 =================================== ========== ========== ====================
 
 A sparse frame with one or two triangles per tile is limited by the three
@@ -328,7 +336,8 @@ Test           Content
                untouched tiles with descriptor loads, stored bits over two to five partial
                renders, lists of 9 to 11 blocks, abort and reset in mid-render, an 8192 x
                8192 target, job starts refused for a short region of an active instance and
-               taken for one of an inactive instance
+               taken for one of an inactive instance, reads outstanding at most 64 and
+               reaching 64
 ``ts_phase``   four phase controllers joined by their sideband with stub binning: all four
                stop in one cycle, a stop while another instance waits at its final barrier,
                skewed streams with markers, late job starts, abort and restart, 1 and 2
@@ -338,12 +347,12 @@ Test           Content
 ============== ==========================================================================
 
 The bound checkers cover the ``ts_su``, ``ts_rs`` and fetch address
-handshakes, burst alignment, read data only with a read outstanding, phase
-counters of running instances never two apart, stop requests raised only
-while binning, taken in the next cycle and held until the release, both
-request inputs low after the release, a refused job kept idle, every
-internal queue written only when it has room, and ``ax_abort`` held for at
-least two cycles.
+handshakes, burst alignment, read data only with a read outstanding and its
+tag at the head of the tag queue, phase counters of running instances never
+two apart, stop requests raised only while binning, taken in the next cycle
+and held until the release, both request inputs low after the release, a
+refused job kept idle, every internal queue written only when it has room,
+and ``ax_abort`` held for at least two cycles.
 
 11 Limitations
 ==============

@@ -103,6 +103,7 @@ are the customer's.
 | Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,477 cycles (resolved color 194) on seed 1, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
 | Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_order at +20.2 ps and qm_list_wr at +70.8 ps, see `doc/implementation.rst` section 6 | `make synth UNIT=...` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency; 23.2 at the top level with four instances and 64 reads outstanding (`read_depth`) | `make test` (`axi_regs`), `make top-full` (`read_depth`) |
+| Render fetch alone at the top level, 200 cycles of read latency (reported beside) | none | 64 reads outstanding, all of the render-fetch class, and 32.0 bytes per clock in its best 256 cycles (the 8 KB bitmap read at render start), on seed 1 with one instance on 128x96 with and without descriptor loads and with four on 256x256 with loads | `make top-quick` (`read_depth`), `make top-full` (`read_depth`, also `fetch_only=1`) |
 
 Other checks that were run:
 
@@ -121,7 +122,7 @@ Other checks that were run:
 | Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,937,315 cycles, 3,966 CPU s, on earlier RTL | `make top-full` |
 | Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
-| Gate-level reset check, every control output known after reset | passes on ten units: qm_prim_in, qm_prim_wr, qm_bin_walk, qm_list_wr, qm_tile_sched, qm_order and qm_axi_regs at commit 434d0b1, qm_setup, qm_raster and qm_blend at e6bc9fa; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
+| Gate-level reset check, every control output known after reset | passes on ten units: qm_prim_in, qm_prim_wr, qm_bin_walk, qm_list_wr, qm_order and qm_axi_regs at commit 434d0b1, qm_setup, qm_raster and qm_blend at e6bc9fa, qm_tile_sched at 54c8c0f; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
 | Time of `make ci` | 55 min 3 s on six processors of a loaded machine, commit 33dc7f2; every stage passed except coverage-check, which found three exclusion lines moved by the splits (corrected in b9b261f, after which the report of that run's data passes) | `.ci/run` pinned with `taskset -c 2-7` |
 | Time of `make ci` on two cores | 66 min 18 s with every stage on commit 9bc1a61 (top-quick 1,994 s, mutants 919 s, test 818 s), the other six processors loaded; missed | `.ci/run` pinned with `taskset -c 0,1` |
 
@@ -179,10 +180,6 @@ weakness found by a test or by reading. The failing tests are also listed in
   and `block_close` and `blend_mix` by no run, because the random scenes
   share no vertex and the top-quick states use few blend codes.
   `entry_straddle` is reached by the seed 1 scenes and no run requires it.
-- The render fetch alone reaches at most 32 reads outstanding, the depth of
-  the tag queue of qm_tile_sched, although interface section 4.1 lets that
-  class use all 64. At 200 cycles of latency this caps a fetch-only phase at
-  about 20.5 bytes per clock. Tile loads together with the fetch reach 64.
 - `make ci` time: `.ci/run` on two processors took 66 minutes and 18 seconds with every stage, against the 60 minutes that CI allows. top-quick on the coverage build takes 1,994 s of it and the mutants 919 s. No test was moved to top-full, because the test lists are the architect's to change.
 - Port widths of the RTL modules are numbers, because a Verilog-2005 ANSI
   header cannot use the constants of an include file. A changed field width
@@ -195,12 +192,10 @@ weakness found by a test or by reading. The failing tests are also listed in
 - If another instance aborts in the one cycle between the end of a job and
   its return to idle, the instance runs a short abort of its own after the
   job has completed.
-- The performance table of `doc/units/qm_tile_sched.rst` was not measured
-  again after block writes, records and next pointers each took one more
-  register stage. The tile gap of the quick tier is still 3 cycles.
 - On sparse frames (one or two triangles per tile) the list fetch does not
   hide three DRAM round trips per tile. The qm_tile_sched unit test saw up
-  to 1,155 cycles at the worst tile boundary of a sparse frame.
+  to 1,126 cycles at the worst tile boundary of a sparse frame on seed 1
+  (1,153 and 1,132 on seeds 2 and 3).
 - Two planted faults in qm_resolve are waived, because each register they
   change is read only while a valid pulse that loads it is high. The proof
   at `qm_resolve` level ran past 20 minutes and 6 GB. The survivors are
