@@ -696,9 +696,9 @@ On the same RTL the large random scene with four instances (304 CPU s), the
 tile_corners and guard_band scenes and tile_gap (3 cycles after warm-up, 67
 CPU s) passed on seed 1, each run alone, and the tile_sched unit test passed
 on its three seeds. The checker of qm_tile_sched now also requires the tag of
-a read at the head of its queue when a beat arrives. A random run with a read
-latency of one cycle (``+latency=1``, 300 triangles on 128x128) passes with
-it. The same run also passes with the bypass of the tag queue turned off,
+a read at the head of its queue when a beat arrives. These runs and the two
+read_depth runs on 128x96 pass again with it, and so does a random run with a
+read latency of one cycle (``+latency=1``, 300 triangles on 128x128). The same run also passes with the bypass of the tag queue turned off,
 because qm_axi_regs puts enough cycles between the address and the first
 beat, so the bypass matters only for the unit's own port.
 
