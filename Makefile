@@ -22,7 +22,7 @@ export CCACHE_BASEDIR ?= $(CURDIR)
 COVERAGE    ?= 0
 COV_DATA    := build/cov/data
 
-.PHONY: all ci lint lint-v2005 test elab formal model mutants top-build top-quick top-full coverage coverage-check clean
+.PHONY: all ci lint lint-v2005 test elab formal model mutants top-build top-quick top-full top-full-table coverage coverage-check clean
 
 all: lint elab test
 
@@ -131,7 +131,7 @@ test:
 # -----------------------------------------------------------------------------
 # Top-level tests: top-quick in CI, top-full outside it
 # -----------------------------------------------------------------------------
-top-build top-quick top-full:
+top-build top-quick top-full top-full-table:
 	@$(MAKE) --no-print-directory -f dv/top.mk $@ TOP_JOBS=$(TOP_JOBS) COVERAGE=$(COVERAGE)
 
 # -----------------------------------------------------------------------------

@@ -465,6 +465,28 @@ so a build during a tier does not change the tier's runs. A run may carry its
 own time limit (``+limit=N`` in seconds), otherwise ``TOP_TIMEOUT`` (1,800)
 applies.
 
+top-full takes far longer than a working day on a shared machine, so it can be
+stopped and started again. Each run that ends appends one line to
+``build/top2/full_results.tsv`` with the hash of the simulator's sources (the
+prerequisites of ``build/top2/sim``, and the scene file for a scene run), the
+seed, the run, its result (pass, known or fail), its cycles, CPU and wall
+seconds, the last commit that changed those sources (marked ``+`` when the
+work tree differs from it) and the line that decided the result. A run that
+passed on the same hash and seed is not run again and is printed as ``SKIP``,
+not as a pass. A run stopped before it ended leaves no line and runs again.
+The logs of each hash go to ``build/top2/full_s<seed>/<hash>``.
+``make top-full-table`` prints every run of the list in queue order with its
+result on the current sources, and a run without a line there is shown as not
+run, with its last result on other sources in the note. A failure that
+``dv/known_failures.txt`` lists by then is shown as known.
+
+The queue starts with the classes that had not run on the current RTL: the
+frame_end and counters matrices, then the random scene with a fixed read
+latency, with backpressure and in reverse order, taken seed by seed with the
+three modes side by side. The default mode, the directed tests, the
+blend_latency matrix, the scenes and partial_8k follow in the order of the
+list.
+
 With ``TOP_JOBS`` at 1, as on a two-core machine, top-quick takes the sum of
 its CPU times plus the build. The CPU time of each top-quick run on seed 1 is
 listed below. The figures come from the runner's CPU column of the last

@@ -74,7 +74,7 @@ FULL_RANDOM := $(foreach m,$(FULL_MODES),$(foreach n,1 2 4,$(foreach s,$(FULL_SE
 # Four instances on seed 6 list at most 53 references in tile (1, 1) per
 # binner with +hot=4, which fit in one block, so that seed is run again with
 # +hot=2 as well
-FULL_RUNS   := $(FULL_RANDOM) \
+FULL_LIST   := $(FULL_RANDOM) \
                $(subst +hot=4,+hot=2,$(RANDOM_BIG))+insts=4+seed=6 \
                +test=random+insts=4+tris=1500+target=256x256+seed=5 \
                +test=read_depth+target=128x96 +test=read_depth+insts=4+tris=1500+target=256x256 \
@@ -92,7 +92,15 @@ FULL_RUNS   := $(FULL_RANDOM) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) \
                +test=partial_8k+limit=14400
 
-.PHONY: top-build top-quick top-full coverage-report cover-check
+# Queue: the classes not yet run on the current RTL first, the short
+# matrices ahead of the random modes, which go seed by seed so that every
+# mode gets some seeds before the tier is stopped
+FULL_FIRST  := $(FRAME_RUNS) $(COUNTER_RUNS) \
+               $(foreach s,$(FULL_SEEDS),$(foreach n,1 2 4,$(foreach m,$(wordlist 2,4,$(FULL_MODES)),\
+               $(RANDOM_BIG)+insts=$(n)$(m)+seed=$(s))))
+FULL_RUNS   := $(FULL_FIRST) $(filter-out $(FULL_FIRST),$(FULL_LIST))
+
+.PHONY: top-build top-quick top-full top-full-table coverage-report cover-check
 
 # -----------------------------------------------------------------------------
 # Verilated qm_top with the bound checkers
@@ -155,8 +163,20 @@ top-quick: $(QUICK_SIM)
 	@$(if $(QUICK_ENV),rm -rf $(COV_DIR)/data/top; mkdir -p $(COV_DIR)/data/top)
 	@$(QUICK_ENV) dv/tb/run_top $(QUICK_SIM) $(QUICK_DIR) $(SEED) $(TOP_JOBS) $(TOP_TIMEOUT) $(QUICK_RUNS)
 
+# top-full records every result in FULL_RESULTS under the hash of the
+# simulator's sources (and of the scene file), and skips the runs that passed
+# on the same hash, so a stopped tier goes on where it was
+FULL_RESULTS := $(TOP_DIR)/full_results.tsv
+FULL_SOURCES  = $(sort $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT))
+FULL_HASH     = $(shell sha1sum $(FULL_SOURCES) | sha1sum | cut -c1-12)
+FULL_COMMIT   = $(shell git log -1 --format=%h -- $(FULL_SOURCES))$(shell git status --porcelain -- $(FULL_SOURCES) | grep -q . && echo +)
+
 top-full: $(TOP_SIM)
-	@dv/tb/run_top $(TOP_SIM) $(TOP_DIR)/full_s$(SEED) $(SEED) $(TOP_JOBS) $(TOP_TIMEOUT) $(FULL_RUNS)
+	@QM_RESULTS=$(FULL_RESULTS) QM_HASH=$(FULL_HASH) QM_COMMIT=$(FULL_COMMIT) \
+	  dv/tb/run_top $(TOP_SIM) $(TOP_DIR)/full_s$(SEED)/$(FULL_HASH) $(SEED) $(TOP_JOBS) $(TOP_TIMEOUT) $(FULL_RUNS)
+
+top-full-table:
+	@python3 dv/tb/full_table.py $(FULL_RESULTS) $(FULL_HASH) $(SEED) dv/known_failures.txt $(FULL_RUNS)
 
 # -----------------------------------------------------------------------------
 # Coverage check on the counts and logs of the CI runs
