@@ -752,170 +752,240 @@ binned in the final epoch only, as the test table says.
 6.5 Full tier
 -------------
 
-``make top-full`` was started once on seed 1 with ``TOP_JOBS=3`` and
-``VL_JOBS=3``, on the RTL and testbench of commit e6bc9fa, in a separate clone
-so that the testbench changes made meanwhile did not rebuild its simulator.
-The machine ran seven other jobs and a layout queue beside it, at a load of 20
-to 26 on eight cores, so each run got about a third of a processor and the
-1,800-second wall-clock limit of the tier stood for about 600 CPU seconds.
-The tier was stopped after three hours, when 25 of the 248 runs of its
-list had ended. The runs added to the list since (read_depth and
-random with ``+hot=2`` on seed 6) were run alone on the same RTL with the
-current testbench, and so were directed runs that the tier had not reached,
-some one at a time and the rest two at a time with ``dv/tb/run_top``. Their
-notes say so. A run marked "not finished" had then ended neither in the tier
-nor alone, and such runs are grouped where they form a block of the list. The
-large random scene (1,500 triangles on 384x384, ``+guard=16 +hot=4 +cover=1``)
-is written as ``random`` with its remaining options. The results are listed
-below.
+``make top-full`` was run on seed 1 with ``TOP_JOBS=2`` under ``nice``, on
+commit 00e4806 with the resumable runner of section 6.3 added. The
+simulator's sources at that commit last changed in commit 33dc7f2, which is
+the commit that the runner records. Other jobs shared the machine at a load
+of 11 to 23 on eight cores, so a run took 1.0 to 2.6 times its CPU time in
+wall time, and no run came near the 1,800-second wall-clock limit. The tier
+was stopped after 2 hours and 54 minutes, when 84 of its 251 runs had ended,
+and every one of them passed. They took 12,937 CPU seconds (frame_end 2,106,
+counters 1,227, random 9,604). The two runs in progress when it was stopped
+(random with one instance on seed 5, fixed latency and backpressure) left no
+result.
 
-================================================== ============ ====== ==========================================================
-Run                                                Result       CPU s  Note
-================================================== ============ ====== ==========================================================
-``random insts=1 order=random seed=1``             pass         161
-``random insts=1 order=random seed=2``             pass         306
-``random insts=1 order=random seed=3``             pass         346
-``random insts=1 order=random seed=4``             pass         221
-``random insts=1 order=random seed=5``             pass         440
-``random insts=1 order=random seed=6``             pass         164
-``random insts=1 order=random seed=7``             pass         250
-``random insts=1 order=random seed=8``             pass         397
-``random insts=1 order=random seed=9``             pass         372
-``random insts=1 order=random seed=10``            pass         375
-``random insts=2 order=random seed=1``             pass         207
-``random insts=2 order=random seed=2``             pass         456
-``random insts=2 order=random seed=3``             pass         358
-``random insts=2 order=random seed=4``             pass         288
-``random insts=2 order=random seed=5``             timeout      483    stopped by the 1,800-second wall-clock limit at 483 CPU s,
-                                                                       passed alone without the limit in 1,080,479 cycles and 516
-                                                                       CPU s
-``random insts=2 order=random seed=6``             pass         176
-``random insts=2 order=random seed=7``             pass         339
-``random insts=2 order=random seed=8``             pass         490
-``random insts=2 order=random seed=9``             timeout      505    stopped by the 1,800-second wall-clock limit at 505 CPU s
-                                                                       before its first progress line (one million cycles), not
-                                                                       run again
-``random insts=2 order=random seed=10``            pass         456
-``random insts=4 order=random seed=1``             pass         283
-``random insts=4 order=random seed=2``             pass         318
-``random insts=4 order=random seed=3``             pass         268
-``random insts=4 order=random seed=4``             pass         272
-``random insts=4 order=random seed=5``             not finished
-``random insts=4 order=random seed=6``             known        229    run alone with the current testbench, no list of two or
-                                                                       more blocks in the hardware or in the model
-``random insts=4 order=random`` seeds 7 to 10      not finished
-``random insts=1 latency=200`` seeds 1 to 10       not finished
-``random insts=2 latency=200`` seeds 1 to 10       not finished
-``random insts=4 latency=200`` seeds 1 to 10       not finished
-``random insts=1 backpressure=0.5`` seeds 1 to 10  not finished
-``random insts=2 backpressure=0.5`` seeds 1 to 10  not finished
-``random insts=4 backpressure=0.5`` seeds 1 to 10  not finished
-``random insts=1 order=reverse`` seeds 1 to 10     not finished
-``random insts=2 order=reverse`` seeds 1 to 10     not finished
-``random insts=4 order=reverse`` seeds 1 to 10     not finished
-``random hot=2 insts=4 seed=6``                    pass         202    run alone, a two-block list in every binner
-``random insts=4 tris=1500 target=256x256 seed=5`` not finished
-``read_depth target=128x96``                       pass         24     run alone, 64 reads outstanding in 139 cycles, 19.5 bytes
-                                                                       per clock in the best 1,000 cycles
-``read_depth insts=4 tris=1500 target=256x256``    pass         597    run alone, 64 reads outstanding on every instance (272 to
-                                                                       410 cycles), 23.2 bytes per clock in the best 1,000 cycles
-``partial insts=1``                                pass         761    run alone with the current testbench, 17 partial renders,
-                                                                       CNT_TILES_LOADED 805
-``partial insts=2``                                pass         508    run alone with the current testbench, nine partial
-                                                                       renders, CNT_TILES_LOADED 432 in all
-``partial insts=4``                                pass         251    run alone with the current testbench, CNT_PARTIALS 4 and
-                                                                       CNT_TILES_LOADED 48 per instance
-``partial_ended``                                  pass         300    run alone with the current testbench
-``partial_additive``                               pass         566    run alone with the current testbench, CNT_PARTIALS 4 and
-                                                                       CNT_TILES_LOADED 48 per instance
-``partial_marker``, 2 runs                         not finished
-``partial_sync limit=7200``                        not finished
-``watertight insts=1``                             pass         29     run alone with the current testbench
-``watertight insts=4``                             pass         43     run alone with the current testbench
-``watertight_blend insts=2``                       pass         34     run alone with the current testbench
-``watertight_blend insts=4``                       pass         51     run alone with the current testbench
-``window``                                         pass         116    run alone with the current testbench, CNT_WAIT_WINDOW
-                                                                       5,743 and 0
-``window_nomarker``                                pass         117    run alone with the current testbench, CNT_WAIT_WINDOW
-                                                                       19,742 and 1,145
-``reset_mid insts=2``                              pass         46     run alone with the current testbench
-``axi_error insts=4 class=0``                      pass         57     run alone with the current testbench
-``axi_error insts=4 class=1``                      pass         55     run alone with the current testbench
-``axi_error insts=4 class=2``                      pass         52     run alone with the current testbench
-``axi_error insts=4 class=3``                      pass         327    run alone with the current testbench
-``axi_error insts=4 class=4``                      pass         57     run alone with the current testbench
-``axi_error insts=4 class=5``                      pass         61     run alone with the current testbench
-``abort_full insts=4``                             pass         158    run alone with the current testbench
-``slot_wait``                                      pass         6      run alone with the current testbench
-``abort_start insts=2 when=fetch``                 pass         37     run alone with the current testbench
-``abort_start insts=2 when=shown``                 pass         32     run alone with the current testbench
-``bad_tag``                                        pass         33     run alone with the current testbench
-``binner_rate``                                    pass         71     run alone with the current testbench, 0.512 triangles per
-                                                                       clock
-``tile_gap insts=1``                               pass         63     run alone with the current testbench
-``frame_end``, 36 runs                             not finished
-``blend_latency``, 40 runs                         not finished
-``counters``, 12 runs                              not finished
-``blend_rgba16f``                                  pass         4      run alone with the current testbench
-``depth_order``                                    pass         2      run alone with the current testbench
-``discard_zout``                                   pass         3      run alone with the current testbench
-``edge_target``                                    pass         8      run alone with the current testbench
-``guard_band``                                     pass         6      run alone with the current testbench
-``input_errors``                                   pass         1      run alone with the current testbench
-``reverse_return``                                 pass         1      run alone with the current testbench
-``skewed_streams``                                 pass         29     run alone with the current testbench
-``tile_corners``                                   pass         3      run alone with the current testbench
-``untouched_load``                                 pass         11     run alone with the current testbench
-``partial_8k limit=14400``                         not finished
-================================================== ============ ====== ==========================================================
+The table below lists every run of the list in queue order (column ``#``).
+The frame_end and counters matrices and the random scene with a fixed read
+latency, with backpressure and in reverse order had not been run on the
+current RTL, so they lead the queue, and the three random modes alternate
+seed by seed, so each ninth position holds the same mode and instance
+count. Result, commit, CPU seconds and cycles come from
+``build/top2/full_results.tsv`` through ``make top-full-table``. "Not run"
+means no result on the current sources. The note of such a run gives its
+result on commit e6bc9fa, from the tier of three hours and the runs alone of
+an earlier version of this section, or, for the blend_latency matrix, on
+commit 33dc7f2 (section 6.4), where it has one. The large random scene
+(1,500 triangles on 384x384, ``+guard=16 +hot=4 +cover=1``) is written as
+``random`` with its remaining options, and runs without a result that
+differ only in the seed are grouped.
 
-Every run that ended passed or failed as a listed known failure, except two
-time-outs. Random with two instances on seed 5 was stopped by the wall-clock
-limit of the tier after 483 CPU seconds, at a third of a processor. Run alone
-without the limit it passed in 1,080,479 cycles and 516 CPU seconds, so that
-time-out comes from the load on the machine. The same run on seed 9 was
-stopped after 505 CPU seconds before it printed its first progress line at
-one million cycles. The passing runs with two instances took up to 456 CPU
-seconds for 760,000 cycles, so it was probably still making progress, but it
-was not run again and its result is open.
+========== ================================================================== ======= ======= ===== ========= ============================================================
+#          Run                                                                Result  Commit  CPU s Cycles    Note
+========== ================================================================== ======= ======= ===== ========= ============================================================
+1          ``frame_end insts=1 seed=1``                                       pass    33dc7f2 67    205,431
+2          ``frame_end insts=1 seed=2``                                       pass    33dc7f2 64    190,362
+3          ``frame_end insts=1 seed=3``                                       pass    33dc7f2 55    182,491
+4          ``frame_end insts=1 seed=4``                                       pass    33dc7f2 59    184,141
+5          ``frame_end insts=1 seed=5``                                       pass    33dc7f2 66    225,380
+6          ``frame_end insts=1 seed=6``                                       pass    33dc7f2 54    199,068
+7          ``frame_end insts=1 seed=7``                                       pass    33dc7f2 49    184,125
+8          ``frame_end insts=1 seed=8``                                       pass    33dc7f2 59    231,895
+9          ``frame_end insts=1 seed=9``                                       pass    33dc7f2 59    216,888
+10         ``frame_end insts=1 seed=10``                                      pass    33dc7f2 35    144,099
+11         ``frame_end insts=1 shape=last2``                                  pass    33dc7f2 13    40,574
+12         ``frame_end insts=1 stores=all``                                   pass    33dc7f2 54    206,708
+13         ``frame_end insts=2 seed=1``                                       pass    33dc7f2 64    104,177
+14         ``frame_end insts=2 seed=2``                                       pass    33dc7f2 52    96,536
+15         ``frame_end insts=2 seed=3``                                       pass    33dc7f2 51    92,564
+16         ``frame_end insts=2 seed=4``                                       pass    33dc7f2 59    93,345
+17         ``frame_end insts=2 seed=5``                                       pass    33dc7f2 73    113,945
+18         ``frame_end insts=2 seed=6``                                       pass    33dc7f2 66    100,917
+19         ``frame_end insts=2 seed=7``                                       pass    33dc7f2 60    93,245
+20         ``frame_end insts=2 seed=8``                                       pass    33dc7f2 68    117,709
+21         ``frame_end insts=2 seed=9``                                       pass    33dc7f2 60    110,062
+22         ``frame_end insts=2 seed=10``                                      pass    33dc7f2 32    73,824
+23         ``frame_end insts=2 shape=last2``                                  pass    33dc7f2 10    19,949
+24         ``frame_end insts=2 stores=all``                                   pass    33dc7f2 53    105,449
+25         ``frame_end insts=4 seed=1``                                       pass    33dc7f2 56    53,194
+26         ``frame_end insts=4 seed=2``                                       pass    33dc7f2 67    49,810
+27         ``frame_end insts=4 seed=3``                                       pass    33dc7f2 67    47,918
+28         ``frame_end insts=4 seed=4``                                       pass    33dc7f2 75    49,260
+29         ``frame_end insts=4 seed=5``                                       pass    33dc7f2 91    58,692
+30         ``frame_end insts=4 seed=6``                                       pass    33dc7f2 75    52,222
+31         ``frame_end insts=4 seed=7``                                       pass    33dc7f2 71    48,699
+32         ``frame_end insts=4 seed=8``                                       pass    33dc7f2 88    60,410
+33         ``frame_end insts=4 seed=9``                                       pass    33dc7f2 83    57,257
+34         ``frame_end insts=4 seed=10``                                      pass    33dc7f2 59    38,286
+35         ``frame_end insts=4 shape=last2``                                  pass    33dc7f2 18    11,774
+36         ``frame_end insts=4 stores=all``                                   pass    33dc7f2 74    54,382
+37         ``counters insts=1 seed=1``                                        pass    33dc7f2 50    216,017
+38         ``counters insts=1 seed=2``                                        pass    33dc7f2 116   438,667
+39         ``counters insts=1 seed=3``                                        pass    33dc7f2 83    289,751
+40         ``counters insts=1 seed=4``                                        pass    33dc7f2 115   422,080
+41         ``counters insts=2 seed=1``                                        pass    33dc7f2 64    114,777
+42         ``counters insts=2 seed=2``                                        pass    33dc7f2 98    167,633
+43         ``counters insts=2 seed=3``                                        pass    33dc7f2 93    157,768
+44         ``counters insts=2 seed=4``                                        pass    33dc7f2 90    167,464
+45         ``counters insts=4 seed=1``                                        pass    33dc7f2 94    83,822
+46         ``counters insts=4 seed=2``                                        pass    33dc7f2 131   114,487
+47         ``counters insts=4 seed=3``                                        pass    33dc7f2 132   114,586
+48         ``counters insts=4 seed=4``                                        pass    33dc7f2 161   138,433
+49         ``random insts=1 latency=200 seed=1``                              pass    33dc7f2 191   715,553
+50         ``random insts=1 backpressure=0.5 seed=1``                         pass    33dc7f2 182   779,390
+51         ``random insts=1 order=reverse seed=1``                            pass    33dc7f2 120   514,302
+52         ``random insts=2 latency=200 seed=1``                              pass    33dc7f2 202   380,831
+53         ``random insts=2 backpressure=0.5 seed=1``                         pass    33dc7f2 218   410,806
+54         ``random insts=2 order=reverse seed=1``                            pass    33dc7f2 142   266,861
+55         ``random insts=4 latency=200 seed=1``                              pass    33dc7f2 263   238,160
+56         ``random insts=4 backpressure=0.5 seed=1``                         pass    33dc7f2 265   251,732
+57         ``random insts=4 order=reverse seed=1``                            pass    33dc7f2 178   169,958
+58         ``random insts=1 latency=200 seed=2``                              pass    33dc7f2 319   1,322,404
+59         ``random insts=1 backpressure=0.5 seed=2``                         pass    33dc7f2 312   1,324,328
+60         ``random insts=1 order=reverse seed=2``                            pass    33dc7f2 237   912,634
+61         ``random insts=2 latency=200 seed=2``                              pass    33dc7f2 406   759,905
+62         ``random insts=2 backpressure=0.5 seed=2``                         pass    33dc7f2 383   760,626
+63         ``random insts=2 order=reverse seed=2``                            pass    33dc7f2 291   520,240
+64         ``random insts=4 latency=200 seed=2``                              pass    33dc7f2 416   335,118
+65         ``random insts=4 backpressure=0.5 seed=2``                         pass    33dc7f2 408   336,353
+66         ``random insts=4 order=reverse seed=2``                            pass    33dc7f2 271   231,683
+67         ``random insts=1 latency=200 seed=3``                              pass    33dc7f2 368   1,480,742
+68         ``random insts=1 backpressure=0.5 seed=3``                         pass    33dc7f2 361   1,485,678
+69         ``random insts=1 order=reverse seed=3``                            pass    33dc7f2 264   1,011,705
+70         ``random insts=2 latency=200 seed=3``                              pass    33dc7f2 342   590,205
+71         ``random insts=2 backpressure=0.5 seed=3``                         pass    33dc7f2 347   600,947
+72         ``random insts=2 order=reverse seed=3``                            pass    33dc7f2 215   406,662
+73         ``random insts=4 latency=200 seed=3``                              pass    33dc7f2 291   284,446
+74         ``random insts=4 backpressure=0.5 seed=3``                         pass    33dc7f2 296   294,939
+75         ``random insts=4 order=reverse seed=3``                            pass    33dc7f2 227   196,493
+76         ``random insts=1 latency=200 seed=4``                              pass    33dc7f2 249   922,669
+77         ``random insts=1 backpressure=0.5 seed=4``                         pass    33dc7f2 268   932,628
+78         ``random insts=1 order=reverse seed=4``                            pass    33dc7f2 184   634,531
+79         ``random insts=2 latency=200 seed=4``                              pass    33dc7f2 262   474,071
+80         ``random insts=2 backpressure=0.5 seed=4``                         pass    33dc7f2 270   478,754
+81         ``random insts=2 order=reverse seed=4``                            pass    33dc7f2 183   324,240
+82         ``random insts=4 latency=200 seed=4``                              pass    33dc7f2 288   285,168
+83         ``random insts=4 backpressure=0.5 seed=4``                         pass    33dc7f2 238   286,359
+84         ``random insts=4 order=reverse seed=4``                            pass    33dc7f2 147   197,085
+85 to 130  ``random insts=1 latency=200 seeds 5 to 10``                       not run
+86 to 131  ``random insts=1 backpressure=0.5 seeds 5 to 10``                  not run
+87 to 132  ``random insts=1 order=reverse seeds 5 to 10``                     not run
+88 to 133  ``random insts=2 latency=200 seeds 5 to 10``                       not run
+89 to 134  ``random insts=2 backpressure=0.5 seeds 5 to 10``                  not run
+90 to 135  ``random insts=2 order=reverse seeds 5 to 10``                     not run
+91 to 136  ``random insts=4 latency=200 seeds 5 to 10``                       not run
+92 to 137  ``random insts=4 backpressure=0.5 seeds 5 to 10``                  not run
+93 to 138  ``random insts=4 order=reverse seeds 5 to 10``                     not run
+139        ``random insts=1 order=random seed=1``                             not run                         e6bc9fa: pass, 161 CPU s
+140        ``random insts=1 order=random seed=2``                             not run                         e6bc9fa: pass, 306 CPU s
+141        ``random insts=1 order=random seed=3``                             not run                         e6bc9fa: pass, 346 CPU s
+142        ``random insts=1 order=random seed=4``                             not run                         e6bc9fa: pass, 221 CPU s
+143        ``random insts=1 order=random seed=5``                             not run                         e6bc9fa: pass, 440 CPU s
+144        ``random insts=1 order=random seed=6``                             not run                         e6bc9fa: pass, 164 CPU s
+145        ``random insts=1 order=random seed=7``                             not run                         e6bc9fa: pass, 250 CPU s
+146        ``random insts=1 order=random seed=8``                             not run                         e6bc9fa: pass, 397 CPU s
+147        ``random insts=1 order=random seed=9``                             not run                         e6bc9fa: pass, 372 CPU s
+148        ``random insts=1 order=random seed=10``                            not run                         e6bc9fa: pass, 375 CPU s
+149        ``random insts=2 order=random seed=1``                             not run                         e6bc9fa: pass, 207 CPU s
+150        ``random insts=2 order=random seed=2``                             not run                         e6bc9fa: pass, 456 CPU s
+151        ``random insts=2 order=random seed=3``                             not run                         e6bc9fa: pass, 358 CPU s
+152        ``random insts=2 order=random seed=4``                             not run                         e6bc9fa: pass, 288 CPU s
+153        ``random insts=2 order=random seed=5``                             not run                         e6bc9fa: stopped by the wall-clock limit at 483 CPU s, then
+                                                                                                              pass alone, 516 CPU s
+154        ``random insts=2 order=random seed=6``                             not run                         e6bc9fa: pass, 176 CPU s
+155        ``random insts=2 order=random seed=7``                             not run                         e6bc9fa: pass, 339 CPU s
+156        ``random insts=2 order=random seed=8``                             not run                         e6bc9fa: pass, 490 CPU s
+157        ``random insts=2 order=random seed=9``                             not run                         e6bc9fa: stopped by the wall-clock limit at 505 CPU s, not
+                                                                                                              run again
+158        ``random insts=2 order=random seed=10``                            not run                         e6bc9fa: pass, 456 CPU s
+159        ``random insts=4 order=random seed=1``                             not run                         e6bc9fa: pass, 283 CPU s
+160        ``random insts=4 order=random seed=2``                             not run                         e6bc9fa: pass, 318 CPU s
+161        ``random insts=4 order=random seed=3``                             not run                         e6bc9fa: pass, 268 CPU s
+162        ``random insts=4 order=random seed=4``                             not run                         e6bc9fa: pass, 272 CPU s
+163        ``random insts=4 order=random seed=5``                             not run
+164        ``random insts=4 order=random seed=6``                             not run                         e6bc9fa: known (no list of two or more blocks in the design
+                                                                                                              or the model), 229 CPU s
+165 to 168 ``random insts=4 order=random seeds 7 to 10``                      not run
+169        ``random hot=2 insts=4 seed=6``                                    not run                         e6bc9fa: pass, 202 CPU s
+170        ``random insts=4 tris=1500 target=256x256 seed=5``                 not run
+171        ``read_depth target=128x96``                                       not run                         e6bc9fa: pass, 24 CPU s
+172        ``read_depth insts=4 tris=1500 target=256x256``                    not run                         e6bc9fa: pass, 597 CPU s
+173        ``partial insts=1``                                                not run                         e6bc9fa: pass, 761 CPU s
+174        ``partial insts=2``                                                not run                         e6bc9fa: pass, 508 CPU s
+175        ``partial insts=4``                                                not run                         e6bc9fa: pass, 251 CPU s
+176        ``partial_ended``                                                  not run                         e6bc9fa: pass, 300 CPU s
+177        ``partial_additive``                                               not run                         e6bc9fa: pass, 566 CPU s
+178        ``partial_marker insts=2``                                         not run
+179        ``partial_marker insts=4``                                         not run
+180        ``partial_sync limit=7200``                                        not run
+181        ``watertight insts=1``                                             not run                         e6bc9fa: pass, 29 CPU s
+182        ``watertight insts=4``                                             not run                         e6bc9fa: pass, 43 CPU s
+183        ``watertight_blend insts=2``                                       not run                         e6bc9fa: pass, 34 CPU s
+184        ``watertight_blend insts=4``                                       not run                         e6bc9fa: pass, 51 CPU s
+185        ``window``                                                         not run                         e6bc9fa: pass, 116 CPU s
+186        ``window_nomarker``                                                not run                         e6bc9fa: pass, 117 CPU s
+187        ``reset_mid insts=2``                                              not run                         e6bc9fa: pass, 46 CPU s
+188        ``axi_error insts=4 class=0``                                      not run                         e6bc9fa: pass, 57 CPU s
+189        ``axi_error insts=4 class=1``                                      not run                         e6bc9fa: pass, 55 CPU s
+190        ``axi_error insts=4 class=2``                                      not run                         e6bc9fa: pass, 52 CPU s
+191        ``axi_error insts=4 class=3``                                      not run                         e6bc9fa: pass, 327 CPU s
+192        ``axi_error insts=4 class=4``                                      not run                         e6bc9fa: pass, 57 CPU s
+193        ``axi_error insts=4 class=5``                                      not run                         e6bc9fa: pass, 61 CPU s
+194        ``abort_full insts=4``                                             not run                         e6bc9fa: pass, 158 CPU s
+195        ``slot_wait``                                                      not run                         e6bc9fa: pass, 6 CPU s
+196        ``abort_start insts=2 when=fetch``                                 not run                         e6bc9fa: pass, 37 CPU s
+197        ``abort_start insts=2 when=shown``                                 not run                         e6bc9fa: pass, 32 CPU s
+198        ``bad_tag``                                                        not run                         e6bc9fa: pass, 33 CPU s
+199        ``binner_rate``                                                    not run                         e6bc9fa: pass, 71 CPU s
+200        ``tile_gap insts=1``                                               not run                         e6bc9fa: pass, 63 CPU s
+201 to 205 ``blend_latency format=rgba8 shader=short insts=1 seeds 1 to 5``   not run                         33dc7f2: pass, section 6.4
+206 to 210 ``blend_latency format=rgba8 shader=short insts=4 seeds 1 to 5``   not run                         33dc7f2: pass, section 6.4
+211 to 215 ``blend_latency format=rgba8 shader=long insts=1 seeds 1 to 5``    not run                         33dc7f2: pass, section 6.4
+216 to 220 ``blend_latency format=rgba8 shader=long insts=4 seeds 1 to 5``    not run                         33dc7f2: pass, section 6.4
+221 to 225 ``blend_latency format=rgba16f shader=short insts=1 seeds 1 to 5`` not run                         33dc7f2: pass, section 6.4
+226 to 230 ``blend_latency format=rgba16f shader=short insts=4 seeds 1 to 5`` not run                         33dc7f2: pass, section 6.4
+231 to 235 ``blend_latency format=rgba16f shader=long insts=1 seeds 1 to 5``  not run                         33dc7f2: pass, section 6.4
+236 to 240 ``blend_latency format=rgba16f shader=long insts=4 seeds 1 to 5``  not run                         33dc7f2: pass, section 6.4
+241        ``blend_rgba16f``                                                  not run                         e6bc9fa: pass, 4 CPU s
+242        ``depth_order``                                                    not run                         e6bc9fa: pass, 2 CPU s
+243        ``discard_zout``                                                   not run                         e6bc9fa: pass, 3 CPU s
+244        ``edge_target``                                                    not run                         e6bc9fa: pass, 8 CPU s
+245        ``guard_band``                                                     not run                         e6bc9fa: pass, 6 CPU s
+246        ``input_errors``                                                   not run                         e6bc9fa: pass, 1 CPU s
+247        ``reverse_return``                                                 not run                         e6bc9fa: pass, 1 CPU s
+248        ``skewed_streams``                                                 not run                         e6bc9fa: pass, 29 CPU s
+249        ``tile_corners``                                                   not run                         e6bc9fa: pass, 3 CPU s
+250        ``untouched_load``                                                 not run                         e6bc9fa: pass, 11 CPU s
+251        ``partial_8k limit=14400``                                         not run
+========== ================================================================== ======= ======= ===== ========= ============================================================
 
-Four instances on seed 6 miss the cover point of a list of two or more blocks,
-because the scene holds no such list. The model's lists of that scene hold 43,
-49, 48 and 53 references in tile (1, 1) for binners 0 to 3, and every list of
-every binner fits in one block (section 6.3). The hardware lists and the
-images match the model. The same seed with ``+hot=2`` reaches the point in
-every binner. The run stays in the list as a known failure with this cause,
-and so do the runs of that seed in the other three modes, which the tier had
-not reached when the table was taken, because the memory and shader modes do
-not change the lists.
+The frame_end runs put the resolved-color store 175 to 199 cycles after the
+last quad return on seeds 1 to 10 with one, two and four instances, against
+the target of 400. With the last two tiles together it came 335 to 348
+cycles after the return, and with every store kind on (``stores=all``) the
+last store of any kind came 1,459 to 1,466 cycles after it, the resolved
+color 189 to 193. The counters runs checked every event counter of every
+instance against the model and the port events, with seven, three and two
+partial renders per frame on the even seeds with one, two and four
+instances. Every random run reached 256 quads at the shader and every
+required cover point, with at most 32 reads outstanding.
 
-Earlier runs of the tier on earlier RTL, recorded in an earlier version of
-this section, passed the random runs in random order with one and two
-instances on seeds 1 to 10 and with four instances on seeds 1 to 4, and the
-directed runs below (CPU seconds in parentheses): partial with one, two and
-four instances (702, 430, 307), partial_ended (250), partial_additive (557),
-partial_marker with two and four instances (602, 330), watertight with one
-and four (24, 30), watertight_blend with two and four (27, 34), window (84),
-window_nomarker (97), reset_mid (41), axi_error in classes 0 to 4 with four
-instances (53, 57, 50, 249, 54) and random at 256x256 with four instances on
-seed 5 (658). partial_sync and partial_8k passed on an earlier RTL (section
-6.4).
+Four instances on seed 6 miss the cover point of a list of two or more
+blocks, because the scene holds no such list. The model's lists of that
+scene hold 43, 49, 48 and 53 references in tile (1, 1) for binners 0 to 3,
+and every list of every binner fits in one block (section 6.3). In the run on
+commit e6bc9fa the hardware lists and the images matched the model, and the
+same seed with ``+hot=2`` reached the point in every binner. The run stays in
+``dv/known_failures.txt`` with this cause, and so do the runs of that seed in
+the other three modes, which this tier did not reach, because the memory and
+shader modes do not change the lists.
 
-An earlier shader model released each reverse batch at the shortest latency
-plus the position in the batch, so the reverse runs never had more than 84
-quads at the shader. The model now holds a batch until its oldest quad has
-waited 1,010 to 2,000 cycles and then returns it last first, one quad per
-cycle. The reverse runs on seeds 1 to 3 with one, two and four instances
-were run with ``dv/tb/run_top`` on the RTL with the abort-at-start rule, and
-all nine passed with 256 quads at the shader. The CPU times are listed below.
+In the tier on commit e6bc9fa random with two instances on seeds 5 and 9
+was stopped by the wall-clock limit, at a third of a processor. Seed 5
+passed alone without the limit. Seed 9 has no result on any RTL.
 
-========= ================ ================ ================
-Instances Seed 1 (CPU s)   Seed 2 (CPU s)   Seed 3 (CPU s)
-========= ================ ================ ================
-1         151              248              273
-2         163              317              249
-4         229              299              274
-========= ================ ================ ================
+The shader model holds a reverse batch until its oldest quad has waited
+1,010 to 2,000 cycles and then returns it last first, one quad per cycle,
+so the reverse runs reach 256 quads at the shader.
 
 7 Corner Cases
 ==============

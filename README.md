@@ -67,7 +67,8 @@ toggle figures against 90%, exclusions in `dv/cov/exclusions.txt`, and the
 cover points of the verification plan), `make formal` and `make mutants`
 (planted faults of the units listed in `dv/mutants/units.txt`). Each stage's
 time goes to `build/ci/stages.txt`. Outside CI, `make top-full` runs every
-top-level test, `make model` runs the sideband protocol model (Debian
+top-level test and skips those that passed on the same sources
+(`make top-full-table` prints the results), `make model` runs the sideband protocol model (Debian
 package rumur), `make synth` synthesizes the units and times `qm_top`,
 `make pnr` lays out the partition blocks of `doc/implementation.rst` one
 module at a time (`make pnr BLOCK=<block>` for one), and `make gls` and
@@ -99,8 +100,8 @@ are the customer's.
 | Binner, scattered single-tile triangles (reported beside) | none | 0.39 triangle per clock (list writer alone) | `make test` (`list_wr`) |
 | Tile gap with lists prefetched | at most 16 cycles | 3 cycles | `make top-quick` (`tile_gap`) |
 | Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met: 2,752,627 counted quads, every one written 12 cycles after its return (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
-| Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 175 to 209 cycles on seeds 1 to 10 with one instance, 194 with four on seed 4; 174 to 197 with two and four instances on seeds 1 to 10 and 342 to 354 with the last two tiles together, measured before the copy engines were merged | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
-| Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,477 cycles (resolved color 194) on seed 1, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
+| Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 175 to 199 cycles on seeds 1 to 10 with one, two and four instances, 335 to 348 with the last two tiles together (RTL of 33dc7f2) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
+| Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,459 to 1,466 cycles (resolved color 189 to 193) on seed 1 with one, two and four instances, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
 | Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_order at +20.2 ps and qm_list_wr at +70.8 ps, see `doc/implementation.rst` section 6 | `make synth UNIT=...` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency; 23.2 at the top level with four instances and 64 reads outstanding (`read_depth`) | `make test` (`axi_regs`), `make top-full` (`read_depth`) |
 
@@ -160,13 +161,17 @@ weakness found by a test or by reading. The failing tests are also listed in
   exercise it, because the probe refuses states that can fail the late test.
   A quad parked in qm_blend with nothing to write still parks the later
   quads at its position.
-- `make top-full` has not been run as a whole. Its one run on the RTL at the
-  start of this round ended 25 of its 248 runs in three hours on a loaded
-  machine (23 passed, 2 stopped by the wall-clock limit, one of which passed
-  alone), and about 45 more were run alone and passed apart from the known
-  seed 6 cover miss. The random runs with a fixed read latency, with
-  backpressure and in reverse order, and the frame-end and counter matrices,
-  have not been run on the current RTL. The results are in
+- `make top-full` has not been run to the end. It records each result under
+  the hash of the simulator's sources and skips the runs that passed on the
+  same sources, so it can be stopped and started again (`make
+  top-full-table` prints every run). Its run on commit 00e4806 (sources of
+  33dc7f2) was stopped after about three hours with 84 of its 251 runs
+  ended, all passed: the frame_end and counters matrices, and the random
+  scene with a fixed read latency, with backpressure and in reverse order
+  on seeds 1 to 4. Those three modes on seeds 5 to 10 and the other 113
+  runs have no result on the current RTL. Most of them passed on commit
+  e6bc9fa and the blend_latency matrix on 33dc7f2, and random with two
+  instances on seed 9 has no result on any RTL. The results are in
   `doc/verification.rst` section 6.5.
 - Four instances on seed 6 of the large random scene never build a list of
   two or more blocks, in the design or in the model (the scene's busiest
