@@ -831,107 +831,6 @@ counters 1,227, random 9,604). The two runs in progress when it was stopped
 (random with one instance on seed 5, fixed latency and backpressure) left no
 result.
 
-Run                                                Result       CPU s  Note
-================================================== ============ ====== ==========================================================
-``random insts=1 order=random seed=1``             pass         161
-``random insts=1 order=random seed=2``             pass         306
-``random insts=1 order=random seed=3``             pass         346
-``random insts=1 order=random seed=4``             pass         221
-``random insts=1 order=random seed=5``             pass         440
-``random insts=1 order=random seed=6``             pass         164
-``random insts=1 order=random seed=7``             pass         250
-``random insts=1 order=random seed=8``             pass         397
-``random insts=1 order=random seed=9``             pass         372
-``random insts=1 order=random seed=10``            pass         375
-``random insts=2 order=random seed=1``             pass         207
-``random insts=2 order=random seed=2``             pass         456
-``random insts=2 order=random seed=3``             pass         358
-``random insts=2 order=random seed=4``             pass         288
-``random insts=2 order=random seed=5``             timeout      483    stopped by the 1,800-second wall-clock limit at 483 CPU s,
-                                                                       passed alone without the limit in 1,080,479 cycles and 516
-                                                                       CPU s
-``random insts=2 order=random seed=6``             pass         176
-``random insts=2 order=random seed=7``             pass         339
-``random insts=2 order=random seed=8``             pass         490
-``random insts=2 order=random seed=9``             timeout      505    stopped by the 1,800-second wall-clock limit at 505 CPU s
-                                                                       before its first progress line (one million cycles), not
-                                                                       run again
-``random insts=2 order=random seed=10``            pass         456
-``random insts=4 order=random seed=1``             pass         283
-``random insts=4 order=random seed=2``             pass         318
-``random insts=4 order=random seed=3``             pass         268
-``random insts=4 order=random seed=4``             pass         272
-``random insts=4 order=random seed=5``             not finished
-``random insts=4 order=random seed=6``             known        229    run alone with the current testbench, no list of two or
-                                                                       more blocks in the hardware or in the model
-``random insts=4 order=random`` seeds 7 to 10      not finished
-``random insts=1 latency=200`` seeds 1 to 10       not finished
-``random insts=2 latency=200`` seeds 1 to 10       not finished
-``random insts=4 latency=200`` seeds 1 to 10       not finished
-``random insts=1 backpressure=0.5`` seeds 1 to 10  not finished
-``random insts=2 backpressure=0.5`` seeds 1 to 10  not finished
-``random insts=4 backpressure=0.5`` seeds 1 to 10  not finished
-``random insts=1 order=reverse`` seeds 1 to 10     not finished
-``random insts=2 order=reverse`` seeds 1 to 10     not finished
-``random insts=4 order=reverse`` seeds 1 to 10     not finished
-``random hot=2 insts=4 seed=6``                    pass         202    run alone, a two-block list in every binner
-``random insts=4 tris=1500 target=256x256 seed=5`` not finished
-``read_depth target=128x96``                       pass         24     run alone, 64 reads outstanding in 139 cycles, 19.5 bytes
-                                                                       per clock in the best 1,000 cycles
-``read_depth insts=4 tris=1500 target=256x256``    pass         597    run alone, 64 reads outstanding on every instance (272 to
-                                                                       410 cycles), 23.2 bytes per clock in the best 1,000 cycles
-``read_depth target=128x96 fetch_only=1``          pass         21     added after the tier run and run alone on the RTL with the
-                                                                       64-entry tag queue of qm_tile_sched (section 6.4)
-``partial insts=1``                                pass         761    run alone with the current testbench, 17 partial renders,
-                                                                       CNT_TILES_LOADED 805
-``partial insts=2``                                pass         508    run alone with the current testbench, nine partial
-                                                                       renders, CNT_TILES_LOADED 432 in all
-``partial insts=4``                                pass         251    run alone with the current testbench, CNT_PARTIALS 4 and
-                                                                       CNT_TILES_LOADED 48 per instance
-``partial_ended``                                  pass         300    run alone with the current testbench
-``partial_additive``                               pass         566    run alone with the current testbench, CNT_PARTIALS 4 and
-                                                                       CNT_TILES_LOADED 48 per instance
-``partial_marker``, 2 runs                         not finished
-``partial_sync limit=7200``                        not finished
-``watertight insts=1``                             pass         29     run alone with the current testbench
-``watertight insts=4``                             pass         43     run alone with the current testbench
-``watertight_blend insts=2``                       pass         34     run alone with the current testbench
-``watertight_blend insts=4``                       pass         51     run alone with the current testbench
-``window``                                         pass         116    run alone with the current testbench, CNT_WAIT_WINDOW
-                                                                       5,743 and 0
-``window_nomarker``                                pass         117    run alone with the current testbench, CNT_WAIT_WINDOW
-                                                                       19,742 and 1,145
-``reset_mid insts=2``                              pass         46     run alone with the current testbench
-``axi_error insts=4 class=0``                      pass         57     run alone with the current testbench
-``axi_error insts=4 class=1``                      pass         55     run alone with the current testbench
-``axi_error insts=4 class=2``                      pass         52     run alone with the current testbench
-``axi_error insts=4 class=3``                      pass         327    run alone with the current testbench
-``axi_error insts=4 class=4``                      pass         57     run alone with the current testbench
-``axi_error insts=4 class=5``                      pass         61     run alone with the current testbench
-``abort_full insts=4``                             pass         158    run alone with the current testbench
-``slot_wait``                                      pass         6      run alone with the current testbench
-``abort_start insts=2 when=fetch``                 pass         37     run alone with the current testbench
-``abort_start insts=2 when=shown``                 pass         32     run alone with the current testbench
-``bad_tag``                                        pass         33     run alone with the current testbench
-``binner_rate``                                    pass         71     run alone with the current testbench, 0.512 triangles per
-                                                                       clock
-``tile_gap insts=1``                               pass         63     run alone with the current testbench
-``frame_end``, 36 runs                             not finished
-``blend_latency``, 40 runs                         not finished
-``counters``, 12 runs                              not finished
-``blend_rgba16f``                                  pass         4      run alone with the current testbench
-``depth_order``                                    pass         2      run alone with the current testbench
-``discard_zout``                                   pass         3      run alone with the current testbench
-``edge_target``                                    pass         8      run alone with the current testbench
-``guard_band``                                     pass         6      run alone with the current testbench
-``input_errors``                                   pass         1      run alone with the current testbench
-``reverse_return``                                 pass         1      run alone with the current testbench
-``skewed_streams``                                 pass         29     run alone with the current testbench
-``tile_corners``                                   pass         3      run alone with the current testbench
-``untouched_load``                                 pass         11     run alone with the current testbench
-``partial_8k limit=14400``                         not finished
-================================================== ============ ====== ==========================================================
-=======
 The table below lists every run of the list in queue order (column ``#``).
 The frame_end and counters matrices and the random scene with a fixed read
 latency, with backpressure and in reverse order had not been run on the
