@@ -377,6 +377,26 @@ abort_late          four instances, DECERR on the descriptor read of instance 0,
                     and instance 3 must never show ``active``. The same job then runs on
                     all four and is compared with the model
 bad_tag             returns with tags not in flight
+regs                two instances, no model comparison. The register rules of section
+                    6.6 checked through APB from reset: a write started in the first
+                    cycle after ``rst_n`` rises, every reset value, every word offset of
+                    ``paddr`` read and written, read-only and write-only registers,
+                    unnamed bits, ERR and IRQ_STATUS semantics, refused DESC_LO writes,
+                    CTRL with and without a job, four jobs of 150 triangles on 96x64
+                    (one refused start while busy, one software abort), a reset with
+                    every register changed, and CTRL.ABORT to an instance not yet
+                    started. ``pready`` must be high in every cycle after the two
+                    cycles that follow the release of reset
+regs_capture        one instance, four jobs: every bin write (ID 4) fails, then every
+                    render-fetch read (ID 1) fails with ERR.AXI still set, then again
+                    after ERR.AXI is cleared, then a job without error. ERR_INFO and
+                    ERR_ADDR must hold the first error response seen at the port and
+                    keep it until ERR.AXI is cleared
+abort_fetch         one instance, up to 24 aborts in a row, three of every four by
+                    error responses on every render-fetch read and one by CTRL.ABORT at
+                    a random point of the job. The rounds stop at the first AXI request
+                    accepted after the end of a job. ERR, IRQ_STATUS and STATUS are then
+                    checked over 1,000 idle cycles, and a job without error must complete
 read_depth          color and D24S8 loads, a fixed read latency of 200 cycles, AR and R
                     never stalled. The count of reads outstanding on each master, from
                     the AR handshake to the beat with RLAST, must stay at or below 64 in
@@ -440,7 +460,8 @@ top-full    outside  the large random scene on seeds 1 to 10 for one, two and fo
                      then every
                      test of section 6.2 (partial with one, two and four instances,
                      partial_marker, partial_sync, axi_error and abort_full with four,
-                     abort_start in both modes, abort_late, watertight_blend, reset_mid),
+                     abort_start in both modes, abort_late, watertight_blend, reset_mid,
+                     regs, regs_capture on seeds 1 and 2, abort_fetch),
                      every scene, and partial_8k last with a limit of four hours (partial_sync
                      has two)
 =========== ======== =====================================================================
@@ -1059,6 +1080,134 @@ passed alone without the limit. Seed 9 has no result on any RTL.
 The shader model holds a reverse batch until its oldest quad has waited
 1,010 to 2,000 cycles and then returns it last first, one quad per cycle,
 so the reverse runs reach 256 quads at the shader.
+
+6.6 Register and status rules
+-----------------------------
+
+The register, status and interrupt rules of interface specification sections
+11 and 12, the job start rules of sections 12.2 and 9.5 and the properties of
+section 9.6 were compared with the checks of the axi_regs unit test and of the
+top-level harness. The rules that neither checked are listed below with the
+test that checks each now. The expected values come from the specification.
+
+================================================= ============ ===================================
+Rule                                              Section      Test
+================================================= ============ ===================================
+``pready`` high in every cycle after reset, no    12.1         regs
+wait states
+an access started in the first cycle after        12.5         regs
+``rst_n`` rises completes two cycles later and
+has its normal effect (the unit test reads only)
+every register and counter at its reset value     11.2, 12.5   regs
+after a reset with every register changed
+PSLVERR and zero data at every unmapped word      12.1, 11.1   regs
+offset, and no effect of a write there (the
+harness reads one offset, the unit test five)
+writes to INFO, STATUS, IRQ_STATUS, ERR_INFO and  12.1         regs
+ERR_ADDR ignored, IRQ_CLEAR reads zero, unnamed
+bits read as zero
+ERR is W1C: zeros and other bits leave a bit set, 12.1, 12.3   regs
+DROP_CAUSE is not written, IRQ_CLEAR leaves ERR
+DESC_LO with INSTS 0, 5, 6 and 7 refused and      12.2         regs
+left unchanged (the unit test tries 3)
+IRQ_STATUS read-only, IRQ_CLEAR clears only the   12.3         regs
+bits written, ``irq`` one cycle behind IRQ_ENABLE
+IRQ_STATUS.ERROR set again by an ERR bit that was 12.3         regs
+already set
+ERR bits kept over a job start and a job          12.3         regs
+STATUS exactly zero after job done, ABORT_DONE    12.1         regs
+cleared by the next job start, ABORTING during an
+abort, PHASE nonzero during a job
+CTRL written without ABORT has no effect, with    12.1         regs
+and without a job
+abort without a job sets ABORT_DONE and           12.4         regs
+IRQ_STATUS.ABORT and is not shown on the sideband
+CTRL.ABORT to an instance not yet started has no  9.5 rule 1   regs
+effect on the job
+counters not cleared by a refused DESC_LO write,  12.6         regs
+cleared by the one that starts a job, kept after
+job done and abort done, cleared by reset
+``s_tri_tready`` low before the first job start   2.3          regs
+the first error response is captured, later ones  12.4         regs_capture
+of the same abort are not, and the capture is
+kept until ERR.AXI is cleared (the harness checks
+only that the address lies in the failing range)
+no AXI request after abort done, and no error     11.3, 12.4   regs_capture, abort_fetch
+while no job runs
+================================================= ============ ===================================
+
+The rules below still have no check.
+
+- A bit of IRQ_STATUS set and cleared in the same cycle stays set (12.3). No
+  top-level stimulus can place the IRQ_CLEAR write on the cycle of the event,
+  and the axi_regs unit test does not try it.
+- A counter wraps from 2^32 - 1 to zero (12.6). No test reaches 2^32 events.
+- ``stop`` falls only at the release or an abort (9.6 property 5). The
+  harness checks the rise only.
+
+The specification leaves the points below open. The tests print what the
+RTL does and do not check it.
+
+- Offsets of ``paddr`` that are not word aligned. Section 12.1 places the
+  registers at word-aligned offsets and answers an offset that is not listed
+  with PSLVERR, which can be read either way for ``paddr`` bits 1:0. The RTL
+  answers 0x001, 0x002, 0x003, 0x00A, 0x025 and 0x102 with PSLVERR and zero
+  data.
+- ERR_INFO after ERR.AXI is cleared. The capture keeps its values until then,
+  and nothing is said about them after it. The RTL clears VALID and keeps
+  the class and response fields (0x24 after a class 4 SLVERR capture).
+- A write of DESC_HI while STATUS.BUSY is high. Only the refusal of DESC_LO
+  is specified. The tests write DESC_HI with its current value only.
+- The duration of an abort without a job ("a few cycles", 12.4). The RTL
+  shows STATUS.BUSY low 6 cycles after the CTRL write.
+
+IRQ_STATUS.ERROR "is set whenever any ERR bit is set" is read as an event,
+as "including a bit that was already set" implies, so IRQ_CLEAR.ERROR clears
+it while ERR stays nonzero. The RTL behaves so.
+
+The three tests were run alone on seed 1 and further seeds with
+``dv/tb/run_top`` on the simulator of ``make top-build`` (checkers bound),
+on the RTL of commit f51c617. They are in top-full (``FULL_RUNS`` of
+``dv/top.mk``), not in top-quick. The results are listed below.
+
+======================== ======== ====== ====================================================
+Run                      Result   CPU s  Figure or cause
+======================== ======== ====== ====================================================
+regs                     known    24     ``pready`` low in the third cycle after ``rst_n``
+                                         rises, a write started in the first cycle after the
+                                         release completes in the third, not the second. Every
+                                         other rule of the table passes. Job of 11,984 cycles
+regs seed=2              known    27     same cause
+regs_capture             known    2      render-fetch read accepted two cycles after abort
+                                         done, its SLVERR then aborts the job without error
+regs_capture seed=2, 3   pass     7, 8   first of 4 bin-write errors and of 228 to 256
+                                         render-fetch errors captured, capture kept with
+                                         ERR.AXI set
+abort_fetch              known    RUNS1  render-fetch read accepted two cycles after abort
+                                         done, in the third round. Its error response sets
+                                         ERR.AXI, IRQ_STATUS.ABORT and ERROR with no job
+abort_fetch seeds 2 to 6 known    RUNS2  same cause, in the first to twelfth round
+======================== ======== ====== ====================================================
+
+The two failures are described below for the designer.
+
+1. Reset exit. Stimulus: ``rst_n`` low for 8 cycles, raised before cycle 8,
+   an APB write of IRQ_ENABLE with its setup phase in cycle 8. Expected:
+   ``pready`` low in cycles 8 and 9 and high from cycle 10, the write done
+   in cycle 10 (sections 11.2, 12.1 and 12.5). Observed: ``pready`` low in
+   cycle 10 as well, the write done in cycle 11 with its normal effect. The
+   reading counts the cycles as the harness reset check does, which finds
+   the outputs quiet in cycles 8 and 9.
+2. Render fetch after abort done. Stimulus: one instance, 150 triangles on
+   96x64, every read with ID 1 answered with SLVERR or DECERR. Expected: no
+   AXI request from abort done to the next DESC_LO write, because the abort
+   stops new transactions and ends only when every transaction has completed
+   (sections 11.3 and 12.4). Observed: ``irq`` rises (IRQ_STATUS.ABORT), and
+   two cycles later an AR with ID 1 is accepted at the next 128-byte burst of
+   the sequence in progress (0x10002a3c80 after 0x10002a3c00 on seed 1 of
+   regs_capture, cycle 3,632). Its error response arrives with no job
+   running, sets ERR.AXI, takes a new capture and raises IRQ_STATUS.ABORT,
+   or, when the next job has started, aborts that job.
 
 7 Corner Cases
 ==============

@@ -89,6 +89,7 @@ FULL_LIST   := $(FULL_RANDOM) \
                +test=abort_full+insts=4 +test=slot_wait \
                +test=abort_start+insts=2+when=fetch +test=abort_start+insts=2+when=shown +test=abort_late \
                +test=bad_tag +test=binner_rate +test=tile_gap+insts=1 \
+               +test=regs +test=regs_capture +test=regs_capture+seed=2 +test=abort_fetch \
                $(FRAME_RUNS) $(BLEND_RUNS) $(COUNTER_RUNS) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) \
                +test=partial_8k+limit=14400

@@ -17,6 +17,7 @@
 #include "qm_measure.h"
 #include "qm_measure_regs.h"
 #include "qm_read_depth.h"
+#include "qm_regs_audit.h"
 #include "qm_scene_gen.h"
 
 #ifdef QM_TB_MOCK
@@ -118,6 +119,19 @@ int main(int argc, char **argv) {
   if (order == "reverse") knobs.shader.reverse_batch = 64;
   Job job;
   std::string error;
+
+  // Register, status and interrupt rules on two instances of their own
+  if (test == "regs" || test == "regs_capture" || test == "abort_fetch") {
+    std::vector<TopType *> pair = {make_top(), make_top()};
+    RegsAudit<TopType> audit(pair, seed);
+    bool passed = audit.run(test);
+    for (TopType *top : pair) {
+      top->final();
+      delete top;
+    }
+    std::printf("%s qm_top %s: %zu errors\n", passed ? "PASS" : "FAIL", test.c_str(), audit.errors.size());
+    return passed ? 0 : 1;
+  }
 
   // Test selection
   if (test == "scene") {

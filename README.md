@@ -175,6 +175,20 @@ weakness found by a test or by reading. The failing tests are also listed in
   e6bc9fa and the blend_latency matrix on 33dc7f2, and random with two
   instances on seed 9 has no result on any RTL. The results are in
   `doc/verification.rst` section 6.5.
+- After an abort caused by error responses on the render-fetch reads (ID 1),
+  qm_top accepts one more render-fetch read two or three cycles after abort
+  done, with no job running (interface sections 11.3 and 12.4). Its error
+  response then sets ERR.AXI, a new capture and an abort interrupt on an idle
+  instance, or aborts the next job. `abort_fetch` fails on seeds 1 to 6 and
+  `regs_capture` on seed 1. Following such a stale response, an abort was also
+  seen to end with tile stores (ID 5) still being issued, and the triangle
+  input once not drained to TLAST. Those two were seen only after a stale
+  response and have not been isolated.
+- `pready` is low in the third cycle after `rst_n` rises, one cycle longer
+  than interface sections 12.1 and 12.5 allow, so an APB access started in
+  the first cycle after the release completes a cycle late (`regs`). The
+  reading counts the cycles as the harness reset check does, with the cycle
+  in which `rst_n` is first sampled high as the first of the two.
 - Four instances on seed 6 of the large random scene never build a list of
   two or more blocks, in the design or in the model (the scene's busiest
   tile holds 43 to 53 references per binner, which fit one block), so the run
