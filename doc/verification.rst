@@ -1165,29 +1165,33 @@ IRQ_STATUS.ERROR "is set whenever any ERR bit is set" is read as an event,
 as "including a bit that was already set" implies, so IRQ_CLEAR.ERROR clears
 it while ERR stays nonzero. The RTL behaves so.
 
-The three tests were run alone on seed 1 and further seeds with
+The three tests were run on seeds 1 to 6 (``regs`` on 1 and 2) with
 ``dv/tb/run_top`` on the simulator of ``make top-build`` (checkers bound),
-on the RTL of commit f51c617. They are in top-full (``FULL_RUNS`` of
-``dv/top.mk``), not in top-quick. The results are listed below.
+two runs at a time at a load of about 20 on eight cores, on the RTL of
+commit f51c617. They took 197 CPU seconds in all. They are in top-full
+(``FULL_RUNS`` of ``dv/top.mk``), not in top-quick. The results are listed
+below.
 
-======================== ======== ====== ====================================================
-Run                      Result   CPU s  Figure or cause
-======================== ======== ====== ====================================================
-regs                     known    24     ``pready`` low in the third cycle after ``rst_n``
-                                         rises, a write started in the first cycle after the
-                                         release completes in the third, not the second. Every
-                                         other rule of the table passes. Job of 11,984 cycles
-regs seed=2              known    27     same cause
-regs_capture             known    2      render-fetch read accepted two cycles after abort
-                                         done, its SLVERR then aborts the job without error
-regs_capture seed=2, 3   pass     7, 8   first of 4 bin-write errors and of 228 to 256
-                                         render-fetch errors captured, capture kept with
-                                         ERR.AXI set
-abort_fetch              known    RUNS1  render-fetch read accepted two cycles after abort
-                                         done, in the third round. Its error response sets
-                                         ERR.AXI, IRQ_STATUS.ABORT and ERROR with no job
-abort_fetch seeds 2 to 6 known    RUNS2  same cause, in the first to twelfth round
-======================== ======== ====== ====================================================
+============================ ======== ======= ================================================
+Run                          Result   CPU s   Figure or cause
+============================ ======== ======= ================================================
+regs                         known    24      ``pready`` low in the third cycle after ``rst_n``
+                                              rises, so a write started in the first cycle
+                                              after the release completes in the third, not
+                                              the second. Every other rule of the table
+                                              passes. Jobs of 11,984 cycles
+regs seed=2                  known    26      same cause, jobs of 13,270 cycles
+regs_capture seeds 1 and 4   known    2, 7    render-fetch read accepted two cycles after
+                                              abort done. On seed 1 its SLVERR then aborts
+                                              the job meant to run without error
+regs_capture seeds 2, 3, 5,  pass     6 to 8  first of 4 or 5 bin-write errors and of 228 to
+6                                             256 render-fetch errors captured, capture kept
+                                              while ERR.AXI stays set
+abort_fetch seeds 1 to 6     known    12 to   render-fetch read accepted two cycles (three on
+                                      38      seed 4) after abort done, after 2 to 21 aborts.
+                                              Its error response sets ERR.AXI,
+                                              IRQ_STATUS.ABORT and ERROR with no job running
+============================ ======== ======= ================================================
 
 The two failures are described below for the designer.
 

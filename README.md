@@ -180,7 +180,7 @@ weakness found by a test or by reading. The failing tests are also listed in
   done, with no job running (interface sections 11.3 and 12.4). Its error
   response then sets ERR.AXI, a new capture and an abort interrupt on an idle
   instance, or aborts the next job. `abort_fetch` fails on seeds 1 to 6 and
-  `regs_capture` on seed 1. Following such a stale response, an abort was also
+  `regs_capture` on seeds 1 and 4. Following such a stale response, an abort was also
   seen to end with tile stores (ID 5) still being issued, and the triangle
   input once not drained to TLAST. Those two were seen only after a stale
   response and have not been isolated.
