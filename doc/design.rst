@@ -93,7 +93,10 @@ of a late quad by tag. ``or_rt`` is accepted only when both qm_zs and
 qm_blend are ready. For every retired quad qm_zs returns
 ``zs_bl_late_valid`` and a 16-bit pass mask ``zs_bl_late_pass`` exactly
 ``QM_LATE_LAT`` cycles after the retire handshake (all ones for a quad that
-was tested early), so the blend's write stage can be aligned to it.
+was tested early), so the blend's write stage can be aligned to it. qm_order
+reads the same result to release the successor of a quad that fails the late
+test (qm_order section 3.4), and qm_blend asks qm_order for a retire cycle
+without queued work on ``bl_or_replay`` when it has a parked quad to replay.
 
 2.3 Memory ports
 ----------------

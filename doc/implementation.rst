@@ -336,7 +336,7 @@ qm_bin_walk   74,062    14,777  0      11,366.7    +472.1 ps    +464.9 ps
 qm_list_wr    397,994   55,251  92     72,117.2    +70.8 ps     +43.9 ps
 qm_raster     228,221   27,490  4      32,294.6    +286.4 ps    +17.6 ps
 qm_tile_sched 146,071   20,987  98     42,461.3    +194.0 ps    -3,041.9 ps
-qm_order      83,880    11,757  22     16,859.5    +20.2 ps     +160.1 ps
+qm_order      85,311    12,111  22     17,117.1    +168.0 ps    +20.2 ps
 qm_axi_regs   72,304    13,905  27     16,911.3    +79.1 ps     +119.1 ps
 qm_zs         231,118   44,464  176    75,991.1    +390.0 ps    +390.9 ps
 qm_resolve    161,798   26,286  0      22,632.3    +138.6 ps    +204.4 ps
@@ -362,8 +362,13 @@ allocator, chain table and retire choice, which cost 9,041 cells and took its
 slack from +160.1 ps to +57.5 ps, because synthesis no longer optimizes
 across the kept block boundaries. The nothing-to-write flag of its retire
 choice (``doc/units/qm_order.rst`` section 3.4) then took it to +20.2 ps and
-83,880 cells. The worst path still runs from the registered return tag
-through the chain table and the retire choice back into the chain heads.
+83,880 cells, and the late line and the replay request of the same section
+to +1.5 ps, on the path from the registered return tag through the chain
+table and the retire choice back into the chain heads. Its first 1 ns was a
+ten-level buffer tree from the return tag register, which also addressed
+every per-tag array of the other blocks. The chain table now registers the
+return tag itself, which gave +168.0 ps and 85,311 cells, and the worst path
+runs from the pick to the chain table's copy of it.
 ``qm_axi_regs`` gave +79.1 ps after its job control moved to
 ``qm_axi_regs_job``, on a path inside the unchanged ``u_rd``. The ``qm_blend``
 figure is of its interlock that ignores quads with nothing to write.
@@ -427,10 +432,10 @@ The gate-level reset check of every unit is given in section 5.
 ===============
 
 No path fails setup at WC after synthesis in any unit. The thinnest unit
-margins are ``qm_order`` (+20.2 ps, return tag to the chain heads, after the
-split and the nothing-to-write flag of its retire choice) and ``qm_list_wr``
-(+70.8 ps after the split of ``qm_list_bank``, a figure that has varied by
-about 70 ps between runs of nearly the same RTL). ``qm_top`` was last
+margin is ``qm_list_wr`` (+70.8 ps after the split of ``qm_list_bank``, a
+figure that has varied by about 70 ps between runs of nearly the same RTL).
+``qm_order`` was at +20.2 ps before the chain table took its own copy of the
+return tag, and is at +168.0 ps now (section 6). ``qm_top`` was last
 timed before those splits, at +9.5 ps on a path from the instance strap, which
 the constraints now treat as a false path (section 3). The recovery paths of
 the unbuffered ``rst_n`` are outside the reported slack, as section 3.2 says.
@@ -456,8 +461,8 @@ qm_prim_in    the unit                                              qm_prim_in  
 qm_prim_wr    the unit                                              qm_prim_wr             31,155
 qm_order      unit logic (input, link, return capture, dispatch)    qm_order               4,732
 qm_order      ``u_alloc``, the tag allocator                        qm_order_alloc         11,454
-qm_order      ``u_chain``, the chain table with its tail RAM        qm_order_chain         46,583
-qm_order      ``u_retire``, ready tags, pick and retire stage       qm_order_retire        13,216
+qm_order      ``u_chain``, the chain table with its tail RAM        qm_order_chain         46,235
+qm_order      ``u_retire``, ready tags, pick and retire stage       qm_order_retire        22,890
 qm_setup      unit logic with ``u_plane`` and ``u_area_mac``        qm_setup               55,073
 qm_setup      ``u_div_hi``                                          qm_setup_div_hi        49,374
 qm_setup      ``u_div_lo``                                          qm_setup_div_lo        54,324
@@ -510,8 +515,8 @@ The largest figure of a multi-instance row is given, and the figure of
 100,000 cells, so each of the four is a block (``qm_zs_range``,
 ``qm_zs_late``, ``qm_zs_out`` and ``qm_zs_hiz``). The RGBA8 lanes are laid
 out as one ``qm_blend_u8`` lane. ``u_order`` of ``qm_tile_sched`` and
-``u_bmp`` of ``qm_list_wr`` stay with their parents. The ``qm_order`` rows come from ``make synth UNIT=qm_order`` after its
-split, and the ``qm_axi_regs`` rows from ``make synth UNIT=qm_axi_regs``
+``u_bmp`` of ``qm_list_wr`` stay with their parents. The ``qm_order`` rows
+come from ``make synth UNIT=qm_order`` of the current RTL, and the ``qm_axi_regs`` rows from ``make synth UNIT=qm_axi_regs``
 after its split. The ``qm_list_wr`` rows are of its run after the
 split of ``qm_list_bank``, whose lookup and placement modules are flattened
 into the bank. The lines of these blocks in

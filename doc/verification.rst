@@ -352,7 +352,10 @@ frame_end           as tile_gap, resolved color store only, run with one and fou
 blend_latency       500 triangles on 128x96, shader latency 20 to 40 (``+shader=short``) or
                     20 to 2,000 (``+shader=long``), every state blending, one state in four
                     discarding at a rate of 0.3 per pixel, one in four writing depth by the
-                    plane and one in four by the shader, depth test ALWAYS, no stencil
+                    plane and one in four by the shader, depth test ALWAYS, no stencil.
+                    With ``+late=1`` every state but two tests and writes depth with LESS,
+                    LEQUAL or GREATER, and two states test stencil with EQUAL, so that a
+                    sample passes and fails in turn
 slot_wait           one instance, 400 small triangles on 256x64, shader latency 20 to 4,000,
                     returns that wait for a color slot required
 reset_mid           ``rst_n`` asserted with AXI writes outstanding, then the job again
@@ -1086,12 +1089,17 @@ section 6.1. For every quad it records the cycle of its return beat at
 ``s_ret``, of its retire handshake on ``or_rt`` and of the pulse of
 ``bl_obs_write_valid`` with its tag on ``bl_obs_write_tag``. The quads of
 each tile and quad position are then taken in dispatch order. An earlier
-quad is pending until its write pulse, or until its retire handshake when
-every pixel with a covered sample was discarded (interface section 3.3).
-The depth test of the scene is ALWAYS and no state uses stencil, so no quad
-fails the late test. The test fails on a state that could, because the end
-of a quad killed there is not seen. A quad that ends in the cycle of a
-return is no longer pending for it.
+quad is pending until its write pulse, or until its retire handshake when it
+has no sample to write (interface section 3.3). By default the depth test of
+the scene is ALWAYS and no state uses stencil, so no quad fails the late
+test, and the test fails on a state that could. With ``+late=1`` the depth
+tests can fail and two states test stencil, and the probe reads the late
+pass mask of every retired quad on ``zs_bl_late_valid`` and
+``zs_bl_late_pass``, three cycles after its retire handshake. A quad whose
+covered samples left after discard all fail has nothing to write. That run
+fails when no counted quad returned 12 cycles or less after the retire of a
+quad that failed the late test. A quad that ends in the cycle of a return
+is no longer pending for it.
 
 A quad is counted when no earlier quad at its position is pending at its
 return and its context was bound to a color slot (``rs_or_bind_valid``)
@@ -1102,7 +1110,9 @@ quad at its position. A quad that returned while an earlier one was pending
 is reported apart with the cycles from the end of that quad to its own write.
 Quads whose slot was bound later are counted apart as color-slot waits.
 Quads of discarding, depth-writing and other states are reported separately
-and together, each with a histogram.
+and together, each with a histogram. The run also prints the quads that
+qm_blend parked, withdrew from s1 and replayed, and the replays in a cycle
+in which the retire port was held.
 
 11 Code Coverage
 ================

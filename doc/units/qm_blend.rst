@@ -42,6 +42,7 @@ Port                     Dir   Width  Description
 ``rs_bl_*``, ``bl_rs_*`` both  --     slot access port (section 6)
 ``bl_ax_discard_err``    out   1      pulse: discard by a state without the discard flag
 ``bl_idle``              out   1      no quad or tile end in the pipeline
+``bl_or_replay``         out   1      the oldest parked quad is ready to replay
 ``bl_obs_write_valid``   out   1      pulse: the slot write of a retired quad is issued
 ``bl_obs_write_tag``      out   8      tag of that quad, from ``QM_RT_TAG``
 ======================== ===== ====== ===================================================
@@ -169,31 +170,63 @@ mask also holds the late pass mask. An older quad whose mask is empty, or
 that is suppressed, is no hazard, so a quad behind one that writes nothing
 is not held.
 
-Such a quad is accepted from the retire stream all the same and is placed in
-a four-entry interlock buffer, so the quads behind it in qm_order keep
-retiring at one per clock. A later quad at a position held in the buffer is
-placed behind it. The oldest entry is replayed into s1 once its position is
-clear and its late result has arrived, which qm_zs sends ``QM_LATE_LAT``
-cycles after the retire handshake whether or not the quad was parked. A
-replay owns s1 in its cycle. Entries leave in the order they arrived, so the
-writes of every position stay in retire order.
+A quad that meets the interlock is accepted from the retire stream all the
+same and is placed in a four-entry interlock buffer, so the quads behind it
+in qm_order keep retiring at one per clock. A later quad at a position held
+in the buffer is placed behind it, unless the late result of the held quad
+has arrived and leaves it no sample to write. A quad with no sample left
+after discard is never parked, because what it reads does not matter. The
+oldest entry is replayed into s1 once its position is clear, or at once
+when it has nothing to write, and its late result has arrived, which qm_zs
+sends ``QM_LATE_LAT`` cycles after the retire handshake whether or not the
+quad was parked. A replayed quad carries its late result in its mask from
+s1. Entries leave in the order they arrived, so the writes of every position
+stay in retire order.
+
+A replay owns s1 in its cycle, so it waits for a cycle in which the retire
+port has no beat for s1: no beat, a quad that parks, or a tile end that
+waits for the buffer. A beat held back for a replay could be a returned
+quad that then loses its bypass in qm_order (qm_order section 3.3). A quad
+that parks is taken in the cycle of a replay. While the head is ready,
+``bl_or_replay`` asks qm_order to leave a cycle free of queued work, which
+comes with the first cycle without a return to retire. qm_order counts the
+returns that pass over a waiting replay against its wait limit (qm_order
+section 3.6), so a run of returns in every cycle is ended by holding new
+quads at its input. The quads behind the head at its position are pending
+meanwhile, and qm_order selects no tile end.
+
+A late-tested quad (``QM_RT_LATE``) that entered from the retire port has
+its late result in its mask only from s4. In s2 and s3 it is passed: a
+later quad at its position enters s1 as if it were not there, so the
+successor of a quad that fails every sample of the late test is written 12
+cycles after its return (interface section 3.3). In its s1 cycle the
+passing quad is checked against that quad, now in s3 with the late result
+of the cycle or in s4. If it writes after all, the passing quad is
+withdrawn: it is cleared from s2 and placed in the buffer ahead of a quad
+parked in the same cycle, and its destination read is dropped. Its late
+result arrives ``QM_LATE_LAT`` - 1 cycles after the withdrawal, in the late
+slot that its own entry to s1 left free. One buffer entry is held while a
+passing quad is in s1, so a quad passes only with room for it.
 
 qm_order holds a quad back from retire while the quad before it at its
 position can still be in s1 to s9, unless that quad has every covered pixel
-discarded (qm_order section 3.4). The buffer therefore takes only a quad that
-linked to an empty chain in qm_order and came back from the shader within a
-few cycles of its dispatch, and the retire stream otherwise runs at one quad
-per clock without replays.
+discarded or fails the late test (qm_order section 3.4). The buffer
+therefore takes only a quad that linked to an empty chain in qm_order and
+came back from the shader within a few cycles of its dispatch, and a quad
+that returned within two cycles after the retire of a late-tested quad that
+writes. The retire stream otherwise runs at one quad per clock without
+replays.
 
 ``bl_rt_ready`` is low in the cases below.
 
-========================================= ================================================
-Case                                      Reason
-========================================= ================================================
-an entry is replayed in this cycle        s1 is taken
-a quad needs the buffer and it is full    no room
-a tile end while the buffer holds a quad  the tile end must follow every write of its tile
-========================================= ================================================
+============================================ ================================================
+Case                                         Reason
+============================================ ================================================
+a quad needs the buffer and it has no room   no room, counting the entry held for a passing
+                                             quad in s1
+a tile end while the buffer holds a quad or  the tile end must follow every write of its tile
+a passing quad is in s1
+============================================ ================================================
 
 Since the pipeline keeps order from s1 on, every write of a tile is done when
 its tile end reaches s10.
@@ -274,12 +307,20 @@ Check                                            Result
 every factor with every operation, both formats  75 of 75 pairs blended
 slot contents after every tile                   equal to the model, bit for bit
 write masks, sample masks, late masks, discard   random per quad, discard errors counted
-back-to-back quads at one position               one hot position per tile
-interlock buffer                                 about 4,000 quads parked per seed, buffer full
-interlock decision of every retired quad         equal to a model of section 5; per seed 7 to 13
+back-to-back quads at one position               one hot position per tile, two in one tile of
+                                                 four, which fails about half its quads in the
+                                                 late test
+interlock buffer                                 3,337 to 3,459 quads parked per seed, buffer
+                                                 full
+interlock decision of every retired quad         equal to a model of section 5; per seed 54 to 73
                                                  quads passed an older quad with every pixel
-                                                 discarded, 16 to 27 one with every sample
-                                                 failing the late test
+                                                 discarded, 74 to 93 one with every sample
+                                                 failing the late test, 37 to 66 a parked quad
+                                                 with nothing to write, and 34 to 49 quads with
+                                                 nothing to write were not parked at a hazard
+withdrawal of every passing quad                 equal to the model; per seed 62 to 99 quads
+                                                 passed one waiting for its late result, 29 to
+                                                 57 of them were withdrawn
 retire handshake to ``bl_obs_write_valid``       10 cycles in both formats, every quad checked
 ================================================ ==============================================
 
@@ -318,7 +359,8 @@ logic, as described in section 4.
 The checker ``dv/sva/qm_blend_sva.sv`` holds the retire handshake, the
 alignment of the late result with s3 or with a parked quad, the separation of
 the slot access port from the blend's own accesses, the rule that a
-suppressed quad is never written, room in the interlock buffer at each push,
-a replay only after its late result, a tile end only with an empty
-buffer, and ``bl_obs_write_valid`` with every slot write and never with a
-tile end.
+suppressed quad is never written, room in the interlock buffer at each push
+and never more than four entries, a free late slot at each withdrawal, a
+replay only after its late result and never beside a beat that enters s1, a
+tile end only with an empty buffer, and ``bl_obs_write_valid`` with every
+slot write and never with a tile end.

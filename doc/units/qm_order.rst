@@ -24,8 +24,8 @@ Module              Role
 ``qm_order``        input, link stage, return capture, contexts, dispatch queue
 ``qm_order_alloc``  tag counter, release delay and retired-tag ring, kept block
 ``qm_order_chain``  chain tails and per-tag chain state, kept block
-``qm_order_retire`` ready tags, retire choice, cooling line, retire stage and
-                    the attribute and payload RAMs, kept block
+``qm_order_retire`` ready tags, retire choice, cooling and late lines, retire
+                    stage and the attribute and payload RAMs, kept block
 ``qm_order_pick``   round-robin search of the ready tags, flattened into
                     ``qm_order_retire``
 =================== ==========================================================
@@ -33,12 +33,14 @@ Module              Role
 ``qm_order_chain`` is read at the registered return tag and the registered
 pick, and ``qm_order_retire`` chooses between the two reads and returns the
 chain update in the same cycle. The chain table addresses its reads with its
-own copy of the pick, loaded in the same cycles as the pick in
-``qm_order_retire``, so no read multiplexer is driven from the other block.
-The chain of the link stage is compared with the chains of both candidates
-before the choice, so the choice, which arrives late in the cycle from the
-other block, only selects the result. The copy is the only register the
-split adds, and the cycle timing of section 3 is that of the unit as a whole.
+own copies of the pick, loaded in the same cycles as the pick in
+``qm_order_retire``, and of the return tag, so no read multiplexer is driven
+from the other block and the return tag of ``qm_order`` drives only the
+arrays of the other blocks. The chain of the link stage is compared with the
+chains of both candidates before the choice, so the choice, which arrives
+late in the cycle from the other block, only selects the result. The copies
+are the only registers the split adds, and the cycle timing of section 3 is
+that of the unit as a whole.
 
 2 Ports
 =======
@@ -65,6 +67,9 @@ Port                   Dir    Width Description
 ``zs_rt_ready``        in     1     qm_zs ready
 ``bl_rt_ready``        in     1     qm_blend ready
 ``or_rt_data``         out    412   ``QM_RT_*``
+``zs_bl_late_valid``   in     1     late result of qm_zs, ``QM_LATE_LAT`` cycles after a retire
+``zs_bl_late_pass``    in     16    samples that pass the late test
+``bl_or_replay``       in     1     qm_blend waits for a free retire cycle to replay a parked quad
 ``rs_or_bind_valid``   in     1     a color slot is bound to a context
 ``rs_or_bind_ctx``     in     2     context of the binding
 ``rs_or_bind_cslot``   in     1     color slot of the binding
@@ -150,7 +155,11 @@ pick                                           the pick
 ============================================== ==================
 
 A fresh return never loses the port to queued work, and queued work takes
-every cycle without a fresh return. The selected quad's attributes are read
+every cycle without a fresh return, except while ``bl_or_replay`` is high.
+qm_blend replays a parked quad only in a cycle without a retire beat for its
+s1 (qm_blend section 5), so queued work then leaves such a cycle free. The
+request is registered before it reaches the choice, and fresh returns do not
+give way to it. The selected quad's attributes are read
 from a 256 x 26 RAM written at accept time. The retire beat is registered, so
 a fresh return retires two cycles after its return handshake when ``or_rt``
 is ready. With the 10 stages of qm_blend, its color-slot write follows 12
@@ -184,9 +193,36 @@ from accept. It is read at the tag of the return beat as the beat arrives and
 combined with the beat's discard bits, and the result is registered with the
 return, so a fresh return has it in the cycle of its selection. It is also
 kept per tag for the pick. The registered return tag, which already drives
-the chain heads, therefore gets no further load. A quad whose every sample
-fails the late test in qm_zs also writes nothing, but that is known only in
-s3 of qm_blend, so its successor still cools.
+the chain heads, therefore gets no further load.
+
+A quad whose every sample fails the late test in qm_zs also writes nothing.
+qm_zs sends its pass mask on ``zs_bl_late_pass`` three cycles
+(``QM_LATE_LAT``) after the retire handshake, which is later than a
+successor that returns just after the handshake must be selected to be
+written within the 12 cycles of interface section 3.3. The successor of a
+quad with ``QM_RT_LATE`` set is therefore not marked as its tag leaves the
+first cooling stage. Its tag runs instead down a four-stage line that moves
+in every cycle from the handshake. The stages are listed below.
+
+===== ==================================================================
+Stage Successor
+===== ==================================================================
+1, 2  kept from the pick by a bit per tag, may retire as a fresh return
+3     the same, and the pass mask is compared with the covered samples of
+      the quad that were not discarded
+4     if a sample passed and the successor has not been selected, it is
+      marked as cooling and a fresh return of it is refused in this cycle,
+      otherwise its entry is dropped from the cooling line
+===== ==================================================================
+
+A marked successor cools until its entry leaves the cooling line, as for
+any quad that writes. The refusal in stage 4 comes from a flag registered
+with the return tag one cycle earlier, and the pick is held off by a
+register per tag, so neither the return tag nor the ready tags drive more
+logic. A successor that returns within two cycles of the handshake is
+selected before the result is known. When the quad writes after all,
+qm_blend takes the successor into its interlock buffer and replays it
+behind the write (qm_blend section 5).
 
 A quad that links to an empty chain is not marked, even when the quad
 before it at its position was selected a few cycles earlier. It can meet the
@@ -211,16 +247,20 @@ handshake. Retired quads carry the same tile flags.
 ----------------------------
 
 No queued quad waits forever. Queued work is selected in every cycle in
-which the retire stage advances without a fresh return. A wait counter holds
-the number of fresh returns selected while queued work waited, and it is
-cleared when queued work is selected. When it reaches 15, ``zs_or_ready``
-is held low for quads until no queued work is left. Each accepted quad
+which the retire stage advances without a fresh return, unless qm_blend asks
+for the cycle to replay a parked quad, once for each parked quad. A wait
+counter holds the number of fresh returns selected while queued work or a
+replay waited, and it is cleared when queued work is selected or a cycle is
+left free for the replay. When it reaches 15, ``zs_or_ready`` is held low for
+quads until neither is left. Each accepted quad
 returns once, and at most 256 quads hold a tag, so at most 256 further fresh
 returns can pass the queued work, which then takes the free cycles. Tile tokens are still accepted during the hold. A tile end and the
 pick alternate when both wait. The pick moves round the tags in order and is
 held until it is taken, so a ready tag is picked within 255 picks. A cooling
 quad becomes ready within nine advances. A quad without a color slot is not
-ready, and it waits for qm_resolve to bind its context.
+ready, and it waits for qm_resolve to bind its context. A quad behind a
+late-tested quad leaves the late line four cycles after that quad's retire
+handshake, and it is then ready or cooling.
 
 The hold costs dispatch cycles only while returns arrive in nearly every
 cycle. It is the only case in which qm_order refuses a quad with tags and
@@ -280,10 +320,13 @@ successor             256          8       flops                ``qm_order_chain
 tag context, position 256          2 + 8   flops                ``qm_order_chain``
 head, successor valid 256          2       flops                ``qm_order_chain``
 returned, cooling     256          2       flops                ``qm_order_retire``
+late wait             256          1       flops                ``qm_order_retire``
 nothing to write      256          1       flops                ``qm_order_retire``
 pixel coverage        256          4       flops                ``qm_order_retire``
 in flight             256          1       flops                ``qm_order``
 cooling line          9            1 + 8   flops                ``qm_order_retire``
+late line             4            2 + 8   flops, 16 more in    ``qm_order_retire``
+                                           stages 1 to 3
 retired tag ring      256          8       flops                ``qm_order_alloc``
 ===================== ============ ======= ==================== ===================
 
@@ -315,18 +358,27 @@ chains at one position, 256 quads in flight, tile ends behind pending quads,
 late bindings, stray tags, backpressure, abort with a full scoreboard and
 reset in mid-traffic. A contention phase returns a quad in every cycle in
 which one is due, so fresh returns meet queued quads at the retire port.
+Half the quads are late-tested, and the test sends a late result three
+cycles after every retired quad, in which a late-tested quad fails every
+sample one time in three.
 
 With ``or_rt`` always ready, the test requires the following:
 
 - a quad that returns at the head of its chain with a slot, 8 cycles or more
-  after the retire of the quad before it or at any time after the retire of a
-  quad with nothing to write, retires exactly 2 cycles after the return, also
-  while queued quads are ready (at least 100 such returns per seed)
+  after the retire of the quad before it, at any time after the retire of a
+  quad with nothing to write, or within two cycles after the retire of a
+  late-tested quad, retires exactly 2 cycles after the return, also while
+  queued quads are ready (at least 100 such returns per seed)
 - a quad linked behind another that has something to write retires at least
-  10 cycles after it (at least 100 such quads per seed)
+  10 cycles after it, unless that quad is late-tested and the quad behind it
+  returned within two cycles after its retire (at least 100 such quads per
+  seed)
 - at least 200 quads per seed retire within 10 cycles of a quad with nothing
   to write before them, and at least 5 of them return within 8 cycles of its
-  retire and retire 2 cycles later
+  retire and retire 2 cycles later, and the same 5 for quads behind a quad
+  that failed the late test
+- at least 5 quads per seed return within two cycles after the retire of a
+  late-tested quad that writes and retire 2 cycles later
 - while a queued quad has been ready for five cycles or more, a queued quad
   or tile end retires within 279 cycles
 - every queued quad retires within 1,032 cycles of becoming ready
@@ -351,8 +403,10 @@ first out, accept order at one position is dispatch order.
 ---------
 
 The formal harness in ``dv/formal/order`` runs the same checker on qm_order
-with two contexts of two positions each. Only the kind, context, position
-and ``QM_TF_LAST`` fields of the input and the tag of a return are free. In
+with two contexts of two positions each. Only the kind, context, position,
+``QM_TF_LAST`` and late fields and one sample of the mask of the input, the
+tag of a return, one sample of the late pass mask and the replay request are
+free. In
 the full environment the shader may return any tag at any time and
 ``ax_abort`` may rise in any cycle, and it falls only when ``or_idle`` is
 high. The narrow environment has no abort and returns only quads that are at
@@ -385,12 +439,13 @@ The ``kind`` and ``kind8`` tasks add lemmas that tie the design state to the sha
 the place of every tag (free counter, retired ring, release delay, link
 stage, dispatch queue, in flight, returned, retire stage), the counters, the
 accept order, the head and successor of every pending quad, the tail of every
-chain, the context counts and tile ends, the bindings, the pick and its copy in
-the chain table. The cooling marks, the cooling line, the pixel
-coverage, the nothing-to-write flags and the wait hold carry no lemma,
-because they only withhold a quad from selection or from accept. Outside
-an abort each tag is in exactly one place. During an abort only the lemmas
-on tags in flight, the dispatch queue and the pick copy are kept, and the clear brings the
+chain, the context counts and tile ends, the bindings, the pick and the copies
+of the pick and the return tag in the chain table. The cooling marks, the
+cooling and late lines, the pixel coverage, the nothing-to-write flags, the
+replay request of qm_blend and the wait hold carry no lemma, because they
+only withhold a quad from selection or from accept. Outside an abort each tag
+is in exactly one place. During an abort only the lemmas on tags in flight,
+the dispatch queue and the copies are kept, and the clear brings the
 unit back to a state in which all lemmas hold.
 
 The properties hold at every size for the following reasons. The unit

@@ -86,9 +86,10 @@ Port               Dir   Width   Description
 =============
 
 Streams and lifecycle signals run point to point between the units named in
-design section 2. Three groups of nets fan out to several units. The retire
+design section 2. Four groups of nets fan out to several units. The retire
 stream ``or_rt`` goes to qm_zs and qm_blend, and each of them sees the other's
-ready so that both take a beat in the same cycle. The state broadcast
+ready so that both take a beat in the same cycle. The late result
+``zs_bl_late_*`` of qm_zs goes to qm_blend and qm_order. The state broadcast
 ``ax_st_*`` goes to qm_prim_in, qm_raster, qm_zs and qm_blend. ``ax_abort``
 goes to every unit except qm_axi_regs, which drives it.
 

@@ -27,9 +27,13 @@ module qm_blend_sva (
     input logic bl_rs_done_valid,
     input logic suppress_s10,
     input logic park_push,
-    input logic park_full,
+    input logic park_room,
+    input logic park_over,
     input logic park_empty,
+    input logic withdraw,
+    input logic late_slot_taken,
     input logic replay_go,
+    input logic port_enter,
     input logic replay_late_ok,
     input logic rt_end_fire,
     input logic bl_idle,
@@ -71,13 +75,21 @@ module qm_blend_sva (
 
   // Interlock buffer
   a_park_room :
-  assert property (@(posedge clk) disable iff (!rst_n) park_push |-> !park_full);
+  assert property (@(posedge clk) disable iff (!rst_n) park_push |-> park_room);
+
+  a_park_over :
+  assert property (@(posedge clk) disable iff (!rst_n) !park_over);
+
+  // A withdrawn quad takes the late slot left free by its own entry to s1
+  a_withdraw_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) withdraw |-> !late_slot_taken);
 
   a_replay_late :
   assert property (@(posedge clk) disable iff (!rst_n) replay_go |-> !park_empty && replay_late_ok);
 
+  // A replay owns s1, and only a quad that parks is taken beside it
   a_replay_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) replay_go |-> !park_push);
+  assert property (@(posedge clk) disable iff (!rst_n) replay_go |-> !port_enter);
 
   a_end_after_park :
   assert property (@(posedge clk) disable iff (!rst_n || ax_abort) rt_end_fire |-> park_empty);

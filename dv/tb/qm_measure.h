@@ -63,6 +63,12 @@ struct Observed {
   uint8_t retire_tag  = 0;
   bool    bind        = false;
   bool    slot_wait   = false;
+  bool    have_late   = false;
+  bool    late        = false;
+  uint16_t late_pass  = 0;
+  bool    park        = false;  // qm_blend interlock buffer
+  bool    withdraw    = false;
+  bool    replay      = false;
 };
 
 // QM_RT_KIND_LSB, QM_RT_TAG_LSB and QM_KIND_TRI of qm_defs.vh
@@ -75,9 +81,31 @@ template <class Root>
 struct HasSlotWaitObs<Root, std::void_t<decltype(std::declval<Root &>().qm_top__DOT__or_ax_slot_wait)>>
     : std::true_type {};
 
+template <class Root, class = void>
+struct HasLateObs : std::false_type {};
+template <class Root>
+struct HasLateObs<Root, std::void_t<decltype(std::declval<Root &>().qm_top__DOT__zs_bl_late_pass)>>
+    : std::true_type {};
+
+template <class Root, class = void>
+struct HasParkObs : std::false_type {};
+template <class Root>
+struct HasParkObs<Root, std::void_t<decltype(std::declval<Root &>().qm_top__DOT__u_blend__DOT__withdraw)>>
+    : std::true_type {};
+
 template <class Root>
 void observe_root(const Root *root, Observed &o) {
+  if constexpr (HasParkObs<Root>::value) {
+    o.park = root->qm_top__DOT__u_blend__DOT__park_push != 0;
+    o.withdraw = root->qm_top__DOT__u_blend__DOT__withdraw != 0;
+    o.replay = root->qm_top__DOT__u_blend__DOT__replay_go != 0;
+  }
   if constexpr (HasSlotWaitObs<Root>::value) o.slot_wait = root->qm_top__DOT__or_ax_slot_wait != 0;
+  if constexpr (HasLateObs<Root>::value) {
+    o.have_late = true;
+    o.late = root->qm_top__DOT__zs_bl_late_valid != 0;
+    o.late_pass = (uint16_t)root->qm_top__DOT__zs_bl_late_pass;
+  }
   if constexpr (HasWriteObs<Root>::value) {
     o.have_write = true;
     o.write = root->qm_top__DOT__bl_obs_write_valid != 0;
@@ -111,6 +139,10 @@ Observed observe(const Top &top) {
 // returned while one was pending is reported apart, measured from the end of
 // the last pending quad to its own write.
 //
+// With late tests on, the late pass mask of every retired quad is read from
+// zs_bl_late_*, QM_LATE_LAT cycles after its retire, and a quad whose kept
+// samples all fail has nothing to write.
+//
 // Returns are on the s_ret port, retires on or_rt and writes on
 // bl_obs_write_*. Tiles are bound to slots in the order of their tile
 // commands, which the reference model gives, so the k-th binding of a
@@ -120,6 +152,8 @@ class BlendProbe {
   static constexpr int kBuckets = 32;
   static constexpr uint64_t kTarget = 12;
   static constexpr size_t kMissesKept = 40;
+  static constexpr uint64_t kLateLat = 3;   // QM_LATE_LAT
+  static constexpr uint64_t kWriteLat = 10;  // retire handshake to slot write in qm_blend
   enum Kind { kPlain = 0, kDiscarding = 1, kDepthWriting = 2, kKinds = 3 };
 
   struct Group {
@@ -142,11 +176,14 @@ class BlendProbe {
     uint64_t unwritten  = 0;
     uint64_t slot_waits = 0;
     uint64_t slot_wait_worst = 0;
-    Group counted;  // return to write
-    Group waited;   // end of the pending quad to write
+    Group counted;     // return to write
+    Group waited;      // end of the pending quad to write
+    Group after_kill;  // counted, last earlier quad failed the late test and retired 12 cycles or less before
+    uint64_t killed = 0;  // returned quads with every kept sample failing the late test
   };
 
-  BlendProbe(const Job &job, int insts) : job_(job), insts_(insts) {
+  BlendProbe(const Job &job, int insts, bool late_tests = false)
+      : job_(job), insts_(insts), late_tests_(late_tests) {
     RefModel plain(job);
     plain.run();
     for (int i = 0; i < insts && i < kMaxInstances; i++) {
@@ -156,9 +193,9 @@ class BlendProbe {
       }
     }
 
-    // A failed late test would end a quad with nothing to write, which the
-    // probe does not model
-    for (size_t k = 0; k < job.states.size(); k++) {
+    // Without the late results a failed late test would end a quad with
+    // nothing to write unseen
+    for (size_t k = 0; k < job.states.size() && !late_tests_; k++) {
       const StateEntry &st = job.states[k];
       if (st.sten || (st.ztest && st.zfunc != 7))
         note("state " + std::to_string(k) + " can fail the late test, so the end of a pending quad is not known");
@@ -170,6 +207,7 @@ class BlendProbe {
   std::vector<std::string> misses;  // counted quads written late, first few
   uint64_t slot_wait_cycles = 0;    // or_ax_slot_wait high
   uint64_t slot_wait_seen   = 0;    // some return marked as waiting for its slot is not yet retired
+  uint64_t parks = 0, withdrawals = 0, replays = 0, forced_replays = 0;  // qm_blend interlock buffer, forced: port held
   std::vector<std::string> errors;
   bool observed_write = false;
 
@@ -180,6 +218,10 @@ class BlendProbe {
     observed_write = o.have_write;
 
     if (o.bind) in.bind_cycles.push_back(cycle);
+    parks += o.park;
+    withdrawals += o.withdraw;
+    replays += o.replay;
+    forced_replays += o.replay && o.rt_valid && !o.rt_taken;
     slot_wait_cycles += o.slot_wait;
     if (in.slot_waiting) slot_wait_seen++;
 
@@ -216,9 +258,10 @@ class BlendProbe {
         // Nothing to write when every pixel with a covered sample is discarded
         unsigned discard = (unsigned)wide_get(top.s_ret_tdata, kRetDiscLsb, 4);
         bool discards = q.state < job_.states.size() && job_.states[q.state].discard;
-        q.no_write = discards;
+        q.kept = q.mask;
         for (int p = 0; p < 4; p++)
-          if ((q.mask >> (4 * p)) & 15) q.no_write &= ((discard >> p) & 1) != 0;
+          if (discards && ((discard >> p) & 1)) q.kept &= (uint16_t)~(15u << (4 * p));
+        q.no_write = q.kept == 0;
 
         auto command = in.command_of.find(q.tile);
         if (command == in.command_of.end()) {
@@ -230,10 +273,9 @@ class BlendProbe {
           q.bound = k < in.bind_cycles.size() ? in.bind_cycles[k] : 0;
           if (q.slot_wait) in.slot_waiting++;
         }
-        // An entry left from the tag's previous quad never saw its write,
-        // which comes long before the tag can return again
+        // A quad retires before its tag can be given out again, but a parked
+        // quad can still wait for its write when the tag returns
         in.awaiting_retire[tag].clear();
-        in.awaiting_write[tag].clear();
         in.awaiting_retire[tag].push_back((size_t)index);
         in.awaiting_write[tag].push_back((size_t)index);
         in.by_tag[tag] = -1;
@@ -249,17 +291,54 @@ class BlendProbe {
         Quad &q = in.quads[waiting.front()];
         q.retired = cycle;
         if (q.slot_wait && in.slot_waiting) in.slot_waiting--;
+        in.late_due.push_back({cycle + kLateLat, waiting.front()});
         waiting.pop_front();
       }
     }
+
+    // Late result of the quad retired QM_LATE_LAT cycles before
+    if (late_tests_) {
+      if (!o.have_late) note("zs_bl_late_* are not readable in this build of qm_top");
+      while (!in.late_due.empty() && in.late_due.front().first < cycle) {
+        note("instance " + std::to_string(instance) + " no late result for tag " +
+             std::to_string(in.quads[in.late_due.front().second].tag) + " at cycle " +
+             std::to_string(in.late_due.front().first));
+        in.late_due.pop_front();
+      }
+      if (o.late) {
+        if (in.late_due.empty() || in.late_due.front().first != cycle) {
+          note("instance " + std::to_string(instance) + " late result with no quad retired " +
+               std::to_string(kLateLat) + " cycles before, cycle " + std::to_string(cycle));
+        } else {
+          Quad &q = in.quads[in.late_due.front().second];
+          in.late_due.pop_front();
+          if (q.kept && !(q.kept & o.late_pass)) {
+            q.no_write = true;
+            q.late_killed = true;
+          }
+        }
+      }
+    }
+    // A write belongs to the quad of its tag retired kWriteLat cycles before,
+    // or else to the oldest retired one, which was parked
     if (o.write) {
       std::deque<size_t> &waiting = in.awaiting_write[o.write_tag];
-      if (waiting.empty()) {
+      auto pick = waiting.end();
+      for (auto it = waiting.begin(); it != waiting.end(); ++it) {
+        const Quad &q = in.quads[*it];
+        if (!q.retired) continue;
+        if (q.retired + kWriteLat == cycle) {
+          pick = it;
+          break;
+        }
+        if (pick == waiting.end()) pick = it;
+      }
+      if (pick == waiting.end()) {
         note("instance " + std::to_string(instance) + " color-slot write of tag " + std::to_string(o.write_tag) +
-             " with no return outstanding, cycle " + std::to_string(cycle));
+             " with no retired quad outstanding, cycle " + std::to_string(cycle));
       } else {
-        in.quads[waiting.front()].written = cycle;
-        waiting.pop_front();
+        in.quads[*pick].written = cycle;
+        waiting.erase(pick);
       }
     }
   }
@@ -313,8 +392,10 @@ class BlendProbe {
     uint64_t retired   = 0;
     uint64_t written   = 0;
     uint64_t bound     = 0;
+    uint16_t kept      = 0;  // covered samples left after discard
     bool     slot_wait = false;
     bool     no_write  = false;
+    bool     late_killed = false;
   };
   struct Instance {
     std::vector<Quad> quads;
@@ -322,6 +403,7 @@ class BlendProbe {
     std::map<uint64_t, std::vector<size_t>> chains;  // quads per tile and position, in dispatch order
     std::deque<size_t> awaiting_retire[256];
     std::deque<size_t> awaiting_write[256];
+    std::deque<std::pair<uint64_t, size_t>> late_due;  // cycle of the late result, quad
     std::map<uint32_t, uint32_t> command_of;
     size_t commands = 0;
     std::vector<uint64_t> bind_cycles;
@@ -366,7 +448,8 @@ class BlendProbe {
       std::snprintf(text + n, sizeof text - n,
                     "; last earlier quad at its position tag %u seq %u %s, return %llu, retire %llu, write %llu, "
                     "its end %llu cycles %s this return",
-                    p.tag, p.seq, p.no_write ? "with nothing to write" : "writing", (unsigned long long)p.returned,
+                    p.tag, p.seq, p.late_killed ? "failing the late test" : p.no_write ? "with nothing to write" : "writing",
+                    (unsigned long long)p.returned,
                     (unsigned long long)p.retired, (unsigned long long)p.written,
                     (unsigned long long)(before ? q.returned - latest_end : latest_end - q.returned),
                     before ? "before" : "after");
@@ -377,7 +460,10 @@ class BlendProbe {
   void classify(int instance, const Instance &in, const Quad &q, int64_t latest, uint64_t latest_end, bool open) {
     Kind kind = kind_of(q);
     Figures *both[2] = {&figures[kind], &total};
-    for (Figures *f : both) f->returned++;
+    for (Figures *f : both) {
+      f->returned++;
+      f->killed += q.late_killed;
+    }
     if (!q.written) {
       for (Figures *f : both) f->unwritten++;
       return;
@@ -390,10 +476,15 @@ class BlendProbe {
              std::to_string(q.written) + " behind an earlier quad at its position that never ended");
         return;
       }
-      if (q.written < latest_end) {
+      // A quad with nothing to write is not held behind a parked one
+      if (q.written < latest_end && !q.no_write) {
         note("instance " + std::to_string(instance) + " tag " + std::to_string(q.tag) + " written at " +
              std::to_string(q.written) + " before an earlier quad at its position ended at " +
              std::to_string(latest_end));
+        return;
+      }
+      if (q.written < latest_end) {
+        for (Figures *f : both) f->waited.add(0);
         return;
       }
       for (Figures *f : both) {
@@ -412,10 +503,15 @@ class BlendProbe {
       }
       return;
     }
+    bool after_kill = latest >= 0 && in.quads[(size_t)latest].late_killed && q.returned - latest_end <= kTarget;
     for (Figures *f : both) {
       bool worse = f->counted.quads == 0 || wait > f->counted.worst;
       f->counted.add(wait);
       if (worse) f->counted.worst_text = describe(instance, in, q, latest, latest_end);
+      if (!after_kill) continue;
+      worse = f->after_kill.quads == 0 || wait > f->after_kill.worst;
+      f->after_kill.add(wait);
+      if (worse) f->after_kill.worst_text = describe(instance, in, q, latest, latest_end);
     }
     if (wait > kTarget && misses.size() < kMissesKept) misses.push_back(describe(instance, in, q, latest, latest_end));
   }
@@ -426,6 +522,7 @@ class BlendProbe {
 
   const Job &job_;
   int insts_;
+  bool late_tests_;
   Instance instances_[kMaxInstances];
 };
 

@@ -104,6 +104,7 @@ int main(int argc, char **argv) {
   std::string shader_latency = plusarg(argc, argv, "shader", "short");
   std::string stores = plusarg(argc, argv, "stores", "color");
   std::string shape = plusarg(argc, argv, "shape", "random");
+  bool late_tests = plusarg(argc, argv, "late", "0") != "0";
 
   HarnessKnobs knobs;
   knobs.seed = seed;
@@ -325,6 +326,24 @@ int main(int argc, char **argv) {
       st.ztest = st.zwrite = k % 4 >= 2;
       st.zfunc = 7;
       st.zout = k % 4 == 3;
+
+      // With +late=1 the discarding state tests depth as well, the depth
+      // tests can fail, and two states test stencil with one value passing
+      // and the next failing, so whole quads fail the late test and the quads
+      // behind them are measured
+      if (!late_tests) continue;
+      static const uint8_t kZfunc[8] = {7, 1, 3, 1, 7, 3, 1, 4};
+      st.ztest = st.zwrite = k % 4 != 0;
+      st.zfunc = kZfunc[k % 8];
+      st.sten = k == 4 || k == 6;
+      for (StencilFace *f : {&st.sfront, &st.sback}) {
+        f->func = 2;
+        f->ref = job.desc.sclear;
+        f->rmask = f->wmask = 0xff;
+        f->fail = 4;
+        f->zfail = 0;
+        f->zpass = 6;
+      }
     }
     job.shader.discard_rate = 0.3;
     knobs.shader.latency_min = 20;
@@ -445,7 +464,7 @@ int main(int argc, char **argv) {
   for (int i = 0; i < std::max<int>(insts, job.desc.insts); i++) tops.push_back(make_top());
   Harness<TopType> harness(tops, job, knobs);
   int active = job.desc.insts;
-  BlendProbe blend(job, active);
+  BlendProbe blend(job, active, late_tests);
   ReadDepthProbe reads;
   FrameEndProbe frame;
   SidebandProbe sideband(active, job.desc.window);
@@ -612,6 +631,10 @@ int main(int argc, char **argv) {
     std::printf("slot waits: or_ax_slot_wait high in %llu instance-cycles, returns marked as waiting for their slot "
                 "unretired in %llu\n",
                 (unsigned long long)blend.slot_wait_cycles, (unsigned long long)blend.slot_wait_seen);
+    std::printf("interlock buffer: %llu quads parked, %llu withdrawn from s1, %llu replays, %llu of them holding "
+                "a retire beat\n",
+                (unsigned long long)blend.parks, (unsigned long long)blend.withdrawals,
+                (unsigned long long)blend.replays, (unsigned long long)blend.forced_replays);
     auto print_group = [](const char *what, const BlendProbe::Group &g) {
       std::printf("  %s: %llu quads, %llu above 12, worst %llu\n  histogram:", what, (unsigned long long)g.quads,
                   (unsigned long long)g.late, (unsigned long long)g.worst);
@@ -631,6 +654,10 @@ int main(int argc, char **argv) {
                   (unsigned long long)f.unwritten);
       print_group("counted, return to write", f.counted);
       print_group("behind a pending quad, its end to write", f.waited);
+      if (late_tests) {
+        std::printf("  returned quads failing every late test: %llu\n", (unsigned long long)f.killed);
+        print_group("counted, returned 12 cycles or less after a quad failing the late test", f.after_kill);
+      }
       if (!blend.observed_write) continue;
       if (k < BlendProbe::kKinds && f.counted.quads == 0) {
         std::printf("FAIL: no counted quad for %s\n", BlendProbe::kind_name(k));
@@ -640,6 +667,10 @@ int main(int argc, char **argv) {
         std::printf("FAIL: %llu returned quads without a color-slot write\n", (unsigned long long)f.unwritten);
         passed = false;
       }
+    }
+    if (late_tests && blend.observed_write && !blend.total.after_kill.quads) {
+      std::printf("FAIL: no counted quad returned 12 cycles or less after a quad failing the late test\n");
+      passed = false;
     }
     for (const std::string &miss : blend.misses) std::printf("MISS: %s\n", miss.c_str());
     if (blend.observed_write && blend.total.counted.late) {

@@ -38,6 +38,7 @@ module qm_blend (
     input  wire [1023:0] rs_bl_wr_data,
     output wire          bl_ax_discard_err,
     output wire          bl_idle,
+    output wire          bl_or_replay,
     output wire          bl_obs_write_valid,
     output wire [   7:0] bl_obs_write_tag
 );
@@ -74,7 +75,8 @@ module qm_blend (
   localparam integer CW_QPOS_LSB = CW_CTX_LSB + QM_CTX_W;  // {cslot, qpos} is one field
   localparam integer CW_CSLOT_LSB = CW_QPOS_LSB + QM_QPOS_W;
   localparam integer CW_TAG_LSB = CW_CSLOT_LSB + QM_CSLOT_W;
-  localparam integer CW_MASK_LSB = CW_TAG_LSB + QM_TAG_W;
+  localparam integer CW_LATE = CW_TAG_LSB + QM_TAG_W;  // late result still to come
+  localparam integer CW_MASK_LSB = CW_LATE + 1;
   localparam integer WHERE_W = QM_CSLOT_W + QM_QPOS_W;
   localparam integer CW_W = CW_MASK_LSB + QM_QUAD_MASK_W;
 
@@ -100,6 +102,7 @@ module qm_blend (
 
   wire rt_fire = or_rt_valid && bl_rt_ready && zs_rt_ready;
   wire rt_park;
+  wire withdraw;
   wire replay_go;
   wire [QM_STATE_W-1:0] replay_state;
   wire [CW_W-1:0] replay_cw;
@@ -138,6 +141,7 @@ module qm_blend (
   reg [CW_W-1:0] cw_s1, cw_s2, cw_s3, cw_s4, cw_s5, cw_s6, cw_s7, cw_s8, cw_s9, cw_s10;
   reg [  PIX_MASK_W-1:0] discard_s1;
   reg [QM_COLOR_W*4-1:0] color_s1;
+  reg [  QM_STATE_W-1:0] state_s1;
   reg [ST_CTL_W-1:0] st_s2, st_s3, st_s4, st_s5, st_s6, st_s7, st_s8, st_s9;
   reg cleared_s2;
   reg discard_err_q;
@@ -151,6 +155,7 @@ module qm_blend (
 
   wire [CW_W-1:0] cw_in = {
     rt_keep,
+    or_rt_data[QM_RT_LATE_LSB],
     or_rt_data[QM_RT_TAG_LSB+:QM_TAG_W],
     or_rt_data[QM_RT_CSLOT_LSB+:QM_CSLOT_W],
     or_rt_data[QM_RT_QPOS_LSB+:QM_QPOS_W],
@@ -209,16 +214,17 @@ module qm_blend (
       discard_err_q <= 1'b0;
     end else begin
       cw_s1 <= replay_go ? replay_cw : (rt_fire && !rt_park) ? cw_in : {CW_W{1'b0}};
-      cw_s2 <= cw_s1 | {{(CW_W - CW_SUPPRESS - 1) {1'b0}}, discard_bad_s1, 2'b00};
+      cw_s2 <= withdraw ? {CW_W{1'b0}} :
+          cw_s1 | {{(CW_W - CW_SUPPRESS - 1) {1'b0}}, discard_bad_s1, 2'b00};
       cw_s3 <= cw_s2;
-      cw_s4 <= {write_mask_s3, cw_s3[CW_MASK_LSB-1:0]};
+      cw_s4 <= {write_mask_s3, 1'b0, cw_s3[CW_LATE-1:0]};
       cw_s5 <= cw_s4;
       cw_s6 <= cw_s5;
       cw_s7 <= cw_s6;
       cw_s8 <= cw_s7;
       cw_s9 <= cw_s8;
       cw_s10 <= cw_s9;
-      discard_err_q <= discard_bad_s1;
+      discard_err_q <= discard_bad_s1 && !withdraw;
     end
   end
 
@@ -232,6 +238,7 @@ module qm_blend (
     end else if (rt_fire) begin
       color_s1   <= or_rt_data[QM_RT_COLOR_LSB+:QM_COLOR_W*4];
       discard_s1 <= or_rt_data[QM_RT_DISCARD_LSB+:PIX_MASK_W];
+      state_s1   <= or_rt_data[QM_RT_STATE_LSB+:QM_STATE_W];
     end
     replay_late_s1 <= park_late_q[park_head_q];
     replay_late_s2 <= replay_late_s1;
@@ -258,6 +265,7 @@ module qm_blend (
   wire [WHERE_W-1:0] rt_where = {
     or_rt_data[QM_RT_CSLOT_LSB+:QM_CSLOT_W], or_rt_data[QM_RT_QPOS_LSB+:QM_QPOS_W]
   };
+  wire rt_keep_any = rt_keep != {QM_QUAD_MASK_W{1'b0}};
 
   function automatic busy;
     input [CW_W-1:0] cw;
@@ -267,11 +275,25 @@ module qm_blend (
         (cw[CW_QPOS_LSB+:WHERE_W] == other);
   endfunction
 
+  // In s2 and s3 a quad from the retire port may still lose every sample to
+  // the late test, whose result arrives in s3
+  function automatic settled;
+    input [CW_W-1:0] cw;
+    input [WHERE_W-1:0] other;
+    settled = busy(cw, other) && !cw[CW_LATE];
+  endfunction
+
+  function automatic unsettled;
+    input [CW_W-1:0] cw;
+    input [WHERE_W-1:0] other;
+    unsettled = busy(cw, other) && cw[CW_LATE];
+  endfunction
+
   wire hazard = !rt_end && (busy(
       cw_s1, rt_where
-  ) || busy(
+  ) || settled(
       cw_s2, rt_where
-  ) || busy(
+  ) || settled(
       cw_s3, rt_where
   ) || busy(
       cw_s4, rt_where
@@ -287,24 +309,51 @@ module qm_blend (
       cw_s9, rt_where
   ));
 
+  wire passed_late = unsettled(cw_s2, rt_where) || unsettled(cw_s3, rt_where);
+
+  // ---------------------------------------------------------------------------
+  // Passing a quad that waits for its late result
+  // ---------------------------------------------------------------------------
+  // A quad behind one that fails the late test everywhere must not wait for
+  // it, but the result is known only in s3. Such a quad enters s1 at once and
+  // is withdrawn into the interlock buffer in its s1 cycle when the quad it
+  // passed turns out to write. It read its destination then, but writes
+  // nothing until its replay. Its late result comes QM_LATE_LAT - 1 cycles
+  // after the withdrawal, into the late slot that its own entry to s1 left
+  // free. One buffer entry is held for it, and a tile end waits for it.
+  reg passing_s1;
+  wire [WHERE_W-1:0] where_s1 = cw_s1[CW_QPOS_LSB+:WHERE_W];
+  wire s3_writes = cw_s3[CW_VALID] && !cw_s3[CW_END] && !cw_s3[CW_SUPPRESS] &&
+      (write_mask_s3 != {QM_QUAD_MASK_W{1'b0}}) && (cw_s3[CW_QPOS_LSB+:WHERE_W] == where_s1);
+
+  assign withdraw = passing_s1 && (s3_writes || busy(cw_s4, where_s1)) && !ax_abort;
+
   // ---------------------------------------------------------------------------
   // Interlock buffer
   // ---------------------------------------------------------------------------
   // A quad that meets the interlock is taken into a four-entry buffer instead
   // of holding the retire stream, because a held beat would also block every
   // ready quad at other positions behind it in qm_order. The buffer is
-  // replayed in order, and a later quad at a parked position is parked too.
+  // replayed in order, and a later quad at a parked position is parked too,
+  // unless the parked quad is known to have nothing to write. A quad with
+  // nothing to write is never parked.
+  reg [PARK_DEPTH-1:0] park_quiet;
   reg park_hit;
   always @(*) begin
     park_hit = 1'b0;
     for (k = 0; k < PARK_DEPTH; k = k + 1) begin
-      if (park_valid_q[k] && park_cw_q[k][CW_QPOS_LSB+:WHERE_W] == rt_where) park_hit = 1'b1;
+      park_quiet[k] = park_late_ok_q[k] &&
+          ((park_cw_q[k][CW_MASK_LSB+:QM_QUAD_MASK_W] & park_late_q[k]) == {QM_QUAD_MASK_W{1'b0}});
+      if (park_valid_q[k] && !park_quiet[k] && park_cw_q[k][CW_QPOS_LSB+:WHERE_W] == rt_where)
+        park_hit = 1'b1;
     end
   end
 
   wire park_empty = park_count_q == {(PARK_W + 1) {1'b0}};
-  wire park_full = park_count_q == PARK_DEPTH[PARK_W:0];
-  assign replay_cw = park_cw_q[park_head_q];
+  wire park_room = ({1'b0, park_count_q} + {{(PARK_W + 1) {1'b0}}, passing_s1}) < PARK_DEPTH[PARK_W+1:0];
+
+  // A replayed quad carries its late result in its mask
+  assign replay_cw = park_cw_q[park_head_q] & {park_late_q[park_head_q], 1'b0, {CW_LATE{1'b1}}};
   wire [WHERE_W-1:0] replay_where = replay_cw[CW_QPOS_LSB+:WHERE_W];
   wire replay_hazard = busy(
       cw_s1, replay_where
@@ -327,15 +376,33 @@ module qm_blend (
   );
 
   // qm_zs sends the late result of a parked quad on its own schedule, so the
-  // head leaves only once that result has been captured.
-  assign replay_go = !park_empty && park_late_ok_q[park_head_q] && !replay_hazard && !ax_abort;
-  assign replay_state = park_state_q[park_head_q];
+  // head leaves only once that result has been captured. A head with nothing
+  // left to write need not wait for its position.
+  wire replay_ready = !park_empty && park_late_ok_q[park_head_q] &&
+      (!replay_hazard || park_quiet[park_head_q]);
 
-  // A replay owns s1 in its cycle, and a tile end waits for an empty buffer
-  assign rt_park = !rt_end && (hazard || park_hit);
-  assign bl_rt_ready = ax_abort || (!replay_go && (rt_end ? park_empty : (!rt_park || !park_full)));
+  // A replay takes s1 only in a cycle in which the retire port has no beat
+  // for s1, because a beat held back can be a returned quad that then loses
+  // its bypass in qm_order. qm_order is asked to leave a cycle free and does
+  // so in the first cycle without a return to retire. A quad that parks does
+  // not take s1, so the head also leaves when a later quad at a parked
+  // position arrives.
+  wire port_s1 = or_rt_valid && (rt_end ? (park_empty && !passing_s1) : !rt_park);
+
+  assign replay_go = replay_ready && !port_s1 && !ax_abort;
+  assign replay_state = park_state_q[park_head_q];
+  assign bl_or_replay = replay_ready;
+
+  // A replay owns s1 in its cycle, but a quad that parks is taken beside it.
+  // A tile end waits for an empty buffer.
+  assign rt_park = !rt_end && rt_keep_any && (hazard || park_hit || (passed_late && !park_room));
+  assign bl_rt_ready = ax_abort ||
+      (rt_end ? (park_empty && !passing_s1) : rt_park ? park_room : !replay_go);
 
   wire park_push = rt_fire && rt_park && !ax_abort;
+
+  // A withdrawn quad goes in ahead of a quad parked in the same cycle
+  wire [PARK_W-1:0] push_slot = park_tail_q + {{(PARK_W - 1) {1'b0}}, withdraw};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,6 +415,7 @@ module qm_blend (
       replay_s1      <= 1'b0;
       replay_s2      <= 1'b0;
       replay_s3      <= 1'b0;
+      passing_s1        <= 1'b0;
     end else if (ax_abort) begin
       park_head_q    <= {PARK_W{1'b0}};
       park_tail_q    <= {PARK_W{1'b0}};
@@ -358,34 +426,50 @@ module qm_blend (
       replay_s1      <= 1'b0;
       replay_s2      <= 1'b0;
       replay_s3      <= 1'b0;
+      passing_s1        <= 1'b0;
     end else begin
       replay_s1 <= replay_go;
       replay_s2 <= replay_s1;
       replay_s3 <= replay_s2;
-      park_late_v_q <= {park_late_v_q[QM_LATE_LAT-1:1], park_push};
+      passing_s1 <= rt_fire && !rt_end && rt_keep_any && passed_late && !rt_park;
+      park_late_v_q[1] <= park_push;
+      park_late_v_q[2] <= park_late_v_q[1] || withdraw;
+      for (k = 3; k <= QM_LATE_LAT; k = k + 1) park_late_v_q[k] <= park_late_v_q[k-1];
       if (park_late_v_q[QM_LATE_LAT]) park_late_ok_q[park_late_idx_q[QM_LATE_LAT]] <= 1'b1;
-      if (park_push) begin
-        park_valid_q[park_tail_q]   <= 1'b1;
-        park_late_ok_q[park_tail_q] <= 1'b0;
-        park_tail_q                 <= park_tail_q + 1'b1;
-      end
       if (replay_go) begin
         park_valid_q[park_head_q] <= 1'b0;
         park_head_q               <= park_head_q + 1'b1;
       end
-      park_count_q <= park_count_q + {{PARK_W{1'b0}}, park_push} - {{PARK_W{1'b0}}, replay_go};
+      if (withdraw) begin
+        park_valid_q[park_tail_q]   <= 1'b1;
+        park_late_ok_q[park_tail_q] <= 1'b0;
+      end
+      if (park_push) begin
+        park_valid_q[push_slot]   <= 1'b1;
+        park_late_ok_q[push_slot] <= 1'b0;
+      end
+      park_tail_q <= push_slot + {{(PARK_W - 1) {1'b0}}, park_push};
+      park_count_q <= park_count_q + {{PARK_W{1'b0}}, park_push} +
+          {{PARK_W{1'b0}}, withdraw} - {{PARK_W{1'b0}}, replay_go};
     end
   end
 
   always @(posedge clk) begin
-    if (park_push) begin
-      park_cw_q[park_tail_q]      <= cw_in;
-      park_color_q[park_tail_q]   <= or_rt_data[QM_RT_COLOR_LSB+:QM_COLOR_W*4];
-      park_discard_q[park_tail_q] <= or_rt_data[QM_RT_DISCARD_LSB+:PIX_MASK_W];
-      park_state_q[park_tail_q]   <= or_rt_data[QM_RT_STATE_LSB+:QM_STATE_W];
+    if (withdraw) begin
+      park_cw_q[park_tail_q]      <= cw_s1;
+      park_color_q[park_tail_q]   <= color_s1;
+      park_discard_q[park_tail_q] <= discard_s1;
+      park_state_q[park_tail_q]   <= state_s1;
     end
-    park_late_idx_q[1] <= park_tail_q;
-    for (k = 2; k <= QM_LATE_LAT; k = k + 1) park_late_idx_q[k] <= park_late_idx_q[k-1];
+    if (park_push) begin
+      park_cw_q[push_slot]      <= cw_in;
+      park_color_q[push_slot]   <= or_rt_data[QM_RT_COLOR_LSB+:QM_COLOR_W*4];
+      park_discard_q[push_slot] <= or_rt_data[QM_RT_DISCARD_LSB+:PIX_MASK_W];
+      park_state_q[push_slot]   <= or_rt_data[QM_RT_STATE_LSB+:QM_STATE_W];
+    end
+    park_late_idx_q[1] <= push_slot;
+    park_late_idx_q[2] <= withdraw ? park_tail_q : park_late_idx_q[1];
+    for (k = 3; k <= QM_LATE_LAT; k = k + 1) park_late_idx_q[k] <= park_late_idx_q[k-1];
     if (park_late_v_q[QM_LATE_LAT]) park_late_q[park_late_idx_q[QM_LATE_LAT]] <= zs_bl_late_pass;
   end
 
@@ -410,7 +494,6 @@ module qm_blend (
 
   wire bl_write_s10 = cw_s10[CW_VALID] && !cw_s10[CW_END] && !cw_s10[CW_SUPPRESS] &&
       (cw_s10[CW_MASK_LSB+:QM_QUAD_MASK_W] != {QM_QUAD_MASK_W{1'b0}});
-  wire [WHERE_W-1:0] where_s1 = cw_s1[CW_QPOS_LSB+:WHERE_W];
   wire [WHERE_W-1:0] where_s10 = cw_s10[CW_QPOS_LSB+:WHERE_W];
 
   // Resolve reads two RGBA8 quads per word, qx[0] selecting the half. The

@@ -17,7 +17,7 @@ module qm_order_chain #(
     input  wire                              link,
     input  wire [              TAG_BITS-1:0] link_tag_s1,
     input  wire [     CTX_BITS+POS_BITS-1:0] link_chain_s1,
-    input  wire [              TAG_BITS-1:0] ret_tag_s1,
+    input  wire [              TAG_BITS-1:0] ret_tag_in,
     input  wire                              pick_load,
     input  wire [              TAG_BITS-1:0] pick_next,
     input  wire                              promo,
@@ -100,8 +100,15 @@ module qm_order_chain #(
   // ---------------------------------------------------------------------------
   // The pick is loaded here as well as in qm_order_retire, so the read
   // multiplexers are not driven from the other block. Yosys merges two copies
-  // that sit in one module, so the copy must stay in this one.
+  // that sit in one module, so the copy must stay in this one. The return tag
+  // is registered here too, for the same reason and because the copy in
+  // qm_order drives the arrays of the other blocks.
   reg [TAG_BITS-1:0] pick_rd_q;
+  reg [TAG_BITS-1:0] ret_tag_s1;
+
+  always @(posedge clk) begin
+    ret_tag_s1 <= ret_tag_in;
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -36,6 +36,9 @@ module qm_order_retire #(
     input  wire [       (1<<CTX_BITS)*8-1:0] tflags_vec,
     input  wire                              end_any,
     input  wire [              CTX_BITS-1:0] end_ctx,
+    input  wire                              late_valid,
+    input  wire [                      15:0] late_pass,
+    input  wire                              replay_wait,
     output wire                              pick_load,
     output wire [              TAG_BITS-1:0] pick_next,
     output wire                              promo,
@@ -73,6 +76,10 @@ module qm_order_retire #(
   // Retire stage advances a promoted quad sits out, so qm_blend never parks it
   localparam integer COOL_DEPTH = 9;
 
+  // Cycles from the retire handshake of a late-tested quad to the cooling
+  // decision of its successor, one past its late result
+  localparam integer SOFT_DEPTH = QM_LATE_LAT + 1;
+
   // Pixels of a quad, each with QM_SAMPLES mask bits and one discard bit
   localparam integer PIXELS = QM_QUAD_MASK_W / QM_SAMPLES;
 
@@ -105,9 +112,20 @@ module qm_order_retire #(
   reg     [      TAGS-1:0] pick_vec;
   wire                     pick_any;
 
+  // Successors waiting for the late result of the quad before them
+  reg     [      TAGS-1:0] soft_q;
+  reg     [  SOFT_DEPTH:1] soft_valid_q;
+  reg     [  TAG_BITS-1:0] soft_tag_q   [1:SOFT_DEPTH];
+  reg                      soft_pass_q;
+  reg                      ret_soft_s1;
+  wire                     soft_drop;
+  wire                     soft_mark;
+  wire                     rt_late;
+  integer                  k;
+
   always @* begin
     for (i = 0; i < TAGS; i = i + 1) begin
-      ready_vec[i] = returned_q[i] && head_vec[i] && !cool_q[i] &&
+      ready_vec[i] = returned_q[i] && head_vec[i] && !cool_q[i] && !soft_q[i] &&
           !(cool_valid_q[0] && (cool_tag_q[0] == i[TAG_BITS-1:0]));
       pick_vec[i]  = ready_vec[i] && bound_q[ctx_vec[i*CTX_BITS+:CTX_BITS]] &&
           !(pick_valid_q && (pick_tag_q == i[TAG_BITS-1:0]));
@@ -154,15 +172,26 @@ module qm_order_retire #(
   // it. Once queued work has been passed over WAIT_MAX times, new quads are
   // held at the input until no queued work is left, so the returns run out
   // and the queued work drains in the free cycles.
-  wire ret_cool = cool_q[ret_tag_s1] || (cool_valid_q[0] && (cool_tag_q[0] == ret_tag_s1));
+  wire ret_cool = cool_q[ret_tag_s1] || (cool_valid_q[0] && (cool_tag_q[0] == ret_tag_s1)) ||
+      ret_soft_s1;
   wire fresh_req = ret_live && ret_head && !ret_cool && bound_q[ret_ctx];
   wire queued_req = end_any || pick_valid_q;
   wire queued_due = (queued_wait_q == WAIT_MAX[WAIT_BITS-1:0]);
 
+  // qm_blend replays a parked quad only in a cycle without a retire beat for
+  // its s1, so queued work gives way to it while it waits. Fresh returns do
+  // not, but they count against the wait limit as for queued work, so a run
+  // of returns that leaves no free cycle is ended. The request is registered,
+  // because it comes from the other unit.
+  reg replay_wait_q;
+  wire queued_go = queued_req && !replay_wait_q;
+  wire passed_req = queued_req || replay_wait_q;
+  wire replay_served = rt_adv && !take_fresh && replay_wait_q;
+
   assign take_fresh = fresh_req;
 
-  wire take_end = !take_fresh && end_any && (!pick_valid_q || end_turn_q);
-  wire take_pick = !take_fresh && !take_end && pick_valid_q;
+  wire take_end = !take_fresh && !replay_wait_q && end_any && (!pick_valid_q || end_turn_q);
+  wire take_pick = !take_fresh && !replay_wait_q && !take_end && pick_valid_q;
 
   wire sel_fresh = rt_adv && take_fresh;
   wire sel_pick = rt_adv && take_pick;
@@ -224,22 +253,25 @@ module qm_order_retire #(
       queued_wait_q <= {WAIT_BITS{1'b0}};
       input_hold_q  <= 1'b0;
       end_turn_q    <= 1'b0;
+      replay_wait_q <= 1'b0;
     end else if (flush) begin
       pick_valid_q  <= 1'b0;
       queued_wait_q <= {WAIT_BITS{1'b0}};
       input_hold_q  <= 1'b0;
       end_turn_q    <= 1'b0;
+      replay_wait_q <= 1'b0;
     end else begin
+      replay_wait_q <= replay_wait;
       if (!pick_valid_q || sel_pick) begin
         pick_valid_q <= pick_any;
         if (pick_any) pick_tag_q <= pick_next;
       end
 
-      if (sel_end || sel_pick) queued_wait_q <= {WAIT_BITS{1'b0}};
-      else if (sel_fresh && queued_req && !queued_due) queued_wait_q <= queued_wait_q + 1'b1;
+      if (sel_end || sel_pick || replay_served) queued_wait_q <= {WAIT_BITS{1'b0}};
+      else if (sel_fresh && passed_req && !queued_due) queued_wait_q <= queued_wait_q + 1'b1;
 
       if (queued_due) input_hold_q <= 1'b1;
-      else if (!queued_req) input_hold_q <= 1'b0;
+      else if (!passed_req) input_hold_q <= 1'b0;
 
       if (sel_end && pick_valid_q) end_turn_q <= 1'b0;
       else if (sel_pick && end_any) end_turn_q <= 1'b1;
@@ -268,8 +300,19 @@ module qm_order_retire #(
   // with the stage, so backpressure cannot close the gap. The mark is set as
   // the tag leaves the first stage, and until then the tag is matched against
   // that stage. The per-tag write decode thus hangs off a register rather
-  // than off the retire choice, which is late in the cycle.
-  wire cool_done = rt_adv && cool_valid_q[COOL_DEPTH-1];
+  // than off the retire choice, which is late in the cycle. The successor of
+  // a late-tested quad is marked later or never (section below), and its
+  // entry is dropped from the line when it is not marked.
+  reg  [COOL_DEPTH-1:0] cool_kept;
+
+  always @* begin
+    for (k = 0; k < COOL_DEPTH; k = k + 1) begin
+      cool_kept[k] = cool_valid_q[k] &&
+          !(soft_drop && (cool_tag_q[k] == soft_tag_q[SOFT_DEPTH]));
+    end
+  end
+
+  wire cool_done = rt_adv && cool_kept[COOL_DEPTH-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -278,10 +321,15 @@ module qm_order_retire #(
     end else if (flush) begin
       cool_valid_q <= {COOL_DEPTH{1'b0}};
       cool_q       <= {TAGS{1'b0}};
-    end else if (rt_adv) begin
-      cool_valid_q <= {cool_valid_q[COOL_DEPTH-2:0], promo_cool};
-      if (cool_done) cool_q[cool_tag_q[COOL_DEPTH-1]] <= 1'b0;
-      if (cool_valid_q[0]) cool_q[cool_tag_q[0]] <= 1'b1;
+    end else begin
+      if (rt_adv) begin
+        cool_valid_q <= {cool_kept[COOL_DEPTH-2:0], promo_cool};
+        if (cool_done) cool_q[cool_tag_q[COOL_DEPTH-1]] <= 1'b0;
+        if (cool_valid_q[0] && !rt_late) cool_q[cool_tag_q[0]] <= 1'b1;
+      end else begin
+        cool_valid_q <= cool_kept;
+      end
+      if (soft_mark) cool_q[soft_tag_q[SOFT_DEPTH]] <= 1'b1;
     end
   end
 
@@ -352,7 +400,7 @@ module qm_order_retire #(
       rt_valid_s2 <= 1'b0;
       rt_quad_s2  <= 1'b0;
     end else if (rt_adv) begin
-      rt_valid_s2 <= fresh_req || queued_req;
+      rt_valid_s2 <= fresh_req || queued_go;
       rt_quad_s2  <= take_fresh || take_pick;
     end
   end
@@ -373,6 +421,8 @@ module qm_order_retire #(
   wire [META_W-1:0] rt_meta = rt_quad_s2 ? meta_rd_data : {META_W{1'b0}};
   wire [PAY_W-1:0] rt_pay_q = rt_quad_s2 ? rt_pay : {PAY_W{1'b0}};
 
+  assign rt_late = rt_meta[META_LATE];
+
   wire [QM_QPOS_W-1:0] rt_qpos = {{(QM_QPOS_W - POS_BITS) {1'b0}}, rt_pos_s2};
   wire [QM_CTX_W-1:0] rt_ctx = {{(QM_CTX_W - CTX_BITS) {1'b0}}, rt_ctx_s2};
 
@@ -391,5 +441,78 @@ module qm_order_retire #(
   assign or_rt_data[QM_RT_COLOR_LSB+:256] = rt_pay_q[QM_QR_COLOR_LSB+:256];
   assign or_rt_data[QM_RT_DEPTH_LSB+:96] = rt_pay_q[QM_QR_DEPTH_LSB+:96];
   assign or_rt_data[QM_RT_FLAGS_LSB+:QM_PR_FLAGS_W] = rt_flags_s2;
+
+  // ---------------------------------------------------------------------------
+  // Successors of late-tested quads
+  // ---------------------------------------------------------------------------
+  // A quad whose samples all fail the late test in qm_zs writes nothing, but
+  // its result comes QM_LATE_LAT cycles after its retire handshake, later than
+  // a successor returning just after that handshake must be selected. The
+  // successor is therefore not marked as its tag leaves the first cooling
+  // stage. It follows the handshake down this line instead, where it may
+  // retire as a fresh return but is kept from the pick, and it is marked one
+  // cycle after the result only when the quad writes and the successor has
+  // not been selected yet. Otherwise its cooling entry is dropped. qm_blend
+  // parks a successor that went early behind a quad that writes. The pick is
+  // held off by a bit per tag, and a fresh return in the cycle of the mark by
+  // a flag registered with the return tag, so neither adds logic to the paths
+  // from the ready tags and the return tag.
+  reg  [QM_QUAD_MASK_W-1:0] soft_keep_q  [1:QM_LATE_LAT];
+  reg  [      SOFT_DEPTH:1] soft_taken_q;
+  reg  [      SOFT_DEPTH:1] soft_taken;
+  wire [QM_QUAD_MASK_W-1:0] rt_keep;
+
+  generate
+    for (g = 0; g < QM_QUAD_MASK_W; g = g + 1) begin : gen_keep
+      assign rt_keep[g] = rt_meta[META_MASK_LSB+g] && !rt_pay_q[QM_QR_DISCARD_LSB+g/QM_SAMPLES];
+    end
+  endgenerate
+
+  // Selected once it sits in the retire stage
+  always @* begin
+    for (k = 1; k <= SOFT_DEPTH; k = k + 1) begin
+      soft_taken[k] = soft_taken_q[k] ||
+          (rt_valid_s2 && rt_quad_s2 && (rt_tag_s2 == soft_tag_q[k]));
+    end
+  end
+
+  wire soft_enter = rt_adv && cool_valid_q[0] && rt_late;
+  wire soft_kill = late_valid &&
+      ((soft_keep_q[QM_LATE_LAT] & late_pass) == {QM_QUAD_MASK_W{1'b0}});
+  wire soft_last = soft_valid_q[SOFT_DEPTH];
+
+  assign soft_mark = soft_last && soft_pass_q && !soft_taken[SOFT_DEPTH];
+  assign soft_drop = soft_last && !soft_mark;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_q       <= {TAGS{1'b0}};
+      soft_valid_q <= {SOFT_DEPTH{1'b0}};
+      soft_taken_q <= {SOFT_DEPTH{1'b0}};
+      soft_pass_q  <= 1'b0;
+      ret_soft_s1  <= 1'b0;
+    end else if (flush) begin
+      soft_q       <= {TAGS{1'b0}};
+      soft_valid_q <= {SOFT_DEPTH{1'b0}};
+      soft_taken_q <= {SOFT_DEPTH{1'b0}};
+      soft_pass_q  <= 1'b0;
+      ret_soft_s1  <= 1'b0;
+    end else begin
+      soft_valid_q <= {soft_valid_q[SOFT_DEPTH-1:1], soft_enter};
+      soft_taken_q <= {soft_taken[SOFT_DEPTH-1:1], 1'b0};
+      soft_pass_q  <= !soft_kill;
+      ret_soft_s1  <= soft_valid_q[SOFT_DEPTH-1] && !soft_kill &&
+          (soft_tag_q[SOFT_DEPTH-1] == ret_tag_in);
+      if (soft_last) soft_q[soft_tag_q[SOFT_DEPTH]] <= 1'b0;
+      if (soft_enter) soft_q[cool_tag_q[0]] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    soft_tag_q[1]  <= cool_tag_q[0];
+    soft_keep_q[1] <= rt_keep;
+    for (k = 2; k <= SOFT_DEPTH; k = k + 1) soft_tag_q[k] <= soft_tag_q[k-1];
+    for (k = 2; k <= QM_LATE_LAT; k = k + 1) soft_keep_q[k] <= soft_keep_q[k-1];
+  end
 
 endmodule

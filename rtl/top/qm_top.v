@@ -225,6 +225,7 @@ module qm_top (
   wire [            QM_RT_W-1:0] or_rt_data;
   wire                           zs_bl_late_valid;
   wire [     QM_QUAD_MASK_W-1:0] zs_bl_late_pass;
+  wire                           bl_or_replay;
 
   // HiZ updates
   wire                           rs_ra_hiz_valid;
@@ -945,6 +946,9 @@ module qm_top (
       .zs_rt_ready     (zs_rt_ready),
       .bl_rt_ready     (bl_rt_ready),
       .or_rt_data      (or_rt_data),
+      .zs_bl_late_valid(zs_bl_late_valid),
+      .zs_bl_late_pass (zs_bl_late_pass),
+      .bl_or_replay    (bl_or_replay),
       .rs_or_bind_valid(rs_or_bind_valid),
       .rs_or_bind_ctx  (rs_or_bind_ctx),
       .rs_or_bind_cslot(rs_or_bind_cslot),
@@ -988,6 +992,7 @@ module qm_top (
       .rs_bl_wr_data     (rs_bl_wr_data),
       .bl_ax_discard_err (bl_ax_discard_err),
       .bl_idle           (bl_idle),
+      .bl_or_replay      (bl_or_replay),
       .bl_obs_write_valid(bl_obs_write_valid),
       .bl_obs_write_tag  (bl_obs_write_tag)
   );

@@ -10,11 +10,16 @@ module qm_order_formal (
     input logic [1:0] zs_ctx,
     input logic [7:0] zs_qpos,
     input logic       zs_last,
+    input logic       zs_late,
+    input logic       zs_cover,
     input logic       m_quad_tready,
     input logic       s_ret_tvalid,
     input logic [7:0] s_ret_tag,
     input logic       zs_rt_ready,
     input logic       bl_rt_ready,
+    input logic       zs_bl_late_valid,
+    input logic       zs_bl_late_pass,
+    input logic       bl_or_replay,
     input logic       rs_or_bind_valid,
     input logic [1:0] rs_or_bind_ctx,
     input logic [0:0] rs_or_bind_cslot,
@@ -37,7 +42,8 @@ module qm_order_formal (
   localparam integer OUT_DEPTH = 4;
 `endif
 
-  // Only the fields that steer ordering are free, the rest is zero
+  // Only the fields that steer ordering or cooling are free, the rest is
+  // zero. One sample of the mask and the late flag reach the cooling line.
   logic [ 94:0] zs_or_data;
   logic [383:0] s_ret_tdata;
 
@@ -47,6 +53,8 @@ module qm_order_formal (
     zs_or_data[4:3]      = zs_ctx;
     zs_or_data[62]       = zs_last;
     zs_or_data[77:70]    = zs_qpos;
+    zs_or_data[78]       = zs_cover;
+    zs_or_data[94]       = zs_late;
     s_ret_tdata          = '0;
     s_ret_tdata[363:356] = s_ret_tag;
   end
@@ -84,6 +92,9 @@ module qm_order_formal (
       .zs_rt_ready     (zs_rt_ready),
       .bl_rt_ready     (bl_rt_ready),
       .or_rt_data      (or_rt_data),
+      .zs_bl_late_valid(zs_bl_late_valid),
+      .zs_bl_late_pass ({15'd0, zs_bl_late_pass}),
+      .bl_or_replay    (bl_or_replay),
       .rs_or_bind_valid(rs_or_bind_valid),
       .rs_or_bind_ctx  (rs_or_bind_ctx),
       .rs_or_bind_cslot(rs_or_bind_cslot),
@@ -466,7 +477,8 @@ module qm_order_formal (
         (u_dut.u_retire.returned_q[u_dut.u_retire.pick_tag_q] &&
          u_dut.u_chain.head_q[u_dut.u_retire.pick_tag_q] &&
          u_dut.bound_q[u_dut.u_chain.tag_ctx_q[u_dut.u_retire.pick_tag_q]]);
-    lm_pick_rd = (u_dut.u_chain.pick_rd_q == u_dut.u_retire.pick_tag_q);
+    lm_pick_rd = (u_dut.u_chain.pick_rd_q == u_dut.u_retire.pick_tag_q) &&
+        (u_dut.u_chain.ret_tag_s1 == u_dut.ret_tag_s1);
   end
 
   m_reset_quiet :

@@ -171,14 +171,17 @@ struct WriteDue {
   int where;
   uint16_t keep, late;
   bool bad;
+  bool late_tested;
 };
 
-// A quad entering s1, for the interlock model
+// A quad entering s1, for the interlock model. A quad from the retire port
+// that is late-tested does not have its late result in its mask before s4.
 struct Entry {
   uint64_t cycle;
   int where;
   uint16_t keep, late;
   bool bad;
+  bool pending;
 };
 
 struct WriteWatch {
@@ -186,7 +189,10 @@ struct WriteWatch {
   std::deque<WriteDue> parked;       // in park order
   long quads[2] = {0, 0}, back_to_back[2] = {0, 0}, discarding[2] = {0, 0};
   long late_failed[2] = {0, 0}, late_tested[2] = {0, 0}, replays = 0;
-  long passed_empty = 0, passed_killed = 0;
+  long passed_empty = 0, passed_killed = 0, passed_quiet_parked = 0, empty_unparked = 0;
+  long passed_pending = 0, withdrawn = 0;
+  bool passing = false;  // the quad that entered s1 in the last cycle passed one still waiting for its late result
+  WriteDue passing_quad;
   std::deque<Entry> entered;  // the last nine cycles
   long lat_min[2] = {1 << 30, 1 << 30}, lat_max[2] = {0, 0};
 };
@@ -216,9 +222,13 @@ static void check_write(bool valid, int tag) {
 }
 
 // The interlock parks a quad while an older one at its slot and position with
-// a sample left to write is in s1 to s9, or while one is parked. Samples of
-// discarded pixels leave at s1, a discard without permission suppresses the
-// quad from s2, and the late test clears samples from s4.
+// a sample left to write is in s1 to s9, or while one is parked whose late
+// result is not known or leaves a sample. Samples of discarded pixels leave at
+// s1, a discard without permission suppresses the quad from s2, and the late
+// test clears samples from s4. A late-tested quad from the retire port in s2
+// or s3 is passed, and the quad that passed it is withdrawn into the buffer
+// in its s1 cycle when the passed quad writes. A quad with nothing to write
+// is never parked.
 static uint16_t kept_samples(const Quad& q) {
   uint16_t keep = q.mask;
   for (int p = 0; p < 4; p++)
@@ -226,28 +236,56 @@ static uint16_t kept_samples(const Quad& q) {
   return keep;
 }
 
-static bool expect_park(int where) {
-  bool hit = false;
-  for (const WriteDue& w : watch.parked)
-    if (w.where == where) hit = true;
+static bool parked_quiet(const WriteDue& w) {
+  return cycle_count >= w.handshake + LATE_LAT + 1 && (w.keep & w.late) == 0;
+}
+
+static bool expect_park(const WriteDue& q, bool& passed) {
+  bool hit = false, hit_quiet = false;
+  for (const WriteDue& w : watch.parked) {
+    if (w.where != q.where) continue;
+    if (parked_quiet(w)) hit_quiet = true;
+    else hit = true;
+  }
   bool older = false, older_quiet = false, older_killed = false;
+  passed = false;
   for (const Entry& e : watch.entered) {
     int stage = (int)(cycle_count - e.cycle);
-    if (e.where != where || stage < 1 || stage > 9) continue;
-    bool busy = e.keep != 0 && !(stage >= 2 && e.bad) && !(stage >= 4 && (e.keep & e.late) == 0);
-    if (busy) older = true;
+    if (e.where != q.where || stage < 1 || stage > 9) continue;
+    bool writer = e.keep != 0 && !(stage >= 2 && e.bad);
+    bool busy = writer && !(stage >= 4 && (e.keep & e.late) == 0);
+    if (busy && e.pending && (stage == 2 || stage == 3)) passed = true;
+    else if (busy) older = true;
     else if (e.keep == 0 || e.bad) older_quiet = true;
     else older_killed = true;
   }
+  if (q.keep == 0) {
+    if (hit || older) watch.empty_unparked++;
+    passed = false;
+    return false;
+  }
   if (!hit && !older && older_quiet) watch.passed_empty++;
   if (!hit && !older && older_killed) watch.passed_killed++;
+  if (!hit && !older && hit_quiet) watch.passed_quiet_parked++;
+  if (hit || older) passed = false;
   return hit || older;
 }
 
-static void enter_s1(const WriteDue& w) {
-  watch.entered.push_back({cycle_count, w.where, w.keep, w.late, w.bad});
+static void enter_s1(const WriteDue& w, bool pending) {
+  uint16_t keep = pending ? w.keep : w.keep & w.late;
+  watch.entered.push_back({cycle_count, w.where, keep, w.late, w.bad, pending && w.late_tested});
   while (!watch.entered.empty() && watch.entered.front().cycle + 9 < cycle_count)
     watch.entered.pop_front();
+}
+
+// A withdrawal is due when a quad passed in s2 or s3 writes after all
+static bool expect_withdraw(const WriteDue& q) {
+  for (const Entry& e : watch.entered) {
+    int stage = (int)(cycle_count - e.cycle);
+    if (e.where != q.where || (stage != 3 && stage != 4)) continue;
+    if (e.keep != 0 && !e.bad && (e.keep & e.late) != 0) return true;
+  }
+  return false;
 }
 
 static void model_quad(const Quad& q) {
@@ -369,17 +407,23 @@ int main(int argc, char** argv) {
         int cs = tile_streaming % 2;
         int n = 30 + (int)rnd(120);
         int hot = (int)rnd(256);
+        // One tile in four has two hot positions and kills about half its
+        // quads in the late test, so that a parked quad with nothing to write
+        // waits behind one at the other hot position and meets later quads
+        // at its own
+        bool killing = rnd(4) == 0;
+        int hot2 = (hot + 1 + (int)rnd(255)) % 256;
         for (int i = 0; i < n; i++) {
           Quad q;
           q.cslot = cs;
           q.ctx = tile_streaming % 4;
-          q.qpos = rnd(3) == 0 ? hot : (int)rnd(256);
+          q.qpos = rnd(3) == 0 ? (killing && rnd(2) ? hot2 : hot) : (int)rnd(256);
           q.state = (int)rnd(256);
           q.mask = rnd(3) ? 0xffff : (uint16_t)(rng() | 1);
           q.discard = states[q.state].discard ? (rnd(4) == 0 ? (uint8_t)rnd(16) : 0)
                                               : (rnd(20) == 0 ? (uint8_t)(1 + rnd(15)) : 0);
-          q.late_tested = rnd(3) == 0;
-          q.late = !q.late_tested ? 0xffff : rnd(4) == 0 ? 0 : (uint16_t)rng();
+          q.late_tested = killing ? rnd(4) != 0 : rnd(3) == 0;
+          q.late = !q.late_tested ? 0xffff : rnd(killing ? 2 : 4) == 0 ? 0 : (uint16_t)rng();
           q.depth = q.late_tested ? (uint32_t)rnd(1 << 24) : 0;
           q.tag = next_tag;
           next_tag = (next_tag + 1) % 256;
@@ -482,20 +526,15 @@ int main(int argc, char** argv) {
       bool done = dut->bl_rs_done_valid;
       int done_slot = dut->bl_rs_done_cslot;
       bool parked_now = dut->rootp->qm_blend__DOT__park_push;
-      if (dut->rootp->qm_blend__DOT__replay_go) {
-        if (watch.parked.empty()) {
-          error("replay with nothing parked", 0, 0, 0, 0);
-        } else {
-          expect_write(cycle_count + WRITE_LAT, watch.parked.front());
-          enter_s1(watch.parked.front());
-          watch.parked.pop_front();
-          watch.replays++;
-        }
-      }
+      bool withdrawn_now = dut->rootp->qm_blend__DOT__withdraw;
+      bool withdraw_due = watch.passing && expect_withdraw(watch.passing_quad);
+      checks++;
+      if (withdrawn_now != withdraw_due)
+        error("withdrawal", watch.passing_quad.where, watch.passing_quad.tag, withdrawn_now, withdraw_due);
       check_write(dut->bl_obs_write_valid, dut->bl_obs_write_tag);
       if (dut->bl_ax_discard_err) disc_errs++;
       if (dut->rootp->qm_blend__DOT__park_push) parked++;
-      if (dut->rootp->qm_blend__DOT__park_full) park_full++;
+      if (dut->rootp->qm_blend__DOT__park_count_q == 4) park_full++;
       static int last_rd_addr = -1, last_rd_slot = -1;
       if (last_rd_addr >= 0) {
         for (int b = 0; b < 16; b++) {
@@ -508,18 +547,37 @@ int main(int argc, char** argv) {
       last_rd_addr = dut->rs_bl_rd_valid ? rd_pending_addr : -1;
       last_rd_slot = rd_pending_slot;
 
+      // The withdrawn quad leaves s1 for the buffer, ahead of a quad parked
+      // in this cycle
+      bool passing_next = false;
+      WriteDue passing_next_quad;
+      if (withdraw_due) {
+        watch.due.erase(watch.passing_quad.handshake + WRITE_LAT);
+        watch.withdrawn++;
+      }
       if (fire && !stream.front().end) {
         const Quad& q = stream.front();
         bool bad = q.discard && !states[q.state].discard;
         WriteDue w = {q.tag, cycle_count, parked_now, fmt16, q.cslot * 256 + q.qpos,
-                      kept_samples(q), q.late, bad};
+                      kept_samples(q), q.late, bad, q.late_tested};
+        bool passed = false;
         checks++;
-        if (parked_now != expect_park(w.where))
+        if (parked_now != expect_park(w, passed))
           error("interlock", q.qpos, q.tag, parked_now, !parked_now);
+        if (withdraw_due) {
+          WriteDue d = watch.passing_quad;
+          d.parked = true;
+          watch.parked.push_back(d);
+        }
         if (parked_now) {
           watch.parked.push_back(w);
         } else {
-          enter_s1(w);
+          if (passed) {
+            passing_next = true;
+            passing_next_quad = w;
+            watch.passed_pending++;
+          }
+          enter_s1(w, true);
           expect_write(cycle_count + WRITE_LAT, w);
           watch.quads[fmt16]++;
           if (fired_last) watch.back_to_back[fmt16]++;
@@ -527,7 +585,30 @@ int main(int argc, char** argv) {
           if (q.late_tested) watch.late_tested[fmt16]++;
           if (q.late_tested && q.late == 0) watch.late_failed[fmt16]++;
         }
+      } else if (withdraw_due) {
+        WriteDue d = watch.passing_quad;
+        d.parked = true;
+        watch.parked.push_back(d);
       }
+      if (withdraw_due) {
+        for (Entry& e : watch.entered)
+          if (e.cycle == watch.passing_quad.handshake) e.keep = 0;
+      }
+
+      // A replay leaves the buffer head, and a quad parked in its cycle was
+      // checked against the head still in place
+      if (dut->rootp->qm_blend__DOT__replay_go) {
+        if (watch.parked.empty()) {
+          error("replay with nothing parked", 0, 0, 0, 0);
+        } else {
+          expect_write(cycle_count + WRITE_LAT, watch.parked.front());
+          enter_s1(watch.parked.front(), false);
+          watch.parked.pop_front();
+          watch.replays++;
+        }
+      }
+      watch.passing = passing_next;
+      watch.passing_quad = passing_next_quad;
       fired_last = fire;
 
       half_high();
@@ -616,8 +697,11 @@ int main(int argc, char** argv) {
   printf("parked quads written %d cycles after their replay: %ld\n", WRITE_LAT, watch.replays);
   printf("quads parked at the interlock %ld, cycles with the buffer full %ld\n", parked, park_full);
   printf("quads passing an older one at their position with nothing to write %ld, "
-         "with every sample failing the late test %ld\n",
-         watch.passed_empty, watch.passed_killed);
+         "with every sample failing the late test %ld, parked with nothing to write %ld\n",
+         watch.passed_empty, watch.passed_killed, watch.passed_quiet_parked);
+  printf("quads with nothing to write taken at a hazard without parking %ld\n", watch.empty_unparked);
+  printf("quads passing one that waits for its late result %ld, withdrawn into the buffer %ld\n",
+         watch.passed_pending, watch.withdrawn);
   if (covered < 75) {
     printf("ERROR coverage incomplete\n");
     errors++;
@@ -628,6 +712,15 @@ int main(int argc, char** argv) {
   }
   if (watch.passed_empty == 0 || watch.passed_killed == 0) {
     printf("ERROR no quad passed an older one with nothing to write\n");
+    errors++;
+  }
+  if (watch.passed_quiet_parked == 0 || watch.empty_unparked == 0) {
+    printf("ERROR no quad passed a parked one with nothing to write, or no quad with nothing to write "
+           "met a hazard\n");
+    errors++;
+  }
+  if (watch.passed_pending <= watch.withdrawn || watch.withdrawn == 0) {
+    printf("ERROR quads passing one that waits for its late result not seen both kept and withdrawn\n");
     errors++;
   }
   for (int f = 0; f < 2; f++) {

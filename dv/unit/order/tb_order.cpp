@@ -81,6 +81,8 @@ struct Quad {
   int behind = -1;             // tail of the chain at accept
   uint64_t promoted = 0;       // retire of that tail, when it was linked behind it
   uint64_t behind_empty = 0;   // the same for a tail with nothing to write
+  uint64_t behind_late = 0;    // the same for a late-tested tail that writes
+  bool behind_killed = false;  // the tail failed every late test
 };
 
 struct Tile {
@@ -127,6 +129,8 @@ static std::map<int, Quad> pending;                   // by tag: accepted, not r
 static std::deque<int> chain[CTXS][256];              // tags in accept order
 static uint64_t chain_retired[CTXS][256];             // last retire handshake
 static bool chain_empty[CTXS][256];                   // that quad had nothing to write
+static bool chain_late[CTXS][256];                    // that quad was late-tested and writes
+static std::deque<std::pair<uint64_t, uint16_t>> late_results;  // due cycle, pass mask
 static std::vector<Tile> tiles;
 static int ctx_tile[CTXS];                            // tile holding each context, -1 free
 static int ctx_free_delay[CTXS];
@@ -160,6 +164,8 @@ static int guard_losses = 0;
 static int input_held = 0;
 static int cool_checks = 0;
 static int empty_quick = 0, empty_skips = 0;
+static int kill_quick = 0, kill_skips = 0, late_quick = 0;
+static int replay_left = 0;
 static int last_pct = 16;
 static int quads_fixed = 0;
 
@@ -193,6 +199,7 @@ static void model_reset() {
       chain[c][p].clear();
       chain_retired[c][p] = 0;
       chain_empty[c][p] = false;
+      chain_late[c][p] = false;
     }
   tiles.clear();
   for (int c = 0; c < CTXS; c++) {
@@ -204,6 +211,7 @@ static void model_reset() {
     slot_free_delay[s] = 0;
   }
   next_bind_tile = 0;
+  late_results.clear();
   script.clear();
   shader.clear();
   at_shader.clear();
@@ -337,6 +345,21 @@ static void step() {
       shader.erase(shader.begin() + k);
     }
   }
+  // Late results, QM_LATE_LAT cycles after each retired quad
+  top->zs_bl_late_valid = 0;
+  top->zs_bl_late_pass = 0;
+  while (!late_results.empty() && late_results.front().first < cycle) late_results.pop_front();
+  if (!late_results.empty() && late_results.front().first == cycle) {
+    top->zs_bl_late_valid = !abort_on;
+    top->zs_bl_late_pass = late_results.front().second;
+    late_results.pop_front();
+  }
+
+  // qm_blend asks for a free retire cycle now and then, for a few cycles
+  if (replay_left > 0) replay_left--;
+  else if (rnd(100) < 2) replay_left = 1 + rnd(4);
+  top->bl_or_replay = replay_left > 0;
+
   top->m_quad_tready = rnd(100) < disp_ready_pct;
   top->zs_rt_ready = rnd(100) < (rt_ready_pct + 100) / 2;
   top->bl_rt_ready = rnd(100) < rt_ready_pct;
@@ -455,47 +478,6 @@ static void step() {
     }
   }
 
-  // Return
-  if (ret_hs) {
-    if (ret_stray) {
-      stray_expect++;
-    } else {
-      at_shader.erase(ret_tag);
-      if (!abort_on) {
-        auto it = pending.find(ret_tag);
-        CHECK(it != pending.end(), "return of unknown tag %d", ret_tag);
-        if (it != pending.end()) {
-          Quad& q = it->second;
-          q.returned = true;
-          q.ret_cycle = cycle;
-          for (int i = 0; i < 12; i++) q.pay[i] = top->s_ret_tdata[i];
-          int cover = 0;
-          for (int p = 0; p < 4; p++)
-            if ((q.b.mask >> (4 * p)) & 15) cover |= 1 << p;
-          q.empty = (cover & ~(int)get_bits(q.pay, 352, 4)) == 0;
-          // At the head with a slot and clear of the blend window of the quad
-          // before it, or behind a quad with nothing to write: retired two
-          // cycles later, ahead of queued quads
-          uint64_t last = chain_retired[q.b.ctx][q.b.qpos];
-          bool after_empty = last != 0 && chain_empty[q.b.ctx][q.b.qpos];
-          q.unblocked = chain[q.b.ctx][q.b.qpos].front() == ret_tag && tiles[q.b.tile].bound &&
-                        (last == 0 || after_empty || cycle >= last + COOL_CYCLES) &&
-                        rt_ready_pct == 100;
-          if (q.unblocked && after_empty && cycle < last + COOL_CYCLES) empty_quick++;
-          if (q.unblocked) {
-            unblocked_n++;
-            for (auto& kv : pending) {
-              if (kv.first != ret_tag && kv.second.ready) {
-                unblocked_busy_n++;
-                break;
-              }
-            }
-          }
-        }
-      }
-    }
-  }
-
   // Retire
   if (rt_hs) {
     auto& d = top->or_rt_data;
@@ -516,8 +498,17 @@ static void step() {
               "tag %d retired out of order at ctx %d qpos %d", tag, b.ctx, b.qpos);
         if (!chain[b.ctx][b.qpos].empty() && chain[b.ctx][b.qpos].front() == tag)
           chain[b.ctx][b.qpos].pop_front();
+        // Late result: late-tested quads fail every sample one time in three
+        uint16_t pass = 0xffff;
+        if (b.late) pass = rnd(3) == 0 ? 0 : (uint16_t)rng();
+        uint16_t keep = (uint16_t)b.mask;
+        for (int p = 0; p < 4; p++)
+          if ((get_bits(q.pay, 352, 4) >> p) & 1) keep &= (uint16_t)~(15u << (4 * p));
+        bool killed = !q.empty && (keep & pass) == 0;
+        late_results.push_back({cycle + 3, pass});
         chain_retired[b.ctx][b.qpos] = cycle;
-        chain_empty[b.ctx][b.qpos] = q.empty;
+        chain_empty[b.ctx][b.qpos] = q.empty || killed;
+        chain_late[b.ctx][b.qpos] = b.late && !q.empty && !killed;
         const Tile& t = tiles[b.tile];
         CHECK(t.bound, "tag %d retired without a color slot", tag);
         CHECK((int)get_bits(d, RT_CSLOT, 1) == t.cslot, "retire cslot");
@@ -553,23 +544,40 @@ static void step() {
         if (q.unblocked && sparse_returns && lat > max_sparse_lat) max_sparse_lat = lat;
 
         // A quad linked behind this one keeps out of the blend window, unless
-        // this one has nothing to write. The link sees a tail selected up to
-        // two cycles before this handshake as gone, with the port always
-        // ready.
+        // this one has nothing to write, or is late-tested and the quad behind
+        // returns within two cycles of this handshake, before the late result
+        // is known. The link sees a tail selected up to two cycles before this
+        // handshake as gone, with the port always ready.
         for (auto& kv : pending) {
           Quad& n = kv.second;
           if (n.behind != tag) continue;
           n.behind = -1;
           if (cycle > n.acc_cycle + 2 && rt_ready_pct == 100) {
-            if (q.empty) n.behind_empty = cycle;
+            if (q.empty || killed) {
+              n.behind_empty = cycle;
+              n.behind_killed = killed;
+            }
+            else if (b.late) n.behind_late = cycle;
             else n.promoted = cycle;
           }
         }
-        if (q.behind_empty && cycle < q.behind_empty + 10) empty_skips++;
+        if (q.behind_empty && cycle < q.behind_empty + 10) {
+          empty_skips++;
+          if (q.behind_killed) kill_skips++;
+        }
         if (q.promoted && rt_ready_pct == 100) {
           CHECK(cycle >= q.promoted + 10, "tag %d retired %d cycles after the quad before it",
                 tag, (int)(cycle - q.promoted));
           cool_checks++;
+        }
+        if (q.behind_late && rt_ready_pct == 100) {
+          bool early = q.ret_cycle >= q.behind_late && q.ret_cycle <= q.behind_late + 2 &&
+                       cycle == q.ret_cycle + 2;
+          CHECK(early || cycle >= q.behind_late + 10,
+                "tag %d retired %d cycles after the late-tested quad before it, returned %d after it",
+                tag, (int)(cycle - q.behind_late), (int)(q.ret_cycle - q.behind_late));
+          if (early) late_quick++;
+          else cool_checks++;
         }
         tiles[b.tile].quads_left--;
         pending.erase(it);
@@ -591,6 +599,50 @@ static void step() {
         ctx_tile[ctx] = -1;
         ctx_free_delay[ctx] = 1 + rnd(20);
         retired_tiles++;
+      }
+    }
+  }
+
+  // Return
+  if (ret_hs) {
+    if (ret_stray) {
+      stray_expect++;
+    } else {
+      at_shader.erase(ret_tag);
+      if (!abort_on) {
+        auto it = pending.find(ret_tag);
+        CHECK(it != pending.end(), "return of unknown tag %d", ret_tag);
+        if (it != pending.end()) {
+          Quad& q = it->second;
+          q.returned = true;
+          q.ret_cycle = cycle;
+          for (int i = 0; i < 12; i++) q.pay[i] = top->s_ret_tdata[i];
+          int cover = 0;
+          for (int p = 0; p < 4; p++)
+            if ((q.b.mask >> (4 * p)) & 15) cover |= 1 << p;
+          q.empty = (cover & ~(int)get_bits(q.pay, 352, 4)) == 0;
+          // At the head with a slot and clear of the blend window of the quad
+          // before it, or behind a quad with nothing to write, or within two
+          // cycles of the retire of a late-tested quad: retired two cycles
+          // later, ahead of queued quads
+          uint64_t last = chain_retired[q.b.ctx][q.b.qpos];
+          bool after_empty = last != 0 && chain_empty[q.b.ctx][q.b.qpos];
+          bool after_late = last != 0 && chain_late[q.b.ctx][q.b.qpos] && cycle <= last + 2;
+          q.unblocked = chain[q.b.ctx][q.b.qpos].front() == ret_tag && tiles[q.b.tile].bound &&
+                        (last == 0 || after_empty || after_late || cycle >= last + COOL_CYCLES) &&
+                        rt_ready_pct == 100;
+          if (q.unblocked && after_empty && cycle < last + COOL_CYCLES) empty_quick++;
+          if (q.unblocked && after_empty && cycle < last + COOL_CYCLES && q.behind_killed) kill_quick++;
+          if (q.unblocked) {
+            unblocked_n++;
+            for (auto& kv : pending) {
+              if (kv.first != ret_tag && kv.second.ready) {
+                unblocked_busy_n++;
+                break;
+              }
+            }
+          }
+        }
       }
     }
   }
@@ -801,6 +853,8 @@ int main(int argc, char** argv) {
   CHECK(empty_skips >= 200, "only %d quads retired within 10 cycles of a quad with nothing to write",
         empty_skips);
   CHECK(empty_quick >= 5, "only %d quick returns behind a quad with nothing to write", empty_quick);
+  CHECK(kill_quick >= 5, "only %d quick returns behind a quad failing the late test", kill_quick);
+  CHECK(late_quick >= 5, "only %d quick returns behind a late-tested quad that writes", late_quick);
 
   printf("max in flight %d, return-to-retire max %d (sparse), %d (unblocked), mean %.2f (all)\n",
          max_in_flight, max_sparse_lat, max_unblocked_lat,
@@ -817,6 +871,9 @@ int main(int argc, char** argv) {
   printf("quads behind a quad with nothing to write: %d retired within 10 cycles of it, %d "
          "returned within 8 cycles of its retire and retired 2 cycles later\n",
          empty_skips, empty_quick);
+  printf("of them behind a quad failing the late test: %d and %d\n", kill_skips, kill_quick);
+  printf("quads behind a late-tested quad that writes, returned within 2 cycles of its retire and "
+         "retired 2 cycles later: %d\n", late_quick);
   printf("slot wait cycles %llu, hold checks %d, strays %d\n",
          (unsigned long long)slot_wait_cycles, hold_checks, stray_seen);
   top->final();
