@@ -32,7 +32,7 @@ Module               Role
 ``qm_ts_merge``      four-way merge by sequence number
 ``qm_ts_primcache``  primitive block cache and triangle assembly, kept block
 ``qm_ts_ctx``        depth contexts, tile commands, ``ts_su`` output
-``qm_ts_ramq``       RAM-backed queue
+``qm_ts_ramq``       RAM-backed queue of the read tags and pending triangles
 ==================== =========================================================
 
 2 Ports
@@ -59,14 +59,16 @@ Port                      Dir   Width Description
 ``ax_cfg_prim_wm``        in    4x32  primitive block watermark per instance
 ``ax_job_start``          in    1     pulse at job start
 ``ax_abort``              in    1     abort in progress
+``ax_abort_shown``        in    1     abort of a started job, drives the bundle's ``abort`` field
+``ax_owe``                in    4     owe bits, drive the bundle's ``owe`` field
 ``ts_ax_oom``             out   1     out of blocks reported by qm_list_wr or qm_prim_wr
 ``ts_ax_reserve``         out   1     job start refused, a region is below its watermark
 ``ts_ax_abort``           out   1     another instance shows an abort during a job
 ``ts_ax_done``            out   1     pulse when the final end-of-render barrier is passed
 ``ts_ax_phase``           out   3     phase controller state (section 3)
 ``ts_idle``               out   1     no job and no read outstanding
-``sb_out``                out   71    this instance's sideband bundle
-``sb_in``                 in    4x71  every instance's bundle, instance 0 lowest
+``sb_out``                out   75    this instance's sideband bundle
+``sb_in``                 in    4x75  every instance's bundle, instance 0 lowest
 ``ts_pi_*``, ``pi_ts_*``  --    --    binning controls, Design Description, section 2.5
 ``lw_ts_*``, ``pw_ts_*``  in    --    stop requests, out of memory, flushed
 ``ts_bin_release``        out   1     pulse to release the epoch's blocks
@@ -84,6 +86,9 @@ Port                      Dir   Width Description
 ==================
 
 The phase controller follows the sequence of the Design Description, section 2.8.
+It follows an abort on the sideband only from its job start. Before that,
+qm_axi_regs watches the abort and owe bits itself (qm_axi_regs datasheet,
+section 5.2), and it drives the bundle's ``abort`` and ``owe`` fields.
 Its bundle fields are flops, so the sideband seen on ``sb_in`` is registered
 and every instance evaluates the same values in the same cycle. The rules as
 they appear at the sideband are specified in the Interface Specification,
@@ -174,9 +179,15 @@ other tile.
 =======
 
 All reads use the render-fetch port and return in request order. Each
-request writes a tag (kind, binner, buffer slot, list end) into a 32-entry
+request writes a tag (kind, binner, buffer slot, list end) into a 64-entry
 queue, and the data beats are routed by the tag at the head, so ``r_ready``
-is always high. Requests are chosen with fixed priority: records, then list
+is always high. The queue holds one tag for each read the port may have
+outstanding (Interface Specification, section 4.1), so the fetch alone can
+use all 64. Its tags are kept in a 64 x 19-bit RAM behind a two-entry output
+buffer (``qm_ts_ramq``). A tag pushed while the RAM and the buffer's refill
+are empty goes straight into the buffer, so it reaches the head in the cycle
+after the push, as in a queue of flops, and before the read's address leaves
+the unit. Requests are chosen with fixed priority: records, then list
 blocks (binner 0 first), then primitive blocks, then bitmaps. The earlier
 stages of the chain go first because they gate the later ones. Each source
 requests only when its buffer has room for the data, so a lower source is
@@ -191,6 +202,7 @@ run ahead as far as two rings of 8 slots per binner allow, and primitive blocks 
 ========================= ============================ ===========
 Buffer                    Organisation                 Storage
 ========================= ============================ ===========
+read tags                 64 x 19 bits                 RAM
 fetch tile queue          16 tiles                     flops
 merge tile queue          16 tiles                     flops
 tile command queue        4 tiles                      flops
@@ -302,13 +314,14 @@ Data registers keep their contents, because none is read without its valid.
 The unit test measures the cycles in which a raster model (one triangle per 2
 to 8 cycles) waits at ``ts_su`` between the last triangle of a tile and the
 first triangle of the next. With DRAM latencies of 20 to 250 cycles the
-results of seed 1 are given below.
+results of seed 1 (``dv/bin/run_unit tile_sched`` in ``make test``) are given
+below.
 
 =================================== ========== ========== ====================
 Case                                Median     Maximum    Boundaries within 16
 =================================== ========== ========== ====================
-512 x 512, four instances, mesh     0          30         62 of 63
-8192 x 8192, one instance, sparse   2          1155       455 of 801
+512 x 512, four instances, mesh     0          20         62 of 63
+8192 x 8192, one instance, sparse   1          1126       422 of 712
 =================================== ========== ========== ====================
 
 A sparse frame with one or two triangles per tile is limited by the three
@@ -328,7 +341,8 @@ Test           Content
                untouched tiles with descriptor loads, stored bits over two to five partial
                renders, lists of 9 to 11 blocks, abort and reset in mid-render, an 8192 x
                8192 target, job starts refused for a short region of an active instance and
-               taken for one of an inactive instance
+               taken for one of an inactive instance, reads outstanding at most 64 and
+               reaching 64
 ``ts_phase``   four phase controllers joined by their sideband with stub binning: all four
                stop in one cycle, a stop while another instance waits at its final barrier,
                skewed streams with markers, late job starts, abort and restart, 1 and 2
@@ -338,12 +352,13 @@ Test           Content
 ============== ==========================================================================
 
 The bound checkers cover the ``ts_su``, ``ts_rs`` and fetch address
-handshakes, burst alignment, read data only with a read outstanding, phase
-counters of running instances never two apart, stop requests raised only
-while binning, taken in the next cycle and held until the release, both
-request inputs low after the release, a refused job kept idle, every
-internal queue written only when it has room, and ``ax_abort`` held for at
-least two cycles.
+handshakes, burst alignment, read data only with a read outstanding and its
+tag at the head of the tag queue, phase counters of running instances never
+two apart, stop requests raised only while binning, taken in the next cycle
+and held until the release, both request inputs low after the release, a
+refused job kept idle, every internal queue written only when it has room,
+``ax_abort`` held for at least two cycles, and the owe bits zero while the
+bundle shows ``active``.
 
 11 Limitations
 ==============
@@ -352,12 +367,6 @@ A list engine follows one chain at a time, so a list of k blocks delays the
 binner's tiles handled by the same engine by k - 1 DRAM latencies. A record read for a binner is
 issued only when the record queue has room, and the merge waits for all lists
 of a tile, so a slow binner delays the whole tile.
-
-The phase controller follows an abort on the sideband only from its job
-start, when the descriptor and the state table have been read. An instance
-that is still reading them when another instance aborts starts its job
-afterwards, counts the aborted instance as progress 0 and waits at its first
-barrier until it is aborted as well.
 
 In the primitive cache the clear copy and the invalidate at render start each
 still reach the 64 reference counts and both valid bits of every entry (640

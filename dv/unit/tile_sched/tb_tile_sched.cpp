@@ -47,11 +47,12 @@ enum {
   TC_CTX = 0, TC_TX = 2, TC_TY = 10, TC_FLAGS = 18,
   TF_LAST = 1, TF_PARTIAL = 2, TF_NO_RASTER = 4, TF_ZS_LOAD = 8, TF_COLOR_LOAD = 16,
   TF_STORE_SAMP = 32,
-  SB_W = 71
+  SB_W = 75
 };
 
 static std::mt19937_64 rng;
 static size_t max_blocks = 0;  // longest list chain written
+static size_t max_reads = 0;   // most reads outstanding on the fetch port
 static uint64_t urand(uint64_t lo, uint64_t hi) {
   return lo + rng() % (hi - lo + 1);
 }
@@ -603,6 +604,10 @@ static void run_job(const Config &c, int epochs, int ntri, Memory &mem, int spee
       }
     }
 
+    // Reads from the AR handshake to the beat with last, interface section 4.1
+    CHECK(reads.size() <= 64, "%zu reads outstanding", reads.size());
+    max_reads = std::max(max_reads, reads.size());
+
     // ---------------- resolve stub -----------------------------------------
     bool rs_fire = dut->ts_rs_valid && dut->ts_rs_ready;
     if (rs_fire && !aborting) {
@@ -753,6 +758,8 @@ int main(int argc, char **argv) {
   dut->rst_n = 0;
   dut->ax_job_start = 0;
   dut->ax_abort = 0;
+  dut->ax_abort_shown = 0;
+  dut->ax_owe = 0;
   dut->pi_ts_cutp = 0;
   dut->pi_ts_winp = 0;
   dut->pi_ts_frozen = 0;
@@ -773,7 +780,7 @@ int main(int argc, char **argv) {
   dut->ts_mf_r_valid = 0;
   dut->ts_mf_r_last = 0;
   dut->ts_mf_r_resp = 0;
-  for (int i = 0; i < 9; i++) dut->sb_in[i] = 0;
+  for (int i = 0; i < 10; i++) dut->sb_in[i] = 0;
   dut->eval();
   for (int i = 0; i < 5; i++) {
     dut->clk = 1;
@@ -851,6 +858,7 @@ int main(int argc, char **argv) {
     gs.gaps.clear();
     if (errors) break;
   }
+  if (!errors) CHECK(max_reads == 64, "at most %zu reads outstanding, the fetch may hold 64", max_reads);
   dut->final();
   delete dut;
   if (errors) {
@@ -858,6 +866,7 @@ int main(int argc, char **argv) {
     return 1;
   }
   printf("longest list: %zu blocks\n", max_blocks);
+  printf("most reads outstanding: %zu of 64\n", max_reads);
   printf("PASS qm_tile_sched: %ld checks\n", checks);
   return 0;
 }

@@ -67,7 +67,8 @@ toggle figures against 90%, exclusions in `dv/cov/exclusions.txt`, and the
 cover points of the verification plan), `make formal` and `make mutants`
 (planted faults of the units listed in `dv/mutants/units.txt`). Each stage's
 time goes to `build/ci/stages.txt`. Outside CI, `make top-full` runs every
-top-level test, `make model` runs the sideband protocol model (Debian
+top-level test and skips those that passed on the same sources
+(`make top-full-table` prints the results), `make model` runs the sideband protocol models (Debian
 package rumur), `make synth` synthesizes the units and times `qm_top`,
 `make pnr` lays out the partition blocks of `doc/implementation.rst` one
 module at a time (`make pnr BLOCK=<block>` for one), and `make gls` and
@@ -99,10 +100,11 @@ are the customer's.
 | Binner, scattered single-tile triangles (reported beside) | none | 0.39 triangle per clock (list writer alone) | `make test` (`list_wr`) |
 | Tile gap with lists prefetched | at most 16 cycles | 3 cycles | `make top-quick` (`tile_gap`) |
 | Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met: 2,752,627 counted quads, every one written 12 cycles after its return (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
-| Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 175 to 209 cycles on seeds 1 to 10 with one instance, 194 with four on seed 4; 174 to 197 with two and four instances on seeds 1 to 10 and 342 to 354 with the last two tiles together, measured before the copy engines were merged | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
-| Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,477 cycles (resolved color 194) on seed 1, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
-| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_order at +20.2 ps and qm_list_wr at +70.8 ps, see `doc/implementation.rst` section 6 | `make synth UNIT=...` |
+| Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 175 to 199 cycles on seeds 1 to 10 with one, two and four instances, 335 to 348 with the last two tiles together (RTL of 33dc7f2) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
+| Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,459 to 1,466 cycles (resolved color 189 to 193) on seed 1 with one, two and four instances, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
+| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_order at +20.2 ps, qm_axi_regs at +64.3 ps and qm_list_wr at +70.8 ps, see `doc/implementation.rst` section 6 | `make synth UNIT=...` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency; 23.2 at the top level with four instances and 64 reads outstanding (`read_depth`) | `make test` (`axi_regs`), `make top-full` (`read_depth`) |
+| Render fetch alone at the top level, 200 cycles of read latency (reported beside) | none | 64 reads outstanding, all of the render-fetch class, and 32.0 bytes per clock in its best 256 cycles (the 8 KB bitmap read at render start), on seed 1 with one instance on 128x96 with and without descriptor loads and with four on 256x256 with loads | `make top-quick` (`read_depth`), `make top-full` (`read_depth`, also `fetch_only=1`) |
 
 Other checks that were run:
 
@@ -112,16 +114,17 @@ Other checks that were run:
 | Verilog-2005 parsing: Icarus `-g2005` elaboration of `qm_top` and of each unit alone, Yosys `read_verilog` of every file with `QM_ASAP7_MACROS` | clean | `make lint` |
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds, on the coverage build with assertions on | `make test` in `make ci` |
-| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 24 runs pass | `make top-quick` in `make ci` |
+| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 24 runs passed before the owe bits; on the RTL with them, the runs that abort (abort_full, axi_error in five classes, the new abort_late), partial and random with four instances pass, and the rest were not run again | `make top-quick` in `make ci` |
 | Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,247), 99.7% of branches (1,915 of 1,920) and 96.6% of the toggle points of the modules without a procedural block; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
 | Cover points of the verification plan | 17 of 25 reached, the other 8 listed as known issues with their reasons | `make coverage-check` in `make ci` |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
+| Job start and abort, three instances started in any order and at any delay, aborts at any time: every job ends, a job after the last abort completes | no error in 16,749 states, 4 s | `make model` (`dv/murphi/qm_start_abort.m`) |
 | Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,937,315 cycles, 3,966 CPU s, on earlier RTL | `make top-full` |
 | Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
-| Gate-level reset check, every control output known after reset | passes on ten units: qm_prim_in, qm_prim_wr, qm_bin_walk, qm_list_wr, qm_tile_sched, qm_order and qm_axi_regs at commit 434d0b1, qm_setup, qm_raster and qm_blend at e6bc9fa; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
+| Gate-level reset check, every control output known after reset | passes on ten units: qm_prim_in, qm_prim_wr, qm_bin_walk, qm_list_wr, qm_order and qm_axi_regs at commit 434d0b1, qm_setup, qm_raster and qm_blend at e6bc9fa, qm_tile_sched at 54c8c0f; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
 | Time of `make ci` | 55 min 3 s on six processors of a loaded machine, commit 33dc7f2; every stage passed except coverage-check, which found three exclusion lines moved by the splits (corrected in b9b261f, after which the report of that run's data passes) | `.ci/run` pinned with `taskset -c 2-7` |
 | Time of `make ci` on two cores | 66 min 18 s with every stage on commit 9bc1a61 (top-quick 1,994 s, mutants 919 s, test 818 s), the other six processors loaded; missed | `.ci/run` pinned with `taskset -c 0,1` |
 
@@ -145,8 +148,8 @@ weakness found by a test or by reading. The failing tests are also listed in
   full port budgets on its cut boundary. Hold, BC and recovery checks have
   run on no finished layout of the current RTL.
 - Timing margins after synthesis are thin in qm_order (+20.2 ps, 83,880
-  cells, after the split and the nothing-to-write rule) and qm_list_wr
-  (+70.8 ps). `qm_top` was last timed as a whole (+9.5 ps, from the
+  cells, after the split and the nothing-to-write rule), qm_axi_regs
+  (+64.3 ps, a path in the unchanged read arbiter) and qm_list_wr (+70.8 ps). `qm_top` was last timed as a whole (+9.5 ps, from the
   instance strap, now a false path) before the qm_order, qm_axi_regs and
   qm_list_bank splits, and has not been timed again.
 - Gate-level: qm_zs and qm_resolve have not been through `make gls`, and the passes of qm_setup, qm_raster, qm_blend and qm_order are of netlists of RTL that has changed since (port headers, size casts, the nothing-to-write rule). The top-level test on the `qm_top` netlist
@@ -160,13 +163,17 @@ weakness found by a test or by reading. The failing tests are also listed in
   exercise it, because the probe refuses states that can fail the late test.
   A quad parked in qm_blend with nothing to write still parks the later
   quads at its position.
-- `make top-full` has not been run as a whole. Its one run on the RTL at the
-  start of this round ended 25 of its 248 runs in three hours on a loaded
-  machine (23 passed, 2 stopped by the wall-clock limit, one of which passed
-  alone), and about 45 more were run alone and passed apart from the known
-  seed 6 cover miss. The random runs with a fixed read latency, with
-  backpressure and in reverse order, and the frame-end and counter matrices,
-  have not been run on the current RTL. The results are in
+- `make top-full` has not been run to the end. It records each result under
+  the hash of the simulator's sources and skips the runs that passed on the
+  same sources, so it can be stopped and started again (`make
+  top-full-table` prints every run). Its run on commit 00e4806 (sources of
+  33dc7f2) was stopped after about three hours with 84 of its 251 runs
+  ended, all passed: the frame_end and counters matrices, and the random
+  scene with a fixed read latency, with backpressure and in reverse order
+  on seeds 1 to 4. Those three modes on seeds 5 to 10 and the other 113
+  runs have no result on the current RTL. Most of them passed on commit
+  e6bc9fa and the blend_latency matrix on 33dc7f2, and random with two
+  instances on seed 9 has no result on any RTL. The results are in
   `doc/verification.rst` section 6.5.
 - Four instances on seed 6 of the large random scene never build a list of
   two or more blocks, in the design or in the model (the scene's busiest
@@ -179,28 +186,28 @@ weakness found by a test or by reading. The failing tests are also listed in
   and `block_close` and `blend_mix` by no run, because the random scenes
   share no vertex and the top-quick states use few blend codes.
   `entry_straddle` is reached by the seed 1 scenes and no run requires it.
-- The render fetch alone reaches at most 32 reads outstanding, the depth of
-  the tag queue of qm_tile_sched, although interface section 4.1 lets that
-  class use all 64. At 200 cycles of latency this caps a fetch-only phase at
-  about 20.5 bytes per clock. Tile loads together with the fetch reach 64.
 - `make ci` time: `.ci/run` on two processors took 66 minutes and 18 seconds with every stage, against the 60 minutes that CI allows. top-quick on the coverage build takes 1,994 s of it and the mutants 919 s. No test was moved to top-full, because the test lists are the architect's to change.
 - Port widths of the RTL modules are numbers, because a Verilog-2005 ANSI
   header cannot use the constants of an include file. A changed field width
   must be carried to the ports by hand, and only Verilator's width warnings
   at the connections catch a miss.
-- An instance whose job is started after another instance's abort has
-  already ended does not see that abort, and it waits at its first barrier
-  until software aborts it. Software must start the next job only when every
-  instance shows abort done.
+- Job start after an abort relies on software rule 1 of interface section
+  9.5 (every instance of a job is started, even after one has reported an
+  abort). A driver that stops starting instances after an error leaves owe
+  bits behind: the next job can then abort once, and a later job that does
+  not include the instance holding a stale bit can wait at its first
+  barrier. The start and abort model (`dv/murphi/qm_start_abort.m`) runs
+  three instances in `make model`; four instances pass (242,380 states) but
+  take 197 s and are not in the target. The model reacts to an abort in one
+  step, so the RTL's margin (an abort shown at least four cycles against a
+  three-cycle reaction) is checked by simulation only.
 - If another instance aborts in the one cycle between the end of a job and
   its return to idle, the instance runs a short abort of its own after the
   job has completed.
-- The performance table of `doc/units/qm_tile_sched.rst` was not measured
-  again after block writes, records and next pointers each took one more
-  register stage. The tile gap of the quick tier is still 3 cycles.
 - On sparse frames (one or two triangles per tile) the list fetch does not
   hide three DRAM round trips per tile. The qm_tile_sched unit test saw up
-  to 1,155 cycles at the worst tile boundary of a sparse frame.
+  to 1,126 cycles at the worst tile boundary of a sparse frame on seed 1
+  (1,153 and 1,132 on seeds 2 and 3).
 - Two planted faults in qm_resolve are waived, because each register they
   change is read only while a valid pulse that loads it is high. The proof
   at `qm_resolve` level ran past 20 minutes and 6 GB. The survivors are
