@@ -61,7 +61,7 @@ QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
 # runs with +late=1 add states that fail the late test.
 BLEND_RUNS   = $(foreach f,rgba8 rgba16f,$(foreach l,short long,$(foreach n,1 4,$(foreach s,1 2 3 4 5,\
                +test=blend_latency+format=$(f)+shader=$(l)+insts=$(n)+seed=$(s)))) \
-               +test=blend_latency+format=$(f)+late=1)
+               $(foreach n,1 4,+test=blend_latency+format=$(f)+late=1+insts=$(n)))
 FRAME_RUNS   = $(foreach n,1 2 4,$(foreach s,1 2 3 4 5 6 7 8 9 10,+test=frame_end+insts=$(n)+seed=$(s)) \
                +test=frame_end+insts=$(n)+shape=last2 +test=frame_end+insts=$(n)+stores=all)
 COUNTER_RUNS = $(foreach n,1 2 4,$(foreach s,1 2 3 4,+test=counters+insts=$(n)+seed=$(s)))

@@ -415,7 +415,7 @@ module qm_blend (
       replay_s1      <= 1'b0;
       replay_s2      <= 1'b0;
       replay_s3      <= 1'b0;
-      passing_s1        <= 1'b0;
+      passing_s1     <= 1'b0;
     end else if (ax_abort) begin
       park_head_q    <= {PARK_W{1'b0}};
       park_tail_q    <= {PARK_W{1'b0}};
@@ -426,7 +426,7 @@ module qm_blend (
       replay_s1      <= 1'b0;
       replay_s2      <= 1'b0;
       replay_s3      <= 1'b0;
-      passing_s1        <= 1'b0;
+      passing_s1     <= 1'b0;
     end else begin
       replay_s1 <= replay_go;
       replay_s2 <= replay_s1;
