@@ -336,7 +336,7 @@ qm_bin_walk   74,062    14,777  0      11,366.7    +472.1 ps    +464.9 ps
 qm_list_wr    397,994   55,251  92     72,117.2    +70.8 ps     +43.9 ps
 qm_raster     228,221   27,490  4      32,294.6    +286.4 ps    +17.6 ps
 qm_tile_sched 142,777   20,431  99     42,291.3    +178.8 ps    +194.0 ps
-qm_order      85,311    12,111  22     17,117.1    +168.0 ps    +20.2 ps
+qm_order      85,313    12,111  22     17,116.1    +195.1 ps    +20.2 ps
 qm_axi_regs   72,164    13,911  27     16,896.7    +64.3 ps     +79.1 ps
 qm_zs         231,118   44,464  176    75,991.1    +390.0 ps    +390.9 ps
 qm_resolve    161,798   26,286  0      22,632.3    +138.6 ps    +204.4 ps
@@ -378,8 +378,10 @@ to +1.5 ps, on the path from the registered return tag through the chain
 table and the retire choice back into the chain heads. Its first 1 ns was a
 ten-level buffer tree from the return tag register, which also addressed
 every per-tag array of the other blocks. The chain table now registers the
-return tag itself, which gave +168.0 ps and 85,311 cells, and the worst path
-runs from the pick to the chain table's copy of it.
+return tag itself. The current RTL gives +195.1 ps and 85,313 cells, and its
+worst path runs from that copy of the return tag through a buffer tree of
+about 440 ps, the chain table read and the retire choice to the successor
+array of the chain table.
 ``qm_axi_regs`` gave +79.1 ps after its job control moved to
 ``qm_axi_regs_job``, on a path inside the unchanged ``u_rd``. With the owe
 bits and the instance count of DESC_LO in ``qm_axi_regs_job`` it gives
@@ -450,7 +452,7 @@ margins are ``qm_axi_regs`` (+64.3 ps, in its read arbiter) and
 ``qm_list_wr`` (+70.8 ps after the split of ``qm_list_bank``, a figure that
 has varied by about 70 ps between runs of nearly the same RTL). ``qm_order``
 was at +20.2 ps before the chain table took its own copy of the return tag,
-and is at +168.0 ps now (section 6). ``qm_top`` was last
+and is at +195.1 ps now (section 6). ``qm_top`` was last
 timed before those splits, at +9.5 ps on a path from the instance strap, which
 the constraints now treat as a false path (section 3). The recovery paths of
 the unbuffered ``rst_n`` are outside the reported slack, as section 3.2 says.
@@ -477,7 +479,7 @@ qm_prim_wr    the unit                                              qm_prim_wr  
 qm_order      unit logic (input, link, return capture, dispatch)    qm_order               4,732
 qm_order      ``u_alloc``, the tag allocator                        qm_order_alloc         11,454
 qm_order      ``u_chain``, the chain table with its tail RAM        qm_order_chain         46,235
-qm_order      ``u_retire``, ready tags, pick and retire stage       qm_order_retire        22,890
+qm_order      ``u_retire``, ready tags, pick and retire stage       qm_order_retire        22,892
 qm_setup      unit logic with ``u_plane`` and ``u_area_mac``        qm_setup               55,073
 qm_setup      ``u_div_hi``                                          qm_setup_div_hi        49,374
 qm_setup      ``u_div_lo``                                          qm_setup_div_lo        54,324

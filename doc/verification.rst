@@ -626,6 +626,9 @@ axi_error class 3                   this      pass     two and four instances, a
                                                        binner
 blend_latency, both formats         this      pass     2,752,627 counted quads, every one written
                                                        12 cycles after its return (seeds 1 to 5, below)
+blend_latency ``+late=1``, both      this      pass     214,247 counted quads with one and four
+formats                                                instances, worst 12, 291 of them behind a quad
+                                                       failing the late test (below)
 partial_marker, four instances      this      pass     six partial renders, five cuts with an instance
                                                        ahead of the cut (255 s)
 partial_sync                        this      pass     17 partial renders, all four instances raised
@@ -773,15 +776,54 @@ after the retire handshake of the last earlier quad at its position, and
 that quad had every covered pixel discarded. qm_order still cooled its
 successor for nine retire advances, which sent a successor that returned in
 that time to the round-robin pick, and qm_blend parked a successor that met
-it in s1 to s9. A quad whose every sample fails the late test also writes
-nothing, but qm_order cannot know it at selection, so its successor still
-cools. The matrix does not exercise this case, because its depth test is
+it in s1 to s9. On that RTL a quad whose every sample failed the late test
+still cooled its successor, because qm_order selects before the late test
+runs. The matrix does not exercise this case, because its depth test is
 ALWAYS.
 
 Before the pending rule, an earlier quad was taken as pending only until its
 return. With that rule, on the RTL before the qm_order merge, 621 of 369,678
 counted quads were late with 20 to 40 cycles (one instance, RGBA8, worst 93)
 and 953 of 320,397 with 20 to 2,000 (worst 46).
+
+qm_order now waits for the late result before it cools the successor of a
+late-tested quad, and qm_blend passes a quad still waiting for its late
+result and withdraws the quad behind it when it writes after all (qm_order
+section 3.4, qm_blend section 5). On that RTL the eight runs below were made
+on seed 1 with the default shader latency of 20 to 40 cycles, two at a time
+with ``dv/tb/run_top`` on the simulator of ``make top-build``, in 141 CPU
+seconds. The runs with ``+late=1`` are those of ``BLEND_RUNS`` in
+``dv/top.mk``, and the others are the seed-1 runs of its matrix with
+``+shader=short``. All eight passed, and no counted quad was written later
+than 12 cycles after its return. Killed quads are returned quads whose every
+covered sample left after discard failed the late test, and the next column
+gives the counted quads that returned 12 cycles or less after the end of
+such a quad at their position. Every one of them was written 12 cycles after
+its return. The probe reads the late results only with ``+late=1``, so
+those two columns are empty in the other runs, whose depth test is ALWAYS.
+No run had a color-slot wait or a returned quad without a write.
+
+======== ===== ====== ======= ===== ====== ====== ============= ===========
+Format   Inst. Late   Counted Worst Waited Killed Behind a kill Buffer
+         tests
+======== ===== ====== ======= ===== ====== ====== ============= ===========
+RGBA8    1     off    74,584  12    209    --     --            1, 14, 15
+RGBA8    1     on     53,565  12    129    19,268 77            4, 7, 11
+RGBA8    4     off    74,593  12    200    --     --            7, 8, 15
+RGBA8    4     on     53,569  12    131    19,274 70            2, 6, 8
+RGBA16F  1     off    74,589  12    204    --     --            4, 14, 18
+RGBA16F  1     on     53,519  12    125    19,219 75            4, 8, 12
+RGBA16F  4     off    74,594  12    199    --     --            7, 7, 14
+RGBA16F  4     on     53,594  12    134    19,302 69            2, 7, 9
+======== ===== ====== ======= ===== ====== ====== ============= ===========
+
+The buffer column counts the quads that qm_blend parked, withdrew from s1
+and replayed. No replay took a cycle in which the retire port held a beat. The
+waited quads, which the target does not cover, were written up to 74 cycles
+after the end of the quad before them. Their worst cases retired more than
+60 cycles after their return, after the retire port had taken over 60 fresh
+returns. The matrix with ``+shader=long`` and seeds 2 to 5 has not been run
+on this RTL.
 
 partial_8k passes in 2,937,315 cycles with four partial renders (3,966
 CPU seconds, 92 minutes of wall time, simulator of the RTL at the start of
@@ -1032,7 +1074,8 @@ Two runs were added to the list after the tier and have not run in it:
 ``abort_late`` (pass, 39 CPU seconds, run alone on the RTL with the owe bits)
 and ``read_depth target=128x96 fetch_only=1`` (pass, 21 CPU seconds, run
 alone on the RTL with the 64-entry tag queue of qm_tile_sched). Every run of
-the table was on RTL before both changes.
+the table was on RTL before both changes. The four blend_latency runs with
+``+late=1`` were added later as well, and their results are in section 6.4.
 
 The frame_end runs put the resolved-color store 175 to 199 cycles after the
 last quad return on seeds 1 to 10 with one, two and four instances, against
