@@ -387,6 +387,27 @@ A stream phase returns one quad per cycle at the head of its chain for 1,500
 cycles while the quad behind a late return waits. There the wait limit must
 be reached and hold quads at the input, and no return may lose the bypass.
 
+The results of seeds 1 to 3 of the current RTL (``make test``, unit
+``order``) are listed below. Every seed passed.
+
+=================================================== ==================
+Figure                                              Seeds 1 to 3
+=================================================== ==================
+checks                                              902,225 to 973,022
+returns at the head with a slot                     8,048 to 8,285
+quads retired within 10 cycles of a quad with       1,832 to 1,991
+nothing to write before them
+of them returned within 8 cycles of its retire and  37 to 49
+retired 2 cycles later
+the same two figures behind a quad failing the      1,147 to 1,281,
+late test                                           28 to 34
+quads returned within two cycles after the retire   16 to 27
+of a late-tested quad that writes, retired 2
+cycles later
+longest ready time of a queued quad                 162 to 211 cycles
+longest run without a queued retire                 39 to 55 cycles
+=================================================== ==================
+
 7.2 Checker
 -----------
 
