@@ -626,9 +626,9 @@ axi_error class 3                   this      pass     two and four instances, a
                                                        binner
 blend_latency, both formats         this      pass     2,752,627 counted quads, every one written
                                                        12 cycles after its return (seeds 1 to 5, below)
-blend_latency ``+late=1``, both      this      pass     214,247 counted quads with one and four
-formats                                                instances, worst 12, 291 of them behind a quad
-                                                       failing the late test (below)
+blend_latency ``+late=1``, both      this      pass     785,052 counted quads on seeds 1 to 3 with
+formats                                                one and four instances, worst 12, 888 of them
+                                                       behind a quad failing the late test (below)
 partial_marker, four instances      this      pass     six partial renders, five cuts with an instance
                                                        ahead of the cut (255 s)
 partial_sync                        this      pass     17 partial renders, all four instances raised
@@ -822,8 +822,19 @@ and replayed. No replay took a cycle in which the retire port held a beat. The
 waited quads, which the target does not cover, were written up to 74 cycles
 after the end of the quad before them. Their worst cases retired more than
 60 cycles after their return, after the retire port had taken over 60 fresh
-returns. The matrix with ``+shader=long`` and seeds 2 to 5 has not been run
-on this RTL.
+returns.
+
+Ten more runs with ``+late=1`` were made in the same way, one at a time: both
+formats with one and four instances on seeds 2 and 3, and RGBA8 with
+``+shader=long`` (20 to 2,000 cycles) with one and four instances on seed 1.
+All ten passed with 570,805 counted quads, none written later than 12
+cycles after its return. 597 of them returned 12 cycles or less after the
+end of a killed quad at their position (21 to 64 per run on seeds 2 and 3,
+123 and 130 with the long latency), and every one was written 12 cycles
+after its return. The waited quads were written up to 77 cycles after the
+end of the quad before them with the short latency and up to 24 with the
+long one. The matrix without ``+late=1`` with ``+shader=long`` and seeds 2
+to 5 has not been run on this RTL.
 
 partial_8k passes in 2,937,315 cycles with four partial renders (3,966
 CPU seconds, 92 minutes of wall time, simulator of the RTL at the start of

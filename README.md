@@ -99,7 +99,7 @@ are the customer's.
 | Binner, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | 0.512 | `make top-quick` (`binner_rate`) |
 | Binner, scattered single-tile triangles (reported beside) | none | 0.39 triangle per clock (list writer alone) | `make test` (`list_wr`) |
 | Tile gap with lists prefetched | at most 16 cycles | 3 cycles | `make top-quick` (`tile_gap`) |
-| Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met: 2,752,627 counted quads, every one written 12 cycles after its return (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency, RTL of 33dc7f2); with states that fail the late test (`+late=1`), 214,247 counted quads on seed 1 with one and four instances and both formats, worst 12, 291 of them returned within 12 cycles of the retire of an earlier quad at their position that failed every sample | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
+| Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met: 2,752,627 counted quads, every one written 12 cycles after its return (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency, RTL of 33dc7f2); with states that fail the late test (`+late=1`), 785,052 counted quads, worst 12, 888 of them returned within 12 cycles of the retire of an earlier quad at their position that failed every sample (seeds 1 to 3, one and four instances, both formats, 20 to 40 cycles of shader latency, and RGBA8 with 20 to 2,000 on seed 1) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 175 to 199 cycles on seeds 1 to 10 with one, two and four instances, 335 to 348 with the last two tiles together (RTL of 33dc7f2) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
 | Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,459 to 1,466 cycles (resolved color 189 to 193) on seed 1 with one, two and four instances, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
 | Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_axi_regs at +64.3 ps and qm_list_wr at +70.8 ps, qm_order at +195.1 ps with the late-result wait, see `doc/implementation.rst` section 6 | `make synth UNIT=...` |
@@ -159,10 +159,11 @@ weakness found by a test or by reading. The failing tests are also listed in
 - Blend latency with late tests: the successor of a quad that fails every
   sample of the late test is now released by the late result, and a parked
   quad with nothing to write no longer parks later quads. The `+late=1` runs
-  show no counted quad above 12 cycles, but they were made on seed 1 with
-  the short shader latency only, and about 70 counted quads per run return
-  behind such a quad. The 40 runs of the blend_latency matrix were last run
-  on the RTL of 33dc7f2, before this change.
+  show no counted quad above 12 cycles, but they cover seeds 1 to 3 and the
+  long shader latency on seed 1 only, and just 21 to 130 counted quads per
+  run return behind such a quad. The 40 runs of the blend_latency matrix
+  without `+late=1` were last run on the RTL of 33dc7f2, before this change;
+  only their seed-1 runs with the short latency were run again.
 - `make top-full` has not been run to the end. It records each result under
   the hash of the simulator's sources and skips the runs that passed on the
   same sources, so it can be stopped and started again (`make
