@@ -824,7 +824,8 @@ after the end of the quad before them. Their worst cases retired more than
 60 cycles after their return, after the retire port had taken over 60 fresh
 returns.
 
-Ten more runs with ``+late=1`` were made in the same way, one at a time: both
+Ten more runs with ``+late=1`` were made in the same way, one at a time and in
+339 CPU seconds: both
 formats with one and four instances on seeds 2 and 3, and RGBA8 with
 ``+shader=long`` (20 to 2,000 cycles) with one and four instances on seed 1.
 All ten passed with 570,805 counted quads, none written later than 12
@@ -834,7 +835,11 @@ end of a killed quad at their position (21 to 64 per run on seeds 2 and 3,
 after its return. The waited quads were written up to 77 cycles after the
 end of the quad before them with the short latency and up to 24 with the
 long one. The matrix without ``+late=1`` with ``+shader=long`` and seeds 2
-to 5 has not been run on this RTL.
+to 5 has not been run on this RTL. Four top-quick runs that also pass
+through qm_order and qm_blend were run on it with the same runner and pass:
+abort_late, abort_full with two instances, the reverse_return scene and the
+random scene on 384x384 with one instance (289 CPU seconds). The rest of
+top-quick was not run on it.
 
 partial_8k passes in 2,937,315 cycles with four partial renders (3,966
 CPU seconds, 92 minutes of wall time, simulator of the RTL at the start of
