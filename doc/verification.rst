@@ -834,8 +834,11 @@ end of a killed quad at their position (21 to 64 per run on seeds 2 and 3,
 123 and 130 with the long latency), and every one was written 12 cycles
 after its return. The waited quads were written up to 77 cycles after the
 end of the quad before them with the short latency and up to 24 with the
-long one. The matrix without ``+late=1`` with ``+shader=long`` and seeds 2
-to 5 has not been run on this RTL. Four top-quick runs that also pass
+long one. The seed-1 runs of the matrix with ``+shader=long`` (both formats,
+one and four instances) pass as well, in 307 CPU seconds, with 64,621 to
+64,692 counted quads each, none later than 12 cycles, and waited quads up
+to 19 cycles. Seeds 2 to 5 of the matrix without ``+late=1`` have not been
+run on this RTL. Four top-quick runs that also pass
 through qm_order and qm_blend were run on it with the same runner and pass:
 abort_late, abort_full with two instances, the reverse_return scene and the
 random scene on 384x384 with one instance (289 CPU seconds). The rest of

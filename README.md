@@ -163,7 +163,7 @@ weakness found by a test or by reading. The failing tests are also listed in
   long shader latency on seed 1 only, and just 21 to 130 counted quads per
   run return behind such a quad. The 40 runs of the blend_latency matrix
   without `+late=1` were last run on the RTL of 33dc7f2, before this change;
-  only their seed-1 runs with the short latency were run again.
+  only their eight seed-1 runs were run again, and they pass.
 - `make top-full` has not been run to the end. It records each result under
   the hash of the simulator's sources and skips the runs that passed on the
   same sources, so it can be stopped and started again (`make
