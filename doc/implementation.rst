@@ -340,7 +340,7 @@ qm_order      85,313    12,111  22     17,116.1    +195.1 ps    +20.2 ps
 qm_axi_regs   72,164    13,911  27     16,896.7    +64.3 ps     +79.1 ps
 qm_zs         231,118   44,464  176    75,991.1    +390.0 ps    +390.9 ps
 qm_resolve    161,798   26,286  0      22,632.3    +138.6 ps    +204.4 ps
-qm_blend      912,754   81,260  68     129,592.1   +356.3 ps    +355.6 ps
+qm_blend      913,588   81,282  68     129,408.9   +228.6 ps    +356.3 ps
 ============= ========= ======= ====== =========== ============ ==============
 
 ``qm_list_wr`` holds the last sequence, reference and tail state of each
@@ -387,7 +387,11 @@ array of the chain table.
 bits and the instance count of DESC_LO in ``qm_axi_regs_job`` it gives
 +64.3 ps, again on a path from ``rs_ml_ar_len`` through ``u_rd`` to
 ``ts_mf_ar_ready``, whose RTL did not change. The ``qm_blend``
-figure is of its interlock that ignores quads with nothing to write.
+figure is of its interlock with the withdrawal from s1 and the replay
+request. The earlier figure, of the interlock that ignores quads with
+nothing to write, was +356.3 ps on the same path from ``or_rt_data`` to
+``bl_rt_ready``, which now also carries the test of the passed quads in s2
+and s3 and the room of the buffer (521 ps between the two port delays).
 
 ``qm_blend`` is synthesized flat with each sample lane kept as a module of
 its own (``syn/syn.mk`` sets ``SYNTH_HIERARCHICAL=0`` for it, because the
@@ -398,9 +402,10 @@ the mask pins of all 1,024 slot macros, which was the earlier failing path.
 A run with only that change left -30.2 ps, from the state table through one
 gate with 142 loads into the scaled blend constant of the RGBA8 lanes. The
 RGBA8 lane now registers the raw constant and scales it one stage later, in
-a stage that only copied it before. The run of the current RTL took 48
-minutes and 3.9 GB, and its worst path runs from the ``or_rt_data`` input to
-the ``bl_rt_ready`` output. The lanes can also be synthesized alone (``make
+a stage that only copied it before. The synthesis step of the current RTL
+took 63 minutes of wall time (1,896 CPU seconds, with ``NUM_CORES=1`` on a
+loaded machine) and 3.8 GB, and its worst path runs from the ``or_rt_data``
+input to the ``bl_rt_ready`` output. The lanes can also be synthesized alone (``make
 synth UNIT=qm_blend_f16`` and ``UNIT=qm_blend_u8``).
 
 The table below gives ``qm_top`` from ``make synth`` without ``UNIT``, by
@@ -514,7 +519,7 @@ qm_resolve    ``u_store`` own logic                                 qm_resolve_s
 qm_resolve    ``u_prep`` with the unit logic                        qm_resolve             13,199
 qm_blend      each of sixteen RGBA16F lanes                         qm_blend_f16           41,021
 qm_blend      RGBA8 lanes, four at a time                           qm_blend_u8, one lane  53,347
-qm_blend      unit logic with the slots and the state table         qm_blend               40,552
+qm_blend      unit logic with the slots and the state table         qm_blend               42,221
 qm_top        glue outside the units                                not laid out           53
 ============= ===================================================== ====================== ========
 
@@ -533,8 +538,11 @@ The largest figure of a multi-instance row is given, and the figure of
 ``qm_zs_late``, ``qm_zs_out`` and ``qm_zs_hiz``). The RGBA8 lanes are laid
 out as one ``qm_blend_u8`` lane. ``u_order`` of ``qm_tile_sched`` and
 ``u_bmp`` of ``qm_list_wr`` stay with their parents. The ``qm_order`` rows
-come from ``make synth UNIT=qm_order`` of the current RTL, and the ``qm_axi_regs`` rows from ``make synth UNIT=qm_axi_regs``
-after its split. The ``qm_list_wr`` rows are of its run after the
+come from ``make synth UNIT=qm_order`` of the current RTL, and so does the
+``qm_blend`` unit logic from ``make synth UNIT=qm_blend`` (its 913,588 cells
+less those of the kept lanes). The lane rows are of an earlier run, and the
+lane RTL has not changed since. The ``qm_axi_regs`` rows come from ``make
+synth UNIT=qm_axi_regs`` after its split. The ``qm_list_wr`` rows are of its run after the
 split of ``qm_list_bank``, whose lookup and placement modules are flattened
 into the bank. The lines of these blocks in
 ``syn/pnr_blocks.txt`` were added after the queue of section 9 was started,

@@ -347,11 +347,14 @@ kept as modules. The figure of the current RTL is given below.
 ============== ======== ======= ====== =========== ============ ============
 Design         Cells    Flops   Macros Area (um2)  WC setup     TNS
 ============== ======== ======= ====== =========== ============ ============
-qm_blend       912,754  81,260  68     129,592.1   +356.3 ps    0.0 ps
+qm_blend       913,588  81,282  68     129,408.9   +228.6 ps    0.0 ps
 ============== ======== ======= ====== =========== ============ ============
 
 The worst path runs from the retire data (``or_rt_data``) to
-``bl_rt_ready`` between the two port delays. The state table read in s1
+``bl_rt_ready`` between the two port delays, from the color slot of the beat
+through the position compare of the interlock and the park decision (521 ps
+of logic). It had +356.3 ps before the withdrawal from s1 and the replay
+request. The state table read in s1
 reaches 142 lane input pins through one gate of the row select in the RAM
 wrapper (700 ps). The RGBA8 lanes therefore register the constant before any
 logic, as described in section 4.
