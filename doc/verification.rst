@@ -352,7 +352,10 @@ frame_end           as tile_gap, resolved color store only, run with one and fou
 blend_latency       500 triangles on 128x96, shader latency 20 to 40 (``+shader=short``) or
                     20 to 2,000 (``+shader=long``), every state blending, one state in four
                     discarding at a rate of 0.3 per pixel, one in four writing depth by the
-                    plane and one in four by the shader, depth test ALWAYS, no stencil
+                    plane and one in four by the shader, depth test ALWAYS, no stencil.
+                    With ``+late=1`` every state but two tests and writes depth with LESS,
+                    LEQUAL or GREATER, and two states test stencil with EQUAL, so that a
+                    sample passes and fails in turn
 slot_wait           one instance, 400 small triangles on 256x64, shader latency 20 to 4,000,
                     returns that wait for a color slot required
 reset_mid           ``rst_n`` asserted with AXI writes outstanding, then the job again
@@ -644,6 +647,9 @@ axi_error class 3                   this      pass     two and four instances, a
                                                        binner
 blend_latency, both formats         this      pass     2,752,627 counted quads, every one written
                                                        12 cycles after its return (seeds 1 to 5, below)
+blend_latency ``+late=1``, both      this      pass     785,052 counted quads on seeds 1 to 3 with
+formats                                                one and four instances, worst 12, 888 of them
+                                                       behind a quad failing the late test (below)
 partial_marker, four instances      this      pass     six partial renders, five cuts with an instance
                                                        ahead of the cut (255 s)
 partial_sync                        this      pass     17 partial renders, all four instances raised
@@ -791,15 +797,73 @@ after the retire handshake of the last earlier quad at its position, and
 that quad had every covered pixel discarded. qm_order still cooled its
 successor for nine retire advances, which sent a successor that returned in
 that time to the round-robin pick, and qm_blend parked a successor that met
-it in s1 to s9. A quad whose every sample fails the late test also writes
-nothing, but qm_order cannot know it at selection, so its successor still
-cools. The matrix does not exercise this case, because its depth test is
+it in s1 to s9. On that RTL a quad whose every sample failed the late test
+still cooled its successor, because qm_order selects before the late test
+runs. The matrix does not exercise this case, because its depth test is
 ALWAYS.
 
 Before the pending rule, an earlier quad was taken as pending only until its
 return. With that rule, on the RTL before the qm_order merge, 621 of 369,678
 counted quads were late with 20 to 40 cycles (one instance, RGBA8, worst 93)
 and 953 of 320,397 with 20 to 2,000 (worst 46).
+
+qm_order now waits for the late result before it cools the successor of a
+late-tested quad, and qm_blend passes a quad still waiting for its late
+result and withdraws the quad behind it when it writes after all (qm_order
+section 3.4, qm_blend section 5). On that RTL the eight runs below were made
+on seed 1 with the default shader latency of 20 to 40 cycles, two at a time
+with ``dv/tb/run_top`` on the simulator of ``make top-build``, in 141 CPU
+seconds. The runs with ``+late=1`` are those of ``BLEND_RUNS`` in
+``dv/top.mk``, and the others are the seed-1 runs of its matrix with
+``+shader=short``. All eight passed, and no counted quad was written later
+than 12 cycles after its return. Killed quads are returned quads whose every
+covered sample left after discard failed the late test, and the next column
+gives the counted quads that returned 12 cycles or less after the end of
+such a quad at their position. Every one of them was written 12 cycles after
+its return. The probe reads the late results only with ``+late=1``, so
+those two columns are empty in the other runs, whose depth test is ALWAYS.
+No run had a color-slot wait or a returned quad without a write.
+
+======== ===== ====== ======= ===== ====== ====== ============= ===========
+Format   Inst. Late   Counted Worst Waited Killed Behind a kill Buffer
+         tests
+======== ===== ====== ======= ===== ====== ====== ============= ===========
+RGBA8    1     off    74,584  12    209    --     --            1, 14, 15
+RGBA8    1     on     53,565  12    129    19,268 77            4, 7, 11
+RGBA8    4     off    74,593  12    200    --     --            7, 8, 15
+RGBA8    4     on     53,569  12    131    19,274 70            2, 6, 8
+RGBA16F  1     off    74,589  12    204    --     --            4, 14, 18
+RGBA16F  1     on     53,519  12    125    19,219 75            4, 8, 12
+RGBA16F  4     off    74,594  12    199    --     --            7, 7, 14
+RGBA16F  4     on     53,594  12    134    19,302 69            2, 7, 9
+======== ===== ====== ======= ===== ====== ====== ============= ===========
+
+The buffer column counts the quads that qm_blend parked, withdrew from s1
+and replayed. No replay took a cycle in which the retire port held a beat. The
+waited quads, which the target does not cover, were written up to 74 cycles
+after the end of the quad before them. Their worst cases retired more than
+60 cycles after their return, after the retire port had taken over 60 fresh
+returns.
+
+Ten more runs with ``+late=1`` were made in the same way, one at a time and in
+339 CPU seconds: both
+formats with one and four instances on seeds 2 and 3, and RGBA8 with
+``+shader=long`` (20 to 2,000 cycles) with one and four instances on seed 1.
+All ten passed with 570,805 counted quads, none written later than 12
+cycles after its return. 597 of them returned 12 cycles or less after the
+end of a killed quad at their position (21 to 64 per run on seeds 2 and 3,
+123 and 130 with the long latency), and every one was written 12 cycles
+after its return. The waited quads were written up to 77 cycles after the
+end of the quad before them with the short latency and up to 24 with the
+long one. The seed-1 runs of the matrix with ``+shader=long`` (both formats,
+one and four instances) pass as well, in 307 CPU seconds, with 64,621 to
+64,692 counted quads each, none later than 12 cycles, and waited quads up
+to 19 cycles. Seeds 2 to 5 of the matrix without ``+late=1`` have not been
+run on this RTL. Four top-quick runs that also pass
+through qm_order and qm_blend were run on it with the same runner and pass:
+abort_late, abort_full with two instances, the reverse_return scene and the
+random scene on 384x384 with one instance (289 CPU seconds). The rest of
+top-quick was not run on it.
 
 partial_8k passes in 2,937,315 cycles with four partial renders (3,966
 CPU seconds, 92 minutes of wall time, simulator of the RTL at the start of
@@ -1050,7 +1114,8 @@ Two runs were added to the list after the tier and have not run in it:
 ``abort_late`` (pass, 39 CPU seconds, run alone on the RTL with the owe bits)
 and ``read_depth target=128x96 fetch_only=1`` (pass, 21 CPU seconds, run
 alone on the RTL with the 64-entry tag queue of qm_tile_sched). Every run of
-the table was on RTL before both changes.
+the table was on RTL before both changes. The four blend_latency runs with
+``+late=1`` were added later as well, and their results are in section 6.4.
 
 The frame_end runs put the resolved-color store 175 to 199 cycles after the
 last quad return on seeds 1 to 10 with one, two and four instances, against
@@ -1409,12 +1474,17 @@ section 6.1. For every quad it records the cycle of its return beat at
 ``s_ret``, of its retire handshake on ``or_rt`` and of the pulse of
 ``bl_obs_write_valid`` with its tag on ``bl_obs_write_tag``. The quads of
 each tile and quad position are then taken in dispatch order. An earlier
-quad is pending until its write pulse, or until its retire handshake when
-every pixel with a covered sample was discarded (interface section 3.3).
-The depth test of the scene is ALWAYS and no state uses stencil, so no quad
-fails the late test. The test fails on a state that could, because the end
-of a quad killed there is not seen. A quad that ends in the cycle of a
-return is no longer pending for it.
+quad is pending until its write pulse, or until its retire handshake when it
+has no sample to write (interface section 3.3). By default the depth test of
+the scene is ALWAYS and no state uses stencil, so no quad fails the late
+test, and the test fails on a state that could. With ``+late=1`` the depth
+tests can fail and two states test stencil, and the probe reads the late
+pass mask of every retired quad on ``zs_bl_late_valid`` and
+``zs_bl_late_pass``, three cycles after its retire handshake. A quad whose
+covered samples left after discard all fail has nothing to write. That run
+fails when no counted quad returned 12 cycles or less after the retire of a
+quad that failed the late test. A quad that ends in the cycle of a return
+is no longer pending for it.
 
 A quad is counted when no earlier quad at its position is pending at its
 return and its context was bound to a color slot (``rs_or_bind_valid``)
@@ -1425,7 +1495,9 @@ quad at its position. A quad that returned while an earlier one was pending
 is reported apart with the cycles from the end of that quad to its own write.
 Quads whose slot was bound later are counted apart as color-slot waits.
 Quads of discarding, depth-writing and other states are reported separately
-and together, each with a histogram.
+and together, each with a histogram. The run also prints the quads that
+qm_blend parked, withdrew from s1 and replayed, and the replays in a cycle
+in which the retire port was held.
 
 11 Code Coverage
 ================
