@@ -373,12 +373,11 @@ allocator, chain table and retire choice, which cost 9,041 cells and took its
 slack from +160.1 ps to +57.5 ps, because synthesis no longer optimizes
 across the kept block boundaries. The nothing-to-write flag of its retire
 choice (``doc/units/qm_order.rst`` section 3.4) then took it to +20.2 ps and
-83,880 cells, and the late line and the replay request of the same section
-to +1.5 ps, on the path from the registered return tag through the chain
-table and the retire choice back into the chain heads. Its first 1 ns was a
-ten-level buffer tree from the return tag register, which also addressed
-every per-tag array of the other blocks. The chain table now registers the
-return tag itself. The current RTL gives +195.1 ps and 85,313 cells, and its
+83,880 cells. With the late line and the replay request of the same
+section, the chain table registers the return tag itself, because the one
+register in ``qm_order`` also addresses every per-tag array of the other
+blocks and drives a deep buffer tree. The current RTL gives +195.1 ps and
+85,313 cells, and its
 worst path runs from that copy of the return tag through a buffer tree of
 about 440 ps, the chain table read and the retire choice to the successor
 array of the chain table.
