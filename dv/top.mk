@@ -88,6 +88,7 @@ FULL_LIST   := $(FULL_RANDOM) \
                $(foreach c,$(AXI_CLASSES),+test=axi_error+insts=4+class=$(c)) \
                +test=abort_full+insts=4 +test=slot_wait \
                +test=abort_start+insts=2+when=fetch +test=abort_start+insts=2+when=shown +test=abort_late \
+               +test=abort_stop \
                +test=bad_tag +test=binner_rate +test=tile_gap+insts=1 \
                $(FRAME_RUNS) $(BLEND_RUNS) $(COUNTER_RUNS) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) \

@@ -5,10 +5,13 @@
 -- rule steps all instances together. Software acts between two clocks: it
 -- starts the instances of a job one by one, in any order and after any
 -- delay, aborts any instance at any time, and starts the next job once every
--- instance of the job has been started and has ended. An abort of an
--- instance without a job is not shown on the bundle. The calm rule ends
--- errors and software aborts for good, so the liveness property asks that
--- every job can still end from every state without their help.
+-- instance of the job has been started and has ended. Once an instance of
+-- the job has shown an abort, software may also give up on the instances
+-- not yet started and never start them. Each job carries a tag that differs
+-- from the job before. An abort of an instance without a job is not shown
+-- on the bundle. The calm rule ends errors and software aborts for good, so
+-- the liveness property asks that every job can still end from every state
+-- without their help.
 
 const
   N        : 3;          -- instances
@@ -20,17 +23,19 @@ type
   inst_r   : record
                mode  : mode_t;
                insts : count_t;                   -- instance count of its last job
+               tag   : boolean;                   -- tag of its last job
                pend  : array [inst_t] of boolean; -- members not yet seen in the job
              end;
 
 var
   inst     : array [inst_t] of inst_r;
   job      : count_t;                     -- instance count of the current job
+  tag      : boolean;                     -- tag of the current job
+  failed   : boolean;                     -- an instance of the job has shown an abort
   handled  : array [inst_t] of boolean;   -- started by software in the job
   calm     : boolean;
   clean    : boolean;                     -- the job began after the calm rule
   aborted  : boolean;                     -- an abort has been raised
-  doomed   : boolean;                     -- cover: a start that only owe bits abort
   redone   : boolean;                     -- cover: a job completed after an abort
 
 -- -----------------------------------------------------------------------------
@@ -47,14 +52,37 @@ begin
 end;
 
 -- owe bit q of instance p, hidden while p starts or runs a job
-function owes(p : inst_t; q : inst_t) : boolean;
+function shows_owe(p : inst_t; q : inst_t) : boolean;
 begin
   return inst[p].pend[q] & (inst[p].mode = IDLE | inst[p].mode = ABORT | inst[p].mode = IABORT);
+end;
+
+-- the owe bit counts for q only under the tag of q's own job
+function owes(p : inst_t; q : inst_t) : boolean;
+begin
+  return shows_owe(p, q) & inst[p].tag = inst[q].tag;
+end;
+
+-- another instance takes part in a later job
+function later_job(i : inst_t) : boolean;
+begin
+  for p : inst_t do
+    if p != i & (active(p) | shows_abort(p)) & inst[p].tag != inst[i].tag then return true; endif;
+  endfor;
+  return false;
 end;
 
 function member(i : inst_t; p : inst_t) : boolean;
 begin
   return p < inst[i].insts;
+end;
+
+function stale_owed(i : inst_t) : boolean;
+begin
+  for p : inst_t do
+    if p != i & member(i, p) & shows_owe(p, i) & !owes(p, i) then return true; endif;
+  endfor;
+  return false;
 end;
 
 function member_abort(i : inst_t) : boolean;
@@ -117,7 +145,6 @@ begin
     -- A member that shows abort, or owes this instance its abort, ends the
     -- start. Otherwise the descriptor and state table arrive at some time.
     if member_abort(i) | owed_to(i) then
-      if !member_abort(i) then doomed := true; endif;
       s.mode := ABORT;
     elsif go then
       s.mode := WAIT;
@@ -142,10 +169,15 @@ begin
     if go then s.mode := IDLE; endif;
   endswitch;
 
-  -- A member seen active or aborting, or owing this instance, has taken part
-  for p : inst_t do
-    if active(p) | shows_abort(p) | owes(p, i) then s.pend[p] := false; endif;
-  endfor;
+  -- A member seen active or aborting, or owing this instance, has taken
+  -- part. An instance seen in a later job ends every note.
+  if later_job(i) then
+    for p : inst_t do s.pend[p] := false; endfor;
+  else
+    for p : inst_t do
+      if active(p) | shows_abort(p) | owes(p, i) then s.pend[p] := false; endif;
+    endfor;
+  endif;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -155,14 +187,17 @@ startstate "reset"
   for i : inst_t do
     inst[i].mode := IDLE;
     inst[i].insts := 1;
+    inst[i].tag := false;
     for p : inst_t do inst[i].pend[p] := false; endfor;
   endfor;
   job := 1;
+  tag := false;
+  failed := false;
+
   for p : inst_t do handled[p] := true; endfor;
   calm := false;
   clean := false;
   aborted := false;
-  doomed := false;
   redone := false;
 endstartstate;
 
@@ -182,6 +217,9 @@ ruleset g0 : boolean; g1 : boolean; g2 : boolean; fin : boolean do
       step(next[i], i, go[i], fin);
     endfor;
     inst := next;
+    for i : inst_t do
+      if inst[i].mode = ABORT then failed := true; endif;
+    endfor;
   end;
 endruleset;
 
@@ -194,6 +232,8 @@ ruleset n : count_t do
   ==>
   begin
     job := n;
+    tag := !tag;
+    failed := false;
     for p : inst_t do handled[p] := p >= n; endfor;
     clean := calm;
   end;
@@ -207,7 +247,16 @@ ruleset i : inst_t do
     handled[i] := true;
     inst[i].mode := START;
     inst[i].insts := job;
+    inst[i].tag := tag;
     for p : inst_t do inst[i].pend[p] := p < job & p != i; endfor;
+  end;
+
+  -- A driver that stops after an error
+  rule "give up"
+    !handled[i] & failed
+  ==>
+  begin
+    handled[i] := true;
   end;
 
   -- CTRL.ABORT at any time, or an error of a started job
@@ -219,6 +268,7 @@ ruleset i : inst_t do
       inst[i].mode := IABORT;
     else
       inst[i].mode := ABORT;
+      failed := true;
     endif;
     aborted := true;
   end;
@@ -248,7 +298,10 @@ invariant "the first barrier passes only with every member active"
   endforall;
 
 cover "a start ended by owe bits alone"
-  doomed;
+  exists i : inst_t do inst[i].mode = START & owed_to(i) & !member_abort(i) endexists;
 
 cover "a job completed after an abort"
   redone;
+
+cover "a start beside an owe bit of an earlier job"
+  exists i : inst_t do inst[i].mode = START & stale_owed(i) endexists;

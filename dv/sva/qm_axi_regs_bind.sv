@@ -36,7 +36,7 @@ bind qm_axi_regs qm_axi_regs_sva u_axi_regs_sva (
     .ax_abort_drain(ax_abort_drain),
     .ax_abort_shown(ax_abort_shown),
     .ax_owe        (ax_owe),
-    .sb_owed       (sb_owed),
+    .sb_owed       (u_job.owed_same),
     .job_started   (u_job.started),
     .job_members   (u_job.start_on),
     .units_idle    (all_units_idle),

@@ -162,7 +162,8 @@ module qm_axi_regs_sva (
   a_owe_not_self :
   assert property (@(posedge clk) disable iff (!rst_n) ax_owe[strap_inst] == 1'b0);
 
-  // A member that owes a started instance ends its job within three cycles
+  // A member that owes a started instance under its tag ends its job within
+  // three cycles
   a_owed_aborts :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_started && !ax_abort && |(sb_owed & job_members & ~(4'd1 << strap_inst)) |-> ##[1:3] ax_abort);

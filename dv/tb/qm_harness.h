@@ -28,7 +28,7 @@ namespace qm {
 // -----------------------------------------------------------------------------
 // Sideband fields
 // -----------------------------------------------------------------------------
-constexpr int kSbWidth     = 75;
+constexpr int kSbWidth     = 79;
 constexpr int kSbPhase     = 0;
 constexpr int kSbStop      = 2;
 constexpr int kSbAbort     = 3;
@@ -38,6 +38,7 @@ constexpr int kSbActive    = 6;
 constexpr int kSbCutp      = 7;
 constexpr int kSbWinp      = 39;
 constexpr int kSbOwe       = 71;
+constexpr int kSbTag       = 75;
 
 struct HarnessKnobs {
   uint64_t      seed          = 1;
@@ -53,6 +54,7 @@ struct HarnessKnobs {
   bool          abort_full    = false;    // CTRL.ABORT with 256 quads at the shader
   int           abort_start   = 0;        // 1 abort while instance 1 fetches, 2 start while abort shown
   bool          abort_late    = false;    // descriptor DECERR on instance 0, last instance started after it
+  bool          abort_stop    = false;    // as abort_late, instance 1 never started, then a job on two
   bool          load_random   = true;     // random load surfaces when a load flag is set
 };
 
@@ -102,6 +104,7 @@ struct Measurements {
   uint64_t last_desc_lo    = 0;      // abort_late: DESC_LO of the last instance
   bool     mid_in_abort    = false;  // cover: an instance started while instance 0 shows the abort
   bool     last_by_owe     = false;  // cover: last instance started with an owe bit and no abort shown
+  bool     stale_owe       = false;  // cover: abort_stop, owe bits for instance 1 at the next job start
 };
 
 template <class Top>
@@ -153,6 +156,7 @@ class Harness {
     prepare(true);
     if (knobs_.abort_start) return run_abort_start();
     if (knobs_.abort_late) return run_abort_late();
+    if (knobs_.abort_stop) return run_abort_stop();
     start(true);
     if (knobs_.abort_resp || knobs_.abort_full) {
       // The job aborts, and the same job starts again in the first cycle
@@ -338,6 +342,81 @@ class Harness {
     return finish();
   }
 
+  // ---------------------------------------------------------------------------
+  // Driver that stops after an error
+  // ---------------------------------------------------------------------------
+  // A job on four instances fails on the descriptor read of instance 0.
+  // Instances 2 and 3 are started after it, and instance 1 never is. The
+  // next job runs on instances 0 and 1 under another DESC_LO.TAG, instance
+  // 1 first and instance 0 only once instance 1 shows active or has
+  // interrupted. Both must complete it.
+  bool run_abort_stop() {
+    const uint64_t failed_desc = 0x7f00000000ull;
+    std::vector<uint8_t> desc(384);
+    dram_.read(placed_.desc_addr, desc.data(), desc.size());
+    desc[6] = (uint8_t)((desc[6] & ~7u) | 4u);
+    dram_.write(failed_desc, desc.data(), desc.size());
+    dram_.errors.push_back({failed_desc, failed_desc + 384, 3, true, false, 0, -1});
+    uint32_t failed_lo = ((uint32_t)failed_desc & QM_DESC_LO_ADDR_MASK) | (4u << QM_DESC_LO_INSTS_SHIFT) |
+                         (1u << QM_DESC_LO_TAG_SHIFT);
+
+    // Failed job: instance 0, then 2 while the abort is shown, then 3
+    for (int i = 0; i < (int)tops_.size(); i++) {
+      apbs_[i]->results.clear();
+      apbs_[i]->write(QM_REG_IRQ_ENABLE, QM_IRQ_ENABLE_DONE_MASK | QM_IRQ_ENABLE_ABORT_MASK);
+    }
+    apbs_[0]->write(QM_REG_DESC_HI, (uint32_t)(failed_desc >> 32));
+    apbs_[0]->write(QM_REG_DESC_LO, failed_lo);
+    job_start_ = cycle_;
+    watch_late_ = 1;
+    if (!clock_until([&] { return measured.abort_rise != 0; })) return finish();
+    for (int i : {2, 3}) {
+      apbs_[i]->write(QM_REG_DESC_HI, (uint32_t)(failed_desc >> 32));
+      apbs_[i]->write(QM_REG_DESC_LO, failed_lo);
+      if (!clock_until([&] { return apbs_[i]->idle() && tops_[i]->irq; })) return finish();
+    }
+    if (!clock_until([&] { return tops_[0]->irq != 0; })) return finish();
+    for (int k = 0; k < 100; k++) clock();
+    for (int i : {0, 2, 3}) {
+      apbs_[i]->results.clear();
+      for (uint16_t addr : {QM_REG_IRQ_STATUS, QM_REG_STATUS, QM_REG_ERR}) apbs_[i]->read(addr);
+      if (!clock_until([&] { return apbs_[i]->idle(); })) return finish();
+      uint32_t irq = register_value(i, 0), status = register_value(i, 1), err = register_value(i, 2);
+      uint32_t cause = i == 0 ? QM_ERR_AXI_MASK : QM_ERR_REMOTE_MASK;
+      if ((irq & (QM_IRQ_STATUS_ABORT_MASK | QM_IRQ_STATUS_DONE_MASK)) != QM_IRQ_STATUS_ABORT_MASK ||
+          status != QM_STATUS_ABORT_DONE_MASK || (err & (QM_ERR_AXI_MASK | QM_ERR_REMOTE_MASK)) != cause) {
+        char text[160];
+        std::snprintf(text, sizeof text, "instance %d after the failed job: IRQ_STATUS 0x%x, STATUS 0x%x, ERR 0x%x", i,
+                      irq, status, err);
+        note(text);
+      }
+      measured.stale_owe |= wide_get(tops_[i]->sb_out, kSbOwe + 1, 1) != 0;
+      apbs_[i]->write(QM_REG_IRQ_CLEAR, QM_IRQ_CLEAR_DONE_MASK | QM_IRQ_CLEAR_ABORT_MASK | QM_IRQ_CLEAR_ERROR_MASK);
+      apbs_[i]->write(QM_REG_ERR, 0xffffffffu);
+    }
+    watch_late_ = -1;
+
+    // Next job on instances 0 and 1. The input of instance 1 still holds the
+    // first beat of its frame.
+    dram_.errors.clear();
+    prepare(false, 1u << 0);
+    tag_ = 2;
+    apbs_[1]->write(QM_REG_DESC_HI, (uint32_t)(placed_.desc_addr >> 32));
+    apbs_[1]->write(QM_REG_DESC_LO, desc_lo());
+    job_start_ = cycle_;
+    if (!clock_until([&] { return wide_get(tops_[1]->sb_out, kSbActive, 1) != 0 || tops_[1]->irq != 0; }))
+      return finish();
+    apbs_[0]->write(QM_REG_DESC_HI, (uint32_t)(placed_.desc_addr >> 32));
+    apbs_[0]->write(QM_REG_DESC_LO, desc_lo());
+    if (!wait(0)) return finish();
+    for (int i = 0; i < active(); i++)
+      for (const ApbResult &r : apbs_[i]->results)
+        if (r.slverr) note("instance " + std::to_string(i) + " start refused");
+    collect_status();
+    check_results();
+    return finish();
+  }
+
   // Instance 0 reports the DECERR of its descriptor read, the others a
   // remote abort. Every one shows abort done and no job done.
   void check_abort_late(int i) {
@@ -398,9 +477,10 @@ class Harness {
 
   int active() const { return std::min<int>(job_.desc.insts, (int)tops_.size()); }
 
-  // DESC_LO: address bits 31:7 and the instance count
+  // DESC_LO: address bits 31:7, the tag and the instance count
   uint32_t desc_lo() const {
-    return ((uint32_t)placed_.desc_addr & QM_DESC_LO_ADDR_MASK) | ((uint32_t)job_.desc.insts << QM_DESC_LO_INSTS_SHIFT);
+    return ((uint32_t)placed_.desc_addr & QM_DESC_LO_ADDR_MASK) | ((uint32_t)job_.desc.insts << QM_DESC_LO_INSTS_SHIFT) |
+           (tag_ << QM_DESC_LO_TAG_SHIFT);
   }
 
   void note(const std::string &what) {
@@ -668,7 +748,7 @@ class Harness {
   // Job
   // ---------------------------------------------------------------------------
   // Memory image, tracking state and, when asked, a reset of every instance
-  void prepare(bool with_reset) {
+  void prepare(bool with_reset, unsigned drained = ~0u) {
     if (with_reset) dram_.clear();
     if (knobs_.load_random && (job_.desc.flags & (kFlagColorLoad | kFlagZsLoad)) &&
         job_.load_color.empty() && job_.load_zs.empty())
@@ -706,6 +786,7 @@ class Harness {
       apply_reset(8);
     } else {
       for (int i = 0; i < active(); i++) {
+        if (!(drained >> i & 1)) continue;
         if (!geoms_[i]->ended()) note("instance " + std::to_string(i) + " input not drained to TLAST at abort done");
         geoms_[i]->reset();
         apbs_[i]->results.clear();
@@ -1064,6 +1145,7 @@ class Harness {
   HarnessKnobs knobs_;
   Dram dram_;
   Placement placed_;
+  uint32_t tag_ = 0;
   std::vector<std::unique_ptr<AxiSlavePort<Top>>> ports_;
   std::vector<std::unique_ptr<ShaderTb<Top>>> shaders_;
   std::vector<std::unique_ptr<GeomTb<Top>>> geoms_;

@@ -397,6 +397,13 @@ int main(int argc, char **argv) {
     insts = 4;
     job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
     knobs.abort_late = true;
+  } else if (test == "abort_stop") {
+    // A job on four instances fails and instance 1 is never started for
+    // it. The next job runs on instances 0 and 1 with the streams of a
+    // four-instance scene, and streams 2 and 3 feed the failed job.
+    insts = 4;
+    job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
+    knobs.abort_stop = true;
   } else if (test == "watertight" || test == "watertight_blend") {
     job = watertight_scene(seed, insts, test == "watertight_blend");
   } else if (test == "partial_marker") {
@@ -447,6 +454,7 @@ int main(int argc, char **argv) {
   if (shader_max > 0) knobs.shader.latency_max = (uint32_t)shader_max;
   if (knobs.shader.latency_max < knobs.shader.latency_min) knobs.shader.latency_max = knobs.shader.latency_min;
   if (insts > job.desc.insts) job.desc.insts = (uint8_t)insts;
+  if (test == "abort_stop") job.desc.insts = 2;
 
   std::vector<TopType *> tops;
   for (int i = 0; i < std::max<int>(insts, job.desc.insts); i++) tops.push_back(make_top());
@@ -558,6 +566,7 @@ int main(int argc, char **argv) {
     require(c.mid_in_abort, "DESC_LO of instance 2 written while instance 0 shows the abort");
     require(c.last_by_owe, "DESC_LO of instance 3 written with an owe bit and no abort shown");
   }
+  if (test == "abort_stop") require(c.stale_owe, "owe bit for instance 1 left at the start of the next job");
 
   if (test == "read_depth") {
     reads.print(active);

@@ -164,6 +164,7 @@ module qm_axi_regs (
     output wire         ax_abort_drain,
     output wire         ax_abort_shown,
     output wire [  3:0] ax_owe,
+    output wire [  3:0] ax_tag,
 
     // Job progress and unit reports
     input wire [2:0] ts_ax_phase,
@@ -174,6 +175,7 @@ module qm_axi_regs (
     input wire [3:0] sb_abort,
     input wire [3:0] sb_active,
     input wire [3:0] sb_owed,
+    input wire [15:0] sb_tag,
     input wire       pi_ax_drop,
     input wire [1:0] pi_ax_drop_cause,
     input wire       or_ax_stray,
@@ -412,6 +414,7 @@ module qm_axi_regs (
   wire abort_done;
   wire [39:7] desc_addr;
   wire [ 2:0] desc_insts;
+  wire [ 3:0] desc_tag;
 
   qm_axi_regs_job u_job (
       .clk                 (clk),
@@ -435,6 +438,7 @@ module qm_axi_regs (
       .sb_abort            (sb_abort),
       .sb_active           (sb_active),
       .sb_owed             (sb_owed),
+      .sb_tag              (sb_tag),
       .all_units_idle      (all_units_idle),
       .rd_idle             (rd_idle),
       .wr_idle             (wr_idle),
@@ -450,6 +454,7 @@ module qm_axi_regs (
       .abort_done          (abort_done),
       .desc_addr           (desc_addr),
       .desc_insts          (desc_insts),
+      .desc_tag            (desc_tag),
       .ax_cfg_width        (ax_cfg_width),
       .ax_cfg_height       (ax_cfg_height),
       .ax_cfg_format       (ax_cfg_format),
@@ -479,7 +484,8 @@ module qm_axi_regs (
       .ax_abort            (ax_abort),
       .ax_abort_drain      (ax_abort_drain),
       .ax_abort_shown      (ax_abort_shown),
-      .ax_owe              (ax_owe)
+      .ax_owe              (ax_owe),
+      .ax_tag              (ax_tag)
   );
 
   assign flush       = abort_finish;
@@ -613,7 +619,7 @@ module qm_axi_regs (
         rdata[6:4] = ts_ax_phase;
       end
       REG_ERR: rdata = {22'd0, drop_cause_q, err_q};
-      REG_DESC_LO: rdata = {desc_addr[31:7], 4'd0, desc_insts};
+      REG_DESC_LO: rdata = {desc_addr[31:7], desc_tag, desc_insts};
       REG_DESC_HI: rdata = {24'd0, desc_addr[39:32]};
       REG_IRQ_STATUS: rdata = {29'd0, irq_status_q};
       REG_IRQ_ENABLE: rdata = {29'd0, irq_enable_q};

@@ -30,6 +30,7 @@ module qm_axi_regs_job (
     input wire [3:0] sb_abort,
     input wire [3:0] sb_active,
     input wire [3:0] sb_owed,
+    input wire [15:0] sb_tag,
     input wire       all_units_idle,
     input wire       rd_idle,
     input wire       wr_idle,
@@ -47,6 +48,7 @@ module qm_axi_regs_job (
     output wire        abort_done,
     output wire [39:7] desc_addr,
     output wire [ 2:0] desc_insts,
+    output wire [ 3:0] desc_tag,
 
     // Job configuration and state broadcast
     output wire [ 13:0] ax_cfg_width,
@@ -78,7 +80,8 @@ module qm_axi_regs_job (
     output wire         ax_abort,
     output wire         ax_abort_drain,
     output wire         ax_abort_shown,
-    output wire [  3:0] ax_owe
+    output wire [  3:0] ax_owe,
+    output wire [  3:0] ax_tag
 );
 
   // The shared definitions hold constants of every unit
@@ -414,6 +417,8 @@ module qm_axi_regs_job (
   reg [QM_INSTS-1:0] start_seen_q;
   reg [QM_INSTS-1:0] start_on;
   reg [QM_INSTS-1:0] wr_on;
+  reg [QM_INSTS-1:0] tag_same;
+  reg [         3:0] tag_q;
   reg start_remote_q;
 
   wire [QM_INSTS-1:0] self_bit = {{(QM_INSTS - 1) {1'b0}}, 1'b1} << strap_inst;
@@ -422,13 +427,29 @@ module qm_axi_regs_job (
     for (k = 0; k < QM_INSTS; k = k + 1) begin
       start_on[k] = (k < cfg_insts_q);
       wr_on[k]    = (k < wr_insts);
+      tag_same[k] = (sb_tag[4*k+:4] == tag_q);
     end
   end
 
+  // An owe bit counts only under the tag of this instance's own job. Another
+  // instance that shows active or an abort under a different tag has begun a
+  // later job, so the owe bits left by a job that software gave up are
+  // dropped then.
+  wire [QM_INSTS-1:0] owed_same = sb_owed & tag_same;
+  wire                later_job = |((sb_active | sb_abort) & ~tag_same & ~self_bit);
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pend_q <= {QM_INSTS{1'b0}};
-    else if (start_ok) pend_q <= wr_on & ~self_bit;
-    else pend_q <= pend_q & ~(sb_active | sb_abort | sb_owed);
+    if (!rst_n) begin
+      pend_q <= {QM_INSTS{1'b0}};
+      tag_q  <= 4'd0;
+    end else if (start_ok) begin
+      pend_q <= wr_on & ~self_bit;
+      tag_q  <= pwdata[6:3];
+    end else if (later_job) begin
+      pend_q <= {QM_INSTS{1'b0}};
+    end else begin
+      pend_q <= pend_q & ~(sb_active | sb_abort | owed_same);
+    end
   end
 
   assign ax_owe = started ? {QM_INSTS{1'b0}} : pend_q;
@@ -441,7 +462,7 @@ module qm_axi_regs_job (
       start_seen_q   <= {QM_INSTS{1'b0}};
       start_remote_q <= 1'b0;
     end else begin
-      start_seen_q   <= started ? (start_seen_q | sb_abort | sb_owed) : {QM_INSTS{1'b0}};
+      start_seen_q   <= started ? (start_seen_q | sb_abort | owed_same) : {QM_INSTS{1'b0}};
       start_remote_q <= started && !abort_q && |(start_seen_q & start_on & ~self_bit);
     end
   end
@@ -487,5 +508,7 @@ module qm_axi_regs_job (
   assign abort_done   = abort_done_q;
   assign desc_addr    = desc_addr_q;
   assign desc_insts   = cfg_insts_q;
+  assign desc_tag     = tag_q;
+  assign ax_tag       = tag_q;
 
 endmodule

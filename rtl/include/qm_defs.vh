@@ -366,7 +366,8 @@ localparam integer QM_SB_ACTIVE      = 6;            // instance runs the job
 localparam integer QM_SB_CUTP_LSB    = 7;            // one above last accepted triangle
 localparam integer QM_SB_WINP_LSB    = 39;           // lowest sequence still to bin
 localparam integer QM_SB_OWE_LSB     = 71;           // bit per instance owed this abort
-localparam integer QM_SB_W           = 75;
+localparam integer QM_SB_TAG_LSB     = 75;           // DESC_LO.TAG of the last job start
+localparam integer QM_SB_W           = 79;
 
 // -----------------------------------------------------------------------------
 // qm_prim_in: input drop cause reported to qm_axi_regs

@@ -11,9 +11,10 @@ module qm_ts_phase (
     input  wire            ax_abort,
     input  wire            ax_abort_shown,
     input  wire [     3:0] ax_owe,
+    input  wire [     3:0] ax_tag,
     input  wire            reserve_short,
-    output wire [    74:0] sb_out,
-    input  wire [4*75-1:0] sb_in,
+    output wire [    78:0] sb_out,
+    input  wire [4*79-1:0] sb_in,
     output reg  [    31:0] ts_pi_limit,
     output wire            ts_pi_freeze,
     output wire            ts_pi_cut_valid,
@@ -84,9 +85,9 @@ module qm_ts_phase (
       assign sb_cutp[g] = bundle[QM_SB_CUTP_LSB+:32];
       assign sb_winp[g] = bundle[QM_SB_WINP_LSB+:32];
 
-      // The owe bits are read by qm_axi_regs at job start
+      // The owe bits and tags are read by qm_axi_regs
       /* verilator lint_off UNUSEDSIGNAL */
-      wire owe_spare = |bundle[QM_SB_OWE_LSB+:4];
+      wire owe_spare = |bundle[QM_SB_OWE_LSB+:8];
       /* verilator lint_on UNUSEDSIGNAL */
 
       // An instance that has not started yet counts as progress zero.
@@ -146,6 +147,7 @@ module qm_ts_phase (
   reg         active_q;
   reg         abort_q;
   reg  [ 3:0] owe_q;
+  reg  [ 3:0] tag_q;
   reg  [31:0] cutp_q;
   reg  [31:0] winp_q;
   reg         cut_busy_q;
@@ -170,6 +172,7 @@ module qm_ts_phase (
       active_q       <= 1'b0;
       abort_q        <= 1'b0;
       owe_q          <= 4'd0;
+      tag_q          <= 4'd0;
       cutp_q         <= 32'd0;
       winp_q         <= 32'd0;
       cut_busy_q     <= 1'b0;
@@ -191,6 +194,7 @@ module qm_ts_phase (
       render_start   <= 1'b0;
       abort_q        <= ax_abort_shown;
       owe_q          <= ax_owe;
+      tag_q          <= ax_tag;
       ts_ax_oom      <= in_job && !ax_abort && (lw_ts_oom || pw_ts_oom);
       ts_ax_abort    <= in_job && !ax_abort && any_abort;
       ended_q        <= in_job && pi_ts_ended;
@@ -312,6 +316,7 @@ module qm_ts_phase (
   assign sb_out[QM_SB_CUTP_LSB+:32] = cutp_q;
   assign sb_out[QM_SB_WINP_LSB+:32] = winp_q;
   assign sb_out[QM_SB_OWE_LSB+:4]   = owe_q;
+  assign sb_out[QM_SB_TAG_LSB+:4]   = tag_q;
 
   assign ts_pi_freeze               = freeze_q;
   assign ts_pi_cut_valid            = cut_valid_q;

@@ -61,8 +61,8 @@ module qm_top (
     output wire        pslverr,
     output wire        irq,
 
-    output wire [ 74:0] sb_out,
-    input  wire [299:0] sb_in
+    output wire [ 78:0] sb_out,
+    input  wire [315:0] sb_in
 );
 
   // Shared definitions, not all used here
@@ -131,9 +131,11 @@ module qm_top (
   wire                           ax_abort_drain;
   wire                           ax_abort_shown;
   wire [           QM_INSTS-1:0] ax_owe;
+  wire [                    3:0] ax_tag;
   wire [           QM_INSTS-1:0] sb_abort;
   wire [           QM_INSTS-1:0] sb_active;
   wire [           QM_INSTS-1:0] sb_owed;
+  wire [         4*QM_INSTS-1:0] sb_tag;
 
   // Job progress, errors and idle
   wire [         TS_STATE_W-1:0] ts_ax_phase;
@@ -450,6 +452,7 @@ module qm_top (
 
       wire [QM_INSTS-1:0] owe_field = sb_in[inst*QM_SB_W+QM_SB_OWE_LSB+:QM_INSTS];
       assign sb_owed[inst] = owe_field[strap_inst];
+      assign sb_tag[4*inst+:4] = sb_in[inst*QM_SB_W+QM_SB_TAG_LSB+:4];
     end
   endgenerate
 
@@ -601,8 +604,10 @@ module qm_top (
       .sb_abort            (sb_abort),
       .sb_active           (sb_active),
       .sb_owed             (sb_owed),
+      .sb_tag              (sb_tag),
       .ax_abort_shown      (ax_abort_shown),
       .ax_owe              (ax_owe),
+      .ax_tag              (ax_tag),
       .pi_ax_drop          (pi_ax_drop),
       .pi_ax_drop_cause    (pi_ax_drop_cause),
       .or_ax_stray         (or_ax_stray),
@@ -829,6 +834,7 @@ module qm_top (
       .ts_idle            (ts_idle),
       .ax_abort_shown     (ax_abort_shown),
       .ax_owe             (ax_owe),
+      .ax_tag             (ax_tag),
       .sb_out             (sb_out),
       .sb_in              (sb_in),
       .ts_pi_limit        (ts_pi_limit),

@@ -853,6 +853,7 @@ int main(int argc, char** argv) {
   top->sb_abort = 0;
   top->sb_active = 0;
   top->sb_owed = 0;
+  top->sb_tag = 0;
   top->pi_ax_drop = 0;
   top->pi_ax_drop_cause = 0;
   top->or_ax_stray = 0;
@@ -1224,6 +1225,99 @@ int main(int argc, char** argv) {
       for (int i = 0; i < 3000 && top->ax_abort; i++) tick();
       CHECK(!top->ax_abort, "abort without a job did not end");
       CHECK(shown_cycles == 0, "abort without a job shown on the sideband");
+      wr(QM_REG_IRQ_CLEAR, 7);
+    }
+
+    // An owe bit shown under another tag is left from a job that software
+    // gave up, so the start goes on and still notes the owing instance. The
+    // owe bits of an abort are dropped once another instance shows active
+    // under a different tag.
+    {
+      st_next = 0;
+      starts = job_starts;
+      int aborts_before = aborts;
+      top->sb_owed = 0x1;
+      top->sb_tag = 0x0005;
+      wr(QM_REG_DESC_HI, (uint32_t)(DESC_BASE >> 32));
+      wr(QM_REG_DESC_LO, desc_lo(DESC_BASE) | (6u << QM_DESC_LO_TAG_SHIFT));
+      CHECK((rd(QM_REG_DESC_LO) & QM_DESC_LO_TAG_MASK) == (6u << QM_DESC_LO_TAG_SHIFT), "DESC_LO.TAG read back");
+      for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
+      CHECK(job_starts == starts + 1 && aborts == aborts_before, "start aborted by an owe bit of another tag");
+      top->sb_owed = 0;
+      wr(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+      while (top->ax_abort) tick();
+      tick();
+      CHECK(top->ax_owe == 0x3, "owe bits %x after the abort, expected 3", top->ax_owe);
+      top->sb_active = 0x8;
+      top->sb_tag = 0x6000;
+      for (int i = 0; i < 3; i++) tick();
+      CHECK(top->ax_owe == 0x3, "owe bits %x dropped by an instance of the same tag", top->ax_owe);
+      top->sb_tag = 0x7000;
+      tick();
+      top->sb_active = 0;
+      top->sb_tag = 0;
+      tick();
+      CHECK(top->ax_owe == 0, "owe bits %x kept after a later job showed active", top->ax_owe);
+      wr(QM_REG_ERR, 0xFF);
+      wr(QM_REG_IRQ_CLEAR, 7);
+
+      // The same owe bit under the tag of this job aborts the start
+      st_next = 0;
+      starts = job_starts;
+      aborts_before = aborts;
+      top->sb_owed = 0x1;
+      top->sb_tag = 0x0009;
+      wr(QM_REG_DESC_LO, desc_lo(DESC_BASE) | (9u << QM_DESC_LO_TAG_SHIFT));
+      for (int i = 0; i < 3000 && !top->ax_abort; i++) tick();
+      CHECK(top->ax_abort, "owe bit of the same tag not taken");
+      top->sb_owed = 0;
+      top->sb_tag = 0;
+      while (top->ax_abort) tick();
+      tick();
+      CHECK(job_starts == starts && aborts == aborts_before + 1, "one abort and no job start expected");
+      CHECK(top->ax_owe == 0x2, "owe bits %x after the abort, expected 2", top->ax_owe);
+      top->sb_active = 0x2;
+      top->sb_tag = 0x0090;
+      tick();
+      top->sb_active = 0;
+      top->sb_tag = 0;
+      tick();
+      wr(QM_REG_ERR, 0xFF);
+      wr(QM_REG_IRQ_CLEAR, 7);
+    }
+
+    // Another instance shows an abort around the end of the job. An abort
+    // seen while the phase controller still runs the job aborts it, and one
+    // seen from the cycle of ts_ax_done on leaves the completed job alone.
+    // ts_ax_abort follows the bundle by one cycle while the job runs.
+    for (int shown = -3; shown <= 2; shown++) {
+      st_next = 0;
+      starts = job_starts;
+      start_job(DESC_BASE);
+      for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
+      for (int i = 0; i < 10; i++) tick();
+      int aborts_before = aborts;
+      for (int t = -4; t <= 6; t++) {
+        top->ts_ax_done = (t == 0);
+        top->sb_abort = (t >= shown) ? 0x2 : 0;
+        top->ts_ax_abort = (t - 1 >= shown) && (t <= 0);
+        tick();
+      }
+      top->ts_ax_done = 0;
+      top->sb_abort = 0;
+      top->ts_ax_abort = 0;
+      for (int i = 0; i < 3000 && top->ax_abort; i++) tick();
+      for (int i = 0; i < 10; i++) tick();
+      uint32_t irq = rd(QM_REG_IRQ_STATUS);
+      if (shown < 0)
+        CHECK((irq & (QM_IRQ_STATUS_DONE_MASK | QM_IRQ_STATUS_ABORT_MASK)) == QM_IRQ_STATUS_ABORT_MASK &&
+                  aborts == aborts_before + 1,
+              "abort shown %d cycles before ts_ax_done: IRQ_STATUS %x, %d aborts", -shown, irq, aborts - aborts_before);
+      else
+        CHECK((irq & (QM_IRQ_STATUS_DONE_MASK | QM_IRQ_STATUS_ABORT_MASK)) == QM_IRQ_STATUS_DONE_MASK &&
+                  aborts == aborts_before,
+              "abort shown %d cycles after ts_ax_done: IRQ_STATUS %x, %d aborts", shown, irq, aborts - aborts_before);
+      wr(QM_REG_ERR, 0xFF);
       wr(QM_REG_IRQ_CLEAR, 7);
     }
 

@@ -47,7 +47,7 @@ enum {
   TC_CTX = 0, TC_TX = 2, TC_TY = 10, TC_FLAGS = 18,
   TF_LAST = 1, TF_PARTIAL = 2, TF_NO_RASTER = 4, TF_ZS_LOAD = 8, TF_COLOR_LOAD = 16,
   TF_STORE_SAMP = 32,
-  SB_W = 75
+  SB_W = 79
 };
 
 static std::mt19937_64 rng;
@@ -760,6 +760,7 @@ int main(int argc, char **argv) {
   dut->ax_abort = 0;
   dut->ax_abort_shown = 0;
   dut->ax_owe = 0;
+  dut->ax_tag = 0;
   dut->pi_ts_cutp = 0;
   dut->pi_ts_winp = 0;
   dut->pi_ts_frozen = 0;
