@@ -10,8 +10,8 @@ module qm_tile_sched_phase_sva (
     input logic         lw_ts_stop_req,
     input logic         pw_ts_stop_req,
     input logic         ts_ax_reserve,
-    input logic [299:0] sb_in,
-    input logic [ 74:0] sb_out,
+    input logic [315:0] sb_in,
+    input logic [ 78:0] sb_out,
     input logic [  2:0] state_q,
     input logic         render_start,
     input logic         ts_bin_release,
@@ -25,13 +25,13 @@ module qm_tile_sched_phase_sva (
   localparam logic [2:0] PH_RELEASE = 3'd5;
 
   // Phases of running instances differ by at most one barrier.
-  function automatic logic phases_close(input logic [299:0] sb, input logic [2:0] insts);
+  function automatic logic phases_close(input logic [315:0] sb, input logic [2:0] insts);
     logic ok;
     ok = 1'b1;
     for (int i = 0; i < 4; i++) begin
       for (int j = 0; j < 4; j++) begin
-        if (i < insts && j < insts && sb[i*75+6] && sb[j*75+6]) begin
-          if (2'(sb[i*75+:2] - sb[j*75+:2]) == 2'd2) ok = 1'b0;
+        if (i < insts && j < insts && sb[i*79+6] && sb[j*79+6]) begin
+          if (2'(sb[i*79+:2] - sb[j*79+:2]) == 2'd2) ok = 1'b0;
         end
       end
     end

@@ -47,7 +47,7 @@ module qm_top_sva (
     input logic [  1:0] m_axi_bresp,
     input logic         pready,
     input logic         irq,
-    input logic [ 74:0] sb_out
+    input logic [ 78:0] sb_out
 );
 
   /* verilator lint_off UNUSEDPARAM */

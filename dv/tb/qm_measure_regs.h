@@ -99,7 +99,8 @@ bool apb_read_after(std::vector<Top *> &tops, int instance, uint16_t addr, uint3
     for (Top *top : tops) {
       for (int w = 0; w < 10; w++) top->sb_in[w] = 0;
       for (size_t k = 0; k < tops.size(); k++)
-        for (int b = 0; b < 75; b++) wide_set(top->sb_in, 75 * (int)k + b, 1, wide_get(tops[k]->sb_out, b, 1));
+        for (int b = 0; b < kSbWidth; b++)
+          wide_set(top->sb_in, kSbWidth * (int)k + b, 1, wide_get(tops[k]->sb_out, b, 1));
       top->clk = 0;
       top->eval();
     }

@@ -172,7 +172,7 @@ static void run(const Scenario &s) {
       for (int k = 0; k < s.insts; k++) {
         if (bit(dut->ts_ax_reserve, k)) {
           CHECK(phase[k] == PH_IDLE, "refused instance %d left idle", k);
-          CHECK(!bit(dut->sideband[(k * 75 + 6) / 32], (k * 75 + 6) % 32),
+          CHECK(!bit(dut->sideband[(k * 79 + 6) / 32], (k * 79 + 6) % 32),
                 "refused instance %d shows active", k);
         }
       }

@@ -34,7 +34,7 @@ module ts_phase_tb (
     output logic [ 4*3-1:0] ts_ax_phase,
     output logic [     3:0] render_start,
     output logic [     3:0] render_partial,
-    output logic [4*75-1:0] sideband
+    output logic [4*79-1:0] sideband
 );
 
   for (genvar i = 0; i < 4; i++) begin : gen_inst
@@ -47,8 +47,9 @@ module ts_phase_tb (
         .ax_abort       (ax_abort[i]),
         .ax_abort_shown (ax_abort[i]),
         .ax_owe         (4'd0),
+        .ax_tag         (4'd0),
         .reserve_short  (reserve_short[i]),
-        .sb_out         (sideband[i*75+:75]),
+        .sb_out         (sideband[i*79+:79]),
         .sb_in          (sideband),
         .ts_pi_limit    (ts_pi_limit[i*32+:32]),
         .ts_pi_freeze   (ts_pi_freeze[i]),
