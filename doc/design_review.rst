@@ -239,3 +239,24 @@ after them by reading (22), are listed below.
        aborts an instance before starting it would otherwise hang the job.
      - ``make model`` (``dv/murphi/qm_start_abort.m``, found the idle abort
        case), ``dv/unit/axi_regs``, top-level ``abort_late``.
+   * - 23
+     - Instance 0 of a job on two instances aborts, and the driver stops
+       there, so instance 1 is never started and instance 0 keeps its owe bit
+       for it. The next job on the same two instances starts instance 1
+       first. It takes the stale owe bit for a late start of the old job,
+       aborts, and counts instance 0 as having taken part, while its abort
+       clears instance 0's note of it. Instance 0 is then started, sees
+       neither an abort nor an owe bit, and waits at its first barrier for
+       instance 1 forever. No value on the sideband tells this case from a
+       late start of the old job followed by the next job, so software must
+       name the job.
+     - serious
+     - DESC_LO carries a 4-bit job tag, which every instance shows in its
+       bundle. An owe bit counts, for a start and as taking part, only under
+       the tag of the instance's own job, and an instance that sees another
+       instance show ``active`` or ``abort`` under a different tag clears its
+       owe bits. A driver that gives up on instances after an abort must
+       change the tag with every job. With the tag unchanged the hang
+       remains.
+     - ``make model`` (found by it, with a driver that gives up after an
+       abort), ``dv/unit/axi_regs``, top-level ``abort_stop`` (top-full).

@@ -31,8 +31,8 @@ Port               Dir       Width       Description
 ``m_axi_*``        both      --          AXI4 master, 256-bit data, 40-bit address (section 4)
 ``psel`` ...       both      --          APB slave, 32-bit (section 12)
 ``irq``            out       1           interrupt, active high, level
-``sb_out``         out       75          this instance's sideband bundle (section 9)
-``sb_in``          in        4 x 75      every instance's bundle, instance 0 lowest
+``sb_out``         out       79          this instance's sideband bundle (section 9)
+``sb_in``          in        4 x 79      every instance's bundle, instance 0 lowest
 ================== ========= =========== ==========================================
 
 2 Triangle Input
@@ -492,6 +492,7 @@ Bits      Field        Description
 38:7      cutp         one above the last accepted triangle
 70:39     winp         lowest sequence number this instance may still bin
 74:71     owe          bit i: instance i has not yet taken part in this instance's aborted job
+78:75     tag          DESC_LO.TAG of this instance's last job start
 ========= ============ ==============================================
 
 9.1 Instances and bundle values
@@ -515,6 +516,7 @@ active    high from job start until the job ends or is aborted
 cutp      one above the last triangle accepted
 winp      the largest of cutp, the last marker, and the sequence number of a triangle with a valid state handle waiting at the input
 owe       the active instances noted since job start and not yet seen to take part (section 9.5), zero while a job is started and not aborting
+tag       DESC_LO.TAG of the last job start, 0 after reset
 ========= ==============================================================
 
 An active instance that does not yet show ``active`` (its job has not
@@ -610,28 +612,36 @@ can be started after another instance of the job has aborted and ended. The
 ``owe`` field carries such an abort to it. From its job start on, each
 instance notes the other active instances. A noted instance is cleared once
 it has taken part in the job, that is, once its bundle shows ``active``,
-``abort``, or the owe bit of the noting instance. The instances still noted
-are shown in ``owe`` while the instance has no started job or aborts, until
-its next job start. A completed job has seen every instance active and leaves
-no owe bit.
+``abort``, or the owe bit of the noting instance under the same ``tag``. The
+instances still noted are shown in ``owe`` while the instance has no started
+job or aborts, until its next job start. A completed job has seen every
+instance active and leaves no owe bit.
 
 An instance whose job is started but does not yet show ``active`` aborts when
-an active instance shows ``abort`` or its owe bit. The instance count comes
-with DESC_LO (section 12.2), so the active instances are known from the first
-cycle. The instance issues no further descriptor or state table reads, waits
-for the reads outstanding, drops its triangle input up to and including the
-frame's TLAST and sets ERR.REMOTE, STATUS.ABORT_DONE and IRQ_STATUS.ABORT.
-Its job does not start, and a write of DESC_LO before abort done sets
-ERR.REFUSED. The instances that owe it count as having taken part, because
-each of them has already started this job. Its own owe bits are therefore
-exactly the instances not yet started, and every instance of the job ends in
-an abort, however late it is started.
+an active instance shows ``abort``, or shows its owe bit under the ``tag`` of
+its own job. The instance count comes with DESC_LO (section 12.2), so the
+active instances are known from the first cycle. The instance issues no
+further descriptor or state table reads, waits for the reads outstanding,
+drops its triangle input up to and including the frame's TLAST and sets
+ERR.REMOTE, STATUS.ABORT_DONE and IRQ_STATUS.ABORT. Its job does not start,
+and a write of DESC_LO before abort done sets ERR.REFUSED. The instances that
+owe it count as having taken part, because each of them has already started
+this job. Its own owe bits are therefore exactly the instances not yet
+started, and every instance of the job ends in an abort, however late it is
+started.
+
+The tag tells the owe bits of the current job from those of a job that
+software gave up before starting every instance of it. An owe bit shown under
+another tag neither aborts a start nor counts as taking part. An instance
+that sees another instance show ``active`` or ``abort`` under a tag that
+differs from its own clears every instance it has noted, because that
+instance has begun a later job.
 
 Software must keep the two rules below, which a driver that starts every
 instance of a frame and waits for all of their interrupts keeps.
 
 1. Every active instance of a job is started with the same descriptor
-   address and instance count, in any order and at any time, also after
+   address, instance count and tag, in any order and at any time, also after
    another instance has reported an abort. CTRL.ABORT written to an instance
    without a started job has no effect on the job, and the instance must
    still be started.
@@ -642,6 +652,16 @@ A started instance then always ends in job done or abort done. Once every
 instance of an aborted job has been started and has ended, no owe bit is
 left, so the next job can be started on every instance from the first cycle
 after the last abort done.
+
+A driver that stops starting the instances of a job once one of them has
+reported an abort breaks rule 1 and leaves owe bits behind. It must then give
+every job a tag that differs from the tag of the last job in which it started
+an instance, for example a count of those jobs modulo 16. Every started instance then still ends in job done or
+abort done, and a job that follows the abandoned one with no error completes
+on its instances. A driver that leaves the tag unchanged gets no such
+guarantee: an instance of a later job, started before the instance that owes
+it, aborts on the stale owe bit, and the owing instance can then wait at its
+first barrier for it.
 
 An instance shows ``abort`` and drops ``active`` in the same cycle, so it
 counts as progress 0 from then on and the exact window limit falls. The
@@ -672,7 +692,9 @@ sideband and at the binning outputs.
    render followed by binning or the final barrier, without deadlock.
 7. With software that keeps the rules of section 9.5, every started instance
    ends in job done or abort done, and a job started on every instance after
-   the last abort done with no error completes.
+   the last abort done with no error completes. The same holds for a driver
+   that gives up on instances after an abort and changes the tag with every
+   job.
 
 10 Numeric Definitions
 ======================
@@ -1072,7 +1094,7 @@ Offset  Name         Access Reset      Fields
 0x004   CTRL         WO     0x00000000 ABORT[0]
 0x008   STATUS       RO     0x00000000 BUSY[0], ABORTING[1], ABORT_DONE[2], FETCH[3], PHASE[6:4]
 0x00C   ERR          W1C    0x00000000 AXI[0], OOM[1], DROP[2], STRAY[3], DISCARD[4], REFUSED[5], REMOTE[6], RESERVE[7], DROP_CAUSE[9:8]
-0x010   DESC_LO      RW     0x00000000 INSTS[2:0], ADDR[31:7]
+0x010   DESC_LO      RW     0x00000000 INSTS[2:0], TAG[6:3], ADDR[31:7]
 0x014   DESC_HI      RW     0x00000000 ADDR[7:0]
 0x020   IRQ_STATUS   RO     0x00000000 DONE[0], ABORT[1], ERROR[2]
 0x024   IRQ_ENABLE   RW     0x00000000 DONE[0], ABORT[1], ERROR[2]
@@ -1105,6 +1127,7 @@ ERR.REMOTE               another instance aborted the job
 ERR.RESERVE              a free ring or primitive region is below its watermark at job start
 ERR.DROP_CAUSE           cause of the last dropped triangle, read-only
 DESC_LO.INSTS            instance count of the job, 1, 2 or 4, written with the address
+DESC_LO.TAG              job tag, shown on the sideband, the same on every instance of a job (section 9.5)
 DESC_LO.ADDR             descriptor address bits 31:7, a write starts the job
 DESC_HI.ADDR             descriptor address bits 39:32, written before DESC_LO
 IRQ_*.DONE               the job completed
@@ -1124,13 +1147,14 @@ The C header ``sw/qm_regs.h`` defines ``QM_REG_<NAME>`` for each offset,
 --------------
 
 Software writes DESC_HI and then DESC_LO, which holds the descriptor
-address and the instance count of the job. The write of DESC_LO starts the
+address, the tag and the instance count of the job. The write of DESC_LO starts the
 job when STATUS.BUSY is low and INSTS is 1, 2 or 4. The block reads the
 384-byte descriptor (section 6) and then the state table, broadcasts the
 entries to the units, and starts the phases. A write of DESC_LO while
 STATUS.BUSY is high, which includes the time until an abort has completed,
 or with another INSTS value, does not start a job. It sets ERR.REFUSED and
-leaves the running job and DESC_LO unchanged. A descriptor whose ``insts``
+leaves the running job and DESC_LO unchanged. DESC_LO reads back the
+address, tag and instance count of the last job start. A descriptor whose ``insts``
 differs from INSTS aborts the job when its first beat arrives and sets
 ERR.REFUSED. A ``st_count`` above 256 is taken as 256. The rules of section
 9.5 apply to the start of a job on several instances.

@@ -129,17 +129,21 @@ As in the first model, one rule steps every instance on the registered
 bundles of the cycle before. Each instance is idle, starting (DESC_LO
 written, not yet active), waiting at its first barrier, past it, or aborting,
 and holds its instance count and the instances it has noted since its start.
-The bundle shows ``active``, ``abort`` of a started job and the ``owe`` bits.
+The bundle shows ``active``, ``abort`` of a started job, the ``owe`` bits
+and the job tag, which the model holds as one bit.
 The later barriers are left out, because every instance of the job is active
 once the first one has passed. Choice bits decide when a descriptor arrives,
 when an abort ends and when a job completes.
 
-Software picks the instance count of each job, starts every instance of it
-one at a time in any order and after any delay, and picks the next job once
-every instance of the job has been started and is idle. It can abort any
-instance at any time, which also stands for an error of a started job. An
-abort of an idle instance is not shown and does not release software from
-starting it. A calm rule ends errors and aborts for good.
+Software picks the instance count of each job, gives it the other tag,
+starts every instance of it one at a time in any order and after any delay,
+and picks the next job once every instance of the job has been started and
+is idle. Once an instance of the job has shown an abort, software may also
+give up on any instance not yet started and never start it, as a driver does
+that stops after an error. It can abort any instance at any time, which also
+stands for an error of a started job. An abort of an idle instance is not
+shown and does not release software from starting it. A calm rule ends
+errors and aborts for good.
 
 5.2 Properties
 --------------
@@ -158,6 +162,7 @@ the first barrier passes only with every instance     invariant
 of the job active
 a start is aborted by owe bits alone                  cover
 a job completes after an abort                        cover
+a start sees an owe bit of an earlier job             cover
 ===================================================== ==============================================
 
 Because the calm rule can fire in any state, the liveness property fails
@@ -167,11 +172,13 @@ without the help of a further error.
 5.3 Results
 -----------
 
-``make model`` explores 16,749 states with 286,578 rule firings in 4 s of
-processor time and finds no error. Both cover properties are hit. With four
-instances and a fourth choice bit (edited by hand, not a make target) the
-model explored 242,380 states in 197 s and found no error, which is too long
-for ``make model`` beside the first model.
+``make model`` explores 120,008 states with 2,054,170 rule firings in 69 s
+of wall time, on a machine at a load of about 18, and finds no error. The
+three cover properties are hit. Before the job tag
+and the rule that gives up on instances, the model explored 16,749 states in
+4 s. With four instances and a fourth choice bit (edited by hand, not a make
+target) that earlier model explored 242,380 states in 197 s and found no
+error. The current model was not run with four instances.
 
 Versions of the protocol that the model rejects are listed below. Each was
 run by editing one line of the model.
@@ -188,6 +195,14 @@ an abort not counted as taking part              a job after the calm rule abort
                                                  instance that aborted with the first
 an abort without a started job shown on the      deadlock: an instance aborted before its start clears the
 sideband                                         owe bits for it, then starts and waits
+no job tag, with the rule that gives up on       a job after the calm rule aborts on a stale owe bit, and
+instances (the previous rule)                    without that invariant deadlock: instance 0 aborts alone,
+                                                 instance 1 is given up, the next job starts instance 1,
+                                                 which aborts on the stale bit, and then instance 0, which
+                                                 waits at its barrier (design review finding 23)
+tag compared, owe bits not dropped when another  a job after the calm rule aborts: a stale bit outlives the
+instance shows a later tag                       job in between and its one-bit tag comes round again
+tag not changed between jobs                     a job after the calm rule aborts on a stale owe bit
 ================================================ ============================================================
 
 The last version was the first one written. Its fault made the RTL hide the

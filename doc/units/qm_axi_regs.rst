@@ -77,6 +77,7 @@ Port                      Dir    Width Description
 ``ax_abort_drain``        out    1     pulse when a job that has not started is aborted
 ``ax_abort_shown``        out    1     abort of a started job, for the bundle's ``abort`` field
 ``ax_owe``                out    4     owe bits for the bundle, zero while a job is started and not aborting
+``ax_tag``                out    4     DESC_LO.TAG of the last job start, for the bundle's ``tag`` field
 ``ts_ax_phase``           in     3     phase controller state, shown in STATUS.PHASE
 ``ts_ax_done``            in     1     pulse when the job completes
 ``ts_ax_oom``             in     1     out of free blocks
@@ -84,6 +85,7 @@ Port                      Dir    Width Description
 ``sb_abort``              in     4     abort field of every instance's bundle
 ``sb_active``             in     4     active field of every instance's bundle
 ``sb_owed``               in     4     owe bit of this instance in every instance's bundle
+``sb_tag``                in     16    tag field of every instance's bundle, instance 0 lowest
 ``pi_ax_drop``            in     1     pulse when a triangle is dropped
 ``pi_ax_drop_cause``      in     2     cause of the drop, shown in ERR.DROP_CAUSE
 ``or_ax_stray``           in     1     pulse when a stray return is dropped
@@ -212,10 +214,14 @@ state is not shown, so it leaves the other instances alone.
 
 The owe bits of interface section 9.5 are a 4-bit register. The write of
 DESC_LO that starts a job sets it to the active instances other than this
-one. Every cycle, the bit of each instance whose bundle shows ``active``,
-``abort`` or the owe bit of this instance is cleared. ``ax_owe`` shows the
-register in the idle and abort states, and qm_ts_phase puts it on the
-bundle one cycle later, in step with ``abort``.
+one and loads DESC_LO.TAG into a 4-bit tag register. Every cycle, the bit of
+each instance whose bundle shows ``active``, ``abort``, or the owe bit of
+this instance with a tag equal to its own is cleared. The whole register is
+cleared instead when another instance shows ``active`` or ``abort`` with a
+different tag. ``ax_owe`` shows the register in the idle and abort states,
+and qm_ts_phase puts it and ``ax_tag`` on the bundle one cycle later, in step
+with ``abort``. The same tag comparison masks ``sb_owed`` at job start, so an
+owe bit left by a job that software gave up does not abort the start.
 
 Because the units report idle only when they hold no outstanding
 transaction, a complete write burst still queued when the abort starts is
@@ -361,7 +367,13 @@ state entry counts and checks every ``ax_cfg_*`` field and state entry,
 refused starts while busy and during an abort, SLVERR and DECERR on reads
 and writes with the captured class, address and code, software,
 out-of-memory and remote aborts, an owe bit at job start and the owe bits
-left after that abort, an abort without a job kept off the sideband, an
+left after that abort, an owe bit under another tag that neither aborts a
+start nor counts as taking part, the owe bits dropped when another instance
+shows active under a different tag, DESC_LO.TAG read back, an abort shown by
+another instance from three cycles before ``ts_ax_done`` to two cycles after
+it (the job aborts when the abort is seen before ``ts_ax_done`` and completes
+with no abort of its own otherwise), an abort without a job kept off the
+sideband, an
 instance count that is refused or differs from the descriptor, unit error
 pulses, interrupt enable and clear,
 unmapped APB offsets and those past the last counter, and APB accesses in
@@ -393,7 +405,7 @@ buffer limits, the credit total against the class counts, PSLVERR only in an
 access phase, that ``ax_abort`` falls only after every unit and both
 paths were idle, ``ax_abort_shown`` only during ``ax_abort``, no owe bit for
 the instance itself, and an abort within three cycles of an owe bit seen
-while a job is started. Every ``qm_fifo_clr`` carries the generic checker
+under the job's tag while a job is started. Every ``qm_fifo_clr`` carries the generic checker
 ``dv/sva/qm_fifo_clr_sva.sv``. The write queues of this unit take pushes by
 a valid and ready handshake with the units, so a push can be offered while a
 queue is full, and the queues of this unit are not bound to

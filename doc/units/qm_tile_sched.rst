@@ -61,14 +61,15 @@ Port                      Dir   Width Description
 ``ax_abort``              in    1     abort in progress
 ``ax_abort_shown``        in    1     abort of a started job, drives the bundle's ``abort`` field
 ``ax_owe``                in    4     owe bits, drive the bundle's ``owe`` field
+``ax_tag``                in    4     job tag, drives the bundle's ``tag`` field
 ``ts_ax_oom``             out   1     out of blocks reported by qm_list_wr or qm_prim_wr
 ``ts_ax_reserve``         out   1     job start refused, a region is below its watermark
 ``ts_ax_abort``           out   1     another instance shows an abort during a job
 ``ts_ax_done``            out   1     pulse when the final end-of-render barrier is passed
 ``ts_ax_phase``           out   3     phase controller state (section 3)
 ``ts_idle``               out   1     no job and no read outstanding
-``sb_out``                out   75    this instance's sideband bundle
-``sb_in``                 in    4x75  every instance's bundle, instance 0 lowest
+``sb_out``                out   79    this instance's sideband bundle
+``sb_in``                 in    4x79  every instance's bundle, instance 0 lowest
 ``ts_pi_*``, ``pi_ts_*``  --    --    binning controls, Design Description, section 2.5
 ``lw_ts_*``, ``pw_ts_*``  in    --    stop requests, out of memory, flushed
 ``ts_bin_release``        out   1     pulse to release the epoch's blocks
@@ -88,7 +89,8 @@ Port                      Dir   Width Description
 The phase controller follows the sequence of the Design Description, section 2.8.
 It follows an abort on the sideband only from its job start. Before that,
 qm_axi_regs watches the abort and owe bits itself (qm_axi_regs datasheet,
-section 5.2), and it drives the bundle's ``abort`` and ``owe`` fields.
+section 5.2), and it drives the bundle's ``abort``, ``owe`` and ``tag``
+fields.
 Its bundle fields are flops, so the sideband seen on ``sb_in`` is registered
 and every instance evaluates the same values in the same cycle. The rules as
 they appear at the sideband are specified in the Interface Specification,

@@ -78,8 +78,8 @@ Port               Dir   Width   Description
 ``pready``         out   1       APB ready
 ``pslverr``        out   1       APB error
 ``irq``            out   1       interrupt, level
-``sb_out``         out   75      this instance's sideband bundle
-``sb_in``          in    300     every instance's bundle, instance 0 lowest
+``sb_out``         out   79      this instance's sideband bundle
+``sb_in``          in    316     every instance's bundle, instance 0 lowest
 ================== ===== ======= ================================================
 
 3 Connections
