@@ -656,12 +656,12 @@ after the last abort done.
 A driver that stops starting the instances of a job once one of them has
 reported an abort breaks rule 1 and leaves owe bits behind. It must then give
 every job a tag that differs from the tag of the last job in which it started
-an instance, for example a count of those jobs modulo 16. Every started instance then still ends in job done or
-abort done, and a job that follows the abandoned one with no error completes
-on its instances. A driver that leaves the tag unchanged gets no such
-guarantee: an instance of a later job, started before the instance that owes
-it, aborts on the stale owe bit, and the owing instance can then wait at its
-first barrier for it.
+an instance, for example a count of those jobs modulo 16. Every started
+instance then still ends in job done or abort done, and a job that follows the
+abandoned one with no error completes on its instances. With the tag left
+unchanged there is no such guarantee. An instance of a later job that is
+started before the instance owing it aborts on the stale owe bit, and the
+owing instance can then wait at its first barrier forever.
 
 An instance shows ``abort`` and drops ``active`` in the same cycle, so it
 counts as progress 0 from then on and the exact window limit falls. The
@@ -1146,18 +1146,18 @@ The C header ``sw/qm_regs.h`` defines ``QM_REG_<NAME>`` for each offset,
 12.2 Job start
 --------------
 
-Software writes DESC_HI and then DESC_LO, which holds the descriptor
-address, the tag and the instance count of the job. The write of DESC_LO starts the
-job when STATUS.BUSY is low and INSTS is 1, 2 or 4. The block reads the
-384-byte descriptor (section 6) and then the state table, broadcasts the
-entries to the units, and starts the phases. A write of DESC_LO while
-STATUS.BUSY is high, which includes the time until an abort has completed,
-or with another INSTS value, does not start a job. It sets ERR.REFUSED and
-leaves the running job and DESC_LO unchanged. DESC_LO reads back the
-address, tag and instance count of the last job start. A descriptor whose ``insts``
-differs from INSTS aborts the job when its first beat arrives and sets
-ERR.REFUSED. A ``st_count`` above 256 is taken as 256. The rules of section
-9.5 apply to the start of a job on several instances.
+Software writes DESC_HI and then DESC_LO, which holds the descriptor address,
+the tag and the instance count of the job. The write of DESC_LO starts the job
+when STATUS.BUSY is low and INSTS is 1, 2 or 4. The block reads the 384-byte
+descriptor (section 6) and then the state table, broadcasts the entries to the
+units, and starts the phases. A write of DESC_LO while STATUS.BUSY is high,
+which includes the time until an abort has completed, or with another INSTS
+value, does not start a job. It sets ERR.REFUSED and leaves the running job
+and DESC_LO unchanged. DESC_LO reads back the address, tag and instance count
+of the last job start. A descriptor whose ``insts`` differs from INSTS aborts
+the job when its first beat arrives and sets ERR.REFUSED. A ``st_count`` above
+256 is taken as 256. The rules of section 9.5 apply to the start of a job on
+several instances.
 
 When the final render has stored its last tile, STATUS.BUSY falls and
 IRQ_STATUS.DONE is set.

@@ -376,6 +376,16 @@ abort_late          four instances, DECERR on the descriptor read of instance 0,
                     and the capture of its descriptor read, the others with ERR.REMOTE,
                     and instance 3 must never show ``active``. The same job then runs on
                     all four and is compared with the model
+abort_stop          a driver that stops after an error: four instances, DECERR on the
+                    descriptor read of instance 0 (DESC_LO.TAG 1). Instances 2 and 3 are
+                    started after it and instance 1 never is. Instances 0, 2 and 3 must
+                    end with IRQ_STATUS.ABORT and STATUS at ABORT_DONE, instance 0 with
+                    ERR.AXI and the others with ERR.REMOTE, and an owe bit for instance
+                    1 must be left (required). The next job runs on instances 0 and 1
+                    under tag 2 with streams 0 and 1 of the same scene, instance 1
+                    started first and instance 0 once instance 1 shows ``active`` or
+                    interrupts. Both must complete it with IRQ_STATUS.DONE, no error
+                    bit and images that match the model
 bad_tag             returns with tags not in flight
 read_depth          color and D24S8 loads, a fixed read latency of 200 cycles, AR and R
                     never stalled. The count of reads outstanding on each master, from
@@ -440,7 +450,8 @@ top-full    outside  the large random scene on seeds 1 to 10 for one, two and fo
                      then every
                      test of section 6.2 (partial with one, two and four instances,
                      partial_marker, partial_sync, axi_error and abort_full with four,
-                     abort_start in both modes, abort_late, watertight_blend, reset_mid),
+                     abort_start in both modes, abort_late, abort_stop, watertight_blend,
+                     reset_mid),
                      every scene, and partial_8k last with a limit of four hours (partial_sync
                      has two)
 =========== ======== =====================================================================
@@ -816,6 +827,34 @@ partial, four instances             pass     315
 random, 384x384, four instances     pass     265
 =================================== ======== ====== ================================================
 
+The runs below were made on the RTL with the job tag of interface section
+9.5, seed 1, one run at a time with ``dv/tb/run_top`` on the simulator of
+``make top-build`` (checkers bound, no coverage), on a shared machine at a
+load of about 18 on eight cores. abort_stop is new and is in top-full only.
+The other top-quick and top-full runs were not run on this RTL.
+
+=================================== ======== ====== ================================================
+Run                                 Result   CPU s  Figure
+=================================== ======== ====== ================================================
+abort_stop                          pass     41     instances 0, 2 and 3 end in abort done with an
+                                                    owe bit for instance 1 left, and the next job
+                                                    on instances 0 and 1 completes in 37,443 cycles
+                                                    and matches the model
+abort_late                          pass     36
+abort_start, both modes             pass     34, 31
+abort_full, two instances           pass     109
+axi_error, classes 0, 1, 2, 4, 5,   pass     35-40
+two instances
+=================================== ======== ====== ================================================
+
+abort_stop was also run on a copy of the tree under ``build/`` whose
+``qm_axi_regs_job`` takes every tag as equal and never drops owe bits, which
+behaves as the RTL before the tag. It failed with no handshake for 200,000
+cycles (154 CPU seconds). Instance 1 had aborted on the stale owe bit and
+dropped its frame (89 beats), and instance 0 showed ``active`` at phase 0
+with 12 beats taken, held by the window, because instance 1 counts as
+progress 0.
+
 6.5 Full tier
 -------------
 
@@ -1030,6 +1069,8 @@ Two runs were added to the list after the tier and have not run in it:
 and ``read_depth target=128x96 fetch_only=1`` (pass, 21 CPU seconds, run
 alone on the RTL with the 64-entry tag queue of qm_tile_sched). Every run of
 the table was on RTL before both changes.
+``abort_stop`` was added after them, on the RTL with the job tag (section
+6.4), and the list now holds 254 runs.
 
 The frame_end runs put the resolved-color store 175 to 199 cycles after the
 last quad return on seeds 1 to 10 with one, two and four instances, against
@@ -1080,6 +1121,8 @@ AXI error response in every traffic class      axi_error with ``+class`` 0 to 5
 abort with the scoreboard full                 abort_full
 instance started after another's abort has     abort_late
 ended
+driver that stops after an error, next job on  abort_stop
+two instances
 two quads on one pixel returned in reverse     reverse_return scene, every quad returned in
                                                reverse order of dispatch
 reset with AXI writes outstanding              reset_mid, with an INFO read in the first cycle
@@ -1130,6 +1173,8 @@ Row Case                                                          Test
 --  four tiles at frame end                                       frame_end with four instances
 22  instance started after another instance's abort has ended     abort_late, ``make model``
                                                                   (``qm_start_abort.m``)
+23  driver that stops after an error, stale owe bit at the next   abort_stop, ``make model``
+    job start                                                     (``qm_start_abort.m``)
 === ============================================================= ==================================
 
 9 Cover Points

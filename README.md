@@ -114,14 +114,15 @@ Other checks that were run:
 | Verilog-2005 parsing: Icarus `-g2005` elaboration of `qm_top` and of each unit alone, Yosys `read_verilog` of every file with `QM_ASAP7_MACROS` | clean | `make lint` |
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds, on the coverage build with assertions on | `make test` in `make ci` |
-| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 24 runs passed before the owe bits; on the RTL with them, the runs that abort (abort_full, axi_error in five classes, the new abort_late), partial and random with four instances pass, and the rest were not run again | `make top-quick` in `make ci` |
+| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 24 runs passed before the owe bits; on the RTL with them, the runs that abort (abort_full, axi_error in five classes, the new abort_late), partial and random with four instances pass; on the RTL with the job tag, the runs that abort pass again, and the rest were not run again | `make top-quick` in `make ci` |
 | Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,247), 99.7% of branches (1,915 of 1,920) and 96.6% of the toggle points of the modules without a procedural block; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
 | Cover points of the verification plan | 17 of 25 reached, the other 8 listed as known issues with their reasons | `make coverage-check` in `make ci` |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
-| Job start and abort, three instances started in any order and at any delay, aborts at any time: every job ends, a job after the last abort completes | no error in 16,749 states, 4 s | `make model` (`dv/murphi/qm_start_abort.m`) |
+| Job start and abort, three instances started in any order and at any delay, aborts at any time, a driver that gives up on instances after an abort: every job ends, a job after the last abort completes | no error in 120,008 states, 69 s | `make model` (`dv/murphi/qm_start_abort.m`) |
 | Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,937,315 cycles, 3,966 CPU s, on earlier RTL | `make top-full` |
+| Driver that stops after an error: a four-instance job fails with instance 1 never started, the next job on instances 0 and 1 under another tag (`abort_stop`) | passes, the next job completes and matches the model; on a copy of the tree that ignores the tag it hangs, as the RTL before the tag did (no handshake for 200,000 cycles) | `make top-full` |
 | Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
 | Gate-level reset check, every control output known after reset | passes on ten units: qm_prim_in, qm_prim_wr, qm_bin_walk, qm_list_wr, qm_order and qm_axi_regs at commit 434d0b1, qm_setup, qm_raster and qm_blend at e6bc9fa, qm_tile_sched at 54c8c0f; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
@@ -191,19 +192,18 @@ weakness found by a test or by reading. The failing tests are also listed in
   header cannot use the constants of an include file. A changed field width
   must be carried to the ports by hand, and only Verilator's width warnings
   at the connections catch a miss.
-- Job start after an abort relies on software rule 1 of interface section
-  9.5 (every instance of a job is started, even after one has reported an
-  abort). A driver that stops starting instances after an error leaves owe
-  bits behind: the next job can then abort once, and a later job that does
-  not include the instance holding a stale bit can wait at its first
-  barrier. The start and abort model (`dv/murphi/qm_start_abort.m`) runs
-  three instances in `make model`; four instances pass (242,380 states) but
-  take 197 s and are not in the target. The model reacts to an abort in one
-  step, so the RTL's margin (an abort shown at least four cycles against a
-  three-cycle reaction) is checked by simulation only.
-- If another instance aborts in the one cycle between the end of a job and
-  its return to idle, the instance runs a short abort of its own after the
-  job has completed.
+- A driver that stops starting the instances of a job after an error is
+  safe only if it changes DESC_LO.TAG from one job to the next (interface
+  section 9.5). One that leaves the tag unchanged can still hang: the
+  instance it never started aborts on the stale owe bit when it is started
+  first in the next job, and the instance that owed it then waits at its
+  first barrier. No hardware rule can tell that case from a late start, so
+  the tag is needed. The start and abort model (`dv/murphi/qm_start_abort.m`)
+  runs three instances in `make model`. The version before the tag passed
+  with four instances (242,380 states, 197 s), and the current one was not
+  run with four. The model reacts to an abort in one step, so the RTL's
+  margin (an abort shown at least four cycles against a three-cycle
+  reaction) is checked by simulation only.
 - On sparse frames (one or two triangles per tile) the list fetch does not
   hide three DRAM round trips per tile. The qm_tile_sched unit test saw up
   to 1,126 cycles at the worst tile boundary of a sparse frame on seed 1
