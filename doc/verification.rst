@@ -831,7 +831,9 @@ The runs below were made on the RTL with the job tag of interface section
 9.5, seed 1, one run at a time with ``dv/tb/run_top`` on the simulator of
 ``make top-build`` (checkers bound, no coverage), on a shared machine at a
 load of about 18 on eight cores. abort_stop is new and is in top-full only.
-The other top-quick and top-full runs were not run on this RTL.
+abort_full and axi_error with four instances are top-full runs, and the last
+two, run two at a time, are top-quick runs that do not abort. The other
+top-quick and top-full runs were not run on this RTL.
 
 =================================== ======== ====== ================================================
 Run                                 Result   CPU s  Figure
@@ -845,6 +847,10 @@ abort_start, both modes             pass     34, 31
 abort_full, two instances           pass     109
 axi_error, classes 0, 1, 2, 4, 5,   pass     35-40
 two instances
+abort_full, four instances          pass     103
+axi_error, class 3, four instances  pass     223
+random, 384x384, four instances     pass     232
+partial, four instances             pass     260
 =================================== ======== ====== ================================================
 
 abort_stop was also run on a copy of the tree under ``build/`` whose
