@@ -337,7 +337,7 @@ qm_list_wr    397,994   55,251  92     72,117.2    +70.8 ps     +43.9 ps
 qm_raster     228,221   27,490  4      32,294.6    +286.4 ps    +17.6 ps
 qm_tile_sched 142,777   20,431  99     42,291.3    +178.8 ps    +194.0 ps
 qm_order      83,880    11,757  22     16,859.5    +20.2 ps     +160.1 ps
-qm_axi_regs   72,164    13,911  27     16,896.7    +64.3 ps     +79.1 ps
+qm_axi_regs   73,159    13,915  27     16,943.5    +64.3 ps     +64.3 ps
 qm_zs         231,118   44,464  176    75,991.1    +390.0 ps    +390.9 ps
 qm_resolve    161,798   26,286  0      22,632.3    +138.6 ps    +204.4 ps
 qm_blend      912,754   81,260  68     129,592.1   +356.3 ps    +355.6 ps
@@ -377,9 +377,10 @@ choice (``doc/units/qm_order.rst`` section 3.4) then took it to +20.2 ps and
 through the chain table and the retire choice back into the chain heads.
 ``qm_axi_regs`` gave +79.1 ps after its job control moved to
 ``qm_axi_regs_job``, on a path inside the unchanged ``u_rd``. With the owe
-bits and the instance count of DESC_LO in ``qm_axi_regs_job`` it gives
-+64.3 ps, again on a path from ``rs_ml_ar_len`` through ``u_rd`` to
-``ts_mf_ar_ready``, whose RTL did not change. The ``qm_blend``
+bits and the instance count of DESC_LO in ``qm_axi_regs_job`` it gave
++64.3 ps (72,164 cells), again on a path from ``rs_ml_ar_len`` through
+``u_rd`` to ``ts_mf_ar_ready``, whose RTL did not change. The job tag added
+four flops and 995 cells, and the worst path and its slack stayed the same. The ``qm_blend``
 figure is of its interlock that ignores quads with nothing to write.
 
 ``qm_blend`` is synthesized flat with each sample lane kept as a module of
