@@ -337,7 +337,7 @@ qm_list_wr    397,994   55,251  92     72,117.2    +70.8 ps     +43.9 ps
 qm_raster     228,221   27,490  4      32,294.6    +286.4 ps    +17.6 ps
 qm_tile_sched 142,777   20,431  99     42,291.3    +178.8 ps    +194.0 ps
 qm_order      85,313    12,111  22     17,116.1    +195.1 ps    +20.2 ps
-qm_axi_regs   72,164    13,911  27     16,896.7    +64.3 ps     +79.1 ps
+qm_axi_regs   73,159    13,915  27     16,943.5    +64.3 ps     +64.3 ps
 qm_zs         231,118   44,464  176    75,991.1    +390.0 ps    +390.9 ps
 qm_resolve    161,798   26,286  0      22,632.3    +138.6 ps    +204.4 ps
 qm_blend      913,588   81,282  68     129,408.9   +228.6 ps    +356.3 ps
@@ -383,12 +383,13 @@ about 440 ps, the chain table read and the retire choice to the successor
 array of the chain table.
 ``qm_axi_regs`` gave +79.1 ps after its job control moved to
 ``qm_axi_regs_job``, on a path inside the unchanged ``u_rd``. With the owe
-bits and the instance count of DESC_LO in ``qm_axi_regs_job`` it gives
-+64.3 ps, again on a path from ``rs_ml_ar_len`` through ``u_rd`` to
-``ts_mf_ar_ready``, whose RTL did not change. The ``qm_blend``
-figure is of its interlock with the withdrawal from s1 and the replay
-request. The earlier figure, of the interlock that ignores quads with
-nothing to write, was +356.3 ps on the same path from ``or_rt_data`` to
+bits and the instance count of DESC_LO in ``qm_axi_regs_job`` it gave
++64.3 ps (72,164 cells), again on a path from ``rs_ml_ar_len`` through
+``u_rd`` to ``ts_mf_ar_ready``, whose RTL did not change. The job tag added
+four flops and 995 cells, and the worst path and its slack stayed the same.
+The ``qm_blend`` figure is of its interlock with the withdrawal from s1 and
+the replay request. The earlier figure, of the interlock that ignores quads
+with nothing to write, was +356.3 ps on the same path from ``or_rt_data`` to
 ``bl_rt_ready``, which now also carries the test of the passed quads in s2
 and s3 and the room of the buffer (521 ps between the two port delays).
 
