@@ -30,24 +30,14 @@ all: lint elab test
 # Continuous integration: the README's test command
 # -----------------------------------------------------------------------------
 # The unit tests and top-quick run once, on the coverage build with the
-# assertions on, and the coverage check reads their counts and logs. Every
-# stage runs even when one before it fails, and the target fails at the end.
+# assertions on, and the coverage check reads their counts and logs. The
+# stages run in three lanes side by side (dv/bin/run_ci), so that two
+# processors stay busy. Every stage runs even when another fails, and the
+# target fails at the end.
 CI_STAGES   := lint elab test top-quick coverage-check formal mutants
 
 ci:
-	@rm -rf $(COV_DATA) build/ci
-	@mkdir -p build/ci
-	@printf '%-16s %-7s %8s %8s\n' stage result "wall s" "CPU s" > build/ci/stages.txt
-	@status=0; TIMEFORMAT='%0R %0U %0S'; \
-	for s in $(CI_STAGES); do \
-	  echo "== $$s"; \
-	  { time $(MAKE) --no-print-directory $$s COVERAGE=1 > >(tee build/ci/$$s.log) 2>&1; } 2> build/ci/$$s.time; \
-	  rc=$$?; [ $$rc = 0 ] && r=passed || { r=FAILED; status=1; }; \
-	  read wall user sys < <(tail -1 build/ci/$$s.time); \
-	  printf '%-16s %-7s %8d %8d\n' $$s $$r $$wall $$(( user + sys )) >> build/ci/stages.txt; \
-	done; \
-	echo "== stages"; cat build/ci/stages.txt; \
-	exit $$status
+	@MAKE="$(MAKE)" dv/bin/run_ci $(CI_STAGES)
 
 -include syn/syn.mk
 
