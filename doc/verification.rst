@@ -1496,39 +1496,58 @@ stopped by its time limit fails the check.
 11.3 Time of ``make ci``
 ------------------------
 
-``make ci`` runs its stages in the order below and records the wall and CPU
-time (user plus system) of each in ``build/ci/stages.txt``. A failing stage
-does not stop the later ones, and the target fails at the end. The stages
-were timed by ``.ci/run`` on a clean clone of commit 9bc1a61, with an empty
-home folder and pinned with ``taskset -c 0,1``. Every other process of the
-machine was moved to the other six processors first, where a layout flow,
-a second ``.ci/run`` and several simulations kept the load at about 11 to 20.
-The whole run took 66 minutes and 18 seconds of wall time, including the
-package installation of ``.ci/run``, and 124 minutes of CPU time. The
-stages are listed below.
+``make ci`` runs its stages in three lanes side by side (``dv/bin/run_ci``),
+so that both processors of a two-core runner stay busy. Lint, elab and formal
+are single-threaded and run one after another in the first lane. The unit
+tests and then the mutants run in the second, because the mutant copies find
+the unit objects in the compiler cache. top-quick, with the coverage build of
+``qm_top``, runs in the third, and the coverage check follows once the unit
+tests and top-quick have ended. A failing stage does not stop the others, and
+the target fails at the end. Each stage's log is printed whole when the stage
+ends. The start and end second of each stage from the start of ``make ci``,
+its wall time and its CPU time (user plus system) go to
+``build/ci/stages.txt``, with the total on the last line. The wall times of
+overlapping stages add up to more than the total.
 
-============== ========== ========= ==================================================
-Stage          Wall s     CPU s     Note
-============== ========== ========= ==================================================
-lint           52         52
-elab           69         79
-test           818        1,529     14 unit tests on the coverage build and the three
-                                    self-tests
-top-quick      1,994      3,835     coverage build of qm_top and the 24 runs, two at a
-                                    time
-coverage-check 47         47        failed on three stale exclusion lines after the
-                                    splits, since corrected (see below)
-formal         63         63
-mutants        919        1,801     30 rows on the coverage build, 25 killed, 3 proved
-                                    equivalent, 2 survivors waived
-============== ========== ========= ==================================================
+Both runs below were made by ``make -j1 ci`` (the command of ``.ci/run``,
+without its package installation) on a clean clone with an empty build
+folder, pinned with ``taskset -c 0,1`` on the same machine. Every other
+process was moved to the other six processors every 15 seconds, where layout
+flows and other simulations kept the load at about 20. Commit f51c617 ran
+the stages one after another. Commit 2da3f8f ran them in the lanes. In the
+run of f51c617 the deeper processes of the unit tests and of the start of the
+coverage build of ``qm_top`` were not held on the two processors until
+17 minutes into the run, so its test figures are not clean. The stages are
+listed below.
 
-The 60 minutes that CI allows on two processors is missed by about six
-minutes. The exclusion file was corrected afterwards, and the coverage report
-of that run then passes (1,246 of 1,246 lines, 1,909 of 1,914 branches,
-10,289 of 10,648 toggle points of the modules without a procedural block).
-The mutant copies are built with coverage, like the unit tests, so that they
-find the unit objects in the compiler cache. Built plain, they took 1,534
-seconds pinned on a more heavily loaded machine. The four large random runs
-of top-quick take about 1,700 of its CPU seconds on the coverage build, which
-runs tile_gap in 1.59 times the CPU time of the plain build at equal load.
+============== ======= ======= ======= ======= ======= ======= =====================================
+Stage          f51c617 f51c617 2da3f8f 2da3f8f 2da3f8f 2da3f8f Note
+               wall s  CPU s   start s end s   wall s  CPU s
+============== ======= ======= ======= ======= ======= ======= =====================================
+lint           27      26      0       138     138     47
+elab           35      39      138     339     201     60
+test           581     791     0       1,175   1,175   1,264   14 unit tests on the coverage build
+                                                               and the three self-tests, all pass
+top-quick      1,690   2,804   0       2,609   2,609   3,097   coverage build of qm_top and the 25
+                                                               runs, two at a time, all pass
+coverage-check 31      30      2,609   2,638   29      28      passes, 17 of 25 cover points
+                                                               reached and 8 known
+formal         39      39      339     455     116     42      three proofs pass
+mutants        432     848     1,175   1,937   762     810     30 rows, 25 killed, 3 proved
+                                                               equivalent, 2 survivors waived
+total          2,839   4,577   0       2,638   2,638   5,348
+============== ======= ======= ======= ======= ======= ======= =====================================
+
+With the lanes, ``make ci`` took 43 minutes and 58 seconds against 47
+minutes and 19 seconds with the stages in sequence, and both runs gave the
+same result for every test, mutant, proof and cover point, with the same
+coverage figures (1,255 of 1,255 lines, 1,926 of 1,930 branches and 10,289 of
+10,648 toggle points). The processors were busy the whole time, but the CPU
+time grew by 17%, because the lanes then run more compile and simulation
+processes than there are processors. The 60 minutes that CI allows are met on this machine.
+Commit 9bc1a61 took 66 minutes and 18 seconds with the stages in sequence on
+an earlier machine, where every stage took about twice the CPU time it takes
+here (124 CPU minutes in all), so a runner as slow as that one can still
+miss the limit. The mutant copies are built with coverage, like the unit
+tests, so that they find the unit objects in the compiler cache. Built
+plain, they took 1,534 seconds on a more heavily loaded machine.

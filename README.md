@@ -65,8 +65,9 @@ self-test and the FP16 cross-check, on fixed seeds) and `make top-quick`
 coverage and assertions on, then `make coverage-check` (line, branch and
 toggle figures against 90%, exclusions in `dv/cov/exclusions.txt`, and the
 cover points of the verification plan), `make formal` and `make mutants`
-(planted faults of the units listed in `dv/mutants/units.txt`). Each stage's
-time goes to `build/ci/stages.txt`. Outside CI, `make top-full` runs every
+(planted faults of the units listed in `dv/mutants/units.txt`). The stages
+run in three lanes side by side, and each stage's start, end and CPU time go
+to `build/ci/stages.txt`. Outside CI, `make top-full` runs every
 top-level test and skips those that passed on the same sources
 (`make top-full-table` prints the results), `make model` runs the sideband protocol models (Debian
 package rumur), `make synth` synthesizes the units and times `qm_top`,
@@ -126,7 +127,7 @@ Other checks that were run:
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
 | Gate-level reset check, every control output known after reset | passes on ten units: qm_prim_in, qm_prim_wr, qm_bin_walk, qm_list_wr, qm_order and qm_axi_regs at commit 434d0b1, qm_setup, qm_raster and qm_blend at e6bc9fa, qm_tile_sched at 54c8c0f; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
 | Time of `make ci` | 55 min 3 s on six processors of a loaded machine, commit 33dc7f2; every stage passed except coverage-check, which found three exclusion lines moved by the splits (corrected in b9b261f, after which the report of that run's data passes) | `.ci/run` pinned with `taskset -c 2-7` |
-| Time of `make ci` on two cores | 66 min 18 s with every stage on commit 9bc1a61 (top-quick 1,994 s, mutants 919 s, test 818 s), the other six processors loaded; missed | `.ci/run` pinned with `taskset -c 0,1` |
+| Time of `make ci` on two cores | 43 min 58 s with every stage passing on commit 2da3f8f, stages in three lanes (top-quick 0 to 2,609 s, test 0 to 1,175 s, mutants 1,175 to 1,937 s), 5,348 CPU s; 47 min 19 s for commit f51c617 with the stages in sequence on the same machine; met | `make -j1 ci` on a clean clone pinned with `taskset -c 0,1`, the other six processors loaded |
 
 ## Known issues
 
@@ -186,7 +187,7 @@ weakness found by a test or by reading. The failing tests are also listed in
   and `block_close` and `blend_mix` by no run, because the random scenes
   share no vertex and the top-quick states use few blend codes.
   `entry_straddle` is reached by the seed 1 scenes and no run requires it.
-- `make ci` time: `.ci/run` on two processors took 66 minutes and 18 seconds with every stage, against the 60 minutes that CI allows. top-quick on the coverage build takes 1,994 s of it and the mutants 919 s. No test was moved to top-full, because the test lists are the architect's to change.
+- `make ci` time on two cores: 43 min 58 s on this machine, but commit 9bc1a61 took 66 min 18 s on an earlier machine where every stage took about twice the CPU time, so a runner as slow as that one can still miss the 60 minutes. The lanes also add about 17% of CPU time, because more processes than processors share the two cores.
 - Port widths of the RTL modules are numbers, because a Verilog-2005 ANSI
   header cannot use the constants of an include file. A changed field width
   must be carried to the ports by hand, and only Verilator's width warnings

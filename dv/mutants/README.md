@@ -26,7 +26,9 @@ unit builds of `make test` fill the compiler cache in `build/ccache`, and
 the cache hashes paths relative to the tree, so a copy recompiles only the
 Verilator output of the module that holds the fault. `QM_JOBS` rows run at
 once, by default every core on a machine of up to four and half of them on a
-larger one.
+larger one. A test run stopped by its wall-clock limit prints a `TIMEOUT`
+line, and the row is then reported as timed out, which fails the target
+like a row that does not build.
 
 ## Survivors
 
