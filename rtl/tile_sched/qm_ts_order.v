@@ -205,7 +205,11 @@ module qm_ts_order (
       burst_q     <= 7'd0;
       beat_cnt_q  <= 9'd0;
     end else begin
-      if (req_load) begin
+      // A bitmap request still waiting for the fetch port is dropped at the
+      // abort, because the port refuses it only while the abort lasts.
+      if (ax_abort) begin
+        req_valid_q <= 1'b0;
+      end else if (req_load) begin
         req_valid_q <= 1'b1;
         req_addr_q  <= burst_addr;
         burst_q     <= burst_q + 7'd1;

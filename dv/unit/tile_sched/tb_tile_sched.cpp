@@ -404,8 +404,9 @@ struct GapStats {
 };
 
 static void run_job(const Config &c, int epochs, int ntri, Memory &mem, int speed,
-                    GapStats &gs, int abort_after) {
+                    GapStats &gs, int abort_after, int abort_bitmaps) {
   int commands = 0;
+  int bitmap_reads = 0;
   bool aborting = false;
   bool slow_su = (speed == 1);
   bool fast = (speed == 2);
@@ -592,6 +593,8 @@ static void run_job(const Config &c, int epochs, int ntri, Memory &mem, int spee
           CHECK(len == 0, "record read of %d beats", len + 1);
         }
       }
+      for (int b = 0; b < 4; b++)
+        if (a >= c.bmp_base[b] && a < c.bmp_base[b] + 0x10000ull) bitmap_reads++;
       uint64_t due = cycle_no + urand(20, 250);
       if (!reads.empty()) due = std::max(due, reads.back().due);
       reads.push_back({a, len + 1, due});
@@ -705,7 +708,9 @@ static void run_job(const Config &c, int epochs, int ntri, Memory &mem, int spee
             "outputs after reset");
       return;
     }
-    if (abort_after > 0 && commands >= abort_after && !aborting) {
+    bool abort_now = (abort_after > 0 && commands >= abort_after) ||
+                     (abort_bitmaps > 0 && bitmap_reads >= abort_bitmaps);
+    if (abort_now && !aborting) {
       // Abort in mid-render: the stubs drop their work, reads drain.
       aborting = true;
       dut->ax_abort = 1;
@@ -735,13 +740,18 @@ static void run_job(const Config &c, int epochs, int ntri, Memory &mem, int spee
     dut->ax_job_start = 0;
   }
   dut->pi_ts_ended = 0;
+
+  // Nothing is requested after the job ends, done or aborted
+  bool late_read = false;
   for (int i = 0; i < 20; i++) {
     dut->clk = 1;
     dut->eval();
     dut->clk = 0;
     dut->eval();
     cycle_no++;
+    late_read |= dut->ts_mf_ar_valid;
   }
+  CHECK(!late_read, "read requested after the job %s", aborting ? "aborted" : "ended");
   CHECK(dut->ts_idle, "not idle after job");
 }
 
@@ -799,12 +809,14 @@ int main(int argc, char **argv) {
     int insts, inst, w, h, flags, epochs, ntri;
     int speed;
     int abort_after;
+    int abort_bitmaps;
   };
   std::vector<Case> cases = {
       {1, 0, 200, 150, 0, 1, 120, 0, 0},      // one instance, final render only
       {1, 0, 160, 96, 0, 3, 90, 0, 0},        // two partial renders, stored bits
       {2, 1, 230, 170, 0x3, 2, 150, 1, 0},    // two instances, descriptor loads
       {4, 2, 300, 200, 0, 2, 200, 0, 9},      // abort in mid-render
+      {4, 1, 300, 200, 0, 2, 200, 0, 0, 3},   // abort in the bitmap load
       {2, 1, 300, 200, 0, 2, 200, 0, -7},     // reset in mid-render
       {4, 2, 300, 200, 0, 3, 200, 0, 0},      // four instances, odd-row owner
       {4, 1, 33, 65, 0x1, 2, 40, 0, 0},       // four instances, tiny target
@@ -845,7 +857,7 @@ int main(int argc, char **argv) {
       two.insts = 2;
       refused_start(two, 3);
     }
-    run_job(c, cs.epochs, cs.ntri, mem, cs.speed, gs, cs.abort_after);
+    run_job(c, cs.epochs, cs.ntri, mem, cs.speed, gs, cs.abort_after, cs.abort_bitmaps);
     printf("case insts %d inst %d %dx%d epochs %d: %lu cycles, %s\n", cs.insts, cs.inst, cs.w,
            cs.h, cs.epochs, (unsigned long)(cycle_no - c0), errors ? "errors" : "ok");
     if (cs.speed == 2 && !gs.gaps.empty()) {
