@@ -1193,7 +1193,22 @@ abort_fetch seeds 1 to 6     known    12 to   render-fetch read accepted two cyc
                                               IRQ_STATUS.ABORT and ERROR with no job running
 ============================ ======== ======= ================================================
 
-The two failures are described below for the designer.
+The regs_capture and abort_fetch runs were repeated on seeds 1 to 6 on the
+RTL of commit e5b89d6, and ``regs`` on seeds 1 and 2, in the same way. The
+results are listed below.
+
+============================ ======== ======= ================================================
+Run                          Result   CPU s   Figure or cause
+============================ ======== ======= ================================================
+regs seeds 1 and 2           known    23, 23  ``pready`` as before, every other rule passes
+regs_capture seeds 1 to 6    pass     7 or 8  first of 4 to 6 bin-write errors and of 228
+                                              (seed 1) or 256 render-fetch errors captured
+abort_fetch seeds 1 to 6     pass     39 to   24 aborts each, no AXI request between abort
+                                      50      done and the next job start, 236 (seed 5) or
+                                              256 errors in the last failing job
+============================ ======== ======= ================================================
+
+The two failures of the first runs are described below.
 
 1. Reset exit. Stimulus: ``rst_n`` low for 8 cycles, raised before cycle 8,
    an APB write of IRQ_ENABLE with its setup phase in cycle 8. Expected:
@@ -1201,7 +1216,14 @@ The two failures are described below for the designer.
    in cycle 10 (sections 11.2, 12.1 and 12.5). Observed: ``pready`` low in
    cycle 10 as well, the write done in cycle 11 with its normal effect. The
    reading counts the cycles as the harness reset check does, which finds
-   the outputs quiet in cycles 8 and 9.
+   the outputs quiet in cycles 8 and 9. The RTL is built to the other
+   count. ``rst_n`` is low in cycle 7 and high in cycle 8, so it rises in
+   cycle 8 as any input driven in that cycle does. The first cycle after
+   it rises is then cycle 9, the two cycles of section 11.2 are cycles 9
+   and 10, and an access started in cycle 9 completes in cycle 11, two
+   cycles later, as section 12.5 states. The test starts its access in
+   cycle 8. Which count the specification means is open, and the test and
+   its line in the known failures are unchanged.
 2. Render fetch after abort done. Stimulus: one instance, 150 triangles on
    96x64, every read with ID 1 answered with SLVERR or DECERR. Expected: no
    AXI request from abort done to the next DESC_LO write, because the abort
@@ -1211,7 +1233,15 @@ The two failures are described below for the designer.
    the sequence in progress (0x10002a3c80 after 0x10002a3c00 on seed 1 of
    regs_capture, cycle 3,632). Its error response arrives with no job
    running, sets ERR.AXI, takes a new capture and raises IRQ_STATUS.ABORT,
-   or, when the next job has started, aborts that job.
+   or, when the next job has started, aborts that job. Cause: the read is
+   a touched-bitmap read of qm_tile_sched. Its request register in
+   qm_ts_order was not cleared by the abort, and the fetch arbiter refuses
+   a request only while ``ax_abort`` is high, so a request that was waiting
+   at the abort was issued when the abort ended. Abort done had waited for
+   every read already issued, because none of them was still outstanding.
+   The register is now cleared by ``ax_abort`` (commit e5b89d6), and the
+   tile_sched unit test aborts in the bitmap load and requires no read
+   request after a job ends, which fails on the earlier RTL.
 
 7 Corner Cases
 ==============

@@ -303,7 +303,10 @@ registered copy of ``ax_abort``, so the clear acts one cycle after
 ``ax_abort`` is asserted, and ``ts_su_valid`` and ``ts_rs_valid`` can stay
 asserted for that one added cycle. The fetch arbiter and the read router take
 ``ax_abort`` directly, so no read is issued and no read data is written from
-the cycle in which it is asserted. ``ax_abort`` must be held for at least two
+the cycle in which it is asserted. The bitmap request register of qm_ts_order
+is cleared by ``ax_abort`` as well. A bitmap read that is waiting for the
+arbiter when the abort begins is therefore dropped, and is not issued once
+``ax_abort`` falls. ``ax_abort`` must be held for at least two
 cycles. Reads already issued still return, and ``ts_idle`` stays low until
 the last beat has arrived. Only valid, count and pointer flops are cleared.
 Data registers keep their contents, because none is read without its valid.
@@ -339,10 +342,11 @@ Test           Content
 ``tile_sched`` DRAM model with random latency, records, lists and primitive blocks written
                by an encoder of the memory formats, tile order for 1, 2 and 4 instances,
                untouched tiles with descriptor loads, stored bits over two to five partial
-               renders, lists of 9 to 11 blocks, abort and reset in mid-render, an 8192 x
-               8192 target, job starts refused for a short region of an active instance and
-               taken for one of an inactive instance, reads outstanding at most 64 and
-               reaching 64
+               renders, lists of 9 to 11 blocks, abort and reset in mid-render, abort
+               in the bitmap load, no read request in the 20 cycles after a job ends or
+               aborts, an 8192 x 8192 target, job starts refused for a short region of an
+               active instance and taken for one of an inactive instance, reads
+               outstanding at most 64 and reaching 64
 ``ts_phase``   four phase controllers joined by their sideband with stub binning: all four
                stop in one cycle, a stop while another instance waits at its final barrier,
                skewed streams with markers, late job starts, abort and restart, 1 and 2

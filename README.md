@@ -175,20 +175,21 @@ weakness found by a test or by reading. The failing tests are also listed in
   e6bc9fa and the blend_latency matrix on 33dc7f2, and random with two
   instances on seed 9 has no result on any RTL. The results are in
   `doc/verification.rst` section 6.5.
-- After an abort caused by error responses on the render-fetch reads (ID 1),
-  qm_top accepts one more render-fetch read two or three cycles after abort
-  done, with no job running (interface sections 11.3 and 12.4). Its error
-  response then sets ERR.AXI, a new capture and an abort interrupt on an idle
-  instance, or aborts the next job. `abort_fetch` fails on seeds 1 to 6 and
-  `regs_capture` on seeds 1 and 4. Following such a stale response, an abort was also
-  seen to end with tile stores (ID 5) still being issued, and the triangle
-  input once not drained to TLAST. Those two were seen only after a stale
-  response and have not been isolated.
-- `pready` is low in the third cycle after `rst_n` rises, one cycle longer
-  than interface sections 12.1 and 12.5 allow, so an APB access started in
-  the first cycle after the release completes a cycle late (`regs`). The
-  reading counts the cycles as the harness reset check does, with the cycle
-  in which `rst_n` is first sampled high as the first of the two.
+- A render-fetch bitmap read that was waiting at an abort used to be issued
+  two or three cycles after abort done. It is dropped at the abort since
+  commit e5b89d6, and `abort_fetch` and `regs_capture` pass on seeds 1 to 6.
+  Before that, an abort that followed such a stale response was seen once to
+  end with tile stores (ID 5) still being issued, and once with the triangle
+  input not drained to TLAST. Neither was isolated. Neither was seen in the
+  twelve runs of the two tests after the change, which produce no stale
+  response, so a cause of their own is not ruled out.
+- `regs` fails because `pready` is low in cycle 10 when `rst_n` is low in
+  cycle 7 and high in cycle 8, so a write with its setup in cycle 8 completes
+  in cycle 11. The test counts cycle 8 as the first cycle after the rise and
+  expects the write done in cycle 10 (interface sections 11.2, 12.1 and
+  12.5). The RTL counts cycle 8 as the cycle of the rise, keeps `pready` low
+  in cycles 9 and 10 and completes an access started in cycle 9 in cycle 11.
+  Which count the specification means is open.
 - Four instances on seed 6 of the large random scene never build a list of
   two or more blocks, in the design or in the model (the scene's busiest
   tile holds 43 to 53 references per binner, which fit one block), so the run
