@@ -335,7 +335,7 @@ qm_setup      208,181   24,533  10     30,759.4    +359.2 ps    +373.4 ps
 qm_bin_walk   74,062    14,777  0      11,366.7    +472.1 ps    +464.9 ps
 qm_list_wr    397,994   55,251  92     72,117.2    +70.8 ps     +43.9 ps
 qm_raster     228,221   27,490  4      32,294.6    +286.4 ps    +17.6 ps
-qm_tile_sched 142,777   20,431  99     42,291.3    +178.8 ps    +194.0 ps
+qm_tile_sched 144,038   20,436  99     42,351.6    +37.2 ps     +178.8 ps
 qm_order      83,880    11,757  22     16,859.5    +20.2 ps     +160.1 ps
 qm_axi_regs   72,164    13,911  27     16,896.7    +64.3 ps     +79.1 ps
 qm_zs         231,118   44,464  176    75,991.1    +390.0 ps    +390.9 ps
@@ -364,7 +364,14 @@ is still the primitive cache unpin, from the head of the pending-triangle
 queue, which uses the same queue module with its bypass off. Synthesis
 removes the bypass there, and the 15 ps between the two runs come from a
 different mapping of the same path. A run of the RTL before the change gave
-the earlier figures again.
+the earlier figures again. With the owe bits of the sideband abort and the
+bitmap request cleared by the abort in ``qm_ts_order``, the unit gives
++37.2 ps. The RTL without the bitmap change gives +155.2 ps and 143,525
+cells in the same flow, and both worst paths start at the head pointer of
+the pending-triangle queue of ``u_primcache``, whose RTL is the same in the
+two runs. An inverter there drives 25 loads with a slew of about 1,200 ps,
+and the two mappings differ behind it. The bitmap request flop itself has
++1,011.2 ps at its input and +1,372.6 ps from its output.
 The ``qm_resolve`` slack fell when its filter was split into two rows, and
 the worst path now runs from ``ax_cfg_zs_addr`` to the read address output.
 ``qm_list_wr`` was synthesized again after ``qm_list_bank`` was split into
