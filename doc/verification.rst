@@ -1208,6 +1208,13 @@ abort_fetch seeds 1 to 6     pass     39 to   24 aborts each, no AXI request bet
                                               256 errors in the last failing job
 ============================ ======== ======= ================================================
 
+On the same RTL the abort runs of top-quick passed singly on seed 1 with
+``dv/tb/run_top``: abort_full with two instances (121 CPU s), abort_late
+(34 CPU s) and axi_error with two instances in classes 0, 1, 2, 4 and 5 (40
+to 52 CPU s). The tile_sched unit test passed on its three seeds, and on
+the RTL before the change it fails on seed 1 in its bitmap-load abort with
+a read requested after the job aborted. ``make lint`` passed.
+
 The two failures of the first runs are described below.
 
 1. Reset exit. Stimulus: ``rst_n`` low for 8 cycles, raised before cycle 8,
