@@ -103,7 +103,7 @@ are the customer's.
 | Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met: 2,752,627 counted quads, every one written 12 cycles after its return (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency, RTL of 33dc7f2); with states that fail the late test (`+late=1`), 785,052 counted quads, worst 12, 888 of them returned within 12 cycles of the retire of an earlier quad at their position that failed every sample (seeds 1 to 3, one and four instances, both formats, 20 to 40 cycles of shader latency, and RGBA8 with 20 to 2,000 on seed 1) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 175 to 199 cycles on seeds 1 to 10 with one, two and four instances, 335 to 348 with the last two tiles together (RTL of 33dc7f2) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
 | Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,459 to 1,466 cycles (resolved color 189 to 193) on seed 1 with one, two and four instances, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
-| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_axi_regs at +64.3 ps and qm_list_wr at +70.8 ps, qm_order at +195.1 ps with the late-result wait, see `doc/implementation.rst` section 6 | `make synth UNIT=...` |
+| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_tile_sched at +37.2 ps, qm_axi_regs at +64.3 ps and qm_list_wr at +70.8 ps, qm_order at +195.1 ps with the late-result wait, see `doc/implementation.rst` section 6 | `make synth UNIT=...` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency; 23.2 at the top level with four instances and 64 reads outstanding (`read_depth`) | `make test` (`axi_regs`), `make top-full` (`read_depth`) |
 | Render fetch alone at the top level, 200 cycles of read latency (reported beside) | none | 64 reads outstanding, all of the render-fetch class, and 32.0 bytes per clock in its best 256 cycles (the 8 KB bitmap read at render start), on seed 1 with one instance on 128x96 with and without descriptor loads and with four on 256x256 with loads | `make top-quick` (`read_depth`), `make top-full` (`read_depth`, also `fetch_only=1`) |
 
@@ -149,8 +149,10 @@ weakness found by a test or by reading. The failing tests are also listed in
   capturing flops to hold repair, and a block cut from its unit gets the
   full port budgets on its cut boundary. Hold, BC and recovery checks have
   run on no finished layout of the current RTL.
-- Timing margins after synthesis are thin in qm_axi_regs (+64.3 ps, a path
-  in the unchanged read arbiter) and qm_list_wr (+70.8 ps). qm_order gives
+- Timing margins after synthesis are thin in qm_tile_sched (+37.2 ps, the
+  primitive cache unpin behind an inverter with 25 loads, +155.2 ps on the
+  RTL before the bitmap request change), qm_axi_regs (+64.3 ps, a path in
+  the unchanged read arbiter) and qm_list_wr (+70.8 ps). qm_order gives
   +195.1 ps since its chain table keeps its own copy of the return tag. `qm_top` was last timed as a whole (+9.5 ps, from the
   instance strap, now a false path) before the qm_order, qm_axi_regs and
   qm_list_bank splits, and has not been timed again.
@@ -178,20 +180,21 @@ weakness found by a test or by reading. The failing tests are also listed in
   e6bc9fa and the blend_latency matrix on 33dc7f2, and random with two
   instances on seed 9 has no result on any RTL. The results are in
   `doc/verification.rst` section 6.5.
-- After an abort caused by error responses on the render-fetch reads (ID 1),
-  qm_top accepts one more render-fetch read two or three cycles after abort
-  done, with no job running (interface sections 11.3 and 12.4). Its error
-  response then sets ERR.AXI, a new capture and an abort interrupt on an idle
-  instance, or aborts the next job. `abort_fetch` fails on seeds 1 to 6 and
-  `regs_capture` on seeds 1 and 4. Following such a stale response, an abort was also
-  seen to end with tile stores (ID 5) still being issued, and the triangle
-  input once not drained to TLAST. Those two were seen only after a stale
-  response and have not been isolated.
-- `pready` is low in the third cycle after `rst_n` rises, one cycle longer
-  than interface sections 12.1 and 12.5 allow, so an APB access started in
-  the first cycle after the release completes a cycle late (`regs`). The
-  reading counts the cycles as the harness reset check does, with the cycle
-  in which `rst_n` is first sampled high as the first of the two.
+- A render-fetch bitmap read that was waiting at an abort used to be issued
+  two or three cycles after abort done. It is dropped at the abort since
+  commit e5b89d6, and `abort_fetch` and `regs_capture` pass on seeds 1 to 6.
+  Before that, an abort that followed such a stale response was seen once to
+  end with tile stores (ID 5) still being issued, and once with the triangle
+  input not drained to TLAST. Neither was isolated. Neither was seen in the
+  twelve runs of the two tests after the change, which produce no stale
+  response, so a cause of their own is not ruled out.
+- `regs` fails because `pready` is low in cycle 10 when `rst_n` is low in
+  cycle 7 and high in cycle 8, so a write with its setup in cycle 8 completes
+  in cycle 11. The test counts cycle 8 as the first cycle after the rise and
+  expects the write done in cycle 10 (interface sections 11.2, 12.1 and
+  12.5). The RTL counts cycle 8 as the cycle of the rise, keeps `pready` low
+  in cycles 9 and 10 and completes an access started in cycle 9 in cycle 11.
+  Which count the specification means is open.
 - Four instances on seed 6 of the large random scene never build a list of
   two or more blocks, in the design or in the model (the scene's busiest
   tile holds 43 to 53 references per binner, which fit one block), so the run
