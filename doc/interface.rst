@@ -8,8 +8,9 @@ Quamash-TBR Interface Specification
 Quamash-TBR has one clock and one reset. Every port is synchronous to ``clk``.
 ``rst_n`` is asserted asynchronously and released synchronously inside the
 block. While the block is in reset every ready output is low and no valid
-output is asserted, and for two cycles after ``rst_n`` rises the block still
-behaves as in reset. The ports are listed below.
+output is asserted. The block still behaves as in reset in the cycle in
+which ``rst_n`` is first high and in the two cycles after it (section 11.2).
+The ports are listed below.
 
 ================== ========= =========== ==========================================
 Port               Dir       Width       Description
@@ -1048,10 +1049,11 @@ APB access to an unmapped address               PSLVERR, no other effect
 
 ``rst_n`` resets the whole instance. The AXI interconnect is reset with it,
 so transactions outstanding at reset are abandoned and their responses never
-arrive. While ``rst_n`` is low and for two cycles after it rises,
-``s_tri_tready``, ``s_ret_tready``, ``m_quad_tvalid``, every AXI valid,
-``pready`` and ``irq`` are low, and ``sb_out`` is zero. The first APB access
-may start in the first cycle after that. Registers return to their reset
+arrive. Cycle R below is the first cycle in which ``rst_n`` is high. While
+``rst_n`` is low and in cycles R, R + 1 and R + 2, ``s_tri_tready``,
+``s_ret_tready``, ``m_quad_tvalid``, every AXI valid, ``pready`` and ``irq``
+are low, and ``sb_out`` is zero. The block leaves reset at the start of cycle
+R + 3. Registers return to their reset
 values, the state tables must be written again by the next job, and no job
 is active.
 
@@ -1194,9 +1196,10 @@ error responses of the same abort set no new capture.
 ----------
 
 Every register takes its reset value while the block is in reset (section
-11.2). An APB access may start in the first cycle after ``rst_n`` rises.
-``pready`` stays low until the block leaves reset two cycles later, so such
-an access completes then and has its normal effect.
+11.2). An APB access may start in cycle R, the first cycle in which ``rst_n``
+is high, or later. ``pready`` stays low until the block leaves reset, so such
+an access completes in cycle R + 3 at the earliest and has its normal
+effect.
 
 12.6 Event counters
 -------------------
