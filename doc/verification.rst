@@ -175,7 +175,8 @@ shader latency               20 to 2,000  cycles from dispatch to return (20 to 
 reverse batch                0            quads held and returned last first (64 with
                                           ``+order=reverse``), the oldest of a batch
                                           after 50 to 100% of the latency maximum
-bad tag rate                 0            returns with a tag not in flight
+bad tag rate                 0            returns with a tag not in flight, at most
+                                          ``bad_tag_limit`` of them when it is set
 TVALID gap                   0.1          probability of an idle input cycle
 shader alpha, color range    0 to 1       fp16 values drawn by the shader
 special rate                 0            NaN, infinity, subnormal and negative values
@@ -306,14 +307,17 @@ Test                Setup
 =================== ========================================================================
 scene               one scene file (``+scene=``), reverse returns for reverse_return, and
                     rings small enough for partial renders when the scene has cuts
-random              400 random triangles on 200x136 by default, random states, markers.
+random              400 random triangles on 200x136 by default, 8 random states, markers.
                     One in eight triangles spans the guard band, or one in 8N with
-                    ``+guard=N``. ``+cover=1`` fails the run unless every cover point of
-                    section 9 marked "required" is reached
+                    ``+guard=N``. About a third of the others come in runs that share
+                    vertices (section 6.3). ``+cover=1`` fails the run unless every cover
+                    point of section 9 marked "required" is reached
 partial             small rings and primitive regions, so watermarks force partial renders,
                     with one, two or four instances, at least three partial renders required
                     on the sideband and in CNT_PARTIALS of every instance, and a nonzero
-                    CNT_TILES_LOADED summed over the instances
+                    CNT_TILES_LOADED summed over the instances. With two or four instances
+                    the last instance ends halfway through its stream, so the later stops
+                    are raised while it waits at its final barrier
 partial_8k          four instances, 8192x8192, resolved color only, small primitive region,
                     a quarter of the triangles on the last tile row or column, at least
                     three partial renders and a load of a tile at owner order index 4,096
@@ -349,8 +353,9 @@ binner_rate         mesh-ordered single-tile strips, 20% write backpressure, no 
 tile_gap            shader latency 20 to 40, no depth, stencil or discard, so every covered
                     quad is dispatched
 frame_end           as tile_gap, resolved color store only, run with one and four instances
-blend_latency       500 triangles on 128x96, shader latency 20 to 40 (``+shader=short``) or
-                    20 to 2,000 (``+shader=long``), every state blending, one state in four
+blend_latency       500 triangles on 128x96, 32 states, shader latency 20 to 40
+                    (``+shader=short``) or 20 to 2,000 (``+shader=long``), every state
+                    blending, one state in four
                     discarding at a rate of 0.3 per pixel, one in four writing depth by the
                     plane and one in four by the shader, depth test ALWAYS, no stencil
 slot_wait           one instance, 400 small triangles on 256x64, shader latency 20 to 4,000,
@@ -358,7 +363,8 @@ slot_wait           one instance, 400 small triangles on 256x64, shader latency 
 reset_mid           ``rst_n`` asserted with AXI writes outstanding, then the job again
 axi_error           SLVERR or DECERR on the bursts of one traffic class (``+class``) of
                     instance 0, abort, and the same job again in the first cycle after the
-                    interrupt, without a reset
+                    interrupt, without a reset. The response is SLVERR when the seed plus
+                    the class is odd and DECERR otherwise
 abort_full          CTRL.ABORT on instance 0 once 256 quads are at the shader and some have
                     returned (shader latency 3,000 to 6,000), then the same job again in
                     the first cycle after the interrupt
@@ -368,6 +374,11 @@ abort_start         two instances, CTRL.ABORT on instance 0 once instance 1 read
                     Instance 1 must abort without showing ``active``, with ERR.REMOTE
                     and STATUS at ABORT_DONE, then the same job runs on both
 bad_tag             returns with tags not in flight
+counters            600 triangles on 160x96, one triangle per cull reason, one drop per
+                    cause, a discard in 0.05% of the pixels of the states that may not
+                    discard, and one return with a tag not in flight from each shader
+                    model. Loads on some seeds, small rings on even seeds. Every event
+                    counter is checked against the model or the ports
 read_depth          color and D24S8 loads, a fixed read latency of 200 cycles, AR and R
                     never stalled. The count of reads outstanding on each master, from
                     the AR handshake to the beat with RLAST, must stay at or below 64 in
@@ -432,19 +443,50 @@ top-full    outside  the large random scene on seeds 1 to 10 for one, two and fo
                      has two)
 =========== ======== =====================================================================
 
+The random scenes draw their triangles in two sizes, within 64 pixels and
+within 6 pixels of a random center. One in 25 of the triangles that do not
+span the guard band starts a run of one instance and one state, whose
+triangles share vertices as an indexed mesh sends them. Half of the runs are
+bands of two quad rows taken column by column (9 to 21 triangles), and the
+others strips and open fans of 2 to 12 triangles and closed fans of 3 to 12.
+The cells of a run are 0.3 to 1.1 times the size of its kind, and about a
+third of the triangles come in runs. A strip or an open fan fills the eight
+slots of a primitive block with ten vertices, so its blocks close by slot
+and vertex together. A band needs nine vertices for eight triangles, so it
+closes its blocks by the ninth slot alone. Runs draw from a generator of
+their own, and a triangle of a run still takes the draws of the triangle it
+replaces, so every other triangle is the one of the scene without runs.
+With more runs, four instances leave too few independent triangles per
+binner to list more tiles than the tail cache holds. A first version with
+two triangles in three in runs listed 90 to 127 tiles per binner on seed 1,
+and its random run with four instances missed the eviction.
+
+The states take their blend operations and factors from shuffled decks,
+dealt only to the channels that a sample can reach (a written channel of a
+blending state whose depth test is neither NEVER nor EQUAL). Min and max
+take one card in four. The decks shuffle with a generator of their own, so
+every other field of a state is drawn as before. The random scenes keep
+their 8 states, which use some of the codes. blend_latency takes 32 states,
+all blending with a depth test that passes, and in the model it applies
+every operation and every factor code, for color and for alpha, to a sample
+on each of seeds 1 to 10 in both formats.
+
 In the large random scene every eighth of the guard-band kind spans the
-guard band (one triangle in 128), and every fourth triangle is moved into
-tile (1, 1). The target has 144 tiles, 36 in each cache bank of qm_list_wr,
-which holds 32 lines per bank, so the tail cache evicts. The moved triangles
-give tile (1, 1) lists of more than one block in most binners, but not in
-every one. With four instances a binner lists 43 to 99 references in tile
-(1, 1) on seeds 1 to 10, and a list of up to about 60 references fits in
-one block of 124 bytes. On seed 6 the four binners list 43, 49, 48 and 53, so the scene
-holds no list of two or more blocks (model lists, section 6.5). That seed
-is therefore also run with ``+hot=2``, which gives 92 to 96 references per
-binner and a two-block list in each. ``+cover=1``
-makes the run fail unless it reaches the cover points marked "required" in
-section 9.
+guard band (one triangle in 128). Triangles outside the runs, those of the
+guard-band kind included, are moved into tile (1, 1) by the offset that
+takes their first vertex into the tile, until one triangle in four
+(``+hot=4``), counted in stream order, is listed there. The target has 144
+tiles, 36 in each cache bank of qm_list_wr, which holds 32 lines per bank,
+so a binner that lists 129 tiles or more evicts. A list of up to about 60
+references fits in one block of 124 bytes. With four instances every binner
+lists 78 to 117 references in tile (1, 1) on seeds 1 to 10, so every binner
+of every seed holds a list of two or more blocks (model lists). The busiest
+binner lists 129 to 144 tiles on every seed but seed 6, where it lists 121.
+The earlier scene, whose triangles shared no vertex and were moved every
+fourth one, listed 43 to 99 references, and on seed 6 none of the four
+binners held a list of two or more blocks. That seed is still also run with
+``+hot=2``. ``+cover=1`` makes the run fail unless it reaches the cover
+points marked "required" in section 9.
 
 In CI, ``make ci`` runs top-quick with ``COVERAGE=1``, on the coverage build
 of section 11.1 (``build/cov/top``, logs in ``build/cov/quick_s<seed>``),
@@ -985,7 +1027,11 @@ model's culled triangles by reason. The second gives, as bit masks, the
 blend factor, blend operation and stencil operation codes that the model
 applied to a sample. A factor is counted only under an add or subtract
 operation of a written channel, and a stencil operation only with a
-nonzero write mask. The decoder fails a run when an entry moved to the next
+nonzero write mask. A further line counts the stops raised while another
+instance showed ``ended``, the returns with a tag not in flight, and the
+model's drops by cause and quads with a bad discard (those with a sample
+that passes its tests among them), and an axi_error run prints the response
+it injected. The decoder fails a run when an entry moved to the next
 block would have fit in the bytes left, or when one of those bytes is not
 zero. The model's counts are used only from runs whose lists, primitive
 blocks and images match the model. The bound checkers are built without

@@ -71,9 +71,9 @@ FULL_SEEDS  := 1 2 3 4 5 6 7 8 9 10
 FULL_MODES  := +order=random +latency=200 +backpressure=0.5 +order=reverse
 FULL_RANDOM := $(foreach m,$(FULL_MODES),$(foreach n,1 2 4,$(foreach s,$(FULL_SEEDS),$(RANDOM_BIG)+insts=$(n)$(m)+seed=$(s))))
 
-# Four instances on seed 6 list at most 53 references in tile (1, 1) per
-# binner with +hot=4, which fit in one block, so that seed is run again with
-# +hot=2 as well
+# Seed 6 with four instances is run again with +hot=2. It was added when the
+# scene of that seed, before the runs of shared vertices, listed at most 53
+# references in tile (1, 1) per binner, which fit in one block
 FULL_RUNS   := $(FULL_RANDOM) \
                $(subst +hot=4,+hot=2,$(RANDOM_BIG))+insts=4+seed=6 \
                +test=random+insts=4+tris=1500+target=256x256+seed=5 \

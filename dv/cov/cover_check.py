@@ -24,10 +24,13 @@ BINNING = re.compile(r"^cover: list entries moved past bytes left in a block (\d
 BLEND = re.compile(r"^cover: blended with a sample, color factors 0x([0-9a-f]+), alpha factors 0x([0-9a-f]+), "
                    r"color operations 0x([0-9a-f]+), alpha operations 0x([0-9a-f]+), stencil operations "
                    r"0x([0-9a-f]+)$")
+ERRORS = re.compile(r"^cover: stops raised while another instance had ended (\d+), stray tags returned (\d+), model "
+                    r"drops by sequence (\d+) and by state (\d+), quads with a bad discard (\d+), (\d+) of them with "
+                    r"a passing sample$")
+RESPONSE = re.compile(r"^cover: (SLVERR|DECERR) injected on class (\d+) of instance 0$")
 CULL_ROW = re.compile(r"^  (CNT_CULL_ZERO|CNT_CULL_FACE|CNT_CULL_GUARD|CNT_CULL_SCISSOR) +(\d+)  (ok|MISMATCH), model "
                       r"(\d+)$")
 ABORT = re.compile(r"^software abort at cycle (\d+) with \d+ quads returned before it$")
-SEED = "1"
 CONSERVATIVE = re.compile(r"^conservative seed \d+: \d+ tiles listed, (\d+) of them without a covered sample$")
 
 
@@ -35,7 +38,7 @@ def read_run(path):
     """One run's log: options from the file name, counts from its lines."""
     name = os.path.basename(path)[:-4]
     run = {"name": name, "test": name.split("_")[0], "options": {}, "passed": False, "lines": {},
-           "errors": None, "error_lines": 0, "culls": {}}
+           "errors": None, "error_lines": 0, "culls": {}, "response": None}
     for word in name.split("_")[1:]:
         if "-" in word:
             key, value = word.split("-", 1)
@@ -50,10 +53,13 @@ def read_run(path):
                 run["errors"] = int(match.group(3)) if match.group(3) else None
             run["error_lines"] += line.startswith("ERROR:")
             for key, pattern in (("summary", SUMMARY), ("lists", LISTS), ("slots", SLOTS), ("abort", ABORT),
-                                 ("binning", BINNING)):
+                                 ("binning", BINNING), ("errors", ERRORS)):
                 match = pattern.match(line)
                 if match:
                     run["lines"][key] = [int(x) for x in match.groups()]
+            match = RESPONSE.match(line)
+            if match:
+                run["response"] = (match.group(1), match.group(2))
             match = BLEND.match(line)
             if match:
                 run["lines"]["blend"] = [int(x, 16) for x in match.groups()]
@@ -88,11 +94,24 @@ def most(runs, key, index, minimum):
     return f"{best[0]} in {best[1]}" if best else None
 
 
-# The tier's seed unless a run names its own, SLVERR on odd seeds
-def axi_response(runs, classes, odd):
-    found = [r["name"] for r in runs if r["passed"] and r["test"] == "axi_error"
-             and r["options"].get("class") in classes and (int(r["options"].get("seed", SEED)) % 2 == 1) == odd]
+# The response that a passing axi_error run injected, and so found captured
+def axi_response(runs, classes, response):
+    found = [r["name"] for r in runs if r["passed"] and r["test"] == "axi_error" and r["response"]
+             and r["response"][0] == response and r["response"][1] in classes]
     return ", ".join(found) or None
+
+
+# A passing run named for the point, or a passing run whose counts show it
+def named_or_counted(runs, test, indices):
+    named = [r["name"] for r in passing(runs, test)]
+    counted = []
+    for index in indices:
+        evidence = most([r for r in runs if r["passed"]], "errors", index, 1)
+        if evidence is None:
+            counted = []
+            break
+        counted.append(evidence)
+    return ", ".join(named + counted) or None
 
 
 def check_tail(runs):
@@ -209,7 +228,7 @@ POINTS = [
     ("partial_three", "partial render, three or more per frame",
      lambda runs, model: most(runs, "summary", 0, 3)),
     ("stop_ended", "stop while an instance is ended",
-     lambda runs, model: ", ".join(r["name"] for r in passing(runs, "partial_ended")) or None),
+     lambda runs, model: named_or_counted(runs, "partial_ended", (0,))),
     ("stop_joint", "stop raised by all instances in one cycle", lambda runs, model: most(runs, "lists", 5, 1)),
     ("cut_marker", "cut with an instance ahead by a marker", lambda runs, model: most(runs, "lists", 6, 1)),
     ("frozen_joint", "all instances frozen in one cycle",
@@ -220,16 +239,16 @@ POINTS = [
      lambda runs, model: check_contexts(runs)),
     ("slot_wait", "color-slot wait", lambda runs, model: most(runs, "slots", 6, 1)),
     ("reads_64", "64 reads outstanding", lambda runs, model: most(runs, "summary", 1, 64)),
-    ("slverr_read", "SLVERR on read", lambda runs, model: axi_response(runs, ("0", "1", "2", "3"), True)),
-    ("slverr_write", "SLVERR on write", lambda runs, model: axi_response(runs, ("4", "5"), True)),
-    ("decerr_read", "DECERR on read", lambda runs, model: axi_response(runs, ("0", "1", "2", "3"), False)),
-    ("decerr_write", "DECERR on write", lambda runs, model: axi_response(runs, ("4", "5"), False)),
+    ("slverr_read", "SLVERR on read", lambda runs, model: axi_response(runs, ("0", "1", "2", "3"), "SLVERR")),
+    ("slverr_write", "SLVERR on write", lambda runs, model: axi_response(runs, ("4", "5"), "SLVERR")),
+    ("decerr_read", "DECERR on read", lambda runs, model: axi_response(runs, ("0", "1", "2", "3"), "DECERR")),
+    ("decerr_write", "DECERR on write", lambda runs, model: axi_response(runs, ("4", "5"), "DECERR")),
     ("abort_full", "software abort with 256 quads out",
      lambda runs, model: ", ".join(r["name"] for r in passing(runs, "abort_full") if r["lines"].get("abort"))
      or None),
-    ("bad_tag", "bad tag", lambda runs, model: ", ".join(r["name"] for r in passing(runs, "bad_tag")) or None),
+    ("bad_tag", "bad tag", lambda runs, model: named_or_counted(runs, "bad_tag", (1,))),
     ("bad_discard", "bad discard and input drops",
-     lambda runs, model: ", ".join(r["name"] for r in passing(runs, "input_errors")) or None),
+     lambda runs, model: named_or_counted(runs, "input_errors", (2, 3, 5))),
     ("blend_mix", "each blend factor, operation and stencil operation used with a sample",
      lambda runs, model: check_blend(runs)),
 ]
@@ -242,8 +261,6 @@ def main():
     parser.add_argument("known", help="known failures, cover points named cover:ID")
     parser.add_argument("--seed", default="1", help="seed of the tier")
     args = parser.parse_args()
-    global SEED
-    SEED = args.seed
 
     logs = sorted(glob.glob(os.path.join(args.logdir, "*.log")))
     if not logs:

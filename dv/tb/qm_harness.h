@@ -88,6 +88,7 @@ struct Measurements {
   uint64_t model_culls[4]  = {};  // zero area, facing, guard band, scissor
   uint64_t stop_rises      = 0;
   uint64_t joint_stops     = 0;   // cover: every active instance raised stop in one cycle
+  uint64_t stops_by_ended  = 0;   // cover: stop raised while another instance had ended
   uint64_t cuts_past_marker = 0;  // cover: cut with an instance whose winp is above it
   uint64_t winp_lags       = 0;   // cycles in which a winp was one cycle behind its cutp
   uint64_t abort_cycle     = 0;   // software abort with the scoreboard full
@@ -411,7 +412,8 @@ class Harness {
     uint32_t cut = 0;
     uint64_t phase0 = wide_get(tops_[0]->sb_out, kSbPhase, 2);
     uint64_t low_winp = ~0ull, high_winp = 0;
-    int rises = 0;
+    int rises = 0, ended = 0;
+    for (int i = 0; i < n; i++) ended += wide_get(tops_[i]->sb_out, kSbEnded, 1) != 0;
     for (int i = 0; i < n; i++) {
       const Top &top = *tops_[i];
       bool shows_active = wide_get(top.sb_out, kSbActive, 1) != 0;
@@ -433,7 +435,10 @@ class Harness {
       bool stop = wide_get(top.sb_out, kSbStop, 1) != 0;
       if (stop && !stop_seen_[i] && (phase & 1))
         note("instance " + std::to_string(i) + " raised stop outside binning, cycle " + std::to_string(cycle_));
-      if (stop && !stop_seen_[i]) rises++;
+      if (stop && !stop_seen_[i]) {
+        rises++;
+        measured.stops_by_ended += ended > (wide_get(top.sb_out, kSbEnded, 1) ? 1 : 0);
+      }
       stop_seen_[i] = stop;
 
       // Progress never falls within a job
@@ -915,6 +920,22 @@ class Harness {
     std::printf("cover: blended with a sample, color factors 0x%04x, alpha factors 0x%04x, color operations 0x%02x, "
                 "alpha operations 0x%02x, stencil operations 0x%02x\n",
                 mc.color_factors, mc.alpha_factors, mc.color_ops, mc.alpha_ops, mc.stencil_ops);
+    uint64_t strays = 0;
+    for (auto &shader : shaders_) strays += shader->bad_tags_sent;
+    ErrorCounts drops;
+    for (int i = 0; i < active(); i++) {
+      drops.seq_drops += plain_errors_[i].seq_drops;
+      drops.state_drops += plain_errors_[i].state_drops;
+      drops.bad_discard_quads += plain_errors_[i].bad_discard_quads;
+      drops.bad_discard_passing += plain_errors_[i].bad_discard_passing;
+    }
+    std::printf("cover: stops raised while another instance had ended %llu, stray tags returned %llu, model drops by "
+                "sequence %u and by state %u, quads with a bad discard %u, %u of them with a passing sample\n",
+                (unsigned long long)measured.stops_by_ended, (unsigned long long)strays, drops.seq_drops,
+                drops.state_drops, drops.bad_discard_quads, drops.bad_discard_passing);
+    if (knobs_.abort_resp)
+      std::printf("cover: %s injected on class %d of instance 0\n", knobs_.abort_resp == 3 ? "DECERR" : "SLVERR",
+                  knobs_.abort_class);
     if (knobs_.abort_start)
       std::printf("abort at job start: instance 0 shows abort from cycle %llu to %llu, DESC_LO of instance 1 in "
                   "cycle %llu\n",

@@ -21,6 +21,7 @@ struct ShaderTbKnobs {
   double   dispatch_stall = 0.0;    // probability that m_quad_tready is low
   uint32_t reverse_batch  = 0;      // hold this many quads, return them last first
   double   bad_tag_rate   = 0.0;    // returns with a tag not in flight
+  uint32_t bad_tag_limit  = 0;      // at most this many of them, 0 for no limit
 };
 
 struct QuadDispatch {
@@ -187,7 +188,8 @@ class ShaderTb {
   // The earliest due quad; equal due times go in random order
   void pick_return(const Top &top) {
     ret_stray_ = false;
-    if (knobs_.bad_tag_rate > 0 && !in_flight_.empty() && chance(knobs_.bad_tag_rate)) {
+    bool stray_left = !knobs_.bad_tag_limit || bad_tags_sent < knobs_.bad_tag_limit;
+    if (knobs_.bad_tag_rate > 0 && stray_left && !in_flight_.empty() && chance(knobs_.bad_tag_rate)) {
       // Skip the tag on offer at the dispatch port, it may be taken this cycle
       int offered = top.m_quad_tvalid ? (int)wide_get(top.m_quad_tdata, 0, 8) : -1;
       for (int tag = 0; tag < 256; tag++)

@@ -148,25 +148,26 @@ int main(int argc, char **argv) {
     if (want_cover && !knobs.shader.reverse_batch) knobs.shader.latency_max = 4000;
 
     // Every Nth triangle moved into tile (1, 1), so its lists chain blocks
-    int hot = std::atoi(plusarg(argc, argv, "hot", "0").c_str());
-    std::mt19937_64 rng(seed ^ 0x707);
-    int count = 0;
-    for (auto &stream : job.stream)
-      for (InputBeat &beat : stream) {
-        if (beat.marker || hot <= 0 || count++ % hot) continue;
-        int32_t to_x = 8192 + (int32_t)(rng() % 8192), to_y = 8192 + (int32_t)(rng() % 8192);
-        int32_t dx = to_x - beat.v[0].x, dy = to_y - beat.v[0].y;
-        for (Vertex &v : beat.v) {
-          v.x = (int32_t)std::max<int64_t>(-8388608, std::min<int64_t>(8388607, (int64_t)v.x + dx));
-          v.y = (int32_t)std::max<int64_t>(-8388608, std::min<int64_t>(8388607, (int64_t)v.y + dy));
-        }
-      }
+    move_hot(job, std::atoi(plusarg(argc, argv, "hot", "0").c_str()), seed);
   } else if (test == "partial") {
     job = random_scene(seed, insts, 1500, 256, 192, kFormatRgba8);
     knobs.layout.ring_size = 128;
     knobs.layout.list_wm = 100;
     knobs.layout.prim_blocks = 256;
     knobs.layout.prim_wm = 240;
+
+    // The last instance ends halfway through its stream, so the later stops
+    // are raised while it waits at its final barrier. Its end marker takes
+    // the sequence number of the first beat left out, which no other
+    // instance uses.
+    if (insts > 1) {
+      std::vector<InputBeat> &early = job.stream[insts - 1];
+      InputBeat end = early[early.size() / 2];
+      end.marker = true;
+      end.last = true;
+      early.resize(early.size() / 2);
+      early.push_back(end);
+    }
   } else if (test == "partial_8k") {
     // Four instances own 16,384 tiles each. Binner 0 lists all 65,536 tiles
     // for one triangle, which takes 65,536 list blocks, so the list watermark
@@ -315,7 +316,8 @@ int main(int argc, char **argv) {
   } else if (test == "blend_latency") {
     // Blending states, some discarding, some writing depth by the plane or by
     // the shader. The depth test passes always, so no quad is removed early.
-    job = random_scene(seed, insts, 500, 128, 96, format_code);
+    // A table of 32 states applies every blend operation and factor.
+    job = random_scene(seed, insts, 500, 128, 96, format_code, 1, 32);
     for (size_t k = 0; k < job.states.size(); k++) {
       StateEntry &st = job.states[k];
       st.cull = 0;
@@ -354,6 +356,11 @@ int main(int argc, char **argv) {
     InputBeat late = job.stream[0][job.stream[0].size() - 2];
     late.seq = job.stream[0][job.stream[0].size() - 3].seq;                                   // sequence repeat
     job.stream[0].insert(job.stream[0].end() - 1, late);
+    // A few pixels of the non-discarding states discard, and every shader
+    // returns one tag that is not in flight
+    job.shader.bad_discard_rate = 0.0005;
+    knobs.shader.bad_tag_rate = 0.001;
+    knobs.shader.bad_tag_limit = 1;
     if (seed % 2 == 0) {
       knobs.layout.ring_size = 128;
       knobs.layout.list_wm = 100;
@@ -372,7 +379,9 @@ int main(int argc, char **argv) {
     job = random_scene(seed, insts, knobs.abort_class == 3 ? 400 * std::max(insts, 2) : 300, side, side, kFormatRgba8,
                        knobs.abort_class == 3 ? 16 : 1);
     if (knobs.abort_class == 2) job.desc.flags |= kFlagColorLoad;
-    knobs.abort_resp = (seed & 1) ? 2 : 3;
+    // SLVERR and DECERR alternate over the classes and the seeds, so each
+    // seed has both responses on reads and on writes
+    knobs.abort_resp = ((seed + (uint64_t)knobs.abort_class) & 1) ? 2 : 3;
     knobs.shader.latency_min = 1000;
     knobs.shader.latency_max = 2000;
   } else if (test == "abort_full") {
