@@ -400,6 +400,12 @@ int main(int argc, char **argv) {
     knobs.abort_start = plusarg(argc, argv, "when", "fetch") == "shown" ? 2 : 1;
     knobs.dram.read_latency_min = std::max<uint32_t>(knobs.dram.read_latency_min, 100);
     knobs.dram.read_latency_max = std::max(knobs.dram.read_latency_max, knobs.dram.read_latency_min);
+  } else if (test == "abort_late") {
+    // The descriptor read of instance 0 fails, and the last of four
+    // instances is started only once the others show abort done
+    insts = 4;
+    job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
+    knobs.abort_late = true;
   } else if (test == "watertight" || test == "watertight_blend") {
     job = watertight_scene(seed, insts, test == "watertight_blend");
   } else if (test == "partial_marker") {
@@ -429,9 +435,10 @@ int main(int argc, char **argv) {
   } else if (test == "read_depth") {
     // Fixed read latency of 200 with AR and R never stalled. The D24S8 load
     // reads two-beat bursts, so the tile-load class can hold 32 of them in its
-    // 64-beat buffer beside the render fetch of the tiles ahead.
+    // 64-beat buffer beside the render fetch of the tiles ahead. +fetch_only=1
+    // leaves the descriptor loads out, so that the render fetch reads alone.
     job = random_scene(seed, insts, triangles, width, height, kFormatRgba8);
-    job.desc.flags |= kFlagColorLoad | kFlagZsLoad;
+    if (plusarg(argc, argv, "fetch_only", "0") == "0") job.desc.flags |= kFlagColorLoad | kFlagZsLoad;
     knobs.dram.read_latency_min = knobs.dram.read_latency_max = 200;
     knobs.dram.ar_stall = knobs.dram.r_gap = 0;
   } else if (test == "bad_tag") {
@@ -556,14 +563,22 @@ int main(int argc, char **argv) {
     require(c.late_in_fetch, "abort shown while instance 1 fetches its descriptor");
   if (test == "abort_start" && knobs.abort_start == 2)
     require(c.late_in_abort, "DESC_LO of instance 1 written while instance 0 shows the abort");
+  if (test == "abort_late") {
+    require(c.mid_in_abort, "DESC_LO of instance 2 written while instance 0 shows the abort");
+    require(c.last_by_owe, "DESC_LO of instance 3 written with an owe bit and no abort shown");
+  }
 
   if (test == "read_depth") {
     reads.print(active);
     for (const std::string &e : reads.errors) std::printf("ERROR: %s\n", e.c_str());
     passed &= reads.errors.empty();
-    uint32_t peak = 0;
-    for (int i = 0; i < active; i++) peak = std::max(peak, reads.figures(i).peak);
+    uint32_t peak = 0, fetch_peak = 0;
+    for (int i = 0; i < active; i++) {
+      peak = std::max(peak, reads.figures(i).peak);
+      fetch_peak = std::max(fetch_peak, reads.figures(i).id_peak[ReadDepthProbe::kFetchId]);
+    }
     require(peak == ReadDepthProbe::kLimit, "64 reads outstanding on one instance");
+    require(fetch_peak == ReadDepthProbe::kLimit, "64 render-fetch reads outstanding on one instance");
   }
 
   // Targets
