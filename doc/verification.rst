@@ -613,6 +613,37 @@ table above, and the random run with one instance 219 against 112, so most of
 the excess over 1,500 seconds comes from the load on the machine rather than
 from the runs.
 
+The shared vertices and the dealt blend codes described above change every
+top-quick run except the three scenes, watertight, binner_rate and
+slot_wait, whose cycles stayed the same. ``make top-quick TOP_JOBS=1`` was
+run on seed 1 on the simulator of ``make top-build``, once on the sources
+of commit f51c617 before the change and once after it, the two tiers side
+by side on a machine at a load of 15 to 21 on eight cores. All 25 runs
+passed in both. Their CPU seconds and simulated cycles are listed below.
+
+=============================== ====== ====== ========== ==========
+Runs                            CPU s  CPU s  Cycles     Cycles
+                                before after  before     after
+=============================== ====== ====== ========== ==========
+random, one instance            130    114      715,409    620,676
+random, two instances           149    164      378,494    404,343
+random, four instances          212    182      237,649    203,249
+random, two instances, +hot=2   150    130      376,228    326,136
+partial, four instances         239    253      261,177    283,684
+axi_error, five classes         220    201      422,780    375,907
+abort_full and abort_late       133    118      279,534    245,581
+tile_gap and frame_end (two)    107    110      452,167    427,962
+blend_latency, two formats      39     36       165,672    145,519
+counters, two instances         45     45       114,797    107,496
+read_depth                      21     20       115,277     99,067
+the six unchanged runs          94     94       348,901    348,901
+total                           1,539  1,467  3,868,085  3,588,521
+=============================== ====== ====== ========== ==========
+
+The tier took 4.7% less CPU time and 7.2% fewer cycles after the change.
+Partial with four instances grew by 6% in CPU time and 9% in cycles, with
+five partial renders instead of four. The coverage build was not timed.
+
 6.4 Results
 -----------
 
@@ -1219,24 +1250,23 @@ triangle culled by each reason          event counters          CNT_CULL_ZERO, C
                                                                 to the model (counters with two instances,
                                                                 which appends one triangle per reason)
 tile listed without a covered sample    model                   not collected
-list entry straddling a block end       decoder                 3 entries in random with ``+hot=2``, and 1
-                                                                each in random with one and with four
-                                                                instances. The other lists of two or more
-                                                                blocks fill their blocks exactly
+list entry straddling a block end       decoder                 3 entries in random with four instances,
+                                                                and 1 each in random with two, with and
+                                                                without ``+hot=2``. The other lists of two
+                                                                or more blocks fill their blocks exactly
 list of two or more blocks              decoder, model lists    required in the large random runs, with
                                                                 the model's count per binner printed beside
                                                                 it. Missed by four instances on seed 6, whose
                                                                 model lists hold none (section 6.5)
-primitive block closed by eleven        model packing           eleventh vertex alone in every random run
-vertices and by nine triangles                                  (372 to 375 blocks). The ninth slot alone in
-                                                                no run, because binner_rate and tile_corners
-                                                                close their blocks at eight triangles and
-                                                                ten vertices, where the next triangle needs
-                                                                an eleventh vertex as well
+primitive block closed by eleven        model packing           both in every large random run, by the
+vertices and by nine triangles                                  bands of shared vertices: the ninth slot
+                                                                alone 16 to 21 times, the eleventh vertex
+                                                                alone 279 to 288 times, both 3 to 8 times
 tail cache eviction and record re-miss  AXI port counts         required in the large random runs
 partial render, three or more per frame sideband cuts           required in partial, partial_marker,
                                                                 partial_sync and partial_8k
-stop while an instance is ended         sideband                partial_ended
+stop while an instance is ended         sideband                8 stops in partial with four instances,
+                                                                whose last instance ends halfway
 stop raised by all instances in one     sideband                required in partial_sync
 cycle
 cut with an instance ahead by a marker  sideband                required in partial_marker
@@ -1254,22 +1284,31 @@ color-slot wait                         probe                   required in slot
                                                                 there in the bitmap read at render start;
                                                                 the DRAM port peak is printed in every run
                                                                 (64 in partial with four instances)
-SLVERR and DECERR on read and write     DRAM error ranges       axi_error in classes 0 to 5, SLVERR on odd
-                                                                seeds and DECERR on even ones
+SLVERR and DECERR on read and write     DRAM error ranges       axi_error with two instances, SLVERR in
+                                                                classes 0, 2 and 4 and DECERR in classes 1
+                                                                and 5
 software abort with 256 quads out       shader count            required in abort_full
-bad tag, bad discard, input drops       shader and model counts bad_tag test and input_errors scene
-each blend factor, operation and        model blend             not reached. Every stencil operation is
-stencil operation used with a sample                            applied, but the states of seed 1 leave
-                                                                color factors 4, 8, 9, 10, 12 and 14, alpha
-                                                                factors 2, 3, 5, 6, 8, 11, 13 and 14 and the
-                                                                subtract operation unused
+bad tag, bad discard, input drops       shader and model counts counters with two instances: 2 returns
+                                                                with a tag not in flight, one drop by
+                                                                sequence and one by state, 54 quads with a
+                                                                bad discard and a passing sample. Also the
+                                                                bad_tag test and the input_errors scene
+each blend factor, operation and        model blend             each blend_latency run applies every factor
+stencil operation used with a sample                            and operation code, for color and for
+                                                                alpha. Every stencil operation is applied
+                                                                in counters and in read_depth
 ======================================= ======================= ===========================================
 
 The rows of culls by reason, list entries straddling a block end, primitive
-block closes and the blend mix give the top-quick runs on seed 1, run with
-``dv/tb/run_top`` on the simulator of ``make top-build`` and read with
-``dv/cov/cover_check.py``. The runs of the coverage build were not repeated
-for them.
+block closes, stops while an instance is ended, the AXI responses, bad tags
+and discards and the blend mix give the top-quick runs on seed 1, run with
+``make top-quick`` on the simulator of ``make top-build`` and read with
+``dv/cov/cover_check.py`` with the output of
+``make -f dv/unit/model/test.mk test-model``. All 25 runs passed, and the
+check reached 24 of the 25 points. The stop raised by all instances in one
+cycle is reached in top-full only (partial_sync) and stays listed in
+``dv/known_failures.txt``. The runs of the coverage build and
+``make coverage-check`` were not repeated for these rows.
 
 10 Target Measurements
 ======================
@@ -1538,6 +1577,13 @@ not counted by any run or self-test. The check fails when one of them is
 removed from that file and is still not reached. Partial with four instances
 reaches the cover points of partial renders only when it ends, so a run
 stopped by its time limit fails the check.
+
+Since that run, the random scenes share vertices and the states take dealt
+blend codes (section 6.3), and partial, axi_error and counters were changed
+(section 6.2).
+The top-quick runs on seed 1 then reach every point of the table but the
+stop raised by all instances in one cycle, which alone is still named in
+``dv/known_failures.txt`` (section 9).
 
 11.3 Time of ``make ci``
 ------------------------
