@@ -512,15 +512,17 @@ takes their first vertex into the tile, until one triangle in four
 (``+hot=4``), counted in stream order, is listed there. The target has 144
 tiles, 36 in each cache bank of qm_list_wr, which holds 32 lines per bank,
 so a binner that lists 129 tiles or more evicts. A list of up to about 60
-references fits in one block of 124 bytes. With four instances every binner
-lists 78 to 117 references in tile (1, 1) on seeds 1 to 10, so every binner
-of every seed holds a list of two or more blocks (model lists). The busiest
-binner lists 129 to 144 tiles on every seed but seed 6, where it lists 121.
-The earlier scene, whose triangles shared no vertex and were moved every
-fourth one, listed 43 to 99 references, and on seed 6 none of the four
-binners held a list of two or more blocks. That seed is still also run with
-``+hot=2``. ``+cover=1`` makes the run fail unless it reaches the cover
-points marked "required" in section 9.
+references fits in one block of 124 bytes. With four instances the model
+lists 82 to 115 references in tile (1, 1) per binner on seed 1 and 79 to 100
+on seed 6, two blocks in every binner. The earlier scene, whose triangles
+shared no vertex and were moved every fourth one, listed 43 to 99
+references on seeds 1 to 10, and on seed 6 none of the four binners held a
+list of two or more blocks. Seed 6 with four instances now passes with
+every required point (557 record writes for 537 listed tiles, 10 re-miss
+reads, run alone with ``dv/tb/run_top``). It was run in the default mode
+only, and the same seed is still also run with ``+hot=2``. ``+cover=1``
+makes the run fail unless it reaches the cover points marked "required" in
+section 9.
 
 In CI, ``make ci`` runs top-quick with ``COVERAGE=1``, on the coverage build
 of section 11.1 (``build/cov/top``, logs in ``build/cov/quick_s<seed>``),
@@ -1141,10 +1143,11 @@ blocks, because the scene holds no such list. The model's lists of that
 scene hold 43, 49, 48 and 53 references in tile (1, 1) for binners 0 to 3,
 and every list of every binner fits in one block (section 6.3). In the run on
 commit e6bc9fa the hardware lists and the images matched the model, and the
-same seed with ``+hot=2`` reached the point in every binner. The run stays in
-``dv/known_failures.txt`` with this cause, and so do the runs of that seed in
-the other three modes, which this tier did not reach, because the memory and
-shader modes do not change the lists.
+same seed with ``+hot=2`` reached the point in every binner. With the runs of
+shared vertices of section 6.3 the scene of that seed chains a list in every
+binner, and the run in the default mode passes. Its four lines, one per mode,
+were therefore removed from ``dv/known_failures.txt``. The other three modes
+were not run on the new scene.
 
 In the tier on commit e6bc9fa random with two instances on seeds 5 and 9
 was stopped by the wall-clock limit, at a third of a processor. Seed 5
@@ -1409,8 +1412,8 @@ list entry straddling a block end       decoder                 3 entries in ran
                                                                 or more blocks fill their blocks exactly
 list of two or more blocks              decoder, model lists    required in the large random runs, with
                                                                 the model's count per binner printed beside
-                                                                it. Missed by four instances on seed 6, whose
-                                                                model lists hold none (section 6.5)
+                                                                it. Four instances on seed 6 reach it with
+                                                                the shared vertices (section 6.3)
 primitive block closed by eleven        model packing           both in every large random run, by the
 vertices and by nine triangles                                  bands of shared vertices: the ninth slot
                                                                 alone 16 to 21 times, the eleventh vertex

@@ -189,11 +189,6 @@ weakness found by a test or by reading. The failing tests are also listed in
   the first cycle after the release completes a cycle late (`regs`). The
   reading counts the cycles as the harness reset check does, with the cycle
   in which `rst_n` is first sampled high as the first of the two.
-- Four instances on seed 6 of the large random scene never build a list of
-  two or more blocks, in the design or in the model (the scene's busiest
-  tile holds 43 to 53 references per binner, which fit one block), so the run
-  misses that cover point in every mode. The same seed with `+hot=2`
-  reaches it and is in top-full.
 - The cover point `stop_joint` of the verification plan is not reached by
   the CI runs and is listed: only partial_sync, in top-full, raises stop on
   every instance in one cycle. `entry_straddle` is reached by the seed 1
