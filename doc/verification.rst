@@ -490,10 +490,8 @@ and vertex together. A band needs nine vertices for eight triangles, so it
 closes its blocks by the ninth slot alone. Runs draw from a generator of
 their own, and a triangle of a run still takes the draws of the triangle it
 replaces, so every other triangle is the one of the scene without runs.
-With more runs, four instances leave too few independent triangles per
-binner to list more tiles than the tail cache holds. A first version with
-two triangles in three in runs listed 90 to 127 tiles per binner on seed 1,
-and its random run with four instances missed the eviction.
+With more runs, four instances would leave too few independent triangles
+per binner to list more tiles than the tail cache holds.
 
 The states take their blend operations and factors from shuffled decks,
 dealt only to the channels that a sample can reach (a written channel of a
@@ -503,7 +501,7 @@ every other field of a state is drawn as before. The random scenes keep
 their 8 states, which use some of the codes. blend_latency takes 32 states,
 all blending with a depth test that passes, and in the model it applies
 every operation and every factor code, for color and for alpha, to a sample
-on each of seeds 1 to 10 in both formats.
+on seed 1 in both formats (top-quick). Other seeds were not checked.
 
 In the large random scene every eighth of the guard-band kind spans the
 guard band (one triangle in 128). Triangles outside the runs, those of the
@@ -1288,6 +1286,15 @@ The two failures are described below for the designer.
    regs_capture, cycle 3,632). Its error response arrives with no job
    running, sets ERR.AXI, takes a new capture and raises IRQ_STATUS.ABORT,
    or, when the next job has started, aborts that job.
+
+These tests draw their jobs from the random scenes, so the runs of shared
+vertices of section 6.3 change them. regs, regs_capture on seeds 1 and 2
+and abort_fetch on seed 1 were run again on the new scenes with
+``dv/tb/run_top`` on the simulator of ``make top-build``. The results were
+the same: regs, regs_capture on seed 1 and abort_fetch fail with the causes
+above (the read accepted two cycles after the job ended, at 0x10002a3c80 in
+regs_capture and in cycle 40,068 of abort_fetch), and regs_capture on seed 2
+passes. The other seeds were not run again.
 
 7 Corner Cases
 ==============
