@@ -1470,8 +1470,10 @@ and discards and the blend mix give the top-quick runs on seed 1, run with
 ``make -f dv/unit/model/test.mk test-model``. All 25 runs passed, and the
 check reached 24 of the 25 points. The stop raised by all instances in one
 cycle is reached in top-full only (partial_sync) and stays listed in
-``dv/known_failures.txt``. The runs of the coverage build and
-``make coverage-check`` were not repeated for these rows.
+``dv/known_failures.txt``. ``make top-quick COVERAGE=1`` was started on
+the coverage build and stopped for time after its first two runs, random
+with one and with two instances, which passed in 264 and 353 CPU seconds
+at a load of about 21. ``make coverage-check`` was not run.
 
 10 Target Measurements
 ======================

@@ -114,9 +114,9 @@ Other checks that were run:
 | Verilog-2005 parsing: Icarus `-g2005` elaboration of `qm_top` and of each unit alone, Yosys `read_verilog` of every file with `QM_ASAP7_MACROS` | clean | `make lint` |
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds, on the coverage build with assertions on | `make test` in `make ci` |
-| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 25 runs pass on seed 1 on the plain build with the scenes of shared vertices and the dealt blend codes (RTL of f51c617), 1,467 CPU s against 1,539 s before the change; the coverage build was not run | `make top-quick` in `make ci` |
+| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 25 runs pass on seed 1 on the plain build with the scenes of shared vertices and the dealt blend codes (RTL of f51c617), 1,467 CPU s against 1,539 s before the change; on the coverage build only the first two runs were made | `make top-quick` in `make ci` |
 | Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,247), 99.7% of branches (1,915 of 1,920) and 96.6% of the toggle points of the modules without a procedural block; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
-| Cover points of the verification plan | 24 of 25 reached by the top-quick runs on seed 1 and the model self-test; `stop_joint` is reached in top-full only and listed as a known issue. Read from the logs of the plain build, the coverage build was not run | `make top-quick` with `dv/cov/cover_check.py` (`make coverage-check` in `make ci`) |
+| Cover points of the verification plan | 24 of 25 reached by the top-quick runs on seed 1 and the model self-test; `stop_joint` is reached in top-full only and listed as a known issue. Read from the logs of the plain build; on the coverage build only the first two runs were made (both pass) | `make top-quick` with `dv/cov/cover_check.py` (`make coverage-check` in `make ci`) |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
