@@ -175,7 +175,8 @@ shader latency               20 to 2,000  cycles from dispatch to return (20 to 
 reverse batch                0            quads held and returned last first (64 with
                                           ``+order=reverse``), the oldest of a batch
                                           after 50 to 100% of the latency maximum
-bad tag rate                 0            returns with a tag not in flight
+bad tag rate                 0            returns with a tag not in flight, at most
+                                          ``bad_tag_limit`` of them when it is set
 TVALID gap                   0.1          probability of an idle input cycle
 shader alpha, color range    0 to 1       fp16 values drawn by the shader
 special rate                 0            NaN, infinity, subnormal and negative values
@@ -306,14 +307,17 @@ Test                Setup
 =================== ========================================================================
 scene               one scene file (``+scene=``), reverse returns for reverse_return, and
                     rings small enough for partial renders when the scene has cuts
-random              400 random triangles on 200x136 by default, random states, markers.
+random              400 random triangles on 200x136 by default, 8 random states, markers.
                     One in eight triangles spans the guard band, or one in 8N with
-                    ``+guard=N``. ``+cover=1`` fails the run unless every cover point of
-                    section 9 marked "required" is reached
+                    ``+guard=N``. About a third of the others come in runs that share
+                    vertices (section 6.3). ``+cover=1`` fails the run unless every cover
+                    point of section 9 marked "required" is reached
 partial             small rings and primitive regions, so watermarks force partial renders,
                     with one, two or four instances, at least three partial renders required
                     on the sideband and in CNT_PARTIALS of every instance, and a nonzero
-                    CNT_TILES_LOADED summed over the instances
+                    CNT_TILES_LOADED summed over the instances. With two or four instances
+                    the last instance ends halfway through its stream, so the later stops
+                    are raised while it waits at its final barrier
 partial_8k          four instances, 8192x8192, resolved color only, small primitive region,
                     a quarter of the triangles on the last tile row or column, at least
                     three partial renders and a load of a tile at owner order index 4,096
@@ -349,8 +353,9 @@ binner_rate         mesh-ordered single-tile strips, 20% write backpressure, no 
 tile_gap            shader latency 20 to 40, no depth, stencil or discard, so every covered
                     quad is dispatched
 frame_end           as tile_gap, resolved color store only, run with one and four instances
-blend_latency       500 triangles on 128x96, shader latency 20 to 40 (``+shader=short``) or
-                    20 to 2,000 (``+shader=long``), every state blending, one state in four
+blend_latency       500 triangles on 128x96, 32 states, shader latency 20 to 40
+                    (``+shader=short``) or 20 to 2,000 (``+shader=long``), every state
+                    blending, one state in four
                     discarding at a rate of 0.3 per pixel, one in four writing depth by the
                     plane and one in four by the shader, depth test ALWAYS, no stencil.
                     With ``+late=1`` every state but two tests and writes depth with LESS,
@@ -361,7 +366,8 @@ slot_wait           one instance, 400 small triangles on 256x64, shader latency 
 reset_mid           ``rst_n`` asserted with AXI writes outstanding, then the job again
 axi_error           SLVERR or DECERR on the bursts of one traffic class (``+class``) of
                     instance 0, abort, and the same job again in the first cycle after the
-                    interrupt, without a reset
+                    interrupt, without a reset. The response is SLVERR when the seed plus
+                    the class is odd and DECERR otherwise
 abort_full          CTRL.ABORT on instance 0 once 256 quads are at the shader and some have
                     returned (shader latency 3,000 to 6,000), then the same job again in
                     the first cycle after the interrupt
@@ -390,6 +396,11 @@ abort_stop          a driver that stops after an error: four instances, DECERR o
                     interrupts. Both must complete it with IRQ_STATUS.DONE, no error
                     bit and images that match the model
 bad_tag             returns with tags not in flight
+counters            600 triangles on 160x96, one triangle per cull reason, one drop per
+                    cause, a discard in 0.05% of the pixels of the states that may not
+                    discard, and one return with a tag not in flight from each shader
+                    model. Loads on some seeds, small rings on even seeds. Every event
+                    counter is checked against the model or the ports
 regs                two instances, no model comparison. The register rules of section
                     6.6 checked through APB from reset: a write started in the first
                     cycle after ``rst_n`` rises, every reset value, every word offset of
@@ -479,17 +490,48 @@ top-full    outside  the large random scene on seeds 1 to 10 for one, two and fo
                      has two)
 =========== ======== =====================================================================
 
+The random scenes draw their triangles in two sizes, within 64 pixels and
+within 6 pixels of a random center. One in 25 of the triangles that do not
+span the guard band starts a run of one instance and one state, whose
+triangles share vertices as an indexed mesh sends them. Half of the runs are
+bands of two quad rows taken column by column (9 to 21 triangles), and the
+others strips and open fans of 2 to 12 triangles and closed fans of 3 to 12.
+The cells of a run are 0.3 to 1.1 times the size of its kind, and about a
+third of the triangles come in runs. A strip or an open fan fills the eight
+slots of a primitive block with ten vertices, so its blocks close by slot
+and vertex together. A band needs nine vertices for eight triangles, so it
+closes its blocks by the ninth slot alone. Runs draw from a generator of
+their own, and a triangle of a run still takes the draws of the triangle it
+replaces, so every other triangle is the one of the scene without runs.
+With more runs, four instances would leave too few independent triangles
+per binner to list more tiles than the tail cache holds.
+
+The states take their blend operations and factors from shuffled decks,
+dealt only to the channels that a sample can reach (a written channel of a
+blending state whose depth test is neither NEVER nor EQUAL). Min and max
+take one card in four. The decks shuffle with a generator of their own, so
+every other field of a state is drawn as before. The random scenes keep
+their 8 states, which use some of the codes. blend_latency takes 32 states,
+all blending with a depth test that passes, and in the model it applies
+every operation and every factor code, for color and for alpha, to a sample
+on seed 1 in both formats (top-quick). Other seeds were not checked.
+
 In the large random scene every eighth of the guard-band kind spans the
-guard band (one triangle in 128), and every fourth triangle is moved into
-tile (1, 1). The target has 144 tiles, 36 in each cache bank of qm_list_wr,
-which holds 32 lines per bank, so the tail cache evicts. The moved triangles
-give tile (1, 1) lists of more than one block in most binners, but not in
-every one. With four instances a binner lists 43 to 99 references in tile
-(1, 1) on seeds 1 to 10, and a list of up to about 60 references fits in
-one block of 124 bytes. On seed 6 the four binners list 43, 49, 48 and 53, so the scene
-holds no list of two or more blocks (model lists, section 6.5). That seed
-is therefore also run with ``+hot=2``, which gives 92 to 96 references per
-binner and a two-block list in each. ``+cover=1``
+guard band (one triangle in 128). Triangles outside the runs, those of the
+guard-band kind included, are moved into tile (1, 1) by the offset that
+takes their first vertex into the tile, until one triangle in four
+(``+hot=4``), counted in stream order, is listed there. The target has 144
+tiles, 36 in each cache bank of qm_list_wr, which holds 32 lines per bank,
+so a binner that lists 129 tiles or more evicts. A list of up to about 60
+references fits in one block of 124 bytes. With four instances the model
+lists 82 to 115 references in tile (1, 1) per binner on seed 1 and 79 to 100
+on seed 6, two blocks in every binner. The earlier scene, whose triangles
+shared no vertex and were moved every fourth one, listed 43 to 99
+references on seeds 1 to 10, and on seed 6 none of the four binners held a
+list of two or more blocks. Seed 6 with four instances now passes with
+every required point (557 record writes for 537 listed tiles, 10 re-miss
+reads, run alone with ``dv/tb/run_top``). It was run in the default mode
+only, and the same seed is still also run with ``+hot=2``. ``+cover=1``
 makes the run fail unless it reaches the cover points marked "required" in
 section 9.
 
@@ -604,6 +646,37 @@ tile_gap took 73 CPU seconds there and 45 in the lightly loaded run of the
 table above, and the random run with one instance 219 against 112, so most of
 the excess over 1,500 seconds comes from the load on the machine rather than
 from the runs.
+
+The shared vertices and the dealt blend codes described above change every
+top-quick run except the three scenes, watertight, binner_rate and
+slot_wait, whose cycles stayed the same. ``make top-quick TOP_JOBS=1`` was
+run on seed 1 on the simulator of ``make top-build``, once on the sources
+of commit f51c617 before the change and once after it, the two tiers side
+by side on a machine at a load of 15 to 21 on eight cores. All 25 runs
+passed in both. Their CPU seconds and simulated cycles are listed below.
+
+=============================== ====== ====== ========== ==========
+Runs                            CPU s  CPU s  Cycles     Cycles
+                                before after  before     after
+=============================== ====== ====== ========== ==========
+random, one instance            130    114      715,409    620,676
+random, two instances           149    164      378,494    404,343
+random, four instances          212    182      237,649    203,249
+random, two instances, +hot=2   150    130      376,228    326,136
+partial, four instances         239    253      261,177    283,684
+axi_error, five classes         220    201      422,780    375,907
+abort_full and abort_late       133    118      279,534    245,581
+tile_gap and frame_end (two)    107    110      452,167    427,962
+blend_latency, two formats      39     36       165,672    145,519
+counters, two instances         45     45       114,797    107,496
+read_depth                      21     20       115,277     99,067
+the six unchanged runs          94     94       348,901    348,901
+total                           1,539  1,467  3,868,085  3,588,521
+=============================== ====== ====== ========== ==========
+
+The tier took 4.7% less CPU time and 7.2% fewer cycles after the change.
+Partial with four instances grew by 6% in CPU time and 9% in cycles, with
+five partial renders instead of four. The coverage build was not timed.
 
 6.4 Results
 -----------
@@ -1179,10 +1252,11 @@ blocks, because the scene holds no such list. The model's lists of that
 scene hold 43, 49, 48 and 53 references in tile (1, 1) for binners 0 to 3,
 and every list of every binner fits in one block (section 6.3). In the run on
 commit e6bc9fa the hardware lists and the images matched the model, and the
-same seed with ``+hot=2`` reached the point in every binner. The run stays in
-``dv/known_failures.txt`` with this cause, and so do the runs of that seed in
-the other three modes, which this tier did not reach, because the memory and
-shader modes do not change the lists.
+same seed with ``+hot=2`` reached the point in every binner. With the runs of
+shared vertices of section 6.3 the scene of that seed chains a list in every
+binner, and the run in the default mode passes. Its four lines, one per mode,
+were therefore removed from ``dv/known_failures.txt``. The other three modes
+were not run on the new scene.
 
 In the tier on commit e6bc9fa random with two instances on seeds 5 and 9
 was stopped by the wall-clock limit, at a third of a processor. Seed 5
@@ -1361,6 +1435,15 @@ The two failures of the first runs are described below.
    tile_sched unit test aborts in the bitmap load and requires no read
    request after a job ends, which fails on the earlier RTL.
 
+These tests draw their jobs from the random scenes, so the runs of shared
+vertices of section 6.3 change them. regs, regs_capture on seeds 1 and 2
+and abort_fetch on seed 1 were run again on the new scenes with
+``dv/tb/run_top`` on the simulator of ``make top-build``. The results were
+the same: regs, regs_capture on seed 1 and abort_fetch fail with the causes
+above (the read accepted two cycles after the job ended, at 0x10002a3c80 in
+regs_capture and in cycle 40,068 of abort_fetch), and regs_capture on seed 2
+passes. The other seeds were not run again.
+
 7 Corner Cases
 ==============
 
@@ -1459,7 +1542,11 @@ model's culled triangles by reason. The second gives, as bit masks, the
 blend factor, blend operation and stencil operation codes that the model
 applied to a sample. A factor is counted only under an add or subtract
 operation of a written channel, and a stencil operation only with a
-nonzero write mask. The decoder fails a run when an entry moved to the next
+nonzero write mask. A further line counts the stops raised while another
+instance showed ``ended``, the returns with a tag not in flight, and the
+model's drops by cause and quads with a bad discard (those with a sample
+that passes its tests among them), and an axi_error run prints the response
+it injected. The decoder fails a run when an entry moved to the next
 block would have fit in the bytes left, or when one of those bytes is not
 zero. The model's counts are used only from runs whose lists, primitive
 blocks and images match the model. The bound checkers are built without
@@ -1478,24 +1565,23 @@ triangle culled by each reason          event counters          CNT_CULL_ZERO, C
                                                                 to the model (counters with two instances,
                                                                 which appends one triangle per reason)
 tile listed without a covered sample    model                   not collected
-list entry straddling a block end       decoder                 3 entries in random with ``+hot=2``, and 1
-                                                                each in random with one and with four
-                                                                instances. The other lists of two or more
-                                                                blocks fill their blocks exactly
+list entry straddling a block end       decoder                 3 entries in random with four instances,
+                                                                and 1 each in random with two, with and
+                                                                without ``+hot=2``. The other lists of two
+                                                                or more blocks fill their blocks exactly
 list of two or more blocks              decoder, model lists    required in the large random runs, with
                                                                 the model's count per binner printed beside
-                                                                it. Missed by four instances on seed 6, whose
-                                                                model lists hold none (section 6.5)
-primitive block closed by eleven        model packing           eleventh vertex alone in every random run
-vertices and by nine triangles                                  (372 to 375 blocks). The ninth slot alone in
-                                                                no run, because binner_rate and tile_corners
-                                                                close their blocks at eight triangles and
-                                                                ten vertices, where the next triangle needs
-                                                                an eleventh vertex as well
+                                                                it. Four instances on seed 6 reach it with
+                                                                the shared vertices (section 6.3)
+primitive block closed by eleven        model packing           both in every large random run, by the
+vertices and by nine triangles                                  bands of shared vertices: the ninth slot
+                                                                alone 16 to 21 times, the eleventh vertex
+                                                                alone 279 to 288 times, both 3 to 8 times
 tail cache eviction and record re-miss  AXI port counts         required in the large random runs
 partial render, three or more per frame sideband cuts           required in partial, partial_marker,
                                                                 partial_sync and partial_8k
-stop while an instance is ended         sideband                partial_ended
+stop while an instance is ended         sideband                8 stops in partial with four instances,
+                                                                whose last instance ends halfway
 stop raised by all instances in one     sideband                required in partial_sync
 cycle
 cut with an instance ahead by a marker  sideband                required in partial_marker
@@ -1513,22 +1599,33 @@ color-slot wait                         probe                   required in slot
                                                                 there in the bitmap read at render start;
                                                                 the DRAM port peak is printed in every run
                                                                 (64 in partial with four instances)
-SLVERR and DECERR on read and write     DRAM error ranges       axi_error in classes 0 to 5, SLVERR on odd
-                                                                seeds and DECERR on even ones
+SLVERR and DECERR on read and write     DRAM error ranges       axi_error with two instances, SLVERR in
+                                                                classes 0, 2 and 4 and DECERR in classes 1
+                                                                and 5
 software abort with 256 quads out       shader count            required in abort_full
-bad tag, bad discard, input drops       shader and model counts bad_tag test and input_errors scene
-each blend factor, operation and        model blend             not reached. Every stencil operation is
-stencil operation used with a sample                            applied, but the states of seed 1 leave
-                                                                color factors 4, 8, 9, 10, 12 and 14, alpha
-                                                                factors 2, 3, 5, 6, 8, 11, 13 and 14 and the
-                                                                subtract operation unused
+bad tag, bad discard, input drops       shader and model counts counters with two instances: 2 returns
+                                                                with a tag not in flight, one drop by
+                                                                sequence and one by state, 54 quads with a
+                                                                bad discard and a passing sample. Also the
+                                                                bad_tag test and the input_errors scene
+each blend factor, operation and        model blend             each blend_latency run applies every factor
+stencil operation used with a sample                            and operation code, for color and for
+                                                                alpha. Every stencil operation is applied
+                                                                in counters and in read_depth
 ======================================= ======================= ===========================================
 
 The rows of culls by reason, list entries straddling a block end, primitive
-block closes and the blend mix give the top-quick runs on seed 1, run with
-``dv/tb/run_top`` on the simulator of ``make top-build`` and read with
-``dv/cov/cover_check.py``. The runs of the coverage build were not repeated
-for them.
+block closes, stops while an instance is ended, the AXI responses, bad tags
+and discards and the blend mix give the top-quick runs on seed 1, run with
+``make top-quick`` on the simulator of ``make top-build`` and read with
+``dv/cov/cover_check.py`` with the output of
+``make -f dv/unit/model/test.mk test-model``. All 25 runs passed, and the
+check reached 24 of the 25 points. The stop raised by all instances in one
+cycle is reached in top-full only (partial_sync) and stays listed in
+``dv/known_failures.txt``. ``make top-quick COVERAGE=1`` was started on
+the coverage build and stopped for time after its first two runs, random
+with one and with two instances, which passed in 264 and 353 CPU seconds
+at a load of about 21. ``make coverage-check`` was not run.
 
 10 Target Measurements
 ======================
@@ -1804,6 +1901,13 @@ not counted by any run or self-test. The check fails when one of them is
 removed from that file and is still not reached. Partial with four instances
 reaches the cover points of partial renders only when it ends, so a run
 stopped by its time limit fails the check.
+
+Since that run, the random scenes share vertices and the states take dealt
+blend codes (section 6.3), and partial, axi_error and counters were changed
+(section 6.2).
+The top-quick runs on seed 1 then reach every point of the table but the
+stop raised by all instances in one cycle, which alone is still named in
+``dv/known_failures.txt`` (section 9).
 
 11.3 Time of ``make ci``
 ------------------------
