@@ -356,6 +356,13 @@ blend_latency       500 triangles on 128x96, shader latency 20 to 40 (``+shader=
 slot_wait           one instance, 400 small triangles on 256x64, shader latency 20 to 4,000,
                     returns that wait for a color slot required
 reset_mid           ``rst_n`` asserted with AXI writes outstanding, then the job again
+reset_sweep         600 triangles on 192x128 with color and D24S8 loads and every store,
+                    small rings on even seeds and with ``+at=partial``. A first pass of
+                    the job records its activities, and ``rst_n`` is then asserted in a
+                    second pass at a cycle drawn among those of the activity named by
+                    ``+at`` and held for 1 to 64 cycles. The first APB access and the
+                    start of the job follow in the first cycle after the release, and
+                    the job must match the model, counters included (section 6.7)
 axi_error           SLVERR or DECERR on the bursts of one traffic class (``+class``) of
                     instance 0, abort, and the same job again in the first cycle after the
                     interrupt, without a reset
@@ -461,7 +468,8 @@ top-full    outside  the large random scene on seeds 1 to 10 for one, two and fo
                      test of section 6.2 (partial with one, two and four instances,
                      partial_marker, partial_sync, axi_error and abort_full with four,
                      abort_start in both modes, abort_late, watertight_blend, reset_mid,
-                     regs, regs_capture on seeds 1 and 2, abort_fetch),
+                     reset_sweep in 24 runs, regs, regs_capture on seeds 1 and 2,
+                     abort_fetch),
                      every scene, and partial_8k last with a limit of four hours (partial_sync
                      has two)
 =========== ======== =====================================================================
@@ -1237,6 +1245,8 @@ two quads on one pixel returned in reverse     reverse_return scene, every quad 
                                                reverse order of dispatch
 reset with AXI writes outstanding              reset_mid, with an INFO read in the first cycle
                                                after the reset ends
+reset in each activity of a job, of one        reset_sweep
+instance alone or of all
 ============================================== ==================================================
 
 8 Design Review Coverage

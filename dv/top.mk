@@ -64,6 +64,13 @@ FRAME_RUNS   = $(foreach n,1 2 4,$(foreach s,1 2 3 4 5 6 7 8 9 10,+test=frame_en
                +test=frame_end+insts=$(n)+shape=last2 +test=frame_end+insts=$(n)+stores=all)
 COUNTER_RUNS = $(foreach n,1 2 4,$(foreach s,1 2 3 4,+test=counters+insts=$(n)+seed=$(s)))
 
+# Reset at one activity per seed, on one, two and four instances. Each pair
+# in SWEEP_ONE (instances+seed) resets one instance alone.
+SWEEP_AT     = any bin fetch load shade store partial abort
+SWEEP_ONE    = 2+2 2+4 2+6 2+8 4+1 4+3 4+5 4+7
+SWEEP_RUNS   = $(foreach s,1 2 3 4 5 6 7 8,$(foreach n,1 2 4,+test=reset_sweep+insts=$(n)+at=$(word $(s),$(SWEEP_AT))$(if \
+               $(filter $(n)+$(s),$(SWEEP_ONE)),+scope=one)+seed=$(s)))
+
 # Ten seeds of each instance count, in the default memory and shader modes,
 # with a fixed read latency of 200, with 50% backpressure and with reverse
 # returns
@@ -84,7 +91,7 @@ FULL_LIST   := $(FULL_RANDOM) \
                +test=watertight+insts=1 +test=watertight+insts=4 \
                +test=watertight_blend+insts=2 +test=watertight_blend+insts=4 \
                +test=window +test=window_nomarker \
-               +test=reset_mid+insts=2 \
+               +test=reset_mid+insts=2 $(SWEEP_RUNS) \
                $(foreach c,$(AXI_CLASSES),+test=axi_error+insts=4+class=$(c)) \
                +test=abort_full+insts=4 +test=slot_wait \
                +test=abort_start+insts=2+when=fetch +test=abort_start+insts=2+when=shown +test=abort_late \

@@ -9,6 +9,7 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <random>
 #include <set>
 #include <string>
 #include <vector>
@@ -54,7 +55,17 @@ struct HarnessKnobs {
   int           abort_start   = 0;        // 1 abort while instance 1 fetches, 2 start while abort shown
   bool          abort_late    = false;    // descriptor DECERR on instance 0, last instance started after it
   bool          load_random   = true;     // random load surfaces when a load flag is set
+  int           sweep_at      = -1;       // reset_sweep: activity at the reset (SweepAt), -1 no sweep
+  bool          sweep_one     = false;    // reset_sweep: one instance reset alone, the others aborted
 };
+
+// Activities of a job at which reset_sweep asserts rst_n
+enum SweepAt { kAtAny, kAtBin, kAtFetch, kAtLoad, kAtShade, kAtStore, kAtPartial, kAtAbort, kAtCount };
+
+inline const char *sweep_name(int at) {
+  static const char *const names[kAtCount] = {"any", "bin", "fetch", "load", "shade", "store", "partial", "abort"};
+  return at >= 0 && at < kAtCount ? names[at] : "none";
+}
 
 // Beats of one instance by traffic class, with the tile stores and loads
 // split by surface
@@ -142,6 +153,7 @@ class Harness {
   std::function<void(const Top &, int, uint64_t)> on_sample;
 
   bool run() {
+    if (knobs_.sweep_at >= 0) return run_reset_sweep();
     if (knobs_.reset_after) {
       prepare(true);
       start(true);
@@ -338,6 +350,235 @@ class Harness {
     return finish();
   }
 
+  // ---------------------------------------------------------------------------
+  // Reset at a drawn point of the job
+  // ---------------------------------------------------------------------------
+  // A first pass of the job records the cycles of each activity. The second
+  // pass asserts rst_n at a cycle drawn among those of the target activity,
+  // holds it for 1 to 64 cycles and starts the job again from the first
+  // cycle after the release. The interconnect and the shader are reset with
+  // the instance, so the models drop every burst and quad outstanding.
+  bool run_reset_sweep() {
+    std::mt19937_64 rng(knobs_.seed * 0x9e3779b97f4a7c15ull + 0x5eedull);
+    const int n = active();
+
+    // First pass
+    prepare(true);
+    start(true);
+    activity_.clear();
+    recording_ = true;
+    bool ended = wait(0);
+    recording_ = false;
+    if (!ended) return finish();
+    uint64_t length = measured.cycles;
+    int target = knobs_.sweep_at == kAtAbort ? kAtAny : knobs_.sweep_at;
+    std::vector<uint64_t> candidates;
+    for (uint64_t c = 0; c < activity_.size(); c++)
+      if (target == kAtAny || (activity_[c] >> target & 1)) candidates.push_back(c);
+    std::printf("reset_sweep: first pass %llu cycles, %zu of them with activity %s\n", (unsigned long long)length,
+                candidates.size(), sweep_name(target));
+    if (candidates.empty()) {
+      note(std::string("activity ") + sweep_name(target) + " never seen in the first pass");
+      return finish();
+    }
+    uint64_t at = candidates[rng() % candidates.size()];
+    int hold = 1 + (int)(rng() % 64);
+    unsigned mask = (1u << n) - 1;
+    int lone = -1;
+    if (knobs_.sweep_one && n > 1) {
+      lone = (int)(rng() % n);
+      mask = 1u << lone;
+    }
+
+    // Second pass up to the reset
+    prepare(true);
+    start(true);
+    if (knobs_.sweep_at == kAtAbort) {
+      if (!clock_job([&] { return cycle_ - job_start_ >= at; })) return finish();
+      apbs_[0]->write(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+      if (!clock_job([&] {
+            for (int i = 0; i < n; i++)
+              if (wide_get(tops_[i]->sb_out, kSbAbort, 1)) return true;
+            return false;
+          }))
+        return finish();
+      uint64_t delay = rng() % 16;
+      for (uint64_t k = 0; k < delay; k++) clock();
+    } else {
+      if (!clock_job([&] { return cycle_ - job_start_ >= at && (target == kAtAny || (current_activity() >> target & 1)); }))
+        return finish();
+    }
+
+    // State at the reset
+    unsigned now = current_activity();
+    bool aborting = false, all_irq = true;
+    size_t quads = 0;
+    uint32_t reads = 0, writes = 0;
+    for (int i = 0; i < n; i++) {
+      aborting |= wide_get(tops_[i]->sb_out, kSbAbort, 1) != 0;
+      all_irq &= tops_[i]->irq != 0;
+      quads += shaders_[i]->in_flight();
+      for (int id = 0; id < 8; id++) {
+        reads += reads_out_[i][id];
+        writes += writes_out_[i][id];
+      }
+    }
+    std::string shown;
+    for (int a = kAtBin; a < kAtAbort; a++)
+      if (now >> a & 1) shown += std::string(" ") + sweep_name(a);
+    if (aborting) shown += " abort";
+    std::printf("reset_sweep: rst_n low at cycle %llu of the job for %d cycles on %s, target %s, activity%s, "
+                "%zu quads at the shader, %u reads and %u writes outstanding, %u binning barriers passed, %zu cuts\n",
+                (unsigned long long)(cycle_ - job_start_), hold,
+                lone < 0 ? "every instance" : ("instance " + std::to_string(lone)).c_str(),
+                sweep_name(knobs_.sweep_at), shown.empty() ? " none" : shown.c_str(), quads, reads, writes,
+                (unsigned)(barriers_ + 1) / 2, cuts_.size());
+    if (knobs_.sweep_at == kAtAbort && (!aborting || all_irq)) note("reset not taken during the abort");
+    if (target != kAtAny && !(now >> target & 1)) note("reset not taken during the target activity");
+
+    // Reset, and the first APB access in the first cycle after the release
+    for (int i = 0; i < n; i++) {
+      if (!(mask >> i & 1)) continue;
+      tops_[i]->rst_n = 0;
+      quiet_cycles_[i] = (uint64_t)hold + 2;
+      std::fill(reads_out_[i], reads_out_[i] + 8, 0u);
+      std::fill(writes_out_[i], writes_out_[i] + 8, 0u);
+      ports_[i]->reset();
+      shaders_[i]->reset();
+      geoms_[i]->reset();
+      apbs_[i]->reset();
+    }
+    if (lone >= 0) {
+      // The others are aborted by software and restarted after abort done
+      abort_seen_ = true;
+      for (int i = 0; i < n; i++)
+        if (i != lone) apbs_[i]->write(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+    } else {
+      dram_.clear();
+      place_memory();
+      clear_tracking();
+    }
+    for (int k = 0; k < hold; k++) clock();
+    for (int i = 0; i < n; i++)
+      if (mask >> i & 1) tops_[i]->rst_n = 1;
+    uint64_t release = cycle_;
+    if (lone < 0) {
+      start(true);
+    } else {
+      apbs_[lone]->results.clear();
+      apbs_[lone]->read(QM_REG_INFO);
+      apbs_[lone]->read(0x0fc);
+      apbs_[lone]->write(QM_REG_IRQ_ENABLE, QM_IRQ_ENABLE_DONE_MASK | QM_IRQ_ENABLE_ABORT_MASK);
+      if (!restart_after_lone(lone)) return finish();
+    }
+    if (lone < 0) {
+      if (!clock_job([&] { return !apbs_[0]->results.empty(); })) return finish();
+      std::printf("reset_sweep: rst_n high from cycle %llu, first APB access started in cycle %llu and completed "
+                  "in cycle %llu\n",
+                  (unsigned long long)release, (unsigned long long)release,
+                  (unsigned long long)apbs_[0]->results.front().cycle);
+    }
+
+    // The next job must match the model
+    if (!wait(0)) return finish();
+    if (lone >= 0) check_start(lone);
+    collect_status();
+    check_results();
+    return finish();
+  }
+
+  // One instance was reset: its INFO read, then abort done on the others,
+  // a fresh memory image and the others started ahead of it, so that no
+  // owe bit of the aborted job reaches its start
+  bool restart_after_lone(int lone) {
+    const int n = active();
+    uint64_t release = cycle_;
+    if (!clock_job([&] { return !apbs_[lone]->results.empty(); })) return false;
+    std::printf("reset_sweep: rst_n high from cycle %llu, first APB access started in cycle %llu and completed in "
+                "cycle %llu\n",
+                (unsigned long long)release, (unsigned long long)release,
+                (unsigned long long)apbs_[lone]->results.front().cycle);
+    if (!clock_job([&] {
+          for (int i = 0; i < n; i++)
+            if (i != lone && !(tops_[i]->irq && apbs_[i]->idle())) return false;
+          return apbs_[lone]->idle();
+        }))
+      return false;
+    for (int k = 0; k < 50; k++) clock();
+    for (int i = 0; i < n; i++) {
+      if (i == lone) continue;
+      if (!geoms_[i]->ended()) note("instance " + std::to_string(i) + " input not drained to TLAST at abort done");
+      if (shaders_[i]->in_flight()) note("instance " + std::to_string(i) + " quads still at the shader at abort done");
+      if (ports_[i]->writes_pending()) note("instance " + std::to_string(i) + " writes pending at abort done");
+      geoms_[i]->reset();
+    }
+    dram_.clear();
+    place_memory();
+    clear_tracking();
+    for (int i = 0; i < n; i++) {
+      if (i == lone) continue;
+      apbs_[i]->results.clear();
+      apbs_[i]->write(QM_REG_IRQ_CLEAR, QM_IRQ_CLEAR_DONE_MASK | QM_IRQ_CLEAR_ABORT_MASK | QM_IRQ_CLEAR_ERROR_MASK);
+      apbs_[i]->write(QM_REG_ERR, 0xffffffffu);
+      apbs_[i]->write(QM_REG_DESC_HI, (uint32_t)(placed_.desc_addr >> 32));
+      apbs_[i]->write(QM_REG_DESC_LO, desc_lo());
+    }
+    if (!clock_job([&] {
+          for (int i = 0; i < n; i++)
+            if (!apbs_[i]->idle()) return false;
+          return true;
+        }))
+      return false;
+    apbs_[lone]->write(QM_REG_DESC_HI, (uint32_t)(placed_.desc_addr >> 32));
+    apbs_[lone]->write(QM_REG_DESC_LO, desc_lo());
+    for (int i = 0; i < n; i++)
+      for (const ApbResult &r : apbs_[i]->results)
+        if (r.slverr && !(i == lone && r.addr == 0x0fc)) note("instance " + std::to_string(i) + " restart refused");
+    job_start_ = cycle_;
+    started_after_reset_ = false;
+    abort_seen_ = false;
+    return true;
+  }
+
+  // Clocks until done() holds, within the job's cycle limit. A job that
+  // ends first ends the step.
+  template <class Done>
+  bool clock_job(Done done) {
+    for (uint64_t k = 0; k < knobs_.max_cycles; k++) {
+      if (done()) return true;
+      bool ended = true;
+      for (int i = 0; i < active(); i++) ended &= tops_[i]->irq && apbs_[i]->idle();
+      if (ended && cycle_ > job_start_ + 16) {
+        note("reset_sweep: the job ended before the step, cycle " + std::to_string(cycle_ - job_start_));
+        return false;
+      }
+      clock();
+    }
+    note("reset_sweep: step not reached within " + std::to_string(knobs_.max_cycles) + " cycles");
+    return false;
+  }
+
+  unsigned current_activity() const {
+    unsigned bits = 0;
+    for (int i = 0; i < active(); i++) {
+      const Top &top = *tops_[i];
+      if (!wide_get(top.sb_out, kSbActive, 1)) continue;
+      if (barriers_ % 2 == 0) bits |= 1u << kAtBin;
+      if (barriers_ % 2 == 1 && cuts_.size() * 2 > (size_t)barriers_) bits |= 1u << kAtPartial;
+      if (i < kMaxInstances && reads_out_[i][1]) bits |= 1u << kAtFetch;
+      if (i < kMaxInstances && reads_out_[i][2]) bits |= 1u << kAtLoad;
+      if (i < kMaxInstances && writes_out_[i][5]) bits |= 1u << kAtStore;
+      if (shaders_[i]->in_flight()) bits |= 1u << kAtShade;
+    }
+    return bits;
+  }
+
+  void record_activity() {
+    uint64_t at = cycle_ - job_start_;
+    if (activity_.size() <= at) activity_.resize(at + 1, 0);
+    activity_[at] = (uint8_t)current_activity();
+  }
+
   // Instance 0 reports the DECERR of its descriptor read, the others a
   // remote abort. Every one shows abort done and no job done.
   void check_abort_late(int i) {
@@ -446,7 +687,9 @@ class Harness {
       top->clk = 1;
       top->eval();
     }
-    if (quiet_cycles_ > 0) quiet_cycles_--;
+    for (uint64_t &quiet : quiet_cycles_)
+      if (quiet > 0) quiet--;
+    if (recording_) record_activity();
     watch_sideband();
     cycle_++;
   }
@@ -503,17 +746,51 @@ class Harness {
   // In reset and for two cycles after, no ready, no valid, no interrupt and
   // a zero sideband bundle
   void check_quiet(const Top &top, int instance) {
-    if (!quiet_cycles_) return;
+    if (instance < kMaxInstances) track_outstanding(top, instance);
+    if (instance >= kMaxInstances || !quiet_cycles_[instance]) return;
     bool bundle = false;
     for (int b = 0; b < kSbWidth; b++) bundle |= wide_get(top.sb_out, b, 1) != 0;
     if (top.s_tri_tready || top.s_ret_tready || top.m_quad_tvalid || top.m_axi_arvalid || top.m_axi_awvalid ||
         top.m_axi_wvalid || top.pready || top.irq || bundle)
       note("instance " + std::to_string(instance) + " not quiet in reset, cycle " + std::to_string(cycle_));
+    if (knobs_.sweep_at < 0) return;
+
+    // The sweep also holds the AXI readies to the rule for every ready
+    // output, and counts any handshake the models would see
+    std::string what;
+    if (top.m_axi_rready) what += " rready";
+    if (top.m_axi_bready) what += " bready";
+    if (top.s_tri_tvalid && top.s_tri_tready) what += " triangle";
+    if (top.m_quad_tvalid && top.m_quad_tready) what += " dispatch";
+    if (top.s_ret_tvalid && top.s_ret_tready) what += " return";
+    if (top.m_axi_arvalid && top.m_axi_arready) what += " AR";
+    if (top.m_axi_awvalid && top.m_axi_awready) what += " AW";
+    if (top.m_axi_wvalid && top.m_axi_wready) what += " W";
+    if (top.m_axi_rvalid && top.m_axi_rready) what += " R";
+    if (top.m_axi_bvalid && top.m_axi_bready) what += " B";
+    if (top.psel && top.penable && top.pready) what += " APB";
+    if (!what.empty() && quiet_noted_[instance]++ < 4)
+      note("instance " + std::to_string(instance) + " in reset or the two cycles after it with" + what +
+           ", cycle " + std::to_string(cycle_));
+  }
+
+  // Bursts outstanding by traffic class, from the handshakes
+  void track_outstanding(const Top &top, int i) {
+    if (top.m_axi_arvalid && top.m_axi_arready) reads_out_[i][top.m_axi_arid & 7]++;
+    if (top.m_axi_rvalid && top.m_axi_rready && top.m_axi_rlast && reads_out_[i][top.m_axi_rid & 7])
+      reads_out_[i][top.m_axi_rid & 7]--;
+    if (top.m_axi_awvalid && top.m_axi_awready) writes_out_[i][top.m_axi_awid & 7]++;
+    if (top.m_axi_bvalid && top.m_axi_bready && writes_out_[i][top.m_axi_bid & 7])
+      writes_out_[i][top.m_axi_bid & 7]--;
   }
 
   void apply_reset(int cycles) {
     for (Top *top : tops_) top->rst_n = 0;
-    quiet_cycles_ = (uint64_t)cycles + 2;
+    for (size_t i = 0; i < tops_.size() && i < kMaxInstances; i++) {
+      quiet_cycles_[i] = (uint64_t)cycles + 2;
+      std::fill(reads_out_[i], reads_out_[i] + 8, 0u);
+      std::fill(writes_out_[i], writes_out_[i] + 8, 0u);
+    }
     for (size_t i = 0; i < tops_.size(); i++) {
       ports_[i]->reset();
       shaders_[i]->reset();
@@ -670,16 +947,7 @@ class Harness {
   // Memory image, tracking state and, when asked, a reset of every instance
   void prepare(bool with_reset) {
     if (with_reset) dram_.clear();
-    if (knobs_.load_random && (job_.desc.flags & (kFlagColorLoad | kFlagZsLoad)) &&
-        job_.load_color.empty() && job_.load_zs.empty())
-      random_loads(job_, knobs_.seed);
-    placed_ = place_job(dram_, job_, knobs_.layout, knobs_.seed);
-    for (auto &port : ports_) {
-      port->rewrite_ok.clear();
-      for (int i = 0; i < active(); i++)
-        port->rewrite_ok.push_back({job_.desc.inst[i].rec_base, job_.desc.inst[i].rec_base + (2ull << 20)});
-      port->new_phase();
-    }
+    place_memory();
     if (with_reset && knobs_.abort_resp) {
       error_range();
       dram_.errors.push_back({error_lo_, error_hi_, knobs_.abort_resp, knobs_.abort_class < 4,
@@ -691,16 +959,7 @@ class Harness {
     }
     // The restart after an abort must not be aborted again
     if (with_reset) abort_sent_ = false;
-    cuts_.clear();
-    snapshots_.clear();
-    barriers_ = 0;
-    barrier_phase_ = 0;
-    for (int i = 0; i < kMaxInstances; i++) {
-      stop_seen_[i] = false;
-      cutp_seen_[i] = 0;
-      winp_seen_[i] = 0;
-      was_active_[i] = false;
-    }
+    clear_tracking();
 
     if (with_reset) {
       apply_reset(8);
@@ -710,6 +969,33 @@ class Harness {
         geoms_[i]->reset();
         apbs_[i]->results.clear();
       }
+    }
+  }
+
+  // Job image in memory and the ports' rewrite ranges
+  void place_memory() {
+    if (knobs_.load_random && (job_.desc.flags & (kFlagColorLoad | kFlagZsLoad)) &&
+        job_.load_color.empty() && job_.load_zs.empty())
+      random_loads(job_, knobs_.seed);
+    placed_ = place_job(dram_, job_, knobs_.layout, knobs_.seed);
+    for (auto &port : ports_) {
+      port->rewrite_ok.clear();
+      for (int i = 0; i < active(); i++)
+        port->rewrite_ok.push_back({job_.desc.inst[i].rec_base, job_.desc.inst[i].rec_base + (2ull << 20)});
+      port->new_phase();
+    }
+  }
+
+  void clear_tracking() {
+    cuts_.clear();
+    snapshots_.clear();
+    barriers_ = 0;
+    barrier_phase_ = 0;
+    for (int i = 0; i < kMaxInstances; i++) {
+      stop_seen_[i] = false;
+      cutp_seen_[i] = 0;
+      winp_seen_[i] = 0;
+      was_active_[i] = false;
     }
   }
 
@@ -1077,7 +1363,12 @@ class Harness {
   bool reset_in_traffic_ = false;
   bool components_collected_ = false;
   uint64_t last_progress_ = 0;
-  uint64_t quiet_cycles_ = 0;
+  uint64_t quiet_cycles_[kMaxInstances] = {};
+  uint64_t quiet_noted_[kMaxInstances] = {};
+  uint32_t reads_out_[kMaxInstances][8] = {};
+  uint32_t writes_out_[kMaxInstances][8] = {};
+  bool recording_ = false;
+  std::vector<uint8_t> activity_;
   std::vector<uint32_t> cuts_;
   std::vector<std::vector<Snapshot>> snapshots_;
   int barriers_ = 0;

@@ -378,6 +378,27 @@ int main(int argc, char **argv) {
     job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
     knobs.reset_after = 3000;
     knobs.dram.b_delay_max = 200;
+  } else if (test == "reset_sweep") {
+    // Loads and every store kind, and small rings on even seeds and for
+    // +at=partial, so that partial renders happen
+    std::string at = plusarg(argc, argv, "at", "any");
+    knobs.sweep_at = -1;
+    for (int a = 0; a < kAtCount; a++)
+      if (at == sweep_name(a)) knobs.sweep_at = a;
+    if (knobs.sweep_at < 0) {
+      std::printf("FAIL qm_top: unknown reset point %s\n", at.c_str());
+      return 1;
+    }
+    knobs.sweep_one = plusarg(argc, argv, "scope", "all") == "one";
+    job = random_scene(seed, insts, 300, 128, 96, format_code);
+    job.desc.flags = kFlagStoreColor | kFlagStoreSamp | kFlagStoreZs | kFlagColorLoad | kFlagZsLoad;
+    if (seed % 2 == 0 || knobs.sweep_at == kAtPartial) {
+      knobs.layout.ring_size = 128;
+      knobs.layout.list_wm = 100;
+      knobs.layout.prim_blocks = 256;
+      knobs.layout.prim_wm = 240;
+    }
+    knobs.dram.b_delay_max = 200;
   } else if (test == "axi_error") {
     // Class 2 needs a color load, class 3 a tail cache that evicts. Each
     // binner of class 3 takes 400 triangles, so instance 0 re-misses too.
@@ -480,6 +501,16 @@ int main(int argc, char **argv) {
   uint64_t last_taken[kMaxInstances] = {};  // one above the last triangle taken at the port
   uint64_t ahead_unwaited[kMaxInstances] = {};
   harness.on_sample = [&](const TopType &top, int instance, uint64_t cycle) {
+    // The counters restart at a reset, and so do their references
+    if (!top.rst_n) {
+      sideband = SidebandProbe(active, job.desc.window);
+      if (instance < kMaxInstances) {
+        port_events[instance] = PortEvents();
+        presented[instance] = 0;
+        last_taken[instance] = 0;
+        ahead_unwaited[instance] = 0;
+      }
+    }
     cover.sample(top, instance);
     if (test == "blend_latency") blend.sample(top, instance, cycle);
     if (test == "read_depth") reads.sample(top, instance, cycle);
@@ -721,7 +752,7 @@ int main(int argc, char **argv) {
   // Event counters against the model with the cuts seen, and the ports
   bool counted_test = test == "counters" || test == "blend_latency" || test == "frame_end" || test == "tile_gap" ||
                       test == "binner_rate" || test == "window" || test == "window_nomarker" ||
-                      test == "partial" || test == "partial_additive";
+                      test == "partial" || test == "partial_additive" || test == "reset_sweep";
   if (counted_test && !kCountersInMap) {
     std::printf("event counters are not in this register map, so they are not checked\n");
     if (test == "counters") {
@@ -744,7 +775,7 @@ int main(int argc, char **argv) {
     }
     for (const StateEntry &st : job.states) in.early_tests |= st.ztest || st.sten;
     in.window_check = test == "window" || test == "window_nomarker";
-    if (m.peak_in_flight >= 256) in.tag_wait_expected = 1;
+    if (m.peak_in_flight >= 256 && test != "reset_sweep") in.tag_wait_expected = 1;
     uint32_t counted[kMaxInstances][kCounters] = {};
     int failures = check_counters(tops, in, counted);
     if (failures) {
