@@ -1221,6 +1221,132 @@ The two failures are described below for the designer.
    running, sets ERR.AXI, takes a new capture and raises IRQ_STATUS.ABORT,
    or, when the next job has started, aborts that job.
 
+6.7 Reset sweep
+---------------
+
+The reset rules of interface specification sections 1, 11.2 and 12.5 are
+checked by reset_sweep at points spread over the job. Each run plays its job
+once and records in every cycle which of the activities below are present on
+some active instance. In a second pass of the same job ``rst_n`` is asserted
+at a cycle drawn among those of the activity that ``+at`` names, and it is
+held for 1 to 64 cycles. The test then makes the first APB access in the
+first cycle after the release, starts the job again and compares the lists,
+primitive blocks, color, sample and D24S8 surfaces and event counters with the
+model. The activities are listed below.
+
+========= ==================================================================
+``+at``   Activity at the reset
+========= ==================================================================
+any       any cycle of the job, from the DESC_LO write to the last interrupt
+bin       an active instance in a binning phase
+fetch     render-fetch reads (ID 1) outstanding
+load      tile-load reads (ID 2) outstanding
+shade     quads at the shader
+store     tile-store writes (ID 5) outstanding
+partial   the render of a partial render
+abort     an abort in progress: CTRL.ABORT is written to instance 0 at a drawn
+          cycle, and ``rst_n`` falls 0 to 15 cycles after a bundle shows abort
+========= ==================================================================
+
+With ``+scope=one`` a single instance, drawn from the seed, is reset and the
+others run on. Otherwise every instance is reset together. The checks of the
+reset are listed below. They apply to every reset instance from the cycle
+``rst_n`` falls to the second cycle after it rises.
+
+=========================================== ============== =========================
+Check                                       Section        Outputs or events
+=========================================== ============== =========================
+readies low and no valid asserted           1, 11.2        ``s_tri_tready``,
+                                                           ``s_ret_tready``,
+                                                           ``m_quad_tvalid``,
+                                                           ``m_axi_arvalid``,
+                                                           ``awvalid``, ``wvalid``,
+                                                           ``pready``, ``irq``
+AXI readies low                             1              ``m_axi_rready``,
+                                                           ``m_axi_bready``
+bundle zero                                 11.2           ``sb_out``
+no transfer at any port                     1, 11.2        triangle, dispatch,
+                                                           return, AR, AW, W, R,
+                                                           B and APB handshakes
+first APB access (INFO) started in the      12.5           value of INFO, PSLVERR
+first cycle after the release, normal                      of an unmapped read
+effect
+next job bit for bit with the model         11.2           lists, blocks, surfaces,
+                                                           counters of section 12.6
+=========================================== ============== =========================
+
+The specification is silent on three points, which the test reads as a user
+would expect.
+
+- The shader at reset. Section 11.2 resets the AXI interconnect with the
+  instance and says nothing of the shader. The test resets the shader model
+  with its instance, so the quads at the shader are abandoned and never
+  returned. A return after the release would carry a tag not in flight.
+- The reset of one instance of a running job with two or four instances. The
+  reset instance shows a zero bundle, which section 9.1 treats as an instance
+  not yet started, so the others would wait at their next barrier, and no
+  recovery is given. The test writes CTRL.ABORT to every other instance in
+  the cycle ``rst_n`` falls and waits for their abort done. It then starts
+  the next job on them first and on the reset instance last, once their
+  DESC_LO writes are done, so that no owe bit of the aborted job reaches its
+  start (section 9.5).
+- The completion cycle of the first APB access. Section 11.2 lets the first
+  access start after the two cycles that follow the release, and section
+  12.5 in the first cycle after it. The test starts it in the first cycle
+  after the release and prints its completion cycle without checking it,
+  because regs checks that rule and fails on it (section 6.6).
+
+The window check of the harness is not applied after the reset of one
+instance alone, because the limit falls with the reset instance's ``winp``.
+
+The 24 runs of ``SWEEP_RUNS`` in ``dv/top.mk`` cover seeds 1 to 8, one
+activity per seed, each with one, two and four instances. Eight of them
+reset one instance alone. They are in top-full (``FULL_RUNS``), not in
+top-quick. Each was run on its own with ``dv/tb/run_top`` on the simulator of
+``make top-build`` (checkers bound), two at a time at a load of about 20 on
+eight cores, on the RTL of commit 5f2f81c. The results are listed below with
+the state at the reset. The columns give the cycle of the reset within the
+second pass against the length of the first, the cycles ``rst_n`` was held
+low, the instances reset, the activities present, and the quads at the
+shader and the AXI bursts outstanding on all instances. An activity is
+counted only on an instance whose bundle shows ``active``, so an abort row
+shows the abort alone once every ``active`` has fallen. The hold comes from
+the seed alone, so the runs of one seed share it.
+
+==================================== ======= ===== ================== ==== ====== ============================== ===== ===== ======
+Run                                  Result  CPU s Reset cycle of job Hold Reset  Activities                     Quads Reads Writes
+==================================== ======= ===== ================== ==== ====== ============================== ===== ===== ======
+insts=1 at=any seed=1                pass    71    101,792 of 112,131 51   all    shade store                    228   0     15
+insts=2 at=any seed=1                pass    92    56,142 of 64,825   51   all    shade store                    187   0     30
+insts=4 at=any scope=one seed=1      pass    104   9,408 of 47,662    51   inst 2 load shade                     942   96    0
+insts=1 at=bin seed=2                pass    119   1,558 of 252,722   59   all    bin                            0     0     14
+insts=2 at=bin scope=one seed=2      pass    74    1,097 of 91,226    59   inst 1 bin                            0     0     26
+insts=4 at=bin seed=2                pass    166   50,100 of 74,879   59   all    bin                            0     0     35
+insts=1 at=fetch seed=3              pass    60    3,167 of 115,002   37   all    fetch load                     0     40    0
+insts=2 at=fetch seed=3              pass    57    2,282 of 65,796    37   all    fetch                          0     106   0
+insts=4 at=fetch scope=one seed=3    pass    80    4,214 of 46,564    37   inst 2 fetch load shade               227   98    0
+insts=1 at=load seed=4               pass    177   208,592 of 308,712 21   all    load shade store partial       246   32    15
+insts=2 at=load scope=one seed=4     pass    148   103,552 of 115,877 21   inst 0 load store                     0     32    30
+insts=4 at=load seed=4               pass    145   23,789 of 76,045   21   all    load shade store partial       798   1     24
+insts=1 at=shade seed=5              pass    70    67,139 of 133,286  50   all    shade store                    243   0     15
+insts=2 at=shade seed=5              pass    62    11,533 of 75,829   50   all    load shade                     485   31    0
+insts=4 at=shade scope=one seed=5    pass    113   12,874 of 54,977   50   inst 3 load shade                     972   28    0
+insts=1 at=store seed=6              pass    89    20,658 of 185,507  40   all    shade store partial            1     0     15
+insts=2 at=store scope=one seed=6    pass    78    20,167 of 75,341   40   inst 1 load shade store partial       473   45    15
+insts=4 at=store seed=6              pass    87    30,151 of 34,508   40   all    store                          0     0     27
+insts=1 at=partial seed=7            pass    168   137,548 of 331,765 19   all    shade store partial            80    0     15
+insts=2 at=partial seed=7            pass    92    8,344 of 106,576   19   all    load partial                   0     32    0
+insts=4 at=partial scope=one seed=7  not run
+insts=1 at=abort seed=8              pass    194   212,280 of 341,029 22   all    abort                          231   5     15
+insts=2 at=abort scope=one seed=8    pass    203   142,305 of 157,886 22   inst 0 load shade store abort         40    28    30
+insts=4 at=abort seed=8              pass    210   23,630 of 99,067   22   all    abort                          923   0     27
+==================================== ======= ===== ================== ==== ====== ============================== ===== ===== ======
+
+All 23 runs pass, in 2,659 CPU seconds. In every run the first APB access,
+with its setup phase in the first cycle after the release, completed three
+cycles after that cycle instead of two (section 12.5). The test prints this
+and does not check it, because it is the known failure of regs.
+
 7 Corner Cases
 ==============
 

@@ -115,6 +115,7 @@ Other checks that were run:
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds, on the coverage build with assertions on | `make test` in `make ci` |
 | Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 24 runs passed before the owe bits; on the RTL with them, the runs that abort (abort_full, axi_error in five classes, the new abort_late), partial and random with four instances pass, and the rest were not run again | `make top-quick` in `make ci` |
+| Reset at a drawn cycle of each job activity (binning, render fetch, tile loads, quads at the shader, tile stores, partial render, abort), of every instance or of one alone, outputs quiet and no transfer in reset, first APB access and the next job from the first cycle after the release against the model (`reset_sweep`) | 23 of 24 runs pass on seeds 1 to 8 with one, two and four instances, 8 of them with one instance reset alone (2,659 CPU s) | `make top-full` |
 | Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,247), 99.7% of branches (1,915 of 1,920) and 96.6% of the toggle points of the modules without a procedural block; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
 | Cover points of the verification plan | 17 of 25 reached, the other 8 listed as known issues with their reasons | `make coverage-check` in `make ci` |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
@@ -189,6 +190,15 @@ weakness found by a test or by reading. The failing tests are also listed in
   the first cycle after the release completes a cycle late (`regs`). The
   reading counts the cycles as the harness reset check does, with the cycle
   in which `rst_n` is first sampled high as the first of the two.
+  `reset_sweep` sees the same late completion after every one of its resets
+  and prints it without failing on it.
+- The interface specification does not say what the shader does with the
+  quads outstanding at a reset, nor how the other instances of a running job
+  of two or four instances recover when one instance alone is reset (its zero
+  bundle looks like an instance not yet started, so they would wait at their
+  next barrier). `reset_sweep` resets the shader with its instance and aborts
+  the other instances by software before the next job; the readings are in
+  the verification plan, section 6.7.
 - Four instances on seed 6 of the large random scene never build a list of
   two or more blocks, in the design or in the model (the scene's busiest
   tile holds 43 to 53 references per binner, which fit one block), so the run
