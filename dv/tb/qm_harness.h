@@ -811,6 +811,13 @@ class Harness {
     uint32_t cut = 0;
     uint64_t phase0 = wide_get(tops_[0]->sb_out, kSbPhase, 2);
     uint64_t low_winp = ~0ull, high_winp = 0;
+
+    // Phases are compared with the first bundle that shows active, because
+    // an instance in reset shows phase 0 without active (9.6 property 1)
+    int shown_first = -1;
+    for (int i = 0; i < n && shown_first < 0; i++)
+      if (wide_get(tops_[i]->sb_out, kSbActive, 1)) shown_first = i;
+    uint64_t phase_shown = shown_first < 0 ? 0 : wide_get(tops_[shown_first]->sb_out, kSbPhase, 2);
     int rises = 0;
     for (int i = 0; i < n; i++) {
       const Top &top = *tops_[i];
@@ -822,7 +829,7 @@ class Harness {
       any_stop |= wide_get(top.sb_out, kSbStop, 1) != 0;
       cut = std::max<uint32_t>(cut, (uint32_t)wide_get(top.sb_out, kSbCutp, 32));
       same_phase &= phase == phase0;
-      if (shows_active && ((phase - phase0) & 3) == 2)
+      if (shows_active && ((phase - phase_shown) & 3) == 2)
         note("phase counters two apart, cycle " + std::to_string(cycle_));
       if (!wide_get(top.sb_out, kSbEnded, 1)) {
         low_winp = std::min<uint64_t>(low_winp, shows_active ? wide_get(top.sb_out, kSbWinp, 32) : 0);
