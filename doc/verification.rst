@@ -1304,8 +1304,15 @@ activity per seed, each with one, two and four instances. Eight of them
 reset one instance alone. They are in top-full (``FULL_RUNS``), not in
 top-quick. Each was run on its own with ``dv/tb/run_top`` on the simulator of
 ``make top-build`` (checkers bound), two at a time at a load of about 20 on
-eight cores, on the RTL of commit 5f2f81c. The results are listed below with
-the state at the reset. The columns give the cycle of the reset within the
+eight cores, on the RTL of commit 5f2f81c, 23 of them on the testbench of
+commit 5b397d9. The run with four instances at ``partial`` on seed 7 then
+failed on four reports of phase counters two apart, in the first two cycles
+of the reset of instance 0. The harness compared every bundle with that of
+instance 0, which in reset shows phase 0 without ``active``, so the check
+was corrected to compare the bundles that show ``active`` (section 9.6
+property 1), and that run and the one with two instances at ``load`` on seed
+4 were run again on the corrected testbench of commit 5e5fce3. The results
+are listed below with the state at the reset. The columns give the cycle of the reset within the
 second pass against the length of the first, the cycles ``rst_n`` was held
 low, the instances reset, the activities present, and the quads at the
 shader and the AXI bursts outstanding on all instances. An activity is
@@ -1326,7 +1333,7 @@ insts=1 at=fetch seed=3              pass    60    3,167 of 115,002   37   all  
 insts=2 at=fetch seed=3              pass    57    2,282 of 65,796    37   all    fetch                          0     106   0
 insts=4 at=fetch scope=one seed=3    pass    80    4,214 of 46,564    37   inst 2 fetch load shade               227   98    0
 insts=1 at=load seed=4               pass    177   208,592 of 308,712 21   all    load shade store partial       246   32    15
-insts=2 at=load scope=one seed=4     pass    148   103,552 of 115,877 21   inst 0 load store                     0     32    30
+insts=2 at=load scope=one seed=4     pass    147   103,552 of 115,877 21   inst 0 load store                     0     32    30
 insts=4 at=load seed=4               pass    145   23,789 of 76,045   21   all    load shade store partial       798   1     24
 insts=1 at=shade seed=5              pass    70    67,139 of 133,286  50   all    shade store                    243   0     15
 insts=2 at=shade seed=5              pass    62    11,533 of 75,829   50   all    load shade                     485   31    0
@@ -1336,16 +1343,17 @@ insts=2 at=store scope=one seed=6    pass    78    20,167 of 75,341   40   inst 
 insts=4 at=store seed=6              pass    87    30,151 of 34,508   40   all    store                          0     0     27
 insts=1 at=partial seed=7            pass    168   137,548 of 331,765 19   all    shade store partial            80    0     15
 insts=2 at=partial seed=7            pass    92    8,344 of 106,576   19   all    load partial                   0     32    0
-insts=4 at=partial scope=one seed=7  not run
+insts=4 at=partial scope=one seed=7  pass    203   52,797 of 89,323   19   inst 0 store partial                  0     0     29
 insts=1 at=abort seed=8              pass    194   212,280 of 341,029 22   all    abort                          231   5     15
 insts=2 at=abort scope=one seed=8    pass    203   142,305 of 157,886 22   inst 0 load shade store abort         40    28    30
 insts=4 at=abort seed=8              pass    210   23,630 of 99,067   22   all    abort                          923   0     27
 ==================================== ======= ===== ================== ==== ====== ============================== ===== ===== ======
 
-All 23 runs pass, in 2,659 CPU seconds. In every run the first APB access,
-with its setup phase in the first cycle after the release, completed three
-cycles after that cycle instead of two (section 12.5). The test prints this
-and does not check it, because it is the known failure of regs.
+All 24 runs pass, in 2,861 CPU seconds, besides 198 for the failed run and
+148 for the first run of the one repeated. In every run the first APB
+access, with its setup phase in the first cycle after the release, completed
+three cycles after that cycle instead of two (section 12.5). The test prints
+this and does not check it, because it is the known failure of regs.
 
 7 Corner Cases
 ==============

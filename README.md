@@ -115,7 +115,7 @@ Other checks that were run:
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds, on the coverage build with assertions on | `make test` in `make ci` |
 | Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 24 runs passed before the owe bits; on the RTL with them, the runs that abort (abort_full, axi_error in five classes, the new abort_late), partial and random with four instances pass, and the rest were not run again | `make top-quick` in `make ci` |
-| Reset at a drawn cycle of each job activity (binning, render fetch, tile loads, quads at the shader, tile stores, partial render, abort), of every instance or of one alone, outputs quiet and no transfer in reset, first APB access and the next job from the first cycle after the release against the model (`reset_sweep`) | 23 of 24 runs pass on seeds 1 to 8 with one, two and four instances, 8 of them with one instance reset alone (2,659 CPU s) | `make top-full` |
+| Reset at a drawn cycle of each job activity (binning, render fetch, tile loads, quads at the shader, tile stores, partial render, abort), of every instance or of one alone, outputs quiet and no transfer in reset, first APB access and the next job from the first cycle after the release against the model (`reset_sweep`) | 24 of 24 runs pass on seeds 1 to 8 with one, two and four instances, 8 of them with one instance reset alone (2,861 CPU s) | `make top-full` |
 | Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,247), 99.7% of branches (1,915 of 1,920) and 96.6% of the toggle points of the modules without a procedural block; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
 | Cover points of the verification plan | 17 of 25 reached, the other 8 listed as known issues with their reasons | `make coverage-check` in `make ci` |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
