@@ -1047,15 +1047,22 @@ APB access to an unmapped address               PSLVERR, no other effect
 11.2 Reset
 ----------
 
-``rst_n`` resets the whole instance. The AXI interconnect is reset with it,
-so transactions outstanding at reset are abandoned and their responses never
-arrive. Cycle R below is the first cycle in which ``rst_n`` is high. While
+``rst_n`` resets the whole instance. The AXI interconnect and the shader
+cluster are reset with it, so AXI transactions and quads outstanding at reset
+are abandoned and their responses and returns never arrive. Cycle R below is the first cycle in which ``rst_n`` is high. While
 ``rst_n`` is low and in cycles R, R + 1 and R + 2, ``s_tri_tready``,
 ``s_ret_tready``, ``m_quad_tvalid``, every AXI valid, ``pready`` and ``irq``
 are low, and ``sb_out`` is zero. The block leaves reset at the start of cycle
 R + 3. Registers return to their reset
 values, the state tables must be written again by the next job, and no job
 is active.
+
+An instance in reset shows a zero bundle on the sideband, which the other
+instances take for an instance whose job has not been started. When one
+instance of a running job of two or four instances is reset alone, the
+others therefore wait at their next barrier. Software must then write
+CTRL.ABORT to each of the others, wait for their abort done, and start the
+next job on every instance, the reset instance last.
 
 11.3 Abort
 ----------
