@@ -334,8 +334,8 @@ qm_prim_wr    31,155    4,884   0      4,381.0     +590.9 ps    +598.3 ps
 qm_setup      208,181   24,533  10     30,759.4    +359.2 ps    +373.4 ps
 qm_bin_walk   74,062    14,777  0      11,366.7    +472.1 ps    +464.9 ps
 qm_list_wr    397,994   55,251  92     72,117.2    +70.8 ps     +43.9 ps
-qm_raster     228,221   27,490  4      32,294.6    +286.4 ps    +17.6 ps
-qm_tile_sched 142,777   20,431  99     42,291.3    +178.8 ps    +194.0 ps
+qm_raster     227,527   27,490  4      32,250.8    +286.4 ps    +17.6 ps
+qm_tile_sched 143,319   20,440  99     42,320.0    +177.4 ps    +178.8 ps
 qm_order      85,313    12,111  22     17,116.1    +195.1 ps    +20.2 ps
 qm_axi_regs   73,159    13,915  27     16,943.5    +64.3 ps     +64.3 ps
 qm_zs         231,118   44,464  176    75,991.1    +390.0 ps    +390.9 ps
@@ -408,44 +408,65 @@ loaded machine) and 3.8 GB, and its worst path runs from the ``or_rt_data``
 input to the ``bl_rt_ready`` output. The lanes can also be synthesized alone (``make
 synth UNIT=qm_blend_f16`` and ``UNIT=qm_blend_u8``).
 
-The table below gives ``qm_top`` from ``make synth`` without ``UNIT``, by
-path group of section 1. It was run on the unit netlists of commit e6bc9fa,
-before the splits of ``qm_order``, ``qm_axi_regs`` and ``qm_list_bank`` and
-before the strap false path of section 3, and has not been run again.
+The ``qm_tile_sched`` row is of the RTL with the job tag on the sideband,
+and its worst path is still the primitive cache unpin. The ``qm_raster`` row
+is of a run of the current RTL, which gave 694 cells fewer than the earlier
+row and the same slack.
 
-=============================== ============ ==================================
-Path group                      WC setup     Worst path
-=============================== ============ ==================================
-inputs                          +9.5 ps      ``strap_inst`` to the allocator's
-                                             stop request in ``qm_list_wr``
-``qm_list_wr``                  +138.3 ps    tail RAM to the allocator's count
-cross                           +145.9 ps    ``ax_abort`` to the burst count of
-                                             the tile order
-``qm_order``                    +160.1 ps    return tag to the chain heads
-``qm_tile_sched``               +194.0 ps    primitive cache unpin
-outputs                         +226.8 ps    ``paddr`` to ``prdata``
-``qm_axi_regs``                 +259.0 ps    ``ax_abort`` to the fetch address
-``qm_setup``                    +359.2 ps    divider input
-``qm_blend``                    +462.4 ps    state table to an RGBA16F lane
-``qm_raster``                   +475.4 ps    walk to the HiZ range
-``qm_resolve``                  +550.3 ps    filter sum to magnitude
-``qm_prim_in``                  +684.8 ps    cull arithmetic
-``qm_zs``                       +798.5 ps    slot bank to the late test
-``qm_bin_walk``                 +991.0 ps    edge sum to the tile range
-``qm_prim_wr``                  +1,048.5 ps  next block index
-glue                            +1,746.8 ps  late-test live flags
-=============================== ============ ==================================
+The table below gives ``qm_top`` by path group of section 1, timed by ``make
+sta-top`` on the RTL of commit ad45c53. The glue and the netlists of
+``qm_axi_regs``, ``qm_tile_sched``, ``qm_bin_walk`` and ``qm_list_wr`` came
+from ``make synth-top-glue`` and ``make synth UNIT=<unit>`` in the same work
+tree. The other eight were given as ``NETLIST_<unit>``, from ``make synth
+UNIT=<unit>`` runs elsewhere on the same unit sources. Those eight and the
+netlist of ``qm_list_wr`` were built before the sideband gained its tag field
+in ``rtl/include/qm_defs.vh``, which only ``qm_tile_sched`` and ``qm_top``
+read, and their own sources are those of ad45c53. Each netlist gives the
+same cells as its unit's row above.
 
-The whole block has 2,554,607 cells, 331,603 flops and 499 macros, and
-met the clock with a worst slack of +9.5 ps and no negative slack on those
-netlists. A unit's slack differs from its own run
-because its ports see the other units instead of the port delays of section
-3. The thinnest path starts at the instance strap, which is timed as an
-ordinary input although it is held constant. A run with the earlier
+=============================== ============ ========= ======= ====== ==================================
+Path group                      WC setup     Cells     Flops   Macros Worst path
+=============================== ============ ========= ======= ====== ==================================
+cross                           +108.6 ps    \-        \-      \-     ``ax_abort`` to the burst count of
+                                                                      the tile order
+``qm_list_wr``                  +151.6 ps    397,994   55,251  92     tail RAM to the allocator's free
+                                                                      count
+``qm_tile_sched``               +177.4 ps    143,319   20,440  99     primitive cache unpin
+``qm_order``                    +195.1 ps    85,313    12,111  22     chain table's copy of the return
+                                                                      tag to the successor array
+``qm_axi_regs``                 +289.5 ps    73,159    13,915  27     ``ax_abort`` to the read
+                                                                      arbiter's allocation
+inputs                          +311.2 ps    \-        \-      \-     ``paddr`` to ``prdata``
+outputs                         +311.2 ps    \-        \-      \-     ``paddr`` to ``prdata``
+``qm_setup``                    +359.2 ps    208,181   24,533  10     skid buffer to the low divider
+``qm_blend``                    +431.9 ps    913,588   81,282  68     state table to an RGBA16F lane
+``qm_raster``                   +475.4 ps    227,527   27,490  4      walk to the HiZ range
+``qm_resolve``                  +550.3 ps    161,798   26,286  0      filter sum to magnitude
+``qm_prim_in``                  +684.8 ps    35,543    7,293   2      cull arithmetic
+``qm_zs``                       +798.5 ps    231,118   44,464  176    slot bank to the late test
+``qm_bin_walk``                 +991.0 ps    74,062    14,777  0      edge sum to the tile range
+``qm_prim_wr``                  +1,048.5 ps  31,155    4,884   0      next block index
+glue                            +1,746.8 ps  83        5       0      late-test live flags
+=============================== ============ ========= ======= ====== ==================================
+
+The whole block has 2,582,840 cells, 332,731 flops and 500 macros. It
+meets the clock with a worst setup slack of +108.6 ps at WC and a total
+negative slack of zero. A unit's slack differs from its own run because its
+ports see the other units instead of the port delays of section 3. The
+thinnest path starts at the abort flag of ``qm_axi_regs_job`` and ends in
+the burst count of the tile order of ``qm_tile_sched``. The timing run took
+7 minutes 6 seconds of wall time and a peak of 9,687,732 kB resident
+(``/usr/bin/time`` in ``make sta-top``). It does not check recovery or
+removal, because ``syn/top_sta.tcl`` turns those checks off for the
+unbuffered reset (section 3.2), so ``rst_n`` has no figure here.
+
+The run before this one was on the unit netlists of commit e6bc9fa, before
+the splits of ``qm_order``, ``qm_axi_regs`` and ``qm_list_bank`` and before
+the strap false path of section 3. It gave +9.5 ps, from ``strap_inst`` to
+the allocator's stop request in ``qm_list_wr``. A run with the earlier
 ``qm_list_wr`` gave -95.6 ps on a path from ``ax_abort`` through the read
 request of ``qm_resolve`` and the grant of the read arbiter into the
-allocator's fetch index, which the allocator change of section 6 removed. The timing run took 8
-minutes and 9.5 GB.
+allocator's fetch index, which the allocator change of section 6 removed.
 
 The gate-level reset check of every unit is given in section 5.
 
@@ -457,10 +478,12 @@ margins are ``qm_axi_regs`` (+64.3 ps, in its read arbiter) and
 ``qm_list_wr`` (+70.8 ps after the split of ``qm_list_bank``, a figure that
 has varied by about 70 ps between runs of nearly the same RTL). ``qm_order``
 was at +20.2 ps before the chain table took its own copy of the return tag,
-and is at +195.1 ps now (section 6). ``qm_top`` was last
-timed before those splits, at +9.5 ps on a path from the instance strap, which
-the constraints now treat as a false path (section 3). The recovery paths of
-the unbuffered ``rst_n`` are outside the reported slack, as section 3.2 says.
+and is at +195.1 ps now (section 6). ``qm_top`` as a whole meets the clock
+at +108.6 ps on the RTL of commit ad45c53 (``make sta-top``, section 6), on
+a path from the abort flag of ``qm_axi_regs`` into the burst count of the
+tile order. The recovery paths of the unbuffered ``rst_n`` are outside the
+reported slack, as section 3.2 says, and the ``qm_top`` run checks neither
+recovery nor removal.
 An OpenSTA query on a ``qm_list_wr`` netlist showed recovery slack of -3.4 to
 -4.5 ns on the asynchronous reset pins before the reset is buffered, and no
 finished layout has checked them yet.

@@ -102,7 +102,7 @@ are the customer's.
 | Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met: 2,752,627 counted quads, every one written 12 cycles after its return (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency, RTL of 33dc7f2); with states that fail the late test (`+late=1`), 785,052 counted quads, worst 12, 888 of them returned within 12 cycles of the retire of an earlier quad at their position that failed every sample (seeds 1 to 3, one and four instances, both formats, 20 to 40 cycles of shader latency, and RGBA8 with 20 to 2,000 on seed 1) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 175 to 199 cycles on seeds 1 to 10 with one, two and four instances, 335 to 348 with the last two tiles together (RTL of 33dc7f2) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
 | Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,459 to 1,466 cycles (resolved color 189 to 193) on seed 1 with one, two and four instances, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
-| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_axi_regs at +64.3 ps and qm_list_wr at +70.8 ps, qm_order at +195.1 ps with the late-result wait, see `doc/implementation.rst` section 6 | `make synth UNIT=...` |
+| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_axi_regs at +64.3 ps and qm_list_wr at +70.8 ps, qm_order at +195.1 ps with the late-result wait; met by `qm_top` as a whole at +108.6 ps, zero negative slack, 2,582,840 cells (RTL of ad45c53, from `ax_abort` into the tile order's burst count), see `doc/implementation.rst` section 6 | `make synth UNIT=...`, `make sta-top` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency; 23.2 at the top level with four instances and 64 reads outstanding (`read_depth`) | `make test` (`axi_regs`), `make top-full` (`read_depth`) |
 | Render fetch alone at the top level, 200 cycles of read latency (reported beside) | none | 64 reads outstanding, all of the render-fetch class, and 32.0 bytes per clock in its best 256 cycles (the 8 KB bitmap read at render start), on seed 1 with one instance on 128x96 with and without descriptor loads and with four on 256x256 with loads | `make top-quick` (`read_depth`), `make top-full` (`read_depth`, also `fetch_only=1`) |
 
@@ -150,9 +150,11 @@ weakness found by a test or by reading. The failing tests are also listed in
   run on no finished layout of the current RTL.
 - Timing margins after synthesis are thin in qm_axi_regs (+64.3 ps, a path
   in the unchanged read arbiter) and qm_list_wr (+70.8 ps). qm_order gives
-  +195.1 ps since its chain table keeps its own copy of the return tag. `qm_top` was last timed as a whole (+9.5 ps, from the
-  instance strap, now a false path) before the qm_order, qm_axi_regs and
-  qm_list_bank splits, and has not been timed again.
+  +195.1 ps since its chain table keeps its own copy of the return tag.
+  `qm_top` as a whole gives +108.6 ps on the RTL of ad45c53 (`make
+  sta-top`), on unplaced netlists, eight of which came from other runs of `make
+  synth UNIT=...` on the same sources. That run checks no recovery or removal,
+  so `rst_n` of `qm_top` has no timing figure before layout.
 - Gate-level: qm_zs and qm_resolve have not been through `make gls`, and the passes of qm_setup, qm_raster, qm_blend and qm_order are of netlists of RTL that has changed since (port headers, size casts, the nothing-to-write rule, the late-result wait). The top-level test on the `qm_top` netlist
   (`make gls-top`) has not completed. A mixed build with one unit as a
   netlist was still in Verilator after 1,478 CPU s, and the whole netlist
