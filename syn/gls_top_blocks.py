@@ -1,0 +1,150 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gls_top_blocks.py : unit netlists split into Verilator libraries
+# =============================================================================
+
+import argparse
+import itertools
+import os
+import re
+import sys
+
+import gls_cells
+
+MODULE = re.compile(r"^module\s+(\\\S+|\w+)")
+PIN = re.compile(r"^\s*\.(\w+)\((.*)\),?\s*$")
+INSTANCE = re.compile(r"^  (\\\S+|\w+)\s+(\\\S+|\w+)\s+\($")
+
+
+def write_if_changed(path, text):
+    """Leave a file that holds the text already alone, so that make does not
+    build its library again."""
+    if os.path.exists(path):
+        with open(path) as handle:
+            if handle.read() == text:
+                return
+    with open(path, "w") as handle:
+        handle.write(text)
+
+
+def split_netlist(unit, path, out_dir, modules, cells):
+    """Write each module of a netlist to a file of its own, so that Verilator
+    finds it through -y. The unit keeps its name and the modules below it are
+    numbered (qm_zs_m03), because Verilator puts the module name in front of
+    every variable of the C++. Every cell instance is written out in place."""
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    names = {}
+    for line in lines:
+        match = MODULE.match(line)
+        if match:
+            old = match.group(1)
+            names[old] = unit if old == unit else f"{unit}_m{len(names):02d}"
+            if names[old] in modules:
+                sys.exit(f"gls_top_blocks: module {names[old]} of {path} is defined twice")
+            modules[names[old]] = {"cells": 0, "children": [], "source": old}
+
+    current, text, cell = None, [], None
+    for line in lines:
+        if cell is not None:
+            match = PIN.match(line)
+            if match:
+                connections[match.group(1)] = match.group(2).strip()
+            elif line.strip() == ");":
+                text.extend(gls_cells.expand(cells[cell], instance, connections, states))
+                cell = None
+            else:
+                sys.exit(f"gls_top_blocks: {path}: cannot read the pin line {line!r}")
+            continue
+        match = MODULE.match(line)
+        if match:
+            current = names[match.group(1)]
+            text = [line.replace(match.group(1), current, 1)]
+            states = itertools.count()
+            continue
+        if current is None:
+            continue
+        match = INSTANCE.match(line)
+        if match:
+            kind = match.group(1)
+            if kind in names:
+                line = "  " + names[kind] + line[2 + len(kind):]
+                modules[current]["children"].append(names[kind])
+            else:
+                modules[current]["cells"] += 1
+            if kind in cells:
+                cell, instance, connections = kind, match.group(2), {}
+                continue
+        text.append(line)
+        if line.startswith("endmodule"):
+            write_if_changed(os.path.join(out_dir, current + ".v"), "\n".join(text) + "\n")
+            current = None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--min-cells", type=int, required=True)
+    parser.add_argument("--cells", nargs="+", required=True, help="platform cell models")
+    parser.add_argument("netlists", nargs="+", help="unit=netlist")
+    args = parser.parse_args()
+
+    netlist_dir = os.path.join(args.out, "netlist")
+    os.makedirs(netlist_dir, exist_ok=True)
+    cells = gls_cells.read_cells(args.cells)
+    modules = {}
+    units = []
+    for part in args.netlists:
+        unit, path = part.split("=", 1)
+        split_netlist(unit, path, netlist_dir, modules, cells)
+        if unit not in modules:
+            sys.exit(f"gls_top_blocks: no module {unit} in {path}")
+        units.append(unit)
+
+    # A unit is always a library. A module below it becomes one of its own
+    # when it holds at least min-cells cells, and a smaller one is compiled
+    # into the library above it.
+    libraries = []
+
+    def visit(name, parent):
+        """Libraries at or below the module, and the cells it adds to the
+        library above it when it is not one itself."""
+        is_library = parent is None or modules[name]["cells"] >= args.min_cells
+        if is_library and any(name == library for library, _, _ in libraries):
+            return [name], 0
+        size = modules[name]["cells"]
+        children = []
+        for child in modules[name]["children"]:
+            below, cells = visit(child, name)
+            children.extend(below)
+            size += cells
+        if not is_library:
+            return children, size
+        libraries.append((name, size, children))
+        return [name], 0
+
+    for unit in units:
+        visit(unit, None)
+
+    # Children before parents, then the link order, parents first
+    rules = ["# Generated by syn/gls_top_blocks.py", "", "all: " + " ".join(
+        f"obj/{name}/lib{name}.a" for name, _, _ in libraries), ""]
+    for name, size, children in libraries:
+        wrappers = " ".join(f"obj/{child}/{child}.sv" for child in children)
+        rules.append(f"# {name}: {size} cells")
+        rules.append(f"obj/{name}/{name}.sv: netlist/{name}.v {wrappers}")
+        rules.append(f"\t$(call qm_verilate,{name},{wrappers})")
+        rules.append(f"obj/{name}/lib{name}.a: obj/{name}/{name}.sv")
+        rules.append(f"\t$(call qm_compile,{name})")
+        rules.append("")
+    write_if_changed(os.path.join(args.out, "blocks.mk"), "\n".join(rules))
+    write_if_changed(os.path.join(args.out, "libraries.txt"),
+                     "".join(f"{name} {size} {modules[name]['source']}\n"
+                             for name, size, _ in reversed(libraries)))
+    cells = sum(module["cells"] for module in modules.values())
+    print(f"gls_top_blocks: {len(units)} units, {len(modules)} modules, "
+          f"{len(libraries)} libraries, {cells} cells")
+
+
+if __name__ == "__main__":
+    main()
