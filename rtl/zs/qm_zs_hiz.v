@@ -176,13 +176,10 @@ module qm_zs_hiz (
   assign zs_ra_hiz_valid = report_valid_q && !ax_abort;
   assign report_busy = rep_valid_q || pair_valid_q || report_valid_q;
 
-  // The exact flag follows the range tree and the pairs, none of them reset,
-  // and takes longer to flush than a reset of eight cycles. It is taken only
-  // with a valid pair, so the flag is known as soon as the valid is.
   always @(posedge clk) begin
     zs_ra_hiz_ctx    <= pair_entry_q[ZS_BANK_AW-1:4];
     zs_ra_hiz_blk    <= pair_entry_q[3:0];
-    zs_ra_hiz_narrow <= pair_valid_q && pair_exact_q;
+    zs_ra_hiz_narrow <= pair_exact_q;
     zs_ra_hiz_min    <= (pair_min_q[0] < pair_min_q[1]) ? pair_min_q[0] : pair_min_q[1];
     zs_ra_hiz_max    <= (pair_max_q[0] > pair_max_q[1]) ? pair_max_q[0] : pair_max_q[1];
   end
