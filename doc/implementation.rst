@@ -32,6 +32,11 @@ File                            Content
 ``syn/pnr_report.tcl``          routing and two-corner timing after the flow
 ``syn/pnr_table.sh``            table of every block from its last run
 ``syn/gls_tb.py``               reset testbench written from a netlist
+``syn/gls_top.mk``              the ``gls-top`` and ``gls-cells`` targets
+``syn/gls_top_glue.py``         glue netlist prepared for the harness
+``syn/gls_top_blocks.py``       unit netlists cut into Verilator libraries
+``syn/gls_blocks.mk``           build rules of those libraries
+``syn/gls_cells.py``            two-state cell functions and their check
 ``syn/top_sta.tcl``             timing of ``qm_top`` from the unit netlists
 ``syn/unit_netlist.awk``        unit prefix on the submodules of a netlist
 ``dv/models/*.v``               simulation models of the RAM macros
@@ -97,6 +102,8 @@ Command                         Result
 ``make pnr-report BLOCK=...``   the report of a finished layout again
 ``make pnr-table``              table of every block from its last run
 ``make gls UNIT=qm_prim_wr``    reset check of the netlist from ``make synth``
+``make gls-cells``              written-out cells against the platform models
+``make gls-top``                one top-level test on the ``qm_top`` netlist
 =============================== ================================================
 
 ``make synth`` prints one line that starts with ``QM_SYNTH`` and gives the
@@ -254,40 +261,50 @@ a handshake, interrupt or status word as a whole word (``valid``,
 the like). The check passes only when none of them carries an unknown bit.
 
 The table below gives the result of ``make gls UNIT=<unit>`` on a netlist
-that ``make synth UNIT=<unit>`` built from the RTL of the commit in the last
-column. A unit marked "not run" had no netlist of recent RTL in time, and its
-earlier pass on older RTL is not counted.
+that ``make synth UNIT=<unit>`` built from the RTL of the commit given, with
+the wall time of the check on a loaded machine. Commit f51c617 is the
+current RTL. A unit on an older commit was not run again, and its result is
+of RTL that has changed since.
 
-============= ======= ======== =========
-Unit          Outputs Result   Commit
-============= ======= ======== =========
-qm_prim_in    11      pass     434d0b1
-qm_prim_wr    8       pass     434d0b1
-qm_setup      5       pass     e6bc9fa
-qm_bin_walk   3       pass     434d0b1
-qm_list_wr    11      pass     434d0b1
-qm_raster     3       pass     e6bc9fa
-qm_tile_sched 14      pass     54c8c0f
-qm_order      8       pass     434d0b1
-qm_axi_regs   30      pass     434d0b1
-qm_zs         \-      not run  \-
-qm_resolve    \-      not run  \-
-qm_blend      7       pass     e6bc9fa
-============= ======= ======== =========
+============= ======= ======== ========== ========
+Unit          Outputs Result   RTL commit Run time
+============= ======= ======== ========== ========
+qm_prim_in    11      pass     434d0b1    \-
+qm_prim_wr    8       pass     434d0b1    \-
+qm_setup      5       pass     f51c617    1 min 6 s
+qm_bin_walk   3       pass     434d0b1    \-
+qm_list_wr    11      pass     434d0b1    \-
+qm_raster     3       pass     f51c617    1 min 44 s
+qm_tile_sched 14      pass     f51c617    1 min 10 s
+qm_order      8       pass     434d0b1    \-
+qm_axi_regs   31      pass     f51c617    27 s
+qm_zs         9       fail     f51c617    2 min 46 s
+qm_resolve    22      pass     f51c617    27 s
+qm_blend      7       pass     e6bc9fa    12 min
+============= ======= ======== ========== ========
 
-The control outputs of ``qm_setup`` are ``su_idle``, ``pw_su_ready``,
-``ts_su_ready``, ``su_bw_valid`` and ``su_ra_valid``. Those of
-``qm_raster`` are ``su_ra_ready``, ``ra_zs_valid`` and ``ra_idle``, and
-those of ``qm_blend`` are ``bl_rt_ready``, ``bl_rs_done_valid``,
-``bl_rs_done_ctx``, ``bl_rs_done_cslot``, ``bl_ax_discard_err``, ``bl_idle``
-and ``bl_obs_write_valid``. The synthesis figures of these three netlists
-equal those of section 6. The ``qm_blend`` check took 12 minutes and a peak
-of 9.2 GB, most of it in the Icarus compiler.
+The ``qm_zs`` check finds one unknown sample: ``zs_ra_hiz_narrow`` in the
+first clock after reset, while ``zs_ra_hiz_valid`` is low. The flag is the
+exact bit of a HiZ report, which follows the range tree and the pair stage
+of ``qm_zs_hiz`` without a reset and is known one clock later. ``qm_raster``
+reads it only together with ``zs_ra_hiz_valid``, so the unknown value is not
+a reset fault, and the RTL is left as it is. The check counts it as a
+control output because it is a one-bit output. Every other control output
+of ``qm_zs`` is known in every sampled clock.
+
+The netlists of ``qm_setup``, ``qm_axi_regs``, ``qm_zs`` and ``qm_resolve``
+give the synthesis figures of section 6. Those of ``qm_raster`` (227,527
+cells, +286.4 ps) and ``qm_tile_sched`` (143,525 cells, +155.2 ps at WC)
+differ from them, and section 6 was not updated from these runs. The
+``qm_axi_regs`` netlist has one control output more than at 434d0b1.
+The ``qm_blend`` check on e6bc9fa took a peak of 9.2 GB, most of it in the
+Icarus compiler, and was not run on the current RTL. The ``qm_order`` and
+``qm_blend`` rows are of RTL older than the current one.
 
 5.2 Top-level test on the netlist
 ---------------------------------
 
-``make gls-top`` runs one top-level test on ``qm_top`` built from the glue
+``make gls-top``                runs one top-level test on ``qm_top`` built from the glue
 netlist and the twelve unit netlists, linked as for the timing run of
 section 1. The netlist replaces the RTL in the Verilator harness of the
 top-level tests, with the same cell and macro models as the reset check.
