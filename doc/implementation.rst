@@ -269,8 +269,8 @@ of RTL that has changed since.
 ============= ======= ======== ========== ========
 Unit          Outputs Result   RTL commit Run time
 ============= ======= ======== ========== ========
-qm_prim_in    11      pass     434d0b1    \-
-qm_prim_wr    8       pass     434d0b1    \-
+qm_prim_in    11      pass     f51c617    15 s
+qm_prim_wr    8       pass     f51c617    15 s
 qm_setup      5       pass     f51c617    1 min 6 s
 qm_bin_walk   3       pass     434d0b1    \-
 qm_list_wr    11      pass     434d0b1    \-
@@ -292,11 +292,12 @@ a reset fault, and the RTL is left as it is. The check counts it as a
 control output because it is a one-bit output. Every other control output
 of ``qm_zs`` is known in every sampled clock.
 
-The netlists of ``qm_setup``, ``qm_axi_regs``, ``qm_zs`` and ``qm_resolve``
-give the synthesis figures of section 6. Those of ``qm_raster`` (227,527
-cells, +286.4 ps) and ``qm_tile_sched`` (143,525 cells, +155.2 ps at WC)
-differ from them, and section 6 was not updated from these runs. The
-``qm_axi_regs`` netlist has one control output more than at 434d0b1.
+The netlists of ``qm_prim_in``, ``qm_prim_wr``, ``qm_setup``,
+``qm_axi_regs``, ``qm_zs`` and ``qm_resolve`` give the synthesis figures of
+section 6. Those of ``qm_raster`` (227,527 cells, +286.4 ps) and
+``qm_tile_sched`` (143,525 cells, +155.2 ps at WC) differ from them, and
+section 6 was not updated from these runs.
+The ``qm_axi_regs`` netlist has one control output more than at 434d0b1.
 The ``qm_blend`` check on e6bc9fa took a peak of 9.2 GB, most of it in the
 Icarus compiler, and was not run on the current RTL. The ``qm_order`` and
 ``qm_blend`` rows are of RTL older than the current one.

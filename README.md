@@ -124,7 +124,7 @@ Other checks that were run:
 | Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,937,315 cycles, 3,966 CPU s, on earlier RTL | `make top-full` |
 | Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
-| Gate-level reset check, every control output known after reset | passes on qm_setup, qm_raster, qm_tile_sched, qm_axi_regs and qm_resolve on the current RTL (f51c617); qm_zs fails on one sample (zs_ra_hiz_narrow in the first clock after reset, while its valid is low); the passes of qm_prim_in, qm_prim_wr, qm_bin_walk, qm_list_wr and qm_order at 434d0b1 and qm_blend at e6bc9fa are of older RTL and were not run again; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
+| Gate-level reset check, every control output known after reset | passes on qm_prim_in, qm_prim_wr, qm_setup, qm_raster, qm_tile_sched, qm_axi_regs and qm_resolve on the current RTL (f51c617); qm_zs fails on one sample (zs_ra_hiz_narrow in the first clock after reset, while its valid is low); the passes of qm_bin_walk, qm_list_wr and qm_order at 434d0b1 and qm_blend at e6bc9fa are of older RTL and were not run again; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
 | Time of `make ci` | 55 min 3 s on six processors of a loaded machine, commit 33dc7f2; every stage passed except coverage-check, which found three exclusion lines moved by the splits (corrected in b9b261f, after which the report of that run's data passes) | `.ci/run` pinned with `taskset -c 2-7` |
 | Time of `make ci` on two cores | 66 min 18 s with every stage on commit 9bc1a61 (top-quick 1,994 s, mutants 919 s, test 818 s), the other six processors loaded; missed | `.ci/run` pinned with `taskset -c 0,1` |
 
