@@ -354,11 +354,11 @@ qm_bin_walk   74,062    14,777  0      11,366.7    +472.1 ps    +464.9 ps
 qm_list_wr    397,994   55,251  92     72,117.2    +70.8 ps     +43.9 ps
 qm_raster     228,221   27,490  4      32,294.6    +286.4 ps    +17.6 ps
 qm_tile_sched 142,777   20,431  99     42,291.3    +178.8 ps    +194.0 ps
-qm_order      83,880    11,757  22     16,859.5    +20.2 ps     +160.1 ps
-qm_axi_regs   72,164    13,911  27     16,896.7    +64.3 ps     +79.1 ps
+qm_order      85,313    12,111  22     17,116.1    +195.1 ps    +20.2 ps
+qm_axi_regs   73,159    13,915  27     16,943.5    +64.3 ps     +64.3 ps
 qm_zs         231,118   44,464  176    75,991.1    +390.0 ps    +390.9 ps
 qm_resolve    161,798   26,286  0      22,632.3    +138.6 ps    +204.4 ps
-qm_blend      912,754   81,260  68     129,592.1   +356.3 ps    +355.6 ps
+qm_blend      913,588   81,282  68     129,408.9   +228.6 ps    +356.3 ps
 ============= ========= ======= ====== =========== ============ ==============
 
 ``qm_list_wr`` holds the last sequence, reference and tail state of each
@@ -391,14 +391,25 @@ allocator, chain table and retire choice, which cost 9,041 cells and took its
 slack from +160.1 ps to +57.5 ps, because synthesis no longer optimizes
 across the kept block boundaries. The nothing-to-write flag of its retire
 choice (``doc/units/qm_order.rst`` section 3.4) then took it to +20.2 ps and
-83,880 cells. The worst path still runs from the registered return tag
-through the chain table and the retire choice back into the chain heads.
+83,880 cells. With the late line and the replay request of the same
+section, the chain table registers the return tag itself, because the one
+register in ``qm_order`` also addresses every per-tag array of the other
+blocks and drives a deep buffer tree. The current RTL gives +195.1 ps and
+85,313 cells, and its
+worst path runs from that copy of the return tag through a buffer tree of
+about 440 ps, the chain table read and the retire choice to the successor
+array of the chain table.
 ``qm_axi_regs`` gave +79.1 ps after its job control moved to
 ``qm_axi_regs_job``, on a path inside the unchanged ``u_rd``. With the owe
-bits and the instance count of DESC_LO in ``qm_axi_regs_job`` it gives
-+64.3 ps, again on a path from ``rs_ml_ar_len`` through ``u_rd`` to
-``ts_mf_ar_ready``, whose RTL did not change. The ``qm_blend``
-figure is of its interlock that ignores quads with nothing to write.
+bits and the instance count of DESC_LO in ``qm_axi_regs_job`` it gave
++64.3 ps (72,164 cells), again on a path from ``rs_ml_ar_len`` through
+``u_rd`` to ``ts_mf_ar_ready``, whose RTL did not change. The job tag added
+four flops and 995 cells, and the worst path and its slack stayed the same.
+The ``qm_blend`` figure is of its interlock with the withdrawal from s1 and
+the replay request. The earlier figure, of the interlock that ignores quads
+with nothing to write, was +356.3 ps on the same path from ``or_rt_data`` to
+``bl_rt_ready``, which now also carries the test of the passed quads in s2
+and s3 and the room of the buffer (521 ps between the two port delays).
 
 ``qm_blend`` is synthesized flat with each sample lane kept as a module of
 its own (``syn/syn.mk`` sets ``SYNTH_HIERARCHICAL=0`` for it, because the
@@ -409,9 +420,10 @@ the mask pins of all 1,024 slot macros, which was the earlier failing path.
 A run with only that change left -30.2 ps, from the state table through one
 gate with 142 loads into the scaled blend constant of the RGBA8 lanes. The
 RGBA8 lane now registers the raw constant and scales it one stage later, in
-a stage that only copied it before. The run of the current RTL took 48
-minutes and 3.9 GB, and its worst path runs from the ``or_rt_data`` input to
-the ``bl_rt_ready`` output. The lanes can also be synthesized alone (``make
+a stage that only copied it before. The synthesis step of the current RTL
+took 63 minutes of wall time (1,896 CPU seconds, with ``NUM_CORES=1`` on a
+loaded machine) and 3.8 GB, and its worst path runs from the ``or_rt_data``
+input to the ``bl_rt_ready`` output. The lanes can also be synthesized alone (``make
 synth UNIT=qm_blend_f16`` and ``UNIT=qm_blend_u8``).
 
 The table below gives ``qm_top`` from ``make synth`` without ``UNIT``, by
@@ -459,11 +471,11 @@ The gate-level reset check of every unit is given in section 5.
 ===============
 
 No path fails setup at WC after synthesis in any unit. The thinnest unit
-margins are ``qm_order`` (+20.2 ps, return tag to the chain heads, after the
-split and the nothing-to-write flag of its retire choice), ``qm_axi_regs``
-(+64.3 ps, in its read arbiter) and ``qm_list_wr`` (+70.8 ps after the split
-of ``qm_list_bank``, a figure that has varied by about 70 ps between runs of
-nearly the same RTL). ``qm_top`` was last
+margins are ``qm_axi_regs`` (+64.3 ps, in its read arbiter) and
+``qm_list_wr`` (+70.8 ps after the split of ``qm_list_bank``, a figure that
+has varied by about 70 ps between runs of nearly the same RTL). ``qm_order``
+was at +20.2 ps before the chain table took its own copy of the return tag,
+and is at +195.1 ps now (section 6). ``qm_top`` was last
 timed before those splits, at +9.5 ps on a path from the instance strap, which
 the constraints now treat as a false path (section 3). The recovery paths of
 the unbuffered ``rst_n`` are outside the reported slack, as section 3.2 says.
@@ -489,8 +501,8 @@ qm_prim_in    the unit                                              qm_prim_in  
 qm_prim_wr    the unit                                              qm_prim_wr             31,155
 qm_order      unit logic (input, link, return capture, dispatch)    qm_order               4,732
 qm_order      ``u_alloc``, the tag allocator                        qm_order_alloc         11,454
-qm_order      ``u_chain``, the chain table with its tail RAM        qm_order_chain         46,583
-qm_order      ``u_retire``, ready tags, pick and retire stage       qm_order_retire        13,216
+qm_order      ``u_chain``, the chain table with its tail RAM        qm_order_chain         46,235
+qm_order      ``u_retire``, ready tags, pick and retire stage       qm_order_retire        22,892
 qm_setup      unit logic with ``u_plane`` and ``u_area_mac``        qm_setup               55,073
 qm_setup      ``u_div_hi``                                          qm_setup_div_hi        49,374
 qm_setup      ``u_div_lo``                                          qm_setup_div_lo        54,324
@@ -525,7 +537,7 @@ qm_resolve    ``u_store`` own logic                                 qm_resolve_s
 qm_resolve    ``u_prep`` with the unit logic                        qm_resolve             13,199
 qm_blend      each of sixteen RGBA16F lanes                         qm_blend_f16           41,021
 qm_blend      RGBA8 lanes, four at a time                           qm_blend_u8, one lane  53,347
-qm_blend      unit logic with the slots and the state table         qm_blend               40,552
+qm_blend      unit logic with the slots and the state table         qm_blend               42,221
 qm_top        glue outside the units                                not laid out           53
 ============= ===================================================== ====================== ========
 
@@ -543,9 +555,12 @@ The largest figure of a multi-instance row is given, and the figure of
 100,000 cells, so each of the four is a block (``qm_zs_range``,
 ``qm_zs_late``, ``qm_zs_out`` and ``qm_zs_hiz``). The RGBA8 lanes are laid
 out as one ``qm_blend_u8`` lane. ``u_order`` of ``qm_tile_sched`` and
-``u_bmp`` of ``qm_list_wr`` stay with their parents. The ``qm_order`` rows come from ``make synth UNIT=qm_order`` after its
-split, and the ``qm_axi_regs`` rows from ``make synth UNIT=qm_axi_regs``
-after its split. The ``qm_list_wr`` rows are of its run after the
+``u_bmp`` of ``qm_list_wr`` stay with their parents. The ``qm_order`` rows
+come from ``make synth UNIT=qm_order`` of the current RTL, and so does the
+``qm_blend`` unit logic from ``make synth UNIT=qm_blend`` (its 913,588 cells
+less those of the kept lanes). The lane rows are of an earlier run, and the
+lane RTL has not changed since. The ``qm_axi_regs`` rows come from ``make
+synth UNIT=qm_axi_regs`` after its split. The ``qm_list_wr`` rows are of its run after the
 split of ``qm_list_bank``, whose lookup and placement modules are flattened
 into the bank. The lines of these blocks in
 ``syn/pnr_blocks.txt`` were added after the queue of section 9 was started,

@@ -352,7 +352,10 @@ frame_end           as tile_gap, resolved color store only, run with one and fou
 blend_latency       500 triangles on 128x96, shader latency 20 to 40 (``+shader=short``) or
                     20 to 2,000 (``+shader=long``), every state blending, one state in four
                     discarding at a rate of 0.3 per pixel, one in four writing depth by the
-                    plane and one in four by the shader, depth test ALWAYS, no stencil
+                    plane and one in four by the shader, depth test ALWAYS, no stencil.
+                    With ``+late=1`` every state but two tests and writes depth with LESS,
+                    LEQUAL or GREATER, and two states test stencil with EQUAL, so that a
+                    sample passes and fails in turn
 slot_wait           one instance, 400 small triangles on 256x64, shader latency 20 to 4,000,
                     returns that wait for a color slot required
 reset_mid           ``rst_n`` asserted with AXI writes outstanding, then the job again
@@ -376,7 +379,37 @@ abort_late          four instances, DECERR on the descriptor read of instance 0,
                     and the capture of its descriptor read, the others with ERR.REMOTE,
                     and instance 3 must never show ``active``. The same job then runs on
                     all four and is compared with the model
+abort_stop          a driver that stops after an error: four instances, DECERR on the
+                    descriptor read of instance 0 (DESC_LO.TAG 1). Instances 2 and 3 are
+                    started after it and instance 1 never is. Instances 0, 2 and 3 must
+                    end with IRQ_STATUS.ABORT and STATUS at ABORT_DONE, instance 0 with
+                    ERR.AXI and the others with ERR.REMOTE, and an owe bit for instance
+                    1 must be left (required). The next job runs on instances 0 and 1
+                    under tag 2 with streams 0 and 1 of the same scene, instance 1
+                    started first and instance 0 once instance 1 shows ``active`` or
+                    interrupts. Both must complete it with IRQ_STATUS.DONE, no error
+                    bit and images that match the model
 bad_tag             returns with tags not in flight
+regs                two instances, no model comparison. The register rules of section
+                    6.6 checked through APB from reset: a write started in the first
+                    cycle after ``rst_n`` rises, every reset value, every word offset of
+                    ``paddr`` read and written, read-only and write-only registers,
+                    unnamed bits, ERR and IRQ_STATUS semantics, refused DESC_LO writes,
+                    CTRL with and without a job, four jobs of 150 triangles on 96x64
+                    (one refused start while busy, one software abort), a reset with
+                    every register changed, and CTRL.ABORT to an instance not yet
+                    started. ``pready`` must be high in every cycle after the two
+                    cycles that follow the release of reset
+regs_capture        one instance, four jobs: every bin write (ID 4) fails, then every
+                    render-fetch read (ID 1) fails with ERR.AXI still set, then again
+                    after ERR.AXI is cleared, then a job without error. ERR_INFO and
+                    ERR_ADDR must hold the first error response seen at the port and
+                    keep it until ERR.AXI is cleared
+abort_fetch         one instance, up to 24 aborts in a row, three of every four by
+                    error responses on every render-fetch read and one by CTRL.ABORT at
+                    a random point of the job. The rounds stop at the first AXI request
+                    accepted after the end of a job. ERR, IRQ_STATUS and STATUS are then
+                    checked over 1,000 idle cycles, and a job without error must complete
 read_depth          color and D24S8 loads, a fixed read latency of 200 cycles, AR and R
                     never stalled. The count of reads outstanding on each master, from
                     the AR handshake to the beat with RLAST, must stay at or below 64 in
@@ -440,7 +473,8 @@ top-full    outside  the large random scene on seeds 1 to 10 for one, two and fo
                      then every
                      test of section 6.2 (partial with one, two and four instances,
                      partial_marker, partial_sync, axi_error and abort_full with four,
-                     abort_start in both modes, abort_late, watertight_blend, reset_mid),
+                     abort_start in both modes, abort_late, abort_stop, watertight_blend,
+                     reset_mid, regs, regs_capture on seeds 1 and 2, abort_fetch),
                      every scene, and partial_8k last with a limit of four hours (partial_sync
                      has two)
 =========== ======== =====================================================================
@@ -623,6 +657,9 @@ axi_error class 3                   this      pass     two and four instances, a
                                                        binner
 blend_latency, both formats         this      pass     2,752,627 counted quads, every one written
                                                        12 cycles after its return (seeds 1 to 5, below)
+blend_latency ``+late=1``, both      this      pass     785,052 counted quads on seeds 1 to 3 with
+formats                                                one and four instances, worst 12, 888 of them
+                                                       behind a quad failing the late test (below)
 partial_marker, four instances      this      pass     six partial renders, five cuts with an instance
                                                        ahead of the cut (255 s)
 partial_sync                        this      pass     17 partial renders, all four instances raised
@@ -770,15 +807,73 @@ after the retire handshake of the last earlier quad at its position, and
 that quad had every covered pixel discarded. qm_order still cooled its
 successor for nine retire advances, which sent a successor that returned in
 that time to the round-robin pick, and qm_blend parked a successor that met
-it in s1 to s9. A quad whose every sample fails the late test also writes
-nothing, but qm_order cannot know it at selection, so its successor still
-cools. The matrix does not exercise this case, because its depth test is
+it in s1 to s9. On that RTL a quad whose every sample failed the late test
+still cooled its successor, because qm_order selects before the late test
+runs. The matrix does not exercise this case, because its depth test is
 ALWAYS.
 
 Before the pending rule, an earlier quad was taken as pending only until its
 return. With that rule, on the RTL before the qm_order merge, 621 of 369,678
 counted quads were late with 20 to 40 cycles (one instance, RGBA8, worst 93)
 and 953 of 320,397 with 20 to 2,000 (worst 46).
+
+qm_order now waits for the late result before it cools the successor of a
+late-tested quad, and qm_blend passes a quad still waiting for its late
+result and withdraws the quad behind it when it writes after all (qm_order
+section 3.4, qm_blend section 5). On that RTL the eight runs below were made
+on seed 1 with the default shader latency of 20 to 40 cycles, two at a time
+with ``dv/tb/run_top`` on the simulator of ``make top-build``, in 141 CPU
+seconds. The runs with ``+late=1`` are those of ``BLEND_RUNS`` in
+``dv/top.mk``, and the others are the seed-1 runs of its matrix with
+``+shader=short``. All eight passed, and no counted quad was written later
+than 12 cycles after its return. Killed quads are returned quads whose every
+covered sample left after discard failed the late test, and the next column
+gives the counted quads that returned 12 cycles or less after the end of
+such a quad at their position. Every one of them was written 12 cycles after
+its return. The probe reads the late results only with ``+late=1``, so
+those two columns are empty in the other runs, whose depth test is ALWAYS.
+No run had a color-slot wait or a returned quad without a write.
+
+======== ===== ====== ======= ===== ====== ====== ============= ===========
+Format   Inst. Late   Counted Worst Waited Killed Behind a kill Buffer
+         tests
+======== ===== ====== ======= ===== ====== ====== ============= ===========
+RGBA8    1     off    74,584  12    209    --     --            1, 14, 15
+RGBA8    1     on     53,565  12    129    19,268 77            4, 7, 11
+RGBA8    4     off    74,593  12    200    --     --            7, 8, 15
+RGBA8    4     on     53,569  12    131    19,274 70            2, 6, 8
+RGBA16F  1     off    74,589  12    204    --     --            4, 14, 18
+RGBA16F  1     on     53,519  12    125    19,219 75            4, 8, 12
+RGBA16F  4     off    74,594  12    199    --     --            7, 7, 14
+RGBA16F  4     on     53,594  12    134    19,302 69            2, 7, 9
+======== ===== ====== ======= ===== ====== ====== ============= ===========
+
+The buffer column counts the quads that qm_blend parked, withdrew from s1
+and replayed. No replay took a cycle in which the retire port held a beat. The
+waited quads, which the target does not cover, were written up to 74 cycles
+after the end of the quad before them. Their worst cases retired more than
+60 cycles after their return, after the retire port had taken over 60 fresh
+returns.
+
+Ten more runs with ``+late=1`` were made in the same way, one at a time and in
+339 CPU seconds: both
+formats with one and four instances on seeds 2 and 3, and RGBA8 with
+``+shader=long`` (20 to 2,000 cycles) with one and four instances on seed 1.
+All ten passed with 570,805 counted quads, none written later than 12
+cycles after its return. 597 of them returned 12 cycles or less after the
+end of a killed quad at their position (21 to 64 per run on seeds 2 and 3,
+123 and 130 with the long latency), and every one was written 12 cycles
+after its return. The waited quads were written up to 77 cycles after the
+end of the quad before them with the short latency and up to 24 with the
+long one. The seed-1 runs of the matrix with ``+shader=long`` (both formats,
+one and four instances) pass as well, in 307 CPU seconds, with 64,621 to
+64,692 counted quads each, none later than 12 cycles, and waited quads up
+to 19 cycles. Seeds 2 to 5 of the matrix without ``+late=1`` have not been
+run on this RTL. Four top-quick runs that also pass
+through qm_order and qm_blend were run on it with the same runner and pass:
+abort_late, abort_full with two instances, the reverse_return scene and the
+random scene on 384x384 with one instance (289 CPU seconds). The rest of
+top-quick was not run on it.
 
 partial_8k passes in 2,937,315 cycles with four partial renders (3,966
 CPU seconds, 92 minutes of wall time, simulator of the RTL at the start of
@@ -815,6 +910,40 @@ abort_full, two instances           pass     132
 partial, four instances             pass     315
 random, 384x384, four instances     pass     265
 =================================== ======== ====== ================================================
+
+The runs below were made on the RTL with the job tag of interface section
+9.5, seed 1, one run at a time with ``dv/tb/run_top`` on the simulator of
+``make top-build`` (checkers bound, no coverage), on a shared machine at a
+load of about 18 on eight cores. abort_stop is new and is in top-full only.
+abort_full and axi_error with four instances are top-full runs, and the last
+two, run two at a time, are top-quick runs that do not abort. The other
+top-quick and top-full runs were not run on this RTL.
+
+=================================== ======== ====== ================================================
+Run                                 Result   CPU s  Figure
+=================================== ======== ====== ================================================
+abort_stop                          pass     41     instances 0, 2 and 3 end in abort done with an
+                                                    owe bit for instance 1 left, and the next job
+                                                    on instances 0 and 1 completes in 37,443 cycles
+                                                    and matches the model
+abort_late                          pass     36
+abort_start, both modes             pass     34, 31
+abort_full, two instances           pass     109
+axi_error, classes 0, 1, 2, 4, 5,   pass     35-40
+two instances
+abort_full, four instances          pass     103
+axi_error, class 3, four instances  pass     223
+random, 384x384, four instances     pass     232
+partial, four instances             pass     260
+=================================== ======== ====== ================================================
+
+abort_stop was also run on a copy of the tree under ``build/`` whose
+``qm_axi_regs_job`` takes every tag as equal and never drops owe bits, which
+behaves as the RTL before the tag. It failed with no handshake for 200,000
+cycles (154 CPU seconds). Instance 1 had aborted on the stale owe bit and
+dropped its frame (89 beats), and instance 0 showed ``active`` at phase 0
+with 12 beats taken, held by the window, because instance 1 counts as
+progress 0.
 
 6.5 Full tier
 -------------
@@ -1029,7 +1158,10 @@ Two runs were added to the list after the tier and have not run in it:
 ``abort_late`` (pass, 39 CPU seconds, run alone on the RTL with the owe bits)
 and ``read_depth target=128x96 fetch_only=1`` (pass, 21 CPU seconds, run
 alone on the RTL with the 64-entry tag queue of qm_tile_sched). Every run of
-the table was on RTL before both changes.
+the table was on RTL before both changes. The four blend_latency runs with
+``+late=1`` were added later as well, and their results are in section 6.4.
+``abort_stop`` was added after them, on the RTL with the job tag (section
+6.4).
 
 The frame_end runs put the resolved-color store 175 to 199 cycles after the
 last quad return on seeds 1 to 10 with one, two and four instances, against
@@ -1060,6 +1192,138 @@ The shader model holds a reverse batch until its oldest quad has waited
 1,010 to 2,000 cycles and then returns it last first, one quad per cycle,
 so the reverse runs reach 256 quads at the shader.
 
+6.6 Register and status rules
+-----------------------------
+
+The register, status and interrupt rules of interface specification sections
+11 and 12, the job start rules of sections 12.2 and 9.5 and the properties of
+section 9.6 were compared with the checks of the axi_regs unit test and of the
+top-level harness. The rules that neither checked are listed below with the
+test that checks each now. The expected values come from the specification.
+
+================================================= ============ ===================================
+Rule                                              Section      Test
+================================================= ============ ===================================
+``pready`` high in every cycle after reset, no    12.1         regs
+wait states
+an access started in the first cycle after        12.5         regs
+``rst_n`` rises completes two cycles later and
+has its normal effect (the unit test reads only)
+every register and counter at its reset value     11.2, 12.5   regs
+after a reset with every register changed
+PSLVERR and zero data at every unmapped word      12.1, 11.1   regs
+offset, and no effect of a write there (the
+harness reads one offset, the unit test five)
+writes to INFO, STATUS, IRQ_STATUS, ERR_INFO and  12.1         regs
+ERR_ADDR ignored, IRQ_CLEAR reads zero, unnamed
+bits read as zero
+ERR is W1C: zeros and other bits leave a bit set, 12.1, 12.3   regs
+DROP_CAUSE is not written, IRQ_CLEAR leaves ERR
+DESC_LO with INSTS 0, 5, 6 and 7 refused and      12.2         regs
+left unchanged (the unit test tries 3)
+IRQ_STATUS read-only, IRQ_CLEAR clears only the   12.3         regs
+bits written, ``irq`` one cycle behind IRQ_ENABLE
+IRQ_STATUS.ERROR set again by an ERR bit that was 12.3         regs
+already set
+ERR bits kept over a job start and a job          12.3         regs
+STATUS exactly zero after job done, ABORT_DONE    12.1         regs
+cleared by the next job start, ABORTING during an
+abort, PHASE nonzero during a job
+CTRL written without ABORT has no effect, with    12.1         regs
+and without a job
+abort without a job sets ABORT_DONE and           12.4         regs
+IRQ_STATUS.ABORT and is not shown on the sideband
+CTRL.ABORT to an instance not yet started has no  9.5 rule 1   regs
+effect on the job
+counters not cleared by a refused DESC_LO write,  12.6         regs
+cleared by the one that starts a job, kept after
+job done and abort done, cleared by reset
+``s_tri_tready`` low before the first job start   2.3          regs
+the first error response is captured, later ones  12.4         regs_capture
+of the same abort are not, and the capture is
+kept until ERR.AXI is cleared (the harness checks
+only that the address lies in the failing range)
+no AXI request after abort done, and no error     11.3, 12.4   regs_capture, abort_fetch
+while no job runs
+================================================= ============ ===================================
+
+The rules below still have no check.
+
+- A bit of IRQ_STATUS set and cleared in the same cycle stays set (12.3). No
+  top-level stimulus can place the IRQ_CLEAR write on the cycle of the event,
+  and the axi_regs unit test does not try it.
+- A counter wraps from 2^32 - 1 to zero (12.6). No test reaches 2^32 events.
+- ``stop`` falls only at the release or an abort (9.6 property 5). The
+  harness checks the rise only.
+
+The specification leaves the points below open. The tests print what the
+RTL does and do not check it.
+
+- Offsets of ``paddr`` that are not word aligned. Section 12.1 places the
+  registers at word-aligned offsets and answers an offset that is not listed
+  with PSLVERR, which can be read either way for ``paddr`` bits 1:0. The RTL
+  answers 0x001, 0x002, 0x003, 0x00A, 0x025 and 0x102 with PSLVERR and zero
+  data.
+- ERR_INFO after ERR.AXI is cleared. The capture keeps its values until then,
+  and nothing is said about them after it. The RTL clears VALID and keeps
+  the class and response fields (0x24 after a class 4 SLVERR capture).
+- A write of DESC_HI while STATUS.BUSY is high. Only the refusal of DESC_LO
+  is specified. The tests write DESC_HI with its current value only.
+- The duration of an abort without a job ("a few cycles", 12.4). The RTL
+  shows STATUS.BUSY low 6 cycles after the CTRL write.
+
+IRQ_STATUS.ERROR "is set whenever any ERR bit is set" is read as an event,
+as "including a bit that was already set" implies, so IRQ_CLEAR.ERROR clears
+it while ERR stays nonzero. The RTL behaves so.
+
+The three tests were run on seeds 1 to 6 (``regs`` on 1 and 2) with
+``dv/tb/run_top`` on the simulator of ``make top-build`` (checkers bound),
+two runs at a time at a load of about 20 on eight cores, on the RTL of
+commit f51c617. They took 197 CPU seconds in all. They are in top-full
+(``FULL_RUNS`` of ``dv/top.mk``), not in top-quick. The results are listed
+below.
+
+============================ ======== ======= ================================================
+Run                          Result   CPU s   Figure or cause
+============================ ======== ======= ================================================
+regs                         known    24      ``pready`` low in the third cycle after ``rst_n``
+                                              rises, so a write started in the first cycle
+                                              after the release completes in the third, not
+                                              the second. Every other rule of the table
+                                              passes. Jobs of 11,984 cycles
+regs seed=2                  known    26      same cause, jobs of 13,270 cycles
+regs_capture seeds 1 and 4   known    2, 7    render-fetch read accepted two cycles after
+                                              abort done. On seed 1 its SLVERR then aborts
+                                              the job meant to run without error
+regs_capture seeds 2, 3, 5,  pass     6 to 8  first of 4 or 5 bin-write errors and of 228 to
+6                                             256 render-fetch errors captured, capture kept
+                                              while ERR.AXI stays set
+abort_fetch seeds 1 to 6     known    12 to   render-fetch read accepted two cycles (three on
+                                      38      seed 4) after abort done, after 2 to 21 aborts.
+                                              Its error response sets ERR.AXI,
+                                              IRQ_STATUS.ABORT and ERROR with no job running
+============================ ======== ======= ================================================
+
+The two failures are described below for the designer.
+
+1. Reset exit. Stimulus: ``rst_n`` low for 8 cycles, raised before cycle 8,
+   an APB write of IRQ_ENABLE with its setup phase in cycle 8. Expected:
+   ``pready`` low in cycles 8 and 9 and high from cycle 10, the write done
+   in cycle 10 (sections 11.2, 12.1 and 12.5). Observed: ``pready`` low in
+   cycle 10 as well, the write done in cycle 11 with its normal effect. The
+   reading counts the cycles as the harness reset check does, which finds
+   the outputs quiet in cycles 8 and 9.
+2. Render fetch after abort done. Stimulus: one instance, 150 triangles on
+   96x64, every read with ID 1 answered with SLVERR or DECERR. Expected: no
+   AXI request from abort done to the next DESC_LO write, because the abort
+   stops new transactions and ends only when every transaction has completed
+   (sections 11.3 and 12.4). Observed: ``irq`` rises (IRQ_STATUS.ABORT), and
+   two cycles later an AR with ID 1 is accepted at the next 128-byte burst of
+   the sequence in progress (0x10002a3c80 after 0x10002a3c00 on seed 1 of
+   regs_capture, cycle 3,632). Its error response arrives with no job
+   running, sets ERR.AXI, takes a new capture and raises IRQ_STATUS.ABORT,
+   or, when the next job has started, aborts that job.
+
 7 Corner Cases
 ==============
 
@@ -1080,6 +1344,8 @@ AXI error response in every traffic class      axi_error with ``+class`` 0 to 5
 abort with the scoreboard full                 abort_full
 instance started after another's abort has     abort_late
 ended
+driver that stops after an error, next job on  abort_stop
+two instances
 two quads on one pixel returned in reverse     reverse_return scene, every quad returned in
                                                reverse order of dispatch
 reset with AXI writes outstanding              reset_mid, with an INFO read in the first cycle
@@ -1130,6 +1396,8 @@ Row Case                                                          Test
 --  four tiles at frame end                                       frame_end with four instances
 22  instance started after another instance's abort has ended     abort_late, ``make model``
                                                                   (``qm_start_abort.m``)
+23  driver that stops after an error, stale owe bit at the next   abort_stop, ``make model``
+    job start                                                     (``qm_start_abort.m``)
 === ============================================================= ==================================
 
 9 Cover Points
@@ -1256,12 +1524,17 @@ section 6.1. For every quad it records the cycle of its return beat at
 ``s_ret``, of its retire handshake on ``or_rt`` and of the pulse of
 ``bl_obs_write_valid`` with its tag on ``bl_obs_write_tag``. The quads of
 each tile and quad position are then taken in dispatch order. An earlier
-quad is pending until its write pulse, or until its retire handshake when
-every pixel with a covered sample was discarded (interface section 3.3).
-The depth test of the scene is ALWAYS and no state uses stencil, so no quad
-fails the late test. The test fails on a state that could, because the end
-of a quad killed there is not seen. A quad that ends in the cycle of a
-return is no longer pending for it.
+quad is pending until its write pulse, or until its retire handshake when it
+has no sample to write (interface section 3.3). By default the depth test of
+the scene is ALWAYS and no state uses stencil, so no quad fails the late
+test, and the test fails on a state that could. With ``+late=1`` the depth
+tests can fail and two states test stencil, and the probe reads the late
+pass mask of every retired quad on ``zs_bl_late_valid`` and
+``zs_bl_late_pass``, three cycles after its retire handshake. A quad whose
+covered samples left after discard all fail has nothing to write. That run
+fails when no counted quad returned 12 cycles or less after the retire of a
+quad that failed the late test. A quad that ends in the cycle of a return
+is no longer pending for it.
 
 A quad is counted when no earlier quad at its position is pending at its
 return and its context was bound to a color slot (``rs_or_bind_valid``)
@@ -1272,7 +1545,9 @@ quad at its position. A quad that returned while an earlier one was pending
 is reported apart with the cycles from the end of that quad to its own write.
 Quads whose slot was bound later are counted apart as color-slot waits.
 Quads of discarding, depth-writing and other states are reported separately
-and together, each with a histogram.
+and together, each with a histogram. The run also prints the quads that
+qm_blend parked, withdrew from s1 and replayed, and the replays in a cycle
+in which the retire port was held.
 
 11 Code Coverage
 ================

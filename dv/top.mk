@@ -57,9 +57,11 @@ QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                +test=counters+insts=2 \
                +test=read_depth+target=128x96
 
-# Measurement matrices: seeds, instances, formats and shader latency
+# Measurement matrices: seeds, instances, formats and shader latency. The
+# runs with +late=1 add states that fail the late test.
 BLEND_RUNS   = $(foreach f,rgba8 rgba16f,$(foreach l,short long,$(foreach n,1 4,$(foreach s,1 2 3 4 5,\
-               +test=blend_latency+format=$(f)+shader=$(l)+insts=$(n)+seed=$(s)))))
+               +test=blend_latency+format=$(f)+shader=$(l)+insts=$(n)+seed=$(s)))) \
+               $(foreach n,1 4,+test=blend_latency+format=$(f)+late=1+insts=$(n)))
 FRAME_RUNS   = $(foreach n,1 2 4,$(foreach s,1 2 3 4 5 6 7 8 9 10,+test=frame_end+insts=$(n)+seed=$(s)) \
                +test=frame_end+insts=$(n)+shape=last2 +test=frame_end+insts=$(n)+stores=all)
 COUNTER_RUNS = $(foreach n,1 2 4,$(foreach s,1 2 3 4,+test=counters+insts=$(n)+seed=$(s)))
@@ -88,7 +90,9 @@ FULL_LIST   := $(FULL_RANDOM) \
                $(foreach c,$(AXI_CLASSES),+test=axi_error+insts=4+class=$(c)) \
                +test=abort_full+insts=4 +test=slot_wait \
                +test=abort_start+insts=2+when=fetch +test=abort_start+insts=2+when=shown +test=abort_late \
+               +test=abort_stop \
                +test=bad_tag +test=binner_rate +test=tile_gap+insts=1 \
+               +test=regs +test=regs_capture +test=regs_capture+seed=2 +test=abort_fetch \
                $(FRAME_RUNS) $(BLEND_RUNS) $(COUNTER_RUNS) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) \
                +test=partial_8k+limit=14400

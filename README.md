@@ -99,10 +99,10 @@ are the customer's.
 | Binner, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | 0.512 | `make top-quick` (`binner_rate`) |
 | Binner, scattered single-tile triangles (reported beside) | none | 0.39 triangle per clock (list writer alone) | `make test` (`list_wr`) |
 | Tile gap with lists prefetched | at most 16 cycles | 3 cycles | `make top-quick` (`tile_gap`) |
-| Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met: 2,752,627 counted quads, every one written 12 cycles after its return (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
+| Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met: 2,752,627 counted quads, every one written 12 cycles after its return (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency, RTL of 33dc7f2); with states that fail the late test (`+late=1`), 785,052 counted quads, worst 12, 888 of them returned within 12 cycles of the retire of an earlier quad at their position that failed every sample (seeds 1 to 3, one and four instances, both formats, 20 to 40 cycles of shader latency, and RGBA8 with 20 to 2,000 on seed 1) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 175 to 199 cycles on seeds 1 to 10 with one, two and four instances, 335 to 348 with the last two tiles together (RTL of 33dc7f2) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
 | Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,459 to 1,466 cycles (resolved color 189 to 193) on seed 1 with one, two and four instances, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
-| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_order at +20.2 ps, qm_axi_regs at +64.3 ps and qm_list_wr at +70.8 ps, see `doc/implementation.rst` section 6 | `make synth UNIT=...` |
+| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_axi_regs at +64.3 ps and qm_list_wr at +70.8 ps, qm_order at +195.1 ps with the late-result wait, see `doc/implementation.rst` section 6 | `make synth UNIT=...` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency; 23.2 at the top level with four instances and 64 reads outstanding (`read_depth`) | `make test` (`axi_regs`), `make top-full` (`read_depth`) |
 | Render fetch alone at the top level, 200 cycles of read latency (reported beside) | none | 64 reads outstanding, all of the render-fetch class, and 32.0 bytes per clock in its best 256 cycles (the 8 KB bitmap read at render start), on seed 1 with one instance on 128x96 with and without descriptor loads and with four on 256x256 with loads | `make top-quick` (`read_depth`), `make top-full` (`read_depth`, also `fetch_only=1`) |
 
@@ -114,14 +114,15 @@ Other checks that were run:
 | Verilog-2005 parsing: Icarus `-g2005` elaboration of `qm_top` and of each unit alone, Yosys `read_verilog` of every file with `QM_ASAP7_MACROS` | clean | `make lint` |
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds, on the coverage build with assertions on | `make test` in `make ci` |
-| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 24 runs passed before the owe bits; on the RTL with them, the runs that abort (abort_full, axi_error in five classes, the new abort_late), partial and random with four instances pass, and the rest were not run again | `make top-quick` in `make ci` |
+| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 24 runs passed before the owe bits; on the RTL with them, the runs that abort (abort_full, axi_error in five classes, the new abort_late), partial and random with four instances pass; on the RTL with the job tag, the runs that abort pass again, and the rest were not run again | `make top-quick` in `make ci` |
 | Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,247), 99.7% of branches (1,915 of 1,920) and 96.6% of the toggle points of the modules without a procedural block; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
 | Cover points of the verification plan | 17 of 25 reached, the other 8 listed as known issues with their reasons | `make coverage-check` in `make ci` |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
-| Job start and abort, three instances started in any order and at any delay, aborts at any time: every job ends, a job after the last abort completes | no error in 16,749 states, 4 s | `make model` (`dv/murphi/qm_start_abort.m`) |
+| Job start and abort, three instances started in any order and at any delay, aborts at any time, a driver that gives up on instances after an abort: every job ends, a job after the last abort completes | no error in 120,008 states, 69 s | `make model` (`dv/murphi/qm_start_abort.m`) |
 | Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,937,315 cycles, 3,966 CPU s, on earlier RTL | `make top-full` |
+| Driver that stops after an error: a four-instance job fails with instance 1 never started, the next job on instances 0 and 1 under another tag (`abort_stop`) | passes, the next job completes and matches the model; on a copy of the tree that ignores the tag it hangs, as the RTL before the tag did (no handshake for 200,000 cycles) | `make top-full` |
 | Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
 | Gate-level reset check, every control output known after reset | passes on qm_prim_in, qm_prim_wr, qm_setup, qm_raster, qm_tile_sched, qm_axi_regs and qm_resolve on the current RTL (f51c617); qm_zs fails on one sample (zs_ra_hiz_narrow in the first clock after reset, while its valid is low); the passes of qm_bin_walk, qm_list_wr and qm_order at 434d0b1 and qm_blend at e6bc9fa are of older RTL and were not run again; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
@@ -147,22 +148,23 @@ weakness found by a test or by reading. The failing tests are also listed in
   capturing flops to hold repair, and a block cut from its unit gets the
   full port budgets on its cut boundary. Hold, BC and recovery checks have
   run on no finished layout of the current RTL.
-- Timing margins after synthesis are thin in qm_order (+20.2 ps, 83,880
-  cells, after the split and the nothing-to-write rule), qm_axi_regs
-  (+64.3 ps, a path in the unchanged read arbiter) and qm_list_wr (+70.8 ps). `qm_top` was last timed as a whole (+9.5 ps, from the
+- Timing margins after synthesis are thin in qm_axi_regs (+64.3 ps, a path
+  in the unchanged read arbiter) and qm_list_wr (+70.8 ps). qm_order gives
+  +195.1 ps since its chain table keeps its own copy of the return tag. `qm_top` was last timed as a whole (+9.5 ps, from the
   instance strap, now a false path) before the qm_order, qm_axi_regs and
   qm_list_bank splits, and has not been timed again.
-- Gate-level: qm_zs and qm_resolve have not been through `make gls`, and the passes of qm_setup, qm_raster, qm_blend and qm_order are of netlists of RTL that has changed since (port headers, size casts, the nothing-to-write rule). The top-level test on the `qm_top` netlist
+- Gate-level: qm_zs and qm_resolve have not been through `make gls`, and the passes of qm_setup, qm_raster, qm_blend and qm_order are of netlists of RTL that has changed since (port headers, size casts, the nothing-to-write rule, the late-result wait). The top-level test on the `qm_top` netlist
   (`make gls-top`) has not completed. A mixed build with one unit as a
   netlist was still in Verilator after 1,478 CPU s, and the whole netlist
   would need about 17 GB for its flops alone in Verilator.
-- Blend latency: a quad whose every sample fails the late test still makes
-  its successor cool for nine retire advances in qm_order, because qm_order
-  selects it before the late test runs. Such a successor can be written
-  later than 12 cycles after its return. The measurement matrix does not
-  exercise it, because the probe refuses states that can fail the late test.
-  A quad parked in qm_blend with nothing to write still parks the later
-  quads at its position.
+- Blend latency with late tests: the successor of a quad that fails every
+  sample of the late test is now released by the late result, and a parked
+  quad with nothing to write no longer parks later quads. The `+late=1` runs
+  show no counted quad above 12 cycles, but they cover seeds 1 to 3 and the
+  long shader latency on seed 1 only, and just 21 to 130 counted quads per
+  run return behind such a quad. The 40 runs of the blend_latency matrix
+  without `+late=1` were last run on the RTL of 33dc7f2, before this change;
+  only their eight seed-1 runs were run again, and they pass.
 - `make top-full` has not been run to the end. It records each result under
   the hash of the simulator's sources and skips the runs that passed on the
   same sources, so it can be stopped and started again (`make
@@ -175,6 +177,20 @@ weakness found by a test or by reading. The failing tests are also listed in
   e6bc9fa and the blend_latency matrix on 33dc7f2, and random with two
   instances on seed 9 has no result on any RTL. The results are in
   `doc/verification.rst` section 6.5.
+- After an abort caused by error responses on the render-fetch reads (ID 1),
+  qm_top accepts one more render-fetch read two or three cycles after abort
+  done, with no job running (interface sections 11.3 and 12.4). Its error
+  response then sets ERR.AXI, a new capture and an abort interrupt on an idle
+  instance, or aborts the next job. `abort_fetch` fails on seeds 1 to 6 and
+  `regs_capture` on seeds 1 and 4. Following such a stale response, an abort was also
+  seen to end with tile stores (ID 5) still being issued, and the triangle
+  input once not drained to TLAST. Those two were seen only after a stale
+  response and have not been isolated.
+- `pready` is low in the third cycle after `rst_n` rises, one cycle longer
+  than interface sections 12.1 and 12.5 allow, so an APB access started in
+  the first cycle after the release completes a cycle late (`regs`). The
+  reading counts the cycles as the harness reset check does, with the cycle
+  in which `rst_n` is first sampled high as the first of the two.
 - Four instances on seed 6 of the large random scene never build a list of
   two or more blocks, in the design or in the model (the scene's busiest
   tile holds 43 to 53 references per binner, which fit one block), so the run
@@ -191,19 +207,18 @@ weakness found by a test or by reading. The failing tests are also listed in
   header cannot use the constants of an include file. A changed field width
   must be carried to the ports by hand, and only Verilator's width warnings
   at the connections catch a miss.
-- Job start after an abort relies on software rule 1 of interface section
-  9.5 (every instance of a job is started, even after one has reported an
-  abort). A driver that stops starting instances after an error leaves owe
-  bits behind: the next job can then abort once, and a later job that does
-  not include the instance holding a stale bit can wait at its first
-  barrier. The start and abort model (`dv/murphi/qm_start_abort.m`) runs
-  three instances in `make model`; four instances pass (242,380 states) but
-  take 197 s and are not in the target. The model reacts to an abort in one
-  step, so the RTL's margin (an abort shown at least four cycles against a
-  three-cycle reaction) is checked by simulation only.
-- If another instance aborts in the one cycle between the end of a job and
-  its return to idle, the instance runs a short abort of its own after the
-  job has completed.
+- A driver that stops starting the instances of a job after an error is
+  safe only if it changes DESC_LO.TAG from one job to the next (interface
+  section 9.5). One that leaves the tag unchanged can still hang: the
+  instance it never started aborts on the stale owe bit when it is started
+  first in the next job, and the instance that owed it then waits at its
+  first barrier. No hardware rule can tell that case from a late start, so
+  the tag is needed. The start and abort model (`dv/murphi/qm_start_abort.m`)
+  runs three instances in `make model`. The version before the tag passed
+  with four instances (242,380 states, 197 s), and the current one was not
+  run with four. The model reacts to an abort in one step, so the RTL's
+  margin (an abort shown at least four cycles against a three-cycle
+  reaction) is checked by simulation only.
 - On sparse frames (one or two triangles per tile) the list fetch does not
   hide three DRAM round trips per tile. The qm_tile_sched unit test saw up
   to 1,126 cycles at the worst tile boundary of a sparse frame on seed 1
