@@ -305,30 +305,79 @@ Icarus compiler, and was not run on the current RTL. The ``qm_order`` and
 5.2 Top-level test on the netlist
 ---------------------------------
 
-``make gls-top``                runs one top-level test on ``qm_top`` built from the glue
+``make gls-top`` runs one top-level test on ``qm_top`` built from the glue
 netlist and the twelve unit netlists, linked as for the timing run of
 section 1. The netlist replaces the RTL in the Verilator harness of the
-top-level tests, with the same cell and macro models as the reset check.
-Verilator 5.052 takes those models as they are, sequential tables included,
-and simulates two states, so the check is of function and not of unknowns.
-The bound checkers refer to RTL signals and are left out. Yosys splits each
-bus between two units into one wire per bit, so the buses that the harness
-probes (``or_rt_data``, ``rs_or_bind_ctx`` and ``bl_obs_write_tag``) are put
-together again under their RTL names (``syn/gls_top_glue.py``). The test is
-the ``reverse_return`` scene on seed 1, one instance with two triangles on a
-32x32 RGBA8 target through to the color and sample stores, and it passes
-only on its own ``PASS`` line. ``GLS_TOP_RTL`` names units that are taken
-from their RTL instead, for a mixed run, and the build prints which parts are
-netlists. The target prints a ``QM_GLS_TOP`` line with the wall time and
-peak memory of the build and of the run.
+top-level tests, and the bound checkers are left out because they refer to
+RTL signals. Yosys splits each bus between two units into one wire per bit,
+so the buses that the harness probes (``or_rt_data``, ``rs_or_bind_ctx``
+and ``bl_obs_write_tag``) are put together again under their RTL names
+(``syn/gls_top_glue.py``). The test is the ``reverse_return`` scene on seed
+1, one instance with two triangles on a 32x32 RGBA8 target through to the
+color and sample stores, and it passes only on its own ``PASS`` line.
+``GLS_TOP_RTL`` names units that are taken from their RTL instead, for a
+mixed run, and the build prints which parts are netlists.
 
-The full netlist has not been simulated, and no top-level test has passed
-on a netlist. Not every unit netlist of the current RTL was built in time.
-A mixed build (``make gls-top`` with every unit but ``qm_setup`` in
-``GLS_TOP_RTL``) was stopped still in Verilator after 1,478 CPU seconds
-(1 hour 41 minutes on a loaded machine) and a peak of 5.2 GB, before any
-C++ was compiled, so a build of the whole netlist of 2.55 million cells is
-not expected to fit in the 24 GB of the machine here.
+A Verilator build of the whole netlist at once would hold all 2.55 million
+cells, and a flat build was estimated at about 17 GB. Each unit netlist is
+therefore cut into Verilator libraries (``--lib-create``), one per unit and
+one per module below it of at least ``GLS_TOP_BLOCK_CELLS`` cells (5,000),
+and each library is verilated and compiled alone against the wrappers of the
+libraries below it (``syn/gls_top_blocks.py``, ``syn/gls_blocks.mk``). The
+top build then verilates the glue netlist, the wrappers of the units and the
+harness, and links every library. Every step runs under a limit of
+``GLS_TOP_MEMORY_GB`` (6 GB) of virtual memory, with ``GLS_TOP_JOBS`` (2)
+steps at a time. A library whose files did not change is not built again,
+so a stopped build resumes where it stopped.
+
+Every cell instance is written out in place, as one assignment per output
+and one process per flop or latch, from the function section of its
+platform model (``syn/gls_cells.py``). The platform models keep each flop in
+a table with a notifier input, which gave every flop a trigger of its own in
+Verilator. The simulation has two states, so it checks function and not
+unknowns. ``make gls-cells`` runs before every build and compares the 202
+written-out cells with the platform models in Icarus, over every input
+value of a combinational cell and 400 random steps of a sequential one. It
+passes. A flop whose set and reset are both asserted can differ from its
+model when one of them is released first. That cannot happen in the
+netlists run here, where every flop with both pins has one of them driven
+by a tie-high cell.
+
+The table below gives the runs of ``make gls-top``, each the
+``reverse_return`` scene on seed 1 with the glue netlist and the unit
+netlists named, the other units in RTL. Every run took 4,587 clocks and
+wrote 640 store beats. Library time is the sum of the wall times of every
+verilate and compile step, and each memory figure is the peak resident size
+of the largest single process, both from ``/usr/bin/time``. The libraries of
+the later runs were built in parts beside the synthesis runs, with the same
+rules and limits, and ``make gls-top`` found them up to date.
+
+=== ====================== ========= ========= ============== =============== ============= ======
+Run Unit netlists          Cells     Libraries Library time   Top build       Run           Result
+=== ====================== ========= ========= ============== =============== ============= ======
+1   ``qm_resolve``         161,798   6         554 s, 0.44 GB 3 min 50 s,     27 s, 25 MB   pass
+                                                              1.08 GB
+2   run 1 and              836,132   34        3,233 s,       2 min 9 s,      1 min 35 s,   pass
+    ``qm_axi_regs``,                           0.77 GB        0.48 GB         75 MB
+    ``qm_raster``,
+    ``qm_tile_sched``,
+    ``qm_zs``
+3   run 2 and              1,111,011 47        4,314 s,       2 min 5 s,      1 min 34 s,   pass
+    ``qm_prim_in``,                            0.77 GB        0.72 GB         94 MB
+    ``qm_prim_wr``,
+    ``qm_setup``
+=== ====================== ========= ========= ============== =============== ============= ======
+
+No run has had every unit as a netlist. The runs are of the RTL of f51c617,
+glue netlist included. ``qm_bin_walk`` was synthesized too late for its
+libraries, and ``qm_list_wr``, ``qm_order`` and ``qm_blend`` were not
+synthesized from that RTL, so the whole netlist was not built. The libraries
+above took 3.9 s of step time per thousand cells on a machine loaded to
+about 20 runnable processes on eight processors, and no step went above
+0.8 GB. At that rate the libraries of all 2.55 million cells take about 2.8
+hours one step at a time, after the synthesis of the missing units, of which
+``qm_blend`` alone took 48 minutes. No module of the flat ``qm_blend``
+netlist has been through Verilator, so its memory is not known.
 
 6 Measured Results
 ==================
