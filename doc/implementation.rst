@@ -272,7 +272,7 @@ Unit          Outputs Result   RTL commit Run time
 qm_prim_in    11      pass     f51c617    15 s
 qm_prim_wr    8       pass     f51c617    15 s
 qm_setup      5       pass     f51c617    1 min 6 s
-qm_bin_walk   3       pass     434d0b1    \-
+qm_bin_walk   3       pass     f51c617    23 s
 qm_list_wr    11      pass     434d0b1    \-
 qm_raster     3       pass     f51c617    1 min 44 s
 qm_tile_sched 14      pass     f51c617    1 min 10 s
@@ -292,7 +292,7 @@ a reset fault, and the RTL is left as it is. The check counts it as a
 control output because it is a one-bit output. Every other control output
 of ``qm_zs`` is known in every sampled clock.
 
-The netlists of ``qm_prim_in``, ``qm_prim_wr``, ``qm_setup``,
+The netlists of ``qm_prim_in``, ``qm_prim_wr``, ``qm_setup``, ``qm_bin_walk``,
 ``qm_axi_regs``, ``qm_zs`` and ``qm_resolve`` give the synthesis figures of
 section 6. Those of ``qm_raster`` (227,527 cells, +286.4 ps) and
 ``qm_tile_sched`` (143,525 cells, +155.2 ps at WC) differ from them, and

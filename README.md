@@ -125,7 +125,8 @@ Other checks that were run:
 | Driver that stops after an error: a four-instance job fails with instance 1 never started, the next job on instances 0 and 1 under another tag (`abort_stop`) | passes, the next job completes and matches the model; on a copy of the tree that ignores the tag it hangs, as the RTL before the tag did (no handshake for 200,000 cycles) | `make top-full` |
 | Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
-| Gate-level reset check, every control output known after reset | passes on qm_prim_in, qm_prim_wr, qm_setup, qm_raster, qm_tile_sched, qm_axi_regs and qm_resolve on the current RTL (f51c617); qm_zs fails on one sample (zs_ra_hiz_narrow in the first clock after reset, while its valid is low); the passes of qm_bin_walk, qm_list_wr and qm_order at 434d0b1 and qm_blend at e6bc9fa are of older RTL and were not run again; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
+| Gate-level reset check, every control output known after reset | passes on qm_prim_in, qm_prim_wr, qm_setup, qm_raster, qm_tile_sched, qm_axi_regs and qm_resolve on the current RTL (f51c617); qm_zs fails on one sample (zs_ra_hiz_narrow in the first clock after reset, while its valid is low); qm_bin_walk passes at f51c617 too; the passes of qm_list_wr and qm_order at 434d0b1 and qm_blend at e6bc9fa are of older RTL and were not run again; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
+| Top-level test on the netlist, reverse_return scene on seed 1 | passes with eight of the twelve unit netlists and the glue netlist of f51c617, the other four units in RTL (1,111,011 cells in 47 libraries, 4,314 s of library steps, none above 0.8 GB, top build 2 min 5 s, run 1 min 34 s); the whole netlist has not been run; see `doc/implementation.rst` section 5.2 | `make gls-top` |
 | Time of `make ci` | 55 min 3 s on six processors of a loaded machine, commit 33dc7f2; every stage passed except coverage-check, which found three exclusion lines moved by the splits (corrected in b9b261f, after which the report of that run's data passes) | `.ci/run` pinned with `taskset -c 2-7` |
 | Time of `make ci` on two cores | 66 min 18 s with every stage on commit 9bc1a61 (top-quick 1,994 s, mutants 919 s, test 818 s), the other six processors loaded; missed | `.ci/run` pinned with `taskset -c 0,1` |
 
@@ -153,10 +154,18 @@ weakness found by a test or by reading. The failing tests are also listed in
   +195.1 ps since its chain table keeps its own copy of the return tag. `qm_top` was last timed as a whole (+9.5 ps, from the
   instance strap, now a false path) before the qm_order, qm_axi_regs and
   qm_list_bank splits, and has not been timed again.
-- Gate-level: qm_zs and qm_resolve have not been through `make gls`, and the passes of qm_setup, qm_raster, qm_blend and qm_order are of netlists of RTL that has changed since (port headers, size casts, the nothing-to-write rule, the late-result wait). The top-level test on the `qm_top` netlist
-  (`make gls-top`) has not completed. A mixed build with one unit as a
-  netlist was still in Verilator after 1,478 CPU s, and the whole netlist
-  would need about 17 GB for its flops alone in Verilator.
+- Gate-level: `make gls UNIT=qm_zs` fails on one sample, zs_ra_hiz_narrow
+  unknown in the first clock after reset while zs_ra_hiz_valid is low. The
+  raster reads the flag only with its valid, so it is no reset fault, and
+  the RTL is unchanged. The reset checks of qm_list_wr (434d0b1), qm_order
+  (434d0b1) and qm_blend (e6bc9fa) are of older RTL and were not run again.
+  The whole `qm_top` netlist has not been simulated: `make gls-top` passes
+  the reverse_return scene with eight unit netlists (qm_prim_in, qm_prim_wr,
+  qm_setup, qm_raster, qm_tile_sched, qm_axi_regs, qm_zs and qm_resolve) and
+  the glue netlist of f51c617, with qm_bin_walk, qm_list_wr, qm_order and
+  qm_blend in RTL. At the measured 3.9 s of library build per thousand cells
+  the whole netlist would take about 2.8 hours of build steps, and no
+  module of qm_blend has been through Verilator.
 - Blend latency with late tests: the successor of a quad that fails every
   sample of the late test is now released by the late result, and a parked
   quad with nothing to write no longer parks later quads. The `+late=1` runs
