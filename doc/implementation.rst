@@ -262,9 +262,12 @@ the like). The check passes only when none of them carries an unknown bit.
 
 The table below gives the result of ``make gls UNIT=<unit>`` on a netlist
 that ``make synth UNIT=<unit>`` built from the RTL of the commit given, with
-the wall time of the check on a loaded machine. Commit f51c617 is the
-current RTL. A unit on an older commit was not run again, and its result is
-of RTL that has changed since.
+the wall time of the check on a loaded machine. Commit ad45c53 is the
+current RTL. It differs from f51c617 in ``qm_axi_regs``, ``qm_tile_sched``,
+``qm_order``, ``qm_blend`` and ``qm_top`` only, and in a sideband field of
+``qm_defs.vh`` that only ``qm_tile_sched`` and ``qm_top`` use, so a result
+on f51c617 of another unit holds for the current RTL. A unit on an older
+commit was not run again, and its result is of RTL that has changed since.
 
 ============= ======= ======== ========== ========
 Unit          Outputs Result   RTL commit Run time
@@ -277,7 +280,7 @@ qm_list_wr    11      pass     434d0b1    \-
 qm_raster     3       pass     f51c617    1 min 44 s
 qm_tile_sched 14      pass     f51c617    1 min 10 s
 qm_order      8       pass     434d0b1    \-
-qm_axi_regs   31      pass     f51c617    27 s
+qm_axi_regs   31      pass     ad45c53    24 s
 qm_zs         9       fail     f51c617    2 min 46 s
 qm_resolve    22      pass     f51c617    27 s
 qm_blend      7       pass     e6bc9fa    12 min
