@@ -303,8 +303,9 @@ section 6 was not updated from these runs.
 The ``qm_axi_regs`` netlist has one control output more than at 434d0b1.
 The ``qm_blend`` check on e6bc9fa took a peak of 9.2 GB, most of it in the
 Icarus compiler, and was not run on the current RTL, whose synthesis takes
-48 minutes. The ``qm_list_wr`` and ``qm_blend`` rows are of RTL older than
-the current one.
+48 minutes, so its row is of older RTL. The files of ``qm_list_wr`` are the
+same at 434d0b1 and ad45c53, apart from the sideband field, and it was not
+run again.
 
 5.2 Top-level test on the netlist
 ---------------------------------
