@@ -65,8 +65,9 @@ self-test and the FP16 cross-check, on fixed seeds) and `make top-quick`
 coverage and assertions on, then `make coverage-check` (line, branch and
 toggle figures against 90%, exclusions in `dv/cov/exclusions.txt`, and the
 cover points of the verification plan), `make formal` and `make mutants`
-(planted faults of the units listed in `dv/mutants/units.txt`). Each stage's
-time goes to `build/ci/stages.txt`. Outside CI, `make top-full` runs every
+(planted faults of the units listed in `dv/mutants/units.txt`). The stages
+run in three lanes side by side, and each stage's start, end and CPU time go
+to `build/ci/stages.txt`. Outside CI, `make top-full` runs every
 top-level test and skips those that passed on the same sources
 (`make top-full-table` prints the results), `make model` runs the sideband protocol models (Debian
 package rumur), `make synth` synthesizes the units and times `qm_top`,
@@ -102,7 +103,7 @@ are the customer's.
 | Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met: 2,752,627 counted quads, every one written 12 cycles after its return (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency, RTL of 33dc7f2); with states that fail the late test (`+late=1`), 785,052 counted quads, worst 12, 888 of them returned within 12 cycles of the retire of an earlier quad at their position that failed every sample (seeds 1 to 3, one and four instances, both formats, 20 to 40 cycles of shader latency, and RGBA8 with 20 to 2,000 on seed 1) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 175 to 199 cycles on seeds 1 to 10 with one, two and four instances, 335 to 348 with the last two tiles together (RTL of 33dc7f2) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
 | Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,459 to 1,466 cycles (resolved color 189 to 193) on seed 1 with one, two and four instances, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
-| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_axi_regs at +64.3 ps and qm_list_wr at +70.8 ps, qm_order at +195.1 ps with the late-result wait, see `doc/implementation.rst` section 6 | `make synth UNIT=...` |
+| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_tile_sched at +37.2 ps, qm_axi_regs at +64.3 ps and qm_list_wr at +70.8 ps, qm_order at +195.1 ps with the late-result wait, see `doc/implementation.rst` section 6 | `make synth UNIT=...` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency; 23.2 at the top level with four instances and 64 reads outstanding (`read_depth`) | `make test` (`axi_regs`), `make top-full` (`read_depth`) |
 | Render fetch alone at the top level, 200 cycles of read latency (reported beside) | none | 64 reads outstanding, all of the render-fetch class, and 32.0 bytes per clock in its best 256 cycles (the 8 KB bitmap read at render start), on seed 1 with one instance on 128x96 with and without descriptor loads and with four on 256x256 with loads | `make top-quick` (`read_depth`), `make top-full` (`read_depth`, also `fetch_only=1`) |
 
@@ -114,9 +115,9 @@ Other checks that were run:
 | Verilog-2005 parsing: Icarus `-g2005` elaboration of `qm_top` and of each unit alone, Yosys `read_verilog` of every file with `QM_ASAP7_MACROS` | clean | `make lint` |
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds, on the coverage build with assertions on | `make test` in `make ci` |
-| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 24 runs passed before the owe bits; on the RTL with them, the runs that abort (abort_full, axi_error in five classes, the new abort_late), partial and random with four instances pass; on the RTL with the job tag, the runs that abort pass again, and the rest were not run again | `make top-quick` in `make ci` |
+| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 25 runs pass on seed 1 on the plain build with the scenes of shared vertices and the dealt blend codes (RTL of f51c617), 1,467 CPU s against 1,539 s before the change; on the RTL with the job tag, the runs that abort pass again | `make top-quick` in `make ci` |
 | Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,247), 99.7% of branches (1,915 of 1,920) and 96.6% of the toggle points of the modules without a procedural block; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
-| Cover points of the verification plan | 17 of 25 reached, the other 8 listed as known issues with their reasons | `make coverage-check` in `make ci` |
+| Cover points of the verification plan | 24 of 25 reached by the top-quick runs on seed 1 and the model self-test; `stop_joint` is reached in top-full only and listed as a known issue. Read from the logs of the plain build; on the coverage build only the first two runs were made (both pass) | `make top-quick` with `dv/cov/cover_check.py` (`make coverage-check` in `make ci`) |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
@@ -128,7 +129,7 @@ Other checks that were run:
 | Gate-level reset check, every control output known after reset | passes on qm_prim_in, qm_prim_wr, qm_setup, qm_bin_walk, qm_raster and qm_resolve on the RTL of f51c617, unchanged up to the current ad45c53, and on qm_tile_sched, qm_order and qm_axi_regs on ad45c53; qm_zs fails on one sample (zs_ra_hiz_narrow in the first clock after reset, while its valid is low); the passes of qm_list_wr at 434d0b1 (same unit files) and qm_blend at e6bc9fa were not run again; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
 | Top-level test on the netlist, reverse_return scene on seed 1 | passes with eight of the twelve unit netlists and the glue netlist of f51c617, the other four units in RTL (1,111,011 cells in 47 libraries, 4,314 s of library steps, none above 0.8 GB, top build 2 min 5 s, run 1 min 34 s); the whole netlist has not been run; see `doc/implementation.rst` section 5.2 | `make gls-top` |
 | Time of `make ci` | 55 min 3 s on six processors of a loaded machine, commit 33dc7f2; every stage passed except coverage-check, which found three exclusion lines moved by the splits (corrected in b9b261f, after which the report of that run's data passes) | `.ci/run` pinned with `taskset -c 2-7` |
-| Time of `make ci` on two cores | 66 min 18 s with every stage on commit 9bc1a61 (top-quick 1,994 s, mutants 919 s, test 818 s), the other six processors loaded; missed | `.ci/run` pinned with `taskset -c 0,1` |
+| Time of `make ci` on two cores | 43 min 58 s with every stage passing on commit 2da3f8f, stages in three lanes (top-quick 0 to 2,609 s, test 0 to 1,175 s, mutants 1,175 to 1,937 s), 5,348 CPU s; 47 min 19 s for commit f51c617 with the stages in sequence on the same machine; met | `make -j1 ci` on a clean clone pinned with `taskset -c 0,1`, the other six processors loaded |
 
 ## Known issues
 
@@ -149,8 +150,10 @@ weakness found by a test or by reading. The failing tests are also listed in
   capturing flops to hold repair, and a block cut from its unit gets the
   full port budgets on its cut boundary. Hold, BC and recovery checks have
   run on no finished layout of the current RTL.
-- Timing margins after synthesis are thin in qm_axi_regs (+64.3 ps, a path
-  in the unchanged read arbiter) and qm_list_wr (+70.8 ps). qm_order gives
+- Timing margins after synthesis are thin in qm_tile_sched (+37.2 ps, the
+  primitive cache unpin behind an inverter with 25 loads, +155.2 ps on the
+  RTL before the bitmap request change), qm_axi_regs (+64.3 ps, a path in
+  the unchanged read arbiter) and qm_list_wr (+70.8 ps). qm_order gives
   +195.1 ps since its chain table keeps its own copy of the return tag. `qm_top` was last timed as a whole (+9.5 ps, from the
   instance strap, now a false path) before the qm_order, qm_axi_regs and
   qm_list_bank splits, and has not been timed again.
@@ -186,32 +189,26 @@ weakness found by a test or by reading. The failing tests are also listed in
   e6bc9fa and the blend_latency matrix on 33dc7f2, and random with two
   instances on seed 9 has no result on any RTL. The results are in
   `doc/verification.rst` section 6.5.
-- After an abort caused by error responses on the render-fetch reads (ID 1),
-  qm_top accepts one more render-fetch read two or three cycles after abort
-  done, with no job running (interface sections 11.3 and 12.4). Its error
-  response then sets ERR.AXI, a new capture and an abort interrupt on an idle
-  instance, or aborts the next job. `abort_fetch` fails on seeds 1 to 6 and
-  `regs_capture` on seeds 1 and 4. Following such a stale response, an abort was also
-  seen to end with tile stores (ID 5) still being issued, and the triangle
-  input once not drained to TLAST. Those two were seen only after a stale
-  response and have not been isolated.
-- `pready` is low in the third cycle after `rst_n` rises, one cycle longer
-  than interface sections 12.1 and 12.5 allow, so an APB access started in
-  the first cycle after the release completes a cycle late (`regs`). The
-  reading counts the cycles as the harness reset check does, with the cycle
-  in which `rst_n` is first sampled high as the first of the two.
-- Four instances on seed 6 of the large random scene never build a list of
-  two or more blocks, in the design or in the model (the scene's busiest
-  tile holds 43 to 53 references per binner, which fit one block), so the run
-  misses that cover point in every mode. The same seed with `+hot=2`
-  reaches it and is in top-full.
-- Eight cover points of the verification plan are not reached by the CI
-  runs and are listed: six only by top-full tests (`stop_ended`,
-  `stop_joint`, `decerr_read`, `decerr_write`, `bad_tag`, `bad_discard`),
-  and `block_close` and `blend_mix` by no run, because the random scenes
-  share no vertex and the top-quick states use few blend codes.
-  `entry_straddle` is reached by the seed 1 scenes and no run requires it.
-- `make ci` time: `.ci/run` on two processors took 66 minutes and 18 seconds with every stage, against the 60 minutes that CI allows. top-quick on the coverage build takes 1,994 s of it and the mutants 919 s. No test was moved to top-full, because the test lists are the architect's to change.
+- A render-fetch bitmap read that was waiting at an abort used to be issued
+  two or three cycles after abort done. It is dropped at the abort since
+  commit e5b89d6, and `abort_fetch` and `regs_capture` pass on seeds 1 to 6.
+  Before that, an abort that followed such a stale response was seen once to
+  end with tile stores (ID 5) still being issued, and once with the triangle
+  input not drained to TLAST. Neither was isolated. Neither was seen in the
+  twelve runs of the two tests after the change, which produce no stale
+  response, so a cause of their own is not ruled out.
+- `regs` fails because `pready` is low in cycle 10 when `rst_n` is low in
+  cycle 7 and high in cycle 8, so a write with its setup in cycle 8 completes
+  in cycle 11. The test counts cycle 8 as the first cycle after the rise and
+  expects the write done in cycle 10 (interface sections 11.2, 12.1 and
+  12.5). The RTL counts cycle 8 as the cycle of the rise, keeps `pready` low
+  in cycles 9 and 10 and completes an access started in cycle 9 in cycle 11.
+  Which count the specification means is open.
+- The cover point `stop_joint` of the verification plan is not reached by
+  the CI runs and is listed: only partial_sync, in top-full, raises stop on
+  every instance in one cycle. `entry_straddle` is reached by the seed 1
+  scenes and no run requires it.
+- `make ci` time on two cores: 43 min 58 s on this machine, but commit 9bc1a61 took 66 min 18 s on an earlier machine where every stage took about twice the CPU time, so a runner as slow as that one can still miss the 60 minutes. The lanes also add about 17% of CPU time, because more processes than processors share the two cores.
 - Port widths of the RTL modules are numbers, because a Verilog-2005 ANSI
   header cannot use the constants of an include file. A changed field width
   must be carried to the ports by hand, and only Verilator's width warnings
