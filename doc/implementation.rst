@@ -262,11 +262,12 @@ the like). The check passes only when none of them carries an unknown bit.
 
 The table below gives the result of ``make gls UNIT=<unit>`` on a netlist
 that ``make synth UNIT=<unit>`` built from the RTL of the commit given, with
-the wall time of the check on a loaded machine. Commit ad45c53 is the
-current RTL. It differs from f51c617 in ``qm_axi_regs``, ``qm_tile_sched``,
-``qm_order``, ``qm_blend`` and ``qm_top`` only, and in a sideband field of
-``qm_defs.vh`` that only ``qm_tile_sched`` and ``qm_top`` use, so a result
-on f51c617 of another unit holds for the current RTL. A unit on an older
+the wall time of the check on a loaded machine. Commit 6e3afd6 is the
+current RTL. It differs from ad45c53 in ``qm_ts_order`` of ``qm_tile_sched``
+only. Commit ad45c53 differs from f51c617 in ``qm_axi_regs``,
+``qm_tile_sched``, ``qm_order``, ``qm_blend`` and ``qm_top`` only, and in a
+sideband field of ``qm_defs.vh`` that only ``qm_tile_sched`` and ``qm_top``
+use, so a result on f51c617 of another unit holds for the current RTL. A unit on an older
 commit was not run again, and its result is of RTL that has changed since.
 
 ============= ======= ======== ========== ========
