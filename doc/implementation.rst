@@ -279,7 +279,7 @@ qm_setup      5       pass     f51c617    1 min 6 s
 qm_bin_walk   3       pass     f51c617    23 s
 qm_list_wr    11      pass     434d0b1    \-
 qm_raster     3       pass     f51c617    1 min 44 s
-qm_tile_sched 14      pass     ad45c53    47 s
+qm_tile_sched 14      pass     6e3afd6    40 s
 qm_order      8       pass     ad45c53    34 s
 qm_axi_regs   31      pass     ad45c53    24 s
 qm_zs         9       fail     f51c617    2 min 46 s
@@ -299,7 +299,7 @@ of ``qm_zs`` is known in every sampled clock.
 The netlists of ``qm_prim_in``, ``qm_prim_wr``, ``qm_setup``, ``qm_bin_walk``,
 ``qm_order``, ``qm_axi_regs``, ``qm_zs`` and ``qm_resolve`` give the
 synthesis figures of section 6. Those of ``qm_raster`` (227,527 cells, +286.4 ps) and
-``qm_tile_sched`` (143,319 cells, +177.4 ps at WC) differ from them, and
+``qm_tile_sched`` (144,400 cells, +189.8 ps at WC) differ from them, and
 section 6 was not updated from these runs.
 The ``qm_axi_regs`` netlist has one control output more than at 434d0b1.
 The ``qm_blend`` check on e6bc9fa took a peak of 9.2 GB, most of it in the
