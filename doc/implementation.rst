@@ -32,6 +32,11 @@ File                            Content
 ``syn/pnr_report.tcl``          routing and two-corner timing after the flow
 ``syn/pnr_table.sh``            table of every block from its last run
 ``syn/gls_tb.py``               reset testbench written from a netlist
+``syn/gls_top.mk``              the ``gls-top`` and ``gls-cells`` targets
+``syn/gls_top_glue.py``         glue netlist prepared for the harness
+``syn/gls_top_blocks.py``       unit netlists cut into Verilator libraries
+``syn/gls_blocks.mk``           build rules of those libraries
+``syn/gls_cells.py``            two-state cell functions and their check
 ``syn/top_sta.tcl``             timing of ``qm_top`` from the unit netlists
 ``syn/unit_netlist.awk``        unit prefix on the submodules of a netlist
 ``dv/models/*.v``               simulation models of the RAM macros
@@ -97,6 +102,8 @@ Command                         Result
 ``make pnr-report BLOCK=...``   the report of a finished layout again
 ``make pnr-table``              table of every block from its last run
 ``make gls UNIT=qm_prim_wr``    reset check of the netlist from ``make synth``
+``make gls-cells``              written-out cells against the platform models
+``make gls-top``                one top-level test on the ``qm_top`` netlist
 =============================== ================================================
 
 ``make synth`` prints one line that starts with ``QM_SYNTH`` and gives the
@@ -254,35 +261,52 @@ a handshake, interrupt or status word as a whole word (``valid``,
 the like). The check passes only when none of them carries an unknown bit.
 
 The table below gives the result of ``make gls UNIT=<unit>`` on a netlist
-that ``make synth UNIT=<unit>`` built from the RTL of the commit in the last
-column. A unit marked "not run" had no netlist of recent RTL in time, and its
-earlier pass on older RTL is not counted.
+that ``make synth UNIT=<unit>`` built from the RTL of the commit given, with
+the wall time of the check on a loaded machine. Commit 6e3afd6 is the
+current RTL. It differs from ad45c53 in ``qm_ts_order`` of ``qm_tile_sched``
+only. Commit ad45c53 differs from f51c617 in ``qm_axi_regs``,
+``qm_tile_sched``, ``qm_order``, ``qm_blend`` and ``qm_top`` only, and in a
+sideband field of ``qm_defs.vh`` that only ``qm_tile_sched`` and ``qm_top``
+use, so a result on f51c617 of another unit holds for the current RTL. A unit on an older
+commit was not run again, and its result is of RTL that has changed since.
 
-============= ======= ======== =========
-Unit          Outputs Result   Commit
-============= ======= ======== =========
-qm_prim_in    11      pass     434d0b1
-qm_prim_wr    8       pass     434d0b1
-qm_setup      5       pass     e6bc9fa
-qm_bin_walk   3       pass     434d0b1
-qm_list_wr    11      pass     434d0b1
-qm_raster     3       pass     e6bc9fa
-qm_tile_sched 14      pass     54c8c0f
-qm_order      8       pass     434d0b1
-qm_axi_regs   30      pass     434d0b1
-qm_zs         \-      not run  \-
-qm_resolve    \-      not run  \-
-qm_blend      7       pass     e6bc9fa
-============= ======= ======== =========
+============= ======= ======== ========== ========
+Unit          Outputs Result   RTL commit Run time
+============= ======= ======== ========== ========
+qm_prim_in    11      pass     f51c617    15 s
+qm_prim_wr    8       pass     f51c617    15 s
+qm_setup      5       pass     f51c617    1 min 6 s
+qm_bin_walk   3       pass     f51c617    23 s
+qm_list_wr    11      pass     434d0b1    \-
+qm_raster     3       pass     f51c617    1 min 44 s
+qm_tile_sched 14      pass     6e3afd6    40 s
+qm_order      8       pass     ad45c53    34 s
+qm_axi_regs   31      pass     ad45c53    24 s
+qm_zs         9       fail     f51c617    2 min 46 s
+qm_resolve    22      pass     f51c617    27 s
+qm_blend      7       pass     e6bc9fa    12 min
+============= ======= ======== ========== ========
 
-The control outputs of ``qm_setup`` are ``su_idle``, ``pw_su_ready``,
-``ts_su_ready``, ``su_bw_valid`` and ``su_ra_valid``. Those of
-``qm_raster`` are ``su_ra_ready``, ``ra_zs_valid`` and ``ra_idle``, and
-those of ``qm_blend`` are ``bl_rt_ready``, ``bl_rs_done_valid``,
-``bl_rs_done_ctx``, ``bl_rs_done_cslot``, ``bl_ax_discard_err``, ``bl_idle``
-and ``bl_obs_write_valid``. The synthesis figures of these three netlists
-equal those of section 6. The ``qm_blend`` check took 12 minutes and a peak
-of 9.2 GB, most of it in the Icarus compiler.
+The ``qm_zs`` check finds one unknown sample: ``zs_ra_hiz_narrow`` in the
+first clock after reset, while ``zs_ra_hiz_valid`` is low. The flag is the
+exact bit of a HiZ report, which follows the range tree and the pair stage
+of ``qm_zs_hiz`` without a reset and is known one clock later. ``qm_raster``
+reads it only together with ``zs_ra_hiz_valid``, so the unknown value is not
+a reset fault, and the RTL is left as it is. The check counts it as a
+control output because it is a one-bit output. Every other control output
+of ``qm_zs`` is known in every sampled clock.
+
+The netlists of ``qm_prim_in``, ``qm_prim_wr``, ``qm_setup``, ``qm_bin_walk``,
+``qm_order``, ``qm_axi_regs``, ``qm_zs`` and ``qm_resolve`` give the
+synthesis figures of section 6. Those of ``qm_raster`` (227,527 cells, +286.4 ps) and
+``qm_tile_sched`` (144,400 cells, +189.8 ps at WC) differ from them, and
+section 6 was not updated from these runs.
+The ``qm_axi_regs`` netlist has one control output more than at 434d0b1.
+The ``qm_blend`` check on e6bc9fa took a peak of 9.2 GB, most of it in the
+Icarus compiler, and was not run on the current RTL, whose synthesis takes
+48 minutes, so its row is of older RTL. The files of ``qm_list_wr`` are the
+same at 434d0b1 and ad45c53, apart from the sideband field, and it was not
+run again.
 
 5.2 Top-level test on the netlist
 ---------------------------------
@@ -290,27 +314,76 @@ of 9.2 GB, most of it in the Icarus compiler.
 ``make gls-top`` runs one top-level test on ``qm_top`` built from the glue
 netlist and the twelve unit netlists, linked as for the timing run of
 section 1. The netlist replaces the RTL in the Verilator harness of the
-top-level tests, with the same cell and macro models as the reset check.
-Verilator 5.052 takes those models as they are, sequential tables included,
-and simulates two states, so the check is of function and not of unknowns.
-The bound checkers refer to RTL signals and are left out. Yosys splits each
-bus between two units into one wire per bit, so the buses that the harness
-probes (``or_rt_data``, ``rs_or_bind_ctx`` and ``bl_obs_write_tag``) are put
-together again under their RTL names (``syn/gls_top_glue.py``). The test is
-the ``reverse_return`` scene on seed 1, one instance with two triangles on a
-32x32 RGBA8 target through to the color and sample stores, and it passes
-only on its own ``PASS`` line. ``GLS_TOP_RTL`` names units that are taken
-from their RTL instead, for a mixed run, and the build prints which parts are
-netlists. The target prints a ``QM_GLS_TOP`` line with the wall time and
-peak memory of the build and of the run.
+top-level tests, and the bound checkers are left out because they refer to
+RTL signals. Yosys splits each bus between two units into one wire per bit,
+so the buses that the harness probes (``or_rt_data``, ``rs_or_bind_ctx``
+and ``bl_obs_write_tag``) are put together again under their RTL names
+(``syn/gls_top_glue.py``). The test is the ``reverse_return`` scene on seed
+1, one instance with two triangles on a 32x32 RGBA8 target through to the
+color and sample stores, and it passes only on its own ``PASS`` line.
+``GLS_TOP_RTL`` names units that are taken from their RTL instead, for a
+mixed run, and the build prints which parts are netlists.
 
-The full netlist has not been simulated, and no top-level test has passed
-on a netlist. Not every unit netlist of the current RTL was built in time.
-A mixed build (``make gls-top`` with every unit but ``qm_setup`` in
-``GLS_TOP_RTL``) was stopped still in Verilator after 1,478 CPU seconds
-(1 hour 41 minutes on a loaded machine) and a peak of 5.2 GB, before any
-C++ was compiled, so a build of the whole netlist of 2.55 million cells is
-not expected to fit in the 24 GB of the machine here.
+A Verilator build of the whole netlist at once would hold all 2.55 million
+cells, and a flat build was estimated at about 17 GB. Each unit netlist is
+therefore cut into Verilator libraries (``--lib-create``), one per unit and
+one per module below it of at least ``GLS_TOP_BLOCK_CELLS`` cells (5,000),
+and each library is verilated and compiled alone against the wrappers of the
+libraries below it (``syn/gls_top_blocks.py``, ``syn/gls_blocks.mk``). The
+top build then verilates the glue netlist, the wrappers of the units and the
+harness, and links every library. Every step runs under a limit of
+``GLS_TOP_MEMORY_GB`` (6 GB) of virtual memory, with ``GLS_TOP_JOBS`` (2)
+steps at a time. A library whose files did not change is not built again,
+so a stopped build resumes where it stopped.
+
+Every cell instance is written out in place, as one assignment per output
+and one process per flop or latch, from the function section of its
+platform model (``syn/gls_cells.py``). The platform models keep each flop in
+a table with a notifier input, which gave every flop a trigger of its own in
+Verilator. The simulation has two states, so it checks function and not
+unknowns. ``make gls-cells`` runs before every build and compares the 202
+written-out cells with the platform models in Icarus, over every input
+value of a combinational cell and 400 random steps of a sequential one. It
+passes. A flop whose set and reset are both asserted can differ from its
+model when one of them is released first. That cannot happen in the
+netlists run here, where every flop with both pins has one of them driven
+by a tie-high cell.
+
+The table below gives the runs of ``make gls-top``, each the
+``reverse_return`` scene on seed 1 with the glue netlist and the unit
+netlists named, the other units in RTL. Every run took 4,587 clocks and
+wrote 640 store beats. Library time is the sum of the wall times of every
+verilate and compile step, and each memory figure is the peak resident size
+of the largest single process, both from ``/usr/bin/time``. The libraries of
+the later runs were built in parts beside the synthesis runs, with the same
+rules and limits, and ``make gls-top`` found them up to date.
+
+=== ====================== ========= ========= ============== =============== ============= ======
+Run Unit netlists          Cells     Libraries Library time   Top build       Run           Result
+=== ====================== ========= ========= ============== =============== ============= ======
+1   ``qm_resolve``         161,798   6         554 s, 0.44 GB 3 min 50 s,     27 s, 25 MB   pass
+                                                              1.08 GB
+2   run 1 and              836,132   34        3,233 s,       2 min 9 s,      1 min 35 s,   pass
+    ``qm_axi_regs``,                           0.77 GB        0.48 GB         75 MB
+    ``qm_raster``,
+    ``qm_tile_sched``,
+    ``qm_zs``
+3   run 2 and              1,111,011 47        4,314 s,       2 min 5 s,      1 min 34 s,   pass
+    ``qm_prim_in``,                            0.77 GB        0.72 GB         94 MB
+    ``qm_prim_wr``,
+    ``qm_setup``
+=== ====================== ========= ========= ============== =============== ============= ======
+
+No run has had every unit as a netlist. The runs are of the RTL of f51c617,
+glue netlist included. ``qm_bin_walk`` was synthesized too late for its
+libraries, and ``qm_list_wr``, ``qm_order`` and ``qm_blend`` were not
+synthesized from that RTL, so the whole netlist was not built. The libraries
+above took 3.9 s of step time per thousand cells on a machine loaded to
+about 20 runnable processes on eight processors, and no step went above
+0.8 GB. At that rate the libraries of all 2.55 million cells take about 2.8
+hours one step at a time, after the synthesis of the missing units, of which
+``qm_blend`` alone took 48 minutes. No module of the flat ``qm_blend``
+netlist has been through Verilator, so its memory is not known.
 
 6 Measured Results
 ==================
