@@ -282,19 +282,19 @@ qm_raster     3       pass     f51c617    1 min 44 s
 qm_tile_sched 14      pass     6e3afd6    40 s
 qm_order      8       pass     ad45c53    34 s
 qm_axi_regs   31      pass     ad45c53    24 s
-qm_zs         9       fail     f51c617    2 min 46 s
+qm_zs         9       pass     f51c617    1 min 19 s
 qm_resolve    22      pass     f51c617    27 s
 qm_blend      7       pass     e6bc9fa    12 min
 ============= ======= ======== ========== ========
 
-The ``qm_zs`` check finds one unknown sample: ``zs_ra_hiz_narrow`` in the
-first clock after reset, while ``zs_ra_hiz_valid`` is low. The flag is the
-exact bit of a HiZ report, which follows the range tree and the pair stage
-of ``qm_zs_hiz`` without a reset and is known one clock later. ``qm_raster``
-reads it only together with ``zs_ra_hiz_valid``, so the unknown value is not
-a reset fault, and the RTL is left as it is. The check counts it as a
-control output because it is a one-bit output. Every other control output
-of ``qm_zs`` is known in every sampled clock.
+A one-bit output that is a field of a beat is checked only while the valid
+of its beat is high. ``syn/gls_tb.py`` names each such output with its valid,
+and there is one: ``zs_ra_hiz_narrow`` of ``qm_zs``, the exact bit of a HiZ
+report, which follows the range tree and the pair stage of ``qm_zs_hiz``
+without a reset and is unknown in the first clock after reset.
+``qm_raster`` reads it only together with ``zs_ra_hiz_valid``. Counted as a
+control output it failed the check on that one sample, and every other
+control output of ``qm_zs`` was known in every sampled clock.
 
 The netlists of ``qm_prim_in``, ``qm_prim_wr``, ``qm_setup``, ``qm_bin_walk``,
 ``qm_order``, ``qm_axi_regs``, ``qm_zs`` and ``qm_resolve`` give the

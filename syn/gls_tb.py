@@ -15,6 +15,13 @@ CONTROL = re.compile(
 )
 PORT = re.compile(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s*)?([A-Za-z_]\w*)\s*;")
 
+# One-bit outputs that are payload of a valid, checked only while it is high.
+# zs_ra_hiz_narrow is a field of the HiZ range beat, and qm_raster reads it
+# only with zs_ra_hiz_valid. Its exact flag has no reset and flushes later.
+QUALIFIED = {
+    "zs_ra_hiz_narrow": "zs_ra_hiz_valid",
+}
+
 RESET_CYCLES = 8
 CHECK_CYCLES = 32
 HALF_PERIOD_NS = 0.938
@@ -52,6 +59,9 @@ def main():
     controls = [
         (n, w) for n, w in outputs if CONTROL.search(n) or (w == 1 and not n.endswith("last"))
     ]
+    for name, valid in QUALIFIED.items():
+        if name in names and valid not in names:
+            sys.exit(f"gls_tb: {design} has {name} but not its valid {valid}")
     if not controls:
         sys.exit(f"gls_tb: {design} has no control outputs to check")
 
@@ -76,7 +86,11 @@ def main():
     lines.append(f"    for (cycle = 0; cycle < {CHECK_CYCLES}; cycle = cycle + 1) begin")
     lines.append("      @(negedge clk);")
     for name, _ in controls:
-        lines.append(f"      if (^{name} === 1'bx) begin")
+        valid = QUALIFIED.get(name)
+        if valid:
+            lines.append(f"      if ({valid} !== 1'b0 && ^{name} === 1'bx) begin")
+        else:
+            lines.append(f"      if (^{name} === 1'bx) begin")
         lines.append(f'        $display("X on {name} = %b in cycle %0d", {name}, cycle);')
         lines.append("        unknown = unknown + 1;")
         lines.append("      end")
