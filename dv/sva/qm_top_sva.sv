@@ -79,13 +79,14 @@ module qm_top_sva (
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Reset and the two cycles after release
+  // Reset and cycles R to R + 2
   // ---------------------------------------------------------------------------
-  // The reset synchronizer holds the units for two more cycles, and the ports
-  // must stay quiet over them too. Checks start after the first edge seen in
-  // reset, because flops have no defined value before it.
+  // Cycle R is the first with rst_n high. The reset synchronizer holds the
+  // units through R + 2, and the ports must stay quiet over those cycles too.
+  // Checks start after the first edge seen in reset, because flops have no
+  // defined value before it.
   logic       armed_q;
-  logic [1:0] release_q;
+  logic [2:0] release_q;
 
   initial armed_q = 1'b0;
 
@@ -99,11 +100,11 @@ module qm_top_sva (
     if (!rst_n) begin
       release_q <= '0;
     end else begin
-      release_q <= {release_q[0], 1'b1};
+      release_q <= {release_q[1:0], 1'b1};
     end
   end
 
-  wire held = !rst_n || !release_q[1];
+  wire held = !rst_n || !release_q[2];
   wire settling = armed_q && held;
 
   a_reset_ready_low :

@@ -580,8 +580,8 @@ class Harness {
     }
   }
 
-  // In reset and for two cycles after, no ready, no valid, no interrupt and
-  // a zero sideband bundle
+  // In reset and in cycles R to R + 2 (R the first with rst_n high), no
+  // ready, no valid, no interrupt and a zero sideband bundle
   void check_quiet(const Top &top, int instance) {
     if (!quiet_cycles_) return;
     bool bundle = false;
@@ -593,7 +593,7 @@ class Harness {
 
   void apply_reset(int cycles) {
     for (Top *top : tops_) top->rst_n = 0;
-    quiet_cycles_ = (uint64_t)cycles + 2;
+    quiet_cycles_ = (uint64_t)cycles + 3;
     for (size_t i = 0; i < tops_.size(); i++) {
       ports_[i]->reset();
       shaders_[i]->reset();
@@ -602,7 +602,7 @@ class Harness {
     }
     for (int k = 0; k < cycles; k++) clock();
     for (Top *top : tops_) top->rst_n = 1;
-    for (int k = 0; k < 2; k++) clock();
+    for (int k = 0; k < 3; k++) clock();
   }
 
   // ---------------------------------------------------------------------------

@@ -216,7 +216,7 @@ class RegsAudit {
     if (quiet_) {
       if (top.s_tri_tready || top.s_ret_tready || top.m_quad_tvalid || top.m_axi_arvalid || top.m_axi_awvalid ||
           top.m_axi_wvalid || top.pready || top.irq || bundle)
-        note(who + "not quiet in reset or in the two cycles after it (11.2)");
+        note(who + "not quiet in reset or in cycles R to R + 2 (11.2)");
       return;
     }
     if (check_pready_ && !top.pready && !pready_noted_[i]++) note(who + "pready low outside reset (12.1, no wait states)");
@@ -272,8 +272,9 @@ class RegsAudit {
     failure_.addr = addr;
   }
 
-  // Reset of every instance, rst_n low for the given cycles. The two cycles
-  // after the release are left to the caller when hold is false.
+  // Reset of every instance, rst_n low for the given cycles. Returns with
+  // the next cycle R, the first with rst_n high, and the quiet check armed
+  // for R to R + 2.
   void assert_reset(int cycles) {
     for (Top *top : tops_) top->rst_n = 0;
     quiet_ = (uint64_t)cycles;
@@ -291,13 +292,12 @@ class RegsAudit {
       ar_addr_[id].clear();
       aw_addr_[id].clear();
     }
-    quiet_ = 2;
+    quiet_ = 3;
   }
 
   void apply_reset(int cycles) {
     assert_reset(cycles);
-    clock();
-    clock();
+    idle(3);
   }
 
   void idle(int cycles) {
@@ -354,28 +354,40 @@ class RegsAudit {
   }
 
   // ---------------------------------------------------------------------------
-  // 12.5: access started in the first cycle after rst_n rises
+  // 12.5: writes started in cycles R, R + 1 and R + 2
   // ---------------------------------------------------------------------------
+  // Each write goes in its own reset and writes its own value, so the read
+  // back shows that the write had its effect. Completion is required in R + 3
+  // or R + 4. The start in R goes last and leaves IRQ_ENABLE at DONE and
+  // ABORT for reset_values.
   void reset_entry() {
+    reset_entry_write(1, QM_IRQ_ENABLE_DONE_MASK);
+    reset_entry_write(2, QM_IRQ_ENABLE_ABORT_MASK);
+    reset_entry_write(0, QM_IRQ_ENABLE_DONE_MASK | QM_IRQ_ENABLE_ABORT_MASK);
+  }
+
+  void reset_entry_write(int start, uint32_t value) {
+    const uint64_t earliest = 3, latest = 4;
+    std::string when = "write started in cycle R + " + std::to_string(start);
     assert_reset(8);
+    uint64_t rise = cycle_;
+    idle(start);
     ApbTb<Top> &apb = *apbs_[0];
     apb.results.clear();
-    uint64_t rise = cycle_;
-    apb.write(QM_REG_IRQ_ENABLE, QM_IRQ_ENABLE_DONE_MASK | QM_IRQ_ENABLE_ABORT_MASK);
+    apb.write(QM_REG_IRQ_ENABLE, value);
     for (int k = 0; k < 16 && apb.results.empty(); k++) clock();
     if (apb.results.empty()) {
-      note("write started in the first cycle after rst_n rose never completed (12.5)");
+      note(when + " never completed (12.5)");
       apb.reset();
       return;
     }
     const ApbResult &r = apb.results.back();
-    uint64_t after = r.cycle - rise;
-    std::printf("reset entry: write started in cycle 0 after the release completed in cycle %llu\n",
-                (unsigned long long)after);
-    if (after != 2) note("write started with the release completed in cycle " + std::to_string(after) + ", not 2 (12.5)");
-    if (r.slverr) note("write started with the release completed with PSLVERR (12.5)");
-    expect(0, QM_REG_IRQ_ENABLE, QM_IRQ_ENABLE_DONE_MASK | QM_IRQ_ENABLE_ABORT_MASK,
-           "write in the first cycle after reset has its normal effect, 12.5");
+    uint64_t done = r.cycle - rise;
+    std::printf("reset entry: %s completed in cycle R + %llu\n", when.c_str(), (unsigned long long)done);
+    if (done < earliest || done > latest)
+      note(when + " completed in cycle R + " + std::to_string(done) + ", not in R + 3 or R + 4 (12.5)");
+    if (r.slverr) note(when + " completed with PSLVERR (12.5)");
+    expect(0, QM_REG_IRQ_ENABLE, value, when + " has its normal effect, 12.5");
   }
 
   // Every register and counter at its reset value
