@@ -130,9 +130,10 @@ AXI write                   same burst rules, WLAST on the last beat, AW and W s
                             in the tile record arrays
 quad dispatch               tag not in flight, nonzero mask, zero pad bits, state in the
                             table, every masked sample inside the target and covered
-reset                       from reset until two cycles after, the ready outputs of the
-                            streams, every AXI valid, PREADY and ``irq`` low and the
-                            sideband bundle zero
+reset                       while ``rst_n`` is low and in cycles R, R + 1 and R + 2 (R
+                            the first cycle with ``rst_n`` high), the ready outputs of
+                            the streams, every AXI valid, PREADY and ``irq`` low and
+                            the sideband bundle zero
 tile lists                  snapshot at every end-of-binning barrier, equal as sets of
                             (sequence, reference) per tile, in sequence order, record
                             fields consistent with the chain, reserved record bytes zero
@@ -391,15 +392,14 @@ abort_stop          a driver that stops after an error: four instances, DECERR o
                     bit and images that match the model
 bad_tag             returns with tags not in flight
 regs                two instances, no model comparison. The register rules of section
-                    6.6 checked through APB from reset: a write started in the first
-                    cycle after ``rst_n`` rises, every reset value, every word offset of
+                    6.6 checked through APB from reset: writes started in cycles R,
+                    R + 1 and R + 2 of three resets, every reset value, every word offset of
                     ``paddr`` read and written, read-only and write-only registers,
                     unnamed bits, ERR and IRQ_STATUS semantics, refused DESC_LO writes,
                     CTRL with and without a job, four jobs of 150 triangles on 96x64
                     (one refused start while busy, one software abort), a reset with
                     every register changed, and CTRL.ABORT to an instance not yet
-                    started. ``pready`` must be high in every cycle after the two
-                    cycles that follow the release of reset
+                    started. ``pready`` must be high in every cycle from R + 3 on
 regs_capture        one instance, four jobs: every bin write (ID 4) fails, then every
                     render-fetch read (ID 1) fails with ERR.AXI still set, then again
                     after ERR.AXI is cleared, then a job without error. ERR_INFO and
@@ -1204,11 +1204,11 @@ test that checks each now. The expected values come from the specification.
 ================================================= ============ ===================================
 Rule                                              Section      Test
 ================================================= ============ ===================================
-``pready`` high in every cycle after reset, no    12.1         regs
+``pready`` high in every cycle from R + 3 on, no  12.1         regs
 wait states
-an access started in the first cycle after        12.5         regs
-``rst_n`` rises completes two cycles later and
-has its normal effect (the unit test reads only)
+a write started in cycle R, R + 1 or R + 2        12.5         regs
+completes in R + 3 or R + 4 and has its normal
+effect (the unit test reads only)
 every register and counter at its reset value     11.2, 12.5   regs
 after a reset with every register changed
 PSLVERR and zero data at every unmapped word      12.1, 11.1   regs
@@ -1326,6 +1326,36 @@ to 52 CPU s). The tile_sched unit test passed on its three seeds, and on
 the RTL before the change it fails on seed 1 in its bitmap-load abort with
 a read requested after the job aborted. ``make lint`` passed.
 
+The reset window of interface specification sections 1, 11.2 and 12.5 is
+now counted from cycle R, the first cycle in which ``rst_n`` is high, and
+the outputs must stay quiet through R + 2. The reset check of the harness,
+the quiet check of regs and the ``a_reset_*`` assertions of qm_top_sva were
+extended from R and R + 1 to R + 2, and regs writes IRQ_ENABLE with its
+setup phase in R, R + 1 and R + 2 of three resets, each write required to
+complete in R + 3 or R + 4 and to read back. The runs below used
+``dv/tb/run_top`` singly on the simulator of ``make top-build`` (checkers
+bound), at most two at a time, on the RTL of commit c051410.
+
+============================ ======== ======= ================================================
+Run                          Result   CPU s   Figure or cause
+============================ ======== ======= ================================================
+regs                         fail     > 470   writes started in R, R + 1 and R + 2 all done in
+                                              R + 3 with their effect, no error printed, then
+                                              no interrupt on instance 0 from the two-instance
+                                              job after CTRL.ABORT to instance 1 before its
+                                              start. Stopped by hand
+regs seed=2                  fail     > 620   same figures and same step, stopped by hand
+reset_mid insts=2            pass     31      reset before the job and in mid-traffic
+abort_late                   pass     30, 32  run twice, one reset each
+tile_corners scene           pass     3       one reset
+============================ ======== ======= ================================================
+
+The regs test as it was before this change, run on seed 1 on the same RTL,
+waits at the same step, so the failure does not come from the reset checks.
+It stays listed in the known failures. No lint target covers the SVA files,
+and the build of ``make top-build`` (``--assert``) elaborated them without a
+warning.
+
 The two failures of the first runs are described below.
 
 1. Reset exit. Stimulus: ``rst_n`` low for 8 cycles, raised before cycle 8,
@@ -1340,8 +1370,8 @@ The two failures of the first runs are described below.
    it rises is then cycle 9, the two cycles of section 11.2 are cycles 9
    and 10, and an access started in cycle 9 completes in cycle 11, two
    cycles later, as section 12.5 states. The test starts its access in
-   cycle 8. Which count the specification means is open, and the test and
-   its line in the known failures are unchanged.
+   cycle 8. The specification now counts from cycle 8 (cycle R), so the
+   RTL is correct and the test was changed to that count.
 2. Render fetch after abort done. Stimulus: one instance, 150 triangles on
    96x64, every read with ID 1 answered with SLVERR or DECERR. Expected: no
    AXI request from abort done to the next DESC_LO write, because the abort

@@ -188,13 +188,14 @@ weakness found by a test or by reading. The failing tests are also listed in
   input not drained to TLAST. Neither was isolated. Neither was seen in the
   twelve runs of the two tests after the change, which produce no stale
   response, so a cause of their own is not ruled out.
-- `regs` fails because `pready` is low in cycle 10 when `rst_n` is low in
-  cycle 7 and high in cycle 8, so a write with its setup in cycle 8 completes
-  in cycle 11. The test counts cycle 8 as the first cycle after the rise and
-  expects the write done in cycle 10 (interface sections 11.2, 12.1 and
-  12.5). The RTL counts cycle 8 as the cycle of the rise, keeps `pready` low
-  in cycles 9 and 10 and completes an access started in cycle 9 in cycle 11.
-  Which count the specification means is open.
+- `regs` does not finish. Its two-instance job after CTRL.ABORT to an
+  instance not yet started (interface section 9.5 rule 1) raised no
+  interrupt on instance 0 on seeds 1 and 2, which were stopped after more
+  than 470 and 620 CPU s. The test as it was before the reset window was
+  stated from cycle R waits at the same step on seed 1 of the same RTL.
+  Every check before that step passes, including the writes started in
+  cycles R, R + 1 and R + 2 after reset, which complete in R + 3 (section
+  12.5). The results are in the verification plan, section 6.6.
 - Four instances on seed 6 of the large random scene never build a list of
   two or more blocks, in the design or in the model (the scene's busiest
   tile holds 43 to 53 references per binner, which fit one block), so the run
