@@ -515,7 +515,7 @@ class Harness {
     for (int i = 0; i < n; i++) {
       if (!(mask >> i & 1)) continue;
       tops_[i]->rst_n = 0;
-      quiet_cycles_[i] = (uint64_t)hold + 2;
+      quiet_cycles_[i] = (uint64_t)hold + 3;
       std::fill(reads_out_[i], reads_out_[i] + 8, 0u);
       std::fill(writes_out_[i], writes_out_[i] + 8, 0u);
       ports_[i]->reset();
@@ -819,8 +819,8 @@ class Harness {
     }
   }
 
-  // In reset and for two cycles after, no ready, no valid, no interrupt and
-  // a zero sideband bundle
+  // In reset and in cycles R to R + 2 (R the first with rst_n high), no
+  // ready, no valid, no interrupt and a zero sideband bundle
   void check_quiet(const Top &top, int instance) {
     if (instance < kMaxInstances) track_outstanding(top, instance);
     if (instance >= kMaxInstances || !quiet_cycles_[instance]) return;
@@ -846,7 +846,7 @@ class Harness {
     if (top.m_axi_bvalid && top.m_axi_bready) what += " B";
     if (top.psel && top.penable && top.pready) what += " APB";
     if (!what.empty() && quiet_noted_[instance]++ < 4)
-      note("instance " + std::to_string(instance) + " in reset or the two cycles after it with" + what +
+      note("instance " + std::to_string(instance) + " in reset or in cycles R to R + 2 with" + what +
            ", cycle " + std::to_string(cycle_));
   }
 
@@ -863,7 +863,7 @@ class Harness {
   void apply_reset(int cycles) {
     for (Top *top : tops_) top->rst_n = 0;
     for (size_t i = 0; i < tops_.size() && i < kMaxInstances; i++) {
-      quiet_cycles_[i] = (uint64_t)cycles + 2;
+      quiet_cycles_[i] = (uint64_t)cycles + 3;
       std::fill(reads_out_[i], reads_out_[i] + 8, 0u);
       std::fill(writes_out_[i], writes_out_[i] + 8, 0u);
     }
@@ -875,7 +875,7 @@ class Harness {
     }
     for (int k = 0; k < cycles; k++) clock();
     for (Top *top : tops_) top->rst_n = 1;
-    for (int k = 0; k < 2; k++) clock();
+    for (int k = 0; k < 3; k++) clock();
   }
 
   // ---------------------------------------------------------------------------
