@@ -262,11 +262,11 @@ the like). The check passes only when none of them carries an unknown bit.
 
 The table below gives the result of ``make gls UNIT=<unit>`` on a netlist
 that ``make synth UNIT=<unit>`` built from the RTL of the commit given, with
-the wall time of the check on a loaded machine. Commit 6e3afd6 is the
-current RTL. It differs from ad45c53 in ``qm_ts_order`` of ``qm_tile_sched``
-only. Commit ad45c53 differs from f51c617 in ``qm_axi_regs``,
-``qm_tile_sched``, ``qm_order``, ``qm_blend`` and ``qm_top`` only, and in a
-sideband field of ``qm_defs.vh`` that only ``qm_tile_sched`` and ``qm_top``
+the wall time of the check on a loaded machine. Commit c051410 holds the
+current RTL of ``qm_tile_sched``. Commit ad45c53 differs from f51c617 in
+``qm_axi_regs``, ``qm_tile_sched``, ``qm_order``, ``qm_blend`` and
+``qm_top`` only, and in a sideband field of ``qm_defs.vh`` that only
+``qm_tile_sched`` and ``qm_top``
 use, so a result on f51c617 of another unit holds for the current RTL. A unit on an older
 commit was not run again, and its result is of RTL that has changed since.
 
@@ -279,7 +279,7 @@ qm_setup      5       pass     f51c617    1 min 6 s
 qm_bin_walk   3       pass     f51c617    23 s
 qm_list_wr    11      pass     434d0b1    \-
 qm_raster     3       pass     f51c617    1 min 44 s
-qm_tile_sched 14      pass     6e3afd6    40 s
+qm_tile_sched 14      pass     c051410    37 s
 qm_order      8       pass     ad45c53    34 s
 qm_axi_regs   31      pass     ad45c53    24 s
 qm_zs         9       pass     f51c617    1 min 19 s
@@ -298,9 +298,8 @@ control output of ``qm_zs`` was known in every sampled clock.
 
 The netlists of ``qm_prim_in``, ``qm_prim_wr``, ``qm_setup``, ``qm_bin_walk``,
 ``qm_order``, ``qm_axi_regs``, ``qm_zs`` and ``qm_resolve`` give the
-synthesis figures of section 6. Those of ``qm_raster`` (227,527 cells, +286.4 ps) and
-``qm_tile_sched`` (144,400 cells, +189.8 ps at WC) differ from them, and
-section 6 was not updated from these runs.
+synthesis figures of section 6, and so does ``qm_tile_sched`` of c051410.
+That of ``qm_raster`` (227,527 cells, +286.4 ps) is the figure of section 6.
 The ``qm_axi_regs`` netlist has one control output more than at 434d0b1.
 The ``qm_blend`` check on e6bc9fa took a peak of 9.2 GB, most of it in the
 Icarus compiler, and was not run on the current RTL, whose synthesis takes
@@ -408,7 +407,7 @@ qm_setup      208,181   24,533  10     30,759.4    +359.2 ps    +373.4 ps
 qm_bin_walk   74,062    14,777  0      11,366.7    +472.1 ps    +464.9 ps
 qm_list_wr    397,994   55,251  92     72,117.2    +70.8 ps     +43.9 ps
 qm_raster     227,527   27,490  4      32,250.8    +286.4 ps    +17.6 ps
-qm_tile_sched 144,038   20,436  99     42,351.6    +37.2 ps     +177.4 ps
+qm_tile_sched 144,400   20,440  99     42,386.5    +189.8 ps    +177.4 ps
 qm_order      85,313    12,111  22     17,116.1    +195.1 ps    +20.2 ps
 qm_axi_regs   73,159    13,915  27     16,943.5    +64.3 ps     +64.3 ps
 qm_zs         231,118   44,464  176    75,991.1    +390.0 ps    +390.9 ps
@@ -437,14 +436,16 @@ is still the primitive cache unpin, from the head of the pending-triangle
 queue, which uses the same queue module with its bypass off. Synthesis
 removes the bypass there, and the 15 ps between the two runs come from a
 different mapping of the same path. A run of the RTL before the change gave
-the earlier figures again. With the owe bits of the sideband abort and the
-bitmap request cleared by the abort in ``qm_ts_order``, the unit gives
-+37.2 ps. The RTL without the bitmap change gives +155.2 ps and 143,525
-cells in the same flow, and both worst paths start at the head pointer of
-the pending-triangle queue of ``u_primcache``, whose RTL is the same in the
-two runs. An inverter there drives 25 loads with a slew of about 1,200 ps,
-and the two mappings differ behind it. The bitmap request flop itself has
-+1,011.2 ps at its input and +1,372.6 ps from its output.
+the earlier figures again. With the owe bits and the job tag of the
+sideband and the bitmap request cleared by the abort in ``qm_ts_order``, the
+current RTL gives +189.8 ps and 144,400 cells. Runs of intermediate RTL gave
++155.2 ps (owe bits only), +37.2 ps (owe bits and the bitmap change) and
++177.4 ps (owe bits and the job tag). Every one of these worst paths starts
+at the head pointer of the pending-triangle queue of ``u_primcache``, whose
+RTL is the same in all of them. An inverter there drives 25 loads with a
+slew of about 1,200 ps, and the mappings differ behind it. The bitmap
+request flop itself had +1,011.2 ps at its input and +1,372.6 ps from its
+output.
 The ``qm_resolve`` slack fell when its filter was split into two rows, and
 the worst path now runs from ``ax_cfg_zs_addr`` to the read address output.
 ``qm_list_wr`` was synthesized again after ``qm_list_bank`` was split into
@@ -488,9 +489,7 @@ loaded machine) and 3.8 GB, and its worst path runs from the ``or_rt_data``
 input to the ``bl_rt_ready`` output. The lanes can also be synthesized alone (``make
 synth UNIT=qm_blend_f16`` and ``UNIT=qm_blend_u8``).
 
-The ``qm_tile_sched`` row is of the RTL with the bitmap change and without
-the job tag on the sideband. The RTL with the job tag and without the bitmap
-change gave +177.4 ps and 143,319 cells, and both worst paths are the
+The ``qm_tile_sched`` row is of the current RTL, and its worst path is the
 primitive cache unpin. The ``qm_raster`` row
 is of a run of the current RTL, which gave 694 cells fewer than the earlier
 row and the same slack.

@@ -103,7 +103,7 @@ are the customer's.
 | Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met: 2,752,627 counted quads, every one written 12 cycles after its return (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency, RTL of 33dc7f2); with states that fail the late test (`+late=1`), 785,052 counted quads, worst 12, 888 of them returned within 12 cycles of the retire of an earlier quad at their position that failed every sample (seeds 1 to 3, one and four instances, both formats, 20 to 40 cycles of shader latency, and RGBA8 with 20 to 2,000 on seed 1) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 175 to 199 cycles on seeds 1 to 10 with one, two and four instances, 335 to 348 with the last two tiles together (RTL of 33dc7f2) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
 | Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,459 to 1,466 cycles (resolved color 189 to 193) on seed 1 with one, two and four instances, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
-| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_tile_sched at +37.2 ps, qm_axi_regs at +64.3 ps and qm_list_wr at +70.8 ps, qm_order at +195.1 ps with the late-result wait; met by `qm_top` as a whole at +108.6 ps on the unit netlists of ad45c53, before the bitmap request change of qm_tile_sched, see `doc/implementation.rst` section 6 | `make synth UNIT=...`, `make sta-top` |
+| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_axi_regs at +64.3 ps and qm_list_wr at +70.8 ps, qm_order at +195.1 ps with the late-result wait; met by `qm_top` as a whole at +108.6 ps on the unit netlists of ad45c53, before the bitmap request change of qm_tile_sched, see `doc/implementation.rst` section 6 | `make synth UNIT=...`, `make sta-top` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency; 23.2 at the top level with four instances and 64 reads outstanding (`read_depth`) | `make test` (`axi_regs`), `make top-full` (`read_depth`) |
 | Render fetch alone at the top level, 200 cycles of read latency (reported beside) | none | 64 reads outstanding, all of the render-fetch class, and 32.0 bytes per clock in its best 256 cycles (the 8 KB bitmap read at render start), on seed 1 with one instance on 128x96 with and without descriptor loads and with four on 256x256 with loads | `make top-quick` (`read_depth`), `make top-full` (`read_depth`, also `fetch_only=1`) |
 
@@ -127,7 +127,7 @@ Other checks that were run:
 | Driver that stops after an error: a four-instance job fails with instance 1 never started, the next job on instances 0 and 1 under another tag (`abort_stop`) | passes, the next job completes and matches the model; on a copy of the tree that ignores the tag it hangs, as the RTL before the tag did (no handshake for 200,000 cycles) | `make top-full` |
 | Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
-| Gate-level reset check, every control output known after reset | passes on qm_prim_in, qm_prim_wr, qm_setup, qm_bin_walk, qm_raster and qm_resolve on the RTL of f51c617, unchanged up to the current 6e3afd6, on qm_order and qm_axi_regs on ad45c53, also unchanged since, on qm_zs on f51c617 with zs_ra_hiz_narrow checked only while its valid is high, and on qm_tile_sched on 6e3afd6; the passes of qm_list_wr at 434d0b1 (same unit files) and qm_blend at e6bc9fa were not run again; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
+| Gate-level reset check, every control output known after reset | passes on qm_prim_in, qm_prim_wr, qm_setup, qm_bin_walk, qm_raster and qm_resolve on the RTL of f51c617, unchanged up to the current 6e3afd6, on qm_order and qm_axi_regs on ad45c53, also unchanged since, on qm_zs on f51c617 with zs_ra_hiz_narrow checked only while its valid is high, and on qm_tile_sched on c051410; the passes of qm_list_wr at 434d0b1 (same unit files) and qm_blend at e6bc9fa were not run again; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
 | Top-level test on the netlist, reverse_return scene on seed 1 | passes with eight of the twelve unit netlists and the glue netlist of f51c617, the other four units in RTL (1,111,011 cells in 47 libraries, 4,314 s of library steps, none above 0.8 GB, top build 2 min 5 s, run 1 min 34 s); the whole netlist has not been run; see `doc/implementation.rst` section 5.2 | `make gls-top` |
 | Time of `make ci` | 55 min 3 s on six processors of a loaded machine, commit 33dc7f2; every stage passed except coverage-check, which found three exclusion lines moved by the splits (corrected in b9b261f, after which the report of that run's data passes) | `.ci/run` pinned with `taskset -c 2-7` |
 | Time of `make ci` on two cores | 43 min 58 s with every stage passing on commit 2da3f8f, stages in three lanes (top-quick 0 to 2,609 s, test 0 to 1,175 s, mutants 1,175 to 1,937 s), 5,348 CPU s; 47 min 19 s for commit f51c617 with the stages in sequence on the same machine; met | `make -j1 ci` on a clean clone pinned with `taskset -c 0,1`, the other six processors loaded |
@@ -151,9 +151,7 @@ weakness found by a test or by reading. The failing tests are also listed in
   capturing flops to hold repair, and a block cut from its unit gets the
   full port budgets on its cut boundary. Hold, BC and recovery checks have
   run on no finished layout of the current RTL.
-- Timing margins after synthesis are thin in qm_tile_sched (+37.2 ps, the
-  primitive cache unpin behind an inverter with 25 loads, +177.4 ps on the
-  RTL of ad45c53 before the bitmap request change), qm_axi_regs (+64.3 ps, a
+- Timing margins after synthesis are thin in qm_axi_regs (+64.3 ps, a
   path in the unchanged read arbiter) and qm_list_wr (+70.8 ps). qm_order
   gives +195.1 ps since its chain table keeps its own copy of the return tag.
   `qm_top` as a whole gives +108.6 ps on the RTL of ad45c53 (`make
