@@ -93,6 +93,7 @@ module qm_resolve_tb (
   logic [1023:0] rs_bl_wr_data;
   logic          bl_obs_write_valid;
   logic [   7:0] bl_obs_write_tag;
+  logic          bl_or_replay;
 
   qm_blend u_blend (.*);
   qm_resolve u_resolve (.*);
