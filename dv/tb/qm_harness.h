@@ -425,7 +425,12 @@ class Harness {
     for (int i = 0; i < active(); i++)
       for (const ApbResult &r : apbs_[i]->results)
         if (r.slverr) note("instance " + std::to_string(i) + " start refused");
+    collect_status();
+    check_results();
+    return finish();
+  }
 
+  // ---------------------------------------------------------------------------
   // Reset at a drawn point of the job
   // ---------------------------------------------------------------------------
   // A first pass of the job records the cycles of each activity. The second
