@@ -15,6 +15,7 @@
 #include "qm_apb_tb.h"
 #include "qm_axi_dram.h"
 #include "qm_geom_tb.h"
+#include "qm_harness.h"
 #include "qm_job_builder.h"
 #include "qm_ref.h"
 #include "qm_regs.h"
@@ -186,9 +187,9 @@ class RegsAudit {
     for (Top *top : tops_) {
       for (int w = 0; w < 10; w++) top->sb_in[w] = 0;
       for (size_t k = 0; k < tops_.size(); k++)
-        for (int b = 0; b < 75; b += 32) {
-          int width = 75 - b < 32 ? 75 - b : 32;
-          wide_set(top->sb_in, 75 * (int)k + b, width, wide_get(tops_[k]->sb_out, b, width));
+        for (int b = 0; b < kSbWidth; b += 32) {
+          int width = kSbWidth - b < 32 ? kSbWidth - b : 32;
+          wide_set(top->sb_in, kSbWidth * (int)k + b, width, wide_get(tops_[k]->sb_out, b, width));
         }
       top->clk = 0;
       top->eval();
@@ -212,7 +213,7 @@ class RegsAudit {
   void monitor(const Top &top, int i) {
     std::string who = "instance " + std::to_string(i) + " cycle " + std::to_string(cycle_) + ": ";
     bool bundle = false;
-    for (int b = 0; b < 75; b++) bundle |= wide_get(top.sb_out, b, 1) != 0;
+    for (int b = 0; b < kSbWidth; b++) bundle |= wide_get(top.sb_out, b, 1) != 0;
     if (quiet_) {
       if (top.s_tri_tready || top.s_ret_tready || top.m_quad_tvalid || top.m_axi_arvalid || top.m_axi_awvalid ||
           top.m_axi_wvalid || top.pready || top.irq || bundle)
@@ -222,7 +223,7 @@ class RegsAudit {
     if (check_pready_ && !top.pready && !pready_noted_[i]++) note(who + "pready low outside reset (12.1, no wait states)");
     if (unstarted_[i] && top.s_tri_tready && !tready_noted_[i]++)
       note(who + "s_tri_tready high before the first job start (2.3)");
-    if (wide_get(top.sb_out, 3, 1)) abort_shown_[i]++;
+    if (wide_get(top.sb_out, kSbAbort, 1)) abort_shown_[i]++;
     if (top.m_axi_arvalid || top.m_axi_awvalid) axi_valid_[i]++;
 
     // After job done or abort done and before the next start, no request
