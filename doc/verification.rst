@@ -1434,9 +1434,51 @@ tile_corners scene           pass     3       one reset
 
 The regs test as it was before this change, run on seed 1 on the same RTL,
 waits at the same step, so the failure does not come from the reset checks.
-It stays listed in the known failures. No lint target covers the SVA files,
-and the build of ``make top-build`` (``--assert``) elaborated them without a
-warning.
+No lint target covers the SVA files, and the build of ``make top-build``
+(``--assert``) elaborated them without a warning.
+
+The wait was caused by the test, not by the RTL. regs joins the ``sb_out``
+bundles of its instances into ``sb_in`` itself, and it joined them at 75 bits,
+the width of the bundle before the job tag was added. The bundle of this RTL
+is 79 bits wide (interface section 9), so instance 0 read the bundle of
+instance 1 four bits off. It took bit 10 of that bundle (``cutp`` bit 3) for
+``active``, bit 7 for ``abort`` and bits 4 and 5 (``frozen`` and ``ended``)
+for the phase, and it waited at its first barrier. The earlier steps use one
+instance, whose bundle was read correctly apart from a tag of zero. The test
+now joins the bundles at the 79 bits of the harness, and the RTL is
+unchanged. Its last step keeps rule 1 of section 9.5, because both instances
+are started with the same descriptor address, an instance count of 2 and a
+tag of 0.
+
+The top-level testbench did not compile from the merge of reset_sweep
+(commit bbb517c) on, because that merge lost the end of ``run_abort_stop``
+in the harness. The end was restored as it stands on the branch of
+abort_stop. The runs below used ``dv/tb/run_top`` on the simulator of
+``make top-build`` (checkers bound), at most two at a time, on the RTL of
+commit c051410 with both corrections of the testbench.
+
+================================= ======== ======= ===========================================
+Run                               Result   CPU s   Figure or cause
+================================= ======== ======= ===========================================
+regs                              pass     21      both instances of the two-instance job end
+                                                   in job done after CTRL.ABORT to instance 1
+                                                   before its start, which is not shown on
+                                                   the sideband, every other rule passes,
+                                                   job A of 11,956 cycles
+regs seed=2                       pass     22      same, job A of 13,394 cycles
+abort_stop                        pass     25      34,772 cycles
+abort_late                        pass     21      instance 3 started with an owe bit and no
+                                                   abort shown, 28,350 cycles
+abort_start insts=2 when=fetch    pass     18      51,498 cycles
+abort_start insts=2 when=shown    pass     19      51,383 cycles
+abort_full insts=2                pass     76      217,399 cycles
+================================= ======== ======= ===========================================
+
+The axi_regs unit test passed on its three seeds, the testbench self-test
+(``make -f dv/unit/model/test.mk test-tb-selftest``) passed, and ``make
+lint`` passed.
+regs_capture, abort_fetch and the other runs of top-full were not run again.
+regs is no longer listed in the known failures.
 
 The two failures of the first runs are described below.
 

@@ -410,3 +410,11 @@ under the job's tag while a job is started. Every ``qm_fifo_clr`` carries the ge
 a valid and ready handshake with the units, so a push can be offered while a
 queue is full, and the queues of this unit are not bound to
 ``dv/sva/qm_fifo_push_sva.sv``.
+
+At the top level, the regs test writes CTRL.ABORT to instance 1 of a
+two-instance job before its start and then starts it (interface section 9.5
+rule 1). The abort ends alone and is not shown on the sideband, and both
+instances end in job done. It passes on seeds 1 and 2 on the RTL of commit
+c051410, as do abort_stop, abort_late, abort_start with two instances (at
+``when=fetch`` and ``when=shown``) and abort_full with two instances on seed 1
+(verification plan, section 6.6).

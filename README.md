@@ -125,6 +125,7 @@ Other checks that were run:
 | Job start and abort, three instances started in any order and at any delay, aborts at any time, a driver that gives up on instances after an abort: every job ends, a job after the last abort completes | no error in 120,008 states, 69 s | `make model` (`dv/murphi/qm_start_abort.m`) |
 | Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,937,315 cycles, 3,966 CPU s, on earlier RTL | `make top-full` |
 | Driver that stops after an error: a four-instance job fails with instance 1 never started, the next job on instances 0 and 1 under another tag (`abort_stop`) | passes, the next job completes and matches the model; on a copy of the tree that ignores the tag it hangs, as the RTL before the tag did (no handshake for 200,000 cycles) | `make top-full` |
+| Register, status and interrupt rules of interface sections 11 and 12, and CTRL.ABORT to an instance of a two-instance job before its start (section 9.5 rule 1) (`regs`) | passes on seeds 1 and 2 (21 and 22 CPU s, RTL of c051410); both instances of the job end in job done and the abort is not shown on the sideband | `make top-full` |
 | Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
 | Gate-level reset check, every control output known after reset | passes on qm_prim_in, qm_prim_wr, qm_setup, qm_bin_walk, qm_raster and qm_resolve on the RTL of f51c617, unchanged up to the current 6e3afd6, on qm_order and qm_axi_regs on ad45c53, also unchanged since, on qm_zs on f51c617 with zs_ra_hiz_narrow checked only while its valid is high, and on qm_tile_sched on 6e3afd6; the passes of qm_list_wr at 434d0b1 (same unit files) and qm_blend at e6bc9fa were not run again; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
@@ -198,14 +199,6 @@ weakness found by a test or by reading. The failing tests are also listed in
   input not drained to TLAST. Neither was isolated. Neither was seen in the
   twelve runs of the two tests after the change, which produce no stale
   response, so a cause of their own is not ruled out.
-- `regs` does not finish. Its two-instance job after CTRL.ABORT to an
-  instance not yet started (interface section 9.5 rule 1) raised no
-  interrupt on instance 0 on seeds 1 and 2, which were stopped after more
-  than 470 and 620 CPU s. The test as it was before the reset window was
-  stated from cycle R waits at the same step on seed 1 of the same RTL.
-  Every check before that step passes, including the writes started in
-  cycles R, R + 1 and R + 2 after reset, which complete in R + 3 (section
-  12.5). The results are in the verification plan, section 6.6.
 - The cover point `stop_joint` of the verification plan is not reached by
   the CI runs and is listed: only partial_sync, in top-full, raises stop on
   every instance in one cycle. `entry_straddle` is reached by the seed 1
