@@ -1446,7 +1446,8 @@ instance 1 four bits off. It took bit 10 of that bundle (``cutp`` bit 3) for
 for the phase, and it waited at its first barrier. The earlier steps use one
 instance, whose bundle was read correctly apart from a tag of zero. The test
 now joins the bundles at the 79 bits of the harness, and the RTL is
-unchanged. Its last step keeps rule 1 of section 9.5, because both instances
+unchanged. On the same simulator sources with only the 75-bit join put back,
+regs on seed 1 was still in that step when it was stopped at 150 CPU s. Its last step keeps rule 1 of section 9.5, because both instances
 are started with the same descriptor address, an instance count of 2 and a
 tag of 0.
 
