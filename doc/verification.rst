@@ -1587,13 +1587,9 @@ return after the release would carry a tag not in flight. After the reset of
 one instance alone, the test writes CTRL.ABORT to every other instance in the
 cycle ``rst_n`` falls, waits for their abort done, and starts the next job on
 them first and on the reset instance last, once their DESC_LO writes are
-done. One point was open when the test was written:
-
-- The completion cycle of the first APB access. Section 11.2 lets the first
-  access start after the two cycles that follow the release, and section
-  12.5 in the first cycle after it. The test starts it in the first cycle
-  after the release and prints its completion cycle without checking it,
-  because regs checks that rule and fails on it (section 6.6).
+done. The test prints the completion cycle of the first APB access after
+the release and does not check it, because regs checks the rule of section
+12.5 for it.
 
 The window check of the harness is not applied after the reset of one
 instance alone, because the limit falls with the reset instance's ``winp``.
@@ -1651,8 +1647,9 @@ insts=4 at=abort seed=8              pass    210   23,630 of 99,067   22   all  
 All 24 runs pass, in 2,861 CPU seconds, besides 198 for the failed run and
 148 for the first run of the one repeated. In every run the first APB
 access, with its setup phase in the first cycle after the release, completed
-three cycles after that cycle instead of two (section 12.5). The test prints
-this and does not check it, because it is the known failure of regs.
+three cycles after that cycle, which section 12.5 allows as it now reads.
+These runs were made on the reset window of the harness before it was
+counted from cycle R, and were not run again after that change.
 
 7 Corner Cases
 ==============
