@@ -277,7 +277,7 @@ qm_prim_in    11      pass     f51c617    15 s
 qm_prim_wr    8       pass     f51c617    15 s
 qm_setup      5       pass     f51c617    1 min 6 s
 qm_bin_walk   3       pass     f51c617    23 s
-qm_list_wr    11      pass     434d0b1    \-
+qm_list_wr    11      pass     c7ed445    1 min 11 s
 qm_raster     3       pass     f51c617    1 min 44 s
 qm_tile_sched 14      pass     c051410    37 s
 qm_order      8       pass     ad45c53    34 s
@@ -303,9 +303,9 @@ That of ``qm_raster`` (227,527 cells, +286.4 ps) is the figure of section 6.
 The ``qm_axi_regs`` netlist has one control output more than at 434d0b1.
 The ``qm_blend`` check on e6bc9fa took a peak of 9.2 GB, most of it in the
 Icarus compiler, and was not run on the current RTL, whose synthesis takes
-48 minutes, so its row is of older RTL. The files of ``qm_list_wr`` are the
-same at 434d0b1 and ad45c53, apart from the sideband field, and it was not
-run again.
+48 minutes, so its row is of older RTL. The ``qm_list_wr`` netlist of the current RTL (c7ed445, the last change of
+its sources, which is the sideband field) gives +70.8 ps and 397,994 cells,
+as in section 6, and its check took 3.8 GB.
 
 5.2 Top-level test on the netlist
 ---------------------------------

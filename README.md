@@ -128,7 +128,7 @@ Other checks that were run:
 | Register, status and interrupt rules of interface sections 11 and 12, and CTRL.ABORT to an instance of a two-instance job before its start (section 9.5 rule 1) (`regs`) | passes on seeds 1 and 2 (21 and 22 CPU s, RTL of c051410); both instances of the job end in job done and the abort is not shown on the sideband | `make top-full` |
 | Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
-| Gate-level reset check, every control output known after reset | passes on qm_prim_in, qm_prim_wr, qm_setup, qm_bin_walk, qm_raster and qm_resolve on the RTL of f51c617, unchanged up to the current 6e3afd6, on qm_order and qm_axi_regs on ad45c53, also unchanged since, on qm_zs on f51c617 with zs_ra_hiz_narrow checked only while its valid is high, and on qm_tile_sched on c051410; the passes of qm_list_wr at 434d0b1 (same unit files) and qm_blend at e6bc9fa were not run again; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
+| Gate-level reset check, every control output known after reset | passes on eleven units on netlists of their current RTL: qm_prim_in, qm_prim_wr, qm_setup, qm_bin_walk, qm_raster, qm_resolve and qm_zs (zs_ra_hiz_narrow checked only while its valid is high) on f51c617, qm_order and qm_axi_regs on ad45c53, qm_list_wr on c7ed445 and qm_tile_sched on c051410, none of them changed since; qm_blend passed at e6bc9fa and was not run again on its current RTL; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
 | Top-level test on the netlist, reverse_return scene on seed 1 | passes with eight of the twelve unit netlists and the glue netlist of f51c617, the other four units in RTL (1,111,011 cells in 47 libraries, 4,314 s of library steps, none above 0.8 GB, top build 2 min 5 s, run 1 min 34 s); the whole netlist has not been run; see `doc/implementation.rst` section 5.2 | `make gls-top` |
 | Time of `make ci` | 55 min 3 s on six processors of a loaded machine, commit 33dc7f2; every stage passed except coverage-check, which found three exclusion lines moved by the splits (corrected in b9b261f, after which the report of that run's data passes) | `.ci/run` pinned with `taskset -c 2-7` |
 | Time of `make ci` on two cores | 43 min 58 s with every stage passing on commit 2da3f8f, stages in three lanes (top-quick 0 to 2,609 s, test 0 to 1,175 s, mutants 1,175 to 1,937 s), 5,348 CPU s; 47 min 19 s for commit f51c617 with the stages in sequence on the same machine; met | `make -j1 ci` on a clean clone pinned with `taskset -c 0,1`, the other six processors loaded |
@@ -160,8 +160,9 @@ weakness found by a test or by reading. The failing tests are also listed in
   synth UNIT=...` on the same sources, and has not been timed with the bitmap
   request change. That run checks no recovery or removal,
   so `rst_n` of `qm_top` has no timing figure before layout.
-- Gate-level: the reset checks of qm_blend (RTL of e6bc9fa) and qm_list_wr
-  (434d0b1) were not run again.
+- Gate-level: the reset check of qm_blend passed on the RTL of e6bc9fa and
+  was not run on its current RTL, because its netlist takes about 50 minutes
+  and its check 9.2 GB.
   The whole `qm_top` netlist has not been simulated: `make gls-top` passes
   the reverse_return scene with eight unit netlists (qm_prim_in, qm_prim_wr,
   qm_setup, qm_raster, qm_tile_sched, qm_axi_regs, qm_zs and qm_resolve) and
