@@ -665,8 +665,11 @@ the block's sources. A block marked "running" has results but no report yet.
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
 Block                 Cells   Macros Area um2  Util  Unrouted DRC   WC setup WC hold  BC setup BC hold  Recovery  Removal   Min   GB    RTL     Result
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
-qm_raster_stamp       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       running
+qm_raster_stamp       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_early           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_order_chain        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_axi_regs_wr        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_list_victim        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_blend_f16          -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_blend              -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_list_alloc         -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
@@ -677,13 +680,13 @@ qm_setup_div_lo       -       -      -         -     -        -     -        -  
 qm_setup_edge_mac     -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_raster_hiz         -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_raster_sample      -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
-qm_raster_depth       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_raster_depth       26274   0      3783.0    41.3  0        0     171.8    57.6     783.0    32.2     none      none      173.5 8.47  3732108 PASS
 qm_raster             -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_bin_walk           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
-qm_bin_walk_scan      -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_bin_walk_scan      23644   0      3808.7    41.6  0        0     423.1    56.3     579.5    31.4     1259.8    19.8      171.2 8.23  a21639a PASS
 qm_zs                 -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
-qm_zs_range           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
-qm_zs_late            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_range           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       running
+qm_zs_late            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       running
 qm_zs_out             -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_hiz             -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_pend_ctx        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
@@ -698,7 +701,24 @@ qm_ts_primcache       -       -      -         -     -        -     -        -  
 qm_list_wb            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_list_wr            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_blend_u8           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_order_alloc        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_order_retire       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_order              -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_axi_regs_rd        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_axi_regs           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_list_bank          -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
+
+The queue was last started on commit f51c617 with every block of
+``syn/pnr_blocks.txt`` whose memory estimate is 8 GB or less first, in the
+order of that file, and the larger blocks after them (``PNR_BLOCKS`` on the
+command line, ``PNR_MEMORY_GB=16``), so that finished layouts show early
+whether the port constraints and the die rule hold. ``qm_raster_depth`` and
+``qm_bin_walk_scan`` passed, in 174 and 171 minutes with two cores each on a
+loaded machine, and the table was taken while ``qm_zs_range`` and
+``qm_zs_late`` were running. The sources of both passed blocks are the same
+on the current RTL. An earlier run of ``qm_raster_stamp`` on commit 00e4806
+ended with a failure whose log was not kept.
 
 The first block of the queue, ``qm_raster_stamp``, has 9,789 port bits
 once ``u_depth`` and ``u_sample`` are cut, against 9,027 square microns of
@@ -719,8 +739,8 @@ tree of the new run is 7 to 8 buffers deep instead of 11 to 12, its sinks
 are reached through 403 um of wire on average, the WC setup skew is 87.4
 ps, and the worst hold slack before repair was -61.5 ps at 499 endpoints,
 for which 917 hold buffers were inserted. The worst setup slack after clock
-tree synthesis is +151.3 ps. The block was in global routing when this
-table was taken.
+tree synthesis is +151.3 ps. That run later ended in the failure whose log
+was not kept (above).
 
 The first run end to end was of ``qm_blend_u8`` (``make pnr
 BLOCK=qm_blend_u8``), with an earlier form of the constraints in which the

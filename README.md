@@ -85,10 +85,10 @@ with the reference model bit for bit. Random scenes of 1,500 triangles on
 384x384 run out of tags, rotate every depth context and color slot, evict
 from the tail cache and chain list blocks. Event counters are read over APB
 and checked against the model. All four performance targets are met. Every
-unit meets 533 MHz at the slow corner after synthesis. The layout of the
-partition blocks, unit by unit, is set up (`make pnr`, table in
-`doc/implementation.rst` section 9), and no block of the current RTL has
-finished it.
+unit meets 533 MHz at the slow corner after synthesis, and `qm_top` as a
+whole met it on the unit netlists of ad45c53. The layout is of the partition blocks, unit by unit (`make pnr`,
+table in `doc/implementation.rst` section 9), and 2 of its 42 blocks have
+passed.
 
 ## Measured results
 
@@ -139,19 +139,16 @@ Each line is a missed target, a failing test, a feature not yet built, or a
 weakness found by a test or by reading. The failing tests are also listed in
 `dv/known_failures.txt`.
 
-- Layout: no block of the partition has finished `make pnr` on the current
-  RTL. The first block of the queue, `u_stamp` of qm_raster, was in
-  detailed routing when the queue was last stopped (+151.3 ps of setup after
-  clock tree synthesis, 917 hold buffers). One RGBA8 lane laid out end to
-  end on the earlier port constraints passed with no DRC violation and
-  positive setup and hold at both corners. The queue takes well over a day
-  of flow time and is restarted on a copy of main until every block has
-  passed. The blocks of the split qm_order, qm_axi_regs and qm_list_bank
-  modules are in the queue list and have not run. Port minimum delays come
-  from one reference flop's clock pin, which leaves the skew to the
-  capturing flops to hold repair, and a block cut from its unit gets the
-  full port budgets on its cut boundary. Hold, BC and recovery checks have
-  run on no finished layout of the current RTL.
+- Layout: 2 of the 42 blocks of the partition have passed `make pnr`
+  (qm_raster_depth and qm_bin_walk_scan, sources unchanged since, no DRC
+  violation, positive setup and hold at WC and BC), and the other 40 have no
+  passing layout of the current RTL. The queue takes well over a day of flow
+  time and is restarted on a copy of main until every block has passed. Its
+  last start took the blocks estimated at 8 GB or less first. The first run
+  of `u_stamp` of qm_raster on the current pin rule ended in a failure whose
+  log was not kept. Port minimum delays come from one reference flop's clock
+  pin, which leaves the skew to the capturing flops to hold repair, and a
+  block cut from its unit gets the full port budgets on its cut boundary.
 - Timing margins after synthesis are thin in qm_axi_regs (+64.3 ps, a
   path in the unchanged read arbiter) and qm_list_wr (+70.8 ps). qm_order
   gives +195.1 ps since its chain table keeps its own copy of the return tag.
