@@ -685,9 +685,9 @@ qm_raster             -       -      -         -     -        -     -        -  
 qm_bin_walk           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_bin_walk_scan      23644   0      3808.7    41.6  0        0     423.1    56.3     579.5    31.4     1259.8    19.8      171.2 8.23  a21639a PASS
 qm_zs                 -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
-qm_zs_range           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       running
+qm_zs_range           19773   0      2779.2    42.5  0        0     460.1    11.9     619.8    15.1     1290.5    2.9       44.9  6.28  3732108 PASS
 qm_zs_late            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       running
-qm_zs_out             -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_out             -       -      -         -     -        -     -        -        -        -        -         -         -     -     3732108 FAIL (qm_zs_out)
 qm_zs_hiz             -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_pend_ctx        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_resolve_filter_row -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
@@ -713,11 +713,11 @@ The queue was last started on commit f51c617 with every block of
 ``syn/pnr_blocks.txt`` whose memory estimate is 8 GB or less first, in the
 order of that file, and the larger blocks after them (``PNR_BLOCKS`` on the
 command line, ``PNR_MEMORY_GB=16``), so that finished layouts show early
-whether the port constraints and the die rule hold. ``qm_raster_depth`` and
-``qm_bin_walk_scan`` passed, in 174 and 171 minutes with two cores each on a
-loaded machine, and the table was taken while ``qm_zs_range`` and
-``qm_zs_late`` were running. The sources of both passed blocks are the same
-on the current RTL. An earlier run of ``qm_raster_stamp`` on commit 00e4806
+whether the port constraints and the die rule hold. ``qm_raster_depth``,
+``qm_bin_walk_scan`` and ``qm_zs_range`` passed, in 174, 171 and 45 minutes
+with two cores each on a machine whose load fell during the last of them,
+and the table was taken while ``qm_zs_late`` and ``qm_zs_out`` were running.
+The sources of the passed blocks are the same on the current RTL. An earlier run of ``qm_raster_stamp`` on commit 00e4806
 ended with a failure whose log was not kept.
 
 The first block of the queue, ``qm_raster_stamp``, has 9,789 port bits

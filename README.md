@@ -84,10 +84,11 @@ per-tile lists of every epoch and the final color, depth and stencil images
 with the reference model bit for bit. Random scenes of 1,500 triangles on
 384x384 run out of tags, rotate every depth context and color slot, evict
 from the tail cache and chain list blocks. Event counters are read over APB
-and checked against the model. All four performance targets are met. Every
+and checked against the model. Three of the four performance targets are
+met, and the binner rate is missed by a small margin (known issues). Every
 unit meets 533 MHz at the slow corner after synthesis, and `qm_top` as a
 whole met it on the unit netlists of ad45c53. The layout is of the partition blocks, unit by unit (`make pnr`,
-table in `doc/implementation.rst` section 9), and 2 of its 42 blocks have
+table in `doc/implementation.rst` section 9), and 3 of its 42 blocks have
 passed.
 
 ## Measured results
@@ -97,7 +98,7 @@ are the customer's.
 
 | Target | Figure | Measured | Make target |
 |---|---|---|---|
-| Binner, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | 0.512 | `make top-quick` (`binner_rate`) |
+| Binner, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | missed: 0.499 on seed 1 (0.499, 0.499 and 0.512 on seeds 1 to 3); 0.512, 0.506 and 0.512 with the job started one cycle earlier after reset | `make top-quick` (`binner_rate`) |
 | Binner, scattered single-tile triangles (reported beside) | none | 0.39 triangle per clock (list writer alone) | `make test` (`list_wr`) |
 | Tile gap with lists prefetched | at most 16 cycles | 3 cycles | `make top-quick` (`tile_gap`) |
 | Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met: 2,752,627 counted quads, every one written 12 cycles after its return (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency, RTL of 33dc7f2); with states that fail the late test (`+late=1`), 785,052 counted quads, worst 12, 888 of them returned within 12 cycles of the retire of an earlier quad at their position that failed every sample (seeds 1 to 3, one and four instances, both formats, 20 to 40 cycles of shader latency, and RGBA8 with 20 to 2,000 on seed 1) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
@@ -139,9 +140,10 @@ Each line is a missed target, a failing test, a feature not yet built, or a
 weakness found by a test or by reading. The failing tests are also listed in
 `dv/known_failures.txt`.
 
-- Layout: 2 of the 42 blocks of the partition have passed `make pnr`
-  (qm_raster_depth and qm_bin_walk_scan, sources unchanged since, no DRC
-  violation, positive setup and hold at WC and BC), and the other 40 have no
+- Layout: 3 of the 42 blocks of the partition have passed `make pnr`
+  (qm_raster_depth, qm_bin_walk_scan and qm_zs_range, sources unchanged
+  since, no DRC violation, positive setup and hold at WC and BC, recovery and
+  removal positive where the block has reset pins), and the other 39 have no
   passing layout of the current RTL. The queue takes well over a day of flow
   time and is restarted on a copy of main until every block has passed. Its
   last start took the blocks estimated at 8 GB or less first. The first run
@@ -149,6 +151,13 @@ weakness found by a test or by reading. The failing tests are also listed in
   log was not kept. Port minimum delays come from one reference flop's clock
   pin, which leaves the skew to the capturing flops to hold repair, and a
   block cut from its unit gets the full port budgets on its cut boundary.
+- Binner rate: `binner_rate` measures 0.499 triangles per clock on seed 1,
+  below the 0.5 of the target. The figure moved from 0.512 when the harness
+  started its jobs one cycle later after reset, because the 20% random write
+  backpressure then falls on other cycles. Seeds 1 to 3 give 0.499, 0.499
+  and 0.512, against 0.512, 0.506 and 0.512 with the earlier start, so the
+  binner has no margin at this backpressure. The cause in the binner path
+  has not been looked for.
 - Timing margins after synthesis are thin in qm_axi_regs (+64.3 ps, a
   path in the unchanged read arbiter) and qm_list_wr (+70.8 ps). qm_order
   gives +195.1 ps since its chain table keeps its own copy of the return tag.
