@@ -1029,220 +1029,320 @@ progress 0.
 6.5 Full tier
 -------------
 
-``make top-full`` was run on seed 1 with ``TOP_JOBS=2`` under ``nice``, on
-commit 00e4806 with the resumable runner of section 6.3 added. The
-simulator's sources at that commit last changed in commit 33dc7f2, which is
-the commit that the runner records. Other jobs shared the machine at a load
-of 11 to 23 on eight cores, so a run took 1.0 to 2.6 times its CPU time in
-wall time, and no run came near the 1,800-second wall-clock limit. The tier
-was stopped after 2 hours and 54 minutes, when 84 of its 251 runs had ended,
-and every one of them passed. They took 12,937 CPU seconds (frame_end 2,106,
-counters 1,227, random 9,604). The two runs in progress when it was stopped
-(random with one instance on seed 5, fixed latency and backpressure) left no
-result.
+``make top-full`` was run on seed 1 with ``TOP_JOBS=2`` on commit e6aee22,
+whose simulator sources last changed in commit 04a295d, while other jobs
+shared the machine. Before that, the same tier ran on commit f51c617 from
+the start of the queue and was stopped when the RTL changed, with 63 runs
+passed (the frame_end and counters matrices and the random scene on seed 1
+and six runs of seed 2); those results are of the earlier RTL and are not in the table. The
+tier on e6aee22 was stopped after about 1 hour and 45 minutes, when 98 of its 286 runs had ended, all passed, in 12,221 CPU seconds. No run failed. The runs in progress
+when it was stopped left no result.
 
-The table below lists every run of the list in queue order (column ``#``).
-The frame_end and counters matrices and the random scene with a fixed read
-latency, with backpressure and in reverse order had not been run on the
-current RTL, so they lead the queue, and the three random modes alternate
-seed by seed, so each ninth position holds the same mode and instance
-count. Result, commit, CPU seconds and cycles come from
-``build/top2/full_results.tsv`` through ``make top-full-table``. "Not run"
-means no result on the current sources. The note of such a run gives its
-result on commit e6bc9fa, from the tier of three hours and the runs alone of
-an earlier version of this section, or, for the blend_latency matrix, on
-commit 33dc7f2 (section 6.4), where it has one. The large random scene
-(1,500 triangles on 384x384, ``+guard=16 +hot=4 +cover=1``) is written as
-``random`` with its remaining options, and runs without a result that
-differ only in the seed are grouped.
+The table below lists every run of the list in queue order (column ``#``),
+with its result on the sources of 04a295d. Result, CPU seconds and cycles
+come from ``build/top2/full_results.tsv`` through ``make top-full-table``.
+"Not run" means no result on these sources. The large random scene (1,500
+triangles on 384x384, ``+guard=16 +hot=4 +cover=1``) is written as
+``random`` with its remaining options. Earlier results of the runs that did
+not run are in the earlier versions of this section and in section 6.4 for
+the blend_latency matrix, all on RTL that has changed since.
 
-========== ================================================================== ======= ======= ===== ========= ============================================================
-#          Run                                                                Result  Commit  CPU s Cycles    Note
-========== ================================================================== ======= ======= ===== ========= ============================================================
-1          ``frame_end insts=1 seed=1``                                       pass    33dc7f2 67    205,431
-2          ``frame_end insts=1 seed=2``                                       pass    33dc7f2 64    190,362
-3          ``frame_end insts=1 seed=3``                                       pass    33dc7f2 55    182,491
-4          ``frame_end insts=1 seed=4``                                       pass    33dc7f2 59    184,141
-5          ``frame_end insts=1 seed=5``                                       pass    33dc7f2 66    225,380
-6          ``frame_end insts=1 seed=6``                                       pass    33dc7f2 54    199,068
-7          ``frame_end insts=1 seed=7``                                       pass    33dc7f2 49    184,125
-8          ``frame_end insts=1 seed=8``                                       pass    33dc7f2 59    231,895
-9          ``frame_end insts=1 seed=9``                                       pass    33dc7f2 59    216,888
-10         ``frame_end insts=1 seed=10``                                      pass    33dc7f2 35    144,099
-11         ``frame_end insts=1 shape=last2``                                  pass    33dc7f2 13    40,574
-12         ``frame_end insts=1 stores=all``                                   pass    33dc7f2 54    206,708
-13         ``frame_end insts=2 seed=1``                                       pass    33dc7f2 64    104,177
-14         ``frame_end insts=2 seed=2``                                       pass    33dc7f2 52    96,536
-15         ``frame_end insts=2 seed=3``                                       pass    33dc7f2 51    92,564
-16         ``frame_end insts=2 seed=4``                                       pass    33dc7f2 59    93,345
-17         ``frame_end insts=2 seed=5``                                       pass    33dc7f2 73    113,945
-18         ``frame_end insts=2 seed=6``                                       pass    33dc7f2 66    100,917
-19         ``frame_end insts=2 seed=7``                                       pass    33dc7f2 60    93,245
-20         ``frame_end insts=2 seed=8``                                       pass    33dc7f2 68    117,709
-21         ``frame_end insts=2 seed=9``                                       pass    33dc7f2 60    110,062
-22         ``frame_end insts=2 seed=10``                                      pass    33dc7f2 32    73,824
-23         ``frame_end insts=2 shape=last2``                                  pass    33dc7f2 10    19,949
-24         ``frame_end insts=2 stores=all``                                   pass    33dc7f2 53    105,449
-25         ``frame_end insts=4 seed=1``                                       pass    33dc7f2 56    53,194
-26         ``frame_end insts=4 seed=2``                                       pass    33dc7f2 67    49,810
-27         ``frame_end insts=4 seed=3``                                       pass    33dc7f2 67    47,918
-28         ``frame_end insts=4 seed=4``                                       pass    33dc7f2 75    49,260
-29         ``frame_end insts=4 seed=5``                                       pass    33dc7f2 91    58,692
-30         ``frame_end insts=4 seed=6``                                       pass    33dc7f2 75    52,222
-31         ``frame_end insts=4 seed=7``                                       pass    33dc7f2 71    48,699
-32         ``frame_end insts=4 seed=8``                                       pass    33dc7f2 88    60,410
-33         ``frame_end insts=4 seed=9``                                       pass    33dc7f2 83    57,257
-34         ``frame_end insts=4 seed=10``                                      pass    33dc7f2 59    38,286
-35         ``frame_end insts=4 shape=last2``                                  pass    33dc7f2 18    11,774
-36         ``frame_end insts=4 stores=all``                                   pass    33dc7f2 74    54,382
-37         ``counters insts=1 seed=1``                                        pass    33dc7f2 50    216,017
-38         ``counters insts=1 seed=2``                                        pass    33dc7f2 116   438,667
-39         ``counters insts=1 seed=3``                                        pass    33dc7f2 83    289,751
-40         ``counters insts=1 seed=4``                                        pass    33dc7f2 115   422,080
-41         ``counters insts=2 seed=1``                                        pass    33dc7f2 64    114,777
-42         ``counters insts=2 seed=2``                                        pass    33dc7f2 98    167,633
-43         ``counters insts=2 seed=3``                                        pass    33dc7f2 93    157,768
-44         ``counters insts=2 seed=4``                                        pass    33dc7f2 90    167,464
-45         ``counters insts=4 seed=1``                                        pass    33dc7f2 94    83,822
-46         ``counters insts=4 seed=2``                                        pass    33dc7f2 131   114,487
-47         ``counters insts=4 seed=3``                                        pass    33dc7f2 132   114,586
-48         ``counters insts=4 seed=4``                                        pass    33dc7f2 161   138,433
-49         ``random insts=1 latency=200 seed=1``                              pass    33dc7f2 191   715,553
-50         ``random insts=1 backpressure=0.5 seed=1``                         pass    33dc7f2 182   779,390
-51         ``random insts=1 order=reverse seed=1``                            pass    33dc7f2 120   514,302
-52         ``random insts=2 latency=200 seed=1``                              pass    33dc7f2 202   380,831
-53         ``random insts=2 backpressure=0.5 seed=1``                         pass    33dc7f2 218   410,806
-54         ``random insts=2 order=reverse seed=1``                            pass    33dc7f2 142   266,861
-55         ``random insts=4 latency=200 seed=1``                              pass    33dc7f2 263   238,160
-56         ``random insts=4 backpressure=0.5 seed=1``                         pass    33dc7f2 265   251,732
-57         ``random insts=4 order=reverse seed=1``                            pass    33dc7f2 178   169,958
-58         ``random insts=1 latency=200 seed=2``                              pass    33dc7f2 319   1,322,404
-59         ``random insts=1 backpressure=0.5 seed=2``                         pass    33dc7f2 312   1,324,328
-60         ``random insts=1 order=reverse seed=2``                            pass    33dc7f2 237   912,634
-61         ``random insts=2 latency=200 seed=2``                              pass    33dc7f2 406   759,905
-62         ``random insts=2 backpressure=0.5 seed=2``                         pass    33dc7f2 383   760,626
-63         ``random insts=2 order=reverse seed=2``                            pass    33dc7f2 291   520,240
-64         ``random insts=4 latency=200 seed=2``                              pass    33dc7f2 416   335,118
-65         ``random insts=4 backpressure=0.5 seed=2``                         pass    33dc7f2 408   336,353
-66         ``random insts=4 order=reverse seed=2``                            pass    33dc7f2 271   231,683
-67         ``random insts=1 latency=200 seed=3``                              pass    33dc7f2 368   1,480,742
-68         ``random insts=1 backpressure=0.5 seed=3``                         pass    33dc7f2 361   1,485,678
-69         ``random insts=1 order=reverse seed=3``                            pass    33dc7f2 264   1,011,705
-70         ``random insts=2 latency=200 seed=3``                              pass    33dc7f2 342   590,205
-71         ``random insts=2 backpressure=0.5 seed=3``                         pass    33dc7f2 347   600,947
-72         ``random insts=2 order=reverse seed=3``                            pass    33dc7f2 215   406,662
-73         ``random insts=4 latency=200 seed=3``                              pass    33dc7f2 291   284,446
-74         ``random insts=4 backpressure=0.5 seed=3``                         pass    33dc7f2 296   294,939
-75         ``random insts=4 order=reverse seed=3``                            pass    33dc7f2 227   196,493
-76         ``random insts=1 latency=200 seed=4``                              pass    33dc7f2 249   922,669
-77         ``random insts=1 backpressure=0.5 seed=4``                         pass    33dc7f2 268   932,628
-78         ``random insts=1 order=reverse seed=4``                            pass    33dc7f2 184   634,531
-79         ``random insts=2 latency=200 seed=4``                              pass    33dc7f2 262   474,071
-80         ``random insts=2 backpressure=0.5 seed=4``                         pass    33dc7f2 270   478,754
-81         ``random insts=2 order=reverse seed=4``                            pass    33dc7f2 183   324,240
-82         ``random insts=4 latency=200 seed=4``                              pass    33dc7f2 288   285,168
-83         ``random insts=4 backpressure=0.5 seed=4``                         pass    33dc7f2 238   286,359
-84         ``random insts=4 order=reverse seed=4``                            pass    33dc7f2 147   197,085
-85 to 130  ``random insts=1 latency=200 seeds 5 to 10``                       not run
-86 to 131  ``random insts=1 backpressure=0.5 seeds 5 to 10``                  not run
-87 to 132  ``random insts=1 order=reverse seeds 5 to 10``                     not run
-88 to 133  ``random insts=2 latency=200 seeds 5 to 10``                       not run
-89 to 134  ``random insts=2 backpressure=0.5 seeds 5 to 10``                  not run
-90 to 135  ``random insts=2 order=reverse seeds 5 to 10``                     not run
-91 to 136  ``random insts=4 latency=200 seeds 5 to 10``                       not run
-92 to 137  ``random insts=4 backpressure=0.5 seeds 5 to 10``                  not run
-93 to 138  ``random insts=4 order=reverse seeds 5 to 10``                     not run
-139        ``random insts=1 order=random seed=1``                             not run                         e6bc9fa: pass, 161 CPU s
-140        ``random insts=1 order=random seed=2``                             not run                         e6bc9fa: pass, 306 CPU s
-141        ``random insts=1 order=random seed=3``                             not run                         e6bc9fa: pass, 346 CPU s
-142        ``random insts=1 order=random seed=4``                             not run                         e6bc9fa: pass, 221 CPU s
-143        ``random insts=1 order=random seed=5``                             not run                         e6bc9fa: pass, 440 CPU s
-144        ``random insts=1 order=random seed=6``                             not run                         e6bc9fa: pass, 164 CPU s
-145        ``random insts=1 order=random seed=7``                             not run                         e6bc9fa: pass, 250 CPU s
-146        ``random insts=1 order=random seed=8``                             not run                         e6bc9fa: pass, 397 CPU s
-147        ``random insts=1 order=random seed=9``                             not run                         e6bc9fa: pass, 372 CPU s
-148        ``random insts=1 order=random seed=10``                            not run                         e6bc9fa: pass, 375 CPU s
-149        ``random insts=2 order=random seed=1``                             not run                         e6bc9fa: pass, 207 CPU s
-150        ``random insts=2 order=random seed=2``                             not run                         e6bc9fa: pass, 456 CPU s
-151        ``random insts=2 order=random seed=3``                             not run                         e6bc9fa: pass, 358 CPU s
-152        ``random insts=2 order=random seed=4``                             not run                         e6bc9fa: pass, 288 CPU s
-153        ``random insts=2 order=random seed=5``                             not run                         e6bc9fa: stopped by the wall-clock limit at 483 CPU s, then
-                                                                                                              pass alone, 516 CPU s
-154        ``random insts=2 order=random seed=6``                             not run                         e6bc9fa: pass, 176 CPU s
-155        ``random insts=2 order=random seed=7``                             not run                         e6bc9fa: pass, 339 CPU s
-156        ``random insts=2 order=random seed=8``                             not run                         e6bc9fa: pass, 490 CPU s
-157        ``random insts=2 order=random seed=9``                             not run                         e6bc9fa: stopped by the wall-clock limit at 505 CPU s, not
-                                                                                                              run again
-158        ``random insts=2 order=random seed=10``                            not run                         e6bc9fa: pass, 456 CPU s
-159        ``random insts=4 order=random seed=1``                             not run                         e6bc9fa: pass, 283 CPU s
-160        ``random insts=4 order=random seed=2``                             not run                         e6bc9fa: pass, 318 CPU s
-161        ``random insts=4 order=random seed=3``                             not run                         e6bc9fa: pass, 268 CPU s
-162        ``random insts=4 order=random seed=4``                             not run                         e6bc9fa: pass, 272 CPU s
-163        ``random insts=4 order=random seed=5``                             not run
-164        ``random insts=4 order=random seed=6``                             not run                         e6bc9fa: known (no list of two or more blocks in the design
-                                                                                                              or the model), 229 CPU s
-165 to 168 ``random insts=4 order=random seeds 7 to 10``                      not run
-169        ``random hot=2 insts=4 seed=6``                                    not run                         e6bc9fa: pass, 202 CPU s
-170        ``random insts=4 tris=1500 target=256x256 seed=5``                 not run
-171        ``read_depth target=128x96``                                       not run                         e6bc9fa: pass, 24 CPU s
-172        ``read_depth insts=4 tris=1500 target=256x256``                    not run                         e6bc9fa: pass, 597 CPU s
-173        ``partial insts=1``                                                not run                         e6bc9fa: pass, 761 CPU s
-174        ``partial insts=2``                                                not run                         e6bc9fa: pass, 508 CPU s
-175        ``partial insts=4``                                                not run                         e6bc9fa: pass, 251 CPU s
-176        ``partial_ended``                                                  not run                         e6bc9fa: pass, 300 CPU s
-177        ``partial_additive``                                               not run                         e6bc9fa: pass, 566 CPU s
-178        ``partial_marker insts=2``                                         not run
-179        ``partial_marker insts=4``                                         not run
-180        ``partial_sync limit=7200``                                        not run
-181        ``watertight insts=1``                                             not run                         e6bc9fa: pass, 29 CPU s
-182        ``watertight insts=4``                                             not run                         e6bc9fa: pass, 43 CPU s
-183        ``watertight_blend insts=2``                                       not run                         e6bc9fa: pass, 34 CPU s
-184        ``watertight_blend insts=4``                                       not run                         e6bc9fa: pass, 51 CPU s
-185        ``window``                                                         not run                         e6bc9fa: pass, 116 CPU s
-186        ``window_nomarker``                                                not run                         e6bc9fa: pass, 117 CPU s
-187        ``reset_mid insts=2``                                              not run                         e6bc9fa: pass, 46 CPU s
-188        ``axi_error insts=4 class=0``                                      not run                         e6bc9fa: pass, 57 CPU s
-189        ``axi_error insts=4 class=1``                                      not run                         e6bc9fa: pass, 55 CPU s
-190        ``axi_error insts=4 class=2``                                      not run                         e6bc9fa: pass, 52 CPU s
-191        ``axi_error insts=4 class=3``                                      not run                         e6bc9fa: pass, 327 CPU s
-192        ``axi_error insts=4 class=4``                                      not run                         e6bc9fa: pass, 57 CPU s
-193        ``axi_error insts=4 class=5``                                      not run                         e6bc9fa: pass, 61 CPU s
-194        ``abort_full insts=4``                                             not run                         e6bc9fa: pass, 158 CPU s
-195        ``slot_wait``                                                      not run                         e6bc9fa: pass, 6 CPU s
-196        ``abort_start insts=2 when=fetch``                                 not run                         e6bc9fa: pass, 37 CPU s
-197        ``abort_start insts=2 when=shown``                                 not run                         e6bc9fa: pass, 32 CPU s
-198        ``bad_tag``                                                        not run                         e6bc9fa: pass, 33 CPU s
-199        ``binner_rate``                                                    not run                         e6bc9fa: pass, 71 CPU s
-200        ``tile_gap insts=1``                                               not run                         e6bc9fa: pass, 63 CPU s
-201 to 205 ``blend_latency format=rgba8 shader=short insts=1 seeds 1 to 5``   not run                         33dc7f2: pass, section 6.4
-206 to 210 ``blend_latency format=rgba8 shader=short insts=4 seeds 1 to 5``   not run                         33dc7f2: pass, section 6.4
-211 to 215 ``blend_latency format=rgba8 shader=long insts=1 seeds 1 to 5``    not run                         33dc7f2: pass, section 6.4
-216 to 220 ``blend_latency format=rgba8 shader=long insts=4 seeds 1 to 5``    not run                         33dc7f2: pass, section 6.4
-221 to 225 ``blend_latency format=rgba16f shader=short insts=1 seeds 1 to 5`` not run                         33dc7f2: pass, section 6.4
-226 to 230 ``blend_latency format=rgba16f shader=short insts=4 seeds 1 to 5`` not run                         33dc7f2: pass, section 6.4
-231 to 235 ``blend_latency format=rgba16f shader=long insts=1 seeds 1 to 5``  not run                         33dc7f2: pass, section 6.4
-236 to 240 ``blend_latency format=rgba16f shader=long insts=4 seeds 1 to 5``  not run                         33dc7f2: pass, section 6.4
-241        ``blend_rgba16f``                                                  not run                         e6bc9fa: pass, 4 CPU s
-242        ``depth_order``                                                    not run                         e6bc9fa: pass, 2 CPU s
-243        ``discard_zout``                                                   not run                         e6bc9fa: pass, 3 CPU s
-244        ``edge_target``                                                    not run                         e6bc9fa: pass, 8 CPU s
-245        ``guard_band``                                                     not run                         e6bc9fa: pass, 6 CPU s
-246        ``input_errors``                                                   not run                         e6bc9fa: pass, 1 CPU s
-247        ``reverse_return``                                                 not run                         e6bc9fa: pass, 1 CPU s
-248        ``skewed_streams``                                                 not run                         e6bc9fa: pass, 29 CPU s
-249        ``tile_corners``                                                   not run                         e6bc9fa: pass, 3 CPU s
-250        ``untouched_load``                                                 not run                         e6bc9fa: pass, 11 CPU s
-251        ``partial_8k limit=14400``                                         not run
-========== ================================================================== ======= ======= ===== ========= ============================================================
+=== ========================================================================= ======= ===== =======
+#   Run                                                                       Result  CPU s Cycles
+=== ========================================================================= ======= ===== =======
+1   ``frame_end insts=1 seed=1``                                              pass    52    196646
+2   ``frame_end insts=1 seed=2``                                              pass    47    184283
+3   ``frame_end insts=1 seed=3``                                              pass    49    182111
+4   ``frame_end insts=1 seed=4``                                              pass    45    175003
+5   ``frame_end insts=1 seed=5``                                              pass    54    216788
+6   ``frame_end insts=1 seed=6``                                              pass    47    189682
+7   ``frame_end insts=1 seed=7``                                              pass    44    173766
+8   ``frame_end insts=1 seed=8``                                              pass    57    226956
+9   ``frame_end insts=1 seed=9``                                              pass    49    208089
+10  ``frame_end insts=1 seed=10``                                             pass    32    129128
+11  ``frame_end insts=1 shape=last2``                                         pass    10    34352
+12  ``frame_end insts=1 stores=all``                                          pass    55    197986
+13  ``frame_end insts=2 seed=1``                                              pass    53    99851
+14  ``frame_end insts=2 seed=2``                                              pass    48    93376
+15  ``frame_end insts=2 seed=3``                                              pass    46    92777
+16  ``frame_end insts=2 seed=4``                                              pass    43    88796
+17  ``frame_end insts=2 seed=5``                                              pass    56    109591
+18  ``frame_end insts=2 seed=6``                                              pass    46    96050
+19  ``frame_end insts=2 seed=7``                                              pass    39    88083
+20  ``frame_end insts=2 seed=8``                                              pass    57    114791
+21  ``frame_end insts=2 seed=9``                                              pass    50    105254
+22  ``frame_end insts=2 seed=10``                                             pass    29    65751
+23  ``frame_end insts=2 shape=last2``                                         pass    10    18038
+24  ``frame_end insts=2 stores=all``                                          pass    46    101190
+25  ``frame_end insts=4 seed=1``                                              pass    47    52027
+26  ``frame_end insts=4 seed=2``                                              pass    45    48676
+27  ``frame_end insts=4 seed=3``                                              pass    42    48068
+28  ``frame_end insts=4 seed=4``                                              pass    42    46743
+29  ``frame_end insts=4 seed=5``                                              pass    49    56862
+30  ``frame_end insts=4 seed=6``                                              pass    45    50015
+31  ``frame_end insts=4 seed=7``                                              pass    44    45832
+32  ``frame_end insts=4 seed=8``                                              pass    54    58996
+33  ``frame_end insts=4 seed=9``                                              pass    49    54525
+34  ``frame_end insts=4 seed=10``                                             pass    32    34650
+35  ``frame_end insts=4 shape=last2``                                         pass    11    11172
+36  ``frame_end insts=4 stores=all``                                          pass    50    53366
+37  ``counters insts=1 seed=1``                                               pass    38    201139
+38  ``counters insts=1 seed=2``                                               pass    67    334608
+39  ``counters insts=1 seed=3``                                               pass    54    267921
+40  ``counters insts=1 seed=4``                                               pass    88    403143
+41  ``counters insts=2 seed=1``                                               pass    50    107365
+42  ``counters insts=2 seed=2``                                               pass    76    165752
+43  ``counters insts=2 seed=3``                                               pass    72    145252
+44  ``counters insts=2 seed=4``                                               pass    77    161399
+45  ``counters insts=4 seed=1``                                               pass    78    78130
+46  ``counters insts=4 seed=2``                                               pass    86    94858
+47  ``counters insts=4 seed=3``                                               pass    99    107201
+48  ``counters insts=4 seed=4``                                               pass    103   133629
+49  ``random insts=1 latency=200 seed=1``                                     pass    110   621842
+50  ``random insts=1 backpressure=0.5 seed=1``                                pass    127   698965
+51  ``random insts=1 order=reverse seed=1``                                   pass    85    451727
+52  ``random insts=2 latency=200 seed=1``                                     pass    155   405557
+53  ``random insts=2 backpressure=0.5 seed=1``                                pass    160   432468
+54  ``random insts=2 order=reverse seed=1``                                   pass    104   286837
+55  ``random insts=4 latency=200 seed=1``                                     pass    140   203352
+56  ``random insts=4 backpressure=0.5 seed=1``                                pass    157   220741
+57  ``random insts=4 order=reverse seed=1``                                   pass    110   145434
+58  ``random insts=1 latency=200 seed=2``                                     pass    239   1226886
+59  ``random insts=1 backpressure=0.5 seed=2``                                pass    226   1230062
+60  ``random insts=1 order=reverse seed=2``                                   pass    159   841908
+61  ``random insts=2 latency=200 seed=2``                                     pass    236   632530
+62  ``random insts=2 backpressure=0.5 seed=2``                                pass    234   633296
+63  ``random insts=2 order=reverse seed=2``                                   pass    160   436051
+64  ``random insts=4 latency=200 seed=2``                                     pass    212   273467
+65  ``random insts=4 backpressure=0.5 seed=2``                                pass    212   274594
+66  ``random insts=4 order=reverse seed=2``                                   pass    147   186959
+67  ``random insts=1 latency=200 seed=3``                                     pass    253   1330996
+68  ``random insts=1 backpressure=0.5 seed=3``                                pass    270   1340086
+69  ``random insts=1 order=reverse seed=3``                                   pass    193   916948
+70  ``random insts=2 latency=200 seed=3``                                     pass    213   492818
+71  ``random insts=2 backpressure=0.5 seed=3``                                pass    216   503736
+72  ``random insts=2 order=reverse seed=3``                                   pass    144   337217
+73  ``random insts=4 latency=200 seed=3``                                     pass    217   252947
+74  ``random insts=4 backpressure=0.5 seed=3``                                pass    236   261623
+75  ``random insts=4 order=reverse seed=3``                                   pass    152   171108
+76  ``random insts=1 latency=200 seed=4``                                     pass    161   786204
+77  ``random insts=1 backpressure=0.5 seed=4``                                pass    165   795993
+78  ``random insts=1 order=reverse seed=4``                                   pass    108   535078
+79  ``random insts=2 latency=200 seed=4``                                     pass    171   407982
+80  ``random insts=2 backpressure=0.5 seed=4``                                pass    177   414387
+81  ``random insts=2 order=reverse seed=4``                                   pass    123   279479
+82  ``random insts=4 latency=200 seed=4``                                     pass    166   210598
+83  ``random insts=4 backpressure=0.5 seed=4``                                pass    173   214033
+84  ``random insts=4 order=reverse seed=4``                                   pass    124   143503
+85  ``random insts=1 latency=200 seed=5``                                     pass    371   1856421
+86  ``random insts=1 backpressure=0.5 seed=5``                                pass    360   1858258
+87  ``random insts=1 order=reverse seed=5``                                   pass    251   1278022
+88  ``random insts=2 latency=200 seed=5``                                     pass    385   943127
+89  ``random insts=2 backpressure=0.5 seed=5``                                pass    395   944671
+90  ``random insts=2 order=reverse seed=5``                                   pass    279   653523
+91  ``random insts=4 latency=200 seed=5``                                     pass    357   435494
+92  ``random insts=4 backpressure=0.5 seed=5``                                pass    345   436698
+93  ``random insts=4 order=reverse seed=5``                                   pass    240   295712
+94  ``random insts=1 latency=200 seed=6``                                     pass    130   611977
+95  ``random insts=1 backpressure=0.5 seed=6``                                pass    115   634159
+96  ``random insts=1 order=reverse seed=6``                                   pass    76    410348
+97  ``random insts=2 latency=200 seed=6``                                     pass    108   309443
+98  ``random insts=2 backpressure=0.5 seed=6``                                pass    112   320691
+99  ``random insts=2 order=reverse seed=6``                                   not run
+100 ``random insts=4 latency=200 seed=6``                                     not run
+101 ``random insts=4 backpressure=0.5 seed=6``                                not run
+102 ``random insts=4 order=reverse seed=6``                                   not run
+103 ``random insts=1 latency=200 seed=7``                                     not run
+104 ``random insts=1 backpressure=0.5 seed=7``                                not run
+105 ``random insts=1 order=reverse seed=7``                                   not run
+106 ``random insts=2 latency=200 seed=7``                                     not run
+107 ``random insts=2 backpressure=0.5 seed=7``                                not run
+108 ``random insts=2 order=reverse seed=7``                                   not run
+109 ``random insts=4 latency=200 seed=7``                                     not run
+110 ``random insts=4 backpressure=0.5 seed=7``                                not run
+111 ``random insts=4 order=reverse seed=7``                                   not run
+112 ``random insts=1 latency=200 seed=8``                                     not run
+113 ``random insts=1 backpressure=0.5 seed=8``                                not run
+114 ``random insts=1 order=reverse seed=8``                                   not run
+115 ``random insts=2 latency=200 seed=8``                                     not run
+116 ``random insts=2 backpressure=0.5 seed=8``                                not run
+117 ``random insts=2 order=reverse seed=8``                                   not run
+118 ``random insts=4 latency=200 seed=8``                                     not run
+119 ``random insts=4 backpressure=0.5 seed=8``                                not run
+120 ``random insts=4 order=reverse seed=8``                                   not run
+121 ``random insts=1 latency=200 seed=9``                                     not run
+122 ``random insts=1 backpressure=0.5 seed=9``                                not run
+123 ``random insts=1 order=reverse seed=9``                                   not run
+124 ``random insts=2 latency=200 seed=9``                                     not run
+125 ``random insts=2 backpressure=0.5 seed=9``                                not run
+126 ``random insts=2 order=reverse seed=9``                                   not run
+127 ``random insts=4 latency=200 seed=9``                                     not run
+128 ``random insts=4 backpressure=0.5 seed=9``                                not run
+129 ``random insts=4 order=reverse seed=9``                                   not run
+130 ``random insts=1 latency=200 seed=10``                                    not run
+131 ``random insts=1 backpressure=0.5 seed=10``                               not run
+132 ``random insts=1 order=reverse seed=10``                                  not run
+133 ``random insts=2 latency=200 seed=10``                                    not run
+134 ``random insts=2 backpressure=0.5 seed=10``                               not run
+135 ``random insts=2 order=reverse seed=10``                                  not run
+136 ``random insts=4 latency=200 seed=10``                                    not run
+137 ``random insts=4 backpressure=0.5 seed=10``                               not run
+138 ``random insts=4 order=reverse seed=10``                                  not run
+139 ``random insts=1 order=random seed=1``                                    not run
+140 ``random insts=1 order=random seed=2``                                    not run
+141 ``random insts=1 order=random seed=3``                                    not run
+142 ``random insts=1 order=random seed=4``                                    not run
+143 ``random insts=1 order=random seed=5``                                    not run
+144 ``random insts=1 order=random seed=6``                                    not run
+145 ``random insts=1 order=random seed=7``                                    not run
+146 ``random insts=1 order=random seed=8``                                    not run
+147 ``random insts=1 order=random seed=9``                                    not run
+148 ``random insts=1 order=random seed=10``                                   not run
+149 ``random insts=2 order=random seed=1``                                    not run
+150 ``random insts=2 order=random seed=2``                                    not run
+151 ``random insts=2 order=random seed=3``                                    not run
+152 ``random insts=2 order=random seed=4``                                    not run
+153 ``random insts=2 order=random seed=5``                                    not run
+154 ``random insts=2 order=random seed=6``                                    not run
+155 ``random insts=2 order=random seed=7``                                    not run
+156 ``random insts=2 order=random seed=8``                                    not run
+157 ``random insts=2 order=random seed=9``                                    not run
+158 ``random insts=2 order=random seed=10``                                   not run
+159 ``random insts=4 order=random seed=1``                                    not run
+160 ``random insts=4 order=random seed=2``                                    not run
+161 ``random insts=4 order=random seed=3``                                    not run
+162 ``random insts=4 order=random seed=4``                                    not run
+163 ``random insts=4 order=random seed=5``                                    not run
+164 ``random insts=4 order=random seed=6``                                    not run
+165 ``random insts=4 order=random seed=7``                                    not run
+166 ``random insts=4 order=random seed=8``                                    not run
+167 ``random insts=4 order=random seed=9``                                    not run
+168 ``random insts=4 order=random seed=10``                                   not run
+169 ``random tris=1500 target=384x384 guard=16 hot=2 cover=1 insts=4 seed=6`` not run
+170 ``random insts=4 tris=1500 target=256x256 seed=5``                        not run
+171 ``read_depth target=128x96``                                              not run
+172 ``read_depth insts=4 tris=1500 target=256x256``                           not run
+173 ``read_depth target=128x96 fetch_only=1``                                 not run
+174 ``partial insts=1``                                                       not run
+175 ``partial insts=2``                                                       not run
+176 ``partial insts=4``                                                       not run
+177 ``partial_ended``                                                         not run
+178 ``partial_additive``                                                      not run
+179 ``partial_marker insts=2``                                                not run
+180 ``partial_marker insts=4``                                                not run
+181 ``partial_sync limit=7200``                                               not run
+182 ``watertight insts=1``                                                    not run
+183 ``watertight insts=4``                                                    not run
+184 ``watertight_blend insts=2``                                              not run
+185 ``watertight_blend insts=4``                                              not run
+186 ``window``                                                                not run
+187 ``window_nomarker``                                                       not run
+188 ``reset_mid insts=2``                                                     not run
+189 ``reset_sweep insts=1 at=any seed=1``                                     not run
+190 ``reset_sweep insts=2 at=any seed=1``                                     not run
+191 ``reset_sweep insts=4 at=any scope=one seed=1``                           not run
+192 ``reset_sweep insts=1 at=bin seed=2``                                     not run
+193 ``reset_sweep insts=2 at=bin scope=one seed=2``                           not run
+194 ``reset_sweep insts=4 at=bin seed=2``                                     not run
+195 ``reset_sweep insts=1 at=fetch seed=3``                                   not run
+196 ``reset_sweep insts=2 at=fetch seed=3``                                   not run
+197 ``reset_sweep insts=4 at=fetch scope=one seed=3``                         not run
+198 ``reset_sweep insts=1 at=load seed=4``                                    not run
+199 ``reset_sweep insts=2 at=load scope=one seed=4``                          not run
+200 ``reset_sweep insts=4 at=load seed=4``                                    not run
+201 ``reset_sweep insts=1 at=shade seed=5``                                   not run
+202 ``reset_sweep insts=2 at=shade seed=5``                                   not run
+203 ``reset_sweep insts=4 at=shade scope=one seed=5``                         not run
+204 ``reset_sweep insts=1 at=store seed=6``                                   not run
+205 ``reset_sweep insts=2 at=store scope=one seed=6``                         not run
+206 ``reset_sweep insts=4 at=store seed=6``                                   not run
+207 ``reset_sweep insts=1 at=partial seed=7``                                 not run
+208 ``reset_sweep insts=2 at=partial seed=7``                                 not run
+209 ``reset_sweep insts=4 at=partial scope=one seed=7``                       not run
+210 ``reset_sweep insts=1 at=abort seed=8``                                   not run
+211 ``reset_sweep insts=2 at=abort scope=one seed=8``                         not run
+212 ``reset_sweep insts=4 at=abort seed=8``                                   not run
+213 ``axi_error insts=4 class=0``                                             not run
+214 ``axi_error insts=4 class=1``                                             not run
+215 ``axi_error insts=4 class=2``                                             not run
+216 ``axi_error insts=4 class=3``                                             not run
+217 ``axi_error insts=4 class=4``                                             not run
+218 ``axi_error insts=4 class=5``                                             not run
+219 ``abort_full insts=4``                                                    not run
+220 ``slot_wait``                                                             not run
+221 ``abort_start insts=2 when=fetch``                                        not run
+222 ``abort_start insts=2 when=shown``                                        not run
+223 ``abort_late``                                                            not run
+224 ``abort_stop``                                                            not run
+225 ``bad_tag``                                                               not run
+226 ``binner_rate``                                                           not run
+227 ``tile_gap insts=1``                                                      not run
+228 ``regs``                                                                  not run
+229 ``regs_capture``                                                          not run
+230 ``regs_capture seed=2``                                                   not run
+231 ``abort_fetch``                                                           not run
+232 ``blend_latency format=rgba8 shader=short insts=1 seed=1``                not run
+233 ``blend_latency format=rgba8 shader=short insts=1 seed=2``                not run
+234 ``blend_latency format=rgba8 shader=short insts=1 seed=3``                not run
+235 ``blend_latency format=rgba8 shader=short insts=1 seed=4``                not run
+236 ``blend_latency format=rgba8 shader=short insts=1 seed=5``                not run
+237 ``blend_latency format=rgba8 shader=short insts=4 seed=1``                not run
+238 ``blend_latency format=rgba8 shader=short insts=4 seed=2``                not run
+239 ``blend_latency format=rgba8 shader=short insts=4 seed=3``                not run
+240 ``blend_latency format=rgba8 shader=short insts=4 seed=4``                not run
+241 ``blend_latency format=rgba8 shader=short insts=4 seed=5``                not run
+242 ``blend_latency format=rgba8 shader=long insts=1 seed=1``                 not run
+243 ``blend_latency format=rgba8 shader=long insts=1 seed=2``                 not run
+244 ``blend_latency format=rgba8 shader=long insts=1 seed=3``                 not run
+245 ``blend_latency format=rgba8 shader=long insts=1 seed=4``                 not run
+246 ``blend_latency format=rgba8 shader=long insts=1 seed=5``                 not run
+247 ``blend_latency format=rgba8 shader=long insts=4 seed=1``                 not run
+248 ``blend_latency format=rgba8 shader=long insts=4 seed=2``                 not run
+249 ``blend_latency format=rgba8 shader=long insts=4 seed=3``                 not run
+250 ``blend_latency format=rgba8 shader=long insts=4 seed=4``                 not run
+251 ``blend_latency format=rgba8 shader=long insts=4 seed=5``                 not run
+252 ``blend_latency format=rgba8 late=1 insts=1``                             not run
+253 ``blend_latency format=rgba8 late=1 insts=4``                             not run
+254 ``blend_latency format=rgba16f shader=short insts=1 seed=1``              not run
+255 ``blend_latency format=rgba16f shader=short insts=1 seed=2``              not run
+256 ``blend_latency format=rgba16f shader=short insts=1 seed=3``              not run
+257 ``blend_latency format=rgba16f shader=short insts=1 seed=4``              not run
+258 ``blend_latency format=rgba16f shader=short insts=1 seed=5``              not run
+259 ``blend_latency format=rgba16f shader=short insts=4 seed=1``              not run
+260 ``blend_latency format=rgba16f shader=short insts=4 seed=2``              not run
+261 ``blend_latency format=rgba16f shader=short insts=4 seed=3``              not run
+262 ``blend_latency format=rgba16f shader=short insts=4 seed=4``              not run
+263 ``blend_latency format=rgba16f shader=short insts=4 seed=5``              not run
+264 ``blend_latency format=rgba16f shader=long insts=1 seed=1``               not run
+265 ``blend_latency format=rgba16f shader=long insts=1 seed=2``               not run
+266 ``blend_latency format=rgba16f shader=long insts=1 seed=3``               not run
+267 ``blend_latency format=rgba16f shader=long insts=1 seed=4``               not run
+268 ``blend_latency format=rgba16f shader=long insts=1 seed=5``               not run
+269 ``blend_latency format=rgba16f shader=long insts=4 seed=1``               not run
+270 ``blend_latency format=rgba16f shader=long insts=4 seed=2``               not run
+271 ``blend_latency format=rgba16f shader=long insts=4 seed=3``               not run
+272 ``blend_latency format=rgba16f shader=long insts=4 seed=4``               not run
+273 ``blend_latency format=rgba16f shader=long insts=4 seed=5``               not run
+274 ``blend_latency format=rgba16f late=1 insts=1``                           not run
+275 ``blend_latency format=rgba16f late=1 insts=4``                           not run
+276 ``blend_rgba16f``                                                         not run
+277 ``depth_order``                                                           not run
+278 ``discard_zout``                                                          not run
+279 ``edge_target``                                                           not run
+280 ``guard_band``                                                            not run
+281 ``input_errors``                                                          not run
+282 ``reverse_return``                                                        not run
+283 ``skewed_streams``                                                        not run
+284 ``tile_corners``                                                          not run
+285 ``untouched_load``                                                        not run
+286 ``partial_8k limit=14400``                                                not run
+=== ========================================================================= ======= ===== =======
 
-Two runs were added to the list after the tier and have not run in it:
-``abort_late`` (pass, 39 CPU seconds, run alone on the RTL with the owe bits)
-and ``read_depth target=128x96 fetch_only=1`` (pass, 21 CPU seconds, run
-alone on the RTL with the 64-entry tag queue of qm_tile_sched). Every run of
-the table was on RTL before both changes. The four blend_latency runs with
-``+late=1`` were added later as well, and their results are in section 6.4.
-``abort_stop`` was added after them, on the RTL with the job tag (section
-6.4).
+The figures below are of an earlier tier, on commit 00e4806 (simulator
+sources of 33dc7f2), which ran the frame_end and counters matrices and the
+random scene with a fixed read latency, with backpressure and in reverse
+order on seeds 1 to 4. The runs above passed the same checks on the current
+sources, and their figures were not collected again.
 
 The frame_end runs put the resolved-color store 175 to 199 cycles after the
 last quad return on seeds 1 to 10 with one, two and four instances, against
@@ -2176,3 +2276,16 @@ here (124 CPU minutes in all), so a runner as slow as that one can still
 miss the limit. The mutant copies are built with coverage, like the unit
 tests, so that they find the unit objects in the compiler cache. Built
 plain, they took 1,534 seconds on a more heavily loaded machine.
+
+The last run of ``.ci/run`` was made on a clean clone of commit 9e4bd16 with
+an empty HOME, pinned with ``taskset -c 0,1`` while every other process was
+held on the other six processors. It passed in 48 minutes and 1 second, of
+which ``make ci`` took 2,875 seconds (47 minutes and 55 seconds) and 5,856
+CPU seconds: lint 0 to 133 s, elab 133 to 347 s, formal 347 to 506 s, test
+0 to 1,226 s, mutants 1,226 to 2,405 s, top-quick 0 to 2,847 s and the
+coverage check 2,847 to 2,875 s. The 17 unit tests and self-tests passed,
+24 of the 25 top-quick runs passed and ``binner_rate`` failed as a listed
+known issue, coverage was 1,273 of 1,273 lines, 1,940 of 1,944 branches and
+10,289 of 10,648 toggle points, 24 of 25 cover points were reached with
+``stop_joint`` known, and the mutants gave 25 killed, 3 proved equivalent
+and 2 waived.

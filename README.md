@@ -116,10 +116,10 @@ Other checks that were run:
 | Verilog-2005 parsing: Icarus `-g2005` elaboration of `qm_top` and of each unit alone, Yosys `read_verilog` of every file with `QM_ASAP7_MACROS` | clean | `make lint` |
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds, on the coverage build with assertions on | `make test` in `make ci` |
-| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | all 25 runs pass on seed 1 on the plain build with the scenes of shared vertices and the dealt blend codes (RTL of f51c617), 1,467 CPU s against 1,539 s before the change; on the RTL with the job tag, the runs that abort pass again | `make top-quick` in `make ci` |
+| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | 24 of 25 runs pass on the coverage build with assertions on, commit 9e4bd16; `binner_rate` fails as a listed known issue (0.499 triangles per clock) | `make top-quick` in `make ci` |
 | Reset at a drawn cycle of each job activity (binning, render fetch, tile loads, quads at the shader, tile stores, partial render, abort), of every instance or of one alone, outputs quiet and no transfer in reset, first APB access and the next job from the first cycle after the release against the model (`reset_sweep`) | 24 of 24 runs pass on seeds 1 to 8 with one, two and four instances, 8 of them with one instance reset alone (2,861 CPU s) | `make top-full` |
-| Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,247), 99.7% of branches (1,915 of 1,920) and 96.6% of the toggle points of the modules without a procedural block; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
-| Cover points of the verification plan | 24 of 25 reached by the top-quick runs on seed 1 and the model self-test; `stop_joint` is reached in top-full only and listed as a known issue. Read from the logs of the plain build; on the coverage build only the first two runs were made (both pass) | `make top-quick` with `dv/cov/cover_check.py` (`make coverage-check` in `make ci`) |
+| Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,273 of 1,273), 99.8% of branches (1,940 of 1,944) and 96.6% of the toggle points of the modules without a procedural block (10,289 of 10,648); exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
+| Cover points of the verification plan | 24 of 25 reached by the CI runs; `stop_joint` is reached in top-full only and listed as a known issue | `make coverage-check` in `make ci` |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
@@ -131,8 +131,7 @@ Other checks that were run:
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
 | Gate-level reset check, every control output known after reset | passes on eleven units on netlists of their current RTL: qm_prim_in, qm_prim_wr, qm_setup, qm_bin_walk, qm_raster, qm_resolve and qm_zs (zs_ra_hiz_narrow checked only while its valid is high) on f51c617, qm_order and qm_axi_regs on ad45c53, qm_list_wr on c7ed445 and qm_tile_sched on c051410, none of them changed since; qm_blend passed at e6bc9fa and was not run again on its current RTL; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
 | Top-level test on the netlist, reverse_return scene on seed 1 | passes with eight of the twelve unit netlists and the glue netlist of f51c617, the other four units in RTL (1,111,011 cells in 47 libraries, 4,314 s of library steps, none above 0.8 GB, top build 2 min 5 s, run 1 min 34 s); the whole netlist has not been run; see `doc/implementation.rst` section 5.2 | `make gls-top` |
-| Time of `make ci` | 55 min 3 s on six processors of a loaded machine, commit 33dc7f2; every stage passed except coverage-check, which found three exclusion lines moved by the splits (corrected in b9b261f, after which the report of that run's data passes) | `.ci/run` pinned with `taskset -c 2-7` |
-| Time of `make ci` on two cores | 43 min 58 s with every stage passing on commit 2da3f8f, stages in three lanes (top-quick 0 to 2,609 s, test 0 to 1,175 s, mutants 1,175 to 1,937 s), 5,348 CPU s; 47 min 19 s for commit f51c617 with the stages in sequence on the same machine; met | `make -j1 ci` on a clean clone pinned with `taskset -c 0,1`, the other six processors loaded |
+| Time of `make ci` on two cores | 47 min 55 s for `make ci` (48 min 1 s for `.ci/run` with its package installation), every stage passing on commit 9e4bd16: top-quick 0 to 2,847 s, test 0 to 1,226 s, mutants 1,226 to 2,405 s (30 rows, 25 killed, 3 proved equivalent, 2 waived), 5,856 CPU s; met | `.ci/run` on a clean clone with an empty HOME, pinned with `taskset -c 0,1`, the other six processors loaded |
 
 ## Known issues
 
@@ -187,15 +186,15 @@ weakness found by a test or by reading. The failing tests are also listed in
 - `make top-full` has not been run to the end. It records each result under
   the hash of the simulator's sources and skips the runs that passed on the
   same sources, so it can be stopped and started again (`make
-  top-full-table` prints every run). Its run on commit 00e4806 (sources of
-  33dc7f2) was stopped after about three hours with 84 of its 251 runs
-  ended, all passed: the frame_end and counters matrices, and the random
-  scene with a fixed read latency, with backpressure and in reverse order
-  on seeds 1 to 4. Those three modes on seeds 5 to 10 and the other 113
-  runs have no result on the current RTL. Most of them passed on commit
-  e6bc9fa and the blend_latency matrix on 33dc7f2, and random with two
-  instances on seed 9 has no result on any RTL. The results are in
-  `doc/verification.rst` section 6.5.
+  top-full-table` prints every run). On the current sources (commit
+  e6aee22, simulator sources of 04a295d) it was stopped with 98 of its 286
+  runs ended, all passed: the frame_end and counters matrices and the random
+  scene in its fixed-latency, backpressure and reverse modes on seeds 1 to 5
+  and five of its nine runs on seed 6.
+  The other 188 runs, among them reset_sweep, regs, regs_capture,
+  abort_fetch, abort_stop and the blend_latency matrix, have no result on
+  these sources; their earlier results are of changed RTL. The results are
+  in `doc/verification.rst` section 6.5.
 - A render-fetch bitmap read that was waiting at an abort used to be issued
   two or three cycles after abort done. It is dropped at the abort since
   commit e5b89d6, and `abort_fetch` and `regs_capture` pass on seeds 1 to 6.
@@ -208,7 +207,7 @@ weakness found by a test or by reading. The failing tests are also listed in
   the CI runs and is listed: only partial_sync, in top-full, raises stop on
   every instance in one cycle. `entry_straddle` is reached by the seed 1
   scenes and no run requires it.
-- `make ci` time on two cores: 43 min 58 s on this machine, but commit 9bc1a61 took 66 min 18 s on an earlier machine where every stage took about twice the CPU time, so a runner as slow as that one can still miss the 60 minutes. The lanes also add about 17% of CPU time, because more processes than processors share the two cores.
+- `make ci` time on two cores: 47 min 55 s on this machine, but commit 9bc1a61 took 66 min 18 s on an earlier machine where every stage took about twice the CPU time, so a runner as slow as that one can still miss the 60 minutes. The lanes also add about 17% of CPU time, because more processes than processors share the two cores.
 - Port widths of the RTL modules are numbers, because a Verilog-2005 ANSI
   header cannot use the constants of an include file. A changed field width
   must be carried to the ports by hand, and only Verilator's width warnings
