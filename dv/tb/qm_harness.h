@@ -119,6 +119,15 @@ struct Measurements {
   bool     stale_owe       = false;  // cover: abort_stop, owe bits for instance 1 at the next job start
 };
 
+// Bundle of one instance into its slot of another's sb_in
+template <class Top>
+void copy_sideband(Top &to, const Top &from, int slot) {
+  for (int b = 0; b < kSbWidth; b += 32) {
+    int width = std::min(32, kSbWidth - b);
+    wide_set(to.sb_in, kSbWidth * slot + b, width, wide_get(from.sb_out, b, width));
+  }
+}
+
 template <class Top>
 class Harness {
  public:
@@ -814,13 +823,6 @@ class Harness {
       case 4:  return 128 * (ty / 2) + tx / 2;
       case 2:  return 128 * ty + tx / 2;
       default: return tile;
-    }
-  }
-
-  static void copy_sideband(Top &to, const Top &from, int slot) {
-    for (int b = 0; b < kSbWidth; b += 32) {
-      int width = std::min(32, kSbWidth - b);
-      wide_set(to.sb_in, kSbWidth * slot + b, width, wide_get(from.sb_out, b, width));
     }
   }
 

@@ -186,11 +186,7 @@ class RegsAudit {
     }
     for (Top *top : tops_) {
       for (int w = 0; w < 10; w++) top->sb_in[w] = 0;
-      for (size_t k = 0; k < tops_.size(); k++)
-        for (int b = 0; b < kSbWidth; b += 32) {
-          int width = kSbWidth - b < 32 ? kSbWidth - b : 32;
-          wide_set(top->sb_in, kSbWidth * (int)k + b, width, wide_get(tops_[k]->sb_out, b, width));
-        }
+      for (size_t k = 0; k < tops_.size(); k++) copy_sideband(*top, *tops_[k], (int)k);
       top->clk = 0;
       top->eval();
     }
