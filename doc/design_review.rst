@@ -36,8 +36,14 @@ The findings of the first review are listed below.
        the registered sideband in the cycle it passes. An instance waiting at
        its final barrier joins the partial render frozen and returns to that
        barrier after the release.
-     - ``make model`` (scenario 1), ``dv/unit/ts_phase``, top-level
-       ``partial_ended``.
+     - ``make model`` (scenario 1), ``dv/unit/ts_phase`` (a stop after
+       the short instance waits at its final barrier), top-level
+       ``partial`` with four instances in ``make top-quick`` and
+       ``partial_ended`` in ``make top-full``. The last instance of
+       ``partial`` ends halfway through its stream, so later stops are
+       raised while it waits at its final barrier, and ``make
+       coverage-check`` requires such a stop. ``partial_ended`` does not
+       fail when no stop follows the end of instance 3.
    * - 2
      - Independent streams drift apart. A lagging instance must catch up to a
        cut far ahead, exhausts the watermark reserve and aborts the job.
@@ -45,8 +51,14 @@ The findings of the first review are listed below.
      - Sequence markers and a published progress per instance. A triangle is
        accepted only below the smallest published progress plus the window W,
        so the catch-up is at most W.
-     - ``make model`` (scenarios 2 and 3), top-level ``window``,
-       ``skewed_streams`` scene.
+     - ``make model`` (scenarios 2 and 3), top-level ``window`` and
+       ``window_nomarker`` (one stream held back while the other meets the
+       window), ``partial_marker`` (one stream jumps ahead by markers while
+       watermarks force partial renders, images checked against the model)
+       and the ``skewed_streams`` scene, all in ``make top-full``. The
+       harness checks the window limit in every top-level run. The scene
+       runs with the cuts the hardware takes and does not require a partial
+       render.
    * - 3
      - After an abort with quads at the shader, the next job reuses a tag and
        blends a stale return. Triangles of the aborted frame are binned into
@@ -59,8 +71,10 @@ The findings of the first review are listed below.
        (start refused), top-level ``axi_error`` in every traffic class (same
        job again in the first cycle after the interrupt) and ``abort_full``
        (256 quads out, restart in the first cycle after the interrupt).
-       ``axi_error`` in the record re-miss class runs with two and four
-       instances in ``make top-full``.
+       ``axi_error`` runs with two instances in classes 0, 1, 2, 4 and 5 in
+       ``make top-quick`` and with four instances in all six classes in
+       ``make top-full``, so the record re-miss class (3) runs with four
+       instances only.
    * - 4
      - A HiZ block rejects a visible primitive because an earlier primitive's
        write has not reached the depth buffer yet (ALWAYS then LESS, LESS then
@@ -70,7 +84,14 @@ The findings of the first review are listed below.
        only while the block has no emitted-but-unwritten stamp and no pending
        late write. A block is rejected only when the rejected samples have no
        side effect.
-     - ``dv/unit/raster`` (the three sequences), ``depth_order`` scene.
+     - ``dv/unit/raster`` (the three sequences, with the narrowing reports
+       of qm_zs played by the testbench), ``dv/unit/zs`` (narrowing reports
+       checked against the block's depths), the ``depth_order`` scene in
+       ``make top-full`` and the random states of every random run. In the
+       scene the LESS primitive of the LESS then GREATER pair fails against
+       the clear depth and writes nothing, so that pair is reached in the
+       raster unit test only. A top-level case in which the LESS primitive
+       writes is not yet written.
    * - 5
      - A tile stored in a partial render and untouched afterwards is cleared
        in the final render, and a second partial render overwrites its stored
@@ -78,15 +99,22 @@ The findings of the first review are listed below.
      - serious
      - In the final render an untouched tile with its stored bit set is
        loaded, resolved and stored. A partial render skips untouched tiles.
-     - ``dv/unit/tile_sched`` (stored bits over two partial renders),
-       ``untouched_load`` scene.
+     - ``dv/unit/tile_sched`` (stored bits over two partial renders,
+       untouched tiles skipped in a partial render and loaded in the final
+       one), the ``untouched_load`` scene in ``make top-full``. The scene
+       runs with the cuts the hardware takes, and the run does not require
+       two partial renders or a stored tile left untouched after its
+       store.
    * - 6
      - Two tiles finish together at frame end and a one-quad-per-clock resolve
        issues the last store about 543 cycles after the last return.
      - serious
      - RGBA8 packs the same sample of two quads per word, so resolve reads two
        quads per clock and a tile resolves in 128 cycles.
-     - ``dv/unit/resolve`` (two tiles back to back), top-level ``frame_end``.
+     - ``dv/unit/resolve`` (two tiles back to back within 290 cycles),
+       top-level ``frame_end`` with ``+shape=last2``, whose last two tiles
+       of every owner finish together, in ``make top-quick`` and ``make
+       top-full``.
    * - 7
      - With two depth contexts a tile renders faster than the previous one
        drains, and dispatch waits up to about 2,300 cycles at a tile boundary.
@@ -105,36 +133,51 @@ The findings of the first review are listed below.
        source-only factors are computed before the destination read.
      - ``dv/unit/blend`` (latency with back-to-back returns), top-level
        ``blend_latency`` in both formats (every counted quad written
-       within 12 cycles on seeds 1 to 5, one and four instances).
-       ``make synth UNIT=qm_blend`` meets 533 MHz at WC (+356.3 ps).
+       within 12 cycles on seeds 1 to 5, one and four instances, on the RTL
+       of 33dc7f2). ``make synth UNIT=qm_blend`` meets 533 MHz at WC
+       (+228.6 ps, implementation section 6).
    * - 9
      - The early test occupies the only port of the depth buffer, so a late
        test waits as long as raster streams stamps.
      - serious
      - Each D24S8 slot has four banks by stamp parity, each 1R1W, and the late
        test wins a bank conflict.
-     - ``dv/unit/zs`` (early and late traffic on one bank).
+     - ``dv/unit/zs`` (early and late traffic on one bank, every late
+       result exactly ``QM_LATE_LAT`` cycles after its retire, and the count of
+       input stalls beside a retire printed but not required), top-level
+       ``blend_latency``, whose discarding states send their quads late,
+       and the ``discard_zout`` scene in ``make top-full``.
    * - 10
      - The render fetch chain takes three DRAM latencies, but one tile of
        lookahead hides only one, so raster idles about 364 cycles per tile.
      - serious
      - Staged lookahead: records four tiles ahead, list blocks three,
        primitive blocks two.
-     - ``dv/unit/tile_sched``, top-level ``tile_gap``.
+     - ``dv/unit/tile_sched`` (dense lists, the starved cycles between
+       tiles printed without a limit), top-level ``tile_gap``. No run
+       compares the cycle count of a frame with the model's tile work, and
+       that check is not yet written.
    * - 11
      - Scattered single-tile triangles evict the tail cache on nearly every
        triangle, and the binner rate falls far below the target.
      - serious
      - The target is measured on a mesh-ordered stream with the scattered rate
        reported beside it. Misses are non-blocking.
-     - ``dv/unit/list_wr``, top-level ``binner_rate``.
+     - ``dv/unit/list_wr`` (mesh-ordered and scattered single-tile
+       streams with 20% write backpressure, rates printed), top-level
+       ``binner_rate`` on the mesh-ordered stream with 20% write
+       backpressure in ``make top-quick``, which fails as a listed known
+       issue.
    * - 12
      - A single-port touched bitmap needs a read and a write per new tile, so
        a 2x2 group of new tiles takes two to four clocks.
      - serious
      - The bitmap is 1R1W, banked by tile parity, with forwarding on the same
        word.
-     - ``dv/unit/list_wr`` (full-target triangle, walk rate).
+     - ``dv/unit/list_wr`` (full-target triangles of 16x8 tiles, eight of
+       them in a row, and of 256x256 tiles, walk rate printed without a
+       limit). The ``guard_band`` scene in ``make top-quick`` lists a whole
+       target at the top level.
    * - 13
      - A discarding quad at RGBA16F runs retire, a serial late test and blend
        in 13 cycles.
@@ -142,14 +185,20 @@ The findings of the first review are listed below.
      - The late test runs beside the blend's destination read and gates the
        writes.
      - ``dv/unit/zs`` (late latency), ``dv/unit/blend``, and top-level
-       ``blend_latency`` with discarding states among the draws.
+       ``blend_latency`` at RGBA16F with discarding states among the draws
+       (``make top-quick``), and its ``+late=1`` runs in ``make top-full``,
+       whose discarding states also test depth.
    * - 14
      - The stored-tile bits of one instance at 8192x8192 need 8 KB, more than
        was planned for them and the fetch buffers together.
      - minor
      - The stored bits have a 65,536-bit RAM of their own.
-     - ``dv/unit/tile_sched`` (8192x8192 target). Top-level ``partial_8k``
-       (four instances, in ``make top-full``) has not finished a run.
+     - ``dv/unit/tile_sched`` (one instance on 8192x8192, two partial
+       renders, then the final render of all 65,536 tiles). Top-level
+       ``partial_8k`` in ``make top-full`` runs four instances of 16,384
+       tiles each. It passed once on earlier RTL and has no result on the
+       current sources (verification section 6.5). A top-level partial
+       render with one instance on 8192x8192 is not yet written.
 
 The findings of the second review and of the protocol models, and one found
 after them by reading (22), are listed below.
@@ -197,7 +246,10 @@ after them by reading (22), are listed below.
      - The cut is taken only from accepted triangles. Markers move only the
        window progress.
      - ``make model`` (scenario 3), top-level ``partial_marker`` (a partial
-       render while one stream has jumped ahead by a marker).
+       render while one stream has jumped ahead by a marker) in ``make
+       top-full``, and ``partial`` with four instances in ``make
+       top-quick``, which takes cuts while an instance's ``winp`` lies above
+       the cut.
    * - 19
      - A job that loads the target clears every tile that no binner touched.
      - serious

@@ -1784,50 +1784,61 @@ instance alone or of all
 8 Design Review Coverage
 ========================
 
-The rows of the design review and the cases of the second review map to the
-tests below.
+Each row of the design review record maps to the tests below, which are the
+ones its row names. Unit tests run in ``make test``, the protocol models in
+``make model``, and each top-level test in the tier of section 6.3. The
+design review record gives the part of each case that a test does not reach.
 
-=== ============================================================= ==================================
+=== ============================================================= ==========================================
 Row Case                                                          Test
-=== ============================================================= ==================================
-1   stop raised while another instance waits at its final barrier partial_ended
-2   streams drift apart, catch-up bounded by the window           window, skewed_streams scene,
-                                                                  partial with markers,
-                                                                  partial_marker
-3   abort with quads at the shader, next job reuses tags          abort_full (256 quads out, some
-                                                                  returned), axi_error (shader
-                                                                  latency 1,000 to 2,000), each with
-                                                                  the job again at once
-4   HiZ with ALWAYS then LESS, LESS then GREATER, stencil         depth_order scene, random states
-    depth-fail back to back
-5   tile stored in a partial render and not touched again         untouched_load scene with partial
-6   last two tiles finish together at frame end                   frame_end
-7   returns of a third tile wait for a color slot                 slot_wait (latency 20 to 4,000),
-                                                                  random
-8   RGBA16F blend latency with back-to-back returns               blend_latency
-9   early and late traffic on one D24S8 bank                      discard_zout scene (unit test of
-                                                                  qm_zs covers the bank)
-10  render fetch lookahead                                        tile_gap
-11  binner rate on mesh and scattered streams                     binner_rate
-12  touched bitmap on a full-target triangle                      guard_band scene
-13  discarding quad at the head of its chain                      blend_latency
-14  partial render at 8192x8192                                   partial_8k, four instances
---  cut with an ended instance                                    partial_ended
---  double draw after a partial render                            partial_additive
---  window deadlock with a far-ahead stream                       window, window_nomarker
---  marker moving the cut                                         partial with markers,
-                                                                  skewed_streams scene,
-                                                                  partial_marker
+=== ============================================================= ==========================================
+1   stop raised while another instance waits at its final barrier ``make model``, ts_phase unit test,
+                                                                  partial with four instances,
+                                                                  partial_ended
+2   streams drift apart, catch-up bounded by the window           ``make model``, window, window_nomarker,
+                                                                  partial_marker, skewed_streams scene
+3   abort with quads at the shader, next job reuses tags          order and axi_regs unit tests, abort_full
+                                                                  (256 quads out, some returned), axi_error
+                                                                  (shader latency 1,000 to 2,000), each
+                                                                  with the job again at once
+4   HiZ with ALWAYS then LESS, LESS then GREATER, stencil         raster and zs unit tests, depth_order
+    depth-fail back to back                                       scene, random states
+5   tile stored in a partial render and not touched again         tile_sched unit test, untouched_load
+                                                                  scene
+6   last two tiles finish together at frame end                   resolve unit test, frame_end with
+                                                                  ``+shape=last2``
+7   returns of a third tile wait for a color slot                 order unit test, tile_gap, slot_wait
+                                                                  (latency 20 to 4,000)
+8   RGBA16F blend latency with back-to-back returns               blend unit test, blend_latency,
+                                                                  ``make synth UNIT=qm_blend``
+9   early and late traffic on one D24S8 bank                      zs unit test, blend_latency,
+                                                                  discard_zout scene
+10  render fetch lookahead                                        tile_sched unit test, tile_gap
+11  binner rate on mesh and scattered streams                     list_wr unit test (both streams),
+                                                                  binner_rate (mesh order)
+12  touched bitmap on a full-target triangle                      list_wr unit test, guard_band scene
+13  discarding quad at the head of its chain                      zs and blend unit tests, blend_latency,
+                                                                  also with ``+late=1``
+14  partial render at 8192x8192                                   tile_sched unit test (one instance),
+                                                                  partial_8k (four instances)
+15  cut with an ended instance                                    ``make model``
+16  double draw after a partial render                            ``make model``, list_wr unit test,
+                                                                  partial_ended, partial_additive
+17  window deadlock with a far-ahead stream                       ``make model``, window, window_nomarker
+18  marker moving the cut                                         ``make model``, partial_marker, partial
+                                                                  with four instances
+19  untouched tiles with load                                     tile_sched unit test, untouched_load
+                                                                  scene
+20  four tiles at frame end                                       order unit test, frame_end
+21  stop raised with the last TLAST, every instance ended         ``make model``
+22  instance started after another instance's abort has ended     ``make model`` (``qm_start_abort.m``),
+                                                                  axi_regs unit test, abort_late
+23  driver that stops after an error, stale owe bit at the next   ``make model`` (``qm_start_abort.m``),
+    job start                                                     axi_regs unit test, abort_stop
 --  stop raised by every instance in one cycle                    partial_sync
---  three and more partial renders in one frame                   partial, partial_marker,
-                                                                  partial_sync, partial_8k
---  untouched tiles with load                                     untouched_load scene
---  four tiles at frame end                                       frame_end with four instances
-22  instance started after another instance's abort has ended     abort_late, ``make model``
-                                                                  (``qm_start_abort.m``)
-23  driver that stops after an error, stale owe bit at the next   abort_stop, ``make model``
-    job start                                                     (``qm_start_abort.m``)
-=== ============================================================= ==================================
+--  three and more partial renders in one frame                   partial, partial_marker, partial_sync,
+                                                                  partial_8k
+=== ============================================================= ==========================================
 
 9 Cover Points
 ==============
@@ -1947,7 +1958,8 @@ Target                  Figure            Measurement
 ======================= ================= ===============================================
 binner rate             at least 0.5      triangles taken per clock at the input over
                         triangles/clock   the stream, binner_rate test, with the
-                                          scattered rate of the random test beside it
+                                          scattered single-tile rate of the list_wr
+                                          unit test beside it
 tile gap                at most 16 cycles cycles from the last dispatch of a tile to the
                                           first of the next, per instance, after the
                                           first four tiles, tile_gap test
