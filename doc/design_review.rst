@@ -43,7 +43,11 @@ The findings of the first review are listed below.
        ``partial`` ends halfway through its stream, so later stops are
        raised while it waits at its final barrier, and ``make
        coverage-check`` requires such a stop. ``partial_ended`` does not
-       fail when no stop follows the end of instance 3.
+       fail when no stop follows the end of instance 3. On seed 1 both
+       passed with five partial renders, and stops were raised while an
+       instance had ended 8 times in ``partial`` and 17 times in
+       ``partial_ended`` (``dv/tb/run_top`` on the simulator of ``make
+       top-build``, sources of 5be727d).
    * - 2
      - Independent streams drift apart. A lagging instance must catch up to a
        cut far ahead, exhausts the watermark reserve and aborts the job.
@@ -56,9 +60,11 @@ The findings of the first review are listed below.
        window), ``partial_marker`` (one stream jumps ahead by markers while
        watermarks force partial renders, images checked against the model)
        and the ``skewed_streams`` scene, all in ``make top-full``. The
-       harness checks the window limit in every top-level run. The scene
-       runs with the cuts the hardware takes and does not require a partial
-       render.
+       harness checks the window limit outside partial renders
+       (verification section 3.2). The scene runs with the cuts the
+       hardware takes and does not require a partial render. It took one
+       on seed 1, with an instance ahead of the cut by a marker (run as in
+       row 1).
    * - 3
      - After an abort with quads at the shader, the next job reuses a tag and
        blends a stale return. Triangles of the aborted frame are binned into
@@ -101,10 +107,13 @@ The findings of the first review are listed below.
        loaded, resolved and stored. A partial render skips untouched tiles.
      - ``dv/unit/tile_sched`` (stored bits over two partial renders,
        untouched tiles skipped in a partial render and loaded in the final
-       one), the ``untouched_load`` scene in ``make top-full``. The scene
-       runs with the cuts the hardware takes, and the run does not require
-       two partial renders or a stored tile left untouched after its
-       store.
+       one), the ``untouched_load`` scene in ``make top-full``. The scene's
+       descriptor asks for color and D24S8 loads, so its untouched tiles
+       are loaded whether their stored bit is set or not, and it runs with
+       the cuts the hardware takes, one partial render on seed 1 (run as
+       in row 1). No top-level run requires a tile that is stored in a
+       partial render and then left untouched, and such a case is not yet
+       written.
    * - 6
      - Two tiles finish together at frame end and a one-quad-per-clock resolve
        issues the last store about 543 cycles after the last return.
