@@ -8,9 +8,10 @@ qm_bin_walk Unit Description
 qm_bin_walk finds the tiles that a binned triangle is listed in. It takes the
 edges and tile box of each triangle from qm_setup on ``su_bw`` and sends one
 beat per aligned 2x2 tile group with at least one listed tile to qm_list_wr
-on ``bw_lw``, followed by one ``PRIM_END`` beat per triangle. A triangle that
-lists no tile still sends its ``PRIM_END``. ``FRAME_END`` and ``CUT_END``
-tokens pass in order. The tile set of a triangle is exactly the set that the
+on ``bw_lw``. The end of each triangle is marked once, by the kind of its
+last group beat or by a ``PRIM_END`` beat. A triangle that lists no tile
+still sends its ``PRIM_END``. ``FRAME_END`` and ``CUT_END`` tokens pass in
+order. The tile set of a triangle is exactly the set that the
 binning predicate of interface section 10.4 gives.
 
 The walk has two levels. A scanner visits the 8x8-tile blocks of the tile box
@@ -49,7 +50,19 @@ sequence number, the reference and a four-bit mask in which bit
 beat carries the sequence number and reference of its triangle with zero
 coordinates and mask. A token beat carries the token's kind, sequence number
 and reference. Groups of one triangle leave block by block, in row order of
-the blocks and of the groups inside each block, before its ``PRIM_END``.
+the blocks and of the groups inside each block. The beat kinds are listed
+below.
+
+============= ===== ===========================================================
+Kind          Value Beat
+============= ===== ===========================================================
+``TRI``       0     a group of the triangle, more beats of it follow
+``TRI_LAST``  6     the last group of the walk, which also ends the triangle
+``PRIM_END``  5     end of the triangle, sent when the last group of the walk
+                    lists no tile or the last block is skipped
+``FRAME_END`` 3     token, end of the binning input
+``CUT_END``   4     token, binning stopped at the cut
+============= ===== ===========================================================
 
 4 Walk
 ======
@@ -95,25 +108,30 @@ it is the triangle's last block, in which case it carries only the
 The group walker takes blocks from a four-entry block queue. It visits the
 groups of the block that lie inside the tile box, row by row, and evaluates
 the four tiles of each group at the group's value plus 0, the x step, the y
-step and both steps. A group whose mask is zero is dropped before the output.
+step and both steps. A group whose mask is zero is dropped before the output,
+except the last group of the walk, which then leaves as a ``PRIM_END``. The
+walker marks that group when it is loaded, so ending a triangle costs no
+walker clock of its own.
 
 5 Performance
 =============
 
 The walk rate is four tiles per clock: one 2x2 group per clock, whether the
 group is tested or belongs to a block that is listed in full. A skipped block
-costs one scanner clock, which overlaps the group walk of other blocks. Each
-triangle adds one ``PRIM_END`` beat, so a triangle within one tile takes two
-clocks at the output. The latency from input to the first beat is 14 cycles.
-The figures measured by the unit test without backpressure are listed below.
+costs one scanner clock, which overlaps the group walk of other blocks. The
+end of a triangle travels with its last group, so a triangle within one tile
+takes one clock at the output. Only a triangle whose last group or block
+lists no tile adds a ``PRIM_END`` beat. The latency from input to the first beat is 14 cycles.
+The figures measured by the unit test (``make test``, ``bin_walk``) without
+backpressure are listed below.
 
 =============================================== ===================================
 Case                                            Result
 =============================================== ===================================
-triangle covering the 8192 x 8192 target        65,536 tiles in 16,399 cycles, 4.00 tiles per clock
+triangle covering the 8192 x 8192 target        65,536 tiles in 16,398 cycles, 4.00 tiles per clock
 triangle with one edge across the target        59,694 tiles, 3.87 tiles per clock
 guard-band triangle that misses the target      1,024 blocks skipped in 1,038 cycles
-triangles within one tile                       2.04 clocks per triangle
+triangles within one tile                       1.03 clocks per triangle
 =============================================== ===================================
 
 6 Verification

@@ -79,8 +79,9 @@ OKAY are ignored here, because qm_axi_regs aborts the job on them.
 
 Every bank runs its own pipeline, so a stall in one bank holds only that
 bank. A group leaves the input slice when all four banks can take a new op,
-and each tile of the mask becomes an op in its bank. ``PRIM_END`` beats are
-accepted and dropped. The stages are listed below.
+and each tile of the mask becomes an op in its bank. ``TRI`` and
+``TRI_LAST`` beats are appended alike, and ``PRIM_END`` beats are accepted
+and dropped. The stages are listed below.
 
 ======= ==================================================================
 Stage   Work
@@ -289,14 +290,14 @@ in order after 10 to 200 cycles, and the input valid in every cycle.
 Stream                                         Rate
 ============================================== ==============================
 full-target triangle, 16 x 8 new tiles         4.0 tiles per clock
-eight such triangles, cached after the first   3.9 tiles per clock
+eight such triangles, cached after the first   4.0 tiles per clock
 full-target triangle, 256 x 256 new tiles      0.39 tiles per clock
-single-tile triangles, mesh order              0.5 triangles per clock
+single-tile triangles, mesh order              1.0 triangle per clock
 single-tile triangles, scattered on 256 x 256  0.39 triangles per clock
 ============================================== ==============================
 
-The single-tile figures are bound by the input, which takes a group beat and a
-``PRIM_END`` beat per triangle. On tiles that do not fit the cache every
+A single-tile triangle takes one input beat, because its end travels with its
+group (``TRI_LAST``). On tiles that do not fit the cache every
 append evicts a line, which costs a record beat and a block piece of one beat
 (two when the piece crosses a 32-byte boundary). The sustained rate is
 therefore about half the W beats accepted per clock, 0.4 tiles per clock at

@@ -17,9 +17,11 @@ module qm_bin_walk_sva (
 
   localparam logic [2:0] KIND_TRI = 3'd0;
   localparam logic [2:0] KIND_PRIM_END = 3'd5;
+  localparam logic [2:0] KIND_TRI_LAST = 3'd6;
 
   wire [2:0] out_kind = bw_lw_data[2:0];
   wire [3:0] out_mask = bw_lw_data[20:17];
+  wire out_group = (out_kind == KIND_TRI) || (out_kind == KIND_TRI_LAST);
 
   // ---------------------------------------------------------------------------
   // Output handshake and beat rules
@@ -35,11 +37,11 @@ module qm_bin_walk_sva (
 
   a_group_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bw_lw_valid && out_kind == KIND_TRI |-> out_mask != 4'd0);
+      bw_lw_valid && out_group |-> out_mask != 4'd0);
 
   a_token_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bw_lw_valid && out_kind != KIND_TRI |-> out_mask == 4'd0);
+      bw_lw_valid && !out_group |-> out_mask == 4'd0);
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) bw_idle |-> !bw_lw_valid);
@@ -68,7 +70,7 @@ module qm_bin_walk_sva (
           a_out_seq : assert (head[34:3] == bw_lw_data[52:21]);
           if (out_kind == KIND_TRI) begin
             a_group_of_tri : assert (head[2:0] == KIND_TRI);
-          end else if (out_kind == KIND_PRIM_END) begin
+          end else if (out_kind == KIND_PRIM_END || out_kind == KIND_TRI_LAST) begin
             a_end_of_tri : assert (head[2:0] == KIND_TRI);
             order_q.pop_front();
           end else begin

@@ -71,9 +71,9 @@ module qm_bin_walk_group (
   wire adv = !skid_valid_q;
 
   reg have_q;
-  reg pend_end_q;
   reg issued_s1;
   reg [2:0] kind_s1;
+  reg end_s1;
   reg accept_s1;
   reg last_s1;
   reg [20:0] range_s1;
@@ -102,7 +102,7 @@ module qm_bin_walk_group (
   wire in_single = (in_gxs == in_gxe) && (in_gys == in_gye);
   wire in_group = (blk_kind == QM_KIND_TRI) && !blk_skip;
 
-  assign blk_pop = adv && !have_q && !pend_end_q && blk_valid;
+  assign blk_pop = adv && !have_q && blk_valid;
 
   wire [311:0] row_next;
   wire [311:0] cur_next;
@@ -127,32 +127,30 @@ module qm_bin_walk_group (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      have_q     <= 1'b0;
-      pend_end_q <= 1'b0;
-      issued_s1  <= 1'b0;
+      have_q    <= 1'b0;
+      issued_s1 <= 1'b0;
     end else if (ax_abort) begin
-      have_q     <= 1'b0;
-      pend_end_q <= 1'b0;
-      issued_s1  <= 1'b0;
+      have_q    <= 1'b0;
+      issued_s1 <= 1'b0;
     end else if (adv) begin
-      issued_s1 <= have_q || pend_end_q || blk_valid;
-      if (pend_end_q) begin
-        pend_end_q <= 1'b0;
-      end else if (have_q) begin
-        have_q     <= !next_done;
-        pend_end_q <= next_done && last_s1;
-      end else if (blk_valid && in_group) begin
-        have_q     <= !in_single;
-        pend_end_q <= in_single && blk_last;
-      end
+      issued_s1 <= have_q || blk_valid;
+      if (have_q) have_q <= !next_done;
+      else if (blk_valid && in_group) have_q <= !in_single;
+    end
+  end
+
+  // The last group of a triangle carries its primitive end, so a triangle of
+  // one group takes one output beat instead of two
+  always @(posedge clk) begin
+    if (adv) begin
+      if (have_q) end_s1 <= next_done && last_s1;
+      else if (blk_valid) end_s1 <= in_single && blk_last;
     end
   end
 
   always @(posedge clk) begin
     if (adv) begin
-      if (pend_end_q) begin
-        kind_s1 <= QM_KIND_PRIM_END;
-      end else if (have_q) begin
+      if (have_q) begin
         gx_s1  <= row_end ? gxs : gx_s1 + 7'd1;
         gy_s1  <= row_end ? gy_s1 + 7'd1 : gy_s1;
         row_s1 <= row_next;
@@ -238,6 +236,7 @@ module qm_bin_walk_group (
 
   reg  [ 3:1] valid_q;
   reg  [ 2:0] kind_d                                                                      [2:4];
+  reg         end_d                                                                       [2:4];
   reg         accept_d                                                                    [2:4];
   reg  [ 3:0] box_mask_d                                                                  [2:4];
   reg  [13:0] group_d                                                                     [2:4];
@@ -258,6 +257,7 @@ module qm_bin_walk_group (
   always @(posedge clk) begin
     if (adv) begin
       kind_d[2]     <= kind_s1;
+      end_d[2]      <= end_s1;
       accept_d[2]   <= accept_s1;
       box_mask_d[2] <= box_mask;
       group_d[2]    <= {gy_s1, gx_s1};
@@ -265,6 +265,7 @@ module qm_bin_walk_group (
       ref_d[2]      <= ref_s1;
       for (k = 3; k <= 4; k = k + 1) begin
         kind_d[k]     <= kind_d[k-1];
+        end_d[k]      <= end_d[k-1];
         accept_d[k]   <= accept_d[k-1];
         box_mask_d[k] <= box_mask_d[k-1];
         group_d[k]    <= group_d[k-1];
@@ -278,11 +279,15 @@ module qm_bin_walk_group (
   // Output beat
   // ---------------------------------------------------------------------------
   wire [ 3:0] edge_pass = ~(tile_neg[3:0] | tile_neg[7:4] | tile_neg[11:8]);
+  // A last group whose mask is zero leaves as a plain PRIM_END
   wire        last_tri = (kind_d[4] == QM_KIND_TRI);
   wire [ 3:0] mask = last_tri ? (box_mask_d[4] & (accept_d[4] ? 4'hf : edge_pass)) : 4'h0;
-  wire        push = adv && valid_q[3] && (!last_tri || (mask != 4'h0));
-  wire [13:0] group = last_tri ? group_d[4] : 14'd0;
-  wire [84:0] beat = {ref_d[4], seq_d[4], mask, group, kind_d[4]};
+  wire        listed = (mask != 4'h0);
+  wire        push = adv && valid_q[3] && (!last_tri || listed || end_d[4]);
+  wire [13:0] group = listed ? group_d[4] : 14'd0;
+  wire [ 2:0] kind = !last_tri ? kind_d[4] : !end_d[4] ? QM_KIND_TRI :
+                     listed ? QM_KIND_TRI_LAST : QM_KIND_PRIM_END;
+  wire [84:0] beat = {ref_d[4], seq_d[4], mask, group, kind};
 
   wire        out_fire = out_valid_q && bw_lw_ready;
 
@@ -314,6 +319,6 @@ module qm_bin_walk_group (
 
   assign bw_lw_valid = out_valid_q;
   assign bw_lw_data = out_data_q;
-  assign busy = have_q || pend_end_q || issued_s1 || (|valid_q) || out_valid_q || skid_valid_q;
+  assign busy = have_q || issued_s1 || (|valid_q) || out_valid_q || skid_valid_q;
 
 endmodule

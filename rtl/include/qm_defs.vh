@@ -84,6 +84,7 @@ localparam [2:0] QM_KIND_TILE_END    = 3'd2;
 localparam [2:0] QM_KIND_FRAME_END   = 3'd3;         // final end of binning input
 localparam [2:0] QM_KIND_CUT_END     = 3'd4;         // binning stopped at the cut
 localparam [2:0] QM_KIND_PRIM_END    = 3'd5;         // bin walk of one triangle done
+localparam [2:0] QM_KIND_TRI_LAST    = 3'd6;         // last group of a triangle and its PRIM_END
 
 // -----------------------------------------------------------------------------
 // Triangle input beat (AXI4-Stream TDATA)
@@ -163,7 +164,7 @@ localparam integer QM_SU_W           = 586;
 // -----------------------------------------------------------------------------
 // Bin walk output to list_wr: one aligned 2x2 tile group per beat
 // -----------------------------------------------------------------------------
-localparam integer QM_BW_KIND_LSB    = 0;            // TRI, PRIM_END, FRAME_END, CUT_END
+localparam integer QM_BW_KIND_LSB    = 0;            // TRI, TRI_LAST, PRIM_END, FRAME_END, CUT_END
 localparam integer QM_BW_GX_LSB      = 3;            // group x = tile x >> 1
 localparam integer QM_BW_GY_LSB      = 10;           // group y = tile y >> 1
 localparam integer QM_BW_MASK_LSB    = 17;           // bit 2*(ty&1) + (tx&1)

@@ -142,7 +142,7 @@ module qm_list_wr #(
   wire [             3:0] s1_mask = s1_data[QM_BW_MASK_LSB+:4];
   wire [            31:0] s1_seq = s1_data[QM_BW_SEQ_LSB+:QM_SEQ_W];
   wire [            31:0] s1_ref = s1_data[QM_BW_REF_LSB+:QM_REF_W];
-  wire                    s1_tri = (s1_kind == QM_KIND_TRI);
+  wire                    s1_tri = (s1_kind == QM_KIND_TRI) || (s1_kind == QM_KIND_TRI_LAST);
   wire                    s1_end = (s1_kind == QM_KIND_FRAME_END) || (s1_kind == QM_KIND_CUT_END);
 
   // ===========================================================================

@@ -387,7 +387,8 @@ module qm_top (
   wire                  ev_late_kill;
 
   // Binning
-  wire                  bw_lw_tri = bw_lw_data[QM_BW_KIND_LSB+:QM_KIND_W] == QM_KIND_TRI;
+  wire                  bw_lw_tri = (bw_lw_data[QM_BW_KIND_LSB+:QM_KIND_W] == QM_KIND_TRI) ||
+                                    (bw_lw_data[QM_BW_KIND_LSB+:QM_KIND_W] == QM_KIND_TRI_LAST);
 
   assign ev_tri = s_tri_tvalid && s_tri_tready && !s_tri_tuser;
   assign ev_tile_ref = (bw_lw_valid && bw_lw_ready && bw_lw_tri) ?

@@ -33,6 +33,7 @@ static const int KIND_TRI = 0;
 static const int KIND_FRAME_END = 3;
 static const int KIND_CUT_END = 4;
 static const int KIND_PRIM_END = 5;
+static const int KIND_TRI_LAST = 6;
 
 static void put(Bits &b, int lsb, int width, uint64_t v) {
   for (int i = 0; i < width; i++) {
@@ -325,7 +326,7 @@ struct Harness {
     Item &it = pending.front();
     checks++;
     if (get(beat, BW_SEQ, 32) != it.seq || get(beat, BW_REF, 32) != it.ref) fail("seq or ref", &it);
-    if (kind == KIND_TRI) {
+    if (kind == KIND_TRI || kind == KIND_TRI_LAST) {
       if (it.kind != KIND_TRI) fail("group beat for a token", &it);
       int gx = (int)get(beat, BW_GX, 7), gy = (int)get(beat, BW_GY, 7);
       int mask = (int)get(beat, BW_MASK, 4);
@@ -336,9 +337,9 @@ struct Harness {
           if (!got.insert(tile).second) fail("tile listed twice", &it);
           tiles_out++;
         }
-      return;
+      if (kind == KIND_TRI) return;
     }
-    if (kind == KIND_PRIM_END) {
+    if (kind == KIND_PRIM_END || kind == KIND_TRI_LAST) {
       checks++;
       if (it.kind != KIND_TRI) fail("primitive end for a token", &it);
       if (got != it.tiles) {

@@ -26,6 +26,7 @@ static const int kTri = 0;
 static const int kFrameEnd = 3;
 static const int kCutEnd = 4;
 static const int kPrimEnd = 5;
+static const int kTriLast = 6;
 static const int kGxLsb = 3;
 static const int kGyLsb = 10;
 static const int kMaskLsb = 17;
@@ -235,7 +236,7 @@ struct Tb {
 
     if (in_fire) {
       uint32_t kind = beats.front()[0] & 7;
-      if (kind == kTri) {
+      if (kind == kTri || kind == kTriLast) {
         if (takes == 0) first_take = cycle;
         last_take = cycle;
         ++takes;
@@ -437,7 +438,8 @@ struct Epoch {
   bool any = false;
 };
 
-// Triangles over a tile box, a random subset of its tiles, in 2x2 groups
+// Triangles over a tile box, a random subset of its tiles, in 2x2 groups.
+// The last group carries the primitive end when it lists a tile.
 static void emit_triangle(Tb& tb, Epoch& ep, int tx0, int ty0, int tx1, int ty1, int keep_pct) {
   uint32_t step = chance(10) ? (uint32_t)urand(128, 1u << 22) : (uint32_t)urand(1, 3);
   ep.seq = ep.any ? ep.seq + step : (uint32_t)urand(0, 5);
@@ -453,10 +455,11 @@ static void emit_triangle(Tb& tb, Epoch& ep, int tx0, int ty0, int tx1, int ty1,
         mask |= 1 << b;
         ep.lists[256 * ty + tx].push_back({ep.seq, ep.ref});
       }
-      if (mask) tb.push_beat(kTri, gx, gy, mask, ep.seq, ep.ref);
+      bool last = gy == ty1 >> 1 && gx == tx1 >> 1;
+      if (mask) tb.push_beat(last ? kTriLast : kTri, gx, gy, mask, ep.seq, ep.ref);
+      else if (last) tb.push_beat(kPrimEnd, 0, 0, 0, ep.seq, ep.ref);
     }
   }
-  tb.push_beat(kPrimEnd, 0, 0, 0, ep.seq, ep.ref);
 }
 
 // A single-tile triangle with given steps, so its entry length is known
