@@ -84,8 +84,8 @@ per-tile lists of every epoch and the final color, depth and stencil images
 with the reference model bit for bit. Random scenes of 1,500 triangles on
 384x384 run out of tags, rotate every depth context and color slot, evict
 from the tail cache and chain list blocks. Event counters are read over APB
-and checked against the model. Three of the four performance targets are
-met, and the binner rate is missed by a small margin (known issues). Every
+and checked against the model. All four performance targets are met, the
+binner rate at 0.952 triangles per clock on seed 1 (`make top-quick`). Every
 unit meets 533 MHz at the slow corner after synthesis, and `qm_top` as a
 whole met it on the unit netlists of ad45c53. The layout is of the partition blocks, unit by unit (`make pnr`,
 table in `doc/implementation.rst` section 9), and 3 of its 42 blocks have
@@ -98,7 +98,7 @@ are the customer's.
 
 | Target | Figure | Measured | Make target |
 |---|---|---|---|
-| Binner, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | missed: 0.499 on seed 1 (0.499, 0.499 and 0.512 on seeds 1 to 3); 0.512, 0.506 and 0.512 with the job started one cycle earlier after reset | `make top-quick` (`binner_rate`) |
+| Binner, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | 0.952 on seed 1 (0.952, 0.951, 1.000, 1.000 and 0.965 on seeds 1 to 5, run alone as `make top-quick` runs it) | `make top-quick` (`binner_rate`) |
 | Binner, scattered single-tile triangles (reported beside) | none | 0.39 triangle per clock (list writer alone) | `make test` (`list_wr`) |
 | Tile gap with lists prefetched | at most 16 cycles | 3 cycles | `make top-quick` (`tile_gap`) |
 | Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met: 2,752,627 counted quads, every one written 12 cycles after its return (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency, RTL of 33dc7f2); with states that fail the late test (`+late=1`), 785,052 counted quads, worst 12, 888 of them returned within 12 cycles of the retire of an earlier quad at their position that failed every sample (seeds 1 to 3, one and four instances, both formats, 20 to 40 cycles of shader latency, and RGBA8 with 20 to 2,000 on seed 1) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
@@ -150,13 +150,6 @@ weakness found by a test or by reading. The failing tests are also listed in
   log was not kept. Port minimum delays come from one reference flop's clock
   pin, which leaves the skew to the capturing flops to hold repair, and a
   block cut from its unit gets the full port budgets on its cut boundary.
-- Binner rate: `binner_rate` measures 0.499 triangles per clock on seed 1,
-  below the 0.5 of the target. The figure moved from 0.512 when the harness
-  started its jobs one cycle later after reset, because the 20% random write
-  backpressure then falls on other cycles. Seeds 1 to 3 give 0.499, 0.499
-  and 0.512, against 0.512, 0.506 and 0.512 with the earlier start, so the
-  binner has no margin at this backpressure. The cause in the binner path
-  has not been looked for.
 - Timing margins after synthesis are thin in qm_axi_regs (+64.3 ps, a
   path in the unchanged read arbiter) and qm_list_wr (+70.8 ps). qm_order
   gives +195.1 ps since its chain table keeps its own copy of the return tag.
