@@ -404,7 +404,7 @@ Unit          Cells     Flops   Macros Area (um2)  WC setup     Earlier figure
 qm_prim_in    35,543    7,293   2      5,960.2     +579.1 ps    +579.1 ps
 qm_prim_wr    31,155    4,884   0      4,381.0     +590.9 ps    +598.3 ps
 qm_setup      208,181   24,533  10     30,759.4    +359.2 ps    +373.4 ps
-qm_bin_walk   74,062    14,777  0      11,366.7    +472.1 ps    +464.9 ps
+qm_bin_walk   74,867    14,779  0      11,434.1    +496.6 ps    +472.1 ps
 qm_list_wr    397,994   55,251  92     72,117.2    +70.8 ps     +43.9 ps
 qm_raster     227,527   27,490  4      32,250.8    +286.4 ps    +17.6 ps
 qm_tile_sched 144,400   20,440  99     42,386.5    +189.8 ps    +177.4 ps
