@@ -60,7 +60,8 @@ The findings of the first review are listed below.
        job again in the first cycle after the interrupt) and ``abort_full``
        (256 quads out, restart in the first cycle after the interrupt).
        ``axi_error`` in the record re-miss class runs with two and four
-       instances in ``make top-full``.
+       instances in ``make top-full``. Top-level ``abort_stale`` aborts with
+       reads of 200 to 400 cycles outstanding.
    * - 4
      - A HiZ block rejects a visible primitive because an earlier primitive's
        write has not reached the depth buffer yet (ALWAYS then LESS, LESS then

@@ -428,6 +428,21 @@ abort_fetch         one instance, up to 24 aborts in a row, three of every four 
                     a random point of the job. The rounds stop at the first AXI request
                     accepted after the end of a job. ERR, IRQ_STATUS and STATUS are then
                     checked over 1,000 idle cycles, and a job without error must complete
+abort_stale         CTRL.ABORT to every instance, or with ``+scope=one`` to one drawn
+                    instance, in the first cycle from a drawn one that has at least half
+                    the peak reads of one activity outstanding: descriptor and state
+                    table before ``active`` (``+at=desc``), render fetch (``fetch``) or
+                    tile loads (``load``, with color and D24S8 loads). Reads take a fixed
+                    200 to 400 cycles by seed, so their responses arrive after the abort.
+                    From seed 4 on small rings make partial renders and the abort is
+                    drawn only while an input has not ended, so fetch and load aborts
+                    drain an input too.
+                    RREADY must be high with RVALID and ``s_tri_tready`` high up to
+                    TLAST. At abort done no read or write may be outstanding and the
+                    input must be drained to TLAST, and no AXI valid may follow in the
+                    600 cycles before the same job starts again on every instance. A
+                    read response of the target activity between the abort and abort
+                    done is required, and the job must match the model
 read_depth          color and D24S8 loads, a fixed read latency of 200 cycles, AR and R
                     never stalled. The count of reads outstanding on each master, from
                     the AR handshake to the beat with RLAST, must stay at or below 64 in
@@ -493,7 +508,7 @@ top-full    outside  the large random scene on seeds 1 to 10 for one, two and fo
                      partial_marker, partial_sync, axi_error and abort_full with four,
                      abort_start in both modes, abort_late, abort_stop, watertight_blend,
                      reset_mid, reset_sweep in 24 runs, regs, regs_capture on seeds 1
-                     and 2, abort_fetch),
+                     and 2, abort_fetch, abort_stale in 12 runs),
                      every scene, and partial_8k last with a limit of four hours (partial_sync
                      has two)
 =========== ======== =====================================================================
@@ -1427,6 +1442,10 @@ kept until ERR.AXI is cleared (the harness checks
 only that the address lies in the failing range)
 no AXI request after abort done, and no error     11.3, 12.4   regs_capture, abort_fetch
 while no job runs
+responses due at an abort taken with RREADY high, 11.3, 4.2,   abort_stale
+none outstanding at abort done and no AXI request 2.3
+after it, input taken to TLAST with
+``s_tri_tready`` high
 ================================================= ============ ===================================
 
 The rules below still have no check.
@@ -1751,6 +1770,59 @@ three cycles after that cycle, which section 12.5 allows as it now reads.
 These runs were made on the reset window of the harness before it was
 counted from cycle R, and were not run again after that change.
 
+6.8 Abort with late read responses
+----------------------------------
+
+abort_stale aborts a job while many reads of one activity are outstanding
+at a fixed read latency of 200 to 400 cycles, so that their responses
+arrive after the abort (section 6.2 gives the checks). Section 11.3 of the
+interface specification lets abort done follow only the last outstanding
+response, and the test requires that no read or write is outstanding at
+abort done and that no AXI valid follows it in the next 600 cycles. The
+12 runs of top-full were made with ``dv/tb/run_top`` on the simulator of
+``make top-build`` (checkers bound), at most two at a time, and are listed
+below. Reads counts the reads of the target activity outstanding at the
+CTRL.ABORT write over all instances, and Done the cycles from that write to
+abort done.
+
+==================================== ======= ===== ======= ===== ====== =========== =======
+Run                                  Result  CPU s Latency Reads Writes Done        Drained
+==================================== ======= ===== ======= ===== ====== =========== =======
+insts=1 at=fetch seed=1              pass    65    200     32    0      320         --
+insts=4 at=fetch scope=one seed=1    pass    127   200     180   0      186-191     --
+insts=1 at=load seed=2               pass    127   240     30    0      1,850       --
+insts=4 at=load seed=2               pass    169   240     88    0      1,806-1,933 --
+insts=1 at=desc seed=3               pass    66    280     2     0      361         1
+insts=4 at=desc scope=one seed=3     pass    147   280     12    0      287-288     4
+insts=1 at=fetch seed=4              pass    274   320     32    0      438         1
+insts=4 at=fetch seed=4              pass    245   320     256   0      290-292     --
+insts=1 at=load seed=5               pass    295   360     16    0      315         1
+insts=4 at=load scope=one seed=5     pass    157   360     95    0      1,815-1,935 --
+insts=1 at=desc seed=6               pass    133   400     3     0      357         1
+insts=4 at=desc seed=6               pass    78    400     12    0      58-129      4
+==================================== ======= ===== ======= ===== ====== =========== =======
+
+Drained counts the instances whose TLAST had not been taken when they showed
+the abort, and which had to drain their input. In every run each response
+due at the abort was taken with RREADY high, and the next job matched the
+model. One read of the target class was accepted after the instance showed
+``abort`` in the one-instance runs fetch seeds 1 and 4 and load seed 2, and
+on one instance of load seed 2 with four. Section 11.3 stops new
+transactions at the abort but gives no cycle, so this is not counted as a
+failure, and its response arrived before abort done.
+
+The first pass of load seed 5 with four instances found no tile-load read
+while an input was still open, and its first run failed for that reason.
+Such a job is now aborted at any cycle of the activity, and the row gives
+the run after that change. The runs above it and the one-instance run of
+seed 6 used the simulator before that change, which differs only in that
+case. In the four-instance fetch run of seed 4 every input had ended by the
+time the abort was shown, so that run drained no input.
+
+No run had a write outstanding at the abort, so the tile stores seen after
+abort done before commit e5b89d6 are still not reproduced. abort_fetch on
+seed 1 passed on the same simulator (55 CPU s).
+
 7 Corner Cases
 ==============
 
@@ -1769,6 +1841,7 @@ parameter buffer exhausted in mid-draw         partial with one, two and four in
                                                partial_sync, partial_8k
 AXI error response in every traffic class      axi_error with ``+class`` 0 to 5
 abort with the scoreboard full                 abort_full
+abort with read responses still to come        abort_stale
 instance started after another's abort has     abort_late
 ended
 driver that stops after an error, next job on  abort_stop
@@ -1797,7 +1870,8 @@ Row Case                                                          Test
 3   abort with quads at the shader, next job reuses tags          abort_full (256 quads out, some
                                                                   returned), axi_error (shader
                                                                   latency 1,000 to 2,000), each with
-                                                                  the job again at once
+                                                                  the job again at once, abort_stale
+                                                                  (reads of 200 to 400 cycles due)
 4   HiZ with ALWAYS then LESS, LESS then GREATER, stencil         depth_order scene, random states
     depth-fail back to back
 5   tile stored in a partial render and not touched again         untouched_load scene with partial

@@ -73,6 +73,13 @@ SWEEP_ONE    = 2+2 2+4 2+6 2+8 4+1 4+3 4+5 4+7
 SWEEP_RUNS   = $(foreach s,1 2 3 4 5 6 7 8,$(foreach n,1 2 4,+test=reset_sweep+insts=$(n)+at=$(word $(s),$(SWEEP_AT))$(if \
                $(filter $(n)+$(s),$(SWEEP_ONE)),+scope=one)+seed=$(s)))
 
+# Software abort with the reads of one activity outstanding at a fixed
+# latency of 200 to 400 cycles, so their responses arrive after it. On four
+# instances the odd seeds abort one instance alone.
+STALE_AT     = fetch load desc fetch load desc
+STALE_RUNS   = $(foreach s,1 2 3 4 5 6,$(foreach n,1 4,+test=abort_stale+insts=$(n)+at=$(word $(s),$(STALE_AT))$(if \
+               $(filter 4+1 4+3 4+5,$(n)+$(s)),+scope=one)+seed=$(s)))
+
 # Ten seeds of each instance count, in the default memory and shader modes,
 # with a fixed read latency of 200, with 50% backpressure and with reverse
 # returns
@@ -99,7 +106,7 @@ FULL_LIST   := $(FULL_RANDOM) \
                +test=abort_start+insts=2+when=fetch +test=abort_start+insts=2+when=shown +test=abort_late \
                +test=abort_stop \
                +test=bad_tag +test=binner_rate +test=tile_gap+insts=1 \
-               +test=regs +test=regs_capture +test=regs_capture+seed=2 +test=abort_fetch \
+               +test=regs +test=regs_capture +test=regs_capture+seed=2 +test=abort_fetch $(STALE_RUNS) \
                $(FRAME_RUNS) $(BLEND_RUNS) $(COUNTER_RUNS) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) \
                +test=partial_8k+limit=14400

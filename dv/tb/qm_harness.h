@@ -59,7 +59,20 @@ struct HarnessKnobs {
   bool          load_random   = true;     // random load surfaces when a load flag is set
   int           sweep_at      = -1;       // reset_sweep: activity at the reset (SweepAt), -1 no sweep
   bool          sweep_one     = false;    // reset_sweep: one instance reset alone, the others aborted
+  int           stale_at      = -1;       // abort_stale: read class outstanding at the abort (StaleAt), -1 none
+  bool          stale_one     = false;    // abort_stale: CTRL.ABORT to one instance, not to all
+  bool          stale_open    = false;    // abort_stale: abort only while an input has not ended
 };
+
+// Read activity at which abort_stale writes CTRL.ABORT: the descriptor and
+// state table before the job shows active (ID 0), render fetch (ID 1) and
+// tile loads (ID 2)
+enum StaleAt { kStaleDesc, kStaleFetch, kStaleLoad, kStaleCount };
+
+inline const char *stale_name(int at) {
+  static const char *const names[kStaleCount] = {"desc", "fetch", "load"};
+  return at >= 0 && at < kStaleCount ? names[at] : "none";
+}
 
 // Activities of a job at which reset_sweep asserts rst_n
 enum SweepAt { kAtAny, kAtBin, kAtFetch, kAtLoad, kAtShade, kAtStore, kAtPartial, kAtAbort, kAtCount };
@@ -167,6 +180,7 @@ class Harness {
 
   bool run() {
     if (knobs_.sweep_at >= 0) return run_reset_sweep();
+    if (knobs_.stale_at >= 0) return run_abort_stale();
     if (knobs_.reset_after) {
       prepare(true);
       start(true);
@@ -576,6 +590,215 @@ class Harness {
     return finish();
   }
 
+  // ---------------------------------------------------------------------------
+  // Abort with read responses still to come
+  // ---------------------------------------------------------------------------
+  // A first pass records the reads of the target class outstanding in each
+  // cycle. The second pass writes CTRL.ABORT, to one instance or to all, in
+  // the first cycle from a drawn one that has at least half the peak
+  // outstanding, so those responses arrive after the abort. The restart
+  // waits a quiet spell longer than the read latency after the last abort
+  // done, because a request issued after abort done would otherwise be
+  // taken for one of the next job.
+  bool run_abort_stale() {
+    std::mt19937_64 rng(knobs_.seed * 0x9e3779b97f4a7c15ull + 0x57a1eull);
+    const int n = active();
+
+    // First pass
+    prepare(true);
+    start(true);
+    stale_depth_.clear();
+    stale_open_depth_.clear();
+    recording_ = true;
+    bool ended = wait(0);
+    recording_ = false;
+    if (!ended) return finish();
+    // A job with no such read while an input is open is aborted at any
+    // cycle of the activity
+    uint32_t peak = 0, open_peak = 0;
+    for (uint32_t depth : stale_depth_) peak = std::max(peak, depth);
+    for (uint32_t depth : stale_open_depth_) open_peak = std::max(open_peak, depth);
+    if (knobs_.stale_open && !open_peak) {
+      std::printf("abort_stale: no %s read outstanding while an input is open, any cycle drawn\n",
+                  stale_name(knobs_.stale_at));
+      knobs_.stale_open = false;
+    }
+    if (knobs_.stale_open) {
+      stale_depth_ = stale_open_depth_;
+      peak = open_peak;
+    }
+    uint32_t floor = std::max<uint32_t>(1, (peak + 1) / 2);
+    std::vector<uint64_t> candidates;
+    for (uint64_t c = 0; c < stale_depth_.size(); c++)
+      if (stale_depth_[c] >= floor) candidates.push_back(c);
+    std::printf("abort_stale: first pass %llu cycles, peak %u %s reads outstanding, %zu cycles with %u or more\n",
+                (unsigned long long)measured.cycles, peak, stale_name(knobs_.stale_at), candidates.size(), floor);
+    if (candidates.empty()) {
+      note(std::string("abort_stale: no ") + stale_name(knobs_.stale_at) + " read outstanding in the first pass");
+      return finish();
+    }
+    uint64_t at = candidates[rng() % candidates.size()];
+    unsigned mask = (1u << n) - 1;
+    if (knobs_.stale_one && n > 1) mask = 1u << (rng() % n);
+    software_aborts_ = mask;
+
+    // Second pass up to the abort
+    prepare(true);
+    start(true);
+    if (!clock_job([&] { return cycle_ - job_start_ >= at && stale_depth(knobs_.stale_open) >= floor; }))
+      return finish();
+    uint32_t reads = 0, writes = 0, target = stale_depth(false);
+    for (int i = 0; i < n; i++)
+      for (int id = 0; id < 8; id++) {
+        reads += reads_out_[i][id];
+        writes += writes_out_[i][id];
+      }
+    std::printf("abort_stale: CTRL.ABORT written at cycle %llu of the job (drawn %llu) to %s, %u %s reads of "
+                "%u reads and %u writes outstanding, read latency %u\n",
+                (unsigned long long)(cycle_ - job_start_), (unsigned long long)at,
+                mask == (1u << n) - 1 ? "every instance" : ("instance " + std::to_string(__builtin_ctz(mask))).c_str(),
+                target, stale_name(knobs_.stale_at), reads, writes, knobs_.dram.read_latency_min);
+    for (int i = 0; i < n; i++)
+      if (mask >> i & 1) apbs_[i]->write(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+
+    // Abort done everywhere, then the quiet spell
+    stale_abort_ = cycle_;
+    for (int i = 0; i < kMaxInstances; i++) stale_[i] = StaleWatch();
+    stale_watch_ = true;
+    uint64_t limit = cycle_ + knobs_.idle_limit;
+    while (true) {
+      bool all = true;
+      for (int i = 0; i < n; i++) all &= tops_[i]->irq && apbs_[i]->idle();
+      if (all) break;
+      if (cycle_ > limit) {
+        note("abort_stale: abort done not reached on every instance within " + std::to_string(knobs_.idle_limit) +
+             " cycles of the abort");
+        stale_watch_ = false;
+        return finish();
+      }
+      clock();
+    }
+    for (uint32_t k = 0; k < kStaleQuiet; k++) clock();
+    stale_watch_ = false;
+    report_stale(n);
+
+    // The same job from fresh memory on every instance, with the abort
+    // status read behind the start
+    prepare(false);
+    start(false);
+    for (int i = 0; i < n; i++) {
+      for (uint16_t addr : {QM_REG_IRQ_STATUS, QM_REG_ERR, QM_REG_ERR_INFO, QM_REG_ERR_ADDR_LO, QM_REG_ERR_ADDR_HI})
+        apbs_[i]->read(addr);
+      apbs_[i]->write(QM_REG_IRQ_CLEAR, QM_IRQ_CLEAR_DONE_MASK | QM_IRQ_CLEAR_ABORT_MASK | QM_IRQ_CLEAR_ERROR_MASK);
+      apbs_[i]->write(QM_REG_ERR, 0xffffffffu);
+    }
+    if (!wait(0)) return finish();
+    for (int i = 0; i < n; i++) check_abort(i, 2);
+    collect_status();
+    check_results();
+    return finish();
+  }
+
+  // Reads of the target class outstanding, the descriptor class only on
+  // instances that do not show active yet, and with need_open none once
+  // every input has ended
+  uint32_t stale_depth(bool need_open) const {
+    int cls = knobs_.stale_at == kStaleDesc ? 0 : knobs_.stale_at == kStaleFetch ? 1 : 2;
+    uint32_t depth = 0;
+    bool open = false;
+    for (int i = 0; i < active() && i < kMaxInstances; i++) {
+      open |= !geoms_[i]->ended();
+      if (cls == 0 && wide_get(tops_[i]->sb_out, kSbActive, 1)) continue;
+      depth += reads_out_[i][cls];
+    }
+    return need_open && !open ? 0 : depth;
+  }
+
+  // From the abort write to the end of the quiet spell, at the handshake
+  // point of each cycle
+  void watch_stale(const Top &top, int i) {
+    StaleWatch &w = stale_[i];
+    bool done = top.irq != 0;
+    if (done && !w.done) {
+      w.done = cycle_;
+      w.drained = geoms_[i]->ended();
+      w.beats_at_done = geoms_[i]->accepted;
+      for (int id = 0; id < 8; id++) {
+        w.reads_at_done += reads_out_[i][id];
+        w.writes_at_done += writes_out_[i][id];
+      }
+    }
+    if (wide_get(top.sb_out, kSbAbort, 1) && !w.shown) {
+      w.shown = cycle_;
+      w.beats_at_shown = geoms_[i]->accepted;
+      w.ended_at_shown = geoms_[i]->ended();
+    }
+    if (top.m_axi_rvalid && !top.m_axi_rready) w.rready_low++;
+    if (w.shown && !geoms_[i]->ended() && !top.s_tri_tready) w.tready_low++;
+    if (!w.done) {
+      if (top.m_axi_rvalid && top.m_axi_rready) {
+        w.beats[top.m_axi_rid & 7]++;
+        if (top.m_axi_rlast) w.bursts[top.m_axi_rid & 7]++;
+      }
+      if (w.shown && top.m_axi_arvalid && top.m_axi_arready) w.reads_after_shown++;
+      if (w.shown && top.m_axi_awvalid && top.m_axi_awready) w.writes_after_shown++;
+      return;
+    }
+    bool ar = top.m_axi_arvalid, aw = top.m_axi_awvalid, wv = top.m_axi_wvalid;
+    if (!(ar || aw || wv)) return;
+    if (ar) w.late_reads++;
+    if (aw) w.late_writes++;
+    if (aw && (top.m_axi_awid & 7) == 5) w.late_stores++;
+    if (wv) w.late_data++;
+    if (w.late_noted++ < 4) {
+      char text[200];
+      std::snprintf(text, sizeof text, "instance %d: %s%s%s %llu cycles after abort done, ID %u, address 0x%llx", i,
+                    ar ? " ARVALID" : "", aw ? " AWVALID" : "", wv ? " WVALID" : "",
+                    (unsigned long long)(cycle_ - w.done), ar ? (unsigned)(top.m_axi_arid & 7) : (unsigned)(top.m_axi_awid & 7),
+                    (unsigned long long)(ar ? top.m_axi_araddr : top.m_axi_awaddr));
+      note(text);
+    }
+  }
+
+  void report_stale(int n) {
+    int cls = knobs_.stale_at == kStaleDesc ? 0 : knobs_.stale_at == kStaleFetch ? 1 : 2;
+    uint64_t stale_target = 0;
+    for (int i = 0; i < n; i++) {
+      const StaleWatch &w = stale_[i];
+      std::string who = "instance " + std::to_string(i) + " ";
+      std::printf("abort_stale: instance %d shows abort from cycle %llu, abort done %llu cycles after the write; "
+                  "read bursts taken in between by ID %llu %llu %llu %llu (beats %llu %llu %llu %llu); AR %llu and "
+                  "AW %llu accepted after abort shown; input beats %zu at abort shown (TLAST %s), %zu at abort "
+                  "done\n",
+                  i, (unsigned long long)(w.shown ? w.shown - stale_abort_ : 0),
+                  (unsigned long long)(w.done ? w.done - stale_abort_ : 0), (unsigned long long)w.bursts[0],
+                  (unsigned long long)w.bursts[1], (unsigned long long)w.bursts[2], (unsigned long long)w.bursts[3],
+                  (unsigned long long)w.beats[0], (unsigned long long)w.beats[1], (unsigned long long)w.beats[2],
+                  (unsigned long long)w.beats[3], (unsigned long long)w.reads_after_shown,
+                  (unsigned long long)w.writes_after_shown, w.beats_at_shown, w.ended_at_shown ? "taken" : "not taken",
+                  w.beats_at_done);
+      stale_target += w.bursts[cls];
+      if (!w.done) {
+        note(who + "shows no abort done");
+        continue;
+      }
+      if (!w.shown) note(who + "never shows abort on the sideband");
+      if (w.reads_at_done || w.writes_at_done)
+        note(who + std::to_string(w.reads_at_done) + " reads and " + std::to_string(w.writes_at_done) +
+             " writes still outstanding at abort done");
+      if (!w.drained) note(who + "input not drained to TLAST at abort done");
+      if (w.tready_low) note(who + "s_tri_tready low in " + std::to_string(w.tready_low) + " cycles of the drain");
+      if (w.rready_low) note(who + "RREADY low with RVALID in " + std::to_string(w.rready_low) + " cycles");
+      if (w.late_reads || w.late_writes || w.late_data)
+        note(who + "after abort done: " + std::to_string(w.late_reads) + " cycles with ARVALID, " +
+             std::to_string(w.late_writes) + " with AWVALID (" + std::to_string(w.late_stores) + " of ID 5), " +
+             std::to_string(w.late_data) + " with WVALID");
+    }
+    std::printf("cover: %llu %s read bursts answered between the abort and abort done\n",
+                (unsigned long long)stale_target, stale_name(knobs_.stale_at));
+    if (!stale_target) note(std::string("abort_stale: no ") + stale_name(knobs_.stale_at) + " response after the abort");
+  }
+
   // One instance was reset: its INFO read, then abort done on the others,
   // a fresh memory image and the others started ahead of it, so that no
   // owe bit of the aborted job reaches its start
@@ -666,6 +889,12 @@ class Harness {
     uint64_t at = cycle_ - job_start_;
     if (activity_.size() <= at) activity_.resize(at + 1, 0);
     activity_[at] = (uint8_t)current_activity();
+    if (knobs_.stale_at >= 0) {
+      if (stale_depth_.size() <= at) stale_depth_.resize(at + 1, 0);
+      if (stale_open_depth_.size() <= at) stale_open_depth_.resize(at + 1, 0);
+      stale_depth_[at] = stale_depth(false);
+      stale_open_depth_[at] = stale_depth(true);
+    }
   }
 
   // Instance 0 reports the DECERR of its descriptor read, the others a
@@ -763,6 +992,7 @@ class Harness {
       geoms_[i]->sample(top);
       apbs_[i]->sample(top);
       if (on_sample) on_sample(top, (int)i, cycle_);
+      if (stale_watch_ && (int)i < kMaxInstances) watch_stale(top, (int)i);
       if (top.m_axi_awvalid && top.m_axi_awready && (top.m_axi_awid & 15) == 4 && (int)i < active()) {
         uint64_t rec = job_.desc.inst[i].rec_base;
         if (top.m_axi_awaddr >= rec && top.m_axi_awaddr < rec + (2ull << 20)) measured.record_writes++;
@@ -1257,8 +1487,8 @@ class Harness {
     for (size_t k = 0; k < first; k++)
       if (apbs_[i]->results[k].slverr) note(who + "restart refused");
     if (!(irq & QM_IRQ_STATUS_ABORT_MASK)) note(who + "abort not reported");
-    if (i != 0) {
-      if (!(err & QM_ERR_REMOTE_MASK)) note(who + "ERR.REMOTE not set by the abort of instance 0");
+    if (!(software_aborts_ >> i & 1)) {
+      if (!(err & QM_ERR_REMOTE_MASK)) note(who + "ERR.REMOTE not set by the abort of another instance");
       if (err & QM_ERR_AXI_MASK) note(who + "ERR.AXI set without an error response on its port");
       return;
     }
@@ -1501,6 +1731,25 @@ class Harness {
   uint64_t abort_fall_ = 0;
   uint64_t late_started_noted_ = 0;
   std::vector<std::pair<uint32_t, int>> window_checks_;
+
+  // abort_stale
+  static constexpr uint32_t kStaleQuiet = 600;
+  struct StaleWatch {
+    uint64_t shown = 0, done = 0;
+    bool     drained = false, ended_at_shown = false;
+    size_t   beats_at_shown = 0, beats_at_done = 0;
+    uint64_t reads_at_done = 0, writes_at_done = 0;
+    uint64_t beats[8] = {}, bursts[8] = {};
+    uint64_t reads_after_shown = 0, writes_after_shown = 0;
+    uint64_t rready_low = 0, tready_low = 0;
+    uint64_t late_reads = 0, late_writes = 0, late_stores = 0, late_data = 0, late_noted = 0;
+  };
+  unsigned software_aborts_ = 1;   // instances that get CTRL.ABORT or the error, the others abort remotely
+  bool stale_watch_ = false;
+  uint64_t stale_abort_ = 0;
+  StaleWatch stale_[kMaxInstances];
+  std::vector<uint32_t> stale_depth_;
+  std::vector<uint32_t> stale_open_depth_;
 };
 
 }  // namespace qm

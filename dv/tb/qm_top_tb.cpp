@@ -425,6 +425,33 @@ int main(int argc, char **argv) {
       knobs.layout.prim_wm = 240;
     }
     knobs.dram.b_delay_max = 200;
+  } else if (test == "abort_stale") {
+    // Fixed reads of 200 to 400 cycles by seed, unless +latency is given,
+    // so every response due at the abort arrives after it. The load point
+    // loads color and D24S8.
+    std::string at = plusarg(argc, argv, "at", "fetch");
+    knobs.stale_at = -1;
+    for (int a = 0; a < kStaleCount; a++)
+      if (at == stale_name(a)) knobs.stale_at = a;
+    if (knobs.stale_at < 0) {
+      std::printf("FAIL qm_top: unknown abort point %s\n", at.c_str());
+      return 1;
+    }
+    knobs.stale_one = plusarg(argc, argv, "scope", "all") == "one";
+    job = random_scene(seed, insts, 300, 128, 96, format_code);
+    if (knobs.stale_at == kStaleLoad) job.desc.flags |= kFlagColorLoad | kFlagZsLoad;
+    if (!latency) knobs.dram.read_latency_min = knobs.dram.read_latency_max = 200 + 40 * (uint32_t)((seed + 5) % 6);
+    knobs.dram.b_delay_max = 200;
+
+    // Small rings from seed 4 on, so that partial renders fetch and load
+    // while an input is still open, and the abort must then drain it
+    if (seed >= 4) {
+      knobs.layout.ring_size = 128;
+      knobs.layout.list_wm = 100;
+      knobs.layout.prim_blocks = 256;
+      knobs.layout.prim_wm = 240;
+      knobs.stale_open = true;
+    }
   } else if (test == "axi_error") {
     // Class 2 needs a color load, class 3 a tail cache that evicts. Each
     // binner of class 3 takes 400 triangles, so instance 0 re-misses too.

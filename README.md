@@ -202,7 +202,11 @@ weakness found by a test or by reading. The failing tests are also listed in
   end with tile stores (ID 5) still being issued, and once with the triangle
   input not drained to TLAST. Neither was isolated. Neither was seen in the
   twelve runs of the two tests after the change, which produce no stale
-  response, so a cause of their own is not ruled out.
+  response. `abort_stale` (top-full, 12 runs) now aborts with 2 to 256 reads
+  of 200 to 400 cycles outstanding in descriptor fetch, render fetch and
+  tile loads. Its results are in the verification plan, section 6.8. No
+  run aborted with a write outstanding, so the tile-store case is still not
+  reproduced.
 - The cover point `stop_joint` of the verification plan is not reached by
   the CI runs and is listed: only partial_sync, in top-full, raises stop on
   every instance in one cycle. `entry_straddle` is reached by the seed 1
