@@ -81,6 +81,8 @@ The findings of the first review are listed below.
        ``make top-quick`` and with four instances in all six classes in
        ``make top-full``, so the record re-miss class (3) runs with four
        instances only.
+       Top-level ``abort_stale`` aborts with reads of 200 to 400 cycles
+       outstanding.
    * - 4
      - A HiZ block rejects a visible primitive because an earlier primitive's
        write has not reached the depth buffer yet (ALWAYS then LESS, LESS then
