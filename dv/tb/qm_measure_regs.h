@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "qm_harness.h"
 #include "qm_ref.h"
 #include "qm_regs.h"
 #include "qm_tb_bits.h"
@@ -98,9 +99,7 @@ bool apb_read_after(std::vector<Top *> &tops, int instance, uint16_t addr, uint3
     }
     for (Top *top : tops) {
       for (int w = 0; w < 10; w++) top->sb_in[w] = 0;
-      for (size_t k = 0; k < tops.size(); k++)
-        for (int b = 0; b < kSbWidth; b++)
-          wide_set(top->sb_in, kSbWidth * (int)k + b, 1, wide_get(tops[k]->sb_out, b, 1));
+      for (size_t k = 0; k < tops.size(); k++) copy_sideband(*top, *tops[k], (int)k);
       top->clk = 0;
       top->eval();
     }
