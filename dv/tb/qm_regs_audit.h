@@ -797,6 +797,18 @@ class RegsAudit {
     return failure_.seen;
   }
 
+  // Job with no error response on instance 0, ended in DONE
+  bool passing_job(const char *irq_rule) {
+    failure_ = Failure();
+    if (!next_job()) return false;
+    start_job(0);
+    if (!wait_irq(0, 3000000)) return false;
+    idle(4);
+    expect(0, QM_REG_STATUS, 0, "STATUS after job done, 12.1");
+    expect(0, QM_REG_IRQ_STATUS, QM_IRQ_STATUS_DONE_MASK, irq_rule);
+    return true;
+  }
+
   void error_capture() {
     uint8_t resp = (seed_ & 1) ? 2 : 3;
 
@@ -817,13 +829,7 @@ class RegsAudit {
     write(0, QM_REG_ERR, 0xffffffffu);
 
     // And the job runs without error
-    failure_ = Failure();
-    if (!next_job()) return;
-    start_job(0);
-    if (!wait_irq(0, 3000000)) return;
-    idle(4);
-    expect(0, QM_REG_STATUS, 0, "STATUS after job done, 12.1");
-    expect(0, QM_REG_IRQ_STATUS, QM_IRQ_STATUS_DONE_MASK, "job done after the failing jobs, 12.4");
+    if (!passing_job("job done after the failing jobs, 12.4")) return;
     uint32_t err = read(0, QM_REG_ERR);
     if (err) note("ERR " + hex(err) + " after the job that follows the failing jobs, ERR_INFO " +
                   hex(read(0, QM_REG_ERR_INFO)) + ", " + std::to_string(failure_.count) + " error responses");
@@ -882,13 +888,7 @@ class RegsAudit {
     write(0, QM_REG_ERR, 0xffffffffu);
     idle(300);
 
-    failure_ = Failure();
-    if (!next_job()) return;
-    start_job(0);
-    if (!wait_irq(0, 3000000)) return;
-    idle(4);
-    expect(0, QM_REG_STATUS, 0, "STATUS after job done, 12.1");
-    expect(0, QM_REG_IRQ_STATUS, QM_IRQ_STATUS_DONE_MASK, "job done after the aborts, 12.4");
+    if (!passing_job("job done after the aborts, 12.4")) return;
     expect(0, QM_REG_ERR, 0, "no error in the job after the aborts, 12.4");
   }
 
