@@ -115,15 +115,27 @@ FULL_RUNS   := $(FULL_FIRST) $(filter-out $(FULL_FIRST),$(FULL_LIST))
 .PHONY: top-build top-quick top-full top-full-table coverage-report cover-check
 
 # -----------------------------------------------------------------------------
+# Sideband width for the testbench, from the RTL include
+# -----------------------------------------------------------------------------
+# Written into each build folder and never committed. The rule fails when
+# the include has no such localparam.
+SB_DEFS     := rtl/include/qm_defs.vh
+
+%/qm_sb_width.h: $(SB_DEFS)
+	@mkdir -p $(@D)
+	@sed -n 's/^localparam integer QM_SB_W *= *\([0-9][0-9]*\);.*/#define QM_SB_W \1/p' $(SB_DEFS) > $@; \
+	  grep -q '^#define QM_SB_W [0-9]' $@ || { echo "FAILED: no QM_SB_W in $(SB_DEFS)"; rm -f $@; exit 1; }
+
+# -----------------------------------------------------------------------------
 # Verilated qm_top with the bound checkers
 # -----------------------------------------------------------------------------
-$(TOP_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT)
+$(TOP_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT) $(TOP_DIR)/qm_sb_width.h
 	@test -f rtl/top/qm_top.v || { echo "FAILED: the top-level tests need rtl/top/qm_top.v"; exit 1; }
 	@mkdir -p $(TOP_DIR)
 	@echo "build $(TOP_SIM)"
 	@verilator --cc --exe --build -j $(VL_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
 	  -MAKEFLAGS "$(TOP_OPT)" \
-	  -CFLAGS "-std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
+	  -CFLAGS "-std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw -I$(CURDIR)/$(TOP_DIR)" \
 	  -Irtl/include $(TB_VLT) -f rtl/qm.f $(foreach f,$(TOP_LISTS),-f $(f)) \
 	  $(SVA_LIB) $(SVA_UNIT) $(SVA_BIND) \
 	  $(TB_SRC) --top-module qm_top -Mdir $(TOP_DIR) -o sim \
@@ -141,13 +153,13 @@ COV_EXCLUDE := dv/cov/exclusions.txt
 # spends most of an hour on it, so it is built at -O0
 COV_OPT     := OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
 
-$(COV_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT)
+$(COV_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT) $(COV_DIR)/top/qm_sb_width.h
 	@test -f rtl/top/qm_top.v || { echo "FAILED: the coverage build needs rtl/top/qm_top.v"; exit 1; }
 	@mkdir -p $(COV_DIR)/top
 	@echo "build $(COV_SIM)"
 	@verilator --cc --exe --build -j $(VL_JOBS) --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -O2 \
 	  -MAKEFLAGS "$(COV_OPT)" \
-	  -CFLAGS "-std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
+	  -CFLAGS "-std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw -I$(CURDIR)/$(COV_DIR)/top" \
 	  -Irtl/include $(TB_VLT) -f rtl/qm.f $(foreach f,$(TOP_LISTS),-f $(f)) \
 	  $(SVA_LIB) $(SVA_UNIT) $(SVA_BIND) \
 	  $(TB_SRC) --top-module qm_top -Mdir $(COV_DIR)/top -o sim \

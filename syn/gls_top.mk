@@ -77,6 +77,7 @@ gls-top-build: qm-flow-check gls-cells
 	$(MAKE) --no-print-directory -C $(QM_GLS_TOP_DIR) -f $(CURDIR)/syn/gls_blocks.mk -j $(GLS_TOP_JOBS) \
 	  QM_GLS_MODELS="$(abspath $(QM_MACRO_MODELS))" QM_GLS_OPT="$(QM_GLS_TOP_OPT)" \
 	  > $(QM_GLS_TOP_DIR)/libraries.log 2>&1 || { tail -30 $(QM_GLS_TOP_DIR)/libraries.log; exit 1; }
+	@$(MAKE) --no-print-directory -f dv/top.mk $(QM_GLS_TOP_DIR)/qm_sb_width.h
 	@tb_src="$$($(MAKE) --no-print-directory -f dv/top.mk print-TB_SRC)"; \
 	test -n "$$tb_src" || { echo "no testbench sources from dv/top.mk"; exit 1; }; \
 	libs="$$(awk '{ printf "%s/obj/%s/lib%s.a ", "$(CURDIR)/$(QM_GLS_TOP_DIR)", $$1, $$1 }' $(QM_GLS_TOP_DIR)/libraries.txt)"; \
@@ -85,7 +86,7 @@ gls-top-build: qm-flow-check gls-cells
 	/usr/bin/time -v -o $(QM_GLS_TOP_DIR)/build_time.txt \
 	verilator --cc --exe --build -j $(GLS_TOP_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	  -MAKEFLAGS "$(QM_GLS_TOP_OPT)" \
-	  -CFLAGS "-std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw" \
+	  -CFLAGS "-std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw -I$(CURDIR)/$(QM_GLS_TOP_DIR)" \
 	  -Irtl/include dv/tb/qm_top_probe.vlt $(QM_GLS_TOP_DIR)/cells/cells.v $(QM_MACRO_MODELS) $(QM_GLS_TOP_RTLF) \
 	  $(foreach unit,$(QM_GLS_TOP_GATES),$(QM_GLS_TOP_DIR)/obj/$(unit)/$(unit).sv) $(QM_GLS_TOP_DIR)/qm_top.v \
 	  $$tb_src $$libs --top-module qm_top -Mdir $(QM_GLS_TOP_DIR)/obj/qm_top -o ../../sim \

@@ -21,6 +21,7 @@
 #include "qm_job_builder.h"
 #include "qm_ref.h"
 #include "qm_regs.h"
+#include "qm_sb_width.h"
 #include "qm_shader_tb.h"
 #include "qm_tb_bits.h"
 
@@ -29,7 +30,9 @@ namespace qm {
 // -----------------------------------------------------------------------------
 // Sideband fields
 // -----------------------------------------------------------------------------
-constexpr int kSbWidth     = 79;
+// The width comes from the RTL include through a header written by the build
+// (dv/top.mk), so the two cannot differ
+constexpr int kSbWidth     = QM_SB_W;
 constexpr int kSbPhase     = 0;
 constexpr int kSbStop      = 2;
 constexpr int kSbAbort     = 3;
