@@ -1864,7 +1864,6 @@ design review record gives the part of each case that a test does not reach.
 
 === ============================================================= ==========================================
 Row Case                                                          Test
-<<<<<<< HEAD
 === ============================================================= ==========================================
 1   stop raised while another instance waits at its final barrier ``make model``, ts_phase unit test,
                                                                   partial with four instances,
@@ -1874,7 +1873,8 @@ Row Case                                                          Test
 3   abort with quads at the shader, next job reuses tags          order and axi_regs unit tests, abort_full
                                                                   (256 quads out, some returned), axi_error
                                                                   (shader latency 1,000 to 2,000), each
-                                                                  with the job again at once
+                                                                  with the job again at once, abort_stale
+                                                                  (reads of 200 to 400 cycles due)
 4   HiZ with ALWAYS then LESS, LESS then GREATER, stencil         raster and zs unit tests, depth_order
     depth-fail back to back                                       scene, random states
 5   tile stored in a partial render and not touched again         tile_sched unit test, untouched_load
@@ -1909,38 +1909,6 @@ Row Case                                                          Test
                                                                   axi_regs unit test, abort_late
 23  driver that stops after an error, stale owe bit at the next   ``make model`` (``qm_start_abort.m``),
     job start                                                     axi_regs unit test, abort_stop
-=======
-=== ============================================================= ==================================
-1   stop raised while another instance waits at its final barrier partial_ended
-2   streams drift apart, catch-up bounded by the window           window, skewed_streams scene,
-                                                                  partial with markers,
-                                                                  partial_marker
-3   abort with quads at the shader, next job reuses tags          abort_full (256 quads out, some
-                                                                  returned), axi_error (shader
-                                                                  latency 1,000 to 2,000), each with
-                                                                  the job again at once, abort_stale
-                                                                  (reads of 200 to 400 cycles due)
-4   HiZ with ALWAYS then LESS, LESS then GREATER, stencil         depth_order scene, random states
-    depth-fail back to back
-5   tile stored in a partial render and not touched again         untouched_load scene with partial
-6   last two tiles finish together at frame end                   frame_end
-7   returns of a third tile wait for a color slot                 slot_wait (latency 20 to 4,000),
-                                                                  random
-8   RGBA16F blend latency with back-to-back returns               blend_latency
-9   early and late traffic on one D24S8 bank                      discard_zout scene (unit test of
-                                                                  qm_zs covers the bank)
-10  render fetch lookahead                                        tile_gap
-11  binner rate on mesh and scattered streams                     binner_rate
-12  touched bitmap on a full-target triangle                      guard_band scene
-13  discarding quad at the head of its chain                      blend_latency
-14  partial render at 8192x8192                                   partial_8k, four instances
---  cut with an ended instance                                    partial_ended
---  double draw after a partial render                            partial_additive
---  window deadlock with a far-ahead stream                       window, window_nomarker
---  marker moving the cut                                         partial with markers,
-                                                                  skewed_streams scene,
-                                                                  partial_marker
->>>>>>> stale
 --  stop raised by every instance in one cycle                    partial_sync
 --  three and more partial renders in one frame                   partial, partial_marker, partial_sync,
                                                                   partial_8k
