@@ -80,6 +80,12 @@ FULL_SEEDS  := 1 2 3 4 5 6 7 8 9 10
 FULL_MODES  := +order=random +latency=200 +backpressure=0.5 +order=reverse
 FULL_RANDOM := $(foreach m,$(FULL_MODES),$(foreach n,1 2 4,$(foreach s,$(FULL_SEEDS),$(RANDOM_BIG)+insts=$(n)$(m)+seed=$(s))))
 
+# The scenes of review rows 4 and 5 again on seeds 2 and 3, and the HiZ pairs
+# with a shader latency of 20 to 40 cycles on seeds 1 to 3
+REVIEW_SCENES = hiz_less_greater untouched_stored
+SCENE_SEEDS := $(foreach s,2 3,$(foreach c,$(REVIEW_SCENES),+test=scene+scene=dv/tests/cases/$(c).txt+seed=$(s))) \
+               $(foreach s,1 2 3,+test=scene+scene=dv/tests/cases/hiz_less_greater.txt+shader_max=40+seed=$(s))
+
 # Seed 6 with four instances is run again with +hot=2. It was added when the
 # scene of that seed, before the runs of shared vertices, listed at most 53
 # references in tile (1, 1) per binner, which fit in one block
@@ -101,7 +107,7 @@ FULL_LIST   := $(FULL_RANDOM) \
                +test=bad_tag +test=binner_rate +test=tile_gap+insts=1 \
                +test=regs +test=regs_capture +test=regs_capture+seed=2 +test=abort_fetch \
                $(FRAME_RUNS) $(BLEND_RUNS) $(COUNTER_RUNS) \
-               $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) \
+               $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) $(SCENE_SEEDS) \
                +test=partial_8k+limit=14400
 
 # Queue: the classes not yet run on the current RTL first, the short
