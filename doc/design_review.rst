@@ -92,12 +92,22 @@ The findings of the first review are listed below.
        side effect.
      - ``dv/unit/raster`` (the three sequences, with the narrowing reports
        of qm_zs played by the testbench), ``dv/unit/zs`` (narrowing reports
-       checked against the block's depths), the ``depth_order`` scene in
-       ``make top-full`` and the random states of every random run. In the
-       scene the LESS primitive of the LESS then GREATER pair fails against
-       the clear depth and writes nothing, so that pair is reached in the
-       raster unit test only. A top-level case in which the LESS primitive
-       writes is not yet written.
+       checked against the block's depths), the ``depth_order`` and
+       ``hiz_less_greater`` scenes in ``make top-full`` and the random
+       states of every random run. In ``depth_order`` the LESS primitive of
+       the LESS then GREATER pair fails against the clear depth and writes
+       nothing. In ``hiz_less_greater`` a LESS primitive writes 0.3 over a
+       clear of 0.5 and a GREATER primitive follows at once on the same HiZ
+       blocks, at 0.4 or at 0.2, over the same pixels or over a whole block
+       of which the LESS primitive covers a part, with early and with late
+       tests. The model's final depth holds 0.4 on the samples that the LESS
+       primitive wrote under a GREATER at 0.4 and 0.5 on the rest, and 0.3
+       under a GREATER at 0.2. The scene passed on seeds 1 to 3, with the
+       scene runs' shader latency of 20 to 2,000 cycles and with 20 to 40
+       (``+shader_max=40``), images and D24S8 matching the model
+       (``dv/tb/run_top`` on the simulator of ``make top-build``, sources of
+       5be727d, scene of 599cd01). The runs do not show whether HiZ rejected
+       a block, because scene runs do not read CNT_HIZ_REJECTS.
    * - 5
      - A tile stored in a partial render and untouched afterwards is cleared
        in the final render, and a second partial render overwrites its stored
@@ -107,13 +117,21 @@ The findings of the first review are listed below.
        loaded, resolved and stored. A partial render skips untouched tiles.
      - ``dv/unit/tile_sched`` (stored bits over two partial renders,
        untouched tiles skipped in a partial render and loaded in the final
-       one), the ``untouched_load`` scene in ``make top-full``. The scene's
-       descriptor asks for color and D24S8 loads, so its untouched tiles
-       are loaded whether their stored bit is set or not, and it runs with
-       the cuts the hardware takes, one partial render on seed 1 (run as
-       in row 1). No top-level run requires a tile that is stored in a
-       partial render and then left untouched, and such a case is not yet
-       written.
+       one), the ``untouched_load`` and ``untouched_stored`` scenes in
+       ``make top-full``. The descriptor of ``untouched_load`` asks for
+       color and D24S8 loads, so its untouched tiles are loaded whether
+       their stored bit is set or not (one partial render on seed 1, run as
+       in row 1). ``untouched_stored`` has no descriptor load and runs with
+       small rings. Tile (0, 0) gets its only triangle before the first
+       cut, and four other tiles get one triangle each in every one of
+       twelve rounds, so that further stops follow. On seeds 1 to 3 it took
+       three partial renders, loaded 10 tiles and stored the samples of 18,
+       and the resolved color, color samples and D24S8 of every tile
+       matched the model (run as in row 4). Every set of three cuts that gives these
+       counts in the model leaves tile (0, 0) out of the second and third
+       partial render and loads it in the final one. The scene does not
+       require a partial render count, so a change of binning latency that
+       takes fewer cuts would still pass.
    * - 6
      - Two tiles finish together at frame end and a one-quad-per-clock resolve
        issues the last store about 543 cycles after the last return.

@@ -227,7 +227,37 @@ skewed_streams          four instances, markers, an early end, two cuts
 edge_target             target not a multiple of 32, scissor, both facings, stencil
 untouched_load          color and D24S8 loads, tiles touched only in the first epoch
 discard_zout            discarding and depth-writing shaders on shared quads
+hiz_less_greater        LESS writing 0.3 over a clear of 0.5, then GREATER at 0.4 or 0.2
+                        on the same HiZ blocks, early and late tests
+untouched_stored        no loads, small rings, a tile touched only before the first cut
+                        and left untouched over the later partial renders
 ======================= ===============================================================
+
+The last two cases were run with ``dv/tb/run_top`` on the simulator of ``make
+top-build`` (sources of 5be727d, scenes of 599cd01), as ``make top-full``
+runs them. Both passed on seeds 1 to 3, hiz_less_greater also with a shader
+latency of 20 to 40 cycles (``+shader_max=40``). The results are listed
+below.
+
+======================== ======== =============================================================
+Run                      Result   Figure
+======================== ======== =============================================================
+hiz_less_greater         pass     no partial render, 6,542 to 6,918 cycles, every surface
+                                  matching the model
+hiz_less_greater,        pass     4,757 to 5,002 cycles, at most 38 quads at the shader
+``+shader_max=40``
+untouched_stored         pass     three partial renders on every seed, 10 tile loads, samples
+                                  of 18 tiles stored, 58,869 to 59,610 cycles
+======================== ======== =============================================================
+
+In the model, hiz_less_greater ends with depth 0.4 on every sample that the
+LESS primitive wrote under a GREATER at 0.4, with 0.5 on the other samples
+of the larger GREATER primitives, and with 0.3 under a GREATER at 0.2, so
+the images show that no visible GREATER sample was rejected. Whether HiZ
+rejected any block is not reported by a scene run. In untouched_stored,
+every set of three cuts that gives the counts above in the model loads tile
+(0, 0) in the final render and leaves it out of the second and third partial
+renders. The scene run does not fail on fewer partial renders.
 
 5 Model and Harness Self-Tests
 ==============================
@@ -494,7 +524,9 @@ top-full    outside  the large random scene on seeds 1 to 10 for one, two and fo
                      abort_start in both modes, abort_late, abort_stop, watertight_blend,
                      reset_mid, reset_sweep in 24 runs, regs, regs_capture on seeds 1
                      and 2, abort_fetch),
-                     every scene, and partial_8k last with a limit of four hours (partial_sync
+                     every scene, hiz_less_greater and untouched_stored also on seeds 2
+                     and 3 and hiz_less_greater with ``+shader_max=40`` on seeds 1 to 3,
+                     and partial_8k last with a limit of four hours (partial_sync
                      has two)
 =========== ======== =====================================================================
 
@@ -1036,7 +1068,9 @@ the start of the queue and was stopped when the RTL changed, with 63 runs
 passed (the frame_end and counters matrices and the random scene on seed 1
 and six runs of seed 2); those results are of the earlier RTL and are not in the table. The
 tier on e6aee22 was stopped after about 1 hour and 45 minutes, when 98 of its 286 runs had ended, all passed, in 12,221 CPU seconds. No run failed. The runs in progress
-when it was stopped left no result.
+when it was stopped left no result. The runs of the hiz_less_greater and
+untouched_stored scenes were added to the list after this tier, and their
+results are in section 4.
 
 The table below lists every run of the list in queue order (column ``#``),
 with its result on the sources of 04a295d. Result, CPU seconds and cycles
@@ -1802,9 +1836,10 @@ Row Case                                                          Test
                                                                   (shader latency 1,000 to 2,000), each
                                                                   with the job again at once
 4   HiZ with ALWAYS then LESS, LESS then GREATER, stencil         raster and zs unit tests, depth_order
-    depth-fail back to back                                       scene, random states
+    depth-fail back to back                                       and hiz_less_greater scenes, random
+                                                                  states
 5   tile stored in a partial render and not touched again         tile_sched unit test, untouched_load
-                                                                  scene
+                                                                  and untouched_stored scenes
 6   last two tiles finish together at frame end                   resolve unit test, frame_end with
                                                                   ``+shape=last2``
 7   returns of a third tile wait for a color slot                 order unit test, tile_gap, slot_wait
