@@ -178,7 +178,10 @@ three cover properties are hit. Before the job tag
 and the rule that gives up on instances, the model explored 16,749 states in
 4 s. With four instances and a fourth choice bit (edited by hand, not a make
 target) that earlier model explored 242,380 states in 197 s and found no
-error. The current model was not run with four instances.
+error. The current model, with the same edit and run with the options of
+``make model``, was stopped after 30 minutes with 3,080,000 states explored,
+about 415,000 still queued and no error, so it has no result with four
+instances.
 
 Versions of the protocol that the model rejects are listed below. Each was
 run by editing one line of the model.

@@ -217,8 +217,9 @@ weakness found by a test or by reading. The failing tests are also listed in
   first barrier. No hardware rule can tell that case from a late start, so
   the tag is needed. The start and abort model (`dv/murphi/qm_start_abort.m`)
   runs three instances in `make model`. The version before the tag passed
-  with four instances (242,380 states, 197 s), and the current one was not
-  run with four. The model reacts to an abort in one step, so the RTL's
+  with four instances (242,380 states, 197 s). The current one with four was
+  stopped after 30 minutes with 3,080,000 states explored and no error, so
+  it has no result. The model reacts to an abort in one step, so the RTL's
   margin (an abort shown at least four cycles against a three-cycle
   reaction) is checked by simulation only.
 - On sparse frames (one or two triangles per tile) the list fetch does not
