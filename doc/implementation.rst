@@ -58,7 +58,7 @@ of the paths that start and end inside it, the logic outside the units forms
 ``glue``, and the port paths form ``inputs`` and ``outputs``. The paths left
 in the clock group cross a unit boundary (``cross``). ``SYN_RESULTS`` or
 ``NETLIST_<unit>`` point the run at netlists built elsewhere. The timing run
-of about 2.6 million cells takes about 9 minutes and 9.5 GB.
+of about 2.6 million cells takes about 10 minutes and 9.7 GB.
 
 Layout is the stock flow from synthesis to final report with the
 platform's defaults and a placement density of 0.60, run on one block of
@@ -260,32 +260,31 @@ a handshake, interrupt or status word as a whole word (``valid``,
 ``tready``, ``irq``, ``idle``, ``busy``, ``req``, ``stop``, ``err`` and
 the like). The check passes only when none of them carries an unknown bit.
 
-The table below gives the result of ``make gls UNIT=<unit>`` on a netlist
-that ``make synth UNIT=<unit>`` built from the RTL of the commit given, with
-the wall time of the check on a loaded machine. Commit c051410 holds the
-current RTL of ``qm_tile_sched``. Commit ad45c53 differs from f51c617 in
-``qm_axi_regs``, ``qm_tile_sched``, ``qm_order``, ``qm_blend`` and
-``qm_top`` only, and in a sideband field of ``qm_defs.vh`` that only
-``qm_tile_sched`` and ``qm_top``
-use, so a result on f51c617 of another unit holds for the current RTL. A unit on an older
-commit was not run again, and its result is of RTL that has changed since.
+The table below gives the result of ``make gls UNIT=<unit>`` on the netlist
+of section 6, which ``make synth UNIT=<unit>`` built in the same work tree
+from the RTL of the commit given, with the wall time and the peak resident
+size of the check on a loaded machine (``/usr/bin/time``). Commit 85aca9d
+differs from 5be727d in ``qm_bin_walk``, ``qm_list_wr`` and ``qm_top``, and
+in the constant ``QM_KIND_TRI_LAST`` of ``qm_defs.vh``, which only those
+three read. The five units synthesized from 5be727d are
+therefore of the RTL of 85aca9d as well, and every row is of the current RTL.
 
-============= ======= ======== ========== ========
-Unit          Outputs Result   RTL commit Run time
-============= ======= ======== ========== ========
-qm_prim_in    11      pass     f51c617    15 s
-qm_prim_wr    8       pass     f51c617    15 s
-qm_setup      5       pass     f51c617    1 min 6 s
-qm_bin_walk   3       pass     f51c617    23 s
-qm_list_wr    11      pass     c7ed445    1 min 11 s
-qm_raster     3       pass     f51c617    1 min 44 s
-qm_tile_sched 14      pass     c051410    37 s
-qm_order      8       pass     ad45c53    34 s
-qm_axi_regs   31      pass     ad45c53    24 s
-qm_zs         9       pass     f51c617    1 min 19 s
-qm_resolve    22      pass     f51c617    27 s
-qm_blend      7       pass     e6bc9fa    12 min
-============= ======= ======== ========== ========
+============= ======= ======== ========== ========== =======
+Unit          Outputs Result   RTL commit Run time   Peak
+============= ======= ======== ========== ========== =======
+qm_prim_in    11      pass     85aca9d    14 s       0.4 GB
+qm_prim_wr    8       pass     85aca9d    13 s       0.3 GB
+qm_setup      5       pass     5be727d    1 min 6 s  2.2 GB
+qm_bin_walk   3       pass     85aca9d    31 s       0.8 GB
+qm_list_wr    11      pass     85aca9d    2 min 38 s 3.8 GB
+qm_raster     3       pass     5be727d    1 min 24 s 2.5 GB
+qm_tile_sched 14      pass     85aca9d    1 min 12 s 1.6 GB
+qm_order      8       pass     85aca9d    38 s       0.9 GB
+qm_axi_regs   31      pass     85aca9d    31 s       0.8 GB
+qm_zs         9       pass     5be727d    1 min 59 s 2.9 GB
+qm_resolve    22      pass     5be727d    51 s       1.6 GB
+qm_blend      8       pass     5be727d    4 min 43 s 9.3 GB
+============= ======= ======== ========== ========== =======
 
 A one-bit output that is a field of a beat is checked only while the valid
 of its beat is high. ``syn/gls_tb.py`` names each such output with its valid,
@@ -296,16 +295,10 @@ without a reset and is unknown in the first clock after reset.
 control output it failed the check on that one sample, and every other
 control output of ``qm_zs`` was known in every sampled clock.
 
-The netlists of ``qm_prim_in``, ``qm_prim_wr``, ``qm_setup``, ``qm_bin_walk``,
-``qm_order``, ``qm_axi_regs``, ``qm_zs`` and ``qm_resolve`` give the
-synthesis figures of section 6, and so does ``qm_tile_sched`` of c051410.
-That of ``qm_raster`` (227,527 cells, +286.4 ps) is the figure of section 6.
-The ``qm_axi_regs`` netlist has one control output more than at 434d0b1.
-The ``qm_blend`` check on e6bc9fa took a peak of 9.2 GB, most of it in the
-Icarus compiler, and was not run on the current RTL, whose synthesis takes
-48 minutes, so its row is of older RTL. The ``qm_list_wr`` netlist of the current RTL (c7ed445, the last change of
-its sources, which is the sideband field) gives +70.8 ps and 397,994 cells,
-as in section 6, and its check took 3.8 GB.
+The ``qm_blend`` netlist has one control output more than its check on
+e6bc9fa, the replay request ``bl_or_replay``. Its check took a peak of
+9.3 GB, most of it in the Icarus compiler, and was started only with at
+least 11 GB free on the machine.
 
 5.2 Top-level test on the netlist
 ---------------------------------
@@ -405,7 +398,7 @@ qm_prim_in    35,543    7,293   2      5,960.2     +579.1 ps    +579.1 ps
 qm_prim_wr    31,155    4,884   0      4,381.0     +590.9 ps    +598.3 ps
 qm_setup      208,181   24,533  10     30,759.4    +359.2 ps    +373.4 ps
 qm_bin_walk   74,867    14,779  0      11,434.1    +496.6 ps    +472.1 ps
-qm_list_wr    397,994   55,251  92     72,117.2    +70.8 ps     +43.9 ps
+qm_list_wr    396,705   55,251  92     71,924.1    +84.0 ps     +70.8 ps
 qm_raster     227,527   27,490  4      32,250.8    +286.4 ps    +17.6 ps
 qm_tile_sched 144,400   20,440  99     42,386.5    +189.8 ps    +177.4 ps
 qm_order      85,313    12,111  22     17,116.1    +195.1 ps    +20.2 ps
@@ -414,6 +407,20 @@ qm_zs         231,118   44,464  176    75,991.1    +390.0 ps    +390.9 ps
 qm_resolve    161,798   26,286  0      22,632.3    +138.6 ps    +204.4 ps
 qm_blend      913,588   81,282  68     129,408.9   +228.6 ps    +356.3 ps
 ============= ========= ======= ====== =========== ============ ==============
+
+Every row is of one run of ``make synth UNIT=<unit>`` per unit in one work
+tree, ``qm_setup``, ``qm_raster``, ``qm_zs``, ``qm_resolve`` and
+``qm_blend`` on commit 5be727d and the other seven on 85aca9d, which holds
+the same RTL for the first five (section 5.1). Ten units gave exactly the
+cells, flops, area and slack that this table gave before. ``qm_bin_walk``
+(its last group of a triangle carries the primitive end) gave the row of
+the earlier run of the same RTL. ``qm_list_wr``, whose only change is that
+it takes the new kind ``QM_KIND_TRI_LAST`` as a triangle, gave 1,289 cells
+fewer and +84.0 ps, on a path from the ``ax_cfg_inst`` input through a
+buffer tree of about 450 ps to the stop request of the allocator. The
+synthesis of ``qm_blend`` took 57 minutes 41 seconds of wall time with
+``NUM_CORES=1`` and a peak of 3.8 GB, that of ``qm_list_wr`` 25 minutes, and
+every other unit less than 27 minutes.
 
 ``qm_list_wr`` holds the last sequence, reference and tail state of each
 line in RAMs instead of flops, and each bank's ready is a flop of its own
@@ -495,27 +502,23 @@ is of a run of the current RTL, which gave 694 cells fewer than the earlier
 row and the same slack.
 
 The table below gives ``qm_top`` by path group of section 1, timed by ``make
-sta-top`` on the RTL of commit ad45c53. The glue and the netlists of
-``qm_axi_regs``, ``qm_tile_sched``, ``qm_bin_walk`` and ``qm_list_wr`` came
-from ``make synth-top-glue`` and ``make synth UNIT=<unit>`` in the same work
-tree. The other eight were given as ``NETLIST_<unit>``, from ``make synth
-UNIT=<unit>`` runs elsewhere on the same unit sources. Those eight and the
-netlist of ``qm_list_wr`` were built before the sideband gained its tag field
-in ``rtl/include/qm_defs.vh``, which only ``qm_tile_sched`` and ``qm_top``
-read, and their own sources are those of ad45c53. Each netlist gives the
-same cells as its unit's row above.
+sta-top`` on the twelve unit netlists of the table above and the glue
+netlist, which ``make synth-top-glue`` built from the RTL of commit 85aca9d
+in the same work tree. Each netlist gives the same cells as its unit's row.
 
 =============================== ============ ========= ======= ====== ==================================
 Path group                      WC setup     Cells     Flops   Macros Worst path
 =============================== ============ ========= ======= ====== ==================================
-cross                           +108.6 ps    \-        \-      \-     ``ax_abort`` to the burst count of
-                                                                      the tile order
-``qm_list_wr``                  +151.6 ps    397,994   55,251  92     tail RAM to the allocator's free
-                                                                      count
-``qm_tile_sched``               +177.4 ps    143,319   20,440  99     primitive cache unpin
+cross                           +81.3 ps     \-        \-      \-     ``ax_abort`` through the read
+                                                                      request of ``qm_resolve`` and the
+                                                                      read arbiter's grant to the count
+                                                                      of the render-fetch tag queue
+``qm_list_wr``                  +129.8 ps    396,705   55,251  92     job head of one bank's line store
+                                                                      to the job count of another
+``qm_tile_sched``               +189.8 ps    144,400   20,440  99     primitive cache unpin
 ``qm_order``                    +195.1 ps    85,313    12,111  22     chain table's copy of the return
                                                                       tag to the successor array
-``qm_axi_regs``                 +289.5 ps    73,159    13,915  27     ``ax_abort`` to the read
+``qm_axi_regs``                 +278.7 ps    73,159    13,915  27     ``ax_abort`` to the read
                                                                       arbiter's allocation
 inputs                          +311.2 ps    \-        \-      \-     ``paddr`` to ``prdata``
 outputs                         +311.2 ps    \-        \-      \-     ``paddr`` to ``prdata``
@@ -525,29 +528,35 @@ outputs                         +311.2 ps    \-        \-      \-     ``paddr`` 
 ``qm_resolve``                  +550.3 ps    161,798   26,286  0      filter sum to magnitude
 ``qm_prim_in``                  +684.8 ps    35,543    7,293   2      cull arithmetic
 ``qm_zs``                       +798.5 ps    231,118   44,464  176    slot bank to the late test
-``qm_bin_walk``                 +991.0 ps    74,062    14,777  0      edge sum to the tile range
 ``qm_prim_wr``                  +1,048.5 ps  31,155    4,884   0      next block index
+``qm_bin_walk``                 +1,076.0 ps  74,867    14,779  0      pre-walk valid to an edge sum
 glue                            +1,746.8 ps  83        5       0      late-test live flags
 =============================== ============ ========= ======= ====== ==================================
 
-The whole block has 2,582,840 cells, 332,731 flops and 500 macros. It
-meets the clock with a worst setup slack of +108.6 ps at WC and a total
+The whole block has 2,583,437 cells, 332,733 flops and 500 macros. It
+meets the clock with a worst setup slack of +81.3 ps at WC and a total
 negative slack of zero. A unit's slack differs from its own run because its
 ports see the other units instead of the port delays of section 3. The
-thinnest path starts at the abort flag of ``qm_axi_regs_job`` and ends in
-the burst count of the tile order of ``qm_tile_sched``. The timing run took
-7 minutes 6 seconds of wall time and a peak of 9,687,732 kB resident
-(``/usr/bin/time`` in ``make sta-top``). It does not check recovery or
-removal, because ``syn/top_sta.tcl`` turns those checks off for the
-unbuffered reset (section 3.2), so ``rst_n`` has no figure here.
+thinnest path starts at the abort flag of ``qm_axi_regs_job``, whose
+inverter drives 77 loads in 322 ps, runs through the read request of
+``qm_resolve`` and the grant of the read arbiter ``u_rd``, and ends in the
+count of the render-fetch tag queue of ``qm_tile_sched``, the 64-tag queue
+added for the render fetch. The timing run took 10 minutes 9 seconds of
+wall time and a peak of 9,684,896 kB resident (``/usr/bin/time`` in ``make
+sta-top``). It does not check recovery or removal, because
+``syn/top_sta.tcl`` turns those checks off for the unbuffered reset
+(section 3.2), so ``rst_n`` has no figure here.
 
-The run before this one was on the unit netlists of commit e6bc9fa, before
-the splits of ``qm_order``, ``qm_axi_regs`` and ``qm_list_bank`` and before
-the strap false path of section 3. It gave +9.5 ps, from ``strap_inst`` to
-the allocator's stop request in ``qm_list_wr``. A run with the earlier
-``qm_list_wr`` gave -95.6 ps on a path from ``ax_abort`` through the read
-request of ``qm_resolve`` and the grant of the read arbiter into the
-allocator's fetch index, which the allocator change of section 6 removed.
+The run before this one was on the unit netlists of commit ad45c53, before
+the bitmap request change of ``qm_tile_sched`` and the folded primitive end
+of ``qm_bin_walk``, with eight of the twelve netlists from other work trees.
+It gave +108.6 ps, from ``ax_abort`` to the burst count of the tile order
+of ``qm_tile_sched``. The run before that, on the unit netlists of commit
+e6bc9fa, gave +9.5 ps from ``strap_inst`` to the allocator's stop request
+in ``qm_list_wr``, and a run with an earlier ``qm_list_wr`` gave -95.6 ps
+on a path from ``ax_abort`` through the read request of ``qm_resolve`` and
+the grant of the read arbiter into the allocator's fetch index, which the
+allocator change of section 6 removed.
 
 The gate-level reset check of every unit is given in section 5.
 
@@ -556,13 +565,14 @@ The gate-level reset check of every unit is given in section 5.
 
 No path fails setup at WC after synthesis in any unit. The thinnest unit
 margins are ``qm_axi_regs`` (+64.3 ps, in its read arbiter) and
-``qm_list_wr`` (+70.8 ps after the split of ``qm_list_bank``, a figure that
-has varied by about 70 ps between runs of nearly the same RTL). ``qm_order``
-was at +20.2 ps before the chain table took its own copy of the return tag,
-and is at +195.1 ps now (section 6). ``qm_top`` as a whole meets the clock
-at +108.6 ps on the RTL of commit ad45c53 (``make sta-top``, section 6), on
-a path from the abort flag of ``qm_axi_regs`` into the burst count of the
-tile order. The recovery paths of the unbuffered ``rst_n`` are outside the
+``qm_list_wr`` (+84.0 ps on the RTL of 85aca9d, a figure that has varied by
+about 70 ps between runs of nearly the same RTL). ``qm_order`` was at
++20.2 ps before the chain table took its own copy of the return tag, and is
+at +195.1 ps now (section 6). ``qm_top`` as a whole meets the clock at
++81.3 ps on the RTL of commit 85aca9d (``make sta-top``, section 6), on a
+path from the abort flag of ``qm_axi_regs`` through the read request of
+``qm_resolve`` and the read arbiter's grant into the count of the
+render-fetch tag queue of ``qm_tile_sched``. The recovery paths of the unbuffered ``rst_n`` are outside the
 reported slack, as section 3.2 says, and the ``qm_top`` run checks neither
 recovery nor removal.
 An OpenSTA query on a ``qm_list_wr`` netlist showed recovery slack of -3.4 to

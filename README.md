@@ -87,7 +87,7 @@ from the tail cache and chain list blocks. Event counters are read over APB
 and checked against the model. All four performance targets are met, the
 binner rate at 0.952 triangles per clock on seed 1 (`make top-quick`). Every
 unit meets 533 MHz at the slow corner after synthesis, and `qm_top` as a
-whole met it on the unit netlists of ad45c53. The layout is of the partition blocks, unit by unit (`make pnr`,
+whole meets it on the unit netlists of 85aca9d. The layout is of the partition blocks, unit by unit (`make pnr`,
 table in `doc/implementation.rst` section 9), and 3 of its 42 blocks have
 passed.
 
@@ -104,7 +104,7 @@ are the customer's.
 | Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met: 2,752,627 counted quads, every one written 12 cycles after its return (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency, RTL of 33dc7f2); with states that fail the late test (`+late=1`), 785,052 counted quads, worst 12, 888 of them returned within 12 cycles of the retire of an earlier quad at their position that failed every sample (seeds 1 to 3, one and four instances, both formats, 20 to 40 cycles of shader latency, and RGBA8 with 20 to 2,000 on seed 1) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 175 to 199 cycles on seeds 1 to 10 with one, two and four instances, 335 to 348 with the last two tiles together (RTL of 33dc7f2) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
 | Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,459 to 1,466 cycles (resolved color 189 to 193) on seed 1 with one, two and four instances, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
-| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_axi_regs at +64.3 ps and qm_list_wr at +70.8 ps, qm_order at +195.1 ps with the late-result wait; met by `qm_top` as a whole at +108.6 ps on the unit netlists of ad45c53, before the bitmap request change of qm_tile_sched, see `doc/implementation.rst` section 6 | `make synth UNIT=...`, `make sta-top` |
+| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_axi_regs at +64.3 ps and qm_list_wr at +84.0 ps; met by `qm_top` as a whole at +81.3 ps, from the abort flag of qm_axi_regs through the read grant to the render-fetch tag queue of qm_tile_sched; every unit netlist and the glue of the RTL of 85aca9d, see `doc/implementation.rst` section 6 | `make synth UNIT=...`, `make sta-top` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency; 23.2 at the top level with four instances and 64 reads outstanding (`read_depth`) | `make test` (`axi_regs`), `make top-full` (`read_depth`) |
 | Render fetch alone at the top level, 200 cycles of read latency (reported beside) | none | 64 reads outstanding, all of the render-fetch class, and 32.0 bytes per clock in its best 256 cycles (the 8 KB bitmap read at render start), on seed 1 with one instance on 128x96 with and without descriptor loads and with four on 256x256 with loads | `make top-quick` (`read_depth`), `make top-full` (`read_depth`, also `fetch_only=1`) |
 
@@ -129,7 +129,7 @@ Other checks that were run:
 | Register, status and interrupt rules of interface sections 11 and 12, and CTRL.ABORT to an instance of a two-instance job before its start (section 9.5 rule 1) (`regs`) | passes on seeds 1 and 2 (21 and 22 CPU s, RTL of c051410); both instances of the job end in job done and the abort is not shown on the sideband | `make top-full` |
 | Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
-| Gate-level reset check, every control output known after reset | passes on eleven units on netlists of their current RTL: qm_prim_in, qm_prim_wr, qm_setup, qm_bin_walk, qm_raster, qm_resolve and qm_zs (zs_ra_hiz_narrow checked only while its valid is high) on f51c617, qm_order and qm_axi_regs on ad45c53, qm_list_wr on c7ed445 and qm_tile_sched on c051410, none of them changed since; qm_blend passed at e6bc9fa and was not run again on its current RTL; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
+| Gate-level reset check, every control output known after reset | passes on all twelve units on netlists of the current RTL (85aca9d; qm_setup, qm_raster, qm_zs, qm_resolve and qm_blend synthesized from 5be727d, which holds the same RTL for them), zs_ra_hiz_narrow of qm_zs checked only while its valid is high; qm_blend 8 control outputs, 4 min 43 s and 9.3 GB; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
 | Top-level test on the netlist, reverse_return scene on seed 1 | passes with eight of the twelve unit netlists and the glue netlist of f51c617, the other four units in RTL (1,111,011 cells in 47 libraries, 4,314 s of library steps, none above 0.8 GB, top build 2 min 5 s, run 1 min 34 s); the whole netlist has not been run; see `doc/implementation.rst` section 5.2 | `make gls-top` |
 | Time of `make ci` on two cores | 47 min 55 s for `make ci` (48 min 1 s for `.ci/run` with its package installation), every stage passing on commit 9e4bd16: top-quick 0 to 2,847 s, test 0 to 1,226 s, mutants 1,226 to 2,405 s (30 rows, 25 killed, 3 proved equivalent, 2 waived), 5,856 CPU s; met | `.ci/run` on a clean clone with an empty HOME, pinned with `taskset -c 0,1`, the other six processors loaded |
 
@@ -151,23 +151,19 @@ weakness found by a test or by reading. The failing tests are also listed in
   pin, which leaves the skew to the capturing flops to hold repair, and a
   block cut from its unit gets the full port budgets on its cut boundary.
 - Timing margins after synthesis are thin in qm_axi_regs (+64.3 ps, a
-  path in the unchanged read arbiter) and qm_list_wr (+70.8 ps). qm_order
-  gives +195.1 ps since its chain table keeps its own copy of the return tag.
-  `qm_top` as a whole gives +108.6 ps on the RTL of ad45c53 (`make
-  sta-top`), on unplaced netlists, eight of which came from other runs of `make
-  synth UNIT=...` on the same sources, and has not been timed with the bitmap
-  request change. That run checks no recovery or removal,
-  so `rst_n` of `qm_top` has no timing figure before layout.
-- Gate-level: the reset check of qm_blend passed on the RTL of e6bc9fa and
-  was not run on its current RTL, because its netlist takes about 50 minutes
-  and its check 9.2 GB.
-  The whole `qm_top` netlist has not been simulated: `make gls-top` passes
+  path in the unchanged read arbiter) and qm_list_wr (+84.0 ps). `qm_top` as
+  a whole gives +81.3 ps on the RTL of 85aca9d (`make sta-top`), on unplaced
+  netlists, 27 ps less than on the netlists of ad45c53. Its worst path runs
+  from the abort flag of qm_axi_regs, whose inverter drives 77 loads, through
+  the read request of qm_resolve and the read grant into the count of the
+  render-fetch tag queue of qm_tile_sched. That run checks no recovery or
+  removal, so `rst_n` of `qm_top` has no timing figure before layout.
+- Gate-level: the whole `qm_top` netlist has not been simulated: `make gls-top` passes
   the reverse_return scene with eight unit netlists (qm_prim_in, qm_prim_wr,
   qm_setup, qm_raster, qm_tile_sched, qm_axi_regs, qm_zs and qm_resolve) and
   the glue netlist of f51c617, with qm_bin_walk, qm_list_wr, qm_order and
   qm_blend in RTL. At the measured 3.9 s of library build per thousand cells
-  the whole netlist would take about 2.8 hours of build steps, and no
-  module of qm_blend has been through Verilator.
+  the whole netlist would take about 2.8 hours of build steps.
 - Blend latency with late tests: the successor of a quad that fails every
   sample of the late test is now released by the late result, and a parked
   quad with nothing to write no longer parks later quads. The `+late=1` runs
