@@ -343,12 +343,17 @@ by a tie-high cell.
 
 The table below gives the runs of ``make gls-top``, each the
 ``reverse_return`` scene on seed 1 with the glue netlist and the unit
-netlists named, the other units in RTL. Every run took 4,587 clocks and
-wrote 640 store beats. Library time is the sum of the wall times of every
-verilate and compile step, and each memory figure is the peak resident size
-of the largest single process, both from ``/usr/bin/time``. The libraries of
-the later runs were built in parts beside the synthesis runs, with the same
-rules and limits, and ``make gls-top`` found them up to date.
+netlists named, the other units in RTL. Library time is the sum of the wall
+times of every verilate and compile step, and each memory figure is the peak
+resident size of the largest single process, both from ``/usr/bin/time``.
+Runs 1 to 3 are of the RTL of f51c617, glue netlist included, and took
+4,587 clocks each. The libraries of runs 2 and 3 were built in parts beside
+the synthesis runs, with the same rules and limits, and ``make gls-top``
+found them up to date. Run 4 is of the whole netlist, every unit netlist of
+section 6 and the glue netlist of 85aca9d, with no unit in RTL
+(``GLS_TOP_RTL`` empty), built from an empty build folder with
+``GLS_TOP_JOBS=2``. Its scene took 4,654 clocks on the RTL of 85aca9d. Every
+run wrote 640 store beats.
 
 === ====================== ========= ========= ============== =============== ============= ======
 Run Unit netlists          Cells     Libraries Library time   Top build       Run           Result
@@ -364,18 +369,19 @@ Run Unit netlists          Cells     Libraries Library time   Top build       Ru
     ``qm_prim_in``,                            0.77 GB        0.72 GB         94 MB
     ``qm_prim_wr``,
     ``qm_setup``
+4   all twelve             2,583,354 102       8,665 s,       1 min 11 s,     2 min 17 s,   pass
+                                                1.44 GB        0.41 GB         0.19 GB
 === ====================== ========= ========= ============== =============== ============= ======
 
-No run has had every unit as a netlist. The runs are of the RTL of f51c617,
-glue netlist included. ``qm_bin_walk`` was synthesized too late for its
-libraries, and ``qm_list_wr``, ``qm_order`` and ``qm_blend`` were not
-synthesized from that RTL, so the whole netlist was not built. The libraries
-above took 3.9 s of step time per thousand cells on a machine loaded to
-about 20 runnable processes on eight processors, and no step went above
-0.8 GB. At that rate the libraries of all 2.55 million cells take about 2.8
-hours one step at a time, after the synthesis of the missing units, of which
-``qm_blend`` alone took 48 minutes. No module of the flat ``qm_blend``
-netlist has been through Verilator, so its memory is not known.
+The libraries of run 4 took 1 hour 14 minutes of wall time at two steps at
+a time, and the whole target 1 hour 18 minutes, on a machine loaded to a
+load average of about 15 on eight processors. That is 3.4 s of step time
+per thousand cells, 1.2 s of it in Verilator and the rest in the C++
+compiler. The largest step was the compile of the library of the allocator of
+``qm_list_wr`` (1.44 GB), and every step stayed within the 6 GB limit. The
+``qm_blend`` netlist went into 33 libraries, none of whose steps took more
+than 0.52 GB. The whole netlist has been run on this one scene only,
+so the check covers one instance, one RGBA8 target and two triangles.
 
 6 Measured Results
 ==================
@@ -491,8 +497,9 @@ A run with only that change left -30.2 ps, from the state table through one
 gate with 142 loads into the scaled blend constant of the RGBA8 lanes. The
 RGBA8 lane now registers the raw constant and scales it one stage later, in
 a stage that only copied it before. The synthesis step of the current RTL
-took 63 minutes of wall time (1,896 CPU seconds, with ``NUM_CORES=1`` on a
-loaded machine) and 3.8 GB, and its worst path runs from the ``or_rt_data``
+took 63 minutes of wall time in an earlier run (1,896 CPU seconds, with
+``NUM_CORES=1`` on a loaded machine) and 57 minutes 41 seconds in the run of
+the table, both at 3.8 GB, and its worst path runs from the ``or_rt_data``
 input to the ``bl_rt_ready`` output. The lanes can also be synthesized alone (``make
 synth UNIT=qm_blend_f16`` and ``UNIT=qm_blend_u8``).
 

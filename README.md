@@ -130,7 +130,7 @@ Other checks that were run:
 | Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
 | Gate-level reset check, every control output known after reset | passes on all twelve units on netlists of the current RTL (85aca9d; qm_setup, qm_raster, qm_zs, qm_resolve and qm_blend synthesized from 5be727d, which holds the same RTL for them), zs_ra_hiz_narrow of qm_zs checked only while its valid is high; qm_blend 8 control outputs, 4 min 43 s and 9.3 GB; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
-| Top-level test on the netlist, reverse_return scene on seed 1 | passes with eight of the twelve unit netlists and the glue netlist of f51c617, the other four units in RTL (1,111,011 cells in 47 libraries, 4,314 s of library steps, none above 0.8 GB, top build 2 min 5 s, run 1 min 34 s); the whole netlist has not been run; see `doc/implementation.rst` section 5.2 | `make gls-top` |
+| Top-level test on the netlist, reverse_return scene on seed 1 | passes on the whole netlist, all twelve unit netlists and the glue netlist of 85aca9d, no unit in RTL (2,583,354 cells in 102 libraries, 8,665 s of library steps at two at a time, 1 h 14 min of wall time, none above 1.44 GB, top build 1 min 11 s, run 2 min 17 s, 4,654 clocks); see `doc/implementation.rst` section 5.2 | `make gls-top` |
 | Time of `make ci` on two cores | 47 min 55 s for `make ci` (48 min 1 s for `.ci/run` with its package installation), every stage passing on commit 9e4bd16: top-quick 0 to 2,847 s, test 0 to 1,226 s, mutants 1,226 to 2,405 s (30 rows, 25 killed, 3 proved equivalent, 2 waived), 5,856 CPU s; met | `.ci/run` on a clean clone with an empty HOME, pinned with `taskset -c 0,1`, the other six processors loaded |
 
 ## Known issues
@@ -158,12 +158,12 @@ weakness found by a test or by reading. The failing tests are also listed in
   the read request of qm_resolve and the read grant into the count of the
   render-fetch tag queue of qm_tile_sched. That run checks no recovery or
   removal, so `rst_n` of `qm_top` has no timing figure before layout.
-- Gate-level: the whole `qm_top` netlist has not been simulated: `make gls-top` passes
-  the reverse_return scene with eight unit netlists (qm_prim_in, qm_prim_wr,
-  qm_setup, qm_raster, qm_tile_sched, qm_axi_regs, qm_zs and qm_resolve) and
-  the glue netlist of f51c617, with qm_bin_walk, qm_list_wr, qm_order and
-  qm_blend in RTL. At the measured 3.9 s of library build per thousand cells
-  the whole netlist would take about 2.8 hours of build steps.
+- Gate-level: the whole `qm_top` netlist passes one top-level test only,
+  the reverse_return scene on seed 1 (one instance, two triangles on a
+  32x32 RGBA8 target), because its build takes over an hour. The netlist
+  simulation has two states, so it checks function and not unknowns, and
+  the reset check of each unit netlist covers only its control outputs in
+  the 32 clocks after reset.
 - Blend latency with late tests: the successor of a quad that fails every
   sample of the late test is now released by the late result, and a parked
   quad with nothing to write no longer parks later quads. The `+late=1` runs
