@@ -352,8 +352,8 @@ the synthesis runs, with the same rules and limits, and ``make gls-top``
 found them up to date. Run 4 is of the whole netlist, every unit netlist of
 section 6 and the glue netlist of 85aca9d, with no unit in RTL
 (``GLS_TOP_RTL`` empty), built from an empty build folder with
-``GLS_TOP_JOBS=2``. Its scene took 4,654 clocks on the RTL of 85aca9d. Every
-run wrote 640 store beats.
+``GLS_TOP_JOBS=2``. The scene took 4,654 clocks on that netlist. Every run
+wrote 640 store beats.
 
 === ====================== ========= ========= ============== =============== ============= ======
 Run Unit netlists          Cells     Libraries Library time   Top build       Run           Result
@@ -370,7 +370,7 @@ Run Unit netlists          Cells     Libraries Library time   Top build       Ru
     ``qm_prim_wr``,
     ``qm_setup``
 4   all twelve             2,583,354 102       8,665 s,       1 min 11 s,     2 min 17 s,   pass
-                                                1.44 GB        0.41 GB         0.19 GB
+                                               1.44 GB        0.41 GB         191 MB
 === ====================== ========= ========= ============== =============== ============= ======
 
 The libraries of run 4 took 1 hour 14 minutes of wall time at two steps at
