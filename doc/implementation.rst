@@ -74,13 +74,26 @@ of the block keeps its own pins and the cut cells are laid out as blocks of
 their own. A module instantiated several times is laid out once.
 
 After synthesis ``syn/pnr_die.sh`` sizes a square core for the larger of two
-needs: the cell and macro area at 40 percent utilization, and a die edge that
-holds every port bit. Pins are placed on two layers per edge (M4 and M6 on
-the left and right, M5 and M7 on the top and bottom), at least three tracks
-apart, which gives a pin slot every 0.084 um of edge. The die script allows
-0.1 um of edge per pin, so about a sixth of the slots stay free. The core
-margin is 2 um. The flow places the RAM macros itself with a 2 um halo. A
-layout run uses two cores (``NUM_CORES``).
+needs: the area of the cells, and a die edge that holds every port bit. The
+standard cells are counted at 40 percent utilization. Each RAM macro is
+counted with a 4 um halo on every side (sizes from the macro LEF files), and
+the padded macros at 70 percent of their share of the core. Pins are placed
+on two layers per edge (M4 and M6 on the left and right, M5 and M7 on the
+top and bottom), at least three tracks apart, which gives a pin slot every
+0.084 um of edge. The die script allows 0.1 um of edge per pin, so about a
+sixth of the slots stay free. The core margin is 2 um. The flow places the
+RAM macros itself, with the 4 um halo that the die script writes for a
+block that holds them. A layout run uses two cores (``NUM_CORES``).
+
+A register-file macro has its 210 pins on one M4 edge and blocks M1 to M4,
+so its pins escape through the channel beside that edge. With 2 um halos and
+the macros counted at 40 percent like the cells, ``qm_zs_out`` (24 macros of
+64x64) got a 134 um die, on which the macro placer stacked two columns of
+four macros on the left edge 4 um apart. Global routing ended with two
+GCells of overflow on M5 and M7 above the inner column, where the pins of
+the outer column cross, and the flow stopped. The die rule above gives the
+block a 156 um die with 8 um between macros. No layout has yet run on that
+rule.
 
 2 Make Targets
 ==============

@@ -68,8 +68,10 @@ else
   /usr/bin/time -v -o "$results/qm_time_synth.txt" "${flow_command[@]}" synth > "$results/qm_flow_synth.log" 2>&1 ||
     fail "synthesis, see $results/qm_flow_synth.log"
 
+  # The macro LEF files are split into words on purpose.
   syn/pnr_die.sh "$results/1_2_yosys.v" "$reports/synth_stat.txt" \
-    "$(flow print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')" "$results/qm_die.mk" || fail "die size"
+    "$(flow print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')" "$results/qm_die.mk" \
+    $(flow print-ADDITIONAL_LEFS | sed -n 's/^ADDITIONAL_LEFS: //p') || fail "die size"
 
   echo "pnr $block layout"
   /usr/bin/time -v -o "$results/qm_time_layout.txt" "${flow_command[@]}" finish > "$results/qm_flow_layout.log" 2>&1 ||

@@ -2,19 +2,23 @@
 # =============================================================================
 # pnr_die.sh : die of a layout block from its pins and cells
 # =============================================================================
-# Usage: pnr_die.sh <netlist> <synth_stat.txt> <module> <output.mk>
+# Usage: pnr_die.sh <netlist> <synth_stat.txt> <module> <output.mk> [macro LEF ...]
 set -euo pipefail
 
 netlist=$1
 stat=$2
 module=$3
 output=$4
+shift 4
+lefs=("$@")
 
 # Die sizing rules
 utilization=0.40
 pin_pitch=0.100
 margin=2
 minimum_side=20
+macro_halo=4
+macro_fill=0.70
 
 # Port bits of the top module
 pins=$(awk -v top="$module" '
@@ -38,12 +42,30 @@ if [ "$pins" -le 0 ] || [ -z "$area" ]; then
   exit 1
 fi
 
+# Macros of the flat netlist, with their size from the LEF files
+read -r macros macro_area padded_area < <(awk -v halo="$macro_halo" '
+  FNR == 1 { lef = (FILENAME != ARGV[ARGC - 1]) }
+  lef && $1 == "MACRO" { name = $2 }
+  lef && $1 == "SIZE" && name != "" { width[name] = $2; height[name] = $4; name = "" }
+  !lef && ($1 in width) && $2 != "(" {
+    count++
+    raw += width[$1] * height[$1]
+    padded += (width[$1] + 2 * halo) * (height[$1] + 2 * halo)
+  }
+  END { printf "%d %.3f %.3f\n", count, raw, padded }' "${lefs[@]}" "$netlist")
+
 # A square core large enough for the cells at the target utilization, and
 # a die edge long enough for every pin. Two layers three tracks apart give
 # about 0.084 um of edge per pin slot, and 0.1 um leaves a sixth free.
+#
+# A macro is counted with its halo, at 70 percent of the core, apart from the
+# standard cells. A register file has all its 210 pins on one M4 edge and
+# blocks M1 to M4, so two macros side by side need a channel wider than two
+# 2 um halos for those pins to escape. The macro halo is raised to match.
 read -r side reason < <(awk -v area="$area" -v pins="$pins" -v util="$utilization" \
-  -v pitch="$pin_pitch" -v margin="$margin" -v minimum="$minimum_side" 'BEGIN {
-    by_cells = sqrt(area / util)
+  -v pitch="$pin_pitch" -v margin="$margin" -v minimum="$minimum_side" \
+  -v macro_area="$macro_area" -v padded_area="$padded_area" -v fill="$macro_fill" 'BEGIN {
+    by_cells = sqrt((area - macro_area) / util + padded_area / fill)
     by_pins = pins * pitch / 4 - 2 * margin
     side = by_cells > by_pins ? by_cells : by_pins
     side = side > minimum ? side : minimum
@@ -52,8 +74,11 @@ read -r side reason < <(awk -v area="$area" -v pins="$pins" -v util="$utilizatio
 die=$((side + 2 * margin))
 
 cat > "$output" <<END
-# Die of $module from syn/pnr_die.sh: $pins pins, $area um2 of cells, sized by $reason
+# Die of $module from syn/pnr_die.sh: $pins pins, $area um2 of cells, $macros macros, sized by $reason
 export DIE_AREA  = 0 0 $die $die
 export CORE_AREA = $margin $margin $((die - margin)) $((die - margin))
 END
+if [ "$macros" -gt 0 ]; then
+  echo "export MACRO_PLACE_HALO = $macro_halo $macro_halo" >> "$output"
+fi
 cat "$output"
