@@ -133,7 +133,7 @@ the core, the unrouted nets, the router's final DRC count, the worst setup,
 hold, recovery and removal slack at WC and BC, and the run time and peak
 memory of synthesis and layout together (from ``/usr/bin/time``). The line
 is kept in ``qm_pnr.txt`` beside the results of the block, with the last
-commit of the block's sources (``qm_pnr.commit``). The target fails when a net is unrouted, a
+commit of the block's sources and headers (``qm_pnr.commit``). The target fails when a net is unrouted, a
 DRC violation remains or any slack is negative, and when a report, a log
 or one of its figures is missing. A name that has no line in
 ``syn/pnr_blocks.txt`` is laid out as a whole module, so a new module can be
@@ -145,8 +145,10 @@ runs up to ``PNR_JOBS`` flows (2) at a time, and a block starts only while
 its memory estimate (third column of the list) fits beside the running
 flows within ``PNR_MEMORY_GB`` (14 GB), so a large block runs alone. A block
 is skipped when its last run passed on the same sources. The source hash
-covers the RTL files of the block, ``syn/config.mk``, ``syn/flist.mk``,
-``syn/constraint.sdc`` and the block's line without its memory estimate, and it is stored as ``qm_pnr.hash`` beside the results
+covers the RTL files of the block with the headers they include,
+``syn/config.mk``, ``syn/flist.mk``, ``syn/constraint.sdc``,
+``syn/pnr_cut.tcl``, ``syn/pnr_die.sh`` and the block's line without its
+memory estimate, and it is stored as ``qm_pnr.hash`` beside the results
 when a run passes. A block that fails does not stop the queue. Each block
 logs to ``build/pnr/queue/<block>.log``. ``make pnr-table`` prints the table
 of section 9 from the ``qm_pnr.txt`` files under ``build/pnr``, or under

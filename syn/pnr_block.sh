@@ -42,7 +42,27 @@ if [ -z "$sources" ]; then
   echo "pnr: no sources for $block" >&2
   exit 1
 fi
-hash=$( (cat $sources syn/config.mk syn/flist.mk syn/constraint.sdc
+
+# Headers named by `include, looked up in the include folder. They are not in
+# VERILOG_FILES, so without them a changed header would leave a passed block
+# skipped and its commit out of date.
+include_dir=$(flow print-VERILOG_INCLUDE_DIRS | sed -n 's/^VERILOG_INCLUDE_DIRS: //p' | awk '{ print $1 }')
+headers=
+files=$sources
+while [ -n "$files" ]; do
+  found=
+  for name in $(sed -n 's/^[[:space:]]*`include[[:space:]]*"\([^"]*\)".*/\1/p' $files | sort -u); do
+    header=$(realpath -m "$include_dir/$name")
+    if [ ! -f "$header" ]; then
+      echo "pnr: no header $name for $block" >&2
+      exit 1
+    fi
+    case " $headers " in *" $header "*) ;; *) headers="$headers $header" found="$found $header" ;; esac
+  done
+  files=$found
+done
+
+hash=$( (cat $sources $headers syn/config.mk syn/flist.mk syn/constraint.sdc syn/pnr_cut.tcl syn/pnr_die.sh
   awk -v block="$block" '$1 == block { $3 = ""; print }' syn/pnr_blocks.txt) |
   sha256sum | cut -c1-16)
 
@@ -60,7 +80,7 @@ else
   mkdir -p "$results"
   echo "$hash" > "$results/qm_pnr.source_hash"
   # Last commit of the block's RTL
-  git log -1 --format=%H -- $sources > "$results/qm_pnr.commit" 2>/dev/null
+  git log -1 --format=%H -- $sources $headers > "$results/qm_pnr.commit" 2>/dev/null
   [ -s "$results/qm_pnr.commit" ] || echo unknown > "$results/qm_pnr.commit"
 
   # Synthesis, then the die, then the rest of the flow
