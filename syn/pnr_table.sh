@@ -50,8 +50,11 @@ done | awk '
       next
     }
     if (value("cells") == "-") {
+      reason = "-"
+      for (i = 4; i < NF; i++) if ($i == "FAIL") { reason = $(i + 1); break }
+      sub(/,$/, "", reason)
       printf "%-21s %-7s %-6s %-9s %-5s %-8s %-5s %-8s %-8s %-8s %-8s %-9s %-9s %-5s %-5s %-7s %s\n", \
-        block, "-", "-", "-", "-", "-", "-", "-", "-", "-", "-", "-", "-", "-", "-", commit, "FAIL (" $4 ")"
+        block, "-", "-", "-", "-", "-", "-", "-", "-", "-", "-", "-", "-", "-", "-", commit, "FAIL (" reason ")"
       next
     }
     printf "%-21s %-7s %-6s %-9s %-5s %-8s %-5s %-8s %-8s %-8s %-8s %-9s %-9s %-5s %-5s %-7s %s\n", \
