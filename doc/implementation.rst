@@ -671,11 +671,14 @@ and no flow has run on them yet.
 ========
 
 The layout queue (``make pnr``) lays out the blocks of section 8 in the
-order of ``syn/pnr_blocks.txt``. The table below is the output of ``make
-pnr-table`` over the results of that queue. Slacks are in picoseconds, the
-recovery and removal columns give the worse of WC and BC, the run time is in
-minutes and the peak memory in GB, and the RTL column is the last commit of
-the block's sources. A block marked "running" has results but no report yet.
+order of ``syn/pnr_blocks.txt``, or in the order of ``PNR_BLOCKS``. The
+table below is the output of ``make pnr-table`` over the results of the
+current queue, with the rows of the three blocks that passed in the queue
+before it. Slacks are in picoseconds, the recovery and removal columns give
+the worse of WC and BC, the run time is in minutes and the peak memory in
+GB, and the RTL column is the last commit of the block's sources. A block
+marked "running" has results but no report yet, and a block that failed
+before its report gives the step that failed.
 
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
 Block                 Cells   Macros Area um2  Util  Unrouted DRC   WC setup WC hold  BC setup BC hold  Recovery  Removal   Min   GB    RTL     Result
@@ -702,8 +705,8 @@ qm_bin_walk_scan      23644   0      3808.7    41.6  0        0     423.1    56.
 qm_zs                 -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_range           19773   0      2779.2    42.5  0        0     460.1    11.9     619.8    15.1     1290.5    2.9       44.9  6.28  3732108 PASS
 qm_zs_late            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       running
-qm_zs_out             -       -      -         -     -        -     -        -        -        -        -         -         -     -     3732108 FAIL (qm_zs_out)
-qm_zs_hiz             -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_out             -       -      -         -     -        -     -        -        -        -        -         -         -     -     3732108 FAIL (layout)
+qm_zs_hiz             -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       running
 qm_zs_pend_ctx        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_resolve_filter_row -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_resolve_copy       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
@@ -724,18 +727,48 @@ qm_axi_regs           -       -      -         -     -        -     -        -  
 qm_list_bank          -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
 
-The queue was last started on commit f51c617 with every block of
-``syn/pnr_blocks.txt`` whose memory estimate is 8 GB or less first, in the
-order of that file, and the larger blocks after them (``PNR_BLOCKS`` on the
-command line, ``PNR_MEMORY_GB=16``), so that finished layouts show early
-whether the port constraints and the die rule hold. ``qm_raster_depth``,
-``qm_bin_walk_scan`` and ``qm_zs_range`` passed, in 174, 171 and 45 minutes
-with two cores each on a machine whose load fell during the last of them,
-and the table was taken while ``qm_zs_late`` and ``qm_zs_out`` were running.
-The sources of the passed blocks are the same on the current RTL. An earlier run of ``qm_raster_stamp`` on commit 00e4806
-ended with a failure whose log was not kept.
+The current queue was started on commit 5be727d with ``PNR_MEMORY_GB=16``
+and two cores per flow. ``PNR_BLOCKS`` puts first the blocks of 6 GB or less
+that had not passed (``qm_zs_late``, ``qm_zs_out``, ``qm_zs_hiz``,
+``qm_zs_pend_ctx``, ``qm_resolve``, ``qm_blend_u8``, ``qm_order_alloc``,
+``qm_order_retire`` and ``qm_order``), then ``qm_raster_stamp``,
+``qm_zs_early`` and the other larger blocks. When the table was taken,
+``qm_zs_out`` had failed and no block of this queue had passed. The
+processes of the queue had been stopped, not ended, for 20 minutes, with
+``qm_zs_late`` in clock tree synthesis and ``qm_zs_hiz`` in its second
+iteration of detailed routing. The machine ran at a load of about 16 on
+eight cores, so the steps of this queue take longer than those of the
+earlier one.
 
-The first block of the queue, ``qm_raster_stamp``, has 9,789 port bits
+``qm_zs_out`` failed in global routing after 44 minutes, at 0.77 GB. Its 24
+register-file macros take 5,618 of its 6,747 square microns of cells, and
+the die rule of that run gave it a 134 um die. Global routing ended with one
+GCell of overflow on M5 and one on M7, above the inner of two columns of
+macros on the left edge, and the flow stopped there (GRT-0116). Section 1
+gives the cause and the die rule written after it, on which no layout has
+run yet. The block had also failed before its report in the earlier queue,
+for a reason that is not known.
+
+The RTL column comes from ``qm_pnr.commit``, the last commit of the block's
+Verilog files, which leaves out the headers that they include. With its
+headers, the last commit of every ``qm_zs`` block of this queue is c7ed445,
+which widened the sideband in ``qm_defs.vh``, a field that no ``qm_zs``
+block reads. The three earlier passes were laid out on commit f51c617, and
+since then only ``qm_defs.vh`` has changed in their sources, in fields that
+they do not read, apart from ``qm_bin_walk_group.v`` in the list of
+``qm_bin_walk_scan``, which the scan does not instantiate. Since 5be727d,
+main has changed ``qm_defs.vh`` (a kind code read only by the bin walk, the
+list writer and ``qm_top``), ``qm_bin_walk_group.v`` and ``qm_list_wr.v``.
+The results of ``qm_bin_walk`` and ``qm_list_wr`` from this queue will
+therefore be of RTL older than main's.
+
+The queue before this one was started on commit f51c617 with the blocks of 8
+GB or less first. ``qm_raster_depth``, ``qm_bin_walk_scan`` and
+``qm_zs_range`` passed in it, in 174, 171 and 45 minutes with two cores
+each. An earlier run of ``qm_raster_stamp`` on commit 00e4806 ended with a
+failure whose log was not kept.
+
+The first block of ``syn/pnr_blocks.txt``, ``qm_raster_stamp``, has 9,789 port bits
 once ``u_depth`` and ``u_sample`` are cut, against 9,027 square microns of
 cells. With pins on one layer per edge, four tracks apart, its die was 470
 um on a side at 4 percent utilization. The flow spread the flops along the
@@ -769,10 +802,32 @@ while a run of the same lane to clock tree synthesis with the port delays of
 section 3 found no hold violation. The figure is therefore not a sign-off
 figure, and the lane is laid out again at the end of the queue.
 
-The memory estimates of ``syn/pnr_blocks.txt`` scale that peak, about 0.3
-GB per thousand cells. A block above the 14 GB budget runs alone. No block
-of the current RTL has finished its layout yet, so the hold, BC, recovery
-and removal checks of section 3 have no sign-off figure. Detailed routing of
-``qm_blend_u8`` took six iterations to clear 1,697 violations and 83 of the
-106 minutes, and on the shared machine the pin access of global and detailed
-routing took about 11 minutes each for 15,000 cells.
+The memory estimates of ``syn/pnr_blocks.txt`` scale the peak of
+``qm_blend_u8``, about 0.3 GB per thousand cells, for detailed routing on
+two cores. The three passed blocks peaked at 0.32 to 0.35 GB per thousand
+cells of their final netlist. A block whose estimate is above
+``PNR_MEMORY_GB`` starts only when no other flow runs, takes the cores of
+both slots (``PNR_ALONE_CORES``, four by default), and holds the queue until
+it ends, because no block fits beside it. With ``PNR_MEMORY_GB=16``,
+``qm_raster_stamp`` (19 GB) therefore starts once ``qm_order`` and the block
+running beside it have ended, and ``qm_zs_early`` (18 GB) after it. Neither
+waits forever, and the queue does not refuse either. Their estimates are for
+two cores while they run on four. The ratio of the passed blocks, applied to
+the 62,880 and 59,725 cells of their synthesis, gives 20 to 22 GB for
+``qm_raster_stamp`` and 19 to 21 GB for ``qm_zs_early`` on two cores, before
+the buffers of layout. The machine has 23.5 GB and no swap, so either block
+would leave at most about 4 GB for all other work, and a peak above the free
+memory ends the flow, or another process, through the kernel's out-of-memory
+killer. Neither is expected to fit while other work runs on the machine.
+``qm_resolve_store``, ``qm_setup``, ``qm_setup_div_lo`` and
+``qm_raster_hiz`` (17 GB each) also run alone on four cores, with the same
+risk. From ``qm_raster_stamp`` on, only ``qm_prim_in`` with ``qm_list_wr``
+and ``qm_axi_regs`` with ``qm_axi_regs_rd`` fit side by side, so every other
+block runs alone, on two cores where its estimate is 16 GB or less.
+
+Detailed routing of ``qm_blend_u8`` took six iterations to clear 1,697
+violations and 83 of the 106 minutes, and on the shared machine the pin
+access of global and detailed routing took about 11 minutes each for 15,000
+cells. Small blocks do not follow the ratio above: detailed routing of
+``qm_zs_hiz``, with 5,412 cells after synthesis and four macros, used 2.8
+GB.

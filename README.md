@@ -87,9 +87,10 @@ from the tail cache and chain list blocks. Event counters are read over APB
 and checked against the model. Three of the four performance targets are
 met, and the binner rate is missed by a small margin (known issues). Every
 unit meets 533 MHz at the slow corner after synthesis, and `qm_top` as a
-whole met it on the unit netlists of ad45c53. The layout is of the partition blocks, unit by unit (`make pnr`,
-table in `doc/implementation.rst` section 9), and 3 of its 42 blocks have
-passed.
+whole met it on the unit netlists of ad45c53. The layout is of the partition
+blocks, unit by unit (`make pnr`, table in `doc/implementation.rst` section
+9). Three of its 42 blocks have passed, and the queue runs again on commit
+5be727d, in which `qm_zs_out` has failed in global routing.
 
 ## Measured results
 
@@ -140,16 +141,24 @@ weakness found by a test or by reading. The failing tests are also listed in
 `dv/known_failures.txt`.
 
 - Layout: 3 of the 42 blocks of the partition have passed `make pnr`
-  (qm_raster_depth, qm_bin_walk_scan and qm_zs_range, sources unchanged
-  since, no DRC violation, positive setup and hold at WC and BC, recovery and
-  removal positive where the block has reset pins), and the other 39 have no
-  passing layout of the current RTL. The queue takes well over a day of flow
-  time and is restarted on a copy of main until every block has passed. Its
-  last start took the blocks estimated at 8 GB or less first. The first run
-  of `u_stamp` of qm_raster on the current pin rule ended in a failure whose
-  log was not kept. Port minimum delays come from one reference flop's clock
-  pin, which leaves the skew to the capturing flops to hold repair, and a
-  block cut from its unit gets the full port budgets on its cut boundary.
+  (qm_raster_depth, qm_bin_walk_scan and qm_zs_range, laid out on f51c617,
+  no DRC violation, positive setup and hold at WC and BC, recovery and
+  removal positive where the block has reset pins). Since then only header
+  fields that they do not read and a bin walk module outside the scan have
+  changed. The other 39 have no passing layout of the current RTL. The queue
+  takes well over a day of flow time and is restarted on a copy of main
+  until every block has passed. Its current run, on 5be727d, lost qm_zs_out
+  in global routing (two GCells of overflow beside stacked RAM macros on a
+  134 um die). The die rule for blocks with macros was changed after it, and
+  no layout has run on the new rule yet. The queue runs qm_raster_stamp (19
+  GB), qm_zs_early (18 GB) and four blocks of 17 GB alone on four cores, and
+  those two are expected to need 19 to 22 GB of the 23.5 GB of the machine,
+  so the out-of-memory killer can end them while other work runs. The first
+  run of `u_stamp` of qm_raster on the current pin rule ended in a failure
+  whose log was not kept. Port minimum delays come from one reference flop's
+  clock pin, which leaves the skew to the capturing flops to hold repair,
+  and a block cut from its unit gets the full port budgets on its cut
+  boundary.
 - Binner rate: `binner_rate` measures 0.499 triangles per clock on seed 1,
   below the 0.5 of the target. The figure moved from 0.512 when the harness
   started its jobs one cycle later after reset, because the 20% random write
