@@ -734,11 +734,11 @@ that had not passed (``qm_zs_late``, ``qm_zs_out``, ``qm_zs_hiz``,
 ``qm_order_retire`` and ``qm_order``), then ``qm_raster_stamp``,
 ``qm_zs_early`` and the other larger blocks. When the table was taken,
 ``qm_zs_out`` had failed and no block of this queue had passed. The
-processes of the queue had been stopped, not ended, for 20 minutes, with
-``qm_zs_late`` in clock tree synthesis and ``qm_zs_hiz`` in its second
-iteration of detailed routing. The machine ran at a load of about 16 on
-eight cores, so the steps of this queue take longer than those of the
-earlier one.
+processes of the queue were stopped, not ended, for about 100 minutes and
+then went on, with ``qm_zs_late`` in clock tree synthesis and ``qm_zs_hiz``
+in its third iteration of detailed routing (291 violations left). The
+machine ran at a load of about 16 on eight cores, so the steps of this queue
+take longer than those of the earlier one.
 
 ``qm_zs_out`` failed in global routing after 44 minutes, at 0.77 GB. Its 24
 register-file macros take 5,618 of its 6,747 square microns of cells, and
@@ -748,6 +748,17 @@ macros on the left edge, and the flow stopped there (GRT-0116). Section 1
 gives the cause and the die rule written after it, on which no layout has
 run yet. The block had also failed before its report in the earlier queue,
 for a reason that is not known.
+
+``qm_zs_late`` has 9,394 port bits and 2,684 square microns of cells, so its
+die is sized by its pins (235 um, about 5 percent utilization). After
+detailed placement its worst setup slack at WC was -66.5 ps, from the input
+``clear_word[20]`` through about 440 ps of buffered wire across the die and
+the depth and stencil test of stage 2 into ``l3_data_s3[509]``, and after
+clock tree synthesis 268 endpoints of ``l3_data_s3`` failed setup, by up to
+189.8 ps. Repair had brought that to -105.2 ps when the table was taken. In
+``qm_zs`` the word comes from a flop (``clear_word``), so the failing budget
+is that of the cut boundary, where the block is charged the full 563 ps
+input delay.
 
 The RTL column comes from ``qm_pnr.commit``, the last commit of the block's
 Verilog files, which leaves out the headers that they include. With its
