@@ -47,7 +47,8 @@ The findings of the first review are listed below.
        passed with five partial renders, and stops were raised while an
        instance had ended 8 times in ``partial`` and 17 times in
        ``partial_ended`` (``dv/tb/run_top`` on the simulator of ``make
-       top-build``, sources of 5be727d).
+       top-build``, sources of 5be727d, before the bin walk change, not run
+       again since).
    * - 2
      - Independent streams drift apart. A lagging instance must catch up to a
        cut far ahead, exhausts the watermark reserve and aborts the job.
@@ -81,8 +82,9 @@ The findings of the first review are listed below.
        ``make top-quick`` and with four instances in all six classes in
        ``make top-full``, so the record re-miss class (3) runs with four
        instances only.
-       Top-level ``abort_stale`` aborts with reads of 200 to 400 cycles
-       outstanding.
+       Top-level ``abort_stale`` covers the outstanding-read part of an
+       abort (reads of 200 to 400 cycles outstanding), not quads at the
+       shader.
    * - 4
      - A HiZ block rejects a visible primitive because an earlier primitive's
        write has not reached the depth buffer yet (ALWAYS then LESS, LESS then
@@ -108,7 +110,8 @@ The findings of the first review are listed below.
        scene runs' shader latency of 20 to 2,000 cycles and with 20 to 40
        (``+shader_max=40``), images and D24S8 matching the model
        (``dv/tb/run_top`` on the simulator of ``make top-build``, sources of
-       5be727d, scene of 599cd01). The runs do not show whether HiZ rejected
+       5be727d, scene of 599cd01), and again in ``make top-full`` on the RTL
+       of ce56e31. The runs do not show whether HiZ rejected
        a block, because scene runs do not read CNT_HIZ_REJECTS.
    * - 5
      - A tile stored in a partial render and untouched afterwards is cleared
@@ -163,7 +166,9 @@ The findings of the first review are listed below.
      - ``dv/unit/blend`` (latency with back-to-back returns), top-level
        ``blend_latency`` in both formats (every counted quad written
        within 12 cycles on seeds 1 to 5, one and four instances, on the RTL
-       of 33dc7f2). ``make synth UNIT=qm_blend`` meets 533 MHz at WC
+       of 33dc7f2). On the RTL of ce56e31 the two runs of seed 5 with four
+       instances and a short shader latency miss by up to 73 cycles, listed
+       as known failures. ``make synth UNIT=qm_blend`` meets 533 MHz at WC
        (+228.6 ps, implementation section 6).
    * - 9
      - The early test occupies the only port of the depth buffer, so a late
@@ -195,8 +200,8 @@ The findings of the first review are listed below.
      - ``dv/unit/list_wr`` (mesh-ordered and scattered single-tile
        streams with 20% write backpressure, rates printed), top-level
        ``binner_rate`` on the mesh-ordered stream with 20% write
-       backpressure in ``make top-quick``, which fails as a listed known
-       issue.
+       backpressure in ``make top-quick`` (0.952 triangles per clock on
+       seed 1 since the bin walk change of a84b073).
    * - 12
      - A single-port touched bitmap needs a read and a write per new tile, so
        a 2x2 group of new tiles takes two to four clocks.

@@ -313,7 +313,7 @@ control output of ``qm_zs`` was known in every sampled clock.
 The ``qm_blend`` netlist has one control output more than its check on
 e6bc9fa, the replay request ``bl_or_replay``. Its check took a peak of
 9.3 GB, most of it in the Icarus compiler, and was started only with at
-least 11 GB free on the machine.
+least 11 GB free on a 24 GB host.
 
 5.2 Top-level test on the netlist
 ---------------------------------
@@ -751,8 +751,9 @@ that had not passed (``qm_zs_late``, ``qm_zs_out``, ``qm_zs_hiz``,
 ``qm_order_retire`` and ``qm_order``), then ``qm_raster_stamp``,
 ``qm_zs_early`` and the other larger blocks. When the table was taken,
 ``qm_zs_out`` had failed and no block of this queue had passed. The
-processes of the queue were stopped, not ended, for about 100 minutes and
-then went on, with ``qm_zs_late`` in clock tree synthesis and ``qm_zs_hiz``
+processes of the queue were stopped, not ended, for about 100 minutes to
+give their processors to ``make top-full``, so the run times of the blocks
+that were running then include that pause. They then went on, with ``qm_zs_late`` in clock tree synthesis and ``qm_zs_hiz``
 in its third iteration of detailed routing (291 violations left). The
 machine ran at a load of about 16 on eight cores, so the steps of this queue
 take longer than those of the earlier one.
@@ -777,8 +778,9 @@ clock tree synthesis 268 endpoints of ``l3_data_s3`` failed setup, by up to
 is that of the cut boundary, where the block is charged the full 563 ps
 input delay.
 
-The RTL column comes from ``qm_pnr.commit``, the last commit of the block's
-Verilog files, which leaves out the headers that they include. With its
+The RTL column of this queue comes from ``qm_pnr.commit`` as the flow wrote
+it before the commit rule of section 2 took in headers, so it leaves out the
+headers that the sources include. With its
 headers, the last commit of every ``qm_zs`` block of this queue is c7ed445,
 which widened the sideband in ``qm_defs.vh``, a field that no ``qm_zs``
 block reads. The three earlier passes were laid out on commit f51c617, and
@@ -843,7 +845,7 @@ waits forever, and the queue does not refuse either. Their estimates are for
 two cores while they run on four. The ratio of the passed blocks, applied to
 the 62,880 and 59,725 cells of their synthesis, gives 20 to 22 GB for
 ``qm_raster_stamp`` and 19 to 21 GB for ``qm_zs_early`` on two cores, before
-the buffers of layout. The machine has 23.5 GB and no swap, so either block
+the buffers of layout. On a 24 GB host without swap either block
 would leave at most about 4 GB for all other work, and a peak above the free
 memory ends the flow, or another process, through the kernel's out-of-memory
 killer. Neither is expected to fit while other work runs on the machine.
@@ -856,6 +858,6 @@ block runs alone, on two cores where its estimate is 16 GB or less.
 Detailed routing of ``qm_blend_u8`` took six iterations to clear 1,697
 violations and 83 of the 106 minutes, and on the shared machine the pin
 access of global and detailed routing took about 11 minutes each for 15,000
-cells. Small blocks do not follow the ratio above: detailed routing of
+cells. Small blocks do not follow that ratio. Detailed routing of
 ``qm_zs_hiz``, with 5,412 cells after synthesis and four macros, used 2.8
 GB.

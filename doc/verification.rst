@@ -236,8 +236,9 @@ untouched_stored        no loads, small rings, a tile touched only before the fi
 The last two cases were run with ``dv/tb/run_top`` on the simulator of ``make
 top-build`` (sources of 5be727d, scenes of 599cd01), as ``make top-full``
 runs them. Both passed on seeds 1 to 3, hiz_less_greater also with a shader
-latency of 20 to 40 cycles (``+shader_max=40``). The results are listed
-below.
+latency of 20 to 40 cycles (``+shader_max=40``), and all nine runs passed
+again in the tier of section 6.5 on the RTL of ce56e31. The results on
+5be727d are listed below.
 
 ======================== ======== =============================================================
 Run                      Result   Figure
@@ -1076,316 +1077,366 @@ progress 0.
 6.5 Full tier
 -------------
 
-``make top-full`` was run on seed 1 with ``TOP_JOBS=2`` on commit e6aee22,
-whose simulator sources last changed in commit 04a295d, while other jobs
-shared the machine. Before that, the same tier ran on commit f51c617 from
-the start of the queue and was stopped when the RTL changed, with 63 runs
-passed (the frame_end and counters matrices and the random scene on seed 1
-and six runs of seed 2); those results are of the earlier RTL and are not in the table. The
-tier on e6aee22 was stopped after about 1 hour and 45 minutes, when 98 of its 286 runs had ended, all passed, in 12,221 CPU seconds. No run failed. The runs in progress
-when it was stopped left no result. The runs of the hiz_less_greater and
-untouched_stored scenes were added to the list after this tier, and their
-results are in section 4.
+``make top-full`` was run on seed 1 on the simulator sources of commit
+ce56e31 (hash a04f5130ce98), which commits up to the one of this section
+leave unchanged, from 19:22 to 22:15 UTC, while layout, synthesis, unit
+work and ``.ci/run`` shared the eight processors. The make target ran with
+``TOP_JOBS=3``, and beside it two more queues of ``dv/tb/run_top`` took the
+same list from its end, one and four runs at a time, with the same
+simulator and results file, so a few runs ended twice with the same result.
+The tier was stopped with 211 of its 307 runs ended: 208 passed and 3
+failed as listed known failures, in 26,845 CPU seconds. The other
+96 runs have no result on these sources: 85 of the 122 random runs, the partial runs with one, two and four instances,
+partial_marker with two and four, partial_ended, partial_additive,
+partial_sync and the three read_depth runs. The results of
+earlier tiers, on RTL that has changed since, are in the earlier versions of
+this section and in section 6.4.
 
 The table below lists every run of the list in queue order (column ``#``),
-with its result on the sources of 04a295d. Result, CPU seconds and cycles
-come from ``build/top2/full_results.tsv`` through ``make top-full-table``.
-"Not run" means no result on these sources. The large random scene (1,500
-triangles on 384x384, ``+guard=16 +hot=4 +cover=1``) is written as
-``random`` with its remaining options. Earlier results of the runs that did
-not run are in the earlier versions of this section and in section 6.4 for
-the blend_latency matrix, all on RTL that has changed since.
+with its result on these sources. Result, CPU seconds and cycles come from
+``build/top2/full_results.tsv`` through ``make top-full-table``. The large
+random scene (1,500 triangles on 384x384, ``+guard=16 +hot=4 +cover=1``) is
+written as ``random`` with its remaining options.
 
 === ========================================================================= ======= ===== =======
 #   Run                                                                       Result  CPU s Cycles
 === ========================================================================= ======= ===== =======
-1   ``frame_end insts=1 seed=1``                                              pass    52    196646
-2   ``frame_end insts=1 seed=2``                                              pass    47    184283
-3   ``frame_end insts=1 seed=3``                                              pass    49    182111
-4   ``frame_end insts=1 seed=4``                                              pass    45    175003
-5   ``frame_end insts=1 seed=5``                                              pass    54    216788
-6   ``frame_end insts=1 seed=6``                                              pass    47    189682
-7   ``frame_end insts=1 seed=7``                                              pass    44    173766
-8   ``frame_end insts=1 seed=8``                                              pass    57    226956
-9   ``frame_end insts=1 seed=9``                                              pass    49    208089
-10  ``frame_end insts=1 seed=10``                                             pass    32    129128
-11  ``frame_end insts=1 shape=last2``                                         pass    10    34352
-12  ``frame_end insts=1 stores=all``                                          pass    55    197986
-13  ``frame_end insts=2 seed=1``                                              pass    53    99851
-14  ``frame_end insts=2 seed=2``                                              pass    48    93376
-15  ``frame_end insts=2 seed=3``                                              pass    46    92777
-16  ``frame_end insts=2 seed=4``                                              pass    43    88796
-17  ``frame_end insts=2 seed=5``                                              pass    56    109591
-18  ``frame_end insts=2 seed=6``                                              pass    46    96050
-19  ``frame_end insts=2 seed=7``                                              pass    39    88083
-20  ``frame_end insts=2 seed=8``                                              pass    57    114791
-21  ``frame_end insts=2 seed=9``                                              pass    50    105254
-22  ``frame_end insts=2 seed=10``                                             pass    29    65751
-23  ``frame_end insts=2 shape=last2``                                         pass    10    18038
-24  ``frame_end insts=2 stores=all``                                          pass    46    101190
-25  ``frame_end insts=4 seed=1``                                              pass    47    52027
-26  ``frame_end insts=4 seed=2``                                              pass    45    48676
-27  ``frame_end insts=4 seed=3``                                              pass    42    48068
-28  ``frame_end insts=4 seed=4``                                              pass    42    46743
-29  ``frame_end insts=4 seed=5``                                              pass    49    56862
-30  ``frame_end insts=4 seed=6``                                              pass    45    50015
-31  ``frame_end insts=4 seed=7``                                              pass    44    45832
-32  ``frame_end insts=4 seed=8``                                              pass    54    58996
-33  ``frame_end insts=4 seed=9``                                              pass    49    54525
-34  ``frame_end insts=4 seed=10``                                             pass    32    34650
-35  ``frame_end insts=4 shape=last2``                                         pass    11    11172
-36  ``frame_end insts=4 stores=all``                                          pass    50    53366
-37  ``counters insts=1 seed=1``                                               pass    38    201139
-38  ``counters insts=1 seed=2``                                               pass    67    334608
-39  ``counters insts=1 seed=3``                                               pass    54    267921
-40  ``counters insts=1 seed=4``                                               pass    88    403143
-41  ``counters insts=2 seed=1``                                               pass    50    107365
-42  ``counters insts=2 seed=2``                                               pass    76    165752
-43  ``counters insts=2 seed=3``                                               pass    72    145252
-44  ``counters insts=2 seed=4``                                               pass    77    161399
-45  ``counters insts=4 seed=1``                                               pass    78    78130
-46  ``counters insts=4 seed=2``                                               pass    86    94858
-47  ``counters insts=4 seed=3``                                               pass    99    107201
-48  ``counters insts=4 seed=4``                                               pass    103   133629
-49  ``random insts=1 latency=200 seed=1``                                     pass    110   621842
-50  ``random insts=1 backpressure=0.5 seed=1``                                pass    127   698965
-51  ``random insts=1 order=reverse seed=1``                                   pass    85    451727
-52  ``random insts=2 latency=200 seed=1``                                     pass    155   405557
-53  ``random insts=2 backpressure=0.5 seed=1``                                pass    160   432468
-54  ``random insts=2 order=reverse seed=1``                                   pass    104   286837
-55  ``random insts=4 latency=200 seed=1``                                     pass    140   203352
-56  ``random insts=4 backpressure=0.5 seed=1``                                pass    157   220741
-57  ``random insts=4 order=reverse seed=1``                                   pass    110   145434
-58  ``random insts=1 latency=200 seed=2``                                     pass    239   1226886
-59  ``random insts=1 backpressure=0.5 seed=2``                                pass    226   1230062
-60  ``random insts=1 order=reverse seed=2``                                   pass    159   841908
-61  ``random insts=2 latency=200 seed=2``                                     pass    236   632530
-62  ``random insts=2 backpressure=0.5 seed=2``                                pass    234   633296
-63  ``random insts=2 order=reverse seed=2``                                   pass    160   436051
-64  ``random insts=4 latency=200 seed=2``                                     pass    212   273467
-65  ``random insts=4 backpressure=0.5 seed=2``                                pass    212   274594
-66  ``random insts=4 order=reverse seed=2``                                   pass    147   186959
-67  ``random insts=1 latency=200 seed=3``                                     pass    253   1330996
-68  ``random insts=1 backpressure=0.5 seed=3``                                pass    270   1340086
-69  ``random insts=1 order=reverse seed=3``                                   pass    193   916948
-70  ``random insts=2 latency=200 seed=3``                                     pass    213   492818
-71  ``random insts=2 backpressure=0.5 seed=3``                                pass    216   503736
-72  ``random insts=2 order=reverse seed=3``                                   pass    144   337217
-73  ``random insts=4 latency=200 seed=3``                                     pass    217   252947
-74  ``random insts=4 backpressure=0.5 seed=3``                                pass    236   261623
-75  ``random insts=4 order=reverse seed=3``                                   pass    152   171108
-76  ``random insts=1 latency=200 seed=4``                                     pass    161   786204
-77  ``random insts=1 backpressure=0.5 seed=4``                                pass    165   795993
-78  ``random insts=1 order=reverse seed=4``                                   pass    108   535078
-79  ``random insts=2 latency=200 seed=4``                                     pass    171   407982
-80  ``random insts=2 backpressure=0.5 seed=4``                                pass    177   414387
-81  ``random insts=2 order=reverse seed=4``                                   pass    123   279479
-82  ``random insts=4 latency=200 seed=4``                                     pass    166   210598
-83  ``random insts=4 backpressure=0.5 seed=4``                                pass    173   214033
-84  ``random insts=4 order=reverse seed=4``                                   pass    124   143503
-85  ``random insts=1 latency=200 seed=5``                                     pass    371   1856421
-86  ``random insts=1 backpressure=0.5 seed=5``                                pass    360   1858258
-87  ``random insts=1 order=reverse seed=5``                                   pass    251   1278022
-88  ``random insts=2 latency=200 seed=5``                                     pass    385   943127
-89  ``random insts=2 backpressure=0.5 seed=5``                                pass    395   944671
-90  ``random insts=2 order=reverse seed=5``                                   pass    279   653523
-91  ``random insts=4 latency=200 seed=5``                                     pass    357   435494
-92  ``random insts=4 backpressure=0.5 seed=5``                                pass    345   436698
-93  ``random insts=4 order=reverse seed=5``                                   pass    240   295712
-94  ``random insts=1 latency=200 seed=6``                                     pass    130   611977
-95  ``random insts=1 backpressure=0.5 seed=6``                                pass    115   634159
-96  ``random insts=1 order=reverse seed=6``                                   pass    76    410348
-97  ``random insts=2 latency=200 seed=6``                                     pass    108   309443
-98  ``random insts=2 backpressure=0.5 seed=6``                                pass    112   320691
-99  ``random insts=2 order=reverse seed=6``                                   not run
-100 ``random insts=4 latency=200 seed=6``                                     not run
-101 ``random insts=4 backpressure=0.5 seed=6``                                not run
-102 ``random insts=4 order=reverse seed=6``                                   not run
-103 ``random insts=1 latency=200 seed=7``                                     not run
-104 ``random insts=1 backpressure=0.5 seed=7``                                not run
-105 ``random insts=1 order=reverse seed=7``                                   not run
-106 ``random insts=2 latency=200 seed=7``                                     not run
-107 ``random insts=2 backpressure=0.5 seed=7``                                not run
-108 ``random insts=2 order=reverse seed=7``                                   not run
-109 ``random insts=4 latency=200 seed=7``                                     not run
-110 ``random insts=4 backpressure=0.5 seed=7``                                not run
-111 ``random insts=4 order=reverse seed=7``                                   not run
-112 ``random insts=1 latency=200 seed=8``                                     not run
-113 ``random insts=1 backpressure=0.5 seed=8``                                not run
-114 ``random insts=1 order=reverse seed=8``                                   not run
-115 ``random insts=2 latency=200 seed=8``                                     not run
-116 ``random insts=2 backpressure=0.5 seed=8``                                not run
-117 ``random insts=2 order=reverse seed=8``                                   not run
-118 ``random insts=4 latency=200 seed=8``                                     not run
-119 ``random insts=4 backpressure=0.5 seed=8``                                not run
-120 ``random insts=4 order=reverse seed=8``                                   not run
-121 ``random insts=1 latency=200 seed=9``                                     not run
-122 ``random insts=1 backpressure=0.5 seed=9``                                not run
-123 ``random insts=1 order=reverse seed=9``                                   not run
-124 ``random insts=2 latency=200 seed=9``                                     not run
-125 ``random insts=2 backpressure=0.5 seed=9``                                not run
-126 ``random insts=2 order=reverse seed=9``                                   not run
-127 ``random insts=4 latency=200 seed=9``                                     not run
-128 ``random insts=4 backpressure=0.5 seed=9``                                not run
-129 ``random insts=4 order=reverse seed=9``                                   not run
-130 ``random insts=1 latency=200 seed=10``                                    not run
-131 ``random insts=1 backpressure=0.5 seed=10``                               not run
-132 ``random insts=1 order=reverse seed=10``                                  not run
-133 ``random insts=2 latency=200 seed=10``                                    not run
-134 ``random insts=2 backpressure=0.5 seed=10``                               not run
-135 ``random insts=2 order=reverse seed=10``                                  not run
-136 ``random insts=4 latency=200 seed=10``                                    not run
-137 ``random insts=4 backpressure=0.5 seed=10``                               not run
-138 ``random insts=4 order=reverse seed=10``                                  not run
-139 ``random insts=1 order=random seed=1``                                    not run
-140 ``random insts=1 order=random seed=2``                                    not run
-141 ``random insts=1 order=random seed=3``                                    not run
-142 ``random insts=1 order=random seed=4``                                    not run
-143 ``random insts=1 order=random seed=5``                                    not run
-144 ``random insts=1 order=random seed=6``                                    not run
-145 ``random insts=1 order=random seed=7``                                    not run
-146 ``random insts=1 order=random seed=8``                                    not run
-147 ``random insts=1 order=random seed=9``                                    not run
-148 ``random insts=1 order=random seed=10``                                   not run
-149 ``random insts=2 order=random seed=1``                                    not run
-150 ``random insts=2 order=random seed=2``                                    not run
-151 ``random insts=2 order=random seed=3``                                    not run
-152 ``random insts=2 order=random seed=4``                                    not run
-153 ``random insts=2 order=random seed=5``                                    not run
-154 ``random insts=2 order=random seed=6``                                    not run
-155 ``random insts=2 order=random seed=7``                                    not run
-156 ``random insts=2 order=random seed=8``                                    not run
-157 ``random insts=2 order=random seed=9``                                    not run
-158 ``random insts=2 order=random seed=10``                                   not run
-159 ``random insts=4 order=random seed=1``                                    not run
-160 ``random insts=4 order=random seed=2``                                    not run
-161 ``random insts=4 order=random seed=3``                                    not run
-162 ``random insts=4 order=random seed=4``                                    not run
-163 ``random insts=4 order=random seed=5``                                    not run
-164 ``random insts=4 order=random seed=6``                                    not run
-165 ``random insts=4 order=random seed=7``                                    not run
-166 ``random insts=4 order=random seed=8``                                    not run
-167 ``random insts=4 order=random seed=9``                                    not run
-168 ``random insts=4 order=random seed=10``                                   not run
-169 ``random tris=1500 target=384x384 guard=16 hot=2 cover=1 insts=4 seed=6`` not run
-170 ``random insts=4 tris=1500 target=256x256 seed=5``                        not run
-171 ``read_depth target=128x96``                                              not run
-172 ``read_depth insts=4 tris=1500 target=256x256``                           not run
-173 ``read_depth target=128x96 fetch_only=1``                                 not run
-174 ``partial insts=1``                                                       not run
-175 ``partial insts=2``                                                       not run
-176 ``partial insts=4``                                                       not run
-177 ``partial_ended``                                                         not run
-178 ``partial_additive``                                                      not run
-179 ``partial_marker insts=2``                                                not run
-180 ``partial_marker insts=4``                                                not run
-181 ``partial_sync limit=7200``                                               not run
-182 ``watertight insts=1``                                                    not run
-183 ``watertight insts=4``                                                    not run
-184 ``watertight_blend insts=2``                                              not run
-185 ``watertight_blend insts=4``                                              not run
-186 ``window``                                                                not run
-187 ``window_nomarker``                                                       not run
-188 ``reset_mid insts=2``                                                     not run
-189 ``reset_sweep insts=1 at=any seed=1``                                     not run
-190 ``reset_sweep insts=2 at=any seed=1``                                     not run
-191 ``reset_sweep insts=4 at=any scope=one seed=1``                           not run
-192 ``reset_sweep insts=1 at=bin seed=2``                                     not run
-193 ``reset_sweep insts=2 at=bin scope=one seed=2``                           not run
-194 ``reset_sweep insts=4 at=bin seed=2``                                     not run
-195 ``reset_sweep insts=1 at=fetch seed=3``                                   not run
-196 ``reset_sweep insts=2 at=fetch seed=3``                                   not run
-197 ``reset_sweep insts=4 at=fetch scope=one seed=3``                         not run
-198 ``reset_sweep insts=1 at=load seed=4``                                    not run
-199 ``reset_sweep insts=2 at=load scope=one seed=4``                          not run
-200 ``reset_sweep insts=4 at=load seed=4``                                    not run
-201 ``reset_sweep insts=1 at=shade seed=5``                                   not run
-202 ``reset_sweep insts=2 at=shade seed=5``                                   not run
-203 ``reset_sweep insts=4 at=shade scope=one seed=5``                         not run
-204 ``reset_sweep insts=1 at=store seed=6``                                   not run
-205 ``reset_sweep insts=2 at=store scope=one seed=6``                         not run
-206 ``reset_sweep insts=4 at=store seed=6``                                   not run
-207 ``reset_sweep insts=1 at=partial seed=7``                                 not run
-208 ``reset_sweep insts=2 at=partial seed=7``                                 not run
-209 ``reset_sweep insts=4 at=partial scope=one seed=7``                       not run
-210 ``reset_sweep insts=1 at=abort seed=8``                                   not run
-211 ``reset_sweep insts=2 at=abort scope=one seed=8``                         not run
-212 ``reset_sweep insts=4 at=abort seed=8``                                   not run
-213 ``axi_error insts=4 class=0``                                             not run
-214 ``axi_error insts=4 class=1``                                             not run
-215 ``axi_error insts=4 class=2``                                             not run
-216 ``axi_error insts=4 class=3``                                             not run
-217 ``axi_error insts=4 class=4``                                             not run
-218 ``axi_error insts=4 class=5``                                             not run
-219 ``abort_full insts=4``                                                    not run
-220 ``slot_wait``                                                             not run
-221 ``abort_start insts=2 when=fetch``                                        not run
-222 ``abort_start insts=2 when=shown``                                        not run
-223 ``abort_late``                                                            not run
-224 ``abort_stop``                                                            not run
-225 ``bad_tag``                                                               not run
-226 ``binner_rate``                                                           not run
-227 ``tile_gap insts=1``                                                      not run
-228 ``regs``                                                                  not run
-229 ``regs_capture``                                                          not run
-230 ``regs_capture seed=2``                                                   not run
-231 ``abort_fetch``                                                           not run
-232 ``blend_latency format=rgba8 shader=short insts=1 seed=1``                not run
-233 ``blend_latency format=rgba8 shader=short insts=1 seed=2``                not run
-234 ``blend_latency format=rgba8 shader=short insts=1 seed=3``                not run
-235 ``blend_latency format=rgba8 shader=short insts=1 seed=4``                not run
-236 ``blend_latency format=rgba8 shader=short insts=1 seed=5``                not run
-237 ``blend_latency format=rgba8 shader=short insts=4 seed=1``                not run
-238 ``blend_latency format=rgba8 shader=short insts=4 seed=2``                not run
-239 ``blend_latency format=rgba8 shader=short insts=4 seed=3``                not run
-240 ``blend_latency format=rgba8 shader=short insts=4 seed=4``                not run
-241 ``blend_latency format=rgba8 shader=short insts=4 seed=5``                not run
-242 ``blend_latency format=rgba8 shader=long insts=1 seed=1``                 not run
-243 ``blend_latency format=rgba8 shader=long insts=1 seed=2``                 not run
-244 ``blend_latency format=rgba8 shader=long insts=1 seed=3``                 not run
-245 ``blend_latency format=rgba8 shader=long insts=1 seed=4``                 not run
-246 ``blend_latency format=rgba8 shader=long insts=1 seed=5``                 not run
-247 ``blend_latency format=rgba8 shader=long insts=4 seed=1``                 not run
-248 ``blend_latency format=rgba8 shader=long insts=4 seed=2``                 not run
-249 ``blend_latency format=rgba8 shader=long insts=4 seed=3``                 not run
-250 ``blend_latency format=rgba8 shader=long insts=4 seed=4``                 not run
-251 ``blend_latency format=rgba8 shader=long insts=4 seed=5``                 not run
-252 ``blend_latency format=rgba8 late=1 insts=1``                             not run
-253 ``blend_latency format=rgba8 late=1 insts=4``                             not run
-254 ``blend_latency format=rgba16f shader=short insts=1 seed=1``              not run
-255 ``blend_latency format=rgba16f shader=short insts=1 seed=2``              not run
-256 ``blend_latency format=rgba16f shader=short insts=1 seed=3``              not run
-257 ``blend_latency format=rgba16f shader=short insts=1 seed=4``              not run
-258 ``blend_latency format=rgba16f shader=short insts=1 seed=5``              not run
-259 ``blend_latency format=rgba16f shader=short insts=4 seed=1``              not run
-260 ``blend_latency format=rgba16f shader=short insts=4 seed=2``              not run
-261 ``blend_latency format=rgba16f shader=short insts=4 seed=3``              not run
-262 ``blend_latency format=rgba16f shader=short insts=4 seed=4``              not run
-263 ``blend_latency format=rgba16f shader=short insts=4 seed=5``              not run
-264 ``blend_latency format=rgba16f shader=long insts=1 seed=1``               not run
-265 ``blend_latency format=rgba16f shader=long insts=1 seed=2``               not run
-266 ``blend_latency format=rgba16f shader=long insts=1 seed=3``               not run
-267 ``blend_latency format=rgba16f shader=long insts=1 seed=4``               not run
-268 ``blend_latency format=rgba16f shader=long insts=1 seed=5``               not run
-269 ``blend_latency format=rgba16f shader=long insts=4 seed=1``               not run
-270 ``blend_latency format=rgba16f shader=long insts=4 seed=2``               not run
-271 ``blend_latency format=rgba16f shader=long insts=4 seed=3``               not run
-272 ``blend_latency format=rgba16f shader=long insts=4 seed=4``               not run
-273 ``blend_latency format=rgba16f shader=long insts=4 seed=5``               not run
-274 ``blend_latency format=rgba16f late=1 insts=1``                           not run
-275 ``blend_latency format=rgba16f late=1 insts=4``                           not run
-276 ``blend_rgba16f``                                                         not run
-277 ``depth_order``                                                           not run
-278 ``discard_zout``                                                          not run
-279 ``edge_target``                                                           not run
-280 ``guard_band``                                                            not run
-281 ``input_errors``                                                          not run
-282 ``reverse_return``                                                        not run
-283 ``skewed_streams``                                                        not run
-284 ``tile_corners``                                                          not run
-285 ``untouched_load``                                                        not run
-286 ``partial_8k limit=14400``                                                not run
+1   ``frame_end insts=1 seed=1``                                              pass    74    196105
+2   ``frame_end insts=1 seed=2``                                              pass    68    183654
+3   ``frame_end insts=1 seed=3``                                              pass    70    181587
+4   ``frame_end insts=1 seed=4``                                              pass    69    174463
+5   ``frame_end insts=1 seed=5``                                              pass    86    216196
+6   ``frame_end insts=1 seed=6``                                              pass    76    189171
+7   ``frame_end insts=1 seed=7``                                              pass    57    173324
+8   ``frame_end insts=1 seed=8``                                              pass    75    226516
+9   ``frame_end insts=1 seed=9``                                              pass    70    207468
+10  ``frame_end insts=1 seed=10``                                             pass    46    128661
+11  ``frame_end insts=1 shape=last2``                                         pass    15    33825
+12  ``frame_end insts=1 stores=all``                                          pass    68    197281
+13  ``frame_end insts=2 seed=1``                                              pass    72    99629
+14  ``frame_end insts=2 seed=2``                                              pass    66    93202
+15  ``frame_end insts=2 seed=3``                                              pass    72    92673
+16  ``frame_end insts=2 seed=4``                                              pass    70    88516
+17  ``frame_end insts=2 seed=5``                                              pass    86    109283
+18  ``frame_end insts=2 seed=6``                                              pass    70    95867
+19  ``frame_end insts=2 seed=7``                                              pass    66    87989
+20  ``frame_end insts=2 seed=8``                                              pass    87    114619
+21  ``frame_end insts=2 seed=9``                                              pass    80    104906
+22  ``frame_end insts=2 seed=10``                                             pass    53    65891
+23  ``frame_end insts=2 shape=last2``                                         pass    16    17796
+24  ``frame_end insts=2 stores=all``                                          pass    82    101075
+25  ``frame_end insts=4 seed=1``                                              pass    88    52013
+26  ``frame_end insts=4 seed=2``                                              pass    79    48493
+27  ``frame_end insts=4 seed=3``                                              pass    82    47938
+28  ``frame_end insts=4 seed=4``                                              pass    83    46650
+29  ``frame_end insts=4 seed=5``                                              pass    92    56615
+30  ``frame_end insts=4 seed=6``                                              pass    82    49863
+31  ``frame_end insts=4 seed=7``                                              pass    71    45731
+32  ``frame_end insts=4 seed=8``                                              pass    106   58992
+33  ``frame_end insts=4 seed=9``                                              pass    90    54405
+34  ``frame_end insts=4 seed=10``                                             pass    61    34557
+35  ``frame_end insts=4 shape=last2``                                         pass    17    11140
+36  ``frame_end insts=4 stores=all``                                          pass    70    53321
+37  ``counters insts=1 seed=1``                                               pass    52    200826
+38  ``counters insts=1 seed=2``                                               pass    91    336054
+39  ``counters insts=1 seed=3``                                               pass    87    267609
+40  ``counters insts=1 seed=4``                                               pass    127   404626
+41  ``counters insts=2 seed=1``                                               pass    72    107182
+42  ``counters insts=2 seed=2``                                               pass    116   165041
+43  ``counters insts=2 seed=3``                                               pass    103   144833
+44  ``counters insts=2 seed=4``                                               pass    115   161183
+45  ``counters insts=4 seed=1``                                               pass    116   78144
+46  ``counters insts=4 seed=2``                                               pass    145   94823
+47  ``counters insts=4 seed=3``                                               pass    166   107611
+48  ``counters insts=4 seed=4``                                               pass    224   133629
+49  ``random insts=1 latency=200 seed=1``                                     pass    245   621268
+50  ``random insts=1 backpressure=0.5 seed=1``                                pass    272   698830
+51  ``random insts=1 order=reverse seed=1``                                   pass    181   455706
+52  ``random insts=2 latency=200 seed=1``                                     pass    371   405093
+53  ``random insts=2 backpressure=0.5 seed=1``                                pass    405   432874
+54  ``random insts=2 order=reverse seed=1``                                   pass    289   288784
+55  ``random insts=4 latency=200 seed=1``                                     pass    313   203482
+56  ``random insts=4 backpressure=0.5 seed=1``                                pass    315   220269
+57  ``random insts=4 order=reverse seed=1``                                   pass    201   145632
+58  ``random insts=1 latency=200 seed=2``                                     pass    324   1226865
+59  ``random insts=1 backpressure=0.5 seed=2``                                pass    322   1229672
+60  ``random insts=1 order=reverse seed=2``                                   pass    229   842343
+61  ``random insts=2 latency=200 seed=2``                                     pass    294   632472
+62  ``random insts=2 backpressure=0.5 seed=2``                                pass    293   633027
+63  ``random insts=2 order=reverse seed=2``                                   pass    202   435421
+64  ``random insts=4 latency=200 seed=2``                                     pass    236   272611
+65  ``random insts=4 backpressure=0.5 seed=2``                                pass    243   275023
+66  ``random insts=4 order=reverse seed=2``                                   pass    162   185645
+67  ``random insts=1 latency=200 seed=3``                                     pass    304   1330546
+68  ``random insts=1 backpressure=0.5 seed=3``                                pass    303   1339048
+69  ``random insts=1 order=reverse seed=3``                                   pass    208   906858
+70  ``random insts=2 latency=200 seed=3``                                     pass    245   492160
+71  ``random insts=2 backpressure=0.5 seed=3``                                pass    261   504326
+72  ``random insts=2 order=reverse seed=3``                                   pass    165   338142
+73  ``random insts=4 latency=200 seed=3``                                     pass    321   252978
+74  ``random insts=4 backpressure=0.5 seed=3``                                pass    310   260832
+75  ``random insts=4 order=reverse seed=3``                                   pass    216   172945
+76  ``random insts=1 latency=200 seed=4``                                     pass    201   783815
+77  ``random insts=1 backpressure=0.5 seed=4``                                pass    229   793567
+78  ``random insts=1 order=reverse seed=4``                                   pass    139   530985
+79  ``random insts=2 latency=200 seed=4``                                     pass    242   407800
+80  ``random insts=2 backpressure=0.5 seed=4``                                pass    240   414131
+81  ``random insts=2 order=reverse seed=4``                                   pass    155   278513
+82  ``random insts=4 latency=200 seed=4``                                     pass    231   210988
+83  ``random insts=4 backpressure=0.5 seed=4``                                pass    257   214291
+84  ``random insts=4 order=reverse seed=4``                                   pass    199   144519
+85  ``random insts=1 latency=200 seed=5``                                     not run --    --
+86  ``random insts=1 backpressure=0.5 seed=5``                                not run --    --
+87  ``random insts=1 order=reverse seed=5``                                   pass    301   1276130
+88  ``random insts=2 latency=200 seed=5``                                     not run --    --
+89  ``random insts=2 backpressure=0.5 seed=5``                                not run --    --
+90  ``random insts=2 order=reverse seed=5``                                   not run --    --
+91  ``random insts=4 latency=200 seed=5``                                     not run --    --
+92  ``random insts=4 backpressure=0.5 seed=5``                                not run --    --
+93  ``random insts=4 order=reverse seed=5``                                   not run --    --
+94  ``random insts=1 latency=200 seed=6``                                     not run --    --
+95  ``random insts=1 backpressure=0.5 seed=6``                                not run --    --
+96  ``random insts=1 order=reverse seed=6``                                   not run --    --
+97  ``random insts=2 latency=200 seed=6``                                     not run --    --
+98  ``random insts=2 backpressure=0.5 seed=6``                                not run --    --
+99  ``random insts=2 order=reverse seed=6``                                   not run --    --
+100 ``random insts=4 latency=200 seed=6``                                     not run --    --
+101 ``random insts=4 backpressure=0.5 seed=6``                                not run --    --
+102 ``random insts=4 order=reverse seed=6``                                   not run --    --
+103 ``random insts=1 latency=200 seed=7``                                     not run --    --
+104 ``random insts=1 backpressure=0.5 seed=7``                                not run --    --
+105 ``random insts=1 order=reverse seed=7``                                   not run --    --
+106 ``random insts=2 latency=200 seed=7``                                     not run --    --
+107 ``random insts=2 backpressure=0.5 seed=7``                                not run --    --
+108 ``random insts=2 order=reverse seed=7``                                   not run --    --
+109 ``random insts=4 latency=200 seed=7``                                     not run --    --
+110 ``random insts=4 backpressure=0.5 seed=7``                                not run --    --
+111 ``random insts=4 order=reverse seed=7``                                   not run --    --
+112 ``random insts=1 latency=200 seed=8``                                     not run --    --
+113 ``random insts=1 backpressure=0.5 seed=8``                                not run --    --
+114 ``random insts=1 order=reverse seed=8``                                   not run --    --
+115 ``random insts=2 latency=200 seed=8``                                     not run --    --
+116 ``random insts=2 backpressure=0.5 seed=8``                                not run --    --
+117 ``random insts=2 order=reverse seed=8``                                   not run --    --
+118 ``random insts=4 latency=200 seed=8``                                     not run --    --
+119 ``random insts=4 backpressure=0.5 seed=8``                                not run --    --
+120 ``random insts=4 order=reverse seed=8``                                   not run --    --
+121 ``random insts=1 latency=200 seed=9``                                     not run --    --
+122 ``random insts=1 backpressure=0.5 seed=9``                                not run --    --
+123 ``random insts=1 order=reverse seed=9``                                   not run --    --
+124 ``random insts=2 latency=200 seed=9``                                     not run --    --
+125 ``random insts=2 backpressure=0.5 seed=9``                                not run --    --
+126 ``random insts=2 order=reverse seed=9``                                   not run --    --
+127 ``random insts=4 latency=200 seed=9``                                     not run --    --
+128 ``random insts=4 backpressure=0.5 seed=9``                                not run --    --
+129 ``random insts=4 order=reverse seed=9``                                   not run --    --
+130 ``random insts=1 latency=200 seed=10``                                    not run --    --
+131 ``random insts=1 backpressure=0.5 seed=10``                               not run --    --
+132 ``random insts=1 order=reverse seed=10``                                  not run --    --
+133 ``random insts=2 latency=200 seed=10``                                    not run --    --
+134 ``random insts=2 backpressure=0.5 seed=10``                               not run --    --
+135 ``random insts=2 order=reverse seed=10``                                  not run --    --
+136 ``random insts=4 latency=200 seed=10``                                    not run --    --
+137 ``random insts=4 backpressure=0.5 seed=10``                               not run --    --
+138 ``random insts=4 order=reverse seed=10``                                  not run --    --
+139 ``random insts=1 order=random seed=1``                                    not run --    --
+140 ``random insts=1 order=random seed=2``                                    not run --    --
+141 ``random insts=1 order=random seed=3``                                    not run --    --
+142 ``random insts=1 order=random seed=4``                                    not run --    --
+143 ``random insts=1 order=random seed=5``                                    not run --    --
+144 ``random insts=1 order=random seed=6``                                    not run --    --
+145 ``random insts=1 order=random seed=7``                                    not run --    --
+146 ``random insts=1 order=random seed=8``                                    not run --    --
+147 ``random insts=1 order=random seed=9``                                    not run --    --
+148 ``random insts=1 order=random seed=10``                                   not run --    --
+149 ``random insts=2 order=random seed=1``                                    not run --    --
+150 ``random insts=2 order=random seed=2``                                    not run --    --
+151 ``random insts=2 order=random seed=3``                                    not run --    --
+152 ``random insts=2 order=random seed=4``                                    not run --    --
+153 ``random insts=2 order=random seed=5``                                    not run --    --
+154 ``random insts=2 order=random seed=6``                                    not run --    --
+155 ``random insts=2 order=random seed=7``                                    not run --    --
+156 ``random insts=2 order=random seed=8``                                    not run --    --
+157 ``random insts=2 order=random seed=9``                                    not run --    --
+158 ``random insts=2 order=random seed=10``                                   not run --    --
+159 ``random insts=4 order=random seed=1``                                    not run --    --
+160 ``random insts=4 order=random seed=2``                                    not run --    --
+161 ``random insts=4 order=random seed=3``                                    not run --    --
+162 ``random insts=4 order=random seed=4``                                    not run --    --
+163 ``random insts=4 order=random seed=5``                                    not run --    --
+164 ``random insts=4 order=random seed=6``                                    not run --    --
+165 ``random insts=4 order=random seed=7``                                    not run --    --
+166 ``random insts=4 order=random seed=8``                                    not run --    --
+167 ``random insts=4 order=random seed=9``                                    not run --    --
+168 ``random insts=4 order=random seed=10``                                   not run --    --
+169 ``random tris=1500 target=384x384 guard=16 hot=2 cover=1 insts=4 seed=6`` not run --    --
+170 ``random insts=4 tris=1500 target=256x256 seed=5``                        not run --    --
+171 ``read_depth target=128x96``                                              not run --    --
+172 ``read_depth insts=4 tris=1500 target=256x256``                           not run --    --
+173 ``read_depth target=128x96 fetch_only=1``                                 not run --    --
+174 ``partial insts=1``                                                       not run --    --
+175 ``partial insts=2``                                                       not run --    --
+176 ``partial insts=4``                                                       not run --    --
+177 ``partial_ended``                                                         not run --    --
+178 ``partial_additive``                                                      not run --    --
+179 ``partial_marker insts=2``                                                not run --    --
+180 ``partial_marker insts=4``                                                not run --    --
+181 ``partial_sync limit=7200``                                               not run --    --
+182 ``watertight insts=1``                                                    pass    19    88277
+183 ``watertight insts=4``                                                    pass    30    29966
+184 ``watertight_blend insts=2``                                              pass    35    51459
+185 ``watertight_blend insts=4``                                              pass    40    34578
+186 ``window``                                                                pass    106   190599
+187 ``window_nomarker``                                                       pass    104   191740
+188 ``reset_mid insts=2``                                                     pass    32    55760
+189 ``reset_sweep insts=1 at=any seed=1``                                     pass    56    102028
+190 ``reset_sweep insts=2 at=any seed=1``                                     pass    75    59549
+191 ``reset_sweep insts=4 at=any scope=one seed=1``                           pass    119   43269
+192 ``reset_sweep insts=1 at=bin seed=2``                                     pass    130   191841
+193 ``reset_sweep insts=2 at=bin scope=one seed=2``                           pass    94    85199
+194 ``reset_sweep insts=4 at=bin seed=2``                                     pass    114   48134
+195 ``reset_sweep insts=1 at=fetch seed=3``                                   pass    72    108223
+196 ``reset_sweep insts=2 at=fetch seed=3``                                   pass    70    61903
+197 ``reset_sweep insts=4 at=fetch scope=one seed=3``                         pass    107   44625
+198 ``reset_sweep insts=1 at=load seed=4``                                    pass    146   248136
+199 ``reset_sweep insts=2 at=load scope=one seed=4``                          pass    134   82346
+200 ``reset_sweep insts=4 at=load seed=4``                                    pass    256   74818
+201 ``reset_sweep insts=1 at=shade seed=5``                                   pass    76    124615
+202 ``reset_sweep insts=2 at=shade seed=5``                                   pass    99    71641
+203 ``reset_sweep insts=4 at=shade scope=one seed=5``                         pass    187   52019
+204 ``reset_sweep insts=1 at=store seed=6``                                   pass    171   185598
+205 ``reset_sweep insts=2 at=store scope=one seed=6``                         pass    134   72380
+206 ``reset_sweep insts=4 at=store seed=6``                                   pass    96    31935
+207 ``reset_sweep insts=1 at=partial seed=7``                                 pass    217   330330
+208 ``reset_sweep insts=2 at=partial seed=7``                                 pass    131   110393
+209 ``reset_sweep insts=4 at=partial scope=one seed=7``                       known   75    54990
+210 ``reset_sweep insts=1 at=abort seed=8``                                   pass    206   296855
+211 ``reset_sweep insts=2 at=abort scope=one seed=8``                         pass    164   117349
+212 ``reset_sweep insts=4 at=abort seed=8``                                   pass    243   96610
+213 ``axi_error insts=4 class=0``                                             pass    48    40265
+214 ``axi_error insts=4 class=1``                                             pass    44    40429
+215 ``axi_error insts=4 class=2``                                             pass    38    40402
+216 ``axi_error insts=4 class=3``                                             pass    268   248285
+217 ``axi_error insts=4 class=4``                                             pass    38    40308
+218 ``axi_error insts=4 class=5``                                             pass    65    40209
+219 ``abort_full insts=4``                                                    pass    118   112457
+220 ``slot_wait``                                                             pass    5     22729
+221 ``abort_start insts=2 when=fetch``                                        pass    28    51191
+222 ``abort_start insts=2 when=shown``                                        pass    24    51425
+223 ``abort_late``                                                            pass    29    28402
+224 ``abort_stop``                                                            pass    34    34674
+225 ``bad_tag``                                                               pass    22    95054
+226 ``binner_rate``                                                           pass    59    252017
+227 ``tile_gap insts=1``                                                      pass    56    197281
+228 ``regs``                                                                  pass    31    0
+229 ``regs_capture``                                                          pass    6     0
+230 ``regs_capture seed=2``                                                   pass    11    0
+231 ``abort_fetch``                                                           pass    44    0
+232 ``abort_stale insts=1 at=fetch seed=1``                                   pass    37    89801
+233 ``abort_stale insts=4 at=fetch scope=one seed=1``                         pass    73    37936
+234 ``abort_stale insts=1 at=load seed=2``                                    pass    53    128133
+235 ``abort_stale insts=4 at=load seed=2``                                    pass    102   50166
+236 ``abort_stale insts=1 at=desc seed=3``                                    pass    46    96870
+237 ``abort_stale insts=4 at=desc scope=one seed=3``                          pass    76    40595
+238 ``abort_stale insts=1 at=fetch seed=4``                                   pass    119   283441
+239 ``abort_stale insts=4 at=fetch seed=4``                                   pass    125   71168
+240 ``abort_stale insts=1 at=load seed=5``                                    pass    214   360662
+241 ``abort_stale insts=4 at=load scope=one seed=5``                          pass    125   61696
+242 ``abort_stale insts=1 at=desc seed=6``                                    pass    103   239007
+243 ``abort_stale insts=4 at=desc seed=6``                                    pass    57    30196
+244 ``blend_latency format=rgba8 shader=short insts=1 seed=1``                pass    18    72189
+245 ``blend_latency format=rgba8 shader=short insts=1 seed=2``                pass    20    84780
+246 ``blend_latency format=rgba8 shader=short insts=1 seed=3``                pass    16    67613
+247 ``blend_latency format=rgba8 shader=short insts=1 seed=4``                pass    21    86809
+248 ``blend_latency format=rgba8 shader=short insts=1 seed=5``                pass    21    85569
+249 ``blend_latency format=rgba8 shader=short insts=4 seed=1``                pass    26    26084
+250 ``blend_latency format=rgba8 shader=short insts=4 seed=2``                pass    30    30462
+251 ``blend_latency format=rgba8 shader=short insts=4 seed=3``                pass    29    24462
+252 ``blend_latency format=rgba8 shader=short insts=4 seed=4``                pass    36    31886
+253 ``blend_latency format=rgba8 shader=short insts=4 seed=5``                known   33    31173
+254 ``blend_latency format=rgba8 shader=long insts=1 seed=1``                 pass    64    278697
+255 ``blend_latency format=rgba8 shader=long insts=1 seed=2``                 pass    75    328272
+256 ``blend_latency format=rgba8 shader=long insts=1 seed=3``                 pass    61    259189
+257 ``blend_latency format=rgba8 shader=long insts=1 seed=4``                 pass    77    337169
+258 ``blend_latency format=rgba8 shader=long insts=1 seed=5``                 pass    75    329515
+259 ``blend_latency format=rgba8 shader=long insts=4 seed=1``                 pass    90    93826
+260 ``blend_latency format=rgba8 shader=long insts=4 seed=2``                 pass    121   111413
+261 ``blend_latency format=rgba8 shader=long insts=4 seed=3``                 pass    92    87375
+262 ``blend_latency format=rgba8 shader=long insts=4 seed=4``                 pass    124   118698
+263 ``blend_latency format=rgba8 shader=long insts=4 seed=5``                 pass    122   114845
+264 ``blend_latency format=rgba8 late=1 insts=1``                             pass    21    64326
+265 ``blend_latency format=rgba8 late=1 insts=4``                             pass    33    23640
+266 ``blend_latency format=rgba16f shader=short insts=1 seed=1``              pass    29    73104
+267 ``blend_latency format=rgba16f shader=short insts=1 seed=2``              pass    34    85367
+268 ``blend_latency format=rgba16f shader=short insts=1 seed=3``              pass    27    68066
+269 ``blend_latency format=rgba16f shader=short insts=1 seed=4``              pass    35    87470
+270 ``blend_latency format=rgba16f shader=short insts=1 seed=5``              pass    33    86182
+271 ``blend_latency format=rgba16f shader=short insts=4 seed=1``              pass    48    26921
+272 ``blend_latency format=rgba16f shader=short insts=4 seed=2``              pass    40    31183
+273 ``blend_latency format=rgba16f shader=short insts=4 seed=3``              pass    39    25064
+274 ``blend_latency format=rgba16f shader=short insts=4 seed=4``              pass    43    32559
+275 ``blend_latency format=rgba16f shader=short insts=4 seed=5``              known   41    32077
+276 ``blend_latency format=rgba16f shader=long insts=1 seed=1``               pass    97    279501
+277 ``blend_latency format=rgba16f shader=long insts=1 seed=2``               pass    101   329069
+278 ``blend_latency format=rgba16f shader=long insts=1 seed=3``               pass    90    260027
+279 ``blend_latency format=rgba16f shader=long insts=1 seed=4``               pass    116   337929
+280 ``blend_latency format=rgba16f shader=long insts=1 seed=5``               pass    127   330341
+281 ``blend_latency format=rgba16f shader=long insts=4 seed=1``               pass    142   94621
+282 ``blend_latency format=rgba16f shader=long insts=4 seed=2``               pass    236   112187
+283 ``blend_latency format=rgba16f shader=long insts=4 seed=3``               pass    189   88193
+284 ``blend_latency format=rgba16f shader=long insts=4 seed=4``               pass    249   119488
+285 ``blend_latency format=rgba16f shader=long insts=4 seed=5``               pass    241   115629
+286 ``blend_latency format=rgba16f late=1 insts=1``                           pass    33    65149
+287 ``blend_latency format=rgba16f late=1 insts=4``                           pass    52    24234
+288 ``blend_rgba16f``                                                         pass    6     14365
+289 ``depth_order``                                                           pass    2     5619
+290 ``discard_zout``                                                          pass    5     12338
+291 ``edge_target``                                                           pass    10    12416
+292 ``guard_band``                                                            pass    7     21603
+293 ``hiz_less_greater``                                                      pass    3     6819
+294 ``input_errors``                                                          pass    2     5408
+295 ``reverse_return``                                                        pass    2     4654
+296 ``skewed_streams``                                                        pass    43    26683
+297 ``tile_corners``                                                          pass    5     14512
+298 ``untouched_load``                                                        pass    21    26962
+299 ``untouched_stored``                                                      pass    23    59610
+300 ``hiz_less_greater seed=2``                                               pass    2     6586
+301 ``untouched_stored seed=2``                                               pass    23    59516
+302 ``hiz_less_greater seed=3``                                               pass    3     6918
+303 ``untouched_stored seed=3``                                               pass    22    58869
+304 ``hiz_less_greater shader_max=40 seed=1``                                 pass    2     4935
+305 ``hiz_less_greater shader_max=40 seed=2``                                 pass    2     4777
+306 ``hiz_less_greater shader_max=40 seed=3``                                 pass    2     5002
+307 ``partial_8k limit=14400``                                                pass    4424  2816487
 === ========================================================================= ======= ===== =======
+
+Three runs fail, and each is listed in ``dv/known_failures.txt``. In the
+blend_latency runs with a short shader latency, four instances and seed 5,
+in both formats, three counted quads of instance 0 at the start of tile
+(0, 2) are written 21, 47 and 73 cycles after their return, against the 12
+of interface section 3.3. qm_order had put the end of the previous tile into
+the retire stage, and qm_blend held that end for three cycles while its
+interlock buffer held a quad. The quads of the next tile that returned in
+those cycles lost their fresh bypass and queued behind later returns. The
+other 38 runs of the matrix and the four ``+late=1`` runs pass: 2,670,072
+counted quads in the 40 runs of the matrix, 6 of them above 12 cycles, all
+in the two runs of seed 5, and 221,980 counted quads in the ``+late=1`` runs,
+worst 12. The matrix had last passed as a whole on the RTL of 33dc7f2, before
+the late-result wait of qm_order and the quiet parked quads of qm_blend.
+
+reset_sweep with four instances at a partial render on seed 7 finds no
+partial render in its first pass, so it has no cycle at which to reset. Each
+binner gets 63 to 89 triangles, and both stops of the run are raised after
+another instance has ended its stream, which ends the frame without a
+partial render. The model agrees (no partial render). The run passed on the
+RTL before the bin walk folded the primitive end into the last group, which
+doubled the binner rate, and its scene is now too short for four instances.
+
+The frame_end runs put the resolved-color store 180 to 204 cycles after the
+last return on seeds 1 to 10 with one, two and four instances, 319 to 359
+with the last two tiles together, and the last store of any kind 1,477 to
+1,501 cycles after it with every store kind on. partial_8k passed with four
+partial renders in 2,816,487 cycles and 4,424 CPU seconds.
 
 The figures below are of an earlier tier, on commit 00e4806 (simulator
 sources of 33dc7f2), which ran the frame_end and counters matrices and the
@@ -1813,8 +1864,8 @@ arrive after the abort (section 6.2 gives the checks). Section 11.3 of the
 interface specification lets abort done follow only the last outstanding
 response, and the test requires that no read or write is outstanding at
 abort done and that no AXI valid follows it in the next 600 cycles. The
-12 runs of top-full were made with ``dv/tb/run_top`` on the simulator of
-``make top-build`` (checkers bound), at most two at a time, and are listed
+12 runs of top-full were made with ``dv/tb/run_top`` on the RTL of 5be727d,
+before the bin walk change, on the simulator of ``make top-build`` (checkers bound), at most two at a time, and are listed
 below. Reads counts the reads of the target activity outstanding at the
 CTRL.ABORT write over all instances, and Done the cycles from that write to
 abort done.
@@ -1842,8 +1893,10 @@ due at the abort was taken with RREADY high, and the next job matched the
 model. One read of the target class was accepted after the instance showed
 ``abort`` in the one-instance runs fetch seeds 1 and 4 and load seed 2, and
 on one instance of load seed 2 with four. Section 11.3 stops new
-transactions at the abort but gives no cycle, so this is not counted as a
-failure, and its response arrived before abort done.
+transactions at the abort, so such a read breaks that rule. The test does
+not fail on it, and it is listed as a known issue in the README. Its
+response arrived before abort done. In the tier of section 6.5, on the RTL
+of ce56e31, all 12 runs passed.
 
 The first pass of load seed 5 with four instances found no tile-load read
 while an input was still open, and its first run failed for that reason.
@@ -2390,7 +2443,7 @@ same result for every test, mutant, proof and cover point, with the same
 coverage figures (1,255 of 1,255 lines, 1,926 of 1,930 branches and 10,289 of
 10,648 toggle points). The processors were busy the whole time, but the CPU
 time grew by 17%, because the lanes then run more compile and simulation
-processes than there are processors. The 60 minutes that CI allows are met on this machine.
+processes than there are processors.
 Commit 9bc1a61 took 66 minutes and 18 seconds with the stages in sequence on
 an earlier machine, where every stage took about twice the CPU time it takes
 here (124 CPU minutes in all), so a runner as slow as that one can still
@@ -2398,15 +2451,19 @@ miss the limit. The mutant copies are built with coverage, like the unit
 tests, so that they find the unit objects in the compiler cache. Built
 plain, they took 1,534 seconds on a more heavily loaded machine.
 
-The last run of ``.ci/run`` was made on a clean clone of commit 9e4bd16 with
-an empty HOME, pinned with ``taskset -c 0,1`` while every other process was
-held on the other six processors. It passed in 48 minutes and 1 second, of
-which ``make ci`` took 2,875 seconds (47 minutes and 55 seconds) and 5,856
-CPU seconds: lint 0 to 133 s, elab 133 to 347 s, formal 347 to 506 s, test
-0 to 1,226 s, mutants 1,226 to 2,405 s, top-quick 0 to 2,847 s and the
-coverage check 2,847 to 2,875 s. The 17 unit tests and self-tests passed,
-24 of the 25 top-quick runs passed and ``binner_rate`` failed as a listed
-known issue, coverage was 1,273 of 1,273 lines, 1,940 of 1,944 branches and
-10,289 of 10,648 toggle points, 24 of 25 cover points were reached with
-``stop_joint`` known, and the mutants gave 25 killed, 3 proved equivalent
-and 2 waived.
+The last run of ``.ci/run`` was made on a clean clone of commit 6a6d67f
+with an empty HOME, pinned with ``taskset -c 0,1`` while every other process
+was held on the other six processors, which ran ``make top-full``, layout
+and synthesis at a load of about 14 to 19. It passed in 62 minutes and 7
+seconds, of which ``make ci`` took 3,718 seconds (61 minutes and 58
+seconds) and 7,534 CPU seconds: lint 0 to 159 s, elab 159 to 371 s, formal
+371 to 566 s, test 0 to 1,385 s, mutants 1,385 to 2,263 s, top-quick 0 to
+3,676 s and the coverage check 3,676 to 3,718 s. That is above the 60
+minutes that CI allows. The 17 unit tests and self-tests and the 25
+top-quick runs passed, coverage was 1,273 of 1,273 lines, 1,950 of 1,954
+branches and 10,289 of 10,648 toggle points, 24 of 25 cover points were
+reached with ``stop_joint`` known, and the mutants gave 25 killed, 3 proved
+equivalent and 2 waived. The run before it, on commit 9e4bd16 with the
+other processors at a lighter load, took 47 minutes and 55 seconds and
+5,856 CPU seconds. The effect of the load and that of the changes between
+the two commits were not separated.

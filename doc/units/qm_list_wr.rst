@@ -283,7 +283,8 @@ before any input is taken.
 =============
 
 The append rate depends on the tail cache hit rate. The figures below were
-measured by the unit test with 20% backpressure on AW and W, write responses
+measured by the unit test (``make test``, ``list_wr``) on the RTL of
+a84b073 with 20% backpressure on AW and W, write responses
 in order after 10 to 200 cycles, and the input valid in every cycle.
 
 ============================================== ==============================

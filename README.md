@@ -84,8 +84,11 @@ per-tile lists of every epoch and the final color, depth and stencil images
 with the reference model bit for bit. Random scenes of 1,500 triangles on
 384x384 run out of tags, rotate every depth context and color slot, evict
 from the tail cache and chain list blocks. Event counters are read over APB
-and checked against the model. All four performance targets are met, the
-binner rate at 0.952 triangles per clock on seed 1 (`make top-quick`). Every
+and checked against the model. Three of the four performance targets are
+met, the binner rate at 0.952 triangles per clock on seed 1 (`make
+top-quick`). Blend latency misses in two runs of `make top-full`, where
+three quads at the start of a tile are written up to 73 cycles after their
+return. Every
 unit meets 533 MHz at the slow corner after synthesis, and `qm_top` as a
 whole meets it on the unit netlists of 85aca9d. The layout is of the partition
 blocks, unit by unit (`make pnr`, table in `doc/implementation.rst` section
@@ -99,13 +102,13 @@ are the customer's.
 
 | Target | Figure | Measured | Make target |
 |---|---|---|---|
-| Binner, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | 0.952 on seed 1 (0.952, 0.951, 1.000, 1.000 and 0.965 on seeds 1 to 5, run alone as `make top-quick` runs it) | `make top-quick` (`binner_rate`) |
+| Binner, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | 0.952 on seed 1 in `make top-quick` (`.ci/run` of 6a6d67f); 0.952, 0.951, 1.000, 1.000 and 0.965 on seeds 1 to 5 with `dv/tb/run_top` and the options of `make top-quick` (RTL of a84b073) | `make top-quick` (`binner_rate`) |
 | Binner, scattered single-tile triangles (reported beside) | none | 0.39 triangle per clock (list writer alone) | `make test` (`list_wr`) |
 | Tile gap with lists prefetched | at most 16 cycles | 3 cycles | `make top-quick` (`tile_gap`) |
-| Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met: 2,752,627 counted quads, every one written 12 cycles after its return (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency, RTL of 33dc7f2); with states that fail the late test (`+late=1`), 785,052 counted quads, worst 12, 888 of them returned within 12 cycles of the retire of an earlier quad at their position that failed every sample (seeds 1 to 3, one and four instances, both formats, 20 to 40 cycles of shader latency, and RGBA8 with 20 to 2,000 on seed 1) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
-| Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 175 to 199 cycles on seeds 1 to 10 with one, two and four instances, 335 to 348 with the last two tiles together (RTL of 33dc7f2) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
-| Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,459 to 1,466 cycles (resolved color 189 to 193) on seed 1 with one, two and four instances, limited by the 1,152 store beats of the last tile | `make top-full` (`frame_end` with `stores=all`) |
-| Clock | 533 MHz at the slow corner | met by every unit after synthesis, thinnest qm_axi_regs at +64.3 ps and qm_list_wr at +84.0 ps; met by `qm_top` as a whole at +81.3 ps, from the abort flag of qm_axi_regs through the read grant to the render-fetch tag queue of qm_tile_sched; every unit netlist and the glue of the RTL of 85aca9d, see `doc/implementation.rst` section 6 | `make synth UNIT=...`, `make sta-top` |
+| Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | missed: 2,670,072 counted quads in the 40 runs of the matrix (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency), 6 of them above 12 cycles (worst 73), all at the start of one tile in the two runs of seed 5 with four instances and the short latency; the four runs with states that fail the late test (`+late=1`) have 221,980 counted quads, worst 12 (RTL of ce56e31) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
+| Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 180 to 204 cycles on seeds 1 to 10 with one, two and four instances, 319 to 359 with the last two tiles together (RTL of ce56e31) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
+| Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,477 to 1,501 cycles (resolved color 182 to 194) on seed 1 with one, two and four instances, limited by the store beats of the last tile (RTL of ce56e31) | `make top-full` (`frame_end` with `stores=all`) |
+| Clock | 533 MHz at the slow corner | met by every unit after synthesis, the thinnest qm_axi_regs (+64.3 ps) and qm_list_wr (+84.0 ps). `qm_top` as a whole meets it at +81.3 ps on the unit and glue netlists of 85aca9d, from the abort flag of qm_axi_regs through the read grant to the render-fetch tag queue of qm_tile_sched (`doc/implementation.rst` section 6) | `make synth UNIT=...`, `make sta-top` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency; 23.2 at the top level with four instances and 64 reads outstanding (`read_depth`) | `make test` (`axi_regs`), `make top-full` (`read_depth`) |
 | Render fetch alone at the top level, 200 cycles of read latency (reported beside) | none | 64 reads outstanding, all of the render-fetch class, and 32.0 bytes per clock in its best 256 cycles (the 8 KB bitmap read at render start), on seed 1 with one instance on 128x96 with and without descriptor loads and with four on 256x256 with loads | `make top-quick` (`read_depth`), `make top-full` (`read_depth`, also `fetch_only=1`) |
 
@@ -117,22 +120,22 @@ Other checks that were run:
 | Verilog-2005 parsing: Icarus `-g2005` elaboration of `qm_top` and of each unit alone, Yosys `read_verilog` of every file with `QM_ASAP7_MACROS` | clean | `make lint` |
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds, on the coverage build with assertions on | `make test` in `make ci` |
-| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | 24 of 25 runs pass on the coverage build with assertions on, commit 9e4bd16; `binner_rate` fails as a listed known issue (0.499 triangles per clock) | `make top-quick` in `make ci` |
-| Reset at a drawn cycle of each job activity (binning, render fetch, tile loads, quads at the shader, tile stores, partial render, abort), of every instance or of one alone, outputs quiet and no transfer in reset, first APB access and the next job from the first cycle after the release against the model (`reset_sweep`) | 24 of 24 runs pass on seeds 1 to 8 with one, two and four instances, 8 of them with one instance reset alone (2,861 CPU s) | `make top-full` |
-| Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,273 of 1,273), 99.8% of branches (1,940 of 1,944) and 96.6% of the toggle points of the modules without a procedural block (10,289 of 10,648); exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
+| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | 25 of 25 runs pass on the coverage build with assertions on (`.ci/run` of 6a6d67f) | `make top-quick` in `make ci` |
+| Reset at a drawn cycle of each job activity (binning, render fetch, tile loads, quads at the shader, tile stores, partial render, abort), of every instance or of one alone, outputs quiet and no transfer in reset, first APB access and the next job from the first cycle after the release against the model (`reset_sweep`) | 23 of the 24 runs pass on the RTL of ce56e31; with four instances at a partial render on seed 7 the first pass takes no partial render, a listed known failure (the scene is too short since the binner rate doubled) | `make top-full` |
+| Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,273 of 1,273), 99.8% of branches (1,950 of 1,954) and 96.6% of the toggle points of the modules without a procedural block (10,289 of 10,648), `.ci/run` of 6a6d67f; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
 | Cover points of the verification plan | 24 of 25 reached by the CI runs; `stop_joint` is reached in top-full only and listed as a known issue | `make coverage-check` in `make ci` |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
 | Job start and abort, three instances started in any order and at any delay, aborts at any time, a driver that gives up on instances after an abort: every job ends, a job after the last abort completes | no error in 120,008 states, 69 s | `make model` (`dv/murphi/qm_start_abort.m`) |
-| Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,937,315 cycles, 3,966 CPU s, on earlier RTL | `make top-full` |
+| Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,816,487 cycles, 4,424 CPU s (RTL of ce56e31) | `make top-full` |
 | Driver that stops after an error: a four-instance job fails with instance 1 never started, the next job on instances 0 and 1 under another tag (`abort_stop`) | passes, the next job completes and matches the model; on a copy of the tree that ignores the tag it hangs, as the RTL before the tag did (no handshake for 200,000 cycles) | `make top-full` |
-| Register, status and interrupt rules of interface sections 11 and 12, and CTRL.ABORT to an instance of a two-instance job before its start (section 9.5 rule 1) (`regs`) | passes on seeds 1 and 2 (21 and 22 CPU s, RTL of c051410); both instances of the job end in job done and the abort is not shown on the sideband | `make top-full` |
+| Register, status and interrupt rules of interface sections 11 and 12, and CTRL.ABORT to an instance of a two-instance job before its start (section 9.5 rule 1) (`regs`) | passes on seed 1 (RTL of ce56e31), and on seeds 1 and 2 on the RTL of c051410; both instances of the job end in job done and the abort is not shown on the sideband | `make top-full` |
 | Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
 | Gate-level reset check, every control output known after reset | passes on all twelve units on netlists of the current RTL (85aca9d; qm_setup, qm_raster, qm_zs, qm_resolve and qm_blend synthesized from 5be727d, which holds the same RTL for them), zs_ra_hiz_narrow of qm_zs checked only while its valid is high; qm_blend 8 control outputs, 4 min 43 s and 9.3 GB; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
-| Top-level test on the netlist, reverse_return scene on seed 1 | passes on the whole netlist, all twelve unit netlists and the glue netlist of 85aca9d, no unit in RTL (2,583,354 cells in 102 libraries, 8,665 s of library steps at two at a time, 1 h 14 min of wall time, none above 1.44 GB, top build 1 min 11 s, run 2 min 17 s, 4,654 clocks); see `doc/implementation.rst` section 5.2 | `make gls-top` |
-| Time of `make ci` on two cores | 47 min 55 s for `make ci` (48 min 1 s for `.ci/run` with its package installation), every stage passing on commit 9e4bd16: top-quick 0 to 2,847 s, test 0 to 1,226 s, mutants 1,226 to 2,405 s (30 rows, 25 killed, 3 proved equivalent, 2 waived), 5,856 CPU s; met | `.ci/run` on a clean clone with an empty HOME, pinned with `taskset -c 0,1`, the other six processors loaded |
+| Top-level test on the netlist, reverse_return scene on seed 1 | passes on the whole netlist, all twelve unit netlists and the glue netlist of 85aca9d, no unit in RTL (2,583,354 cells of unit netlists in 102 libraries, 2,583,437 with the glue, 8,665 s of library steps at two at a time, 1 h 14 min of wall time, none above 1.44 GB, top build 1 min 11 s, run 2 min 17 s, 4,654 clocks); see `doc/implementation.rst` section 5.2 | `make gls-top` |
+| Time of `make ci` on two cores | 61 min 58 s for `make ci` (62 min 7 s for `.ci/run`) on commit 6a6d67f, every stage passing: top-quick 0 to 3,676 s, test 0 to 1,385 s, mutants 1,385 to 2,263 s, 7,534 CPU s, with the other six processors at a load of about 14 to 19; missed. 47 min 55 s (5,856 CPU s) on 9e4bd16 at a lighter load | `.ci/run` on a clean clone with an empty HOME, pinned with `taskset -c 0,1`, the other six processors loaded |
 
 ## Known issues
 
@@ -152,7 +155,7 @@ weakness found by a test or by reading. The failing tests are also listed in
   134 um die). The die rule for blocks with macros was changed after it, and
   no layout has run on the new rule yet. The queue runs qm_raster_stamp (19
   GB), qm_zs_early (18 GB) and four blocks of 17 GB alone on four cores, and
-  those two are expected to need 19 to 22 GB of the 23.5 GB of the machine,
+  those two are expected to need 19 to 22 GB of a 24 GB host without swap,
   so the out-of-memory killer can end them while other work runs. The first
   run of `u_stamp` of qm_raster on the current pin rule ended in a failure
   whose log was not kept. Port minimum delays come from one reference flop's
@@ -173,26 +176,45 @@ weakness found by a test or by reading. The failing tests are also listed in
   simulation has two states, so it checks function and not unknowns, and
   the reset check of each unit netlist covers only its control outputs in
   the 32 clocks after reset.
-- Blend latency with late tests: the successor of a quad that fails every
-  sample of the late test is now released by the late result, and a parked
-  quad with nothing to write no longer parks later quads. The `+late=1` runs
-  show no counted quad above 12 cycles, but they cover seeds 1 to 3 and the
-  long shader latency on seed 1 only, and just 21 to 130 counted quads per
-  run return behind such a quad. The 40 runs of the blend_latency matrix
-  without `+late=1` were last run on the RTL of 33dc7f2, before this change;
-  only their eight seed-1 runs were run again, and they pass.
+- Blend latency: in the two blend_latency runs of seed 5 with four
+  instances and a short shader latency (RGBA8 and RGBA16F), three counted
+  quads of instance 0 at the start of tile (0, 2) are written 21, 47 and 73
+  cycles after their return. qm_order had put the end of the previous tile
+  into the retire stage, and qm_blend held that end for three cycles while
+  its interlock buffer held a quad, so the quads of the next tile that
+  returned in those cycles lost their fresh bypass and queued behind later
+  returns. The other 38 runs of the matrix pass. The `+late=1` runs pass on
+  seed 1 only in this tier (221,980 counted quads, worst 12).
 - `make top-full` has not been run to the end. It records each result under
   the hash of the simulator's sources and skips the runs that passed on the
   same sources, so it can be stopped and started again (`make
-  top-full-table` prints every run). On the current sources (commit
-  e6aee22, simulator sources of 04a295d) it was stopped with 98 of its 286
-  runs ended, all passed: the frame_end and counters matrices and the random
-  scene in its fixed-latency, backpressure and reverse modes on seeds 1 to 5
-  and five of its nine runs on seed 6.
-  The other 188 runs, among them reset_sweep, regs, regs_capture,
-  abort_fetch, abort_stop and the blend_latency matrix, have no result on
-  these sources; their earlier results are of changed RTL. The results are
-  in `doc/verification.rst` section 6.5.
+  top-full-table` prints every run). On the simulator sources of ce56e31 it
+  was stopped with 211 of its 307 runs ended, 208 passed and 3 failed as
+  listed known failures (two blend_latency runs, above, and one reset_sweep
+  run, below). The other 96 runs have no result on these sources: 85 of the
+  122 random runs, partial, partial_marker, partial_ended,
+  partial_additive, partial_sync and read_depth. The results are in
+  `doc/verification.rst` section 6.5.
+- reset_sweep with four instances at a partial render on seed 7 takes no
+  partial render in its first pass, so it has no cycle at which to reset.
+  Both stops of the run are raised after another instance has ended its
+  stream, and the model agrees that no partial render is taken. The run
+  passed before the binner rate doubled, and its scene is now too short for
+  four instances.
+- Abort with writes outstanding: a test that aborts with tile stores or
+  binning writes outstanding at a fixed B delay of 200 to 400 cycles, not
+  yet in the suites, showed that qm_axi_regs still issues up to six queued
+  write bursts after the instance shows the abort, the latest 296 cycles
+  after it, and can grant a read that a client still presents. Interface
+  section 11.3 says the instance stops issuing new transactions. Every such
+  transaction was answered before abort done.
+- D24S8 store priority: with every B response at a fixed 360 cycles, one
+  instance and small rings, the D24S8 store engine of qm_resolve waited
+  about 18,500 cycles behind the resolved and sample stores of later tiles,
+  beyond the 16,384-cycle bound of its progress checker, and then went on.
+  The cause is the fixed store priority of qm_resolve (resolved rows, then
+  samples, then D24S8) with at most 15 tile stores in flight. No run of the
+  suites has a B delay that long.
 - A render-fetch bitmap read that was waiting at an abort used to be issued
   two or three cycles after abort done. It is dropped at the abort since
   commit e5b89d6, and `abort_fetch` and `regs_capture` pass on seeds 1 to 6.
@@ -200,7 +222,8 @@ weakness found by a test or by reading. The failing tests are also listed in
   end with tile stores (ID 5) still being issued, and once with the triangle
   input not drained to TLAST. Neither was isolated. Neither was seen in the
   twelve runs of the two tests after the change, which produce no stale
-  response. `abort_stale` (top-full, 12 runs) now aborts with 2 to 256 reads
+  response. `abort_stale` (top-full, 12 runs, all passing on the RTL of
+  ce56e31) aborts with 2 to 256 reads
   of 200 to 400 cycles outstanding in descriptor fetch, render fetch and
   tile loads. Its results are in the verification plan, section 6.8. No
   run aborted with a write outstanding, so the tile-store case is still not
@@ -209,7 +232,15 @@ weakness found by a test or by reading. The failing tests are also listed in
   the CI runs and is listed: only partial_sync, in top-full, raises stop on
   every instance in one cycle. `entry_straddle` is reached by the seed 1
   scenes and no run requires it.
-- `make ci` time on two cores: 47 min 55 s on this machine, but commit 9bc1a61 took 66 min 18 s on an earlier machine where every stage took about twice the CPU time, so a runner as slow as that one can still miss the 60 minutes. The lanes also add about 17% of CPU time, because more processes than processors share the two cores.
+- `make ci` time on two cores: the last `.ci/run` (commit 6a6d67f, pinned to
+  two processors) took 61 min 58 s for `make ci`, above the 60 minutes, with
+  the other six processors at a load of about 14 to 19 from `make top-full`,
+  layout and synthesis. It used 7,534 CPU seconds, against 5,856 for 47 min
+  55 s on commit 9e4bd16 at a lighter load, and the runs since then have not
+  separated the effect of that load from that of the changes. Commit
+  9bc1a61 took 66 min 18 s on an earlier machine where every stage took
+  about twice the CPU time. The lanes also add about 17% of CPU time,
+  because more processes than processors share the two cores.
 - Port widths of the RTL modules are numbers, because a Verilog-2005 ANSI
   header cannot use the constants of an include file. A changed field width
   must be carried to the ports by hand, and only Verilator's width warnings
