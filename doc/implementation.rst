@@ -723,7 +723,7 @@ qm_zs                 -       -      -         -     -        -     -        -  
 qm_zs_range           19773   0      2779.2    42.5  0        0     460.1    11.9     619.8    15.1     1290.5    2.9       44.9  6.28  3732108 PASS
 qm_zs_late            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       running
 qm_zs_out             -       -      -         -     -        -     -        -        -        -        -         -         -     -     3732108 FAIL (layout)
-qm_zs_hiz             -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       running
+qm_zs_hiz             5407    4      1746.6    40.4  0        0     555.8    22.4     703.7    -4.0     801.6     -1.7      189.2 3.10  3732108 FAIL
 qm_zs_pend_ctx        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_resolve_filter_row -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_resolve_copy       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
@@ -757,6 +757,11 @@ that were running then include that pause. They then went on, with ``qm_zs_late`
 in its third iteration of detailed routing (291 violations left). The
 machine ran at a load of about 16 on eight cores, so the steps of this queue
 take longer than those of the earlier one.
+
+``qm_zs_hiz`` was routed with no unrouted net and no DRC violation and
+positive setup at both corners, but fails by small margins: BC hold -4.0 ps
+and WC removal -1.7 ps. Its run time of 189 minutes includes the pause of
+the queue. The failing paths were not looked at before the table was taken.
 
 ``qm_zs_out`` failed in global routing after 44 minutes, at 0.77 GB. Its 24
 register-file macros take 5,618 of its 6,747 square microns of cells, and

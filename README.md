@@ -93,7 +93,8 @@ unit meets 533 MHz at the slow corner after synthesis, and `qm_top` as a
 whole meets it on the unit netlists of 85aca9d. The layout is of the partition
 blocks, unit by unit (`make pnr`, table in `doc/implementation.rst` section
 9). Three of its 42 blocks have passed, and the queue runs again on commit
-5be727d, in which `qm_zs_out` has failed in global routing.
+5be727d, in which `qm_zs_out` has failed in global routing and `qm_zs_hiz`
+by -4.0 ps of BC hold and -1.7 ps of WC removal.
 
 ## Measured results
 
@@ -153,7 +154,11 @@ weakness found by a test or by reading. The failing tests are also listed in
   until every block has passed. Its current run, on 5be727d, lost qm_zs_out
   in global routing (two GCells of overflow beside stacked RAM macros on a
   134 um die). The die rule for blocks with macros was changed after it, and
-  no layout has run on the new rule yet. The queue runs qm_raster_stamp (19
+  no layout has run on the new rule yet. qm_zs_hiz was routed with no DRC
+  violation but fails by -4.0 ps of BC hold and -1.7 ps of WC removal, and
+  qm_zs_late was at -105 ps of WC setup after clock tree synthesis, on the
+  `clear_word` input of its cut boundary, when the session's table was
+  taken. The queue runs qm_raster_stamp (19
   GB), qm_zs_early (18 GB) and four blocks of 17 GB alone on four cores, and
   those two are expected to need 19 to 22 GB of a 24 GB host without swap,
   so the out-of-memory killer can end them while other work runs. The first
