@@ -157,7 +157,7 @@ weakness found by a test or by reading. The failing tests are also listed in
   no layout has run on the new rule yet. qm_zs_hiz was routed with no DRC
   violation but fails by -4.0 ps of BC hold and -1.7 ps of WC removal, and
   qm_zs_late was at -105 ps of WC setup after clock tree synthesis, on the
-  `clear_word` input of its cut boundary, when the session's table was
+  `clear_word` input of its cut boundary, when the table was
   taken. The queue runs qm_raster_stamp (19
   GB), qm_zs_early (18 GB) and four blocks of 17 GB alone on four cores, and
   those two are expected to need 19 to 22 GB of a 24 GB host without swap,
