@@ -93,6 +93,22 @@ else
     "$(flow print-DESIGN_NAME | sed -n 's/^DESIGN_NAME: //p')" "$results/qm_die.mk" \
     $(flow print-ADDITIONAL_LEFS | sed -n 's/^ADDITIONAL_LEFS: //p') || fail "die size"
 
+  # A block that passed on the same netlist, configuration, constraints and
+  # die keeps its recorded result, whatever changed in the RTL text.
+  netlist_key=$( (sed -e 's:/\*.*\*/::g' -e 's/(\*[^*]*\*)//g' "$results/1_2_yosys.v"
+    cat syn/config.mk syn/constraint.sdc syn/pnr_die.sh "$results/qm_die.mk"
+    awk -v block="$block" '$1 == block { $3 = ""; print }' syn/pnr_blocks.txt) |
+    sha256sum | cut -c1-16)
+  echo "$netlist_key" > "$results/qm_pnr.netlist_key"
+  passed=$(awk -v block="$block" -v key="$netlist_key" '$1 == block && $2 == key' syn/pnr_passed.txt)
+  if [ -n "$passed" ]; then
+    echo "pnr $block passed on the same netlist at RTL $(echo "$passed" | awk '{ print $3 }'), layout skipped"
+    echo "$passed" | cut -d' ' -f4- | tee "$results/qm_pnr.txt"
+    echo "$passed" | awk '{ print $3 }' > "$results/qm_pnr.commit"
+    echo "$hash" > "$results/qm_pnr.hash"
+    exit 0
+  fi
+
   echo "pnr $block layout"
   /usr/bin/time -v -o "$results/qm_time_layout.txt" "${flow_command[@]}" finish > "$results/qm_flow_layout.log" 2>&1 ||
     fail "layout, see $results/qm_flow_layout.log"
@@ -123,6 +139,8 @@ grep -E "^QM_PNR $block failing:" "$results/qm_flow_report.log"
 
 if [ $status -eq 0 ] && [[ "$line" == *" PASS" ]]; then
   echo "$hash" > "$results/qm_pnr.hash"
+  echo "pnr $block: record for syn/pnr_passed.txt"
+  echo "$block $(cat "$results/qm_pnr.netlist_key") $(cut -c1-7 "$results/qm_pnr.commit") $line"
   exit 0
 fi
 exit 1
