@@ -92,6 +92,7 @@ struct DramKnobs {
   double   aw_stall         = 0.1;
   double   w_stall          = 0.2;   // write backpressure rate
   double   r_gap            = 0.05;  // idle cycle between read beats
+  uint32_t b_delay_min      = 0;
   uint32_t b_delay_max      = 16;
   uint32_t max_reads        = 64;
 };
@@ -318,7 +319,8 @@ class AxiSlavePort {
         b.lines.push_back((aw.addr + 32 * beat) >> 5);
       }
       uint64_t earliest = bresps_.empty() ? 0 : bresps_.back().ready_cycle;
-      b.ready_cycle = std::max<uint64_t>(earliest, cycle_ + 1 + rng_() % (knobs_.b_delay_max + 1));
+      uint32_t b_span = knobs_.b_delay_max > knobs_.b_delay_min ? knobs_.b_delay_max - knobs_.b_delay_min : 0;
+      b.ready_cycle = std::max<uint64_t>(earliest, cycle_ + 1 + knobs_.b_delay_min + rng_() % (b_span + 1));
       bresps_.push_back(b);
     }
   }

@@ -113,6 +113,8 @@ int main(int argc, char **argv) {
   // Memory and shader modes, for any test
   uint32_t latency = (uint32_t)std::atoi(plusarg(argc, argv, "latency", "0").c_str());
   if (latency) knobs.dram.read_latency_min = knobs.dram.read_latency_max = latency;
+  uint32_t b_delay = (uint32_t)std::atoi(plusarg(argc, argv, "bdelay", "0").c_str());
+  if (b_delay) knobs.dram.b_delay_min = knobs.dram.b_delay_max = b_delay;
   double backpressure = std::atof(plusarg(argc, argv, "backpressure", "0").c_str());
   if (backpressure > 0)
     knobs.dram.ar_stall = knobs.dram.aw_stall = knobs.dram.w_stall = knobs.dram.r_gap = backpressure;
