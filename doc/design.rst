@@ -40,7 +40,9 @@ abbreviations of the table below. Pipeline registers carry a stage suffix
 (``_s1``, ``_s2``); other flops end in ``_q``. Widths, fields and encodings
 shared by two or more units live in ``rtl/include/qm_defs.vh``, which is
 included inside each module body. A unit's own constants live in
-``rtl/<unit>/qm_<unit>_defs.vh``.
+``rtl/<unit>/qm_<unit>_defs.vh``. A module header lists only the port names.
+The port declarations follow the includes in the body, so every port width
+is a constant of these files or a parameter of the module.
 
 The unit abbreviations are listed below.
 

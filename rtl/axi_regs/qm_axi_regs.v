@@ -3,222 +3,397 @@
 // =============================================================================
 
 module qm_axi_regs (
-    input wire       clk,
-    input wire       rst_n,
-    input wire [1:0] strap_inst,
-
-    // APB slave
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    input  wire [11:0] paddr,
-    input  wire [31:0] pwdata,
-    output wire [31:0] prdata,
-    output wire        pready,
-    output wire        pslverr,
-    output wire        irq,
-
-    // AXI4 master
-    output wire         m_axi_arvalid,
-    input  wire         m_axi_arready,
-    output wire [  3:0] m_axi_arid,
-    output wire [ 39:0] m_axi_araddr,
-    output wire [  7:0] m_axi_arlen,
-    output wire [  2:0] m_axi_arsize,
-    output wire [  1:0] m_axi_arburst,
-    input  wire         m_axi_rvalid,
-    output wire         m_axi_rready,
-    input  wire [  3:0] m_axi_rid,
-    input  wire [255:0] m_axi_rdata,
-    input  wire [  1:0] m_axi_rresp,
-    input  wire         m_axi_rlast,
-    output wire         m_axi_awvalid,
-    input  wire         m_axi_awready,
-    output wire [  3:0] m_axi_awid,
-    output wire [ 39:0] m_axi_awaddr,
-    output wire [  7:0] m_axi_awlen,
-    output wire [  2:0] m_axi_awsize,
-    output wire [  1:0] m_axi_awburst,
-    output wire         m_axi_wvalid,
-    input  wire         m_axi_wready,
-    output wire [255:0] m_axi_wdata,
-    output wire [ 31:0] m_axi_wstrb,
-    output wire         m_axi_wlast,
-    input  wire         m_axi_bvalid,
-    output wire         m_axi_bready,
-    input  wire [  3:0] m_axi_bid,
-    input  wire [  1:0] m_axi_bresp,
-
-    // Control read: free ring
-    input  wire         lw_mc_ar_valid,
-    output wire         lw_mc_ar_ready,
-    input  wire [ 39:0] lw_mc_ar_addr,
-    input  wire [  1:0] lw_mc_ar_len,
-    output wire         lw_mc_r_valid,
-    input  wire         lw_mc_r_ready,
-    output wire [255:0] lw_mc_r_data,
-    output wire         lw_mc_r_last,
-    output wire [  1:0] lw_mc_r_resp,
-
-    // Render fetch read
-    input  wire         ts_mf_ar_valid,
-    output wire         ts_mf_ar_ready,
-    input  wire [ 39:0] ts_mf_ar_addr,
-    input  wire [  1:0] ts_mf_ar_len,
-    output wire         ts_mf_r_valid,
-    input  wire         ts_mf_r_ready,
-    output wire [255:0] ts_mf_r_data,
-    output wire         ts_mf_r_last,
-    output wire [  1:0] ts_mf_r_resp,
-
-    // Tile load read
-    input  wire         rs_ml_ar_valid,
-    output wire         rs_ml_ar_ready,
-    input  wire [ 39:0] rs_ml_ar_addr,
-    input  wire [  1:0] rs_ml_ar_len,
-    output wire         rs_ml_r_valid,
-    input  wire         rs_ml_r_ready,
-    output wire [255:0] rs_ml_r_data,
-    output wire         rs_ml_r_last,
-    output wire [  1:0] rs_ml_r_resp,
-
-    // Bin read
-    input  wire         lw_mr_ar_valid,
-    output wire         lw_mr_ar_ready,
-    input  wire [ 39:0] lw_mr_ar_addr,
-    input  wire [  1:0] lw_mr_ar_len,
-    output wire         lw_mr_r_valid,
-    input  wire         lw_mr_r_ready,
-    output wire [255:0] lw_mr_r_data,
-    output wire         lw_mr_r_last,
-    output wire [  1:0] lw_mr_r_resp,
-
-    // Bin write: primitive blocks
-    input  wire         pw_mw_aw_valid,
-    output wire         pw_mw_aw_ready,
-    input  wire [ 39:0] pw_mw_aw_addr,
-    input  wire [  1:0] pw_mw_aw_len,
-    input  wire         pw_mw_w_valid,
-    output wire         pw_mw_w_ready,
-    input  wire [255:0] pw_mw_w_data,
-    input  wire [ 31:0] pw_mw_w_strb,
-    input  wire         pw_mw_w_last,
-    output wire         pw_mw_b_valid,
-    output wire [  1:0] pw_mw_b_resp,
-
-    // Bin write: lists, records and bitmaps
-    input  wire         lw_mw_aw_valid,
-    output wire         lw_mw_aw_ready,
-    input  wire [ 39:0] lw_mw_aw_addr,
-    input  wire [  1:0] lw_mw_aw_len,
-    input  wire         lw_mw_w_valid,
-    output wire         lw_mw_w_ready,
-    input  wire [255:0] lw_mw_w_data,
-    input  wire [ 31:0] lw_mw_w_strb,
-    input  wire         lw_mw_w_last,
-    output wire         lw_mw_b_valid,
-    output wire [  1:0] lw_mw_b_resp,
-
-    // Tile store write
-    input  wire         rs_ms_aw_valid,
-    output wire         rs_ms_aw_ready,
-    input  wire [ 39:0] rs_ms_aw_addr,
-    input  wire [  1:0] rs_ms_aw_len,
-    input  wire         rs_ms_w_valid,
-    output wire         rs_ms_w_ready,
-    input  wire [255:0] rs_ms_w_data,
-    input  wire [ 31:0] rs_ms_w_strb,
-    input  wire         rs_ms_w_last,
-    output wire         rs_ms_b_valid,
-    output wire [  1:0] rs_ms_b_resp,
-
-    // Job configuration and state broadcast
-    output wire [ 13:0] ax_cfg_width,
-    output wire [ 13:0] ax_cfg_height,
-    output wire         ax_cfg_format,
-    output wire [  7:0] ax_cfg_flags,
-    output wire [  2:0] ax_cfg_insts,
-    output wire [  1:0] ax_cfg_inst,
-    output wire [ 63:0] ax_cfg_clear_color,
-    output wire [ 23:0] ax_cfg_clear_depth,
-    output wire [  7:0] ax_cfg_clear_stencil,
-    output wire [ 31:0] ax_cfg_window,
-    output wire [  8:0] ax_cfg_st_count,
-    output wire [ 39:0] ax_cfg_color_addr,
-    output wire [ 31:0] ax_cfg_color_pitch,
-    output wire [ 39:0] ax_cfg_samp_addr,
-    output wire [ 39:0] ax_cfg_zs_addr,
-    output wire [159:0] ax_cfg_ring_addr,
-    output wire [127:0] ax_cfg_ring_size,
-    output wire [127:0] ax_cfg_list_wm,
-    output wire [159:0] ax_cfg_prim_base,
-    output wire [127:0] ax_cfg_prim_blocks,
-    output wire [127:0] ax_cfg_prim_wm,
-    output wire [159:0] ax_cfg_rec_base,
-    output wire [159:0] ax_cfg_bmp_base,
-    output wire         ax_st_valid,
-    output wire [  7:0] ax_st_index,
-    output wire [255:0] ax_st_data,
-    output wire         ax_job_start,
-    output wire         ax_abort,
-    output wire         ax_abort_drain,
-    output wire         ax_abort_shown,
-    output wire [  3:0] ax_owe,
-    output wire [  3:0] ax_tag,
-
-    // Job progress and unit reports
-    input wire [2:0] ts_ax_phase,
-    input wire       ts_ax_done,
-    input wire       ts_ax_oom,
-    input wire       ts_ax_reserve,
-    input wire       ts_ax_abort,
-    input wire [3:0] sb_abort,
-    input wire [3:0] sb_active,
-    input wire [3:0] sb_owed,
-    input wire [15:0] sb_tag,
-    input wire       pi_ax_drop,
-    input wire [1:0] pi_ax_drop_cause,
-    input wire       or_ax_stray,
-    input wire       bl_ax_discard_err,
-    input wire       pi_idle,
-    input wire       pw_idle,
-    input wire       su_idle,
-    input wire       lw_idle,
-    input wire       ts_idle,
-    input wire       ra_idle,
-    input wire       zs_idle,
-    input wire       or_idle,
-    input wire       bl_idle,
-    input wire       rs_idle,
-
-    // Event counter inputs
-    input wire        ev_tri,
-    input wire        ev_cull_zero,
-    input wire        ev_cull_face,
-    input wire        ev_cull_guard,
-    input wire        ev_cull_scissor,
-    input wire [ 3:0] ev_tile_ref,
-    input wire [ 3:0] ev_list_block,
-    input wire        ev_prim_block,
-    input wire        ev_partial,
-    input wire        ev_tile,
-    input wire        ev_tile_clear,
-    input wire        ev_tile_load,
-    input wire        ev_tile_store,
-    input wire        ev_quad,
-    input wire [15:0] ev_hiz_reject,
-    input wire [ 3:0] ev_early_kill,
-    input wire        ev_late_kill,
-    input wire        ev_wait_shader,
-    input wire        ev_wait_tag,
-    input wire        ev_wait_slot,
-    input wire        ev_wait_window
+    clk,
+    rst_n,
+    strap_inst,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_rvalid,
+    m_axi_rready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bid,
+    m_axi_bresp,
+    lw_mc_ar_valid,
+    lw_mc_ar_ready,
+    lw_mc_ar_addr,
+    lw_mc_ar_len,
+    lw_mc_r_valid,
+    lw_mc_r_ready,
+    lw_mc_r_data,
+    lw_mc_r_last,
+    lw_mc_r_resp,
+    ts_mf_ar_valid,
+    ts_mf_ar_ready,
+    ts_mf_ar_addr,
+    ts_mf_ar_len,
+    ts_mf_r_valid,
+    ts_mf_r_ready,
+    ts_mf_r_data,
+    ts_mf_r_last,
+    ts_mf_r_resp,
+    rs_ml_ar_valid,
+    rs_ml_ar_ready,
+    rs_ml_ar_addr,
+    rs_ml_ar_len,
+    rs_ml_r_valid,
+    rs_ml_r_ready,
+    rs_ml_r_data,
+    rs_ml_r_last,
+    rs_ml_r_resp,
+    lw_mr_ar_valid,
+    lw_mr_ar_ready,
+    lw_mr_ar_addr,
+    lw_mr_ar_len,
+    lw_mr_r_valid,
+    lw_mr_r_ready,
+    lw_mr_r_data,
+    lw_mr_r_last,
+    lw_mr_r_resp,
+    pw_mw_aw_valid,
+    pw_mw_aw_ready,
+    pw_mw_aw_addr,
+    pw_mw_aw_len,
+    pw_mw_w_valid,
+    pw_mw_w_ready,
+    pw_mw_w_data,
+    pw_mw_w_strb,
+    pw_mw_w_last,
+    pw_mw_b_valid,
+    pw_mw_b_resp,
+    lw_mw_aw_valid,
+    lw_mw_aw_ready,
+    lw_mw_aw_addr,
+    lw_mw_aw_len,
+    lw_mw_w_valid,
+    lw_mw_w_ready,
+    lw_mw_w_data,
+    lw_mw_w_strb,
+    lw_mw_w_last,
+    lw_mw_b_valid,
+    lw_mw_b_resp,
+    rs_ms_aw_valid,
+    rs_ms_aw_ready,
+    rs_ms_aw_addr,
+    rs_ms_aw_len,
+    rs_ms_w_valid,
+    rs_ms_w_ready,
+    rs_ms_w_data,
+    rs_ms_w_strb,
+    rs_ms_w_last,
+    rs_ms_b_valid,
+    rs_ms_b_resp,
+    ax_cfg_width,
+    ax_cfg_height,
+    ax_cfg_format,
+    ax_cfg_flags,
+    ax_cfg_insts,
+    ax_cfg_inst,
+    ax_cfg_clear_color,
+    ax_cfg_clear_depth,
+    ax_cfg_clear_stencil,
+    ax_cfg_window,
+    ax_cfg_st_count,
+    ax_cfg_color_addr,
+    ax_cfg_color_pitch,
+    ax_cfg_samp_addr,
+    ax_cfg_zs_addr,
+    ax_cfg_ring_addr,
+    ax_cfg_ring_size,
+    ax_cfg_list_wm,
+    ax_cfg_prim_base,
+    ax_cfg_prim_blocks,
+    ax_cfg_prim_wm,
+    ax_cfg_rec_base,
+    ax_cfg_bmp_base,
+    ax_st_valid,
+    ax_st_index,
+    ax_st_data,
+    ax_job_start,
+    ax_abort,
+    ax_abort_drain,
+    ax_abort_shown,
+    ax_owe,
+    ax_tag,
+    ts_ax_phase,
+    ts_ax_done,
+    ts_ax_oom,
+    ts_ax_reserve,
+    ts_ax_abort,
+    sb_abort,
+    sb_active,
+    sb_owed,
+    sb_tag,
+    pi_ax_drop,
+    pi_ax_drop_cause,
+    or_ax_stray,
+    bl_ax_discard_err,
+    pi_idle,
+    pw_idle,
+    su_idle,
+    lw_idle,
+    ts_idle,
+    ra_idle,
+    zs_idle,
+    or_idle,
+    bl_idle,
+    rs_idle,
+    ev_tri,
+    ev_cull_zero,
+    ev_cull_face,
+    ev_cull_guard,
+    ev_cull_scissor,
+    ev_tile_ref,
+    ev_list_block,
+    ev_prim_block,
+    ev_partial,
+    ev_tile,
+    ev_tile_clear,
+    ev_tile_load,
+    ev_tile_store,
+    ev_quad,
+    ev_hiz_reject,
+    ev_early_kill,
+    ev_late_kill,
+    ev_wait_shader,
+    ev_wait_tag,
+    ev_wait_slot,
+    ev_wait_window
 );
 
   // The shared definitions hold constants of every unit
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [QM_INST_W-1:0] strap_inst;
+  // APB slave
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [QM_APB_ADDR_W-1:0] paddr;
+  input wire [QM_APB_DATA_W-1:0] pwdata;
+  output wire [QM_APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
+  // AXI4 master
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+  output wire [QM_AXI_ID_W-1:0] m_axi_arid;
+  output wire [QM_ADDR_W-1:0] m_axi_araddr;
+  output wire [QM_AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [QM_AXI_SIZE_W-1:0] m_axi_arsize;
+  output wire [QM_AXI_BURST_W-1:0] m_axi_arburst;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+  input wire [QM_AXI_ID_W-1:0] m_axi_rid;
+  input wire [QM_DATA_W-1:0] m_axi_rdata;
+  input wire [QM_RESP_W-1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [QM_AXI_ID_W-1:0] m_axi_awid;
+  output wire [QM_ADDR_W-1:0] m_axi_awaddr;
+  output wire [QM_AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [QM_AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [QM_AXI_BURST_W-1:0] m_axi_awburst;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  output wire [QM_DATA_W-1:0] m_axi_wdata;
+  output wire [QM_STRB_W-1:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  input wire [QM_AXI_ID_W-1:0] m_axi_bid;
+  input wire [QM_RESP_W-1:0] m_axi_bresp;
+  // Control read: free ring
+  input wire lw_mc_ar_valid;
+  output wire lw_mc_ar_ready;
+  input wire [QM_ADDR_W-1:0] lw_mc_ar_addr;
+  input wire [QM_LEN_W-1:0] lw_mc_ar_len;
+  output wire lw_mc_r_valid;
+  input wire lw_mc_r_ready;
+  output wire [QM_DATA_W-1:0] lw_mc_r_data;
+  output wire lw_mc_r_last;
+  output wire [QM_RESP_W-1:0] lw_mc_r_resp;
+  // Render fetch read
+  input wire ts_mf_ar_valid;
+  output wire ts_mf_ar_ready;
+  input wire [QM_ADDR_W-1:0] ts_mf_ar_addr;
+  input wire [QM_LEN_W-1:0] ts_mf_ar_len;
+  output wire ts_mf_r_valid;
+  input wire ts_mf_r_ready;
+  output wire [QM_DATA_W-1:0] ts_mf_r_data;
+  output wire ts_mf_r_last;
+  output wire [QM_RESP_W-1:0] ts_mf_r_resp;
+  // Tile load read
+  input wire rs_ml_ar_valid;
+  output wire rs_ml_ar_ready;
+  input wire [QM_ADDR_W-1:0] rs_ml_ar_addr;
+  input wire [QM_LEN_W-1:0] rs_ml_ar_len;
+  output wire rs_ml_r_valid;
+  input wire rs_ml_r_ready;
+  output wire [QM_DATA_W-1:0] rs_ml_r_data;
+  output wire rs_ml_r_last;
+  output wire [QM_RESP_W-1:0] rs_ml_r_resp;
+  // Bin read
+  input wire lw_mr_ar_valid;
+  output wire lw_mr_ar_ready;
+  input wire [QM_ADDR_W-1:0] lw_mr_ar_addr;
+  input wire [QM_LEN_W-1:0] lw_mr_ar_len;
+  output wire lw_mr_r_valid;
+  input wire lw_mr_r_ready;
+  output wire [QM_DATA_W-1:0] lw_mr_r_data;
+  output wire lw_mr_r_last;
+  output wire [QM_RESP_W-1:0] lw_mr_r_resp;
+  // Bin write: primitive blocks
+  input wire pw_mw_aw_valid;
+  output wire pw_mw_aw_ready;
+  input wire [QM_ADDR_W-1:0] pw_mw_aw_addr;
+  input wire [QM_LEN_W-1:0] pw_mw_aw_len;
+  input wire pw_mw_w_valid;
+  output wire pw_mw_w_ready;
+  input wire [QM_DATA_W-1:0] pw_mw_w_data;
+  input wire [QM_STRB_W-1:0] pw_mw_w_strb;
+  input wire pw_mw_w_last;
+  output wire pw_mw_b_valid;
+  output wire [QM_RESP_W-1:0] pw_mw_b_resp;
+  // Bin write: lists, records and bitmaps
+  input wire lw_mw_aw_valid;
+  output wire lw_mw_aw_ready;
+  input wire [QM_ADDR_W-1:0] lw_mw_aw_addr;
+  input wire [QM_LEN_W-1:0] lw_mw_aw_len;
+  input wire lw_mw_w_valid;
+  output wire lw_mw_w_ready;
+  input wire [QM_DATA_W-1:0] lw_mw_w_data;
+  input wire [QM_STRB_W-1:0] lw_mw_w_strb;
+  input wire lw_mw_w_last;
+  output wire lw_mw_b_valid;
+  output wire [QM_RESP_W-1:0] lw_mw_b_resp;
+  // Tile store write
+  input wire rs_ms_aw_valid;
+  output wire rs_ms_aw_ready;
+  input wire [QM_ADDR_W-1:0] rs_ms_aw_addr;
+  input wire [QM_LEN_W-1:0] rs_ms_aw_len;
+  input wire rs_ms_w_valid;
+  output wire rs_ms_w_ready;
+  input wire [QM_DATA_W-1:0] rs_ms_w_data;
+  input wire [QM_STRB_W-1:0] rs_ms_w_strb;
+  input wire rs_ms_w_last;
+  output wire rs_ms_b_valid;
+  output wire [QM_RESP_W-1:0] rs_ms_b_resp;
+  // Job configuration and state broadcast
+  output wire [QM_PCOORD_W-1:0] ax_cfg_width;
+  output wire [QM_PCOORD_W-1:0] ax_cfg_height;
+  output wire ax_cfg_format;
+  output wire [QM_PR_FLAGS_W-1:0] ax_cfg_flags;
+  output wire [QM_INSTS_W-1:0] ax_cfg_insts;
+  output wire [QM_INST_W-1:0] ax_cfg_inst;
+  output wire [QM_COLOR_W-1:0] ax_cfg_clear_color;
+  output wire [QM_Z_W-1:0] ax_cfg_clear_depth;
+  output wire [QM_S_W-1:0] ax_cfg_clear_stencil;
+  output wire [QM_SEQ_W-1:0] ax_cfg_window;
+  output wire [QM_STATE_CNT_W-1:0] ax_cfg_st_count;
+  output wire [QM_ADDR_W-1:0] ax_cfg_color_addr;
+  output wire [QM_CFG_WORD_W-1:0] ax_cfg_color_pitch;
+  output wire [QM_ADDR_W-1:0] ax_cfg_samp_addr;
+  output wire [QM_ADDR_W-1:0] ax_cfg_zs_addr;
+  output wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_ring_addr;
+  output wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_ring_size;
+  output wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_list_wm;
+  output wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_prim_base;
+  output wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_prim_blocks;
+  output wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_prim_wm;
+  output wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_rec_base;
+  output wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_bmp_base;
+  output wire ax_st_valid;
+  output wire [QM_STATE_W-1:0] ax_st_index;
+  output wire [QM_STE_W-1:0] ax_st_data;
+  output wire ax_job_start;
+  output wire ax_abort;
+  output wire ax_abort_drain;
+  output wire ax_abort_shown;
+  output wire [QM_INSTS-1:0] ax_owe;
+  output wire [QM_JOB_TAG_W-1:0] ax_tag;
+  // Job progress and unit reports
+  input wire [QM_PHASE_W-1:0] ts_ax_phase;
+  input wire ts_ax_done;
+  input wire ts_ax_oom;
+  input wire ts_ax_reserve;
+  input wire ts_ax_abort;
+  input wire [QM_INSTS-1:0] sb_abort;
+  input wire [QM_INSTS-1:0] sb_active;
+  input wire [QM_INSTS-1:0] sb_owed;
+  input wire [QM_INSTS*QM_JOB_TAG_W-1:0] sb_tag;
+  input wire pi_ax_drop;
+  input wire [QM_DROP_W-1:0] pi_ax_drop_cause;
+  input wire or_ax_stray;
+  input wire bl_ax_discard_err;
+  input wire pi_idle;
+  input wire pw_idle;
+  input wire su_idle;
+  input wire lw_idle;
+  input wire ts_idle;
+  input wire ra_idle;
+  input wire zs_idle;
+  input wire or_idle;
+  input wire bl_idle;
+  input wire rs_idle;
+  // Event counter inputs
+  input wire ev_tri;
+  input wire ev_cull_zero;
+  input wire ev_cull_face;
+  input wire ev_cull_guard;
+  input wire ev_cull_scissor;
+  input wire [QM_BW_MASK_W-1:0] ev_tile_ref;
+  input wire [QM_LW_BANKS-1:0] ev_list_block;
+  input wire ev_prim_block;
+  input wire ev_partial;
+  input wire ev_tile;
+  input wire ev_tile_clear;
+  input wire ev_tile_load;
+  input wire ev_tile_store;
+  input wire ev_quad;
+  input wire [QM_HIZ_BLOCKS-1:0] ev_hiz_reject;
+  input wire [QM_STAMP_QUADS-1:0] ev_early_kill;
+  input wire ev_late_kill;
+  input wire ev_wait_shader;
+  input wire ev_wait_tag;
+  input wire ev_wait_slot;
+  input wire ev_wait_window;
 
   // ---------------------------------------------------------------------------
   // Register map

@@ -6,37 +6,73 @@ module qm_axi_regs_cnt #(
     parameter integer CNT_N = 25,
     parameter integer IDX_W = 6
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             clear,
-    input  wire             ev_tri,
-    input  wire             ev_cull_zero,
-    input  wire             ev_cull_face,
-    input  wire             ev_cull_guard,
-    input  wire             ev_cull_scissor,
-    input  wire [      3:0] ev_tile_ref,
-    input  wire [      3:0] ev_list_block,
-    input  wire             ev_prim_block,
-    input  wire             ev_partial,
-    input  wire             ev_tile,
-    input  wire             ev_tile_clear,
-    input  wire             ev_tile_load,
-    input  wire             ev_tile_store,
-    input  wire             ev_quad,
-    input  wire [     15:0] ev_hiz_reject,
-    input  wire [      3:0] ev_early_kill,
-    input  wire             ev_late_kill,
-    input  wire             ev_wait_shader,
-    input  wire             ev_wait_tag,
-    input  wire             ev_wait_slot,
-    input  wire             ev_wait_window,
-    input  wire             ev_rd_beat,
-    input  wire             ev_wr_beat,
-    input  wire             ev_bin_cycle,
-    input  wire             ev_render_cycle,
-    input  wire [IDX_W-1:0] rd_index,
-    output wire [     31:0] rd_data
+    clk,
+    rst_n,
+    clear,
+    ev_tri,
+    ev_cull_zero,
+    ev_cull_face,
+    ev_cull_guard,
+    ev_cull_scissor,
+    ev_tile_ref,
+    ev_list_block,
+    ev_prim_block,
+    ev_partial,
+    ev_tile,
+    ev_tile_clear,
+    ev_tile_load,
+    ev_tile_store,
+    ev_quad,
+    ev_hiz_reject,
+    ev_early_kill,
+    ev_late_kill,
+    ev_wait_shader,
+    ev_wait_tag,
+    ev_wait_slot,
+    ev_wait_window,
+    ev_rd_beat,
+    ev_wr_beat,
+    ev_bin_cycle,
+    ev_render_cycle,
+    rd_index,
+    rd_data
 );
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire ev_tri;
+  input wire ev_cull_zero;
+  input wire ev_cull_face;
+  input wire ev_cull_guard;
+  input wire ev_cull_scissor;
+  input wire [QM_BW_MASK_W-1:0] ev_tile_ref;
+  input wire [QM_LW_BANKS-1:0] ev_list_block;
+  input wire ev_prim_block;
+  input wire ev_partial;
+  input wire ev_tile;
+  input wire ev_tile_clear;
+  input wire ev_tile_load;
+  input wire ev_tile_store;
+  input wire ev_quad;
+  input wire [QM_HIZ_BLOCKS-1:0] ev_hiz_reject;
+  input wire [QM_STAMP_QUADS-1:0] ev_early_kill;
+  input wire ev_late_kill;
+  input wire ev_wait_shader;
+  input wire ev_wait_tag;
+  input wire ev_wait_slot;
+  input wire ev_wait_window;
+  input wire ev_rd_beat;
+  input wire ev_wr_beat;
+  input wire ev_bin_cycle;
+  input wire ev_render_cycle;
+  input wire [IDX_W-1:0] rd_index;
+  output wire [QM_APB_DATA_W-1:0] rd_data;
 
   localparam integer EV_W = 49;
   localparam integer INC_W = 5;

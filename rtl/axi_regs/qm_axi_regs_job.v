@@ -3,91 +3,156 @@
 // =============================================================================
 
 module qm_axi_regs_job (
-    input wire       clk,
-    input wire       rst_n,
-    input wire [1:0] strap_inst,
-
-    // APB writes
-    input wire [31:0] pwdata,
-    input wire        wr_ctrl,
-    input wire        wr_desc_lo,
-    input wire        wr_desc_hi,
-
-    // Fetch port of the read path
-    output wire         fetch_ar_valid,
-    input  wire         fetch_ar_ready,
-    output wire [ 39:0] fetch_ar_addr,
-    output wire [  1:0] fetch_ar_len,
-    input  wire         fetch_r_valid,
-    input  wire [255:0] fetch_r_data,
-
-    // Abort sources and idle reports
-    input wire       axi_err,
-    input wire       ts_ax_done,
-    input wire       ts_ax_oom,
-    input wire       ts_ax_reserve,
-    input wire       ts_ax_abort,
-    input wire [3:0] sb_abort,
-    input wire [3:0] sb_active,
-    input wire [3:0] sb_owed,
-    input wire [15:0] sb_tag,
-    input wire       all_units_idle,
-    input wire       rd_idle,
-    input wire       wr_idle,
-
-    // Job status
-    output wire        start_ok,
-    output wire        start_refused,
-    output wire        insts_refused,
-    output wire        remote_abort,
-    output wire        abort_ending,
-    output wire        abort_finish,
-    output wire        done,
-    output wire        busy,
-    output wire        fetching,
-    output wire        abort_done,
-    output wire [39:7] desc_addr,
-    output wire [ 2:0] desc_insts,
-    output wire [ 3:0] desc_tag,
-
-    // Job configuration and state broadcast
-    output wire [ 13:0] ax_cfg_width,
-    output wire [ 13:0] ax_cfg_height,
-    output wire         ax_cfg_format,
-    output wire [  7:0] ax_cfg_flags,
-    output wire [  2:0] ax_cfg_insts,
-    output wire [ 63:0] ax_cfg_clear_color,
-    output wire [ 23:0] ax_cfg_clear_depth,
-    output wire [  7:0] ax_cfg_clear_stencil,
-    output wire [ 31:0] ax_cfg_window,
-    output wire [  8:0] ax_cfg_st_count,
-    output wire [ 39:0] ax_cfg_color_addr,
-    output wire [ 31:0] ax_cfg_color_pitch,
-    output wire [ 39:0] ax_cfg_samp_addr,
-    output wire [ 39:0] ax_cfg_zs_addr,
-    output wire [159:0] ax_cfg_ring_addr,
-    output wire [127:0] ax_cfg_ring_size,
-    output wire [127:0] ax_cfg_list_wm,
-    output wire [159:0] ax_cfg_prim_base,
-    output wire [127:0] ax_cfg_prim_blocks,
-    output wire [127:0] ax_cfg_prim_wm,
-    output wire [159:0] ax_cfg_rec_base,
-    output wire [159:0] ax_cfg_bmp_base,
-    output wire         ax_st_valid,
-    output wire [  7:0] ax_st_index,
-    output wire [255:0] ax_st_data,
-    output wire         ax_job_start,
-    output wire         ax_abort,
-    output wire         ax_abort_drain,
-    output wire         ax_abort_shown,
-    output wire [  3:0] ax_owe,
-    output wire [  3:0] ax_tag
+    clk,
+    rst_n,
+    strap_inst,
+    pwdata,
+    wr_ctrl,
+    wr_desc_lo,
+    wr_desc_hi,
+    fetch_ar_valid,
+    fetch_ar_ready,
+    fetch_ar_addr,
+    fetch_ar_len,
+    fetch_r_valid,
+    fetch_r_data,
+    axi_err,
+    ts_ax_done,
+    ts_ax_oom,
+    ts_ax_reserve,
+    ts_ax_abort,
+    sb_abort,
+    sb_active,
+    sb_owed,
+    sb_tag,
+    all_units_idle,
+    rd_idle,
+    wr_idle,
+    start_ok,
+    start_refused,
+    insts_refused,
+    remote_abort,
+    abort_ending,
+    abort_finish,
+    done,
+    busy,
+    fetching,
+    abort_done,
+    desc_addr,
+    desc_insts,
+    desc_tag,
+    ax_cfg_width,
+    ax_cfg_height,
+    ax_cfg_format,
+    ax_cfg_flags,
+    ax_cfg_insts,
+    ax_cfg_clear_color,
+    ax_cfg_clear_depth,
+    ax_cfg_clear_stencil,
+    ax_cfg_window,
+    ax_cfg_st_count,
+    ax_cfg_color_addr,
+    ax_cfg_color_pitch,
+    ax_cfg_samp_addr,
+    ax_cfg_zs_addr,
+    ax_cfg_ring_addr,
+    ax_cfg_ring_size,
+    ax_cfg_list_wm,
+    ax_cfg_prim_base,
+    ax_cfg_prim_blocks,
+    ax_cfg_prim_wm,
+    ax_cfg_rec_base,
+    ax_cfg_bmp_base,
+    ax_st_valid,
+    ax_st_index,
+    ax_st_data,
+    ax_job_start,
+    ax_abort,
+    ax_abort_drain,
+    ax_abort_shown,
+    ax_owe,
+    ax_tag
 );
 
   // The shared definitions hold constants of every unit
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [QM_INST_W-1:0] strap_inst;
+  // APB writes
+  input wire [QM_APB_DATA_W-1:0] pwdata;
+  input wire wr_ctrl;
+  input wire wr_desc_lo;
+  input wire wr_desc_hi;
+  // Fetch port of the read path
+  output wire fetch_ar_valid;
+  input wire fetch_ar_ready;
+  output wire [QM_ADDR_W-1:0] fetch_ar_addr;
+  output wire [QM_LEN_W-1:0] fetch_ar_len;
+  input wire fetch_r_valid;
+  input wire [QM_DATA_W-1:0] fetch_r_data;
+  // Abort sources and idle reports
+  input wire axi_err;
+  input wire ts_ax_done;
+  input wire ts_ax_oom;
+  input wire ts_ax_reserve;
+  input wire ts_ax_abort;
+  input wire [QM_INSTS-1:0] sb_abort;
+  input wire [QM_INSTS-1:0] sb_active;
+  input wire [QM_INSTS-1:0] sb_owed;
+  input wire [QM_INSTS*QM_JOB_TAG_W-1:0] sb_tag;
+  input wire all_units_idle;
+  input wire rd_idle;
+  input wire wr_idle;
+  // Job status
+  output wire start_ok;
+  output wire start_refused;
+  output wire insts_refused;
+  output wire remote_abort;
+  output wire abort_ending;
+  output wire abort_finish;
+  output wire done;
+  output wire busy;
+  output wire fetching;
+  output wire abort_done;
+  output wire [QM_ADDR_W-1:QM_BLOCK_LOG2] desc_addr;
+  output wire [QM_INSTS_W-1:0] desc_insts;
+  output wire [QM_JOB_TAG_W-1:0] desc_tag;
+  // Job configuration and state broadcast
+  output wire [QM_PCOORD_W-1:0] ax_cfg_width;
+  output wire [QM_PCOORD_W-1:0] ax_cfg_height;
+  output wire ax_cfg_format;
+  output wire [QM_PR_FLAGS_W-1:0] ax_cfg_flags;
+  output wire [QM_INSTS_W-1:0] ax_cfg_insts;
+  output wire [QM_COLOR_W-1:0] ax_cfg_clear_color;
+  output wire [QM_Z_W-1:0] ax_cfg_clear_depth;
+  output wire [QM_S_W-1:0] ax_cfg_clear_stencil;
+  output wire [QM_SEQ_W-1:0] ax_cfg_window;
+  output wire [QM_STATE_CNT_W-1:0] ax_cfg_st_count;
+  output wire [QM_ADDR_W-1:0] ax_cfg_color_addr;
+  output wire [QM_CFG_WORD_W-1:0] ax_cfg_color_pitch;
+  output wire [QM_ADDR_W-1:0] ax_cfg_samp_addr;
+  output wire [QM_ADDR_W-1:0] ax_cfg_zs_addr;
+  output wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_ring_addr;
+  output wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_ring_size;
+  output wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_list_wm;
+  output wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_prim_base;
+  output wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_prim_blocks;
+  output wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_prim_wm;
+  output wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_rec_base;
+  output wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_bmp_base;
+  output wire ax_st_valid;
+  output wire [QM_STATE_W-1:0] ax_st_index;
+  output wire [QM_STE_W-1:0] ax_st_data;
+  output wire ax_job_start;
+  output wire ax_abort;
+  output wire ax_abort_drain;
+  output wire ax_abort_shown;
+  output wire [QM_INSTS-1:0] ax_owe;
+  output wire [QM_JOB_TAG_W-1:0] ax_tag;
 
   // ---------------------------------------------------------------------------
   // Job states

@@ -7,15 +7,24 @@ module qm_axi_regs_rbuf #(
     parameter integer DEPTH = 16,
     parameter integer PTR_W = $clog2(DEPTH)
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             flush,
-    input  wire             in_valid,
-    input  wire [WIDTH-1:0] in_data,
-    output wire             out_valid,
-    input  wire             out_ready,
-    output wire [WIDTH-1:0] out_data
+    clk,
+    rst_n,
+    flush,
+    in_valid,
+    in_data,
+    out_valid,
+    out_ready,
+    out_data
 );
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire in_valid;
+  input wire [WIDTH-1:0] in_data;
+  output wire out_valid;
+  input wire out_ready;
+  output wire [WIDTH-1:0] out_data;
 
   // Writes are never refused: the issuer reserves room for every burst.
 

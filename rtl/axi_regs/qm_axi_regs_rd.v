@@ -7,43 +7,75 @@
 module qm_axi_regs_rd #(
     parameter integer REQS = 5
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
-    input  wire                flush,
-    input  wire                hold,
-    input  wire [    REQS-1:0] req_valid,
-    output wire [    REQS-1:0] req_ready,
-    input  wire [ REQS*40-1:0] req_addr,
-    input  wire [  REQS*2-1:0] req_len,
-    output wire [    REQS-1:0] ret_valid,
-    input  wire [    REQS-1:0] ret_ready,
-    output wire [REQS*256-1:0] ret_data,
-    output wire [    REQS-1:0] ret_last,
-    output wire [  REQS*2-1:0] ret_resp,
-    output wire                m_axi_arvalid,
-    input  wire                m_axi_arready,
-    output wire [         3:0] m_axi_arid,
-    output wire [        39:0] m_axi_araddr,
-    output wire [         7:0] m_axi_arlen,
-    output wire [         2:0] m_axi_arsize,
-    output wire [         1:0] m_axi_arburst,
-    input  wire                m_axi_rvalid,
-    output wire                m_axi_rready,
-    input  wire [         3:0] m_axi_rid,
-    input  wire [       255:0] m_axi_rdata,
-    input  wire [         1:0] m_axi_rresp,
-    input  wire                m_axi_rlast,
-    output wire                err_valid,
-    output wire [         2:0] err_class,
-    output wire [        39:0] err_addr,
-    output wire [         1:0] err_resp,
-    output wire                idle
+    clk,
+    rst_n,
+    flush,
+    hold,
+    req_valid,
+    req_ready,
+    req_addr,
+    req_len,
+    ret_valid,
+    ret_ready,
+    ret_data,
+    ret_last,
+    ret_resp,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_rvalid,
+    m_axi_rready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    err_valid,
+    err_class,
+    err_addr,
+    err_resp,
+    idle
 );
 
   // The shared definitions hold constants of every unit
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire hold;
+  input wire [REQS-1:0] req_valid;
+  output wire [REQS-1:0] req_ready;
+  input wire [REQS*QM_ADDR_W-1:0] req_addr;
+  input wire [REQS*QM_LEN_W-1:0] req_len;
+  output wire [REQS-1:0] ret_valid;
+  input wire [REQS-1:0] ret_ready;
+  output wire [REQS*QM_DATA_W-1:0] ret_data;
+  output wire [REQS-1:0] ret_last;
+  output wire [REQS*QM_RESP_W-1:0] ret_resp;
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+  output wire [QM_AXI_ID_W-1:0] m_axi_arid;
+  output wire [QM_ADDR_W-1:0] m_axi_araddr;
+  output wire [QM_AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [QM_AXI_SIZE_W-1:0] m_axi_arsize;
+  output wire [QM_AXI_BURST_W-1:0] m_axi_arburst;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+  input wire [QM_AXI_ID_W-1:0] m_axi_rid;
+  input wire [QM_DATA_W-1:0] m_axi_rdata;
+  input wire [QM_RESP_W-1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+  output wire err_valid;
+  output wire [QM_CLS_W-1:0] err_class;
+  output wire [QM_ADDR_W-1:0] err_addr;
+  output wire [QM_RESP_W-1:0] err_resp;
+  output wire idle;
 
   // Requesters 0 and 1 share the control class, the others map one to one
   localparam integer CLASSES = 4;

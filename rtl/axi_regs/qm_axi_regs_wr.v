@@ -7,47 +7,83 @@
 module qm_axi_regs_wr #(
     parameter integer CLIENTS = 3
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   flush,
-    input  wire [    CLIENTS-1:0] aw_valid,
-    output wire [    CLIENTS-1:0] aw_ready,
-    input  wire [ CLIENTS*40-1:0] aw_addr,
-    input  wire [  CLIENTS*2-1:0] aw_len,
-    input  wire [    CLIENTS-1:0] w_valid,
-    output wire [    CLIENTS-1:0] w_ready,
-    input  wire [CLIENTS*256-1:0] w_data,
-    input  wire [ CLIENTS*32-1:0] w_strb,
-    input  wire [    CLIENTS-1:0] w_last,
-    output wire [    CLIENTS-1:0] b_valid,
-    output wire [  CLIENTS*2-1:0] b_resp,
-    output wire                   m_axi_awvalid,
-    input  wire                   m_axi_awready,
-    output wire [            3:0] m_axi_awid,
-    output wire [           39:0] m_axi_awaddr,
-    output wire [            7:0] m_axi_awlen,
-    output wire [            2:0] m_axi_awsize,
-    output wire [            1:0] m_axi_awburst,
-    output wire                   m_axi_wvalid,
-    input  wire                   m_axi_wready,
-    output wire [          255:0] m_axi_wdata,
-    output wire [           31:0] m_axi_wstrb,
-    output wire                   m_axi_wlast,
-    input  wire                   m_axi_bvalid,
-    output wire                   m_axi_bready,
-    input  wire [            3:0] m_axi_bid,
-    input  wire [            1:0] m_axi_bresp,
-    output wire                   err_valid,
-    output wire [            2:0] err_class,
-    output wire [           39:0] err_addr,
-    output wire [            1:0] err_resp,
-    output wire                   idle
+    clk,
+    rst_n,
+    flush,
+    aw_valid,
+    aw_ready,
+    aw_addr,
+    aw_len,
+    w_valid,
+    w_ready,
+    w_data,
+    w_strb,
+    w_last,
+    b_valid,
+    b_resp,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bid,
+    m_axi_bresp,
+    err_valid,
+    err_class,
+    err_addr,
+    err_resp,
+    idle
 );
 
   // The shared definitions hold constants of every unit
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire [CLIENTS-1:0] aw_valid;
+  output wire [CLIENTS-1:0] aw_ready;
+  input wire [CLIENTS*QM_ADDR_W-1:0] aw_addr;
+  input wire [CLIENTS*QM_LEN_W-1:0] aw_len;
+  input wire [CLIENTS-1:0] w_valid;
+  output wire [CLIENTS-1:0] w_ready;
+  input wire [CLIENTS*QM_DATA_W-1:0] w_data;
+  input wire [CLIENTS*QM_STRB_W-1:0] w_strb;
+  input wire [CLIENTS-1:0] w_last;
+  output wire [CLIENTS-1:0] b_valid;
+  output wire [CLIENTS*QM_RESP_W-1:0] b_resp;
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [QM_AXI_ID_W-1:0] m_axi_awid;
+  output wire [QM_ADDR_W-1:0] m_axi_awaddr;
+  output wire [QM_AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [QM_AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [QM_AXI_BURST_W-1:0] m_axi_awburst;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  output wire [QM_DATA_W-1:0] m_axi_wdata;
+  output wire [QM_STRB_W-1:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  input wire [QM_AXI_ID_W-1:0] m_axi_bid;
+  input wire [QM_RESP_W-1:0] m_axi_bresp;
+  output wire err_valid;
+  output wire [QM_CLS_W-1:0] err_class;
+  output wire [QM_ADDR_W-1:0] err_addr;
+  output wire [QM_RESP_W-1:0] err_resp;
+  output wire idle;
 
   // Clients 0 and 1 write bins, client 2 stores tiles
   localparam integer AW_D = 2;

@@ -3,22 +3,33 @@
 // =============================================================================
 
 module qm_bin_walk (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         ax_abort,
-    output wire         bw_idle,
-    input  wire         su_bw_valid,
-    output wire         su_bw_ready,
-    input  wire [422:0] su_bw_data,
-    output wire         bw_lw_valid,
-    input  wire         bw_lw_ready,
-    output wire [ 84:0] bw_lw_data
+    clk,
+    rst_n,
+    ax_abort,
+    bw_idle,
+    su_bw_valid,
+    su_bw_ready,
+    su_bw_data,
+    bw_lw_valid,
+    bw_lw_ready,
+    bw_lw_data
 );
 
   // Shared definitions, most of them belong to other units
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  output wire bw_idle;
+  input wire su_bw_valid;
+  output wire su_bw_ready;
+  input wire [QM_BE_W-1:0] su_bw_data;
+  output wire bw_lw_valid;
+  input wire bw_lw_ready;
+  output wire [QM_BW_W-1:0] bw_lw_data;
 
   localparam integer W = 52;
   localparam integer FIFO_DEPTH = 4;

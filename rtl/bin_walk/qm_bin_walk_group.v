@@ -3,33 +3,55 @@
 // =============================================================================
 
 module qm_bin_walk_group (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         ax_abort,
-    output wire         busy,
-    input  wire         blk_valid,
-    output wire         blk_pop,
-    input  wire [  2:0] blk_kind,
-    input  wire         blk_last,
-    input  wire         blk_skip,
-    input  wire         blk_accept,
-    input  wire [ 27:0] blk_range,
-    input  wire [ 31:0] blk_seq,
-    input  wire [ 31:0] blk_ref,
-    input  wire [ 31:0] blk_box,
-    input  wire [ 74:0] blk_a,
-    input  wire [ 74:0] blk_b,
-    input  wire [155:0] blk_sab,
-    input  wire [155:0] blk_eg,
-    output wire         bw_lw_valid,
-    input  wire         bw_lw_ready,
-    output wire [ 84:0] bw_lw_data
+    clk,
+    rst_n,
+    ax_abort,
+    busy,
+    blk_valid,
+    blk_pop,
+    blk_kind,
+    blk_last,
+    blk_skip,
+    blk_accept,
+    blk_range,
+    blk_seq,
+    blk_ref,
+    blk_box,
+    blk_a,
+    blk_b,
+    blk_sab,
+    blk_eg,
+    bw_lw_valid,
+    bw_lw_ready,
+    bw_lw_data
 );
 
   // Shared definitions, most of them belong to other units
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  output wire busy;
+  input wire blk_valid;
+  output wire blk_pop;
+  input wire [QM_KIND_W-1:0] blk_kind;
+  input wire blk_last;
+  input wire blk_skip;
+  input wire blk_accept;
+  input wire [QM_BW_RANGE_W-1:0] blk_range;
+  input wire [QM_SEQ_W-1:0] blk_seq;
+  input wire [QM_REF_W-1:0] blk_ref;
+  input wire [QM_BW_BOX_W-1:0] blk_box;
+  input wire [QM_BW_AB_W-1:0] blk_a;
+  input wire [QM_BW_AB_W-1:0] blk_b;
+  input wire [QM_BW_EDGES_W-1:0] blk_sab;
+  input wire [QM_BW_EDGES_W-1:0] blk_eg;
+  output wire bw_lw_valid;
+  input wire bw_lw_ready;
+  output wire [QM_BW_W-1:0] bw_lw_data;
 
   localparam integer W = 52;
 

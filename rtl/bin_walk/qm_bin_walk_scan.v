@@ -3,44 +3,77 @@
 // =============================================================================
 
 module qm_bin_walk_scan (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         ax_abort,
-    input  wire         en,
-    output wire         busy,
-    input  wire         tri_valid,
-    output wire         tri_take,
-    input  wire [  2:0] tri_kind,
-    input  wire [ 31:0] tri_seq,
-    input  wire [ 31:0] tri_ref,
-    input  wire [ 31:0] tri_box,
-    input  wire [ 74:0] tri_a,
-    input  wire [ 74:0] tri_b,
-    input  wire [155:0] tri_sab,
-    input  wire [155:0] tri_fsx,
-    input  wire [155:0] tri_fsy,
-    input  wire [155:0] tri_emax,
-    input  wire [155:0] tri_emin,
-    input  wire [155:0] tri_eg,
-    output wire         blk_valid,
-    output wire [  2:0] blk_kind,
-    output wire         blk_last,
-    output wire         blk_skip,
-    output wire         blk_accept,
-    output wire [ 27:0] blk_range,
-    output wire [ 31:0] blk_seq,
-    output wire [ 31:0] blk_ref,
-    output wire [ 31:0] blk_box,
-    output wire [ 74:0] blk_a,
-    output wire [ 74:0] blk_b,
-    output wire [155:0] blk_sab,
-    output wire [155:0] blk_eg
+    clk,
+    rst_n,
+    ax_abort,
+    en,
+    busy,
+    tri_valid,
+    tri_take,
+    tri_kind,
+    tri_seq,
+    tri_ref,
+    tri_box,
+    tri_a,
+    tri_b,
+    tri_sab,
+    tri_fsx,
+    tri_fsy,
+    tri_emax,
+    tri_emin,
+    tri_eg,
+    blk_valid,
+    blk_kind,
+    blk_last,
+    blk_skip,
+    blk_accept,
+    blk_range,
+    blk_seq,
+    blk_ref,
+    blk_box,
+    blk_a,
+    blk_b,
+    blk_sab,
+    blk_eg
 );
 
   // Shared definitions, most of them belong to other units
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire en;
+  output wire busy;
+  input wire tri_valid;
+  output wire tri_take;
+  input wire [QM_KIND_W-1:0] tri_kind;
+  input wire [QM_SEQ_W-1:0] tri_seq;
+  input wire [QM_REF_W-1:0] tri_ref;
+  input wire [QM_BW_BOX_W-1:0] tri_box;
+  input wire [QM_BW_AB_W-1:0] tri_a;
+  input wire [QM_BW_AB_W-1:0] tri_b;
+  input wire [QM_BW_EDGES_W-1:0] tri_sab;
+  input wire [QM_BW_EDGES_W-1:0] tri_fsx;
+  input wire [QM_BW_EDGES_W-1:0] tri_fsy;
+  input wire [QM_BW_EDGES_W-1:0] tri_emax;
+  input wire [QM_BW_EDGES_W-1:0] tri_emin;
+  input wire [QM_BW_EDGES_W-1:0] tri_eg;
+  output wire blk_valid;
+  output wire [QM_KIND_W-1:0] blk_kind;
+  output wire blk_last;
+  output wire blk_skip;
+  output wire blk_accept;
+  output wire [QM_BW_RANGE_W-1:0] blk_range;
+  output wire [QM_SEQ_W-1:0] blk_seq;
+  output wire [QM_REF_W-1:0] blk_ref;
+  output wire [QM_BW_BOX_W-1:0] blk_box;
+  output wire [QM_BW_AB_W-1:0] blk_a;
+  output wire [QM_BW_AB_W-1:0] blk_b;
+  output wire [QM_BW_EDGES_W-1:0] blk_sab;
+  output wire [QM_BW_EDGES_W-1:0] blk_eg;
 
   localparam integer W = 52;
 

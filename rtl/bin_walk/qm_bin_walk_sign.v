@@ -3,13 +3,25 @@
 // =============================================================================
 
 module qm_bin_walk_sign (
-    input  wire        clk,
-    input  wire        en,
-    input  wire [51:0] val_sum,
-    input  wire [51:0] val_carry,
-    input  wire [51:0] offset,
-    output wire        neg
+    clk,
+    en,
+    val_sum,
+    val_carry,
+    offset,
+    neg
 );
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire en;
+  input wire [QM_BW_TERM_W-1:0] val_sum;
+  input wire [QM_BW_TERM_W-1:0] val_carry;
+  input wire [QM_BW_TERM_W-1:0] offset;
+  output wire neg;
 
   localparam integer W = 52;
   localparam integer HALF = 26;

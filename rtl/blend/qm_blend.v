@@ -3,44 +3,41 @@
 // =============================================================================
 
 module qm_blend (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          ax_abort,
-    input  wire          ax_cfg_format,
-    input  wire [  63:0] ax_cfg_clear_color,
-    input  wire          ax_st_valid,
-    input  wire [   7:0] ax_st_index,
-    input  wire [ 255:0] ax_st_data,
-    input  wire          or_rt_valid,
-    // The retire beat also carries the depth and flags for qm_zs
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 411:0] or_rt_data,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire          zs_rt_ready,
-    output wire          bl_rt_ready,
-    input  wire          zs_bl_late_valid,
-    input  wire [  15:0] zs_bl_late_pass,
-    output wire          bl_rs_done_valid,
-    output wire [   1:0] bl_rs_done_ctx,
-    output wire [   0:0] bl_rs_done_cslot,
-    input  wire          rs_bl_init_valid,
-    input  wire [   0:0] rs_bl_init_cslot,
-    input  wire          rs_bl_init_clear,
-    input  wire          rs_bl_rd_valid,
-    input  wire [   0:0] rs_bl_rd_cslot,
-    input  wire [   7:0] rs_bl_rd_addr,
-    output wire [1023:0] bl_rs_rd_data,
-    input  wire          rs_bl_wr_valid,
-    input  wire [   0:0] rs_bl_wr_cslot,
-    input  wire [   7:0] rs_bl_wr_addr,
-    input  wire [  15:0] rs_bl_wr_bank,
-    input  wire [   1:0] rs_bl_wr_half,
-    input  wire [1023:0] rs_bl_wr_data,
-    output wire          bl_ax_discard_err,
-    output wire          bl_idle,
-    output wire          bl_or_replay,
-    output wire          bl_obs_write_valid,
-    output wire [   7:0] bl_obs_write_tag
+    clk,
+    rst_n,
+    ax_abort,
+    ax_cfg_format,
+    ax_cfg_clear_color,
+    ax_st_valid,
+    ax_st_index,
+    ax_st_data,
+    or_rt_valid,
+    or_rt_data,
+    zs_rt_ready,
+    bl_rt_ready,
+    zs_bl_late_valid,
+    zs_bl_late_pass,
+    bl_rs_done_valid,
+    bl_rs_done_ctx,
+    bl_rs_done_cslot,
+    rs_bl_init_valid,
+    rs_bl_init_cslot,
+    rs_bl_init_clear,
+    rs_bl_rd_valid,
+    rs_bl_rd_cslot,
+    rs_bl_rd_addr,
+    bl_rs_rd_data,
+    rs_bl_wr_valid,
+    rs_bl_wr_cslot,
+    rs_bl_wr_addr,
+    rs_bl_wr_bank,
+    rs_bl_wr_half,
+    rs_bl_wr_data,
+    bl_ax_discard_err,
+    bl_idle,
+    bl_or_replay,
+    bl_obs_write_valid,
+    bl_obs_write_tag
 );
 
   // Shared header, most of it unused here
@@ -48,6 +45,45 @@ module qm_blend (
   `include "qm_defs.vh"
   `include "../blend/qm_blend_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire ax_cfg_format;
+  input wire [QM_COLOR_W-1:0] ax_cfg_clear_color;
+  input wire ax_st_valid;
+  input wire [QM_STATE_W-1:0] ax_st_index;
+  input wire [QM_STE_W-1:0] ax_st_data;
+  input wire or_rt_valid;
+  // The retire beat also carries the depth and flags for qm_zs
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [QM_RT_W-1:0] or_rt_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire zs_rt_ready;
+  output wire bl_rt_ready;
+  input wire zs_bl_late_valid;
+  input wire [QM_QUAD_MASK_W-1:0] zs_bl_late_pass;
+  output wire bl_rs_done_valid;
+  output wire [QM_CTX_W-1:0] bl_rs_done_ctx;
+  output wire [QM_CSLOT_W-1:0] bl_rs_done_cslot;
+  input wire rs_bl_init_valid;
+  input wire [QM_CSLOT_W-1:0] rs_bl_init_cslot;
+  input wire rs_bl_init_clear;
+  input wire rs_bl_rd_valid;
+  input wire [QM_CSLOT_W-1:0] rs_bl_rd_cslot;
+  input wire [QM_QPOS_W-1:0] rs_bl_rd_addr;
+  output wire [BL_QUAD_W-1:0] bl_rs_rd_data;
+  input wire rs_bl_wr_valid;
+  input wire [QM_CSLOT_W-1:0] rs_bl_wr_cslot;
+  input wire [QM_QPOS_W-1:0] rs_bl_wr_addr;
+  input wire [QM_QUAD_MASK_W-1:0] rs_bl_wr_bank;
+  input wire [QM_SLOT_HALF_W-1:0] rs_bl_wr_half;
+  input wire [BL_QUAD_W-1:0] rs_bl_wr_data;
+  output wire bl_ax_discard_err;
+  output wire bl_idle;
+  output wire bl_or_replay;
+  output wire bl_obs_write_valid;
+  output wire [QM_TAG_W-1:0] bl_obs_write_tag;
 
   // ---------------------------------------------------------------------------
   // Local fields

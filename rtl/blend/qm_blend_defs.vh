@@ -62,3 +62,4 @@ localparam integer BL_BANKS      = 16;           // one per sample of a quad
 localparam integer BL_WORDS      = 256;
 localparam integer BL_WADDR_W    = 8;
 localparam integer BL_QUAD_W     = BL_BANKS * QM_COLOR_W;
+localparam integer BL_RADDR_W    = 2 * BL_WADDR_W; // low and high bank addresses

@@ -3,23 +3,23 @@
 // =============================================================================
 
 module qm_blend_f16 (
-    input  wire        clk,
-    input  wire [63:0] src_s1,
-    input  wire [63:0] const_s1,
-    input  wire [63:0] dst_s2,
-    input  wire [ 3:0] srcc_s3,
-    input  wire [ 3:0] dstc_s3,
-    input  wire [ 3:0] srca_s3,
-    input  wire [ 3:0] dsta_s3,
-    input  wire [ 2:0] opc_s5,
-    input  wire [ 2:0] opa_s5,
-    input  wire [ 2:0] opc_s8,
-    input  wire [ 2:0] opa_s8,
-    input  wire [ 2:0] opc_s9,
-    input  wire [ 2:0] opa_s9,
-    input  wire        blend_en_s9,
-    input  wire [ 3:0] wmask_s9,
-    output wire [63:0] result_s10
+    clk,
+    src_s1,
+    const_s1,
+    dst_s2,
+    srcc_s3,
+    dstc_s3,
+    srca_s3,
+    dsta_s3,
+    opc_s5,
+    opa_s5,
+    opc_s8,
+    opa_s8,
+    opc_s9,
+    opa_s9,
+    blend_en_s9,
+    wmask_s9,
+    result_s10
 );
 
   // Shared header, most of it unused here
@@ -27,6 +27,24 @@ module qm_blend_f16 (
   `include "qm_defs.vh"
   `include "../blend/qm_blend_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire [QM_COLOR_W-1:0] src_s1;
+  input wire [QM_COLOR_W-1:0] const_s1;
+  input wire [QM_COLOR_W-1:0] dst_s2;
+  input wire [QM_BF_W-1:0] srcc_s3;
+  input wire [QM_BF_W-1:0] dstc_s3;
+  input wire [QM_BF_W-1:0] srca_s3;
+  input wire [QM_BF_W-1:0] dsta_s3;
+  input wire [QM_BO_W-1:0] opc_s5;
+  input wire [QM_BO_W-1:0] opa_s5;
+  input wire [QM_BO_W-1:0] opc_s8;
+  input wire [QM_BO_W-1:0] opa_s8;
+  input wire [QM_BO_W-1:0] opc_s9;
+  input wire [QM_BO_W-1:0] opa_s9;
+  input wire blend_en_s9;
+  input wire [QM_WMASK_W-1:0] wmask_s9;
+  output wire [QM_COLOR_W-1:0] result_s10;
 
   // Function temporaries are wider than the bits they return
   /* verilator lint_off UNUSEDSIGNAL */

@@ -3,16 +3,16 @@
 // =============================================================================
 
 module qm_blend_slot (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          cmd_valid,
-    input  wire [   7:0] cmd_addr,
-    input  wire [  15:0] cmd_bank,
-    input  wire [   1:0] cmd_half,
-    input  wire [1023:0] wr_data,
-    input  wire          rd_en,
-    input  wire [  15:0] rd_addr,
-    output wire [1023:0] rd_data
+    clk,
+    rst_n,
+    cmd_valid,
+    cmd_addr,
+    cmd_bank,
+    cmd_half,
+    wr_data,
+    rd_en,
+    rd_addr,
+    rd_data
 );
 
   // Shared header, most of it unused here
@@ -20,6 +20,17 @@ module qm_blend_slot (
   `include "qm_defs.vh"
   `include "../blend/qm_blend_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire cmd_valid;
+  input wire [BL_WADDR_W-1:0] cmd_addr;
+  input wire [BL_BANKS-1:0] cmd_bank;
+  input wire [QM_SLOT_HALF_W-1:0] cmd_half;
+  input wire [BL_QUAD_W-1:0] wr_data;
+  input wire rd_en;
+  input wire [BL_RADDR_W-1:0] rd_addr;
+  output wire [BL_QUAD_W-1:0] rd_data;
 
   // ---------------------------------------------------------------------------
   // Write command register

@@ -3,25 +3,39 @@
 // =============================================================================
 
 module qm_blend_u8 (
-    input  wire        clk,
-    input  wire [63:0] src_s1,
-    input  wire [63:0] const_s1,
-    input  wire [31:0] dst_s2,
-    input  wire [ 3:0] srcc_s4,
-    input  wire [ 3:0] dstc_s4,
-    input  wire [ 3:0] srca_s4,
-    input  wire [ 3:0] dsta_s4,
-    input  wire [ 2:0] opc_s4,
-    input  wire [ 2:0] opa_s4,
-    input  wire        blend_en_s4,
-    input  wire [ 3:0] wmask_s4,
-    output wire [31:0] result_s10
+    clk,
+    src_s1,
+    const_s1,
+    dst_s2,
+    srcc_s4,
+    dstc_s4,
+    srca_s4,
+    dsta_s4,
+    opc_s4,
+    opa_s4,
+    blend_en_s4,
+    wmask_s4,
+    result_s10
 );
 
   // Shared header, most of it unused here
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire [QM_COLOR_W-1:0] src_s1;
+  input wire [QM_COLOR_W-1:0] const_s1;
+  input wire [QM_RGBA8_W-1:0] dst_s2;
+  input wire [QM_BF_W-1:0] srcc_s4;
+  input wire [QM_BF_W-1:0] dstc_s4;
+  input wire [QM_BF_W-1:0] srca_s4;
+  input wire [QM_BF_W-1:0] dsta_s4;
+  input wire [QM_BO_W-1:0] opc_s4;
+  input wire [QM_BO_W-1:0] opa_s4;
+  input wire blend_en_s4;
+  input wire [QM_WMASK_W-1:0] wmask_s4;
+  output wire [QM_RGBA8_W-1:0] result_s10;
 
   localparam [7:0] U8_ONE = 8'd255;
   localparam integer U8_SCALED_W = 34;

@@ -8,19 +8,32 @@ module qm_csa_sum9 #(
     // 0: the tree takes the terms as they come, three stages.
     parameter integer IN_REG = 0
 ) (
-    input  wire             clk,
-    input  wire             en,
-    input  wire [WIDTH-1:0] op0,
-    input  wire [WIDTH-1:0] op1,
-    input  wire [WIDTH-1:0] op2,
-    input  wire [WIDTH-1:0] op3,
-    input  wire [WIDTH-1:0] op4,
-    input  wire [WIDTH-1:0] op5,
-    input  wire [WIDTH-1:0] op6,
-    input  wire [WIDTH-1:0] op7,
-    input  wire [WIDTH-1:0] op8,
-    output wire [WIDTH-1:0] sum
+    clk,
+    en,
+    op0,
+    op1,
+    op2,
+    op3,
+    op4,
+    op5,
+    op6,
+    op7,
+    op8,
+    sum
 );
+
+  input wire clk;
+  input wire en;
+  input wire [WIDTH-1:0] op0;
+  input wire [WIDTH-1:0] op1;
+  input wire [WIDTH-1:0] op2;
+  input wire [WIDTH-1:0] op3;
+  input wire [WIDTH-1:0] op4;
+  input wire [WIDTH-1:0] op5;
+  input wire [WIDTH-1:0] op6;
+  input wire [WIDTH-1:0] op7;
+  input wire [WIDTH-1:0] op8;
+  output wire [WIDTH-1:0] sum;
 
   localparam integer W = WIDTH;
   localparam integer HALF = WIDTH / 2;

@@ -7,17 +7,33 @@ module qm_fifo_clr #(
     parameter integer DEPTH = 4,
     parameter integer CNT_W = $clog2(DEPTH + 1)
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             clear,
-    input  wire             in_valid,
-    output wire             in_ready,
-    input  wire [WIDTH-1:0] in_data,
-    output wire             out_valid,
-    input  wire             out_ready,
-    output wire [WIDTH-1:0] out_data,
-    output wire [CNT_W-1:0] count
+    clk,
+    rst_n,
+    clear,
+    in_valid,
+    in_ready,
+    in_data,
+    out_valid,
+    out_ready,
+    out_data,
+    count
 );
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire in_valid;
+  output wire in_ready;
+  input wire [WIDTH-1:0] in_data;
+  output wire out_valid;
+  input wire out_ready;
+  output wire [WIDTH-1:0] out_data;
+  output wire [CNT_W-1:0] count;
 
   localparam integer PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam integer LAST = DEPTH - 1;

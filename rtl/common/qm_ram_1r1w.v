@@ -11,15 +11,29 @@ module qm_ram_1r1w #(
     parameter integer MASK_W = 1,
     parameter integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  wire              clk,
-    input  wire              wr_en,
-    input  wire [ADDR_W-1:0] wr_addr,
-    input  wire [WIDTH-1:0]  wr_data,
-    input  wire [MASK_W-1:0] wr_mask,
-    input  wire              rd_en,
-    input  wire [ADDR_W-1:0] rd_addr,
-    output wire [WIDTH-1:0]  rd_data
+    clk,
+    wr_en,
+    wr_addr,
+    wr_data,
+    wr_mask,
+    rd_en,
+    rd_addr,
+    rd_data
 );
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire wr_en;
+  input wire [ADDR_W-1:0] wr_addr;
+  input wire [WIDTH-1:0] wr_data;
+  input wire [MASK_W-1:0] wr_mask;
+  input wire rd_en;
+  input wire [ADDR_W-1:0] rd_addr;
+  output wire [WIDTH-1:0] rd_data;
 
   localparam integer GRAN = WIDTH / MASK_W;
 

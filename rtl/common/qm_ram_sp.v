@@ -7,13 +7,25 @@ module qm_ram_sp #(
     parameter integer WIDTH  = 64,
     parameter integer ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  wire              clk,
-    input  wire              en,
-    input  wire              wr,
-    input  wire [ADDR_W-1:0] addr,
-    input  wire [WIDTH-1:0]  wr_data,
-    output wire [WIDTH-1:0]  rd_data
+    clk,
+    en,
+    wr,
+    addr,
+    wr_data,
+    rd_data
 );
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire en;
+  input wire wr;
+  input wire [ADDR_W-1:0] addr;
+  input wire [WIDTH-1:0] wr_data;
+  output wire [WIDTH-1:0] rd_data;
 
 `ifdef QM_ASAP7_MACROS
   // ---------------------------------------------------------------------------

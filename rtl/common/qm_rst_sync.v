@@ -5,10 +5,14 @@
 module qm_rst_sync #(
     parameter integer STAGES = 2
 ) (
-    input  wire clk,
-    input  wire rst_n_in,
-    output wire rst_n_out
+    clk,
+    rst_n_in,
+    rst_n_out
 );
+
+  input wire clk;
+  input wire rst_n_in;
+  output wire rst_n_out;
 
   reg [STAGES-1:0] sync_q;
 

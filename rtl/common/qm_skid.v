@@ -7,15 +7,24 @@
 module qm_skid #(
     parameter integer WIDTH = 32
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             in_valid,
-    output wire             in_ready,
-    input  wire [WIDTH-1:0] in_data,
-    output wire             out_valid,
-    input  wire             out_ready,
-    output wire [WIDTH-1:0] out_data
+    clk,
+    rst_n,
+    in_valid,
+    in_ready,
+    in_data,
+    out_valid,
+    out_ready,
+    out_data
 );
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  output wire in_ready;
+  input wire [WIDTH-1:0] in_data;
+  output wire out_valid;
+  input wire out_ready;
+  output wire [WIDTH-1:0] out_data;
 
   reg             out_valid_q;
   reg [WIDTH-1:0] out_data_q;

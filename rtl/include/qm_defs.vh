@@ -22,6 +22,9 @@ localparam integer QM_HIZ_BLK_W      = 4;            // 8x8 block in tile {by[1:
 localparam integer QM_SAMPLES        = 4;            // 4x MSAA
 localparam integer QM_QUAD_MASK_W    = 16;           // bit 4*pixel + sample
 localparam integer QM_STAMP_MASK_W   = 64;           // bit 16*quad + 4*pixel + sample
+localparam integer QM_QUAD_PIX       = 4;            // pixels of a quad
+localparam integer QM_STAMP_QUADS    = 4;            // quads of a 4x4 stamp
+localparam integer QM_HIZ_BLOCKS     = 16;           // 8x8 blocks of a tile
 
 // Sample positions in 1/16 pixel from the pixel corner
 localparam [3:0] QM_SPOS_X0 = 4'd6;
@@ -49,6 +52,11 @@ localparam integer QM_TAG_W          = 8;            // 256 quads in flight
 localparam integer QM_TAGS           = 256;
 localparam integer QM_INST_W         = 2;
 localparam integer QM_INSTS          = 4;
+localparam integer QM_INSTS_W        = QM_INST_W + 1; // instance count, 1 to 4
+localparam integer QM_STATE_CNT_W    = QM_STATE_W + 1; // state entries, 0 to 256
+localparam integer QM_JOB_TAG_W      = 4;            // DESC_LO.TAG
+localparam integer QM_CFG_WORD_W     = 32;           // job configuration word
+localparam integer QM_PHASE_W        = 3;            // tile scheduler phase
 
 // -----------------------------------------------------------------------------
 // Memory
@@ -61,8 +69,17 @@ localparam integer QM_RESP_W         = 2;
 localparam integer QM_AXI_ID_W       = 4;
 localparam integer QM_BLOCK_BYTES    = 128;
 localparam integer QM_BLOCK_NUM_W    = 32;           // block number = address >> 7
+localparam integer QM_BLOCK_LOG2     = 7;
+localparam integer QM_BLOCK_AW       = QM_ADDR_W - QM_BLOCK_LOG2; // address of a block
+localparam integer QM_BLOCK_W        = QM_BLOCK_BYTES * 8;
+localparam integer QM_AXI_LEN_W      = 8;
+localparam integer QM_AXI_SIZE_W     = 3;
+localparam integer QM_AXI_BURST_W    = 2;
+localparam integer QM_APB_ADDR_W     = 12;
+localparam integer QM_APB_DATA_W     = 32;
 
 // Traffic classes, also the AXI ID
+localparam integer QM_CLS_W          = 3;
 localparam [2:0] QM_CLS_CONTROL      = 3'd0;
 localparam [2:0] QM_CLS_RFETCH       = 3'd1;
 localparam [2:0] QM_CLS_TLOAD        = 3'd2;
@@ -99,6 +116,7 @@ localparam integer QM_BEAT_V1_LSB    = 72;
 localparam integer QM_BEAT_V2_LSB    = 144;
 localparam integer QM_BEAT_SEQ_LSB   = 216;
 localparam integer QM_BEAT_STATE_LSB = 248;
+localparam integer QM_TRI_VERT_W     = 3 * QM_VERT_W; // three vertices
 
 // -----------------------------------------------------------------------------
 // Primitive record: prim_in -> prim_wr -> setup (binning),
@@ -168,6 +186,7 @@ localparam integer QM_BW_KIND_LSB    = 0;            // TRI, TRI_LAST, PRIM_END,
 localparam integer QM_BW_GX_LSB      = 3;            // group x = tile x >> 1
 localparam integer QM_BW_GY_LSB      = 10;           // group y = tile y >> 1
 localparam integer QM_BW_MASK_LSB    = 17;           // bit 2*(ty&1) + (tx&1)
+localparam integer QM_BW_MASK_W      = 4;
 localparam integer QM_BW_SEQ_LSB     = 21;
 localparam integer QM_BW_REF_LSB     = 53;
 localparam integer QM_BW_W           = 85;
@@ -263,6 +282,8 @@ localparam integer QM_TC_W           = 26;
 localparam integer QM_ZS_SAMPLE_W    = 32;           // {stencil, depth}
 localparam integer QM_ZS_STAMP_W     = 2048;         // 64 samples of a stamp
 localparam integer QM_COLOR_W        = 64;           // one sample slot word
+localparam integer QM_SLOT_HALF_W    = 2;            // half-word enables of a slot write
+localparam integer QM_ZSOP_W         = 2;
 localparam [1:0] QM_ZSOP_CLEAR       = 2'd0;
 localparam [1:0] QM_ZSOP_WRITE       = 2'd1;
 localparam [1:0] QM_ZSOP_READ        = 2'd2;
@@ -270,6 +291,7 @@ localparam [1:0] QM_ZSOP_READ        = 2'd2;
 // Color formats
 localparam integer QM_FMT_RGBA8      = 0;
 localparam integer QM_FMT_RGBA16F    = 1;
+localparam integer QM_RGBA8_W        = 32;           // one RGBA8 sample
 
 // -----------------------------------------------------------------------------
 // State table entry (32 bytes in memory, broadcast as one 256-bit word)
@@ -309,6 +331,12 @@ localparam integer QM_SF_FAIL_LSB    = 27;
 localparam integer QM_SF_ZFAIL_LSB   = 30;
 localparam integer QM_SF_ZPASS_LSB   = 33;
 localparam integer QM_SF_W           = 36;
+
+// Field widths of the encodings below
+localparam integer QM_CMP_W          = 3;
+localparam integer QM_BF_W           = 4;
+localparam integer QM_BO_W           = 3;
+localparam integer QM_WMASK_W        = 4;
 
 localparam [1:0] QM_CULL_NONE        = 2'd0;
 localparam [1:0] QM_CULL_BACK        = 2'd1;
@@ -373,8 +401,10 @@ localparam integer QM_SB_W           = 79;
 // -----------------------------------------------------------------------------
 // qm_prim_in: input drop cause reported to qm_axi_regs
 // -----------------------------------------------------------------------------
+localparam integer QM_DROP_W         = 2;
 localparam [1:0] QM_DROP_SEQ         = 2'd1;         // sequence number not increasing
 localparam [1:0] QM_DROP_STATE       = 2'd2;         // state handle >= st_count
+localparam integer QM_CULL_CAUSE_W   = 4;            // zero area, facing, guard band, scissor
 
 // -----------------------------------------------------------------------------
 // qm_setup: binning edges to qm_bin_walk (su_bw), C at the first 8x8-tile block
@@ -390,3 +420,36 @@ localparam integer QM_BE_E0_LSB      = 99;           // QM_EDGE_* layout
 localparam integer QM_BE_E1_LSB      = 207;
 localparam integer QM_BE_E2_LSB      = 315;
 localparam integer QM_BE_W           = 423;
+
+// -----------------------------------------------------------------------------
+// qm_setup: vertex differences, edge products and the slope divider
+// -----------------------------------------------------------------------------
+localparam integer QM_SU_DIFF_W      = 25;           // vertex difference
+localparam integer QM_SU_PROD_W      = 52;           // sum of two products
+localparam integer QM_SU_DIV_W       = 49;           // divisor and dividend window
+localparam integer QM_SU_RES_W       = 51;           // residual, carry-save halves
+localparam integer QM_SU_QUO_W       = 55;           // quotient digits, plus and minus
+localparam integer QM_SU_PLANE_W     = 74;           // delayed plane record
+
+// -----------------------------------------------------------------------------
+// qm_bin_walk: block scan
+// -----------------------------------------------------------------------------
+localparam integer QM_BW_TERM_W      = 52;           // edge value of one edge
+localparam integer QM_BW_EDGES_W     = 3 * QM_BW_TERM_W;
+localparam integer QM_BW_AB_W        = 75;           // A or B of three edges
+localparam integer QM_BW_BOX_W       = 4 * QM_TCOORD_W;
+localparam integer QM_BW_RANGE_W     = 28;           // block range of the scan
+
+// -----------------------------------------------------------------------------
+// qm_list_wr: tail cache records and list entries
+// -----------------------------------------------------------------------------
+localparam integer QM_LW_BANKS       = 4;
+localparam integer QM_LW_OFF_W       = 7;            // byte offset in a list block
+localparam integer QM_LW_COUNT_W     = 32;           // entries of a tile list
+localparam integer QM_LW_REC_W       = 256;          // tile record in memory
+localparam integer QM_LW_LOAD_W      = 103;          // head, tail, offset and count
+localparam integer QM_LW_PREV_W      = 64;           // {ref, seq} of the last entry
+localparam integer QM_LW_ENTRY_W     = 80;           // two varints
+localparam integer QM_LW_ENTRY_LEN_W = 4;            // entry bytes
+localparam integer QM_LW_SRC_W       = 2;
+localparam integer QM_LW_DUMP_W      = 8;            // bitmap beat

@@ -8,37 +8,63 @@ module qm_list_alloc #(
     parameter integer CHUNK_BEATS = 4,
     parameter integer BUF_W       = $clog2(BUF)
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
-    input  wire [        39:0] cfg_ring_addr,
-    input  wire [        31:0] cfg_ring_size,
-    input  wire [        31:0] cfg_list_wm,
-    input  wire                job_start,
-    input  wire                epoch_release,
-    input  wire                job_abort,
-    input  wire [   BANKS-1:0] req,
-    output wire [   BANKS-1:0] grant,
-    output wire [BANKS*32-1:0] block,
-    output wire                stop_req,
-    output wire                oom,
-    output wire                idle,
-    output wire [        31:0] free_count,
-    output wire [        31:0] used_count,
-    output wire                mc_ar_valid,
-    input  wire                mc_ar_ready,
-    output wire [        39:0] mc_ar_addr,
-    output wire [         1:0] mc_ar_len,
-    input  wire                mc_r_valid,
-    output wire                mc_r_ready,
-    input  wire [       255:0] mc_r_data,
-    input  wire                mc_r_last,
-    input  wire [         1:0] mc_r_resp
+    clk,
+    rst_n,
+    cfg_ring_addr,
+    cfg_ring_size,
+    cfg_list_wm,
+    job_start,
+    epoch_release,
+    job_abort,
+    req,
+    grant,
+    block,
+    stop_req,
+    oom,
+    idle,
+    free_count,
+    used_count,
+    mc_ar_valid,
+    mc_ar_ready,
+    mc_ar_addr,
+    mc_ar_len,
+    mc_r_valid,
+    mc_r_ready,
+    mc_r_data,
+    mc_r_last,
+    mc_r_resp
 );
 
   // Shared definitions, most of which this module does not use
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [QM_ADDR_W-1:0] cfg_ring_addr;
+  input wire [QM_CFG_WORD_W-1:0] cfg_ring_size;
+  input wire [QM_CFG_WORD_W-1:0] cfg_list_wm;
+  input wire job_start;
+  input wire epoch_release;
+  input wire job_abort;
+  input wire [BANKS-1:0] req;
+  output wire [BANKS-1:0] grant;
+  output wire [BANKS*QM_BLOCK_NUM_W-1:0] block;
+  output wire stop_req;
+  output wire oom;
+  output wire idle;
+  output wire [QM_LW_COUNT_W-1:0] free_count;
+  output wire [QM_LW_COUNT_W-1:0] used_count;
+  output wire mc_ar_valid;
+  input wire mc_ar_ready;
+  output wire [QM_ADDR_W-1:0] mc_ar_addr;
+  output wire [QM_LEN_W-1:0] mc_ar_len;
+  input wire mc_r_valid;
+  output wire mc_r_ready;
+  input wire [QM_DATA_W-1:0] mc_r_data;
+  input wire mc_r_last;
+  input wire [QM_RESP_W-1:0] mc_r_resp;
 
   localparam integer PER_BEAT = QM_DATA_W / QM_BLOCK_NUM_W;
   localparam integer CHUNK = PER_BEAT * CHUNK_BEATS;

@@ -12,65 +12,114 @@ module qm_list_bank #(
     parameter integer LINE_W   = $clog2(LINES),
     parameter integer VB_W     = $clog2(VB_N)
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              clear,
-    input  wire              job_abort,
-    // s2 input
-    input  wire              in_valid,
-    output wire              in_ready,
-    input  wire              in_flush,
-    input  wire [LINE_W-1:0] in_line,
-    input  wire [ IDX_W-1:0] in_tile,
-    input  wire [      31:0] in_seq,
-    input  wire [      31:0] in_ref,
-    input  wire              look_bit,
-    output wire              set_en,
-    output wire [ IDX_W-1:0] set_index,
-    // block allocation at s5
-    output wire              alloc_req,
-    input  wire              alloc_grant,
-    input  wire [      31:0] alloc_block,
-    // record re-miss reads
-    output wire              rd_valid,
-    input  wire              rd_ready,
-    output wire [ IDX_W-1:0] rd_tile,
-    output wire [LINE_W-1:0] rd_line,
-    input  wire              rsp_valid,
-    input  wire [LINE_W-1:0] rsp_line,
-    input  wire [     255:0] rsp_data,
-    // write jobs
-    output wire              job_valid,
-    input  wire              job_pop,
-    output wire              job_a_valid,
-    output wire [      31:0] job_a_block,
-    output wire [       6:0] job_a_start,
-    output wire [       6:0] job_a_end,
-    output wire              job_a_close,
-    output wire [      31:0] job_a_next,
-    output wire [    1023:0] job_a_data,
-    output wire              job_r_valid,
-    output wire [  VB_W-1:0] job_r_slot,
-    output wire              job_b_valid,
-    output wire [      31:0] job_b_block,
-    output wire [       6:0] job_b_offset,
-    output wire [      31:0] job_b_next,
-    // victim buffer access from the write engine
-    input  wire [  VB_W-1:0] vb_rd_slot,
-    output wire [ IDX_W-1:0] vb_rd_tile,
-    output wire [     255:0] vb_rd_record,
-    output wire              vb_rd_blocked,
-    input  wire              vb_issue,
-    input  wire              vb_free,
-    input  wire [  VB_W-1:0] vb_free_slot,
-    output wire              empty,
-    output wire              jobs_empty
+    clk,
+    rst_n,
+    clear,
+    job_abort,
+    in_valid,
+    in_ready,
+    in_flush,
+    in_line,
+    in_tile,
+    in_seq,
+    in_ref,
+    look_bit,
+    set_en,
+    set_index,
+    alloc_req,
+    alloc_grant,
+    alloc_block,
+    rd_valid,
+    rd_ready,
+    rd_tile,
+    rd_line,
+    rsp_valid,
+    rsp_line,
+    rsp_data,
+    job_valid,
+    job_pop,
+    job_a_valid,
+    job_a_block,
+    job_a_start,
+    job_a_end,
+    job_a_close,
+    job_a_next,
+    job_a_data,
+    job_r_valid,
+    job_r_slot,
+    job_b_valid,
+    job_b_block,
+    job_b_offset,
+    job_b_next,
+    vb_rd_slot,
+    vb_rd_tile,
+    vb_rd_record,
+    vb_rd_blocked,
+    vb_issue,
+    vb_free,
+    vb_free_slot,
+    empty,
+    jobs_empty
 );
 
   // Shared definitions, most of which this module does not use
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire job_abort;
+  // s2 input
+  input wire in_valid;
+  output wire in_ready;
+  input wire in_flush;
+  input wire [LINE_W-1:0] in_line;
+  input wire [IDX_W-1:0] in_tile;
+  input wire [QM_SEQ_W-1:0] in_seq;
+  input wire [QM_REF_W-1:0] in_ref;
+  input wire look_bit;
+  output wire set_en;
+  output wire [IDX_W-1:0] set_index;
+  // block allocation at s5
+  output wire alloc_req;
+  input wire alloc_grant;
+  input wire [QM_BLOCK_NUM_W-1:0] alloc_block;
+  // record re-miss reads
+  output wire rd_valid;
+  input wire rd_ready;
+  output wire [IDX_W-1:0] rd_tile;
+  output wire [LINE_W-1:0] rd_line;
+  input wire rsp_valid;
+  input wire [LINE_W-1:0] rsp_line;
+  input wire [QM_DATA_W-1:0] rsp_data;
+  // write jobs
+  output wire job_valid;
+  input wire job_pop;
+  output wire job_a_valid;
+  output wire [QM_BLOCK_NUM_W-1:0] job_a_block;
+  output wire [QM_LW_OFF_W-1:0] job_a_start;
+  output wire [QM_LW_OFF_W-1:0] job_a_end;
+  output wire job_a_close;
+  output wire [QM_BLOCK_NUM_W-1:0] job_a_next;
+  output wire [QM_BLOCK_W-1:0] job_a_data;
+  output wire job_r_valid;
+  output wire [VB_W-1:0] job_r_slot;
+  output wire job_b_valid;
+  output wire [QM_BLOCK_NUM_W-1:0] job_b_block;
+  output wire [QM_LW_OFF_W-1:0] job_b_offset;
+  output wire [QM_BLOCK_NUM_W-1:0] job_b_next;
+  // victim buffer access from the write engine
+  input wire [VB_W-1:0] vb_rd_slot;
+  output wire [IDX_W-1:0] vb_rd_tile;
+  output wire [QM_LW_REC_W-1:0] vb_rd_record;
+  output wire vb_rd_blocked;
+  input wire vb_issue;
+  input wire vb_free;
+  input wire [VB_W-1:0] vb_free_slot;
+  output wire empty;
+  output wire jobs_empty;
 
   localparam integer LINE_BYTES = QM_BLOCK_BYTES;
   // Write job fields

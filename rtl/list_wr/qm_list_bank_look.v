@@ -9,59 +9,112 @@ module qm_list_bank_look #(
     parameter integer IDX_W    = 14,
     parameter integer LINE_W   = $clog2(LINES)
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              clear,
-    input  wire              job_abort,
-    input  wire              go,
-    // s2 input
-    input  wire              in_valid,
-    output wire              in_ready,
-    input  wire              in_flush,
-    input  wire [LINE_W-1:0] in_line,
-    input  wire [ IDX_W-1:0] in_tile,
-    input  wire [      31:0] in_seq,
-    input  wire [      31:0] in_ref,
-    input  wire              look_bit,
-    output wire              set_en,
-    output wire [ IDX_W-1:0] set_index,
-    // record responses
-    input  wire              rsp_valid,
-    input  wire [LINE_W-1:0] rsp_line,
-    input  wire [      31:0] rsp_seq,
-    input  wire [      31:0] rsp_ref,
-    // victim buffer lookup
-    output wire [ IDX_W-1:0] vb_look_tile,
-    input  wire              vb_hit,
-    input  wire [      31:0] vb_seq,
-    input  wire [      31:0] vb_ref,
-    input  wire [     102:0] vb_load,
-    output wire              vb_take,
-    // evictions in s4 and s5
-    input  wire              s4_valid,
-    input  wire              s4_victim,
-    input  wire [ IDX_W-1:0] s4_victim_tile,
-    input  wire              s5_valid,
-    input  wire              s5_victim,
-    input  wire [ IDX_W-1:0] s5_victim_tile,
-    // s3 op
-    output wire              s3_valid,
-    output wire              s3_append,
-    output wire              s3_install,
-    output wire [       1:0] s3_src,
-    output wire              s3_victim,
-    output wire [LINE_W-1:0] s3_line,
-    output wire [ IDX_W-1:0] s3_tile,
-    output wire [      31:0] s3_seq,
-    output wire [      31:0] s3_ref,
-    output wire              s3_prev_ram,
-    output wire [      31:0] s3_prev_seq,
-    output wire [      31:0] s3_prev_ref,
-    output wire [ IDX_W-1:0] s3_victim_tile,
-    output wire [     102:0] s3_vb_load,
-    output wire [      63:0] last_rdata,
-    output wire              idle
+    clk,
+    rst_n,
+    clear,
+    job_abort,
+    go,
+    in_valid,
+    in_ready,
+    in_flush,
+    in_line,
+    in_tile,
+    in_seq,
+    in_ref,
+    look_bit,
+    set_en,
+    set_index,
+    rsp_valid,
+    rsp_line,
+    rsp_seq,
+    rsp_ref,
+    vb_look_tile,
+    vb_hit,
+    vb_seq,
+    vb_ref,
+    vb_load,
+    vb_take,
+    s4_valid,
+    s4_victim,
+    s4_victim_tile,
+    s5_valid,
+    s5_victim,
+    s5_victim_tile,
+    s3_valid,
+    s3_append,
+    s3_install,
+    s3_src,
+    s3_victim,
+    s3_line,
+    s3_tile,
+    s3_seq,
+    s3_ref,
+    s3_prev_ram,
+    s3_prev_seq,
+    s3_prev_ref,
+    s3_victim_tile,
+    s3_vb_load,
+    last_rdata,
+    idle
 );
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire job_abort;
+  input wire go;
+  // s2 input
+  input wire in_valid;
+  output wire in_ready;
+  input wire in_flush;
+  input wire [LINE_W-1:0] in_line;
+  input wire [IDX_W-1:0] in_tile;
+  input wire [QM_SEQ_W-1:0] in_seq;
+  input wire [QM_REF_W-1:0] in_ref;
+  input wire look_bit;
+  output wire set_en;
+  output wire [IDX_W-1:0] set_index;
+  // record responses
+  input wire rsp_valid;
+  input wire [LINE_W-1:0] rsp_line;
+  input wire [QM_SEQ_W-1:0] rsp_seq;
+  input wire [QM_REF_W-1:0] rsp_ref;
+  // victim buffer lookup
+  output wire [IDX_W-1:0] vb_look_tile;
+  input wire vb_hit;
+  input wire [QM_SEQ_W-1:0] vb_seq;
+  input wire [QM_REF_W-1:0] vb_ref;
+  input wire [QM_LW_LOAD_W-1:0] vb_load;
+  output wire vb_take;
+  // evictions in s4 and s5
+  input wire s4_valid;
+  input wire s4_victim;
+  input wire [IDX_W-1:0] s4_victim_tile;
+  input wire s5_valid;
+  input wire s5_victim;
+  input wire [IDX_W-1:0] s5_victim_tile;
+  // s3 op
+  output wire s3_valid;
+  output wire s3_append;
+  output wire s3_install;
+  output wire [QM_LW_SRC_W-1:0] s3_src;
+  output wire s3_victim;
+  output wire [LINE_W-1:0] s3_line;
+  output wire [IDX_W-1:0] s3_tile;
+  output wire [QM_SEQ_W-1:0] s3_seq;
+  output wire [QM_REF_W-1:0] s3_ref;
+  output wire s3_prev_ram;
+  output wire [QM_SEQ_W-1:0] s3_prev_seq;
+  output wire [QM_REF_W-1:0] s3_prev_ref;
+  output wire [IDX_W-1:0] s3_victim_tile;
+  output wire [QM_LW_LOAD_W-1:0] s3_vb_load;
+  output wire [QM_LW_PREV_W-1:0] last_rdata;
+  output wire idle;
 
   localparam integer PEND_W = $clog2(PEND_N);
   localparam integer PEND_C_W = $clog2(PEND_N + 1);

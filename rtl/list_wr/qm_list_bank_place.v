@@ -10,71 +10,134 @@ module qm_list_bank_place #(
     parameter integer META_W   = 156,
     parameter integer LINE_W   = $clog2(LINES)
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              clear,
-    input  wire              job_abort,
-    output wire              go,
-    // s3 op
-    input  wire              s3_valid,
-    input  wire              s3_append,
-    input  wire              s3_install,
-    input  wire [       1:0] s3_src,
-    input  wire              s3_victim,
-    input  wire [LINE_W-1:0] s3_line,
-    input  wire [ IDX_W-1:0] s3_tile,
-    input  wire [      31:0] s3_seq,
-    input  wire [      31:0] s3_ref,
-    input  wire              s3_prev_ram,
-    input  wire [      31:0] s3_prev_seq,
-    input  wire [      31:0] s3_prev_ref,
-    input  wire [ IDX_W-1:0] s3_victim_tile,
-    input  wire [     102:0] s3_vb_load,
-    input  wire [      63:0] last_rdata,
-    // evictions in s4 and s5
-    output wire              s4_valid,
-    output wire              s4_victim,
-    output wire [ IDX_W-1:0] s4_victim_tile,
-    output wire              s5_valid,
-    output wire              s5_victim,
-    output wire [ IDX_W-1:0] s5_victim_tile,
-    // record responses
-    input  wire              rsp_valid,
-    input  wire [LINE_W-1:0] rsp_line,
-    input  wire [      31:0] rsp_head,
-    input  wire [      31:0] rsp_tail,
-    input  wire [       6:0] rsp_off,
-    input  wire [      31:0] rsp_count,
-    // block allocation
-    output wire              alloc_req,
-    input  wire              alloc_grant,
-    input  wire [      31:0] alloc_block,
-    // record re-miss reads
-    output wire              rd_valid,
-    input  wire              rd_ready,
-    output wire [ IDX_W-1:0] rd_tile,
-    output wire [LINE_W-1:0] rd_line,
-    // victim buffer write
-    input  wire              vb_room,
-    input  wire [  VB_W-1:0] vb_slot,
-    output wire              vb_write,
-    output wire [      31:0] line_head,
-    output wire [      31:0] line_tail,
-    output wire [       6:0] line_off,
-    output wire [      31:0] line_count,
-    output wire [      63:0] victim_state,
-    // line write and job
-    input  wire              job_room,
-    output wire              line_write,
-    output wire              line_capture,
-    output wire              line_job,
-    output wire [LINE_W-1:0] line,
-    output wire [      79:0] entry,
-    output wire [       3:0] entry_len,
-    output wire [       6:0] pos,
-    output wire [META_W-1:0] meta,
-    output wire              idle
+    clk,
+    rst_n,
+    clear,
+    job_abort,
+    go,
+    s3_valid,
+    s3_append,
+    s3_install,
+    s3_src,
+    s3_victim,
+    s3_line,
+    s3_tile,
+    s3_seq,
+    s3_ref,
+    s3_prev_ram,
+    s3_prev_seq,
+    s3_prev_ref,
+    s3_victim_tile,
+    s3_vb_load,
+    last_rdata,
+    s4_valid,
+    s4_victim,
+    s4_victim_tile,
+    s5_valid,
+    s5_victim,
+    s5_victim_tile,
+    rsp_valid,
+    rsp_line,
+    rsp_head,
+    rsp_tail,
+    rsp_off,
+    rsp_count,
+    alloc_req,
+    alloc_grant,
+    alloc_block,
+    rd_valid,
+    rd_ready,
+    rd_tile,
+    rd_line,
+    vb_room,
+    vb_slot,
+    vb_write,
+    line_head,
+    line_tail,
+    line_off,
+    line_count,
+    victim_state,
+    job_room,
+    line_write,
+    line_capture,
+    line_job,
+    line,
+    entry,
+    entry_len,
+    pos,
+    meta,
+    idle
 );
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire job_abort;
+  output wire go;
+  // s3 op
+  input wire s3_valid;
+  input wire s3_append;
+  input wire s3_install;
+  input wire [QM_LW_SRC_W-1:0] s3_src;
+  input wire s3_victim;
+  input wire [LINE_W-1:0] s3_line;
+  input wire [IDX_W-1:0] s3_tile;
+  input wire [QM_SEQ_W-1:0] s3_seq;
+  input wire [QM_REF_W-1:0] s3_ref;
+  input wire s3_prev_ram;
+  input wire [QM_SEQ_W-1:0] s3_prev_seq;
+  input wire [QM_REF_W-1:0] s3_prev_ref;
+  input wire [IDX_W-1:0] s3_victim_tile;
+  input wire [QM_LW_LOAD_W-1:0] s3_vb_load;
+  input wire [QM_LW_PREV_W-1:0] last_rdata;
+  // evictions in s4 and s5
+  output wire s4_valid;
+  output wire s4_victim;
+  output wire [IDX_W-1:0] s4_victim_tile;
+  output wire s5_valid;
+  output wire s5_victim;
+  output wire [IDX_W-1:0] s5_victim_tile;
+  // record responses
+  input wire rsp_valid;
+  input wire [LINE_W-1:0] rsp_line;
+  input wire [QM_BLOCK_NUM_W-1:0] rsp_head;
+  input wire [QM_BLOCK_NUM_W-1:0] rsp_tail;
+  input wire [QM_LW_OFF_W-1:0] rsp_off;
+  input wire [QM_LW_COUNT_W-1:0] rsp_count;
+  // block allocation
+  output wire alloc_req;
+  input wire alloc_grant;
+  input wire [QM_BLOCK_NUM_W-1:0] alloc_block;
+  // record re-miss reads
+  output wire rd_valid;
+  input wire rd_ready;
+  output wire [IDX_W-1:0] rd_tile;
+  output wire [LINE_W-1:0] rd_line;
+  // victim buffer write
+  input wire vb_room;
+  input wire [VB_W-1:0] vb_slot;
+  output wire vb_write;
+  output wire [QM_BLOCK_NUM_W-1:0] line_head;
+  output wire [QM_BLOCK_NUM_W-1:0] line_tail;
+  output wire [QM_LW_OFF_W-1:0] line_off;
+  output wire [QM_LW_COUNT_W-1:0] line_count;
+  output wire [QM_LW_PREV_W-1:0] victim_state;
+  // line write and job
+  input wire job_room;
+  output wire line_write;
+  output wire line_capture;
+  output wire line_job;
+  output wire [LINE_W-1:0] line;
+  output wire [QM_LW_ENTRY_W-1:0] entry;
+  output wire [QM_LW_ENTRY_LEN_W-1:0] entry_len;
+  output wire [QM_LW_OFF_W-1:0] pos;
+  output wire [META_W-1:0] meta;
+  output wire idle;
 
   localparam [6:0] ENTRY_LIMIT = 7'd124;
   localparam [1:0] SRC_FIRST = 2'd0;

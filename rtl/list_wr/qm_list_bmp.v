@@ -6,20 +6,39 @@ module qm_list_bmp #(
     parameter integer BANKS = 4,
     parameter integer IDX_W = 14
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   clear_start,
-    output wire                   clearing,
-    input  wire [      BANKS-1:0] look_en,
-    input  wire [BANKS*IDX_W-1:0] look_index,
-    output wire [      BANKS-1:0] look_bit,
-    input  wire [      BANKS-1:0] set_en,
-    input  wire [BANKS*IDX_W-1:0] set_index,
-    input  wire                   dump_en,
-    input  wire [            7:0] dump_beat,
-    input  wire [            2:0] dump_insts,
-    output wire [          255:0] dump_data
+    clk,
+    rst_n,
+    clear_start,
+    clearing,
+    look_en,
+    look_index,
+    look_bit,
+    set_en,
+    set_index,
+    dump_en,
+    dump_beat,
+    dump_insts,
+    dump_data
 );
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear_start;
+  output wire clearing;
+  input wire [BANKS-1:0] look_en;
+  input wire [BANKS*IDX_W-1:0] look_index;
+  output wire [BANKS-1:0] look_bit;
+  input wire [BANKS-1:0] set_en;
+  input wire [BANKS*IDX_W-1:0] set_index;
+  input wire dump_en;
+  input wire [QM_LW_DUMP_W-1:0] dump_beat;
+  input wire [QM_INSTS_W-1:0] dump_insts;
+  output wire [QM_DATA_W-1:0] dump_data;
 
   localparam integer WORD_W = 256;
   localparam integer BIT_W = 8;

@@ -3,11 +3,21 @@
 // =============================================================================
 
 module qm_list_enc (
-    input  wire [31:0] seq_delta,
-    input  wire [31:0] ref_delta,
-    output wire [79:0] entry,
-    output wire [ 3:0] entry_len
+    seq_delta,
+    ref_delta,
+    entry,
+    entry_len
 );
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire [QM_SEQ_W-1:0] seq_delta;
+  input wire [QM_REF_W-1:0] ref_delta;
+  output wire [QM_LW_ENTRY_W-1:0] entry;
+  output wire [QM_LW_ENTRY_LEN_W-1:0] entry_len;
 
   // ---------------------------------------------------------------------------
   // Varint lengths

@@ -10,27 +10,51 @@ module qm_list_line #(
     parameter integer LINE_W     = $clog2(LINES),
     parameter integer JOB_C_W    = $clog2(JOBS + 1)
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    clear,
-    input  wire                    job_abort,
-    // s5 results
-    input  wire                    write,
-    input  wire                    capture,
-    input  wire                    job,
-    input  wire [      LINE_W-1:0] line,
-    input  wire [            79:0] entry,
-    input  wire [             3:0] entry_len,
-    input  wire [             6:0] pos,
-    input  wire [      META_W-1:0] meta,
-    // job queue
-    output wire                    job_room,
-    output wire                    job_valid,
-    input  wire                    job_pop,
-    output wire [      META_W-1:0] job_meta,
-    output wire [LINE_BYTES*8-1:0] job_data,
-    output wire                    busy
+    clk,
+    rst_n,
+    clear,
+    job_abort,
+    write,
+    capture,
+    job,
+    line,
+    entry,
+    entry_len,
+    pos,
+    meta,
+    job_room,
+    job_valid,
+    job_pop,
+    job_meta,
+    job_data,
+    busy
 );
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire job_abort;
+  // s5 results
+  input wire write;
+  input wire capture;
+  input wire job;
+  input wire [LINE_W-1:0] line;
+  input wire [QM_LW_ENTRY_W-1:0] entry;
+  input wire [QM_LW_ENTRY_LEN_W-1:0] entry_len;
+  input wire [QM_LW_OFF_W-1:0] pos;
+  input wire [META_W-1:0] meta;
+  // job queue
+  output wire job_room;
+  output wire job_valid;
+  input wire job_pop;
+  output wire [META_W-1:0] job_meta;
+  output wire [QM_BLOCK_W-1:0] job_data;
+  output wire busy;
 
   localparam integer JOB_P_W = (JOBS > 1) ? $clog2(JOBS) : 1;
   localparam integer JOB_LAST = JOBS - 1;

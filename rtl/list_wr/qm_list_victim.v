@@ -7,36 +7,68 @@ module qm_list_victim #(
     parameter integer IDX_W = 14,
     parameter integer VB_W  = $clog2(VB_N)
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             clear,
-    // lookup and take-over in s2
-    input  wire [IDX_W-1:0] look_tile,
-    output wire             look_hit,
-    output wire [     31:0] look_seq,
-    output wire [     31:0] look_ref,
-    output wire [    102:0] look_load,
-    input  wire             take,
-    // eviction in s5
-    output wire             room,
-    input  wire             write,
-    input  wire [IDX_W-1:0] write_tile,
-    input  wire [     31:0] write_head,
-    input  wire [     31:0] write_tail,
-    input  wire [      6:0] write_off,
-    input  wire [     31:0] write_seq,
-    input  wire [     31:0] write_ref,
-    input  wire [     31:0] write_count,
-    output wire [ VB_W-1:0] write_slot,
-    // record writes of the write-back engine
-    input  wire [ VB_W-1:0] rd_slot,
-    output wire [IDX_W-1:0] rd_tile,
-    output wire [    255:0] rd_record,
-    output wire             rd_blocked,
-    input  wire             issue,
-    input  wire             free,
-    input  wire [ VB_W-1:0] free_slot
+    clk,
+    rst_n,
+    clear,
+    look_tile,
+    look_hit,
+    look_seq,
+    look_ref,
+    look_load,
+    take,
+    room,
+    write,
+    write_tile,
+    write_head,
+    write_tail,
+    write_off,
+    write_seq,
+    write_ref,
+    write_count,
+    write_slot,
+    rd_slot,
+    rd_tile,
+    rd_record,
+    rd_blocked,
+    issue,
+    free,
+    free_slot
 );
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  // lookup and take-over in s2
+  input wire [IDX_W-1:0] look_tile;
+  output wire look_hit;
+  output wire [QM_SEQ_W-1:0] look_seq;
+  output wire [QM_REF_W-1:0] look_ref;
+  output wire [QM_LW_LOAD_W-1:0] look_load;
+  input wire take;
+  // eviction in s5
+  output wire room;
+  input wire write;
+  input wire [IDX_W-1:0] write_tile;
+  input wire [QM_BLOCK_NUM_W-1:0] write_head;
+  input wire [QM_BLOCK_NUM_W-1:0] write_tail;
+  input wire [QM_LW_OFF_W-1:0] write_off;
+  input wire [QM_SEQ_W-1:0] write_seq;
+  input wire [QM_REF_W-1:0] write_ref;
+  input wire [QM_LW_COUNT_W-1:0] write_count;
+  output wire [VB_W-1:0] write_slot;
+  // record writes of the write-back engine
+  input wire [VB_W-1:0] rd_slot;
+  output wire [IDX_W-1:0] rd_tile;
+  output wire [QM_LW_REC_W-1:0] rd_record;
+  output wire rd_blocked;
+  input wire issue;
+  input wire free;
+  input wire [VB_W-1:0] free_slot;
 
   reg     [ VB_N-1:0] valid_q;
   reg     [ VB_N-1:0] live_q;

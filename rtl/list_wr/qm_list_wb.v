@@ -8,61 +8,107 @@ module qm_list_wb #(
     parameter integer IDX_W  = 14,
     parameter integer RESP_N = 256
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   job_abort,
-    input  wire [           39:0] cfg_rec_base,
-    input  wire [           39:0] cfg_bmp_base,
-    // jobs from the banks
-    input  wire [      BANKS-1:0] job_valid,
-    output wire [      BANKS-1:0] job_pop,
-    input  wire [      BANKS-1:0] job_a_valid,
-    input  wire [   BANKS*32-1:0] job_a_block,
-    input  wire [    BANKS*7-1:0] job_a_start,
-    input  wire [    BANKS*7-1:0] job_a_end,
-    input  wire [      BANKS-1:0] job_a_close,
-    input  wire [   BANKS*32-1:0] job_a_next,
-    input  wire [ BANKS*1024-1:0] job_a_data,
-    input  wire [      BANKS-1:0] job_r_valid,
-    input  wire [ BANKS*VB_W-1:0] job_r_slot,
-    input  wire [      BANKS-1:0] job_b_valid,
-    input  wire [   BANKS*32-1:0] job_b_block,
-    input  wire [    BANKS*7-1:0] job_b_offset,
-    input  wire [   BANKS*32-1:0] job_b_next,
-    // victim buffer
-    output wire [ BANKS*VB_W-1:0] vb_rd_slot,
-    input  wire [BANKS*IDX_W-1:0] vb_rd_tile,
-    input  wire [  BANKS*256-1:0] vb_rd_record,
-    input  wire [      BANKS-1:0] vb_rd_blocked,
-    output wire [      BANKS-1:0] vb_issue,
-    output wire [      BANKS-1:0] vb_free,
-    output wire [ BANKS*VB_W-1:0] vb_free_slot,
-    // bitmap
-    input  wire                   bmp_start,
-    output wire                   bmp_busy,
-    output wire                   dump_en,
-    output wire [            7:0] dump_beat,
-    input  wire [          255:0] dump_data,
-    // bin-write port
-    output wire                   mw_aw_valid,
-    input  wire                   mw_aw_ready,
-    output wire [           39:0] mw_aw_addr,
-    output wire [            1:0] mw_aw_len,
-    output wire                   mw_w_valid,
-    input  wire                   mw_w_ready,
-    output wire [          255:0] mw_w_data,
-    output wire [           31:0] mw_w_strb,
-    output wire                   mw_w_last,
-    input  wire                   mw_b_valid,
-    input  wire [            1:0] mw_b_resp,
-    output wire                   idle,
-    output wire                   writes_done
+    clk,
+    rst_n,
+    job_abort,
+    cfg_rec_base,
+    cfg_bmp_base,
+    job_valid,
+    job_pop,
+    job_a_valid,
+    job_a_block,
+    job_a_start,
+    job_a_end,
+    job_a_close,
+    job_a_next,
+    job_a_data,
+    job_r_valid,
+    job_r_slot,
+    job_b_valid,
+    job_b_block,
+    job_b_offset,
+    job_b_next,
+    vb_rd_slot,
+    vb_rd_tile,
+    vb_rd_record,
+    vb_rd_blocked,
+    vb_issue,
+    vb_free,
+    vb_free_slot,
+    bmp_start,
+    bmp_busy,
+    dump_en,
+    dump_beat,
+    dump_data,
+    mw_aw_valid,
+    mw_aw_ready,
+    mw_aw_addr,
+    mw_aw_len,
+    mw_w_valid,
+    mw_w_ready,
+    mw_w_data,
+    mw_w_strb,
+    mw_w_last,
+    mw_b_valid,
+    mw_b_resp,
+    idle,
+    writes_done
 );
 
   // Shared definitions, most of which this module does not use
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire job_abort;
+  input wire [QM_ADDR_W-1:0] cfg_rec_base;
+  input wire [QM_ADDR_W-1:0] cfg_bmp_base;
+  // jobs from the banks
+  input wire [BANKS-1:0] job_valid;
+  output wire [BANKS-1:0] job_pop;
+  input wire [BANKS-1:0] job_a_valid;
+  input wire [BANKS*QM_BLOCK_NUM_W-1:0] job_a_block;
+  input wire [BANKS*QM_LW_OFF_W-1:0] job_a_start;
+  input wire [BANKS*QM_LW_OFF_W-1:0] job_a_end;
+  input wire [BANKS-1:0] job_a_close;
+  input wire [BANKS*QM_BLOCK_NUM_W-1:0] job_a_next;
+  input wire [BANKS*QM_BLOCK_W-1:0] job_a_data;
+  input wire [BANKS-1:0] job_r_valid;
+  input wire [BANKS*VB_W-1:0] job_r_slot;
+  input wire [BANKS-1:0] job_b_valid;
+  input wire [BANKS*QM_BLOCK_NUM_W-1:0] job_b_block;
+  input wire [BANKS*QM_LW_OFF_W-1:0] job_b_offset;
+  input wire [BANKS*QM_BLOCK_NUM_W-1:0] job_b_next;
+  // victim buffer
+  output wire [BANKS*VB_W-1:0] vb_rd_slot;
+  input wire [BANKS*IDX_W-1:0] vb_rd_tile;
+  input wire [BANKS*QM_LW_REC_W-1:0] vb_rd_record;
+  input wire [BANKS-1:0] vb_rd_blocked;
+  output wire [BANKS-1:0] vb_issue;
+  output wire [BANKS-1:0] vb_free;
+  output wire [BANKS*VB_W-1:0] vb_free_slot;
+  // bitmap
+  input wire bmp_start;
+  output wire bmp_busy;
+  output wire dump_en;
+  output wire [QM_LW_DUMP_W-1:0] dump_beat;
+  input wire [QM_DATA_W-1:0] dump_data;
+  // bin-write port
+  output wire mw_aw_valid;
+  input wire mw_aw_ready;
+  output wire [QM_ADDR_W-1:0] mw_aw_addr;
+  output wire [QM_LEN_W-1:0] mw_aw_len;
+  output wire mw_w_valid;
+  input wire mw_w_ready;
+  output wire [QM_DATA_W-1:0] mw_w_data;
+  output wire [QM_STRB_W-1:0] mw_w_strb;
+  output wire mw_w_last;
+  input wire mw_b_valid;
+  input wire [QM_RESP_W-1:0] mw_b_resp;
+  output wire idle;
+  output wire writes_done;
 
   localparam [2:0] ENG_IDLE = 3'd0;
   localparam [2:0] ENG_JOB = 3'd1;

@@ -10,68 +10,118 @@ module qm_list_wr #(
     parameter integer BUF = 128,
     parameter integer BW_W = 85
 ) (
-    input  wire            clk,
-    input  wire            rst_n,
-    // tile groups from the bin walk
-    input  wire            bw_lw_valid,
-    output wire            bw_lw_ready,
-    input  wire [BW_W-1:0] bw_lw_data,
-    // job configuration
-    input  wire [     2:0] ax_cfg_insts,
-    input  wire [     1:0] ax_cfg_inst,
-    input  wire [   159:0] ax_cfg_ring_addr,
-    input  wire [   127:0] ax_cfg_ring_size,
-    input  wire [   127:0] ax_cfg_list_wm,
-    input  wire [   159:0] ax_cfg_rec_base,
-    input  wire [   159:0] ax_cfg_bmp_base,
-    input  wire            ax_job_start,
-    input  wire            ax_abort,
-    // phase control
-    input  wire            ts_bin_release,
-    output wire            lw_ts_stop_req,
-    output wire            lw_ts_oom,
-    output wire            lw_ts_flushed,
-    output wire            lw_idle,
-    // event counter: list blocks allocated, one bit per bank
-    output wire [     3:0] lw_ax_block,
-    // control read: free ring
-    output wire            lw_mc_ar_valid,
-    input  wire            lw_mc_ar_ready,
-    output wire [    39:0] lw_mc_ar_addr,
-    output wire [     1:0] lw_mc_ar_len,
-    input  wire            lw_mc_r_valid,
-    output wire            lw_mc_r_ready,
-    input  wire [   255:0] lw_mc_r_data,
-    input  wire            lw_mc_r_last,
-    input  wire [     1:0] lw_mc_r_resp,
-    // bin read: tile records
-    output wire            lw_mr_ar_valid,
-    input  wire            lw_mr_ar_ready,
-    output wire [    39:0] lw_mr_ar_addr,
-    output wire [     1:0] lw_mr_ar_len,
-    input  wire            lw_mr_r_valid,
-    output wire            lw_mr_r_ready,
-    input  wire [   255:0] lw_mr_r_data,
-    input  wire            lw_mr_r_last,
-    input  wire [     1:0] lw_mr_r_resp,
-    // bin write
-    output wire            lw_mw_aw_valid,
-    input  wire            lw_mw_aw_ready,
-    output wire [    39:0] lw_mw_aw_addr,
-    output wire [     1:0] lw_mw_aw_len,
-    output wire            lw_mw_w_valid,
-    input  wire            lw_mw_w_ready,
-    output wire [   255:0] lw_mw_w_data,
-    output wire [    31:0] lw_mw_w_strb,
-    output wire            lw_mw_w_last,
-    input  wire            lw_mw_b_valid,
-    input  wire [     1:0] lw_mw_b_resp
+    clk,
+    rst_n,
+    bw_lw_valid,
+    bw_lw_ready,
+    bw_lw_data,
+    ax_cfg_insts,
+    ax_cfg_inst,
+    ax_cfg_ring_addr,
+    ax_cfg_ring_size,
+    ax_cfg_list_wm,
+    ax_cfg_rec_base,
+    ax_cfg_bmp_base,
+    ax_job_start,
+    ax_abort,
+    ts_bin_release,
+    lw_ts_stop_req,
+    lw_ts_oom,
+    lw_ts_flushed,
+    lw_idle,
+    lw_ax_block,
+    lw_mc_ar_valid,
+    lw_mc_ar_ready,
+    lw_mc_ar_addr,
+    lw_mc_ar_len,
+    lw_mc_r_valid,
+    lw_mc_r_ready,
+    lw_mc_r_data,
+    lw_mc_r_last,
+    lw_mc_r_resp,
+    lw_mr_ar_valid,
+    lw_mr_ar_ready,
+    lw_mr_ar_addr,
+    lw_mr_ar_len,
+    lw_mr_r_valid,
+    lw_mr_r_ready,
+    lw_mr_r_data,
+    lw_mr_r_last,
+    lw_mr_r_resp,
+    lw_mw_aw_valid,
+    lw_mw_aw_ready,
+    lw_mw_aw_addr,
+    lw_mw_aw_len,
+    lw_mw_w_valid,
+    lw_mw_w_ready,
+    lw_mw_w_data,
+    lw_mw_w_strb,
+    lw_mw_w_last,
+    lw_mw_b_valid,
+    lw_mw_b_resp
 );
 
   // Shared definitions, most of which this module does not use
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  // tile groups from the bin walk
+  input wire bw_lw_valid;
+  output wire bw_lw_ready;
+  input wire [BW_W-1:0] bw_lw_data;
+  // job configuration
+  input wire [QM_INSTS_W-1:0] ax_cfg_insts;
+  input wire [QM_INST_W-1:0] ax_cfg_inst;
+  input wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_ring_addr;
+  input wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_ring_size;
+  input wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_list_wm;
+  input wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_rec_base;
+  input wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_bmp_base;
+  input wire ax_job_start;
+  input wire ax_abort;
+  // phase control
+  input wire ts_bin_release;
+  output wire lw_ts_stop_req;
+  output wire lw_ts_oom;
+  output wire lw_ts_flushed;
+  output wire lw_idle;
+  // event counter: list blocks allocated, one bit per bank
+  output wire [QM_LW_BANKS-1:0] lw_ax_block;
+  // control read: free ring
+  output wire lw_mc_ar_valid;
+  input wire lw_mc_ar_ready;
+  output wire [QM_ADDR_W-1:0] lw_mc_ar_addr;
+  output wire [QM_LEN_W-1:0] lw_mc_ar_len;
+  input wire lw_mc_r_valid;
+  output wire lw_mc_r_ready;
+  input wire [QM_DATA_W-1:0] lw_mc_r_data;
+  input wire lw_mc_r_last;
+  input wire [QM_RESP_W-1:0] lw_mc_r_resp;
+  // bin read: tile records
+  output wire lw_mr_ar_valid;
+  input wire lw_mr_ar_ready;
+  output wire [QM_ADDR_W-1:0] lw_mr_ar_addr;
+  output wire [QM_LEN_W-1:0] lw_mr_ar_len;
+  input wire lw_mr_r_valid;
+  output wire lw_mr_r_ready;
+  input wire [QM_DATA_W-1:0] lw_mr_r_data;
+  input wire lw_mr_r_last;
+  input wire [QM_RESP_W-1:0] lw_mr_r_resp;
+  // bin write
+  output wire lw_mw_aw_valid;
+  input wire lw_mw_aw_ready;
+  output wire [QM_ADDR_W-1:0] lw_mw_aw_addr;
+  output wire [QM_LEN_W-1:0] lw_mw_aw_len;
+  output wire lw_mw_w_valid;
+  input wire lw_mw_w_ready;
+  output wire [QM_DATA_W-1:0] lw_mw_w_data;
+  output wire [QM_STRB_W-1:0] lw_mw_w_strb;
+  output wire lw_mw_w_last;
+  input wire lw_mw_b_valid;
+  input wire [QM_RESP_W-1:0] lw_mw_b_resp;
 
   localparam integer BANKS = 4;
   localparam integer IDX_W = QM_TILE_IDX_W - 2;

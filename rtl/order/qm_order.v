@@ -8,39 +8,67 @@ module qm_order #(
     parameter integer CTX_BITS  = 2,
     parameter integer OUT_DEPTH = 4
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         zs_or_valid,
-    output wire         zs_or_ready,
-    input  wire [ 94:0] zs_or_data,
-    output wire [  7:0] or_zs_tag,
-    output wire         m_quad_tvalid,
-    input  wire         m_quad_tready,
-    output wire [ 95:0] m_quad_tdata,
-    input  wire         s_ret_tvalid,
-    output wire         s_ret_tready,
-    input  wire [383:0] s_ret_tdata,
-    output wire         or_rt_valid,
-    input  wire         zs_rt_ready,
-    input  wire         bl_rt_ready,
-    output wire [411:0] or_rt_data,
-    input  wire         zs_bl_late_valid,
-    input  wire [ 15:0] zs_bl_late_pass,
-    input  wire         bl_or_replay,
-    input  wire         rs_or_bind_valid,
-    input  wire [  1:0] rs_or_bind_ctx,
-    input  wire [  0:0] rs_or_bind_cslot,
-    input  wire         ax_abort,
-    output wire         or_idle,
-    output wire         or_ax_stray,
-    output wire         or_ax_slot_wait,
-    output wire         or_ax_tag_wait
+    clk,
+    rst_n,
+    zs_or_valid,
+    zs_or_ready,
+    zs_or_data,
+    or_zs_tag,
+    m_quad_tvalid,
+    m_quad_tready,
+    m_quad_tdata,
+    s_ret_tvalid,
+    s_ret_tready,
+    s_ret_tdata,
+    or_rt_valid,
+    zs_rt_ready,
+    bl_rt_ready,
+    or_rt_data,
+    zs_bl_late_valid,
+    zs_bl_late_pass,
+    bl_or_replay,
+    rs_or_bind_valid,
+    rs_or_bind_ctx,
+    rs_or_bind_cslot,
+    ax_abort,
+    or_idle,
+    or_ax_stray,
+    or_ax_slot_wait,
+    or_ax_tag_wait
 );
 
   // The shared definitions hold constants of every unit
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire zs_or_valid;
+  output wire zs_or_ready;
+  input wire [QM_ZQ_W-1:0] zs_or_data;
+  output wire [QM_TAG_W-1:0] or_zs_tag;
+  output wire m_quad_tvalid;
+  input wire m_quad_tready;
+  output wire [QM_QD_W-1:0] m_quad_tdata;
+  input wire s_ret_tvalid;
+  output wire s_ret_tready;
+  input wire [QM_QR_W-1:0] s_ret_tdata;
+  output wire or_rt_valid;
+  input wire zs_rt_ready;
+  input wire bl_rt_ready;
+  output wire [QM_RT_W-1:0] or_rt_data;
+  input wire zs_bl_late_valid;
+  input wire [QM_QUAD_MASK_W-1:0] zs_bl_late_pass;
+  input wire bl_or_replay;
+  input wire rs_or_bind_valid;
+  input wire [QM_CTX_W-1:0] rs_or_bind_ctx;
+  input wire [QM_CSLOT_W-1:0] rs_or_bind_cslot;
+  input wire ax_abort;
+  output wire or_idle;
+  output wire or_ax_stray;
+  output wire or_ax_slot_wait;
+  output wire or_ax_tag_wait;
 
   localparam integer TAGS = 1 << TAG_BITS;
   localparam integer CTXS = 1 << CTX_BITS;

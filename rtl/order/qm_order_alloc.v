@@ -5,21 +5,31 @@
 module qm_order_alloc #(
     parameter integer TAG_BITS = 8
 ) (
-    input  wire                clk,
-    input  wire                rst_n,
-    input  wire                flush,
-    input  wire                accept_quad,
-    input  wire                rt_free,
-    input  wire [TAG_BITS-1:0] rt_tag_s2,
-    output wire                tag_avail,
-    output wire [TAG_BITS-1:0] new_tag,
-    output wire                alloc_idle
+    clk,
+    rst_n,
+    flush,
+    accept_quad,
+    rt_free,
+    rt_tag_s2,
+    tag_avail,
+    new_tag,
+    alloc_idle
 );
 
   // The shared definitions hold constants of every unit
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire accept_quad;
+  input wire rt_free;
+  input wire [TAG_BITS-1:0] rt_tag_s2;
+  output wire tag_avail;
+  output wire [TAG_BITS-1:0] new_tag;
+  output wire alloc_idle;
 
   localparam integer TAGS = 1 << TAG_BITS;
   localparam integer CNT_W = TAG_BITS + 1;

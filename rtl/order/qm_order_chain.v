@@ -7,37 +7,68 @@ module qm_order_chain #(
     parameter integer POS_BITS = 8,
     parameter integer CTX_BITS = 2
 ) (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire                              flush,
-    input  wire                              accept_quad,
-    input  wire [              TAG_BITS-1:0] new_tag,
-    input  wire [              CTX_BITS-1:0] in_ctx,
-    input  wire [              POS_BITS-1:0] in_pos,
-    input  wire                              link,
-    input  wire [              TAG_BITS-1:0] link_tag_s1,
-    input  wire [     CTX_BITS+POS_BITS-1:0] link_chain_s1,
-    input  wire [              TAG_BITS-1:0] ret_tag_in,
-    input  wire                              pick_load,
-    input  wire [              TAG_BITS-1:0] pick_next,
-    input  wire                              promo,
-    input  wire [              TAG_BITS-1:0] sel_succ,
-    input  wire                              tail_clear,
-    input  wire                              sel_quad,
-    input  wire                              take_fresh,
-    input  wire [     CTX_BITS+POS_BITS-1:0] sel_chain,
-    output wire [         (1<<TAG_BITS)-1:0] head_vec,
-    output wire [(1<<TAG_BITS)*CTX_BITS-1:0] ctx_vec,
-    output wire                              ret_head,
-    output wire [              CTX_BITS-1:0] ret_ctx,
-    output wire [              POS_BITS-1:0] ret_pos,
-    output wire                              ret_succ_valid,
-    output wire [              TAG_BITS-1:0] ret_succ,
-    output wire [              CTX_BITS-1:0] pick_ctx,
-    output wire [              POS_BITS-1:0] pick_pos,
-    output wire                              pick_succ_valid,
-    output wire [              TAG_BITS-1:0] pick_succ
+    clk,
+    rst_n,
+    flush,
+    accept_quad,
+    new_tag,
+    in_ctx,
+    in_pos,
+    link,
+    link_tag_s1,
+    link_chain_s1,
+    ret_tag_in,
+    pick_load,
+    pick_next,
+    promo,
+    sel_succ,
+    tail_clear,
+    sel_quad,
+    take_fresh,
+    sel_chain,
+    head_vec,
+    ctx_vec,
+    ret_head,
+    ret_ctx,
+    ret_pos,
+    ret_succ_valid,
+    ret_succ,
+    pick_ctx,
+    pick_pos,
+    pick_succ_valid,
+    pick_succ
 );
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire accept_quad;
+  input wire [TAG_BITS-1:0] new_tag;
+  input wire [CTX_BITS-1:0] in_ctx;
+  input wire [POS_BITS-1:0] in_pos;
+  input wire link;
+  input wire [TAG_BITS-1:0] link_tag_s1;
+  input wire [CTX_BITS+POS_BITS-1:0] link_chain_s1;
+  input wire [TAG_BITS-1:0] ret_tag_in;
+  input wire pick_load;
+  input wire [TAG_BITS-1:0] pick_next;
+  input wire promo;
+  input wire [TAG_BITS-1:0] sel_succ;
+  input wire tail_clear;
+  input wire sel_quad;
+  input wire take_fresh;
+  input wire [CTX_BITS+POS_BITS-1:0] sel_chain;
+  output wire [(1<<TAG_BITS)-1:0] head_vec;
+  output wire [(1<<TAG_BITS)*CTX_BITS-1:0] ctx_vec;
+  output wire ret_head;
+  output wire [CTX_BITS-1:0] ret_ctx;
+  output wire [POS_BITS-1:0] ret_pos;
+  output wire ret_succ_valid;
+  output wire [TAG_BITS-1:0] ret_succ;
+  output wire [CTX_BITS-1:0] pick_ctx;
+  output wire [POS_BITS-1:0] pick_pos;
+  output wire pick_succ_valid;
+  output wire [TAG_BITS-1:0] pick_succ;
 
   localparam integer TAGS = 1 << TAG_BITS;
   localparam integer CHAIN_BITS = CTX_BITS + POS_BITS;

@@ -5,11 +5,16 @@
 module qm_order_pick #(
     parameter integer TAG_BITS = 8
 ) (
-    input  wire [(1<<TAG_BITS)-1:0] ready_vec,
-    input  wire [     TAG_BITS-1:0] last_tag,
-    output wire                     pick_any,
-    output wire [     TAG_BITS-1:0] pick_tag
+    ready_vec,
+    last_tag,
+    pick_any,
+    pick_tag
 );
+
+  input wire [(1<<TAG_BITS)-1:0] ready_vec;
+  input wire [TAG_BITS-1:0] last_tag;
+  output wire pick_any;
+  output wire [TAG_BITS-1:0] pick_tag;
 
   localparam integer TAGS = 1 << TAG_BITS;
 

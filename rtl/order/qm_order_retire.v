@@ -7,63 +7,115 @@ module qm_order_retire #(
     parameter integer POS_BITS = 8,
     parameter integer CTX_BITS = 2
 ) (
-    input  wire                              clk,
-    input  wire                              rst_n,
-    input  wire                              flush,
-    input  wire                              abort_any,
-    input  wire                              rt_ready,
-    input  wire                              accept_quad,
-    input  wire [              TAG_BITS-1:0] new_tag,
-    input  wire [                      94:0] zs_or_data,
-    input  wire                              ret_live,
-    input  wire [              TAG_BITS-1:0] ret_tag_in,
-    input  wire [                       3:0] ret_discard_in,
-    input  wire [              TAG_BITS-1:0] ret_tag_s1,
-    input  wire [                     355:0] ret_pay_s1,
-    input  wire [         (1<<TAG_BITS)-1:0] head_vec,
-    input  wire [(1<<TAG_BITS)*CTX_BITS-1:0] ctx_vec,
-    input  wire                              ret_head,
-    input  wire [              CTX_BITS-1:0] ret_ctx,
-    input  wire [              POS_BITS-1:0] ret_pos,
-    input  wire                              ret_succ_valid,
-    input  wire [              TAG_BITS-1:0] ret_succ,
-    input  wire [              CTX_BITS-1:0] pick_ctx,
-    input  wire [              POS_BITS-1:0] pick_pos,
-    input  wire                              pick_succ_valid,
-    input  wire [              TAG_BITS-1:0] pick_succ,
-    input  wire [         (1<<CTX_BITS)-1:0] bound_q,
-    input  wire [         (1<<CTX_BITS)-1:0] cslot_q,
-    input  wire [       (1<<CTX_BITS)*8-1:0] tflags_vec,
-    input  wire                              end_any,
-    input  wire [              CTX_BITS-1:0] end_ctx,
-    input  wire                              late_valid,
-    input  wire [                      15:0] late_pass,
-    input  wire                              replay_wait,
-    output wire                              pick_load,
-    output wire [              TAG_BITS-1:0] pick_next,
-    output wire                              promo,
-    output wire [              TAG_BITS-1:0] sel_succ,
-    output wire                              tail_clear,
-    output wire [     CTX_BITS+POS_BITS-1:0] sel_chain,
-    output wire                              sel_quad,
-    output wire                              take_fresh,
-    output wire [              CTX_BITS-1:0] sel_ctx,
-    output wire                              sel_end,
-    output reg                               input_hold_q,
-    output reg  [         (1<<CTX_BITS)-1:0] ctx_ready,
-    output reg                               rt_valid_s2,
-    output reg  [              TAG_BITS-1:0] rt_tag_s2,
-    output reg  [              CTX_BITS-1:0] rt_ctx_s2,
-    output wire                              rt_free,
-    output wire                              rt_end_fire,
-    output wire                              or_rt_valid,
-    output wire [                     411:0] or_rt_data
+    clk,
+    rst_n,
+    flush,
+    abort_any,
+    rt_ready,
+    accept_quad,
+    new_tag,
+    zs_or_data,
+    ret_live,
+    ret_tag_in,
+    ret_discard_in,
+    ret_tag_s1,
+    ret_pay_s1,
+    head_vec,
+    ctx_vec,
+    ret_head,
+    ret_ctx,
+    ret_pos,
+    ret_succ_valid,
+    ret_succ,
+    pick_ctx,
+    pick_pos,
+    pick_succ_valid,
+    pick_succ,
+    bound_q,
+    cslot_q,
+    tflags_vec,
+    end_any,
+    end_ctx,
+    late_valid,
+    late_pass,
+    replay_wait,
+    pick_load,
+    pick_next,
+    promo,
+    sel_succ,
+    tail_clear,
+    sel_chain,
+    sel_quad,
+    take_fresh,
+    sel_ctx,
+    sel_end,
+    input_hold_q,
+    ctx_ready,
+    rt_valid_s2,
+    rt_tag_s2,
+    rt_ctx_s2,
+    rt_free,
+    rt_end_fire,
+    or_rt_valid,
+    or_rt_data
 );
 
   // The shared definitions hold constants of every unit
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire abort_any;
+  input wire rt_ready;
+  input wire accept_quad;
+  input wire [TAG_BITS-1:0] new_tag;
+  input wire [QM_ZQ_W-1:0] zs_or_data;
+  input wire ret_live;
+  input wire [TAG_BITS-1:0] ret_tag_in;
+  input wire [QM_QUAD_PIX-1:0] ret_discard_in;
+  input wire [TAG_BITS-1:0] ret_tag_s1;
+  input wire [QM_QR_TAG_LSB-1:0] ret_pay_s1;
+  input wire [(1<<TAG_BITS)-1:0] head_vec;
+  input wire [(1<<TAG_BITS)*CTX_BITS-1:0] ctx_vec;
+  input wire ret_head;
+  input wire [CTX_BITS-1:0] ret_ctx;
+  input wire [POS_BITS-1:0] ret_pos;
+  input wire ret_succ_valid;
+  input wire [TAG_BITS-1:0] ret_succ;
+  input wire [CTX_BITS-1:0] pick_ctx;
+  input wire [POS_BITS-1:0] pick_pos;
+  input wire pick_succ_valid;
+  input wire [TAG_BITS-1:0] pick_succ;
+  input wire [(1<<CTX_BITS)-1:0] bound_q;
+  input wire [(1<<CTX_BITS)-1:0] cslot_q;
+  input wire [(1<<CTX_BITS)*QM_PR_FLAGS_W-1:0] tflags_vec;
+  input wire end_any;
+  input wire [CTX_BITS-1:0] end_ctx;
+  input wire late_valid;
+  input wire [QM_QUAD_MASK_W-1:0] late_pass;
+  input wire replay_wait;
+  output wire pick_load;
+  output wire [TAG_BITS-1:0] pick_next;
+  output wire promo;
+  output wire [TAG_BITS-1:0] sel_succ;
+  output wire tail_clear;
+  output wire [CTX_BITS+POS_BITS-1:0] sel_chain;
+  output wire sel_quad;
+  output wire take_fresh;
+  output wire [CTX_BITS-1:0] sel_ctx;
+  output wire sel_end;
+  output reg input_hold_q;
+  output reg [(1<<CTX_BITS)-1:0] ctx_ready;
+  output reg rt_valid_s2;
+  output reg [TAG_BITS-1:0] rt_tag_s2;
+  output reg [CTX_BITS-1:0] rt_ctx_s2;
+  output wire rt_free;
+  output wire rt_end_fire;
+  output wire or_rt_valid;
+  output wire [QM_RT_W-1:0] or_rt_data;
 
   localparam integer TAGS = 1 << TAG_BITS;
   localparam integer CTXS = 1 << CTX_BITS;

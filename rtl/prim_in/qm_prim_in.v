@@ -3,48 +3,85 @@
 // =============================================================================
 
 module qm_prim_in (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         s_tri_tvalid,
-    output wire         s_tri_tready,
-    input  wire [255:0] s_tri_tdata,
-    input  wire         s_tri_tuser,
-    input  wire         s_tri_tlast,
-    input  wire         ax_st_valid,
-    input  wire [  7:0] ax_st_index,
-    input  wire [255:0] ax_st_data,
-    input  wire [ 13:0] ax_cfg_width,
-    input  wire [ 13:0] ax_cfg_height,
-    input  wire [  8:0] ax_cfg_st_count,
-    input  wire         ax_job_start,
-    input  wire         ax_abort,
-    input  wire         ax_abort_drain,
-    input  wire [ 31:0] ts_pi_limit,
-    input  wire         ts_pi_freeze,
-    input  wire         ts_pi_cut_valid,
-    input  wire [ 31:0] ts_pi_cut,
-    input  wire         ts_pi_resume,
-    output wire [ 31:0] pi_ts_cutp,
-    output wire [ 31:0] pi_ts_winp,
-    output wire         pi_ts_frozen,
-    output wire         pi_ts_ended,
-    output wire         pi_pw_valid,
-    input  wire         pi_pw_ready,
-    output wire [349:0] pi_pw_data,
-    output wire         pi_ax_drop,
-    output wire [  1:0] pi_ax_drop_cause,
-    output wire         pi_ax_cull_zero,
-    output wire         pi_ax_cull_face,
-    output wire         pi_ax_cull_guard,
-    output wire         pi_ax_cull_scissor,
-    output wire         pi_ax_win_wait,
-    output wire         pi_idle
+    clk,
+    rst_n,
+    s_tri_tvalid,
+    s_tri_tready,
+    s_tri_tdata,
+    s_tri_tuser,
+    s_tri_tlast,
+    ax_st_valid,
+    ax_st_index,
+    ax_st_data,
+    ax_cfg_width,
+    ax_cfg_height,
+    ax_cfg_st_count,
+    ax_job_start,
+    ax_abort,
+    ax_abort_drain,
+    ts_pi_limit,
+    ts_pi_freeze,
+    ts_pi_cut_valid,
+    ts_pi_cut,
+    ts_pi_resume,
+    pi_ts_cutp,
+    pi_ts_winp,
+    pi_ts_frozen,
+    pi_ts_ended,
+    pi_pw_valid,
+    pi_pw_ready,
+    pi_pw_data,
+    pi_ax_drop,
+    pi_ax_drop_cause,
+    pi_ax_cull_zero,
+    pi_ax_cull_face,
+    pi_ax_cull_guard,
+    pi_ax_cull_scissor,
+    pi_ax_win_wait,
+    pi_idle
 );
 
   // Shared definitions, most of them belong to other units
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire s_tri_tvalid;
+  output wire s_tri_tready;
+  input wire [QM_TRI_BEAT_W-1:0] s_tri_tdata;
+  input wire s_tri_tuser;
+  input wire s_tri_tlast;
+  input wire ax_st_valid;
+  input wire [QM_STATE_W-1:0] ax_st_index;
+  input wire [QM_STE_W-1:0] ax_st_data;
+  input wire [QM_PCOORD_W-1:0] ax_cfg_width;
+  input wire [QM_PCOORD_W-1:0] ax_cfg_height;
+  input wire [QM_STATE_CNT_W-1:0] ax_cfg_st_count;
+  input wire ax_job_start;
+  input wire ax_abort;
+  input wire ax_abort_drain;
+  input wire [QM_SEQ_W-1:0] ts_pi_limit;
+  input wire ts_pi_freeze;
+  input wire ts_pi_cut_valid;
+  input wire [QM_SEQ_W-1:0] ts_pi_cut;
+  input wire ts_pi_resume;
+  output wire [QM_SEQ_W-1:0] pi_ts_cutp;
+  output wire [QM_SEQ_W-1:0] pi_ts_winp;
+  output wire pi_ts_frozen;
+  output wire pi_ts_ended;
+  output wire pi_pw_valid;
+  input wire pi_pw_ready;
+  output wire [QM_PR_W-1:0] pi_pw_data;
+  output wire pi_ax_drop;
+  output wire [QM_DROP_W-1:0] pi_ax_drop_cause;
+  output wire pi_ax_cull_zero;
+  output wire pi_ax_cull_face;
+  output wire pi_ax_cull_guard;
+  output wire pi_ax_cull_scissor;
+  output wire pi_ax_win_wait;
+  output wire pi_idle;
 
   localparam integer BEAT_W = QM_TRI_BEAT_W + 2;
   localparam integer BEAT_USER = QM_TRI_BEAT_W;

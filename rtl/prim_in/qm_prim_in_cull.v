@@ -3,28 +3,45 @@
 // =============================================================================
 
 module qm_prim_in_cull (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         flush,
-    input  wire [ 13:0] cfg_width,
-    input  wire [ 13:0] cfg_height,
-    input  wire         in_valid,
-    input  wire [  2:0] in_kind,
-    input  wire [215:0] in_verts,
-    input  wire [ 31:0] in_seq,
-    input  wire [  7:0] in_state,
-    input  wire [ 59:0] st_entry,
-    output reg          out_valid,
-    output reg          out_keep,
-    output reg  [  3:0] out_cull,
-    output wire [291:0] out_rec,
-    output wire         busy
+    clk,
+    rst_n,
+    flush,
+    cfg_width,
+    cfg_height,
+    in_valid,
+    in_kind,
+    in_verts,
+    in_seq,
+    in_state,
+    st_entry,
+    out_valid,
+    out_keep,
+    out_cull,
+    out_rec,
+    busy
 );
 
   // Shared definitions, most of them belong to other units
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire flush;
+  input wire [QM_PCOORD_W-1:0] cfg_width;
+  input wire [QM_PCOORD_W-1:0] cfg_height;
+  input wire in_valid;
+  input wire [QM_KIND_W-1:0] in_kind;
+  input wire [QM_TRI_VERT_W-1:0] in_verts;
+  input wire [QM_SEQ_W-1:0] in_seq;
+  input wire [QM_STATE_W-1:0] in_state;
+  input wire [QM_STE_ZTEST-1:0] st_entry;
+  output reg out_valid;
+  output reg out_keep;
+  output reg [QM_CULL_CAUSE_W-1:0] out_cull;
+  output wire [QM_PR_TX0_LSB-1:0] out_rec;
+  output wire busy;
 
   // Packed state entry, read one cycle after issue
   localparam integer STE_CULL_LSB = 0;

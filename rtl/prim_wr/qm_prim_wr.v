@@ -3,42 +3,73 @@
 // =============================================================================
 
 module qm_prim_wr (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         pi_pw_valid,
-    output wire         pi_pw_ready,
-    input  wire [349:0] pi_pw_data,
-    output wire         pw_su_valid,
-    input  wire         pw_su_ready,
-    output wire [349:0] pw_su_data,
-    output wire         pw_mw_aw_valid,
-    input  wire         pw_mw_aw_ready,
-    output wire [ 39:0] pw_mw_aw_addr,
-    output wire [  1:0] pw_mw_aw_len,
-    output wire         pw_mw_w_valid,
-    input  wire         pw_mw_w_ready,
-    output wire [255:0] pw_mw_w_data,
-    output wire [ 31:0] pw_mw_w_strb,
-    output wire         pw_mw_w_last,
-    input  wire         pw_mw_b_valid,
-    input  wire [  1:0] pw_mw_b_resp,
-    input  wire [  1:0] ax_cfg_inst,
-    input  wire [159:0] ax_cfg_prim_base,
-    input  wire [127:0] ax_cfg_prim_blocks,
-    input  wire [127:0] ax_cfg_prim_wm,
-    input  wire         ax_job_start,
-    input  wire         ax_abort,
-    input  wire         ts_bin_release,
-    output wire         pw_ts_stop_req,
-    output wire         pw_ts_oom,
-    output wire         pw_ax_block,
-    output wire         pw_idle
+    clk,
+    rst_n,
+    pi_pw_valid,
+    pi_pw_ready,
+    pi_pw_data,
+    pw_su_valid,
+    pw_su_ready,
+    pw_su_data,
+    pw_mw_aw_valid,
+    pw_mw_aw_ready,
+    pw_mw_aw_addr,
+    pw_mw_aw_len,
+    pw_mw_w_valid,
+    pw_mw_w_ready,
+    pw_mw_w_data,
+    pw_mw_w_strb,
+    pw_mw_w_last,
+    pw_mw_b_valid,
+    pw_mw_b_resp,
+    ax_cfg_inst,
+    ax_cfg_prim_base,
+    ax_cfg_prim_blocks,
+    ax_cfg_prim_wm,
+    ax_job_start,
+    ax_abort,
+    ts_bin_release,
+    pw_ts_stop_req,
+    pw_ts_oom,
+    pw_ax_block,
+    pw_idle
 );
 
   // Shared definitions, most of them belong to other units
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire pi_pw_valid;
+  output wire pi_pw_ready;
+  input wire [QM_PR_W-1:0] pi_pw_data;
+  output wire pw_su_valid;
+  input wire pw_su_ready;
+  output wire [QM_PR_W-1:0] pw_su_data;
+  output wire pw_mw_aw_valid;
+  input wire pw_mw_aw_ready;
+  output wire [QM_ADDR_W-1:0] pw_mw_aw_addr;
+  output wire [QM_LEN_W-1:0] pw_mw_aw_len;
+  output wire pw_mw_w_valid;
+  input wire pw_mw_w_ready;
+  output wire [QM_DATA_W-1:0] pw_mw_w_data;
+  output wire [QM_STRB_W-1:0] pw_mw_w_strb;
+  output wire pw_mw_w_last;
+  input wire pw_mw_b_valid;
+  input wire [QM_RESP_W-1:0] pw_mw_b_resp;
+  input wire [QM_INST_W-1:0] ax_cfg_inst;
+  input wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_prim_base;
+  input wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_prim_blocks;
+  input wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_prim_wm;
+  input wire ax_job_start;
+  input wire ax_abort;
+  input wire ts_bin_release;
+  output wire pw_ts_stop_req;
+  output wire pw_ts_oom;
+  output wire pw_ax_block;
+  output wire pw_idle;
 
   localparam integer MAX_TRIS = 8;
   localparam integer MAX_VERTS = 10;

@@ -3,30 +3,49 @@
 // =============================================================================
 
 module qm_prim_wr_mw (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          abort,
-    input  wire          push,
-    input  wire [  32:0] push_block,
-    input  wire [1023:0] push_image,
-    output wire          space,
-    output wire          drained,
-    output wire          aw_valid,
-    input  wire          aw_ready,
-    output wire [  39:0] aw_addr,
-    output wire [   1:0] aw_len,
-    output wire          w_valid,
-    input  wire          w_ready,
-    output wire [ 255:0] w_data,
-    output wire [  31:0] w_strb,
-    output wire          w_last,
-    input  wire          b_valid
+    clk,
+    rst_n,
+    abort,
+    push,
+    push_block,
+    push_image,
+    space,
+    drained,
+    aw_valid,
+    aw_ready,
+    aw_addr,
+    aw_len,
+    w_valid,
+    w_ready,
+    w_data,
+    w_strb,
+    w_last,
+    b_valid
 );
 
   // Shared definitions, most of them belong to other units
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire abort;
+  input wire push;
+  input wire [QM_BLOCK_AW-1:0] push_block;
+  input wire [QM_BLOCK_W-1:0] push_image;
+  output wire space;
+  output wire drained;
+  output wire aw_valid;
+  input wire aw_ready;
+  output wire [QM_ADDR_W-1:0] aw_addr;
+  output wire [QM_LEN_W-1:0] aw_len;
+  output wire w_valid;
+  input wire w_ready;
+  output wire [QM_DATA_W-1:0] w_data;
+  output wire [QM_STRB_W-1:0] w_strb;
+  output wire w_last;
+  input wire b_valid;
 
   localparam integer IMAGE_W = QM_BLOCK_BYTES * 8;
   localparam integer BLOCK_W = QM_ADDR_W - 7;

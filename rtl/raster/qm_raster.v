@@ -3,32 +3,32 @@
 // =============================================================================
 
 module qm_raster (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          ax_abort,
-    input  wire [  13:0] ax_cfg_width,
-    input  wire [  13:0] ax_cfg_height,
-    input  wire          ax_st_valid,
-    input  wire [   7:0] ax_st_index,
-    input  wire [ 255:0] ax_st_data,
-    input  wire          su_ra_valid,
-    output wire          su_ra_ready,
-    input  wire [ 585:0] su_ra_data,
-    output wire          ra_zs_valid,
-    input  wire          ra_zs_ready,
-    output wire [1675:0] ra_zs_data,
-    input  wire          rs_ra_hiz_valid,
-    input  wire [   1:0] rs_ra_hiz_ctx,
-    input  wire [  23:0] rs_ra_hiz_min,
-    input  wire [  23:0] rs_ra_hiz_max,
-    input  wire          zs_ra_hiz_valid,
-    input  wire [   1:0] zs_ra_hiz_ctx,
-    input  wire [   3:0] zs_ra_hiz_blk,
-    input  wire          zs_ra_hiz_narrow,
-    input  wire [  23:0] zs_ra_hiz_min,
-    input  wire [  23:0] zs_ra_hiz_max,
-    output wire [  15:0] ra_hiz_rejected,
-    output wire          ra_idle
+    clk,
+    rst_n,
+    ax_abort,
+    ax_cfg_width,
+    ax_cfg_height,
+    ax_st_valid,
+    ax_st_index,
+    ax_st_data,
+    su_ra_valid,
+    su_ra_ready,
+    su_ra_data,
+    ra_zs_valid,
+    ra_zs_ready,
+    ra_zs_data,
+    rs_ra_hiz_valid,
+    rs_ra_hiz_ctx,
+    rs_ra_hiz_min,
+    rs_ra_hiz_max,
+    zs_ra_hiz_valid,
+    zs_ra_hiz_ctx,
+    zs_ra_hiz_blk,
+    zs_ra_hiz_narrow,
+    zs_ra_hiz_min,
+    zs_ra_hiz_max,
+    ra_hiz_rejected,
+    ra_idle
 );
 
   // Shared definitions, not all used here
@@ -36,6 +36,33 @@ module qm_raster (
   `include "qm_defs.vh"
   `include "../raster/qm_raster_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire [QM_PCOORD_W-1:0] ax_cfg_width;
+  input wire [QM_PCOORD_W-1:0] ax_cfg_height;
+  input wire ax_st_valid;
+  input wire [QM_STATE_W-1:0] ax_st_index;
+  input wire [QM_STE_W-1:0] ax_st_data;
+  input wire su_ra_valid;
+  output wire su_ra_ready;
+  input wire [QM_SU_W-1:0] su_ra_data;
+  output wire ra_zs_valid;
+  input wire ra_zs_ready;
+  output wire [QM_ST_W-1:0] ra_zs_data;
+  input wire rs_ra_hiz_valid;
+  input wire [QM_CTX_W-1:0] rs_ra_hiz_ctx;
+  input wire [QM_Z_W-1:0] rs_ra_hiz_min;
+  input wire [QM_Z_W-1:0] rs_ra_hiz_max;
+  input wire zs_ra_hiz_valid;
+  input wire [QM_CTX_W-1:0] zs_ra_hiz_ctx;
+  input wire [QM_HIZ_BLK_W-1:0] zs_ra_hiz_blk;
+  input wire zs_ra_hiz_narrow;
+  input wire [QM_Z_W-1:0] zs_ra_hiz_min;
+  input wire [QM_Z_W-1:0] zs_ra_hiz_max;
+  output wire [RA_BLOCKS-1:0] ra_hiz_rejected;
+  output wire ra_idle;
 
   wire                    prim_valid;
   wire                    prim_ready;

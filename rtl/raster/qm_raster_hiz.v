@@ -3,39 +3,39 @@
 // =============================================================================
 
 module qm_raster_hiz (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         ax_abort,
-    input  wire         prim_valid,
-    output wire         prim_ready,
-    input  wire [535:0] prim_job,
-    input  wire [ 15:0] prim_edge_blks,
-    input  wire [ 23:0] prim_zlo,
-    input  wire [ 23:0] prim_zhi,
-    input  wire [  2:0] prim_zfunc,
-    input  wire         prim_can_reject,
-    input  wire         prim_zwrite,
-    input  wire         prim_zout,
-    output wire         job_valid,
-    input  wire         job_ready,
-    output wire [535:0] job_data,
-    input  wire         rs_ra_hiz_valid,
-    input  wire [  1:0] rs_ra_hiz_ctx,
-    input  wire [ 23:0] rs_ra_hiz_min,
-    input  wire [ 23:0] rs_ra_hiz_max,
-    input  wire         zs_ra_hiz_valid,
-    input  wire [  1:0] zs_ra_hiz_ctx,
-    input  wire [  3:0] zs_ra_hiz_blk,
-    input  wire         zs_ra_hiz_narrow,
-    input  wire [ 23:0] zs_ra_hiz_min,
-    input  wire [ 23:0] zs_ra_hiz_max,
-    input  wire         cnt_valid,
-    input  wire [  1:0] cnt_ctx,
-    input  wire [  3:0] cnt_blk,
-    input  wire         cnt_sent,
-    input  wire         cnt_last,
-    output wire         hiz_busy,
-    output wire [ 15:0] hiz_rejected
+    clk,
+    rst_n,
+    ax_abort,
+    prim_valid,
+    prim_ready,
+    prim_job,
+    prim_edge_blks,
+    prim_zlo,
+    prim_zhi,
+    prim_zfunc,
+    prim_can_reject,
+    prim_zwrite,
+    prim_zout,
+    job_valid,
+    job_ready,
+    job_data,
+    rs_ra_hiz_valid,
+    rs_ra_hiz_ctx,
+    rs_ra_hiz_min,
+    rs_ra_hiz_max,
+    zs_ra_hiz_valid,
+    zs_ra_hiz_ctx,
+    zs_ra_hiz_blk,
+    zs_ra_hiz_narrow,
+    zs_ra_hiz_min,
+    zs_ra_hiz_max,
+    cnt_valid,
+    cnt_ctx,
+    cnt_blk,
+    cnt_sent,
+    cnt_last,
+    hiz_busy,
+    hiz_rejected
 );
 
   // Shared definitions, not all used here
@@ -43,6 +43,40 @@ module qm_raster_hiz (
   `include "qm_defs.vh"
   `include "../raster/qm_raster_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire prim_valid;
+  output wire prim_ready;
+  input wire [RA_JB_W-1:0] prim_job;
+  input wire [RA_BLOCKS-1:0] prim_edge_blks;
+  input wire [QM_Z_W-1:0] prim_zlo;
+  input wire [QM_Z_W-1:0] prim_zhi;
+  input wire [QM_CMP_W-1:0] prim_zfunc;
+  input wire prim_can_reject;
+  input wire prim_zwrite;
+  input wire prim_zout;
+  output wire job_valid;
+  input wire job_ready;
+  output wire [RA_JB_W-1:0] job_data;
+  input wire rs_ra_hiz_valid;
+  input wire [QM_CTX_W-1:0] rs_ra_hiz_ctx;
+  input wire [QM_Z_W-1:0] rs_ra_hiz_min;
+  input wire [QM_Z_W-1:0] rs_ra_hiz_max;
+  input wire zs_ra_hiz_valid;
+  input wire [QM_CTX_W-1:0] zs_ra_hiz_ctx;
+  input wire [QM_HIZ_BLK_W-1:0] zs_ra_hiz_blk;
+  input wire zs_ra_hiz_narrow;
+  input wire [QM_Z_W-1:0] zs_ra_hiz_min;
+  input wire [QM_Z_W-1:0] zs_ra_hiz_max;
+  input wire cnt_valid;
+  input wire [QM_CTX_W-1:0] cnt_ctx;
+  input wire [QM_HIZ_BLK_W-1:0] cnt_blk;
+  input wire cnt_sent;
+  input wire cnt_last;
+  output wire hiz_busy;
+  output wire [RA_BLOCKS-1:0] hiz_rejected;
 
   localparam [QM_Z_W-1:0] Z_MAX = {QM_Z_W{1'b1}};
 

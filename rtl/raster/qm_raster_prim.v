@@ -3,28 +3,28 @@
 // =============================================================================
 
 module qm_raster_prim (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         ax_abort,
-    input  wire [ 13:0] ax_cfg_width,
-    input  wire [ 13:0] ax_cfg_height,
-    input  wire         ax_st_valid,
-    input  wire [  7:0] ax_st_index,
-    input  wire [255:0] ax_st_data,
-    input  wire         su_ra_valid,
-    output wire         su_ra_ready,
-    input  wire [585:0] su_ra_data,
-    output wire         prim_valid,
-    input  wire         prim_ready,
-    output wire [535:0] prim_job,
-    output wire [ 15:0] prim_edge_blks,
-    output wire [ 23:0] prim_zlo,
-    output wire [ 23:0] prim_zhi,
-    output wire [  2:0] prim_zfunc,
-    output wire         prim_can_reject,
-    output wire         prim_zwrite,
-    output wire         prim_zout,
-    output wire         prim_busy
+    clk,
+    rst_n,
+    ax_abort,
+    ax_cfg_width,
+    ax_cfg_height,
+    ax_st_valid,
+    ax_st_index,
+    ax_st_data,
+    su_ra_valid,
+    su_ra_ready,
+    su_ra_data,
+    prim_valid,
+    prim_ready,
+    prim_job,
+    prim_edge_blks,
+    prim_zlo,
+    prim_zhi,
+    prim_zfunc,
+    prim_can_reject,
+    prim_zwrite,
+    prim_zout,
+    prim_busy
 );
 
   // Shared definitions, not all used here
@@ -32,6 +32,29 @@ module qm_raster_prim (
   `include "qm_defs.vh"
   `include "../raster/qm_raster_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire [QM_PCOORD_W-1:0] ax_cfg_width;
+  input wire [QM_PCOORD_W-1:0] ax_cfg_height;
+  input wire ax_st_valid;
+  input wire [QM_STATE_W-1:0] ax_st_index;
+  input wire [QM_STE_W-1:0] ax_st_data;
+  input wire su_ra_valid;
+  output wire su_ra_ready;
+  input wire [QM_SU_W-1:0] su_ra_data;
+  output wire prim_valid;
+  input wire prim_ready;
+  output wire [RA_JB_W-1:0] prim_job;
+  output wire [RA_BLOCKS-1:0] prim_edge_blks;
+  output wire [QM_Z_W-1:0] prim_zlo;
+  output wire [QM_Z_W-1:0] prim_zhi;
+  output wire [QM_CMP_W-1:0] prim_zfunc;
+  output wire prim_can_reject;
+  output wire prim_zwrite;
+  output wire prim_zout;
+  output wire prim_busy;
 
 
   // ===========================================================================

@@ -3,15 +3,15 @@
 // =============================================================================
 
 module qm_raster_sample (
-    input  wire          clk,
-    input  wire          en,
-    input  wire [  15:0] inbox_s5,
-    input  wire [1919:0] edge_row_s5,
-    input  wire [1919:0] edge_col_s5,
-    input  wire [ 767:0] depth_row_s5,
-    input  wire [ 767:0] depth_col_s5,
-    output reg  [  63:0] mask_s7,
-    output wire [1535:0] z_s7
+    clk,
+    en,
+    inbox_s5,
+    edge_row_s5,
+    edge_col_s5,
+    depth_row_s5,
+    depth_col_s5,
+    mask_s7,
+    z_s7
 );
 
   // Shared definitions, not all used here
@@ -19,6 +19,16 @@ module qm_raster_sample (
   `include "qm_defs.vh"
   `include "../raster/qm_raster_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire en;
+  input wire [RA_STAMP_PIX-1:0] inbox_s5;
+  input wire [RA_EROWS_W-1:0] edge_row_s5;
+  input wire [RA_EROWS_W-1:0] edge_col_s5;
+  input wire [RA_ZROW_W-1:0] depth_row_s5;
+  input wire [RA_ZROW_W-1:0] depth_col_s5;
+  output reg [QM_STAMP_MASK_W-1:0] mask_s7;
+  output wire [QM_STAMP_MASK_W*QM_Z_W-1:0] z_s7;
 
   localparam integer NS = QM_STAMP_MASK_W;
   localparam integer ZW = QM_ZP_W;

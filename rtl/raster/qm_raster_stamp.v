@@ -3,24 +3,24 @@
 // =============================================================================
 
 module qm_raster_stamp (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          ax_abort,
-    input  wire          walk_valid,
-    input  wire [ 535:0] walk_job,
-    input  wire [   2:0] walk_sx,
-    input  wire [   2:0] walk_sy,
-    input  wire          walk_last,
-    output wire          walk_enable,
-    output wire          ra_zs_valid,
-    input  wire          ra_zs_ready,
-    output wire [1675:0] ra_zs_data,
-    output wire          cnt_valid,
-    output wire [   1:0] cnt_ctx,
-    output wire [   3:0] cnt_blk,
-    output wire          cnt_sent,
-    output wire          cnt_last,
-    output wire          stamp_busy
+    clk,
+    rst_n,
+    ax_abort,
+    walk_valid,
+    walk_job,
+    walk_sx,
+    walk_sy,
+    walk_last,
+    walk_enable,
+    ra_zs_valid,
+    ra_zs_ready,
+    ra_zs_data,
+    cnt_valid,
+    cnt_ctx,
+    cnt_blk,
+    cnt_sent,
+    cnt_last,
+    stamp_busy
 );
 
   // Shared definitions, not all used here
@@ -28,6 +28,25 @@ module qm_raster_stamp (
   `include "qm_defs.vh"
   `include "../raster/qm_raster_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire walk_valid;
+  input wire [RA_JB_W-1:0] walk_job;
+  input wire [RA_SXY_W-1:0] walk_sx;
+  input wire [RA_SXY_W-1:0] walk_sy;
+  input wire walk_last;
+  output wire walk_enable;
+  output wire ra_zs_valid;
+  input wire ra_zs_ready;
+  output wire [QM_ST_W-1:0] ra_zs_data;
+  output wire cnt_valid;
+  output wire [QM_CTX_W-1:0] cnt_ctx;
+  output wire [QM_HIZ_BLK_W-1:0] cnt_blk;
+  output wire cnt_sent;
+  output wire cnt_last;
+  output wire stamp_busy;
 
   localparam integer NS = QM_STAMP_MASK_W;
   localparam integer ZW = QM_ZP_W;

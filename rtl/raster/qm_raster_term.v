@@ -5,15 +5,15 @@
 module qm_raster_term #(
     parameter integer EDGE = 1
 ) (
-    input  wire                               clk,
-    input  wire                               en,
-    input  wire [                       47:0] x_in,
-    input  wire [                       47:0] y_in,
-    input  wire [                       47:0] c_in,
-    input  wire [                        2:0] sx_s1,
-    input  wire [                        2:0] sy_s1,
-    output wire [((EDGE != 0) ? 639 : 767):0] row_s5,
-    output wire [((EDGE != 0) ? 639 : 767):0] col_s5
+    clk,
+    en,
+    x_in,
+    y_in,
+    c_in,
+    sx_s1,
+    sy_s1,
+    row_s5,
+    col_s5
 );
 
   // Shared definitions, not all used here
@@ -21,6 +21,16 @@ module qm_raster_term #(
   `include "qm_defs.vh"
   `include "../raster/qm_raster_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire en;
+  input wire [RA_TERM_W-1:0] x_in;
+  input wire [RA_TERM_W-1:0] y_in;
+  input wire [RA_TERM_W-1:0] c_in;
+  input wire [RA_SXY_W-1:0] sx_s1;
+  input wire [RA_SXY_W-1:0] sy_s1;
+  output wire [((EDGE != 0) ? RA_EROW_W : RA_ZROW_W)-1:0] row_s5;
+  output wire [((EDGE != 0) ? RA_EROW_W : RA_ZROW_W)-1:0] col_s5;
 
   localparam integer ZW = QM_ZP_W;
   localparam integer OW = (EDGE != 0) ? RA_ER_W : QM_ZP_W;

@@ -3,19 +3,19 @@
 // =============================================================================
 
 module qm_raster_walk (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         ax_abort,
-    input  wire         job_valid,
-    output wire         job_ready,
-    input  wire [535:0] job_data,
-    input  wire         walk_enable,
-    output wire         walk_valid,
-    output wire [535:0] walk_job,
-    output wire [  2:0] walk_sx,
-    output wire [  2:0] walk_sy,
-    output wire         walk_last,
-    output wire         walk_busy
+    clk,
+    rst_n,
+    ax_abort,
+    job_valid,
+    job_ready,
+    job_data,
+    walk_enable,
+    walk_valid,
+    walk_job,
+    walk_sx,
+    walk_sy,
+    walk_last,
+    walk_busy
 );
 
   // Shared definitions, not all used here
@@ -23,6 +23,20 @@ module qm_raster_walk (
   `include "qm_defs.vh"
   `include "../raster/qm_raster_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire job_valid;
+  output wire job_ready;
+  input wire [RA_JB_W-1:0] job_data;
+  input wire walk_enable;
+  output wire walk_valid;
+  output wire [RA_JB_W-1:0] walk_job;
+  output wire [RA_SXY_W-1:0] walk_sx;
+  output wire [RA_SXY_W-1:0] walk_sy;
+  output wire walk_last;
+  output wire walk_busy;
 
   reg                        busy_q;
   reg     [     RA_JB_W-1:0] job_q;

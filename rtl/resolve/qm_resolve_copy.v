@@ -3,48 +3,48 @@
 // =============================================================================
 
 module qm_resolve_copy (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          ax_abort,
-    input  wire          ax_cfg_format,
-    input  wire [  39:0] ax_cfg_samp_addr,
-    input  wire [  39:0] ax_cfg_zs_addr,
-    input  wire          hand_valid,
-    output wire          hand_ready,
-    input  wire [   1:0] hand_ctx,
-    input  wire [   0:0] hand_cslot,
-    input  wire [  15:0] hand_tile,
-    input  wire          hand_samp,
-    input  wire          hand_zs,
-    output wire          rd_request,
-    input  wire          rd_grant,
-    output wire [   0:0] rd_cslot,
-    output wire [   7:0] rd_addr,
-    input  wire [1023:0] bl_rs_rd_data,
-    output wire          zcmd_valid,
-    input  wire          zcmd_ready,
-    output wire [   1:0] zcmd_ctx,
-    output wire [   5:0] zcmd_stamp,
-    input  wire          zs_rs_rdata_valid,
-    output wire          zs_rs_rdata_ready,
-    input  wire [2047:0] zs_rs_rdata_data,
-    output wire          samp_valid,
-    input  wire          samp_pop,
-    output wire          samp_first,
-    output wire          samp_last,
-    output wire [  39:0] samp_addr,
-    output wire [ 255:0] samp_data,
-    output wire          zs_valid,
-    input  wire          zs_pop,
-    output wire          zs_first,
-    output wire          zs_last,
-    output wire [  39:0] zs_addr,
-    output wire [ 255:0] zs_data,
-    output reg           free_valid,
-    output reg  [   0:0] free_cslot,
-    output wire          ctx_done,
-    output wire [   1:0] ctx_done_id,
-    output wire          copy_idle
+    clk,
+    rst_n,
+    ax_abort,
+    ax_cfg_format,
+    ax_cfg_samp_addr,
+    ax_cfg_zs_addr,
+    hand_valid,
+    hand_ready,
+    hand_ctx,
+    hand_cslot,
+    hand_tile,
+    hand_samp,
+    hand_zs,
+    rd_request,
+    rd_grant,
+    rd_cslot,
+    rd_addr,
+    bl_rs_rd_data,
+    zcmd_valid,
+    zcmd_ready,
+    zcmd_ctx,
+    zcmd_stamp,
+    zs_rs_rdata_valid,
+    zs_rs_rdata_ready,
+    zs_rs_rdata_data,
+    samp_valid,
+    samp_pop,
+    samp_first,
+    samp_last,
+    samp_addr,
+    samp_data,
+    zs_valid,
+    zs_pop,
+    zs_first,
+    zs_last,
+    zs_addr,
+    zs_data,
+    free_valid,
+    free_cslot,
+    ctx_done,
+    ctx_done_id,
+    copy_idle
 );
 
   // Shared header, most of it unused here
@@ -52,6 +52,49 @@ module qm_resolve_copy (
   `include "qm_defs.vh"
   `include "../resolve/qm_resolve_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire ax_cfg_format;
+  input wire [QM_ADDR_W-1:0] ax_cfg_samp_addr;
+  input wire [QM_ADDR_W-1:0] ax_cfg_zs_addr;
+  input wire hand_valid;
+  output wire hand_ready;
+  input wire [QM_CTX_W-1:0] hand_ctx;
+  input wire [QM_CSLOT_W-1:0] hand_cslot;
+  input wire [QM_TILE_IDX_W-1:0] hand_tile;
+  input wire hand_samp;
+  input wire hand_zs;
+  output wire rd_request;
+  input wire rd_grant;
+  output wire [QM_CSLOT_W-1:0] rd_cslot;
+  output wire [RS_WADDR_W-1:0] rd_addr;
+  input wire [RS_WORD_W-1:0] bl_rs_rd_data;
+  output wire zcmd_valid;
+  input wire zcmd_ready;
+  output wire [QM_CTX_W-1:0] zcmd_ctx;
+  output wire [QM_STAMP_W-1:0] zcmd_stamp;
+  input wire zs_rs_rdata_valid;
+  output wire zs_rs_rdata_ready;
+  input wire [QM_ZS_STAMP_W-1:0] zs_rs_rdata_data;
+  output wire samp_valid;
+  input wire samp_pop;
+  output wire samp_first;
+  output wire samp_last;
+  output wire [QM_ADDR_W-1:0] samp_addr;
+  output wire [QM_DATA_W-1:0] samp_data;
+  output wire zs_valid;
+  input wire zs_pop;
+  output wire zs_first;
+  output wire zs_last;
+  output wire [QM_ADDR_W-1:0] zs_addr;
+  output wire [QM_DATA_W-1:0] zs_data;
+  output reg free_valid;
+  output reg [QM_CSLOT_W-1:0] free_cslot;
+  output wire ctx_done;
+  output wire [QM_CTX_W-1:0] ctx_done_id;
+  output wire copy_idle;
 
   localparam [1:0] E_IDLE = 2'd0;
   localparam [1:0] E_BASE = 2'd1;

@@ -7,6 +7,8 @@
 // -----------------------------------------------------------------------------
 localparam integer RS_BANKS        = 16;
 localparam integer RS_WORD_W       = RS_BANKS * QM_COLOR_W;   // one slot word per bank
+localparam integer RS_HALF_WORD_W  = RS_WORD_W / 2;
+localparam integer RS_TILE_W       = 2 * QM_TCOORD_W + QM_PR_FLAGS_W; // tile x, tile y and flags
 localparam integer RS_WADDR_W      = 8;
 localparam integer RS_HALF_BEAT_W  = QM_DATA_W / 2;           // one row, one read
 localparam [15:0]  RS_F16_NAN      = 16'h7e00;

@@ -3,11 +3,11 @@
 // =============================================================================
 
 module qm_resolve_filter (
-    input  wire          clk,
-    input  wire          fmt16,
-    input  wire [1023:0] word_s1,
-    output wire [ 127:0] row0_s7,
-    output wire [ 127:0] row1_s7
+    clk,
+    fmt16,
+    word_s1,
+    row0_s7,
+    row1_s7
 );
 
   // Shared header, most of it unused here
@@ -15,6 +15,12 @@ module qm_resolve_filter (
   `include "qm_defs.vh"
   `include "../resolve/qm_resolve_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire fmt16;
+  input wire [RS_WORD_W-1:0] word_s1;
+  output wire [RS_HALF_BEAT_W-1:0] row0_s7;
+  output wire [RS_HALF_BEAT_W-1:0] row1_s7;
 
   localparam integer ROW_W = RS_WORD_W / 2;
 

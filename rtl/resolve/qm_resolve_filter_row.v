@@ -3,10 +3,10 @@
 // =============================================================================
 
 module qm_resolve_filter_row (
-    input  wire         clk,
-    input  wire         fmt16,
-    input  wire [511:0] word_s1,
-    output wire [127:0] row_s7
+    clk,
+    fmt16,
+    word_s1,
+    row_s7
 );
 
   // Shared header, most of it unused here
@@ -14,6 +14,11 @@ module qm_resolve_filter_row (
   `include "qm_defs.vh"
   `include "../resolve/qm_resolve_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire fmt16;
+  input wire [RS_HALF_WORD_W-1:0] word_s1;
+  output wire [RS_HALF_BEAT_W-1:0] row_s7;
 
   localparam integer ROW_W = RS_WORD_W / 2;
 

@@ -3,53 +3,53 @@
 // =============================================================================
 
 module qm_resolve_prep (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          ax_abort,
-    input  wire          ax_cfg_format,
-    input  wire [   7:0] ax_cfg_flags,
-    input  wire [  39:0] ax_cfg_samp_addr,
-    input  wire [  39:0] ax_cfg_zs_addr,
-    input  wire [  23:0] ax_cfg_clear_depth,
-    input  wire [   7:0] ax_cfg_clear_stencil,
-    input  wire          ts_rs_valid,
-    output wire          ts_rs_ready,
-    input  wire [  25:0] ts_rs_data,
-    output reg           rs_ts_ctx_ready,
-    output reg  [   1:0] rs_ts_ctx_ready_ctx,
-    output reg           rs_or_bind_valid,
-    output reg  [   1:0] rs_or_bind_ctx,
-    output reg  [   0:0] rs_or_bind_cslot,
-    output reg           rs_ra_hiz_valid,
-    output reg  [   1:0] rs_ra_hiz_ctx,
-    output reg  [  23:0] rs_ra_hiz_min,
-    output reg  [  23:0] rs_ra_hiz_max,
-    output wire          zcmd_valid,
-    input  wire          zcmd_ready,
-    output wire [   1:0] zcmd_op,
-    output wire [   1:0] zcmd_ctx,
-    output wire [   5:0] zcmd_stamp,
-    output wire [2047:0] zcmd_wdata,
-    output wire          rs_ml_ar_valid,
-    input  wire          rs_ml_ar_ready,
-    output wire [  39:0] rs_ml_ar_addr,
-    output wire [   1:0] rs_ml_ar_len,
-    input  wire          rs_ml_r_valid,
-    output wire          rs_ml_r_ready,
-    input  wire [ 255:0] rs_ml_r_data,
-    input  wire          rs_ml_r_last,
-    output reg           rs_bl_init_valid,
-    output reg  [   0:0] rs_bl_init_cslot,
-    output reg           rs_bl_init_clear,
-    output wire          rs_bl_wr_valid,
-    output wire [   0:0] rs_bl_wr_cslot,
-    output wire [   7:0] rs_bl_wr_addr,
-    output wire [  15:0] rs_bl_wr_bank,
-    output wire [   1:0] rs_bl_wr_half,
-    output wire [1023:0] rs_bl_wr_data,
-    input  wire [   1:0] slot_free_mask,
-    output wire [  95:0] tile_table,
-    output wire          prep_idle
+    clk,
+    rst_n,
+    ax_abort,
+    ax_cfg_format,
+    ax_cfg_flags,
+    ax_cfg_samp_addr,
+    ax_cfg_zs_addr,
+    ax_cfg_clear_depth,
+    ax_cfg_clear_stencil,
+    ts_rs_valid,
+    ts_rs_ready,
+    ts_rs_data,
+    rs_ts_ctx_ready,
+    rs_ts_ctx_ready_ctx,
+    rs_or_bind_valid,
+    rs_or_bind_ctx,
+    rs_or_bind_cslot,
+    rs_ra_hiz_valid,
+    rs_ra_hiz_ctx,
+    rs_ra_hiz_min,
+    rs_ra_hiz_max,
+    zcmd_valid,
+    zcmd_ready,
+    zcmd_op,
+    zcmd_ctx,
+    zcmd_stamp,
+    zcmd_wdata,
+    rs_ml_ar_valid,
+    rs_ml_ar_ready,
+    rs_ml_ar_addr,
+    rs_ml_ar_len,
+    rs_ml_r_valid,
+    rs_ml_r_ready,
+    rs_ml_r_data,
+    rs_ml_r_last,
+    rs_bl_init_valid,
+    rs_bl_init_cslot,
+    rs_bl_init_clear,
+    rs_bl_wr_valid,
+    rs_bl_wr_cslot,
+    rs_bl_wr_addr,
+    rs_bl_wr_bank,
+    rs_bl_wr_half,
+    rs_bl_wr_data,
+    slot_free_mask,
+    tile_table,
+    prep_idle
 );
 
   // Shared header, most of it unused here
@@ -57,6 +57,54 @@ module qm_resolve_prep (
   `include "qm_defs.vh"
   `include "../resolve/qm_resolve_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire ax_cfg_format;
+  input wire [QM_PR_FLAGS_W-1:0] ax_cfg_flags;
+  input wire [QM_ADDR_W-1:0] ax_cfg_samp_addr;
+  input wire [QM_ADDR_W-1:0] ax_cfg_zs_addr;
+  input wire [QM_Z_W-1:0] ax_cfg_clear_depth;
+  input wire [QM_S_W-1:0] ax_cfg_clear_stencil;
+  input wire ts_rs_valid;
+  output wire ts_rs_ready;
+  input wire [QM_TC_W-1:0] ts_rs_data;
+  output reg rs_ts_ctx_ready;
+  output reg [QM_CTX_W-1:0] rs_ts_ctx_ready_ctx;
+  output reg rs_or_bind_valid;
+  output reg [QM_CTX_W-1:0] rs_or_bind_ctx;
+  output reg [QM_CSLOT_W-1:0] rs_or_bind_cslot;
+  output reg rs_ra_hiz_valid;
+  output reg [QM_CTX_W-1:0] rs_ra_hiz_ctx;
+  output reg [QM_Z_W-1:0] rs_ra_hiz_min;
+  output reg [QM_Z_W-1:0] rs_ra_hiz_max;
+  output wire zcmd_valid;
+  input wire zcmd_ready;
+  output wire [QM_ZSOP_W-1:0] zcmd_op;
+  output wire [QM_CTX_W-1:0] zcmd_ctx;
+  output wire [QM_STAMP_W-1:0] zcmd_stamp;
+  output wire [QM_ZS_STAMP_W-1:0] zcmd_wdata;
+  output wire rs_ml_ar_valid;
+  input wire rs_ml_ar_ready;
+  output wire [QM_ADDR_W-1:0] rs_ml_ar_addr;
+  output wire [QM_LEN_W-1:0] rs_ml_ar_len;
+  input wire rs_ml_r_valid;
+  output wire rs_ml_r_ready;
+  input wire [QM_DATA_W-1:0] rs_ml_r_data;
+  input wire rs_ml_r_last;
+  output reg rs_bl_init_valid;
+  output reg [QM_CSLOT_W-1:0] rs_bl_init_cslot;
+  output reg rs_bl_init_clear;
+  output wire rs_bl_wr_valid;
+  output wire [QM_CSLOT_W-1:0] rs_bl_wr_cslot;
+  output wire [QM_QPOS_W-1:0] rs_bl_wr_addr;
+  output wire [QM_QUAD_MASK_W-1:0] rs_bl_wr_bank;
+  output wire [QM_SLOT_HALF_W-1:0] rs_bl_wr_half;
+  output wire [RS_WORD_W-1:0] rs_bl_wr_data;
+  input wire [QM_CSLOTS-1:0] slot_free_mask;
+  output wire [QM_CTXS*RS_TILE_W-1:0] tile_table;
+  output wire prep_idle;
 
   localparam integer TILE_W = 2 * QM_TCOORD_W + QM_PR_FLAGS_W;  // {flags, ty, tx}
 

@@ -3,47 +3,47 @@
 // =============================================================================
 
 module qm_resolve_store (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          ax_abort,
-    input  wire [  13:0] ax_cfg_width,
-    input  wire [  13:0] ax_cfg_height,
-    input  wire          ax_cfg_format,
-    input  wire [   7:0] ax_cfg_flags,
-    input  wire [  39:0] ax_cfg_color_addr,
-    input  wire [  31:0] ax_cfg_color_pitch,
-    input  wire [  39:0] ax_cfg_samp_addr,
-    input  wire [  39:0] ax_cfg_zs_addr,
-    input  wire          bl_rs_done_valid,
-    input  wire [   1:0] bl_rs_done_ctx,
-    input  wire [   0:0] bl_rs_done_cslot,
-    input  wire [  95:0] tile_table,
-    output wire          rs_bl_rd_valid,
-    output wire [   0:0] rs_bl_rd_cslot,
-    output wire [   7:0] rs_bl_rd_addr,
-    input  wire [1023:0] bl_rs_rd_data,
-    output wire          zcmd_valid,
-    input  wire          zcmd_ready,
-    output wire [   1:0] zcmd_ctx,
-    output wire [   5:0] zcmd_stamp,
-    input  wire          zs_rs_rdata_valid,
-    output wire          zs_rs_rdata_ready,
-    input  wire [2047:0] zs_rs_rdata_data,
-    output wire          rs_ms_aw_valid,
-    input  wire          rs_ms_aw_ready,
-    output wire [  39:0] rs_ms_aw_addr,
-    output wire [   1:0] rs_ms_aw_len,
-    output wire          rs_ms_w_valid,
-    input  wire          rs_ms_w_ready,
-    output wire [ 255:0] rs_ms_w_data,
-    output wire [  31:0] rs_ms_w_strb,
-    output wire          rs_ms_w_last,
-    input  wire          rs_ms_b_valid,
-    output wire [   1:0] slot_free_mask,
-    output reg           rs_ts_ctx_free,
-    output reg  [   1:0] rs_ts_ctx_free_ctx,
-    output wire          rs_ts_stores_idle,
-    output wire          store_idle
+    clk,
+    rst_n,
+    ax_abort,
+    ax_cfg_width,
+    ax_cfg_height,
+    ax_cfg_format,
+    ax_cfg_flags,
+    ax_cfg_color_addr,
+    ax_cfg_color_pitch,
+    ax_cfg_samp_addr,
+    ax_cfg_zs_addr,
+    bl_rs_done_valid,
+    bl_rs_done_ctx,
+    bl_rs_done_cslot,
+    tile_table,
+    rs_bl_rd_valid,
+    rs_bl_rd_cslot,
+    rs_bl_rd_addr,
+    bl_rs_rd_data,
+    zcmd_valid,
+    zcmd_ready,
+    zcmd_ctx,
+    zcmd_stamp,
+    zs_rs_rdata_valid,
+    zs_rs_rdata_ready,
+    zs_rs_rdata_data,
+    rs_ms_aw_valid,
+    rs_ms_aw_ready,
+    rs_ms_aw_addr,
+    rs_ms_aw_len,
+    rs_ms_w_valid,
+    rs_ms_w_ready,
+    rs_ms_w_data,
+    rs_ms_w_strb,
+    rs_ms_w_last,
+    rs_ms_b_valid,
+    slot_free_mask,
+    rs_ts_ctx_free,
+    rs_ts_ctx_free_ctx,
+    rs_ts_stores_idle,
+    store_idle
 );
 
   // Shared header, most of it unused here
@@ -51,6 +51,48 @@ module qm_resolve_store (
   `include "qm_defs.vh"
   `include "../resolve/qm_resolve_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire [QM_PCOORD_W-1:0] ax_cfg_width;
+  input wire [QM_PCOORD_W-1:0] ax_cfg_height;
+  input wire ax_cfg_format;
+  input wire [QM_PR_FLAGS_W-1:0] ax_cfg_flags;
+  input wire [QM_ADDR_W-1:0] ax_cfg_color_addr;
+  input wire [QM_CFG_WORD_W-1:0] ax_cfg_color_pitch;
+  input wire [QM_ADDR_W-1:0] ax_cfg_samp_addr;
+  input wire [QM_ADDR_W-1:0] ax_cfg_zs_addr;
+  input wire bl_rs_done_valid;
+  input wire [QM_CTX_W-1:0] bl_rs_done_ctx;
+  input wire [QM_CSLOT_W-1:0] bl_rs_done_cslot;
+  input wire [QM_CTXS*RS_TILE_W-1:0] tile_table;
+  output wire rs_bl_rd_valid;
+  output wire [QM_CSLOT_W-1:0] rs_bl_rd_cslot;
+  output wire [QM_QPOS_W-1:0] rs_bl_rd_addr;
+  input wire [RS_WORD_W-1:0] bl_rs_rd_data;
+  output wire zcmd_valid;
+  input wire zcmd_ready;
+  output wire [QM_CTX_W-1:0] zcmd_ctx;
+  output wire [QM_STAMP_W-1:0] zcmd_stamp;
+  input wire zs_rs_rdata_valid;
+  output wire zs_rs_rdata_ready;
+  input wire [QM_ZS_STAMP_W-1:0] zs_rs_rdata_data;
+  output wire rs_ms_aw_valid;
+  input wire rs_ms_aw_ready;
+  output wire [QM_ADDR_W-1:0] rs_ms_aw_addr;
+  output wire [QM_LEN_W-1:0] rs_ms_aw_len;
+  output wire rs_ms_w_valid;
+  input wire rs_ms_w_ready;
+  output wire [QM_DATA_W-1:0] rs_ms_w_data;
+  output wire [QM_STRB_W-1:0] rs_ms_w_strb;
+  output wire rs_ms_w_last;
+  input wire rs_ms_b_valid;
+  output wire [QM_CSLOTS-1:0] slot_free_mask;
+  output reg rs_ts_ctx_free;
+  output reg [QM_CTX_W-1:0] rs_ts_ctx_free_ctx;
+  output wire rs_ts_stores_idle;
+  output wire store_idle;
 
   localparam integer TILE_W = 2 * QM_TCOORD_W + QM_PR_FLAGS_W;
 

@@ -3,29 +3,47 @@
 // =============================================================================
 
 module qm_setup (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         ax_abort,
-    input  wire         ts_su_render,
-    output wire         su_idle,
-    input  wire         pw_su_valid,
-    output wire         pw_su_ready,
-    input  wire [349:0] pw_su_data,
-    input  wire         ts_su_valid,
-    output wire         ts_su_ready,
-    input  wire [349:0] ts_su_data,
-    output wire         su_bw_valid,
-    input  wire         su_bw_ready,
-    output wire [422:0] su_bw_data,
-    output wire         su_ra_valid,
-    input  wire         su_ra_ready,
-    output wire [585:0] su_ra_data
+    clk,
+    rst_n,
+    ax_abort,
+    ts_su_render,
+    su_idle,
+    pw_su_valid,
+    pw_su_ready,
+    pw_su_data,
+    ts_su_valid,
+    ts_su_ready,
+    ts_su_data,
+    su_bw_valid,
+    su_bw_ready,
+    su_bw_data,
+    su_ra_valid,
+    su_ra_ready,
+    su_ra_data
 );
 
   // Shared definitions, most of them belong to other units
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire ts_su_render;
+  output wire su_idle;
+  input wire pw_su_valid;
+  output wire pw_su_ready;
+  input wire [QM_PR_W-1:0] pw_su_data;
+  input wire ts_su_valid;
+  output wire ts_su_ready;
+  input wire [QM_PR_W-1:0] ts_su_data;
+  output wire su_bw_valid;
+  input wire su_bw_ready;
+  output wire [QM_BE_W-1:0] su_bw_data;
+  output wire su_ra_valid;
+  input wire su_ra_ready;
+  output wire [QM_SU_W-1:0] su_ra_data;
 
   // ---------------------------------------------------------------------------
   // Pipeline shape

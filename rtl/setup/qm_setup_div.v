@@ -6,31 +6,61 @@ module qm_setup_div #(
     parameter integer FIRST  = 0,
     parameter integer STAGES = 19
 ) (
-    input  wire        clk,
-    input  wire        en,
-    input  wire [48:0] m_in,
-    input  wire [50:0] x_ws_in,
-    input  wire [50:0] x_wc_in,
-    input  wire [48:0] x_bits_in,
-    input  wire [54:0] x_pos_in,
-    input  wire [54:0] x_neg_in,
-    input  wire [50:0] y_ws_in,
-    input  wire [50:0] y_wc_in,
-    input  wire [48:0] y_bits_in,
-    input  wire [54:0] y_pos_in,
-    input  wire [54:0] y_neg_in,
-    output wire [48:0] m_out,
-    output wire [50:0] x_ws_out,
-    output wire [50:0] x_wc_out,
-    output wire [48:0] x_bits_out,
-    output wire [54:0] x_pos_out,
-    output wire [54:0] x_neg_out,
-    output wire [50:0] y_ws_out,
-    output wire [50:0] y_wc_out,
-    output wire [48:0] y_bits_out,
-    output wire [54:0] y_pos_out,
-    output wire [54:0] y_neg_out
+    clk,
+    en,
+    m_in,
+    x_ws_in,
+    x_wc_in,
+    x_bits_in,
+    x_pos_in,
+    x_neg_in,
+    y_ws_in,
+    y_wc_in,
+    y_bits_in,
+    y_pos_in,
+    y_neg_in,
+    m_out,
+    x_ws_out,
+    x_wc_out,
+    x_bits_out,
+    x_pos_out,
+    x_neg_out,
+    y_ws_out,
+    y_wc_out,
+    y_bits_out,
+    y_pos_out,
+    y_neg_out
 );
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire en;
+  input wire [QM_SU_DIV_W-1:0] m_in;
+  input wire [QM_SU_RES_W-1:0] x_ws_in;
+  input wire [QM_SU_RES_W-1:0] x_wc_in;
+  input wire [QM_SU_DIV_W-1:0] x_bits_in;
+  input wire [QM_SU_QUO_W-1:0] x_pos_in;
+  input wire [QM_SU_QUO_W-1:0] x_neg_in;
+  input wire [QM_SU_RES_W-1:0] y_ws_in;
+  input wire [QM_SU_RES_W-1:0] y_wc_in;
+  input wire [QM_SU_DIV_W-1:0] y_bits_in;
+  input wire [QM_SU_QUO_W-1:0] y_pos_in;
+  input wire [QM_SU_QUO_W-1:0] y_neg_in;
+  output wire [QM_SU_DIV_W-1:0] m_out;
+  output wire [QM_SU_RES_W-1:0] x_ws_out;
+  output wire [QM_SU_RES_W-1:0] x_wc_out;
+  output wire [QM_SU_DIV_W-1:0] x_bits_out;
+  output wire [QM_SU_QUO_W-1:0] x_pos_out;
+  output wire [QM_SU_QUO_W-1:0] x_neg_out;
+  output wire [QM_SU_RES_W-1:0] y_ws_out;
+  output wire [QM_SU_RES_W-1:0] y_wc_out;
+  output wire [QM_SU_DIV_W-1:0] y_bits_out;
+  output wire [QM_SU_QUO_W-1:0] y_pos_out;
+  output wire [QM_SU_QUO_W-1:0] y_neg_out;
 
   wire [48:0] m     [0:STAGES];
   wire [50:0] x_ws  [0:STAGES];

@@ -3,31 +3,63 @@
 // =============================================================================
 
 module qm_setup_edge_mac (
-    input  wire               clk,
-    input  wire               en,
-    input  wire signed [24:0] a0,
-    input  wire signed [24:0] a1,
-    input  wire signed [24:0] a2,
-    input  wire signed [24:0] b0,
-    input  wire signed [24:0] b1,
-    input  wire signed [24:0] b2,
-    input  wire signed [24:0] dxo0,
-    input  wire signed [24:0] dyo0,
-    input  wire signed [24:0] dxo1,
-    input  wire signed [24:0] dyo1,
-    input  wire signed [24:0] dxo2,
-    input  wire signed [24:0] dyo2,
-    input  wire signed [24:0] dz1,
-    input  wire signed [24:0] dz2,
-    input  wire               top_left0,
-    input  wire               top_left1,
-    input  wire               top_left2,
-    output wire signed [51:0] e0,
-    output wire signed [51:0] e1,
-    output wire signed [51:0] e2,
-    output wire signed [51:0] nx,
-    output wire signed [51:0] ny
+    clk,
+    en,
+    a0,
+    a1,
+    a2,
+    b0,
+    b1,
+    b2,
+    dxo0,
+    dyo0,
+    dxo1,
+    dyo1,
+    dxo2,
+    dyo2,
+    dz1,
+    dz2,
+    top_left0,
+    top_left1,
+    top_left2,
+    e0,
+    e1,
+    e2,
+    nx,
+    ny
 );
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire en;
+  // The net type is left out of the signed ports because
+  // verible-verilog-format aborts on "input wire signed".
+  input signed [QM_SU_DIFF_W-1:0] a0;
+  input signed [QM_SU_DIFF_W-1:0] a1;
+  input signed [QM_SU_DIFF_W-1:0] a2;
+  input signed [QM_SU_DIFF_W-1:0] b0;
+  input signed [QM_SU_DIFF_W-1:0] b1;
+  input signed [QM_SU_DIFF_W-1:0] b2;
+  input signed [QM_SU_DIFF_W-1:0] dxo0;
+  input signed [QM_SU_DIFF_W-1:0] dyo0;
+  input signed [QM_SU_DIFF_W-1:0] dxo1;
+  input signed [QM_SU_DIFF_W-1:0] dyo1;
+  input signed [QM_SU_DIFF_W-1:0] dxo2;
+  input signed [QM_SU_DIFF_W-1:0] dyo2;
+  input signed [QM_SU_DIFF_W-1:0] dz1;
+  input signed [QM_SU_DIFF_W-1:0] dz2;
+  input wire top_left0;
+  input wire top_left1;
+  input wire top_left2;
+  output signed [QM_SU_PROD_W-1:0] e0;
+  output signed [QM_SU_PROD_W-1:0] e1;
+  output signed [QM_SU_PROD_W-1:0] e2;
+  output signed [QM_SU_PROD_W-1:0] nx;
+  output signed [QM_SU_PROD_W-1:0] ny;
 
   // ---------------------------------------------------------------------------
   // Edges at the origin

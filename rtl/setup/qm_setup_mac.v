@@ -3,15 +3,31 @@
 // =============================================================================
 
 module qm_setup_mac (
-    input  wire               clk,
-    input  wire               en,
-    input  wire signed [24:0] a1,
-    input  wire signed [24:0] b1,
-    input  wire signed [24:0] a2,
-    input  wire signed [24:0] b2,
-    input  wire               dec,
-    output wire signed [51:0] sum
+    clk,
+    en,
+    a1,
+    b1,
+    a2,
+    b2,
+    dec,
+    sum
 );
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire en;
+  // The net type is left out of the signed ports because
+  // verible-verilog-format aborts on "input wire signed".
+  input signed [QM_SU_DIFF_W-1:0] a1;
+  input signed [QM_SU_DIFF_W-1:0] b1;
+  input signed [QM_SU_DIFF_W-1:0] a2;
+  input signed [QM_SU_DIFF_W-1:0] b2;
+  input wire dec;
+  output signed [QM_SU_PROD_W-1:0] sum;
 
   localparam integer W = 52;
 

@@ -3,21 +3,41 @@
 // =============================================================================
 
 module qm_setup_plane (
-    input  wire        clk,
-    input  wire        en,
-    input  wire [50:0] x_ws_end,
-    input  wire [50:0] x_wc_end,
-    input  wire [54:0] x_pos_end,
-    input  wire [54:0] x_neg_end,
-    input  wire [50:0] y_ws_end,
-    input  wire [50:0] y_wc_end,
-    input  wire [54:0] y_pos_end,
-    input  wire [54:0] y_neg_end,
-    input  wire [73:0] plane_s55,
-    output wire [47:0] za_s59,
-    output wire [47:0] zb_s59,
-    output wire [47:0] zc_s59
+    clk,
+    en,
+    x_ws_end,
+    x_wc_end,
+    x_pos_end,
+    x_neg_end,
+    y_ws_end,
+    y_wc_end,
+    y_pos_end,
+    y_neg_end,
+    plane_s55,
+    za_s59,
+    zb_s59,
+    zc_s59
 );
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire en;
+  input wire [QM_SU_RES_W-1:0] x_ws_end;
+  input wire [QM_SU_RES_W-1:0] x_wc_end;
+  input wire [QM_SU_QUO_W-1:0] x_pos_end;
+  input wire [QM_SU_QUO_W-1:0] x_neg_end;
+  input wire [QM_SU_RES_W-1:0] y_ws_end;
+  input wire [QM_SU_RES_W-1:0] y_wc_end;
+  input wire [QM_SU_QUO_W-1:0] y_pos_end;
+  input wire [QM_SU_QUO_W-1:0] y_neg_end;
+  input wire [QM_SU_PLANE_W-1:0] plane_s55;
+  output wire [QM_ZP_W-1:0] za_s59;
+  output wire [QM_ZP_W-1:0] zb_s59;
+  output wire [QM_ZP_W-1:0] zc_s59;
 
   localparam integer FRAC_GAP = 3;  // GX fraction bits above those of ZA
   localparam integer PC_SHIFT = 7;  // PC fraction bits above those of ZC

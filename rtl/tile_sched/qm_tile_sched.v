@@ -3,70 +3,70 @@
 // =============================================================================
 
 module qm_tile_sched (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [ 13:0] ax_cfg_width,
-    input  wire [ 13:0] ax_cfg_height,
-    input  wire [  7:0] ax_cfg_flags,
-    input  wire [  2:0] ax_cfg_insts,
-    input  wire [  1:0] ax_cfg_inst,
-    input  wire [ 31:0] ax_cfg_window,
-    input  wire [159:0] ax_cfg_prim_base,
-    input  wire [159:0] ax_cfg_rec_base,
-    input  wire [159:0] ax_cfg_bmp_base,
-    input  wire [127:0] ax_cfg_ring_size,
-    input  wire [127:0] ax_cfg_list_wm,
-    input  wire [127:0] ax_cfg_prim_blocks,
-    input  wire [127:0] ax_cfg_prim_wm,
-    input  wire         ax_job_start,
-    input  wire         ax_abort,
-    input  wire         ax_abort_shown,
-    input  wire [  3:0] ax_owe,
-    input  wire [  3:0] ax_tag,
-    output wire         ts_ax_oom,
-    output wire         ts_ax_reserve,
-    output wire         ts_ax_abort,
-    output wire         ts_ax_done,
-    output wire [  2:0] ts_ax_phase,
-    output wire         ts_idle,
-    output wire [ 78:0] sb_out,
-    input  wire [315:0] sb_in,
-    output wire [ 31:0] ts_pi_limit,
-    output wire         ts_pi_freeze,
-    output wire         ts_pi_cut_valid,
-    output wire [ 31:0] ts_pi_cut,
-    output wire         ts_pi_resume,
-    input  wire [ 31:0] pi_ts_cutp,
-    input  wire [ 31:0] pi_ts_winp,
-    input  wire         pi_ts_frozen,
-    input  wire         pi_ts_ended,
-    input  wire         lw_ts_stop_req,
-    input  wire         pw_ts_stop_req,
-    input  wire         lw_ts_oom,
-    input  wire         pw_ts_oom,
-    input  wire         lw_ts_flushed,
-    output wire         ts_bin_release,
-    output wire         ts_su_render,
-    output wire         ts_su_valid,
-    input  wire         ts_su_ready,
-    output wire [349:0] ts_su_data,
-    output wire         ts_rs_valid,
-    input  wire         ts_rs_ready,
-    output wire [ 25:0] ts_rs_data,
-    input  wire         rs_ts_ctx_ready,
-    input  wire [  1:0] rs_ts_ctx_ready_ctx,
-    input  wire         rs_ts_ctx_free,
-    input  wire [  1:0] rs_ts_ctx_free_ctx,
-    input  wire         rs_ts_stores_idle,
-    output wire         ts_mf_ar_valid,
-    input  wire         ts_mf_ar_ready,
-    output wire [ 39:0] ts_mf_ar_addr,
-    output wire [  1:0] ts_mf_ar_len,
-    input  wire         ts_mf_r_valid,
-    output wire         ts_mf_r_ready,
-    input  wire [255:0] ts_mf_r_data,
-    input  wire         ts_mf_r_last,
-    input  wire [  1:0] ts_mf_r_resp
+    clk,
+    rst_n,
+    ax_cfg_width,
+    ax_cfg_height,
+    ax_cfg_flags,
+    ax_cfg_insts,
+    ax_cfg_inst,
+    ax_cfg_window,
+    ax_cfg_prim_base,
+    ax_cfg_rec_base,
+    ax_cfg_bmp_base,
+    ax_cfg_ring_size,
+    ax_cfg_list_wm,
+    ax_cfg_prim_blocks,
+    ax_cfg_prim_wm,
+    ax_job_start,
+    ax_abort,
+    ax_abort_shown,
+    ax_owe,
+    ax_tag,
+    ts_ax_oom,
+    ts_ax_reserve,
+    ts_ax_abort,
+    ts_ax_done,
+    ts_ax_phase,
+    ts_idle,
+    sb_out,
+    sb_in,
+    ts_pi_limit,
+    ts_pi_freeze,
+    ts_pi_cut_valid,
+    ts_pi_cut,
+    ts_pi_resume,
+    pi_ts_cutp,
+    pi_ts_winp,
+    pi_ts_frozen,
+    pi_ts_ended,
+    lw_ts_stop_req,
+    pw_ts_stop_req,
+    lw_ts_oom,
+    pw_ts_oom,
+    lw_ts_flushed,
+    ts_bin_release,
+    ts_su_render,
+    ts_su_valid,
+    ts_su_ready,
+    ts_su_data,
+    ts_rs_valid,
+    ts_rs_ready,
+    ts_rs_data,
+    rs_ts_ctx_ready,
+    rs_ts_ctx_ready_ctx,
+    rs_ts_ctx_free,
+    rs_ts_ctx_free_ctx,
+    rs_ts_stores_idle,
+    ts_mf_ar_valid,
+    ts_mf_ar_ready,
+    ts_mf_ar_addr,
+    ts_mf_ar_len,
+    ts_mf_r_valid,
+    ts_mf_r_ready,
+    ts_mf_r_data,
+    ts_mf_r_last,
+    ts_mf_r_resp
 );
 
   // Shared and unit tables are included whole, so most entries go unused here.
@@ -74,6 +74,71 @@ module qm_tile_sched (
   `include "qm_defs.vh"
   `include "../tile_sched/qm_tile_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [QM_PCOORD_W-1:0] ax_cfg_width;
+  input wire [QM_PCOORD_W-1:0] ax_cfg_height;
+  input wire [QM_PR_FLAGS_W-1:0] ax_cfg_flags;
+  input wire [QM_INSTS_W-1:0] ax_cfg_insts;
+  input wire [QM_INST_W-1:0] ax_cfg_inst;
+  input wire [QM_SEQ_W-1:0] ax_cfg_window;
+  input wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_prim_base;
+  input wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_rec_base;
+  input wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_bmp_base;
+  input wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_ring_size;
+  input wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_list_wm;
+  input wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_prim_blocks;
+  input wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_prim_wm;
+  input wire ax_job_start;
+  input wire ax_abort;
+  input wire ax_abort_shown;
+  input wire [QM_INSTS-1:0] ax_owe;
+  input wire [QM_JOB_TAG_W-1:0] ax_tag;
+  output wire ts_ax_oom;
+  output wire ts_ax_reserve;
+  output wire ts_ax_abort;
+  output wire ts_ax_done;
+  output wire [TS_PH_W-1:0] ts_ax_phase;
+  output wire ts_idle;
+  output wire [QM_SB_W-1:0] sb_out;
+  input wire [QM_INSTS*QM_SB_W-1:0] sb_in;
+  output wire [QM_SEQ_W-1:0] ts_pi_limit;
+  output wire ts_pi_freeze;
+  output wire ts_pi_cut_valid;
+  output wire [QM_SEQ_W-1:0] ts_pi_cut;
+  output wire ts_pi_resume;
+  input wire [QM_SEQ_W-1:0] pi_ts_cutp;
+  input wire [QM_SEQ_W-1:0] pi_ts_winp;
+  input wire pi_ts_frozen;
+  input wire pi_ts_ended;
+  input wire lw_ts_stop_req;
+  input wire pw_ts_stop_req;
+  input wire lw_ts_oom;
+  input wire pw_ts_oom;
+  input wire lw_ts_flushed;
+  output wire ts_bin_release;
+  output wire ts_su_render;
+  output wire ts_su_valid;
+  input wire ts_su_ready;
+  output wire [QM_PR_W-1:0] ts_su_data;
+  output wire ts_rs_valid;
+  input wire ts_rs_ready;
+  output wire [QM_TC_W-1:0] ts_rs_data;
+  input wire rs_ts_ctx_ready;
+  input wire [QM_CTX_W-1:0] rs_ts_ctx_ready_ctx;
+  input wire rs_ts_ctx_free;
+  input wire [QM_CTX_W-1:0] rs_ts_ctx_free_ctx;
+  input wire rs_ts_stores_idle;
+  output wire ts_mf_ar_valid;
+  input wire ts_mf_ar_ready;
+  output wire [QM_ADDR_W-1:0] ts_mf_ar_addr;
+  output wire [QM_LEN_W-1:0] ts_mf_ar_len;
+  input wire ts_mf_r_valid;
+  output wire ts_mf_r_ready;
+  input wire [QM_DATA_W-1:0] ts_mf_r_data;
+  input wire ts_mf_r_last;
+  input wire [QM_RESP_W-1:0] ts_mf_r_resp;
 
   localparam integer FETCH_TILES = 16;
   localparam integer CMD_TILES = 4;

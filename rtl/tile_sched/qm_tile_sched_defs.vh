@@ -63,6 +63,10 @@ localparam integer TS_TG_W       = 19;
 // -----------------------------------------------------------------------------
 localparam integer TS_LIST_SLOTS = 16;           // list blocks per binner
 localparam integer TS_SLOT_W     = 4;
+localparam integer TS_BEAT_W     = 2;            // beat of a block read
+localparam integer TS_OFF_W      = 7;            // end offset in a list block
+localparam integer TS_LIST_BINS  = 2;            // binners per list decode block
+localparam integer TS_DEC_SLOTS  = 2;            // list slots freed per decoder
 localparam integer TS_PC_ENTRIES = 64;           // primitive block cache
 localparam integer TS_PC_W       = 6;
 localparam integer TS_REC_DEPTH  = 8;            // records per binner

@@ -5,11 +5,22 @@
 module qm_ts_beat_mask #(
     parameter integer GROUPS = 64
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire [       1:0] wr_beat,
-    output wire [GROUPS-1:0] wr_mask
+    clk,
+    rst_n,
+    wr_beat,
+    wr_mask
 );
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  `include "../tile_sched/qm_tile_sched_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [TS_BEAT_W-1:0] wr_beat;
+  output wire [GROUPS-1:0] wr_mask;
 
   // Every column group of mask pins takes its own copy of the decoded beat,
   // and keep stops synthesis from merging the copies back into one net with a

@@ -3,26 +3,26 @@
 // =============================================================================
 
 module qm_ts_ctx (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         clear,
-    input  wire         cmd_valid,
-    output wire         cmd_ready,
-    input  wire [ 23:0] cmd_data,
-    output wire         ts_rs_valid,
-    input  wire         ts_rs_ready,
-    output wire [ 25:0] ts_rs_data,
-    input  wire         rs_ts_ctx_ready,
-    input  wire [  1:0] rs_ts_ctx_ready_ctx,
-    input  wire         rs_ts_ctx_free,
-    input  wire [  1:0] rs_ts_ctx_free_ctx,
-    input  wire         item_valid,
-    output wire         item_ready,
-    input  wire [349:0] item_data,
-    output wire         ts_su_valid,
-    input  wire         ts_su_ready,
-    output wire [349:0] ts_su_data,
-    output wire         all_free
+    clk,
+    rst_n,
+    clear,
+    cmd_valid,
+    cmd_ready,
+    cmd_data,
+    ts_rs_valid,
+    ts_rs_ready,
+    ts_rs_data,
+    rs_ts_ctx_ready,
+    rs_ts_ctx_ready_ctx,
+    rs_ts_ctx_free,
+    rs_ts_ctx_free_ctx,
+    item_valid,
+    item_ready,
+    item_data,
+    ts_su_valid,
+    ts_su_ready,
+    ts_su_data,
+    all_free
 );
 
   // Shared and unit tables are included whole, so most entries go unused here.
@@ -30,6 +30,27 @@ module qm_ts_ctx (
   `include "qm_defs.vh"
   `include "../tile_sched/qm_tile_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire cmd_valid;
+  output wire cmd_ready;
+  input wire [TS_TL_MSK_LSB-1:0] cmd_data;
+  output wire ts_rs_valid;
+  input wire ts_rs_ready;
+  output wire [QM_TC_W-1:0] ts_rs_data;
+  input wire rs_ts_ctx_ready;
+  input wire [QM_CTX_W-1:0] rs_ts_ctx_ready_ctx;
+  input wire rs_ts_ctx_free;
+  input wire [QM_CTX_W-1:0] rs_ts_ctx_free_ctx;
+  input wire item_valid;
+  output wire item_ready;
+  input wire [QM_PR_W-1:0] item_data;
+  output wire ts_su_valid;
+  input wire ts_su_ready;
+  output wire [QM_PR_W-1:0] ts_su_data;
+  output wire all_free;
 
   // ---------------------------------------------------------------------------
   // Context state

@@ -3,19 +3,19 @@
 // =============================================================================
 
 module qm_ts_decode (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         clear,
-    input  wire         wr_en,
-    input  wire [  3:0] wr_slot,
-    input  wire [  1:0] wr_beat,
-    input  wire [255:0] wr_data,
-    input  wire         wr_last,
-    input  wire [  6:0] wr_off,
-    output reg  [  1:0] slot_free,
-    output wire         out_valid,
-    input  wire         out_ready,
-    output wire [ 64:0] out_data
+    clk,
+    rst_n,
+    clear,
+    wr_en,
+    wr_slot,
+    wr_beat,
+    wr_data,
+    wr_last,
+    wr_off,
+    slot_free,
+    out_valid,
+    out_ready,
+    out_data
 );
 
   // Shared and unit tables are included whole, so most entries go unused here.
@@ -23,6 +23,20 @@ module qm_ts_decode (
   `include "qm_defs.vh"
   `include "../tile_sched/qm_tile_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire wr_en;
+  input wire [TS_SLOT_W-1:0] wr_slot;
+  input wire [TS_BEAT_W-1:0] wr_beat;
+  input wire [QM_DATA_W-1:0] wr_data;
+  input wire wr_last;
+  input wire [TS_OFF_W-1:0] wr_off;
+  output reg [TS_DEC_SLOTS-1:0] slot_free;
+  output wire out_valid;
+  input wire out_ready;
+  output wire [TS_EN_W-1:0] out_data;
 
   localparam integer QUEUE_DEPTH = 8;
   localparam [4:0] QUEUE_ROOM = 5'd8;

@@ -3,45 +3,45 @@
 // =============================================================================
 
 module qm_ts_fetch (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         clear,
-    input  wire         abort,
-    input  wire [159:0] ax_cfg_rec_base,
-    input  wire         tile_valid,
-    output wire         tile_ready,
-    input  wire [ 27:0] tile_data,
-    output wire         mtile_valid,
-    input  wire         mtile_ready,
-    output wire [ 27:0] mtile_data,
-    input  wire         bmp_req_valid,
-    output wire         bmp_req_ready,
-    input  wire [ 39:0] bmp_req_addr,
-    input  wire         prim_req_valid,
-    output wire         prim_req_ready,
-    input  wire [ 39:0] prim_req_addr,
-    input  wire [  5:0] prim_req_entry,
-    output wire         ts_mf_ar_valid,
-    input  wire         ts_mf_ar_ready,
-    output wire [ 39:0] ts_mf_ar_addr,
-    output wire [  1:0] ts_mf_ar_len,
-    input  wire         ts_mf_r_valid,
-    output wire         ts_mf_r_ready,
-    input  wire [255:0] ts_mf_r_data,
-    input  wire         ts_mf_r_last,
-    input  wire [  1:0] ts_mf_r_resp,
-    output wire         bmp_wr_valid,
-    output wire         prim_wr_en,
-    output wire [  5:0] prim_wr_entry,
-    output wire [  1:0] prim_wr_beat,
-    output wire [  3:0] lst_wr_en,
-    output wire [  3:0] lst_wr_slot,
-    output wire [  1:0] lst_wr_beat,
-    output wire         lst_wr_last,
-    output wire [  6:0] lst_wr_off,
-    output wire [255:0] wr_data,
-    input  wire [  7:0] lst_free,
-    output wire         quiet
+    clk,
+    rst_n,
+    clear,
+    abort,
+    ax_cfg_rec_base,
+    tile_valid,
+    tile_ready,
+    tile_data,
+    mtile_valid,
+    mtile_ready,
+    mtile_data,
+    bmp_req_valid,
+    bmp_req_ready,
+    bmp_req_addr,
+    prim_req_valid,
+    prim_req_ready,
+    prim_req_addr,
+    prim_req_entry,
+    ts_mf_ar_valid,
+    ts_mf_ar_ready,
+    ts_mf_ar_addr,
+    ts_mf_ar_len,
+    ts_mf_r_valid,
+    ts_mf_r_ready,
+    ts_mf_r_data,
+    ts_mf_r_last,
+    ts_mf_r_resp,
+    bmp_wr_valid,
+    prim_wr_en,
+    prim_wr_entry,
+    prim_wr_beat,
+    lst_wr_en,
+    lst_wr_slot,
+    lst_wr_beat,
+    lst_wr_last,
+    lst_wr_off,
+    wr_data,
+    lst_free,
+    quiet
 );
 
   // Shared and unit tables are included whole, so most entries go unused here.
@@ -49,6 +49,46 @@ module qm_ts_fetch (
   `include "qm_defs.vh"
   `include "../tile_sched/qm_tile_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire abort;
+  input wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_rec_base;
+  input wire tile_valid;
+  output wire tile_ready;
+  input wire [TS_TL_W-1:0] tile_data;
+  output wire mtile_valid;
+  input wire mtile_ready;
+  output wire [TS_TL_W-1:0] mtile_data;
+  input wire bmp_req_valid;
+  output wire bmp_req_ready;
+  input wire [QM_ADDR_W-1:0] bmp_req_addr;
+  input wire prim_req_valid;
+  output wire prim_req_ready;
+  input wire [QM_ADDR_W-1:0] prim_req_addr;
+  input wire [TS_PC_W-1:0] prim_req_entry;
+  output wire ts_mf_ar_valid;
+  input wire ts_mf_ar_ready;
+  output wire [QM_ADDR_W-1:0] ts_mf_ar_addr;
+  output wire [QM_LEN_W-1:0] ts_mf_ar_len;
+  input wire ts_mf_r_valid;
+  output wire ts_mf_r_ready;
+  input wire [QM_DATA_W-1:0] ts_mf_r_data;
+  input wire ts_mf_r_last;
+  input wire [QM_RESP_W-1:0] ts_mf_r_resp;
+  output wire bmp_wr_valid;
+  output wire prim_wr_en;
+  output wire [TS_PC_W-1:0] prim_wr_entry;
+  output wire [TS_BEAT_W-1:0] prim_wr_beat;
+  output wire [QM_INSTS-1:0] lst_wr_en;
+  output wire [TS_SLOT_W-1:0] lst_wr_slot;
+  output wire [TS_BEAT_W-1:0] lst_wr_beat;
+  output wire lst_wr_last;
+  output wire [TS_OFF_W-1:0] lst_wr_off;
+  output wire [QM_DATA_W-1:0] wr_data;
+  input wire [QM_INSTS*TS_DEC_SLOTS-1:0] lst_free;
+  output wire quiet;
 
   localparam [1:0] LEN_ONE = 2'd0;
   localparam [1:0] LEN_BLOCK = 2'd3;

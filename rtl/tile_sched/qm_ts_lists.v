@@ -5,20 +5,40 @@
 // Kept through synthesis as one of the unit's layout blocks
 (* keep_hierarchy *)
 module qm_ts_lists (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [  1:0] clear,
-    input  wire [  1:0] wr_en,
-    input  wire [  3:0] wr_slot,
-    input  wire [  1:0] wr_beat,
-    input  wire [255:0] wr_data,
-    input  wire         wr_last,
-    input  wire [  6:0] wr_off,
-    output wire [  3:0] slot_free,
-    output wire [  1:0] out_valid,
-    input  wire [  1:0] out_ready,
-    output wire [129:0] out_data
+    clk,
+    rst_n,
+    clear,
+    wr_en,
+    wr_slot,
+    wr_beat,
+    wr_data,
+    wr_last,
+    wr_off,
+    slot_free,
+    out_valid,
+    out_ready,
+    out_data
 );
+
+  // Shared definitions, not all used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "qm_defs.vh"
+  `include "../tile_sched/qm_tile_sched_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [TS_LIST_BINS-1:0] clear;
+  input wire [TS_LIST_BINS-1:0] wr_en;
+  input wire [TS_SLOT_W-1:0] wr_slot;
+  input wire [TS_BEAT_W-1:0] wr_beat;
+  input wire [QM_DATA_W-1:0] wr_data;
+  input wire wr_last;
+  input wire [TS_OFF_W-1:0] wr_off;
+  output wire [TS_LIST_BINS*TS_DEC_SLOTS-1:0] slot_free;
+  output wire [TS_LIST_BINS-1:0] out_valid;
+  input wire [TS_LIST_BINS-1:0] out_ready;
+  output wire [TS_LIST_BINS*TS_EN_W-1:0] out_data;
 
   genvar b;
   generate

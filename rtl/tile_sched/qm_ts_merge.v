@@ -3,18 +3,18 @@
 // =============================================================================
 
 module qm_ts_merge (
-    input  wire            clk,
-    input  wire            rst_n,
-    input  wire            clear,
-    input  wire            tile_valid,
-    output wire            tile_ready,
-    input  wire [    27:0] tile_data,
-    input  wire [     3:0] ent_valid,
-    output wire [     3:0] ent_ready,
-    input  wire [4*65-1:0] ent_data,
-    output wire            out_valid,
-    input  wire            out_ready,
-    output wire [    92:0] out_data
+    clk,
+    rst_n,
+    clear,
+    tile_valid,
+    tile_ready,
+    tile_data,
+    ent_valid,
+    ent_ready,
+    ent_data,
+    out_valid,
+    out_ready,
+    out_data
 );
 
   // Shared and unit tables are included whole, so most entries go unused here.
@@ -22,6 +22,19 @@ module qm_ts_merge (
   `include "qm_defs.vh"
   `include "../tile_sched/qm_tile_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire tile_valid;
+  output wire tile_ready;
+  input wire [TS_TL_W-1:0] tile_data;
+  input wire [QM_INSTS-1:0] ent_valid;
+  output wire [QM_INSTS-1:0] ent_ready;
+  input wire [QM_INSTS*TS_EN_W-1:0] ent_data;
+  output wire out_valid;
+  input wire out_ready;
+  output wire [TS_MI_W-1:0] out_data;
 
   // ---------------------------------------------------------------------------
   // Heads of the lists

@@ -5,27 +5,27 @@
 // Kept through synthesis as one of the unit's layout blocks
 (* keep_hierarchy *)
 module qm_ts_order (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         ax_job_start,
-    input  wire         ax_abort,
-    input  wire [  2:0] ax_cfg_insts,
-    input  wire [  1:0] ax_cfg_inst,
-    input  wire [ 13:0] ax_cfg_width,
-    input  wire [ 13:0] ax_cfg_height,
-    input  wire [  7:0] ax_cfg_flags,
-    input  wire [159:0] ax_cfg_bmp_base,
-    input  wire         render_start,
-    input  wire         render_partial,
-    output wire         bmp_req_valid,
-    input  wire         bmp_req_ready,
-    output wire [ 39:0] bmp_req_addr,
-    input  wire         bmp_wr_valid,
-    input  wire [255:0] bmp_wr_data,
-    output wire         tile_valid,
-    input  wire         tile_ready,
-    output wire [ 27:0] tile_data,
-    output wire         scan_done
+    clk,
+    rst_n,
+    ax_job_start,
+    ax_abort,
+    ax_cfg_insts,
+    ax_cfg_inst,
+    ax_cfg_width,
+    ax_cfg_height,
+    ax_cfg_flags,
+    ax_cfg_bmp_base,
+    render_start,
+    render_partial,
+    bmp_req_valid,
+    bmp_req_ready,
+    bmp_req_addr,
+    bmp_wr_valid,
+    bmp_wr_data,
+    tile_valid,
+    tile_ready,
+    tile_data,
+    scan_done
 );
 
   // Shared and unit tables are included whole, so most entries go unused here.
@@ -33,6 +33,28 @@ module qm_ts_order (
   `include "qm_defs.vh"
   `include "../tile_sched/qm_tile_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_job_start;
+  input wire ax_abort;
+  input wire [QM_INSTS_W-1:0] ax_cfg_insts;
+  input wire [QM_INST_W-1:0] ax_cfg_inst;
+  input wire [QM_PCOORD_W-1:0] ax_cfg_width;
+  input wire [QM_PCOORD_W-1:0] ax_cfg_height;
+  input wire [QM_PR_FLAGS_W-1:0] ax_cfg_flags;
+  input wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_bmp_base;
+  input wire render_start;
+  input wire render_partial;
+  output wire bmp_req_valid;
+  input wire bmp_req_ready;
+  output wire [QM_ADDR_W-1:0] bmp_req_addr;
+  input wire bmp_wr_valid;
+  input wire [QM_DATA_W-1:0] bmp_wr_data;
+  output wire tile_valid;
+  input wire tile_ready;
+  output wire [TS_TL_W-1:0] tile_data;
+  output wire scan_done;
 
   localparam integer WORDS = 256;
   localparam integer WORD_W = 8;

@@ -3,42 +3,42 @@
 // =============================================================================
 
 module qm_ts_phase (
-    input  wire            clk,
-    input  wire            rst_n,
-    input  wire [     2:0] ax_cfg_insts,
-    input  wire [    31:0] ax_cfg_window,
-    input  wire            ax_job_start,
-    input  wire            ax_abort,
-    input  wire            ax_abort_shown,
-    input  wire [     3:0] ax_owe,
-    input  wire [     3:0] ax_tag,
-    input  wire            reserve_short,
-    output wire [    78:0] sb_out,
-    input  wire [4*79-1:0] sb_in,
-    output reg  [    31:0] ts_pi_limit,
-    output wire            ts_pi_freeze,
-    output wire            ts_pi_cut_valid,
-    output wire [    31:0] ts_pi_cut,
-    output reg             ts_pi_resume,
-    input  wire [    31:0] pi_ts_cutp,
-    input  wire [    31:0] pi_ts_winp,
-    input  wire            pi_ts_frozen,
-    input  wire            pi_ts_ended,
-    input  wire            lw_ts_stop_req,
-    input  wire            pw_ts_stop_req,
-    input  wire            lw_ts_oom,
-    input  wire            pw_ts_oom,
-    input  wire            lw_ts_flushed,
-    output reg             ts_bin_release,
-    output wire            ts_su_render,
-    output reg             ts_ax_oom,
-    output reg             ts_ax_reserve,
-    output reg             ts_ax_abort,
-    output reg             ts_ax_done,
-    output wire [     2:0] ts_ax_phase,
-    output reg             render_start,
-    output wire            render_partial,
-    input  wire            render_done
+    clk,
+    rst_n,
+    ax_cfg_insts,
+    ax_cfg_window,
+    ax_job_start,
+    ax_abort,
+    ax_abort_shown,
+    ax_owe,
+    ax_tag,
+    reserve_short,
+    sb_out,
+    sb_in,
+    ts_pi_limit,
+    ts_pi_freeze,
+    ts_pi_cut_valid,
+    ts_pi_cut,
+    ts_pi_resume,
+    pi_ts_cutp,
+    pi_ts_winp,
+    pi_ts_frozen,
+    pi_ts_ended,
+    lw_ts_stop_req,
+    pw_ts_stop_req,
+    lw_ts_oom,
+    pw_ts_oom,
+    lw_ts_flushed,
+    ts_bin_release,
+    ts_su_render,
+    ts_ax_oom,
+    ts_ax_reserve,
+    ts_ax_abort,
+    ts_ax_done,
+    ts_ax_phase,
+    render_start,
+    render_partial,
+    render_done
 );
 
   // Shared and unit tables are included whole, so most entries go unused here.
@@ -46,6 +46,43 @@ module qm_ts_phase (
   `include "qm_defs.vh"
   `include "../tile_sched/qm_tile_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire [QM_INSTS_W-1:0] ax_cfg_insts;
+  input wire [QM_SEQ_W-1:0] ax_cfg_window;
+  input wire ax_job_start;
+  input wire ax_abort;
+  input wire ax_abort_shown;
+  input wire [QM_INSTS-1:0] ax_owe;
+  input wire [QM_JOB_TAG_W-1:0] ax_tag;
+  input wire reserve_short;
+  output wire [QM_SB_W-1:0] sb_out;
+  input wire [QM_INSTS*QM_SB_W-1:0] sb_in;
+  output reg [QM_SEQ_W-1:0] ts_pi_limit;
+  output wire ts_pi_freeze;
+  output wire ts_pi_cut_valid;
+  output wire [QM_SEQ_W-1:0] ts_pi_cut;
+  output reg ts_pi_resume;
+  input wire [QM_SEQ_W-1:0] pi_ts_cutp;
+  input wire [QM_SEQ_W-1:0] pi_ts_winp;
+  input wire pi_ts_frozen;
+  input wire pi_ts_ended;
+  input wire lw_ts_stop_req;
+  input wire pw_ts_stop_req;
+  input wire lw_ts_oom;
+  input wire pw_ts_oom;
+  input wire lw_ts_flushed;
+  output reg ts_bin_release;
+  output wire ts_su_render;
+  output reg ts_ax_oom;
+  output reg ts_ax_reserve;
+  output reg ts_ax_abort;
+  output reg ts_ax_done;
+  output wire [TS_PH_W-1:0] ts_ax_phase;
+  output reg render_start;
+  output wire render_partial;
+  input wire render_done;
 
   localparam [31:0] SEQ_TOP = 32'hFFFF_FFFF;
 

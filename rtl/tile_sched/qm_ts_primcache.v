@@ -5,26 +5,26 @@
 // Kept through synthesis as one of the unit's layout blocks
 (* keep_hierarchy *)
 module qm_ts_primcache (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         clear,
-    input  wire         inval,
-    input  wire [159:0] ax_cfg_prim_base,
-    input  wire         in_valid,
-    output wire         in_ready,
-    input  wire [ 92:0] in_data,
-    output wire         req_valid,
-    input  wire         req_ready,
-    output wire [ 39:0] req_addr,
-    output wire [  5:0] req_entry,
-    input  wire         wr_en,
-    input  wire [  5:0] wr_entry,
-    input  wire [  1:0] wr_beat,
-    input  wire [255:0] wr_data,
-    output wire         out_valid,
-    input  wire         out_ready,
-    output wire [349:0] out_data,
-    output wire         empty
+    clk,
+    rst_n,
+    clear,
+    inval,
+    ax_cfg_prim_base,
+    in_valid,
+    in_ready,
+    in_data,
+    req_valid,
+    req_ready,
+    req_addr,
+    req_entry,
+    wr_en,
+    wr_entry,
+    wr_beat,
+    wr_data,
+    out_valid,
+    out_ready,
+    out_data,
+    empty
 );
 
   // Shared and unit tables are included whole, so most entries go unused here.
@@ -32,6 +32,27 @@ module qm_ts_primcache (
   `include "qm_defs.vh"
   `include "../tile_sched/qm_tile_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire inval;
+  input wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_prim_base;
+  input wire in_valid;
+  output wire in_ready;
+  input wire [TS_MI_W-1:0] in_data;
+  output wire req_valid;
+  input wire req_ready;
+  output wire [QM_ADDR_W-1:0] req_addr;
+  output wire [TS_PC_W-1:0] req_entry;
+  input wire wr_en;
+  input wire [TS_PC_W-1:0] wr_entry;
+  input wire [TS_BEAT_W-1:0] wr_beat;
+  input wire [QM_DATA_W-1:0] wr_data;
+  output wire out_valid;
+  input wire out_ready;
+  output wire [QM_PR_W-1:0] out_data;
+  output wire empty;
 
   localparam integer TAG_W = 2 + QM_REF_W - QM_REF_SLOT_W;
   localparam integer REFS_W = 8;

@@ -3,66 +3,60 @@
 // =============================================================================
 
 module qm_top (
-    input wire       clk,
-    input wire       rst_n,
-    input wire [1:0] strap_inst,
-
-    input  wire         s_tri_tvalid,
-    output wire         s_tri_tready,
-    input  wire [255:0] s_tri_tdata,
-    input  wire         s_tri_tuser,
-    input  wire         s_tri_tlast,
-
-    output wire        m_quad_tvalid,
-    input  wire        m_quad_tready,
-    output wire [95:0] m_quad_tdata,
-
-    input  wire         s_ret_tvalid,
-    output wire         s_ret_tready,
-    input  wire [383:0] s_ret_tdata,
-
-    output wire         m_axi_arvalid,
-    input  wire         m_axi_arready,
-    output wire [  3:0] m_axi_arid,
-    output wire [ 39:0] m_axi_araddr,
-    output wire [  7:0] m_axi_arlen,
-    output wire [  2:0] m_axi_arsize,
-    output wire [  1:0] m_axi_arburst,
-    input  wire         m_axi_rvalid,
-    output wire         m_axi_rready,
-    input  wire [  3:0] m_axi_rid,
-    input  wire [255:0] m_axi_rdata,
-    input  wire [  1:0] m_axi_rresp,
-    input  wire         m_axi_rlast,
-    output wire         m_axi_awvalid,
-    input  wire         m_axi_awready,
-    output wire [  3:0] m_axi_awid,
-    output wire [ 39:0] m_axi_awaddr,
-    output wire [  7:0] m_axi_awlen,
-    output wire [  2:0] m_axi_awsize,
-    output wire [  1:0] m_axi_awburst,
-    output wire         m_axi_wvalid,
-    input  wire         m_axi_wready,
-    output wire [255:0] m_axi_wdata,
-    output wire [ 31:0] m_axi_wstrb,
-    output wire         m_axi_wlast,
-    input  wire         m_axi_bvalid,
-    output wire         m_axi_bready,
-    input  wire [  3:0] m_axi_bid,
-    input  wire [  1:0] m_axi_bresp,
-
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    input  wire [11:0] paddr,
-    input  wire [31:0] pwdata,
-    output wire [31:0] prdata,
-    output wire        pready,
-    output wire        pslverr,
-    output wire        irq,
-
-    output wire [ 78:0] sb_out,
-    input  wire [315:0] sb_in
+    clk,
+    rst_n,
+    strap_inst,
+    s_tri_tvalid,
+    s_tri_tready,
+    s_tri_tdata,
+    s_tri_tuser,
+    s_tri_tlast,
+    m_quad_tvalid,
+    m_quad_tready,
+    m_quad_tdata,
+    s_ret_tvalid,
+    s_ret_tready,
+    s_ret_tdata,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_rvalid,
+    m_axi_rready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_bid,
+    m_axi_bresp,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    sb_out,
+    sb_in
 );
 
   // Shared definitions, not all used here
@@ -92,6 +86,60 @@ module qm_top (
   // ===========================================================================
   // Ports
   // ===========================================================================
+  input wire clk;
+  input wire rst_n;
+  input wire [QM_INST_W-1:0] strap_inst;
+  input wire s_tri_tvalid;
+  output wire s_tri_tready;
+  input wire [QM_TRI_BEAT_W-1:0] s_tri_tdata;
+  input wire s_tri_tuser;
+  input wire s_tri_tlast;
+  output wire m_quad_tvalid;
+  input wire m_quad_tready;
+  output wire [QM_QD_W-1:0] m_quad_tdata;
+  input wire s_ret_tvalid;
+  output wire s_ret_tready;
+  input wire [QM_QR_W-1:0] s_ret_tdata;
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+  output wire [QM_AXI_ID_W-1:0] m_axi_arid;
+  output wire [QM_ADDR_W-1:0] m_axi_araddr;
+  output wire [QM_AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [QM_AXI_SIZE_W-1:0] m_axi_arsize;
+  output wire [QM_AXI_BURST_W-1:0] m_axi_arburst;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+  input wire [QM_AXI_ID_W-1:0] m_axi_rid;
+  input wire [QM_DATA_W-1:0] m_axi_rdata;
+  input wire [QM_RESP_W-1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [QM_AXI_ID_W-1:0] m_axi_awid;
+  output wire [QM_ADDR_W-1:0] m_axi_awaddr;
+  output wire [QM_AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [QM_AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [QM_AXI_BURST_W-1:0] m_axi_awburst;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  output wire [QM_DATA_W-1:0] m_axi_wdata;
+  output wire [QM_STRB_W-1:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  input wire [QM_AXI_ID_W-1:0] m_axi_bid;
+  input wire [QM_RESP_W-1:0] m_axi_bresp;
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [QM_APB_ADDR_W-1:0] paddr;
+  input wire [QM_APB_DATA_W-1:0] pwdata;
+  output wire [QM_APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
+  output wire [QM_SB_W-1:0] sb_out;
+  input wire [QM_INSTS*QM_SB_W-1:0] sb_in;
   // ===========================================================================
   // Nets between units
   // ===========================================================================

@@ -3,44 +3,44 @@
 // =============================================================================
 
 module qm_zs (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          ax_abort,
-    input  wire [  23:0] ax_cfg_clear_depth,
-    input  wire [   7:0] ax_cfg_clear_stencil,
-    input  wire          ax_st_valid,
-    input  wire [   7:0] ax_st_index,
-    input  wire [ 255:0] ax_st_data,
-    input  wire          ra_zs_valid,
-    output wire          ra_zs_ready,
-    input  wire [1675:0] ra_zs_data,
-    output wire          zs_or_valid,
-    input  wire          zs_or_ready,
-    output wire [  94:0] zs_or_data,
-    input  wire [   7:0] or_zs_tag,
-    input  wire          or_rt_valid,
-    output wire          zs_rt_ready,
-    input  wire          bl_rt_ready,
-    input  wire [ 411:0] or_rt_data,
-    output wire          zs_bl_late_valid,
-    output wire [  15:0] zs_bl_late_pass,
-    output wire          zs_ra_hiz_valid,
-    output wire [   1:0] zs_ra_hiz_ctx,
-    output wire [   3:0] zs_ra_hiz_blk,
-    output wire          zs_ra_hiz_narrow,
-    output wire [  23:0] zs_ra_hiz_min,
-    output wire [  23:0] zs_ra_hiz_max,
-    input  wire          rs_zs_cmd_valid,
-    output wire          rs_zs_cmd_ready,
-    input  wire [   1:0] rs_zs_cmd_op,
-    input  wire [   1:0] rs_zs_cmd_ctx,
-    input  wire [   5:0] rs_zs_cmd_stamp,
-    input  wire [2047:0] rs_zs_cmd_wdata,
-    output wire          zs_rs_rdata_valid,
-    input  wire          zs_rs_rdata_ready,
-    output wire [2047:0] zs_rs_rdata_data,
-    output wire          zs_idle,
-    output wire [   3:0] zs_ax_early_kill
+    clk,
+    rst_n,
+    ax_abort,
+    ax_cfg_clear_depth,
+    ax_cfg_clear_stencil,
+    ax_st_valid,
+    ax_st_index,
+    ax_st_data,
+    ra_zs_valid,
+    ra_zs_ready,
+    ra_zs_data,
+    zs_or_valid,
+    zs_or_ready,
+    zs_or_data,
+    or_zs_tag,
+    or_rt_valid,
+    zs_rt_ready,
+    bl_rt_ready,
+    or_rt_data,
+    zs_bl_late_valid,
+    zs_bl_late_pass,
+    zs_ra_hiz_valid,
+    zs_ra_hiz_ctx,
+    zs_ra_hiz_blk,
+    zs_ra_hiz_narrow,
+    zs_ra_hiz_min,
+    zs_ra_hiz_max,
+    rs_zs_cmd_valid,
+    rs_zs_cmd_ready,
+    rs_zs_cmd_op,
+    rs_zs_cmd_ctx,
+    rs_zs_cmd_stamp,
+    rs_zs_cmd_wdata,
+    zs_rs_rdata_valid,
+    zs_rs_rdata_ready,
+    zs_rs_rdata_data,
+    zs_idle,
+    zs_ax_early_kill
 );
 
   // Shared definitions, not all used here
@@ -49,6 +49,45 @@ module qm_zs (
   `include "../zs/qm_zs_defs.vh"
   `include "../zs/qm_zs_hot.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire [QM_Z_W-1:0] ax_cfg_clear_depth;
+  input wire [QM_S_W-1:0] ax_cfg_clear_stencil;
+  input wire ax_st_valid;
+  input wire [QM_STATE_W-1:0] ax_st_index;
+  input wire [QM_STE_W-1:0] ax_st_data;
+  input wire ra_zs_valid;
+  output wire ra_zs_ready;
+  input wire [QM_ST_W-1:0] ra_zs_data;
+  output wire zs_or_valid;
+  input wire zs_or_ready;
+  output wire [QM_ZQ_W-1:0] zs_or_data;
+  input wire [QM_TAG_W-1:0] or_zs_tag;
+  input wire or_rt_valid;
+  output wire zs_rt_ready;
+  input wire bl_rt_ready;
+  input wire [QM_RT_W-1:0] or_rt_data;
+  output wire zs_bl_late_valid;
+  output wire [QM_QUAD_MASK_W-1:0] zs_bl_late_pass;
+  output wire zs_ra_hiz_valid;
+  output wire [QM_CTX_W-1:0] zs_ra_hiz_ctx;
+  output wire [QM_HIZ_BLK_W-1:0] zs_ra_hiz_blk;
+  output wire zs_ra_hiz_narrow;
+  output wire [QM_Z_W-1:0] zs_ra_hiz_min;
+  output wire [QM_Z_W-1:0] zs_ra_hiz_max;
+  input wire rs_zs_cmd_valid;
+  output wire rs_zs_cmd_ready;
+  input wire [QM_ZSOP_W-1:0] rs_zs_cmd_op;
+  input wire [QM_CTX_W-1:0] rs_zs_cmd_ctx;
+  input wire [QM_STAMP_W-1:0] rs_zs_cmd_stamp;
+  input wire [QM_ZS_STAMP_W-1:0] rs_zs_cmd_wdata;
+  output wire zs_rs_rdata_valid;
+  input wire zs_rs_rdata_ready;
+  output wire [QM_ZS_STAMP_W-1:0] zs_rs_rdata_data;
+  output wire zs_idle;
+  output wire [ZS_QUADS-1:0] zs_ax_early_kill;
 
   localparam integer NS = QM_STAMP_MASK_W;
   localparam integer SW = QM_ZS_SAMPLE_W;

@@ -5,26 +5,26 @@
 module qm_zs_bank #(
     parameter integer BANK = 0
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          early_rd_next,
-    input  wire [   1:0] early_rd_bank_next,
-    input  wire [   5:0] early_rd_addr_next,
-    input  wire          late_rd_next,
-    input  wire [   1:0] late_rd_bank_next,
-    input  wire [   1:0] late_rd_quad_next,
-    input  wire [   5:0] late_rd_addr_next,
-    input  wire          early_wr_next,
-    input  wire [   1:0] early_wr_bank_next,
-    input  wire [   5:0] early_wr_addr_next,
-    input  wire [   3:0] early_wr_mask_next,
-    input  wire          late_wr_next,
-    input  wire [   1:0] late_wr_bank_next,
-    input  wire [   1:0] late_wr_quad_next,
-    input  wire [   5:0] late_wr_addr_next,
-    input  wire [2047:0] early_wr_data,
-    input  wire [ 511:0] late_wr_data,
-    output wire [2047:0] rd_data
+    clk,
+    rst_n,
+    early_rd_next,
+    early_rd_bank_next,
+    early_rd_addr_next,
+    late_rd_next,
+    late_rd_bank_next,
+    late_rd_quad_next,
+    late_rd_addr_next,
+    early_wr_next,
+    early_wr_bank_next,
+    early_wr_addr_next,
+    early_wr_mask_next,
+    late_wr_next,
+    late_wr_bank_next,
+    late_wr_quad_next,
+    late_wr_addr_next,
+    early_wr_data,
+    late_wr_data,
+    rd_data
 );
 
   // Shared definitions, not all used here
@@ -32,6 +32,27 @@ module qm_zs_bank #(
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire early_rd_next;
+  input wire [ZS_BANK_W-1:0] early_rd_bank_next;
+  input wire [ZS_BANK_AW-1:0] early_rd_addr_next;
+  input wire late_rd_next;
+  input wire [ZS_BANK_W-1:0] late_rd_bank_next;
+  input wire [ZS_QUAD_SEL_W-1:0] late_rd_quad_next;
+  input wire [ZS_BANK_AW-1:0] late_rd_addr_next;
+  input wire early_wr_next;
+  input wire [ZS_BANK_W-1:0] early_wr_bank_next;
+  input wire [ZS_BANK_AW-1:0] early_wr_addr_next;
+  input wire [ZS_QUADS-1:0] early_wr_mask_next;
+  input wire late_wr_next;
+  input wire [ZS_BANK_W-1:0] late_wr_bank_next;
+  input wire [ZS_QUAD_SEL_W-1:0] late_wr_quad_next;
+  input wire [ZS_BANK_AW-1:0] late_wr_addr_next;
+  input wire [QM_ZS_STAMP_W-1:0] early_wr_data;
+  input wire [ZS_QUAD_W-1:0] late_wr_data;
+  output wire [QM_ZS_STAMP_W-1:0] rd_data;
 
   localparam integer COL_W = 64;
   localparam integer COLS = QM_ZS_STAMP_W / COL_W;

@@ -3,61 +3,61 @@
 // =============================================================================
 
 module qm_zs_early (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          ax_abort,
-    input  wire [  31:0] clear_word,
-    input  wire          acc_valid,
-    input  wire [   2:0] acc_op,
-    input  wire [  69:0] acc_hdr,
-    input  wire [   1:0] acc_ctx,
-    input  wire [   5:0] acc_stamp,
-    input  wire [  63:0] acc_mask,
-    input  wire [1535:0] acc_depth,
-    input  wire [2047:0] acc_wdata,
-    output wire [   1:0] s0_ctx,
-    output wire [   5:0] s0_stamp,
-    output wire          s0_state_rd,
-    output wire [   7:0] s0_state,
-    input  wire [   3:0] s0_cleared,
-    input  wire [8191:0] rd_data,
-    input  wire [  79:0] st_data,
-    output wire [   1:0] s1_ctx,
-    output wire [   5:0] s1_stamp,
-    output wire [   1:0] s2_ctx,
-    output wire [   5:0] s2_stamp,
-    input  wire [   3:0] pend_busy,
-    input  wire          block_late_idle,
-    output wire          pend_inc_valid,
-    output wire [   3:0] pend_inc_quads,
-    output wire          wr_next_valid,
-    output wire [   1:0] wr_next_bank,
-    output wire [   5:0] wr_next_addr,
-    output wire [   3:0] wr_next_mask,
-    output wire          wr_valid,
-    output wire [2047:0] wr_data,
-    output wire [   3:0] wr_mask,
-    output wire [   1:0] wr_ctx,
-    output wire [   5:0] wr_stamp,
-    output wire          clear_valid,
-    output wire [   1:0] clear_ctx,
-    output wire          stage_wr_next,
-    output wire          push_valid,
-    output wire [ 143:0] push_entry,
-    output wire [1535:0] push_depth,
-    output wire          read_valid,
-    output wire [2047:0] read_data,
-    output wire          sum_valid,
-    output wire          sum_write,
-    output wire [   1:0] sum_ctx,
-    output wire [   5:0] sum_stamp,
-    output wire          sum_exact,
-    output wire [1535:0] sum_depth,
-    output wire [   1:0] inflight_queue,
-    output wire [   1:0] inflight_read,
-    output wire          clear_busy,
-    output wire          early_busy,
-    output wire [   3:0] early_kill
+    clk,
+    rst_n,
+    ax_abort,
+    clear_word,
+    acc_valid,
+    acc_op,
+    acc_hdr,
+    acc_ctx,
+    acc_stamp,
+    acc_mask,
+    acc_depth,
+    acc_wdata,
+    s0_ctx,
+    s0_stamp,
+    s0_state_rd,
+    s0_state,
+    s0_cleared,
+    rd_data,
+    st_data,
+    s1_ctx,
+    s1_stamp,
+    s2_ctx,
+    s2_stamp,
+    pend_busy,
+    block_late_idle,
+    pend_inc_valid,
+    pend_inc_quads,
+    wr_next_valid,
+    wr_next_bank,
+    wr_next_addr,
+    wr_next_mask,
+    wr_valid,
+    wr_data,
+    wr_mask,
+    wr_ctx,
+    wr_stamp,
+    clear_valid,
+    clear_ctx,
+    stage_wr_next,
+    push_valid,
+    push_entry,
+    push_depth,
+    read_valid,
+    read_data,
+    sum_valid,
+    sum_write,
+    sum_ctx,
+    sum_stamp,
+    sum_exact,
+    sum_depth,
+    inflight_queue,
+    inflight_read,
+    clear_busy,
+    early_busy,
+    early_kill
 );
 
   // Shared definitions, not all used here
@@ -65,6 +65,62 @@ module qm_zs_early (
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire [QM_ZS_SAMPLE_W-1:0] clear_word;
+  input wire acc_valid;
+  input wire [ZS_OP_W-1:0] acc_op;
+  input wire [ZS_QE_HDR_W-1:0] acc_hdr;
+  input wire [QM_CTX_W-1:0] acc_ctx;
+  input wire [QM_STAMP_W-1:0] acc_stamp;
+  input wire [QM_STAMP_MASK_W-1:0] acc_mask;
+  input wire [QM_STAMP_MASK_W*QM_Z_W-1:0] acc_depth;
+  input wire [QM_ZS_STAMP_W-1:0] acc_wdata;
+  output wire [QM_CTX_W-1:0] s0_ctx;
+  output wire [QM_STAMP_W-1:0] s0_stamp;
+  output wire s0_state_rd;
+  output wire [QM_STATE_W-1:0] s0_state;
+  input wire [ZS_QUADS-1:0] s0_cleared;
+  input wire [ZS_BANKS*QM_ZS_STAMP_W-1:0] rd_data;
+  input wire [ZS_ST_W-1:0] st_data;
+  output wire [QM_CTX_W-1:0] s1_ctx;
+  output wire [QM_STAMP_W-1:0] s1_stamp;
+  output wire [QM_CTX_W-1:0] s2_ctx;
+  output wire [QM_STAMP_W-1:0] s2_stamp;
+  input wire [ZS_QUADS-1:0] pend_busy;
+  input wire block_late_idle;
+  output wire pend_inc_valid;
+  output wire [ZS_QUADS-1:0] pend_inc_quads;
+  output wire wr_next_valid;
+  output wire [ZS_BANK_W-1:0] wr_next_bank;
+  output wire [ZS_BANK_AW-1:0] wr_next_addr;
+  output wire [ZS_QUADS-1:0] wr_next_mask;
+  output wire wr_valid;
+  output wire [QM_ZS_STAMP_W-1:0] wr_data;
+  output wire [ZS_QUADS-1:0] wr_mask;
+  output wire [QM_CTX_W-1:0] wr_ctx;
+  output wire [QM_STAMP_W-1:0] wr_stamp;
+  output wire clear_valid;
+  output wire [QM_CTX_W-1:0] clear_ctx;
+  output wire stage_wr_next;
+  output wire push_valid;
+  output wire [ZS_QE_W-1:0] push_entry;
+  output wire [QM_STAMP_MASK_W*QM_Z_W-1:0] push_depth;
+  output wire read_valid;
+  output wire [QM_ZS_STAMP_W-1:0] read_data;
+  output wire sum_valid;
+  output wire sum_write;
+  output wire [QM_CTX_W-1:0] sum_ctx;
+  output wire [QM_STAMP_W-1:0] sum_stamp;
+  output wire sum_exact;
+  output wire [QM_STAMP_MASK_W*QM_Z_W-1:0] sum_depth;
+  output wire [ZS_INFLIGHT_W-1:0] inflight_queue;
+  output wire [ZS_INFLIGHT_W-1:0] inflight_read;
+  output wire clear_busy;
+  output wire early_busy;
+  output wire [ZS_QUADS-1:0] early_kill;
 
   localparam integer NS = QM_STAMP_MASK_W;
   localparam integer SW = QM_ZS_SAMPLE_W;

@@ -3,29 +3,29 @@
 // =============================================================================
 
 module qm_zs_hiz (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        ax_abort,
-    input  wire [23:0] clear_depth,
-    input  wire        sum_valid,
-    input  wire        sum_write,
-    input  wire [ 1:0] sum_ctx,
-    input  wire [ 5:0] sum_stamp,
-    input  wire        sum_exact,
-    input  wire [23:0] sum_min,
-    input  wire [23:0] sum_max,
-    input  wire        poison_valid,
-    input  wire [ 1:0] poison_ctx,
-    input  wire [ 7:0] poison_qpos,
-    input  wire        clear_valid,
-    input  wire [ 1:0] clear_ctx,
-    output wire        zs_ra_hiz_valid,
-    output reg  [ 1:0] zs_ra_hiz_ctx,
-    output reg  [ 3:0] zs_ra_hiz_blk,
-    output reg         zs_ra_hiz_narrow,
-    output reg  [23:0] zs_ra_hiz_min,
-    output reg  [23:0] zs_ra_hiz_max,
-    output wire        report_busy
+    clk,
+    rst_n,
+    ax_abort,
+    clear_depth,
+    sum_valid,
+    sum_write,
+    sum_ctx,
+    sum_stamp,
+    sum_exact,
+    sum_min,
+    sum_max,
+    poison_valid,
+    poison_ctx,
+    poison_qpos,
+    clear_valid,
+    clear_ctx,
+    zs_ra_hiz_valid,
+    zs_ra_hiz_ctx,
+    zs_ra_hiz_blk,
+    zs_ra_hiz_narrow,
+    zs_ra_hiz_min,
+    zs_ra_hiz_max,
+    report_busy
 );
 
   // Shared definitions, not all used here
@@ -34,6 +34,30 @@ module qm_zs_hiz (
   `include "../zs/qm_zs_defs.vh"
   `include "../zs/qm_zs_hot.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire [QM_Z_W-1:0] clear_depth;
+  input wire sum_valid;
+  input wire sum_write;
+  input wire [QM_CTX_W-1:0] sum_ctx;
+  input wire [QM_STAMP_W-1:0] sum_stamp;
+  input wire sum_exact;
+  input wire [QM_Z_W-1:0] sum_min;
+  input wire [QM_Z_W-1:0] sum_max;
+  input wire poison_valid;
+  input wire [QM_CTX_W-1:0] poison_ctx;
+  input wire [QM_QPOS_W-1:0] poison_qpos;
+  input wire clear_valid;
+  input wire [QM_CTX_W-1:0] clear_ctx;
+  output wire zs_ra_hiz_valid;
+  output reg [QM_CTX_W-1:0] zs_ra_hiz_ctx;
+  output reg [QM_HIZ_BLK_W-1:0] zs_ra_hiz_blk;
+  output reg zs_ra_hiz_narrow;
+  output reg [QM_Z_W-1:0] zs_ra_hiz_min;
+  output reg [QM_Z_W-1:0] zs_ra_hiz_max;
+  output wire report_busy;
 
   localparam [QM_Z_W-1:0] Z_MAX = {QM_Z_W{1'b1}};
 

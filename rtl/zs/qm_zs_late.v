@@ -3,38 +3,38 @@
 // =============================================================================
 
 module qm_zs_late (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          ax_abort,
-    input  wire [  31:0] clear_word,
-    input  wire          rt_valid,
-    input  wire          rt_late,
-    input  wire          rt_front,
-    input  wire [   1:0] rt_ctx,
-    input  wire [   7:0] rt_qpos,
-    input  wire [  15:0] rt_mask,
-    input  wire [   3:0] rt_discard,
-    input  wire [  95:0] rt_depth,
-    output wire [   1:0] l1_ctx,
-    output wire [   7:0] l1_qpos,
-    input  wire          l1_cleared,
-    input  wire [8191:0] rd_data,
-    input  wire [ 383:0] keep_data,
-    input  wire [  79:0] st_data,
-    output wire          wr_next_valid,
-    output wire [   1:0] wr_next_bank,
-    output wire [   1:0] wr_next_quad,
-    output wire [   5:0] wr_next_addr,
-    output wire          wr_valid,
-    output wire [ 511:0] wr_data,
-    output wire [   1:0] wr_ctx,
-    output wire [   7:0] wr_qpos,
-    output wire          dec_valid,
-    output wire [   1:0] dec_ctx,
-    output wire [   7:0] dec_qpos,
-    output wire          zs_bl_late_valid,
-    output wire [  15:0] zs_bl_late_pass,
-    output wire          late_busy
+    clk,
+    rst_n,
+    ax_abort,
+    clear_word,
+    rt_valid,
+    rt_late,
+    rt_front,
+    rt_ctx,
+    rt_qpos,
+    rt_mask,
+    rt_discard,
+    rt_depth,
+    l1_ctx,
+    l1_qpos,
+    l1_cleared,
+    rd_data,
+    keep_data,
+    st_data,
+    wr_next_valid,
+    wr_next_bank,
+    wr_next_quad,
+    wr_next_addr,
+    wr_valid,
+    wr_data,
+    wr_ctx,
+    wr_qpos,
+    dec_valid,
+    dec_ctx,
+    dec_qpos,
+    zs_bl_late_valid,
+    zs_bl_late_pass,
+    late_busy
 );
 
   // Shared definitions, not all used here
@@ -42,6 +42,39 @@ module qm_zs_late (
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire [QM_ZS_SAMPLE_W-1:0] clear_word;
+  input wire rt_valid;
+  input wire rt_late;
+  input wire rt_front;
+  input wire [QM_CTX_W-1:0] rt_ctx;
+  input wire [QM_QPOS_W-1:0] rt_qpos;
+  input wire [QM_QUAD_MASK_W-1:0] rt_mask;
+  input wire [QM_QUAD_PIX-1:0] rt_discard;
+  input wire [QM_QUAD_PIX*QM_Z_W-1:0] rt_depth;
+  output wire [QM_CTX_W-1:0] l1_ctx;
+  output wire [QM_QPOS_W-1:0] l1_qpos;
+  input wire l1_cleared;
+  input wire [ZS_BANKS*QM_ZS_STAMP_W-1:0] rd_data;
+  input wire [ZS_KEEP_W-1:0] keep_data;
+  input wire [ZS_ST_W-1:0] st_data;
+  output wire wr_next_valid;
+  output wire [ZS_BANK_W-1:0] wr_next_bank;
+  output wire [ZS_QUAD_SEL_W-1:0] wr_next_quad;
+  output wire [ZS_BANK_AW-1:0] wr_next_addr;
+  output wire wr_valid;
+  output wire [ZS_QUAD_W-1:0] wr_data;
+  output wire [QM_CTX_W-1:0] wr_ctx;
+  output wire [QM_QPOS_W-1:0] wr_qpos;
+  output wire dec_valid;
+  output wire [QM_CTX_W-1:0] dec_ctx;
+  output wire [QM_QPOS_W-1:0] dec_qpos;
+  output wire zs_bl_late_valid;
+  output wire [QM_QUAD_MASK_W-1:0] zs_bl_late_pass;
+  output wire late_busy;
 
   localparam integer NQ = QM_QUAD_MASK_W;
   localparam integer SW = QM_ZS_SAMPLE_W;

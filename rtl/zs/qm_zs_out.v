@@ -3,21 +3,21 @@
 // =============================================================================
 
 module qm_zs_out (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          ax_abort,
-    input  wire          stage_wr_next,
-    input  wire          push_valid,
-    input  wire [ 143:0] push_entry,
-    input  wire [1535:0] push_depth,
-    output wire          zs_or_valid,
-    input  wire          zs_or_ready,
-    output wire [  94:0] zs_or_data,
-    input  wire [   7:0] or_zs_tag,
-    output wire          keep_wr_valid,
-    output wire [   7:0] keep_wr_tag,
-    output wire [ 383:0] keep_wr_data,
-    output wire [   3:0] queue_count
+    clk,
+    rst_n,
+    ax_abort,
+    stage_wr_next,
+    push_valid,
+    push_entry,
+    push_depth,
+    zs_or_valid,
+    zs_or_ready,
+    zs_or_data,
+    or_zs_tag,
+    keep_wr_valid,
+    keep_wr_tag,
+    keep_wr_data,
+    queue_count
 );
 
   // Shared definitions, not all used here
@@ -25,6 +25,22 @@ module qm_zs_out (
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire stage_wr_next;
+  input wire push_valid;
+  input wire [ZS_QE_W-1:0] push_entry;
+  input wire [QM_STAMP_MASK_W*QM_Z_W-1:0] push_depth;
+  output wire zs_or_valid;
+  input wire zs_or_ready;
+  output wire [QM_ZQ_W-1:0] zs_or_data;
+  input wire [QM_TAG_W-1:0] or_zs_tag;
+  output wire keep_wr_valid;
+  output wire [QM_TAG_W-1:0] keep_wr_tag;
+  output wire [ZS_KEEP_W-1:0] keep_wr_data;
+  output wire [ZS_QUEUE_CW-1:0] queue_count;
 
   localparam integer NS = QM_STAMP_MASK_W;
   localparam integer CW = ZS_QUEUE_AW + 1;

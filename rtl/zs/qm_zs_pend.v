@@ -3,21 +3,21 @@
 // =============================================================================
 
 module qm_zs_pend (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire       ax_abort,
-    input  wire [1:0] look_ctx,
-    input  wire [5:0] look_stamp,
-    input  wire [1:0] inc_ctx,
-    input  wire [5:0] inc_stamp,
-    output wire [3:0] pend_busy,
-    output wire       block_late_idle,
-    input  wire       inc_valid,
-    input  wire [3:0] inc_quads,
-    input  wire       dec_valid,
-    input  wire [1:0] dec_ctx,
-    input  wire [7:0] dec_qpos,
-    output wire       pend_any
+    clk,
+    rst_n,
+    ax_abort,
+    look_ctx,
+    look_stamp,
+    inc_ctx,
+    inc_stamp,
+    pend_busy,
+    block_late_idle,
+    inc_valid,
+    inc_quads,
+    dec_valid,
+    dec_ctx,
+    dec_qpos,
+    pend_any
 );
 
   // Shared definitions, not all used here
@@ -25,6 +25,22 @@ module qm_zs_pend (
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire [QM_CTX_W-1:0] look_ctx;
+  input wire [QM_STAMP_W-1:0] look_stamp;
+  input wire [QM_CTX_W-1:0] inc_ctx;
+  input wire [QM_STAMP_W-1:0] inc_stamp;
+  output wire [ZS_QUADS-1:0] pend_busy;
+  output wire block_late_idle;
+  input wire inc_valid;
+  input wire [ZS_QUADS-1:0] inc_quads;
+  input wire dec_valid;
+  input wire [QM_CTX_W-1:0] dec_ctx;
+  input wire [QM_QPOS_W-1:0] dec_qpos;
+  output wire pend_any;
 
   // Abort flop
   // ax_abort drives this flop only, and every context registers its own

@@ -5,22 +5,22 @@
 module qm_zs_pend_ctx #(
     parameter integer CTX = 0
 ) (
-    input  wire       clk,
-    input  wire       rst_n,
-    input  wire       abort_q,
-    input  wire [1:0] look_ctx,
-    input  wire [5:0] look_stamp,
-    input  wire [1:0] inc_ctx,
-    input  wire [5:0] inc_stamp,
-    input  wire       inc_valid,
-    input  wire [3:0] inc_quads,
-    input  wire       dec_valid,
-    input  wire [1:0] dec_ctx,
-    input  wire [7:0] dec_qpos,
-    output wire [3:0] look_busy,
-    output wire       look_block_busy,
-    output wire       pend_any,
-    output wire       dec_at_zero
+    clk,
+    rst_n,
+    abort_q,
+    look_ctx,
+    look_stamp,
+    inc_ctx,
+    inc_stamp,
+    inc_valid,
+    inc_quads,
+    dec_valid,
+    dec_ctx,
+    dec_qpos,
+    look_busy,
+    look_block_busy,
+    pend_any,
+    dec_at_zero
 );
 
   // Shared definitions, not all used here
@@ -29,6 +29,23 @@ module qm_zs_pend_ctx #(
   `include "../zs/qm_zs_defs.vh"
   `include "../zs/qm_zs_hot.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire abort_q;
+  input wire [QM_CTX_W-1:0] look_ctx;
+  input wire [QM_STAMP_W-1:0] look_stamp;
+  input wire [QM_CTX_W-1:0] inc_ctx;
+  input wire [QM_STAMP_W-1:0] inc_stamp;
+  input wire inc_valid;
+  input wire [ZS_QUADS-1:0] inc_quads;
+  input wire dec_valid;
+  input wire [QM_CTX_W-1:0] dec_ctx;
+  input wire [QM_QPOS_W-1:0] dec_qpos;
+  output wire [ZS_QUADS-1:0] look_busy;
+  output wire look_block_busy;
+  output wire pend_any;
+  output wire dec_at_zero;
 
   localparam integer STAMPS = 64;
   localparam integer GROUP = 8;

@@ -3,26 +3,26 @@
 // =============================================================================
 
 module qm_zs_range (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          ax_abort,
-    input  wire          in_valid,
-    input  wire          in_write,
-    input  wire [   1:0] in_ctx,
-    input  wire [   5:0] in_stamp,
-    input  wire          in_exact,
-    input  wire [1535:0] in_depth,
-    input  wire          poison_valid,
-    input  wire [   1:0] poison_ctx,
-    input  wire [   7:0] poison_qpos,
-    output wire          sum_valid,
-    output wire          sum_write,
-    output wire [   1:0] sum_ctx,
-    output wire [   5:0] sum_stamp,
-    output wire          sum_exact,
-    output wire [  23:0] sum_min,
-    output wire [  23:0] sum_max,
-    output wire          range_busy
+    clk,
+    rst_n,
+    ax_abort,
+    in_valid,
+    in_write,
+    in_ctx,
+    in_stamp,
+    in_exact,
+    in_depth,
+    poison_valid,
+    poison_ctx,
+    poison_qpos,
+    sum_valid,
+    sum_write,
+    sum_ctx,
+    sum_stamp,
+    sum_exact,
+    sum_min,
+    sum_max,
+    range_busy
 );
 
   // Shared definitions, not all used here
@@ -30,6 +30,27 @@ module qm_zs_range (
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ax_abort;
+  input wire in_valid;
+  input wire in_write;
+  input wire [QM_CTX_W-1:0] in_ctx;
+  input wire [QM_STAMP_W-1:0] in_stamp;
+  input wire in_exact;
+  input wire [QM_STAMP_MASK_W*QM_Z_W-1:0] in_depth;
+  input wire poison_valid;
+  input wire [QM_CTX_W-1:0] poison_ctx;
+  input wire [QM_QPOS_W-1:0] poison_qpos;
+  output wire sum_valid;
+  output wire sum_write;
+  output wire [QM_CTX_W-1:0] sum_ctx;
+  output wire [QM_STAMP_W-1:0] sum_stamp;
+  output wire sum_exact;
+  output wire [QM_Z_W-1:0] sum_min;
+  output wire [QM_Z_W-1:0] sum_max;
+  output wire range_busy;
 
   localparam integer NS = QM_STAMP_MASK_W;
   localparam integer LEVELS = 6;

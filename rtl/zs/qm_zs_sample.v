@@ -3,22 +3,33 @@
 // =============================================================================
 
 module qm_zs_sample (
-    input  wire        covered,
-    input  wire [23:0] depth,
-    input  wire [31:0] stored,
-    input  wire        ztest,
-    input  wire [ 2:0] zfunc,
-    input  wire        zwrite,
-    input  wire        sten,
-    input  wire [35:0] face,
-    output wire        pass,
-    output wire [31:0] result
+    covered,
+    depth,
+    stored,
+    ztest,
+    zfunc,
+    zwrite,
+    sten,
+    face,
+    pass,
+    result
 );
 
   // Shared definitions, not all used here
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire covered;
+  input wire [QM_Z_W-1:0] depth;
+  input wire [QM_ZS_SAMPLE_W-1:0] stored;
+  input wire ztest;
+  input wire [QM_CMP_W-1:0] zfunc;
+  input wire zwrite;
+  input wire sten;
+  input wire [QM_SF_W-1:0] face;
+  output wire pass;
+  output wire [QM_ZS_SAMPLE_W-1:0] result;
 
   function automatic compare(input [2:0] func, input [QM_Z_W-1:0] a, input [QM_Z_W-1:0] b);
     begin

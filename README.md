@@ -246,10 +246,6 @@ weakness found by a test or by reading. The failing tests are also listed in
   9bc1a61 took 66 min 18 s on an earlier machine where every stage took
   about twice the CPU time. The lanes also add about 17% of CPU time,
   because more processes than processors share the two cores.
-- Port widths of the RTL modules are numbers, because a Verilog-2005 ANSI
-  header cannot use the constants of an include file. A changed field width
-  must be carried to the ports by hand, and only Verilator's width warnings
-  at the connections catch a miss.
 - A driver that stops starting the instances of a job after an error is
   safe only if it changes DESC_LO.TAG from one job to the next (interface
   section 9.5). One that leaves the tag unchanged can still hang: the
