@@ -95,6 +95,17 @@ the outer column cross, and the flow stopped. The die rule above gives the
 block a 156 um die with 8 um between macros. No layout has yet run on that
 rule.
 
+Every port width in the RTL is a named constant, declared after the includes
+in the module body. The change from numeric widths (commit 9732927) was
+checked against its parent 2dfac8a by elaborating both with the slang front
+end. Each unit list of ``rtl/*/qm_*.f``, with the common files of
+``rtl/qm.f``, and ``qm_top`` with all of ``rtl/qm.f`` were read with
+``read_slang -Irtl/include`` and run through ``hierarchy``, ``proc`` and
+``opt_clean``. The netlists written by ``write_verilog -noattr`` were
+identical for all 13 tops. In the RTLIL without src attributes, ``qm_top``
+and ``qm_zs`` listed a few wires in a different order, and the sorted lines
+were identical.
+
 2 Make Targets
 ==============
 
