@@ -51,7 +51,7 @@ QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                $(foreach c,$(QUICK_AXI),+test=axi_error+insts=2+class=$(c)) \
                +test=abort_full+insts=2 +test=abort_late +test=slot_wait \
                +test=binner_rate \
-               +test=tile_gap+insts=1 \
+               +test=tile_gap+insts=1 +test=sparse+insts=4 \
                +test=frame_end+insts=1 +test=frame_end+insts=1+shape=last2 \
                +test=blend_latency+format=rgba8 +test=blend_latency+format=rgba16f \
                +test=counters+insts=2 \
@@ -115,6 +115,8 @@ FULL_LIST   := $(FULL_RANDOM) \
                +test=regs +test=regs_capture +test=regs_capture+seed=2 +test=abort_fetch $(STALE_RUNS) \
                $(FRAME_RUNS) $(BLEND_RUNS) $(COUNTER_RUNS) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) $(SCENE_SEEDS) \
+               $(foreach s,1 2 3,+test=store_fair+seed=$(s)) \
+               +test=sparse+insts=1 +test=sparse+insts=4 \
                +test=partial_8k+limit=14400
 
 # Queue: the classes not yet run on the current RTL first, the short

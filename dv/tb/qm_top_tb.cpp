@@ -19,6 +19,8 @@
 #include "qm_read_depth.h"
 #include "qm_regs_audit.h"
 #include "qm_scene_gen.h"
+#include "qm_sparse.h"
+#include "qm_store_fair.h"
 
 #ifdef QM_TB_MOCK
 #include "qm_tb_mock_top.h"
@@ -531,6 +533,25 @@ int main(int argc, char **argv) {
     if (plusarg(argc, argv, "fetch_only", "0") == "0") job.desc.flags |= kFlagColorLoad | kFlagZsLoad;
     knobs.dram.read_latency_min = knobs.dram.read_latency_max = 200;
     knobs.dram.ar_stall = knobs.dram.r_gap = 0;
+  } else if (test == "store_fair") {
+    // Small rings, so partial renders store samples and D24S8 of every
+    // rendered tile, and slow B responses, so the store kinds compete
+    if (plusarg(argc, argv, "target", "").empty()) width = height = 128;
+    job = random_scene(seed, insts, triangles, width, height, format_code);
+    knobs.layout.ring_size = 128;
+    knobs.layout.list_wm = 100;
+    knobs.layout.prim_blocks = 256;
+    knobs.layout.prim_wm = 240;
+    if (!b_delay) knobs.dram.b_delay_min = knobs.dram.b_delay_max = 360;
+  } else if (test == "sparse") {
+    // One list block per touched tile and binner, so the rings hold the
+    // whole frame and no partial render is taken
+    if (plusarg(argc, argv, "target", "").empty()) width = height = 2048;
+    job = sparse_scene(seed, insts, width, height);
+    if (stores == "none") job.desc.flags = 0;
+    knobs.layout.ring_size = 8192;
+    knobs.shader.latency_min = 20;
+    knobs.shader.latency_max = 40;
   } else if (test == "bad_tag") {
     job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
     knobs.shader.bad_tag_rate = 0.01;
@@ -555,6 +576,8 @@ int main(int argc, char **argv) {
   BlendProbe blend(job, active, late_tests);
   ReadDepthProbe reads;
   FrameEndProbe frame;
+  StoreFairProbe fair;
+  TileGapProbe gaps;
   SidebandProbe sideband(active, job.desc.window);
   PortEvents port_events[kMaxInstances];
 
@@ -565,6 +588,9 @@ int main(int argc, char **argv) {
   uint8_t presented[kMaxInstances] = {};
   uint64_t last_taken[kMaxInstances] = {};  // one above the last triangle taken at the port
   uint64_t ahead_unwaited[kMaxInstances] = {};
+#ifndef QM_TB_MOCK
+  uint64_t first_assertion = 0;
+#endif
   harness.on_sample = [&](const TopType &top, int instance, uint64_t cycle) {
     // The counters restart at a reset, and so do their references
     if (!top.rst_n) {
@@ -577,8 +603,17 @@ int main(int argc, char **argv) {
       }
     }
     cover.sample(top, instance);
+#ifndef QM_TB_MOCK
+    // Only a run with +verilator+error+limit gets past its first assertion
+    if (!first_assertion && context()->errorCount()) {
+      first_assertion = cycle;
+      std::printf("first assertion failure by cycle %llu\n", (unsigned long long)cycle);
+    }
+#endif
     if (test == "blend_latency") blend.sample(top, instance, cycle);
     if (test == "read_depth") reads.sample(top, instance, cycle);
+    if (test == "store_fair") fair.sample(top, instance, cycle, harness.job().desc);
+    if (test == "sparse") gaps.sample(top, instance, cycle);
     if (instance < kMaxInstances) count_port_events(top, port_events[instance], cycle);
     frame.sample(top, instance, cycle);
     if (instance < kMaxInstances) {
@@ -683,6 +718,21 @@ int main(int argc, char **argv) {
     require(fetch_peak == ReadDepthProbe::kLimit, "64 render-fetch reads outstanding on one instance");
   }
 
+  // Store order across kinds
+  if (test == "store_fair") {
+    fair.print(active);
+    bool in_order = fair.check(active, harness.job().desc);
+    for (const std::string &e : fair.errors) std::printf("ERROR: %s\n", e.c_str());
+    if (fair.worst_lag() > StoreFairProbe::kWindowTiles)
+      std::printf("FAIL: a store burst came %llu tiles behind the latest tile storing, window %llu\n",
+                  (unsigned long long)fair.worst_lag(), (unsigned long long)StoreFairProbe::kWindowTiles);
+    if (fair.worst_wait() > StoreFairProbe::kWaitLimit)
+      std::printf("FAIL: a copy store waited %llu cycles with its tile storing, limit %llu\n",
+                  (unsigned long long)fair.worst_wait(), (unsigned long long)StoreFairProbe::kWaitLimit);
+    passed &= in_order;
+    require(c.partial_renders >= 1, "partial render");
+  }
+
   // Targets
   const Measurements &m = harness.measured;
   if (passed && test == "binner_rate" && m.binner_rate < 0.5) {
@@ -692,6 +742,20 @@ int main(int argc, char **argv) {
   if (passed && test == "tile_gap" && m.max_warm_gap > 16) {
     std::printf("TARGET MISSED: tile gap %llu cycles above 16\n", (unsigned long long)m.max_warm_gap);
     passed = false;
+  }
+
+  // Tile gaps of the sparse frame
+  if (test == "sparse") {
+    gaps.print(active);
+    TileGapProbe::Summary warm = gaps.summary(true);
+    if (!warm.count) {
+      std::printf("FAIL: no tile boundary after the first four tiles\n");
+      passed = false;
+    } else if (warm.over) {
+      std::printf("TARGET MISSED: %zu tile gaps above 16 cycles, worst %llu\n", warm.over,
+                  (unsigned long long)warm.worst);
+      passed = false;
+    }
   }
 
   // Frame end on the resolved-color store
