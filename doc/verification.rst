@@ -384,7 +384,24 @@ window_nomarker     as window, with no marker before the far triangle, so only t
 binner_rate         mesh-ordered single-tile strips, 20% write backpressure, no input gaps
 tile_gap            shader latency 20 to 40, no depth, stencil or discard, so every covered
                     quad is dispatched
+sparse              2048x2048 at RGBA8 with the resolved store only, one triangle of 3 to 6
+                    pixels inside nine tiles in ten and a second one in a quarter of those,
+                    each 2 pixels clear of its tile's edges, states as in tile_gap, rings of
+                    8,192 blocks, so that no partial render is taken. The gap is taken at
+                    every tile boundary of every instance, and the run fails when a boundary
+                    after the first four tiles of an instance is above 16 cycles.
+                    ``+stores=none`` leaves the resolved store out
 frame_end           as tile_gap, resolved color store only, run with one and four instances
+store_fair          400 random triangles on 128x128, every store kind, the rings of partial,
+                    and every B response held 360 cycles after its last W beat unless
+                    ``+bdelay`` is given. Each tile store (ID 5) is placed in its surface
+                    and tile by its address (interface section 5.6). A tile visit is one
+                    tile in one render phase, ranked by its first store burst. The run
+                    fails when a store burst comes more than four visits behind the latest
+                    visit storing, when a sample or D24S8 store goes more than 16,384
+                    cycles without a burst while a visit storing still needs one, or when
+                    a visit lacks its full sample or D24S8 block. One partial render or
+                    more is required
 blend_latency       500 triangles on 128x96, 32 states, shader latency 20 to 40
                     (``+shader=short``) or 20 to 2,000 (``+shader=long``), every state
                     blending, one state in four
@@ -524,9 +541,9 @@ top-quick   CI       random with 1,500 triangles on 384x384 for one, two and fou
                      scenes, watertight with four instances, partial with four,
                      axi_error in classes 0, 1, 2, 4 and 5 and abort_full with two,
                      abort_late, slot_wait, binner_rate, tile_gap and frame_end with
-                     one (also with the last two tiles together), blend_latency at
-                     RGBA8 and RGBA16F, counters with two instances, read_depth with
-                     one instance on 128x96
+                     one (also with the last two tiles together), sparse with four,
+                     blend_latency at RGBA8 and RGBA16F, counters with two instances,
+                     read_depth with one instance on 128x96
 top-full    outside  the large random scene on seeds 1 to 10 for one, two and four
                      instances in each of four modes (default, ``+latency=200``,
                      ``+backpressure=0.5``, ``+order=reverse``), 120 runs, the same
@@ -542,6 +559,7 @@ top-full    outside  the large random scene on seeds 1 to 10 for one, two and fo
                      and 2, abort_fetch, abort_stale in 12 runs),
                      every scene, hiz_less_greater and untouched_stored also on seeds 2
                      and 3 and hiz_less_greater with ``+shader_max=40`` on seeds 1 to 3,
+                     store_fair on seeds 1 to 3, sparse with one and four instances,
                      and partial_8k last with a limit of four hours (partial_sync
                      has two)
 =========== ======== =====================================================================
@@ -1910,6 +1928,86 @@ No run had a write outstanding at the abort, so the tile stores seen after
 abort done before commit e5b89d6 are still not reproduced. abort_fetch on
 seed 1 passed on the same simulator (55 CPU s).
 
+6.9 Store order and sparse tile gap
+-----------------------------------
+
+store_fair and sparse were run two side by side on the RTL of 9e3dbea
+(non-ANSI port declarations) with the testbench of commit d141636, on the
+simulator of ``make top-build`` (checkers bound), at a load of about 13 on
+eight cores. The RTL of 2dfac8a gave the same cycles and figures. Each run
+was started as ``build/top2/sim +test=NAME +insts=N +seed=S`` with the
+options of its row, on seed 1 unless a seed is given. The baseline runs of
+that simulator are listed below, and all of them passed.
+
+=================================== ====== ======== =========================================
+Run                                 CPU s  Cycles   Figure
+=================================== ====== ======== =========================================
+tile_gap, one instance              33     197,281  3 cycles after the first four tiles
+frame_end, one instance             34     196,105  resolved-color AW 186 cycles after the
+                                                    last return
+read_depth, 128x96                  15     99,165   64 reads outstanding, 64 of them render
+                                                    fetch
+=================================== ====== ======== =========================================
+
+store_fair places every tile store in its surface and tile, so it can tell
+how far each store kind runs behind the tiles storing after it. Odd seeds
+run at RGBA16F, whose sample block of 32 KB takes 256 bursts, and seed 2
+at RGBA8. The runs are listed below. Lag is the largest number of tile
+visits that began storing after the visit of a burst, Wait the longest
+stretch without a D24S8 burst while a visit storing still needed one, and
+Span the longest time from the first store burst of a visit to its last
+D24S8 burst. The runs that stop at the checker were repeated with
+``+verilator+error+limit+1000000000`` to get their figures, and the CPU
+time of the repeated run is given in parentheses.
+
+====== ======= ============ ========= ============ ===== ====== ====== ==========
+Seed   Format  Result       CPU s     Cycles       Cuts  Lag    Wait   Span
+====== ======= ============ ========= ============ ===== ====== ====== ==========
+1      RGBA16F fail         36 (157)  1,081,889    4     3      25,078 53,285
+2      RGBA8   pass         98        654,300      3     3      12,545 38,866
+3      RGBA16F fail         4 (153)   1,079,847    4     3      25,086 53,319
+====== ======= ============ ========= ============ ===== ====== ====== ==========
+
+No burst came more than four visits behind, and the worst lag was three
+tiles in every run. The two RGBA16F runs fail because ``a_zs_progress`` of
+the qm_resolve checkers fires, first by cycle 236,368 on seed 1 and by cycle
+23,482 on seed 3, and the wait measured at the port is above 16,384 cycles
+as well. A copy of the testbench that printed every store burst showed that
+on seed 3 the first partial render stores the samples of tiles (0, 0),
+(1, 0) and (2, 0) from cycle 7,102 on, and that no D24S8 burst is issued
+before the checker fires. The longest waits fall in the final render, where
+the resolved rows go ahead of the samples too. The longest wait of the
+sample stores was 6,396 to 6,892 cycles. The images matched the model in
+the repeated runs of seeds 1 and 3 and in the run of seed 2. The two
+failing runs are listed in ``dv/known_failures.txt``.
+
+sparse measures the gap at the dispatch port on a frame where almost every
+tile holds one or two small triangles. The frame has 3,678 touched tiles of
+4,096, and no partial render was taken. The runs are listed below, with the
+median, the 99th percentile and the worst gap over every boundary, and the
+boundaries after the first four tiles of each instance that are above 16
+cycles.
+
+=================== ====== ======== ========== ====== ==== ===== ============
+Run                 CPU s  Cycles   Boundaries Median P99  Worst Above 16
+=================== ====== ======== ========== ====== ==== ===== ============
+one instance        100    675,044  3,677      152    170  184   3,673
+four instances      99     170,561  3,674      152    172  181   3,658
+one, no store       44     297,766  3,677      12     336  479   1,612
+four, no store      49     80,930   3,674      19     347  475   1,881
+=================== ====== ======== ========== ====== ==== ===== ============
+
+The two runs with the resolved store miss the target of 16 cycles at every
+boundary, and the test is listed in ``dv/known_failures.txt``. With the resolved store a tile of one
+or two triangles waits for its color slot, which the resolve of an earlier
+tile holds for 128 slot reads at RGBA8, so returns waited for a slot in
+589,681 cycles of the one-instance run. The runs with ``+stores=none``
+free the slot without a resolve and show the render fetch alone. About
+half of their boundaries stay within 16 cycles, and the rest reach 479 cycles, as
+in the sparse case of the qm_tile_sched unit test. Only seed 1 was run.
+sparse with four instances adds about 100 CPU seconds to top-quick, and
+top-quick as a whole was not run on this testbench.
+
 7 Corner Cases
 ==============
 
@@ -2124,7 +2222,7 @@ binner rate             at least 0.5      triangles taken per clock at the input
                                           unit test beside it
 tile gap                at most 16 cycles cycles from the last dispatch of a tile to the
                                           first of the next, per instance, after the
-                                          first four tiles, tile_gap test
+                                          first four tiles, tile_gap and sparse tests
 blend latency           at most 12 cycles cycles from the return beat to the color-slot
                                           write of the same tag, with no earlier
                                           overlapping quad pending, blend_latency test
