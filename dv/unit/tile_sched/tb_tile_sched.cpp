@@ -53,6 +53,7 @@ enum {
 static std::mt19937_64 rng;
 static size_t max_blocks = 0;  // longest list chain written
 static size_t max_reads = 0;   // most reads outstanding on the fetch port
+static bool g_trace = false;  // read and output trace of the full-target case, TS_TRACE set
 static uint64_t urand(uint64_t lo, uint64_t hi) {
   return lo + rng() % (hi - lo + 1);
 }
@@ -229,6 +230,12 @@ static void encode_epoch(const Config &c, Epoch &ep, Memory &mem, uint64_t &list
         data.back().insert(data.back().end(), e.begin(), e.end());
       }
       max_blocks = std::max(max_blocks, blocks.size());
+      if (g_trace) {
+        printf("T lst %d %lx %zu", tile, (unsigned long)(uint64_t(blocks[0]) << 7), blocks.size());
+        for (Tri *t : kv.second)
+          printf(" %lx", (unsigned long)(c.prim_base[b] + 128ull * (t->ref >> 3)));
+        printf("\n");
+      }
       for (size_t i = 0; i < blocks.size(); i++) {
         uint8_t blk[128];
         // Stale bytes past the end of the last block must never be read.
@@ -401,6 +408,7 @@ static void refused_start(Config c, int short_region) {
 // One job of several epochs, all but the last a partial render
 struct GapStats {
   std::vector<uint64_t> gaps;
+  uint64_t worst_in_phase = 0;  // boundaries inside one render phase
 };
 
 static void run_job(const Config &c, int epochs, int ntri, Memory &mem, int speed,
@@ -408,16 +416,20 @@ static void run_job(const Config &c, int epochs, int ntri, Memory &mem, int spee
   int commands = 0;
   int bitmap_reads = 0;
   bool aborting = false;
+  int abort_held = 0;
   bool slow_su = (speed == 1);
   bool fast = (speed == 2);
   bool prev_had_tris = false;
   bool first_tri_of_tile = false;
   uint64_t starve = 0;       // cycles the raster model waited since the last triangle
+  bool left_render = false;  // a binning phase came after the last triangle
   uint64_t raster_busy = 0;  // raster model: busy until this cycle
   uint32_t seq = urand(0, 1000);
   uint64_t list_next = c.list_area;
   std::set<int> stored;
   std::vector<int> mine = owned_tiles(c, c.inst);
+  bool trace = getenv("TS_TRACE") && c.width == 8192;
+  g_trace = trace;
 
   set_cfg(c);
   std::deque<Read> reads;
@@ -556,6 +568,7 @@ static void run_job(const Config &c, int epochs, int ntri, Memory &mem, int spee
     dut->ts_su_ready = fast ? (cycle_no >= raster_busy)
                             : (slow_su ? (urand(0, 3) == 0) : (urand(0, 5) != 0));
     if (fast && dut->ts_su_ready && !dut->ts_su_valid) starve++;
+    if (dut->ts_ax_phase != 3) left_render = true;
     dut->rs_ts_ctx_ready = 0;
     if (!ready_pulses.empty() && cycle_no >= ready_pulses.front().first) {
       dut->rs_ts_ctx_ready = 1;
@@ -581,6 +594,7 @@ static void run_job(const Config &c, int epochs, int ntri, Memory &mem, int spee
     if (ar_fire) {
       uint64_t a = dut->ts_mf_ar_addr;
       int len = dut->ts_mf_ar_len;
+      if (trace) printf("T ar %lu %lx\n", (unsigned long)cycle_no, (unsigned long)a);
       CHECK((a & 31) == 0 && ((a & 127) + 32 * (len + 1)) <= 128, "bad burst %lx len %d",
             (unsigned long)a, len);
       // a record is read only for an owned tile that the binner touched
@@ -602,6 +616,8 @@ static void run_job(const Config &c, int epochs, int ntri, Memory &mem, int spee
     bool r_fire = dut->ts_mf_r_valid && dut->ts_mf_r_ready;
     if (r_fire) {
       if (++beat_in_burst == reads.front().beats) {
+        if (trace)
+          printf("T r %lu %lx\n", (unsigned long)cycle_no, (unsigned long)reads.front().addr);
         reads.pop_front();
         beat_in_burst = 0;
       }
@@ -634,6 +650,7 @@ static void run_job(const Config &c, int epochs, int ntri, Memory &mem, int spee
       int kind = get_bits(w, PR_KIND, 3);
       int ctx = get_bits(w, PR_CTX, 2);
       int tx = get_bits(w, PR_TX, 8), ty = get_bits(w, PR_TY, 8);
+      if (trace) printf("T su %lu %d %d %d\n", (unsigned long)cycle_no, kind, tx, ty);
       CHECK(dut->ts_su_render, "ts_su data outside render");
       if (kind == KIND_TILE_START) {
         CHECK(!in_tile, "tile start inside tile");
@@ -671,11 +688,14 @@ static void run_job(const Config &c, int epochs, int ntri, Memory &mem, int spee
         }
         if (first_tri_of_tile && prev_had_tris) {
           gs.gaps.push_back(starve);
+          if (!left_render) gs.worst_in_phase = std::max(gs.worst_in_phase, starve);
           if (getenv("TS_GAPS") && starve > 16)
-            printf("gap %lu before tile %d,%d\n", (unsigned long)starve, tx, ty);
+            printf("gap %lu before tile %d,%d%s\n", (unsigned long)starve, tx, ty,
+                   left_render ? " after a binning phase" : "");
         }
         first_tri_of_tile = false;
         starve = 0;
+        left_render = false;
         if (fast) raster_busy = cycle_no + urand(2, 8);
         tri_pos++;
       } else if (kind == KIND_TILE_END) {
@@ -726,7 +746,9 @@ static void run_job(const Config &c, int epochs, int ntri, Memory &mem, int spee
       dut->rs_ts_stores_idle = 1;
       dut->lw_ts_flushed = 0;
       dut->eval();
-      if (dut->ts_idle && reads.empty()) {
+      // ax_abort is held for at least two cycles, even when nothing is left to drain
+      abort_held++;
+      if (abort_held > 2 && dut->ts_idle && reads.empty()) {
         dut->ax_abort = 0;
         done = true;
       }
@@ -865,10 +887,14 @@ int main(int argc, char **argv) {
       std::vector<uint64_t> g = gs.gaps;
       std::sort(g.begin(), g.end());
       size_t within = std::count_if(g.begin(), g.end(), [](uint64_t v) { return v <= 16; });
-      printf("  starved cycles between tiles: median %lu, max %lu, %zu of %zu within 16\n",
-             (unsigned long)g[g.size() / 2], (unsigned long)g.back(), within, g.size());
+      size_t p99 = std::min(g.size() - 1, (g.size() * 99 + 99) / 100 - 1);
+      printf("  starved cycles between tiles: median %lu, p99 %lu, max %lu, %zu of %zu within 16\n",
+             (unsigned long)g[g.size() / 2], (unsigned long)g[p99], (unsigned long)g.back(), within,
+             g.size());
+      printf("  worst inside one render phase: %lu\n", (unsigned long)gs.worst_in_phase);
     }
     gs.gaps.clear();
+    gs.worst_in_phase = 0;
     if (errors) break;
   }
   if (!errors) CHECK(max_reads == 64, "at most %zu reads outstanding, the fetch may hold 64", max_reads);
