@@ -22,7 +22,14 @@ bind qm_tile_sched qm_tile_sched_sva u_sva (
     .tag_head_valid (u_fetch.tag_valid),
     .ts_pi_freeze   (ts_pi_freeze),
     .ts_pi_cut_valid(ts_pi_cut_valid),
-    .ax_abort       (ax_abort)
+    .ax_abort       (ax_abort),
+    .ax_cfg_insts   (ax_cfg_insts),
+    .rec_grant      (u_fetch.rec_grant),
+    .rec_bin        (u_fetch.rec_bin),
+    .rec_lane       (u_fetch.rec_lane),
+    .merge_end      (u_merge.do_end),
+    .merge_mask     (u_merge.mask),
+    .merge_lanes    ({u_merge.lane_q[3], u_merge.lane_q[2], u_merge.lane_q[1], u_merge.lane_q[0]})
 );
 
 bind qm_ts_phase qm_tile_sched_phase_sva u_phase_sva (

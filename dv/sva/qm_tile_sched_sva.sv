@@ -22,8 +22,40 @@ module qm_tile_sched_sva (
     input logic         tag_head_valid,
     input logic         ts_pi_freeze,
     input logic         ts_pi_cut_valid,
-    input logic         ax_abort
+    input logic         ax_abort,
+    input logic [  2:0] ax_cfg_insts,
+    input logic         rec_grant,
+    input logic [  1:0] rec_bin,
+    input logic [  1:0] rec_lane,
+    input logic         merge_end,
+    input logic [  3:0] merge_mask,
+    input logic [  7:0] merge_lanes
 );
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+  // A binner's lane is congruent to the binner modulo the instance count, so
+  // no two active binners ever share a lane.
+  function automatic logic lane_fits(input logic [2:0] insts, input logic [1:0] bin,
+                                     input logic [1:0] lane);
+    case (insts)
+      3'd4:    return lane == bin;
+      3'd2:    return lane[0] == bin[0];
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  a_record_lane :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_grant |-> lane_fits(ax_cfg_insts, rec_bin, rec_lane));
+
+  a_merge_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_end |-> (!merge_mask[0] || lane_fits(ax_cfg_insts, 2'd0, merge_lanes[1:0])) &&
+                    (!merge_mask[1] || lane_fits(ax_cfg_insts, 2'd1, merge_lanes[3:2])) &&
+                    (!merge_mask[2] || lane_fits(ax_cfg_insts, 2'd2, merge_lanes[5:4])) &&
+                    (!merge_mask[3] || lane_fits(ax_cfg_insts, 2'd3, merge_lanes[7:6])));
 
   // ---------------------------------------------------------------------------
   // Streams

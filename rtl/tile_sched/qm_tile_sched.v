@@ -141,7 +141,8 @@ module qm_tile_sched (
   input wire [QM_RESP_W-1:0] ts_mf_r_resp;
 
   localparam integer FETCH_TILES = 16;
-  localparam integer CMD_TILES = 4;
+  localparam integer AHEAD_TILES = 128;
+  localparam integer AHEAD_CNT_W = 8;
 
   localparam integer CLR_TOP = 0;
   localparam integer CLR_FETCH = 1;
@@ -175,17 +176,17 @@ module qm_tile_sched (
     end
   endgenerate
 
-  wire clear = clear_q[CLR_TOP];
+  wire                   clear = clear_q[CLR_TOP];
 
   // ---------------------------------------------------------------------------
   // Reserve check
   // ---------------------------------------------------------------------------
   // Every instance checks the regions of all active instances, so all of them
   // refuse the same job without waiting for each other.
-  reg [QM_INSTS-1:0] region_short;
-  reg                reserve_short_q;
+  reg     [QM_INSTS-1:0] region_short;
+  reg                    reserve_short_q;
 
-  integer r;
+  integer                r;
   always @(*) begin
     for (r = 0; r < QM_INSTS; r = r + 1) begin
       region_short[r] = (r < ax_cfg_insts) &&
@@ -282,17 +283,19 @@ module qm_tile_sched (
       .scan_done      (scan_done)
   );
 
-  // Every tile goes to both the fetch chain and the command queue.
-  wire               fq_in_ready;
-  wire               fq_valid;
-  wire               fq_ready;
-  wire [TS_TL_W-1:0] fq_tile;
-  wire [        4:0] fq_count;
-  wire               cq_in_ready;
-  wire               cq_valid;
-  wire               cq_ready;
-  wire [TS_TL_W-1:0] cq_tile;
-  wire [        2:0] cq_count;
+  // Every tile goes to both the fetch chain and the command queue. The
+  // command queue holds every tile between the scan and its context, so it
+  // sets how far the fetch can run ahead of the raster.
+  wire                   fq_in_ready;
+  wire                   fq_valid;
+  wire                   fq_ready;
+  wire [    TS_TL_W-1:0] fq_tile;
+  wire [            4:0] fq_count;
+  wire                   cq_in_ready;
+  wire                   cq_valid;
+  wire                   cq_ready;
+  wire [    TS_TL_W-1:0] cq_tile;
+  wire [AHEAD_CNT_W-1:0] cq_count;
 
   assign scan_ready = fq_in_ready && cq_in_ready;
 
@@ -312,9 +315,10 @@ module qm_tile_sched (
       .count    (fq_count)
   );
 
-  qm_fifo_clr #(
-      .WIDTH(TS_TL_W),
-      .DEPTH(CMD_TILES)
+  qm_ts_ramq #(
+      .WIDTH (TS_TL_W),
+      .DEPTH (AHEAD_TILES),
+      .BYPASS(1)
   ) u_cmd_tiles (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -331,33 +335,35 @@ module qm_tile_sched (
   // ---------------------------------------------------------------------------
   // Fetch port, records and list blocks
   // ---------------------------------------------------------------------------
-  wire               rq_in_valid;
-  wire               rq_in_ready;
-  wire [TS_TL_W-1:0] rq_in_tile;
-  wire [        4:0] rq_count;
-  wire               mtile_valid;
-  wire               mtile_ready;
-  wire [TS_TL_W-1:0] mtile;
-  wire               prim_req_valid;
-  wire               prim_req_ready;
-  wire [       39:0] prim_req_addr;
-  wire [TS_PC_W-1:0] prim_req_entry;
-  wire               prim_wr_en;
-  wire [TS_PC_W-1:0] prim_wr_entry;
-  wire [        1:0] prim_wr_beat;
-  wire [        3:0] lst_wr_en;
-  wire [        3:0] lst_wr_slot;
-  wire [        1:0] lst_wr_beat;
-  wire               lst_wr_last;
-  wire [        6:0] lst_wr_off;
-  wire [        7:0] lst_free;
-  wire               quiet;
+  wire                   rq_in_valid;
+  wire                   rq_in_ready;
+  wire [    TS_TL_W-1:0] rq_in_tile;
+  wire [AHEAD_CNT_W-1:0] rq_count;
+  wire                   mtile_valid;
+  wire                   mtile_ready;
+  wire [    TS_TL_W-1:0] mtile;
+  wire                   prim_req_valid;
+  wire                   prim_req_ready;
+  wire [           39:0] prim_req_addr;
+  wire [    TS_PC_W-1:0] prim_req_entry;
+  wire                   prim_wr_en;
+  wire [    TS_PC_W-1:0] prim_wr_entry;
+  wire [            1:0] prim_wr_beat;
+  wire [            3:0] lst_wr_en;
+  wire [            3:0] lst_wr_slot;
+  wire [            1:0] lst_wr_beat;
+  wire                   lst_wr_last;
+  wire [            6:0] lst_wr_off;
+  wire [            7:0] lst_free;
+  wire                   quiet;
 
   qm_ts_fetch u_fetch (
       .clk            (clk),
       .rst_n          (rst_n),
       .clear          (clear_q[CLR_FETCH]),
       .abort          (ax_abort),
+      .restart        (render_start),
+      .lane_step      (ax_cfg_insts[TS_LANE_W-1:0]),
       .ax_cfg_rec_base(ax_cfg_rec_base),
       .tile_valid     (fq_valid),
       .tile_ready     (fq_ready),
@@ -396,9 +402,10 @@ module qm_tile_sched (
   );
 
   // Tiles whose records are requested, waiting for the merge
-  qm_fifo_clr #(
-      .WIDTH(TS_TL_W),
-      .DEPTH(FETCH_TILES)
+  qm_ts_ramq #(
+      .WIDTH (TS_TL_W),
+      .DEPTH (AHEAD_TILES),
+      .BYPASS(1)
   ) u_merge_tiles (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -456,6 +463,8 @@ module qm_tile_sched (
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear_q[CLR_MERGE]),
+      .restart   (render_start),
+      .lane_step (ax_cfg_insts[TS_LANE_W-1:0]),
       .tile_valid(mtile_valid),
       .tile_ready(mtile_ready),
       .tile_data (mtile),
@@ -520,7 +529,8 @@ module qm_tile_sched (
   reg render_busy_q;
   reg render_done_q;
 
-  wire render_idle = scan_done && (fq_count == 5'd0) && (cq_count == 3'd0) && (rq_count == 5'd0) &&
+  wire render_idle = scan_done && (fq_count == 5'd0) && (cq_count == {AHEAD_CNT_W{1'b0}}) &&
+                     (rq_count == {AHEAD_CNT_W{1'b0}}) &&
                      pc_empty && all_free && !ts_su_valid && rs_ts_stores_idle;
 
   always @(posedge clk or negedge rst_n) begin

@@ -50,26 +50,27 @@ localparam [1:0] TS_RD_REC       = 2'd1;
 localparam [1:0] TS_RD_LIST      = 2'd2;
 localparam [1:0] TS_RD_PRIM      = 2'd3;
 
-localparam integer TS_TG_KND_LSB = 0;
-localparam integer TS_TG_BIN_LSB = 2;
-localparam integer TS_TG_SLT_LSB = 4;            // list slot or cache entry
-localparam integer TS_TG_LST     = 10;           // last block of the list
-localparam integer TS_TG_CHN     = 11;           // next pointer wanted
-localparam integer TS_TG_OFF_LSB = 12;           // end offset in the last block
-localparam integer TS_TG_W       = 19;
+localparam integer TS_TG_KND_LSB  = 0;
+localparam integer TS_TG_LANE_LSB = 2;          // decoder lane
+localparam integer TS_TG_SLT_LSB  = 4;          // list slot or cache entry
+localparam integer TS_TG_LST      = 10;         // last block of the list
+localparam integer TS_TG_CHN      = 11;         // next pointer wanted
+localparam integer TS_TG_OFF_LSB  = 12;         // end offset in the last block
+localparam integer TS_TG_W        = 19;
 
 // -----------------------------------------------------------------------------
 // Buffer sizes
 // -----------------------------------------------------------------------------
-localparam integer TS_LIST_SLOTS = 16;           // list blocks per binner
+localparam integer TS_LIST_SLOTS = 16;           // list blocks per lane
 localparam integer TS_SLOT_W     = 4;
 localparam integer TS_BEAT_W     = 2;            // beat of a block read
 localparam integer TS_OFF_W      = 7;            // end offset in a list block
-localparam integer TS_LIST_BINS  = 2;            // binners per list decode block
+localparam integer TS_LIST_BINS  = 2;            // lanes per list decode block
 localparam integer TS_DEC_SLOTS  = 2;            // list slots freed per decoder
 localparam integer TS_PC_ENTRIES = 64;           // primitive block cache
 localparam integer TS_PC_W       = 6;
-localparam integer TS_REC_DEPTH  = 8;            // records per binner
+localparam integer TS_REC_DEPTH  = 8;            // records per lane
+localparam integer TS_LANE_W     = 2;            // lane of a record, list or decoder
 localparam integer TS_TAGS       = 64;           // reads in flight
 localparam integer TS_TAG_CNT_W  = 7;
 localparam integer TS_BLK_BITS   = 1024;

@@ -7,6 +7,8 @@ module qm_ts_fetch (
     rst_n,
     clear,
     abort,
+    restart,
+    lane_step,
     ax_cfg_rec_base,
     tile_valid,
     tile_ready,
@@ -54,6 +56,8 @@ module qm_ts_fetch (
   input wire rst_n;
   input wire clear;
   input wire abort;
+  input wire restart;
+  input wire [TS_LANE_W-1:0] lane_step;
   input wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_rec_base;
   input wire tile_valid;
   output wire tile_ready;
@@ -100,19 +104,19 @@ module qm_ts_fetch (
   // ---------------------------------------------------------------------------
   // Tag queue and beat routing
   // ---------------------------------------------------------------------------
-  wire [TS_TG_W-1:0] head_tag;
-  wire               tag_valid;
-  wire               tag_in_ready;
+  wire [     TS_TG_W-1:0] head_tag;
+  wire                    tag_valid;
+  wire                    tag_in_ready;
   wire [TS_TAG_CNT_W-1:0] tag_count;
-  reg  [        1:0] beat_q;
-  wire               r_fire = ts_mf_r_valid && tag_valid;
+  reg  [             1:0] beat_q;
+  wire                    r_fire = ts_mf_r_valid && tag_valid;
 
-  wire [        1:0] rt_kind = head_tag[TS_TG_KND_LSB+:2];
-  wire [        1:0] rt_bin = head_tag[TS_TG_BIN_LSB+:2];
-  wire [        5:0] rt_slot = head_tag[TS_TG_SLT_LSB+:6];
-  wire               rt_live = r_fire && !clear && !abort;
+  wire [             1:0] rt_kind = head_tag[TS_TG_KND_LSB+:2];
+  wire [             1:0] rt_lane = head_tag[TS_TG_LANE_LSB+:2];
+  wire [             5:0] rt_slot = head_tag[TS_TG_SLT_LSB+:6];
+  wire                    rt_live = r_fire && !clear && !abort;
 
-  wire [        1:0] beat_next = !r_fire ? beat_q : ts_mf_r_last ? 2'd0 : beat_q + 2'd1;
+  wire [             1:0] beat_next = !r_fire ? beat_q : ts_mf_r_last ? 2'd0 : beat_q + 2'd1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) beat_q <= 2'd0;
@@ -124,7 +128,7 @@ module qm_ts_fetch (
   assign prim_wr_en = rt_live && (rt_kind == TS_RD_PRIM);
   assign prim_wr_entry = rt_slot;
   assign prim_wr_beat = beat_q;
-  assign lst_wr_en = (rt_live && rt_kind == TS_RD_LIST) ? (4'd1 << rt_bin) : 4'd0;
+  assign lst_wr_en = (rt_live && rt_kind == TS_RD_LIST) ? (4'd1 << rt_lane) : 4'd0;
   assign lst_wr_slot = rt_slot[3:0];
   assign lst_wr_beat = beat_q;
   assign lst_wr_last = head_tag[TS_TG_LST];
@@ -138,13 +142,13 @@ module qm_ts_fetch (
 
   // Records and next pointers are taken into flops and used one cycle later,
   // for the same reason as the block writes.
-  reg         rec_wr_q;
-  reg  [ 1:0] rec_bin_q;
-  reg  [70:0] rec_data_q;
-  reg         next_wr_q;
-  reg  [ 1:0] next_bin_q;
-  reg         next_eng_q;
-  reg  [31:0] next_blk_q;
+  reg rec_wr_q;
+  reg [1:0] rec_lane_q;
+  reg [70:0] rec_data_q;
+  reg next_wr_q;
+  reg [1:0] next_lane_q;
+  reg next_eng_q;
+  reg [31:0] next_blk_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,11 +161,11 @@ module qm_ts_fetch (
   end
 
   always @(posedge clk) begin
-    rec_bin_q  <= rt_bin;
-    rec_data_q <= ts_mf_r_data[70:0];
-    next_bin_q <= rt_bin;
-    next_eng_q <= rt_slot[3];
-    next_blk_q <= next_blk;
+    rec_lane_q  <= rt_lane;
+    rec_data_q  <= ts_mf_r_data[70:0];
+    next_lane_q <= rt_lane;
+    next_eng_q  <= rt_slot[3];
+    next_blk_q  <= next_blk;
   end
 
   // ---------------------------------------------------------------------------
@@ -170,18 +174,21 @@ module qm_ts_fetch (
   reg cur_valid_q;
   reg [27:0] cur_q;
   reg [3:0] rem_q;
+  reg [TS_LANE_W-1:0] lane_q[0:QM_INSTS-1];
   wire [3:0] rec_room;
   wire [1:0] rec_bin = rem_q[0] ? 2'd0 : rem_q[1] ? 2'd1 : rem_q[2] ? 2'd2 : 2'd3;
-  wire rec_req = cur_valid_q && (rem_q != 4'd0) && rec_room[rec_bin];
+  wire [TS_LANE_W-1:0] rec_lane = lane_q[rec_bin];
+  wire rec_req = cur_valid_q && (rem_q != 4'd0) && rec_room[rec_lane];
   wire rec_grant;
   wire [7:0] cur_tx = cur_q[TS_TL_TX_LSB+:8];
   wire [7:0] cur_ty = cur_q[TS_TL_TY_LSB+:8];
   wire [39:0] rec_addr = ax_cfg_rec_base[rec_bin*QM_ADDR_W+:QM_ADDR_W] +
                          {19'd0, cur_ty, cur_tx, 5'd0};
 
-  assign mtile_valid = cur_valid_q && (rem_q == 4'd0);
+  // The merge tile queue is checked for room before the tile is offered.
+  assign mtile_valid = cur_valid_q && (rem_q == 4'd0) && mtile_ready;
   assign mtile_data  = cur_q;
-  assign tile_ready  = !cur_valid_q || (mtile_valid && mtile_ready);
+  assign tile_ready  = !cur_valid_q || mtile_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -208,7 +215,26 @@ module qm_ts_fetch (
   end
 
   // ---------------------------------------------------------------------------
-  // List block requests, one chain per binner
+  // Lanes
+  // ---------------------------------------------------------------------------
+  // A lane is one record queue, two list engines and one decoder. Binner b
+  // starts on lane b and moves on by the instance count, modulo four, after
+  // each of its records. With one or two instances the lanes of the idle
+  // binners thus add records and list slots to the active ones. qm_ts_merge
+  // follows the same order.
+  integer l;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (l = 0; l < QM_INSTS; l = l + 1) lane_q[l] <= l[TS_LANE_W-1:0];
+    end else if (clear || restart) begin
+      for (l = 0; l < QM_INSTS; l = l + 1) lane_q[l] <= l[TS_LANE_W-1:0];
+    end else if (rec_grant) begin
+      lane_q[rec_bin] <= rec_lane + lane_step;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // List block requests, one chain per lane
   // ---------------------------------------------------------------------------
   wire [        3:0] lst_req;
   wire [       39:0] lst_addr  [0:QM_INSTS-1];
@@ -225,8 +251,8 @@ module qm_ts_fetch (
       wire             rec_pop;
       wire             rec_in_ready;
 
-      wire             rec_push = rec_wr_q && (rec_bin_q == g);
-      wire             rec_issue = rec_grant && (rec_bin == g);
+      wire             rec_push = rec_wr_q && (rec_lane_q == g);
+      wire             rec_issue = rec_grant && (rec_lane == g);
 
       // Credits cover records in the queue and in flight.
       assign rec_room[g] = ({1'b0, rec_count} + {1'b0, inflight_q}) < {1'b0, REC_ROOM};
@@ -318,7 +344,7 @@ module qm_ts_fetch (
             if (is_last) have_q[pick] <= 1'b0;
             else wait_q[pick] <= 1'b1;
           end
-          if (next_wr_q && next_bin_q == g) wait_q[next_eng_q] <= 1'b0;
+          if (next_wr_q && next_lane_q == g) wait_q[next_eng_q] <= 1'b0;
           for (k = 0; k < 2; k = k + 1) begin
             if (lst_grant[g] && pick == (k == 1) && !lst_free[2*g+k]) used_q[k] <= used_q[k] + 4'd1;
             else if (lst_free[2*g+k] && !(lst_grant[g] && pick == (k == 1)))
@@ -341,24 +367,26 @@ module qm_ts_fetch (
             tail_q[turn_q] <= rec_out[63:32];
             off_q[turn_q]  <= rec_out[70:64];
           end
-          if (next_wr_q && next_bin_q == g) blk_q[next_eng_q] <= next_blk_q;
+          if (next_wr_q && next_lane_q == g) blk_q[next_eng_q] <= next_blk_q;
         end
       end
     end
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Arbitration: records, list blocks, primitive blocks, then bitmaps
+  // Arbitration: primitive blocks, list blocks, records, then bitmaps
   // ---------------------------------------------------------------------------
+  // The later stages of the chain go first. Their reads belong to the tiles
+  // nearest the raster, and records for tiles far ahead would otherwise take
+  // every free tag.
   reg                ar_valid_q;
   reg  [       39:0] ar_addr_q;
   reg  [        1:0] ar_len_q;
-  wire               ar_free = (!ar_valid_q || ts_mf_ar_ready) && tag_in_ready && !clear &&
-                             !abort;
-  wire               pick_rec = rec_req;
-  wire               pick_lst = !pick_rec && (lst_req != 4'd0);
-  wire               pick_prim = !pick_rec && !pick_lst && prim_req_valid;
-  wire               pick_bmp = !pick_rec && !pick_lst && !prim_req_valid && bmp_req_valid;
+  wire               ar_free = (!ar_valid_q || ts_mf_ar_ready) && tag_in_ready && !clear && !abort;
+  wire               pick_prim = prim_req_valid;
+  wire               pick_lst = !pick_prim && (lst_req != 4'd0);
+  wire               pick_rec = !pick_prim && !pick_lst && rec_req;
+  wire               pick_bmp = !pick_prim && !pick_lst && !rec_req && bmp_req_valid;
   wire               ar_load = ar_free && (pick_prim || pick_lst || pick_rec || pick_bmp);
   wire [        1:0] lst_pick = lst_req[0] ? 2'd0 : lst_req[1] ? 2'd1 : lst_req[2] ? 2'd2 : 2'd3;
   reg  [       39:0] pick_addr;
@@ -377,7 +405,7 @@ module qm_ts_fetch (
     end else if (pick_rec) begin
       pick_addr = rec_addr;
       pick_len  = LEN_ONE;
-      pick_tag  = {15'd0, rec_bin, TS_RD_REC};
+      pick_tag  = {15'd0, rec_lane, TS_RD_REC};
     end else begin
       pick_addr = bmp_req_addr;
       pick_len  = LEN_BLOCK;

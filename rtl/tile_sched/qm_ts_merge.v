@@ -6,6 +6,8 @@ module qm_ts_merge (
     clk,
     rst_n,
     clear,
+    restart,
+    lane_step,
     tile_valid,
     tile_ready,
     tile_data,
@@ -26,6 +28,8 @@ module qm_ts_merge (
   input wire clk;
   input wire rst_n;
   input wire clear;
+  input wire restart;
+  input wire [TS_LANE_W-1:0] lane_step;
   input wire tile_valid;
   output wire tile_ready;
   input wire [TS_TL_W-1:0] tile_data;
@@ -37,18 +41,27 @@ module qm_ts_merge (
   output wire [TS_MI_W-1:0] out_data;
 
   // ---------------------------------------------------------------------------
-  // Heads of the lists
+  // Heads of the lists, one lane per binner
   // ---------------------------------------------------------------------------
+  // Each binner's lane follows the order of qm_ts_fetch, which steps a
+  // binner's lane by the instance count after each of its tiles.
+  reg  [TS_LANE_W-1:0] lane_q   [0:QM_INSTS-1];
   wire [31:0] head_seq [0:QM_INSTS-1];
   wire [31:0] head_ref [0:QM_INSTS-1];
   wire [ 3:0] head_eol;
+  wire [ 3:0] head_valid;
+  wire [ 3:0] lane_bit [0:QM_INSTS-1];
 
   genvar g;
   generate
     for (g = 0; g < QM_INSTS; g = g + 1) begin : gen_head
-      assign head_eol[g] = ent_data[g*TS_EN_W+TS_EN_EOL];
-      assign head_seq[g] = ent_data[g*TS_EN_W+TS_EN_SEQ_LSB+:32];
-      assign head_ref[g] = ent_data[g*TS_EN_W+TS_EN_REF_LSB+:32];
+      wire [TS_EN_W-1:0] entry = ent_data[lane_q[g]*TS_EN_W+:TS_EN_W];
+
+      assign head_eol[g]   = entry[TS_EN_EOL];
+      assign head_seq[g]   = entry[TS_EN_SEQ_LSB+:32];
+      assign head_ref[g]   = entry[TS_EN_REF_LSB+:32];
+      assign head_valid[g] = ent_valid[lane_q[g]];
+      assign lane_bit[g]   = 4'd1 << lane_q[g];
     end
   endgenerate
 
@@ -83,7 +96,7 @@ module qm_ts_merge (
   reg         out_valid_q;
   reg  [92:0] out_q;
   wire        out_free = !out_valid_q || out_ready;
-  wire        heads_ok = ((ent_valid & mask) == mask);
+  wire        heads_ok = ((head_valid & mask) == mask);
   wire        do_start = !in_tile_q && tile_valid && out_free;
   wire        do_tri = in_tile_q && heads_ok && (cand != 4'd0) && out_free;
   wire        do_end = in_tile_q && heads_ok && (cand == 4'd0) && out_free;
@@ -147,9 +160,26 @@ module qm_ts_merge (
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Lane steps and entry pops
+  // ---------------------------------------------------------------------------
+  wire [3:0] pop_bins = do_tri ? win : do_end ? mask : 4'd0;
+
+  integer l;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (l = 0; l < QM_INSTS; l = l + 1) lane_q[l] <= l[TS_LANE_W-1:0];
+    end else if (clear || restart) begin
+      for (l = 0; l < QM_INSTS; l = l + 1) lane_q[l] <= l[TS_LANE_W-1:0];
+    end else if (do_end) begin
+      for (l = 0; l < QM_INSTS; l = l + 1) if (mask[l]) lane_q[l] <= lane_q[l] + lane_step;
+    end
+  end
+
   assign tile_ready = do_start;
-  assign ent_ready  = do_tri ? win : do_end ? mask : 4'd0;
-  assign out_valid  = out_valid_q;
-  assign out_data   = out_q;
+  assign ent_ready = ({4{pop_bins[0]}} & lane_bit[0]) | ({4{pop_bins[1]}} & lane_bit[1]) |
+                     ({4{pop_bins[2]}} & lane_bit[2]) | ({4{pop_bins[3]}} & lane_bit[3]);
+  assign out_valid = out_valid_q;
+  assign out_data = out_q;
 
 endmodule
