@@ -26,8 +26,8 @@ Module               Role
 ``qm_ts_phase``      phase controller and sideband bundle
 ``qm_ts_order``      touched bitmaps, stored-tile bits, tile scan, kept block
 ``qm_ts_fetch``      render-fetch port, record and list block requests
-``qm_ts_lists``      list decoders of two binners, kept block
-``qm_ts_decode``     list block buffer and entry decode, one per binner
+``qm_ts_lists``      list decoders of two lanes, kept block
+``qm_ts_decode``     list block buffer and entry decode, one per lane
 ``qm_ts_beat_mask``  write mask flops of a block RAM
 ``qm_ts_merge``      four-way merge by sequence number
 ``qm_ts_primcache``  primitive block cache and triangle assembly, kept block
@@ -189,27 +189,32 @@ use all 64. Its tags are kept in a 64 x 19-bit RAM behind a two-entry output
 buffer (``qm_ts_ramq``). A tag pushed while the RAM and the buffer's refill
 are empty goes straight into the buffer, so it reaches the head in the cycle
 after the push, as in a queue of flops, and before the read's address leaves
-the unit. Requests are chosen with fixed priority: records, then list
-blocks (binner 0 first), then primitive blocks, then bitmaps. The earlier
-stages of the chain go first because they gate the later ones. Each source
-requests only when its buffer has room for the data, so a lower source is
-delayed but never blocked for good.
+the unit. Requests are chosen with fixed priority: primitive blocks, then
+list blocks (lane 0 first), then records, then bitmaps. The later stages of
+the chain go first, because their reads belong to the tiles nearest the
+raster, and records for tiles far ahead would otherwise take every tag that
+comes free. Each source requests only when its buffer has room for the data,
+so a lower source is delayed but never blocked for good. Bitmaps are read
+only at the start of a render phase, before any tile is fetched.
 
-The fetch chain of a tile is staged through the buffers below. Records are
-requested as soon as a tile leaves the fetch tile queue, up to 16 tiles ahead
-of the merge and 8 records per binner ahead of its list engine. List blocks
-run ahead as far as two rings of 8 slots per binner allow, and primitive blocks as far as
-128 pending triangles and 64 cache entries allow.
+The fetch chain of a tile is staged through the buffers below. The scan
+writes every tile into both the fetch tile queue and the tile command
+queue. A tile leaves the command queue only when a depth context is free,
+so the 128 entries of that queue set how far the fetch can run ahead of the
+raster. Records are requested as soon as a tile leaves the fetch tile queue,
+up to 128 tiles ahead of the merge. List blocks run ahead as far as the
+rings of the tile's lane allow, and primitive blocks as far as 128 pending
+triangles and 64 cache entries allow.
 
 ========================= ============================ ===========
 Buffer                    Organisation                 Storage
 ========================= ============================ ===========
 read tags                 64 x 19 bits                 RAM
 fetch tile queue          16 tiles                     flops
-merge tile queue          16 tiles                     flops
-tile command queue        4 tiles                      flops
-records                   4 binners x 8 x 71 bits      flops
-list blocks               4 binners x 16 x 1024 bits   RAM, 8 KB
+merge tile queue          128 x 28 bits                RAM
+tile command queue        128 x 28 bits                RAM
+records                   4 lanes x 8 x 71 bits        flops
+list blocks               4 lanes x 16 x 1024 bits     RAM, 8 KB
 primitive block cache     64 x 1024 bits               RAM, 8 KB
 pending triangles         128 x 99 bits                RAM
 touched bitmaps           256 x 256 bits               RAM
@@ -219,15 +224,24 @@ stored-tile bits          256 x 256 bits               RAM
 A record entry keeps the head and tail block numbers and the end offset.
 
 For every tile the unit issues one 32-byte record read per binner whose
-touched bit is set, at ``rec_base[b] + 32 t``. Each binner has two list
-engines that take its records in turn, each with its own ring of 8 block
-slots, and the decoder reads the rings in the same alternation. An engine
-reads the 128-byte blocks of one list in chain order. A block that is not
-the record's tail block is followed by its successor, whose number the router
-takes from bytes 127:124 when the block's last beat arrives, so a list waiting
-for a next pointer holds up only every second tile of its binner. Each block is written to one 1024-bit word of the binner's block
-RAM with a per-beat write mask, together with its end offset and a flag for
-the last block.
+touched bit is set, at ``rec_base[b] + 32 t``. The record, the list blocks
+and the decode of one binner's list for one tile go through one of four
+lanes. A lane holds a record queue of 8 entries, two list engines and one
+decoder. Binner b starts a render phase on lane b, and after each of its
+records it moves on by the number of active instances, modulo four. With
+four instances every binner keeps its own lane. With two, binner 0
+alternates between lanes 0 and 2 and binner 1 between lanes 1 and 3, and
+with one instance binner 0 uses all four lanes in turn. The lanes of idle
+binners therefore add records and list slots to the active ones, and the
+merge follows the same order. The two list engines of a lane take its
+records in turn, each with its own ring of 8 block slots, and the decoder
+reads the rings in the same alternation. An engine reads the 128-byte blocks
+of one list in chain order. A block that is not the record's tail block is
+followed by its successor, whose number the router takes from bytes 127:124
+when the block's last beat arrives, so a list waiting for a next pointer
+holds up only every second tile of its lane. Each block is written to one
+1024-bit word of the lane's block RAM with a per-beat write mask, together
+with its end offset and a flag for the last block.
 
 Each decoder and the primitive cache take every beat into flops (write
 enable, slot, data, last flag and end offset) and write it to the RAM in the
@@ -255,9 +269,11 @@ other block a zero byte or byte 124 ends the block.
 
 The merge holds the current tile. It sends ``TILE_START`` as soon as the tile
 is known, then one triangle per cycle, and ``TILE_END`` when every list of
-the tile has reached its end marker. The winner is the list head that is
-below every other head, found with six comparators side by side, so the
-choice costs one comparator delay. Equal sequence numbers go to the lower
+the tile has reached its end marker. The list head of each binner is taken
+from the binner's current lane, which is registered and moves on at every
+``TILE_END`` of a tile that the binner touched. The winner is the list head
+that is below every other head, found with six comparators side by side, so
+the choice costs one comparator delay. Equal sequence numbers go to the lower
 binner.
 
 7 Primitive Cache and Assembly
@@ -318,20 +334,61 @@ Data registers keep their contents, because none is read without its valid.
 
 The unit test measures the cycles in which a raster model (one triangle per 2
 to 8 cycles) waits at ``ts_su`` between the last triangle of a tile and the
-first triangle of the next. With DRAM latencies of 20 to 250 cycles the
-results of seed 1 (``dv/bin/run_unit tile_sched`` in ``make test``) are given
-below.
+first triangle of the next. Its DRAM model answers in order after 20 to 250
+cycles and accepts an address in three cycles of four. The sparse case is an
+8192 x 8192 target with one instance, two partial renders and a final render
+of 60 triangles each, and the mesh case is 2,500 triangles in mesh order on
+512 x 512 with four instances. The table below gives the median, the 99th
+percentile and the worst gap of every boundary between two tiles with
+triangles, from ``dv/bin/run_unit tile_sched`` on seeds 1 to 3. The figures
+before the change are of the RTL of 2dfac8a with the testbench of ff9fc10,
+and those after it are of c8e3204.
 
-=================================== ========== ========== ====================
-Case                                Median     Maximum    Boundaries within 16
-=================================== ========== ========== ====================
-512 x 512, four instances, mesh     0          20         62 of 63
-8192 x 8192, one instance, sparse   1          1126       422 of 712
-=================================== ========== ========== ====================
+======= ==== ============= ========== ============ ============ ========= ===========
+Case    Seed Median before 99% before Worst before Median after 99% after Worst after
+======= ==== ============= ========== ============ ============ ========= ===========
+sparse  1    1             251        1190         0            49        1274
+sparse  2    1             277        1094         0            34        1204
+sparse  3    1             276        1189         0            35        1348
+mesh    1    0             209        209          0            0         0
+mesh    2    0             111        111          0            0         0
+mesh    3    0             101        101          0            0         0
+======= ==== ============= ========== ============ ============ ========= ===========
 
-A sparse frame with one or two triangles per tile is limited by the three
-DRAM latencies of each tile, which the lookahead covers only when the
-preceding tiles take as long to render.
+The worst gap of the sparse case is the boundary across the binning phase
+between two renders, which holds the binning stub, the barrier, the bitmap
+read and the whole fetch chain of the first tile. The worst gap inside one
+render phase and the number of boundaries within 16 cycles, of the same runs,
+are given below. The DRAM model draws its latencies from the random stream of
+the scenes, so the later epochs differ between the runs and the boundary
+counts do too.
+
+===== ================== ==================== ================== ====================
+Seed  Worst before       Within 16 before     Worst after        Within 16 after
+===== ================== ==================== ================== ====================
+1     350                433 of 749           79                 681 of 692
+2     406                423 of 727           166                678 of 687
+3     371                413 of 691           51                 697 of 710
+===== ================== ==================== ================== ====================
+
+Before the change the scan wrote each tile into a command queue of four
+entries, and a tile leaves that queue only with a free depth context. The
+fetch therefore ran about eight tiles ahead of the raster, and one binner had
+16 list slots, which its records filled within one latency. A sparse tile
+takes about ten cycles to render and its chain three latencies, so about two
+boundaries in five waited, for up to 406 cycles. The 128-entry queues, the
+lanes and the priority of the later stages remove that limit. Inside a render
+phase 10, 8 and 12 boundaries on the three seeds are still above 16 cycles.
+They are tiles whose record, list block and primitive block each waited a
+full latency. For the worst of them
+(seed 2) the record was read 530 cycles before the tile was needed with only
+a few reads outstanding, so the fetch port was not full there. What held the
+record back was not found.
+
+``make synth UNIT=qm_tile_sched`` on the RTL of c8e3204 gives +182.0 ps of
+WC setup slack, with 143,205 cells, 20,064 flops and 101 macros. The worst
+path is the unpin of the primitive cache, as before the change. The two tile
+queues take one register file each.
 
 10 Verification
 ===============
@@ -363,6 +420,8 @@ tag at the head of the tag queue, phase counters of running instances never
 two apart, stop requests raised only while binning, taken in the next cycle
 and held until the release, both request inputs low after the release, a
 refused job kept idle, every internal queue written only when it has room,
+every record read and every merged list on a lane that equals its binner
+modulo the instance count,
 ``ax_abort`` held for at least two cycles, and the owe bits zero while the
 bundle shows ``active``.
 
@@ -370,9 +429,15 @@ bundle shows ``active``.
 ==============
 
 A list engine follows one chain at a time, so a list of k blocks delays the
-binner's tiles handled by the same engine by k - 1 DRAM latencies. A record read for a binner is
-issued only when the record queue has room, and the merge waits for all lists
-of a tile, so a slow binner delays the whole tile.
+lane's tiles handled by the same engine by k - 1 DRAM latencies. A record
+read is issued only when the record queue of its lane has room, and records
+are requested tile by tile, so one full lane holds up the records of every
+binner. The merge waits for all lists of a tile, so a slow binner delays the
+whole tile.
+
+With four instances every binner has one lane, 8 records and 16 list slots,
+so a binner that touches many tiles with little work in each can still wait
+for DRAM latency. The sparse case of the unit test uses one instance.
 
 In the primitive cache the clear copy and the invalidate at render start each
 still reach the 64 reference counts and both valid bits of every entry (640

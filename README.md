@@ -259,10 +259,18 @@ weakness found by a test or by reading. The failing tests are also listed in
   it has no result. The model reacts to an abort in one step, so the RTL's
   margin (an abort shown at least four cycles against a three-cycle
   reaction) is checked by simulation only.
-- On sparse frames (one or two triangles per tile) the list fetch does not
-  hide three DRAM round trips per tile. The qm_tile_sched unit test saw up
-  to 1,126 cycles at the worst tile boundary of a sparse frame on seed 1
-  (1,153 and 1,132 on seeds 2 and 3).
+- On sparse frames (one or two triangles per tile) the tile gap is not yet
+  within 16 cycles at every boundary. In the sparse case of the qm_tile_sched
+  unit test (8192x8192, one instance, DRAM latency of 20 to 250 cycles), 10,
+  8 and 12 boundaries inside a render phase are above 16 cycles on seeds 1 to
+  3, the worst 79, 166 and 51 cycles, and the 99th percentile of all
+  boundaries is 49, 34 and 35 cycles (`dv/bin/run_unit tile_sched` on
+  c8e3204). Each of those tiles waited for its record, list block and
+  primitive block in turn, and the cause is not isolated. The boundary
+  across the binning phase between two renders takes 1,204 to 1,348 cycles,
+  because it holds binning, the barrier and the bitmap read. With four
+  instances every binner keeps one list lane, so a binner with many sparse
+  tiles gets no added list slots. No top-level run has a sparse frame yet.
 - Two planted faults in qm_resolve are waived, because each register they
   change is read only while a valid pulse that loads it is high. The proof
   at `qm_resolve` level ran past 20 minutes and 6 GB. The survivors are
