@@ -265,7 +265,7 @@ weakness found by a test or by reading. The failing tests are also listed in
   8 and 12 boundaries inside a render phase are above 16 cycles on seeds 1 to
   3, the worst 79, 166 and 51 cycles, and the 99th percentile of all
   boundaries is 49, 34 and 35 cycles (`dv/bin/run_unit tile_sched` on
-  c8e3204). Each of those tiles waited for its record, list block and
+  c37efb1). Each of those tiles waited for its record, list block and
   primitive block in turn, and the cause is not isolated. The boundary
   across the binning phase between two renders takes 1,204 to 1,348 cycles,
   because it holds binning, the barrier and the bitmap read. With four
