@@ -341,8 +341,8 @@ of 60 triangles each, and the mesh case is 2,500 triangles in mesh order on
 512 x 512 with four instances. The table below gives the median, the 99th
 percentile and the worst gap of every boundary between two tiles with
 triangles, from ``dv/bin/run_unit tile_sched`` on seeds 1 to 3. The figures
-before the change are of f54ef1f, which changes only the unit testbench of
-d95eb4d, and those after it are of 8b17b03.
+before the change are of 67cd668, which changes only the unit testbench of
+a400c8b, and those after it are of 626fe52.
 
 ======= ==== ============= ========== ============ ============ ========= ===========
 Case    Seed Median before 99% before Worst before Median after 99% after Worst after
@@ -385,7 +385,7 @@ full latency. For the worst of them
 a few reads outstanding, so the fetch port was not full there. What held the
 record back was not found.
 
-``make synth UNIT=qm_tile_sched`` on the RTL of 8b17b03 gives +182.0 ps of
+``make synth UNIT=qm_tile_sched`` on the RTL of 626fe52 gives +182.0 ps of
 WC setup slack, with 143,205 cells, 20,064 flops and 101 macros. The worst
 path is the unpin of the primitive cache, as before the change. The two tile
 queues take one register file each.

@@ -265,7 +265,7 @@ weakness found by a test or by reading. The failing tests are also listed in
   8 and 12 boundaries inside a render phase are above 16 cycles on seeds 1 to
   3, the worst 79, 166 and 51 cycles, and the 99th percentile of all
   boundaries is 49, 34 and 35 cycles (`dv/bin/run_unit tile_sched` on
-  8b17b03). Each of those tiles waited for its record, list block and
+  626fe52). Each of those tiles waited for its record, list block and
   primitive block in turn, and the cause is not isolated. The boundary
   across the binning phase between two renders takes 1,204 to 1,348 cycles,
   because it holds binning, the barrier and the bitmap read. The top-level
@@ -273,7 +273,7 @@ weakness found by a test or by reading. The failing tests are also listed in
   the resolved store every boundary waits for a color slot (median 152
   cycles, worst 183 and 181). With `+stores=none` the worst gap fell from
   479 and 475 cycles (Verification Plan, section 6.9) to 105 and 103 on
-  8b17b03, and the frame from 297,766 and 80,930 cycles to 173,576 and
+  626fe52, and the frame from 297,766 and 80,930 cycles to 173,576 and
   45,071, but the median rose from 12 and 19 cycles to 26, and 2,486 and
   2,530 boundaries are above 16 cycles against 1,612 and 1,881 before. With
   four instances every binner keeps one list lane, so a binner with many
