@@ -610,7 +610,7 @@ started job completes alone and is not shown on the sideband.
 
 Software starts the instances of a job one after the other, so an instance
 can be started after another instance of the job has aborted and ended. The
-``owe`` field carries such an abort to it. From its job start on, each
+``owe`` field keeps such an abort in view. From its job start on, each
 instance notes the other active instances. A noted instance is cleared once
 it has taken part in the job, that is, once its bundle shows ``active``,
 ``abort``, or the owe bit of the noting instance under the same ``tag``. The
@@ -628,12 +628,29 @@ ERR.REMOTE, STATUS.ABORT_DONE and IRQ_STATUS.ABORT. Its job does not start,
 and a write of DESC_LO before abort done sets ERR.REFUSED. The instances that
 owe it count as having taken part, because each of them has already started
 this job. Its own owe bits are therefore exactly the instances not yet
-started, and every instance of the job ends in an abort, however late it is
 started.
+
+A write of DESC_LO that would start a job with tag T is refused in either of
+the two cases below, because the instance cannot tell a new job from a late
+start of the aborted one.
+
+1. The bundle of another instance shows the owe bit of this instance under
+   tag T.
+2. The owe bits of this instance are nonzero and were noted under tag T,
+   that is, it aborted a job with tag T in which some instances never took
+   part.
+
+A refused start sets ERR.TAG and IRQ_STATUS.ERROR, and raises ``irq`` when
+that interrupt is enabled. STATUS.BUSY stays low, STATUS.ABORT_DONE and
+IRQ_STATUS.ABORT are not set, and the bundle does not change, so ``active``,
+``abort`` and the owe bits stay as they were. A late start of an aborted job
+is therefore refused at once, and every instance of the job ends in an abort
+or a refused start, however late it is started.
 
 The tag tells the owe bits of the current job from those of a job that
 software gave up before starting every instance of it. An owe bit shown under
-another tag neither aborts a start nor counts as taking part. An instance
+another tag neither aborts nor refuses a start, and does not count as taking
+part. An instance
 that sees another instance show ``active`` or ``abort`` under a tag that
 differs from its own clears every instance it has noted, because that
 instance has begun a later job.
@@ -643,34 +660,37 @@ instance of a frame and waits for all of their interrupts keeps.
 
 1. Every active instance of a job is started with the same descriptor
    address, instance count and tag, in any order and at any time, also after
-   another instance has reported an abort. CTRL.ABORT written to an instance
-   without a started job has no effect on the job, and the instance must
-   still be started.
+   another instance has reported an abort (such a start may be refused).
+   CTRL.ABORT written to an instance without a started job has no effect on
+   the job, and the instance must still be started.
 2. The next job is started on any instance only when every instance of the
    current job shows STATUS.BUSY low, after job done or abort done.
 
-A started instance then always ends in job done or abort done. Once every
-instance of an aborted job has been started and has ended, no owe bit is
-left, so the next job can be started on every instance from the first cycle
-after the last abort done.
+Every start is then refused at once or ends in job done or abort done. Once
+every instance of an aborted job has been started and has ended in abort
+done, no owe bit is left, so the next job can be started on every instance
+under any tag from the first cycle after the last abort done.
 
-A driver that stops starting the instances of a job once one of them has
-reported an abort breaks rule 1 and leaves owe bits behind. It must then give
-every job a tag that differs from the tag of the last job in which it started
-an instance, for example a count of those jobs modulo 16. Every started
-instance then still ends in job done or abort done, and a job that follows the
-abandoned one with no error completes on its instances. With the tag left
-unchanged there is no such guarantee. An instance of a later job that is
-started before the instance owing it aborts on the stale owe bit, and the
-owing instance can then wait at its first barrier forever.
+A driver may also stop starting the instances of a job once one of them has
+reported an abort, or after a refused start, and it may keep or change the
+tag from one job to the next. Software that sees ERR.TAG writes CTRL.ABORT to
+the instances of the job that it has already started, waits for their abort
+done, and starts the job again under a tag that differs from that of the
+aborted job. An instance that was started must be aborted in this way,
+because it waits at its first barrier for the instance that was refused, as
+it does for any instance that software never starts. No sequence of register
+writes then leaves an instance waiting forever.
 
-An instance shows ``abort`` and drops ``active`` in the same cycle, so it
-counts as progress 0 from then on and the exact window limit falls. The
-window rule of section 9.2 therefore holds only up to the first cycle t in
-which an active bundle shows ``abort``. Every other running instance asserts
-its own abort at t + 2, so it can still accept triangles up to cycle t + 1,
-and its ``cutp`` can rise up to cycle t + 3. These triangles are discarded
-with the job.
+An aborting instance drops ``active`` in the second cycle of its abort. It
+shows ``abort`` from the cycle after, or later while an address it has
+presented waits for its AXI handshake (section 11.3). It counts as progress
+0 from the cycle it drops ``active``, so the exact window limit falls then.
+The window rule of section 9.2 therefore holds only up to the first cycle in
+which an active instance drops ``active`` without completing. With t the
+first cycle in which an active bundle shows ``abort``, every other running
+instance asserts its own abort at t + 2, so it can still accept triangles up
+to cycle t + 1, and its ``cutp`` can rise up to cycle t + 3. These triangles
+are discarded with the job.
 
 9.6 Properties
 --------------
@@ -691,11 +711,12 @@ sideband and at the binning outputs.
 6. Four instances that raise ``stop`` in the same cycle, and a stop raised
    while another instance waits at its final barrier, both end in one partial
    render followed by binning or the final barrier, without deadlock.
-7. With software that keeps the rules of section 9.5, every started instance
-   ends in job done or abort done, and a job started on every instance after
-   the last abort done with no error completes. The same holds for a driver
-   that gives up on instances after an abort and changes the tag with every
-   job.
+7. With software that keeps the rules of section 9.5, every start is refused
+   at once or ends in job done or abort done, and a job started on every
+   instance after the last abort done with no error and no refused start
+   completes. The same holds for a driver that gives up on instances after an
+   abort and keeps or changes the tag, when it aborts the started instances
+   of a job in which a start was refused.
 
 10 Numeric Definitions
 ======================
@@ -1017,9 +1038,8 @@ any active instance has a ``ring_size`` below its ``list_wm`` or a
 and is refused at job start. Every instance reads the whole descriptor and
 checks the regions of all active instances, so all of them refuse the job.
 Each sets the reserve status and aborts, and its window limit stays at zero,
-so no triangle is accepted. An instance started after another has refused
-and ended may abort on its owe bit first and set ERR.REMOTE instead (section
-9.5).
+so no triangle is accepted. An instance started under the same tag after
+another has refused and ended is refused in turn with ERR.TAG (section 9.5).
 
 11 Errors, Reset and Abort
 ==========================
@@ -1069,15 +1089,32 @@ next job on every instance, the reset instance last.
 
 An abort is raised by software, by an AXI error response or by out of
 memory. The abort of a started job is broadcast on the sideband, so every
-active instance aborts, including one started after the abort has ended
-(section 9.5).
-Each instance stops issuing new AXI transactions and waits for every
-outstanding response, stops dispatching quads and accepts and drops every
-quad still at the shader, and drops triangle input up to and including the
-frame's TLAST unless that was already accepted. It then resets its job state,
-releases every barrier, sets abort done in the status and raises its
-interrupt. A job start before abort done is refused with an error status.
-After abort done a new job may start in the next cycle.
+active instance aborts (section 9.5). Each instance stops dispatching quads,
+accepts and drops every quad still at the shader, and drops triangle input
+up to and including the frame's TLAST unless that was already accepted. It
+then resets its job state, releases every barrier, sets abort done in the
+status and raises its interrupt. A job start before abort done is refused
+with an error status. After abort done a new job may start in the next
+cycle.
+
+Cycle A is the first cycle in which the instance's bundle on ``sb_out`` shows
+``abort``. The memory port keeps the rules below.
+
+1. From cycle A until the next job start, no AW handshake
+   (``m_axi_awvalid`` and ``m_axi_awready`` high in one cycle) and no AR
+   handshake takes place.
+2. The W beats of every burst whose AW handshake took place before cycle A
+   are still sent, and every outstanding R and B response is accepted before
+   STATUS.ABORT_DONE is set.
+3. No AXI valid is asserted from abort done until the next job start.
+
+The instance stops granting addresses in the first cycle of its abort. An
+address already presented stays valid until its handshake, as AXI requires,
+so ``abort`` is shown on the bundle only once no address waits on either
+channel. Write bursts that the units have handed over but that were not
+issued are dropped, and each is answered to its unit with an OKAY response.
+Reads that the units request after the abort has begun are answered with
+beats of zero data and OKAY. No unit therefore waits for a response.
 
 12 Registers
 ============
@@ -1102,7 +1139,7 @@ Offset  Name         Access Reset      Fields
 0x000   INFO         RO     0x00000100 INST[1:0], VERSION[15:8]
 0x004   CTRL         WO     0x00000000 ABORT[0]
 0x008   STATUS       RO     0x00000000 BUSY[0], ABORTING[1], ABORT_DONE[2], FETCH[3], PHASE[6:4]
-0x00C   ERR          W1C    0x00000000 AXI[0], OOM[1], DROP[2], STRAY[3], DISCARD[4], REFUSED[5], REMOTE[6], RESERVE[7], DROP_CAUSE[9:8]
+0x00C   ERR          W1C    0x00000000 AXI[0], OOM[1], DROP[2], STRAY[3], DISCARD[4], REFUSED[5], REMOTE[6], RESERVE[7], DROP_CAUSE[9:8], TAG[10]
 0x010   DESC_LO      RW     0x00000000 INSTS[2:0], TAG[6:3], ADDR[31:7]
 0x014   DESC_HI      RW     0x00000000 ADDR[7:0]
 0x020   IRQ_STATUS   RO     0x00000000 DONE[0], ABORT[1], ERROR[2]
@@ -1135,6 +1172,7 @@ ERR.REFUSED              a job start was refused, or DESC_LO.INSTS differed from
 ERR.REMOTE               another instance aborted the job
 ERR.RESERVE              a free ring or primitive region is below its watermark at job start
 ERR.DROP_CAUSE           cause of the last dropped triangle, read-only
+ERR.TAG                  a job start was refused because its tag is that of an aborted job that some instances never joined (section 9.5)
 DESC_LO.INSTS            instance count of the job, 1, 2 or 4, written with the address
 DESC_LO.TAG              job tag, shown on the sideband, the same on every instance of a job (section 9.5)
 DESC_LO.ADDR             descriptor address bits 31:7, a write starts the job
@@ -1166,7 +1204,9 @@ and DESC_LO unchanged. DESC_LO reads back the address, tag and instance count
 of the last job start. A descriptor whose ``insts`` differs from INSTS aborts
 the job when its first beat arrives and sets ERR.REFUSED. A ``st_count`` above
 256 is taken as 256. The rules of section 9.5 apply to the start of a job on
-several instances.
+several instances. A write of DESC_LO under the tag of an aborted job that
+some instances never joined is refused with ERR.TAG and leaves the instance
+idle (section 9.5).
 
 When the final render has stored its last tile, STATUS.BUSY falls and
 IRQ_STATUS.DONE is set.
@@ -1193,7 +1233,8 @@ transaction of the instance has completed. Read data and write bursts still
 buffered for the units at that point are discarded. STATUS.ABORT_DONE and
 IRQ_STATUS.ABORT are then set, STATUS.BUSY falls, and a new job can be
 started. An abort while no job runs completes in a few cycles and is not
-shown on the sideband.
+shown on the sideband. A start refused for its tag is not an abort and sets
+none of these bits.
 
 The first SLVERR or DECERR is captured in ERR_INFO, ERR_ADDR_LO and
 ERR_ADDR_HI, which keep their values until software clears ERR.AXI. Later

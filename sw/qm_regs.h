@@ -74,6 +74,8 @@
 #define QM_ERR_RESERVE_MASK     0x00000080u
 #define QM_ERR_DROP_CAUSE_SHIFT 8u
 #define QM_ERR_DROP_CAUSE_MASK  0x00000300u
+#define QM_ERR_TAG_SHIFT        10u
+#define QM_ERR_TAG_MASK         0x00000400u
 
 // -----------------------------------------------------------------------------
 // DESC_LO

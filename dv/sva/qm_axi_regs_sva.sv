@@ -42,6 +42,10 @@ module qm_axi_regs_sva (
     input logic         units_idle,
     input logic         rd_idle,
     input logic         wr_idle,
+    input logic         issue_quiet,
+    input logic         abort_done,
+    input logic         tag_refused,
+    input logic         job_busy,
     input logic [  6:0] ost0,
     input logic [  6:0] ost1,
     input logic [  6:0] ost2,
@@ -148,6 +152,21 @@ module qm_axi_regs_sva (
   ) |-> $past(
       units_idle && rd_idle && wr_idle
   ));
+
+  // Address channels are empty once the abort may be shown, and every valid
+  // stays low from abort done to the next start
+  a_quiet_no_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_quiet |-> !m_axi_arvalid && !m_axi_awvalid);
+
+  a_done_no_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_done |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
+
+  // A refused start leaves the instance idle and the sideband alone
+  a_tag_refused_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tag_refused |-> !job_busy ##1 !job_busy && !ax_abort && !ax_abort_shown);
 
   a_drain_once :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -47,5 +47,6 @@ bind qm_top qm_top_sva u_top_sva (
     .m_axi_bresp  (m_axi_bresp),
     .pready       (pready),
     .irq          (irq),
-    .sb_out       (sb_out)
+    .sb_out       (sb_out),
+    .job_start    (u_axi_regs.start_ok)
 );

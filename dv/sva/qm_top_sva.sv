@@ -47,7 +47,8 @@ module qm_top_sva (
     input logic [  1:0] m_axi_bresp,
     input logic         pready,
     input logic         irq,
-    input logic [ 78:0] sb_out
+    input logic [ 78:0] sb_out,
+    input logic         job_start
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -238,5 +239,27 @@ module qm_top_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_awvalid |-> m_axi_awid == {1'b0, QM_CLS_BWRITE}
       || m_axi_awid == {1'b0, QM_CLS_TSTORE});
+
+  // ---------------------------------------------------------------------------
+  // Abort
+  // ---------------------------------------------------------------------------
+  // From the first cycle the bundle shows abort to the write of DESC_LO that
+  // starts the next job, no address handshake takes place
+  logic abort_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_seen_q <= 1'b0;
+    end else if (job_start) begin
+      abort_seen_q <= 1'b0;
+    end else if (sb_out[QM_SB_ABORT]) begin
+      abort_seen_q <= 1'b1;
+    end
+  end
+
+  a_abort_no_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_out[QM_SB_ABORT] || abort_seen_q |->
+      !(m_axi_arvalid && m_axi_arready) && !(m_axi_awvalid && m_axi_awready));
 
 endmodule

@@ -431,6 +431,7 @@ module qm_axi_regs (
   localparam integer ERR_REMOTE = 6;
   localparam integer ERR_RESERVE = 7;
   localparam integer ERR_BITS = 8;
+  localparam integer ERR_TAG = 10;
 
   localparam integer IRQ_DONE = 0;
   localparam integer IRQ_ABORT = 1;
@@ -467,6 +468,9 @@ module qm_axi_regs (
   wire [ 39:0] wr_err_addr;
   wire [  1:0] wr_err_resp;
   wire         wr_idle;
+  wire         issue_stop;
+  wire         ar_pending;
+  wire         aw_pending;
 
   qm_axi_regs_rd #(
       .REQS(5)
@@ -475,6 +479,7 @@ module qm_axi_regs (
       .rst_n(rst_n),
       .flush(flush),
       .hold(abort_ending),
+      .stop(issue_stop),
       .req_valid({lw_mr_ar_valid, rs_ml_ar_valid, ts_mf_ar_valid, lw_mc_ar_valid, fetch_ar_valid}),
       .req_ready({lw_mr_ar_ready, rs_ml_ar_ready, ts_mf_ar_ready, lw_mc_ar_ready, fetch_ar_ready}),
       .req_addr({lw_mr_ar_addr, rs_ml_ar_addr, ts_mf_ar_addr, lw_mc_ar_addr, fetch_ar_addr}),
@@ -501,6 +506,7 @@ module qm_axi_regs (
       .err_class(rd_err_class),
       .err_addr(rd_err_addr),
       .err_resp(rd_err_resp),
+      .ar_pending(ar_pending),
       .idle(rd_idle)
   );
 
@@ -510,6 +516,7 @@ module qm_axi_regs (
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (flush),
+      .stop         (issue_stop),
       .aw_valid     ({rs_ms_aw_valid, lw_mw_aw_valid, pw_mw_aw_valid}),
       .aw_ready     ({rs_ms_aw_ready, lw_mw_aw_ready, pw_mw_aw_ready}),
       .aw_addr      ({rs_ms_aw_addr, lw_mw_aw_addr, pw_mw_aw_addr}),
@@ -541,6 +548,7 @@ module qm_axi_regs (
       .err_class    (wr_err_class),
       .err_addr     (wr_err_addr),
       .err_resp     (wr_err_resp),
+      .aw_pending   (aw_pending),
       .idle         (wr_idle)
   );
 
@@ -580,6 +588,7 @@ module qm_axi_regs (
       zs_idle && or_idle && bl_idle && rs_idle;
   wire start_ok;
   wire start_refused;
+  wire tag_refused;
   wire insts_refused;
   wire remote_abort;
   wire abort_finish;
@@ -617,8 +626,12 @@ module qm_axi_regs (
       .all_units_idle      (all_units_idle),
       .rd_idle             (rd_idle),
       .wr_idle             (wr_idle),
+      .ar_pending          (ar_pending),
+      .aw_pending          (aw_pending),
       .start_ok            (start_ok),
       .start_refused       (start_refused),
+      .tag_refused         (tag_refused),
+      .issue_stop          (issue_stop),
       .insts_refused       (insts_refused),
       .remote_abort        (remote_abort),
       .abort_ending        (abort_ending),
@@ -670,6 +683,7 @@ module qm_axi_regs (
   // Error status and capture
   // ---------------------------------------------------------------------------
   reg  [ERR_BITS-1:0] err_q;
+  reg                 err_tag_q;
   reg  [         1:0] drop_cause_q;
   reg                 cap_valid_q;
   reg  [         2:0] cap_class_q;
@@ -689,6 +703,7 @@ module qm_axi_regs (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_q        <= {ERR_BITS{1'b0}};
+      err_tag_q    <= 1'b0;
       drop_cause_q <= 2'd0;
       cap_valid_q  <= 1'b0;
       cap_class_q  <= 3'd0;
@@ -696,6 +711,7 @@ module qm_axi_regs (
       cap_resp_q   <= 2'd0;
     end else begin
       err_q <= (err_q & ~(wr_err ? pwdata[ERR_BITS-1:0] : {ERR_BITS{1'b0}})) | err_set;
+      err_tag_q <= (err_tag_q && !(wr_err && pwdata[ERR_TAG])) || tag_refused;
       if (pi_ax_drop) drop_cause_q <= pi_ax_drop_cause;
 
       // The first bus error is kept until software clears its status bit
@@ -719,7 +735,7 @@ module qm_axi_regs (
   wire [IRQ_BITS-1:0] irq_set;
   assign irq_set[IRQ_DONE]  = job_done;
   assign irq_set[IRQ_ABORT] = abort_finish;
-  assign irq_set[IRQ_ERROR] = |err_set;
+  assign irq_set[IRQ_ERROR] = |err_set || tag_refused;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -793,7 +809,7 @@ module qm_axi_regs (
         rdata[3]   = job_fetching;
         rdata[6:4] = ts_ax_phase;
       end
-      REG_ERR: rdata = {22'd0, drop_cause_q, err_q};
+      REG_ERR: rdata = {21'd0, err_tag_q, drop_cause_q, err_q};
       REG_DESC_LO: rdata = {desc_addr[31:7], desc_tag, desc_insts};
       REG_DESC_HI: rdata = {24'd0, desc_addr[39:32]};
       REG_IRQ_STATUS: rdata = {29'd0, irq_status_q};

@@ -28,8 +28,12 @@ module qm_axi_regs_job (
     all_units_idle,
     rd_idle,
     wr_idle,
+    ar_pending,
+    aw_pending,
     start_ok,
     start_refused,
+    tag_refused,
+    issue_stop,
     insts_refused,
     remote_abort,
     abort_ending,
@@ -107,9 +111,13 @@ module qm_axi_regs_job (
   input wire all_units_idle;
   input wire rd_idle;
   input wire wr_idle;
+  input wire ar_pending;
+  input wire aw_pending;
   // Job status
   output wire start_ok;
   output wire start_refused;
+  output wire tag_refused;
+  output wire issue_stop;
   output wire insts_refused;
   output wire remote_abort;
   output wire abort_ending;
@@ -176,13 +184,19 @@ module qm_axi_regs_job (
   reg [1:0] abort_age_q;
   reg abort_done_q;
   reg units_idle_q;
+  reg issue_stop_q;
+  reg quiet_q;
+  wire tag_stale;
 
   // DESC_LO carries the instance count, 1, 2 or 4
   wire [2:0] wr_insts = pwdata[2:0];
+  wire [QM_JOB_TAG_W-1:0] wr_tag = pwdata[6:3];
   wire insts_ok = (wr_insts == 3'd1) || (wr_insts == 3'd2) || (wr_insts == 3'd4);
+  wire start_free = wr_desc_lo && (state_q == J_IDLE) && !abort_q && insts_ok;
 
-  assign start_ok = wr_desc_lo && (state_q == J_IDLE) && !abort_q && insts_ok;
-  assign start_refused = wr_desc_lo && !start_ok;
+  assign start_ok      = start_free && !tag_stale;
+  assign tag_refused   = start_free && tag_stale;
+  assign start_refused = wr_desc_lo && !start_free;
 
   wire sw_abort = wr_ctrl && pwdata[0];
   wire start_remote;
@@ -194,7 +208,7 @@ module qm_axi_regs_job (
   // are held from registered terms in every cycle in which the abort may
   // end, so neither the idle inputs nor the B channel reach the request
   // ready outputs. The units are idle then and request nothing.
-  assign abort_ending = abort_q && (abort_age_q == ABORT_SETTLE[1:0]) && units_idle_q;
+  assign abort_ending = abort_q && quiet_q && (abort_age_q == ABORT_SETTLE[1:0]) && units_idle_q;
   assign abort_finish = abort_ending && all_units_idle && rd_idle && wr_idle && !fetch_ar_valid;
 
   wire desc_done;
@@ -214,9 +228,9 @@ module qm_axi_regs_job (
       if (wr_desc_hi) desc_addr_q[39:32] <= pwdata[7:0];
       if (start_ok) desc_addr_q[31:7] <= pwdata[31:7];
 
-      if (abort_q) begin
+      if (abort_q && quiet_q) begin
         if (abort_age_q != ABORT_SETTLE[1:0]) abort_age_q <= abort_age_q + 1'b1;
-      end else begin
+      end else if (!abort_q) begin
         abort_age_q <= 2'd0;
       end
 
@@ -246,6 +260,27 @@ module qm_axi_regs_job (
 
   assign ax_abort = abort_q;
 
+  // ---------------------------------------------------------------------------
+  // Address issue stop
+  // ---------------------------------------------------------------------------
+  // A copy of the abort flag stops AR and AW issue from the first abort cycle
+  // to the next job start. An address already presented is held until its
+  // handshake, as AXI requires, so the abort is shown on the sideband and its
+  // settle count starts only once no address waits on either channel.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_stop_q <= 1'b0;
+      quiet_q      <= 1'b0;
+    end else begin
+      if (abort_req) issue_stop_q <= 1'b1;
+      else if (start_ok) issue_stop_q <= 1'b0;
+
+      quiet_q <= issue_stop_q && !start_ok && (quiet_q || (!ar_pending && !aw_pending));
+    end
+  end
+
+  assign issue_stop = issue_stop_q;
+
   // Only the abort of a started job goes on the sideband. An abort without a
   // job leaves the other instances and their owe bits alone, because such an
   // instance still has to be started for the job.
@@ -258,7 +293,7 @@ module qm_axi_regs_job (
     else if (abort_req && !abort_q && started) abort_shown_q <= 1'b1;
   end
 
-  assign ax_abort_shown = abort_shown_q;
+  assign ax_abort_shown = abort_shown_q && quiet_q;
 
   // qm_prim_in opens its port only at job start. A job aborted before that
   // has its frame still waiting at the input, so the port is opened here to
@@ -476,13 +511,14 @@ module qm_axi_regs_job (
   // The members not yet seen to take part are noted from the start on. A
   // member takes part when it shows active or an abort, or owes this
   // instance. Once the job has ended, the noted members are shown as owe bits
-  // until the next start, so a member started after the abort has ended still
-  // aborts.
+  // until the next start, so a member started under the same tag after the
+  // abort has ended is refused.
   reg [QM_INSTS-1:0] pend_q;
   reg [QM_INSTS-1:0] start_seen_q;
   reg [QM_INSTS-1:0] start_on;
   reg [QM_INSTS-1:0] wr_on;
   reg [QM_INSTS-1:0] tag_same;
+  reg [QM_INSTS-1:0] owed_wr_tag;
   reg [         3:0] tag_q;
   reg start_remote_q;
 
@@ -493,6 +529,7 @@ module qm_axi_regs_job (
       start_on[k] = (k < cfg_insts_q);
       wr_on[k]    = (k < wr_insts);
       tag_same[k] = (sb_tag[4*k+:4] == tag_q);
+      owed_wr_tag[k] = sb_owed[k] && (sb_tag[4*k+:4] == wr_tag);
     end
   end
 
@@ -518,6 +555,13 @@ module qm_axi_regs_job (
   end
 
   assign ax_owe = started ? {QM_INSTS{1'b0}} : pend_q;
+
+  // A start under the tag of an aborted job that some members never joined
+  // cannot be told from a late start of that job, so it is refused. Either
+  // another instance still owes this one under the tag, or this instance's
+  // own owe bits were noted under it.
+  assign tag_stale = |(owed_wr_tag & ~self_bit) ||
+      ((pend_q != {QM_INSTS{1'b0}}) && (tag_q == wr_tag));
 
   // A member that shows an abort or owes this instance aborts the start.
   // qm_ts_phase reports the aborts of a running job, and the two overlap in

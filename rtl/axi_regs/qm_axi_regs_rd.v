@@ -11,6 +11,7 @@ module qm_axi_regs_rd #(
     rst_n,
     flush,
     hold,
+    stop,
     req_valid,
     req_ready,
     req_addr,
@@ -37,6 +38,7 @@ module qm_axi_regs_rd #(
     err_class,
     err_addr,
     err_resp,
+    ar_pending,
     idle
 );
 
@@ -49,6 +51,7 @@ module qm_axi_regs_rd #(
   input wire rst_n;
   input wire flush;
   input wire hold;
+  input wire stop;
   input wire [REQS-1:0] req_valid;
   output wire [REQS-1:0] req_ready;
   input wire [REQS*QM_ADDR_W-1:0] req_addr;
@@ -75,6 +78,7 @@ module qm_axi_regs_rd #(
   output wire [QM_CLS_W-1:0] err_class;
   output wire [QM_ADDR_W-1:0] err_addr;
   output wire [QM_RESP_W-1:0] err_resp;
+  output wire ar_pending;
   output wire idle;
 
   // Requesters 0 and 1 share the control class, the others map one to one
@@ -89,6 +93,7 @@ module qm_axi_regs_rd #(
   localparam integer RR_W = 3;
   localparam [2:0] AXSIZE_32B = 3'd5;
   localparam [1:0] BURST_INCR = 2'b01;
+  localparam [1:0] RESP_OKAY = 2'b00;
 
   // Return buffer beats and reserved credits per class, class per requester
   localparam [39:0] BUF_MAP = {10'd32, 10'd64, 10'd256, 10'd16};
@@ -149,8 +154,14 @@ module qm_axi_regs_rd #(
   reg  [    39:0] ar_addr_q;
   reg  [     1:0] ar_len_q;
   reg  [RR_W-1:0] rr_q;
+  reg             local_q;
+  reg  [     1:0] local_beat_q;
 
-  wire            ar_load = !ar_valid_q || m_axi_arready;
+  // After the issue stop a request is answered here, one burst at a time and
+  // only once every read of the port has returned, so its beats queue behind
+  // the real ones of its class.
+  wire            local_free = !ar_valid_q && !local_q && (total_q == {OST_W{1'b0}});
+  wire            ar_load = stop ? local_free : ((!ar_valid_q || m_axi_arready) && !local_q);
 
   reg  [REQS-1:0] eligible;
   reg  [RR_W-1:0] grant_idx;
@@ -197,8 +208,12 @@ module qm_axi_regs_rd #(
     if (!rst_n) begin
       ar_valid_q <= 1'b0;
       rr_q       <= {RR_W{1'b0}};
-    end else if (ar_load) begin
-      ar_valid_q <= grant;
+    end else begin
+      if (stop) begin
+        if (m_axi_arready) ar_valid_q <= 1'b0;
+      end else if (ar_load) begin
+        ar_valid_q <= grant;
+      end
       if (grant) rr_q <= grant_idx;
     end
   end
@@ -212,6 +227,7 @@ module qm_axi_regs_rd #(
   end
 
   assign m_axi_arvalid = ar_valid_q;
+  assign ar_pending    = ar_valid_q && !m_axi_arready;
   assign m_axi_arid    = {2'b00, ar_class_q};
   assign m_axi_araddr  = ar_addr_q;
   assign m_axi_arlen   = {6'd0, ar_len_q};
@@ -223,9 +239,28 @@ module qm_axi_regs_rd #(
   // ---------------------------------------------------------------------------
   assign m_axi_rready = ready_q;
 
-  wire               r_fire = m_axi_rvalid && ready_q && (m_axi_rid[3:2] == 2'b00);
-  wire [        1:0] r_class = m_axi_rid[1:0];
-  wire [   RB_W-1:0] r_beat = {m_axi_rresp, m_axi_rlast, m_axi_rdata};
+  // Local beats carry zero data and OKAY, and give way to any port beat
+  wire               local_fire = local_q && !m_axi_rvalid;
+  wire               local_last = (local_beat_q == ar_len_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_q      <= 1'b0;
+      local_beat_q <= 2'd0;
+    end else if (stop && grant) begin
+      local_q      <= 1'b1;
+      local_beat_q <= 2'd0;
+    end else if (local_fire) begin
+      if (local_last) local_q <= 1'b0;
+      local_beat_q <= local_beat_q + 2'd1;
+    end
+  end
+
+  wire               r_fire = (m_axi_rvalid && ready_q && (m_axi_rid[3:2] == 2'b00)) || local_fire;
+  wire [        1:0] r_class = local_fire ? ar_class_q : m_axi_rid[1:0];
+  wire               r_last = local_fire ? local_last : m_axi_rlast;
+  wire [        1:0] r_resp = local_fire ? RESP_OKAY : m_axi_rresp;
+  wire [   RB_W-1:0] r_beat = {r_resp, r_last, local_fire ? {QM_DATA_W{1'b0}} : m_axi_rdata};
 
   wire [CLASSES-1:0] rb_valid;
   wire [CLASSES-1:0] rb_pop;
@@ -284,7 +319,7 @@ module qm_axi_regs_rd #(
         if (push_q && (ar_class_q == i[1:0])) begin
           tail_q[i] <= (tail_q[i] == REGION_LAST[8*i+:8]) ? REGION_FIRST[8*i+:8] : tail_q[i] + 8'd1;
         end
-        if (r_fire && m_axi_rlast && (r_class == i[1:0])) begin
+        if (r_fire && r_last && (r_class == i[1:0])) begin
           head_q[i] <= (head_q[i] == REGION_LAST[8*i+:8]) ? REGION_FIRST[8*i+:8] : head_q[i] + 8'd1;
         end
       end
@@ -301,7 +336,7 @@ module qm_axi_regs_rd #(
       .wr_addr(tail_q[ar_class_q]),
       .wr_data(ar_addr_q),
       .wr_mask(1'b1),
-      .rd_en  (r_fire && m_axi_rresp[1]),
+      .rd_en  (r_fire && r_resp[1]),
       .rd_addr(head_q[r_class]),
       .rd_data(head_addr)
   );
@@ -315,7 +350,7 @@ module qm_axi_regs_rd #(
   // ---------------------------------------------------------------------------
   // Counters
   // ---------------------------------------------------------------------------
-  wire r_end = r_fire && m_axi_rlast;
+  wire r_end = r_fire && r_last;
 
   // A class is active while it has a request waiting or a read outstanding
   reg [CLASSES-1:0] waiting;
@@ -348,10 +383,10 @@ module qm_axi_regs_rd #(
       end
     end else begin
       for (i = 0; i < CLASSES; i = i + 1) begin
-        if (grant && (grant_class == i[1:0]) && !(r_fire && (r_class == i[1:0]) && m_axi_rlast)) begin
+        if (grant && (grant_class == i[1:0]) && !(r_fire && (r_class == i[1:0]) && r_last)) begin
           ost_q[i] <= ost_q[i] + 1'b1;
         end else if (!(grant && (grant_class == i[1:0])) && r_fire && (r_class == i[1:0]) &&
-                     m_axi_rlast) begin
+                     r_last) begin
           ost_q[i] <= ost_q[i] - 1'b1;
         end
         if (flush) begin
@@ -375,12 +410,12 @@ module qm_axi_regs_rd #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) err_valid_q <= 1'b0;
-    else err_valid_q <= r_fire && m_axi_rresp[1];
+    else err_valid_q <= r_fire && r_resp[1];
   end
 
   always @(posedge clk) begin
     err_class_q <= {1'b0, r_class};
-    err_resp_q  <= m_axi_rresp;
+    err_resp_q  <= r_resp;
   end
 
   assign err_valid = err_valid_q;

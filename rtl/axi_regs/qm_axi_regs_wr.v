@@ -10,6 +10,7 @@ module qm_axi_regs_wr #(
     clk,
     rst_n,
     flush,
+    stop,
     aw_valid,
     aw_ready,
     aw_addr,
@@ -41,6 +42,7 @@ module qm_axi_regs_wr #(
     err_class,
     err_addr,
     err_resp,
+    aw_pending,
     idle
 );
 
@@ -52,6 +54,7 @@ module qm_axi_regs_wr #(
   input wire clk;
   input wire rst_n;
   input wire flush;
+  input wire stop;
   input wire [CLIENTS-1:0] aw_valid;
   output wire [CLIENTS-1:0] aw_ready;
   input wire [CLIENTS*QM_ADDR_W-1:0] aw_addr;
@@ -83,6 +86,7 @@ module qm_axi_regs_wr #(
   output wire [QM_CLS_W-1:0] err_class;
   output wire [QM_ADDR_W-1:0] err_addr;
   output wire [QM_RESP_W-1:0] err_resp;
+  output wire aw_pending;
   output wire idle;
 
   // Clients 0 and 1 write bins, client 2 stores tiles
@@ -96,6 +100,7 @@ module qm_axi_regs_wr #(
   localparam [4:0] BQ_LIMIT = 5'd15;
   localparam [2:0] AXSIZE_32B = 3'd5;
   localparam [1:0] BURST_INCR = 2'b01;
+  localparam [1:0] RESP_OKAY = 2'b00;
 
   integer i;
   genvar g;
@@ -186,7 +191,7 @@ module qm_axi_regs_wr #(
   always @* begin
     for (i = 0; i < CLIENTS; i = i + 1) begin
       eligible[i] = awq_valid[i] && (full_q[i] != {W_CNT_W{1'b0}}) && order_room &&
-          (bq_count[(i == CLIENTS - 1) ? 1 : 0] < BQ_LIMIT) && !flush;
+          (bq_count[(i == CLIENTS - 1) ? 1 : 0] < BQ_LIMIT) && !flush && !stop;
     end
     grant_hi     = 1'b0;
     grant_lo_idx = {SRC_W{1'b0}};
@@ -204,9 +209,11 @@ module qm_axi_regs_wr #(
   wire grant = aw_load && (|eligible);
   wire grant_store = (grant_idx == 2'd2);
 
+  wire [CLIENTS-1:0] drop_last;
+
   generate
     for (g = 0; g < CLIENTS; g = g + 1) begin : gen_pop
-      assign awq_pop[g] = grant && (grant_idx == g);
+      assign awq_pop[g] = (grant && (grant_idx == g)) || drop_last[g];
     end
   endgenerate
 
@@ -232,6 +239,7 @@ module qm_axi_regs_wr #(
   wire aw_fire = m_axi_awvalid && m_axi_awready;
 
   assign m_axi_awvalid = aw_valid_q;
+  assign aw_pending    = aw_valid_q && !m_axi_awready;
   assign m_axi_awid    = (aw_src_q == 2'd2) ? {1'b0, QM_CLS_TSTORE} : {1'b0, QM_CLS_BWRITE};
   assign m_axi_awaddr  = aw_data_q[39:0];
   assign m_axi_awlen   = {6'd0, aw_data_q[41:40]};
@@ -290,9 +298,27 @@ module qm_axi_regs_wr #(
   assign m_axi_wstrb  = w_head[QM_DATA_W+:QM_STRB_W];
   assign m_axi_wlast  = w_head[W_W-1];
 
+  // ---------------------------------------------------------------------------
+  // Bursts dropped after the issue stop
+  // ---------------------------------------------------------------------------
+  // Once every issued burst has sent its data, the bursts still queued are
+  // read out and discarded, and each gets a local OKAY response so that its
+  // client's count of open bursts returns to zero. A local response waits
+  // for any cycle with a B beat from the port, since a client takes one
+  // response per cycle.
+  wire               drop_on = stop && !aw_valid_q && !order_valid && !m_axi_bvalid;
+  wire [CLIENTS-1:0] drop_beat;
+
+  generate
+    for (g = 0; g < CLIENTS; g = g + 1) begin : gen_drop
+      assign drop_beat[g] = drop_on && awq_valid[g] && wq_valid[g];
+      assign drop_last[g] = drop_beat[g] && wq_data[g][W_W-1];
+    end
+  endgenerate
+
   generate
     for (g = 0; g < CLIENTS; g = g + 1) begin : gen_wpop
-      assign wq_pop[g] = w_fire && (order_src == g);
+      assign wq_pop[g] = (w_fire && (order_src == g)) || drop_beat[g];
     end
   endgenerate
 
@@ -342,15 +368,15 @@ module qm_axi_regs_wr #(
       b_valid_q   <= {CLIENTS{1'b0}};
       err_valid_q <= 1'b0;
     end else begin
-      b_valid_q[0] <= b_fire && !b_store && !b_head[40];
-      b_valid_q[1] <= b_fire && !b_store && b_head[40];
-      b_valid_q[2] <= b_fire && b_store;
+      b_valid_q[0] <= (b_fire && !b_store && !b_head[40]) || drop_last[0];
+      b_valid_q[1] <= (b_fire && !b_store && b_head[40]) || drop_last[1];
+      b_valid_q[2] <= (b_fire && b_store) || drop_last[2];
       err_valid_q  <= b_fire && m_axi_bresp[1];
     end
   end
 
   always @(posedge clk) begin
-    b_resp_q    <= m_axi_bresp;
+    b_resp_q    <= m_axi_bvalid ? m_axi_bresp : RESP_OKAY;
     err_class_q <= b_store ? QM_CLS_TSTORE : QM_CLS_BWRITE;
     err_addr_q  <= b_head[39:0];
     err_resp_q  <= m_axi_bresp;
@@ -372,7 +398,8 @@ module qm_axi_regs_wr #(
     end
   end
 
-  assign idle = !aw_valid_q && !order_valid && !any_full && !(|bq_valid) && !b_fire;
+  assign idle = !aw_valid_q && !order_valid && !any_full && !(|bq_valid) && !b_fire &&
+      !(|drop_last);
 
   // Queue depths cover every burst the arbiter admits
   /* verilator lint_off UNUSEDSIGNAL */

@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vqm_axi_regs.h"
+#include "Vqm_axi_regs___024root.h"
 #include "qm_regs.h"
 
 static Vqm_axi_regs* top;
@@ -96,6 +97,10 @@ static bool r_hold = false;
 static int r_id_q = -1;
 static uint64_t aw_fire_cycle = 0;
 static int class_beats_out[6];
+static int b_delay_fixed = 0;
+
+// Address issue stop of the unit, from the abort to the next job start
+static bool issue_stopped() { return top->rootp->qm_axi_regs__DOT__u_job__DOT__issue_stop_q; }
 
 static void slave_drive() {
   top->m_axi_arready = rnd(100) < ar_ready_pct;
@@ -193,7 +198,8 @@ static void slave_sample() {
       b.got++;
       CHECK(top->m_axi_wlast == (b.got == b.beats), "WLAST at beat %d of %d", b.got, b.beats);
       if (b.got == b.beats) {
-        bq.push_back({cycle + 3 + rnd(40), {b.id, region_resp(b.addr)}});
+        uint64_t due = b_delay_fixed ? cycle + b_delay_fixed : cycle + 3 + rnd(40);
+        bq.push_back({due, {b.id, region_resp(b.addr)}});
         wq.pop_front();
       }
     }
@@ -230,6 +236,8 @@ struct ReadClient {
   uint64_t req_since = 0;
   uint64_t max_wait = 0;
   std::deque<std::pair<uint64_t, int>> expect;  // address, beats
+  std::deque<bool> expect_local;               // answered without a port read
+  uint64_t local_bursts = 0;
   int beat = 0;
   int ready_pct = 90;
   uint64_t bursts = 0;
@@ -271,6 +279,8 @@ static void reader_drive(ReadClient& c) {
 static void reader_sample(ReadClient& c) {
   if (*c.p.ar_valid && *c.p.ar_ready) {
     c.expect.push_back({c.req_addr, c.req_len + 1});
+    c.expect_local.push_back(issue_stopped());
+    if (issue_stopped()) c.local_bursts++;
     uint64_t wait = cycle - c.req_since;
     if (wait > c.max_wait) c.max_wait = wait;
     c.req_valid = false;
@@ -280,10 +290,11 @@ static void reader_sample(ReadClient& c) {
     CHECK(!c.expect.empty(), "%s: data without a request", c.p.name);
     if (c.expect.empty()) return;
     uint64_t a = c.expect.front().first + 32ull * c.beat;
-    int resp = region_resp(c.expect.front().first);
+    bool local = c.expect_local.front();
+    int resp = local ? 0 : region_resp(c.expect.front().first);
     bool ok = true;
     for (int w = 0; w < 8; w++)
-      if ((*c.p.r_data)[w] != mem_word(a + 4 * w)) ok = false;
+      if ((*c.p.r_data)[w] != (local ? 0u : mem_word(a + 4 * w))) ok = false;
     CHECK(ok, "%s: data at %llx", c.p.name, (unsigned long long)a);
     CHECK(*c.p.r_resp == resp, "%s: resp %d, expected %d", c.p.name, *c.p.r_resp, resp);
     c.beat++;
@@ -292,6 +303,7 @@ static void reader_sample(ReadClient& c) {
     CHECK(*c.p.r_last == last, "%s: last", c.p.name);
     if (last) {
       c.expect.pop_front();
+      c.expect_local.pop_front();
       c.beat = 0;
     }
   }
@@ -332,6 +344,7 @@ struct WriteClient {
   std::deque<std::pair<uint64_t, int>> b_expect;  // address, resp
   std::vector<std::pair<uint64_t, WBeat>> written;
   uint64_t bursts = 0;
+  uint64_t answers = 0;
   uint64_t base = 0;
   uint64_t next = 0;
   uint64_t error_addr = 0;
@@ -383,8 +396,12 @@ static void writer_sample(WriteClient& c) {
   if (*c.p.w_valid && *c.p.w_ready) c.wbeats.pop_front();
   if (*c.p.b_valid) {
     CHECK(!c.b_expect.empty(), "%s: B without a write", c.p.name);
+    c.answers++;
     if (!c.b_expect.empty()) {
-      CHECK(*c.p.b_resp == c.b_expect.front().second, "%s: B resp %d", c.p.name, *c.p.b_resp);
+      // A burst dropped after the issue stop is answered OKAY
+      bool dropped = issue_stopped() && *c.p.b_resp == 0;
+      CHECK(*c.p.b_resp == c.b_expect.front().second || dropped, "%s: B resp %d", c.p.name,
+            *c.p.b_resp);
       c.b_expect.pop_front();
     }
   }
@@ -421,6 +438,13 @@ static int aborts = 0, refused_in_abort = 0;
 static int drains = 0;
 static int shown_cycles = 0;
 
+// The bundle shows the abort one cycle after ax_abort_shown. Address
+// handshakes are counted from then to the next job start.
+static bool bundle_abort = false;
+static bool after_shown = false;
+static int shown_ar = 0, shown_aw = 0;
+static uint64_t port_aw = 0, port_b = 0;
+
 static void monitor() {
   if (top->ax_st_valid) {
     CHECK(top->ax_st_index == st_next, "state index %d, expected %d", top->ax_st_index, st_next);
@@ -442,6 +466,12 @@ static void monitor() {
     CHECK(top->ax_abort, "input drain outside an abort");
     drains++;
   }
+  if (bundle_abort) after_shown = true;
+  if (after_shown && top->m_axi_arvalid && top->m_axi_arready) shown_ar++;
+  if (after_shown && top->m_axi_awvalid && top->m_axi_awready) shown_aw++;
+  if (top->m_axi_awvalid && top->m_axi_awready) port_aw++;
+  if (top->m_axi_bvalid) port_b++;
+  bundle_abort = top->ax_abort_shown;
   if (top->ax_abort && !abort_prev) abort_rise = cycle;
   if (!top->ax_abort && abort_prev) {
     abort_fall = cycle;
@@ -662,10 +692,19 @@ static uint32_t desc_lo(uint64_t addr) {
   return ((uint32_t)addr & QM_DESC_LO_ADDR_MASK) | (insts << QM_DESC_LO_INSTS_SHIFT);
 }
 
-static void start_job(uint64_t addr) {
+// Every start takes a new tag unless a test names one
+static int job_tag = 0;
+
+static uint32_t tag_bits(int tag) { return (uint32_t)tag << QM_DESC_LO_TAG_SHIFT; }
+
+static void start_job_tag(uint64_t addr, int tag) {
+  job_tag = tag;
+  after_shown = false;
   wr(QM_REG_DESC_HI, (uint32_t)(addr >> 32));
-  wr(QM_REG_DESC_LO, desc_lo(addr));
+  wr(QM_REG_DESC_LO, desc_lo(addr) | tag_bits(tag));
 }
+
+static void start_job(uint64_t addr) { start_job_tag(addr, (job_tag + 1) & 15); }
 
 static bool wait_for(bool (*cond)(), int limit) {
   for (int i = 0; i < limit; i++) {
@@ -689,6 +728,7 @@ static void set_clients(bool on) {
 static void clear_clients() {
   for (auto& c : readers) {
     c.expect.clear();
+    c.expect_local.clear();
     c.beat = 0;
     c.req_valid = false;
   }
@@ -729,6 +769,38 @@ static void check_written() {
     checks++;
     c.written.clear();
   }
+}
+
+// A start under a stale tag: ERR.TAG and IRQ_STATUS.ERROR, nothing else
+static void refused_start_check(int tag, uint32_t owe) {
+  wr(QM_REG_IRQ_CLEAR, 7);
+  uint32_t desc_before = rd(QM_REG_DESC_LO);
+  uint32_t tag_before = top->ax_tag;
+  int starts = job_starts;
+  int aborts_before = aborts;
+  shown_cycles = 0;
+  wr(QM_REG_DESC_HI, (uint32_t)(DESC_BASE >> 32));
+  wr(QM_REG_DESC_LO, desc_lo(DESC_BASE) | tag_bits(tag));
+  bool busy_seen = false;
+  for (int i = 0; i < 40; i++) {
+    busy_seen = busy_seen || top->ax_abort || top->rootp->qm_axi_regs__DOT__u_job__DOT__state_q != 0;
+    CHECK(top->ax_owe == owe, "owe bits %x changed by a refused start", top->ax_owe);
+    CHECK(!top->m_axi_arvalid, "read issued for a refused start");
+    tick();
+  }
+  uint32_t e = rd(QM_REG_ERR);
+  uint32_t st = rd(QM_REG_STATUS);
+  uint32_t irq = rd(QM_REG_IRQ_STATUS);
+  CHECK(e & QM_ERR_TAG_MASK, "ERR.TAG not set by a start under tag %d", tag);
+  CHECK(!(e & QM_ERR_REFUSED_MASK), "ERR.REFUSED set by a stale tag");
+  CHECK(!busy_seen && !(st & QM_STATUS_BUSY_MASK), "refused start made the instance busy");
+  CHECK((irq & (QM_IRQ_STATUS_ERROR_MASK | QM_IRQ_STATUS_ABORT_MASK)) == QM_IRQ_STATUS_ERROR_MASK,
+        "IRQ_STATUS %x after a refused start", irq);
+  CHECK(job_starts == starts && aborts == aborts_before && shown_cycles == 0, "refused start ran or aborted");
+  CHECK(rd(QM_REG_DESC_LO) == desc_before && top->ax_tag == tag_before, "refused start changed the tag");
+  wr(QM_REG_ERR, QM_ERR_TAG_MASK);
+  CHECK(!(rd(QM_REG_ERR) & QM_ERR_TAG_MASK), "ERR.TAG not cleared");
+  wr(QM_REG_IRQ_CLEAR, 7);
 }
 
 // -----------------------------------------------------------------------------
@@ -910,7 +982,7 @@ int main(int argc, char** argv) {
     set_clients(job > 0);
     start_job(DESC_BASE);
     CHECK(rd(QM_REG_STATUS) & QM_STATUS_BUSY_MASK, "not busy after start");
-    CHECK(rd(QM_REG_DESC_LO) == ((uint32_t)(DESC_BASE & 0xFFFFFF80u) | d.insts), "DESC_LO");
+    CHECK(rd(QM_REG_DESC_LO) == ((uint32_t)(DESC_BASE & 0xFFFFFF80u) | tag_bits(job_tag) | d.insts), "DESC_LO");
     for (int i = 0; i < 20000 && job_starts == starts; i++) tick();
     CHECK(job_starts == starts + 1, "no job start");
     check_cfg(d);
@@ -918,7 +990,9 @@ int main(int argc, char** argv) {
     // Start refused while busy
     start_job(DESC_BASE + 0x1000);
     CHECK(rd(QM_REG_ERR) & QM_ERR_REFUSED_MASK, "refused start not flagged");
-    CHECK(rd(QM_REG_DESC_LO) == ((uint32_t)(DESC_BASE & 0xFFFFFF80u) | d.insts), "refused start changed DESC_LO");
+    job_tag = (job_tag + 15) & 15;
+    CHECK(rd(QM_REG_DESC_LO) == ((uint32_t)(DESC_BASE & 0xFFFFFF80u) | tag_bits(job_tag) | d.insts),
+          "refused start changed DESC_LO");
     wr(QM_REG_ERR, QM_ERR_REFUSED_MASK);
     wr(QM_REG_IRQ_CLEAR, 7);
 
@@ -1017,6 +1091,77 @@ int main(int argc, char** argv) {
     r_valid_pct = 85;
     rf.ready_pct = 90;
     tl.ready_pct = 90;
+  }
+
+  // Abort with write bursts queued behind slow B responses and reads presented
+  {
+    wr(QM_REG_ERR, 0xFFF);
+    wr(QM_REG_IRQ_CLEAR, 7);
+    b_delay_fixed = 300;
+    aw_ready_pct = 60;
+    ar_ready_pct = 60;
+    Desc d = make_desc(4);
+    d.insts = 2;
+    put8(DESC_BASE + 0x06, d.insts, 1);
+    st_next = 0;
+    st_expect = 4;
+    int starts = job_starts;
+    start_job(DESC_BASE);
+    for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
+    CHECK(job_starts == starts + 1, "job for the write abort did not start");
+    uint64_t bursts0 = 0, answers0 = 0, local0 = 0;
+    for (auto& c : writers) {
+      bursts0 += c.bursts;
+      answers0 += c.answers;
+    }
+    for (auto& c : readers) local0 += c.local_bursts;
+    uint64_t aw0 = port_aw, b0 = port_b;
+    shown_ar = shown_aw = 0;
+    set_clients(true);
+    for (int i = 0; i < 1500; i++) tick();
+    wr(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+    for (int i = 0; i < 5000 && top->ax_abort; i++) tick();
+    CHECK(!top->ax_abort, "abort with writes outstanding did not end");
+    tick();
+    CHECK(rd(QM_REG_STATUS) & QM_STATUS_ABORT_DONE_MASK, "no abort done after the write abort");
+
+    // Clients that keep requesting after abort done are answered locally
+    set_clients(true);
+    for (int i = 0; i < 200; i++) {
+      tick();
+      CHECK(!top->m_axi_arvalid && !top->m_axi_awvalid && !top->m_axi_wvalid, "AXI valid after abort done");
+    }
+    drain(20000);
+    uint64_t bursts = 0, answers = 0, local_reads = 0;
+    for (auto& c : writers) {
+      bursts += c.bursts;
+      answers += c.answers;
+    }
+    bursts -= bursts0;
+    answers -= answers0;
+    for (auto& c : readers) local_reads += c.local_bursts;
+    local_reads -= local0;
+    uint64_t local_b = answers - (port_b - b0);
+    printf("write abort: %llu bursts taken, %llu issued, %llu answered locally, %llu reads answered locally, "
+           "AR %d and AW %d after the abort was shown\n",
+           (unsigned long long)bursts, (unsigned long long)(port_aw - aw0), (unsigned long long)local_b,
+           (unsigned long long)local_reads, shown_ar, shown_aw);
+    CHECK(shown_ar == 0 && shown_aw == 0, "address handshakes after the abort was shown: AR %d, AW %d", shown_ar,
+          shown_aw);
+    CHECK(answers == bursts, "%llu write bursts taken, %llu answered", (unsigned long long)bursts,
+          (unsigned long long)answers);
+    CHECK(port_b - b0 == port_aw - aw0, "port B count differs from the AW count");
+    CHECK(local_b > 0, "no queued burst answered locally");
+    CHECK(local_reads > 0, "no read answered locally");
+    clear_clients();
+
+    // Members never seen in the aborted job: the same tag is refused
+    refused_start_check(job_tag, 0x3);
+    b_delay_fixed = 0;
+    aw_ready_pct = 80;
+    ar_ready_pct = 80;
+    wr(QM_REG_ERR, 0xFFF);
+    wr(QM_REG_IRQ_CLEAR, 7);
   }
 
   // Error responses: read and write, each aborts
@@ -1191,18 +1336,20 @@ int main(int argc, char** argv) {
       wr(QM_REG_IRQ_CLEAR, 7);
     }
 
-    // A member that owes this instance its abort ends the start. Once the
-    // abort has ended, the member not seen is owed in turn.
+    // A member that shows its owe bit under the tag of this job after the
+    // start ends the start. Once the abort has ended, the member not seen is
+    // owed in turn.
     {
       st_next = 0;
       starts = job_starts;
       drains = 0;
       shown_cycles = 0;
       int aborts_before = aborts;
-      top->sb_owed = 0x1;
       start_job(DESC_BASE);
+      top->sb_tag = (uint16_t)job_tag;
+      top->sb_owed = 0x1;
       for (int i = 0; i < 3000 && !top->ax_abort; i++) tick();
-      CHECK(top->ax_abort, "owe bit at job start not taken");
+      CHECK(top->ax_abort, "owe bit after job start not taken");
       top->sb_owed = 0;
       while (top->ax_abort) tick();
       tick();
@@ -1211,13 +1358,18 @@ int main(int argc, char** argv) {
       CHECK(shown_cycles > 0, "abort of a started job not shown");
       CHECK(rd(QM_REG_ERR) & QM_ERR_REMOTE_MASK, "ERR.REMOTE after an owe bit at job start");
       CHECK(top->ax_owe == 0x2, "owe bits %x after the abort, expected 2", top->ax_owe);
+      wr(QM_REG_ERR, 0xFFF);
+      wr(QM_REG_IRQ_CLEAR, 7);
+
+      // A start under the same tag is refused while instance 1 is owed
+      refused_start_check(job_tag, 0x2);
       top->sb_active = 0x2;
+      top->sb_tag = (uint16_t)(job_tag << 4);
       tick();
       top->sb_active = 0;
+      top->sb_tag = 0;
       tick();
       CHECK(top->ax_owe == 0, "owe bit kept after instance 1 showed active");
-      wr(QM_REG_ERR, 0xFF);
-      wr(QM_REG_IRQ_CLEAR, 7);
 
       // An abort without a job is not shown
       shown_cycles = 0;
@@ -1238,8 +1390,7 @@ int main(int argc, char** argv) {
       int aborts_before = aborts;
       top->sb_owed = 0x1;
       top->sb_tag = 0x0005;
-      wr(QM_REG_DESC_HI, (uint32_t)(DESC_BASE >> 32));
-      wr(QM_REG_DESC_LO, desc_lo(DESC_BASE) | (6u << QM_DESC_LO_TAG_SHIFT));
+      start_job_tag(DESC_BASE, 6);
       CHECK((rd(QM_REG_DESC_LO) & QM_DESC_LO_TAG_MASK) == (6u << QM_DESC_LO_TAG_SHIFT), "DESC_LO.TAG read back");
       for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
       CHECK(job_starts == starts + 1 && aborts == aborts_before, "start aborted by an owe bit of another tag");
@@ -1258,31 +1409,50 @@ int main(int argc, char** argv) {
       top->sb_tag = 0;
       tick();
       CHECK(top->ax_owe == 0, "owe bits %x kept after a later job showed active", top->ax_owe);
-      wr(QM_REG_ERR, 0xFF);
+      wr(QM_REG_ERR, 0xFFF);
       wr(QM_REG_IRQ_CLEAR, 7);
 
-      // The same owe bit under the tag of this job aborts the start
+      // Another instance owing this one under the tag of the start refuses
+      // it, and the start under the next tag is taken
+      top->sb_owed = 0x1;
+      top->sb_tag = 0x0009;
+      refused_start_check(9, 0x0);
       st_next = 0;
       starts = job_starts;
       aborts_before = aborts;
-      top->sb_owed = 0x1;
-      top->sb_tag = 0x0009;
-      wr(QM_REG_DESC_LO, desc_lo(DESC_BASE) | (9u << QM_DESC_LO_TAG_SHIFT));
-      for (int i = 0; i < 3000 && !top->ax_abort; i++) tick();
-      CHECK(top->ax_abort, "owe bit of the same tag not taken");
+      start_job_tag(DESC_BASE, 10);
+      for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
+      CHECK(job_starts == starts + 1 && aborts == aborts_before, "start under a new tag beside an owe bit not taken");
       top->sb_owed = 0;
       top->sb_tag = 0;
+      wr(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
       while (top->ax_abort) tick();
       tick();
-      CHECK(job_starts == starts && aborts == aborts_before + 1, "one abort and no job start expected");
-      CHECK(top->ax_owe == 0x2, "owe bits %x after the abort, expected 2", top->ax_owe);
-      top->sb_active = 0x2;
-      top->sb_tag = 0x0090;
+
+      // Every member takes part before the abort, so no owe bit is left and
+      // the same tag is taken again
+      top->sb_active = 0x3;
+      top->sb_tag = 0x00AA;
       tick();
       top->sb_active = 0;
       top->sb_tag = 0;
       tick();
-      wr(QM_REG_ERR, 0xFF);
+      CHECK(top->ax_owe == 0, "owe bits %x after every member took part", top->ax_owe);
+      st_next = 0;
+      starts = job_starts;
+      start_job_tag(DESC_BASE, 10);
+      CHECK(!(rd(QM_REG_ERR) & QM_ERR_TAG_MASK), "start after a joint abort refused");
+      for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
+      CHECK(job_starts == starts + 1, "start after a joint abort did not start");
+      top->sb_active = 0x3;
+      top->sb_tag = 0x00AA;
+      tick();
+      top->sb_active = 0;
+      top->sb_tag = 0;
+      wr(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+      while (top->ax_abort) tick();
+      tick();
+      wr(QM_REG_ERR, 0xFFF);
       wr(QM_REG_IRQ_CLEAR, 7);
     }
 
@@ -1331,7 +1501,8 @@ int main(int argc, char** argv) {
       CHECK(!(rd(QM_REG_STATUS) & QM_STATUS_BUSY_MASK), "busy after a refused count");
       wr(QM_REG_ERR, 0xFF);
       wr(QM_REG_IRQ_CLEAR, 7);
-      wr(QM_REG_DESC_LO, (uint32_t)(DESC_BASE & QM_DESC_LO_ADDR_MASK) | 4u);
+      job_tag = (job_tag + 1) & 15;
+      wr(QM_REG_DESC_LO, (uint32_t)(DESC_BASE & QM_DESC_LO_ADDR_MASK) | tag_bits(job_tag) | 4u);
       for (int i = 0; i < 3000 && !top->ax_abort; i++) tick();
       while (top->ax_abort) tick();
       tick();
