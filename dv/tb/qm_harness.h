@@ -230,8 +230,9 @@ class Harness {
   // ---------------------------------------------------------------------------
   // Instance 0 starts and bins. Instance 0 is then aborted while instance 1
   // fetches its descriptor (1), or instance 1 gets its descriptor while
-  // instance 0 shows the abort (2). Instance 1 must abort without starting,
-  // and then the same job runs on both.
+  // instance 0 shows the abort (2). Instance 1 must abort without starting
+  // (1), or have its start refused for the stale tag (2, interface section
+  // 9.5), and then the same job runs on both, under a new tag after (2).
   bool run_abort_start() {
     const int late = 1;
     start(true, 1u << late);
@@ -254,12 +255,14 @@ class Harness {
       measured.late_desc_lo = apbs_[late]->results[4].cycle;
       measured.late_in_fetch = fetching && measured.abort_rise > measured.late_desc_lo && !late_active_;
     } else {
+      apbs_[late]->write(QM_REG_IRQ_ENABLE,
+                         QM_IRQ_ENABLE_DONE_MASK | QM_IRQ_ENABLE_ABORT_MASK | QM_IRQ_ENABLE_ERROR_MASK);
       apbs_[late]->write(QM_REG_DESC_HI, (uint32_t)(placed_.desc_addr >> 32));
       apbs_[0]->write(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
       if (!clock_until([&] { return measured.abort_rise != 0; })) return finish();
       apbs_[late]->write(QM_REG_DESC_LO, desc_lo());
-      if (!clock_until([&] { return apbs_[late]->results.size() >= 5; })) return finish();
-      measured.late_desc_lo = apbs_[late]->results[4].cycle;
+      if (!clock_until([&] { return apbs_[late]->results.size() >= 6; })) return finish();
+      measured.late_desc_lo = apbs_[late]->results[5].cycle;
       measured.late_in_abort = measured.late_desc_lo >= measured.abort_rise &&
                                (!abort_fall_ || measured.late_desc_lo < abort_fall_);
     }
@@ -276,10 +279,16 @@ class Harness {
           return true;
         }))
       return finish();
-    for (int i = 0; i < active(); i++) check_abort_start(i, i == late);
+    for (int i = 0; i < active(); i++) {
+      if (i == late && knobs_.abort_start == 2)
+        check_refused(i, 0);
+      else
+        check_abort_start(i, i == late);
+    }
     watch_late_ = -1;
 
     // The same job again on both
+    if (knobs_.abort_start == 2) tag_ = (tag_ + 1) & 15;
     prepare(false);
     for (int i = 0; i < active(); i++) {
       apbs_[i]->write(QM_REG_IRQ_CLEAR, QM_IRQ_CLEAR_DONE_MASK | QM_IRQ_CLEAR_ABORT_MASK | QM_IRQ_CLEAR_ERROR_MASK);
@@ -300,8 +309,10 @@ class Harness {
   // ---------------------------------------------------------------------------
   // The descriptor read of instance 0 fails with DECERR. Instance 1 starts
   // with it, the next once instance 0 shows the abort, and the last one only
-  // after every started instance shows abort done. Every instance must end
-  // in an abort, and then the same job runs on all.
+  // after every started instance shows abort done. The started instances
+  // must end in an abort and the two late starts be refused for the stale
+  // tag (interface section 9.5), and then the same job runs on all under a
+  // new tag.
   bool run_abort_late() {
     const int last = active() - 1, mid = active() - 2;
     dram_.errors.push_back({placed_.desc_addr, placed_.desc_addr + 384, 3, true, false, 0, 0});
@@ -309,6 +320,9 @@ class Harness {
     watch_late_ = last;
     if (!clock_until([&] { return measured.abort_rise != 0; })) return finish();
 
+    for (int i : {mid, last})
+      apbs_[i]->write(QM_REG_IRQ_ENABLE,
+                      QM_IRQ_ENABLE_DONE_MASK | QM_IRQ_ENABLE_ABORT_MASK | QM_IRQ_ENABLE_ERROR_MASK);
     apbs_[mid]->write(QM_REG_DESC_HI, (uint32_t)(placed_.desc_addr >> 32));
     apbs_[mid]->write(QM_REG_DESC_LO, desc_lo());
     if (!clock_until([&] { return apbs_[mid]->idle(); })) return finish();
@@ -318,7 +332,7 @@ class Harness {
     for (int i = 0; i <= mid; i++) check_start(i);
 
     // STATUS of every started instance until each shows abort done
-    for (int i = 0; i < last; i++) {
+    for (int i = 0; i < mid; i++) {
       bool ended = false;
       for (int reads = 0; reads < 2000 && !ended; reads++) {
         apbs_[i]->results.clear();
@@ -361,11 +375,17 @@ class Harness {
           return true;
         }))
       return finish();
-    for (int i = 0; i < active(); i++) check_abort_late(i);
+    for (int i = 0; i < active(); i++) {
+      if (i >= mid)
+        check_refused(i, 0);
+      else
+        check_abort_late(i);
+    }
     watch_late_ = -1;
 
     // The same job again on all, with no error
     dram_.errors.clear();
+    tag_ = (tag_ + 1) & 15;
     prepare(false);
     for (int i = 0; i < active(); i++) {
       apbs_[i]->write(QM_REG_IRQ_CLEAR, QM_IRQ_CLEAR_DONE_MASK | QM_IRQ_CLEAR_ABORT_MASK | QM_IRQ_CLEAR_ERROR_MASK);
@@ -385,10 +405,10 @@ class Harness {
   // Driver that stops after an error
   // ---------------------------------------------------------------------------
   // A job on four instances fails on the descriptor read of instance 0.
-  // Instances 2 and 3 are started after it, and instance 1 never is. The
-  // next job runs on instances 0 and 1 under another DESC_LO.TAG, instance
-  // 1 first and instance 0 only once instance 1 shows active or has
-  // interrupted. Both must complete it.
+  // Instances 2 and 3 are started after it and refused for the stale tag,
+  // and instance 1 is never started. The next job runs on instances 0 and 1
+  // under another DESC_LO.TAG, instance 1 first and instance 0 only once
+  // instance 1 shows active or has interrupted. Both must complete it.
   bool run_abort_stop() {
     const uint64_t failed_desc = 0x7f00000000ull;
     std::vector<uint8_t> desc(384);
@@ -402,7 +422,8 @@ class Harness {
     // Failed job: instance 0, then 2 while the abort is shown, then 3
     for (int i = 0; i < (int)tops_.size(); i++) {
       apbs_[i]->results.clear();
-      apbs_[i]->write(QM_REG_IRQ_ENABLE, QM_IRQ_ENABLE_DONE_MASK | QM_IRQ_ENABLE_ABORT_MASK);
+      apbs_[i]->write(QM_REG_IRQ_ENABLE, QM_IRQ_ENABLE_DONE_MASK | QM_IRQ_ENABLE_ABORT_MASK |
+                                             (i >= 2 ? QM_IRQ_ENABLE_ERROR_MASK : 0u));
     }
     apbs_[0]->write(QM_REG_DESC_HI, (uint32_t)(failed_desc >> 32));
     apbs_[0]->write(QM_REG_DESC_LO, failed_lo);
@@ -421,9 +442,10 @@ class Harness {
       for (uint16_t addr : {QM_REG_IRQ_STATUS, QM_REG_STATUS, QM_REG_ERR}) apbs_[i]->read(addr);
       if (!clock_until([&] { return apbs_[i]->idle(); })) return finish();
       uint32_t irq = register_value(i, 0), status = register_value(i, 1), err = register_value(i, 2);
-      uint32_t cause = i == 0 ? QM_ERR_AXI_MASK : QM_ERR_REMOTE_MASK;
-      if ((irq & (QM_IRQ_STATUS_ABORT_MASK | QM_IRQ_STATUS_DONE_MASK)) != QM_IRQ_STATUS_ABORT_MASK ||
-          status != QM_STATUS_ABORT_DONE_MASK || (err & (QM_ERR_AXI_MASK | QM_ERR_REMOTE_MASK)) != cause) {
+      if (i != 0) {
+        check_refused(i, 0);
+      } else if ((irq & (QM_IRQ_STATUS_ABORT_MASK | QM_IRQ_STATUS_DONE_MASK)) != QM_IRQ_STATUS_ABORT_MASK ||
+                 status != QM_STATUS_ABORT_DONE_MASK || (err & (QM_ERR_AXI_MASK | QM_ERR_REMOTE_MASK)) != QM_ERR_AXI_MASK) {
         char text[160];
         std::snprintf(text, sizeof text, "instance %d after the failed job: IRQ_STATUS 0x%x, STATUS 0x%x, ERR 0x%x", i,
                       irq, status, err);
@@ -897,6 +919,28 @@ class Harness {
       if (stale_open_depth_.size() <= at) stale_open_depth_.resize(at + 1, 0);
       stale_depth_[at] = stale_depth(false);
       stale_open_depth_[at] = stale_depth(true);
+    }
+  }
+
+  // A start refused for its stale tag: ERR.TAG and IRQ_STATUS.ERROR, no
+  // abort, no job done, not busy (IRQ_STATUS, STATUS and ERR from index first)
+  void check_refused(int i, size_t first) {
+    std::string who = "instance " + std::to_string(i) + " ";
+    if (apbs_[i]->results.size() < first + 3) {
+      note(who + "refusal status reads did not complete");
+      return;
+    }
+    uint32_t irq = register_value(i, first), status = register_value(i, first + 1), err = register_value(i, first + 2);
+    uint32_t busy = QM_STATUS_BUSY_MASK | QM_STATUS_ABORTING_MASK | QM_STATUS_ABORT_DONE_MASK;
+    bool good = (irq & (QM_IRQ_STATUS_ABORT_MASK | QM_IRQ_STATUS_DONE_MASK | QM_IRQ_STATUS_ERROR_MASK)) ==
+                    QM_IRQ_STATUS_ERROR_MASK &&
+                !(status & busy) && (err & QM_ERR_TAG_MASK) &&
+                !(err & (QM_ERR_AXI_MASK | QM_ERR_OOM_MASK | QM_ERR_REFUSED_MASK | QM_ERR_REMOTE_MASK));
+    if (!good) {
+      char text[160];
+      std::snprintf(text, sizeof text, "after a start under a stale tag: IRQ_STATUS 0x%x, STATUS 0x%x, ERR 0x%x", irq,
+                    status, err);
+      note(who + text);
     }
   }
 
