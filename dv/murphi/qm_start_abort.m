@@ -7,10 +7,13 @@
 -- delay, aborts any instance at any time, and starts the next job once every
 -- instance of the job has been started and has ended. Once an instance of
 -- the job has shown an abort, software may also give up on the instances
--- not yet started and never start them. Each job carries a tag that differs
--- from the job before. An abort of an instance without a job is not shown
--- on the bundle. The calm rule ends errors and software aborts for good, so
--- the liveness property asks that every job can still end from every state
+-- not yet started and never start them. Each job takes either of two tags,
+-- the same as the job before or the other one. A start under the tag of an
+-- aborted job that some instances never joined is refused, and software
+-- then aborts the instances of the job it has started and gives up on the
+-- rest. An abort of an instance without a job is not shown on the bundle.
+-- The calm rule ends errors and spontaneous software aborts for good, so the
+-- liveness property asks that every job can still end from every state
 -- without their help.
 
 const
@@ -32,11 +35,11 @@ var
   job      : count_t;                     -- instance count of the current job
   tag      : boolean;                     -- tag of the current job
   failed   : boolean;                     -- an instance of the job has shown an abort
+  refused  : boolean;                     -- a start of the job was refused
+  reused   : boolean;                     -- the job took the tag of the aborted job before
   handled  : array [inst_t] of boolean;   -- started by software in the job
   calm     : boolean;
   clean    : boolean;                     -- the job began after the calm rule
-  aborted  : boolean;                     -- an abort has been raised
-  redone   : boolean;                     -- cover: a job completed after an abort
 
 -- -----------------------------------------------------------------------------
 -- Bundle fields, as registered at the start of the cycle
@@ -68,6 +71,17 @@ function later_job(i : inst_t) : boolean;
 begin
   for p : inst_t do
     if p != i & (active(p) | shows_abort(p)) & inst[p].tag != inst[i].tag then return true; endif;
+  endfor;
+  return false;
+end;
+
+-- A start of instance i under tag t is refused when another instance owes
+-- it under t, or when its own owe bits were noted under t
+function stale(i : inst_t; t : boolean) : boolean;
+begin
+  for p : inst_t do
+    if p != i & shows_owe(p, i) & inst[p].tag = t then return true; endif;
+    if inst[i].pend[p] & inst[i].tag = t then return true; endif;
   endfor;
   return false;
 end;
@@ -162,7 +176,6 @@ begin
       s.mode := ABORT;
     elsif fin & members_in(i, RUN) then
       s.mode := IDLE;
-      if aborted then redone := true; endif;
     endif;
 
   case ABORT, IABORT:
@@ -193,12 +206,12 @@ startstate "reset"
   job := 1;
   tag := false;
   failed := false;
+  refused := false;
+  reused := false;
 
   for p : inst_t do handled[p] := true; endfor;
   calm := false;
   clean := false;
-  aborted := false;
-  redone := false;
 endstartstate;
 
 -- -----------------------------------------------------------------------------
@@ -226,37 +239,54 @@ endruleset;
 -- -----------------------------------------------------------------------------
 -- Software
 -- -----------------------------------------------------------------------------
-ruleset n : count_t do
+ruleset n : count_t; t : boolean do
   rule "next job"
     job_ended()
   ==>
   begin
     job := n;
-    tag := !tag;
+    reused := failed & t = tag;
+    tag := t;
     failed := false;
+    refused := false;
     for p : inst_t do handled[p] := p >= n; endfor;
     clean := calm;
   end;
 endruleset;
 
 ruleset i : inst_t do
+  -- A refused start changes nothing on the bundle
   rule "start"
     !handled[i] & inst[i].mode = IDLE
   ==>
   begin
     handled[i] := true;
-    inst[i].mode := START;
-    inst[i].insts := job;
-    inst[i].tag := tag;
-    for p : inst_t do inst[i].pend[p] := p < job & p != i; endfor;
+    if stale(i, tag) then
+      refused := true;
+      clean := false;
+    else
+      inst[i].mode := START;
+      inst[i].insts := job;
+      inst[i].tag := tag;
+      for p : inst_t do inst[i].pend[p] := p < job & p != i; endfor;
+    endif;
   end;
 
-  -- A driver that stops after an error
+  -- A driver that stops after an error or a refused start
   rule "give up"
-    !handled[i] & failed
+    !handled[i] & (failed | refused)
   ==>
   begin
     handled[i] := true;
+  end;
+
+  -- CTRL.ABORT to the started instances once a start was refused
+  rule "abort after refusal"
+    refused & (inst[i].mode = START | inst[i].mode = WAIT)
+  ==>
+  begin
+    inst[i].mode := ABORT;
+    failed := true;
   end;
 
   -- CTRL.ABORT at any time, or an error of a started job
@@ -270,7 +300,6 @@ ruleset i : inst_t do
       inst[i].mode := ABORT;
       failed := true;
     endif;
-    aborted := true;
   end;
 endruleset;
 
@@ -297,11 +326,11 @@ invariant "the first barrier passes only with every member active"
     endforall
   endforall;
 
-cover "a start ended by owe bits alone"
-  exists i : inst_t do inst[i].mode = START & owed_to(i) & !member_abort(i) endexists;
+cover "a start refused for a stale tag"
+  refused;
 
-cover "a job completed after an abort"
-  redone;
+cover "a job under the tag of an aborted one passes its first barrier"
+  reused & exists i : inst_t do inst[i].mode = RUN endexists;
 
 cover "a start beside an owe bit of an earlier job"
   exists i : inst_t do inst[i].mode = START & stale_owed(i) endexists;
