@@ -287,9 +287,10 @@ class Harness {
     }
     watch_late_ = -1;
 
-    // The same job again on both
+    // The same job again on both. A refused instance never opened its input,
+    // so its frame still waits there from the first beat.
     if (knobs_.abort_start == 2) tag_ = (tag_ + 1) & 15;
-    prepare(false);
+    prepare(false, knobs_.abort_start == 2 ? ~(1u << late) : ~0u);
     for (int i = 0; i < active(); i++) {
       apbs_[i]->write(QM_REG_IRQ_CLEAR, QM_IRQ_CLEAR_DONE_MASK | QM_IRQ_CLEAR_ABORT_MASK | QM_IRQ_CLEAR_ERROR_MASK);
       apbs_[i]->write(QM_REG_ERR, 0xffffffffu);
@@ -386,7 +387,7 @@ class Harness {
     // The same job again on all, with no error
     dram_.errors.clear();
     tag_ = (tag_ + 1) & 15;
-    prepare(false);
+    prepare(false, (1u << mid) - 1);
     for (int i = 0; i < active(); i++) {
       apbs_[i]->write(QM_REG_IRQ_CLEAR, QM_IRQ_CLEAR_DONE_MASK | QM_IRQ_CLEAR_ABORT_MASK | QM_IRQ_CLEAR_ERROR_MASK);
       apbs_[i]->write(QM_REG_ERR, 0xffffffffu);
