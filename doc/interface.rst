@@ -650,10 +650,9 @@ or a refused start, however late it is started.
 The tag tells the owe bits of the current job from those of a job that
 software gave up before starting every instance of it. An owe bit shown under
 another tag neither aborts nor refuses a start, and does not count as taking
-part. An instance
-that sees another instance show ``active`` or ``abort`` under a tag that
-differs from its own clears every instance it has noted, because that
-instance has begun a later job.
+part. An instance that sees another instance show ``active`` or ``abort``
+under a tag that differs from its own clears every instance it has noted,
+because that instance has begun a later job.
 
 Software must keep the two rules below, which a driver that starts every
 instance of a frame and waits for all of their interrupts keeps.

@@ -135,15 +135,20 @@ The later barriers are left out, because every instance of the job is active
 once the first one has passed. Choice bits decide when a descriptor arrives,
 when an abort ends and when a job completes.
 
-Software picks the instance count of each job, gives it the other tag,
-starts every instance of it one at a time in any order and after any delay,
-and picks the next job once every instance of the job has been started and
-is idle. Once an instance of the job has shown an abort, software may also
-give up on any instance not yet started and never start it, as a driver does
-that stops after an error. It can abort any instance at any time, which also
-stands for an error of a started job. An abort of an idle instance is not
+Software picks the instance count of each job and either of two tags, the
+tag of the job before or the other one. It starts every instance of the job
+one at a time in any order and after any delay, and picks the next job once
+every instance of the job has been started or refused and is idle. A start
+under a stale tag (interface section 9.5) is refused and leaves the instance
+idle with its bundle unchanged. Once an instance of the job has shown an
+abort or a start has been refused, software may also give up on any instance
+not yet started and never start it, as a driver does that stops after an
+error. After a refused start it aborts the instances of the job that it has
+already started. It can also abort any instance at any time, which stands
+for an error of a started job as well. An abort of an idle instance is not
 shown and does not release software from starting it. A calm rule ends
-errors and aborts for good.
+errors and the aborts that software raises of its own accord for good. The
+aborts after a refused start stay possible after it.
 
 5.2 Properties
 --------------
@@ -155,33 +160,45 @@ Property                                              Where it is checked
 ===================================================== ==============================================
 every job ends, from every reachable state            liveness (every state reaches one in which
                                                       every instance of the job has been started
-                                                      and is idle), and rumur deadlock detection
-a job started after the calm rule completes with no   invariant
-abort, so no owe bit is left over from earlier jobs
+                                                      or refused and is idle), and rumur deadlock
+                                                      detection
+a job started after the calm rule with no refused     invariant
+start completes with no abort, so no owe bit is left
+over from earlier jobs
 the first barrier passes only with every instance     invariant
 of the job active
-a start is aborted by owe bits alone                  cover
-a job completes after an abort                        cover
+a start is refused for a stale tag                    cover
+a job under the tag of the aborted job before it      cover
+passes its first barrier
 a start sees an owe bit of an earlier job             cover
 ===================================================== ==============================================
 
 Because the calm rule can fire in any state, the liveness property fails
 whenever some state can reach one from which an instance waits forever
-without the help of a further error.
+without the help of a further error. It therefore also shows that every
+started instance ends in job done or abort done.
 
 5.3 Results
 -----------
 
-``make model`` explores 120,008 states with 2,054,170 rule firings in 69 s
-of wall time, on a machine at a load of about 18, and finds no error. The
-three cover properties are hit. Before the job tag
-and the rule that gives up on instances, the model explored 16,749 states in
-4 s. With four instances and a fourth choice bit (edited by hand, not a make
-target) that earlier model explored 242,380 states in 197 s and found no
-error. The current model, with the same edit and run with the options of
-``make model``, was stopped after 30 minutes with 3,080,000 states explored,
-about 415,000 still queued and no error, so it has no result with four
-instances.
+``make model`` on commit 95ce6eb explores 226,334 states of this model with
+3,822,464 rule firings in 138 s of wall time and finds no error, on a machine
+at a load of about 27. The three cover properties are hit. The whole target,
+with the model of section 1, took 239 s. A first version of the stale-tag
+model, which also kept flags for a job completed after an abort, explored
+679,466 states in 355 s when run alone and was cut down to stay within the
+five minutes that ``make model`` allows each model. The model before the
+stale-tag rule, with a new tag for every job, explored 120,008 states in
+69 s.
+
+The model leaves out the cycles between the drop of ``active`` and the
+first cycle with ``abort`` on the bundle, because an instance aborts in one
+step here. It also leaves out an owe bit that appears after a start has been
+taken, so the cover of a start aborted by owe bits alone is gone, and that
+case is checked by the qm_axi_regs unit test only. Four instances were not
+run. With four instances and a fourth choice bit, the model before the tag
+explored 242,380 states in 197 s, and the model with the tag was stopped
+after 30 minutes with 3,080,000 states explored.
 
 Versions of the protocol that the model rejects are listed below. Each was
 run by editing one line of the model.
@@ -205,6 +222,11 @@ instances (the previous rule)                    without that invariant deadlock
                                                  waits at its barrier (design review finding 23)
 tag compared, owe bits not dropped when another  a job after the calm rule aborts: a stale bit outlives the
 instance shows a later tag                       job in between and its one-bit tag comes round again
+tag kept or changed freely, no refusal of a      a job after the calm rule aborts on a stale owe bit, and
+stale tag (the previous rule)                    without that invariant deadlock: instance 0 aborts alone,
+                                                 instance 1 is given up, the next job under the same tag
+                                                 starts instance 1, which aborts on the stale bit, and then
+                                                 instance 0, which waits at its barrier
 tag not changed between jobs                     a job after the calm rule aborts on a stale owe bit
 ================================================ ============================================================
 

@@ -140,6 +140,18 @@ unit can take one beat per cycle. The control class buffer serves both the
 internal fetcher and ``lw_mc``, and a queue of requester numbers in grant
 order steers each burst to the port that asked for it.
 
+3.3 Reads after the issue stop
+------------------------------
+
+From the first cycle of an abort until the next job start, the issue stop
+of section 5.2 holds the AR stage. An address already in it stays valid until
+its handshake. A request that a unit still presents is then granted as usual
+but answered inside the unit, one burst at a time and only once every read
+of the port has returned, so its beats queue behind the real ones of its
+class. The beats carry zero data, OKAY and ``rlast`` on the last one, and
+they give way to any beat on the R channel. Credits, buffer room and the
+address ring are kept as for a port read.
+
 4 Write Path
 ============
 
@@ -155,6 +167,15 @@ Write responses are always accepted. Bin writes of ``pw_mw`` and ``lw_mw``
 share ID 4, so a 16-entry queue of requester and address in issue order
 steers each response to its port. Tile stores use their own queue. The B
 pulse to the unit comes one cycle after the AXI handshake.
+
+The issue stop of section 5.2 also holds the AW stage. Once the address
+waiting there has had its handshake and every issued burst has sent its
+data, the bursts still queued are dropped. Each port discards one beat per
+cycle, and the last beat of a burst pops its address and sends the unit a B
+pulse with OKAY one cycle later. A dropped burst waits in any cycle with
+``m_axi_bvalid`` high, because a unit takes one response per cycle. A
+burst whose data is still incomplete waits for its beats, and one left
+incomplete at the end of the abort is cleared with the queues.
 
 5 Job Control
 =============
@@ -188,16 +209,42 @@ first beat.
 
 An abort begins on a write of CTRL.ABORT, on a SLVERR or DECERR on any R or
 B beat, on ``ts_ax_oom``, or on ``ts_ax_abort`` when another instance
-aborts. The state machine goes to abort, the internal
-fetcher stops requesting, and ``ax_abort`` rises in the next cycle. The
-abort ends when ``ax_abort`` has been high for at least four cycles, every
-``<unit>_idle`` has been high for two cycles, no read is outstanding, and no
-write address, write burst or response is pending. In that cycle the read
+aborts. The state machine goes to abort, the internal fetcher stops
+requesting, and ``ax_abort`` rises in the next cycle.
+
+A separate issue stop flop rises with ``ax_abort`` and falls only at the
+next job start. It blocks every grant to the AR and AW stages (sections 3.3
+and 4), and it is registered apart from ``ax_abort`` so that its loads stay
+off the abort flag's long paths. A second flop, the quiet flag, rises in the
+cycle after the issue stop once neither AXI address channel holds an address
+that waits for its handshake. ``ax_abort_shown`` and the settle count of the
+abort both wait for the quiet flag, so the bundle shows ``abort`` only when
+no AR or AW handshake can follow. The quiet flag, like the issue stop, holds
+until the next job start.
+
+The abort ends when the quiet flag has been high for at least four cycles,
+every ``<unit>_idle`` has been high for two cycles, no read is outstanding,
+and no write address, write burst or response is pending. In that cycle the read
 buffers and the write queues are cleared, STATUS.ABORT_DONE and
-IRQ_STATUS.ABORT are set, and the job returns to idle. No read is granted
-once ``ax_abort`` has been high for four cycles while every ``<unit>_idle``
-was high in the cycle before, so that no input reaches the ``*_ar_ready``
-outputs through the end of the abort.
+IRQ_STATUS.ABORT are set, and the job returns to idle. No read is granted in
+a cycle in which the abort may end, that is once the settle count is full
+while every ``<unit>_idle`` was high in the cycle before, so that no input
+reaches the ``*_ar_ready`` outputs through the end of the abort.
+
+The cycles of an abort of a started job are listed below, with X the first
+cycle of ``ax_abort`` and Q the first cycle of the quiet flag. Q is X + 1
+unless an address waits for its handshake in cycle X or later.
+
+================ ======================================================
+Cycle            Event
+================ ======================================================
+X - 1            abort requested
+X                ``ax_abort`` and issue stop high, no grant to AR or AW
+X + 1            bundle drops ``active``
+Q                quiet flag and ``ax_abort_shown`` high
+Q + 1            bundle shows ``abort`` (cycle A of interface section 11.3)
+Q + 3 or later   abort ends, STATUS.ABORT_DONE set in the next cycle
+================ ======================================================
 
 qm_tile_sched reports the aborts of other instances only while its job
 runs. From the write of DESC_LO until then, the unit watches ``sb_abort`` and
@@ -208,8 +255,8 @@ abort begins in the desc or state state,
 opens its port and drops the frame up to its TLAST, because the port is
 otherwise opened only by ``ax_job_start``.
 
-``ax_abort_shown`` rises with ``ax_abort`` when the abort begins in the
-desc, state or run state, and falls when the abort ends. An abort in the idle
+``ax_abort_shown`` is high from the quiet flag of an abort that begins in
+the desc, state or run state until the abort ends. An abort in the idle
 state is not shown, so it leaves the other instances alone.
 
 The owe bits of interface section 9.5 are a 4-bit register. The write of
@@ -220,13 +267,19 @@ this instance with a tag equal to its own is cleared. The whole register is
 cleared instead when another instance shows ``active`` or ``abort`` with a
 different tag. ``ax_owe`` shows the register in the idle and abort states,
 and qm_ts_phase puts it and ``ax_tag`` on the bundle one cycle later, in step
-with ``abort``. The same tag comparison masks ``sb_owed`` at job start, so an
-owe bit left by a job that software gave up does not abort the start.
+with ``abort``. The same tag comparison masks ``sb_owed`` while a job is
+started, so an owe bit left by a job that software gave up does not abort
+the start.
 
-Because the units report idle only when they hold no outstanding
-transaction, a complete write burst still queued when the abort starts is
-issued and its response collected. A partial burst left in the queues is
-discarded when the abort ends.
+A write of DESC_LO that would otherwise start a job is refused when its tag
+T is stale, that is when another instance shows the owe bit of this one with
+tag T, or when the owe register is nonzero and the tag register holds T.
+The check compares ``pwdata[6:3]`` with the four ``sb_tag`` fields and the
+tag register in the cycle of the write. A refused start sets ERR.TAG (bit
+10) and IRQ_STATUS.ERROR and changes no other register, so the job stays
+idle and ``ax_owe``, ``ax_tag`` and ``ax_abort_shown`` keep their values.
+ERR.REFUSED is set only for a start refused while busy or with a bad
+instance count.
 
 The first error response is captured with its class, the start address of
 its burst and the response code. Unit error pulses set their ERR bits and
@@ -366,16 +419,24 @@ that every client keeps being served. It runs jobs with 256 and random
 state entry counts and checks every ``ax_cfg_*`` field and state entry,
 refused starts while busy and during an abort, SLVERR and DECERR on reads
 and writes with the captured class, address and code, software,
-out-of-memory and remote aborts, an owe bit at job start and the owe bits
-left after that abort, an owe bit under another tag that neither aborts a
-start nor counts as taking part, the owe bits dropped when another instance
+out-of-memory and remote aborts, an owe bit after the job start and the owe
+bits left after that abort, an owe bit under another tag that neither aborts
+a start nor counts as taking part, the owe bits dropped when another instance
 shows active under a different tag, DESC_LO.TAG read back, an abort shown by
 another instance from three cycles before ``ts_ax_done`` to two cycles after
 it (the job aborts when the abort is seen before ``ts_ax_done`` and completes
 with no abort of its own otherwise), an abort without a job kept off the
 sideband, an
 instance count that is refused or differs from the descriptor, unit error
-pulses, interrupt enable and clear,
+pulses, interrupt enable and clear, an abort with write bursts queued behind
+B responses of 300 cycles and reads presented (no AR or AW handshake from
+the cycle the bundle would show the abort, every burst taken from a unit
+answered once, queued bursts and reads answered inside the unit, no AXI
+valid from abort done on while the units keep requesting), and starts under
+a stale tag (refused with ERR.TAG and IRQ_STATUS.ERROR, with no busy, abort,
+read or owe change, for the instance's own owe bits and for another
+instance's owe bit under the tag, while the next tag and the same tag after
+an abort that every member joined are taken),
 unmapped APB offsets and those past the last counter, and APB accesses in
 the first cycle after reset. It clears the counters with a job start, checks
 the descriptor and state table beats in CNT_READ_BEATS, drives every event
@@ -404,8 +465,13 @@ handshakes, the burst shape and IDs, RREADY and BREADY, the credit and
 buffer limits, the credit total against the class counts, PSLVERR only in an
 access phase, that ``ax_abort`` falls only after every unit and both
 paths were idle, ``ax_abort_shown`` only during ``ax_abort``, no owe bit for
-the instance itself, and an abort within three cycles of an owe bit seen
-under the job's tag while a job is started. Every ``qm_fifo_clr`` carries the generic checker
+the instance itself, an abort within three cycles of an owe bit seen
+under the job's tag while a job is started, no AR or AW valid while the
+quiet flag is high, no AXI valid while STATUS.ABORT_DONE is set, and a
+start refused for its tag leaving the job idle with no abort. At the top
+level, ``dv/sva/qm_top_sva.sv`` asserts that no AR or AW handshake takes
+place from the first cycle in which ``sb_out`` shows ``abort`` to the write
+of DESC_LO that starts the next job. Every ``qm_fifo_clr`` carries the generic checker
 ``dv/sva/qm_fifo_clr_sva.sv``. The write queues of this unit take pushes by
 a valid and ready handshake with the units, so a push can be offered while a
 queue is full, and the queues of this unit are not bound to
@@ -418,3 +484,11 @@ instances end in job done. It passes on seeds 1 and 2 on the RTL of commit
 c051410, as do abort_stop, abort_late, abort_start with two instances (at
 ``when=fetch`` and ``when=shown``) and abort_full with two instances on seed 1
 (verification plan, section 6.6).
+
+On the RTL of commit 553feda, abort_stale at ``at=load`` with one instance
+and a fixed B delay of 300 cycles (``+bdelay=300``) has 14 writes
+outstanding at the abort. It takes no AR or AW after the abort is shown and
+reaches abort done 310 cycles after the write of CTRL.ABORT, where the RTL of
+2dfac8a took three AW after it and 508 cycles. Five more such runs with B
+delays of 300 and 400 cycles on one, two and four instances pass with no AR
+or AW after the abort is shown.
