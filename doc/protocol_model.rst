@@ -181,10 +181,10 @@ started instance ends in job done or abort done.
 5.3 Results
 -----------
 
-``make model`` on commit 95ce6eb explores 226,334 states of this model with
-3,822,464 rule firings in 138 s of wall time and finds no error, on a machine
-at a load of about 27. The three cover properties are hit. The whole target,
-with the model of section 1, took 239 s. A first version of the stale-tag
+``make model`` on commit 9601fd6 explores 226,334 states of this model with
+3,822,464 rule firings in 104 s of wall time and finds no error, on a machine
+at a load of about 15. The three cover properties are hit. The whole target,
+with the model of section 1, took 179 s. A first version of the stale-tag
 model, which also kept flags for a job completed after an abort, explored
 679,466 states in 355 s when run alone and was cut down to stay within the
 five minutes that ``make model`` allows each model. The model before the

@@ -483,12 +483,14 @@ rule 1). The abort ends alone and is not shown on the sideband, and both
 instances end in job done. It passes on seeds 1 and 2 on the RTL of commit
 c051410, as do abort_stop, abort_late, abort_start with two instances (at
 ``when=fetch`` and ``when=shown``) and abort_full with two instances on seed 1
-(verification plan, section 6.6).
+(verification plan, section 6.6). On the RTL of commit a2c04b5 the same
+runs pass on seed 1, with the late starts of abort_late, abort_stop and
+abort_start at ``when=shown`` refused with ERR.TAG.
 
-On the RTL of commit 553feda, abort_stale at ``at=load`` with one instance
-and a fixed B delay of 300 cycles (``+bdelay=300``) has 14 writes
+On the RTL of commit a2c04b5, abort_stale at ``at=load`` with one instance
+and a fixed B delay of 300 cycles (``+bdelay=300``) has 15 writes
 outstanding at the abort. It takes no AR or AW after the abort is shown and
-reaches abort done 310 cycles after the write of CTRL.ABORT, where the RTL of
-2dfac8a took three AW after it and 508 cycles. Five more such runs with B
-delays of 300 and 400 cycles on one, two and four instances pass with no AR
-or AW after the abort is shown.
+reaches abort done 250 cycles after the write of CTRL.ABORT. The same run on
+the RTL of 2dfac8a took three AW after the abort was shown. Five more such
+runs with B delays of 300 and 400 cycles on one, two and four instances
+pass with no AR or AW after the abort is shown.

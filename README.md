@@ -109,7 +109,7 @@ are the customer's.
 | Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | missed: 2,670,072 counted quads in the 40 runs of the matrix (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency), 6 of them above 12 cycles (worst 73), all at the start of one tile in the two runs of seed 5 with four instances and the short latency; the four runs with states that fail the late test (`+late=1`) have 221,980 counted quads, worst 12 (RTL of ce56e31) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 180 to 204 cycles on seeds 1 to 10 with one, two and four instances, 319 to 359 with the last two tiles together (RTL of ce56e31) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
 | Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,477 to 1,501 cycles (resolved color 182 to 194) on seed 1 with one, two and four instances, limited by the store beats of the last tile (RTL of ce56e31) | `make top-full` (`frame_end` with `stores=all`) |
-| Clock | 533 MHz at the slow corner | met by every unit after synthesis, the thinnest qm_list_wr (+84.0 ps) and qm_axi_regs (+137.8 ps on 553feda). `qm_top` as a whole meets it at +81.3 ps on the unit and glue netlists of 85aca9d, from the abort flag of qm_axi_regs through the read grant to the render-fetch tag queue of qm_tile_sched (`doc/implementation.rst` section 6) | `make synth UNIT=...`, `make sta-top` |
+| Clock | 533 MHz at the slow corner | met by every unit after synthesis, the thinnest qm_list_wr (+84.0 ps) and qm_axi_regs (+137.8 ps on a2c04b5). `qm_top` as a whole meets it at +81.3 ps on the unit and glue netlists of 85aca9d, from the abort flag of qm_axi_regs through the read grant to the render-fetch tag queue of qm_tile_sched (`doc/implementation.rst` section 6) | `make synth UNIT=...`, `make sta-top` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency; 23.2 at the top level with four instances and 64 reads outstanding (`read_depth`) | `make test` (`axi_regs`), `make top-full` (`read_depth`) |
 | Render fetch alone at the top level, 200 cycles of read latency (reported beside) | none | 64 reads outstanding, all of the render-fetch class, and 32.0 bytes per clock in its best 256 cycles (the 8 KB bitmap read at render start), on seed 1 with one instance on 128x96 with and without descriptor loads and with four on 256x256 with loads | `make top-quick` (`read_depth`), `make top-full` (`read_depth`, also `fetch_only=1`) |
 
@@ -128,9 +128,9 @@ Other checks that were run:
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
-| Job start and abort, three instances started in any order and at any delay, aborts at any time, either of two tags for every job, starts under a stale tag refused, a driver that gives up on instances after an abort or a refused start: every job ends, a job after the last abort with no refused start completes | no error in 226,334 states, 138 s at a load of about 27 (95ce6eb) | `make model` (`dv/murphi/qm_start_abort.m`) |
+| Job start and abort, three instances started in any order and at any delay, aborts at any time, either of two tags for every job, starts under a stale tag refused, a driver that gives up on instances after an abort or a refused start: every job ends, a job after the last abort with no refused start completes | no error in 226,334 states, 104 s at a load of about 15 (9601fd6) | `make model` (`dv/murphi/qm_start_abort.m`) |
 | Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,816,487 cycles, 4,424 CPU s (RTL of ce56e31) | `make top-full` |
-| Driver that stops after an error: a four-instance job fails with instance 1 never started, the next job on instances 0 and 1 under another tag (`abort_stop`) | passes on the RTL of 553feda, instances 2 and 3 refused with ERR.TAG and the next job completed and matched against the model; on a copy of the tree that ignored the tag, before the stale-tag refusal, it hung (no handshake for 200,000 cycles) | `make top-full` |
+| Driver that stops after an error: a four-instance job fails with instance 1 never started, the next job on instances 0 and 1 under another tag (`abort_stop`) | passes on the RTL of a2c04b5, instances 2 and 3 refused with ERR.TAG and the next job completed and matched against the model; on a copy of the tree that ignored the tag, before the stale-tag refusal, it hung (no handshake for 200,000 cycles) | `make top-full` |
 | Register, status and interrupt rules of interface sections 11 and 12, and CTRL.ABORT to an instance of a two-instance job before its start (section 9.5 rule 1) (`regs`) | passes on seed 1 (RTL of ce56e31), and on seeds 1 and 2 on the RTL of c051410; both instances of the job end in job done and the abort is not shown on the sideband | `make top-full` |
 | Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
@@ -168,7 +168,7 @@ weakness found by a test or by reading. The failing tests are also listed in
   and a block cut from its unit gets the full port budgets on its cut
   boundary.
 - The timing margin after synthesis is thin in qm_list_wr (+84.0 ps).
-  qm_axi_regs gives +137.8 ps on 553feda (`make synth UNIT=qm_axi_regs`),
+  qm_axi_regs gives +137.8 ps on a2c04b5 (`make synth UNIT=qm_axi_regs`),
   from the bin read length through the read arbiter to its ready, and
   +64.3 ps on 2dfac8a in the same flow. `qm_top` as
   a whole gives +81.3 ps on the RTL of 85aca9d (`make sta-top`), on unplaced
@@ -215,10 +215,10 @@ weakness found by a test or by reading. The failing tests are also listed in
   the abort are answered inside qm_axi_regs with zero data. An address
   already presented is held until its handshake, so the bundle shows the
   abort at least one cycle after it drops `active`, and later while such an
-  address waits. On the RTL of 553feda, six `abort_stale` runs with a fixed
-  B delay of 300 or 400 cycles (`+bdelay=`), three of them with 14 or 15
-  writes outstanding at the abort, take no AR or AW after the abort is shown
-  and pass. On the RTL of 2dfac8a the one-instance run at `at=load` and 300
+  address waits. On the RTL of a2c04b5, six `abort_stale` runs with a fixed
+  B delay of 300 or 400 cycles (`+bdelay=`), three of them with 15 writes
+  outstanding at the abort, take no AR or AW after the abort is shown and
+  pass. On the RTL of 2dfac8a the one-instance run at `at=load` and 300
   cycles took three AW after it. Those runs are not in the suites, and no
   run of the suites aborts with writes outstanding.
 - D24S8 store priority: with every B response at a fixed 360 cycles, one
