@@ -634,8 +634,8 @@ A write of DESC_LO that would start a job with tag T is refused in either of
 the two cases below, because the instance cannot tell a new job from a late
 start of the aborted one.
 
-1. The bundle of another instance shows the owe bit of this instance under
-   tag T.
+1. The bundle of another instance shows any owe bit under tag T, for this
+   instance or for another one.
 2. The owe bits of this instance are nonzero and were noted under tag T,
    that is, it aborted a job with tag T in which some instances never took
    part.
@@ -672,13 +672,13 @@ under any tag from the first cycle after the last abort done.
 
 A driver may also stop starting the instances of a job once one of them has
 reported an abort, or after a refused start, and it may keep or change the
-tag from one job to the next. Software that sees ERR.TAG writes CTRL.ABORT to
-the instances of the job that it has already started, waits for their abort
-done, and starts the job again under a tag that differs from that of the
-aborted job. An instance that was started must be aborted in this way,
-because it waits at its first barrier for the instance that was refused, as
-it does for any instance that software never starts. No sequence of register
-writes then leaves an instance waiting forever.
+tag from one job to the next. The owe bits that make tag T stale stay on the
+bundle of the owing instance until it starts a job under another tag, and
+that instance refuses T itself by case 2, so every instance of a job under T
+is refused, in any order of the starts. Software that sees ERR.TAG starts the
+job again under a tag that differs from that of the aborted job. No sequence
+of register writes therefore leaves an instance waiting forever, except at a
+barrier of a job whose other instances software never starts.
 
 An aborting instance drops ``active`` in the second cycle of its abort. It
 shows ``abort`` from the cycle after, or later while an address it has
@@ -714,8 +714,8 @@ sideband and at the binning outputs.
    at once or ends in job done or abort done, and a job started on every
    instance after the last abort done with no error and no refused start
    completes. The same holds for a driver that gives up on instances after an
-   abort and keeps or changes the tag, when it aborts the started instances
-   of a job in which a start was refused.
+   abort and keeps or changes the tag. A job in which one start is refused
+   for its tag has every start refused.
 
 10 Numeric Definitions
 ======================

@@ -143,12 +143,12 @@ under a stale tag (interface section 9.5) is refused and leaves the instance
 idle with its bundle unchanged. Once an instance of the job has shown an
 abort or a start has been refused, software may also give up on any instance
 not yet started and never start it, as a driver does that stops after an
-error. After a refused start it aborts the instances of the job that it has
-already started. It can also abort any instance at any time, which stands
-for an error of a started job as well. An abort of an idle instance is not
-shown and does not release software from starting it. A calm rule ends
-errors and the aborts that software raises of its own accord for good. The
-aborts after a refused start stay possible after it.
+error. A refused start is not followed by any abort, so the model shows
+that no instance of a job with a refused start is left waiting. Software can
+also abort any instance at any time, which stands for an error of a started
+job as well. An abort of an idle instance is not shown and does not release
+software from starting it. A calm rule ends errors and the aborts that
+software raises of its own accord for good.
 
 5.2 Properties
 --------------
@@ -181,10 +181,12 @@ started instance ends in job done or abort done.
 5.3 Results
 -----------
 
-``make model`` on commit 9601fd6 explores 226,334 states of this model with
-3,822,464 rule firings in 104 s of wall time and finds no error, on a machine
-at a load of about 15. The three cover properties are hit. The whole target,
-with the model of section 1, took 179 s. A first version of the stale-tag
+The model, run as ``make model`` runs it, explores 206,524 states with
+3,482,404 rule firings in 71 s of wall time and finds no error, on a machine
+at a load of about 15. The three cover properties are hit. The version
+before, which refused a start only where this instance was owed and needed
+software to abort the started instances after a refusal, explored 226,334
+states in 104 s, and the whole target then took 179 s. A first version of the stale-tag
 model, which also kept flags for a job completed after an abort, explored
 679,466 states in 355 s when run alone and was cut down to stay within the
 five minutes that ``make model`` allows each model. The model before the
@@ -228,6 +230,11 @@ stale tag (the previous rule)                    without that invariant deadlock
                                                  starts instance 1, which aborts on the stale bit, and then
                                                  instance 0, which waits at its barrier
 tag not changed between jobs                     a job after the calm rule aborts on a stale owe bit
+start refused only where another instance owes   without an abort by software after a refusal, no job end:
+this instance (the previous rule)                instance 0 aborts a job that instance 2 never joined,
+                                                 the next job under the same tag starts instance 1, which
+                                                 is not owed and waits at its barrier for instance 0,
+                                                 which is refused
 ================================================ ============================================================
 
 The last version was the first one written. Its fault made the RTL hide the

@@ -272,8 +272,10 @@ started, so an owe bit left by a job that software gave up does not abort
 the start.
 
 A write of DESC_LO that would otherwise start a job is refused when its tag
-T is stale, that is when another instance shows the owe bit of this one with
-tag T, or when the owe register is nonzero and the tag register holds T.
+T is stale, that is when another instance shows any owe bit with tag T
+(``sb_owe_any``), or when the owe register is nonzero and the tag register
+holds T. Any owe bit refuses the start, not only one for this instance, so
+that every instance of such a job is refused and none waits for another.
 The check compares ``pwdata[6:3]`` with the four ``sb_tag`` fields and the
 tag register in the cycle of the write. A refused start sets ERR.TAG (bit
 10) and IRQ_STATUS.ERROR and changes no other register, so the job stays

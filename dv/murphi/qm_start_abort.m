@@ -10,8 +10,7 @@
 -- not yet started and never start them. Each job takes either of two tags,
 -- the same as the job before or the other one. A start under the tag of an
 -- aborted job that some instances never joined is refused, and software
--- then aborts the instances of the job it has started and gives up on the
--- rest. An abort of an instance without a job is not shown on the bundle.
+-- then gives up on the rest of the job without any abort. An abort of an instance without a job is not shown on the bundle.
 -- The calm rule ends errors and spontaneous software aborts for good, so the
 -- liveness property asks that every job can still end from every state
 -- without their help.
@@ -75,12 +74,14 @@ begin
   return false;
 end;
 
--- A start of instance i under tag t is refused when another instance owes
--- it under t, or when its own owe bits were noted under t
+-- A start of instance i under tag t is refused when another instance shows
+-- any owe bit under t, or when its own owe bits were noted under t
 function stale(i : inst_t; t : boolean) : boolean;
 begin
   for p : inst_t do
-    if p != i & shows_owe(p, i) & inst[p].tag = t then return true; endif;
+    for q : inst_t do
+      if p != i & shows_owe(p, q) & inst[p].tag = t then return true; endif;
+    endfor;
     if inst[i].pend[p] & inst[i].tag = t then return true; endif;
   endfor;
   return false;
@@ -278,15 +279,6 @@ ruleset i : inst_t do
   ==>
   begin
     handled[i] := true;
-  end;
-
-  -- CTRL.ABORT to the started instances once a start was refused
-  rule "abort after refusal"
-    refused & (inst[i].mode = START | inst[i].mode = WAIT)
-  ==>
-  begin
-    inst[i].mode := ABORT;
-    failed := true;
   end;
 
   -- CTRL.ABORT at any time, or an error of a started job

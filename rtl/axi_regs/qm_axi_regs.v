@@ -153,6 +153,7 @@ module qm_axi_regs (
     sb_abort,
     sb_active,
     sb_owed,
+    sb_owe_any,
     sb_tag,
     pi_ax_drop,
     pi_ax_drop_cause,
@@ -357,6 +358,7 @@ module qm_axi_regs (
   input wire [QM_INSTS-1:0] sb_abort;
   input wire [QM_INSTS-1:0] sb_active;
   input wire [QM_INSTS-1:0] sb_owed;
+  input wire [QM_INSTS-1:0] sb_owe_any;
   input wire [QM_INSTS*QM_JOB_TAG_W-1:0] sb_tag;
   input wire pi_ax_drop;
   input wire [QM_DROP_W-1:0] pi_ax_drop_cause;
@@ -597,8 +599,8 @@ module qm_axi_regs (
   wire job_fetching;
   wire abort_done;
   wire [39:7] desc_addr;
-  wire [ 2:0] desc_insts;
-  wire [ 3:0] desc_tag;
+  wire [2:0] desc_insts;
+  wire [3:0] desc_tag;
 
   qm_axi_regs_job u_job (
       .clk                 (clk),
@@ -622,6 +624,7 @@ module qm_axi_regs (
       .sb_abort            (sb_abort),
       .sb_active           (sb_active),
       .sb_owed             (sb_owed),
+      .sb_owe_any          (sb_owe_any),
       .sb_tag              (sb_tag),
       .all_units_idle      (all_units_idle),
       .rd_idle             (rd_idle),

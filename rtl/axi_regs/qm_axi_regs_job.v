@@ -24,6 +24,7 @@ module qm_axi_regs_job (
     sb_abort,
     sb_active,
     sb_owed,
+    sb_owe_any,
     sb_tag,
     all_units_idle,
     rd_idle,
@@ -107,6 +108,7 @@ module qm_axi_regs_job (
   input wire [QM_INSTS-1:0] sb_abort;
   input wire [QM_INSTS-1:0] sb_active;
   input wire [QM_INSTS-1:0] sb_owed;
+  input wire [QM_INSTS-1:0] sb_owe_any;
   input wire [QM_INSTS*QM_JOB_TAG_W-1:0] sb_tag;
   input wire all_units_idle;
   input wire rd_idle;
@@ -200,7 +202,7 @@ module qm_axi_regs_job (
 
   wire sw_abort = wr_ctrl && pwdata[0];
   wire start_remote;
-  reg insts_refused_q;
+  reg  insts_refused_q;
   assign remote_abort = ts_ax_abort || start_remote;
   wire abort_req = sw_abort || axi_err || ts_ax_oom || ts_ax_reserve || remote_abort || insts_refused_q;
 
@@ -284,7 +286,7 @@ module qm_axi_regs_job (
   // Only the abort of a started job goes on the sideband. An abort without a
   // job leaves the other instances and their owe bits alone, because such an
   // instance still has to be started for the job.
-  reg abort_shown_q;
+  reg  abort_shown_q;
   wire started = (state_q == J_DESC) || (state_q == J_STATE) || (state_q == J_RUN);
 
   always @(posedge clk or negedge rst_n) begin
@@ -513,14 +515,14 @@ module qm_axi_regs_job (
   // instance. Once the job has ended, the noted members are shown as owe bits
   // until the next start, so a member started under the same tag after the
   // abort has ended is refused.
-  reg [QM_INSTS-1:0] pend_q;
-  reg [QM_INSTS-1:0] start_seen_q;
-  reg [QM_INSTS-1:0] start_on;
-  reg [QM_INSTS-1:0] wr_on;
-  reg [QM_INSTS-1:0] tag_same;
-  reg [QM_INSTS-1:0] owed_wr_tag;
-  reg [         3:0] tag_q;
-  reg start_remote_q;
+  reg  [QM_INSTS-1:0] pend_q;
+  reg  [QM_INSTS-1:0] start_seen_q;
+  reg  [QM_INSTS-1:0] start_on;
+  reg  [QM_INSTS-1:0] wr_on;
+  reg  [QM_INSTS-1:0] tag_same;
+  reg  [QM_INSTS-1:0] owe_wr_tag;
+  reg  [         3:0] tag_q;
+  reg                 start_remote_q;
 
   wire [QM_INSTS-1:0] self_bit = {{(QM_INSTS - 1) {1'b0}}, 1'b1} << strap_inst;
 
@@ -529,7 +531,7 @@ module qm_axi_regs_job (
       start_on[k] = (k < cfg_insts_q);
       wr_on[k]    = (k < wr_insts);
       tag_same[k] = (sb_tag[4*k+:4] == tag_q);
-      owed_wr_tag[k] = sb_owed[k] && (sb_tag[4*k+:4] == wr_tag);
+      owe_wr_tag[k] = sb_owe_any[k] && (sb_tag[4*k+:4] == wr_tag);
     end
   end
 
@@ -558,9 +560,11 @@ module qm_axi_regs_job (
 
   // A start under the tag of an aborted job that some members never joined
   // cannot be told from a late start of that job, so it is refused. Either
-  // another instance still owes this one under the tag, or this instance's
-  // own owe bits were noted under it.
-  assign tag_stale = |(owed_wr_tag & ~self_bit) ||
+  // another instance shows any owe bit under the tag, or this instance's own
+  // owe bits were noted under it. Any owe bit, not only this instance's, so
+  // that every instance of such a job is refused and none waits at its first
+  // barrier for a refused one.
+  assign tag_stale = |(owe_wr_tag & ~self_bit) ||
       ((pend_q != {QM_INSTS{1'b0}}) && (tag_q == wr_tag));
 
   // A member that shows an abort or owes this instance aborts the start.

@@ -183,6 +183,7 @@ module qm_top (
   wire [           QM_INSTS-1:0] sb_abort;
   wire [           QM_INSTS-1:0] sb_active;
   wire [           QM_INSTS-1:0] sb_owed;
+  wire [           QM_INSTS-1:0] sb_owe_any;
   wire [         4*QM_INSTS-1:0] sb_tag;
 
   // Job progress, errors and idle
@@ -424,15 +425,15 @@ module qm_top (
   // ===========================================================================
   // Event counter sources
   // ===========================================================================
-  wire                  ev_tri;
+  wire ev_tri;
   wire [TILE_REF_W-1:0] ev_tile_ref;
-  wire                  ev_tile;
-  wire                  ev_tile_clear;
-  wire                  ev_tile_load;
-  wire                  ev_tile_store;
-  wire                  ev_quad;
-  wire                  ev_wait_shader;
-  wire                  ev_late_kill;
+  wire ev_tile;
+  wire ev_tile_clear;
+  wire ev_tile_load;
+  wire ev_tile_store;
+  wire ev_quad;
+  wire ev_wait_shader;
+  wire ev_late_kill;
 
   // Binning
   wire                  bw_lw_tri = (bw_lw_data[QM_BW_KIND_LSB+:QM_KIND_W] == QM_KIND_TRI) ||
@@ -502,6 +503,7 @@ module qm_top (
 
       wire [QM_INSTS-1:0] owe_field = sb_in[inst*QM_SB_W+QM_SB_OWE_LSB+:QM_INSTS];
       assign sb_owed[inst] = owe_field[strap_inst];
+      assign sb_owe_any[inst] = |owe_field;
       assign sb_tag[4*inst+:4] = sb_in[inst*QM_SB_W+QM_SB_TAG_LSB+:4];
     end
   endgenerate
@@ -654,6 +656,7 @@ module qm_top (
       .sb_abort            (sb_abort),
       .sb_active           (sb_active),
       .sb_owed             (sb_owed),
+      .sb_owe_any          (sb_owe_any),
       .sb_tag              (sb_tag),
       .ax_abort_shown      (ax_abort_shown),
       .ax_owe              (ax_owe),

@@ -925,6 +925,7 @@ int main(int argc, char** argv) {
   top->sb_abort = 0;
   top->sb_active = 0;
   top->sb_owed = 0;
+  top->sb_owe_any = 0;
   top->sb_tag = 0;
   top->pi_ax_drop = 0;
   top->pi_ax_drop_cause = 0;
@@ -1348,9 +1349,11 @@ int main(int argc, char** argv) {
       start_job(DESC_BASE);
       top->sb_tag = (uint16_t)job_tag;
       top->sb_owed = 0x1;
+      top->sb_owe_any = 0x1;
       for (int i = 0; i < 3000 && !top->ax_abort; i++) tick();
       CHECK(top->ax_abort, "owe bit after job start not taken");
       top->sb_owed = 0;
+      top->sb_owe_any = 0;
       while (top->ax_abort) tick();
       tick();
       CHECK(job_starts == starts, "job started with an owe bit");
@@ -1389,12 +1392,14 @@ int main(int argc, char** argv) {
       starts = job_starts;
       int aborts_before = aborts;
       top->sb_owed = 0x1;
+      top->sb_owe_any = 0x1;
       top->sb_tag = 0x0005;
       start_job_tag(DESC_BASE, 6);
       CHECK((rd(QM_REG_DESC_LO) & QM_DESC_LO_TAG_MASK) == (6u << QM_DESC_LO_TAG_SHIFT), "DESC_LO.TAG read back");
       for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
       CHECK(job_starts == starts + 1 && aborts == aborts_before, "start aborted by an owe bit of another tag");
       top->sb_owed = 0;
+      top->sb_owe_any = 0;
       wr(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
       while (top->ax_abort) tick();
       tick();
@@ -1415,8 +1420,14 @@ int main(int argc, char** argv) {
       // Another instance owing this one under the tag of the start refuses
       // it, and the start under the next tag is taken
       top->sb_owed = 0x1;
+      top->sb_owe_any = 0x1;
       top->sb_tag = 0x0009;
       refused_start_check(9, 0x0);
+
+      // An owe bit for another instance under the tag refuses it too
+      top->sb_owed = 0;
+      refused_start_check(9, 0x0);
+      top->sb_owed = 0x1;
       st_next = 0;
       starts = job_starts;
       aborts_before = aborts;
@@ -1424,6 +1435,7 @@ int main(int argc, char** argv) {
       for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
       CHECK(job_starts == starts + 1 && aborts == aborts_before, "start under a new tag beside an owe bit not taken");
       top->sb_owed = 0;
+      top->sb_owe_any = 0;
       top->sb_tag = 0;
       wr(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
       while (top->ax_abort) tick();

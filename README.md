@@ -128,7 +128,7 @@ Other checks that were run:
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
-| Job start and abort, three instances started in any order and at any delay, aborts at any time, either of two tags for every job, starts under a stale tag refused, a driver that gives up on instances after an abort or a refused start: every job ends, a job after the last abort with no refused start completes | no error in 226,334 states, 104 s at a load of about 15 (9601fd6) | `make model` (`dv/murphi/qm_start_abort.m`) |
+| Job start and abort, three instances started in any order and at any delay, aborts at any time, either of two tags for every job, starts under a stale tag refused, a driver that gives up on instances after an abort or a refused start, with no abort after a refusal: every job ends, a job after the last abort with no refused start completes | no error in 206,524 states, 71 s at a load of about 15 | `make model` (`dv/murphi/qm_start_abort.m`) |
 | Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,816,487 cycles, 4,424 CPU s (RTL of ce56e31) | `make top-full` |
 | Driver that stops after an error: a four-instance job fails with instance 1 never started, the next job on instances 0 and 1 under another tag (`abort_stop`) | passes on the RTL of a2c04b5, instances 2 and 3 refused with ERR.TAG and the next job completed and matched against the model; on a copy of the tree that ignored the tag, before the stale-tag refusal, it hung (no handshake for 200,000 cycles) | `make top-full` |
 | Register, status and interrupt rules of interface sections 11 and 12, and CTRL.ABORT to an instance of a two-instance job before its start (section 9.5 rule 1) (`regs`) | passes on seed 1 (RTL of ce56e31), and on seeds 1 and 2 on the RTL of c051410; both instances of the job end in job done and the abort is not shown on the sideband | `make top-full` |
@@ -255,18 +255,14 @@ weakness found by a test or by reading. The failing tests are also listed in
   about twice the CPU time. The lanes also add about 17% of CPU time,
   because more processes than processors share the two cores.
 - A start under the tag of an aborted job that some instances never
-  joined is refused with ERR.TAG (interface section 9.5). The instances of
-  that job already started are not told and wait at their first barrier, so
-  software that sees ERR.TAG must abort them and start the job again under
-  another tag. `abort_late`, `abort_stop` and `abort_start` with
+  joined is refused with ERR.TAG (interface section 9.5), on every instance
+  of the job, because any owe bit under the tag refuses it. `abort_late`, `abort_stop` and `abort_start` with
   `when=shown` now expect their late starts to be refused. The start and
   abort model (`dv/murphi/qm_start_abort.m`) runs three instances and two
   tags in `make model`, and four instances have no result. The model reacts
   to an abort in one step, so the RTL's margin (an abort shown at least four
   cycles against a three-cycle reaction) and the cycles between the drop of
-  `active` and the abort on the bundle are checked by simulation only. No
-  top-level test aborts the started instances of a job after a refused
-  start.
+  `active` and the abort on the bundle are checked by simulation only.
 - On sparse frames (one or two triangles per tile) the tile gap is not yet
   within 16 cycles at every boundary. In the sparse case of the qm_tile_sched
   unit test (8192x8192, one instance, DRAM latency of 20 to 250 cycles), 10,
