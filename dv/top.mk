@@ -55,7 +55,8 @@ QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                +test=frame_end+insts=1 +test=frame_end+insts=1+shape=last2 \
                +test=blend_latency+format=rgba8 +test=blend_latency+format=rgba16f \
                +test=counters+insts=2 \
-               +test=read_depth+target=128x96
+               +test=read_depth+target=128x96 \
+               +test=abort_writes+insts=1+at=prim +test=stale_tag
 
 # Measurement matrices: seeds, instances, formats and shader latency. The
 # runs with +late=1 add states that fail the late test.
@@ -79,6 +80,14 @@ SWEEP_RUNS   = $(foreach s,1 2 3 4 5 6 7 8,$(foreach n,1 2 4,+test=reset_sweep+i
 STALE_AT     = fetch load desc fetch load desc
 STALE_RUNS   = $(foreach s,1 2 3 4 5 6,$(foreach n,1 4,+test=abort_stale+insts=$(n)+at=$(word $(s),$(STALE_AT))$(if \
                $(filter 4+1 4+3 4+5,$(n)+$(s)),+scope=one)+seed=$(s)))
+
+# Software abort with the writes of one kind outstanding at a fixed B delay
+# of 200 to 400 cycles by seed. On four instances the odd seeds abort one
+# instance alone.
+WRITES_AT    = store bin prim
+WRITES_RUNS  = $(foreach a,$(WRITES_AT),$(foreach s,1 2 3 4 5 6,$(foreach n,1 4,+test=abort_writes+insts=$(n)+at=$(a)$(if \
+               $(filter 4+1 4+3 4+5,$(n)+$(s)),+scope=one)+seed=$(s))))
+STALE_TAG_RUNS = $(foreach s,1 2 3 4,+test=stale_tag+seed=$(s))
 
 # Ten seeds of each instance count, in the default memory and shader modes,
 # with a fixed read latency of 200, with 50% backpressure and with reverse
@@ -113,6 +122,7 @@ FULL_LIST   := $(FULL_RANDOM) \
                +test=abort_stop \
                +test=bad_tag +test=binner_rate +test=tile_gap+insts=1 \
                +test=regs +test=regs_capture +test=regs_capture+seed=2 +test=abort_fetch $(STALE_RUNS) \
+               $(WRITES_RUNS) $(STALE_TAG_RUNS) \
                $(FRAME_RUNS) $(BLEND_RUNS) $(COUNTER_RUNS) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) $(SCENE_SEEDS) \
                $(foreach s,1 2 3,+test=store_fair+seed=$(s)) \

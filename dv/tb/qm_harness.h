@@ -27,6 +27,9 @@
 
 namespace qm {
 
+template <class Top> class AbortWrites;
+template <class Top> class StaleTag;
+
 // -----------------------------------------------------------------------------
 // Sideband fields
 // -----------------------------------------------------------------------------
@@ -65,6 +68,9 @@ struct HarnessKnobs {
   int           stale_at      = -1;       // abort_stale: read class outstanding at the abort (StaleAt), -1 none
   bool          stale_one     = false;    // abort_stale: CTRL.ABORT to one instance, not to all
   bool          stale_open    = false;    // abort_stale: abort only while an input has not ended
+  int           writes_at     = -1;       // abort_writes: write kind outstanding at the abort (WritesAt), -1 none
+  bool          writes_one    = false;    // abort_writes: CTRL.ABORT to one instance, not to all
+  bool          stale_tag     = false;    // stale_tag: starts under the tag of a job that still owes
 };
 
 // Read activity at which abort_stale writes CTRL.ABORT: the descriptor and
@@ -184,6 +190,8 @@ class Harness {
   bool run() {
     if (knobs_.sweep_at >= 0) return run_reset_sweep();
     if (knobs_.stale_at >= 0) return run_abort_stale();
+    if (knobs_.writes_at >= 0) return AbortWrites<Top>(*this).run();
+    if (knobs_.stale_tag) return StaleTag<Top>(*this).run();
     if (knobs_.reset_after) {
       prepare(true);
       start(true);
@@ -225,6 +233,9 @@ class Harness {
   const Job &job() const { return job_; }
 
  private:
+  friend class AbortWrites<Top>;
+  friend class StaleTag<Top>;
+
   // ---------------------------------------------------------------------------
   // Abort at job start
   // ---------------------------------------------------------------------------

@@ -11,6 +11,7 @@
 
 #include <unistd.h>
 
+#include "qm_abort_writes.h"
 #include "qm_cover_probe.h"
 #include "qm_directed.h"
 #include "qm_harness.h"
@@ -20,6 +21,7 @@
 #include "qm_regs_audit.h"
 #include "qm_scene_gen.h"
 #include "qm_sparse.h"
+#include "qm_stale_tag.h"
 #include "qm_store_fair.h"
 
 #ifdef QM_TB_MOCK
@@ -420,13 +422,18 @@ int main(int argc, char **argv) {
       return 1;
     }
     knobs.sweep_one = plusarg(argc, argv, "scope", "all") == "one";
-    job = random_scene(seed, insts, 300, 128, 96, format_code);
+
+    // A partial render needs a stop while no instance has ended. At a
+    // partial render every binner gets about 150 triangles and, with two or
+    // four, a stop after 8 primitive blocks.
+    bool partial = knobs.sweep_at == kAtPartial;
+    job = random_scene(seed, insts, partial ? 150 * std::max(insts, 2) : 300, 128, 96, format_code);
     job.desc.flags = kFlagStoreColor | kFlagStoreSamp | kFlagStoreZs | kFlagColorLoad | kFlagZsLoad;
-    if (seed % 2 == 0 || knobs.sweep_at == kAtPartial) {
+    if (seed % 2 == 0 || partial) {
       knobs.layout.ring_size = 128;
       knobs.layout.list_wm = 100;
       knobs.layout.prim_blocks = 256;
-      knobs.layout.prim_wm = 240;
+      knobs.layout.prim_wm = partial && insts > 1 ? 248 : 240;
     }
     knobs.dram.b_delay_max = 200;
   } else if (test == "abort_stale") {
@@ -456,6 +463,25 @@ int main(int argc, char **argv) {
       knobs.layout.prim_wm = 240;
       knobs.stale_open = true;
     }
+  } else if (test == "abort_writes") {
+    // Fixed B delay of 200 to 400 cycles by seed, unless +bdelay is given,
+    // so the writes outstanding at the abort are answered after it
+    std::string at = plusarg(argc, argv, "at", "store");
+    knobs.writes_at = -1;
+    for (int a = 0; a < kWritesCount; a++)
+      if (at == writes_name(a)) knobs.writes_at = a;
+    if (knobs.writes_at < 0) {
+      std::printf("FAIL qm_top: unknown abort point %s\n", at.c_str());
+      return 1;
+    }
+    knobs.writes_one = plusarg(argc, argv, "scope", "all") == "one";
+    job = random_scene(seed, insts, 300, 128, 96, format_code);
+    if (knobs.writes_at == kWritesStore) job.desc.flags |= kFlagStoreSamp | kFlagStoreZs;
+    if (!b_delay) knobs.dram.b_delay_min = knobs.dram.b_delay_max = 200 + 40 * (uint32_t)((seed + 5) % 6);
+  } else if (test == "stale_tag") {
+    insts = 4;
+    job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
+    knobs.stale_tag = true;
   } else if (test == "axi_error") {
     // Class 2 needs a color load, class 3 a tail cache that evicts. Each
     // binner of class 3 takes 400 triangles, so instance 0 re-misses too.
