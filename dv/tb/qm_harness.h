@@ -1192,6 +1192,11 @@ class Harness {
     uint64_t phase_shown = shown_first < 0 ? 0 : wide_get(tops_[shown_first]->sb_out, kSbPhase, 2);
     int rises = 0, ended = 0;
     for (int i = 0; i < n; i++) ended += wide_get(tops_[i]->sb_out, kSbEnded, 1) != 0;
+
+    // Every bundle is looked at for abort first, because an instance of a
+    // lower number can take a triangle in the cycle a higher one shows it
+    for (int i = 0; i < n; i++)
+      if (wide_get(tops_[i]->sb_out, kSbAbort, 1)) abort_seen_ = true;
     for (int i = 0; i < n; i++) {
       const Top &top = *tops_[i];
       bool shows_active = wide_get(top.sb_out, kSbActive, 1) != 0;
@@ -1238,7 +1243,6 @@ class Harness {
       // An accepted triangle lies below the window limit unless a cut is in
       // force. From the first bundle showing abort the limit falls while the
       // others still take triangles up to three cycles, so no check applies.
-      if (wide_get(top.sb_out, kSbAbort, 1)) abort_seen_ = true;
       uint32_t cutp = (uint32_t)wide_get(top.sb_out, kSbCutp, 32);
       if (shows_active && cutp > cutp_seen_[i] && cycle_ > last_stop_cycle_ + 8 && !abort_seen_)
         window_checks_.push_back({cutp - 1, i});
