@@ -84,7 +84,13 @@ The findings of the first review are listed below.
        instances only.
        Top-level ``abort_stale`` covers the outstanding-read part of an
        abort (reads of 200 to 400 cycles outstanding), not quads at the
-       shader.
+       shader. Top-level ``abort_writes`` covers the outstanding-write part,
+       with tile stores, primitive blocks or other binning writes outstanding
+       at B delays of 200 to 400 cycles. It requires that no AW or AR
+       handshake takes place from the first cycle in which the instance shows
+       ``abort``, and that no AXI valid follows abort done. It fails on the
+       RTL of 2dfac8a, where an instance still takes the AW handshakes of
+       bursts it had queued after that cycle (verification section 6.10).
    * - 4
      - A HiZ block rejects a visible primitive because an earlier primitive's
        write has not reached the depth buffer yet (ALWAYS then LESS, LESS then
@@ -346,3 +352,9 @@ after them by reading (22), are listed below.
        remains.
      - ``make model`` (found by it, with a driver that gives up after an
        abort), ``dv/unit/axi_regs``, top-level ``abort_stop`` (top-full).
+       Top-level ``stale_tag`` starts a job under the tag of an aborted job
+       that still owes instances, and requires every such start to be
+       refused with ERR.TAG and no change on the sideband. It then requires
+       the job to complete under a new tag, and a job whose every instance
+       was started and aborted to leave no owe bit. It fails on the RTL of
+       2dfac8a, where no such start is refused (verification section 6.10).

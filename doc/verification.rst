@@ -413,8 +413,12 @@ blend_latency       500 triangles on 128x96, 32 states, shader latency 20 to 40
 slot_wait           one instance, 400 small triangles on 256x64, shader latency 20 to 4,000,
                     returns that wait for a color slot required
 reset_mid           ``rst_n`` asserted with AXI writes outstanding, then the job again
-reset_sweep         600 triangles on 192x128 with color and D24S8 loads and every store,
-                    small rings on even seeds and with ``+at=partial``. A first pass of
+reset_sweep         300 triangles on 128x96 with color and D24S8 loads and every store,
+                    small rings on even seeds and with ``+at=partial``. With
+                    ``+at=partial`` the scene holds 150 triangles per instance (at
+                    least 300), and with two or four instances the primitive
+                    watermark stops binning after 8 blocks, so that the first pass
+                    takes a partial render before any instance has ended. A first pass of
                     the job records its activities, and ``rst_n`` is then asserted in a
                     second pass at a cycle drawn among those of the activity named by
                     ``+at`` and held for 1 to 64 cycles. The first APB access and the
@@ -499,6 +503,30 @@ read_depth          color and D24S8 loads, a fixed read latency of 200 cycles, A
                     reports the read bandwidth over the job and in its best 1,000
                     cycles, and the render-fetch bandwidth in its best 256 cycles.
                     ``+fetch_only=1`` leaves the descriptor loads out
+abort_writes        CTRL.ABORT to every instance, or with ``+scope=one`` to one drawn
+                    instance, in the first cycle from a drawn one that has at least half
+                    the peak writes of one kind outstanding: tile stores (``+at=store``,
+                    with sample and D24S8 stores), primitive blocks (``prim``) or the
+                    other binning writes (``bin``). Every B response takes a fixed 200
+                    to 400 cycles by seed (section 6.10). From the first cycle in which
+                    an instance's bundle shows ``abort`` (cycle A) no AW or AR handshake
+                    may take place on its port, and W beats may go only to bursts
+                    accepted before A. At abort done no burst or W beat may be
+                    outstanding and the input must be drained to TLAST, and no AXI
+                    valid may follow until the same job starts again, 200 cycles after
+                    the longest B delay. The run fails when no write of the named kind
+                    is outstanding at A, and the next job must match the model
+stale_tag           four instances. A job under tag 5 is started on instance 0 alone and
+                    aborted by CTRL.ABORT, so that instance 0 owes instances 1 to 3. The
+                    same job and tag are then started on all four, instance 0 first on
+                    odd seeds and last on even ones, with IRQ_ENABLE.ERROR set. Every
+                    start must be refused with ERR.TAG, IRQ_STATUS at ERROR alone,
+                    ``irq`` high and STATUS unchanged, and for 4,000 cycles no bundle
+                    may change, no AXI valid may rise and no triangle beat may be taken.
+                    The job then runs under tag 6 in the same order and must match the
+                    model. Last, a job under tag 9 is started on all four and aborted
+                    once every bundle shows ``active``. No owe bit may be left, and the
+                    same job under tag 9 must then be accepted and match the model
 =================== ========================================================================
 
 The failing bursts of axi_error are listed below. Each is a range of instance
@@ -543,7 +571,8 @@ top-quick   CI       random with 1,500 triangles on 384x384 for one, two and fou
                      abort_late, slot_wait, binner_rate, tile_gap and frame_end with
                      one (also with the last two tiles together), sparse with four,
                      blend_latency at RGBA8 and RGBA16F, counters with two instances,
-                     read_depth with one instance on 128x96
+                     read_depth with one instance on 128x96, abort_writes with one
+                     instance at ``prim`` and stale_tag
 top-full    outside  the large random scene on seeds 1 to 10 for one, two and four
                      instances in each of four modes (default, ``+latency=200``,
                      ``+backpressure=0.5``, ``+order=reverse``), 120 runs, the same
@@ -556,7 +585,8 @@ top-full    outside  the large random scene on seeds 1 to 10 for one, two and fo
                      partial_marker, partial_sync, axi_error and abort_full with four,
                      abort_start in both modes, abort_late, abort_stop, watertight_blend,
                      reset_mid, reset_sweep in 24 runs, regs, regs_capture on seeds 1
-                     and 2, abort_fetch, abort_stale in 12 runs),
+                     and 2, abort_fetch, abort_stale in 12 runs, abort_writes in 36
+                     runs, stale_tag on seeds 1 to 4),
                      every scene, hiz_less_greater and untouched_stored also on seeds 2
                      and 3 and hiz_less_greater with ``+shader_max=40`` on seeds 1 to 3,
                      store_fair on seeds 1 to 3, sparse with one and four instances,
@@ -1873,6 +1903,50 @@ three cycles after that cycle, which section 12.5 allows as it now reads.
 These runs were made on the reset window of the harness before it was
 counted from cycle R, and were not run again after that change.
 
+The scene of ``+at=partial`` became too short for four instances when the
+binner rate doubled. Each of the four binners took 63 to 89 triangles, and on
+seed 7 both stops were raised after another instance had ended its stream, so
+the first pass took no partial render and the run failed. The scene now
+holds 150 triangles per instance (at least 300), and with two or four
+instances the primitive watermark is 248 of 256 blocks, so a binner raises
+its stop after 8 blocks. The runs at ``partial`` are listed below
+(section 6.10 gives how they were made). First pass gives the cycles of the
+first pass with a partial render and all its cycles, and Barriers and Cuts
+the binning barriers passed and the cuts taken in the second pass before the
+reset. The runs with one instance, whose scene did not change, were made
+after the rebase of section 6.10 on the RTL of a400c8b, and the others on the
+RTL of 2dfac8a. Every run took a partial render in its first pass and
+passed.
+
+=================================== ====== ===== ================== ======== ====
+Run                                 Result CPU s First pass         Barriers Cuts
+=================================== ====== ===== ================== ======== ====
+insts=1 at=partial seed=1           pass   109   235,275 of 327,806 2        2
+insts=2 at=partial seed=1           pass   152   132,140 of 184,610 3        3
+insts=4 at=partial seed=1           pass   224   100,641 of 144,847 3        3
+insts=1 at=partial seed=2           pass   70    122,658 of 192,012 2        2
+insts=2 at=partial seed=2           pass   85    81,306 of 119,576  2        2
+insts=4 at=partial seed=2           pass   164   86,867 of 117,827  2        2
+insts=1 at=partial seed=3           pass   121   238,292 of 330,621 3        3
+insts=2 at=partial seed=3           pass   128   133,365 of 185,944 2        2
+insts=4 at=partial seed=3           pass   227   104,788 of 151,378 3        3
+insts=1 at=partial seed=4           pass   92    178,427 of 248,969 3        3
+insts=2 at=partial seed=4           pass   110   104,225 of 144,212 3        3
+insts=4 at=partial seed=4           pass   168   117,659 of 149,610 1        1
+insts=1 at=partial seed=5           pass   128   239,102 of 331,052 3        3
+insts=2 at=partial seed=5           pass   109   89,164 of 145,323  2        2
+insts=4 at=partial seed=5           pass   228   118,408 of 160,220 2        2
+insts=1 at=partial seed=6           pass   70    117,880 of 185,032 2        2
+insts=2 at=partial seed=6           pass   78    66,381 of 105,052  2        2
+insts=4 at=partial seed=6           pass   113   53,595 of 85,066   1        1
+insts=1 at=partial seed=7           pass   138   239,560 of 331,716 3        3
+insts=2 at=partial seed=7           pass   121   94,111 of 147,545  2        2
+insts=4 at=partial scope=one seed=7 pass   225   106,351 of 149,313 2        2
+insts=1 at=partial seed=8           pass   125   229,133 of 297,439 3        3
+insts=2 at=partial seed=8           pass   91    83,973 of 132,072  1        1
+insts=4 at=partial seed=8           pass   198   123,731 of 159,112 1        1
+=================================== ====== ===== ================== ======== ====
+
 6.8 Abort with late read responses
 ----------------------------------
 
@@ -2008,6 +2082,115 @@ in the sparse case of the qm_tile_sched unit test. Only seed 1 was run.
 sparse with four instances adds about 100 CPU seconds to top-quick, and
 top-quick as a whole was not run on this testbench.
 
+6.10 Abort with writes outstanding and stale tags
+-------------------------------------------------
+
+abort_writes aborts a job while writes of one kind are outstanding, with
+every B response delayed by a fixed 200 to 400 cycles, so that those
+responses arrive after the abort (section 6.2 gives the checks). The rule it
+checks is to be written into section 11.3 of the interface specification.
+From cycle A, the first cycle in which the instance's bundle shows
+``abort``, no AW or AR handshake may take place on the instance's port until
+the next job start. The W beats of bursts accepted before A are still sent,
+every outstanding R and B response is taken before STATUS.ABORT_DONE is set,
+and no AXI valid is asserted from abort done until the next job start. The
+testbench takes abort done as the cycle in which ``irq`` rises, one cycle
+after STATUS.ABORT_DONE, so a response taken in the cycle between the two
+is not caught.
+
+stale_tag checks the rule for a start under a stale tag, which is to replace
+the last paragraphs of section 9.5 of the interface specification. A DESC_LO
+write that would start a job with tag T is refused when another instance's
+bundle shows this instance's owe bit under T, or when this instance's own
+owe bits are nonzero and were noted under T. A refused start sets ERR.TAG
+(bit 10 of ERR, W1C) and IRQ_STATUS.ERROR, leaves STATUS.BUSY low, sets
+neither STATUS.ABORT_DONE nor IRQ_STATUS.ABORT, and changes nothing on the
+sideband. The register header does not name ERR.TAG yet, so the test takes
+bit 10 itself. An instance that starts under the stale tag is aborted by
+CTRL.ABORT before the next step, so that the later steps still run on idle
+instances with drained inputs.
+
+The runs below were made on the RTL of 2dfac8a, each on its own with a copy
+of the simulator of ``make top-build`` (checkers bound), two at a time at a
+load of about 20 on eight cores. The testbench was that of e30a069, built
+before the rebase that added the store_fair and sparse tests. The later
+reset_sweep runs used that of 8008d11, which only stops the window check in
+the cycle in which a bundle of a higher instance first shows ``abort``. That
+check had reported a triangle of instance 0 in insts=4 at=prim scope=one
+seed=1. CPU s is user plus system time. The
+abort_writes runs are listed below. Writes counts the writes of the named
+kind outstanding at cycle A over all instances, AW and W the AW handshakes
+and W beats after A beyond the bursts accepted before it, and Done the
+cycles from the CTRL.ABORT write to abort done.
+
+================================= ====== ===== ======= ====== == == =========
+Run                               Result CPU s B delay Writes AW W  Done
+================================= ====== ===== ======= ====== == == =========
+insts=1 at=store seed=1           fail   41    200     14     4  16 1,324
+insts=4 at=store scope=one seed=1 fail   69    200     30     8  32 10-327
+insts=1 at=store seed=2           fail   53    240     15     6  12 288
+insts=4 at=store seed=2           fail   74    240     43     15 38 273-1,979
+insts=1 at=bin seed=1             pass   32    200     13     0  0  90
+insts=4 at=bin scope=one seed=1   fail   51    200     55     4  16 155-222
+insts=1 at=bin seed=2             fail   36    240     14     2  8  261
+insts=4 at=bin seed=2             fail   57    240     60     12 48 306-375
+insts=1 at=prim seed=1            pass   32    200     15     0  0  107
+insts=4 at=prim scope=one seed=1  fail   52    200     29     4  16 211-225
+insts=1 at=prim seed=2            pass   37    240     11     0  0  219
+insts=4 at=prim seed=2            fail   55    240     30     2  8  247-258
+================================= ====== ===== ======= ====== == == =========
+
+Every run on four instances and three of the six on one instance failed,
+all on the same fault. The instance still takes the AW handshakes of bursts
+it had queued, tile stores (ID 5) at ``store`` and binning writes (ID 4) at
+``bin`` and ``prim``, from cycle A itself to 116 cycles after it, and then
+sends their W beats. The named kind was outstanding at A in every run. No run
+showed an AR handshake after A, a burst or W beat outstanding at abort done,
+or an AXI valid after abort done, and in every run the next job matched the
+model. The 24 runs on seeds 3 to 6 were not run.
+
+The stale_tag runs are listed below.
+
+==== ======= ====== ===== ===========================================================
+Seed Order   Result CPU s After the starts under the stale tag
+==== ======= ====== ===== ===========================================================
+1    0 first fail   45    all four started the job, STATUS 0x31, ERR 0
+2    0 last  fail   56    all four aborted, ERR.REMOTE, STATUS at ABORT_DONE
+3    0 first fail   46    all four started the job, STATUS 0x31, ERR 0
+4    0 last  fail   43    all four aborted, ERR.REMOTE, STATUS at ABORT_DONE
+==== ======= ====== ===== ===========================================================
+
+In no run was a start refused or ERR.TAG set. With instance 0 started
+first, every instance started the job under tag 5 and was then aborted by
+software. With instance 0 last, instances 1 to 3 aborted on the owe bit of
+instance 0, as the earlier rule of section 9.5 had it, and instance 0
+aborted with them. The job under tag 6 then completed on all four and
+matched the model in every run. The job whose every instance was started
+and aborted left no owe bit, and the next job under its tag was accepted
+and matched the model.
+
+Every run also reported a second fault, which the tag rule does not touch.
+In the first cycle in which an instance shows ``active`` in a job that
+follows a completed job, its bundle still holds the ``winp`` and ``cutp`` of
+the previous job (``winp`` 622 and ``cutp`` 606 on instance 3 of seed 1),
+and both fall to 0 in the next cycle. The window limit of the other
+instances is too high for that cycle, and on seed 4 instances 0 and 1
+accepted triangles 90 and 85 while the limit formed from the bundles was
+75. Section 9.2 of the interface specification relies on ``winp`` never
+falling within a job, so that the delayed limit is never above the exact
+one. A job that follows an aborted job did not show the old values in
+these runs. Both tests are listed in ``dv/known_failures.txt``.
+
+abort_stale with four instances at ``load`` on seed 2, abort_stop and regs
+passed on the testbench of e30a069. After the rebase onto a400c8b, whose RTL
+has non-ANSI port declarations, the simulator was built again with the
+testbench of 8008d11. stale_tag on seeds 1 and 2, abort_writes insts=1
+at=store seed=1 and insts=4 at=prim scope=one seed=1, reset_sweep insts=4
+at=partial scope=one seed=7, abort_stale insts=4 at=load seed=2, abort_stop
+and regs were run again on it. The stale_tag and abort_writes runs reported
+the same errors as before, apart from the window report at the abort that
+8008d11 removes, and the other runs passed.
+
 7 Corner Cases
 ==============
 
@@ -2027,6 +2210,9 @@ parameter buffer exhausted in mid-draw         partial with one, two and four in
 AXI error response in every traffic class      axi_error with ``+class`` 0 to 5
 abort with the scoreboard full                 abort_full
 abort with read responses still to come        abort_stale
+abort with write responses still to come       abort_writes
+job start under the tag of an aborted job that stale_tag
+still owes instances
 instance started after another's abort has     abort_late
 ended
 driver that stops after an error, next job on  abort_stop
@@ -2059,7 +2245,9 @@ Row Case                                                          Test
                                                                   (256 quads out, some returned), axi_error
                                                                   (shader latency 1,000 to 2,000), each
                                                                   with the job again at once, abort_stale
-                                                                  (reads of 200 to 400 cycles due)
+                                                                  (reads of 200 to 400 cycles due),
+                                                                  abort_writes (writes of 200 to 400
+                                                                  cycles due)
 4   HiZ with ALWAYS then LESS, LESS then GREATER, stencil         raster and zs unit tests, depth_order
     depth-fail back to back                                       and hiz_less_greater scenes, random
                                                                   states
@@ -2094,7 +2282,8 @@ Row Case                                                          Test
 22  instance started after another instance's abort has ended     ``make model`` (``qm_start_abort.m``),
                                                                   axi_regs unit test, abort_late
 23  driver that stops after an error, stale owe bit at the next   ``make model`` (``qm_start_abort.m``),
-    job start                                                     axi_regs unit test, abort_stop
+    job start                                                     axi_regs unit test, abort_stop,
+                                                                  stale_tag
 --  stop raised by every instance in one cycle                    partial_sync
 --  three and more partial renders in one frame                   partial, partial_marker, partial_sync,
                                                                   partial_8k
