@@ -1193,10 +1193,13 @@ class Harness {
     int rises = 0, ended = 0;
     for (int i = 0; i < n; i++) ended += wide_get(tops_[i]->sb_out, kSbEnded, 1) != 0;
 
-    // Every bundle is looked at for abort first, because an instance of a
-    // lower number can take a triangle in the cycle a higher one shows it
-    for (int i = 0; i < n; i++)
-      if (wide_get(tops_[i]->sb_out, kSbAbort, 1)) abort_seen_ = true;
+    // The window rule ends in the first cycle in which a bundle shows abort
+    // or drops active, which an aborting instance does a cycle or more
+    // earlier. A lower instance can take a triangle in that cycle, so every
+    // bundle is looked at first.
+    for (int i = 0; i < n && i < kMaxInstances; i++)
+      if (wide_get(tops_[i]->sb_out, kSbAbort, 1) || (was_active_[i] && !wide_get(tops_[i]->sb_out, kSbActive, 1)))
+        abort_seen_ = true;
     for (int i = 0; i < n; i++) {
       const Top &top = *tops_[i];
       bool shows_active = wide_get(top.sb_out, kSbActive, 1) != 0;

@@ -13,12 +13,7 @@
 
 namespace qm {
 
-// The register header does not name ERR.TAG yet, so its bit is given here
-#ifdef QM_ERR_TAG_MASK
 constexpr uint32_t kErrTag = QM_ERR_TAG_MASK;
-#else
-constexpr uint32_t kErrTag = 1u << 10;
-#endif
 
 template <class Top>
 class StaleTag {
