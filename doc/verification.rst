@@ -2088,27 +2088,24 @@ top-quick as a whole was not run on this testbench.
 abort_writes aborts a job while writes of one kind are outstanding, with
 every B response delayed by a fixed 200 to 400 cycles, so that those
 responses arrive after the abort (section 6.2 gives the checks). The rule it
-checks is to be written into section 11.3 of the interface specification.
-From cycle A, the first cycle in which the instance's bundle shows
-``abort``, no AW or AR handshake may take place on the instance's port until
-the next job start. The W beats of bursts accepted before A are still sent,
-every outstanding R and B response is taken before STATUS.ABORT_DONE is set,
-and no AXI valid is asserted from abort done until the next job start. The
-testbench takes abort done as the cycle in which ``irq`` rises, one cycle
-after STATUS.ABORT_DONE, so a response taken in the cycle between the two
-is not caught.
+checks is given in section 11.3 of the interface specification. From cycle
+A, the first cycle in which the instance's bundle shows ``abort``, no AW or
+AR handshake may take place on the instance's port until the next job start.
+The W beats of bursts accepted before A are still sent, every outstanding R
+and B response is taken before STATUS.ABORT_DONE is set, and no AXI valid is
+asserted from abort done until the next job start. The testbench takes abort
+done as the cycle in which ``irq`` rises, one cycle after STATUS.ABORT_DONE,
+so a response taken in the cycle between the two is not caught.
 
-stale_tag checks the rule for a start under a stale tag, which is to replace
-the last paragraphs of section 9.5 of the interface specification. A DESC_LO
-write that would start a job with tag T is refused when another instance's
-bundle shows this instance's owe bit under T, or when this instance's own
-owe bits are nonzero and were noted under T. A refused start sets ERR.TAG
-(bit 10 of ERR, W1C) and IRQ_STATUS.ERROR, leaves STATUS.BUSY low, sets
-neither STATUS.ABORT_DONE nor IRQ_STATUS.ABORT, and changes nothing on the
-sideband. The register header does not name ERR.TAG yet, so the test takes
-bit 10 itself. An instance that starts under the stale tag is aborted by
-CTRL.ABORT before the next step, so that the later steps still run on idle
-instances with drained inputs.
+stale_tag checks the rule for a start under a stale tag, which section 9.5
+of the interface specification gives. A DESC_LO write that would start a job
+with tag T is refused when another instance's bundle shows this instance's
+owe bit under T, or when this instance's own owe bits are nonzero and were
+noted under T. A refused start sets ERR.TAG (bit 10 of ERR, W1C) and
+IRQ_STATUS.ERROR, leaves STATUS.BUSY low, sets neither STATUS.ABORT_DONE nor
+IRQ_STATUS.ABORT, and changes nothing on the sideband. An instance that
+starts under the stale tag is aborted by CTRL.ABORT before the next step, so
+that the later steps still run on idle instances with drained inputs.
 
 The runs below were made on the RTL of 2dfac8a, each on its own with a copy
 of the simulator of ``make top-build`` (checkers bound), two at a time at a
@@ -2147,7 +2144,9 @@ it had queued, tile stores (ID 5) at ``store`` and binning writes (ID 4) at
 sends their W beats. The named kind was outstanding at A in every run. No run
 showed an AR handshake after A, a burst or W beat outstanding at abort done,
 or an AXI valid after abort done, and in every run the next job matched the
-model. The 24 runs on seeds 3 to 6 were not run.
+model. Of the 24 runs on seeds 3 to 6, 15 were run on the build of a400c8b
+described below before the second rebase stopped them. 13 failed on the same
+fault and 2 passed, and the other 9 were not run.
 
 The stale_tag runs are listed below.
 
@@ -2179,7 +2178,7 @@ accepted triangles 90 and 85 while the limit formed from the bundles was
 75. Section 9.2 of the interface specification relies on ``winp`` never
 falling within a job, so that the delayed limit is never above the exact
 one. A job that follows an aborted job did not show the old values in
-these runs. Both tests are listed in ``dv/known_failures.txt``.
+these runs.
 
 abort_stale with four instances at ``load`` on seed 2, abort_stop and regs
 passed on the testbench of e30a069. After the rebase onto a400c8b, whose RTL
@@ -2190,6 +2189,47 @@ at=partial scope=one seed=7, abort_stale insts=4 at=load seed=2, abort_stop
 and regs were run again on it. The stale_tag and abort_writes runs reported
 the same errors as before, apart from the window report at the abort that
 8008d11 removes, and the other runs passed.
+
+A second rebase brought the qm_axi_regs of a2c04b5, which keeps both rules,
+and the testbench was built again at a363b5b on the RTL of f93517f. In that
+RTL an aborting instance drops ``active`` a cycle or more before it shows
+``abort``, as section 9.5 of the interface specification now allows, and the
+window rule ends at the first of the two. a363b5b therefore also ends the
+window check at the first bundle that drops ``active``, because the check had
+reported triangles of instances 0 and 2 in insts=4 at=prim scope=one seed=1.
+The runs on that build are listed below.
+
+=============================================== ====== ===== ========================================================
+Run                                             Result CPU s Observed
+=============================================== ====== ===== ========================================================
+abort_writes insts=1 at=bin seed=2              pass   39    14 bin writes at A, no AW or AR after A
+abort_writes insts=1 at=store seed=1            pass   44    15 store writes at A, no AW or AR after A
+abort_writes insts=4 at=bin scope=one seed=1    pass   59    55 bin writes at A, no AW or AR after A
+abort_writes insts=4 at=bin seed=2              pass   56    60 bin writes at A, no AW or AR after A
+abort_writes insts=4 at=prim scope=one seed=1   pass   55    30 prim writes at A, no AW or AR after A
+abort_writes insts=4 at=prim seed=2             pass   62    30 prim writes at A, no AW or AR after A
+abort_writes insts=4 at=store scope=one seed=1  pass   78    30 store writes at A, no AW or AR after A
+abort_writes insts=4 at=store seed=2            pass   76    44 store writes at A, no AW or AR after A
+stale_tag seed=1                                fail   41    every start refused, 4 winp falls, 128 taken at limit 84
+stale_tag seed=2                                fail   51    every start refused, 4 winp falls, 93 taken at limit 89
+stale_tag seed=3                                fail   48    every start refused, 4 winp falls
+stale_tag seed=4                                fail   48    every start refused, 4 winp falls, 90 taken at limit 87
+reset_sweep insts=4 at=partial scope=one seed=7 pass   232
+abort_stale insts=4 at=load seed=2              pass   70
+abort_stop                                      pass   22
+regs                                            pass   18
+=============================================== ====== ===== ========================================================
+
+Every abort_writes run passed. In every stale_tag run each start under the
+stale tag was refused with ERR.TAG, IRQ_STATUS at ERROR alone and no change
+on the sideband, the job under a new tag matched the model, and the job
+whose every instance was started and aborted left no owe bit. Each stale_tag
+run still fails on the stale ``winp`` described above, and on seeds 1, 2
+and 4 another instance took a triangle above the window limit in that cycle.
+stale_tag stays in ``dv/known_failures.txt`` for that fault, and
+abort_writes is no longer listed there. The other abort_writes runs of the
+list and the reset_sweep runs of the table in section 6.7 were not run on
+this build.
 
 7 Corner Cases
 ==============
