@@ -91,7 +91,7 @@ The findings of the first review are listed below.
        ``abort``, and that no AXI valid follows abort done. It fails on the
        RTL of 2dfac8a, where an instance still takes the AW handshakes of
        bursts it had queued after that cycle, and passes on the RTL of
-       f93517f (verification section 6.10).
+       f93517f and 8dc3f6f (verification section 6.10).
    * - 4
      - A HiZ block rejects a visible primitive because an earlier primitive's
        write has not reached the depth buffer yet (ALWAYS then LESS, LESS then
@@ -358,7 +358,8 @@ after them by reading (22), are listed below.
        refused with ERR.TAG and no change on the sideband. It then requires
        the job to complete under a new tag, and a job whose every instance
        was started and aborted to leave no owe bit. It fails on the RTL of
-       2dfac8a, where no such start is refused. On the RTL of f93517f every
+       2dfac8a, where no such start is refused. On the RTL of f93517f and
+       8dc3f6f every
        such start is refused, and the test fails only because the first
        cycle of ``active`` in a job that follows a completed job still shows
        the ``winp`` of the previous job (verification section 6.10).

@@ -2109,9 +2109,9 @@ that the later steps still run on idle instances with drained inputs.
 
 The runs below were made on the RTL of 2dfac8a, each on its own with a copy
 of the simulator of ``make top-build`` (checkers bound), two at a time at a
-load of about 20 on eight cores. The testbench was that of e30a069, built
+load of about 20 on eight cores. The testbench was that of 775ae57, built
 before the rebase that added the store_fair and sparse tests. The later
-reset_sweep runs used that of 8008d11, which only stops the window check in
+reset_sweep runs used that of 94dd338, which only stops the window check in
 the cycle in which a bundle of a higher instance first shows ``abort``. That
 check had reported a triangle of instance 0 in insts=4 at=prim scope=one
 seed=1. CPU s is user plus system time. The
@@ -2181,20 +2181,20 @@ one. A job that follows an aborted job did not show the old values in
 these runs.
 
 abort_stale with four instances at ``load`` on seed 2, abort_stop and regs
-passed on the testbench of e30a069. After the rebase onto a400c8b, whose RTL
+passed on the testbench of 775ae57. After the rebase onto a400c8b, whose RTL
 has non-ANSI port declarations, the simulator was built again with the
-testbench of 8008d11. stale_tag on seeds 1 and 2, abort_writes insts=1
+testbench of 94dd338. stale_tag on seeds 1 and 2, abort_writes insts=1
 at=store seed=1 and insts=4 at=prim scope=one seed=1, reset_sweep insts=4
 at=partial scope=one seed=7, abort_stale insts=4 at=load seed=2, abort_stop
 and regs were run again on it. The stale_tag and abort_writes runs reported
 the same errors as before, apart from the window report at the abort that
-8008d11 removes, and the other runs passed.
+94dd338 removes, and the other runs passed.
 
 A second rebase brought the qm_axi_regs of a2c04b5, which keeps both rules,
-and the testbench was built again at a363b5b on the RTL of f93517f. In that
+and the testbench was built again at 3522fcf on the RTL of f93517f. In that
 RTL an aborting instance drops ``active`` a cycle or more before it shows
 ``abort``, as section 9.5 of the interface specification now allows, and the
-window rule ends at the first of the two. a363b5b therefore also ends the
+window rule ends at the first of the two. 3522fcf therefore also ends the
 window check at the first bundle that drops ``active``, because the check had
 reported triangles of instances 0 and 2 in insts=4 at=prim scope=one seed=1.
 The runs on that build are listed below.
@@ -2229,7 +2229,11 @@ and 4 another instance took a triangle above the window limit in that cycle.
 stale_tag stays in ``dv/known_failures.txt`` for that fault, and
 abort_writes is no longer listed there. The other abort_writes runs of the
 list and the reset_sweep runs of the table in section 6.7 were not run on
-this build.
+this build. After a third rebase onto 8dc3f6f, whose qm_axi_regs refuses a
+start on any owe bit shown under its tag, stale_tag on seeds 1 to 4,
+abort_writes insts=4 at=store scope=one seed=1 and insts=4 at=prim seed=2,
+abort_stale insts=4 at=load seed=2, abort_stop and regs were run again with
+the testbench of 3522fcf and gave the same results.
 
 7 Corner Cases
 ==============
