@@ -359,7 +359,7 @@ after them by reading (22), are listed below.
        the job to complete under a new tag, and a job whose every instance
        was started and aborted to leave no owe bit. It fails on the RTL of
        2dfac8a, where no such start is refused. On the RTL of f93517f and
-       8dc3f6f every
-       such start is refused, and the test fails only because the first
-       cycle of ``active`` in a job that follows a completed job still shows
-       the ``winp`` of the previous job (verification section 6.10).
+       8dc3f6f every such start is refused, and the test fails only because
+       the first cycle of ``active`` in a job that follows a completed job
+       still shows the ``winp`` of the previous job (verification section
+       6.10).
