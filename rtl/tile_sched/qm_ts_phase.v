@@ -270,6 +270,11 @@ module qm_ts_phase (
             state_q  <= TS_PH_BIN;
             phase_q  <= 2'd0;
             active_q <= 1'b1;
+
+            // qm_prim_in clears its progress in this edge too, so the first
+            // active bundle would still show the last job's values
+            cutp_q   <= 32'd0;
+            winp_q   <= 32'd0;
           end
         end
         TS_PH_BIN: begin
