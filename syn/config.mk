@@ -141,6 +141,11 @@ export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 3 -min_distance_in_tracks
 export CORE_ASPECT_RATIO ?= 1
+
+# Hold is repaired to 15 ps above zero. Routing and the final extraction
+# moved hold by a few picoseconds after a repair to zero, and qm_zs_out then
+# missed by 0.4 ps at BC on an input to a register-file macro.
+export HOLD_SLACK_MARGIN ?= 15
 export CORE_MARGIN       ?= 2
 export PLACE_DENSITY     ?= 0.60
 
