@@ -35,7 +35,9 @@ bind qm_blend qm_blend_sva u_blend_sva (
     .replay_go         (replay_go),
     .port_enter        (rt_fire && !rt_park),
     .replay_late_ok    (park_late_ok_q[park_head_q]),
-    .rt_end_fire       (rt_fire && rt_end),
+    .rt_end_enter      (rt_fire && rt_end && !rt_park),
+    .rt_end_offer      (or_rt_valid && zs_rt_ready && rt_end),
+    .passing_s1        (passing_s1),
     .bl_idle           (bl_idle),
     .bl_obs_write_valid(bl_obs_write_valid)
 );

@@ -35,7 +35,9 @@ module qm_blend_sva (
     input logic replay_go,
     input logic port_enter,
     input logic replay_late_ok,
-    input logic rt_end_fire,
+    input logic rt_end_enter,
+    input logic rt_end_offer,
+    input logic passing_s1,
     input logic bl_idle,
     input logic bl_obs_write_valid
 );
@@ -91,8 +93,15 @@ module qm_blend_sva (
   a_replay_alone :
   assert property (@(posedge clk) disable iff (!rst_n) replay_go |-> !port_enter);
 
+  // A tile end passes no parked or passing quad, and it holds the retire
+  // port only while the buffer is full
   a_end_after_park :
-  assert property (@(posedge clk) disable iff (!rst_n || ax_abort) rt_end_fire |-> park_empty);
+  assert property (@(posedge clk) disable iff (!rst_n || ax_abort)
+      rt_end_enter |-> park_empty && !passing_s1);
+
+  a_end_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || ax_abort)
+      rt_end_offer && park_room |-> rt_ready);
 
   // Write observation marks every slot write and never a tile end
   a_obs_write :

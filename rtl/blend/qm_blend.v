@@ -372,7 +372,9 @@ module qm_blend (
   // ready quad at other positions behind it in qm_order. The buffer is
   // replayed in order, and a later quad at a parked position is parked too,
   // unless the parked quad is known to have nothing to write. A quad with
-  // nothing to write is never parked.
+  // nothing to write is never parked. A tile end that meets a parked or
+  // passing quad is parked behind it for the same reason, so the quads of the
+  // next tile keep their bypass in qm_order.
   reg [PARK_DEPTH-1:0] park_quiet;
   reg park_hit;
   always @(*) begin
@@ -420,22 +422,28 @@ module qm_blend (
   // A replay takes s1 only in a cycle in which the retire port has no beat
   // for s1, because a beat held back can be a returned quad that then loses
   // its bypass in qm_order. qm_order is asked to leave a cycle free and does
-  // so in the first cycle without a return to retire. A quad that parks does
+  // so in the first cycle without a return to retire. A beat that parks does
   // not take s1, so the head also leaves when a later quad at a parked
   // position arrives.
-  wire port_s1 = or_rt_valid && (rt_end ? (park_empty && !passing_s1) : !rt_park);
+  wire port_s1 = or_rt_valid && !rt_park;
 
   assign replay_go = replay_ready && !port_s1 && !ax_abort;
   assign replay_state = park_state_q[park_head_q];
   assign bl_or_replay = replay_ready;
 
-  // A replay owns s1 in its cycle, but a quad that parks is taken beside it.
-  // A tile end waits for an empty buffer.
-  assign rt_park = !rt_end && rt_keep_any && (hazard || park_hit || (passed_late && !park_room));
+  // A replay owns s1 in its cycle, but a beat that parks is taken beside it
+  wire end_park = !park_empty || passing_s1;
+  wire quad_park = rt_keep_any && (hazard || park_hit || (passed_late && !park_room));
+
+  assign rt_park = rt_end ? end_park : quad_park;
   assign bl_rt_ready = ax_abort ||
-      (rt_end ? (park_empty && !passing_s1) : rt_park ? park_room : !replay_go);
+      (rt_end ? (!end_park || park_room) : quad_park ? park_room : !replay_go);
 
   wire park_push = rt_fire && rt_park && !ax_abort;
+  wire park_push_quad = park_push && !rt_end;
+
+  // A parked tile end is kept quiet, so it is never a hazard
+  wire [CW_W-1:0] park_cw_in = rt_end ? {{QM_QUAD_MASK_W{1'b0}}, cw_in[CW_MASK_LSB-1:0]} : cw_in;
 
   // A withdrawn quad goes in ahead of a quad parked in the same cycle
   wire [PARK_W-1:0] push_slot = park_tail_q + {{(PARK_W - 1) {1'b0}}, withdraw};
@@ -468,7 +476,7 @@ module qm_blend (
       replay_s2 <= replay_s1;
       replay_s3 <= replay_s2;
       passing_s1 <= rt_fire && !rt_end && rt_keep_any && passed_late && !rt_park;
-      park_late_v_q[1] <= park_push;
+      park_late_v_q[1] <= park_push_quad;
       park_late_v_q[2] <= park_late_v_q[1] || withdraw;
       for (k = 3; k <= QM_LATE_LAT; k = k + 1) park_late_v_q[k] <= park_late_v_q[k-1];
       if (park_late_v_q[QM_LATE_LAT]) park_late_ok_q[park_late_idx_q[QM_LATE_LAT]] <= 1'b1;
@@ -480,9 +488,10 @@ module qm_blend (
         park_valid_q[park_tail_q]   <= 1'b1;
         park_late_ok_q[park_tail_q] <= 1'b0;
       end
+      // qm_zs sends no late result for a tile end
       if (park_push) begin
         park_valid_q[push_slot]   <= 1'b1;
-        park_late_ok_q[push_slot] <= 1'b0;
+        park_late_ok_q[push_slot] <= rt_end;
       end
       park_tail_q <= push_slot + {{(PARK_W - 1) {1'b0}}, park_push};
       park_count_q <= park_count_q + {{PARK_W{1'b0}}, park_push} +
@@ -498,7 +507,7 @@ module qm_blend (
       park_state_q[park_tail_q]   <= state_s1;
     end
     if (park_push) begin
-      park_cw_q[push_slot]      <= cw_in;
+      park_cw_q[push_slot]      <= park_cw_in;
       park_color_q[push_slot]   <= or_rt_data[QM_RT_COLOR_LSB+:QM_COLOR_W*4];
       park_discard_q[push_slot] <= or_rt_data[QM_RT_DISCARD_LSB+:PIX_MASK_W];
       park_state_q[push_slot]   <= or_rt_data[QM_RT_STATE_LSB+:QM_STATE_W];

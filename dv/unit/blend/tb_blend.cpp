@@ -172,6 +172,7 @@ struct WriteDue {
   uint16_t keep, late;
   bool bad;
   bool late_tested;
+  bool end;
 };
 
 // A quad entering s1, for the interlock model. A quad from the retire port
@@ -191,6 +192,8 @@ struct WriteWatch {
   long late_failed[2] = {0, 0}, late_tested[2] = {0, 0}, replays = 0;
   long passed_empty = 0, passed_killed = 0, passed_quiet_parked = 0, empty_unparked = 0;
   long passed_pending = 0, withdrawn = 0;
+  long ends = 0, ends_parked = 0;
+  std::map<uint64_t, int> done_due;  // slot of the tile end due in s10, by cycle
   bool passing = false;  // the quad that entered s1 in the last cycle passed one still waiting for its late result
   WriteDue passing_quad;
   std::deque<Entry> entered;  // the last nine cycles
@@ -201,6 +204,21 @@ static WriteWatch watch;
 static void expect_write(uint64_t cycle, const WriteDue& w) {
   if (watch.due.count(cycle)) error("two writes due", (int)cycle, w.tag, 0, 0);
   watch.due[cycle] = w;
+}
+
+// A tile end reaches s10 WRITE_LAT cycles after its handshake or replay
+static void expect_done(uint64_t cycle, int cslot) {
+  if (watch.done_due.count(cycle)) error("two tile ends due", (int)cycle, cslot, 0, 0);
+  watch.done_due[cycle] = cslot;
+}
+
+static void check_done(bool valid, int cslot) {
+  auto it = watch.done_due.find(cycle_count);
+  checks++;
+  if (valid && it == watch.done_due.end()) error("unexpected tile end", (int)cycle_count, cslot, 1, 0);
+  else if (!valid && it != watch.done_due.end()) error("missing tile end", (int)cycle_count, it->second, 0, 1);
+  else if (valid && it->second != cslot) error("tile end slot", (int)cycle_count, 0, cslot, it->second);
+  if (it != watch.done_due.end()) watch.done_due.erase(it);
 }
 
 static void check_write(bool valid, int tag) {
@@ -532,6 +550,7 @@ int main(int argc, char** argv) {
       if (withdrawn_now != withdraw_due)
         error("withdrawal", watch.passing_quad.where, watch.passing_quad.tag, withdrawn_now, withdraw_due);
       check_write(dut->bl_obs_write_valid, dut->bl_obs_write_tag);
+      check_done(done, done_slot);
       if (dut->bl_ax_discard_err) disc_errs++;
       if (dut->rootp->qm_blend__DOT__park_push) parked++;
       if (dut->rootp->qm_blend__DOT__park_count_q == 4) park_full++;
@@ -559,7 +578,7 @@ int main(int argc, char** argv) {
         const Quad& q = stream.front();
         bool bad = q.discard && !states[q.state].discard;
         WriteDue w = {q.tag, cycle_count, parked_now, fmt16, q.cslot * 256 + q.qpos,
-                      kept_samples(q), q.late, bad, q.late_tested};
+                      kept_samples(q), q.late, bad, q.late_tested, false};
         bool passed = false;
         checks++;
         if (parked_now != expect_park(w, passed))
@@ -585,6 +604,25 @@ int main(int argc, char** argv) {
           if (q.late_tested) watch.late_tested[fmt16]++;
           if (q.late_tested && q.late == 0) watch.late_failed[fmt16]++;
         }
+      } else if (fire) {
+        // A tile end parks behind a parked quad or a quad passing in s1
+        const Quad& q = stream.front();
+        bool park_due = !watch.parked.empty() || watch.passing;
+        checks++;
+        if (parked_now != park_due) error("tile end park", q.ctx, q.cslot, parked_now, park_due);
+        if (withdraw_due) {
+          WriteDue d = watch.passing_quad;
+          d.parked = true;
+          watch.parked.push_back(d);
+        }
+        watch.ends++;
+        if (parked_now) {
+          WriteDue e = {-1, cycle_count, true, fmt16, -1 - q.cslot, 0, 0, false, false, true};
+          watch.parked.push_back(e);
+          watch.ends_parked++;
+        } else {
+          expect_done(cycle_count + WRITE_LAT, q.cslot);
+        }
       } else if (withdraw_due) {
         WriteDue d = watch.passing_quad;
         d.parked = true;
@@ -600,6 +638,9 @@ int main(int argc, char** argv) {
       if (dut->rootp->qm_blend__DOT__replay_go) {
         if (watch.parked.empty()) {
           error("replay with nothing parked", 0, 0, 0, 0);
+        } else if (watch.parked.front().end) {
+          expect_done(cycle_count + WRITE_LAT, -1 - watch.parked.front().where);
+          watch.parked.pop_front();
         } else {
           expect_write(cycle_count + WRITE_LAT, watch.parked.front());
           enter_s1(watch.parked.front(), false);
@@ -643,8 +684,8 @@ int main(int argc, char** argv) {
       errors++;
     }
     checks++;
-    if (!watch.due.empty() || !watch.parked.empty())
-      error("writes outstanding at the end of a phase", phase, 0, watch.due.size(),
+    if (!watch.due.empty() || !watch.parked.empty() || !watch.done_due.empty())
+      error("writes outstanding at the end of a phase", phase, 0, watch.due.size() + watch.done_due.size(),
             watch.parked.size());
     // drain
     for (int i = 0; i < 20; i++) {
@@ -702,6 +743,7 @@ int main(int argc, char** argv) {
   printf("quads with nothing to write taken at a hazard without parking %ld\n", watch.empty_unparked);
   printf("quads passing one that waits for its late result %ld, withdrawn into the buffer %ld\n",
          watch.passed_pending, watch.withdrawn);
+  printf("tile ends %ld, parked behind the buffer %ld\n", watch.ends, watch.ends_parked);
   if (covered < 75) {
     printf("ERROR coverage incomplete\n");
     errors++;
@@ -717,6 +759,10 @@ int main(int argc, char** argv) {
   if (watch.passed_quiet_parked == 0 || watch.empty_unparked == 0) {
     printf("ERROR no quad passed a parked one with nothing to write, or no quad with nothing to write "
            "met a hazard\n");
+    errors++;
+  }
+  if (watch.ends_parked == 0 || watch.ends_parked == watch.ends) {
+    printf("ERROR tile ends not seen both parked and entering s1 from the retire port\n");
     errors++;
   }
   if (watch.passed_pending <= watch.withdrawn || watch.withdrawn == 0) {
