@@ -131,6 +131,18 @@ module qm_zs_late (
   end
 
   // ===========================================================================
+  // Clear value
+  // ===========================================================================
+  // The clear value is registered again here, so that the stage 2 test starts
+  // at a flop of this block and not at its port. It changes only at job start,
+  // long before a quad can retire, so the extra cycle is never seen.
+  reg [SW-1:0] clear_word_q;
+
+  always @(posedge clk) begin
+    clear_word_q <= clear_word;
+  end
+
+  // ===========================================================================
   // Stage 1: bank read, state and kept depths out
   // ===========================================================================
   reg [      AW-1:0] l1_addr_s1;
@@ -241,7 +253,7 @@ module qm_zs_late (
           ({COL_W{from3_q}} & l3_data_s3[gc*COL_W+:COL_W]) |
           ({COL_W{from4_q}} & l4_data_s4[gc*COL_W+:COL_W]) |
           ({COL_W{from5_q}} & l5_data_s5[gc*COL_W+:COL_W]) |
-          ({COL_W{from_clear_q}} & {(COL_W / SW) {clear_word}});
+          ({COL_W{from_clear_q}} & {(COL_W / SW) {clear_word_q}});
     end
   endgenerate
 
