@@ -552,7 +552,7 @@ int main(int argc, char** argv) {
       check_write(dut->bl_obs_write_valid, dut->bl_obs_write_tag);
       check_done(done, done_slot);
       if (dut->bl_ax_discard_err) disc_errs++;
-      if (dut->rootp->qm_blend__DOT__park_push) parked++;
+      if (parked_now && !(fire && stream.front().end)) parked++;
       if (dut->rootp->qm_blend__DOT__park_count_q == 4) park_full++;
       static int last_rd_addr = -1, last_rd_slot = -1;
       if (last_rd_addr >= 0) {
