@@ -184,10 +184,10 @@ s1. Entries leave in the order they arrived, so the writes of every position
 stay in retire order.
 
 A replay owns s1 in its cycle, so it waits for a cycle in which the retire
-port has no beat for s1: no beat, a quad that parks, or a tile end that
-waits for the buffer. A beat held back for a replay could be a returned
-quad that then loses its bypass in qm_order (qm_order section 3.3). A quad
-that parks is taken in the cycle of a replay. While the head is ready,
+port has no beat for s1: no beat, or a beat that parks. A beat held back
+for a replay could be a returned quad that then loses its bypass in
+qm_order (qm_order section 3.3). A beat that parks is taken in the cycle of
+a replay. While the head is ready,
 ``bl_or_replay`` asks qm_order to leave a cycle free of queued work, which
 comes with the first cycle without a return to retire. qm_order counts the
 returns that pass over a waiting replay against its wait limit (qm_order
@@ -208,6 +208,15 @@ result arrives ``QM_LATE_LAT`` - 1 cycles after the withdrawal, in the late
 slot that its own entry to s1 left free. One buffer entry is held while a
 passing quad is in s1, so a quad passes only with room for it.
 
+A tile end must follow every write of its tile, so it does not enter s1
+while the buffer holds an entry or a passing quad is in s1. It is placed in
+the buffer behind them instead and replayed in its turn. It has no position
+and no late result to wait for, and a later quad is never placed behind it.
+A tile end held on the retire port would also hold every return of the
+next tile in qm_order, where each of them loses its bypass and queues behind
+later returns. With the tile end in the buffer, the port is held for it only
+while the buffer is full.
+
 qm_order holds a quad back from retire while the quad before it at its
 position can still be in s1 to s9, unless that quad has every covered pixel
 discarded or fails the late test (qm_order section 3.4). The buffer
@@ -224,12 +233,12 @@ Case                                         Reason
 ============================================ ================================================
 a quad needs the buffer and it has no room   no room, counting the entry held for a passing
                                              quad in s1
-a tile end while the buffer holds a quad or  the tile end must follow every write of its tile
-a passing quad is in s1
+a tile end needs the buffer and it has no    the same
+room
 ============================================ ================================================
 
-Since the pipeline keeps order from s1 on, every write of a tile is done when
-its tile end reaches s10.
+Since the pipeline and the buffer keep order from s1 on, every write of a
+tile is done when its tile end reaches s10.
 
 6 Slot Access Port
 ==================
@@ -289,7 +298,8 @@ blend write            s10            command registered in s9
 ====================
 
 ``bl_rs_done_valid`` is driven from s10 of the tile end and carries its
-context and slot. During ``ax_abort`` every stage and the interlock buffer are
+context and slot. It comes 10 cycles after the retire handshake of the
+tile end, or 10 cycles after its replay when it was parked. During ``ax_abort`` every stage and the interlock buffer are
 emptied, retire beats are accepted and dropped, and ``bl_idle`` is high from
 the cycle after the abort is raised. The slots and state table keep their
 contents.
@@ -298,8 +308,9 @@ contents.
 ==============
 
 The unit test ``dv/unit/blend`` drives random retire streams against a C++
-model of section 10.7 that uses the host fp32 arithmetic. The results are
-listed below.
+model of section 10.7 that uses the host fp32 arithmetic. The results of
+seeds 1 to 3 on the RTL of d0b7fe6 (``make test``, unit ``blend``) are
+listed below. Every seed passed.
 
 ================================================ ==============================================
 Check                                            Result
@@ -310,17 +321,21 @@ write masks, sample masks, late masks, discard   random per quad, discard errors
 back-to-back quads at one position               one hot position per tile, two in one tile of
                                                  four, which fails about half its quads in the
                                                  late test
-interlock buffer                                 3,337 to 3,459 quads parked per seed, buffer
+interlock buffer                                 3,513 to 4,009 quads parked per seed, buffer
                                                  full
-interlock decision of every retired quad         equal to a model of section 5; per seed 54 to 73
+interlock decision of every retired quad         equal to a model of section 5; per seed 62 to 70
                                                  quads passed an older quad with every pixel
-                                                 discarded, 74 to 93 one with every sample
-                                                 failing the late test, 37 to 66 a parked quad
-                                                 with nothing to write, and 34 to 49 quads with
+                                                 discarded, 74 to 94 one with every sample
+                                                 failing the late test, 37 to 54 a parked quad
+                                                 with nothing to write, and 45 to 60 quads with
                                                  nothing to write were not parked at a hazard
-withdrawal of every passing quad                 equal to the model; per seed 62 to 99 quads
-                                                 passed one waiting for its late result, 29 to
+withdrawal of every passing quad                 equal to the model; per seed 72 to 96 quads
+                                                 passed one waiting for its late result, 43 to
                                                  57 of them were withdrawn
+tile ends                                        park decision equal to the model, 129 to 133 of
+                                                 160 per seed parked, every ``bl_rs_done_valid``
+                                                 10 cycles after the handshake or replay of its
+                                                 tile end
 retire handshake to ``bl_obs_write_valid``       10 cycles in both formats, every quad checked
 ================================================ ==============================================
 
@@ -342,18 +357,22 @@ The worst RGBA16F path is the factor select of s3, and every stage of the
 lane has at least 700 ps of slack.
 
 The whole unit is synthesized by ``make synth UNIT=qm_blend``, with the lanes
-kept as modules. The figure of the current RTL is given below.
+kept as modules. The figure of the RTL of d0b7fe6 is given below. It was
+synthesized before that commit was placed on the non-ANSI port
+declarations, which leave the elaborated netlist unchanged
+(Quamash-TBR Implementation, section 1).
 
 ============== ======== ======= ====== =========== ============ ============
 Design         Cells    Flops   Macros Area (um2)  WC setup     TNS
 ============== ======== ======= ====== =========== ============ ============
-qm_blend       913,588  81,282  68     129,408.9   +228.6 ps    0.0 ps
+qm_blend       909,995  81,282  68     129,398.4   +317.6 ps    0.0 ps
 ============== ======== ======= ====== =========== ============ ============
 
 The worst path runs from the retire data (``or_rt_data``) to
 ``bl_rt_ready`` between the two port delays, from the color slot of the beat
-through the position compare of the interlock and the park decision (521 ps
-of logic). It had +356.3 ps before the withdrawal from s1 and the replay
+through the position compare of the interlock and the park decision (432 ps
+of logic). It had +228.6 ps (521 ps of logic) while a tile end waited for an
+empty buffer, and +356.3 ps before the withdrawal from s1 and the replay
 request. The state table read in s1
 reaches 142 lane input pins through one gate of the row select in the RAM
 wrapper (700 ps). The RGBA8 lanes therefore register the constant before any
@@ -365,5 +384,6 @@ the slot access port from the blend's own accesses, the rule that a
 suppressed quad is never written, room in the interlock buffer at each push
 and never more than four entries, a free late slot at each withdrawal, a
 replay only after its late result and never beside a beat that enters s1, a
-tile end only with an empty buffer, and ``bl_obs_write_valid`` with every
-slot write and never with a tile end.
+tile end into s1 from the retire port only with an empty buffer and no
+passing quad, a tile end taken whenever the buffer has room, and
+``bl_obs_write_valid`` with every slot write and never with a tile end.

@@ -480,3 +480,65 @@ eight tags cover the steps in which up to eight of those tags are distinct.
 The size of the dispatch queue enters only through its count, which a lemma
 bounds directly. This is an argument, not a proof of the parameterized
 design.
+
+7.4 Blend latency at the top level
+----------------------------------
+
+The ``blend_latency`` test of the top-level testbench measures the cycles
+from the return handshake of a quad to its color-slot write. A quad is
+counted when no earlier quad at its tile and position is pending at its
+return, and interface section 3.3 limits a counted quad to 12 cycles. A quad
+that returned while such a quad was pending is reported apart, measured from
+the end of the pending quad to its own write. No limit is set for these.
+
+The matrix was run on main at f93517f with the qm_blend and qm_zs_late
+changes of d0b7fe6 and 7365c6c, after ``make top-build``, with
+``build/top2/sim +test=blend_latency +format=F +shader=L +insts=N +seed=S``
+for both formats, the short and long shader latency, one and four instances
+and seeds 1 to 5 (40 runs), and with ``+late=1`` on one and four instances
+for each format (4 runs). Every run passed. The two runs with four
+instances, the short latency and seed 5 were repeated on 7365c6c and passed.
+The figures over all states are listed below.
+
+================================ ====== ========= ======== =======
+Group                            Runs   Quads     Above 12 Worst
+================================ ====== ========= ======== =======
+counted                          40     2,669,815 0        12
+counted, ``+late=1``             4      221,992   0        12
+behind a pending quad            40     198,185   15,376   86
+behind a pending quad, ``+late`` 4      786       474      78
+================================ ====== ========= ======== =======
+
+Every counted quad was written exactly 12 cycles after its return. The
+quads behind a pending quad are distributed as shown below.
+
+============= ================== ===================
+Cycles        Quads, 40 runs     Quads, ``+late=1``
+============= ================== ===================
+1 to 9        20                 11
+10            1,422              79
+11            151,067            176
+12            30,300             46
+13            8,371              23
+14            2,706              16
+15            1,005              15
+16 to 20      948                77
+21 to 30      373                67
+31 or more    1,973              276
+============= ================== ===================
+
+The worst quad behind a pending quad (RGBA16F, short latency, one instance,
+seed 2) is quad (2, 0) of tile (1, 2). It returned at cycle 68,214, three
+cycles before the quad ahead of it at its position, so it was queued behind
+its chain. The retire port took 86 other quads before it was picked, and it
+was written 86 cycles after the end of that quad. The worst of the
+``+late=1`` runs (RGBA16F, four instances) is quad (2, 0) of tile (2, 0) at
+78 cycles. It returned one cycle before the quad ahead of it retired and
+failed the late test, and it waited for the pick in the same way.
+
+Before the change of qm_blend section 5 that parks a tile end behind the
+interlock buffer, the two runs with four instances, the short latency and
+seed 5 wrote three counted quads at the start of tile (0, 2) 21, 47 and 73
+cycles after their return. The end of the previous tile sat in the retire
+stage while qm_blend held it for its buffer, so the returns of the new tile
+lost their fresh bypass and were queued.

@@ -166,6 +166,13 @@ quad keeps them apart at both bank ports. The late test works on the RAM
 output directly, with its bank, quad and forwarding selects registered in
 cycle r+1.
 
+``qm_zs_late`` registers the clear value again at its input, so the test of
+cycle r+2 starts at a flop of the late pipeline. Laid out as a block of its
+own, the block otherwise took the clear value from its port, through the
+wire across its die and the test into the cycle r+3 result. The clear value
+changes only at job start, and the late copy follows the copy of qm_zs one
+cycle later, long before a quad of the job can retire.
+
 The tested depth of each sample is the shader depth of its pixel when the
 state has ``zout`` and the kept sample depth otherwise. With ``discard`` set,
 the samples of a discarded pixel are not tested and not written. A quad

@@ -106,7 +106,7 @@ are the customer's.
 | Binner, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | 0.952 on seed 1 in `make top-quick` (`.ci/run` of 6a6d67f); 0.952, 0.951, 1.000, 1.000 and 0.965 on seeds 1 to 5 with `dv/tb/run_top` and the options of `make top-quick` (RTL of a84b073) | `make top-quick` (`binner_rate`) |
 | Binner, scattered single-tile triangles (reported beside) | none | 0.39 triangle per clock (list writer alone) | `make test` (`list_wr`) |
 | Tile gap with lists prefetched | at most 16 cycles | 3 cycles | `make top-quick` (`tile_gap`) |
-| Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | missed: 2,670,072 counted quads in the 40 runs of the matrix (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency), 6 of them above 12 cycles (worst 73), all at the start of one tile in the two runs of seed 5 with four instances and the short latency; the four runs with states that fail the late test (`+late=1`) have 221,980 counted quads, worst 12 (RTL of ce56e31) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
+| Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met by 2,669,815 counted quads in the 40 runs of the matrix (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency), each written 12 cycles after its return, and by the 221,992 counted quads of the four runs with states that fail the late test (`+late=1`), also at 12 (main at f93517f with the qm_blend and qm_zs_late changes of d0b7fe6 and 7365c6c, each run with `build/top2/sim`) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 180 to 204 cycles on seeds 1 to 10 with one, two and four instances, 319 to 359 with the last two tiles together (RTL of ce56e31) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
 | Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,477 to 1,501 cycles (resolved color 182 to 194) on seed 1 with one, two and four instances, limited by the store beats of the last tile (RTL of ce56e31) | `make top-full` (`frame_end` with `stores=all`) |
 | Clock | 533 MHz at the slow corner | met by every unit after synthesis, the thinnest qm_list_wr (+84.0 ps) and qm_axi_regs (+137.8 ps on a2c04b5). `qm_top` as a whole meets it at +81.3 ps on the unit and glue netlists of 85aca9d, from the abort flag of qm_axi_regs through the read grant to the render-fetch tag queue of qm_tile_sched (`doc/implementation.rst` section 6) | `make synth UNIT=...`, `make sta-top` |
@@ -158,7 +158,8 @@ weakness found by a test or by reading. The failing tests are also listed in
   violation but fails by -4.0 ps of BC hold and -1.7 ps of WC removal, and
   qm_zs_late was at -105 ps of WC setup after clock tree synthesis, on the
   `clear_word` input of its cut boundary, when the table was
-  taken. The queue runs qm_raster_stamp (19
+  taken. qm_zs_late registers that input since 7365c6c, and no layout has
+  run on that RTL yet. The queue runs qm_raster_stamp (19
   GB), qm_zs_early (18 GB) and four blocks of 17 GB alone on four cores, and
   those two are expected to need 19 to 22 GB of a 24 GB host without swap,
   so the out-of-memory killer can end them while other work runs. The first
@@ -183,22 +184,22 @@ weakness found by a test or by reading. The failing tests are also listed in
   simulation has two states, so it checks function and not unknowns, and
   the reset check of each unit netlist covers only its control outputs in
   the 32 clocks after reset.
-- Blend latency: in the two blend_latency runs of seed 5 with four
-  instances and a short shader latency (RGBA8 and RGBA16F), three counted
-  quads of instance 0 at the start of tile (0, 2) are written 21, 47 and 73
-  cycles after their return. qm_order had put the end of the previous tile
-  into the retire stage, and qm_blend held that end for three cycles while
-  its interlock buffer held a quad, so the quads of the next tile that
-  returned in those cycles lost their fresh bypass and queued behind later
-  returns. The other 38 runs of the matrix pass. The `+late=1` runs pass on
-  seed 1 only in this tier (221,980 counted quads, worst 12).
+- Blend latency: the 44 blend_latency runs of the matrix pass on main at
+  f93517f with the change of d0b7fe6, where qm_blend parks a tile end
+  behind its interlock buffer instead of holding the retire port. They were
+  run one by one with `build/top2/sim`, and `make top-full` has not been
+  run on these sources. The two runs of seed 5 with four instances and the
+  short latency also pass on 7365c6c.
+  Quads that returned behind a pending quad, for which no target is set,
+  were written up to 86 cycles after the end of that quad
+  (qm_order Dispatch and Ordered Retire, section 7.4).
 - `make top-full` has not been run to the end. It records each result under
   the hash of the simulator's sources and skips the runs that passed on the
   same sources, so it can be stopped and started again (`make
   top-full-table` prints every run). On the simulator sources of ce56e31 it
   was stopped with 211 of its 307 runs ended, 208 passed and 3 failed as
-  listed known failures (two blend_latency runs, above, and one reset_sweep
-  run, below). The other 96 runs have no result on these sources: 85 of the
+  listed known failures (two blend_latency runs, which pass since 7365c6c,
+  and one reset_sweep run, below). The other 96 runs have no result on these sources: 85 of the
   122 random runs, partial, partial_marker, partial_ended,
   partial_additive, partial_sync and read_depth. The results are in
   `doc/verification.rst` section 6.5.
