@@ -173,6 +173,14 @@ module qm_resolve_store_sva (
     input logic       samp_step,
     input logic       zs_busy,
     input logic       zs_step,
+    input logic       fmt16,
+    input logic       take,
+    input logic       hand,
+    input logic       hand_samp,
+    input logic       hand_zs,
+    input logic       head_first,
+    input logic       samp_tile_last,
+    input logic       zs_tile_last,
     input logic       wq_push,
     input logic       wq_in_ready,
     input logic       awq_push,
@@ -245,6 +253,86 @@ module qm_resolve_store_sva (
   assert property (@(posedge clk) disable iff (!rst_n) samp_wait < PROGRESS_MAX);
   a_zs_progress :
   assert property (@(posedge clk) disable iff (!rst_n) zs_wait < PROGRESS_MAX);
+
+  // ---------------------------------------------------------------------------
+  // Store fairness
+  // ---------------------------------------------------------------------------
+  // Tiles are numbered in the order the resolve engine takes them. Each copy
+  // engine's owed tiles are kept by number, and a tile's end is found by
+  // counting its beats.
+  localparam int COPY_PASS_MAX = 129;
+  int taken, samp_beats, zs_beats;
+  int samp_wr, samp_rd, zs_wr, zs_rd;
+  int samp_tiles[4], zs_tiles[4];
+  int samp_passed, zs_passed;
+  wire [10:0] samp_tile_beats = fmt16 ? 11'd1024 : 11'd512;
+  wire samp_end = samp_pop && (samp_beats + 1 == int'(samp_tile_beats));
+  wire zs_end = zs_pop && (zs_beats + 1 == 512);
+  wire other_start_samp = (merge_go && head_first) || (zs_pop && zs_first);
+  wire other_start_zs = (merge_go && head_first) || (samp_pop && samp_first);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken <= 0;
+      samp_beats <= 0;
+      zs_beats <= 0;
+      samp_wr <= 0;
+      samp_rd <= 0;
+      zs_wr <= 0;
+      zs_rd <= 0;
+    end else if (ax_abort) begin
+      samp_beats <= 0;
+      zs_beats <= 0;
+      samp_rd <= samp_wr;
+      zs_rd <= zs_wr;
+    end else begin
+      if (take) taken <= taken + 1;
+      if (hand && hand_samp) begin
+        samp_tiles[samp_wr%4] <= taken - 1;
+        samp_wr <= samp_wr + 1;
+      end
+      if (hand && hand_zs) begin
+        zs_tiles[zs_wr%4] <= taken - 1;
+        zs_wr <= zs_wr + 1;
+      end
+      if (samp_pop) samp_beats <= samp_end ? 0 : samp_beats + 1;
+      if (samp_end) samp_rd <= samp_rd + 1;
+      if (zs_pop) zs_beats <= zs_end ? 0 : zs_beats + 1;
+      if (zs_end) zs_rd <= zs_rd + 1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      samp_passed <= 0;
+      zs_passed   <= 0;
+    end else begin
+      samp_passed <= (samp_valid && samp_first && !samp_pop && !ax_abort) ?
+          samp_passed + int'(other_start_samp) : 0;
+      zs_passed <= (zs_valid && zs_first && !zs_pop && !ax_abort) ?
+          zs_passed + int'(other_start_zs) : 0;
+    end
+  end
+
+  a_samp_tile_end :
+  assert property (@(posedge clk) disable iff (!rst_n || ax_abort) samp_pop |-> samp_tile_last == samp_end);
+  a_zs_tile_end :
+  assert property (@(posedge clk) disable iff (!rst_n || ax_abort) zs_pop |-> zs_tile_last == zs_end);
+
+  // A tile is taken only when no copy of a tile two or more places earlier is owed
+  a_copy_window :
+  assert property (@(posedge clk) disable iff (!rst_n || ax_abort)
+      take |-> (samp_rd == samp_wr || samp_tiles[samp_rd%4] >= taken - 1) &&
+               (zs_rd == zs_wr || zs_tiles[zs_rd%4] >= taken - 1));
+  a_copy_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) samp_wr - samp_rd <= 3 && zs_wr - zs_rd <= 3);
+
+  // A whole copy burst is passed by at most the resolved bursts of two
+  // tiles and one burst of the other copy kind
+  a_samp_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) samp_passed <= COPY_PASS_MAX);
+  a_zs_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) zs_passed <= COPY_PASS_MAX);
 
   a_w_behind :
   assert property (@(posedge clk) disable iff (!rst_n) w_last_fire |-> aw_ahead != 0);

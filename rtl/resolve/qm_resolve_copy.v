@@ -32,12 +32,14 @@ module qm_resolve_copy (
     samp_pop,
     samp_first,
     samp_last,
+    samp_tile_last,
     samp_addr,
     samp_data,
     zs_valid,
     zs_pop,
     zs_first,
     zs_last,
+    zs_tile_last,
     zs_addr,
     zs_data,
     free_valid,
@@ -82,12 +84,14 @@ module qm_resolve_copy (
   input wire samp_pop;
   output wire samp_first;
   output wire samp_last;
+  output wire samp_tile_last;
   output wire [QM_ADDR_W-1:0] samp_addr;
   output wire [QM_DATA_W-1:0] samp_data;
   output wire zs_valid;
   input wire zs_pop;
   output wire zs_first;
   output wire zs_last;
+  output wire zs_tile_last;
   output wire [QM_ADDR_W-1:0] zs_addr;
   output wire [QM_DATA_W-1:0] zs_data;
   output reg free_valid;
@@ -105,7 +109,7 @@ module qm_resolve_copy (
   localparam integer ZS_TILE_W = QM_CTX_W + 2 * QM_TCOORD_W;
   localparam integer CQ_DEPTH = 8;
   localparam integer CQ_CNT_W = 4;
-  localparam integer CQ_W = 2 + QM_ADDR_W + QM_DATA_W;
+  localparam integer CQ_W = 3 + QM_ADDR_W + QM_DATA_W;
   localparam [CQ_CNT_W-1:0] CQ_READ_MAX = 4'd6;  // room for both beats of a read
 
   // ---------------------------------------------------------------------------
@@ -301,6 +305,7 @@ module qm_resolve_copy (
   wire [9:0] samp_elem0 = {si_p1, 1'b0};
   wire samp_push = (sv_p1 || samp_hold_q) && !ax_abort;
   wire [9:0] samp_elem = sv_p1 ? samp_elem0 : samp_elem_q;
+  wire samp_elem_end = samp_elem == {fmt16, 9'h1ff};
   wire [QM_DATA_W-1:0] push_data = sv_p1 ? (fmt16 ? samp16[0] : samp8[0]) : samp_beat_q;
   wire [QM_ADDR_W-1:0] push_addr = s_base_q + {{(QM_ADDR_W - 15) {1'b0}}, samp_elem, 5'd0};
 
@@ -370,6 +375,7 @@ module qm_resolve_copy (
   assign zs_valid = zbuf_full_q;
   assign zs_first = !zbeat_q[0];
   assign zs_last  = zbeat_q[0];
+  assign zs_tile_last = (zdata_q == 7'd64) && (zbeat_q == 3'd7);
   assign zs_addr  = z_base_q + {{(QM_ADDR_W - 14) {1'b0}}, z_off};
   assign zs_data  = zbuf_q[QM_DATA_W*z_part+:QM_DATA_W];
 
@@ -378,6 +384,9 @@ module qm_resolve_copy (
   // ---------------------------------------------------------------------------
   wire cq_valid;
   wire [CQ_W-1:0] cq_head;
+  wire [CQ_W-1:0] cq_in = {
+    samp_elem[1:0] == 2'd0, samp_elem[1:0] == 2'd3, samp_elem_end, push_addr, push_data
+  };
 
   // Reads reserve room for their beats
   /* verilator lint_off PINCONNECTEMPTY */
@@ -390,7 +399,7 @@ module qm_resolve_copy (
       .clear    (1'b0),
       .in_valid (samp_push),
       .in_ready (),
-      .in_data  ({samp_elem[1:0] == 2'd0, samp_elem[1:0] == 2'd3, push_addr, push_data}),
+      .in_data  (cq_in),
       .out_valid(cq_valid),
       .out_ready(samp_pop || ax_abort),
       .out_data (cq_head),
@@ -402,6 +411,7 @@ module qm_resolve_copy (
   // port is never held by a sample burst waiting for a slot read.
   assign samp_first = cq_head[CQ_W-1];
   assign samp_last = cq_head[CQ_W-2];
+  assign samp_tile_last = cq_head[CQ_W-3];
   assign samp_addr = cq_head[QM_DATA_W+:QM_ADDR_W];
   assign samp_data = cq_head[QM_DATA_W-1:0];
   assign samp_valid = cq_valid && (!samp_first || (cq_count >= 4'd4));

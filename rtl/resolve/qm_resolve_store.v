@@ -178,11 +178,12 @@ module qm_resolve_store (
   wire hand_ready;
   wire hand_copy = t_samp_q || t_zs_q;
   wire hand_go = (t_state_q == T_HAND) && (!hand_copy || hand_ready) && !ax_abort;
+  wire copies_behind;
 
   // Without a D24S8 store the context is no longer needed
   wire setup_free = (t_state_q == T_SETUP) && !t_zs_q && !ax_abort;
 
-  always @(*) done_pop = (t_state_q == T_IDLE) && done_valid && !ax_abort;
+  always @(*) done_pop = (t_state_q == T_IDLE) && done_valid && !copies_behind && !ax_abort;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,7 +208,7 @@ module qm_resolve_store (
       slot_free_valid <= 1'b0;
       case (t_state_q)
         T_IDLE: begin
-          if (done_valid) begin
+          if (done_pop) begin
             t_ctx_q <= done_ctx;
             t_slot_q <= done_data[QM_CSLOT_W-1:0];
             t_tx_q <= done_tx;
@@ -258,10 +259,10 @@ module qm_resolve_store (
   wire copy_rd_grant;
   wire [QM_CSLOT_W-1:0] copy_rd_cslot;
   wire [RS_WADDR_W-1:0] copy_rd_addr;
-  wire samp_valid, samp_pop, samp_first, samp_last;
+  wire samp_valid, samp_pop, samp_first, samp_last, samp_tile_last;
   wire [QM_ADDR_W-1:0] samp_addr;
   wire [QM_DATA_W-1:0] samp_data;
-  wire zs_valid, zs_pop, zs_first, zs_last;
+  wire zs_valid, zs_pop, zs_first, zs_last, zs_tile_last;
   wire [QM_ADDR_W-1:0] zs_addr;
   wire [QM_DATA_W-1:0] zs_data;
   wire ctx_done;
@@ -298,12 +299,14 @@ module qm_resolve_store (
       .samp_pop         (samp_pop),
       .samp_first       (samp_first),
       .samp_last        (samp_last),
+      .samp_tile_last   (samp_tile_last),
       .samp_addr        (samp_addr),
       .samp_data        (samp_data),
       .zs_valid         (zs_valid),
       .zs_pop           (zs_pop),
       .zs_first         (zs_first),
       .zs_last          (zs_last),
+      .zs_tile_last     (zs_tile_last),
       .zs_addr          (zs_addr),
       .zs_data          (zs_data),
       .free_valid       (copy_free_valid),
@@ -312,6 +315,42 @@ module qm_resolve_store (
       .ctx_done_id      (ctx_done_id),
       .copy_idle        (copy_idle)
   );
+
+  // ---------------------------------------------------------------------------
+  // Copy window
+  // ---------------------------------------------------------------------------
+  // The resolve engine takes the next tile only when every copy still owed
+  // belongs to the tile it has just handed off. Its resolved rows can then
+  // pass the copies of one earlier tile but never those of two.
+  reg [1:0] samp_owed_q, zs_owed_q;
+  reg prev_samp_q, prev_zs_q;
+  wire samp_tile_done = samp_pop && samp_tile_last;
+  wire zs_tile_done = zs_pop && zs_tile_last;
+  wire samp_handed = hand_go && t_samp_q;
+  wire zs_handed = hand_go && t_zs_q;
+
+  assign copies_behind = (samp_owed_q > {1'b0, prev_samp_q}) || (zs_owed_q > {1'b0, prev_zs_q});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      samp_owed_q <= 2'd0;
+      zs_owed_q   <= 2'd0;
+      prev_samp_q <= 1'b0;
+      prev_zs_q   <= 1'b0;
+    end else if (ax_abort) begin
+      samp_owed_q <= 2'd0;
+      zs_owed_q   <= 2'd0;
+      prev_samp_q <= 1'b0;
+      prev_zs_q   <= 1'b0;
+    end else begin
+      samp_owed_q <= samp_owed_q + {1'b0, samp_handed} - {1'b0, samp_tile_done};
+      zs_owed_q   <= zs_owed_q + {1'b0, zs_handed} - {1'b0, zs_tile_done};
+      if (hand_go) begin
+        prev_samp_q <= t_samp_q;
+        prev_zs_q   <= t_zs_q;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Context release
@@ -473,13 +512,16 @@ module qm_resolve_store (
   wire head_first = head[ROW_W-3];
 
   // Store port owner: a burst keeps the port from its first beat to its
-  // last, and at a burst boundary resolve goes first, then samples, then D24S8
+  // last. At a burst boundary resolve goes first, and samples and D24S8
+  // take turns behind it.
   reg [1:0] beats_left_q;
   reg [1:0] port_owner_q;
+  reg zs_next_q;
   wire burst_open = beats_left_q != 2'd0;
   wire resolve_turn = burst_open ? (port_owner_q == PORT_RESOLVE) : head_valid;
-  wire samp_turn = burst_open ? (port_owner_q == PORT_SAMP) : !head_valid;
-  wire zs_turn = burst_open ? (port_owner_q == PORT_ZS) : (!head_valid && !samp_valid);
+  wire samp_turn = burst_open ? (port_owner_q == PORT_SAMP) :
+      (!head_valid && !(zs_next_q && zs_valid));
+  wire zs_turn = burst_open ? (port_owner_q == PORT_ZS) : (!head_valid && (zs_next_q || !samp_valid));
 
   wire merge_go = resolve_turn && head_valid && wq_in_ready && (!head_first || awq_in_ready) &&
       !ax_abort;
@@ -583,6 +625,12 @@ module qm_resolve_store (
       awq_len  = RS_LEN_TWO;
       wq_last  = zs_last;
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) zs_next_q <= 1'b0;
+    else if (samp_pop && samp_first) zs_next_q <= 1'b1;
+    else if (zs_pop && zs_first) zs_next_q <= 1'b0;
   end
 
   always @(posedge clk or negedge rst_n) begin

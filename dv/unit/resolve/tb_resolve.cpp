@@ -1,6 +1,7 @@
 // =============================================================================
 // tb_resolve.cpp : qm_resolve with blend slots against memory and zs models
 // =============================================================================
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -180,6 +181,10 @@ static long aw_count = 0, b_count = 0, aborts = 0, resets = 0;
 static int ready_pct = 70;
 static int lat_min = 10, lat_max = 80;
 
+// Slow write responses: a fixed B delay and a cap on writes outstanding
+static int b_delay = 0, b_limit = 0;
+static long writes_open = 0;
+
 // -----------------------------------------------------------------------------
 // Clock
 // -----------------------------------------------------------------------------
@@ -239,6 +244,7 @@ static void reset_pulse() {
     tick_high();
   }
   rd_q.clear();
+  writes_open = 0;
   rd_beat = 0;
   wr_q.clear();
   b_q.clear();
@@ -250,7 +256,112 @@ static void reset_pulse() {
   write_state0();
 }
 
-static bool run_job(int quads_max, Timing* timing, long abort_at, long reset_at = -1) {
+// -----------------------------------------------------------------------------
+// Store fairness
+// -----------------------------------------------------------------------------
+enum { KIND_RESOLVE, KIND_SAMP, KIND_ZS, KINDS };
+
+struct Fairness {
+  std::vector<int> left[KINDS], count[KINDS];
+  std::vector<int> total, last_kind;
+  std::vector<long> passed;     // later-tile bursts issued while the tile owed stores
+  std::vector<uint64_t> first;  // cycle of the tile's first store burst
+  size_t oldest = 0;            // first tile still owing stores
+  uint64_t oldest_since = 0;
+  long worst_passed = 0;
+  uint64_t worst_turn = 0;
+  long bursts = 0;
+};
+
+static int resolve_bursts(const Tile& t) {
+  if (!store_color(t)) return 0;
+  int vw = std::min(32, job.width - 32 * t.tx), vh = std::min(32, job.height - 32 * t.ty);
+  int beats = (vw * job.bpp() + 31) / 32;
+  return vh * ((beats + 3) / 4);
+}
+
+static void fair_setup(Fairness& f) {
+  for (int k = 0; k < KINDS; k++) f.left[k].assign(tiles.size(), 0);
+  f.total.assign(tiles.size(), 0);
+  f.last_kind.assign(tiles.size(), 0);
+  f.passed.assign(tiles.size(), 0);
+  f.first.assign(tiles.size(), 0);
+  f.oldest = 0;
+  f.oldest_since = 0;
+  for (size_t i = 0; i < tiles.size(); i++) {
+    const Tile& t = tiles[i];
+    f.left[KIND_RESOLVE][i] = resolve_bursts(t);
+    f.left[KIND_SAMP][i] = store_samp(t) ? (job.fmt16 ? 256 : 128) : 0;
+    f.left[KIND_ZS][i] = store_zs(t) ? 256 : 0;
+    for (int k = 0; k < KINDS; k++) f.total[i] += f.left[k][i];
+  }
+  for (int k = 0; k < KINDS; k++) f.count[k] = f.left[k];
+}
+
+static int fair_owed(const Fairness& f, size_t i) {
+  int n = 0;
+  for (int k = 0; k < KINDS; k++) n += f.left[k][i];
+  return n;
+}
+
+static void fair_burst(Fairness& f, uint64_t addr) {
+  int kind, tx, ty;
+  if (addr >= job.zs_addr) {
+    kind = KIND_ZS;
+    uint64_t t = (addr - job.zs_addr) >> 14;
+    tx = (int)(t % 256);
+    ty = (int)(t / 256);
+  } else if (addr >= job.samp_addr) {
+    kind = KIND_SAMP;
+    uint64_t t = (addr - job.samp_addr) >> (job.fmt16 ? 15 : 14);
+    tx = (int)(t % 256);
+    ty = (int)(t / 256);
+  } else {
+    kind = KIND_RESOLVE;
+    uint64_t off = addr - job.color_addr;
+    tx = (int)((off % job.pitch) / job.bpp() / 32);
+    ty = (int)(off / job.pitch / 32);
+  }
+  int ntx = (job.width + 31) / 32;
+  size_t idx = (size_t)(ty * ntx + tx);
+  if (idx >= tiles.size() || f.left[kind][idx] == 0) {
+    check(false, "store burst not expected", kind, (long)idx);
+    return;
+  }
+
+  // Window of one tile, and tile order within each kind
+  for (size_t j = 0; j < idx; j++) {
+    if (j + 2 <= idx) check(fair_owed(f, j) == 0, "store passes a tile two places earlier", (long)idx, (long)j);
+    check(f.left[kind][j] == 0, "store kind out of tile order", kind, (long)idx);
+    if (fair_owed(f, j) > 0) f.passed[j]++;
+  }
+
+  if (fair_owed(f, idx) == f.total[idx]) f.first[idx] = now;
+  f.left[kind][idx]--;
+  f.last_kind[idx] = kind;
+  f.bursts++;
+
+  // A tile's turn starts when it is the oldest tile owing stores and has
+  // issued its first one
+  while (f.oldest < tiles.size() && fair_owed(f, f.oldest) == 0) {
+    size_t j = f.oldest;
+    if (f.total[j] > 0) {
+      uint64_t turn = std::max(f.oldest_since, f.first[j]);
+      f.worst_turn = std::max(f.worst_turn, now - turn);
+      f.worst_passed = std::max(f.worst_passed, f.passed[j]);
+      // Only the next tile's bursts of the two other kinds can come first
+      if (j + 1 < tiles.size()) {
+        int limit = f.total[j + 1] - f.count[f.last_kind[j]][j + 1];
+        check(f.passed[j] <= limit, "later bursts ahead of a tile", (long)j, f.passed[j], limit);
+      }
+    }
+    f.oldest++;
+    f.oldest_since = now;
+  }
+}
+
+static bool run_job(int quads_max, Timing* timing, long abort_at, long reset_at = -1,
+                    Fairness* fair = nullptr) {
   // Configuration
   dut->ax_cfg_width = job.width;
   dut->ax_cfg_height = job.height;
@@ -272,11 +383,19 @@ static bool run_job(int quads_max, Timing* timing, long abort_at, long reset_at 
       t.tx = tx;
       t.ty = ty;
       t.flags = 0;
-      if (!timing && rnd(4) == 0) t.flags |= 1 << TF_STORE_SAMP;
-      if (!timing && rnd(6) == 0) t.flags |= 1 << TF_PARTIAL;
+      if (fair) {
+        // The first tile's D24S8 store is queued behind later resolves and samples
+        if (tiles.empty() || rnd(3) == 0) t.flags |= 1 << TF_STORE_SAMP;
+        if (!tiles.empty() && rnd(6) == 0) t.flags |= 1 << TF_PARTIAL;
+      } else {
+        if (!timing && rnd(4) == 0) t.flags |= 1 << TF_STORE_SAMP;
+        if (!timing && rnd(6) == 0) t.flags |= 1 << TF_PARTIAL;
+      }
       t.quads_left = timing ? 256 : (int)rnd(quads_max + 1);
       tiles.push_back(t);
     }
+
+  if (fair) fair_setup(*fair);
 
   bool ctx_busy[4] = {false, false, false, false};
   size_t next_cmd = 0;
@@ -422,7 +541,7 @@ static bool run_job(int quads_max, Timing* timing, long abort_at, long reset_at 
     }
 
     // Tile store port
-    dut->rs_ms_aw_ready = timing ? 1 : rnd(100) < ready_pct;
+    dut->rs_ms_aw_ready = (timing ? 1 : rnd(100) < ready_pct) && (!b_limit || writes_open < b_limit);
     dut->rs_ms_w_ready = timing ? 1 : rnd(100) < ready_pct;
     dut->rs_ms_b_valid = 0;
     dut->rs_ms_b_resp = 0;
@@ -430,6 +549,7 @@ static bool run_job(int quads_max, Timing* timing, long abort_at, long reset_at 
       dut->rs_ms_b_valid = 1;
       b_q.pop_front();
       b_count++;
+      writes_open--;
     }
 
     tick_low();
@@ -598,6 +718,8 @@ static bool run_job(int quads_max, Timing* timing, long abort_at, long reset_at 
             (long)wb.addr, wb.beats);
       wr_q.push_back(wb);
       aw_count++;
+      writes_open++;
+      if (fair && !aborting) fair_burst(*fair, wb.addr);
       if (timing) {
         timing->last_aw = now;
         if (wb.addr >= job.color_addr && wb.addr < job.color_addr + (uint64_t)job.pitch * job.height)
@@ -627,7 +749,7 @@ static bool run_job(int quads_max, Timing* timing, long abort_at, long reset_at 
         bool last = wb.seen == wb.beats;
         check(dut->rs_ms_w_last == last, "W last", wb.seen, wb.beats);
         if (last) {
-          uint64_t due = now + 3 + rnd(30);
+          uint64_t due = b_delay ? now + b_delay : now + 3 + rnd(30);
           if (!b_q.empty()) due = std::max(due, b_q.back() + 1);
           b_q.push_back(due);
           wr_q.pop_front();
@@ -669,6 +791,9 @@ static bool run_job(int quads_max, Timing* timing, long abort_at, long reset_at 
     }
     if (all_done() && dut->rs_ts_stores_idle && b_q.empty() && next_cmd == tiles.size()) break;
   }
+
+  if (fair)
+    for (size_t i = 0; i < tiles.size(); i++) check(fair_owed(*fair, i) == 0, "store bursts missing", (long)i, fair_owed(*fair, i));
 
   // ---------------------------------------------------------------------------
   // Compare surfaces
@@ -817,6 +942,27 @@ int main(int argc, char** argv) {
   run_job(0, &tm16, -1);
   printf("two RGBA16F tiles back to back: last AW %ld cycles, last W %ld cycles\n",
          (long)(tm16.last_aw - tm16.end0), (long)(tm16.last_w - tm16.end0));
+
+  // Slow write responses with stores of every kind queued over many tiles
+  b_delay = 360;
+  b_limit = 15;
+  for (int f16 = 0; f16 < 2; f16++) {
+    job.fmt16 = f16;
+    job.width = f16 ? 128 : 256;
+    job.height = 64;
+    job.pitch = job.width * job.bpp();
+    job.flags = CF_STORE_COLOR | CF_STORE_SAMP;
+    job.clear_color = rand_sample();
+    Fairness fair;
+    uint64_t start = now;
+    run_job(30, nullptr, -1, -1, &fair);
+    printf("B delay 360, %s, %zu tiles, %ld store bursts in %llu cycles: at most %ld bursts of the "
+           "next tile ahead of a tile's last store, longest turn %llu cycles\n",
+           f16 ? "RGBA16F" : "RGBA8", tiles.size(), fair.bursts, (unsigned long long)(now - start),
+           fair.worst_passed, (unsigned long long)fair.worst_turn);
+  }
+  b_delay = 0;
+  b_limit = 0;
 
   delete dut;
   if (errors) {
