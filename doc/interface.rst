@@ -228,6 +228,30 @@ one has its B response.
 
 An SLVERR or DECERR response on any channel aborts the job (section 11).
 
+4.3 Tile store order
+--------------------
+
+The tile stores of an instance (ID 5) are resolved rows, color samples and
+D24S8, at the surfaces of section 5.6. Tiles are counted in the order the
+instance renders them (section 8.1), within one render. Every rule below
+holds at any write response latency.
+
+==== ==========================================================================
+Rule Order of tile store bursts
+==== ==========================================================================
+1    Bursts of one kind are issued in tile order.
+2    Every store burst of the n-th tile is issued before the first store burst
+     of tile n + 2.
+3    Before the last store burst of the n-th tile, no more bursts of later
+     tiles are issued than tile n + 1 has of the two kinds other than that of
+     the last burst.
+==== ==========================================================================
+
+The resolved rows of a tile can therefore be issued ahead of the sample and
+D24S8 stores of the tile before it. A render's stores all have their B
+responses before its end-of-render barrier (section 9.4), so stores of two
+renders are never mixed.
+
 5 Memory Formats
 ================
 

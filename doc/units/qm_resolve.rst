@@ -101,9 +101,10 @@ not marked ``QM_TF_PARTIAL``. A tile that also needs color samples
 (``QM_TF_STORE_SAMP`` or flag bit 3) or D24S8 (``QM_TF_STORE_SAMP`` or flag
 bit 4) is then passed to the sample engine, the D24S8 engine or both, each
 through a queue of two tiles, and the resolve engine goes on with the next
-tile. The two copy engines work independently. The next tile's first slot
-read follows the previous tile's last resolve read by five cycles when the
-copy queues have room.
+tile. The two copy engines work independently. The resolve engine takes a
+tile only when every copy still owed belongs to the tile before it (section
+4.7). The next tile's first slot read then follows the previous tile's last
+resolve read by five cycles when the copy queues have room.
 
 The color slot and the depth context are released at the points listed
 below. A slot is bound again, and a context is prepared again, only after its
@@ -133,10 +134,12 @@ in the cycles the resolve engine leaves free, at most every second cycle,
 because each sample read yields two beats.
 
 The store port is granted by bursts, and a burst keeps the port from its
-first beat to its last. At a burst boundary the resolve row queues go first,
-the sample engine second and the D24S8 engine last, so the resource that
-holds back the next tile is released first (the color slot, ahead of the
-context). The sample engine places every beat with its address in an
+first beat to its last. At a burst boundary the resolve row queues go first.
+The sample and D24S8 engines take turns behind them: after a sample burst
+the D24S8 engine goes first when it has a burst ready, and after a D24S8
+burst the sample engine does. The resolve goes first because the last
+resolved store of a frame sets the frame-end time and because its rows
+release the color slot that the next tile waits for. The sample engine places every beat with its address in an
 eight-entry sample queue and offers a burst only when all of its beats are
 queued, so a sample burst never holds the port while it waits for a slot
 read. A sample read is made only when the queue has room for both of its
@@ -186,11 +189,52 @@ a W beat is offered only after its burst's AW has been accepted. The unit
 counts AW requests without a B response, and ``rs_ts_stores_idle`` is high
 when that count is zero and no store work remains.
 
+4.7 Store order and bound
+-------------------------
+
+Tiles are numbered in the order the resolve engine takes them, which is the
+order of their tile commands. Each store kind is served by its own engine
+in tile order. The resolve engine takes tile n only when no sample or D24S8
+store of a tile before n - 1 is still owed, where a copy is owed until its
+last beat has entered the write queue. The resolved rows of a tile can
+therefore pass the copies of the tile before it, but never those of two
+tiles before. The table below gives the rules that follow from this. None
+of them depends on the B response latency.
+
+==== ======================================================= ===========================================
+Rule Statement                                               Bound
+==== ======================================================= ===========================================
+1    bursts of one kind are issued in tile order             --
+2    every store burst of tile n is issued before the first  window of one tile
+     store burst of tile n + 2
+3    bursts of later tiles issued before the last store      the bursts of tile n + 1 of the two other
+     burst of tile n                                         kinds, at most 384 at RGBA8 and 512 at
+                                                             RGBA16F
+4    a whole sample or D24S8 burst that is ready waits for   at most 129 bursts
+     at most one burst of the other copy kind and the
+     resolved bursts of two tiles
+5    a resolved burst that is ready waits only for the rest  at most 3 beats
+     of the open burst
+==== ======================================================= ===========================================
+
+A tile has at most 32 resolved bursts at RGBA8 and 64 at RGBA16F, 128 or
+256 sample bursts, and 256 D24S8 bursts. The time a store waits is the
+number of bursts ahead of it times the time the port takes per burst, which
+is set by the memory. With a B delay of 360 cycles and 15 tile stores
+outstanding, that is about 24 cycles per burst.
+
+The window is one tile rather than none because of the frame-end time. In
+strict tile order the resolved rows of the last tile would wait for the
+sample and D24S8 stores of the tile before it, up to 1,024 beats at RGBA8,
+and the last resolved store could not follow the last return within 400
+cycles with every kind stored.
+
 5 Throughput
 ============
 
-The figures below are measured by the unit test, with the store port always
-ready, from the first tile end retired to the last AW request named.
+The figures below are measured by the unit test (``dv/bin/run_unit resolve``
+with ``QM_SEEDS`` set to seeds 1 to 8, RTL of bc783a1), with the store port
+always ready, from the first tile end retired to the last AW request named.
 
 =============================================== ==============================
 Case                                            Cycles
@@ -199,14 +243,30 @@ two RGBA8 tiles ending together, last AW        283
 two RGBA16F tiles ending together, last AW      539
 two RGBA8 tiles with sample and D24S8 stores,   283
 last resolved AW
-the same, last AW of any kind                   2,463 to 2,467 (seeds 1 to 8)
+the same, last AW of any kind                   2,396 to 2,401
 =============================================== ==============================
 
 With sample and D24S8 stores the store port carries 1,152 beats per RGBA8
 tile, so the last AW of any kind is bound by the port and not by the resolve.
 
+The slow-response case of the same test gives the figures below. Every B
+response comes 360 cycles after its last W beat, and AW is held while 15
+writes are outstanding, as in qm_axi_regs. The job has resolved and sample
+stores on every tile that is not partial, and D24S8 stores on the first tile
+and on about a third of the others. A tile's turn starts when no earlier
+tile owes a store and the tile has issued its first one.
+
+=========================================== =============== ===============
+Figure, seeds 1 to 8                        RGBA8, 16 tiles RGBA16F, 8 tiles
+=========================================== =============== ===============
+bursts of tile n + 1 ahead of the last      156 to 160      65 to 320
+store burst of tile n
+longest turn, to the tile's last AW         13,121 to       13,860 to
+                                            14,147 cycles   15,335 cycles
+=========================================== =============== ===============
+
 6 Abort and Reset
-=================
+==================
 
 During ``ax_abort`` every engine returns to idle, and queued commands, done
 tiles, tiles waiting for the copy engines and queued sample beats are
@@ -239,6 +299,11 @@ abort and reset in mid-store                    three of each, idle after, next 
 back-to-back tiles                              section 5 figures, resolved store of the
                                                 second RGBA8 tile within 290 cycles, with
                                                 and without copies
+store order with slow B responses               rules 1 to 3 of section 4.7 on every AW,
+                                                both formats, B delay 360 cycles and at
+                                                most 15 writes outstanding, over 16 RGBA8
+                                                and 8 RGBA16F tiles with resolved, sample
+                                                and D24S8 stores mixed
 =============================================== ===========================================
 
 The checkers in ``dv/sva/qm_resolve_sva.sv`` hold every handshake of the
@@ -261,8 +326,14 @@ one beat source and one slot read per cycle     ``a_one_src``, ``a_one_read``
 B responses owed                                ``a_b_owed``
 progress of each engine within 16,384 cycles    ``a_resolve_progress``, ``a_samp_progress``,
                                                 ``a_zs_progress``
+no copy owed from two tiles back at a take      ``a_copy_window``, ``a_copy_owed``
+copy tile ends flagged at the right beat        ``a_samp_tile_end``, ``a_zs_tile_end``
+rule 4 of section 4.7                           ``a_samp_pass``, ``a_zs_pass``
 =============================================== ===========================================
 
 A slot lives from its init to its release and a context from
 ``rs_ts_ctx_ready`` to ``rs_ts_ctx_free``. An engine makes progress when it
 reads the slot, sends or receives D24S8 data, or moves a beat or a tile.
+The fairness checkers number the tiles as the resolve engine takes them and
+find the end of each copy by counting its beats, so they do not rely on the
+engines' own tile-end flags.
