@@ -181,7 +181,7 @@ static long aw_count = 0, b_count = 0, aborts = 0, resets = 0;
 static int ready_pct = 70;
 static int lat_min = 10, lat_max = 80;
 
-// Slow write responses: a fixed B delay and a cap on writes outstanding
+// Fixed B delay and cap on writes outstanding
 static int b_delay = 0, b_limit = 0;
 static long writes_open = 0;
 

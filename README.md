@@ -222,13 +222,20 @@ weakness found by a test or by reading. The failing tests are also listed in
   pass. On the RTL of 2dfac8a the one-instance run at `at=load` and 300
   cycles took three AW after it. Those runs are not in the suites, and no
   run of the suites aborts with writes outstanding.
-- D24S8 store priority: with every B response at a fixed 360 cycles, one
-  instance and small rings, the D24S8 store engine of qm_resolve waited
-  about 18,500 cycles behind the resolved and sample stores of later tiles,
-  beyond the 16,384-cycle bound of its progress checker, and then went on.
-  The cause is the fixed store priority of qm_resolve (resolved rows, then
-  samples, then D24S8) with at most 15 tile stores in flight. No run of the
-  suites has a B delay that long.
+- D24S8 store priority: with every B response at a fixed 360 cycles, the
+  D24S8 store of a tile used to wait behind the resolved and sample stores
+  of later tiles, because qm_resolve served its store kinds by fixed
+  priority. On the RTL before commit 92a9ee5 the random scene of 1,500
+  triangles on one instance with `+stores=all +bdelay=360` fires
+  `a_zs_progress`, and on that commit it passes. A tile's stores are now
+  passed only by those of the next tile, and samples and D24S8 take turns
+  behind the resolved rows (interface section 4.3). The wait is still
+  counted in bursts, so its time grows with the B delay. The qm_resolve
+  unit test sees up to 15,335 cycles from a tile's turn to its last store
+  at 360 cycles, and by the 129-burst bound of a ready D24S8 burst the
+  progress checker can fire only at a B delay above about 1,900 cycles. No
+  run of the suites has a B delay that long, and the top-level test of the
+  store order (`store_fair`) is not yet in the suites.
 - A render-fetch bitmap read that was waiting at an abort used to be issued
   two or three cycles after abort done. It is dropped at the abort since
   commit e5b89d6, and `abort_fetch` and `regs_capture` pass on seeds 1 to 6.
