@@ -233,7 +233,7 @@ cycles with every kind stored.
 ============
 
 The figures below are measured by the unit test (``dv/bin/run_unit resolve``
-with ``QM_SEEDS`` set to seeds 1 to 8, RTL of 94fb6db), with the store port
+with ``QM_SEEDS`` set to seeds 1 to 8, RTL of 38ed52c), with the store port
 always ready, from the first tile end retired to the last AW request named.
 
 =============================================== ==============================

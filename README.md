@@ -107,8 +107,8 @@ are the customer's.
 | Binner, scattered single-tile triangles (reported beside) | none | 0.39 triangle per clock (list writer alone) | `make test` (`list_wr`) |
 | Tile gap with lists prefetched | at most 16 cycles | 3 cycles | `make top-quick` (`tile_gap`) |
 | Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met by 2,669,815 counted quads in the 40 runs of the matrix (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency), each written 12 cycles after its return, and by the 221,992 counted quads of the four runs with states that fail the late test (`+late=1`), also at 12 (main at f93517f with the qm_blend and qm_zs_late changes of d0b7fe6 and 7365c6c, each run with `build/top2/sim`) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
-| Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 179 to 204 cycles on seeds 1 to 10 with one, two and four instances, 338 to 348 with the last two tiles together, 185 to 191 with sample and D24S8 stores as well (each run started with `build/top2/sim` on the qm_resolve RTL of 94fb6db, the matrix on a tree before the qm_axi_regs changes of a2c04b5 and 8dc3f6f and the qm_ts_phase change of 2534843, and every run repeated after them gave the same figures) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
-| Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,459 to 1,491 cycles on seed 1 with one, two and four instances, limited by the store beats of the last tile (RTL of 94fb6db) | `make top-full` (`frame_end` with `stores=all`) |
+| Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 179 to 204 cycles on seeds 1 to 10 with one, two and four instances, 338 to 348 with the last two tiles together, 185 to 191 with sample and D24S8 stores as well (each run started with `build/top2/sim` on the qm_resolve RTL of 38ed52c, the matrix on a tree before the qm_axi_regs changes of a2c04b5 and 8dc3f6f and the qm_ts_phase change of 2534843, and every run repeated after them gave the same figures) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
+| Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,459 to 1,491 cycles on seed 1 with one, two and four instances, limited by the store beats of the last tile (RTL of 38ed52c) | `make top-full` (`frame_end` with `stores=all`) |
 | Clock | 533 MHz at the slow corner | met by every unit after synthesis, the thinnest qm_list_wr (+84.0 ps) and qm_axi_regs (+137.8 ps on a2c04b5). `qm_top` as a whole meets it at +81.3 ps on the unit and glue netlists of 85aca9d, from the abort flag of qm_axi_regs through the read grant to the render-fetch tag queue of qm_tile_sched (`doc/implementation.rst` section 6) | `make synth UNIT=...`, `make sta-top` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency; 23.2 at the top level with four instances and 64 reads outstanding (`read_depth`) | `make test` (`axi_regs`), `make top-full` (`read_depth`) |
 | Render fetch alone at the top level, 200 cycles of read latency (reported beside) | none | 64 reads outstanding, all of the render-fetch class, and 32.0 bytes per clock in its best 256 cycles (the 8 KB bitmap read at render start), on seed 1 with one instance on 128x96 with and without descriptor loads and with four on 256x256 with loads | `make top-quick` (`read_depth`), `make top-full` (`read_depth`, also `fetch_only=1`) |
@@ -225,14 +225,14 @@ weakness found by a test or by reading. The failing tests are also listed in
 - D24S8 store priority: with every B response at a fixed 360 cycles, the
   D24S8 store of a tile used to wait behind the resolved and sample stores
   of later tiles, because qm_resolve served its store kinds by fixed
-  priority. Since commit 94fb6db a tile's stores are passed only by those
+  priority. Since commit 38ed52c a tile's stores are passed only by those
   of the next tile, and samples and D24S8 take turns behind the resolved
   rows (interface section 4.3). `store_fair` passes on seeds 1 to 3 with
   a lag of one tile and D24S8 waits of 1,030 to 1,785 cycles at the port,
   where seeds 1 and 3 failed before, and so does the random scene of
   1,500 triangles on one instance with `+stores=all +bdelay=360`, which
   fired `a_zs_progress` before. These runs were made on the qm_resolve of
-  94fb6db, some of them on trees before the qm_axi_regs changes of a2c04b5
+  38ed52c, some of them on trees before the qm_axi_regs changes of a2c04b5
   and 8dc3f6f.
   The wait is still bounded in bursts and not in cycles, so its time grows
   with the B delay. By the 129-burst bound on a ready D24S8 burst the
