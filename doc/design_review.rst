@@ -195,7 +195,9 @@ The findings of the first review are listed below.
      - Staged lookahead: records four tiles ahead, list blocks three,
        primitive blocks two.
      - ``dv/unit/tile_sched`` (dense lists, the starved cycles between
-       tiles printed without a limit), top-level ``tile_gap``. No run
+       tiles printed without a limit, and a sparse frame), top-level
+       ``tile_gap`` and ``sparse`` (a known failure, section 6.9 of the
+       verification plan). No run
        compares the cycle count of a frame with the model's tile work, and
        that check is not yet written.
    * - 11
@@ -241,8 +243,9 @@ The findings of the first review are listed below.
        current sources (verification section 6.5). A top-level partial
        render with one instance on 8192x8192 is not yet written.
 
-The findings of the second review and of the protocol models, and one found
-after them by reading (22), are listed below.
+The findings of the second review and of the protocol models, one found
+after them by reading (22), and two found by the top-level tests (24 and
+25), are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -348,18 +351,39 @@ after them by reading (22), are listed below.
        bundle. An owe bit counts, for a start and as taking part, only under
        the tag of the instance's own job, and an instance that sees another
        instance show ``active`` or ``abort`` under a different tag clears its
-       owe bits. A driver that gives up on instances after an abort must
-       change the tag with every job. With the tag unchanged the hang
-       remains.
+       owe bits. A start under a tag for which any instance shows an owe
+       bit is refused with ERR.TAG before any sideband traffic, on every
+       instance of the job, so an unchanged tag ends in refused starts and
+       no instance waits.
      - ``make model`` (found by it, with a driver that gives up after an
        abort), ``dv/unit/axi_regs``, top-level ``abort_stop`` (top-full).
        Top-level ``stale_tag`` starts a job under the tag of an aborted job
        that still owes instances, and requires every such start to be
        refused with ERR.TAG and no change on the sideband. It then requires
        the job to complete under a new tag, and a job whose every instance
-       was started and aborted to leave no owe bit. It fails on the RTL of
-       2dfac8a, where no such start is refused. On the RTL of f93517f and
-       8dc3f6f every such start is refused, and the test fails only because
-       the first cycle of ``active`` in a job that follows a completed job
-       still shows the ``winp`` of the previous job (verification section
-       6.10).
+       was started and aborted to leave no owe bit. It failed on the RTL of
+       2dfac8a, where no such start is refused, and then on the window
+       fault of row 25. It passes on seeds 1 to 4 since commit 2534843.
+
+   * - 24
+     - Every B response takes 360 cycles, and tiles carry resolved, sample
+       and D24S8 stores. qm_resolve serves the store kinds by a fixed
+       priority, so the D24S8 store of one tile waits about 18,500 cycles
+       behind the resolved and sample stores of later tiles.
+     - serious
+     - The resolve engine takes a tile only when every sample or D24S8 store
+       still owed belongs to the tile before it, and samples and D24S8 take
+       turns behind the resolved rows, so every store of tile n is issued
+       before any store of tile n + 2.
+     - ``dv/unit/resolve`` (B delay of 360 cycles, order of every burst),
+       top-level ``store_fair`` on seeds 1 to 3 (top-full), which failed on
+       seeds 1 and 3 before the change.
+   * - 25
+     - A job follows a completed job. In the first cycle in which an
+       instance shows ``active``, its bundle still holds the ``winp`` of the
+       last job, so the other instances take triangles above the window
+       limit for one cycle.
+     - minor
+     - qm_ts_phase clears the progress and cut fields of its bundle in the
+       edge that raises ``active``.
+     - Top-level ``stale_tag`` (found by it), ``window``.

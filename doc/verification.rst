@@ -2053,7 +2053,11 @@ before the checker fires. The longest waits fall in the final render, where
 the resolved rows go ahead of the samples too. The longest wait of the
 sample stores was 6,396 to 6,892 cycles. The images matched the model in
 the repeated runs of seeds 1 and 3 and in the run of seed 2. The two
-failing runs are listed in ``dv/known_failures.txt``.
+failing runs were listed in ``dv/known_failures.txt``.
+
+With the store order of the qm_resolve description (section 4.7 there),
+commit 38ed52c, the three seeds pass with a lag of one tile and D24S8 waits
+of 1,030 to 1,785 cycles, and the two RGBA16F runs leave the known failures.
 
 sparse measures the gap at the dispatch port on a frame where almost every
 tile holds one or two small triangles. The frame has 3,678 touched tiles of
@@ -2235,6 +2239,12 @@ abort_writes insts=4 at=store scope=one seed=1 and insts=4 at=prim seed=2,
 abort_stale insts=4 at=load seed=2, abort_stop and regs were run again with
 the testbench of 3522fcf and gave the same results.
 
+Commit 2534843 clears the progress and cut fields of the bundle in the edge
+that raises ``active`` (design review row 25). On it, stale_tag passed on
+seeds 1 to 4, and window and partial with four instances passed, on the
+simulator of ``make top-build`` with the testbench of 2db4e00. stale_tag has
+left ``dv/known_failures.txt``.
+
 7 Corner Cases
 ==============
 
@@ -2305,7 +2315,8 @@ Row Case                                                          Test
                                                                   ``make synth UNIT=qm_blend``
 9   early and late traffic on one D24S8 bank                      zs unit test, blend_latency,
                                                                   discard_zout scene
-10  render fetch lookahead                                        tile_sched unit test, tile_gap
+10  render fetch lookahead                                        tile_sched unit test, tile_gap,
+                                                                  sparse (known failure)
 11  binner rate on mesh and scattered streams                     list_wr unit test (both streams),
                                                                   binner_rate (mesh order)
 12  touched bitmap on a full-target triangle                      list_wr unit test, guard_band scene
@@ -2328,6 +2339,8 @@ Row Case                                                          Test
 23  driver that stops after an error, stale owe bit at the next   ``make model`` (``qm_start_abort.m``),
     job start                                                     axi_regs unit test, abort_stop,
                                                                   stale_tag
+24  D24S8 store behind later tiles at a B delay of 360 cycles     resolve unit test, store_fair
+25  ``winp`` of the last job in the first active cycle            stale_tag, window
 --  stop raised by every instance in one cycle                    partial_sync
 --  three and more partial renders in one frame                   partial, partial_marker, partial_sync,
                                                                   partial_8k
