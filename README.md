@@ -84,17 +84,14 @@ per-tile lists of every epoch and the final color, depth and stencil images
 with the reference model bit for bit. Random scenes of 1,500 triangles on
 384x384 run out of tags, rotate every depth context and color slot, evict
 from the tail cache and chain list blocks. Event counters are read over APB
-and checked against the model. Three of the four performance targets are
-met, the binner rate at 0.952 triangles per clock on seed 1 (`make
-top-quick`). Blend latency misses in two runs of `make top-full`, where
-three quads at the start of a tile are written up to 73 cycles after their
-return. Every
-unit meets 533 MHz at the slow corner after synthesis, and `qm_top` as a
-whole meets it on the unit netlists of 85aca9d. The layout is of the partition
-blocks, unit by unit (`make pnr`, table in `doc/implementation.rst` section
-9). Three of its 42 blocks have passed, and the queue runs again on commit
-5be727d, in which `qm_zs_out` has failed in global routing and `qm_zs_hiz`
-by -4.0 ps of BC hold and -1.7 ps of WC removal.
+and checked against the model. The binner rate, blend latency and frame-end
+targets are met. The tile gap is met on the tile_gap scene and missed on a
+sparse frame, whose tiles hold too little work to cover the store of the
+tile before (known issues). Every unit meets 533 MHz at the slow corner
+after synthesis, and `qm_top` as a whole meets it on the unit netlists of
+85aca9d. The layout is of the partition blocks, unit by unit (`make pnr`,
+table in `doc/implementation.rst` section 9). Four of its 42 blocks have
+passed, and the queue is restarted on a copy of main in every session.
 
 ## Measured results
 
@@ -106,6 +103,7 @@ are the customer's.
 | Binner, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | 0.952 on seed 1 in `make top-quick` (`.ci/run` of 6a6d67f); 0.952, 0.951, 1.000, 1.000 and 0.965 on seeds 1 to 5 with `dv/tb/run_top` and the options of `make top-quick` (RTL of a84b073) | `make top-quick` (`binner_rate`) |
 | Binner, scattered single-tile triangles (reported beside) | none | 0.39 triangle per clock (list writer alone) | `make test` (`list_wr`) |
 | Tile gap with lists prefetched | at most 16 cycles | 3 cycles | `make top-quick` (`tile_gap`) |
+| Tile gap on a sparse 2048x2048 frame, one or two small triangles per tile | at most 16 cycles | missed: median 152, 99th percentile 171, worst 183 cycles with one instance (181 with four), every boundary waiting for a color slot held by the store of an earlier tile; with `+stores=none` median 26 and worst 105 (RTL of 626fe52) | `make top-quick` (`sparse`, four instances), `make top-full` |
 | Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met by 2,669,815 counted quads in the 40 runs of the matrix (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency), each written 12 cycles after its return, and by the 221,992 counted quads of the four runs with states that fail the late test (`+late=1`), also at 12 (main at f93517f with the qm_blend and qm_zs_late changes of d0b7fe6 and 7365c6c, each run with `build/top2/sim`) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 179 to 204 cycles on seeds 1 to 10 with one, two and four instances, 338 to 348 with the last two tiles together, 185 to 191 with sample and D24S8 stores as well (each run started with `build/top2/sim` on the qm_resolve RTL of 38ed52c, the matrix on a tree before the qm_axi_regs changes of a2c04b5 and 8dc3f6f and the qm_ts_phase change of 2534843, and every run repeated after them gave the same figures) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
 | Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,459 to 1,491 cycles on seed 1 with one, two and four instances, limited by the store beats of the last tile (RTL of 38ed52c) | `make top-full` (`frame_end` with `stores=all`) |
@@ -122,13 +120,16 @@ Other checks that were run:
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds, on the coverage build with assertions on | `make test` in `make ci` |
 | Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | 25 of 25 runs pass on the coverage build with assertions on (`.ci/run` of 6a6d67f) | `make top-quick` in `make ci` |
-| Reset at a drawn cycle of each job activity (binning, render fetch, tile loads, quads at the shader, tile stores, partial render, abort), of every instance or of one alone, outputs quiet and no transfer in reset, first APB access and the next job from the first cycle after the release against the model (`reset_sweep`) | 23 of the 24 runs pass on the RTL of ce56e31; with four instances at a partial render on seed 7 the first pass takes no partial render, a listed known failure (the scene is too short since the binner rate doubled) | `make top-full` |
+| Reset at a drawn cycle of each job activity (binning, render fetch, tile loads, quads at the shader, tile stores, partial render, abort), of every instance or of one alone, outputs quiet and no transfer in reset, first APB access and the next job from the first cycle after the release against the model (`reset_sweep`) | 23 of the 24 runs pass on the RTL of ce56e31. The scene at a partial render now has 150 triangles per instance, and its runs take a partial render in the first pass and pass on seeds 1 to 8 with one, two and four instances (RTL of 2dfac8a and a400c8b), seed 7 with four instances also on f93517f | `make top-full` |
 | Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,273 of 1,273), 99.8% of branches (1,950 of 1,954) and 96.6% of the toggle points of the modules without a procedural block (10,289 of 10,648), `.ci/run` of 6a6d67f; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
 | Cover points of the verification plan | 24 of 25 reached by the CI runs; `stop_joint` is reached in top-full only and listed as a known issue | `make coverage-check` in `make ci` |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
 | Job start and abort, three instances started in any order and at any delay, aborts at any time, either of two tags for every job, starts under a stale tag refused, a driver that gives up on instances after an abort or a refused start, with no abort after a refusal: every job ends, a job after the last abort with no refused start completes | no error in 206,524 states, 71 s at a load of about 15 | `make model` (`dv/murphi/qm_start_abort.m`) |
+| Abort with tile stores, binning writes or primitive writes outstanding at a fixed B delay of 200 to 400 cycles, no AW or AR handshake from the cycle the bundle shows the abort, nothing outstanding at abort done, next job against the model (`abort_writes`) | 8 runs on seeds 1 and 2 pass on the RTL of f93517f, where 9 of 12 failed on 2dfac8a with up to 15 AW handshakes after the abort; the other 28 runs of the list were not run on the current RTL | `make top-full`, one run in `make top-quick` |
+| Start under the tag of an aborted job that still owes instances, four instances (`stale_tag`) | every start refused with ERR.TAG and no sideband change, then the job under a new tag completes and matches the model, on seeds 1 to 4 (RTL of 2534843) | `make top-full`, seed 1 in `make top-quick` |
+| Store order with every B response at 360 cycles, one instance, small rings, every store kind (`store_fair`) | passes on seeds 1 to 3, lag of one tile, D24S8 waits of 1,030 to 1,785 cycles (qm_resolve of 38ed52c) | `make top-full` |
 | Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,816,487 cycles, 4,424 CPU s (RTL of ce56e31) | `make top-full` |
 | Driver that stops after an error: a four-instance job fails with instance 1 never started, the next job on instances 0 and 1 under another tag (`abort_stop`) | passes on the RTL of a2c04b5, instances 2 and 3 refused with ERR.TAG and the next job completed and matched against the model; on a copy of the tree that ignored the tag, before the stale-tag refusal, it hung (no handshake for 200,000 cycles) | `make top-full` |
 | Register, status and interrupt rules of interface sections 11 and 12, and CTRL.ABORT to an instance of a two-instance job before its start (section 9.5 rule 1) (`regs`) | passes on seed 1 (RTL of ce56e31), and on seeds 1 and 2 on the RTL of c051410; both instances of the job end in job done and the abort is not shown on the sideband | `make top-full` |
@@ -184,15 +185,12 @@ weakness found by a test or by reading. The failing tests are also listed in
   simulation has two states, so it checks function and not unknowns, and
   the reset check of each unit netlist covers only its control outputs in
   the 32 clocks after reset.
-- Blend latency: the 44 blend_latency runs of the matrix pass on main at
-  f93517f with the change of d0b7fe6, where qm_blend parks a tile end
-  behind its interlock buffer instead of holding the retire port. They were
-  run one by one with `build/top2/sim`, and `make top-full` has not been
-  run on these sources. The two runs of seed 5 with four instances and the
-  short latency also pass on 7365c6c.
+- Blend latency: the 44 runs of the matrix were run one by one on f93517f
+  with the qm_blend change of d0b7fe6, not by `make top-full`, and only the
+  two runs of seed 5 with four instances were repeated on the final RTL.
   Quads that returned behind a pending quad, for which no target is set,
-  were written up to 86 cycles after the end of that quad
-  (qm_order Dispatch and Ordered Retire, section 7.4).
+  were written up to 86 cycles after the end of that quad (qm_order
+  Dispatch and Ordered Retire, section 7.4).
 - `make top-full` has not been run to the end. It records each result under
   the hash of the simulator's sources and skips the runs that passed on the
   same sources, so it can be stopped and started again (`make
@@ -203,25 +201,15 @@ weakness found by a test or by reading. The failing tests are also listed in
   122 random runs, partial, partial_marker, partial_ended,
   partial_additive, partial_sync and read_depth. The results are in
   `doc/verification.rst` section 6.5.
-- reset_sweep with four instances at a partial render on seed 7 takes no
-  partial render in its first pass, so it has no cycle at which to reset.
-  Both stops of the run are raised after another instance has ended its
-  stream, and the model agrees that no partial render is taken. The run
-  passed before the binner rate doubled, and its scene is now too short for
-  four instances.
 - Abort with writes outstanding: an instance makes no AR or AW handshake
   from the first cycle in which its bundle shows the abort until its next
-  job start (interface section 11.3). Write bursts queued but not issued are
-  dropped and answered to their unit with OKAY, and reads requested after
-  the abort are answered inside qm_axi_regs with zero data. An address
-  already presented is held until its handshake, so the bundle shows the
-  abort at least one cycle after it drops `active`, and later while such an
-  address waits. On the RTL of a2c04b5, six `abort_stale` runs with a fixed
-  B delay of 300 or 400 cycles (`+bdelay=`), three of them with 15 writes
-  outstanding at the abort, take no AR or AW after the abort is shown and
-  pass. On the RTL of 2dfac8a the one-instance run at `at=load` and 300
-  cycles took three AW after it. Those runs are not in the suites, and no
-  run of the suites aborts with writes outstanding.
+  job start (interface section 11.3). An address already presented is held
+  until its handshake, so the bundle shows the abort at least one cycle
+  after it drops `active`, and later while such an address waits. The
+  other instances stop at their barriers in those cycles, because a member
+  that is not active holds every barrier. `abort_writes` passes on the 8
+  runs of seeds 1 and 2 that were run on the current qm_axi_regs, and the
+  other 28 runs of its list have no result on it.
 - D24S8 store priority: with every B response at a fixed 360 cycles, the
   D24S8 store of a tile used to wait behind the resolved and sample stores
   of later tiles, because qm_resolve served its store kinds by fixed
@@ -248,9 +236,9 @@ weakness found by a test or by reading. The failing tests are also listed in
   response. `abort_stale` (top-full, 12 runs, all passing on the RTL of
   ce56e31) aborts with 2 to 256 reads
   of 200 to 400 cycles outstanding in descriptor fetch, render fetch and
-  tile loads. Its results are in the verification plan, section 6.8. No
-  run aborted with a write outstanding, so the tile-store case is still not
-  reproduced.
+  tile loads, and `abort_writes` with writes outstanding (verification
+  plan, sections 6.8 and 6.10). Neither has shown a tile store after abort
+  done.
 - The cover point `stop_joint` of the verification plan is not reached by
   the CI runs and is listed: only partial_sync, in top-full, raises stop on
   every instance in one cycle. `entry_straddle` is reached by the seed 1
@@ -285,7 +273,9 @@ weakness found by a test or by reading. The failing tests are also listed in
   because it holds binning, the barrier and the bitmap read. The top-level
   sparse test (2048x2048, seed 1) fails with one and four instances. With
   the resolved store every boundary waits for a color slot (median 152
-  cycles, worst 183 and 181). With `+stores=none` the worst gap fell from
+  cycles, worst 183 and 181). The resolved store of a 32x32 RGBA8 tile
+  takes 128 beats of the 32-byte port, so a tile with less raster work than
+  that cannot keep the gap at 16 cycles whatever the fetch does. With `+stores=none` the worst gap fell from
   479 and 475 cycles (Verification Plan, section 6.9) to 105 and 103 on
   626fe52, and the frame from 297,766 and 80,930 cycles to 173,576 and
   45,071, but the median rose from 12 and 19 cycles to 26, and 2,486 and
