@@ -432,18 +432,28 @@ qm_setup      208,181   24,533  10     30,759.4    +359.2 ps    +373.4 ps
 qm_bin_walk   74,867    14,779  0      11,434.1    +496.6 ps    +472.1 ps
 qm_list_wr    396,705   55,251  92     71,924.1    +84.0 ps     +70.8 ps
 qm_raster     227,527   27,490  4      32,250.8    +286.4 ps    +17.6 ps
-qm_tile_sched 144,400   20,440  99     42,386.5    +189.8 ps    +177.4 ps
+qm_tile_sched 143,205   20,064  101    42,760.9    +182.0 ps    +189.8 ps
 qm_order      85,313    12,111  22     17,116.1    +195.1 ps    +20.2 ps
-qm_axi_regs   73,159    13,915  27     16,943.5    +64.3 ps     +64.3 ps
-qm_zs         231,118   44,464  176    75,991.1    +390.0 ps    +390.9 ps
-qm_resolve    161,798   26,286  0      22,632.3    +138.6 ps    +204.4 ps
-qm_blend      913,588   81,282  68     129,408.9   +228.6 ps    +356.3 ps
+qm_axi_regs   72,091    13,923  27     16,916.1    +137.8 ps    +64.3 ps
+qm_zs         231,901   44,496  176    76,080.2    +390.0 ps    +390.0 ps
+qm_resolve    161,288   26,301  0      22,577.2    +140.0 ps    +138.6 ps
+qm_blend      909,995   81,282  68     129,398.4   +317.6 ps    +228.6 ps
 ============= ========= ======= ====== =========== ============ ==============
 
-Every row is of one run of ``make synth UNIT=<unit>`` per unit in one work
-tree, ``qm_setup``, ``qm_raster``, ``qm_zs``, ``qm_resolve`` and
-``qm_blend`` on commit 5be727d and the other seven on 85aca9d, which holds
-the same RTL for the first five (section 5.1). Ten units gave exactly the
+Five rows were taken again after the changes of commits 626fe52
+(``qm_tile_sched``, list lanes, 128-tile queues and the fetch priority),
+8dc3f6f (``qm_axi_regs``, the issue stop at an abort and the stale-tag
+refusal), 7365c6c (``qm_zs``, the clear value registered in
+``qm_zs_late``), 38ed52c (``qm_resolve``, the store order) and d0b7fe6
+(``qm_blend``, parked tile ends), each by one run of ``make synth
+UNIT=<unit>`` on the RTL of that commit. ``qm_order`` was run again on
+the same RTL and gave its row unchanged. The worst path of ``qm_axi_regs``
+now runs from the bin read length through the read arbiter to its ready,
+that of ``qm_zs`` from ``ax_abort`` to ``ra_zs_ready``, and that of
+``qm_blend`` from ``or_rt_data`` to ``bl_rt_ready``. The other rows are of
+one run per unit in one work tree, ``qm_setup`` and ``qm_raster`` on commit
+5be727d and the others on 85aca9d, which holds the same RTL for the first
+two (section 5.1). Ten units gave exactly the
 cells, flops, area and slack that this table gave before. ``qm_bin_walk``
 (its last group of a triangle carries the primitive end) gave the row of
 the earlier run of the same RTL. ``qm_list_wr``, whose only change is that
