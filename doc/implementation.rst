@@ -160,7 +160,15 @@ covers the RTL files of the block with the headers they include,
 ``syn/config.mk``, ``syn/flist.mk``, ``syn/constraint.sdc``,
 ``syn/pnr_cut.tcl``, ``syn/pnr_die.sh`` and the block's line without its
 memory estimate, and it is stored as ``qm_pnr.hash`` beside the results
-when a run passes. A block that fails does not stop the queue. Each block
+when a run passes. The build folder does not outlive a machine, so a
+passed block is also recorded in ``syn/pnr_passed.txt`` under a key of its
+synthesized netlist (with comments and attributes removed), the
+configuration, the constraints, the die script, the die it was given and the
+block's line. After synthesis and the die, a block whose key stands in that
+file with a passing result keeps the result and is not laid out again, so an
+RTL change that leaves the netlist as it was keeps the layout. The flow
+prints the line to add when a block passes. A block that fails does not stop
+the queue. Each block
 logs to ``build/pnr/queue/<block>.log``. ``make pnr-table`` prints the table
 of section 9 from the ``qm_pnr.txt`` files under ``build/pnr``, or under
 the results folder given as ``PNR_RESULTS``, with blocks not yet run and
