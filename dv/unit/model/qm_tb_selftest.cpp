@@ -5,7 +5,9 @@
 #include <random>
 #include <string>
 
+#include "qm_abort_writes.h"
 #include "qm_harness.h"
+#include "qm_stale_tag.h"
 #include "qm_tb_mock_top.h"
 
 using namespace qm;
