@@ -750,10 +750,10 @@ qm_bin_walk           -       -      -         -     -        -     -        -  
 qm_bin_walk_scan      23644   0      3808.7    41.6  0        0     423.1    56.3     579.5    31.4     1259.8    19.8      171.2 8.23  a21639a PASS
 qm_zs                 -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_range           19773   0      2779.2    42.5  0        0     460.1    11.9     619.8    15.1     1290.5    2.9       44.9  6.28  3732108 PASS
-qm_zs_late            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       running
-qm_zs_out             -       -      -         -     -        -     -        -        -        -        -         -         -     -     3732108 FAIL (layout)
-qm_zs_hiz             5407    4      1746.6    40.4  0        0     555.8    22.4     703.7    -4.0     801.6     -1.7      189.2 3.10  3732108 FAIL
-qm_zs_pend_ctx        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_late            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_out             14278   24     7225.4    31.3  0        0     300.0    35.0     676.5    -0.4     838.2     26.7      94.2  9.78  a84b073 FAIL
+qm_zs_hiz             5266    4      1734.9    32.8  0        0     595.9    36.8     706.9    0.7      772.6     11.2      56.3  3.80  a84b073 PASS
+qm_zs_pend_ctx        17746   0      2471.3    39.7  0        0     22.2     67.4     422.0    40.7     809.1     13.7      66.3  6.11  a84b073 PASS
 qm_resolve_filter_row -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_resolve_copy       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_resolve            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
@@ -764,8 +764,8 @@ qm_ts_lists           -       -      -         -     -        -     -        -  
 qm_ts_primcache       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_list_wb            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_list_wr            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
-qm_blend_u8           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
-qm_order_alloc        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_blend_u8           13653   0      1653.6    40.6  0        0     471.0    14.6     942.3    12.8     none      none      26.7  4.10  9732927 PASS
+qm_order_alloc        10959   0      1621.8    39.8  0        0     300.7    14.5     839.0    16.2     1206.2    26.0      37.9  4.12  a84b073 PASS
 qm_order_retire       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_order              -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_axi_regs_rd        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
@@ -773,58 +773,46 @@ qm_axi_regs           -       -      -         -     -        -     -        -  
 qm_list_bank          -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
 
-The current queue was started on commit 5be727d with ``PNR_MEMORY_GB=16``
-and two cores per flow. ``PNR_BLOCKS`` puts first the blocks of 6 GB or less
-that had not passed (``qm_zs_late``, ``qm_zs_out``, ``qm_zs_hiz``,
-``qm_zs_pend_ctx``, ``qm_resolve``, ``qm_blend_u8``, ``qm_order_alloc``,
-``qm_order_retire`` and ``qm_order``), then ``qm_raster_stamp``,
-``qm_zs_early`` and the other larger blocks. When the table was taken,
-``qm_zs_out`` had failed and no block of this queue had passed. The
-processes of the queue were stopped, not ended, for about 100 minutes to
-give their processors to ``make top-full``, so the run times of the blocks
-that were running then include that pause. They then went on, with ``qm_zs_late`` in clock tree synthesis and ``qm_zs_hiz``
-in its third iteration of detailed routing (291 violations left). The
-machine ran at a load of about 16 on eight cores, so the steps of this queue
-take longer than those of the earlier one.
+The rows of ``qm_raster_depth``, ``qm_bin_walk_scan`` and ``qm_zs_range``
+are from the queue on commit f51c617 below. ``qm_zs_range`` was being laid
+out again when the table was taken. The other rows are from the current
+queue, which was started on a copy of commit 76b5197 with
+``PNR_MEMORY_GB=12``, two cores per flow, and ``PNR_BLOCKS`` in the order
+below: first the blocks of up to 6 GB that had failed or not passed, then
+the three earlier passes, so that they get a netlist key, then the blocks of
+9 to 11 GB, then those of 13 GB and more, which on this 24 GB machine can
+run only while little other work does, and last the blocks whose RTL was
+changed in the session, so that they are laid out on its final RTL. The copy was brought up to
+commit e979986 at 01:03, so blocks started after that time were laid out on
+the converted port declarations and with the hold margin of section 1. Its
+processes were stopped, not ended, while ``.ci/run`` was measured on two
+processors of the otherwise idle machine, so the run times of the blocks
+running then include that pause.
 
-``qm_zs_hiz`` was routed with no unrouted net and no DRC violation and
-positive setup at both corners, but fails by small margins: BC hold -4.0 ps
-and WC removal -1.7 ps. Its run time of 189 minutes includes the pause of
-the queue. The failing paths were not looked at before the table was taken.
+``qm_zs_hiz``, ``qm_zs_pend_ctx``, ``qm_order_alloc`` and ``qm_blend_u8``
+passed, and their lines are in ``syn/pnr_passed.txt``. ``qm_zs_hiz``,
+which failed by 4.0 ps of BC hold and 1.7 ps of WC removal on commit
+5be727d, passed with +0.7 ps of BC hold and +11.2 ps of removal on the same
+RTL. ``qm_blend_u8`` passed with the hold margin and kept +12.8 ps of BC
+hold after routing.
 
-``qm_zs_out`` failed in global routing after 44 minutes, at 0.77 GB. Its 24
-register-file macros take 5,618 of its 6,747 square microns of cells, and
-the die rule of that run gave it a 134 um die. Global routing ended with one
-GCell of overflow on M5 and one on M7, above the inner of two columns of
-macros on the left edge, and the flow stopped there (GRT-0116). Section 1
-gives the cause and the die rule written after it, on which no layout has
-run yet. The block had also failed before its report in the earlier queue,
-for a reason that is not known.
+``qm_zs_out`` was routed with no unrouted net and no DRC violation on the
+die rule written after its failure in global routing (section 1), with
+every slack positive but BC hold, at -0.4 ps. The failing path runs from the
+input ``push_depth[441]``, whose minimum delay is taken from the clock pin
+of a reference flop 143 ps into the clock tree, through one buffer to the
+write data of a register-file macro, whose library hold time is 50 ps. Hold
+repair had stopped at zero slack before routing. This is the second attempt
+at the block, and it is listed in the known issues with this figure. Hold is
+now repaired to a margin of 15 ps (``HOLD_SLACK_MARGIN`` in
+``syn/config.mk``), on which the block has not been laid out yet.
 
-``qm_zs_late`` has 9,394 port bits and 2,684 square microns of cells, so its
-die is sized by its pins (235 um, about 5 percent utilization). After
-detailed placement its worst setup slack at WC was -66.5 ps, from the input
-``clear_word[20]`` through about 440 ps of buffered wire across the die and
-the depth and stencil test of stage 2 into ``l3_data_s3[509]``, and after
-clock tree synthesis 268 endpoints of ``l3_data_s3`` failed setup, by up to
-189.8 ps. Repair had brought that to -105.2 ps when the table was taken. In
-``qm_zs`` the word comes from a flop (``clear_word``), so the failing budget
-is that of the cut boundary, where the block is charged the full 563 ps
-input delay.
-
-The RTL column of this queue comes from ``qm_pnr.commit`` as the flow wrote
-it before the commit rule of section 2 took in headers, so it leaves out the
-headers that the sources include. With its
-headers, the last commit of every ``qm_zs`` block of this queue is c7ed445,
-which widened the sideband in ``qm_defs.vh``, a field that no ``qm_zs``
-block reads. The three earlier passes were laid out on commit f51c617, and
-since then only ``qm_defs.vh`` has changed in their sources, in fields that
-they do not read, apart from ``qm_bin_walk_group.v`` in the list of
-``qm_bin_walk_scan``, which the scan does not instantiate. Since 5be727d,
-main has changed ``qm_defs.vh`` (a kind code read only by the bin walk, the
-list writer and ``qm_top``), ``qm_bin_walk_group.v`` and ``qm_list_wr.v``.
-The results of ``qm_bin_walk`` and ``qm_list_wr`` from this queue will
-therefore be of RTL older than main's.
+``qm_zs_late`` failed setup at its ``clear_word`` input in the queue on
+5be727d, by -105.2 ps after clock tree synthesis, because at the cut
+boundary the block is charged the full input delay and the word crossed
+about 440 ps of wire into the test of stage 2. Since commit 7365c6c the
+block registers the clear value at its input, and no layout has run on that
+RTL.
 
 The queue before this one was started on commit f51c617 with the blocks of 8
 GB or less first. ``qm_raster_depth``, ``qm_bin_walk_scan`` and
