@@ -90,7 +90,7 @@ sparse frame, whose tiles hold too little work to cover the store of the
 tile before (known issues). Every unit meets 533 MHz at the slow corner
 after synthesis, and `qm_top` as a whole meets it on the unit netlists of
 85aca9d. The layout is of the partition blocks, unit by unit (`make pnr`,
-table in `doc/implementation.rst` section 9). Four of its 42 blocks have
+table in `doc/implementation.rst` section 9). Seven of its 42 blocks have
 passed, and the queue is restarted on a copy of main in every session.
 
 ## Measured results
@@ -145,30 +145,25 @@ Each line is a missed target, a failing test, a feature not yet built, or a
 weakness found by a test or by reading. The failing tests are also listed in
 `dv/known_failures.txt`.
 
-- Layout: 3 of the 42 blocks of the partition have passed `make pnr`
-  (qm_raster_depth, qm_bin_walk_scan and qm_zs_range, laid out on f51c617,
-  no DRC violation, positive setup and hold at WC and BC, recovery and
-  removal positive where the block has reset pins). Since then only header
-  fields that they do not read and a bin walk module outside the scan have
-  changed. The other 39 have no passing layout of the current RTL. The queue
-  takes well over a day of flow time and is restarted on a copy of main
-  until every block has passed. Its current run, on 5be727d, lost qm_zs_out
-  in global routing (two GCells of overflow beside stacked RAM macros on a
-  134 um die). The die rule for blocks with macros was changed after it, and
-  no layout has run on the new rule yet. qm_zs_hiz was routed with no DRC
-  violation but fails by -4.0 ps of BC hold and -1.7 ps of WC removal, and
-  qm_zs_late was at -105 ps of WC setup after clock tree synthesis, on the
-  `clear_word` input of its cut boundary, when the table was
-  taken. qm_zs_late registers that input since 7365c6c, and no layout has
-  run on that RTL yet. The queue runs qm_raster_stamp (19
-  GB), qm_zs_early (18 GB) and four blocks of 17 GB alone on four cores, and
-  those two are expected to need 19 to 22 GB of a 24 GB host without swap,
-  so the out-of-memory killer can end them while other work runs. The first
-  run of `u_stamp` of qm_raster on the current pin rule ended in a failure
-  whose log was not kept. Port minimum delays come from one reference flop's
-  clock pin, which leaves the skew to the capturing flops to hold repair,
-  and a block cut from its unit gets the full port budgets on its cut
-  boundary.
+- Layout: 7 of the 42 blocks of the partition have passed `make pnr`, with
+  no DRC violation and positive setup, hold, recovery and removal at WC and
+  BC: qm_zs_hiz, qm_zs_pend_ctx, qm_order_alloc and qm_blend_u8 in the
+  current queue, recorded under their netlist keys in `syn/pnr_passed.txt`,
+  and qm_raster_depth, qm_bin_walk_scan and qm_zs_range on f51c617, which
+  have no netlist key yet. The other 35 have no passing layout. qm_zs_out
+  failed twice, in global routing on 5be727d and then routed clean with
+  -0.4 ps of BC hold on a84b073, on an input to a register-file macro. Hold
+  is now repaired to a 15 ps margin, and no block has been laid out to the
+  end on that setting. qm_zs_late failed WC setup by -105 ps at its cut
+  boundary on 5be727d, and its RTL registers that input since 7365c6c, with
+  no layout since. The queue takes well over a day of flow time and is
+  restarted on a copy of main in every session. qm_raster_stamp (19 GB),
+  qm_zs_early (18 GB) and four blocks of 17 GB run alone on four cores and
+  are expected to need 19 to 22 GB of a 24 GB host without swap, so the
+  out-of-memory killer can end them while other work runs. Port minimum
+  delays come from one reference flop's clock pin, which leaves the skew to
+  the capturing flops to hold repair, and a block cut from its unit gets
+  the full port budgets on its cut boundary.
 - The timing margin after synthesis is thin in qm_list_wr (+84.0 ps).
   qm_axi_regs gives +137.8 ps on a2c04b5 (`make synth UNIT=qm_axi_regs`),
   from the bin read length through the read arbiter to its ready, and
