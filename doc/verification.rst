@@ -2811,3 +2811,17 @@ equivalent and 2 waived. The run before it, on commit 9e4bd16 with the
 other processors at a lighter load, took 47 minutes and 55 seconds and
 5,856 CPU seconds. The effect of the load and that of the changes between
 the two commits were not separated.
+
+``.ci/run`` of commit 21a77af was run on a clean clone with an empty HOME,
+pinned with ``taskset -c 0,1``, with the processes of the layout queue
+stopped (SIGSTOP) for the whole run and no other work on the machine. It
+passed in 42 minutes and 28 seconds, of which ``make ci`` took 2,542
+seconds and 5,144 CPU seconds: lint 0 to 109 s, elab 109 to 276 s, formal
+276 to 360 s, test 0 to 1,069 s, mutants 1,069 to 2,116 s, top-quick 0 to
+2,521 s and the coverage check 2,521 to 2,542 s. The 17 unit tests and
+self-tests passed, 27 of the 28 top-quick runs passed and sparse with four
+instances failed as a listed known failure, coverage was 1,298 of 1,298
+lines, 1,985 of 1,990 branches and 10,289 of 10,648 toggle points, 24 of 25
+cover points were reached with ``stop_joint`` known, and the mutants gave
+25 killed, 3 proved equivalent and 2 waived. This is the first run on an
+otherwise idle machine, and it is within the 60 minutes.

@@ -100,9 +100,9 @@ are the customer's.
 
 | Target | Figure | Measured | Make target |
 |---|---|---|---|
-| Binner, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | 0.952 on seed 1 in `make top-quick` (`.ci/run` of 6a6d67f); 0.952, 0.951, 1.000, 1.000 and 0.965 on seeds 1 to 5 with `dv/tb/run_top` and the options of `make top-quick` (RTL of a84b073) | `make top-quick` (`binner_rate`) |
+| Binner, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | 0.952 on seed 1 in `make top-quick` (`.ci/run` of 21a77af); 0.952, 0.951, 1.000, 1.000 and 0.965 on seeds 1 to 5 with `dv/tb/run_top` and the options of `make top-quick` (RTL of a84b073) | `make top-quick` (`binner_rate`) |
 | Binner, scattered single-tile triangles (reported beside) | none | 0.39 triangle per clock (list writer alone) | `make test` (`list_wr`) |
-| Tile gap with lists prefetched | at most 16 cycles | 3 cycles | `make top-quick` (`tile_gap`) |
+| Tile gap with lists prefetched | at most 16 cycles | 3 cycles after the first four tiles (`.ci/run` of 21a77af) | `make top-quick` (`tile_gap`) |
 | Tile gap on a sparse 2048x2048 frame, one or two small triangles per tile | at most 16 cycles | missed: median 152, 99th percentile 171, worst 183 cycles with one instance (181 with four), every boundary waiting for a color slot held by the store of an earlier tile; with `+stores=none` median 26 and worst 105 (RTL of 626fe52) | `make top-quick` (`sparse`, four instances), `make top-full` |
 | Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met by 2,669,815 counted quads in the 40 runs of the matrix (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency), each written 12 cycles after its return, and by the 221,992 counted quads of the four runs with states that fail the late test (`+late=1`), also at 12 (main at f93517f with the qm_blend and qm_zs_late changes of d0b7fe6 and 7365c6c, each run with `build/top2/sim`) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 179 to 204 cycles on seeds 1 to 10 with one, two and four instances, 338 to 348 with the last two tiles together, 185 to 191 with sample and D24S8 stores as well (each run started with `build/top2/sim` on the qm_resolve RTL of 38ed52c, the matrix on a tree before the qm_axi_regs changes of a2c04b5 and 8dc3f6f and the qm_ts_phase change of 2534843, and every run repeated after them gave the same figures) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
@@ -119,9 +119,9 @@ Other checks that were run:
 | Verilog-2005 parsing: Icarus `-g2005` elaboration of `qm_top` and of each unit alone, Yosys `read_verilog` of every file with `QM_ASAP7_MACROS` | clean | `make lint` |
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds, on the coverage build with assertions on | `make test` in `make ci` |
-| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | 25 of 25 runs pass on the coverage build with assertions on (`.ci/run` of 6a6d67f) | `make top-quick` in `make ci` |
+| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | 27 of the 28 runs pass on the coverage build with assertions on, and `sparse` with four instances misses the tile gap as a listed known failure (`.ci/run` of 21a77af) | `make top-quick` in `make ci` |
 | Reset at a drawn cycle of each job activity (binning, render fetch, tile loads, quads at the shader, tile stores, partial render, abort), of every instance or of one alone, outputs quiet and no transfer in reset, first APB access and the next job from the first cycle after the release against the model (`reset_sweep`) | 23 of the 24 runs pass on the RTL of ce56e31. The scene at a partial render now has 150 triangles per instance, and its runs take a partial render in the first pass and pass on seeds 1 to 8 with one, two and four instances (RTL of 2dfac8a and a400c8b), seed 7 with four instances also on f93517f | `make top-full` |
-| Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,273 of 1,273), 99.8% of branches (1,950 of 1,954) and 96.6% of the toggle points of the modules without a procedural block (10,289 of 10,648), `.ci/run` of 6a6d67f; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
+| Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,298 of 1,298), 99.7% of branches (1,985 of 1,990) and 96.6% of the toggle points of the modules without a procedural block (10,289 of 10,648), `.ci/run` of 21a77af; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
 | Cover points of the verification plan | 24 of 25 reached by the CI runs; `stop_joint` is reached in top-full only and listed as a known issue | `make coverage-check` in `make ci` |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
@@ -137,7 +137,7 @@ Other checks that were run:
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
 | Gate-level reset check, every control output known after reset | passes on all twelve units on netlists of the current RTL (85aca9d; qm_setup, qm_raster, qm_zs, qm_resolve and qm_blend synthesized from 5be727d, which holds the same RTL for them), zs_ra_hiz_narrow of qm_zs checked only while its valid is high; qm_blend 8 control outputs, 4 min 43 s and 9.3 GB; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
 | Top-level test on the netlist, reverse_return scene on seed 1 | passes on the whole netlist, all twelve unit netlists and the glue netlist of 85aca9d, no unit in RTL (2,583,354 cells of unit netlists in 102 libraries, 2,583,437 with the glue, 8,665 s of library steps at two at a time, 1 h 14 min of wall time, none above 1.44 GB, top build 1 min 11 s, run 2 min 17 s, 4,654 clocks); see `doc/implementation.rst` section 5.2 | `make gls-top` |
-| Time of `make ci` on two cores | 61 min 58 s for `make ci` (62 min 7 s for `.ci/run`) on commit 6a6d67f, every stage passing: top-quick 0 to 3,676 s, test 0 to 1,385 s, mutants 1,385 to 2,263 s, 7,534 CPU s, with the other six processors at a load of about 14 to 19; missed. 47 min 55 s (5,856 CPU s) on 9e4bd16 at a lighter load | `.ci/run` on a clean clone with an empty HOME, pinned with `taskset -c 0,1`, the other six processors loaded |
+| Time of `make ci` on two cores | 42 min 22 s for `make ci` (42 min 28 s for `.ci/run`) on commit 21a77af, every stage passing, 5,144 CPU s: test 0 to 1,069 s, mutants 1,069 to 2,116 s, top-quick 0 to 2,521 s, coverage check 2,521 to 2,542 s. The layout queue was stopped during the run and nothing else ran on the machine | `.ci/run` on a clean clone with an empty HOME, pinned with `taskset -c 0,1` |
 
 ## Known issues
 
@@ -165,7 +165,7 @@ weakness found by a test or by reading. The failing tests are also listed in
   the capturing flops to hold repair, and a block cut from its unit gets
   the full port budgets on its cut boundary.
 - The timing margin after synthesis is thin in qm_list_wr (+84.0 ps).
-  qm_axi_regs gives +137.8 ps on a2c04b5 (`make synth UNIT=qm_axi_regs`),
+  qm_axi_regs gives +137.8 ps on 8dc3f6f (`make synth UNIT=qm_axi_regs`),
   from the bin read length through the read arbiter to its ready, and
   +64.3 ps on 2dfac8a in the same flow. `qm_top` as
   a whole gives +81.3 ps on the RTL of 85aca9d (`make sta-top`), on unplaced
@@ -186,16 +186,16 @@ weakness found by a test or by reading. The failing tests are also listed in
   Quads that returned behind a pending quad, for which no target is set,
   were written up to 86 cycles after the end of that quad (qm_order
   Dispatch and Ordered Retire, section 7.4).
-- `make top-full` has not been run to the end. It records each result under
-  the hash of the simulator's sources and skips the runs that passed on the
-  same sources, so it can be stopped and started again (`make
+- `make top-full` has not been run to the end, and not at all on the
+  current RTL, whose qm_axi_regs, qm_tile_sched, qm_resolve, qm_blend and
+  qm_zs_late changed in the last round of work. It records each result
+  under the hash of the simulator's sources and skips the runs that passed
+  on the same sources, so it can be stopped and started again (`make
   top-full-table` prints every run). On the simulator sources of ce56e31 it
   was stopped with 211 of its 307 runs ended, 208 passed and 3 failed as
-  listed known failures (two blend_latency runs, which pass since 7365c6c,
-  and one reset_sweep run, below). The other 96 runs have no result on these sources: 85 of the
-  122 random runs, partial, partial_marker, partial_ended,
-  partial_additive, partial_sync and read_depth. The results are in
-  `doc/verification.rst` section 6.5.
+  listed known failures (`doc/verification.rst` section 6.5). On the
+  current RTL only the runs named in the rows above were made, one by one
+  with `build/top2/sim`.
 - Abort with writes outstanding: an instance makes no AR or AW handshake
   from the first cycle in which its bundle shows the abort until its next
   job start (interface section 11.3). An address already presented is held
@@ -238,15 +238,6 @@ weakness found by a test or by reading. The failing tests are also listed in
   the CI runs and is listed: only partial_sync, in top-full, raises stop on
   every instance in one cycle. `entry_straddle` is reached by the seed 1
   scenes and no run requires it.
-- `make ci` time on two cores: the last `.ci/run` (commit 6a6d67f, pinned to
-  two processors) took 61 min 58 s for `make ci`, above the 60 minutes, with
-  the other six processors at a load of about 14 to 19 from `make top-full`,
-  layout and synthesis. It used 7,534 CPU seconds, against 5,856 for 47 min
-  55 s on commit 9e4bd16 at a lighter load, and the runs since then have not
-  separated the effect of that load from that of the changes. Commit
-  9bc1a61 took 66 min 18 s on an earlier machine where every stage took
-  about twice the CPU time. The lanes also add about 17% of CPU time,
-  because more processes than processors share the two cores.
 - A start under the tag of an aborted job that some instances never
   joined is refused with ERR.TAG (interface section 9.5), on every instance
   of the job, because any owe bit under the tag refuses it. `abort_late`, `abort_stop` and `abort_start` with
