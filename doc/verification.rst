@@ -2245,6 +2245,17 @@ seeds 1 to 4, and window and partial with four instances passed, on the
 simulator of ``make top-build`` with the testbench of 2db4e00. stale_tag has
 left ``dv/known_failures.txt``.
 
+The top-quick run of abort_writes on seed 1 with one instance then ended
+its job before the abort point of its second pass, because that pass runs
+after a completed job and drifts from the first. Commit 4c94409 draws the
+point from the earlier half of the cycles with writes of the kind
+outstanding. On the RTL of 21a77af with that testbench, all 36 abort_writes
+runs of the list (store, bin and prim on seeds 1 to 6, one and four
+instances), stale_tag on seeds 1 to 4 and store_fair on seeds 1 to 3 were
+run three at a time on the simulator of ``make top-build``, and all 43
+passed, in 3,187 CPU seconds. No instance of any abort_writes run made an
+AW or AR handshake from cycle A on.
+
 7 Corner Cases
 ==============
 

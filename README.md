@@ -127,9 +127,9 @@ Other checks that were run:
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
 | Job start and abort, three instances started in any order and at any delay, aborts at any time, either of two tags for every job, starts under a stale tag refused, a driver that gives up on instances after an abort or a refused start, with no abort after a refusal: every job ends, a job after the last abort with no refused start completes | no error in 206,524 states, 71 s at a load of about 15 | `make model` (`dv/murphi/qm_start_abort.m`) |
-| Abort with tile stores, binning writes or primitive writes outstanding at a fixed B delay of 200 to 400 cycles, no AW or AR handshake from the cycle the bundle shows the abort, nothing outstanding at abort done, next job against the model (`abort_writes`) | 8 runs on seeds 1 and 2 pass on the RTL of f93517f, where 9 of 12 failed on 2dfac8a with up to 15 AW handshakes after the abort; the other 28 runs of the list were not run on the current RTL | `make top-full`, one run in `make top-quick` |
-| Start under the tag of an aborted job that still owes instances, four instances (`stale_tag`) | every start refused with ERR.TAG and no sideband change, then the job under a new tag completes and matches the model, on seeds 1 to 4 (RTL of 2534843) | `make top-full`, seed 1 in `make top-quick` |
-| Store order with every B response at 360 cycles, one instance, small rings, every store kind (`store_fair`) | passes on seeds 1 to 3, lag of one tile, D24S8 waits of 1,030 to 1,785 cycles (qm_resolve of 38ed52c) | `make top-full` |
+| Abort with tile stores, binning writes or primitive writes outstanding at a fixed B delay of 200 to 400 cycles, no AW or AR handshake from the cycle the bundle shows the abort, nothing outstanding at abort done, next job against the model (`abort_writes`) | all 36 runs of the list pass on the RTL of 21a77af with the testbench of 4c94409, no AW or AR handshake after the abort; on 2dfac8a 9 of 12 runs failed with up to 15 AW handshakes after it | `make top-full`, one run in `make top-quick` |
+| Start under the tag of an aborted job that still owes instances, four instances (`stale_tag`) | every start refused with ERR.TAG and no sideband change, then the job under a new tag completes and matches the model, on seeds 1 to 4 (RTL of 2534843 and 21a77af) | `make top-full`, seed 1 in `make top-quick` |
+| Store order with every B response at 360 cycles, one instance, small rings, every store kind (`store_fair`) | passes on seeds 1 to 3, lag of one tile, D24S8 waits of 1,030 to 1,785 cycles (qm_resolve of 38ed52c), again on the RTL of 21a77af | `make top-full` |
 | Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,816,487 cycles, 4,424 CPU s (RTL of ce56e31) | `make top-full` |
 | Driver that stops after an error: a four-instance job fails with instance 1 never started, the next job on instances 0 and 1 under another tag (`abort_stop`) | passes on the RTL of a2c04b5, instances 2 and 3 refused with ERR.TAG and the next job completed and matched against the model; on a copy of the tree that ignored the tag, before the stale-tag refusal, it hung (no handshake for 200,000 cycles) | `make top-full` |
 | Register, status and interrupt rules of interface sections 11 and 12, and CTRL.ABORT to an instance of a two-instance job before its start (section 9.5 rule 1) (`regs`) | passes on seed 1 (RTL of ce56e31), and on seeds 1 and 2 on the RTL of c051410; both instances of the job end in job done and the abort is not shown on the sideband | `make top-full` |
@@ -202,9 +202,7 @@ weakness found by a test or by reading. The failing tests are also listed in
   until its handshake, so the bundle shows the abort at least one cycle
   after it drops `active`, and later while such an address waits. The
   other instances stop at their barriers in those cycles, because a member
-  that is not active holds every barrier. `abort_writes` passes on the 8
-  runs of seeds 1 and 2 that were run on the current qm_axi_regs, and the
-  other 28 runs of its list have no result on it.
+  that is not active holds every barrier.
 - D24S8 store priority: with every B response at a fixed 360 cycles, the
   D24S8 store of a tile used to wait behind the resolved and sample stores
   of later tiles, because qm_resolve served its store kinds by fixed
