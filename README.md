@@ -120,7 +120,7 @@ Other checks that were run:
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds, on the coverage build with assertions on | `make test` in `make ci` |
 | Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | 27 of the 28 runs pass on the coverage build with assertions on, and `sparse` with four instances misses the tile gap as a listed known failure (`.ci/run` of 21a77af) | `make top-quick` in `make ci` |
-| Reset at a drawn cycle of each job activity (binning, render fetch, tile loads, quads at the shader, tile stores, partial render, abort), of every instance or of one alone, outputs quiet and no transfer in reset, first APB access and the next job from the first cycle after the release against the model (`reset_sweep`) | 23 of the 24 runs pass on the RTL of ce56e31. The scene at a partial render now has 150 triangles per instance, and its runs take a partial render in the first pass and pass on seeds 1 to 8 with one, two and four instances (RTL of 2dfac8a and a400c8b), seed 7 with four instances also on f93517f | `make top-full` |
+| Reset at a drawn cycle of each job activity (binning, render fetch, tile loads, quads at the shader, tile stores, partial render, abort), of every instance or of one alone, outputs quiet and no transfer in reset, first APB access and the next job from the first cycle after the release against the model (`reset_sweep`) | 23 of the 24 runs pass on the RTL of ce56e31. The scene at a partial render now has 150 triangles per instance, and its runs take a partial render in the first pass and pass on seeds 1 to 8 with one, two and four instances (RTL of 2dfac8a and a400c8b), seed 7 with one, two and four instances also on 21a77af | `make top-full` |
 | Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,298 of 1,298), 99.7% of branches (1,985 of 1,990) and 96.6% of the toggle points of the modules without a procedural block (10,289 of 10,648), `.ci/run` of 21a77af; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
 | Cover points of the verification plan | 24 of 25 reached by the CI runs; `stop_joint` is reached in top-full only and listed as a known issue | `make coverage-check` in `make ci` |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
