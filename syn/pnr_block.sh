@@ -100,7 +100,7 @@ else
     awk -v block="$block" '$1 == block { $3 = ""; print }' syn/pnr_blocks.txt) |
     sha256sum | cut -c1-16)
   echo "$netlist_key" > "$results/qm_pnr.netlist_key"
-  passed=$(awk -v block="$block" -v key="$netlist_key" '$1 == block && $2 == key' syn/pnr_passed.txt)
+  passed=$(awk -v block="$block" -v key="$netlist_key" '$1 == block && $2 == key && $NF == "PASS"' syn/pnr_passed.txt)
   if [ -n "$passed" ]; then
     echo "pnr $block passed on the same netlist at RTL $(echo "$passed" | awk '{ print $3 }'), layout skipped"
     echo "$passed" | cut -d' ' -f4- | tee "$results/qm_pnr.txt"
