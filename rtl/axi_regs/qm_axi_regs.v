@@ -192,7 +192,7 @@ module qm_axi_regs (
     ev_wait_window
 );
 
-  // The shared definitions hold constants of every unit
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -292,7 +292,7 @@ module qm_axi_regs (
   input wire pw_mw_w_last;
   output wire pw_mw_b_valid;
   output wire [QM_RESP_W-1:0] pw_mw_b_resp;
-  // Bin write: lists, records and bitmaps
+  // Bin write port
   input wire lw_mw_aw_valid;
   output wire lw_mw_aw_ready;
   input wire [QM_ADDR_W-1:0] lw_mw_aw_addr;
@@ -561,7 +561,7 @@ module qm_axi_regs (
   wire apb_wr = apb_access && pwrite;
   reg apb_mapped;
 
-  // Counters fill the start of the 0x100 page, one word each
+  // Counter page at 0x100
   wire [CNT_IDX_W-1:0] cnt_index = paddr[CNT_IDX_W+1:2];
   wire cnt_hit = (paddr[11:8] == REG_CNT_PAGE) && (paddr[1:0] == 2'b00) &&
       (cnt_index < CNT_N[CNT_IDX_W-1:0]);
@@ -717,7 +717,7 @@ module qm_axi_regs (
       err_tag_q <= (err_tag_q && !(wr_err && pwdata[ERR_TAG])) || tag_refused;
       if (pi_ax_drop) drop_cause_q <= pi_ax_drop_cause;
 
-      // The first bus error is kept until software clears its status bit
+      // First bus error capture
       if (wr_err && pwdata[ERR_AXI]) cap_valid_q <= 1'b0;
       if (axi_err && !cap_valid_q) begin
         cap_valid_q <= 1'b1;

@@ -38,7 +38,7 @@ module qm_axi_regs_cnt #(
     rd_data
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -78,7 +78,7 @@ module qm_axi_regs_cnt #(
   localparam integer INC_W = 5;
   localparam integer FIELD_MAX = 16;
 
-  // Event field of each counter as {width, lsb}, counter 0 lowest
+  // Event fields as {width, lsb}
   localparam [CNT_N*12-1:0] FIELD_MAP = {
     {6'd1, 6'd48},  // 24 render cycles
     {6'd1, 6'd47},  // 23 binning cycles
@@ -153,7 +153,7 @@ module qm_axi_regs_cnt #(
   integer                      i;
   integer                      b;
 
-  // Padded so that no select runs past the event vector
+  // Padded event vector
   wire    [EV_W+FIELD_MAX-1:0] ev_pad = {{FIELD_MAX{1'b0}}, ev_q};
 
   always @(*) begin

@@ -79,7 +79,7 @@ module qm_axi_regs_job (
     ax_tag
 );
 
-  // The shared definitions hold constants of every unit
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -92,7 +92,7 @@ module qm_axi_regs_job (
   input wire wr_ctrl;
   input wire wr_desc_lo;
   input wire wr_desc_hi;
-  // Fetch port of the read path
+  // Read path fetch port
   output wire fetch_ar_valid;
   input wire fetch_ar_ready;
   output wire [QM_ADDR_W-1:0] fetch_ar_addr;
@@ -190,7 +190,7 @@ module qm_axi_regs_job (
   reg quiet_q;
   wire tag_stale;
 
-  // DESC_LO carries the instance count, 1, 2 or 4
+  // Instance count, 1, 2 or 4
   wire [2:0] wr_insts = pwdata[2:0];
   wire [QM_JOB_TAG_W-1:0] wr_tag = pwdata[6:3];
   wire insts_ok = (wr_insts == 3'd1) || (wr_insts == 3'd2) || (wr_insts == 3'd4);
@@ -334,7 +334,7 @@ module qm_axi_regs_job (
   assign desc_done  = desc_beat && (rcv_cnt_q == DESC_LAST);
   assign state_done = (state_q == J_STATE) && !st_pend_q && (rcv_cnt_q == st_total_q);
 
-  // State entry count, 1 to 256
+  // State entries, 1 to 256
   wire [15:0] st_count_raw = fetch_r_data[79:64];
   wire [ 8:0] st_count = (st_count_raw > 16'd256) ? 9'd256 : st_count_raw[8:0];
 
@@ -362,7 +362,7 @@ module qm_axi_regs_job (
 
       if (fetch_beat) rcv_cnt_q <= rcv_cnt_q + 1'b1;
 
-      // The table is requested once the descriptor has arrived
+      // Table request after descriptor
       if (desc_beat && rcv_cnt_q == 9'd2) begin
         st_addr_q  <= fetch_r_data[39:0];
         st_total_q <= st_count;
@@ -465,7 +465,7 @@ module qm_axi_regs_job (
     end
   end
 
-  // The count of DESC_LO must match the descriptor's, checked on beat 0
+  // Instance count check
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_insts_q     <= 3'd0;

@@ -26,7 +26,7 @@ module qm_axi_regs_rbuf #(
   input wire out_ready;
   output wire [WIDTH-1:0] out_data;
 
-  // Writes are never refused: the issuer reserves room for every burst.
+  // Writes are never refused, because the issuer reserves room for every burst.
 
   reg [PTR_W-1:0] wr_ptr_q;
   reg [PTR_W-1:0] rd_ptr_q;
@@ -40,7 +40,7 @@ module qm_axi_regs_rbuf #(
 
   wire pop = out_valid && out_ready;
 
-  // Keep the two output entries plus the read in flight
+  // Held and in-flight entries
   wire [1:0] hold_next = hold_cnt_q - {1'b0, pop};
   wire ram_nonempty = (ram_cnt_q != {(PTR_W + 1) {1'b0}});
   wire rd_en = ram_nonempty && !flush && (({1'b0, hold_next} + {2'b00, rd_pend_q}) < 3'd2);

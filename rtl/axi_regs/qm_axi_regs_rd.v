@@ -2,7 +2,7 @@
 // qm_axi_regs_rd.v : read arbitration, credits and return buffers
 // =============================================================================
 
-// Kept through synthesis as one of the unit's layout blocks
+// Layout block boundary
 (* keep_hierarchy *)
 module qm_axi_regs_rd #(
     parameter integer REQS = 5
@@ -42,7 +42,7 @@ module qm_axi_regs_rd #(
     idle
 );
 
-  // The shared definitions hold constants of every unit
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -100,7 +100,7 @@ module qm_axi_regs_rd #(
   localparam [27:0] RES_MAP = {7'd4, 7'd8, 7'd8, 7'd4};
   localparam [9:0] CLASS_MAP = {2'd3, 2'd2, 2'd1, 2'd0, 2'd0};
 
-  // Burst address RAM: first and last entry of each class's region
+  // Burst address RAM regions
   localparam integer ADDR_RAM_D = 176;
   localparam [31:0] REGION_FIRST = {8'd128, 8'd64, 8'd0, 8'd160};
   localparam [31:0] REGION_LAST = {8'd159, 8'd127, 8'd63, 8'd175};
@@ -352,7 +352,7 @@ module qm_axi_regs_rd #(
   // ---------------------------------------------------------------------------
   wire r_end = r_fire && r_last;
 
-  // A class is active while it has a request waiting or a read outstanding
+  // Active classes
   reg [CLASSES-1:0] waiting;
 
   always @* begin

@@ -2,7 +2,7 @@
 // qm_axi_regs_wr.v : write arbitration, data buffers and B routing
 // =============================================================================
 
-// Kept through synthesis as one of the unit's layout blocks
+// Layout block boundary
 (* keep_hierarchy *)
 module qm_axi_regs_wr #(
     parameter integer CLIENTS = 3
@@ -46,7 +46,7 @@ module qm_axi_regs_wr #(
     idle
 );
 
-  // The shared definitions hold constants of every unit
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

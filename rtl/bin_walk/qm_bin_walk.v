@@ -15,7 +15,7 @@ module qm_bin_walk (
     bw_lw_data
 );
 
-  // Shared definitions, most of them belong to other units
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -43,7 +43,7 @@ module qm_bin_walk (
   localparam [4:0] SH_PAIR = 5'd15;
   localparam [4:0] SH_BLOCK = 5'd16;
 
-  // Coefficient times 2^shift, as a 52-bit term
+  // Shifted coefficient term
   function [W-1:0] shifted;
     input [24:0] coef;
     input [4:0] shift;

@@ -26,7 +26,7 @@ module qm_bin_walk_group (
     bw_lw_data
 );
 
-  // Shared definitions, most of them belong to other units
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -55,7 +55,7 @@ module qm_bin_walk_group (
 
   localparam integer W = 52;
 
-  // Returns {carry, sum} of three rows
+  // Three-row carry-save add
   function [2*W-1:0] csa;
     input [W-1:0] x;
     input [W-1:0] y;
@@ -67,7 +67,7 @@ module qm_bin_walk_group (
     end
   endfunction
 
-  // Steps of one tile and of one group, as 52-bit terms
+  // Tile and group steps
   function [W-1:0] tile_step;
     input [24:0] coef;
     begin
@@ -245,7 +245,7 @@ module qm_bin_walk_group (
     end
   endgenerate
 
-  // Tiles of the group inside the tile box
+  // Tile box test
   wire [ 7:0] tx_even = {gx_s1, 1'b0};
   wire [ 7:0] tx_odd = {gx_s1, 1'b1};
   wire [ 7:0] ty_even = {gy_s1, 1'b0};

@@ -37,7 +37,7 @@ module qm_bin_walk_scan (
     blk_eg
 );
 
-  // Shared definitions, most of them belong to other units
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -77,7 +77,7 @@ module qm_bin_walk_scan (
 
   localparam integer W = 52;
 
-  // Returns {carry, sum} of three rows
+  // Three-row carry-save add
   function [2*W-1:0] csa;
     input [W-1:0] x;
     input [W-1:0] y;
@@ -89,7 +89,7 @@ module qm_bin_walk_scan (
     end
   endfunction
 
-  // Eight tiles of step, as a 52-bit term
+  // Block step term
   function [W-1:0] block_step;
     input [24:0] coef;
     begin
@@ -172,7 +172,7 @@ module qm_bin_walk_scan (
     end
   endgenerate
 
-  // A fresh triangle starts with its first block in carry-save form, carry 0
+  // First block in carry-save form
   function [311:0] load_cs;
     input [155:0] value;
     begin

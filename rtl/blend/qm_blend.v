@@ -40,7 +40,7 @@ module qm_blend (
     bl_obs_write_tag
 );
 
-  // Shared header, most of it unused here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../blend/qm_blend_defs.vh"
@@ -103,7 +103,7 @@ module qm_blend (
   localparam integer CONST_W = 64;
   localparam integer PIX_MASK_W = 4;
 
-  // Control word carried by every stage
+  // Stage control word
   localparam integer CW_VALID = 0;
   localparam integer CW_END = 1;
   localparam integer CW_SUPPRESS = 2;
@@ -390,7 +390,7 @@ module qm_blend (
   wire park_empty = park_count_q == {(PARK_W + 1) {1'b0}};
   wire park_room = ({1'b0, park_count_q} + {{(PARK_W + 1) {1'b0}}, passing_s1}) < PARK_DEPTH[PARK_W+1:0];
 
-  // A replayed quad carries its late result in its mask
+  // Replay control word
   assign replay_cw = park_cw_q[park_head_q] & {park_late_q[park_head_q], 1'b0, {CW_LATE{1'b1}}};
   wire [WHERE_W-1:0] replay_where = replay_cw[CW_QPOS_LSB+:WHERE_W];
   wire replay_hazard = busy(

@@ -22,7 +22,7 @@ module qm_blend_f16 (
     result_s10
 );
 
-  // Shared header, most of it unused here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../blend/qm_blend_defs.vh"
@@ -72,7 +72,7 @@ module qm_blend_f16 (
     end
   endfunction
 
-  // Leading one of a 10-bit field
+  // Leading one of 10 bits
   function automatic [3:0] msb10;
     input [9:0] v;
     integer i;
@@ -381,7 +381,7 @@ module qm_blend_f16 (
     end
   endfunction
 
-  // Sum and normalization, leaving the increment for the next stage
+  // Sum and normalization
   function automatic [BL_ANORM_W-1:0] add_norm;
     input [BL_ALIGN_W-1:0] rec;
     reg [27:0] sum;

@@ -15,7 +15,7 @@ module qm_blend_slot (
     rd_data
 );
 
-  // Shared header, most of it unused here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../blend/qm_blend_defs.vh"

@@ -18,7 +18,7 @@ module qm_blend_u8 (
     result_s10
 );
 
-  // Shared header, most of it unused here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

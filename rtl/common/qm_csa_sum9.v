@@ -4,8 +4,8 @@
 
 module qm_csa_sum9 #(
     parameter integer WIDTH  = 52,
-    // 1: the terms are registered first, four stages in all.
-    // 0: the tree takes the terms as they come, three stages.
+    // Set to register the terms first, which gives four stages instead of
+    // three.
     parameter integer IN_REG = 0
 ) (
     clk,
@@ -39,7 +39,7 @@ module qm_csa_sum9 #(
   localparam integer HALF = WIDTH / 2;
   localparam integer HIGH = WIDTH - HALF;
 
-  // Returns {carry, sum} of three rows
+  // Three-row carry-save add
   function [2*W-1:0] csa;
     input [W-1:0] x;
     input [W-1:0] y;

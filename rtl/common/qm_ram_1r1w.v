@@ -1,9 +1,6 @@
 // =============================================================================
 // qm_ram_1r1w.v : one-read one-write RAM wrapper with write mask
 // =============================================================================
-// Read data is registered and appears one cycle after rd_en. A read of the
-// word written in the same cycle returns the old contents, so callers that
-// need the new value forward it themselves.
 
 module qm_ram_1r1w #(
     parameter integer DEPTH  = 64,
@@ -21,7 +18,7 @@ module qm_ram_1r1w #(
     rd_data
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -33,6 +30,9 @@ module qm_ram_1r1w #(
   input wire [MASK_W-1:0] wr_mask;
   input wire rd_en;
   input wire [ADDR_W-1:0] rd_addr;
+  // Registered read data, one cycle after rd_en. A read of the word written in
+  // the same cycle returns the old contents, so callers that need the new value
+  // forward it themselves.
   output wire [WIDTH-1:0] rd_data;
 
   localparam integer GRAN = WIDTH / MASK_W;

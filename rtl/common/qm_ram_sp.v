@@ -15,7 +15,7 @@ module qm_ram_sp #(
     rd_data
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -1,8 +1,6 @@
 // =============================================================================
 // qm_skid.v : registered valid/ready slice with skid entry
 // =============================================================================
-// Both in_ready and out_valid come from flops, so the slice breaks the
-// timing path in both directions at full throughput.
 
 module qm_skid #(
     parameter integer WIDTH = 32

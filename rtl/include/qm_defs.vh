@@ -1,8 +1,7 @@
 // =============================================================================
 // qm_defs.vh : widths, fields and encodings shared by all units
 // =============================================================================
-// Included inside a module body. Every bus between units is a flat vector
-// whose fields are named by *_LSB and *_W pairs below.
+// Included inside a module body, because every name here is a localparam.
 
 // -----------------------------------------------------------------------------
 // Geometry
@@ -141,7 +140,7 @@ localparam integer QM_PR_FLAGS_LSB   = 342;          // render TILE_START: QM_TF
 localparam integer QM_PR_FLAGS_W     = 8;
 localparam integer QM_PR_W           = 350;
 
-// Tile flags on TILE_START and on tile commands
+// Tile command flags
 localparam integer QM_TF_LAST        = 0;            // last rendered tile of the phase
 localparam integer QM_TF_PARTIAL     = 1;            // phase is a partial render
 localparam integer QM_TF_NO_RASTER   = 2;            // untouched tile, no primitives
@@ -332,7 +331,7 @@ localparam integer QM_SF_ZFAIL_LSB   = 30;
 localparam integer QM_SF_ZPASS_LSB   = 33;
 localparam integer QM_SF_W           = 36;
 
-// Field widths of the encodings below
+// Encoding field widths
 localparam integer QM_CMP_W          = 3;
 localparam integer QM_BF_W           = 4;
 localparam integer QM_BO_W           = 3;

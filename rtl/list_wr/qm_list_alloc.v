@@ -35,7 +35,7 @@ module qm_list_alloc #(
     mc_r_resp
 );
 
-  // Shared definitions, most of which this module does not use
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

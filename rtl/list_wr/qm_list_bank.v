@@ -62,7 +62,7 @@ module qm_list_bank #(
     jobs_empty
 );
 
-  // Shared definitions, most of which this module does not use
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -110,7 +110,7 @@ module qm_list_bank #(
   output wire [QM_BLOCK_NUM_W-1:0] job_b_block;
   output wire [QM_LW_OFF_W-1:0] job_b_offset;
   output wire [QM_BLOCK_NUM_W-1:0] job_b_next;
-  // victim buffer access from the write engine
+  // Victim buffer access
   input wire [VB_W-1:0] vb_rd_slot;
   output wire [IDX_W-1:0] vb_rd_tile;
   output wire [QM_LW_REC_W-1:0] vb_rd_record;
@@ -147,9 +147,9 @@ module qm_list_bank #(
 
   wire              go;
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // s2: lookup and install
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire [ IDX_W-1:0] look_tile;
   wire              vb_hit;
   wire [      31:0] vb_seq;
@@ -234,9 +234,9 @@ module qm_list_bank #(
       .idle          (look_idle)
   );
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // s3 to s5: deltas, encoding and placement
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire              vb_room;
   wire [  VB_W-1:0] vb_slot;
   wire              vb_write;
@@ -322,9 +322,9 @@ module qm_list_bank #(
       .idle          (place_idle)
   );
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Victim buffer
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   (* keep_hierarchy *)
   qm_list_victim #(
       .VB_N (VB_N),
@@ -358,9 +358,9 @@ module qm_list_bank #(
       .free_slot  (vb_free_slot)
   );
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // s6 and s7: lines and write jobs
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire              line_busy;
   wire [META_W-1:0] head_meta;
 
@@ -404,9 +404,9 @@ module qm_list_bank #(
   assign job_b_offset = head_meta[JB_OFFSET+:7];
   assign job_b_next = head_meta[JB_NEXT+:32];
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Status
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   assign empty = look_idle && place_idle && !line_busy;
   assign jobs_empty = !job_valid;
 

@@ -58,7 +58,7 @@ module qm_list_bank_look #(
     idle
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -126,16 +126,16 @@ module qm_list_bank_look #(
   integer                  i;
   integer                  r;
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Line state
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   reg     [     LINES-1:0] tag_valid_q;
   reg     [     IDX_W-1:0] tag_q            [ 0:LINES-1];
   reg     [     LINES-1:0] nru_q;
   reg     [     LINES-1:0] pend_q;
   reg     [  PEND_C_W-1:0] queued_q         [ 0:LINES-1];
 
-  // Pending appends of lines waiting for a record
+  // Pending appends
   reg     [    LINE_W-1:0] pend_line_q      [0:PEND_N-1];
   reg     [          31:0] pend_seq_q       [0:PEND_N-1];
   reg     [          31:0] pend_ref_q       [0:PEND_N-1];
@@ -144,9 +144,9 @@ module qm_list_bank_look #(
   reg     [  PEND_C_W-1:0] pend_count_q;
   reg     [REMISS_C_W-1:0] remiss_count_q;
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Pipeline registers
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   reg                      spare_valid_q;
   reg                      spare_fresh_q;
   reg                      spare_touched_q;
@@ -181,9 +181,9 @@ module qm_list_bank_look #(
   reg     [     IDX_W-1:0] s3_victim_tile_q;
   reg     [         102:0] s3_load_q;
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // s2: lookup and install
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   reg     [     LINES-1:0] hit_vec;
   reg     [    LINE_W-1:0] hit_line;
   reg     [     LINES-1:0] lock_vec;

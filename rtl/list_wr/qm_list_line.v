@@ -30,7 +30,7 @@ module qm_list_line #(
     busy
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -59,9 +59,9 @@ module qm_list_line #(
   localparam integer JOB_P_W = (JOBS > 1) ? $clog2(JOBS) : 1;
   localparam integer JOB_LAST = JOBS - 1;
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // s6: line write and capture
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   reg                write_q;
   reg                capture_q;
   reg                s6_job_q;
@@ -122,9 +122,9 @@ module qm_list_line #(
       .rd_data(line_rdata)
   );
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // s7: job queue
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   reg  [      META_W-1:0] job_meta_q [0:JOBS-1];
   reg  [LINE_BYTES*8-1:0] job_data_q [0:JOBS-1];
   reg  [     JOB_P_W-1:0] job_head_q;
@@ -132,7 +132,7 @@ module qm_list_line #(
   wire                    job_push = s7_job_q;
   wire                    job_take = job_pop && (job_count_q != {JOB_C_W{1'b0}});
 
-  // s6 and s7 jobs already hold a place
+  // Jobs held in s6 and s7
   wire [JOB_C_W-1:0] job_pending = job_count_q + {{(JOB_C_W - 1) {1'b0}}, s6_job_q} +
       {{(JOB_C_W - 1) {1'b0}}, s7_job_q};
 

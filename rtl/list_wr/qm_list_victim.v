@@ -35,7 +35,7 @@ module qm_list_victim #(
     free_slot
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -61,7 +61,7 @@ module qm_list_victim #(
   input wire [QM_REF_W-1:0] write_ref;
   input wire [QM_LW_COUNT_W-1:0] write_count;
   output wire [VB_W-1:0] write_slot;
-  // record writes of the write-back engine
+  // Write-back record writes
   input wire [VB_W-1:0] rd_slot;
   output wire [IDX_W-1:0] rd_tile;
   output wire [QM_LW_REC_W-1:0] rd_record;

@@ -55,7 +55,7 @@ module qm_list_wb #(
     writes_done
 );
 
-  // Shared definitions, most of which this module does not use
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -89,7 +89,7 @@ module qm_list_wb #(
   output wire [BANKS-1:0] vb_issue;
   output wire [BANKS-1:0] vb_free;
   output wire [BANKS*VB_W-1:0] vb_free_slot;
-  // bitmap
+  // Bitmap dump port
   input wire bmp_start;
   output wire bmp_busy;
   output wire dump_en;
@@ -372,7 +372,7 @@ module qm_list_wb #(
         todo_b_q <= !job_abort && job_b_valid[pick];
       end
 
-      // Bitmap
+      // Bitmap dump start
       if (state_q == ENG_IDLE && bmp_start) begin
         state_q          <= ENG_BMP;
         bmp_beat_q       <= 8'd0;

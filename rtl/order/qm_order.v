@@ -37,7 +37,7 @@ module qm_order #(
     or_ax_tag_wait
 );
 
-  // The shared definitions hold constants of every unit
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -78,10 +78,10 @@ module qm_order #(
   localparam integer OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam integer TAG_PAD = QM_TAG_W - TAG_BITS;
 
-  // Return payload: color, depth and discard bits of the return beat
+  // Return beat payload
   localparam integer PAY_W = QM_QR_TAG_LSB;
 
-  // Dispatch queue entry: beat and the hold-tile marker
+  // Dispatch queue entry
   localparam integer DQ_HOLD = QM_QD_W;
   localparam integer DQ_W = QM_QD_W + 1;
 
@@ -133,7 +133,7 @@ module qm_order #(
   wire [TAG_BITS-1:0] new_tag;
   wire alloc_idle;
 
-  // Kept through synthesis as a layout block of its own
+  // Layout block boundary
   (* keep_hierarchy *)
   qm_order_alloc #(
       .TAG_BITS(TAG_BITS)
@@ -315,7 +315,7 @@ module qm_order #(
   wire pick_succ_valid;
   wire [TAG_BITS-1:0] pick_succ;
 
-  // Kept through synthesis as a layout block of its own
+  // Layout block boundary
   (* keep_hierarchy *)
   qm_order_chain #(
       .TAG_BITS(TAG_BITS),
@@ -381,7 +381,7 @@ module qm_order #(
     end
   end
 
-  // Kept through synthesis as a layout block of its own
+  // Layout block boundary
   (* keep_hierarchy *)
   qm_order_retire #(
       .TAG_BITS(TAG_BITS),
@@ -572,7 +572,7 @@ module qm_order #(
 
   assign or_ax_slot_wait = slot_wait_q;
 
-  // A quad at the input finds no free tag
+  // No free tag at input
   reg tag_wait_q;
 
   always @(posedge clk or negedge rst_n) begin

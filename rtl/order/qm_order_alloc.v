@@ -16,7 +16,7 @@ module qm_order_alloc #(
     alloc_idle
 );
 
-  // The shared definitions hold constants of every unit
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

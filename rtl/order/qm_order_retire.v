@@ -60,7 +60,7 @@ module qm_order_retire #(
     or_rt_data
 );
 
-  // The shared definitions hold constants of every unit
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -132,17 +132,17 @@ module qm_order_retire #(
   // decision of its successor, one past its late result
   localparam integer SOFT_DEPTH = QM_LATE_LAT + 1;
 
-  // Pixels of a quad, each with QM_SAMPLES mask bits and one discard bit
+  // Pixels of a quad
   localparam integer PIXELS = QM_QUAD_MASK_W / QM_SAMPLES;
 
-  // Per-tag attributes kept for the retire beat
+  // Per-tag retire attributes
   localparam integer META_STATE_LSB = 0;
   localparam integer META_FRONT = 8;
   localparam integer META_LATE = 9;
   localparam integer META_MASK_LSB = 10;
   localparam integer META_W = 26;
 
-  // Return payload: color, depth and discard bits of the return beat
+  // Return beat payload
   localparam integer PAY_W = QM_QR_TAG_LSB;
 
   integer                  i;
@@ -164,7 +164,7 @@ module qm_order_retire #(
   reg     [      TAGS-1:0] pick_vec;
   wire                     pick_any;
 
-  // Successors waiting for the late result of the quad before them
+  // Successors awaiting late results
   reg     [      TAGS-1:0] soft_q;
   reg     [  SOFT_DEPTH:1] soft_valid_q;
   reg     [  TAG_BITS-1:0] soft_tag_q   [1:SOFT_DEPTH];

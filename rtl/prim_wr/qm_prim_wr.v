@@ -35,7 +35,7 @@ module qm_prim_wr (
     pw_idle
 );
 
-  // Shared definitions, most of them belong to other units
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -416,7 +416,7 @@ module qm_prim_wr (
   assign pw_ts_stop_req = stop_q;
   assign pw_ts_oom      = oom_q;
 
-  // Block opened, for the event counter
+  // Block open event
   reg block_q;
 
   always @(posedge clk or negedge rst_n) begin

@@ -23,7 +23,7 @@ module qm_prim_wr_mw (
     b_valid
 );
 
-  // Shared definitions, most of them belong to other units
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

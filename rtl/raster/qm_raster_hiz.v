@@ -38,7 +38,7 @@ module qm_raster_hiz (
     hiz_rejected
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../raster/qm_raster_defs.vh"
@@ -80,9 +80,9 @@ module qm_raster_hiz (
 
   localparam [QM_Z_W-1:0] Z_MAX = {QM_Z_W{1'b1}};
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Block range test
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // True when the compare fails for every depth in [zlo, zhi] against every
   // stored depth in [hmin, hmax].
   function automatic fails_all(input [2:0] func, input [QM_Z_W-1:0] zlo, input [QM_Z_W-1:0] zhi,
@@ -101,9 +101,9 @@ module qm_raster_hiz (
     end
   endfunction
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Table, one entry per context and block
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   reg [QM_Z_W-1:0] hmin_q[0:RA_HIZ_ENTRIES-1];
   reg [QM_Z_W-1:0] hmax_q[0:RA_HIZ_ENTRIES-1];
   reg [RA_CNT_W-1:0] count_q[0:RA_HIZ_ENTRIES-1];
@@ -128,9 +128,9 @@ module qm_raster_hiz (
 
   assign hiz_rejected = (prim_fire && prim_tri) ? (prim_edge_blks & reject) : {RA_BLOCKS{1'b0}};
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Range and count update
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // A narrowing report lands only when the block count drops to zero with it,
   // because any stamp still in flight may hold a write the report did not
   // see. The report is intersected with the range, since both bound the block.
@@ -184,7 +184,7 @@ module qm_raster_hiz (
     end
   end
 
-  // Flat views for the bound checker
+  // Flat views for the checker
   wire [  RA_HIZ_ENTRIES*QM_Z_W-1:0] hmin_flat;
   wire [  RA_HIZ_ENTRIES*QM_Z_W-1:0] hmax_flat;
   wire [RA_HIZ_ENTRIES*RA_CNT_W-1:0] count_flat;
@@ -200,9 +200,9 @@ module qm_raster_hiz (
 
   wire unused_flat = &{1'b0, hmin_flat, hmax_flat, count_flat};
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Job output
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   assign prim_ready = job_ready;
   assign job_valid  = prim_valid;
   assign job_data   = {emit, prim_job[RA_JB_BLKS_LSB-1:0]};

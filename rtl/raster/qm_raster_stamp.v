@@ -23,7 +23,7 @@ module qm_raster_stamp (
     stamp_busy
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../raster/qm_raster_defs.vh"
@@ -73,7 +73,7 @@ module qm_raster_stamp (
 
   reg [15:0] w_inbox;
 
-  // Header and position ride along every stage
+  // Header and position pipeline
   reg [RA_JB_HDR_W-1:0] hdr_q[1:STAGES];
   reg [2:0] sx_q[1:STAGES];
   reg [2:0] sy_q[1:STAGES];
@@ -98,9 +98,9 @@ module qm_raster_stamp (
     end
   end
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Pixel clip and term inputs
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire [ZW-1:0] w_za = walk_job[RA_JB_ZA_LSB+:ZW];
   wire [ZW-1:0] w_zb = walk_job[RA_JB_ZB_LSB+:ZW];
   wire [RA_BOX_W-1:0] w_xlo = walk_job[RA_JB_XLO_LSB+:RA_BOX_W];
@@ -138,9 +138,9 @@ module qm_raster_stamp (
     w_c[3] = walk_job[RA_JB_ZC_LSB+:ZW];
   end
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Stages 1 to 5: rows and column offsets per term
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire [3*16*RA_ER_W-1:0] edge_row_s5;
   wire [3*16*RA_ER_W-1:0] edge_col_s5;
   wire [      16*ZW-1:0] depth_row_s5;
@@ -179,9 +179,9 @@ module qm_raster_stamp (
       .col_s5(depth_col_s5)
   );
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Stages 6 and 7: sample coverage and depth
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire [    NS-1:0] mask_s7;
   wire [NS*QM_Z_W-1:0] z_s7;
 
@@ -197,9 +197,9 @@ module qm_raster_stamp (
       .z_s7        (z_s7)
   );
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Output, empty stamps dropped
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
 
   wire out_tri = (hdr_q[STAGES][QM_ST_KIND_LSB+:QM_KIND_W] == QM_KIND_TRI);
   wire out_push = valid_q[STAGES] && (!out_tri || (mask_s7 != {NS{1'b0}}));

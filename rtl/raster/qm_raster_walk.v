@@ -18,7 +18,7 @@ module qm_raster_walk (
     walk_busy
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../raster/qm_raster_defs.vh"
@@ -45,9 +45,9 @@ module qm_raster_walk (
 
   wire                       tri_job = (job_q[QM_ST_KIND_LSB+:QM_KIND_W] == QM_KIND_TRI);
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Lowest block still to walk
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   reg     [QM_HIZ_BLK_W-1:0] block;
   integer                    i;
   always @(*) begin
@@ -64,9 +64,9 @@ module qm_raster_walk (
 
   assign job_ready = !busy_q || (walk_enable && job_done);
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Walk state
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q <= 1'b0;
@@ -90,9 +90,9 @@ module qm_raster_walk (
     if (job_ready) job_q <= job_data;
   end
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Stamp out
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   assign walk_valid = busy_q && (!tri_job || (left_q != {RA_BLOCKS{1'b0}}));
   assign walk_job   = job_q;
   assign walk_sx    = {block[1:0], step_q[0]};

@@ -49,7 +49,7 @@ module qm_resolve_copy (
     copy_idle
 );
 
-  // Shared header, most of it unused here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../resolve/qm_resolve_defs.vh"

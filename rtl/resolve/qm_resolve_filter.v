@@ -10,7 +10,7 @@ module qm_resolve_filter (
     row1_s7
 );
 
-  // Shared header, most of it unused here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../resolve/qm_resolve_defs.vh"

@@ -9,7 +9,7 @@ module qm_resolve_filter_row (
     row_s7
 );
 
-  // Shared header, most of it unused here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../resolve/qm_resolve_defs.vh"
@@ -41,8 +41,8 @@ module qm_resolve_filter_row (
     end
   endfunction
 
-  // Sum in units of 2^-26 (a quarter of the exact sum) rounded to fp16
-  // The shifted temporary is wider than the fraction it returns
+  // Sum in units of 2^-26 (a quarter of the exact sum), rounded to fp16. The
+  // shifted temporary is wider than the fraction it returns.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic [15:0] fix_f16;
     input [SUM_W-1:0] mag;
@@ -133,7 +133,7 @@ module qm_resolve_filter_row (
     fmt16_s6 <= fmt16_s5;
     fmt16_s7 <= fmt16_s6;
 
-    // Unpack
+    // Unpack samples
     for (lane = 0; lane < LANES16; lane = lane + 1) begin
       nan_s2[lane]  <= 1'b0;
       pinf_s2[lane] <= 1'b0;
@@ -165,7 +165,7 @@ module qm_resolve_filter_row (
     ninf_s3 <= ninf_s2;
     negz_s3 <= negz_s2;
 
-    // Total
+    // Total of pair sums
     for (lane = 0; lane < LANES16; lane = lane + 1)
     sum_s4[lane] <= pair_s3[2*lane] + pair_s3[2*lane+1];
     nan_s4  <= nan_s3;
@@ -194,7 +194,7 @@ module qm_resolve_filter_row (
     special_s6 <= special_s5;
     for (lane = 0; lane < LANES16; lane = lane + 1) value_s6[lane] <= value_s5[lane];
 
-    // Round
+    // Round the totals
     for (lane = 0; lane < LANES16; lane = lane + 1) begin
       if (special_s6[lane]) res16_s7[lane] <= value_s6[lane];
       else res16_s7[lane] <= fix_f16(mag_s6[lane], msb_s6[lane], sign_s6[lane]);

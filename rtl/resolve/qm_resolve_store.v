@@ -46,7 +46,7 @@ module qm_resolve_store (
     store_idle
 );
 
-  // Shared header, most of it unused here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../resolve/qm_resolve_defs.vh"

@@ -22,7 +22,7 @@ module qm_setup (
     su_ra_data
 );
 
-  // Shared definitions, most of them belong to other units
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -222,7 +222,7 @@ module qm_setup (
     end
   end
 
-  // Record fields ride along to the header delay line
+  // Header delay line
   reg [2:0] kind_d[2:S_HEAD];
   reg render_d[2:S_HEAD];
   reg [66:0] head_d[2:S_HEAD];
@@ -330,7 +330,7 @@ module qm_setup (
   wire top_left1 = top_left(a1_s7, b1_s7);
   wire top_left2 = top_left(a2_s7, b2_s7);
 
-  // Edge coefficients and plane inputs ride along to the delay line
+  // Edge and plane delay line
   reg [149:0] ab_d[8:S_MAC2];
   reg [23:0] z0_d[8:S_MAC2];
   reg [49:0] dorg_d[8:S_MAC2];

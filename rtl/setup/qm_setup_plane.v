@@ -19,7 +19,7 @@ module qm_setup_plane (
     zc_s59
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -46,7 +46,7 @@ module qm_setup_plane (
   // ---------------------------------------------------------------------------
   // Carry-save helpers
   // ---------------------------------------------------------------------------
-  // Returns {carry, sum} of three rows
+  // Three-row carry-save add
   function [109:0] csa;
     input [54:0] x;
     input [54:0] y;

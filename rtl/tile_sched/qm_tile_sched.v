@@ -69,7 +69,7 @@ module qm_tile_sched (
     ts_mf_r_resp
 );
 
-  // Shared and unit tables are included whole, so most entries go unused here.
+  // Shared and unit definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../tile_sched/qm_tile_sched_defs.vh"
@@ -401,7 +401,7 @@ module qm_tile_sched (
       .quiet          (quiet)
   );
 
-  // Tiles whose records are requested, waiting for the merge
+  // Requested tiles awaiting merge
   qm_ts_ramq #(
       .WIDTH (TS_TL_W),
       .DEPTH (AHEAD_TILES),

@@ -11,7 +11,7 @@ module qm_ts_beat_mask #(
     wr_mask
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../tile_sched/qm_tile_sched_defs.vh"

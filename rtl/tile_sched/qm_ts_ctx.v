@@ -25,7 +25,7 @@ module qm_ts_ctx (
     all_free
 );
 
-  // Shared and unit tables are included whole, so most entries go unused here.
+  // Shared and unit definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../tile_sched/qm_tile_sched_defs.vh"
@@ -100,7 +100,7 @@ module qm_ts_ctx (
   assign ts_rs_valid = rs_valid_q;
   assign ts_rs_data  = rs_q;
 
-  // Contexts in tile order, taken by TILE_START
+  // Contexts in tile order
   qm_fifo_clr #(
       .WIDTH(QM_CTX_W),
       .DEPTH(QM_CTXS)

@@ -18,7 +18,7 @@ module qm_ts_decode (
     out_data
 );
 
-  // Shared and unit tables are included whole, so most entries go unused here.
+  // Shared and unit definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../tile_sched/qm_tile_sched_defs.vh"

@@ -46,7 +46,7 @@ module qm_ts_fetch (
     quiet
 );
 
-  // Shared and unit tables are included whole, so most entries go unused here.
+  // Shared and unit definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../tile_sched/qm_tile_sched_defs.vh"
@@ -254,7 +254,7 @@ module qm_ts_fetch (
       wire             rec_push = rec_wr_q && (rec_lane_q == g);
       wire             rec_issue = rec_grant && (rec_lane == g);
 
-      // Credits cover records in the queue and in flight.
+      // Record credits
       assign rec_room[g] = ({1'b0, rec_count} + {1'b0, inflight_q}) < {1'b0, REC_ROOM};
 
       always @(posedge clk or negedge rst_n) begin

@@ -2,7 +2,7 @@
 // qm_ts_lists.v : list decoders of two binners
 // =============================================================================
 
-// Kept through synthesis as one of the unit's layout blocks
+// Layout block boundary
 (* keep_hierarchy *)
 module qm_ts_lists (
     clk,
@@ -20,7 +20,7 @@ module qm_ts_lists (
     out_data
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../tile_sched/qm_tile_sched_defs.vh"

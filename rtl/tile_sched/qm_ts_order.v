@@ -2,7 +2,7 @@
 // qm_ts_order.v : tile order, touched bitmaps and stored-tile bits
 // =============================================================================
 
-// Kept through synthesis as one of the unit's layout blocks
+// Layout block boundary
 (* keep_hierarchy *)
 module qm_ts_order (
     clk,
@@ -28,7 +28,7 @@ module qm_ts_order (
     scan_done
 );
 
-  // Shared and unit tables are included whole, so most entries go unused here.
+  // Shared and unit definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../tile_sched/qm_tile_sched_defs.vh"
@@ -71,7 +71,7 @@ module qm_ts_order (
   localparam [2:0] SC_LAST = 3'd4;
   localparam [2:0] SC_DONE = 3'd5;
 
-  // Color load and D24S8 load in the descriptor flags
+  // Descriptor load flags
   localparam integer DF_COLOR_LOAD = 0;
   localparam integer DF_ZS_LOAD = 1;
 

@@ -41,7 +41,7 @@ module qm_ts_phase (
     render_done
 );
 
-  // Shared and unit tables are included whole, so most entries go unused here.
+  // Shared and unit definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../tile_sched/qm_tile_sched_defs.vh"
@@ -327,7 +327,7 @@ module qm_ts_phase (
         default: state_q <= TS_PH_IDLE;
       endcase
 
-      // Abort from software, an error or another instance
+      // Abort from any source
       if (ax_abort) begin
         state_q       <= TS_PH_IDLE;
         phase_q       <= 2'd0;

@@ -2,7 +2,7 @@
 // qm_ts_primcache.v : primitive block cache and triangle assembly
 // =============================================================================
 
-// Kept through synthesis as one of the unit's layout blocks
+// Layout block boundary
 (* keep_hierarchy *)
 module qm_ts_primcache (
     clk,
@@ -27,7 +27,7 @@ module qm_ts_primcache (
     empty
 );
 
-  // Shared and unit tables are included whole, so most entries go unused here.
+  // Shared and unit definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../tile_sched/qm_tile_sched_defs.vh"
@@ -140,7 +140,7 @@ module qm_ts_primcache (
     end
   endfunction
 
-  // Victim search starts at the round-robin pointer.
+  // Round-robin victim search
   wire [TS_PC_ENTRIES-1:0] free_rot = rotate(free_vec, rr_q);
   wire [      TS_PC_W-1:0] hit_idx = first_one(hit_vec);
   wire [      TS_PC_W-1:0] vic_idx = first_one(free_rot) + rr_q;

@@ -20,7 +20,7 @@ module qm_ts_ramq #(
     count
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -51,7 +51,7 @@ module qm_ts_ramq #(
   wire push = in_valid && in_ready;
   wire pop = out_valid && out_ready;
 
-  // A RAM read starts only when the buffer has room for it.
+  // Read into free buffer space
   wire rd_go = (ram_cnt_q != {CNT_W{1'b0}}) &&
                (({1'b0, buf_cnt_q} + {2'b00, rd_pend_q}) - {2'b00, pop} < 3'd2);
 

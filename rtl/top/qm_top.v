@@ -59,7 +59,7 @@ module qm_top (
     sb_in
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -83,9 +83,9 @@ module qm_top (
   localparam integer DF_STORE_SAMP = 3;
   localparam integer DF_STORE_ZS = 4;
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Ports
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   input wire clk;
   input wire rst_n;
   input wire [QM_INST_W-1:0] strap_inst;
@@ -140,11 +140,11 @@ module qm_top (
   output wire irq;
   output wire [QM_SB_W-1:0] sb_out;
   input wire [QM_INSTS*QM_SB_W-1:0] sb_in;
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Nets between units
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
 
-  // Reset
+  // Core reset
   wire                           core_rst_n;
 
   // Job configuration and state broadcast
@@ -419,12 +419,12 @@ module qm_top (
   wire                           rs_ms_b_valid;
   wire [          QM_RESP_W-1:0] rs_ms_b_resp;
 
-  // Setup and bin walk report idle together
+  // Combined setup and walk idle
   assign setup_walk_idle = su_idle && bw_idle;
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Event counter sources
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire ev_tri;
   wire [TILE_REF_W-1:0] ev_tile_ref;
   wire ev_tile;
@@ -435,7 +435,7 @@ module qm_top (
   wire ev_wait_shader;
   wire ev_late_kill;
 
-  // Binning
+  // Binning events
   wire                  bw_lw_tri = (bw_lw_data[QM_BW_KIND_LSB+:QM_KIND_W] == QM_KIND_TRI) ||
                                     (bw_lw_data[QM_BW_KIND_LSB+:QM_KIND_W] == QM_KIND_TRI_LAST);
 
@@ -456,7 +456,7 @@ module qm_top (
   assign ev_tile_load   = ev_tile && (tile_zs_load || tile_color_load);
   assign ev_tile_store  = ev_tile && (tile_resolved || tile_samples);
 
-  // Dispatch
+  // Dispatch events
   assign ev_quad        = m_quad_tvalid && m_quad_tready;
   assign ev_wait_shader = m_quad_tvalid && !m_quad_tready;
 
@@ -479,9 +479,9 @@ module qm_top (
   assign ev_late_kill = zs_bl_late_valid && late_live_q[QM_LATE_LAT-1] &&
       (zs_bl_late_pass == {QM_QUAD_MASK_W{1'b0}});
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Reset synchronizer
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Two stages keep every unit in reset for two cycles after rst_n rises,
   // which is what the port reset rules require.
   qm_rst_sync #(
@@ -492,9 +492,9 @@ module qm_top (
       .rst_n_out(core_rst_n)
   );
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // AXI master, registers and job control
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   genvar inst;
   generate
     for (inst = 0; inst < QM_INSTS; inst = inst + 1) begin : gen_sb_abort
@@ -698,9 +698,9 @@ module qm_top (
       .ev_wait_window      (pi_ax_win_wait)
   );
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Binning path
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   qm_prim_in u_prim_in (
       .clk               (clk),
       .rst_n             (core_rst_n),
@@ -858,9 +858,9 @@ module qm_top (
       .lw_mw_b_resp    (lw_mw_b_resp)
   );
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Tile scheduler and sideband
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   qm_tile_sched u_tile_sched (
       .clk                (clk),
       .rst_n              (core_rst_n),
@@ -928,9 +928,9 @@ module qm_top (
       .ts_mf_r_resp       (ts_mf_r_resp)
   );
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Render path
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   qm_raster u_raster (
       .clk             (clk),
       .rst_n           (core_rst_n),

@@ -43,7 +43,7 @@ module qm_zs (
     zs_ax_early_kill
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
@@ -109,9 +109,9 @@ module qm_zs (
     else run_q <= 1'b1;
   end
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // State tables, one per test path
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire [ZS_ST_W-1:0] st_wr_data;
   assign st_wr_data[ZS_ST_ZTEST] = ax_st_data[QM_STE_ZTEST];
   assign st_wr_data[ZS_ST_ZFUNC_LSB+:3] = ax_st_data[QM_STE_ZFUNC_LSB+:3];
@@ -160,9 +160,9 @@ module qm_zs (
       .rd_data(late_st)
   );
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Arbitration, late test first, then resolve, then stamps
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire [QM_QPOS_W-1:0] rt_qpos = or_rt_data[QM_RT_QPOS_LSB+:QM_QPOS_W];
   wire [QM_CTX_W-1:0] rt_ctx = or_rt_data[QM_RT_CTX_LSB+:QM_CTX_W];
   wire rt_tri = (or_rt_data[QM_RT_KIND_LSB+:QM_KIND_W] == QM_KIND_TRI);
@@ -212,9 +212,9 @@ module qm_zs (
   wire [QM_CTX_W-1:0] acc_ctx = rs_fire ? rs_zs_cmd_ctx : st_ctx;
   wire [QM_STAMP_W-1:0] acc_stamp = rs_fire ? rs_zs_cmd_stamp : st_stamp;
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Cleared bits, one per quad {ctx, stamp, quad}
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Lookups and updates go through one-hot stamp decodes, so no address bit
   // fans out across the whole array.
 
@@ -289,9 +289,9 @@ module qm_zs (
     else cleared_q <= cleared_next;
   end
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Banks
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Both pipelines read one cycle after their handshakes and write four
   // cycles after them, so the input check against the offered late quad
   // keeps them apart at both bank ports.
@@ -338,9 +338,9 @@ module qm_zs (
     end
   endgenerate
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Early test
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire [2:0] acc_op = !rs_fire ? (st_tri ? ZS_OP_STAMP : ZS_OP_TOKEN) :
                       (rs_zs_cmd_op == QM_ZSOP_READ) ? ZS_OP_READ :
                       (rs_zs_cmd_op == QM_ZSOP_WRITE) ? ZS_OP_WRITE : ZS_OP_CLEAR;
@@ -434,9 +434,9 @@ module qm_zs (
       .early_kill     (zs_ax_early_kill)
   );
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Pending late quads
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire dec_valid;
   wire [QM_CTX_W-1:0] dec_ctx;
   wire [QM_QPOS_W-1:0] dec_qpos;
@@ -462,9 +462,9 @@ module qm_zs (
 
   wire unused_pend = &{1'b0, pend_any};
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Output queue and kept sample depths
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire keep_wr_valid;
   wire [QM_TAG_W-1:0] keep_wr_tag;
   wire [ZS_KEEP_W-1:0] keep_wr_data;
@@ -503,9 +503,9 @@ module qm_zs (
       .rd_data(keep_rd)
   );
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Late test
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire late_busy;
 
   qm_zs_late u_late (
@@ -546,9 +546,9 @@ module qm_zs (
   wire unused_rt = &{1'b0, or_rt_data[QM_RT_CSLOT_LSB], or_rt_data[QM_RT_COLOR_LSB+:QM_RT_DEPTH_LSB-QM_RT_COLOR_LSB],
                      or_rt_data[QM_RT_W-1:QM_RT_FLAGS_LSB]};
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // HiZ narrowing
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   qm_zs_range u_range (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -600,9 +600,9 @@ module qm_zs (
       .report_busy     (report_busy)
   );
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Resolve read data
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // The queue is split into 64-bit lanes that move together, so no read
   // pointer selects more than one lane. Room is reserved at accept, so the
   // queue never refuses a read.
@@ -637,7 +637,7 @@ module qm_zs (
   assign zs_rs_rdata_valid = rdata_out_valid[0];
   assign rdata_count = rdata_lane_count[0+:RCW];
 
-  // For the bound checker: every lane holds as many entries as the first
+  // Lane agreement for the checker
   wire rdata_lanes_agree = (rdata_out_valid == {RDATA_LANES{rdata_out_valid[0]}}) &&
                            (rdata_lane_count == {RDATA_LANES{rdata_count}});
 

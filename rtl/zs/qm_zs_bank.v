@@ -27,7 +27,7 @@ module qm_zs_bank #(
     rd_data
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
@@ -63,9 +63,9 @@ module qm_zs_bank #(
   wire early_wr_here = early_wr_next && (early_wr_bank_next == BANK[1:0]);
   wire late_wr_here = late_wr_next && (late_wr_bank_next == BANK[1:0]);
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Columns
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Every column registers its own address and enables, so no control net
   // reaches more than one macro. A late quad uses only its own columns, and
   // the early and late pipelines never meet in one bank in one cycle.

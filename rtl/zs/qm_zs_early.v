@@ -60,7 +60,7 @@ module qm_zs_early (
     early_kill
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
@@ -130,9 +130,9 @@ module qm_zs_early (
   localparam integer COLS = QM_ZS_STAMP_W / COL_W;
   localparam integer QUAD_COLS = ZS_QUAD_W / COL_W;
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Stage valids, no stall
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   reg s0_valid_q;
   reg s1_valid_q;
   reg s2_valid_q;
@@ -165,9 +165,9 @@ module qm_zs_early (
     end
   end
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Stage 0: bank read issued from registers
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   reg [              2:0] s0_op_s0;
   reg [  ZS_QE_HDR_W-1:0] s0_hdr_s0;
   reg [     QM_CTX_W-1:0] s0_ctx_s0;
@@ -195,9 +195,9 @@ module qm_zs_early (
   assign s0_state_rd = s0_valid_q && (s0_op_s0 == ZS_OP_STAMP);
   assign s0_state    = s0_hdr_s0[QM_ST_STATE_LSB+:QM_STATE_W];
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Stage 1: bank data out
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   reg [              2:0] s1_op_s1;
   reg [  ZS_QE_HDR_W-1:0] s1_hdr_s1;
   reg [   QM_STAMP_W-1:0] s1_stamp_s1;
@@ -218,9 +218,9 @@ module qm_zs_early (
     s1_cleared_s1 <= s0_cleared;
   end
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Stage 2: forward, test, decide late quads
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   reg [              2:0] s2_op_s2;
   reg [  ZS_QE_HDR_W-1:0] s2_hdr_s2;
   reg [   QM_STAMP_W-1:0] s2_stamp_s2;
@@ -333,7 +333,7 @@ module qm_zs_early (
     end
   endgenerate
 
-  // For the bound checker: every copy one-hot and equal to its siblings
+  // Select copies for the checker
   function automatic one_hot(input [4:0] value);
     one_hot = (value != 5'd0) && ((value & (value - 5'd1)) == 5'd0);
   endfunction
@@ -434,13 +434,13 @@ module qm_zs_early (
   assign pend_inc_valid = s2_stamp_op && (s2_late != 4'd0);
   assign pend_inc_quads = s2_late;
 
-  // Bank write controls, registered beside the columns
+  // Bank write controls
   assign wr_next_valid  = s2_writes && !ax_abort;
   assign wr_next_bank   = {s2_stamp_s2[3], s2_stamp_s2[0]};
   assign wr_next_addr   = {s2_hdr_s2[QM_ST_CTX_LSB+:QM_CTX_W], s2_stamp_s2[5:4], s2_stamp_s2[2:1]};
   assign wr_next_mask   = s2_wmask;
 
-  // Quads tested early with no passing sample, for the event counter
+  // Early kill events
   reg [ZS_QUADS-1:0] kill_c;
   reg [ZS_QUADS-1:0] kill_q;
   integer quad;
@@ -459,9 +459,9 @@ module qm_zs_early (
 
   assign early_kill = kill_q;
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Stage 3: write, queue, read data
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   reg [            2:0] s3_op_s3;
   reg [ZS_QE_HDR_W-1:0] s3_hdr_s3;
   reg [ QM_STAMP_W-1:0] s3_stamp_s3;
@@ -518,9 +518,9 @@ module qm_zs_early (
   assign read_valid = s3_valid_q && (s3_op_s3 == ZS_OP_READ);
   assign read_data = s3_data_s3;
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Written stamp to the range tree
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire [NS*QM_Z_W-1:0] s3_written;
 
   genvar gd;
@@ -537,9 +537,9 @@ module qm_zs_early (
   assign sum_exact = s3_exact_s3 && (s3_op_s3 == ZS_OP_STAMP);
   assign sum_depth = s3_written;
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Occupancy
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire s0_q = s0_valid_q && ((s0_op_s0 == ZS_OP_STAMP) || (s0_op_s0 == ZS_OP_TOKEN));
   wire s1_q = s1_valid_q && ((s1_op_s1 == ZS_OP_STAMP) || (s1_op_s1 == ZS_OP_TOKEN));
   wire s2_q = s2_valid_q && ((s2_op_s2 == ZS_OP_STAMP) || (s2_op_s2 == ZS_OP_TOKEN));

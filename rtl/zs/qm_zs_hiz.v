@@ -28,7 +28,7 @@ module qm_zs_hiz (
     report_busy
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
@@ -61,9 +61,9 @@ module qm_zs_hiz (
 
   localparam [QM_Z_W-1:0] Z_MAX = {QM_Z_W{1'b1}};
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Range per stamp, one bank per stamp parity, entry {ctx, block}
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // A range always holds every depth of its stamp. Any write whose values are
   // not known here (late quads, loads) sets the full range. Each bank keeps
   // the written ranges in a RAM, and two flags per entry override it: full
@@ -152,9 +152,9 @@ module qm_zs_hiz (
     end
   endgenerate
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Report, one cycle after the range write
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rep_valid_q <= 1'b0;
     else rep_valid_q <= sum_valid && !sum_write && !ax_abort;

@@ -37,7 +37,7 @@ module qm_zs_late (
     late_busy
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
@@ -83,9 +83,9 @@ module qm_zs_late (
   localparam integer QUAD_COLS = ZS_QUAD_W / COL_W;
   localparam integer SOURCES = ZS_BANKS * ZS_QUADS;
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Stage valids, fixed latency
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   reg l1_valid_q;
   reg l2_valid_q;
   reg l3_valid_q;
@@ -130,9 +130,9 @@ module qm_zs_late (
     end
   end
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Clear value
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // The clear value is registered again here, so that the stage 2 test starts
   // at a flop of this block and not at its port. It changes only at job start,
   // long before a quad can retire, so the extra cycle is never seen.
@@ -142,9 +142,9 @@ module qm_zs_late (
     clear_word_q <= clear_word;
   end
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Stage 1: bank read, state and kept depths out
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   reg [      AW-1:0] l1_addr_s1;
   reg [      NQ-1:0] l1_mask_s1;
   reg [         3:0] l1_discard_s1;
@@ -177,9 +177,9 @@ module qm_zs_late (
     end
   endgenerate
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Stage 2: bank data out, forward and test
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   reg  [       AW-1:0] l2_addr_s2;
   reg  [       NQ-1:0] l2_mask_s2;
   reg  [          3:0] l2_discard_s2;
@@ -257,7 +257,7 @@ module qm_zs_late (
     end
   endgenerate
 
-  // For the bound checker: every copy one-hot and equal to the first
+  // Select copies for the checker
   reg select_check;
   integer n;
   reg [SOURCES+3:0] source;
@@ -297,9 +297,9 @@ module qm_zs_late (
     end
   endgenerate
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Stage 3: result, stage 4: bank write
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   always @(posedge clk) begin
     l3_addr_s3 <= l2_addr_s2;
     l3_data_s3 <= l2_result;

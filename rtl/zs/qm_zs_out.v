@@ -20,7 +20,7 @@ module qm_zs_out (
     queue_count
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
@@ -51,9 +51,9 @@ module qm_zs_out (
   localparam integer STAGE_COLS = NS * QM_Z_W / COL_W;
   localparam integer KEEP_COLS = ZS_KEEP_W / COL_W;
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Queue
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   reg [ZS_QE_W-1:0] entry_q[0:ZS_QUEUE_DEPTH-1];
   reg [ZS_QUEUE_AW-1:0] tail_q;
   reg [CW-1:0] count_q;
@@ -133,9 +133,9 @@ module qm_zs_out (
     if (push_valid) entry_q[tail_q] <= push_entry;
   end
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Quad beat
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire [QM_ZQ_W-1:0] beat;
   assign beat[QM_ZQ_KIND_LSB+:ZS_QE_HDR_W] = head[ZS_QE_HDR_LSB+:ZS_QE_HDR_W];
   assign beat[QM_ZQ_QPOS_LSB+:QM_QPOS_W] = head_token ? {QM_QPOS_W{1'b0}} :
@@ -148,9 +148,9 @@ module qm_zs_out (
   assign zs_or_data = beat;
   assign queue_count = count_q;
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Sample depths of late quads, kept by tag
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // The staging RAM is read at the head every cycle. The slot write follows
   // the handshake by one cycle, when the head's read data is out. Every valid
   // stamp writes the slot at the tail, which only a push makes part of the
@@ -228,7 +228,7 @@ module qm_zs_out (
     end
   endgenerate
 
-  // For the bound checker: every pointer copy equal to the queue's own
+  // Pointer copies for the checker
   wire copy_check = (slice_head_all == {SLICES{slice_head_all[0+:ZS_QUEUE_AW]}}) &&
                     (stage_head_all == {STAGE_COLS{slice_head_all[0+:ZS_QUEUE_AW]}}) &&
                     (stage_tail_all == {STAGE_COLS{tail_q}});

@@ -20,7 +20,7 @@ module qm_zs_pend (
     pend_any
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
@@ -53,9 +53,9 @@ module qm_zs_pend (
     else abort_q <= ax_abort;
   end
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Contexts
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire [ZS_QUADS*QM_CTXS-1:0] ctx_busy;
   wire [QM_CTXS-1:0] ctx_block_busy;
   wire [QM_CTXS-1:0] ctx_any;
@@ -87,9 +87,9 @@ module qm_zs_pend (
     end
   endgenerate
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Lookup one stage ahead
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // The stamp is looked up while in stage 1 and used in stage 2. The stamp
   // ahead of it adds its late quads in the same cycle, so a match on it is
   // merged in. A decrement missed this way only sends a quad late.
@@ -122,7 +122,7 @@ module qm_zs_pend (
   assign block_late_idle = idle_q;
   assign pend_any = |ctx_any;
 
-  // Retire with no late quad counted, for the checker
+  // Zero-count retire for the checker
   wire dec_at_zero = |ctx_dec_at_zero;
   wire unused_check = &{1'b0, dec_at_zero};
 

@@ -23,7 +23,7 @@ module qm_zs_pend_ctx #(
     dec_at_zero
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
@@ -53,9 +53,9 @@ module qm_zs_pend_ctx #(
   localparam integer BLOCK_STAMPS = 16;
   localparam [QM_CTX_W-1:0] CTX_ID = CTX[QM_CTX_W-1:0];
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Decodes
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Every context decodes the stamps itself, so no address bit fans out over
   // more than one context's counters.
 
@@ -115,9 +115,9 @@ module qm_zs_pend_ctx #(
     else clear_block_q <= abort_q;
   end
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Position counters, one bank per quad parity {qy[0], qx[0]}
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // A position count is a 9-bit LFSR (x^9 + x^5 + 1) that steps forward on
   // an increment and back on a decrement, which is far smaller than a binary
   // up/down counter. Its 511 states cover the 256 tags, and the empty count
@@ -161,9 +161,9 @@ module qm_zs_pend_ctx #(
     end
   endgenerate
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Block counters {sy[2:1], sx[2:1]}
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire [BLOCK_STAMPS-1:0] block_nonzero;
   wire [BLOCK_STAMPS-1:0] block_zero_dec;
 
@@ -187,9 +187,9 @@ module qm_zs_pend_ctx #(
     end
   endgenerate
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Lookup
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   reg [ZS_QUADS-1:0] look_pos;
   reg                look_block;
   integer q;

@@ -25,7 +25,7 @@ module qm_zs_range (
     range_busy
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   `include "../zs/qm_zs_defs.vh"
@@ -61,9 +61,9 @@ module qm_zs_range (
   wire [AW-1:0] poison_addr = {poison_ctx, poison_qpos[7:5], poison_qpos[3:1]};
   wire unused_quad = &{1'b0, poison_qpos[4], poison_qpos[0]};
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // One compare level per stage
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Level 0 is the input itself, taken from the stage 3 registers of the
   // early pipeline. Level l of each pipeline sits at [l W +: W]. Flat
   // vectors keep the levels in flops, where arrays would be taken for

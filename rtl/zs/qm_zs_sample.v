@@ -15,7 +15,7 @@ module qm_zs_sample (
     result
 );
 
-  // Shared definitions, not all used here
+  // Shared definitions
   /* verilator lint_off UNUSEDPARAM */
   `include "qm_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -54,9 +54,9 @@ module qm_zs_sample (
   wire [QM_S_W-1:0] s_rmask = face[QM_SF_RMASK_LSB+:QM_S_W];
   wire [QM_S_W-1:0] s_wmask = face[QM_SF_WMASK_LSB+:QM_S_W];
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Tests
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire s_pass = !sten || compare(
       s_func,
       {{(QM_Z_W - QM_S_W) {1'b0}}, s_ref & s_rmask},
@@ -64,9 +64,9 @@ module qm_zs_sample (
   );
   wire z_pass = !ztest || compare(zfunc, depth, old_depth);
 
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   // Stencil operation
-  // ===========================================================================
+  // ---------------------------------------------------------------------------
   wire [2:0] s_op = !s_pass ? face[QM_SF_FAIL_LSB+:3] :
                     !z_pass ? face[QM_SF_ZFAIL_LSB+:3] : face[QM_SF_ZPASS_LSB+:3];
   reg [QM_S_W-1:0] s_value;
