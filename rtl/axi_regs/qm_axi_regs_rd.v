@@ -240,8 +240,8 @@ module qm_axi_regs_rd #(
   assign m_axi_rready = ready_q;
 
   // Local beats carry zero data and OKAY, and give way to any port beat
-  wire               local_fire = local_q && !m_axi_rvalid;
-  wire               local_last = (local_beat_q == ar_len_q);
+  wire local_fire = local_q && !m_axi_rvalid;
+  wire local_last = (local_beat_q == ar_len_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,15 +256,15 @@ module qm_axi_regs_rd #(
     end
   end
 
-  wire               r_fire = (m_axi_rvalid && ready_q && (m_axi_rid[3:2] == 2'b00)) || local_fire;
-  wire [        1:0] r_class = local_fire ? ar_class_q : m_axi_rid[1:0];
-  wire               r_last = local_fire ? local_last : m_axi_rlast;
-  wire [        1:0] r_resp = local_fire ? RESP_OKAY : m_axi_rresp;
-  wire [   RB_W-1:0] r_beat = {r_resp, r_last, local_fire ? {QM_DATA_W{1'b0}} : m_axi_rdata};
+  wire r_fire = (m_axi_rvalid && ready_q && (m_axi_rid[3:2] == 2'b00)) || local_fire;
+  wire [1:0] r_class = local_fire ? ar_class_q : m_axi_rid[1:0];
+  wire r_last = local_fire ? local_last : m_axi_rlast;
+  wire [1:0] r_resp = local_fire ? RESP_OKAY : m_axi_rresp;
+  wire [RB_W-1:0] r_beat = {r_resp, r_last, local_fire ? {QM_DATA_W{1'b0}} : m_axi_rdata};
 
   wire [CLASSES-1:0] rb_valid;
   wire [CLASSES-1:0] rb_pop;
-  wire [   RB_W-1:0] rb_data                                                       [0:CLASSES-1];
+  wire [RB_W-1:0] rb_data[0:CLASSES-1];
 
   generate
     for (g = 0; g < CLASSES; g = g + 1) begin : gen_class
@@ -294,8 +294,8 @@ module qm_axi_regs_rd #(
   // after its grant, which is still before the first beat of its burst can
   // arrive, and the ring head is read only for a beat with an error.
   reg         push_q;
-  reg  [ 7:0] tail_q[0:CLASSES-1];
-  reg  [ 7:0] head_q[0:CLASSES-1];
+  reg  [ 7:0] tail_q    [0:CLASSES-1];
+  reg  [ 7:0] head_q    [0:CLASSES-1];
   wire [39:0] head_addr;
 
   always @(posedge clk or negedge rst_n) begin
@@ -404,9 +404,9 @@ module qm_axi_regs_rd #(
   // ---------------------------------------------------------------------------
   // Error capture
   // ---------------------------------------------------------------------------
-  reg        err_valid_q;
-  reg [ 2:0] err_class_q;
-  reg [ 1:0] err_resp_q;
+  reg       err_valid_q;
+  reg [2:0] err_class_q;
+  reg [1:0] err_resp_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) err_valid_q <= 1'b0;

@@ -300,18 +300,18 @@ module qm_bin_walk_group (
   // ---------------------------------------------------------------------------
   // Output beat
   // ---------------------------------------------------------------------------
-  wire [ 3:0] edge_pass = ~(tile_neg[3:0] | tile_neg[7:4] | tile_neg[11:8]);
+  wire [3:0] edge_pass = ~(tile_neg[3:0] | tile_neg[7:4] | tile_neg[11:8]);
   // A last group whose mask is zero leaves as a plain PRIM_END
-  wire        last_tri = (kind_d[4] == QM_KIND_TRI);
-  wire [ 3:0] mask = last_tri ? (box_mask_d[4] & (accept_d[4] ? 4'hf : edge_pass)) : 4'h0;
-  wire        listed = (mask != 4'h0);
-  wire        push = adv && valid_q[3] && (!last_tri || listed || end_d[4]);
+  wire last_tri = (kind_d[4] == QM_KIND_TRI);
+  wire [3:0] mask = last_tri ? (box_mask_d[4] & (accept_d[4] ? 4'hf : edge_pass)) : 4'h0;
+  wire listed = (mask != 4'h0);
+  wire push = adv && valid_q[3] && (!last_tri || listed || end_d[4]);
   wire [13:0] group = listed ? group_d[4] : 14'd0;
   wire [ 2:0] kind = !last_tri ? kind_d[4] : !end_d[4] ? QM_KIND_TRI :
                      listed ? QM_KIND_TRI_LAST : QM_KIND_PRIM_END;
   wire [84:0] beat = {ref_d[4], seq_d[4], mask, group, kind};
 
-  wire        out_fire = out_valid_q && bw_lw_ready;
+  wire out_fire = out_valid_q && bw_lw_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

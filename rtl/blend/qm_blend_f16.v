@@ -543,39 +543,61 @@ module qm_blend_f16 (
           presel(
               (ch == 3) ? srca_s3 : srcc_s3,
               s32_s3[ch],
-              inv_round(sinv_s3[ch]),
+              inv_round(
+                  sinv_s3[ch]
+              ),
               s32_s3[3],
-              inv_round(sinv_s3[3]),
+              inv_round(
+                  sinv_s3[3]
+              ),
               c32_s3[ch],
-              inv_round(cinv_s3[ch]),
+              inv_round(
+                  cinv_s3[ch]
+              ),
               c32_s3[3],
-              inv_round(cinv_s3[3]),
+              inv_round(
+                  cinv_s3[3]
+              ),
               ch == 3,
               sat_src_s3
           ),
           d32_s3[ch],
-          inv_round(dinv_s3[ch]),
+          inv_round(
+              dinv_s3[ch]
+          ),
           d32_s3[3],
-          inv_round(dinv_s3[3])
+          inv_round(
+              dinv_s3[3])
       );
       fd_s4[ch] <= factor(
           presel(
               (ch == 3) ? dsta_s3 : dstc_s3,
               s32_s3[ch],
-              inv_round(sinv_s3[ch]),
+              inv_round(
+                  sinv_s3[ch]
+              ),
               s32_s3[3],
-              inv_round(sinv_s3[3]),
+              inv_round(
+                  sinv_s3[3]
+              ),
               c32_s3[ch],
-              inv_round(cinv_s3[ch]),
+              inv_round(
+                  cinv_s3[ch]
+              ),
               c32_s3[3],
-              inv_round(cinv_s3[3]),
+              inv_round(
+                  cinv_s3[3]
+              ),
               ch == 3,
               sat_src_s3
           ),
           d32_s3[ch],
-          inv_round(dinv_s3[ch]),
+          inv_round(
+              dinv_s3[ch]
+          ),
           d32_s3[3],
-          inv_round(dinv_s3[3])
+          inv_round(
+              dinv_s3[3])
       );
     end
   end

@@ -39,7 +39,7 @@ module qm_blend_slot (
   // enable and half mask because one mask bit drives 64 macro mask pins of
   // the bank. The mask is gated with the bank bit so that synthesis sees a
   // different function per bank and does not merge the copies again.
-  reg [BL_BANKS-1:0] wr_en_q;
+  reg [  BL_BANKS-1:0] wr_en_q;
   reg [2*BL_BANKS-1:0] wr_half_q;
   reg [BL_WADDR_W-1:0] wr_addr_q;
 

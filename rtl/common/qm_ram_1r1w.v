@@ -53,15 +53,15 @@ module qm_ram_1r1w #(
   // ---------------------------------------------------------------------------
   // Macro tiling: 128x64 register files, 64x64 for shallow arrays
   // ---------------------------------------------------------------------------
-  localparam integer TILE_D   = (DEPTH <= 64) ? 64 : 128;
-  localparam integer TILE_AW  = (DEPTH <= 64) ? 6 : 7;
-  localparam integer ROWS     = (DEPTH + TILE_D - 1) / TILE_D;
-  localparam integer COLS     = (WIDTH + 63) / 64;
-  localparam integer PAD_W    = COLS * 64;
+  localparam integer TILE_D = (DEPTH <= 64) ? 64 : 128;
+  localparam integer TILE_AW = (DEPTH <= 64) ? 6 : 7;
+  localparam integer ROWS = (DEPTH + TILE_D - 1) / TILE_D;
+  localparam integer COLS = (WIDTH + 63) / 64;
+  localparam integer PAD_W = COLS * 64;
 
-  wire [PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
-  wire [PAD_W-1:0] wr_bits_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_bits};
-  wire [PAD_W-1:0] row_data    [0:ROWS-1];
+  wire [ PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
+  wire [ PAD_W-1:0] wr_bits_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_bits};
+  wire [ PAD_W-1:0] row_data                                          [0:ROWS-1];
   reg  [ADDR_W-1:0] rd_addr_q;
 
   always @(posedge clk) begin

@@ -32,12 +32,12 @@ module qm_ram_sp #(
   // Macro tiling: 256x64 single-port RAMs
   // ---------------------------------------------------------------------------
   localparam integer TILE_D = 256;
-  localparam integer ROWS   = (DEPTH + TILE_D - 1) / TILE_D;
-  localparam integer COLS   = (WIDTH + 63) / 64;
-  localparam integer PAD_W  = COLS * 64;
+  localparam integer ROWS = (DEPTH + TILE_D - 1) / TILE_D;
+  localparam integer COLS = (WIDTH + 63) / 64;
+  localparam integer PAD_W = COLS * 64;
 
-  wire [PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
-  wire [PAD_W-1:0] row_data    [0:ROWS-1];
+  wire [ PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
+  wire [ PAD_W-1:0] row_data                                          [0:ROWS-1];
   reg  [ADDR_W-1:0] addr_q;
 
   always @(posedge clk) begin

@@ -24,13 +24,13 @@ module qm_skid #(
   input wire out_ready;
   output wire [WIDTH-1:0] out_data;
 
-  reg             out_valid_q;
-  reg [WIDTH-1:0] out_data_q;
-  reg             skid_valid_q;
-  reg [WIDTH-1:0] skid_data_q;
+  reg              out_valid_q;
+  reg  [WIDTH-1:0] out_data_q;
+  reg              skid_valid_q;
+  reg  [WIDTH-1:0] skid_data_q;
 
-  wire in_fire  = in_valid && !skid_valid_q;
-  wire out_fire = out_valid_q && out_ready;
+  wire             in_fire = in_valid && !skid_valid_q;
+  wire             out_fire = out_valid_q && out_ready;
 
   // ---------------------------------------------------------------------------
   // Control

@@ -146,8 +146,8 @@ module qm_list_alloc #(
   // The ring address and mask are copied every cycle. A fetch is never issued
   // in the job start cycle, so the copies are current whenever they are used,
   // and the configuration ports stay off the address adder.
-  reg  [39:0] ring_addr_q;
-  reg  [31:0] ring_mask_q;
+  reg [39:0] ring_addr_q;
+  reg [31:0] ring_mask_q;
 
   always @(posedge clk) begin
     ring_addr_q <= cfg_ring_addr;

@@ -62,17 +62,17 @@ module qm_list_line #(
   // ---------------------------------------------------------------------------
   // s6: line write and capture
   // ---------------------------------------------------------------------------
-  reg                write_q;
-  reg                capture_q;
-  reg                s6_job_q;
-  reg                s7_job_q;
-  reg [ LINE_W-1:0]  line_q;
-  reg [       79:0]  entry_q;
-  reg [        3:0]  entry_len_q;
-  reg [        6:0]  pos_q;
-  reg [ META_W-1:0]  s6_meta_q;
-  reg [ META_W-1:0]  s7_meta_q;
-  reg [JOB_C_W-1:0]  job_count_q;
+  reg               write_q;
+  reg               capture_q;
+  reg               s6_job_q;
+  reg               s7_job_q;
+  reg [ LINE_W-1:0] line_q;
+  reg [       79:0] entry_q;
+  reg [        3:0] entry_len_q;
+  reg [        6:0] pos_q;
+  reg [ META_W-1:0] s6_meta_q;
+  reg [ META_W-1:0] s7_meta_q;
+  reg [JOB_C_W-1:0] job_count_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,11 +97,10 @@ module qm_list_line #(
     s7_meta_q   <= s6_meta_q;
   end
 
-  wire [LINE_BYTES*8-1:0] line_wdata = {{(LINE_BYTES * 8 - 80) {1'b0}}, entry_q} <<
-      {pos_q, 3'b000};
+  wire [LINE_BYTES*8-1:0] line_wdata = {{(LINE_BYTES * 8 - 80) {1'b0}}, entry_q} << {pos_q, 3'b000};
   wire [  LINE_BYTES-1:0] entry_mask = ({{(LINE_BYTES - 1) {1'b0}}, 1'b1} << entry_len_q) -
       {{(LINE_BYTES - 1) {1'b0}}, 1'b1};
-  wire [  LINE_BYTES-1:0] line_wmask = entry_mask << pos_q;
+  wire [LINE_BYTES-1:0] line_wmask = entry_mask << pos_q;
   wire [LINE_BYTES*8-1:0] line_rdata;
 
   // A capture read returns the line as it was before this cycle's write. A
@@ -125,12 +124,12 @@ module qm_list_line #(
   // ---------------------------------------------------------------------------
   // s7: job queue
   // ---------------------------------------------------------------------------
-  reg  [      META_W-1:0] job_meta_q [0:JOBS-1];
-  reg  [LINE_BYTES*8-1:0] job_data_q [0:JOBS-1];
-  reg  [     JOB_P_W-1:0] job_head_q;
-  reg  [     JOB_P_W-1:0] job_tail_q;
-  wire                    job_push = s7_job_q;
-  wire                    job_take = job_pop && (job_count_q != {JOB_C_W{1'b0}});
+  reg [META_W-1:0] job_meta_q[0:JOBS-1];
+  reg [LINE_BYTES*8-1:0] job_data_q[0:JOBS-1];
+  reg [JOB_P_W-1:0] job_head_q;
+  reg [JOB_P_W-1:0] job_tail_q;
+  wire job_push = s7_job_q;
+  wire job_take = job_pop && (job_count_q != {JOB_C_W{1'b0}});
 
   // Jobs held in s6 and s7
   wire [JOB_C_W-1:0] job_pending = job_count_q + {{(JOB_C_W - 1) {1'b0}}, s6_job_q} +

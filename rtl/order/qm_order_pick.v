@@ -46,15 +46,15 @@ module qm_order_pick #(
     for (n = TAGS; n < 2 * TAGS; n = n + 1) begin : gen_leaf
       localparam integer LEAF_N = n - TAGS;
       localparam [TAG_BITS-1:0] LEAF = LEAF_N[TAG_BITS-1:0];
-      assign after_hit[n]                     = after_vec[n-TAGS];
-      assign all_hit[n]                       = ready_vec[n-TAGS];
-      assign after_idx[n*TAG_BITS+:TAG_BITS]  = LEAF;
-      assign all_idx[n*TAG_BITS+:TAG_BITS]    = LEAF;
+      assign after_hit[n]                    = after_vec[n-TAGS];
+      assign all_hit[n]                      = ready_vec[n-TAGS];
+      assign after_idx[n*TAG_BITS+:TAG_BITS] = LEAF;
+      assign all_idx[n*TAG_BITS+:TAG_BITS]   = LEAF;
     end
 
     for (n = 1; n < TAGS; n = n + 1) begin : gen_node
       assign after_hit[n] = after_hit[2*n] || after_hit[2*n+1];
-      assign all_hit[n]   = all_hit[2*n] || all_hit[2*n+1];
+      assign all_hit[n] = all_hit[2*n] || all_hit[2*n+1];
       assign after_idx[n*TAG_BITS+:TAG_BITS] = after_hit[2*n] ?
           after_idx[2*n*TAG_BITS+:TAG_BITS] : after_idx[(2*n+1)*TAG_BITS+:TAG_BITS];
       assign all_idx[n*TAG_BITS+:TAG_BITS] = all_hit[2*n] ?

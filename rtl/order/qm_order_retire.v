@@ -167,7 +167,7 @@ module qm_order_retire #(
   // Successors awaiting late results
   reg     [      TAGS-1:0] soft_q;
   reg     [  SOFT_DEPTH:1] soft_valid_q;
-  reg     [  TAG_BITS-1:0] soft_tag_q   [1:SOFT_DEPTH];
+  reg     [  TAG_BITS-1:0] soft_tag_q   [  1:SOFT_DEPTH];
   reg                      soft_pass_q;
   reg                      ret_soft_s1;
   wire                     soft_drop;
@@ -355,12 +355,11 @@ module qm_order_retire #(
   // than off the retire choice, which is late in the cycle. The successor of
   // a late-tested quad is marked later or never (section below), and its
   // entry is dropped from the line when it is not marked.
-  reg  [COOL_DEPTH-1:0] cool_kept;
+  reg [COOL_DEPTH-1:0] cool_kept;
 
   always @* begin
     for (k = 0; k < COOL_DEPTH; k = k + 1) begin
-      cool_kept[k] = cool_valid_q[k] &&
-          !(soft_drop && (cool_tag_q[k] == soft_tag_q[SOFT_DEPTH]));
+      cool_kept[k] = cool_valid_q[k] && !(soft_drop && (cool_tag_q[k] == soft_tag_q[SOFT_DEPTH]));
     end
   end
 
@@ -469,14 +468,14 @@ module qm_order_retire #(
     if (sel_fresh) rt_pay_s2 <= ret_pay_s1;
   end
 
-  wire [PAY_W-1:0] rt_pay = rt_byp_s2 ? rt_pay_s2 : pay_rd_data;
+  wire [ PAY_W-1:0] rt_pay = rt_byp_s2 ? rt_pay_s2 : pay_rd_data;
   wire [META_W-1:0] rt_meta = rt_quad_s2 ? meta_rd_data : {META_W{1'b0}};
-  wire [PAY_W-1:0] rt_pay_q = rt_quad_s2 ? rt_pay : {PAY_W{1'b0}};
+  wire [ PAY_W-1:0] rt_pay_q = rt_quad_s2 ? rt_pay : {PAY_W{1'b0}};
 
   assign rt_late = rt_meta[META_LATE];
 
   wire [QM_QPOS_W-1:0] rt_qpos = {{(QM_QPOS_W - POS_BITS) {1'b0}}, rt_pos_s2};
-  wire [QM_CTX_W-1:0] rt_ctx = {{(QM_CTX_W - CTX_BITS) {1'b0}}, rt_ctx_s2};
+  wire [ QM_CTX_W-1:0] rt_ctx = {{(QM_CTX_W - CTX_BITS) {1'b0}}, rt_ctx_s2};
 
   assign or_rt_valid = rt_valid_s2 && !abort_any;
   assign or_rt_data[QM_RT_KIND_LSB+:QM_KIND_W] = rt_quad_s2 ? QM_KIND_TRI : QM_KIND_TILE_END;
@@ -529,8 +528,7 @@ module qm_order_retire #(
   end
 
   wire soft_enter = rt_adv && cool_valid_q[0] && rt_late;
-  wire soft_kill = late_valid &&
-      ((soft_keep_q[QM_LATE_LAT] & late_pass) == {QM_QUAD_MASK_W{1'b0}});
+  wire soft_kill = late_valid && ((soft_keep_q[QM_LATE_LAT] & late_pass) == {QM_QUAD_MASK_W{1'b0}});
   wire soft_last = soft_valid_q[SOFT_DEPTH];
 
   assign soft_mark = soft_last && soft_pass_q && !soft_taken[SOFT_DEPTH];
@@ -552,7 +550,7 @@ module qm_order_retire #(
     end else begin
       soft_valid_q <= {soft_valid_q[SOFT_DEPTH-1:1], soft_enter};
       soft_taken_q <= {soft_taken[SOFT_DEPTH-1:1], 1'b0};
-      soft_pass_q  <= !soft_kill;
+      soft_pass_q <= !soft_kill;
       ret_soft_s1  <= soft_valid_q[SOFT_DEPTH-1] && !soft_kill &&
           (soft_tag_q[SOFT_DEPTH-1] == ret_tag_in);
       if (soft_last) soft_q[soft_tag_q[SOFT_DEPTH]] <= 1'b0;

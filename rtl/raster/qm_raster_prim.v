@@ -123,14 +123,14 @@ module qm_raster_prim (
   // The ready to qm_setup comes from an inverted copy of the slice's skid
   // flop, which selects every data bit. Otherwise it would follow the stall
   // chain back from the stamp output.
-  reg               slice_valid_q;
-  reg               slice_skid_q;
-  reg               slice_ready_q;
-  reg [QM_SU_W-1:0] slice_data_q;
-  reg [QM_SU_W-1:0] slice_skid_data_q;
+  reg                slice_valid_q;
+  reg                slice_skid_q;
+  reg                slice_ready_q;
+  reg  [QM_SU_W-1:0] slice_data_q;
+  reg  [QM_SU_W-1:0] slice_skid_data_q;
 
-  wire              su_fire = su_ra_valid && su_ra_ready;
-  wire              slice_take = !slice_valid_q || advance;
+  wire               su_fire = su_ra_valid && su_ra_ready;
+  wire               slice_take = !slice_valid_q || advance;
 
   assign su_ra_ready = run_q && slice_ready_q && !ax_abort;
 
@@ -485,15 +485,15 @@ module qm_raster_prim (
     end
   end
 
-  assign prim_valid      = p5_valid_q;
-  assign prim_job        = p5_job_s5;
-  assign prim_edge_blks  = p5_blks_s5;
-  assign prim_zlo        = p5_zlo_s5;
-  assign prim_zhi        = p5_zhi_s5;
-  assign prim_zfunc      = p5_zfunc_s5;
+  assign prim_valid = p5_valid_q;
+  assign prim_job = p5_job_s5;
+  assign prim_edge_blks = p5_blks_s5;
+  assign prim_zlo = p5_zlo_s5;
+  assign prim_zhi = p5_zhi_s5;
+  assign prim_zfunc = p5_zfunc_s5;
   assign prim_can_reject = p5_can_reject_s5;
-  assign prim_zwrite     = p5_zwrite_s5;
-  assign prim_zout       = p5_zout_s5;
+  assign prim_zwrite = p5_zwrite_s5;
+  assign prim_zout = p5_zout_s5;
   assign prim_busy       = slice_valid_q || p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q || p5_valid_q;
 
 endmodule

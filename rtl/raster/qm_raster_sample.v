@@ -77,7 +77,7 @@ module qm_raster_sample (
             if (s5_edge[EW-1]) s5_mask[bit_of(px, py, sm)] = 1'b0;
           end
           s5_t[bit_of(px, py, sm)] = depth_row_s5[(4*py+sm)*ZW+:ZW] +
-                                     depth_col_s5[(4*px+sm)*ZW+:ZW];
+              depth_col_s5[(4*px+sm)*ZW+:ZW];
         end
       end
     end

@@ -143,8 +143,8 @@ module qm_raster_stamp (
   // ---------------------------------------------------------------------------
   wire [3*16*RA_ER_W-1:0] edge_row_s5;
   wire [3*16*RA_ER_W-1:0] edge_col_s5;
-  wire [      16*ZW-1:0] depth_row_s5;
-  wire [      16*ZW-1:0] depth_col_s5;
+  wire [       16*ZW-1:0] depth_row_s5;
+  wire [       16*ZW-1:0] depth_col_s5;
 
   genvar ge;
   generate
@@ -182,7 +182,7 @@ module qm_raster_stamp (
   // ---------------------------------------------------------------------------
   // Stages 6 and 7: sample coverage and depth
   // ---------------------------------------------------------------------------
-  wire [    NS-1:0] mask_s7;
+  wire [       NS-1:0] mask_s7;
   wire [NS*QM_Z_W-1:0] z_s7;
 
   qm_raster_sample u_sample (
@@ -230,23 +230,23 @@ module qm_raster_stamp (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q  <= 1'b0;
-      skid_valid_q <= 1'b0;
-      walk_enable_q  <= 1'b1;
-      port_idle_q  <= 1'b1;
+      out_valid_q   <= 1'b0;
+      skid_valid_q  <= 1'b0;
+      walk_enable_q <= 1'b1;
+      port_idle_q   <= 1'b1;
     end else if (ax_abort) begin
-      out_valid_q  <= 1'b0;
-      skid_valid_q <= 1'b0;
-      walk_enable_q  <= 1'b1;
-      port_idle_q  <= 1'b1;
+      out_valid_q   <= 1'b0;
+      skid_valid_q  <= 1'b0;
+      walk_enable_q <= 1'b1;
+      port_idle_q   <= 1'b1;
     end else if (!out_valid_q || out_fire) begin
-      out_valid_q  <= in_push || skid_valid_q;
-      skid_valid_q <= 1'b0;
-      walk_enable_q  <= 1'b1;
-      port_idle_q  <= !(in_push || skid_valid_q);
+      out_valid_q   <= in_push || skid_valid_q;
+      skid_valid_q  <= 1'b0;
+      walk_enable_q <= 1'b1;
+      port_idle_q   <= !(in_push || skid_valid_q);
     end else if (in_push) begin
-      skid_valid_q <= 1'b1;
-      walk_enable_q  <= 1'b0;
+      skid_valid_q  <= 1'b1;
+      walk_enable_q <= 1'b0;
     end
   end
 

@@ -160,7 +160,7 @@ module qm_raster_term #(
   reg [ZW-1:0] dv_full[0:15];
   reg [ZW-1:0] du_full[0:15];
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [OW-1:0] dv_s4  [0:15];
+  reg [OW-1:0] dv_s4[0:15];
   reg [ZW-1:0] x1_s4;
   reg [ZW-1:0] x3_s4;
   reg [ZW-1:0] x10_s4;

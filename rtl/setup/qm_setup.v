@@ -391,7 +391,7 @@ module qm_setup (
   // area instead of a second product sum. The magnitude is below 2^49.
   reg [48:0] area_ones_s7;
   reg        area_neg_s7;
-  reg [48:0] area_d[8:11];
+  reg [48:0] area_d       [8:11];
 
   always @(posedge clk) begin
     if (adv) begin
@@ -404,7 +404,7 @@ module qm_setup (
     end
   end
 
-  wire [48:0] area_s11 = area_d[11];
+  wire [        48:0] area_s11 = area_d[11];
 
   // ---------------------------------------------------------------------------
   // Delay lines to the slopes and the output
@@ -417,7 +417,7 @@ module qm_setup (
   wire [    PH_W-1:0] header_s3;
   wire [    PH_W-1:0] header_s59;
 
-  assign header_s3 = {zrange_s3, box_d[3], ref_d[3], head_d[3], render_d[3], kind_d[3]};
+  assign header_s3   = {zrange_s3, box_d[3], ref_d[3], head_d[3], render_d[3], kind_d[3]};
   assign payload_s11 = {e2_s11, e1_s11, e0_s11, ab_d[S_MAC2]};
 
   always @(posedge clk or negedge rst_n) begin
@@ -500,11 +500,11 @@ module qm_setup (
   wire [99:0] nx_shift = {{48{nx_s12[51]}}, nx_s12} << norm_s12;
   wire [99:0] ny_shift = {{48{ny_s12[51]}}, ny_s12} << norm_s12;
 
-  reg [48:0] m_s13;
-  reg [50:0] x_ws_s13;
-  reg [48:0] x_bits_s13;
-  reg [50:0] y_ws_s13;
-  reg [48:0] y_bits_s13;
+  reg  [48:0] m_s13;
+  reg  [50:0] x_ws_s13;
+  reg  [48:0] x_bits_s13;
+  reg  [50:0] y_ws_s13;
+  reg  [48:0] y_bits_s13;
 
   always @(posedge clk) begin
     if (adv) begin

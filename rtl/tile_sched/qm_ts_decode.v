@@ -74,29 +74,29 @@ module qm_ts_decode (
   // ---------------------------------------------------------------------------
   // Block buffer, one 1024-bit word per list block
   // ---------------------------------------------------------------------------
-  reg  [TS_LIST_SLOTS-1:0] filled_q;
-  reg  [TS_LIST_SLOTS-1:0] last_q;
-  reg  [              6:0] off_q                                    [0:TS_LIST_SLOTS-1];
-  reg                      ring_q;
-  reg  [              2:0] ring_ptr_q                               [              0:1];
-  wire [    TS_SLOT_W-1:0] rd_slot_q = {ring_q, ring_ptr_q[ring_q]};
-  reg                      load_pend_q;
-  reg                      blk_valid_q;
-  wire                     load_go;
-  wire [  TS_BLK_BITS-1:0] rd_data;
+  reg [TS_LIST_SLOTS-1:0] filled_q;
+  reg [TS_LIST_SLOTS-1:0] last_q;
+  reg [6:0] off_q[0:TS_LIST_SLOTS-1];
+  reg ring_q;
+  reg [2:0] ring_ptr_q[0:1];
+  wire [TS_SLOT_W-1:0] rd_slot_q = {ring_q, ring_ptr_q[ring_q]};
+  reg load_pend_q;
+  reg blk_valid_q;
+  wire load_go;
+  wire [TS_BLK_BITS-1:0] rd_data;
 
   // ---------------------------------------------------------------------------
   // Block write, registered
   // ---------------------------------------------------------------------------
   // The write enable is decoded from the head tag in the cycle of the beat,
   // so every beat is taken into flops here and written one cycle later.
-  reg                  blk_wr_q;
-  reg  [          3:0] blk_slot_q;
-  reg  [          1:0] blk_beat_q;
-  reg  [        255:0] blk_data_q;
-  reg                  blk_last_q;
-  reg  [          6:0] blk_off_q;
-  wire                 blk_done = blk_wr_q && (blk_beat_q == LAST_BEAT[1:0]);
+  reg blk_wr_q;
+  reg [3:0] blk_slot_q;
+  reg [1:0] blk_beat_q;
+  reg [255:0] blk_data_q;
+  reg blk_last_q;
+  reg [6:0] blk_off_q;
+  wire blk_done = blk_wr_q && (blk_beat_q == LAST_BEAT[1:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) blk_wr_q <= 1'b0;

@@ -78,10 +78,10 @@ module qm_ts_order (
   // The configuration holds still from the descriptor read to the end of the
   // job, so the scan works from registered copies and the input delay of the
   // ports stays off its paths.
-  reg  [       2:0] insts_q;
-  reg  [       1:0] inst_q;
-  reg  [       8:0] tiles_w_q;
-  reg  [       8:0] tiles_h_q;
+  reg [2:0] insts_q;
+  reg [1:0] inst_q;
+  reg [8:0] tiles_w_q;
+  reg [8:0] tiles_h_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

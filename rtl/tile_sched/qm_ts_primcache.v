@@ -167,11 +167,11 @@ module qm_ts_primcache (
   // ---------------------------------------------------------------------------
   // The write enable is decoded from the head tag in the cycle of the beat,
   // so every beat is taken into flops here and written one cycle later.
-  reg                blk_wr_q;
-  reg  [        5:0] blk_entry_q;
-  reg  [        1:0] blk_beat_q;
-  reg  [      255:0] blk_data_q;
-  wire               blk_done = blk_wr_q && (blk_beat_q == LAST_BEAT);
+  reg          blk_wr_q;
+  reg  [  5:0] blk_entry_q;
+  reg  [  1:0] blk_beat_q;
+  reg  [255:0] blk_data_q;
+  wire         blk_done = blk_wr_q && (blk_beat_q == LAST_BEAT);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) blk_wr_q <= 1'b0;
@@ -324,7 +324,7 @@ module qm_ts_primcache (
   // ---------------------------------------------------------------------------
   // Block data, one 1024-bit word per entry
   // ---------------------------------------------------------------------------
-  wire [TS_BLK_BITS-1:0] blk;
+  wire [ TS_BLK_BITS-1:0] blk;
 
   // ---------------------------------------------------------------------------
   // Write mask, one flop per 16 bits

@@ -74,14 +74,14 @@ module qm_zs_bank #(
     for (c = 0; c < COLS; c = c + 1) begin : gen_col
       localparam integer QUAD = c / QUAD_COLS;
 
-      wire late_rd_col = late_rd_here && (late_rd_quad_next == QUAD[1:0]);
-      wire late_wr_col = late_wr_here && (late_wr_quad_next == QUAD[1:0]);
+      wire                  late_rd_col = late_rd_here && (late_rd_quad_next == QUAD[1:0]);
+      wire                  late_wr_col = late_wr_here && (late_wr_quad_next == QUAD[1:0]);
 
-      reg                  rd_en_q;
-      reg [ZS_BANK_AW-1:0] rd_addr_q;
-      reg                  wr_en_q;
-      reg                  wr_late_q;
-      reg [ZS_BANK_AW-1:0] wr_addr_q;
+      reg                   rd_en_q;
+      reg  [ZS_BANK_AW-1:0] rd_addr_q;
+      reg                   wr_en_q;
+      reg                   wr_late_q;
+      reg  [ZS_BANK_AW-1:0] wr_addr_q;
 
       (* keep *)
       always @(posedge clk or negedge rst_n) begin

@@ -230,11 +230,11 @@ module qm_zs_early (
   reg                     s2_shader_late_s2;
 
   always @(posedge clk) begin
-    s2_op_s2      <= s1_op_s1;
-    s2_hdr_s2     <= s1_hdr_s1;
-    s2_stamp_s2   <= s1_stamp_s1;
-    s2_mask_s2    <= s1_mask_s1;
-    s2_depth_s2   <= s1_depth_s1;
+    s2_op_s2          <= s1_op_s1;
+    s2_hdr_s2         <= s1_hdr_s1;
+    s2_stamp_s2       <= s1_stamp_s1;
+    s2_mask_s2        <= s1_mask_s1;
+    s2_depth_s2       <= s1_depth_s1;
     s2_shader_late_s2 <= st_data[ZS_ST_DISCARD] || st_data[ZS_ST_ZOUT];
   end
 
@@ -302,10 +302,10 @@ module qm_zs_early (
         bank_sel_q[2] <= !s0_bypass && (s0_bank == 2'd2);
         bank_sel_q[3] <= !s0_bypass && (s0_bank == 2'd3);
         bank_sel_q[4] <= s0_bypass;
-        from3_q       <= s1_from3[QUAD];
-        from4_q       <= s1_from4[QUAD];
-        from5_q       <= s1_from5[QUAD];
-        from_clear_q  <= s1_from_clear[QUAD];
+        from3_q <= s1_from3[QUAD];
+        from4_q <= s1_from4[QUAD];
+        from5_q <= s1_from5[QUAD];
+        from_clear_q <= s1_from_clear[QUAD];
         from_bank_q   <= !s1_from3[QUAD] && !s1_from4[QUAD] && !s1_from5[QUAD] &&
                          !s1_from_clear[QUAD];
       end
@@ -343,10 +343,12 @@ module qm_zs_early (
   always @(*) begin
     select_check = 1'b1;
     for (n = 0; n < COLS; n = n + 1) begin
-      if (!one_hot(bank_sel_all[n*(ZS_BANKS+1)+:ZS_BANKS+1]) ||
-          !one_hot(source_all[n*5+:5]) ||
-          (bank_sel_all[n*(ZS_BANKS+1)+:ZS_BANKS+1] != bank_sel_all[0+:ZS_BANKS+1]) ||
-          (source_all[n*5+:5] != source_all[(n/QUAD_COLS)*QUAD_COLS*5+:5])) begin
+      if (!one_hot(
+              bank_sel_all[n*(ZS_BANKS+1)+:ZS_BANKS+1]
+          ) || !one_hot(
+              source_all[n*5+:5]
+          ) || (bank_sel_all[n*(ZS_BANKS+1)+:ZS_BANKS+1] != bank_sel_all[0+:ZS_BANKS+1]) ||
+              (source_all[n*5+:5] != source_all[(n/QUAD_COLS)*QUAD_COLS*5+:5])) begin
         select_check = 1'b0;
       end
     end
@@ -427,18 +429,18 @@ module qm_zs_early (
   assign s2_writes = s2_valid_q && ((s2_op_s2 == ZS_OP_WRITE) ||
                                     ((s2_op_s2 == ZS_OP_STAMP) && (s2_wmask != 4'd0)));
 
-  assign s1_ctx         = s1_hdr_s1[QM_ST_CTX_LSB+:QM_CTX_W];
-  assign s1_stamp       = s1_stamp_s1;
-  assign s2_ctx         = s2_hdr_s2[QM_ST_CTX_LSB+:QM_CTX_W];
-  assign s2_stamp       = s2_stamp_s2;
+  assign s1_ctx = s1_hdr_s1[QM_ST_CTX_LSB+:QM_CTX_W];
+  assign s1_stamp = s1_stamp_s1;
+  assign s2_ctx = s2_hdr_s2[QM_ST_CTX_LSB+:QM_CTX_W];
+  assign s2_stamp = s2_stamp_s2;
   assign pend_inc_valid = s2_stamp_op && (s2_late != 4'd0);
   assign pend_inc_quads = s2_late;
 
   // Bank write controls
-  assign wr_next_valid  = s2_writes && !ax_abort;
-  assign wr_next_bank   = {s2_stamp_s2[3], s2_stamp_s2[0]};
-  assign wr_next_addr   = {s2_hdr_s2[QM_ST_CTX_LSB+:QM_CTX_W], s2_stamp_s2[5:4], s2_stamp_s2[2:1]};
-  assign wr_next_mask   = s2_wmask;
+  assign wr_next_valid = s2_writes && !ax_abort;
+  assign wr_next_bank = {s2_stamp_s2[3], s2_stamp_s2[0]};
+  assign wr_next_addr = {s2_hdr_s2[QM_ST_CTX_LSB+:QM_CTX_W], s2_stamp_s2[5:4], s2_stamp_s2[2:1]};
+  assign wr_next_mask = s2_wmask;
 
   // Early kill events
   reg [ZS_QUADS-1:0] kill_c;

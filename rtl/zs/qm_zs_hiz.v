@@ -70,24 +70,24 @@ module qm_zs_hiz (
   // for a late write, cleared for a clear. Only the range write of a stamp
   // goes to the RAM, so one write port is enough.
 
-  wire [1:0] sum_bank = {sum_stamp[3], sum_stamp[0]};
-  wire [ZS_BANK_AW-1:0] sum_entry = {sum_ctx, sum_stamp[5:4], sum_stamp[2:1]};
-  wire [1:0] poison_bank = {poison_qpos[5], poison_qpos[1]};
-  wire [ZS_BANK_AW-1:0] poison_entry = {poison_ctx, poison_qpos[7:6], poison_qpos[3:2]};
-  wire sum_known = sum_exact && !sum_write;
-  wire unused_quad = &{1'b0, poison_qpos[4], poison_qpos[0]};
+  wire [                1:0] sum_bank = {sum_stamp[3], sum_stamp[0]};
+  wire [     ZS_BANK_AW-1:0] sum_entry = {sum_ctx, sum_stamp[5:4], sum_stamp[2:1]};
+  wire [                1:0] poison_bank = {poison_qpos[5], poison_qpos[1]};
+  wire [     ZS_BANK_AW-1:0] poison_entry = {poison_ctx, poison_qpos[7:6], poison_qpos[3:2]};
+  wire                       sum_known = sum_exact && !sum_write;
+  wire                       unused_quad = &{1'b0, poison_qpos[4], poison_qpos[0]};
 
-  wire [ZS_BANK_DEPTH-1:0] sum_hot = zs_hot64(sum_entry);
-  wire [ZS_BANK_DEPTH-1:0] poison_hot = zs_hot64(poison_entry);
-  wire [2*QM_Z_W-1:0] sum_range = sum_known ? {sum_max, sum_min} : {Z_MAX, {QM_Z_W{1'b0}}};
+  wire [  ZS_BANK_DEPTH-1:0] sum_hot = zs_hot64(sum_entry);
+  wire [  ZS_BANK_DEPTH-1:0] poison_hot = zs_hot64(poison_entry);
+  wire [       2*QM_Z_W-1:0] sum_range = sum_known ? {sum_max, sum_min} : {Z_MAX, {QM_Z_W{1'b0}}};
 
   // The report reads the entry written one cycle before. That write is not
   // yet in the RAM's read data, so its range is taken from a register.
-  reg                  rep_valid_q;
-  reg [ZS_BANK_AW-1:0] rep_entry_q;
-  reg [           1:0] rep_bank_q;
-  reg                  rep_exact_q;
-  reg [2*QM_Z_W-1:0]   rep_range_q;
+  reg                        rep_valid_q;
+  reg  [     ZS_BANK_AW-1:0] rep_entry_q;
+  reg  [                1:0] rep_bank_q;
+  reg                        rep_exact_q;
+  reg  [       2*QM_Z_W-1:0] rep_range_q;
   wire [ZS_BANKS*QM_Z_W-1:0] rep_min;
   wire [ZS_BANKS*QM_Z_W-1:0] rep_max;
 

@@ -180,19 +180,19 @@ module qm_zs_late (
   // ---------------------------------------------------------------------------
   // Stage 2: bank data out, forward and test
   // ---------------------------------------------------------------------------
-  reg  [       AW-1:0] l2_addr_s2;
-  reg  [       NQ-1:0] l2_mask_s2;
-  reg  [          3:0] l2_discard_s2;
-  reg  [NQ*QM_Z_W-1:0] l2_depth_s2;
-  reg  [  ZS_ST_W-1:0] l2_st_s2;
-  reg  [  QM_SF_W-1:0] l2_face_s2;
+  reg [       AW-1:0] l2_addr_s2;
+  reg [       NQ-1:0] l2_mask_s2;
+  reg [          3:0] l2_discard_s2;
+  reg [NQ*QM_Z_W-1:0] l2_depth_s2;
+  reg [  ZS_ST_W-1:0] l2_st_s2;
+  reg [  QM_SF_W-1:0] l2_face_s2;
 
   always @(posedge clk) begin
-    l2_addr_s2    <= l1_addr_s1;
-    l2_mask_s2    <= l1_mask_s1;
+    l2_addr_s2 <= l1_addr_s1;
+    l2_mask_s2 <= l1_mask_s1;
     l2_discard_s2 <= l1_discard_s1;
-    l2_depth_s2   <= l1_depth;
-    l2_st_s2      <= st_data;
+    l2_depth_s2 <= l1_depth;
+    l2_st_s2 <= st_data;
     l2_face_s2    <= l1_front_s1 ? st_data[ZS_ST_FRONT_LSB+:QM_SF_W] :
                                    st_data[ZS_ST_BACK_LSB+:QM_SF_W];
   end
@@ -246,7 +246,9 @@ module qm_zs_late (
             ({COL_W{src_q[gb]}} & rd_data[gb*ZS_QUAD_W+gc*COL_W+:COL_W]);
       end
 
-      assign source_all[gc*(SOURCES+4)+:SOURCES+4] = {src_q, from3_q, from4_q, from5_q, from_clear_q};
+      assign source_all[gc*(SOURCES+4)+:SOURCES+4] = {
+        src_q, from3_q, from4_q, from5_q, from_clear_q
+      };
 
       assign l2_old[gc*COL_W+:COL_W] =
           bank_term[SOURCES] |
@@ -317,23 +319,23 @@ module qm_zs_late (
   wire [3:0] l3_qy = l3_addr_s3[7:4];
 
   assign wr_next_valid = l3_late_q && !ax_abort;
-  assign wr_next_bank  = {l3_qy[1], l3_qx[1]};
-  assign wr_next_quad  = {l3_qy[0], l3_qx[0]};
-  assign wr_next_addr  = {l3_addr_s3[AW-1:QM_QPOS_W], l3_qy[3:2], l3_qx[3:2]};
+  assign wr_next_bank = {l3_qy[1], l3_qx[1]};
+  assign wr_next_quad = {l3_qy[0], l3_qx[0]};
+  assign wr_next_addr = {l3_addr_s3[AW-1:QM_QPOS_W], l3_qy[3:2], l3_qx[3:2]};
 
   assign wr_valid = l4_late_q;
-  assign wr_data  = l4_data_s4;
-  assign wr_ctx   = l4_addr_s4[AW-1:QM_QPOS_W];
-  assign wr_qpos  = l4_addr_s4[QM_QPOS_W-1:0];
+  assign wr_data = l4_data_s4;
+  assign wr_ctx = l4_addr_s4[AW-1:QM_QPOS_W];
+  assign wr_qpos = l4_addr_s4[QM_QPOS_W-1:0];
 
   // The pending count drops two cycles after the write, so an early stamp
   // that sees it at zero has read the written data.
   assign dec_valid = l6_late_q;
-  assign dec_ctx   = l6_addr_s6[AW-1:QM_QPOS_W];
-  assign dec_qpos  = l6_addr_s6[QM_QPOS_W-1:0];
+  assign dec_ctx = l6_addr_s6[AW-1:QM_QPOS_W];
+  assign dec_qpos = l6_addr_s6[QM_QPOS_W-1:0];
 
   assign zs_bl_late_valid = l3_valid_q && !ax_abort;
-  assign zs_bl_late_pass  = l3_pass_s3;
+  assign zs_bl_late_pass = l3_pass_s3;
   assign late_busy = l1_valid_q || l2_valid_q || l3_valid_q || l4_late_q || l5_late_q || l6_late_q;
 
 endmodule

@@ -158,7 +158,7 @@ module qm_zs_out (
   // pointers and enable.
   wire [NS*QM_Z_W-1:0] stage_rd;
   reg                  keep_valid_q;
-  reg [QM_TAG_W-1:0]   keep_tag_q;
+  reg  [ QM_TAG_W-1:0] keep_tag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) keep_valid_q <= 1'b0;

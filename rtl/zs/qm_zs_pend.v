@@ -106,7 +106,7 @@ module qm_zs_pend (
                          (inc_stamp[2:1] == look_stamp[2:1]);
 
   reg [ZS_QUADS-1:0] busy_q;
-  reg                idle_q;
+  reg idle_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -90,7 +90,7 @@ module qm_zs_pend_ctx #(
   // Each group of counters takes its own registered copy of abort_q to keep
   // the clear off a single high-fanout net.
   wire [ZS_QUADS*GROUPS-1:0] clear_pos;
-  reg                        clear_block_q;
+  reg clear_block_q;
 
   genvar gq;
   genvar gg;
@@ -155,7 +155,7 @@ module qm_zs_pend_ctx #(
           else if (down && !up) count_q <= pos_down(count_q);
         end
 
-        assign pos_nonzero[INDEX] = (count_q != POS_EMPTY);
+        assign pos_nonzero[INDEX]  = (count_q != POS_EMPTY);
         assign pos_zero_dec[INDEX] = down && (count_q == POS_EMPTY);
       end
     end
@@ -182,7 +182,7 @@ module qm_zs_pend_ctx #(
         end
       end
 
-      assign block_nonzero[gg] = (count_q != {ZS_PEND_W{1'b0}});
+      assign block_nonzero[gg]  = (count_q != {ZS_PEND_W{1'b0}});
       assign block_zero_dec[gg] = down && (count_q == {ZS_PEND_W{1'b0}});
     end
   endgenerate
@@ -190,10 +190,10 @@ module qm_zs_pend_ctx #(
   // ---------------------------------------------------------------------------
   // Lookup
   // ---------------------------------------------------------------------------
-  reg [ZS_QUADS-1:0] look_pos;
-  reg                look_block;
-  integer q;
-  integer i;
+  reg     [ZS_QUADS-1:0] look_pos;
+  reg                    look_block;
+  integer                q;
+  integer                i;
 
   always @(*) begin
     for (q = 0; q < ZS_QUADS; q = q + 1) begin

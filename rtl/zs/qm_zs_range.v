@@ -127,13 +127,13 @@ module qm_zs_range (
     end
   end
 
-  assign sum_valid  = valid_q[LEVELS];
-  assign sum_write  = write_q[LEVELS];
-  assign sum_ctx    = addr_q[(LEVELS-1)*AW+QM_STAMP_W+:QM_CTX_W];
-  assign sum_stamp  = addr_q[(LEVELS-1)*AW+:QM_STAMP_W];
+  assign sum_valid = valid_q[LEVELS];
+  assign sum_write = write_q[LEVELS];
+  assign sum_ctx = addr_q[(LEVELS-1)*AW+QM_STAMP_W+:QM_CTX_W];
+  assign sum_stamp = addr_q[(LEVELS-1)*AW+:QM_STAMP_W];
   assign sum_exact  = exact_q[LEVELS] && !(poison_valid && (poison_addr == addr_q[(LEVELS-1)*AW+:AW]));
-  assign sum_min    = min_q[(LEVELS-1)*DW+:QM_Z_W];
-  assign sum_max    = max_q[(LEVELS-1)*DW+:QM_Z_W];
+  assign sum_min = min_q[(LEVELS-1)*DW+:QM_Z_W];
+  assign sum_max = max_q[(LEVELS-1)*DW+:QM_Z_W];
   assign range_busy = |valid_q;
 
 endmodule
