@@ -1,5 +1,5 @@
 // =============================================================================
-// qm_list_bank_place.v : s3 to s5 deltas, encoding and placement of a bank
+// qm_list_bank_place.v : s3 to s5 deltas, encoding and bank placement
 // =============================================================================
 
 module qm_list_bank_place #(

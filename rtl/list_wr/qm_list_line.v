@@ -131,7 +131,7 @@ module qm_list_line #(
   wire job_push = s7_job_q;
   wire job_take = job_pop && (job_count_q != {JOB_C_W{1'b0}});
 
-  // Jobs held in s6 and s7
+  // Jobs in s6 and s7
   wire [JOB_C_W-1:0] job_pending = job_count_q + {{(JOB_C_W - 1) {1'b0}}, s6_job_q} +
       {{(JOB_C_W - 1) {1'b0}}, s7_job_q};
 

@@ -523,9 +523,10 @@ module qm_tile_sched (
   );
 
   // ---------------------------------------------------------------------------
-  // End of the render phase: every tile issued, every context back and every
-  // store answered
+  // End of the render phase
   // ---------------------------------------------------------------------------
+  // The phase ends once every tile is issued, every context is back and every
+  // store is answered.
   reg render_busy_q;
   reg render_done_q;
 

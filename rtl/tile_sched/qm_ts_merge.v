@@ -66,9 +66,10 @@ module qm_ts_merge (
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Winner: the candidate that beats every other, compared pairwise so the
-  // choice takes one comparator delay. Equal numbers go to the lower binner.
+  // Winner
   // ---------------------------------------------------------------------------
+  // The winner beats every other candidate in pairwise compares, so the choice
+  // takes one comparator delay. Equal numbers go to the lower binner.
   reg         in_tile_q;
   reg  [27:0] tile_q;
   wire [ 3:0] mask = tile_q[TS_TL_MSK_LSB+:4];

@@ -319,9 +319,10 @@ module qm_ts_order (
   end
 
   // ---------------------------------------------------------------------------
-  // Touched pass: jump to the next touched tile of the row, so sparse
-  // targets do not cost one cycle per tile
+  // Touched pass
   // ---------------------------------------------------------------------------
+  // The scan jumps to the next touched tile of the row, so sparse targets do
+  // not cost one cycle per tile.
   function automatic [7:0] first_one(input [255:0] vec);
     integer n;
     begin
@@ -362,9 +363,10 @@ module qm_ts_order (
   assign pos_flags[7:6]              = 2'd0;
 
   // ---------------------------------------------------------------------------
-  // Held tile and output: a tile leaves once the next one is known, so the
-  // last tile of the phase can carry QM_TF_LAST.
+  // Held tile and output
   // ---------------------------------------------------------------------------
+  // A tile leaves once the next one is known, so the last tile of the phase
+  // can carry QM_TF_LAST.
   reg held_valid_q;
   reg [TS_TL_W-1:0] held_q;
   reg out_valid_q;
