@@ -436,7 +436,7 @@ module qm_zs_early (
   assign pend_inc_valid = s2_stamp_op && (s2_late != 4'd0);
   assign pend_inc_quads = s2_late;
 
-  // Bank write controls
+  // Bank writes, registered per column
   assign wr_next_valid = s2_writes && !ax_abort;
   assign wr_next_bank = {s2_stamp_s2[3], s2_stamp_s2[0]};
   assign wr_next_addr = {s2_hdr_s2[QM_ST_CTX_LSB+:QM_CTX_W], s2_stamp_s2[5:4], s2_stamp_s2[2:1]};
