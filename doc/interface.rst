@@ -29,8 +29,8 @@ Port               Dir       Width       Description
 ``s_ret_tvalid``   in        1           quad return valid
 ``s_ret_tready``   out       1           quad return ready
 ``s_ret_tdata``    in        384         quad return beat (section 3)
-``m_axi_*``        both      --          AXI4 master, 256-bit data, 40-bit address (section 4)
-``psel`` ...       both      --          APB slave, 32-bit (section 12)
+``m_axi_*``        both      --          AXI4 master, 256-bit data, 40-bit address, 4-bit ID (section 4)
+``psel`` ...       both      --          APB slave, 32-bit data, 12-bit address (section 12)
 ``irq``            out       1           interrupt, active high, level
 ``sb_out``         out       79          this instance's sideband bundle (section 9)
 ``sb_in``          in        4 x 79      every instance's bundle, instance 0 lowest
@@ -74,7 +74,7 @@ sequence number is not above the previous triangle or marker of the same
 frame, or whose state handle is not below the job's state entry count, is
 dropped, counted, and sets the input error status. The geometry pipeline must
 send a marker to an instance whose next triangle lies more than W sequence
-numbers beyond the last triangle it sent there (section 10.3).
+numbers beyond the last triangle it sent there (section 9.2).
 
 2.3 Acceptance
 --------------
@@ -177,16 +177,16 @@ dispatch order, and each is blended on top of the result of the quads
 dispatched before it. An earlier overlapping quad is therefore pending from
 its dispatch until its color-slot write. A quad with no sample to write,
 because every covered sample was discarded or failed the late test, is
-pending until its retire handshake on ``or_rt`` instead (qm_order unit
-description, section 3.3).
+pending until its retire handshake on ``or_rt`` instead (qm_order Dispatch
+and Ordered Retire, section 3.4).
 
 A returned quad with no earlier overlapping quad pending is blended within
 12 cycles. The cycles are counted from the clock edge of its return handshake
 on ``s_ret`` to the edge at which ``bl_obs_write_valid`` is high with its tag
-on ``bl_obs_write_tag`` (qm_top unit description, section 7). A quad with no
-sample to write is timed to the same pulse. A quad whose tile is not yet
-bound to a color slot at its return waits for the binding (design
-description, section 2.6), and it is measured apart.
+on ``bl_obs_write_tag`` (qm_top Instance Top Level, section 7). A quad with
+no sample to write is timed to the same pulse. A quad whose tile is not yet
+bound to a color slot at its return waits for the binding (Design
+Description, section 2.6), and it is measured apart.
 
 4 Memory Master
 ===============
@@ -217,9 +217,10 @@ ID    Class           Direction Traffic
 A read is issued only when its class has buffer space for the whole burst, so
 ``RREADY`` is high whenever ``RVALID`` is. A write address is issued only when
 the write's data is ready. A bin read never overtakes a bin write to the same
-address: a tile record that has been written back is read again only after
-its B response. Outside that rule the block never reads an address that it
-has a write outstanding to within the same phase, and a reader in another
+address. A tile record that has been written back is therefore read again
+only after its B response. Outside that rule the block never reads an
+address that it has a write outstanding to within the same phase, and a
+reader in another
 instance sees writes of a phase only after the barrier that ends it
 (section 9), because a barrier is passed only after every write of the phase
 has its B response. Two writes to one address within one phase do not occur
@@ -275,7 +276,7 @@ Bytes     Field    Description
 1         verts    vertices in the block, 1 to 10
 3:2       --       zero
 35:4      tri[8]   triangle words (below), slot k at 4 + 4 k
-125:36    vtx[10]  vertex k at 36 + 9 k: x (3 bytes), y (3), z (3)
+125:36    vtx[10]  vertex k at 36 + 9 k, with x, y and z of 3 bytes each
 127:126   --       zero
 ========= ======== ==============================================
 
@@ -454,7 +455,7 @@ exclusive. The layout is given below.
 Bits      Field        Description
 ========= ============ ==============================================
 1:0       cull         0 none, 1 back, 2 front, 3 both
-2         front_cw     1: front facing when the doubled area is positive
+2         front_cw     when set, front facing means a positive doubled area
 3         scissor_en   scissor test enable
 17:4      sx0          scissor x0
 31:18     sy0          scissor y0
@@ -516,7 +517,7 @@ Bits      Field        Description
 6         active       this instance takes part in the job
 38:7      cutp         one above the last accepted triangle
 70:39     winp         lowest sequence number this instance may still bin
-74:71     owe          bit i: instance i has not yet taken part in this instance's aborted job
+74:71     owe          bit i set while instance i has not yet taken part in this instance's aborted job
 78:75     tag          DESC_LO.TAG of this instance's last job start
 ========= ============ ==============================================
 
@@ -793,7 +794,7 @@ x = 8192 tx + 32 to x = 8192 tx + 8160 and from y = 8192 ty + 32 to
 y = 8192 ty + 8160, which holds every sample position of the tile. The corner
 for an edge is the one that maximizes E: the larger x when ``A > 0`` and the
 smaller x otherwise, the larger y when ``B > 0`` and the smaller y otherwise.
-The predicate is conservative: every tile with a covered sample is listed,
+The predicate is conservative. Every tile with a covered sample is listed,
 and a listed tile may have none. The reference model builds its tile sets
 with the same predicate.
 
@@ -1077,9 +1078,9 @@ bit in the error status and raises ``irq`` when its interrupt is enabled
 =============================================== ==================================================
 Error                                           Action
 =============================================== ==================================================
-AXI SLVERR or DECERR on any channel             class, address and response captured; job aborted on every instance
-out of list or primitive blocks                 out-of-memory status; job aborted on every instance
-ring or primitive region below its watermark    reserve status (ERR.RESERVE); job refused on every instance (section 10.9)
+AXI SLVERR or DECERR on any channel             class, address and response captured, job aborted on every instance
+out of list or primitive blocks                 out-of-memory status set, job aborted on every instance
+ring or primitive region below its watermark    reserve status (ERR.RESERVE) set, job refused on every instance (section 10.9)
 triangle sequence number not increasing         triangle dropped and counted
 triangle state handle at or above the count     triangle dropped and counted
 nonzero discard mask for a non-discarding state color write of the quad suppressed, counted
@@ -1092,13 +1093,13 @@ APB access to an unmapped address               PSLVERR, no other effect
 
 ``rst_n`` resets the whole instance. The AXI interconnect and the shader
 cluster are reset with it, so AXI transactions and quads outstanding at reset
-are abandoned and their responses and returns never arrive. Cycle R below is the first cycle in which ``rst_n`` is high. While
-``rst_n`` is low and in cycles R, R + 1 and R + 2, ``s_tri_tready``,
-``s_ret_tready``, ``m_quad_tvalid``, every AXI valid, ``pready`` and ``irq``
-are low, and ``sb_out`` is zero. The block leaves reset at the start of cycle
-R + 3. Registers return to their reset
-values, the state tables must be written again by the next job, and no job
-is active.
+are abandoned and their responses and returns never arrive. Cycle R below is
+the first cycle in which ``rst_n`` is high. While ``rst_n`` is low and in
+cycles R, R + 1 and R + 2, ``s_tri_tready``, ``s_ret_tready``,
+``m_quad_tvalid``, every AXI valid, ``pready`` and ``irq`` are low, and
+``sb_out`` is zero. The block leaves reset at the start of cycle R + 3.
+Registers return to their reset values, the state tables must be written
+again by the next job, and no job is active.
 
 An instance in reset shows a zero bundle on the sideband, which the other
 instances take for an instance whose job has not been started. When one
@@ -1287,7 +1288,7 @@ ignored. An event is visible in its counter three cycles after it occurs.
 A counter of events that can occur several times in one cycle adds all of
 them in that cycle, so every counter keeps up with its event at the full
 rate. The counters are listed below. The signal that defines each event is
-given in the qm_axi_regs datasheet, section 7.
+given in qm_axi_regs Memory Master and Job Control, section 7.
 
 ======= ================= ====== ========== ============ =======================================================================
 Offset  Name              Access Reset      Fields       Counts
