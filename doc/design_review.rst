@@ -5,12 +5,12 @@ Quamash-TBR Design Review Record
 1 Findings
 ==========
 
-The architecture was reviewed before design work by reviewers who took no
-part in it and were given only the requirements and the plan. They worked
-concrete cases through the plan and reported faults they could show. A second
-review of the plan followed with the same brief, and the sideband protocol
-model (``make model``) added one case of its own. Every finding below is
-folded into the specification. The table gives the failing case, its
+Each finding below is a fault of the architecture as first specified, shown
+by a concrete case. Most cases were worked through the architecture in two
+design reviews held before design work. The others come from the sideband
+protocol models (``make model``), from reading and from the top-level tests,
+as the sentence above the second table says. The fix of every finding is
+part of the specification. Each row gives the failing case, its
 severity, the fix, and the test or run that covers it. A cover that does not
 exist yet is marked "not yet written". Tests named "top-level" run against
 ``qm_top`` in ``dv/tb/qm_top_tb.cpp``.
@@ -47,8 +47,8 @@ The findings of the first review are listed below.
        passed with five partial renders, and stops were raised while an
        instance had ended 8 times in ``partial`` and 17 times in
        ``partial_ended`` (``dv/tb/run_top`` on the simulator of ``make
-       top-build``, sources of 5be727d, before the bin walk change, not run
-       again since).
+       top-build``, sources of 5be727d, before the bin walk change). These
+       counts have not been taken again since.
    * - 2
      - Independent streams drift apart. A lagging instance must catch up to a
        cut far ahead, exhausts the watermark reserve and aborts the job.
@@ -62,7 +62,7 @@ The findings of the first review are listed below.
        watermarks force partial renders, images checked against the model)
        and the ``skewed_streams`` scene, all in ``make top-full``. The
        harness checks the window limit outside partial renders
-       (verification section 3.2). The scene runs with the cuts the
+       (Verification Plan, section 3.2). The scene runs with the cuts the
        hardware takes and does not require a partial render. It took one
        on seed 1, with an instance ahead of the cut by a marker (run as in
        row 1).
@@ -90,8 +90,9 @@ The findings of the first review are listed below.
        handshake takes place from the first cycle in which the instance shows
        ``abort``, and that no AXI valid follows abort done. It fails on the
        RTL of 2dfac8a, where an instance still takes the AW handshakes of
-       bursts it had queued after that cycle, and passes on the RTL of
-       f93517f and 8dc3f6f (verification section 6.10).
+       bursts it had queued after that cycle. All 36 ``abort_writes`` runs
+       of ``make top-full`` pass on the RTL of 21a77af (Verification Plan,
+       section 6.10).
    * - 4
      - A HiZ block rejects a visible primitive because an earlier primitive's
        write has not reached the depth buffer yet (ALWAYS then LESS, LESS then
@@ -174,9 +175,12 @@ The findings of the first review are listed below.
        ``blend_latency`` in both formats (every counted quad written
        within 12 cycles on seeds 1 to 5, one and four instances, on the RTL
        of 33dc7f2). On the RTL of ce56e31 the two runs of seed 5 with four
-       instances and a short shader latency miss by up to 73 cycles, listed
-       as known failures. ``make synth UNIT=qm_blend`` meets 533 MHz at WC
-       (+228.6 ps, implementation section 6).
+       instances and a short shader latency missed by up to 73 cycles. After
+       qm_blend parks a tile end behind its interlock buffer, the 44 runs of
+       the ``blend_latency`` matrix pass on the RTL of f93517f with every
+       counted quad written 12 cycles after its return (qm_order Dispatch
+       and Ordered Retire, section 7.4). ``make synth UNIT=qm_blend`` meets
+       533 MHz at WC (+228.6 ps, Quamash-TBR Implementation, section 6).
    * - 9
      - The early test occupies the only port of the depth buffer, so a late
        test waits as long as raster streams stamps.
@@ -196,10 +200,9 @@ The findings of the first review are listed below.
        primitive blocks two.
      - ``dv/unit/tile_sched`` (dense lists, the starved cycles between
        tiles printed without a limit, and a sparse frame), top-level
-       ``tile_gap`` and ``sparse`` (a known failure, section 6.9 of the
-       verification plan). No run
-       compares the cycle count of a frame with the model's tile work, and
-       that check is not yet written.
+       ``tile_gap`` and ``sparse`` (a known failure, Verification Plan,
+       section 6.9). No run compares the cycle count of a frame with the
+       model's tile work, and that check is not yet written.
    * - 11
      - Scattered single-tile triangles evict the tail cache on nearly every
        triangle, and the binner rate falls far below the target.
@@ -239,9 +242,9 @@ The findings of the first review are listed below.
      - ``dv/unit/tile_sched`` (one instance on 8192x8192, two partial
        renders, then the final render of all 65,536 tiles). Top-level
        ``partial_8k`` in ``make top-full`` runs four instances of 16,384
-       tiles each. It passed once on earlier RTL and has no result on the
-       current sources (verification section 6.5). A top-level partial
-       render with one instance on 8192x8192 is not yet written.
+       tiles each. It passed on the RTL of ce56e31 with four partial renders
+       in 2,816,487 cycles (Verification Plan, section 6.5). A top-level
+       partial render with one instance on 8192x8192 is not yet written.
 
 The findings of the second review and of the protocol models, one found
 after them by reading (22), and two found by the top-level tests (24 and
@@ -363,8 +366,8 @@ after them by reading (22), and two found by the top-level tests (24 and
        the job to complete under a new tag, and a job whose every instance
        was started and aborted to leave no owe bit. It failed on the RTL of
        2dfac8a, where no such start is refused, and then on the window
-       fault of row 25. It passes on seeds 1 to 4 since commit 2534843.
-
+       fault of row 25. It passes on seeds 1 to 4 since commit 2534843, and
+       again on the RTL of 21a77af (Verification Plan, section 6.10).
    * - 24
      - Every B response takes 360 cycles, and tiles carry resolved, sample
        and D24S8 stores. qm_resolve serves the store kinds by a fixed
@@ -377,7 +380,8 @@ after them by reading (22), and two found by the top-level tests (24 and
        before any store of tile n + 2.
      - ``dv/unit/resolve`` (B delay of 360 cycles, order of every burst),
        top-level ``store_fair`` on seeds 1 to 3 (top-full), which failed on
-       seeds 1 and 3 before the change.
+       seeds 1 and 3 before the change and pass on the RTL of 21a77af
+       (Verification Plan, section 6.10).
    * - 25
      - A job follows a completed job. In the first cycle in which an
        instance shows ``active``, its bundle still holds the ``winp`` of the

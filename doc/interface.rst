@@ -220,9 +220,8 @@ the write's data is ready. A bin read never overtakes a bin write to the same
 address. A tile record that has been written back is therefore read again
 only after its B response. Outside that rule the block never reads an
 address that it has a write outstanding to within the same phase, and a
-reader in another
-instance sees writes of a phase only after the barrier that ends it
-(section 9), because a barrier is passed only after every write of the phase
+reader in another instance sees writes of a phase only after the barrier
+that ends it (section 9), because a barrier is passed only after every write of the phase
 has its B response. Two writes to one address within one phase do not occur
 except for tile records, whose later write is issued only after the earlier
 one has its B response.
