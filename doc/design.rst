@@ -17,6 +17,7 @@ culled, written to the parameter buffer and appended to per-tile lists. In
 the render phase the instance renders the tiles it owns, reading the lists of
 all binners merged by global sequence number. A partial render inserts a
 render phase in the middle of binning when the parameter buffer runs low.
+The units of one instance and the paths between them are shown below.
 
 .. code-block:: text
 
@@ -37,12 +38,12 @@ render phase in the middle of binning when the parameter buffer runs low.
 Every module and file carries the prefix ``qm_``. A signal that crosses
 between units is named ``<source>_<destination>_<field>`` with the unit
 abbreviations of the table below. Pipeline registers carry a stage suffix
-(``_s1``, ``_s2``); other flops end in ``_q``. Widths, fields and encodings
-shared by two or more units live in ``rtl/include/qm_defs.vh``, which is
-included inside each module body. A unit's own constants live in
+(``_s1``, ``_s2``), and other flops end in ``_q``. Widths, fields and
+encodings shared by two or more units live in ``rtl/include/qm_defs.vh``,
+which is included inside each module body. A unit's own constants live in
 ``rtl/<unit>/qm_<unit>_defs.vh``. A module header lists only the port names.
-The port declarations follow the includes in the body, so every port width
-is a constant of these files or a parameter of the module.
+The port declarations follow the includes in the body, so every port width is
+a constant of these files or a parameter of the module.
 
 The unit abbreviations are listed below.
 
@@ -92,13 +93,14 @@ Stream       Source           Destination     Format
 ``or_zs_tag`` is valid in the cycle of a ``zs_or`` handshake and names the
 tag that qm_order assigns to that quad, so qm_zs can keep the sample depths
 of a late quad by tag. ``or_rt`` is accepted only when both qm_zs and
-qm_blend are ready. For every retired quad qm_zs returns
-``zs_bl_late_valid`` and a 16-bit pass mask ``zs_bl_late_pass`` exactly
-``QM_LATE_LAT`` cycles after the retire handshake (all ones for a quad that
-was tested early), so the blend's write stage can be aligned to it. qm_order
-reads the same result to release the successor of a quad that fails the late
-test (qm_order section 3.4), and qm_blend asks qm_order for a retire cycle
-without queued work on ``bl_or_replay`` when it has a parked quad to replay.
+qm_blend are ready. For every retired quad qm_zs returns ``zs_bl_late_valid``
+and a 16-bit pass mask ``zs_bl_late_pass`` exactly ``QM_LATE_LAT`` cycles
+after the retire handshake (all ones for a quad that was tested early), so
+the blend's write stage can be aligned to it. qm_order reads the same result
+to release the successor of a quad that fails the late test (qm_order
+Dispatch and Ordered Retire, section 3.4), and qm_blend asks qm_order for a
+retire cycle without queued work on ``bl_or_replay`` when it has a parked
+quad to replay.
 
 2.3 Memory ports
 ----------------
@@ -138,7 +140,7 @@ Signal                   Width  Meaning
 ``ax_cfg_width``         14     render target width in pixels, 1 to 8192
 ``ax_cfg_height``        14     render target height in pixels
 ``ax_cfg_format``        1      ``QM_FMT_RGBA8`` or ``QM_FMT_RGBA16F``
-``ax_cfg_flags``         8      load and store operations (interface 6)
+``ax_cfg_flags``         8      load and store operations (Interface Specification, section 6)
 ``ax_cfg_insts``         3      active instances: 1, 2 or 4
 ``ax_cfg_inst``          2      this instance's number (strap)
 ``ax_cfg_clear_color``   64     clear value as a color slot word
@@ -157,6 +159,7 @@ Signal                   Width  Meaning
 ``ax_cfg_prim_wm``       4x32   primitive block watermark per instance
 ``ax_cfg_rec_base``      4x40   tile record array per instance
 ``ax_cfg_bmp_base``      4x40   touched bitmap area per instance
+``ax_cfg_st_count``      9      state entries of the job, 1 to 256
 ======================== ====== ==========================================
 
 2.5 Phase control
@@ -170,10 +173,10 @@ binning controls of the table below.
 Signal                       Direction      Meaning
 ============================ ============== ==============================================
 ``ts_pi_limit[31:0]``        ts to pi       accept a triangle only below this sequence number
-``ts_pi_freeze``             ts to pi       a stop request is present: accept no new triangle
+``ts_pi_freeze``             ts to pi       a stop request is present, so no new triangle is accepted
 ``ts_pi_cut_valid``          ts to pi       the cut is known
 ``ts_pi_cut[31:0]``          ts to pi       bin triangles below the cut, then send ``CUT_END``
-``ts_pi_resume``             ts to pi       pulse: binning resumes after a partial render
+``ts_pi_resume``             ts to pi       pulse when binning resumes after a partial render
 ``pi_ts_cutp[31:0]``         pi to ts       one above the last accepted triangle
 ``pi_ts_winp[31:0]``         pi to ts       lowest sequence number still to bin
 ``pi_ts_frozen``             pi to ts       no triangle in progress and none accepted
@@ -181,8 +184,8 @@ Signal                       Direction      Meaning
 ``lw_ts_stop_req``           lw to ts       list blocks below the watermark
 ``pw_ts_stop_req``           pw to ts       primitive blocks below the watermark
 ``lw_ts_oom``, ``pw_ts_oom`` to ts          out of blocks
-``lw_ts_flushed``            lw to ts       pulse: ``CUT_END`` or ``FRAME_END`` reached and every binning write has its B response
-``ts_bin_release``           ts to lw, pw   pulse: release the epoch's blocks and clear the touched bitmap
+``lw_ts_flushed``            lw to ts       pulse when ``CUT_END`` or ``FRAME_END`` is reached and every binning write has its B response
+``ts_bin_release``           ts to lw, pw   pulse that releases the epoch's blocks and clears the touched bitmap
 ============================ ============== ==============================================
 
 2.6 Tile lifecycle signals
