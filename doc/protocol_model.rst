@@ -5,8 +5,8 @@ Quamash-TBR Sideband Protocol Model
 1 Model
 =======
 
-The barrier and partial-render protocol of the interface specification
-(section 9) is checked in Murphi before and beside its RTL. The model is
+The barrier and partial-render protocol (Interface Specification, section 9)
+is checked in Murphi before and beside its RTL. The model is
 ``dv/murphi/qm_sideband.m`` and runs with ``make model`` (Debian package
 rumur, verifier compiled with ``-O2 -mcx16``), together with the job start
 and abort model of section 5. Neither is part of CI.
@@ -22,7 +22,7 @@ would repeat a successor that the clear bit already reaches.
 
 A watermark can be crossed only by an instance that has binned a triangle in
 the current epoch. This follows from the refusal of a region below its
-watermark at job start: every buffer is full again after the release, so
+watermark at job start. Every buffer is full again after the release, and
 blocks must be taken before it can fall below the watermark. The stop is
 therefore raised again in the first epoch that binned anything after a
 release, as the phase controller does.
@@ -38,9 +38,10 @@ ended) are undefined, which keeps the state space small.
 2 Properties
 ============
 
-The model checks the properties below. Deadlock is checked by rumur's default
-stuttering rule: a state from which every step leaves the state unchanged is
-an error, unless every instance has finished or aborted.
+The model checks the properties below. Deadlock is checked by the default
+stuttering rule of rumur, which reports a state from which every step leaves
+the state unchanged as an error, unless every instance has finished or
+aborted.
 
 ===================================================== ==============================================
 Property                                              Where it is checked
@@ -63,7 +64,7 @@ stop only while a job runs                            invariant
 Four instances run in every scenario. Sequence numbers are 0 to 4, every
 stream has at most three beats, and at most three partial renders happen per
 run. Scenarios 0 to 3 are each run with a window W of 1 and of 2, and
-scenario 4 with W of 1.
+scenario 4 with W of 1. The scenarios are listed below.
 
 ======== ===============================================================
 Scenario Streams
@@ -79,17 +80,16 @@ A cover property counts the states in which a run has taken its third
 partial render, so the run shows that repeated partial renders are reached
 and not only allowed.
 
-``make model`` explores 270,982 states with 1,374,769 rule firings and finds
-no error, and the cover property is hit in 2,174 states. The verifier ran for
-238 s on a machine shared with other jobs, of which 51 s were processor time
-on its one thread. Rules whose choice bits change nothing are disabled, which
-cut the firings per state from 96 to about five.
-A first version with seven sequence numbers, three beats in every stream and
-two partial renders per run did not finish in five minutes. The model
-therefore leaves out longer streams, the refusal at job start (every instance
-decides it alone from the same descriptor) and an abort raised in the same
-cycle as other events. It also abstracts every unit's internal pipeline into
-the choice of whether the instance progresses in a cycle.
+On commit c58168c, whose model is that of 6d0ec41, ``make model`` explores
+270,982 states with 1,374,769 rule firings in 55 s on one thread and finds no
+error, and the cover property is hit in 2,174 states. Rules whose choice bits
+change nothing are disabled, which cut the firings per state from 96 to about
+five. A first version with seven sequence numbers, three beats in every
+stream and two partial renders per run did not finish in five minutes. The
+model therefore leaves out longer streams, the refusal at job start (every
+instance decides it alone from the same descriptor) and an abort raised in
+the same cycle as other events. It also abstracts every unit's internal
+pipeline into the choice of whether the instance progresses in a cycle.
 
 4 Findings
 ==========
@@ -99,21 +99,22 @@ instance to bin raised its stop request in the cycle in which it accepted its
 TLAST. All instances then reached the end-of-binning barrier with a stop
 present, although every instance had ended and no cut had been taken. The
 specification now makes that barrier a partial one only while at least one
-active instance has not ended (design review finding 21), and the phase
-controller follows it.
+active instance has not ended (Design Review Record, section 1, finding 21),
+and the phase controller follows it.
 
 The version with three partial renders per run found no fault. It was
 written when the phase controller stopped waiting for both watermark inputs
 to be seen low after a release, and it confirms that a stop taken in every
 epoch that bins anything ends in the final render without deadlock.
 
-The model also settled two choices that its writer had to make. The cut is
-taken over every active instance, ended ones included, and markers move only
-the window progress, never the cut. Both agree with the second review's
-cases 15 and 18. Each scenario above is a case for the multi-instance
-top-level tests, and the top-level tests ``partial_ended``, ``window`` and
-``window_nomarker`` cover scenarios 1 and 2. Scenario 3 at the top level
-(a far marker with a watermark) is not yet written.
+The model also settled two choices of the protocol. The cut is taken over
+every active instance, ended ones included, and markers move only the window
+progress, never the cut. Both agree with findings 15 and 18 of the Design
+Review Record (section 1). Each scenario above is a case for the
+multi-instance top-level tests. The top-level tests ``partial_ended``,
+``window`` and ``window_nomarker`` cover scenarios 1 and 2, and
+``partial_marker`` in ``make top-full`` covers scenario 3 (a far marker with
+a watermark).
 
 5 Job Start and Abort Model
 ===========================
@@ -121,34 +122,34 @@ top-level tests, and the top-level tests ``partial_ended``, ``window`` and
 5.1 Model
 ---------
 
-The abort rules of interface section 9.5 are checked in a second model,
-``dv/murphi/qm_start_abort.m``, with three instances and jobs on one, two or
-three of them. The protocol does not depend on the count being a power of
-two, so the counts 1 to 3 include every pattern of 1, 2 and 4 at this size.
-As in the first model, one rule steps every instance on the registered
-bundles of the cycle before. Each instance is idle, starting (DESC_LO
-written, not yet active), waiting at its first barrier, past it, or aborting,
-and holds its instance count and the instances it has noted since its start.
-The bundle shows ``active``, ``abort`` of a started job, the ``owe`` bits
-and the job tag, which the model holds as one bit.
-The later barriers are left out, because every instance of the job is active
-once the first one has passed. Choice bits decide when a descriptor arrives,
-when an abort ends and when a job completes.
+The abort rules of the Interface Specification, section 9.5, are checked in a
+second model, ``dv/murphi/qm_start_abort.m``, with three instances and jobs
+on one, two or three of them. The protocol does not depend on the count being
+a power of two, so the counts 1 to 3 include every pattern of 1, 2 and 4 at
+this size. As in the first model, one rule steps every instance on the
+registered bundles of the cycle before. Each instance is idle, starting
+(DESC_LO written, not yet active), waiting at its first barrier, past it, or
+aborting, and holds its instance count and the instances it has noted since
+its start. The bundle shows ``active``, ``abort`` of a started job, the
+``owe`` bits and the job tag, which the model holds as one bit. The later
+barriers are left out, because every instance of the job is active once the
+first one has passed. Choice bits decide when a descriptor arrives, when an
+abort ends and when a job completes.
 
-Software picks the instance count of each job and either of two tags, the
-tag of the job before or the other one. It starts every instance of the job
-one at a time in any order and after any delay, and picks the next job once
-every instance of the job has been started or refused and is idle. A start
-under a stale tag (interface section 9.5) is refused and leaves the instance
-idle with its bundle unchanged. Once an instance of the job has shown an
-abort or a start has been refused, software may also give up on any instance
-not yet started and never start it, as a driver does that stops after an
-error. A refused start is not followed by any abort, so the model shows
-that no instance of a job with a refused start is left waiting. Software can
-also abort any instance at any time, which stands for an error of a started
-job as well. An abort of an idle instance is not shown and does not release
-software from starting it. A calm rule ends errors and the aborts that
-software raises of its own accord for good.
+Software picks the instance count of each job and either of two tags, the tag
+of the job before or the other one. It starts every instance of the job one
+at a time in any order and after any delay, and picks the next job once every
+instance of the job has been started or refused and is idle. A start under a
+stale tag (Interface Specification, section 9.5) is refused and leaves the
+instance idle with its bundle unchanged. Once an instance of the job has
+shown an abort or a start has been refused, software may also give up on any
+instance not yet started and never start it, as a driver does that stops
+after an error. A refused start is not followed by any abort, so the model
+shows that no instance of a job with a refused start is left waiting.
+Software can also abort any instance at any time, which stands for an error
+of a started job as well. An abort of an idle instance is not shown and does
+not release software from starting it. A calm rule ends errors and the aborts
+that software raises of its own accord for good.
 
 5.2 Properties
 --------------
@@ -181,17 +182,17 @@ started instance ends in job done or abort done.
 5.3 Results
 -----------
 
-The model, run as ``make model`` runs it, explores 206,524 states with
-3,482,404 rule firings in 71 s of wall time and finds no error, on a machine
-at a load of about 15. The three cover properties are hit. The version
-before, which refused a start only where this instance was owed and needed
-software to abort the started instances after a refusal, explored 226,334
-states in 104 s, and the whole target then took 179 s. A first version of the stale-tag
-model, which also kept flags for a job completed after an abort, explored
-679,466 states in 355 s when run alone and was cut down to stay within the
-five minutes that ``make model`` allows each model. The model before the
-stale-tag rule, with a new tag for every job, explored 120,008 states in
-69 s.
+On commit c58168c, whose model is that of 8dc3f6f, ``make model`` explores
+206,524 states with 3,482,404 rule firings in 61 s and finds no error. The
+three cover properties are hit. The whole target, both models with their
+compilation, took 2 min 3 s. The version before, which refused a start only
+where this instance was owed and needed software to abort the started
+instances after a refusal, explored 226,334 states in 104 s, and the whole
+target then took 179 s. A first version of the stale-tag model, which also
+kept flags for a job completed after an abort, explored 679,466 states in 355
+s when run alone and was cut down to stay within the five minutes that ``make
+model`` allows each model. The model before the stale-tag rule, with a new
+tag for every job, explored 120,008 states in 69 s.
 
 The model leaves out the cycles between the drop of ``active`` and the
 first cycle with ``abort`` on the bundle, because an instance aborts in one
@@ -221,7 +222,7 @@ no job tag, with the rule that gives up on       a job after the calm rule abort
 instances (the previous rule)                    without that invariant deadlock: instance 0 aborts alone,
                                                  instance 1 is given up, the next job starts instance 1,
                                                  which aborts on the stale bit, and then instance 0, which
-                                                 waits at its barrier (design review finding 23)
+                                                 waits at its barrier (Design Review Record, finding 23)
 tag compared, owe bits not dropped when another  a job after the calm rule aborts: a stale bit outlives the
 instance shows a later tag                       job in between and its one-bit tag comes round again
 tag kept or changed freely, no refusal of a      a job after the calm rule aborts on a stale owe bit, and
