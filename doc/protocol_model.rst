@@ -189,9 +189,9 @@ compilation, took 2 min 3 s. The version before, which refused a start only
 where this instance was owed and needed software to abort the started
 instances after a refusal, explored 226,334 states in 104 s, and the whole
 target then took 179 s. A first version of the stale-tag model, which also
-kept flags for a job completed after an abort, explored 679,466 states in 355
-s when run alone and was cut down to stay within the five minutes that ``make
-model`` allows each model. The model before the stale-tag rule, with a new
+kept flags for a job completed after an abort, explored 679,466 states in
+355 s when run alone and was cut down to stay within the five minutes that
+``make model`` allows each model. The model before the stale-tag rule, with a new
 tag for every job, explored 120,008 states in 69 s.
 
 The model leaves out the cycles between the drop of ``active`` and the
