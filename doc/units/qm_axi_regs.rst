@@ -12,7 +12,7 @@ the units by traffic class, buffers every read burst it issues so that
 burst of write data in hand. On a job start it reads the descriptor and the
 state table, drives the ``ax_cfg_*`` signals, broadcasts the state entries and
 starts the units. It collects errors, raises the interrupt and runs the
-abort. The register map is given in interface section 12.
+abort. The register map is given in the Interface Specification, section 12.
 
 The unit is built from the modules below. ``qm_axi_regs_rd`` and
 ``qm_axi_regs_wr`` keep their hierarchy through synthesis, so the unit is
@@ -37,9 +37,9 @@ Module                Role
 2.1 Memory ports of the units
 -----------------------------
 
-Each memory port follows the convention of design section 2.3. The ports
-served and their traffic classes are listed below. The class is also the
-AXI ID.
+Each memory port follows the convention of the Design Description, section 2.3.
+The ports served and their traffic classes are listed below. The class is
+also the AXI ID.
 
 =========== ============ ===== ==========================================
 Port        Class        ID    Traffic
@@ -57,18 +57,19 @@ internal    control      0     descriptor and state table
 2.2 Other ports
 ---------------
 
-The remaining ports are listed below. ``m_axi_*`` carries the standard
-AXI4 channel signals named in design section 2.7, with ``m_axi_arlen`` and
-``m_axi_awlen`` 8 bits wide. Cache, protection, lock and QoS signals are not
-driven, so the interconnect uses its defaults.
+The remaining ports are listed below. ``m_axi_*`` carries the standard AXI4
+channel signals named in the Design Description, section 2.7, with
+``m_axi_arlen`` and ``m_axi_awlen`` 8 bits wide. Cache, protection, lock and
+QoS signals are not driven, so the interconnect uses its defaults.
 
 ========================= ====== ===== ==================================================
 Port                      Dir    Width Description
 ========================= ====== ===== ==================================================
+``clk``, ``rst_n``        in     1     clock, reset from the synchronizer of qm_top
 ``strap_inst``            in     2     instance number, drives ``ax_cfg_inst``
-``psel`` ... ``pslverr``               APB slave, interface section 12
+``psel`` ... ``pslverr``               APB slave (Interface Specification, section 12)
 ``irq``                   out    1     interrupt, level
-``ax_cfg_*``              out          job configuration, design section 2.4
+``ax_cfg_*``              out          job configuration (Design Description, section 2.4)
 ``ax_st_valid``           out    1     state entry broadcast
 ``ax_st_index``           out    8     entry number
 ``ax_st_data``            out    256   entry, ``QM_STE_*``
@@ -82,9 +83,11 @@ Port                      Dir    Width Description
 ``ts_ax_done``            in     1     pulse when the job completes
 ``ts_ax_oom``             in     1     out of free blocks
 ``ts_ax_abort``           in     1     another instance shows an abort
+``ts_ax_reserve``         in     1     a region is below its watermark at job start, sets ERR.RESERVE
 ``sb_abort``              in     4     abort field of every instance's bundle
 ``sb_active``             in     4     active field of every instance's bundle
 ``sb_owed``               in     4     owe bit of this instance in every instance's bundle
+``sb_owe_any``            in     4     any owe bit set in each instance's bundle
 ``sb_tag``                in     16    tag field of every instance's bundle, instance 0 lowest
 ``pi_ax_drop``            in     1     pulse when a triangle is dropped
 ``pi_ax_drop_cause``      in     2     cause of the drop, shown in ERR.DROP_CAUSE
@@ -242,7 +245,7 @@ X - 1            abort requested
 X                ``ax_abort`` and issue stop high, no grant to AR or AW
 X + 1            bundle drops ``active``
 Q                quiet flag and ``ax_abort_shown`` high
-Q + 1            bundle shows ``abort`` (cycle A of interface section 11.3)
+Q + 1            bundle shows ``abort`` (cycle A of the Interface Specification, section 11.3)
 Q + 3 or later   abort ends, STATUS.ABORT_DONE set in the next cycle
 ================ ======================================================
 
@@ -259,17 +262,17 @@ otherwise opened only by ``ax_job_start``.
 the desc, state or run state until the abort ends. An abort in the idle
 state is not shown, so it leaves the other instances alone.
 
-The owe bits of interface section 9.5 are a 4-bit register. The write of
-DESC_LO that starts a job sets it to the active instances other than this
-one and loads DESC_LO.TAG into a 4-bit tag register. Every cycle, the bit of
-each instance whose bundle shows ``active``, ``abort``, or the owe bit of
-this instance with a tag equal to its own is cleared. The whole register is
-cleared instead when another instance shows ``active`` or ``abort`` with a
-different tag. ``ax_owe`` shows the register in the idle and abort states,
-and qm_ts_phase puts it and ``ax_tag`` on the bundle one cycle later, in step
-with ``abort``. The same tag comparison masks ``sb_owed`` while a job is
-started, so an owe bit left by a job that software gave up does not abort
-the start.
+The owe bits of the Interface Specification, section 9.5, are a 4-bit register.
+The write of DESC_LO that starts a job sets it to the active instances other
+than this one and loads DESC_LO.TAG into a 4-bit tag register. Every cycle,
+the bit of each instance whose bundle shows ``active``, ``abort``, or the owe
+bit of this instance with a tag equal to its own is cleared. The whole
+register is cleared instead when another instance shows ``active`` or
+``abort`` with a different tag. ``ax_owe`` shows the register in the idle and
+abort states, and qm_ts_phase puts it and ``ax_tag`` on the bundle one cycle
+later, in step with ``abort``. The same tag comparison masks ``sb_owed``
+while a job is started, so an owe bit left by a job that software gave up
+does not abort the start.
 
 A write of DESC_LO that would otherwise start a job is refused when its tag
 T is stale, that is when another instance shows any owe bit with tag T
@@ -319,7 +322,7 @@ event counters        25 x 32                   flops
 7.1 Pipeline
 ------------
 
-The unit holds the 25 counters of interface section 12.6 in
+The unit holds the 25 counters of the Interface Specification, section 12.6, in
 ``qm_axi_regs_cnt``. The event inputs and the AXI handshakes are registered
 in the first stage, the number of events of each counter in the cycle is
 formed in the second, and the third adds it to the counter. An event in cycle
@@ -417,36 +420,35 @@ once with random burst lengths and random ready on the R channels. The test
 checks every read beat against the memory image, every written byte, the
 order and codes of B responses, the burst shape, at most 64 reads in flight,
 RREADY during RVALID, write data following each address without a gap, and
-that every client keeps being served. It runs jobs with 256 and random
-state entry counts and checks every ``ax_cfg_*`` field and state entry,
-refused starts while busy and during an abort, SLVERR and DECERR on reads
-and writes with the captured class, address and code, software,
-out-of-memory and remote aborts, an owe bit after the job start and the owe
-bits left after that abort, an owe bit under another tag that neither aborts
-a start nor counts as taking part, the owe bits dropped when another instance
-shows active under a different tag, DESC_LO.TAG read back, an abort shown by
-another instance from three cycles before ``ts_ax_done`` to two cycles after
-it (the job aborts when the abort is seen before ``ts_ax_done`` and completes
-with no abort of its own otherwise), an abort without a job kept off the
-sideband, an
-instance count that is refused or differs from the descriptor, unit error
-pulses, interrupt enable and clear, an abort with write bursts queued behind
-B responses of 300 cycles and reads presented (no AR or AW handshake from
-the cycle the bundle would show the abort, every burst taken from a unit
-answered once, queued bursts and reads answered inside the unit, no AXI
-valid from abort done on while the units keep requesting), and starts under
-a stale tag (refused with ERR.TAG and IRQ_STATUS.ERROR, with no busy, abort,
-read or owe change, for the instance's own owe bits and for another
-instance's owe bit under the tag, while the next tag and the same tag after
-an abort that every member joined are taken),
-unmapped APB offsets and those past the last counter, and APB accesses in
-the first cycle after reset. It clears the counters with a job start, checks
-the descriptor and state table beats in CNT_READ_BEATS, drives every event
-input at random for 4,000 cycles and compares each counter with a model
-(``dv/bin/run_unit axi_regs``). The wrap at 2^32 is not reached by the test.
-It first runs ``dv/unit/axi_regs/check_regs.py``, which compares
-``sw/qm_regs.h`` with the register tables of interface section 12 and fails
-on any difference.
+that every client keeps being served. It runs jobs with 256 and random state
+entry counts and checks every ``ax_cfg_*`` field and state entry, refused
+starts while busy and during an abort, SLVERR and DECERR on reads and writes
+with the captured class, address and code, software, out-of-memory and remote
+aborts, an owe bit after the job start and the owe bits left after that
+abort, an owe bit under another tag that neither aborts a start nor counts as
+taking part, the owe bits dropped when another instance shows active under a
+different tag, DESC_LO.TAG read back, an abort shown by another instance from
+three cycles before ``ts_ax_done`` to two cycles after it (the job aborts
+when the abort is seen before ``ts_ax_done`` and completes with no abort of
+its own otherwise), an abort without a job kept off the sideband, an instance
+count that is refused or differs from the descriptor, unit error pulses,
+interrupt enable and clear, an abort with write bursts queued behind B
+responses of 300 cycles and reads presented (no AR or AW handshake from the
+cycle the bundle would show the abort, every burst taken from a unit answered
+once, queued bursts and reads answered inside the unit, no AXI valid from
+abort done on while the units keep requesting), and starts under a stale tag
+(refused with ERR.TAG and IRQ_STATUS.ERROR, with no busy, abort, read or owe
+change, for the instance's own owe bits and for another instance's owe bit
+under the tag, while the next tag and the same tag after an abort that every
+member joined are taken), unmapped APB offsets and those past the last
+counter, and APB accesses in the first cycle after reset. It clears the
+counters with a job start, checks the descriptor and state table beats in
+CNT_READ_BEATS, drives every event input at random for 4,000 cycles and
+compares each counter with a model (``dv/bin/run_unit axi_regs``). The wrap
+at 2^32 is not reached by the test. It first runs
+``dv/unit/axi_regs/check_regs.py``, which compares ``sw/qm_regs.h`` with the
+register tables of the Interface Specification, section 12, and fails on any
+difference.
 
 The same test measures the read bandwidth with a fixed DRAM latency of 200
 cycles, AR and R always ready, and back-to-back 128-byte reads. The results
@@ -480,14 +482,14 @@ queue is full, and the queues of this unit are not bound to
 ``dv/sva/qm_fifo_push_sva.sv``.
 
 At the top level, the regs test writes CTRL.ABORT to instance 1 of a
-two-instance job before its start and then starts it (interface section 9.5
-rule 1). The abort ends alone and is not shown on the sideband, and both
-instances end in job done. It passes on seeds 1 and 2 on the RTL of commit
-c051410, as do abort_stop, abort_late, abort_start with two instances (at
-``when=fetch`` and ``when=shown``) and abort_full with two instances on seed 1
-(verification plan, section 6.6). On the RTL of commit a2c04b5 the same
-runs pass on seed 1, with the late starts of abort_late, abort_stop and
-abort_start at ``when=shown`` refused with ERR.TAG.
+two-instance job before its start and then starts it (Interface
+Specification, section 9.5 rule 1). The abort ends alone and is not shown on
+the sideband, and both instances end in job done. It passes on seeds 1 and 2
+on the RTL of commit c051410, as do abort_stop, abort_late, abort_start with
+two instances (at ``when=fetch`` and ``when=shown``) and abort_full with two
+instances on seed 1 (Verification Plan, section 6.6). On the RTL of commit
+a2c04b5 the same runs pass on seed 1, with the late starts of abort_late,
+abort_stop and abort_start at ``when=shown`` refused with ERR.TAG.
 
 On the RTL of commit a2c04b5, abort_stale at ``at=load`` with one instance
 and a fixed B delay of 300 cycles (``+bdelay=300``) has 15 writes

@@ -11,8 +11,8 @@ beat per aligned 2x2 tile group with at least one listed tile to qm_list_wr
 on ``bw_lw``. The end of each triangle is marked once, by the kind of its
 last group beat or by a ``PRIM_END`` beat. A triangle that lists no tile
 still sends its ``PRIM_END``. ``FRAME_END`` and ``CUT_END`` tokens pass in
-order. The tile set of a triangle is exactly the set that the
-binning predicate of interface section 10.4 gives.
+order. The tile set of a triangle is exactly the set given by the binning
+predicate of the Interface Specification, section 10.4.
 
 The walk has two levels. A scanner visits the 8x8-tile blocks of the tile box
 one per clock and tests each block against the three edges at the block's
@@ -34,7 +34,7 @@ Port              Dir    Width Description
 ``rst_n``         in     1     asynchronous reset, active low
 ``ax_abort``      in     1     job abort, drops every triangle in flight
 ``bw_idle``       out    1     no triangle in flight and no beat at the output
-``su_bw_*``       in     423   binning edges ``QM_BE_*`` (qm_setup section 3)
+``su_bw_*``       in     423   binning edges ``QM_BE_*`` (qm_setup Unit Description, section 3)
 ``bw_lw_*``       out    85    tile group ``QM_BW_*``
 ================= ====== ===== ==================================================
 

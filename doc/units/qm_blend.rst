@@ -8,11 +8,11 @@ qm_blend Unit Description
 qm_blend holds the two color slots of the instance and blends retired quads
 into them in retire order. It takes one quad (16 samples) per clock in both
 target formats and writes the result ten cycles after the retire handshake,
-or later for a quad that must wait for an older write at its position.
-When the tile end of a context has passed the write stage, the unit reports
-the slot to qm_resolve, which reads it out and prepares it again through the
-slot access port of section 6. The numerics are those of interface section
-10.7.
+or later for a quad that must wait for an older write at its position. When
+the tile end of a context has passed the write stage, the unit reports the
+slot to qm_resolve, which reads it out and prepares it again through the slot
+access port of section 6. The numerics are those of the Interface
+Specification, section 10.7.
 
 2 Ports
 =======
@@ -24,6 +24,7 @@ after it changes.
 ======================== ===== ====== ===================================================
 Port                     Dir   Width  Description
 ======================== ===== ====== ===================================================
+``clk``, ``rst_n``       in    1      clock, asynchronous reset
 ``ax_abort``             in    1      drop every quad in flight
 ``ax_cfg_format``        in    1      ``QM_FMT_RGBA8`` or ``QM_FMT_RGBA16F``
 ``ax_cfg_clear_color``   in    64     fast clear value as a slot sample
@@ -36,14 +37,14 @@ Port                     Dir   Width  Description
 ``bl_rt_ready``          out   1      qm_blend ready on the retire stream
 ``zs_bl_late_valid``     in    1      late result, ``QM_LATE_LAT`` cycles after a quad
 ``zs_bl_late_pass``      in    16     late-test pass mask
-``bl_rs_done_valid``     out   1      pulse: a tile end has passed the write stage
+``bl_rs_done_valid``     out   1      pulse when a tile end has passed the write stage
 ``bl_rs_done_ctx``       out   2      depth context of the tile
 ``bl_rs_done_cslot``     out   1      color slot of the tile
 ``rs_bl_*``, ``bl_rs_*`` both  --     slot access port (section 6)
-``bl_ax_discard_err``    out   1      pulse: discard by a state without the discard flag
+``bl_ax_discard_err``    out   1      pulse on a discard by a state without the discard flag
 ``bl_idle``              out   1      no quad or tile end in the pipeline
 ``bl_or_replay``         out   1      the oldest parked quad is ready to replay
-``bl_obs_write_valid``   out   1      pulse: the slot write of a retired quad is issued
+``bl_obs_write_valid``   out   1      pulse when the slot write of a retired quad is issued
 ``bl_obs_write_tag``      out   8      tag of that quad, from ``QM_RT_TAG``
 ======================== ===== ====== ===================================================
 
@@ -184,29 +185,29 @@ s1. Entries leave in the order they arrived, so the writes of every position
 stay in retire order.
 
 A replay owns s1 in its cycle, so it waits for a cycle in which the retire
-port has no beat for s1: no beat, or a beat that parks. A beat held back
-for a replay could be a returned quad that then loses its bypass in
-qm_order (qm_order section 3.3). A beat that parks is taken in the cycle of
-a replay. While the head is ready,
-``bl_or_replay`` asks qm_order to leave a cycle free of queued work, which
-comes with the first cycle without a return to retire. qm_order counts the
-returns that pass over a waiting replay against its wait limit (qm_order
-section 3.6), so a run of returns in every cycle is ended by holding new
-quads at its input. The quads behind the head at its position are pending
+port has no beat for s1: no beat, or a beat that parks. A beat held back for
+a replay could be a returned quad that then loses its bypass in qm_order
+(qm_order Dispatch and Ordered Retire, section 3.3). A beat that parks is
+taken in the cycle of a replay. While the head is ready, ``bl_or_replay``
+asks qm_order to leave a cycle free of queued work, which comes with the
+first cycle without a return to retire. qm_order counts the returns that pass
+over a waiting replay against its wait limit (qm_order Dispatch and Ordered
+Retire, section 3.6), so a run of returns in every cycle is ended by holding
+new quads at its input. The quads behind the head at its position are pending
 meanwhile, and qm_order selects no tile end.
 
-A late-tested quad (``QM_RT_LATE``) that entered from the retire port has
-its late result in its mask only from s4. In s2 and s3 it is passed: a
-later quad at its position enters s1 as if it were not there, so the
-successor of a quad that fails every sample of the late test is written 12
-cycles after its return (interface section 3.3). In its s1 cycle the
-passing quad is checked against that quad, now in s3 with the late result
-of the cycle or in s4. If it writes after all, the passing quad is
-withdrawn: it is cleared from s2 and placed in the buffer ahead of a quad
-parked in the same cycle, and its destination read is dropped. Its late
-result arrives ``QM_LATE_LAT`` - 1 cycles after the withdrawal, in the late
-slot that its own entry to s1 left free. One buffer entry is held while a
-passing quad is in s1, so a quad passes only with room for it.
+A late-tested quad (``QM_RT_LATE``) that entered from the retire port has its
+late result in its mask only from s4. In s2 and s3 it is passed: a later quad
+at its position enters s1 as if it were not there, so the successor of a quad
+that fails every sample of the late test is written 12 cycles after its
+return (Interface Specification, section 3.3). In its s1 cycle the passing
+quad is checked against that quad, now in s3 with the late result of the
+cycle or in s4. If it writes after all, the passing quad is withdrawn: it is
+cleared from s2 and placed in the buffer ahead of a quad parked in the same
+cycle, and its destination read is dropped. Its late result arrives
+``QM_LATE_LAT`` - 1 cycles after the withdrawal, in the late slot that its
+own entry to s1 left free. One buffer entry is held while a passing quad is
+in s1, so a quad passes only with room for it.
 
 A tile end must follow every write of its tile, so it does not enter s1
 while the buffer holds an entry or a passing quad is in s1. It is placed in
@@ -219,12 +220,12 @@ while the buffer is full.
 
 qm_order holds a quad back from retire while the quad before it at its
 position can still be in s1 to s9, unless that quad has every covered pixel
-discarded or fails the late test (qm_order section 3.4). The buffer
-therefore takes only a quad that linked to an empty chain in qm_order and
-came back from the shader within a few cycles of its dispatch, and a quad
-that returned within two cycles after the retire of a late-tested quad that
-writes. The retire stream otherwise runs at one quad per clock without
-replays.
+discarded or fails the late test (qm_order Dispatch and Ordered Retire,
+section 3.4). The buffer therefore takes only a quad that linked to an empty
+chain in qm_order and came back from the shader within a few cycles of its
+dispatch, and a quad that returned within two cycles after the retire of a
+late-tested quad that writes. The retire stream otherwise runs at one quad
+per clock without replays.
 
 ``bl_rt_ready`` is low in the cases below.
 
@@ -250,7 +251,7 @@ slot. The signals are listed below.
 ======================= ===== ====== ================================================
 Signal                  Dir   Width  Description
 ======================= ===== ====== ================================================
-``rs_bl_init_valid``    in    1      pulse: set or reset every cleared bit of a slot
+``rs_bl_init_valid``    in    1      pulse that sets or resets every cleared bit of a slot
 ``rs_bl_init_cslot``    in    1      slot
 ``rs_bl_init_clear``    in    1      1 for a fast clear, 0 before a load
 ``rs_bl_rd_valid``      in    1      read one word address of every bank

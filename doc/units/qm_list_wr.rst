@@ -6,12 +6,12 @@ qm_list_wr Unit Description
 ==========
 
 qm_list_wr appends every (tile, sequence number, primitive reference) that
-qm_bin_walk lists to that tile's list in DRAM, in the formats of interface
-sections 5.2 to 5.5. It takes one aligned 2x2 tile group per clock on
-``bw_lw`` and appends to up to four tiles in that clock, one in each parity
-bank. List blocks come from the instance's free ring. At the end of each
-binning phase it writes back every cached tail, writes the touched bitmap and
-reports ``lw_ts_flushed`` after the last B response.
+qm_bin_walk lists to that tile's list in DRAM, in the formats of Interface
+Specification, sections 5.2 to 5.5. It takes one aligned 2x2 tile group per
+clock on ``bw_lw`` and appends to up to four tiles in that clock, one in each
+parity bank. List blocks come from the instance's free ring. At the end of
+each binning phase it writes back every cached tail, writes the touched
+bitmap and reports ``lw_ts_flushed`` after the last B response.
 
 The unit is built from the modules below.
 
@@ -41,7 +41,8 @@ number.
 2 Ports
 =======
 
-Memory ports follow design section 2.3. The ports are listed below.
+Memory ports follow the Design Description, section 2.3. The ports are listed
+below.
 
 ==================== ====== ====== ==============================================
 Port                 Dir    Width  Description
@@ -62,6 +63,7 @@ Port                 Dir    Width  Description
 ``lw_ts_stop_req``   out    1      free blocks below the watermark
 ``lw_ts_oom``        out    1      a block was needed and the ring was empty
 ``lw_ts_flushed``    out    1      end of binning written back (pulse)
+``lw_ax_block``      out    4      bank b was granted a list block (event)
 ``lw_idle``          out    1      no work and no outstanding transaction
 ``lw_mc_*``          both   --     control read port for the free ring
 ``lw_mr_*``          both   --     bin read port for tile record re-misses

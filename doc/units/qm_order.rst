@@ -157,14 +157,14 @@ pick                                           the pick
 A fresh return never loses the port to queued work, and queued work takes
 every cycle without a fresh return, except while ``bl_or_replay`` is high.
 qm_blend replays a parked quad only in a cycle without a retire beat for its
-s1 (qm_blend section 5), so queued work then leaves such a cycle free. The
-request is registered before it reaches the choice, and fresh returns do not
-give way to it. The selected quad's attributes are read
-from a 256 x 26 RAM written at accept time. The retire beat is registered, so
-a fresh return retires two cycles after its return handshake when ``or_rt``
-is ready. With the 10 stages of qm_blend, its color-slot write follows 12
-cycles after the return handshake. A fresh return that arrives while
-``or_rt`` is held is queued.
+s1 (qm_blend Unit Description, section 5), so queued work then leaves such a
+cycle free. The request is registered before it reaches the choice, and fresh
+returns do not give way to it. The selected quad's attributes are read from a
+256 x 26 RAM written at accept time. The retire beat is registered, so a
+fresh return retires two cycles after its return handshake when ``or_rt`` is
+ready. With the 10 stages of qm_blend, its color-slot write follows 12 cycles
+after the return handshake. A fresh return that arrives while ``or_rt`` is
+held is queued.
 
 3.4 Blend window
 ----------------
@@ -187,19 +187,19 @@ backpressure.
 
 A quad has nothing to write when the shader discarded every pixel that its
 sample mask covers. qm_blend does not park a quad behind such a quad
-(qm_blend section 5), so its successor can retire in the next cycle. A pixel
-coverage bit per pixel (any of its four samples in the mask) is kept per tag
-from accept. It is read at the tag of the return beat as the beat arrives and
-combined with the beat's discard bits, and the result is registered with the
-return, so a fresh return has it in the cycle of its selection. It is also
-kept per tag for the pick. The registered return tag, which already drives
-the chain heads, therefore gets no further load.
+(qm_blend Unit Description, section 5), so its successor can retire in the
+next cycle. A pixel coverage bit per pixel (any of its four samples in the
+mask) is kept per tag from accept. It is read at the tag of the return beat
+as the beat arrives and combined with the beat's discard bits, and the result
+is registered with the return, so a fresh return has it in the cycle of its
+selection. It is also kept per tag for the pick. The registered return tag,
+which already drives the chain heads, therefore gets no further load.
 
 A quad whose every sample fails the late test in qm_zs also writes nothing.
 qm_zs sends its pass mask on ``zs_bl_late_pass`` three cycles
-(``QM_LATE_LAT``) after the retire handshake, which is later than a
-successor that returns just after the handshake must be selected to be
-written within the 12 cycles of interface section 3.3. The successor of a
+(``QM_LATE_LAT``) after the retire handshake, which is later than a successor
+that returns just after the handshake must be selected to be written within
+the 12 cycles of the Interface Specification, section 3.3. The successor of a
 quad with ``QM_RT_LATE`` set is therefore not marked as its tag leaves the
 first cooling stage. Its tag runs instead down a four-stage line that moves
 in every cycle from the handshake. The stages are listed below.
@@ -222,7 +222,7 @@ register per tag, so neither the return tag nor the ready tags drive more
 logic. A successor that returns within two cycles of the handshake is
 selected before the result is known. When the quad writes after all,
 qm_blend takes the successor into its interlock buffer and replays it
-behind the write (qm_blend section 5).
+behind the write (qm_blend Unit Description, section 5).
 
 A quad that links to an empty chain is not marked, even when the quad
 before it at its position was selected a few cycles earlier. It can meet the
@@ -487,9 +487,10 @@ design.
 The ``blend_latency`` test of the top-level testbench measures the cycles
 from the return handshake of a quad to its color-slot write. A quad is
 counted when no earlier quad at its tile and position is pending at its
-return, and interface section 3.3 limits a counted quad to 12 cycles. A quad
-that returned while such a quad was pending is reported apart, measured from
-the end of the pending quad to its own write. No limit is set for these.
+return, and the Interface Specification, section 3.3, limits a counted quad
+to 12 cycles. A quad that returned while such a quad was pending is reported
+apart, measured from the end of the pending quad to its own write. No limit
+is set for these.
 
 The matrix was run on main at f93517f with the qm_blend and qm_zs_late
 changes of d0b7fe6 and 7365c6c, after ``make top-build``, with
@@ -536,9 +537,9 @@ was written 86 cycles after the end of that quad. The worst of the
 78 cycles. It returned one cycle before the quad ahead of it retired and
 failed the late test, and it waited for the pick in the same way.
 
-Before the change of qm_blend section 5 that parks a tile end behind the
-interlock buffer, the two runs with four instances, the short latency and
-seed 5 wrote three counted quads at the start of tile (0, 2) 21, 47 and 73
-cycles after their return. The end of the previous tile sat in the retire
-stage while qm_blend held it for its buffer, so the returns of the new tile
-lost their fresh bypass and were queued.
+Before the change of qm_blend Unit Description, section 5 that parks a tile
+end behind the interlock buffer, the two runs with four instances, the short
+latency and seed 5 wrote three counted quads at the start of tile (0, 2) 21,
+47 and 73 cycles after their return. The end of the previous tile sat in the
+retire stage while qm_blend held it for its buffer, so the returns of the new
+tile lost their fresh bypass and were queued.

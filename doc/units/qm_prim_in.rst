@@ -23,6 +23,7 @@ description.
 ======================= ===== ====== ===================================================
 Port                    Dir   Width  Description
 ======================= ===== ====== ===================================================
+``clk``, ``rst_n``      in    1      clock, asynchronous reset
 ``s_tri_tvalid``        in    1      triangle port valid
 ``s_tri_tready``        out   1      triangle port ready, from flops
 ``s_tri_tdata``         in    256    triangle or marker beat
@@ -34,14 +35,14 @@ Port                    Dir   Width  Description
 ``ax_cfg_width``        in    14     render target width in pixels
 ``ax_cfg_height``       in    14     render target height in pixels
 ``ax_cfg_st_count``     in    9      state entries of the job, 1 to 256
-``ax_job_start``        in    1      pulse: a job starts
-``ax_abort``            in    1      level: the job is aborted
-``ax_abort_drain``      in    1      pulse: the aborted job had not started
+``ax_job_start``        in    1      pulse at job start
+``ax_abort``            in    1      high while the job is aborted
+``ax_abort_drain``      in    1      pulse when the aborted job had not started
 ``ts_pi_limit``         in    32     accept a triangle only below this sequence number
 ``ts_pi_freeze``        in    1      accept no new triangle
 ``ts_pi_cut_valid``     in    1      a cut is in force, held until ``ts_pi_resume``
 ``ts_pi_cut``           in    32     the cut S
-``ts_pi_resume``        in    1      pulse: binning resumes
+``ts_pi_resume``        in    1      pulse when binning resumes
 ``pi_ts_cutp``          out   32     one above the last accepted triangle
 ``pi_ts_winp``          out   32     progress for the window
 ``pi_ts_frozen``        out   1      frozen, no triangle in the pipeline
@@ -49,8 +50,13 @@ Port                    Dir   Width  Description
 ``pi_pw_valid``         out   1      record valid
 ``pi_pw_ready``         in    1      record ready
 ``pi_pw_data``          out   350    primitive record ``QM_PR_*``
-``pi_ax_drop``          out   1      pulse: a beat was dropped
+``pi_ax_drop``          out   1      pulse when a beat is dropped
 ``pi_ax_drop_cause``    out   2      ``QM_DROP_SEQ`` or ``QM_DROP_STATE``
+``pi_ax_cull_zero``     out   1      triangle culled for a zero area (event)
+``pi_ax_cull_face``     out   1      triangle culled for its facing (event)
+``pi_ax_cull_guard``    out   1      triangle culled outside the render target (event)
+``pi_ax_cull_scissor``  out   1      triangle culled outside the scissor (event)
+``pi_ax_win_wait``      out   1      triangle held only by ``ts_pi_limit`` (event)
 ``pi_idle``             out   1      no work held and the frame's input consumed
 ======================= ===== ====== ===================================================
 
@@ -62,12 +68,12 @@ Port                    Dir   Width  Description
 
 Beats enter a two-entry buffer, so ``s_tri_tready`` comes from flops and the
 port still takes one beat per clock. The beat at the head is accepted,
-dropped or held in each cycle by the rules of interface section 2.3, which
-compare its sequence number with the window limit, the cut and the last
-accepted sequence number in parallel. An accepted marker only updates the
-progress. An accepted triangle reads its state entry and enters the
-arithmetic pipeline. The ``FRAME_END`` and ``CUT_END`` tokens enter the same
-pipeline, so they leave behind every triangle accepted before them.
+dropped or held in each cycle by the rules of the Interface Specification,
+section 2.3, which compare its sequence number with the window limit, the cut
+and the last accepted sequence number in parallel. An accepted marker only
+updates the progress. An accepted triangle reads its state entry and enters
+the arithmetic pipeline. The ``FRAME_END`` and ``CUT_END`` tokens enter the
+same pipeline, so they leave behind every triangle accepted before them.
 
 The state table holds 256 entries of 60 bits (cull mode, ``front_cw``,
 ``scissor_en`` and the scissor) in a ``qm_ram_1r1w``. It is written from the
@@ -165,7 +171,8 @@ input has ended is ignored.
 =========================
 
 Dropped beats are reported by a one-cycle ``pi_ax_drop`` with the cause, one
-cycle after the drop. The causes are those of interface section 2.3.
+cycle after the drop. The causes are those of the Interface Specification,
+section 2.3.
 
 While ``ax_abort`` is high the input buffer, the pipeline and the output queue
 are emptied every cycle, and the unit takes and discards beats up to and
@@ -185,16 +192,17 @@ The state table is not reset and must be broadcast before the next job.
 ==============
 
 The unit test ``dv/unit/prim_in`` drives random frames against a C++ model
-written from interface sections 2 and 10.1. The frames mix vertices across
-the guard band, small triangles, vertices on tile corners, degenerate and
-collinear triangles, markers, sequence and state errors, random scissors and
-target sizes, random gaps on the port and random backpressure. The test model
-of qm_tile_sched drives a window from a slower imaginary instance, stop
-requests, cuts at and above ``cutp`` and resumes. Every record, every drop
-cause and ``cutp`` in every cycle are checked, ``winp`` at rest, for never
-falling and for never being below ``cutp``, and so is the legality of every
-beat taken at the head. Frames include aborts and resets at random points.
-A stream without gaps or backpressure measures 1.000 triangles per clock.
+written from the Interface Specification, sections 2 and 10.1. The frames mix
+vertices across the guard band, small triangles, vertices on tile corners,
+degenerate and collinear triangles, markers, sequence and state errors,
+random scissors and target sizes, random gaps on the port and random
+backpressure. The test model of qm_tile_sched drives a window from a slower
+imaginary instance, stop requests, cuts at and above ``cutp`` and resumes.
+Every record, every drop cause and ``cutp`` in every cycle are checked,
+``winp`` at rest, for never falling and for never being below ``cutp``, and
+so is the legality of every beat taken at the head. Frames include aborts and
+resets at random points. A stream without gaps or backpressure measures 1.000
+triangles per clock.
 
 The bound checker ``qm_prim_in_sva`` checks both handshakes, the flushing of
 the record stream only under abort, token records with no field but the

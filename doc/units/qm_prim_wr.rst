@@ -6,13 +6,13 @@ qm_prim_wr Datasheet
 ==========
 
 qm_prim_wr packs the surviving triangles of ``pi_pw`` into the 128-byte
-primitive blocks of interface section 5.1, writes each closed block to the
-instance's primitive region, and passes every record on to qm_setup on
-``pw_su`` with its primitive reference filled in. A triangle leaves as soon
-as its reference is known. ``FRAME_END`` and ``CUT_END`` leave only after
-every block write of the unit has its B response, so a downstream flush
-implies that the primitive blocks are in DRAM. The unit packs one triangle
-per clock when blocks fill with strips.
+primitive blocks of the Interface Specification, section 5.1, writes each
+closed block to the instance's primitive region, and passes every record on
+to qm_setup on ``pw_su`` with its primitive reference filled in. A triangle
+leaves as soon as its reference is known. ``FRAME_END`` and ``CUT_END`` leave
+only after every block write of the unit has its B response, so a downstream
+flush implies that the primitive blocks are in DRAM. The unit packs one
+triangle per clock when blocks fill with strips.
 
 2 Ports
 =======
@@ -22,6 +22,7 @@ The ports are listed below.
 ======================== ===== ====== ===================================================
 Port                     Dir   Width  Description
 ======================== ===== ====== ===================================================
+``clk``, ``rst_n``       in    1      clock, asynchronous reset
 ``pi_pw_valid``          in    1      record valid
 ``pi_pw_ready``          out   1      record ready, from flops
 ``pi_pw_data``           in    350    primitive record without reference
@@ -43,11 +44,12 @@ Port                     Dir   Width  Description
 ``ax_cfg_prim_base``     in    4x40   primitive region base per instance
 ``ax_cfg_prim_blocks``   in    4x32   region size in blocks per instance
 ``ax_cfg_prim_wm``       in    4x32   block watermark per instance
-``ax_job_start``         in    1      pulse: a job starts
-``ax_abort``             in    1      level: the job is aborted
-``ts_bin_release``       in    1      pulse: the epoch's blocks are released
+``ax_job_start``         in    1      pulse at job start
+``ax_abort``             in    1      high while the job is aborted
+``ts_bin_release``       in    1      pulse when the epoch's blocks are released
 ``pw_ts_stop_req``       out   1      free blocks below the watermark
 ``pw_ts_oom``            out   1      a block was needed and none was left
+``pw_ax_block``          out   1      a new primitive block was opened (event)
 ``pw_idle``              out   1      no work held and no write outstanding
 ======================== ===== ====== ===================================================
 
@@ -164,14 +166,15 @@ instance, so outstanding B responses are not awaited.
 The unit test ``dv/unit/prim_wr`` drives strips, fans, meshes from a small
 vertex pool (with equal vertices inside one triangle and vertices that differ
 only in z), independent triangles and mixtures, with tokens, releases and
-random regions of several instances. A packer written in C++ from interface
-section 5.1 predicts every block image, every address and every reference. A
-memory model with random AW and W stalls and B latencies decodes each
-burst and compares it with the packer's next block. Every token is checked to
-leave after the B responses of all earlier blocks. Segments include aborts,
-resets in mid-traffic with writes outstanding, and regions small enough to
-run out, where ``pw_ts_oom`` and the last accepted triangle are checked. On a
-strip stream without stalls the unit packs 1.000 triangles per clock.
+random regions of several instances. A packer written in C++ from Interface
+Specification, section 5.1 predicts every block image, every address and
+every reference. A memory model with random AW and W stalls and B latencies
+decodes each burst and compares it with the packer's next block. Every token
+is checked to leave after the B responses of all earlier blocks. Segments
+include aborts, resets in mid-traffic with writes outstanding, and regions
+small enough to run out, where ``pw_ts_oom`` and the last accepted triangle
+are checked. On a strip stream without stalls the unit packs 1.000 triangles
+per clock.
 
 The bound checker ``qm_prim_wr_sva`` checks both record handshakes, the AW
 and W handshakes (which also hold through an abort), burst length, alignment

@@ -66,12 +66,12 @@ Port                   Dir   Width  Description
 3 Coverage and Depth
 ====================
 
-A sample at (u, v) in 1/256 pixel from the tile origin is covered when
-``C + A u + B v >= 0`` for all three biased edges, its pixel lies inside the
-render target and, when the state enables it, inside the state's scissor.
-Sample positions follow interface section 10.3. The sample depth is the plane
-of interface section 10.5, evaluated modulo 2^48, rounded and limited to
-0 to 2^24 - 1.
+A sample at (u, v) in 1/256 pixel from the tile origin is covered when ``C +
+A u + B v >= 0`` for all three biased edges, its pixel lies inside the render
+target and, when the state enables it, inside the state's scissor. Sample
+positions follow the Interface Specification, section 10.3. The sample depth is
+the plane of the Interface Specification, section 10.5, evaluated modulo 2^48,
+rounded and limited to 0 to 2^24 - 1.
 
 Both are evaluated incrementally. The stamp pipeline forms the edge and plane
 values at the stamp origin from the tile-origin values with two additions,
@@ -185,13 +185,13 @@ takes one clock. Back-to-back primitives follow each other without a bubble.
 ==============
 
 The unit test in ``dv/unit/raster`` compares every stamp with a C++
-evaluation of interface sections 10.2, 10.3 and 10.5 written from the
-specification. The test plays the part of qm_zs with a sample-exact depth and
-stencil model, returns one narrowing report per stamp with the exact block
-range, and checks for every sample that was not sent that it would have
-failed its test and changed nothing. It runs three seeds with random
-backpressure and input gaps, random states (scissor, stencil, shader depth)
-and an abort in mid-traffic. The results are listed below.
+evaluation of the Interface Specification, sections 10.2, 10.3 and 10.5,
+written from the specification. The test plays the part of qm_zs with a
+sample-exact depth and stencil model, returns one narrowing report per stamp
+with the exact block range, and checks for every sample that was not sent
+that it would have failed its test and changed nothing. It runs three seeds
+with random backpressure and input gaps, random states (scissor, stencil,
+shader depth) and an abort in mid-traffic. The results are listed below.
 
 =============================================== ==================================
 Case                                            Result

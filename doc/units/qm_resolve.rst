@@ -9,24 +9,25 @@ qm_resolve moves every tile into and out of on-chip memory. For each tile
 command it prepares the depth context (fast clear or D24S8 load), then binds
 a color slot in tile order and prepares it (fast clear or color sample load).
 After qm_blend reports the tile done, it resolves the slot with the box
-filter of interface section 10.8 and stores linear rows, and stores color
-samples and D24S8 when asked. The unit contains a preparation engine
-(``qm_resolve_prep``), a resolve engine that also owns the store port
-(``qm_resolve_store``), a sample engine and a D24S8 engine for the copies
-(``qm_resolve_copy``) and the filter (``qm_resolve_filter``), which holds
-one ``qm_resolve_filter_row`` for each pixel row of a quad row. The copy
-engines work behind the resolve engine, so the next tile is resolved while
-the previous tile's copies drain.
+filter of the Interface Specification, section 10.8, and stores linear rows,
+and stores color samples and D24S8 when asked. The unit contains a
+preparation engine (``qm_resolve_prep``), a resolve engine that also owns the
+store port (``qm_resolve_store``), a sample engine and a D24S8 engine for the
+copies (``qm_resolve_copy``) and the filter (``qm_resolve_filter``), which
+holds one ``qm_resolve_filter_row`` for each pixel row of a quad row. The
+copy engines work behind the resolve engine, so the next tile is resolved
+while the previous tile's copies drain.
 
 2 Ports
 =======
 
-The ports are listed below. Memory ports follow design section 2.3, and the
-slot access port is described in the qm_blend unit description.
+The ports are listed below. Memory ports follow the Design Description, section
+2.3, and the slot access port is described in the qm_blend unit description.
 
 ========================== ===== ====== ===================================================
 Port                       Dir   Width  Description
 ========================== ===== ====== ===================================================
+``clk``, ``rst_n``         in    1      clock, asynchronous reset
 ``ax_abort``               in    1      drop work, complete issued transactions
 ``ax_cfg_*``               in    --     width, height, format, flags, clear depth and
                                         stencil, color address and pitch, sample and
@@ -34,21 +35,22 @@ Port                       Dir   Width  Description
 ``ts_rs_valid``            in    1      tile command valid
 ``ts_rs_ready``            out   1      tile command ready
 ``ts_rs_data``             in    26     tile command (``QM_TC_*``)
-``rs_ts_ctx_ready``        out   1      pulse: depth context prepared
+``rs_ts_ctx_ready``        out   1      pulse when a depth context is prepared
 ``rs_ts_ctx_ready_ctx``    out   2      its context
-``rs_ts_ctx_free``         out   1      pulse: depth context no longer needed
+``rs_ts_ctx_free``         out   1      pulse when a depth context is no longer needed
 ``rs_ts_ctx_free_ctx``     out   2      its context
 ``rs_ts_stores_idle``      out   1      every tile store issued has its B response
-``rs_or_bind_valid``       out   1      pulse: color slot bound
+``rs_or_bind_valid``       out   1      pulse when a color slot is bound
 ``rs_or_bind_ctx``         out   2      context of the tile
 ``rs_or_bind_cslot``       out   1      slot bound to it
-``rs_ra_hiz_valid``        out   1      pulse: set the HiZ range of every block of a context
+``rs_ra_hiz_valid``        out   1      pulse that sets the HiZ range of every block of a context
 ``rs_ra_hiz_ctx``          out   2      context
 ``rs_ra_hiz_min``          out   24     range minimum
 ``rs_ra_hiz_max``          out   24     range maximum
 ``rs_zs_cmd_*``            out   --     D24S8 command (valid, ready, op, ctx, stamp, wdata)
 ``zs_rs_rdata_*``          in    --     D24S8 read data (valid, ready, 2048-bit data)
 ``bl_rs_done_*``           in    --     tile done from qm_blend
+``rs_bl_*``                both  --     color slot access port with ``bl_rs_rd_data`` (qm_blend Unit Description, section 6)
 ``rs_ml_*``                both  --     tile-load read port
 ``rs_ms_*``                both  --     tile-store write port
 ``rs_idle``                out   1      no work and no transaction outstanding
@@ -175,11 +177,11 @@ outside the target is written.
 
 Sample stores read the slot once per half pixel row. Each read yields two
 beats (two RGBA16F pixels or four RGBA8 pixels of one row), and the tile is
-written as 128-byte bursts in the order of interface section 5.6. D24S8
-stores write each stamp as four two-beat bursts, one per pixel row of the
-stamp. These stores are never clipped. The sample engine takes its next tile only
-after the last sample beat of the previous tile has been queued, because
-beat addresses are formed from the tile's base.
+written as 128-byte bursts in the order of the Interface Specification, section
+5.6. D24S8 stores write each stamp as four two-beat bursts, one per pixel row
+of the stamp. These stores are never clipped. The sample engine takes its
+next tile only after the last sample beat of the previous tile has been
+queued, because beat addresses are formed from the tile's base.
 
 4.6 Store port
 --------------

@@ -16,10 +16,10 @@ pipeline and leaves on the output of that phase, so records and tokens leave
 in the order they entered.
 
 All arithmetic is exact integer arithmetic on 1/256 pixel coordinates, as
-interface sections 10.2 and 10.5 define it. Nothing is rounded except the
-depth slopes, whose rounding is part of the definition of the plane. The unit
-accepts one record per clock in both phases and never stalls except on
-backpressure from its output.
+defined in the Interface Specification, sections 10.2 and 10.5. Nothing is
+rounded except the depth slopes, whose rounding is part of the definition of
+the plane. The unit accepts one record per clock in both phases and never
+stalls except on backpressure from its output.
 
 2 Ports
 =======

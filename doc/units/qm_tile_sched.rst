@@ -44,6 +44,7 @@ the Design Description, section 2.2. The ports are listed below.
 ========================= ===== ===== ==================================================
 Port                      Dir   Width Description
 ========================= ===== ===== ==================================================
+``clk``, ``rst_n``        in    1     clock, asynchronous reset
 ``ax_cfg_width``          in    14    render target width in pixels
 ``ax_cfg_height``         in    14    render target height in pixels
 ``ax_cfg_flags``          in    8     descriptor load and store flags

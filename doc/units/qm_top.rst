@@ -7,11 +7,11 @@ qm_top Instance Top Level
 
 qm_top is one Quamash-TBR instance. It holds the twelve units of the design
 description and a reset synchronizer, and contains no logic of its own. Every
-net between two units carries the name given in design section 2, so a signal
-can be followed from its source port to its destination port by name alone.
-qm_axi_regs drives the AXI4 master and the APB slave, qm_prim_in takes the
-triangle stream, qm_order owns both quad streams and qm_tile_sched drives and
-reads the sideband.
+net between two units carries the name given in the Design Description, section
+2, so a signal can be followed from its source port to its destination port
+by name alone. qm_axi_regs drives the AXI4 master and the APB slave,
+qm_prim_in takes the triangle stream, qm_order owns both quad streams and
+qm_tile_sched drives and reads the sideband.
 
 The instances are listed below.
 
@@ -36,8 +36,8 @@ Instance          Module             Ports at the top level
 2 Ports
 =======
 
-The ports are those of interface section 1 and are listed below. Every port
-except ``rst_n`` is synchronous to ``clk``.
+The ports are those of the Interface Specification, section 1, and are listed
+below. Every port except ``rst_n`` is synchronous to ``clk``.
 
 ================== ===== ======= ================================================
 Port               Dir   Width   Description
@@ -86,12 +86,13 @@ Port               Dir   Width   Description
 =============
 
 Streams and lifecycle signals run point to point between the units named in
-design section 2. Four groups of nets fan out to several units. The retire
-stream ``or_rt`` goes to qm_zs and qm_blend, and each of them sees the other's
-ready so that both take a beat in the same cycle. The late result
-``zs_bl_late_*`` of qm_zs goes to qm_blend and qm_order. The state broadcast
-``ax_st_*`` goes to qm_prim_in, qm_raster, qm_zs and qm_blend. ``ax_abort``
-goes to every unit except qm_axi_regs, which drives it.
+the Design Description, section 2. Four groups of nets fan out to several
+units. The retire stream ``or_rt`` goes to qm_zs and qm_blend, and each of
+them sees the other's ready so that both take a beat in the same cycle. The
+late result ``zs_bl_late_*`` of qm_zs goes to qm_blend and qm_order. The
+state broadcast ``ax_st_*`` goes to qm_prim_in, qm_raster, qm_zs and
+qm_blend. ``ax_abort`` goes to every unit except qm_axi_regs, which drives
+it.
 
 The configuration signals reach the units listed below.
 
@@ -147,12 +148,12 @@ resets every unit. Assertion is asynchronous. Release reaches the units on
 the second clock edge after ``rst_n`` rises, so the first edge at which any
 unit leaves its reset state is the third. Every ready and valid at the ports
 is low while the unit flops hold their reset values. The ports therefore stay
-quiet for two full cycles after ``rst_n`` rises, as interface section 11.2
-requires. An APB access may start in the first cycle after that period,
-because ``pready`` is high by its access phase.
+quiet for two full cycles after ``rst_n`` rises, as the Interface
+Specification, section 11.2, requires. An APB access may start in the first
+cycle after that period, because ``pready`` is high by its access phase.
 
-The port values over that period are those of interface section 11.2, and
-the checker of section 6 asserts them.
+The port values over that period are those of the Interface Specification,
+section 11.2, and the checker of section 6 asserts them.
 
 In simulation the synchronizer is cleared only by a falling edge of
 ``rst_n``. A Verilator model that starts with ``rst_n`` already low holds
@@ -203,6 +204,8 @@ Assertion                    Rule
 ``a_aw_shape``               write bursts follow the same rule
 ``a_ar_read_class``          read IDs are 0 to 3
 ``a_aw_write_class``         write IDs are 4 or 5
+``a_abort_no_address``       no AR or AW handshake from the first cycle in which ``sb_out``
+                             shows ``abort`` to the write of DESC_LO that starts the next job
 ============================ ==============================================================
 
 Top-level behaviour is tested by the testbench of the design, which builds
@@ -217,7 +220,8 @@ Verilator model, which exposes them through ``dv/tb/qm_top_probe.vlt``.
 ======================== ====== ========== ==========================================
 Net                      Width  Instance   Description
 ======================== ====== ========== ==========================================
-``bl_obs_write_valid``   1      u_blend    pulse: the color-slot write of a retired
-                                           quad is issued (qm_blend section 4)
+``bl_obs_write_valid``   1      u_blend    pulse when the color-slot write of a
+                                           retired quad is issued (qm_blend Unit
+                                           Description, section 4)
 ``bl_obs_write_tag``     8      u_blend    tag of that quad
 ======================== ====== ========== ==========================================

@@ -78,6 +78,7 @@ Port                     Dir   Width  Description
 ``rs_zs_cmd_stamp``      in    6      stamp {sy, sx}
 ``rs_zs_cmd_wdata``      in    2048   stamp data for a write
 ``zs_rs_rdata_*``        out   2048   stamp data of a read
+``zs_ax_early_kill``     out   4      quad q of a stamp killed by the early test (event)
 ``zs_idle``              out   1      nothing held
 ======================== ===== ====== ============================================
 
@@ -214,7 +215,8 @@ Port                   Width Description
 
 ``zs_ra_hiz_narrow`` is set when the stamp's range was exact. qm_raster keeps
 the per-block count of stamps not yet reported and applies the range only
-when the report brings the count to zero (qm_raster section 4.3).
+when the report brings the count to zero (qm_raster HiZ and Fine Raster,
+section 4.3).
 
 6 Resolve Commands
 ==================
@@ -252,11 +254,11 @@ rise one cycle after it.
 The unit test in ``dv/unit/zs`` drives stamps, resolve commands and retires
 and plays the part of qm_order, returning quads in random order but retiring
 quads at one position in dispatch order. The reference is a sequential C++
-model of interface section 10.6, which processes every quad in input order
-with the shader data chosen for it. The test checks every quad's mask and
-late flag, every late result and its latency, every HiZ report, and every
-stamp read back at the end. It runs three seeds with random backpressure on
-all streams. The results are listed below.
+model of the Interface Specification, section 10.6, which processes every
+quad in input order with the shader data chosen for it. The test checks every
+quad's mask and late flag, every late result and its latency, every HiZ
+report, and every stamp read back at the end. It runs three seeds with random
+backpressure on all streams. The results are listed below.
 
 ======================================================== ==========================
 Case                                                     Result
