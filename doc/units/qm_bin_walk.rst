@@ -116,14 +116,14 @@ walker clock of its own.
 5 Performance
 =============
 
-The walk rate is four tiles per clock: one 2x2 group per clock, whether the
-group is tested or belongs to a block that is listed in full. A skipped block
-costs one scanner clock, which overlaps the group walk of other blocks. The
-end of a triangle travels with its last group, so a triangle within one tile
-takes one clock at the output. Only a triangle whose last group or block
-lists no tile adds a ``PRIM_END`` beat. The latency from input to the first beat is 14 cycles.
-The figures measured by the unit test (``make test``, ``bin_walk``) without
-backpressure are listed below.
+The walk rate is four tiles per clock, because one 2x2 group is walked per
+clock whether the group is tested or belongs to a block that is listed in
+full. A skipped block costs one scanner clock, which overlaps the group walk
+of other blocks. The end of a triangle travels with its last group, so a
+triangle within one tile takes one clock at the output. Only a triangle whose
+last group or block lists no tile adds a ``PRIM_END`` beat. The latency from
+input to the first beat is 14 cycles. The figures measured by the unit test
+(``make test``, ``bin_walk``) without backpressure are listed below.
 
 =============================================== ===================================
 Case                                            Result

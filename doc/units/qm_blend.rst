@@ -197,17 +197,17 @@ new quads at its input. The quads behind the head at its position are pending
 meanwhile, and qm_order selects no tile end.
 
 A late-tested quad (``QM_RT_LATE``) that entered from the retire port has its
-late result in its mask only from s4. In s2 and s3 it is passed: a later quad
-at its position enters s1 as if it were not there, so the successor of a quad
-that fails every sample of the late test is written 12 cycles after its
-return (Interface Specification, section 3.3). In its s1 cycle the passing
-quad is checked against that quad, now in s3 with the late result of the
-cycle or in s4. If it writes after all, the passing quad is withdrawn: it is
-cleared from s2 and placed in the buffer ahead of a quad parked in the same
-cycle, and its destination read is dropped. Its late result arrives
-``QM_LATE_LAT`` - 1 cycles after the withdrawal, in the late slot that its
-own entry to s1 left free. One buffer entry is held while a passing quad is
-in s1, so a quad passes only with room for it.
+late result in its mask only from s4. In s2 and s3 it is passed, which means
+that a later quad at its position enters s1 as if it were not there. The
+successor of a quad that fails every sample of the late test is therefore
+written 12 cycles after its return (Interface Specification, section 3.3). In
+its s1 cycle the passing quad is checked against that quad, now in s3 with
+the late result of the cycle or in s4. If it writes after all, the passing
+quad is withdrawn. It is cleared from s2 and placed in the buffer ahead of a
+quad parked in the same cycle, and its destination read is dropped. Its late
+result arrives ``QM_LATE_LAT`` - 1 cycles after the withdrawal, in the late
+slot that its own entry to s1 left free. One buffer entry is held while a
+passing quad is in s1, so a quad passes only with room for it.
 
 A tile end must follow every write of its tile, so it does not enter s1
 while the buffer holds an entry or a passing quad is in s1. It is placed in

@@ -313,8 +313,8 @@ rate.
 7 Parameters and Storage
 ========================
 
-The parameters of qm_list_wr are listed below. The defaults are the
-configuration that was verified.
+The parameters of qm_list_wr are listed below. qm_top sets none of them, so
+the defaults are the configuration that is built and tested.
 
 ============== ======= ==================================================
 Parameter      Default Meaning

@@ -17,8 +17,8 @@ qm_tile_sched. It sustains one triangle per clock.
 2 Ports
 =======
 
-The ports are listed below. Stream and control names follow the design
-description.
+The ports are listed below. Stream and control names follow the Design
+Description, section 2.
 
 ======================= ===== ====== ===================================================
 Port                    Dir   Width  Description

@@ -21,8 +21,9 @@ while the previous tile's copies drain.
 2 Ports
 =======
 
-The ports are listed below. Memory ports follow the Design Description, section
-2.3, and the slot access port is described in the qm_blend unit description.
+The ports are listed below. Memory ports follow the Design Description,
+section 2.3, and the slot access port is described in qm_blend Unit
+Description, section 6.
 
 ========================== ===== ====== ===================================================
 Port                       Dir   Width  Description
@@ -137,16 +138,16 @@ because each sample read yields two beats.
 
 The store port is granted by bursts, and a burst keeps the port from its
 first beat to its last. At a burst boundary the resolve row queues go first.
-The sample and D24S8 engines take turns behind them: after a sample burst
-the D24S8 engine goes first when it has a burst ready, and after a D24S8
-burst the sample engine does. The resolve goes first because the last
-resolved store of a frame sets the frame-end time and because its rows
-release the color slot that the next tile waits for. The sample engine places every beat with its address in an
-eight-entry sample queue and offers a burst only when all of its beats are
-queued, so a sample burst never holds the port while it waits for a slot
-read. A sample read is made only when the queue has room for both of its
-beats. The D24S8 engine offers its bursts from the stamp buffer, which always
-holds both beats of a burst.
+The sample and D24S8 engines take turns behind them. After a sample burst the
+D24S8 engine goes first when it has a burst ready, and after a D24S8 burst
+the sample engine does. The resolve goes first because the last resolved
+store of a frame sets the frame-end time and because its rows release the
+color slot that the next tile waits for. The sample engine places every beat
+with its address in an eight-entry sample queue and offers a burst only when
+all of its beats are queued, so a sample burst never holds the port while it
+waits for a slot read. A sample read is made only when the queue has room for
+both of its beats. The D24S8 engine offers its bursts from the stamp buffer,
+which always holds both beats of a burst.
 
 4.3 Resolve
 -----------

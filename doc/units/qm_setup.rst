@@ -25,7 +25,7 @@ stalls except on backpressure from its output.
 =======
 
 The ports are listed below. Every stream follows the valid/ready rules of the
-design description.
+Design Description, section 2.2.
 
 ================== ====== ===== ==================================================
 Port               Dir    Width Description

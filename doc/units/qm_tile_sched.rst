@@ -87,15 +87,15 @@ Port                      Dir   Width Description
 3 Phase Controller
 ==================
 
-The phase controller follows the sequence of the Design Description, section 2.8.
-It follows an abort on the sideband only from its job start. Before that,
-qm_axi_regs watches the abort and owe bits itself (qm_axi_regs datasheet,
-section 5.2), and it drives the bundle's ``abort``, ``owe`` and ``tag``
-fields.
-Its bundle fields are flops, so the sideband seen on ``sb_in`` is registered
-and every instance evaluates the same values in the same cycle. The rules as
-they appear at the sideband are specified in the Interface Specification,
-section 9. The states, also reported on ``ts_ax_phase``, are listed below.
+The phase controller follows the sequence of the Design Description, section
+2.8. It follows an abort on the sideband only from its job start. Before
+that, qm_axi_regs watches the abort and owe bits itself (qm_axi_regs Memory
+Master and Job Control, section 5.2), and it drives the bundle's ``abort``,
+``owe`` and ``tag`` fields. Its bundle fields are flops, so the sideband seen
+on ``sb_in`` is registered and every instance evaluates the same values in
+the same cycle. The rules as they appear at the sideband are specified in the
+Interface Specification, section 9. The states, also reported on
+``ts_ax_phase``, are listed below.
 
 ===== ============ ===================================================
 Code  State        Meaning
