@@ -369,9 +369,9 @@ qm_list_bmp      1         9,622            16
 
 The unit test ``list_wr`` drives random tile streams through a C++ DRAM model
 with random latency, AW and W backpressure and in-order responses per port.
-After every flush it decodes every list from DRAM per interface 5.2 and 5.3
-and compares it with per-tile lists built by the stimulus. The checks are
-listed below.
+After every flush it decodes every list from DRAM by the Interface
+Specification, sections 5.2 and 5.3, and compares it with per-tile lists
+built by the stimulus. The checks are listed below.
 
 =========================================================== =====================
 Check                                                       Scenario
@@ -380,7 +380,7 @@ decoded lists, record fields and zero fill match            every epoch
 every byte decoded was written in this epoch                every epoch
 no list byte written twice in an epoch                      every epoch
 blocks are exactly the next ring entries, none twice        every epoch
-bitmap bytes per interface 5.4 and 8.1                      1, 2 and 4 instances
+bitmap bytes (Interface Specification, sections 5.4, 8.1)   1, 2 and 4 instances
 empty bitmap after a release with the input ended           ``empty``
 no record read while a write to it is outstanding           every epoch
 no second record write before the first B response          every epoch

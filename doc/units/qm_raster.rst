@@ -186,7 +186,7 @@ takes one clock. Back-to-back primitives follow each other without a bubble.
 
 The unit test in ``dv/unit/raster`` compares every stamp with a C++
 evaluation of the Interface Specification, sections 10.2, 10.3 and 10.5,
-written from the specification. The test plays the part of qm_zs with a
+written from that text. The test plays the part of qm_zs with a
 sample-exact depth and stencil model, returns one narrowing report per stamp
 with the exact block range, and checks for every sample that was not sent
 that it would have failed its test and changed nothing. It runs three seeds

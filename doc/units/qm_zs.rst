@@ -6,15 +6,15 @@ qm_zs Depth and Stencil
 ========
 
 qm_zs holds the D24S8 buffers of the four depth contexts and runs the early
-and late depth and stencil tests of section 10.6 of the interface
-specification. Each context is split into four banks by stamp parity
-{sy[0], sx[0]}, so the four stamps of a HiZ block sit in four different
-banks. A bank is 64 words (4 contexts x 16 stamps) of 2,048 bits, one stamp
-of 64 samples x {stencil[31:24], depth[23:0]} in mask order. It is built from
-32 column RAMs of 64 x 64 bits, eight per quad, so a quad write is a write of
-its eight columns and needs no bit mask. Every column registers its own read
-and write address and enables one cycle before the access, so no control net
-of a bank reaches more than one RAM.
+and late depth and stencil tests of the Interface Specification, section
+10.6. Each context is split into four banks by stamp parity {sy[0], sx[0]},
+so the four stamps of a HiZ block sit in four different banks. A bank is 64
+words (4 contexts x 16 stamps) of 2,048 bits, one stamp of 64 samples x
+{stencil[31:24], depth[23:0]} in mask order. It is built from 32 column RAMs
+of 64 x 64 bits, eight per quad, so a quad write is a write of its eight
+columns and needs no bit mask. Every column registers its own read and write
+address and enables one cycle before the access, so no control net of a bank
+reaches more than one RAM.
 
 The early pipeline takes one stamp per clock from qm_raster, tests the quads
 that can be tested early and writes their results, and queues the stamp for
