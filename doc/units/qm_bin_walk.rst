@@ -22,6 +22,17 @@ in full, with only the tile box applied. Every other block is walked by 2x2
 groups with the edge test of section 10.4 on each of the four tiles. A group
 walker emits one group per clock, so the walk rate is four tiles per clock.
 
+The unit is built from the modules below.
+
+====================== =====================================================
+Module                 Function
+====================== =====================================================
+``qm_bin_walk``        tile walk of binned triangles, four tiles per clock
+``qm_bin_walk_group``  2x2 tile group walk, tile tests and output
+``qm_bin_walk_scan``   8x8-tile block scan and block tests
+``qm_bin_walk_sign``   pipelined sign test of a carry-save value plus offset
+====================== =====================================================
+
 2 Ports
 =======
 

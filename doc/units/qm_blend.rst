@@ -14,6 +14,17 @@ slot to qm_resolve, which reads it out and prepares it again through the slot
 access port of section 6. The numerics are those of the Interface
 Specification, section 10.7.
 
+The unit is built from the modules below.
+
+================== =======================================================
+Module             Function
+================== =======================================================
+``qm_blend``       color slots, blend pipeline and slot access for resolve
+``qm_blend_f16``   RGBA16F blend of one sample in fp32
+``qm_blend_slot``  one color slot of sixteen sample banks
+``qm_blend_u8``    RGBA8 blend of one sample in integers
+================== =======================================================
+
 2 Ports
 =======
 

@@ -14,6 +14,15 @@ vertices in input order. The unit also applies the run-ahead window, stops
 binning at the cut of a partial render, and publishes its progress to
 qm_tile_sched. It sustains one triangle per clock.
 
+The unit is built from the modules below.
+
+==================== ========================================
+Module               Function
+==================== ========================================
+``qm_prim_in``       triangle input, window, cut and culling
+``qm_prim_in_cull``  exact area, facing, culling and tile box
+==================== ========================================
+
 2 Ports
 =======
 

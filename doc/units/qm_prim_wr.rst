@@ -14,6 +14,15 @@ only after every block write of the unit has its B response, so a downstream
 flush implies that the primitive blocks are in DRAM. The unit packs one
 triangle per clock when blocks fill with strips.
 
+The unit is built from the modules below.
+
+================== ======================================
+Module             Function
+================== ======================================
+``qm_prim_wr``     primitive block packing and references
+``qm_prim_wr_mw``  closed block queue and bin write port
+================== ======================================
+
 2 Ports
 =======
 

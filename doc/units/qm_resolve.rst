@@ -18,6 +18,19 @@ holds one ``qm_resolve_filter_row`` for each pixel row of a quad row. The
 copy engines work behind the resolve engine, so the next tile is resolved
 while the previous tile's copies drain.
 
+The unit is built from the modules below.
+
+========================== ================================================
+Module                     Function
+========================== ================================================
+``qm_resolve``             tile preparation, resolve and stores
+``qm_resolve_copy``        color sample and D24S8 stores behind the resolve
+``qm_resolve_filter``      four-sample box filter for one slot word
+``qm_resolve_filter_row``  box filter for one row of two pixels
+``qm_resolve_prep``        depth and color preparation, tile loads
+``qm_resolve_store``       tile resolve, sample and D24S8 stores
+========================== ================================================
+
 2 Ports
 =======
 

@@ -21,6 +21,19 @@ rounded except the depth slopes, whose rounding is part of the definition of
 the plane. The unit accepts one record per clock in both phases and never
 stalls except on backpressure from its output.
 
+The unit is built from the modules below.
+
+====================== ==============================================
+Module                 Function
+====================== ==============================================
+``qm_setup``           exact edge functions and depth plane setup
+``qm_setup_div``       run of SRT division stages for both slopes
+``qm_setup_edge_mac``  edge and depth gradient multiply-accumulates
+``qm_setup_mac``       pipelined sum of two signed 25-bit products
+``qm_setup_plane``     slope quotients and depth at the tile origin
+``qm_setup_srt``       two radix-2 SRT division steps for both slopes
+====================== ==============================================
+
 2 Ports
 =======
 
