@@ -19,8 +19,9 @@ one per clock and tests each block against the three edges at the block's
 sample-extent corners. A block whose best corner for some edge is negative is
 skipped. A block whose worst corner is non-negative for every edge is listed
 in full, with only the tile box applied. Every other block is walked by 2x2
-groups with the edge test of section 10.4 on each of the four tiles. A group
-walker emits one group per clock, so the walk rate is four tiles per clock.
+groups with the edge test of the Interface Specification, section 10.4, on
+each of the four tiles. A group walker emits one group per clock, so the walk
+rate is four tiles per clock.
 
 The unit is built from the modules below.
 
@@ -149,14 +150,14 @@ triangles within one tile                       1.03 clocks per triangle
 ==============
 
 The unit test ``dv/unit/bin_walk`` compares the tile set of every triangle,
-as a set, with the predicate of section 10.4 evaluated independently in C++
-with 128-bit integers on every tile of the box. It uses guard-band triangles,
-full-target triangles, tiny triangles, triangles with vertices on tile corners
-or next to the corners of tile sample extents, and tile boxes cut by a
-scissor. It runs with random backpressure, tokens and an abort in
-mid-traffic, and checks that no tile is listed twice and that every mask is
-nonzero. A second part of the test places qm_setup in front of the walk and
-checks the tile sets of primitive records against the same predicate, which
-covers the binning record between the two units. The bound checker ``qm_bin_walk_sva`` checks the output handshake,
-the masks, and that groups, ``PRIM_END`` beats and tokens follow the input
-order.
+as a set, with the predicate of the Interface Specification, section 10.4,
+evaluated independently in C++ with 128-bit integers on every tile of the
+box. It uses guard-band triangles, full-target triangles, tiny triangles,
+triangles with vertices on tile corners or next to the corners of tile sample
+extents, and tile boxes cut by a scissor. It runs with random backpressure,
+tokens and an abort in mid-traffic, and checks that no tile is listed twice
+and that every mask is nonzero. A second part of the test places qm_setup in
+front of the walk and checks the tile sets of primitive records against the
+same predicate, which covers the binning record between the two units. The
+bound checker ``qm_bin_walk_sva`` checks the output handshake, the masks, and
+that groups, ``PRIM_END`` beats and tokens follow the input order.

@@ -320,9 +320,9 @@ contents.
 ==============
 
 The unit test ``dv/unit/blend`` drives random retire streams against a C++
-model of section 10.7 that uses the host fp32 arithmetic. The results of
-seeds 1 to 3 on the RTL of d0b7fe6 (``make test``, unit ``blend``) are
-listed below. Every seed passed.
+model of the Interface Specification, section 10.7, that uses the host fp32
+arithmetic. The results of seeds 1 to 3 on the RTL of d0b7fe6 (``make test``,
+unit ``blend``) are listed below. Every seed passed.
 
 ================================================ ==============================================
 Check                                            Result

@@ -307,7 +307,7 @@ the D24S8 slots. It checks the results below.
 Check                                           Method
 =============================================== ===========================================
 clear and load of color and D24S8               slot, stamp and HiZ values against memory
-resolved image, both formats                    every pixel against the section 10.8 model
+resolved image, both formats                    every pixel against a model of the Interface Specification, section 10.8
 edge tiles                                      random target sizes, no byte outside written
 sample and D24S8 stores                         every element, then loaded back
 order of ready, bind and free                   tile order, slot and context reuse

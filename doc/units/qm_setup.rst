@@ -61,13 +61,13 @@ pipeline and the output slice are emptied, and no output is valid.
 3 Binning Record
 ================
 
-The binning record carries the three edges of section 10.2 in the
-``QM_EDGE_*`` layout. A and B are the edge coefficients. C is the biased edge
-function E' at the origin of the first 8x8-tile block of the tile box, that is
-at x = 8192 (tx0 - tx0 mod 8), y = 8192 (ty0 - ty0 mod 8), so that qm_bin_walk
-starts its walk without a multiply. The fields are listed below. Tokens
-(``FRAME_END``, ``CUT_END``) carry the kind, sequence number and reference,
-and their edge fields are zero.
+The binning record carries the three edges of the Interface Specification,
+section 10.2, in the ``QM_EDGE_*`` layout. A and B are the edge coefficients.
+C is the biased edge function E' at the origin of the first 8x8-tile block of
+the tile box, that is at x = 8192 (tx0 - tx0 mod 8), y = 8192 (ty0 - ty0 mod
+8), so that qm_bin_walk starts its walk without a multiply. The fields are
+listed below. Tokens (``FRAME_END``, ``CUT_END``) carry the kind, sequence
+number and reference, and their edge fields are zero.
 
 ========== ====== =============== ==========================================
 Bits       Width  Field           Description
@@ -84,11 +84,12 @@ Bits       Width  Field           Description
 4 Render Record
 ===============
 
-A render ``TRI`` record carries the edges with C at the tile origin
-(x = 8192 tx, y = 8192 ty) and the depth plane ZA, ZB, ZC, ZMIN and ZMAX of
-section 10.5. ``TILE_START``, ``TILE_END``, ``FRAME_END`` and ``CUT_END``
-records carry the kind, context, tile, sequence number, state, facing and
-flags of their input record, and their edge and plane fields are zero.
+A render ``TRI`` record carries the edges with C at the tile origin (x = 8192
+tx, y = 8192 ty) and the depth plane ZA, ZB, ZC, ZMIN and ZMAX of the
+Interface Specification, section 10.5. ``TILE_START``, ``TILE_END``,
+``FRAME_END`` and ``CUT_END`` records carry the kind, context, tile, sequence
+number, state, facing and flags of their input record, and their edge and
+plane fields are zero.
 
 5 Pipeline
 ==========
@@ -184,8 +185,9 @@ still leaves on the output of the phase it entered on.
 
 The unit test ``dv/unit/setup`` drives both phases with random backpressure,
 input gaps, tokens, a phase change with records in flight and an abort in
-mid-traffic. The reference is a C++ implementation of sections 10.2 and 10.5
-with 128-bit integers. The checks are listed below.
+mid-traffic. The reference is a C++ implementation of the Interface
+Specification, sections 10.2 and 10.5, with 128-bit integers. The checks are
+listed below.
 
 ========================= =======================================================
 Check                     Rule
