@@ -134,8 +134,9 @@ full. A skipped block costs one scanner clock, which overlaps the group walk
 of other blocks. The end of a triangle travels with its last group, so a
 triangle within one tile takes one clock at the output. Only a triangle whose
 last group or block lists no tile adds a ``PRIM_END`` beat. The latency from
-input to the first beat is 14 cycles. The figures measured by the unit test
-(``make test``, ``bin_walk``) without backpressure are listed below.
+input to the first beat is 14 cycles. The figures measured without
+backpressure by ``dv/bin/run_unit bin_walk`` (the unit test of ``make test``)
+on commit c58168c are listed below. Seeds 1 to 3 give the same figures.
 
 =============================================== ===================================
 Case                                            Result

@@ -211,7 +211,8 @@ Every record, every drop cause and ``cutp`` in every cycle are checked,
 ``winp`` at rest, for never falling and for never being below ``cutp``, and
 so is the legality of every beat taken at the head. Frames include aborts and
 resets at random points. A stream without gaps or backpressure measures 1.000
-triangles per clock.
+triangles per clock on seeds 1 to 3 (``dv/bin/run_unit prim_in`` on commit
+c58168c).
 
 The bound checker ``qm_prim_in_sva`` checks both handshakes, the flushing of
 the record stream only under abort, token records with no field but the

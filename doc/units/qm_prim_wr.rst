@@ -183,7 +183,8 @@ is checked to leave after the B responses of all earlier blocks. Segments
 include aborts, resets in mid-traffic with writes outstanding, and regions
 small enough to run out, where ``pw_ts_oom`` and the last accepted triangle
 are checked. On a strip stream without stalls the unit packs 1.000 triangles
-per clock.
+per clock, and 0.723 to 0.724 with independent triangles, on seeds 1 to 3
+(``dv/bin/run_unit prim_wr`` on commit c58168c).
 
 The bound checker ``qm_prim_wr_sva`` checks both record handshakes, the AW
 and W handshakes (which also hold through an abort), burst length, alignment

@@ -206,6 +206,7 @@ order                     records leave in input order on the output of their
                           phase (bound checker ``qm_setup_sva``)
 ========================= =======================================================
 
-The triangles include guard-band triangles, slivers with slopes far beyond the
-depth range, axis-aligned edges, vertices on tile corners and vertices on
-sample positions. The worst depth error seen is below 0.6 LSB.
+The triangles include guard-band triangles, slivers with slopes far beyond
+the depth range, axis-aligned edges, vertices on tile corners and vertices on
+sample positions. The worst depth error is 0.551, 0.557 and 0.569 LSB on
+seeds 1 to 3 (``dv/bin/run_unit setup`` on commit c58168c).
