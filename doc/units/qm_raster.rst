@@ -191,7 +191,9 @@ sample-exact depth and stencil model, returns one narrowing report per stamp
 with the exact block range, and checks for every sample that was not sent
 that it would have failed its test and changed nothing. It runs three seeds
 with random backpressure and input gaps, random states (scissor, stencil,
-shader depth) and an abort in mid-traffic. The results are listed below.
+shader depth) and an abort in mid-traffic. The results of
+``dv/bin/run_unit raster`` on seeds 1 to 3 of commit c58168c are listed
+below.
 
 =============================================== ==================================
 Case                                            Result
@@ -199,9 +201,11 @@ Case                                            Result
 ALWAYS with write at 0.9, then LESS at 0.5      both primitives emitted
 LESS at 0.3, then GREATER at 0.4                both primitives emitted
 stencil depth-fail INCR on one block, twice     both primitives emitted
+stencil depth-fail, then stencil EQUAL          both primitives emitted
 hidden full-tile LESS primitive                 16 blocks rejected
+hidden primitives over a block walk             473, 530 and 644 blocks rejected, each the expected count
 full tiles back to back, no backpressure        512 stamps in 512 cycles
-random traffic, per seed                        about 8,700 stamps, 600 blocks rejected
+whole run, per seed                             7,856, 8,848 and 9,622 stamps, 1,278, 1,355 and 1,228 blocks rejected
 =============================================== ==================================
 
 The bound checker ``qm_raster_sva`` holds the handshake rules of both

@@ -258,18 +258,19 @@ model of the Interface Specification, section 10.6, which processes every
 quad in input order with the shader data chosen for it. The test checks every
 quad's mask and late flag, every late result and its latency, every HiZ
 report, and every stamp read back at the end. It runs three seeds with random
-backpressure on all streams. The results are listed below.
+backpressure on all streams. The results of ``dv/bin/run_unit zs`` on seeds 1
+to 3 of commit c58168c are listed below.
 
 ======================================================== ==========================
 Case                                                     Result
 ======================================================== ==========================
 clear, write and read of every stamp                     match
-mixed early and late traffic on six addresses            match, about 6,500 late quads
+mixed early and late traffic on six addresses            match, 7,594, 5,483 and 7,301 late quads
 one stamp address, back-to-back quads                    match
 early and late traffic on one bank, resolve on context 3 match
 ready inputs flipped in every cycle                      input readies unchanged
 late result latency                                      exactly 3 cycles
-early test rate, one quad per stamp, no backpressure     0.97 stamps per clock, tokens included
+early test rate, one quad per stamp, no backpressure     0.978, 0.978 and 0.983 stamps per clock, tokens included
 abort in mid-traffic, then a cleared run                 idle, then match
 ======================================================== ==========================
 
