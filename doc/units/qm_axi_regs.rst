@@ -452,7 +452,8 @@ difference.
 
 The same test measures the read bandwidth with a fixed DRAM latency of 200
 cycles, AR and R always ready, and back-to-back 128-byte reads. The results
-of ``make test`` are listed below.
+of ``dv/bin/run_unit axi_regs`` (the unit test of ``make test``) on commit
+c58168c, the same on seeds 1 to 3, are listed below.
 
 =================================== ======================= ===================
 Traffic                             Bytes per clock         Reads in flight
