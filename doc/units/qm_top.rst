@@ -6,7 +6,8 @@ qm_top Instance Top Level
 ========
 
 qm_top is one Quamash-TBR instance. It holds the twelve units of the design
-description and a reset synchronizer, and contains no logic of its own. Every
+description, a reset synchronizer and the sources of the event counters
+(section 5), which are the only logic of its own. Every
 net between two units carries the name given in the Design Description, section
 2, so a signal can be followed from its source port to its destination port
 by name alone. qm_axi_regs drives the AXI4 master and the APB slave,
@@ -161,18 +162,30 @@ random values in the synchronizer, and so in every unit, until the first
 clock edge, which can trip the unit checkers. A testbench must therefore
 evaluate the model once with ``rst_n`` high and then drive it low.
 
-5 Unused Outputs
-================
+5 Event Sources and Combined Outputs
+====================================
 
-The unit outputs below have no consumer. Each one ends on a named net.
+The event inputs of qm_axi_regs are formed in qm_top from the unit ports
+below. The late-kill source delays the retire of a late quad by
+``QM_LATE_LAT`` cycles in a shift register, so that it meets the pass mask
+of the late test for that quad.
 
-====================== ================== =============================================
-Net                    Source             Reason
-====================== ================== =============================================
-``bw_idle``            qm_bin_walk        qm_axi_regs has no idle input for the bin walk
-``or_ax_slot_wait``    qm_order           event counter, not in this register map
-``ra_hiz_rejected``    qm_raster          event counter, not in this register map
-====================== ================== =============================================
+====================== =========================================== ==========================
+Event or net           Formed from                                 Reader
+====================== =========================================== ==========================
+``setup_walk_idle``    ``su_idle`` and ``bw_idle``                 qm_axi_regs idle
+``ev_tri``             triangle stream handshake, not TUSER        CNT_TRIANGLES
+``ev_tile_ref``        tile mask of each binned triangle           CNT_TILE_REFS
+``ev_tile``            tile command handshake                      CNT_TILES
+``ev_tile_clear``      tile command without both loads             CNT_TILES_CLEARED
+``ev_tile_load``       tile command with a load                    CNT_TILES_LOADED
+``ev_tile_store``      tile command with a store                   CNT_TILES_STORED
+``ev_quad``            quad stream handshake                       CNT_QUADS
+``ev_wait_shader``     quad stream valid without ready             CNT_WAIT_SHADER
+``ev_late_kill``       late quad with a pixel left, pass mask zero CNT_LATE_KILLS
+``ra_hiz_rejected``    qm_raster                                   CNT_HIZ_REJECTS
+``or_ax_slot_wait``    qm_order                                    CNT_WAIT_SLOT
+====================== =========================================== ==========================
 
 6 Verification
 ==============
