@@ -474,7 +474,7 @@ every other unit less than 27 minutes.
 
 ``qm_list_wr`` holds the last sequence, reference and tail state of each
 line in RAMs instead of flops, and each bank's ready is a flop of its own
-(``doc/units/qm_list_wr.rst``). Its allocator requests a ring burst only
+(qm_list_wr Unit Description, section 3). Its allocator requests a ring burst only
 while no earlier burst waits for its grant, because in ``qm_top`` the grant
 of the read arbiter reached the fetch index through two other units (the
 ``qm_top`` figures below). A run before that change gave +116.9 ps.
@@ -510,7 +510,7 @@ its lookup and placement modules. ``qm_order`` was split into its tag
 allocator, chain table and retire choice, which cost 9,041 cells and took its
 slack from +160.1 ps to +57.5 ps, because synthesis no longer optimizes
 across the kept block boundaries. The nothing-to-write flag of its retire
-choice (``doc/units/qm_order.rst`` section 3.4) then took it to +20.2 ps and
+choice (qm_order Dispatch and Ordered Retire, section 3.4) then took it to +20.2 ps and
 83,880 cells. With the late line and the replay request of the same
 section, the chain table registers the return tag itself, because the one
 register in ``qm_order`` also addresses every per-tag array of the other

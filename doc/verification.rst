@@ -5,7 +5,7 @@ Quamash-TBR Verification Plan
 1 Approach
 ==========
 
-Quamash-TBR is verified against one transaction-level reference model, written
+Quamash-TBR is checked against one transaction-level reference model, written
 from the interface specification without reference to the RTL. The model takes
 a job (descriptor, state table, instance count) and the triangle streams of
 every instance, and produces the per-tile lists of every binner and epoch and
@@ -315,7 +315,7 @@ checkers, every ``qm_*_sva.sv`` and every ``qm_*_bind.sv``) and runs with
 ``--assert``, so a failing assertion ends the run. It also reads
 ``dv/tb/qm_top_probe.vlt``, which makes the ``or_rt`` retire stream, the
 readies ``zs_rt_ready`` and ``bl_rt_ready`` and the color-slot bindings
-``rs_or_bind_*`` of design section 2 readable from the testbench. The product
+``rs_or_bind_*`` of the Design Description, section 2, readable from the testbench. The product
 RTL is not changed by it.
 
 6.2 Tests
@@ -395,7 +395,7 @@ frame_end           as tile_gap, resolved color store only, run with one and fou
 store_fair          400 random triangles on 128x128, every store kind, the rings of partial,
                     and every B response held 360 cycles after its last W beat unless
                     ``+bdelay`` is given. Each tile store (ID 5) is placed in its surface
-                    and tile by its address (interface section 5.6). A tile visit is one
+                    and tile by its address (Interface Specification, section 5.6). A tile visit is one
                     tile in one render phase, ranked by its first store burst. The run
                     fails when a store burst comes more than four visits behind the latest
                     visit storing, when a sample or D24S8 store goes more than 16,384
@@ -829,7 +829,7 @@ abort_start, both modes             this      pass     with the abort-at-start r
                                                        section 9.5, 40 and 38 CPU s
 axi_error class 3                   this      pass     two and four instances, after the window check was
                                                        dropped from the first bundle showing abort
-                                                       (interface 9.5) and the error was limited to
+                                                       (Interface Specification, 9.5) and the error was limited to
                                                        re-miss reads (ID 3), with 400 triangles per
                                                        binner
 blend_latency, both formats         this      pass     2,752,627 counted quads, every one written
@@ -889,7 +889,7 @@ Earlier runs showed ``winp`` one cycle behind the instance's own ``cutp``
 after each accepted triangle. qm_prim_in now moves both from the same
 accepted triangle, and the harness fails a run when ``winp`` is below
 ``cutp`` in any cycle. The window and window_nomarker runs pass with the
-window-wait counter between the two bounds of interface section 12.6 (5,743
+window-wait counter between the two bounds of Interface Specification, section 12.6 (5,743
 between 5,715 and 5,843 for window on seed 1). In the window run the far
 triangle used to reach instance 1 one cycle after the marker, so the
 counters could not tell which of the two released instance 0. It is now held
@@ -951,11 +951,11 @@ beat, so the bypass matters only for the unit's own port.
 
 The blend_latency matrix (``BLEND_RUNS`` of ``dv/top.mk``, the blend_latency
 runs of top-full, run alone with ``dv/tb/run_top`` and three runs at once)
-was measured with the pending rule of interface section 3.3 on seeds 1 to 5.
+was measured with the pending rule of Interface Specification, section 3.3 on seeds 1 to 5.
 All 40 runs passed in 2,914 CPU seconds. Every counted quad of every run was
 written exactly 12 cycles after its return, and no run had a color-slot wait
 or a returned quad without a write. That matrix ran on a build with the
-nothing-to-write rule of qm_order section 3.4 in its first form. It was run
+nothing-to-write rule of qm_order Dispatch and Ordered Retire, section 3.4 in its first form. It was run
 again, two runs at a time, on the RTL of commit 33dc7f2, which holds the
 later revisions of qm_order (the chain table's copy of the pick, the flag
 registered with the return and the cooling mark set from the cooling line).
@@ -997,7 +997,8 @@ and 953 of 320,397 with 20 to 2,000 (worst 46).
 qm_order now waits for the late result before it cools the successor of a
 late-tested quad, and qm_blend passes a quad still waiting for its late
 result and withdraws the quad behind it when it writes after all (qm_order
-section 3.4, qm_blend section 5). On that RTL the eight runs below were made
+Dispatch and Ordered Retire, section 3.4, and qm_blend Unit Description,
+section 5). On that RTL the eight runs below were made
 on seed 1 with the default shader latency of 20 to 40 cycles, two at a time
 with ``dv/tb/run_top`` on the simulator of ``make top-build``, in 141 CPU
 seconds. The runs with ``+late=1`` are those of ``BLEND_RUNS`` in
@@ -1066,7 +1067,7 @@ render had to store samples and D24S8 of all 16,384 tiles of each instance
 render at 5 million cycles. The triangle is now the last of the frame and is
 binned in the final epoch only, as the test table says.
 
-The runs below were made on the RTL with the owe bits of interface section
+The runs below were made on the RTL with the owe bits of Interface Specification, section
 9.5, seed 1, with ``dv/tb/run_top`` on the simulator of ``make top-build``
 (checkers bound, no coverage), two runs at a time on a shared machine. They
 are the top-quick runs that abort, one partial and one random run, and
@@ -1088,7 +1089,7 @@ partial, four instances             pass     315
 random, 384x384, four instances     pass     265
 =================================== ======== ====== ================================================
 
-The runs below were made on the RTL with the job tag of interface section
+The runs below were made on the RTL with the job tag of Interface Specification, section
 9.5, seed 1, one run at a time with ``dv/tb/run_top`` on the simulator of
 ``make top-build`` (checkers bound, no coverage), on a shared machine at a
 load of about 18 on eight cores. abort_stop is new and is in top-full only.
@@ -1462,7 +1463,7 @@ Three runs fail, and each is listed in ``dv/known_failures.txt``. In the
 blend_latency runs with a short shader latency, four instances and seed 5,
 in both formats, three counted quads of instance 0 at the start of tile
 (0, 2) are written 21, 47 and 73 cycles after their return, against the 12
-of interface section 3.3. qm_order had put the end of the previous tile into
+of Interface Specification, section 3.3. qm_order had put the end of the previous tile into
 the retire stage, and qm_blend held that end for three cycles while its
 interlock buffer held a quad. The quads of the next tile that returned in
 those cycles lost their fresh bypass and queued behind later returns. The
@@ -1525,7 +1526,7 @@ so the reverse runs reach 256 quads at the shader.
 6.6 Register and status rules
 -----------------------------
 
-The register, status and interrupt rules of interface specification sections
+The register, status and interrupt rules of Interface Specification, sections
 11 and 12, the job start rules of sections 12.2 and 9.5 and the properties of
 section 9.6 were compared with the checks of the axi_regs unit test and of the
 top-level harness. The rules that neither checked are listed below with the
@@ -1660,7 +1661,7 @@ to 52 CPU s). The tile_sched unit test passed on its three seeds, and on
 the RTL before the change it fails on seed 1 in its bitmap-load abort with
 a read requested after the job aborted. ``make lint`` passed.
 
-The reset window of interface specification sections 1, 11.2 and 12.5 is
+The reset window of Interface Specification, sections 1, 11.2 and 12.5 is
 now counted from cycle R, the first cycle in which ``rst_n`` is high, and
 the outputs must stay quiet through R + 2. The reset check of the harness,
 the quiet check of regs and the ``a_reset_*`` assertions of qm_top_sva were
@@ -1692,7 +1693,7 @@ No lint target covers the SVA files, and the build of ``make top-build``
 The wait was caused by the test, not by the RTL. regs joins the ``sb_out``
 bundles of its instances into ``sb_in`` itself, and it joined them at 75 bits,
 the width of the bundle before the job tag was added. The bundle of this RTL
-is 79 bits wide (interface section 9), so instance 0 read the bundle of
+is 79 bits wide (Interface Specification, section 9), so instance 0 read the bundle of
 instance 1 four bits off. It took bit 10 of that bundle (``cutp`` bit 3) for
 ``active``, bit 7 for ``abort`` and bits 4 and 5 (``frozen`` and ``ended``)
 for the phase, and it waited at its first barrier. The earlier steps use one
@@ -1780,7 +1781,7 @@ passes. The other seeds were not run again.
 6.7 Reset sweep
 ---------------
 
-The reset rules of interface specification sections 1, 11.2 and 12.5 are
+The reset rules of Interface Specification, sections 1, 11.2 and 12.5 are
 checked by reset_sweep at points spread over the job. Each run plays its job
 once and records in every cycle which of the activities below are present on
 some active instance. In a second pass of the same job ``rst_n`` is asserted
@@ -2240,7 +2241,7 @@ abort_stale insts=4 at=load seed=2, abort_stop and regs were run again with
 the testbench of 3522fcf and gave the same results.
 
 Commit 2534843 clears the progress and cut fields of the bundle in the edge
-that raises ``active`` (design review row 25). On it, stale_tag passed on
+that raises ``active`` (Design Review Record, finding 25). On it, stale_tag passed on
 seeds 1 to 4, and window and partial with four instances passed, on the
 simulator of ``make top-build`` with the testbench of 2db4e00. stale_tag has
 left ``dv/known_failures.txt``.
@@ -2293,10 +2294,10 @@ instance alone or of all
 8 Design Review Coverage
 ========================
 
-Each row of the design review record maps to the tests below, which are the
+Each row of the Design Review Record maps to the tests below, which are the
 ones its row names. Unit tests run in ``make test``, the protocol models in
 ``make model``, and each top-level test in the tier of section 6.3. The
-design review record gives the part of each case that a test does not reach.
+Design Review Record gives the part of each case that a test does not reach.
 
 === ============================================================= ==========================================
 Row Case                                                          Test
@@ -2497,7 +2498,7 @@ section 6.1. For every quad it records the cycle of its return beat at
 ``bl_obs_write_valid`` with its tag on ``bl_obs_write_tag``. The quads of
 each tile and quad position are then taken in dispatch order. An earlier
 quad is pending until its write pulse, or until its retire handshake when it
-has no sample to write (interface section 3.3). By default the depth test of
+has no sample to write (Interface Specification, section 3.3). By default the depth test of
 the scene is ALWAYS and no state uses stencil, so no quad fails the late
 test, and the test fails on a state that could. With ``+late=1`` the depth
 tests can fail and two states test stencil, and the probe reads the late

@@ -64,14 +64,14 @@ self-test and the FP16 cross-check, on fixed seeds) and `make top-quick`
 (top-level tests with every checker bound), both once on a build with
 coverage and assertions on, then `make coverage-check` (line, branch and
 toggle figures against 90%, exclusions in `dv/cov/exclusions.txt`, and the
-cover points of the verification plan), `make formal` and `make mutants`
+cover points of the Verification Plan), `make formal` and `make mutants`
 (planted faults of the units listed in `dv/mutants/units.txt`). The stages
 run in three lanes side by side, and each stage's start, end and CPU time go
 to `build/ci/stages.txt`. Outside CI, `make top-full` runs every
 top-level test and skips those that passed on the same sources
 (`make top-full-table` prints the results), `make model` runs the sideband protocol models (Debian
 package rumur), `make synth` synthesizes the units and times `qm_top`,
-`make pnr` lays out the partition blocks of `doc/implementation.rst` one
+`make pnr` lays out the partition blocks of the Implementation, section 8, one
 module at a time (`make pnr BLOCK=<block>` for one), and `make gls` and
 `make gls-top` simulate netlists.
 
@@ -90,7 +90,7 @@ sparse frame, whose tiles hold too little work to cover the store of the
 tile before (known issues). Every unit meets 533 MHz at the slow corner
 after synthesis, and `qm_top` as a whole meets it on the unit netlists of
 85aca9d. The layout is of the partition blocks, unit by unit (`make pnr`,
-table in `doc/implementation.rst` section 9). Seven of its 42 blocks have
+table in the Implementation, section 9). Seven of its 42 blocks have
 passed, and the queue is restarted on a copy of main in every session.
 
 ## Measured results
@@ -104,10 +104,10 @@ are the customer's.
 | Binner, scattered single-tile triangles (reported beside) | none | 0.39 triangle per clock (list writer alone) | `make test` (`list_wr`) |
 | Tile gap with lists prefetched | at most 16 cycles | 3 cycles after the first four tiles (`.ci/run` of 21a77af) | `make top-quick` (`tile_gap`) |
 | Tile gap on a sparse 2048x2048 frame, one or two small triangles per tile | at most 16 cycles | missed: median 152, 99th percentile 171, worst 183 cycles with one instance (181 with four), every boundary waiting for a color slot held by the store of an earlier tile; with `+stores=none` median 26 and worst 105 (RTL of 626fe52) | `make top-quick` (`sparse`, four instances), `make top-full` |
-| Blend latency, no earlier overlapping quad pending (interface section 3.3) | at most 12 cycles from return to the color-slot write | met by 2,669,815 counted quads in the 40 runs of the matrix (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency), each written 12 cycles after its return, and by the 221,992 counted quads of the four runs with states that fail the late test (`+late=1`), also at 12 (main at f93517f with the qm_blend and qm_zs_late changes of d0b7fe6 and 7365c6c, each run with `build/top2/sim`) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
+| Blend latency, no earlier overlapping quad pending (Interface Specification, section 3.3) | at most 12 cycles from return to the color-slot write | met by 2,669,815 counted quads in the 40 runs of the matrix (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency), each written 12 cycles after its return, and by the 221,992 counted quads of the four runs with states that fail the late test (`+late=1`), also at 12 (main at f93517f with the qm_blend and qm_zs_late changes of d0b7fe6 and 7365c6c, each run with `build/top2/sim`) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 179 to 204 cycles on seeds 1 to 10 with one, two and four instances, 338 to 348 with the last two tiles together, 185 to 191 with sample and D24S8 stores as well (each run started with `build/top2/sim` on the qm_resolve RTL of 38ed52c, the matrix on a tree before the qm_axi_regs changes of a2c04b5 and 8dc3f6f and the qm_ts_phase change of 2534843, and every run repeated after them gave the same figures) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
 | Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,459 to 1,491 cycles on seed 1 with one, two and four instances, limited by the store beats of the last tile (RTL of 38ed52c) | `make top-full` (`frame_end` with `stores=all`) |
-| Clock | 533 MHz at the slow corner | met by every unit after synthesis, the thinnest qm_list_wr (+84.0 ps) and qm_axi_regs (+137.8 ps on a2c04b5). `qm_top` as a whole meets it at +81.3 ps on the unit and glue netlists of 85aca9d, from the abort flag of qm_axi_regs through the read grant to the render-fetch tag queue of qm_tile_sched (`doc/implementation.rst` section 6) | `make synth UNIT=...`, `make sta-top` |
+| Clock | 533 MHz at the slow corner | met by every unit after synthesis, the thinnest qm_list_wr (+84.0 ps) and qm_axi_regs (+137.8 ps on a2c04b5). `qm_top` as a whole meets it at +81.3 ps on the unit and glue netlists of 85aca9d, from the abort flag of qm_axi_regs through the read grant to the render-fetch tag queue of qm_tile_sched (Implementation, section 6) | `make synth UNIT=...`, `make sta-top` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency; 23.2 at the top level with four instances and 64 reads outstanding (`read_depth`) | `make test` (`axi_regs`), `make top-full` (`read_depth`) |
 | Render fetch alone at the top level, 200 cycles of read latency (reported beside) | none | 64 reads outstanding, all of the render-fetch class, and 32.0 bytes per clock in its best 256 cycles (the 8 KB bitmap read at render start), on seed 1 with one instance on 128x96 with and without descriptor loads and with four on 256x256 with loads | `make top-quick` (`read_depth`), `make top-full` (`read_depth`, also `fetch_only=1`) |
 
@@ -122,7 +122,7 @@ Other checks that were run:
 | Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | 27 of the 28 runs pass on the coverage build with assertions on, and `sparse` with four instances misses the tile gap as a listed known failure (`.ci/run` of 21a77af) | `make top-quick` in `make ci` |
 | Reset at a drawn cycle of each job activity (binning, render fetch, tile loads, quads at the shader, tile stores, partial render, abort), of every instance or of one alone, outputs quiet and no transfer in reset, first APB access and the next job from the first cycle after the release against the model (`reset_sweep`) | 23 of the 24 runs pass on the RTL of ce56e31. The scene at a partial render now has 150 triangles per instance, and its runs take a partial render in the first pass and pass on seeds 1 to 8 with one, two and four instances (RTL of 2dfac8a and a400c8b), seed 7 with one, two and four instances also on 21a77af | `make top-full` |
 | Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,298 of 1,298), 99.7% of branches (1,985 of 1,990) and 96.6% of the toggle points of the modules without a procedural block (10,289 of 10,648), `.ci/run` of 21a77af; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
-| Cover points of the verification plan | 24 of 25 reached by the CI runs; `stop_joint` is reached in top-full only and listed as a known issue | `make coverage-check` in `make ci` |
+| Cover points of the Verification Plan | 24 of 25 reached by the CI runs; `stop_joint` is reached in top-full only and listed as a known issue | `make coverage-check` in `make ci` |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
@@ -132,11 +132,11 @@ Other checks that were run:
 | Store order with every B response at 360 cycles, one instance, small rings, every store kind (`store_fair`) | passes on seeds 1 to 3, lag of one tile, D24S8 waits of 1,030 to 1,785 cycles (qm_resolve of 38ed52c), again on the RTL of 21a77af | `make top-full` |
 | Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,816,487 cycles, 4,424 CPU s (RTL of ce56e31) | `make top-full` |
 | Driver that stops after an error: a four-instance job fails with instance 1 never started, the next job on instances 0 and 1 under another tag (`abort_stop`) | passes on the RTL of a2c04b5, instances 2 and 3 refused with ERR.TAG and the next job completed and matched against the model; on a copy of the tree that ignored the tag, before the stale-tag refusal, it hung (no handshake for 200,000 cycles) | `make top-full` |
-| Register, status and interrupt rules of interface sections 11 and 12, and CTRL.ABORT to an instance of a two-instance job before its start (section 9.5 rule 1) (`regs`) | passes on seed 1 (RTL of ce56e31), and on seeds 1 and 2 on the RTL of c051410; both instances of the job end in job done and the abort is not shown on the sideband | `make top-full` |
+| Register, status and interrupt rules of the Interface Specification, sections 11 and 12, and CTRL.ABORT to an instance of a two-instance job before its start (section 9.5, rule 1) (`regs`) | passes on seed 1 (RTL of ce56e31), and on seeds 1 and 2 on the RTL of c051410; both instances of the job end in job done and the abort is not shown on the sideband | `make top-full` |
 | Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
-| Gate-level reset check, every control output known after reset | passes on all twelve units on netlists of the current RTL (85aca9d; qm_setup, qm_raster, qm_zs, qm_resolve and qm_blend synthesized from 5be727d, which holds the same RTL for them), zs_ra_hiz_narrow of qm_zs checked only while its valid is high; qm_blend 8 control outputs, 4 min 43 s and 9.3 GB; see `doc/implementation.rst` section 5 | `make gls UNIT=...` |
-| Top-level test on the netlist, reverse_return scene on seed 1 | passes on the whole netlist, all twelve unit netlists and the glue netlist of 85aca9d, no unit in RTL (2,583,354 cells of unit netlists in 102 libraries, 2,583,437 with the glue, 8,665 s of library steps at two at a time, 1 h 14 min of wall time, none above 1.44 GB, top build 1 min 11 s, run 2 min 17 s, 4,654 clocks); see `doc/implementation.rst` section 5.2 | `make gls-top` |
+| Gate-level reset check, every control output known after reset | passes on all twelve units on netlists of the current RTL (85aca9d; qm_setup, qm_raster, qm_zs, qm_resolve and qm_blend synthesized from 5be727d, which holds the same RTL for them), zs_ra_hiz_narrow of qm_zs checked only while its valid is high; qm_blend 8 control outputs, 4 min 43 s and 9.3 GB; see the Implementation, section 5 | `make gls UNIT=...` |
+| Top-level test on the netlist, reverse_return scene on seed 1 | passes on the whole netlist, all twelve unit netlists and the glue netlist of 85aca9d, no unit in RTL (2,583,354 cells of unit netlists in 102 libraries, 2,583,437 with the glue, 8,665 s of library steps at two at a time, 1 h 14 min of wall time, none above 1.44 GB, top build 1 min 11 s, run 2 min 17 s, 4,654 clocks); see the Implementation, section 5.2 | `make gls-top` |
 | Time of `make ci` on two cores | 42 min 22 s for `make ci` (42 min 28 s for `.ci/run`) on commit 21a77af, every stage passing, 5,144 CPU s: test 0 to 1,069 s, mutants 1,069 to 2,116 s, top-quick 0 to 2,521 s, coverage check 2,521 to 2,542 s. The layout queue was stopped during the run and nothing else ran on the machine | `.ci/run` on a clean clone with an empty HOME, pinned with `taskset -c 0,1` |
 
 ## Known issues
@@ -193,12 +193,12 @@ weakness found by a test or by reading. The failing tests are also listed in
   on the same sources, so it can be stopped and started again (`make
   top-full-table` prints every run). On the simulator sources of ce56e31 it
   was stopped with 211 of its 307 runs ended, 208 passed and 3 failed as
-  listed known failures (`doc/verification.rst` section 6.5). On the
+  listed known failures (Verification Plan, section 6.5). On the
   current RTL only the runs named in the rows above were made, one by one
   with `build/top2/sim`.
 - Abort with writes outstanding: an instance makes no AR or AW handshake
   from the first cycle in which its bundle shows the abort until its next
-  job start (interface section 11.3). An address already presented is held
+  job start (Interface Specification, section 11.3). An address already presented is held
   until its handshake, so the bundle shows the abort at least one cycle
   after it drops `active`, and later while such an address waits. The
   other instances stop at their barriers in those cycles, because a member
@@ -208,7 +208,7 @@ weakness found by a test or by reading. The failing tests are also listed in
   of later tiles, because qm_resolve served its store kinds by fixed
   priority. Since commit 38ed52c a tile's stores are passed only by those
   of the next tile, and samples and D24S8 take turns behind the resolved
-  rows (interface section 4.3). `store_fair` passes on seeds 1 to 3 with
+  rows (Interface Specification, section 4.3). `store_fair` passes on seeds 1 to 3 with
   a lag of one tile and D24S8 waits of 1,030 to 1,785 cycles at the port,
   where seeds 1 and 3 failed before, and so does the random scene of
   1,500 triangles on one instance with `+stores=all +bdelay=360`, which
@@ -232,12 +232,12 @@ weakness found by a test or by reading. The failing tests are also listed in
   tile loads, and `abort_writes` with writes outstanding (verification
   plan, sections 6.8 and 6.10). Neither has shown a tile store after abort
   done.
-- The cover point `stop_joint` of the verification plan is not reached by
+- The cover point `stop_joint` of the Verification Plan is not reached by
   the CI runs and is listed: only partial_sync, in top-full, raises stop on
   every instance in one cycle. `entry_straddle` is reached by the seed 1
   scenes and no run requires it.
 - A start under the tag of an aborted job that some instances never
-  joined is refused with ERR.TAG (interface section 9.5), on every instance
+  joined is refused with ERR.TAG (Interface Specification, section 9.5), on every instance
   of the job, because any owe bit under the tag refuses it. `abort_late`, `abort_stop` and `abort_start` with
   `when=shown` now expect their late starts to be refused. The start and
   abort model (`dv/murphi/qm_start_abort.m`) runs three instances and two
@@ -275,12 +275,12 @@ weakness found by a test or by reading. The failing tests are also listed in
 
 ## Documents
 
-| Document | Contents |
-|---|---|
-| `doc/interface.rst` | ports, beats, memory formats, numeric definitions, sideband, errors, registers |
-| `doc/design.rst` | internal conventions, streams, phase sequence |
-| `doc/units/*.rst` | one design description per unit |
-| `doc/design_review.rst` | review findings, fixes and covering tests |
-| `doc/protocol_model.rst` | the sideband protocol model and its findings |
-| `doc/verification.rst` | test plan, tiers and results |
-| `doc/implementation.rst` | synthesis and layout flow, constraints and results |
+| File | Title | Contents |
+|---|---|---|
+| `doc/interface.rst` | Interface Specification | ports, beats, memory formats, numeric definitions, sideband, errors, registers |
+| `doc/design.rst` | Design Description | internal conventions, streams, phase sequence |
+| `doc/units/*.rst` | one description per unit | unit design, ports and results |
+| `doc/design_review.rst` | Design Review Record | review findings, fixes and covering tests |
+| `doc/protocol_model.rst` | Sideband Protocol Model | the sideband and start/abort models and their findings |
+| `doc/verification.rst` | Verification Plan | test plan, tiers and results |
+| `doc/implementation.rst` | Implementation | synthesis and layout flow, constraints and results |
