@@ -257,24 +257,22 @@ BC     RVT, FF           0.77 V       25 C          hold
 The macros have one typical Liberty view, which is read at both corners.
 Their timing is therefore the same at WC and BC.
 
-Arrays larger than 4,096 bits sit behind ``qm_ram_1r1w`` and ``qm_ram_sp``.
-With ``QM_ASAP7_MACROS`` defined, the wrappers tile each array with the
-platform macros listed below. Unused bits of the last column are tied to
-zero.
+Arrays larger than 4,096 bits sit behind ``qm_ram_1r1w``. With
+``QM_ASAP7_MACROS`` defined, the wrapper tiles each array with the platform
+macros listed below. Unused bits of the last column are tied to zero.
 
 ===================== ============ ============= =============================
 Macro                 Ports        Size (um)     Used by
 ===================== ============ ============= =============================
 fakeregfile_128x64    1R1W, mask   8.36 x 33.6   ``qm_ram_1r1w``, depth > 64
 fakeregfile_64x64     1R1W, mask   8.36 x 28.0   ``qm_ram_1r1w``, depth <= 64
-fakeram_256x64        1RW          16.72 x 42.0  ``qm_ram_sp``
 ===================== ============ ============= =============================
 
 The flow keeps a halo of 2 um around each macro, and the final GDS may leave
 the macro cells empty. The platform's own Verilog for these macros has the
 wrong ports, so ``dv/models`` holds models written from the Liberty and LEF
 pin lists. The register files write the bits whose mask bit is 1. Both
-kinds return the old word on a read of the address written in the same cycle
+sizes return the old word on a read of the address written in the same cycle
 and hold their output while no read is enabled, as the behavioural arrays in
 the wrappers do. An unknown enable or address writes X over the whole array.
 

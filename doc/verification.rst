@@ -2652,9 +2652,8 @@ statements of its own and is counted in zs. The modules added since the last
 report (qm_list_line, qm_zs_pend_ctx, qm_resolve_filter_row,
 qm_setup_edge_mac and qm_ts_lists) are all counted and fully reached.
 
-``rtl/qm.f`` lists qm_ram_sp, but no module instantiates it, so it carries no
-point and is excluded as a whole. Four case items are excluded, because no
-input can select them. They are listed below.
+Four case items are excluded, because no input can select them. They are
+listed below.
 
 ================================== ======= ===============================================
 File                               Line    Reason

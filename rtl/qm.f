@@ -2,7 +2,6 @@ rtl/common/qm_rst_sync.v
 rtl/common/qm_skid.v
 rtl/common/qm_fifo_clr.v
 rtl/common/qm_ram_1r1w.v
-rtl/common/qm_ram_sp.v
 rtl/common/qm_csa_sum9.v
 -f rtl/prim_in/qm_prim_in.f
 -f rtl/prim_wr/qm_prim_wr.f

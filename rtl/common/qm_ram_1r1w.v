@@ -68,11 +68,12 @@ module qm_ram_1r1w #(
     if (rd_en) rd_addr_q <= rd_addr;
   end
 
-  genvar r, c;
+  genvar r;
+  genvar c;
   generate
     for (r = 0; r < ROWS; r = r + 1) begin : gen_row
-      wire row_wr = wr_en && ((wr_addr / TILE_D) == r);
-      wire row_rd = rd_en && ((rd_addr / TILE_D) == r);
+      wire row_wr = wr_en && ((wr_addr >> TILE_AW) == r);
+      wire row_rd = rd_en && ((rd_addr >> TILE_AW) == r);
       for (c = 0; c < COLS; c = c + 1) begin : gen_col
         if (TILE_D == 64) begin : gen_64
           fakeregfile_64x64 u_macro (
@@ -103,7 +104,7 @@ module qm_ram_1r1w #(
     end
   endgenerate
 
-  assign rd_data = row_data[rd_addr_q/TILE_D][WIDTH-1:0];
+  assign rd_data = row_data[rd_addr_q>>TILE_AW][WIDTH-1:0];
 
 `else
   // ---------------------------------------------------------------------------
