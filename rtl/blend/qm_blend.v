@@ -144,9 +144,11 @@ module qm_blend (
   wire [CW_W-1:0] replay_cw;
 
   // Interlock buffer entries
-  reg [PARK_W-1:0] park_head_q, park_tail_q;
+  reg [PARK_W-1:0] park_head_q;
+  reg [PARK_W-1:0] park_tail_q;
   reg [PARK_W:0] park_count_q;
-  reg [PARK_DEPTH-1:0] park_valid_q, park_late_ok_q;
+  reg [PARK_DEPTH-1:0] park_valid_q;
+  reg [PARK_DEPTH-1:0] park_late_ok_q;
   reg [CW_W-1:0] park_cw_q[0:PARK_DEPTH-1];
   reg [QM_COLOR_W*4-1:0] park_color_q[0:PARK_DEPTH-1];
   reg [PIX_MASK_W-1:0] park_discard_q[0:PARK_DEPTH-1];
@@ -174,11 +176,27 @@ module qm_blend (
   // ---------------------------------------------------------------------------
   // Pipeline control
   // ---------------------------------------------------------------------------
-  reg [CW_W-1:0] cw_s1, cw_s2, cw_s3, cw_s4, cw_s5, cw_s6, cw_s7, cw_s8, cw_s9, cw_s10;
-  reg [  PIX_MASK_W-1:0] discard_s1;
+  reg [CW_W-1:0] cw_s1;
+  reg [CW_W-1:0] cw_s2;
+  reg [CW_W-1:0] cw_s3;
+  reg [CW_W-1:0] cw_s4;
+  reg [CW_W-1:0] cw_s5;
+  reg [CW_W-1:0] cw_s6;
+  reg [CW_W-1:0] cw_s7;
+  reg [CW_W-1:0] cw_s8;
+  reg [CW_W-1:0] cw_s9;
+  reg [CW_W-1:0] cw_s10;
+  reg [PIX_MASK_W-1:0] discard_s1;
   reg [QM_COLOR_W*4-1:0] color_s1;
-  reg [  QM_STATE_W-1:0] state_s1;
-  reg [ST_CTL_W-1:0] st_s2, st_s3, st_s4, st_s5, st_s6, st_s7, st_s8, st_s9;
+  reg [QM_STATE_W-1:0] state_s1;
+  reg [ST_CTL_W-1:0] st_s2;
+  reg [ST_CTL_W-1:0] st_s3;
+  reg [ST_CTL_W-1:0] st_s4;
+  reg [ST_CTL_W-1:0] st_s5;
+  reg [ST_CTL_W-1:0] st_s6;
+  reg [ST_CTL_W-1:0] st_s7;
+  reg [ST_CTL_W-1:0] st_s8;
+  reg [ST_CTL_W-1:0] st_s9;
   reg cleared_s2;
   reg discard_err_q;
 
@@ -207,13 +225,18 @@ module qm_blend (
 
   // Samples kept by the late test and the shader
   wire [QM_QUAD_MASK_W-1:0] discard_exp_s3;
-  reg replay_s1, replay_s2, replay_s3;
-  reg [QM_QUAD_MASK_W-1:0] replay_late_s1, replay_late_s2, replay_late_s3;
+  reg replay_s1;
+  reg replay_s2;
+  reg replay_s3;
+  reg [QM_QUAD_MASK_W-1:0] replay_late_s1;
+  reg [QM_QUAD_MASK_W-1:0] replay_late_s2;
+  reg [QM_QUAD_MASK_W-1:0] replay_late_s3;
   wire [QM_QUAD_MASK_W-1:0] late_pass_s3 = replay_s3 ? replay_late_s3 :
       zs_bl_late_valid ? zs_bl_late_pass : {QM_QUAD_MASK_W{1'b0}};
   wire [QM_QUAD_MASK_W-1:0] write_mask_s3 = cw_s3[CW_MASK_LSB+:QM_QUAD_MASK_W] & late_pass_s3 &
       ~discard_exp_s3;
-  reg [PIX_MASK_W-1:0] discard_s2, discard_s3;
+  reg [PIX_MASK_W-1:0] discard_s2;
+  reg [PIX_MASK_W-1:0] discard_s3;
 
   genvar g;
   generate

@@ -458,8 +458,21 @@ module qm_blend_f16 (
   // ---------------------------------------------------------------------------
   // Pipeline registers
   // ---------------------------------------------------------------------------
-  reg [63:0] src_s2, src_s3, src_s4, src_s5, src_s6, src_s7, src_s8, src_s9;
-  reg [63:0] dst_s3, dst_s4, dst_s5, dst_s6, dst_s7, dst_s8, dst_s9;
+  reg [63:0] src_s2;
+  reg [63:0] src_s3;
+  reg [63:0] src_s4;
+  reg [63:0] src_s5;
+  reg [63:0] src_s6;
+  reg [63:0] src_s7;
+  reg [63:0] src_s8;
+  reg [63:0] src_s9;
+  reg [63:0] dst_s3;
+  reg [63:0] dst_s4;
+  reg [63:0] dst_s5;
+  reg [63:0] dst_s6;
+  reg [63:0] dst_s7;
+  reg [63:0] dst_s8;
+  reg [63:0] dst_s9;
   reg [31:0] s32_s2[0:3];
   reg [31:0] c32_s2[0:3];
   reg [63:0] const_s2;
@@ -481,7 +494,8 @@ module qm_blend_f16 (
   reg [31:0] ps_s6[0:3];
   reg [31:0] pd_s6[0:3];
   reg [3:0] swap_s6;
-  reg [3:0] ps_sign_s6, pd_sign_s6;
+  reg [3:0] ps_sign_s6;
+  reg [3:0] pd_sign_s6;
   reg [BL_ALIGN_W-1:0] align_s7[0:3];
   reg [BL_ANORM_W-1:0] norm_s8[0:3];
   reg [31:0] r32_s9[0:3];

@@ -144,8 +144,12 @@ module qm_blend_u8 (
   reg [2:0] op_s5[0:3];
   reg [2:0] op_s6[0:3];
   reg [2:0] op_s7[0:3];
-  reg [3:0] wmask_s5, wmask_s6, wmask_s7;
-  reg blend_en_s5, blend_en_s6, blend_en_s7;
+  reg [3:0] wmask_s5;
+  reg [3:0] wmask_s6;
+  reg [3:0] wmask_s7;
+  reg blend_en_s5;
+  reg blend_en_s6;
+  reg blend_en_s7;
 
 
   // ---------------------------------------------------------------------------
