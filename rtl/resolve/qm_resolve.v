@@ -170,7 +170,8 @@ module qm_resolve (
   // ---------------------------------------------------------------------------
   // Preparation
   // ---------------------------------------------------------------------------
-  wire prep_zcmd_valid, prep_zcmd_ready;
+  wire prep_zcmd_valid;
+  wire prep_zcmd_ready;
   wire [1:0] prep_zcmd_op;
   wire [QM_CTX_W-1:0] prep_zcmd_ctx;
   wire [QM_STAMP_W-1:0] prep_zcmd_stamp;
@@ -232,7 +233,8 @@ module qm_resolve (
   // ---------------------------------------------------------------------------
   // Stores
   // ---------------------------------------------------------------------------
-  wire store_zcmd_valid, store_zcmd_ready;
+  wire store_zcmd_valid;
+  wire store_zcmd_ready;
   wire [QM_CTX_W-1:0] store_zcmd_ctx;
   wire [QM_STAMP_W-1:0] store_zcmd_stamp;
   wire store_idle;

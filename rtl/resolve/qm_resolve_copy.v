@@ -116,11 +116,14 @@ module qm_resolve_copy (
   // Tiles from the resolve engine
   // ---------------------------------------------------------------------------
   // A tile enters the sample queue, the D24S8 queue or both in one cycle
-  wire samp_tile_room, zs_tile_room;
-  wire samp_tile_valid, zs_tile_valid;
-  reg samp_tile_pop, zs_tile_pop;
+  wire samp_tile_room;
+  wire zs_tile_room;
+  wire samp_tile_valid;
+  wire zs_tile_valid;
+  reg samp_tile_pop;
+  reg zs_tile_pop;
   wire [SAMP_TILE_W-1:0] samp_tile_data;
-  wire [  ZS_TILE_W-1:0] zs_tile_data;
+  wire [ZS_TILE_W-1:0] zs_tile_data;
 
   assign hand_ready = (!hand_samp || samp_tile_room) && (!hand_zs || zs_tile_room);
 
@@ -292,7 +295,8 @@ module qm_resolve_copy (
   reg [QM_DATA_W-1:0] samp_beat_q;
   reg [9:0] samp_elem_q;
 
-  genvar g, h;
+  genvar g;
+  genvar h;
   generate
     for (h = 0; h < 2; h = h + 1) begin : gen_samp
       assign samp16[h] = bl_rs_rd_data[512*s_row+256*h+:QM_DATA_W];
@@ -319,7 +323,8 @@ module qm_resolve_copy (
   // ---------------------------------------------------------------------------
   // D24S8 reads, one stamp buffered
   // ---------------------------------------------------------------------------
-  reg [6:0] zsent_q, zdata_q;
+  reg [6:0] zsent_q;
+  reg [6:0] zdata_q;
   reg zbuf_full_q;
   reg [QM_ZS_STAMP_W-1:0] zbuf_q;
   reg [QM_STAMP_W-1:0] zstamp_q;

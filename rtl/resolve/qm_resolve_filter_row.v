@@ -81,29 +81,46 @@ module qm_resolve_filter_row (
   // added with the pair sums to keep the negation off the input path.
   reg [FIX_W-1:0] fix_s2[0:LANES16*4-1];
   reg [LANES16*4-1:0] neg_s2;
-  reg [LANES16-1:0] nan_s2, pinf_s2, ninf_s2, negz_s2;
+  reg [LANES16-1:0] nan_s2;
+  reg [LANES16-1:0] pinf_s2;
+  reg [LANES16-1:0] ninf_s2;
+  reg [LANES16-1:0] negz_s2;
   reg [SUM_W-1:0] pair_s3[0:LANES16*2-1];
-  reg [LANES16-1:0] nan_s3, pinf_s3, ninf_s3, negz_s3;
+  reg [LANES16-1:0] nan_s3;
+  reg [LANES16-1:0] pinf_s3;
+  reg [LANES16-1:0] ninf_s3;
+  reg [LANES16-1:0] negz_s3;
   reg [SUM_W-1:0] sum_s4[0:LANES16-1];
-  reg [LANES16-1:0] nan_s4, pinf_s4, ninf_s4, negz_s4;
+  reg [LANES16-1:0] nan_s4;
+  reg [LANES16-1:0] pinf_s4;
+  reg [LANES16-1:0] ninf_s4;
+  reg [LANES16-1:0] negz_s4;
   reg [SUM_W-1:0] mag_s5[0:LANES16-1];
   reg [SUM_W-1:0] mag_s6[0:LANES16-1];
   reg [5:0] msb_s6[0:LANES16-1];
   reg [15:0] value_s5[0:LANES16-1];
   reg [15:0] value_s6[0:LANES16-1];
-  reg [LANES16-1:0] sign_s5, sign_s6, special_s5, special_s6;
+  reg [LANES16-1:0] sign_s5;
+  reg [LANES16-1:0] sign_s6;
+  reg [LANES16-1:0] special_s5;
+  reg [LANES16-1:0] special_s6;
   reg [15:0] res16_s7[0:LANES16-1];
 
   // ---------------------------------------------------------------------------
   // RGBA8 lanes, lane 4 (2 h + p) + ch for word half h
   // ---------------------------------------------------------------------------
-  reg [ 9:0] sum8_s2 [ 0:LANES8-1];
-  reg [ 7:0] res8_s3 [ 0:LANES8-1];
-  reg [ 7:0] res8_s4 [ 0:LANES8-1];
-  reg [ 7:0] res8_s5 [ 0:LANES8-1];
-  reg [ 7:0] res8_s6 [ 0:LANES8-1];
-  reg [ 7:0] res8_s7 [ 0:LANES8-1];
-  reg fmt16_s2, fmt16_s3, fmt16_s4, fmt16_s5, fmt16_s6, fmt16_s7;
+  reg [9:0] sum8_s2[0:LANES8-1];
+  reg [7:0] res8_s3[0:LANES8-1];
+  reg [7:0] res8_s4[0:LANES8-1];
+  reg [7:0] res8_s5[0:LANES8-1];
+  reg [7:0] res8_s6[0:LANES8-1];
+  reg [7:0] res8_s7[0:LANES8-1];
+  reg fmt16_s2;
+  reg fmt16_s3;
+  reg fmt16_s4;
+  reg fmt16_s5;
+  reg fmt16_s6;
+  reg fmt16_s7;
 
 
   function automatic [15:0] sample16;
@@ -125,7 +142,8 @@ module qm_resolve_filter_row (
   endfunction
 
   always @(posedge clk) begin : step1
-    integer lane, k;
+    integer lane;
+    integer k;
     fmt16_s2 <= fmt16;
     fmt16_s3 <= fmt16_s2;
     fmt16_s4 <= fmt16_s3;

@@ -152,12 +152,17 @@ module qm_resolve_store (
   reg [2:0] t_state_q;
   reg [QM_CTX_W-1:0] t_ctx_q;
   reg [QM_CSLOT_W-1:0] t_slot_q;
-  reg [QM_TCOORD_W-1:0] t_tx_q, t_ty_q;
-  reg t_samp_q, t_zs_q, t_resolve_q, t_freed_q;
-  reg [         39:0] t_row_off_q;  // 32 ty pitch
+  reg [QM_TCOORD_W-1:0] t_tx_q;
+  reg [QM_TCOORD_W-1:0] t_ty_q;
+  reg t_samp_q;
+  reg t_zs_q;
+  reg t_resolve_q;
+  reg t_freed_q;
+  reg [39:0] t_row_off_q;  // 32 ty pitch
   reg [QM_ADDR_W-1:0] t_col_q;  // color_addr + tile column
   reg [QM_ADDR_W-1:0] t_color_base_q;
-  reg [5:0] t_vw_q, t_vh_q;
+  reg [5:0] t_vw_q;
+  reg [5:0] t_vh_q;
   reg [7:0] index_q;  // slot read index
   reg slot_free_valid;
   reg [QM_CSLOT_W-1:0] slot_free_cslot;
@@ -259,10 +264,18 @@ module qm_resolve_store (
   wire copy_rd_grant;
   wire [QM_CSLOT_W-1:0] copy_rd_cslot;
   wire [RS_WADDR_W-1:0] copy_rd_addr;
-  wire samp_valid, samp_pop, samp_first, samp_last, samp_tile_last;
+  wire samp_valid;
+  wire samp_pop;
+  wire samp_first;
+  wire samp_last;
+  wire samp_tile_last;
   wire [QM_ADDR_W-1:0] samp_addr;
   wire [QM_DATA_W-1:0] samp_data;
-  wire zs_valid, zs_pop, zs_first, zs_last, zs_tile_last;
+  wire zs_valid;
+  wire zs_pop;
+  wire zs_first;
+  wire zs_last;
+  wire zs_tile_last;
   wire [QM_ADDR_W-1:0] zs_addr;
   wire [QM_DATA_W-1:0] zs_data;
   wire ctx_done;
@@ -322,8 +335,10 @@ module qm_resolve_store (
   // The resolve engine takes the next tile only when every copy still owed
   // belongs to the tile it has just handed off. Its resolved rows can then
   // pass the copies of one earlier tile but never those of two.
-  reg [1:0] samp_owed_q, zs_owed_q;
-  reg prev_samp_q, prev_zs_q;
+  reg [1:0] samp_owed_q;
+  reg [1:0] zs_owed_q;
+  reg prev_samp_q;
+  reg prev_zs_q;
   wire samp_tile_done = samp_pop && samp_tile_last;
   wire zs_tile_done = zs_pop && zs_tile_last;
   wire samp_handed = hand_go && t_samp_q;
@@ -387,7 +402,8 @@ module qm_resolve_store (
   // ---------------------------------------------------------------------------
   // Slot reads, resolve first
   // ---------------------------------------------------------------------------
-  wire [CNT_W-1:0] row0_count, row1_count;
+  wire [CNT_W-1:0] row0_count;
+  wire [CNT_W-1:0] row1_count;
   reg [CNT_W-1:0] inflight_q;
   wire [CNT_W:0] row0_room = {1'b0, row0_count} + {1'b0, inflight_q};
   wire [CNT_W:0] row1_room = {1'b0, row1_count} + {1'b0, inflight_q};
@@ -417,7 +433,8 @@ module qm_resolve_store (
   // ---------------------------------------------------------------------------
   // Box filter and row beats
   // ---------------------------------------------------------------------------
-  wire [RS_HALF_BEAT_W-1:0] row0_s7, row1_s7;
+  wire [RS_HALF_BEAT_W-1:0] row0_s7;
+  wire [RS_HALF_BEAT_W-1:0] row1_s7;
 
   qm_resolve_filter u_filter (
       .clk    (clk),
@@ -434,11 +451,13 @@ module qm_resolve_store (
   wire out_row_end = out_odd && (out_beat == (fmt16 ? 3'd7 : 3'd3));
   wire out_first = rv_q[RD_LAT] && (out_index == 8'd0);
 
-  reg [QM_ADDR_W-1:0] row0_addr_q, row1_addr_q;
+  reg [QM_ADDR_W-1:0] row0_addr_q;
+  reg [QM_ADDR_W-1:0] row1_addr_q;
   reg [3:0] p_beats_q;  // kept beats per row
   reg [8:0] p_bytes_q;  // kept bytes per row
   reg [5:0] p_rows_q;
-  reg [RS_HALF_BEAT_W-1:0] hold0_q, hold1_q;
+  reg [RS_HALF_BEAT_W-1:0] hold0_q;
+  reg [RS_HALF_BEAT_W-1:0] hold1_q;
 
   wire [8:0] tile_bytes = fmt16 ? {t_vw_q, 3'd0} : {1'b0, t_vw_q, 2'd0};
   wire [5:0] out_row0 = {1'b0, out_qy, 1'b0};
@@ -503,10 +522,13 @@ module qm_resolve_store (
   // ---------------------------------------------------------------------------
   // Row queues and merge
   // ---------------------------------------------------------------------------
-  wire row0_valid, row1_valid;
-  wire [ROW_W-1:0] row0_head, row1_head;
+  wire row0_valid;
+  wire row1_valid;
+  wire [ROW_W-1:0] row0_head;
+  wire [ROW_W-1:0] row1_head;
   reg merge_row_q;
-  wire wq_in_ready, awq_in_ready;
+  wire wq_in_ready;
+  wire awq_in_ready;
   wire [ROW_W-1:0] head = merge_row_q ? row1_head : row0_head;
   wire head_valid = merge_row_q ? row1_valid : row0_valid;
   wire head_first = head[ROW_W-3];
@@ -645,7 +667,8 @@ module qm_resolve_store (
     end
   end
 
-  wire awq_valid, wq_valid;
+  wire awq_valid;
+  wire wq_valid;
   wire [AW_W-1:0] awq_head;
   wire [W_W-1:0] wq_head;
   reg [AHEAD_W-1:0] aw_ahead_q;
