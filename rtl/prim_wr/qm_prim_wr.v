@@ -189,7 +189,8 @@ module qm_prim_wr (
   wire [    IDX_W-1:0] c_mq_idx                       [0:2];
   wire                 prev_live = d_fire && d_is_tri;
 
-  genvar gi, gj;
+  genvar gi;
+  genvar gj;
   generate
     for (gj = 0; gj < MAX_VERTS; gj = gj + 1) begin : gen_live
       wire [2:0] hit = {
