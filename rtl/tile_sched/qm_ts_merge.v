@@ -70,12 +70,13 @@ module qm_ts_merge (
   // ---------------------------------------------------------------------------
   // The winner beats every other candidate in pairwise compares, so the choice
   // takes one comparator delay. Equal numbers go to the lower binner.
-  reg         in_tile_q;
-  reg  [27:0] tile_q;
-  wire [ 3:0] mask = tile_q[TS_TL_MSK_LSB+:4];
-  wire [ 3:0] cand = mask & ~head_eol;
-  reg  [ 3:0] win;
-  integer i, j;
+  reg            in_tile_q;
+  reg     [27:0] tile_q;
+  wire    [ 3:0] mask = tile_q[TS_TL_MSK_LSB+:4];
+  wire    [ 3:0] cand = mask & ~head_eol;
+  reg     [ 3:0] win;
+  integer        i;
+  integer        j;
 
   always @(*) begin
     for (i = 0; i < QM_INSTS; i = i + 1) begin
