@@ -181,7 +181,7 @@ module qm_axi_regs_job (
   // Job control
   // ---------------------------------------------------------------------------
   reg [2:0] state_q;
-  reg [39:7] desc_addr_q;
+  reg [QM_ADDR_W-1:QM_BLOCK_LOG2] desc_addr_q;
   reg abort_q;
   reg [1:0] abort_age_q;
   reg abort_done_q;
@@ -191,8 +191,8 @@ module qm_axi_regs_job (
   wire tag_stale;
 
   // Instance count, 1, 2 or 4
-  wire [2:0] wr_insts = pwdata[2:0];
-  wire [QM_JOB_TAG_W-1:0] wr_tag = pwdata[6:3];
+  wire [QM_INSTS_W-1:0] wr_insts = pwdata[QM_DESC_LO_INSTS_LSB+:QM_INSTS_W];
+  wire [QM_JOB_TAG_W-1:0] wr_tag = pwdata[QM_DESC_LO_TAG_LSB+:QM_JOB_TAG_W];
   wire insts_ok = (wr_insts == 3'd1) || (wr_insts == 3'd2) || (wr_insts == 3'd4);
   wire start_free = wr_desc_lo && (state_q == J_IDLE) && !abort_q && insts_ok;
 
@@ -227,8 +227,10 @@ module qm_axi_regs_job (
     end else begin
       units_idle_q <= all_units_idle;
 
-      if (wr_desc_hi) desc_addr_q[39:32] <= pwdata[7:0];
-      if (start_ok) desc_addr_q[31:7] <= pwdata[31:7];
+      if (wr_desc_hi)
+        desc_addr_q[QM_ADDR_W-1:QM_APB_DATA_W] <= pwdata[QM_DESC_HI_ADDR_LSB+:QM_DESC_HI_ADDR_W];
+      if (start_ok)
+        desc_addr_q[QM_APB_DATA_W-1:QM_BLOCK_LOG2] <= pwdata[QM_APB_DATA_W-1:QM_DESC_LO_ADDR_LSB];
 
       if (abort_q && quiet_q) begin
         if (abort_age_q != ABORT_SETTLE[1:0]) abort_age_q <= abort_age_q + 1'b1;
@@ -312,15 +314,15 @@ module qm_axi_regs_job (
   // ---------------------------------------------------------------------------
   // Descriptor and state table fetch
   // ---------------------------------------------------------------------------
-  reg  [39:0] req_addr_q;
-  reg  [ 8:0] req_left_q;
-  reg  [ 8:0] rcv_cnt_q;
-  reg  [ 8:0] st_total_q;
-  reg  [39:0] st_addr_q;
-  reg         st_pend_q;
+  reg [QM_ADDR_W-1:0] req_addr_q;
+  reg [8:0] req_left_q;
+  reg [8:0] rcv_cnt_q;
+  reg [8:0] st_total_q;
+  reg [QM_ADDR_W-1:0] st_addr_q;
+  reg st_pend_q;
 
-  wire [ 2:0] to_boundary = 3'd4 - {1'b0, req_addr_q[6:5]};
-  wire [ 2:0] burst_beats = (req_left_q < {6'd0, to_boundary}) ? req_left_q[2:0] : to_boundary;
+  wire [2:0] to_boundary = 3'd4 - {1'b0, req_addr_q[6:5]};
+  wire [2:0] burst_beats = (req_left_q < {6'd0, to_boundary}) ? req_left_q[2:0] : to_boundary;
 
   assign fetch_ar_valid = ((state_q == J_DESC) || (state_q == J_STATE)) && !st_pend_q &&
       (req_left_q != 9'd0);
@@ -335,8 +337,8 @@ module qm_axi_regs_job (
   assign state_done = (state_q == J_STATE) && !st_pend_q && (rcv_cnt_q == st_total_q);
 
   // State entries, 1 to 256
-  wire [15:0] st_count_raw = fetch_r_data[79:64];
-  wire [ 8:0] st_count = (st_count_raw > 16'd256) ? 9'd256 : st_count_raw[8:0];
+  wire [QM_DESC_ST_COUNT_W-1:0] st_count_raw = fetch_r_data[QM_DESC_ST_COUNT_LSB+:QM_DESC_ST_COUNT_W];
+  wire [QM_STATE_CNT_W-1:0] st_count = (st_count_raw > 16'd256) ? 9'd256 : st_count_raw[QM_STATE_CNT_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,7 +353,9 @@ module qm_axi_regs_job (
       rcv_cnt_q  <= 9'd0;
       st_pend_q  <= 1'b0;
       if (start_ok) begin
-        req_addr_q <= {desc_addr_q[39:32], pwdata[31:7], 7'd0};
+        req_addr_q <= {
+          desc_addr_q[QM_ADDR_W-1:QM_APB_DATA_W], pwdata[QM_APB_DATA_W-1:QM_DESC_LO_ADDR_LSB], 7'd0
+        };
         req_left_q <= DESC_BEATS;
       end
     end else begin
@@ -364,7 +368,7 @@ module qm_axi_regs_job (
 
       // Table request after descriptor
       if (desc_beat && rcv_cnt_q == 9'd2) begin
-        st_addr_q  <= fetch_r_data[39:0];
+        st_addr_q  <= fetch_r_data[QM_DESC_ST_ADDR_LSB+:QM_ADDR_W];
         st_total_q <= st_count;
       end
       if (desc_done) begin
@@ -382,29 +386,29 @@ module qm_axi_regs_job (
   // ---------------------------------------------------------------------------
   // Configuration registers
   // ---------------------------------------------------------------------------
-  reg     [13:0] cfg_width_q;
-  reg     [13:0] cfg_height_q;
-  reg            cfg_format_q;
-  reg     [ 7:0] cfg_flags_q;
-  reg     [ 2:0] cfg_insts_q;
-  reg     [63:0] cfg_clear_color_q;
-  reg     [23:0] cfg_clear_depth_q;
-  reg     [ 7:0] cfg_clear_stencil_q;
-  reg     [31:0] cfg_window_q;
-  reg     [39:0] cfg_color_addr_q;
-  reg     [31:0] cfg_color_pitch_q;
-  reg     [39:0] cfg_samp_addr_q;
-  reg     [39:0] cfg_zs_addr_q;
-  reg     [39:0] cfg_ring_addr_q     [0:QM_INSTS-1];
-  reg     [31:0] cfg_ring_size_q     [0:QM_INSTS-1];
-  reg     [31:0] cfg_list_wm_q       [0:QM_INSTS-1];
-  reg     [39:0] cfg_prim_base_q     [0:QM_INSTS-1];
-  reg     [31:0] cfg_prim_blocks_q   [0:QM_INSTS-1];
-  reg     [31:0] cfg_prim_wm_q       [0:QM_INSTS-1];
-  reg     [39:0] cfg_rec_base_q      [0:QM_INSTS-1];
-  reg     [39:0] cfg_bmp_base_q      [0:QM_INSTS-1];
+  reg     [    QM_PCOORD_W-1:0] cfg_width_q;
+  reg     [    QM_PCOORD_W-1:0] cfg_height_q;
+  reg                           cfg_format_q;
+  reg     [QM_DESC_FLAGS_W-1:0] cfg_flags_q;
+  reg     [     QM_INSTS_W-1:0] cfg_insts_q;
+  reg     [     QM_COLOR_W-1:0] cfg_clear_color_q;
+  reg     [         QM_Z_W-1:0] cfg_clear_depth_q;
+  reg     [         QM_S_W-1:0] cfg_clear_stencil_q;
+  reg     [  QM_CFG_WORD_W-1:0] cfg_window_q;
+  reg     [      QM_ADDR_W-1:0] cfg_color_addr_q;
+  reg     [  QM_CFG_WORD_W-1:0] cfg_color_pitch_q;
+  reg     [      QM_ADDR_W-1:0] cfg_samp_addr_q;
+  reg     [      QM_ADDR_W-1:0] cfg_zs_addr_q;
+  reg     [      QM_ADDR_W-1:0] cfg_ring_addr_q     [0:QM_INSTS-1];
+  reg     [  QM_CFG_WORD_W-1:0] cfg_ring_size_q     [0:QM_INSTS-1];
+  reg     [  QM_CFG_WORD_W-1:0] cfg_list_wm_q       [0:QM_INSTS-1];
+  reg     [      QM_ADDR_W-1:0] cfg_prim_base_q     [0:QM_INSTS-1];
+  reg     [  QM_CFG_WORD_W-1:0] cfg_prim_blocks_q   [0:QM_INSTS-1];
+  reg     [  QM_CFG_WORD_W-1:0] cfg_prim_wm_q       [0:QM_INSTS-1];
+  reg     [      QM_ADDR_W-1:0] cfg_rec_base_q      [0:QM_INSTS-1];
+  reg     [      QM_ADDR_W-1:0] cfg_bmp_base_q      [0:QM_INSTS-1];
 
-  integer        k;
+  integer                       k;
 
   // Descriptor beats: 0 to 2 global fields, 4 + 2 i and 5 + 2 i instance i
   always @(posedge clk or negedge rst_n) begin
@@ -433,33 +437,33 @@ module qm_axi_regs_job (
       end
     end else if (desc_beat) begin
       if (rcv_cnt_q == 9'd0) begin
-        cfg_width_q         <= fetch_r_data[13:0];
-        cfg_height_q        <= fetch_r_data[29:16];
-        cfg_format_q        <= fetch_r_data[32];
-        cfg_flags_q         <= fetch_r_data[47:40];
-        cfg_clear_color_q   <= fetch_r_data[127:64];
-        cfg_clear_depth_q   <= fetch_r_data[151:128];
-        cfg_clear_stencil_q <= fetch_r_data[167:160];
-        cfg_window_q        <= fetch_r_data[223:192];
+        cfg_width_q         <= fetch_r_data[QM_DESC_WIDTH_LSB+:QM_PCOORD_W];
+        cfg_height_q        <= fetch_r_data[QM_DESC_HEIGHT_LSB+:QM_PCOORD_W];
+        cfg_format_q        <= fetch_r_data[QM_DESC_FORMAT_LSB];
+        cfg_flags_q         <= fetch_r_data[QM_DESC_FLAGS_LSB+:QM_DESC_FLAGS_W];
+        cfg_clear_color_q   <= fetch_r_data[QM_DESC_CLEAR_LSB+:QM_COLOR_W];
+        cfg_clear_depth_q   <= fetch_r_data[QM_DESC_ZCLEAR_LSB+:QM_Z_W];
+        cfg_clear_stencil_q <= fetch_r_data[QM_DESC_SCLEAR_LSB+:QM_S_W];
+        cfg_window_q        <= fetch_r_data[QM_DESC_WINDOW_LSB+:QM_CFG_WORD_W];
       end
       if (rcv_cnt_q == 9'd1) begin
-        cfg_color_addr_q  <= fetch_r_data[39:0];
-        cfg_color_pitch_q <= fetch_r_data[95:64];
-        cfg_samp_addr_q   <= fetch_r_data[167:128];
-        cfg_zs_addr_q     <= fetch_r_data[231:192];
+        cfg_color_addr_q  <= fetch_r_data[QM_DESC_COLOR_ADDR_LSB+:QM_ADDR_W];
+        cfg_color_pitch_q <= fetch_r_data[QM_DESC_PITCH_LSB+:QM_CFG_WORD_W];
+        cfg_samp_addr_q   <= fetch_r_data[QM_DESC_SAMP_ADDR_LSB+:QM_ADDR_W];
+        cfg_zs_addr_q     <= fetch_r_data[QM_DESC_ZS_ADDR_LSB+:QM_ADDR_W];
       end
       for (k = 0; k < QM_INSTS; k = k + 1) begin
         if (rcv_cnt_q == {k[7:0], 1'b0} + 9'd4) begin
-          cfg_ring_addr_q[k]   <= fetch_r_data[39:0];
-          cfg_ring_size_q[k]   <= fetch_r_data[95:64];
-          cfg_list_wm_q[k]     <= fetch_r_data[127:96];
-          cfg_prim_base_q[k]   <= fetch_r_data[167:128];
-          cfg_prim_blocks_q[k] <= fetch_r_data[223:192];
-          cfg_prim_wm_q[k]     <= fetch_r_data[255:224];
+          cfg_ring_addr_q[k]   <= fetch_r_data[QM_DESC_RING_ADDR_LSB+:QM_ADDR_W];
+          cfg_ring_size_q[k]   <= fetch_r_data[QM_DESC_RING_SIZE_LSB+:QM_CFG_WORD_W];
+          cfg_list_wm_q[k]     <= fetch_r_data[QM_DESC_LIST_WM_LSB+:QM_CFG_WORD_W];
+          cfg_prim_base_q[k]   <= fetch_r_data[QM_DESC_PRIM_BASE_LSB+:QM_ADDR_W];
+          cfg_prim_blocks_q[k] <= fetch_r_data[QM_DESC_PRIM_BLOCKS_LSB+:QM_CFG_WORD_W];
+          cfg_prim_wm_q[k]     <= fetch_r_data[QM_DESC_PRIM_WM_LSB+:QM_CFG_WORD_W];
         end
         if (rcv_cnt_q == {k[7:0], 1'b0} + 9'd5) begin
-          cfg_rec_base_q[k] <= fetch_r_data[39:0];
-          cfg_bmp_base_q[k] <= fetch_r_data[103:64];
+          cfg_rec_base_q[k] <= fetch_r_data[QM_DESC_REC_BASE_LSB+:QM_ADDR_W];
+          cfg_bmp_base_q[k] <= fetch_r_data[QM_DESC_BMP_BASE_LSB+:QM_ADDR_W];
         end
       end
     end
@@ -473,7 +477,7 @@ module qm_axi_regs_job (
     end else begin
       if (start_ok) cfg_insts_q <= wr_insts;
       insts_refused_q <= desc_beat && (rcv_cnt_q == 9'd0) && !abort_q &&
-          (fetch_r_data[50:48] != cfg_insts_q);
+          (fetch_r_data[QM_DESC_INSTS_LSB+:QM_INSTS_W] != cfg_insts_q);
     end
   end
 
@@ -515,16 +519,16 @@ module qm_axi_regs_job (
   // instance. Once the job has ended, the noted members are shown as owe bits
   // until the next start, so a member started under the same tag after the
   // abort has ended is refused.
-  reg  [QM_INSTS-1:0] pend_q;
-  reg  [QM_INSTS-1:0] start_seen_q;
-  reg  [QM_INSTS-1:0] start_on;
-  reg  [QM_INSTS-1:0] wr_on;
-  reg  [QM_INSTS-1:0] tag_same;
-  reg  [QM_INSTS-1:0] owe_wr_tag;
-  reg  [         3:0] tag_q;
-  reg                 start_remote_q;
+  reg  [    QM_INSTS-1:0] pend_q;
+  reg  [    QM_INSTS-1:0] start_seen_q;
+  reg  [    QM_INSTS-1:0] start_on;
+  reg  [    QM_INSTS-1:0] wr_on;
+  reg  [    QM_INSTS-1:0] tag_same;
+  reg  [    QM_INSTS-1:0] owe_wr_tag;
+  reg  [QM_JOB_TAG_W-1:0] tag_q;
+  reg                     start_remote_q;
 
-  wire [QM_INSTS-1:0] self_bit = {{(QM_INSTS - 1) {1'b0}}, 1'b1} << strap_inst;
+  wire [    QM_INSTS-1:0] self_bit = {{(QM_INSTS - 1) {1'b0}}, 1'b1} << strap_inst;
 
   always @(*) begin
     for (k = 0; k < QM_INSTS; k = k + 1) begin
@@ -548,7 +552,7 @@ module qm_axi_regs_job (
       tag_q  <= 4'd0;
     end else if (start_ok) begin
       pend_q <= wr_on & ~self_bit;
-      tag_q  <= pwdata[6:3];
+      tag_q  <= pwdata[QM_DESC_LO_TAG_LSB+:QM_JOB_TAG_W];
     end else if (later_job) begin
       pend_q <= {QM_INSTS{1'b0}};
     end else begin
@@ -585,10 +589,10 @@ module qm_axi_regs_job (
   // ---------------------------------------------------------------------------
   // State broadcast and job start
   // ---------------------------------------------------------------------------
-  reg         st_valid_q;
-  reg [  7:0] st_index_q;
-  reg [255:0] st_data_q;
-  reg         job_start_q;
+  reg                  st_valid_q;
+  reg [QM_STATE_W-1:0] st_index_q;
+  reg [  QM_STE_W-1:0] st_data_q;
+  reg                  job_start_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -602,7 +606,7 @@ module qm_axi_regs_job (
 
   always @(posedge clk) begin
     if (st_beat) begin
-      st_index_q <= rcv_cnt_q[7:0];
+      st_index_q <= rcv_cnt_q[QM_STATE_W-1:0];
       st_data_q  <= fetch_r_data;
     end
   end

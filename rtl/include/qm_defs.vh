@@ -293,6 +293,48 @@ localparam integer QM_FMT_RGBA16F    = 1;
 localparam integer QM_RGBA8_W        = 32;           // one RGBA8 sample
 
 // -----------------------------------------------------------------------------
+// Job descriptor: DESC_LO and DESC_HI, then 256-bit descriptor beats
+// -----------------------------------------------------------------------------
+localparam integer QM_DESC_LO_INSTS_LSB    = 0;
+localparam integer QM_DESC_LO_TAG_LSB      = 3;    // QM_JOB_TAG_W bits
+localparam integer QM_DESC_LO_ADDR_LSB     = 7;    // address bits 31:7
+localparam integer QM_DESC_HI_ADDR_LSB     = 0;    // address bits 39:32
+localparam integer QM_DESC_HI_ADDR_W       = 8;
+
+// Beat 0
+localparam integer QM_DESC_WIDTH_LSB       = 0;    // QM_PCOORD_W bits
+localparam integer QM_DESC_HEIGHT_LSB      = 16;
+localparam integer QM_DESC_FORMAT_LSB      = 32;   // QM_FMT_*
+localparam integer QM_DESC_FLAGS_LSB       = 40;
+localparam integer QM_DESC_FLAGS_W         = 8;
+localparam integer QM_DESC_INSTS_LSB       = 48;   // QM_INSTS_W bits
+localparam integer QM_DESC_CLEAR_LSB       = 64;   // QM_COLOR_W bits
+localparam integer QM_DESC_ZCLEAR_LSB      = 128;  // QM_Z_W bits
+localparam integer QM_DESC_SCLEAR_LSB      = 160;  // QM_S_W bits
+localparam integer QM_DESC_WINDOW_LSB      = 192;
+
+// Beat 1
+localparam integer QM_DESC_COLOR_ADDR_LSB  = 0;
+localparam integer QM_DESC_PITCH_LSB       = 64;
+localparam integer QM_DESC_SAMP_ADDR_LSB   = 128;
+localparam integer QM_DESC_ZS_ADDR_LSB     = 192;
+
+// Beat 2
+localparam integer QM_DESC_ST_ADDR_LSB     = 0;
+localparam integer QM_DESC_ST_COUNT_LSB    = 64;
+localparam integer QM_DESC_ST_COUNT_W      = 16;
+
+// Beats 4 + 2i and 5 + 2i of instance i
+localparam integer QM_DESC_RING_ADDR_LSB   = 0;
+localparam integer QM_DESC_RING_SIZE_LSB   = 64;
+localparam integer QM_DESC_LIST_WM_LSB     = 96;
+localparam integer QM_DESC_PRIM_BASE_LSB   = 128;
+localparam integer QM_DESC_PRIM_BLOCKS_LSB = 192;
+localparam integer QM_DESC_PRIM_WM_LSB     = 224;
+localparam integer QM_DESC_REC_BASE_LSB    = 0;
+localparam integer QM_DESC_BMP_BASE_LSB    = 64;
+
+// -----------------------------------------------------------------------------
 // State table entry (32 bytes in memory, broadcast as one 256-bit word)
 // -----------------------------------------------------------------------------
 localparam integer QM_STE_W          = 256;
