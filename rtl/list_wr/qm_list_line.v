@@ -62,17 +62,17 @@ module qm_list_line #(
   // ---------------------------------------------------------------------------
   // s6: line write and capture
   // ---------------------------------------------------------------------------
-  reg               write_q;
-  reg               capture_q;
-  reg               s6_job_q;
-  reg               s7_job_q;
-  reg [ LINE_W-1:0] line_q;
-  reg [       79:0] entry_q;
-  reg [        3:0] entry_len_q;
-  reg [        6:0] pos_q;
-  reg [ META_W-1:0] s6_meta_q;
-  reg [ META_W-1:0] s7_meta_q;
-  reg [JOB_C_W-1:0] job_count_q;
+  reg                         write_q;
+  reg                         capture_q;
+  reg                         s6_job_q;
+  reg                         s7_job_q;
+  reg [           LINE_W-1:0] line_q;
+  reg [    QM_LW_ENTRY_W-1:0] entry_q;
+  reg [QM_LW_ENTRY_LEN_W-1:0] entry_len_q;
+  reg [      QM_LW_OFF_W-1:0] pos_q;
+  reg [           META_W-1:0] s6_meta_q;
+  reg [           META_W-1:0] s7_meta_q;
+  reg [          JOB_C_W-1:0] job_count_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,7 +97,7 @@ module qm_list_line #(
     s7_meta_q   <= s6_meta_q;
   end
 
-  wire [LINE_BYTES*8-1:0] line_wdata = {{(LINE_BYTES * 8 - 80) {1'b0}}, entry_q} << {pos_q, 3'b000};
+  wire [LINE_BYTES*8-1:0] line_wdata = {{(LINE_BYTES * 8 - QM_LW_ENTRY_W) {1'b0}}, entry_q} << {pos_q, 3'b000};
   wire [  LINE_BYTES-1:0] entry_mask = ({{(LINE_BYTES - 1) {1'b0}}, 1'b1} << entry_len_q) -
       {{(LINE_BYTES - 1) {1'b0}}, 1'b1};
   wire [LINE_BYTES-1:0] line_wmask = entry_mask << pos_q;
