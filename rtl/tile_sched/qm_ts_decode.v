@@ -76,7 +76,7 @@ module qm_ts_decode (
   // ---------------------------------------------------------------------------
   reg [TS_LIST_SLOTS-1:0] filled_q;
   reg [TS_LIST_SLOTS-1:0] last_q;
-  reg [6:0] off_q[0:TS_LIST_SLOTS-1];
+  reg [TS_OFF_W-1:0] off_q[0:TS_LIST_SLOTS-1];
   reg ring_q;
   reg [2:0] ring_ptr_q[0:1];
   wire [TS_SLOT_W-1:0] rd_slot_q = {ring_q, ring_ptr_q[ring_q]};
@@ -91,11 +91,11 @@ module qm_ts_decode (
   // The write enable is decoded from the head tag in the cycle of the beat,
   // so every beat is taken into flops here and written one cycle later.
   reg blk_wr_q;
-  reg [3:0] blk_slot_q;
+  reg [TS_SLOT_W-1:0] blk_slot_q;
   reg [1:0] blk_beat_q;
-  reg [255:0] blk_data_q;
+  reg [QM_DATA_W-1:0] blk_data_q;
   reg blk_last_q;
-  reg [6:0] blk_off_q;
+  reg [TS_OFF_W-1:0] blk_off_q;
   wire blk_done = blk_wr_q && (blk_beat_q == LAST_BEAT[1:0]);
 
   always @(posedge clk or negedge rst_n) begin
@@ -150,22 +150,22 @@ module qm_ts_decode (
   // Entry walk
   // ---------------------------------------------------------------------------
   reg [TS_BLK_BITS-1:0] blk_q;
-  reg [6:0] pos_q;
+  reg [TS_OFF_W-1:0] pos_q;
   reg cur_last_q;
-  reg [6:0] cur_off_q;
+  reg [TS_OFF_W-1:0] cur_off_q;
   reg s1_valid;
   reg s1_eol;
-  reg [79:0] s1_win;
+  reg [QM_LW_ENTRY_W-1:0] s1_win;
   reg [2:0] s1_len;
   reg s2_valid;
   reg s2_eol;
-  reg [31:0] s2_dseq;
-  reg [31:0] s2_dref;
+  reg [QM_SEQ_W-1:0] s2_dseq;
+  reg [QM_REF_W-1:0] s2_dref;
   wire [3:0] q_count;
 
   // The window may reach past byte 127, which reads as zero.
-  wire [TS_BLK_BITS+79:0] blk_pad = {80'd0, blk_q};
-  wire [79:0] win = blk_pad[{1'b0, pos_q, 3'b000}+:80];
+  wire [TS_BLK_BITS+QM_LW_ENTRY_W-1:0] blk_pad = {{QM_LW_ENTRY_W{1'b0}}, blk_q};
+  wire [QM_LW_ENTRY_W-1:0] win = blk_pad[{1'b0, pos_q, 3'b000}+:QM_LW_ENTRY_W];
   wire [8:0] cont = {
     win[71], win[63], win[55], win[47], win[39], win[31], win[23], win[15], win[7]
   };
@@ -288,10 +288,10 @@ module qm_ts_decode (
   // ---------------------------------------------------------------------------
   // Absolute values, restarted at each list
   // ---------------------------------------------------------------------------
-  reg  [31:0] prev_seq_q;
-  reg  [31:0] prev_ref_q;
-  wire [31:0] seq = prev_seq_q + s2_dseq;
-  wire [31:0] ref_abs = prev_ref_q + s2_dref;
+  reg  [QM_SEQ_W-1:0] prev_seq_q;
+  reg  [QM_REF_W-1:0] prev_ref_q;
+  wire [QM_SEQ_W-1:0] seq = prev_seq_q + s2_dseq;
+  wire [QM_REF_W-1:0] ref_abs = prev_ref_q + s2_dref;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,8 +307,8 @@ module qm_ts_decode (
   end
 
   // The credit check above keeps the queue from filling.
-  wire        unused_in_ready;
-  wire [64:0] q_in = s2_eol ? {64'd0, 1'b1} : {ref_abs, seq, 1'b0};
+  wire               unused_in_ready;
+  wire [TS_EN_W-1:0] q_in = s2_eol ? {{(TS_EN_W - 1) {1'b0}}, 1'b1} : {ref_abs, seq, 1'b0};
 
   qm_fifo_clr #(
       .WIDTH(TS_EN_W),
