@@ -111,6 +111,8 @@ module qm_resolve_copy (
   localparam integer CQ_CNT_W = 4;
   localparam integer CQ_W = 3 + QM_ADDR_W + QM_DATA_W;
   localparam [CQ_CNT_W-1:0] CQ_READ_MAX = 4'd6;  // room for both beats of a read
+  localparam [QM_STAMP_W:0] Z_END = RS_ZS_STAMPS[QM_STAMP_W:0];
+  localparam [QM_STAMP_W:0] Z_LAST = Z_END - 1'b1;
 
   // ---------------------------------------------------------------------------
   // Tiles from the resolve engine
@@ -323,16 +325,16 @@ module qm_resolve_copy (
   // ---------------------------------------------------------------------------
   // D24S8 reads, one stamp buffered
   // ---------------------------------------------------------------------------
-  reg [6:0] zsent_q;
-  reg [6:0] zdata_q;
+  reg [QM_STAMP_W:0] zsent_q;
+  reg [QM_STAMP_W:0] zdata_q;
   reg zbuf_full_q;
   reg [QM_ZS_STAMP_W-1:0] zbuf_q;
   reg [QM_STAMP_W-1:0] zstamp_q;
   reg [2:0] zbeat_q;
 
   wire z_active = z_state_q == E_RUN;
-  wire [6:0] z_ahead = zsent_q - zdata_q;
-  assign zcmd_valid = z_active && (zsent_q != 7'd64) && (z_ahead < 7'd2) && !ax_abort;
+  wire [QM_STAMP_W:0] z_ahead = zsent_q - zdata_q;
+  assign zcmd_valid = z_active && (zsent_q != Z_END) && (z_ahead < 7'd2) && !ax_abort;
   assign zcmd_ctx = z_ctx_q;
   assign zcmd_stamp = zsent_q[QM_STAMP_W-1:0];
   assign zs_rs_rdata_ready = (z_active && !zbuf_full_q) || ax_abort;
@@ -340,8 +342,8 @@ module qm_resolve_copy (
   wire z_fire = zs_rs_rdata_valid && zs_rs_rdata_ready && z_active && !ax_abort;
   wire [2:0] z_part = {zbeat_q[2], zbeat_q[0], zbeat_q[1]};
   wire z_push = zs_pop && !ax_abort;
-  wire [13:0] z_off = {zstamp_q[5:3], zbeat_q[2:1], zstamp_q[2:0], zbeat_q[0], 5'd0};
-  assign zs_finished = (zdata_q == 7'd64) && !zbuf_full_q;
+  wire [RS_TILE8_LOG2-1:0] z_off = {zstamp_q[5:3], zbeat_q[2:1], zstamp_q[2:0], zbeat_q[0], 5'd0};
+  assign zs_finished = (zdata_q == Z_END) && !zbuf_full_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -373,15 +375,15 @@ module qm_resolve_copy (
   end
 
   // Every read of the context is back with the last stamp
-  assign ctx_done    = z_fire && (zdata_q == 7'd63);
+  assign ctx_done    = z_fire && (zdata_q == Z_LAST);
   assign ctx_done_id = z_ctx_q;
 
   // The stamp buffer holds whole bursts, so it feeds the store port directly
   assign zs_valid = zbuf_full_q;
   assign zs_first = !zbeat_q[0];
   assign zs_last  = zbeat_q[0];
-  assign zs_tile_last = (zdata_q == 7'd64) && (zbeat_q == 3'd7);
-  assign zs_addr  = z_base_q + {{(QM_ADDR_W - 14) {1'b0}}, z_off};
+  assign zs_tile_last = (zdata_q == Z_END) && (zbeat_q == 3'd7);
+  assign zs_addr  = z_base_q + {{(QM_ADDR_W - RS_TILE8_LOG2) {1'b0}}, z_off};
   assign zs_data  = zbuf_q[QM_DATA_W*z_part+:QM_DATA_W];
 
   // ---------------------------------------------------------------------------
