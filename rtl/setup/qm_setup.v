@@ -69,6 +69,8 @@ module qm_setup (
   localparam integer PH_BOX = 103;
   localparam integer PH_ZMIN = 135;
   localparam integer PH_W = 183;
+  localparam integer HEAD_W = PH_REF - PH_CTX;
+  localparam integer VERTS_W = 3 * QM_VERT_W;
 
   // Delayed edge fields, written at S_MAC2 and read at S_LAST
   localparam integer PL_A0 = 0;
@@ -147,27 +149,27 @@ module qm_setup (
   // ---------------------------------------------------------------------------
   // Stage 1: input record
   // ---------------------------------------------------------------------------
-  reg        [ 2:0] kind_s1;
-  reg               render_s1;
-  reg        [66:0] head_s1;
-  reg        [31:0] ref_s1;
-  reg        [31:0] box_s1;
-  reg signed [23:0] x0_s1;
-  reg signed [23:0] y0_s1;
-  reg        [23:0] z0_s1;
-  reg signed [23:0] x1_s1;
-  reg signed [23:0] y1_s1;
-  reg        [23:0] z1_s1;
-  reg signed [23:0] x2_s1;
-  reg signed [23:0] y2_s1;
-  reg        [23:0] z2_s1;
-  reg        [ 7:0] org_tx_s1;
-  reg        [ 7:0] org_ty_s1;
+  reg        [    QM_KIND_W-1:0] kind_s1;
+  reg                            render_s1;
+  reg        [       HEAD_W-1:0] head_s1;
+  reg        [     QM_REF_W-1:0] ref_s1;
+  reg        [4*QM_TCOORD_W-1:0] box_s1;
+  reg signed [     QM_VTX_W-1:0] x0_s1;
+  reg signed [     QM_VTX_W-1:0] y0_s1;
+  reg        [       QM_Z_W-1:0] z0_s1;
+  reg signed [     QM_VTX_W-1:0] x1_s1;
+  reg signed [     QM_VTX_W-1:0] y1_s1;
+  reg        [       QM_Z_W-1:0] z1_s1;
+  reg signed [     QM_VTX_W-1:0] x2_s1;
+  reg signed [     QM_VTX_W-1:0] y2_s1;
+  reg        [       QM_Z_W-1:0] z2_s1;
+  reg        [  QM_TCOORD_W-1:0] org_tx_s1;
+  reg        [  QM_TCOORD_W-1:0] org_ty_s1;
 
-  wire       [ 7:0] in_tx = in_data[QM_PR_TX_LSB+:QM_TCOORD_W];
-  wire       [ 7:0] in_ty = in_data[QM_PR_TY_LSB+:QM_TCOORD_W];
-  wire       [ 4:0] in_bx0 = in_data[QM_PR_TX0_LSB+3+:5];
-  wire       [ 4:0] in_by0 = in_data[QM_PR_TY0_LSB+3+:5];
+  wire       [  QM_TCOORD_W-1:0] in_tx = in_data[QM_PR_TX_LSB+:QM_TCOORD_W];
+  wire       [  QM_TCOORD_W-1:0] in_ty = in_data[QM_PR_TY_LSB+:QM_TCOORD_W];
+  wire       [              4:0] in_bx0 = in_data[QM_PR_TX0_LSB+3+:5];
+  wire       [              4:0] in_by0 = in_data[QM_PR_TY0_LSB+3+:5];
 
   always @(posedge clk) begin
     if (adv) begin
@@ -201,15 +203,15 @@ module qm_setup (
   // ---------------------------------------------------------------------------
   // Stage 2: area differences, depth range
   // ---------------------------------------------------------------------------
-  reg signed [24:0] ar_dx1_s2;
-  reg signed [24:0] ar_dy2_s2;
-  reg signed [24:0] ar_dx2_s2;
-  reg signed [24:0] ar_ndy1_s2;
-  reg        [23:0] zmin_s2;
-  reg        [23:0] zmax_s2;
+  reg signed [QM_SU_DIFF_W-1:0] ar_dx1_s2;
+  reg signed [QM_SU_DIFF_W-1:0] ar_dy2_s2;
+  reg signed [QM_SU_DIFF_W-1:0] ar_dx2_s2;
+  reg signed [QM_SU_DIFF_W-1:0] ar_ndy1_s2;
+  reg        [      QM_Z_W-1:0] zmin_s2;
+  reg        [      QM_Z_W-1:0] zmax_s2;
 
-  wire       [23:0] zmin01 = (z0_s1 < z1_s1) ? z0_s1 : z1_s1;
-  wire       [23:0] zmax01 = (z0_s1 < z1_s1) ? z1_s1 : z0_s1;
+  wire       [      QM_Z_W-1:0] zmin01 = (z0_s1 < z1_s1) ? z0_s1 : z1_s1;
+  wire       [      QM_Z_W-1:0] zmax01 = (z0_s1 < z1_s1) ? z1_s1 : z0_s1;
 
   always @(posedge clk) begin
     if (adv) begin
@@ -223,14 +225,14 @@ module qm_setup (
   end
 
   // Header delay line
-  reg [2:0] kind_d[2:S_HEAD];
+  reg [QM_KIND_W-1:0] kind_d[2:S_HEAD];
   reg render_d[2:S_HEAD];
-  reg [66:0] head_d[2:S_HEAD];
-  reg [31:0] ref_d[2:S_HEAD];
-  reg [31:0] box_d[2:S_HEAD];
-  reg [47:0] zrange_s3;
-  reg [215:0] vert_d[2:6];
-  reg [15:0] org_d[2:6];
+  reg [HEAD_W-1:0] head_d[2:S_HEAD];
+  reg [QM_REF_W-1:0] ref_d[2:S_HEAD];
+  reg [4*QM_TCOORD_W-1:0] box_d[2:S_HEAD];
+  reg [2*QM_Z_W-1:0] zrange_s3;
+  reg [VERTS_W-1:0] vert_d[2:6];
+  reg [2*QM_TCOORD_W-1:0] org_d[2:6];
 
   integer k;
   always @(posedge clk) begin
@@ -260,7 +262,7 @@ module qm_setup (
   // ---------------------------------------------------------------------------
   // Bits 50 and 49 copy the sign
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [51:0] area_s6;
+  wire signed [QM_SU_PROD_W-1:0] area_s6;
   /* verilator lint_on UNUSEDSIGNAL */
 
   qm_setup_mac u_area_mac (
@@ -277,34 +279,34 @@ module qm_setup (
   // ---------------------------------------------------------------------------
   // Stage 7: exchange vertices 1 and 2 on a negative area, edge terms
   // ---------------------------------------------------------------------------
-  wire               swap = area_s6[51];
-  wire signed [23:0] sw_x0 = vert_d[6][23:0];
-  wire signed [23:0] sw_y0 = vert_d[6][47:24];
-  wire        [23:0] sw_z0 = vert_d[6][71:48];
-  wire signed [23:0] sw_x1 = swap ? vert_d[6][167:144] : vert_d[6][95:72];
-  wire signed [23:0] sw_y1 = swap ? vert_d[6][191:168] : vert_d[6][119:96];
-  wire        [23:0] sw_z1 = swap ? vert_d[6][215:192] : vert_d[6][143:120];
-  wire signed [23:0] sw_x2 = swap ? vert_d[6][95:72] : vert_d[6][167:144];
-  wire signed [23:0] sw_y2 = swap ? vert_d[6][119:96] : vert_d[6][191:168];
-  wire        [23:0] sw_z2 = swap ? vert_d[6][143:120] : vert_d[6][215:192];
-  wire signed [24:0] org_x = {4'd0, org_d[6][7:0], 13'd0};
-  wire signed [24:0] org_y = {4'd0, org_d[6][15:8], 13'd0};
+  wire swap = area_s6[51];
+  wire signed [QM_VTX_W-1:0] sw_x0 = vert_d[6][QM_VERT_X_LSB+:QM_VTX_W];
+  wire signed [QM_VTX_W-1:0] sw_y0 = vert_d[6][QM_VERT_Y_LSB+:QM_VTX_W];
+  wire [QM_Z_W-1:0] sw_z0 = vert_d[6][QM_VERT_Z_LSB+:QM_Z_W];
+  wire signed [QM_VTX_W-1:0] sw_x1 = swap ? vert_d[6][2*QM_VERT_W+QM_VERT_X_LSB+:QM_VTX_W] : vert_d[6][QM_VERT_W+QM_VERT_X_LSB+:QM_VTX_W];
+  wire signed [QM_VTX_W-1:0] sw_y1 = swap ? vert_d[6][2*QM_VERT_W+QM_VERT_Y_LSB+:QM_VTX_W] : vert_d[6][QM_VERT_W+QM_VERT_Y_LSB+:QM_VTX_W];
+  wire        [QM_Z_W-1:0] sw_z1 = swap ? vert_d[6][2*QM_VERT_W+QM_VERT_Z_LSB+:QM_Z_W] : vert_d[6][QM_VERT_W+QM_VERT_Z_LSB+:QM_Z_W];
+  wire signed [QM_VTX_W-1:0] sw_x2 = swap ? vert_d[6][QM_VERT_W+QM_VERT_X_LSB+:QM_VTX_W] : vert_d[6][2*QM_VERT_W+QM_VERT_X_LSB+:QM_VTX_W];
+  wire signed [QM_VTX_W-1:0] sw_y2 = swap ? vert_d[6][QM_VERT_W+QM_VERT_Y_LSB+:QM_VTX_W] : vert_d[6][2*QM_VERT_W+QM_VERT_Y_LSB+:QM_VTX_W];
+  wire        [QM_Z_W-1:0] sw_z2 = swap ? vert_d[6][QM_VERT_W+QM_VERT_Z_LSB+:QM_Z_W] : vert_d[6][2*QM_VERT_W+QM_VERT_Z_LSB+:QM_Z_W];
+  wire signed [QM_SU_DIFF_W-1:0] org_x = {4'd0, org_d[6][0+:QM_TCOORD_W], 13'd0};
+  wire signed [QM_SU_DIFF_W-1:0] org_y = {4'd0, org_d[6][QM_TCOORD_W+:QM_TCOORD_W], 13'd0};
 
-  reg signed  [24:0] a0_s7;
-  reg signed  [24:0] a1_s7;
-  reg signed  [24:0] a2_s7;
-  reg signed  [24:0] b0_s7;
-  reg signed  [24:0] b1_s7;
-  reg signed  [24:0] b2_s7;
-  reg signed  [24:0] dxo0_s7;
-  reg signed  [24:0] dyo0_s7;
-  reg signed  [24:0] dxo1_s7;
-  reg signed  [24:0] dyo1_s7;
-  reg signed  [24:0] dxo2_s7;
-  reg signed  [24:0] dyo2_s7;
-  reg signed  [24:0] dz1_s7;
-  reg signed  [24:0] dz2_s7;
-  reg         [23:0] z0_s7;
+  reg signed [QM_SU_DIFF_W-1:0] a0_s7;
+  reg signed [QM_SU_DIFF_W-1:0] a1_s7;
+  reg signed [QM_SU_DIFF_W-1:0] a2_s7;
+  reg signed [QM_SU_DIFF_W-1:0] b0_s7;
+  reg signed [QM_SU_DIFF_W-1:0] b1_s7;
+  reg signed [QM_SU_DIFF_W-1:0] b2_s7;
+  reg signed [QM_SU_DIFF_W-1:0] dxo0_s7;
+  reg signed [QM_SU_DIFF_W-1:0] dyo0_s7;
+  reg signed [QM_SU_DIFF_W-1:0] dxo1_s7;
+  reg signed [QM_SU_DIFF_W-1:0] dyo1_s7;
+  reg signed [QM_SU_DIFF_W-1:0] dxo2_s7;
+  reg signed [QM_SU_DIFF_W-1:0] dyo2_s7;
+  reg signed [QM_SU_DIFF_W-1:0] dz1_s7;
+  reg signed [QM_SU_DIFF_W-1:0] dz2_s7;
+  reg [QM_Z_W-1:0] z0_s7;
 
   always @(posedge clk) begin
     if (adv) begin
@@ -331,9 +333,9 @@ module qm_setup (
   wire top_left2 = top_left(a2_s7, b2_s7);
 
   // Edge and plane delay line
-  reg [149:0] ab_d[8:S_MAC2];
-  reg [23:0] z0_d[8:S_MAC2];
-  reg [49:0] dorg_d[8:S_MAC2];
+  reg [6*QM_SU_DIFF_W-1:0] ab_d[8:S_MAC2];
+  reg [QM_Z_W-1:0] z0_d[8:S_MAC2];
+  reg [2*QM_SU_DIFF_W-1:0] dorg_d[8:S_MAC2];
 
   always @(posedge clk) begin
     if (adv) begin
@@ -351,11 +353,11 @@ module qm_setup (
   // ---------------------------------------------------------------------------
   // Stages 8 to 11: edges at the origin, slope numerators, positive area
   // ---------------------------------------------------------------------------
-  wire signed [51:0] e0_s11;
-  wire signed [51:0] e1_s11;
-  wire signed [51:0] e2_s11;
-  wire signed [51:0] nx_s11;
-  wire signed [51:0] ny_s11;
+  wire signed [QM_SU_PROD_W-1:0] e0_s11;
+  wire signed [QM_SU_PROD_W-1:0] e1_s11;
+  wire signed [QM_SU_PROD_W-1:0] e2_s11;
+  wire signed [QM_SU_PROD_W-1:0] nx_s11;
+  wire signed [QM_SU_PROD_W-1:0] ny_s11;
 
   qm_setup_edge_mac u_edge_mac (
       .clk      (clk),
@@ -389,9 +391,9 @@ module qm_setup (
   // ---------------------------------------------------------------------------
   // The exchange negates the area, so its magnitude is taken from the first
   // area instead of a second product sum. The magnitude is below 2^49.
-  reg [48:0] area_ones_s7;
-  reg        area_neg_s7;
-  reg [48:0] area_d       [8:11];
+  reg [QM_SU_DIV_W-1:0] area_ones_s7;
+  reg                   area_neg_s7;
+  reg [QM_SU_DIV_W-1:0] area_d       [8:11];
 
   always @(posedge clk) begin
     if (adv) begin
@@ -404,18 +406,18 @@ module qm_setup (
     end
   end
 
-  wire [        48:0] area_s11 = area_d[11];
+  wire [  QM_SU_DIV_W-1:0] area_s11 = area_d[11];
 
   // ---------------------------------------------------------------------------
   // Delay lines to the slopes and the output
   // ---------------------------------------------------------------------------
-  reg  [DELAY_AW-1:0] delay_wr_q;
-  wire [    PL_W-1:0] payload_s11;
-  wire [    PL_W-1:0] payload_s59;
-  wire [        73:0] plane_s55;
+  reg  [     DELAY_AW-1:0] delay_wr_q;
+  wire [         PL_W-1:0] payload_s11;
+  wire [         PL_W-1:0] payload_s59;
+  wire [QM_SU_PLANE_W-1:0] plane_s55;
 
-  wire [    PH_W-1:0] header_s3;
-  wire [    PH_W-1:0] header_s59;
+  wire [         PH_W-1:0] header_s3;
+  wire [         PH_W-1:0] header_s59;
 
   assign header_s3   = {zrange_s3, box_d[3], ref_d[3], head_d[3], render_d[3], kind_d[3]};
   assign payload_s11 = {e2_s11, e1_s11, e0_s11, ab_d[S_MAC2]};
@@ -447,7 +449,7 @@ module qm_setup (
 
   qm_ram_1r1w #(
       .DEPTH (DELAY_DEPTH),
-      .WIDTH (74),
+      .WIDTH (QM_SU_PLANE_W),
       .MASK_W(1)
   ) u_plane_delay (
       .clk    (clk),
@@ -478,10 +480,10 @@ module qm_setup (
   // ---------------------------------------------------------------------------
   // Stage 12: normalize the area
   // ---------------------------------------------------------------------------
-  reg        [ 5:0] norm_s12;
-  reg        [48:0] area_s12;
-  reg signed [51:0] nx_s12;
-  reg signed [51:0] ny_s12;
+  reg        [             5:0] norm_s12;
+  reg        [ QM_SU_DIV_W-1:0] area_s12;
+  reg signed [QM_SU_PROD_W-1:0] nx_s12;
+  reg signed [QM_SU_PROD_W-1:0] ny_s12;
 
   always @(posedge clk) begin
     if (adv) begin
@@ -500,11 +502,11 @@ module qm_setup (
   wire [99:0] nx_shift = {{48{nx_s12[51]}}, nx_s12} << norm_s12;
   wire [99:0] ny_shift = {{48{ny_s12[51]}}, ny_s12} << norm_s12;
 
-  reg  [48:0] m_s13;
-  reg  [50:0] x_ws_s13;
-  reg  [48:0] x_bits_s13;
-  reg  [50:0] y_ws_s13;
-  reg  [48:0] y_bits_s13;
+  reg [QM_SU_DIV_W-1:0] m_s13;
+  reg [QM_SU_RES_W-1:0] x_ws_s13;
+  reg [QM_SU_DIV_W-1:0] x_bits_s13;
+  reg [QM_SU_RES_W-1:0] y_ws_s13;
+  reg [QM_SU_DIV_W-1:0] y_bits_s13;
 
   always @(posedge clk) begin
     if (adv) begin
@@ -520,32 +522,32 @@ module qm_setup (
   // Stages 14 to 51: slope division
   // ---------------------------------------------------------------------------
   // Two runs of 19 stages, each laid out as a block of its own
-  wire [48:0] div_mid_m;
-  wire [50:0] div_mid_x_ws;
-  wire [50:0] div_mid_x_wc;
-  wire [48:0] div_mid_x_bits;
-  wire [54:0] div_mid_x_pos;
-  wire [54:0] div_mid_x_neg;
-  wire [50:0] div_mid_y_ws;
-  wire [50:0] div_mid_y_wc;
-  wire [48:0] div_mid_y_bits;
-  wire [54:0] div_mid_y_pos;
-  wire [54:0] div_mid_y_neg;
+  wire [QM_SU_DIV_W-1:0] div_mid_m;
+  wire [QM_SU_RES_W-1:0] div_mid_x_ws;
+  wire [QM_SU_RES_W-1:0] div_mid_x_wc;
+  wire [QM_SU_DIV_W-1:0] div_mid_x_bits;
+  wire [QM_SU_QUO_W-1:0] div_mid_x_pos;
+  wire [QM_SU_QUO_W-1:0] div_mid_x_neg;
+  wire [QM_SU_RES_W-1:0] div_mid_y_ws;
+  wire [QM_SU_RES_W-1:0] div_mid_y_wc;
+  wire [QM_SU_DIV_W-1:0] div_mid_y_bits;
+  wire [QM_SU_QUO_W-1:0] div_mid_y_pos;
+  wire [QM_SU_QUO_W-1:0] div_mid_y_neg;
 
   // The divisor and the dividend bits are spent by the last stage
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [48:0] div_end_m;
-  wire [48:0] div_end_x_bits;
-  wire [48:0] div_end_y_bits;
+  wire [QM_SU_DIV_W-1:0] div_end_m;
+  wire [QM_SU_DIV_W-1:0] div_end_x_bits;
+  wire [QM_SU_DIV_W-1:0] div_end_y_bits;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [50:0] div_end_x_ws;
-  wire [50:0] div_end_x_wc;
-  wire [54:0] div_end_x_pos;
-  wire [54:0] div_end_x_neg;
-  wire [50:0] div_end_y_ws;
-  wire [50:0] div_end_y_wc;
-  wire [54:0] div_end_y_pos;
-  wire [54:0] div_end_y_neg;
+  wire [QM_SU_RES_W-1:0] div_end_x_ws;
+  wire [QM_SU_RES_W-1:0] div_end_x_wc;
+  wire [QM_SU_QUO_W-1:0] div_end_x_pos;
+  wire [QM_SU_QUO_W-1:0] div_end_x_neg;
+  wire [QM_SU_RES_W-1:0] div_end_y_ws;
+  wire [QM_SU_RES_W-1:0] div_end_y_wc;
+  wire [QM_SU_QUO_W-1:0] div_end_y_pos;
+  wire [QM_SU_QUO_W-1:0] div_end_y_neg;
 
   qm_setup_div #(
       .FIRST (0),
@@ -610,9 +612,9 @@ module qm_setup (
   // ---------------------------------------------------------------------------
   // Stages 52 to 59: slopes and depth at the tile origin
   // ---------------------------------------------------------------------------
-  wire [47:0] za_s59;
-  wire [47:0] zb_s59;
-  wire [47:0] zc_s59;
+  wire [QM_ZP_W-1:0] za_s59;
+  wire [QM_ZP_W-1:0] zb_s59;
+  wire [QM_ZP_W-1:0] zc_s59;
 
   qm_setup_plane u_plane (
       .clk      (clk),
@@ -634,7 +636,7 @@ module qm_setup (
   // ---------------------------------------------------------------------------
   // Output records
   // ---------------------------------------------------------------------------
-  wire [2:0] last_kind = header_s59[PH_KIND+:3];
+  wire [QM_KIND_W-1:0] last_kind = header_s59[PH_KIND+:QM_KIND_W];
   wire last_render = header_s59[PH_RENDER];
   wire last_tri = (last_kind == QM_KIND_TRI);
 
