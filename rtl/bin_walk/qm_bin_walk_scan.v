@@ -76,6 +76,9 @@ module qm_bin_walk_scan (
   output wire [QM_BW_EDGES_W-1:0] blk_eg;
 
   localparam integer W = 52;
+  localparam integer BLK_SH = 3;  // 8x8-tile blocks
+  localparam integer BLK_W = QM_TCOORD_W - BLK_SH;
+  localparam integer GRP_W = QM_TCOORD_W - 1;
 
   // Three-row carry-save add
   function [2*W-1:0] csa;
@@ -101,37 +104,37 @@ module qm_bin_walk_scan (
   // Block scanner
   // ---------------------------------------------------------------------------
   // The scanner registers double as the first stage of the block pipeline.
-  reg          active_q;
-  reg          issued_s1;
-  reg  [  2:0] kind_s1;
-  reg          last_s1;
-  reg  [  4:0] bx_s1;
-  reg  [  4:0] by_s1;
-  reg  [ 31:0] seq_s1;
-  reg  [ 31:0] ref_s1;
-  reg  [ 31:0] box_s1;
-  reg  [ 74:0] a_s1;
-  reg  [ 74:0] b_s1;
-  reg  [155:0] sab_s1;
-  reg  [155:0] fsx_s1;
-  reg  [155:0] fsy_s1;
-  reg  [311:0] max_row_s1;
-  reg  [311:0] max_cur_s1;
-  reg  [311:0] min_row_s1;
-  reg  [311:0] min_cur_s1;
-  reg  [311:0] g_row_s1;
-  reg  [311:0] g_cur_s1;
+  reg                        active_q;
+  reg                        issued_s1;
+  reg  [      QM_KIND_W-1:0] kind_s1;
+  reg                        last_s1;
+  reg  [          BLK_W-1:0] bx_s1;
+  reg  [          BLK_W-1:0] by_s1;
+  reg  [       QM_SEQ_W-1:0] seq_s1;
+  reg  [       QM_REF_W-1:0] ref_s1;
+  reg  [    QM_BW_BOX_W-1:0] box_s1;
+  reg  [     QM_BW_AB_W-1:0] a_s1;
+  reg  [     QM_BW_AB_W-1:0] b_s1;
+  reg  [  QM_BW_EDGES_W-1:0] sab_s1;
+  reg  [  QM_BW_EDGES_W-1:0] fsx_s1;
+  reg  [  QM_BW_EDGES_W-1:0] fsy_s1;
+  reg  [2*QM_BW_EDGES_W-1:0] max_row_s1;
+  reg  [2*QM_BW_EDGES_W-1:0] max_cur_s1;
+  reg  [2*QM_BW_EDGES_W-1:0] min_row_s1;
+  reg  [2*QM_BW_EDGES_W-1:0] min_cur_s1;
+  reg  [2*QM_BW_EDGES_W-1:0] g_row_s1;
+  reg  [2*QM_BW_EDGES_W-1:0] g_cur_s1;
 
-  wire [  4:0] bx0 = box_s1[7:3];
-  wire [  4:0] by0 = box_s1[15:11];
-  wire [  4:0] bx1 = box_s1[23:19];
-  wire [  4:0] by1 = box_s1[31:27];
-  wire         row_end = (bx_s1 == bx1);
+  wire [          BLK_W-1:0] bx0 = box_s1[QM_BW_BOX_TX0_LSB+BLK_SH+:BLK_W];
+  wire [          BLK_W-1:0] by0 = box_s1[QM_BW_BOX_TY0_LSB+BLK_SH+:BLK_W];
+  wire [          BLK_W-1:0] bx1 = box_s1[QM_BW_BOX_TX1_LSB+BLK_SH+:BLK_W];
+  wire [          BLK_W-1:0] by1 = box_s1[QM_BW_BOX_TY1_LSB+BLK_SH+:BLK_W];
+  wire                       row_end = (bx_s1 == bx1);
 
-  wire [  4:0] in_bx0 = tri_box[7:3];
-  wire [  4:0] in_by0 = tri_box[15:11];
-  wire [  4:0] in_bx1 = tri_box[23:19];
-  wire [  4:0] in_by1 = tri_box[31:27];
+  wire [          BLK_W-1:0] in_bx0 = tri_box[QM_BW_BOX_TX0_LSB+BLK_SH+:BLK_W];
+  wire [          BLK_W-1:0] in_by0 = tri_box[QM_BW_BOX_TY0_LSB+BLK_SH+:BLK_W];
+  wire [          BLK_W-1:0] in_bx1 = tri_box[QM_BW_BOX_TX1_LSB+BLK_SH+:BLK_W];
+  wire [          BLK_W-1:0] in_by1 = tri_box[QM_BW_BOX_TY1_LSB+BLK_SH+:BLK_W];
 
   assign tri_take = en && !active_q && tri_valid;
 
@@ -141,12 +144,12 @@ module qm_bin_walk_scan (
   wire take_tri = tri_take && (tri_kind == QM_KIND_TRI);
 
   // Accumulator steps, per edge
-  wire [311:0] max_row_next;
-  wire [311:0] max_cur_next;
-  wire [311:0] min_row_next;
-  wire [311:0] min_cur_next;
-  wire [311:0] g_row_next;
-  wire [311:0] g_cur_next;
+  wire [2*QM_BW_EDGES_W-1:0] max_row_next;
+  wire [2*QM_BW_EDGES_W-1:0] max_cur_next;
+  wire [2*QM_BW_EDGES_W-1:0] min_row_next;
+  wire [2*QM_BW_EDGES_W-1:0] min_cur_next;
+  wire [2*QM_BW_EDGES_W-1:0] g_row_next;
+  wire [2*QM_BW_EDGES_W-1:0] g_cur_next;
 
   genvar e;
   generate
@@ -232,9 +235,9 @@ module qm_bin_walk_scan (
   // ---------------------------------------------------------------------------
   // Stages 2 to 4: block corner signs and the first group value
   // ---------------------------------------------------------------------------
-  wire [  2:0] max_neg;
-  wire [  2:0] min_neg;
-  wire [155:0] eg_s4;
+  wire [2:0] max_neg;
+  wire [2:0] min_neg;
+  wire [QM_BW_EDGES_W-1:0] eg_s4;
 
   generate
     for (e = 0; e < 3; e = e + 1) begin : gen_test
@@ -278,15 +281,15 @@ module qm_bin_walk_scan (
 
   // Block fields ride along
   reg [3:1] valid_q;
-  reg [2:0] kind_d[2:4];
+  reg [QM_KIND_W-1:0] kind_d[2:4];
   reg last_d[2:4];
-  reg [9:0] blk_d[2:4];
-  reg [31:0] seq_d[2:4];
-  reg [31:0] ref_d[2:4];
-  reg [31:0] box_d[2:4];
-  reg [74:0] a_d[2:4];
-  reg [74:0] b_d[2:4];
-  reg [155:0] sab_d[2:4];
+  reg [2*BLK_W-1:0] blk_d[2:4];
+  reg [QM_SEQ_W-1:0] seq_d[2:4];
+  reg [QM_REF_W-1:0] ref_d[2:4];
+  reg [QM_BW_BOX_W-1:0] box_d[2:4];
+  reg [QM_BW_AB_W-1:0] a_d[2:4];
+  reg [QM_BW_AB_W-1:0] b_d[2:4];
+  reg [QM_BW_EDGES_W-1:0] sab_d[2:4];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -329,18 +332,18 @@ module qm_bin_walk_scan (
   // ---------------------------------------------------------------------------
   // A rejected block is dropped unless it closes the triangle, in which case
   // it still carries the primitive end.
-  wire       is_tri = (kind_d[4] == QM_KIND_TRI);
-  wire       reject = |max_neg;
-  wire [6:0] gx0 = box_d[4][7:1];
-  wire [6:0] gy0 = box_d[4][15:9];
-  wire [6:0] gx1 = box_d[4][23:17];
-  wire [6:0] gy1 = box_d[4][31:25];
-  wire [6:0] blk_gx = {blk_d[4][4:0], 2'b00};
-  wire [6:0] blk_gy = {blk_d[4][9:5], 2'b00};
-  wire [6:0] gxs = (gx0 > blk_gx) ? gx0 : blk_gx;
-  wire [6:0] gys = (gy0 > blk_gy) ? gy0 : blk_gy;
-  wire [6:0] gxe = (gx1 < blk_gx + 7'd3) ? gx1 : blk_gx + 7'd3;
-  wire [6:0] gye = (gy1 < blk_gy + 7'd3) ? gy1 : blk_gy + 7'd3;
+  wire             is_tri = (kind_d[4] == QM_KIND_TRI);
+  wire             reject = |max_neg;
+  wire [GRP_W-1:0] gx0 = box_d[4][QM_BW_BOX_TX0_LSB+1+:GRP_W];
+  wire [GRP_W-1:0] gy0 = box_d[4][QM_BW_BOX_TY0_LSB+1+:GRP_W];
+  wire [GRP_W-1:0] gx1 = box_d[4][QM_BW_BOX_TX1_LSB+1+:GRP_W];
+  wire [GRP_W-1:0] gy1 = box_d[4][QM_BW_BOX_TY1_LSB+1+:GRP_W];
+  wire [GRP_W-1:0] blk_gx = {blk_d[4][0+:BLK_W], 2'b00};
+  wire [GRP_W-1:0] blk_gy = {blk_d[4][BLK_W+:BLK_W], 2'b00};
+  wire [GRP_W-1:0] gxs = (gx0 > blk_gx) ? gx0 : blk_gx;
+  wire [GRP_W-1:0] gys = (gy0 > blk_gy) ? gy0 : blk_gy;
+  wire [GRP_W-1:0] gxe = (gx1 < blk_gx + 7'd3) ? gx1 : blk_gx + 7'd3;
+  wire [GRP_W-1:0] gye = (gy1 < blk_gy + 7'd3) ? gy1 : blk_gy + 7'd3;
 
   assign blk_valid  = en && valid_q[3] && (!is_tri || !reject || last_d[4]);
   assign blk_kind   = kind_d[4];

@@ -479,6 +479,10 @@ localparam integer QM_BW_TERM_W      = 52;           // edge value of one edge
 localparam integer QM_BW_EDGES_W     = 3 * QM_BW_TERM_W;
 localparam integer QM_BW_AB_W        = 75;           // A or B of three edges
 localparam integer QM_BW_BOX_W       = 4 * QM_TCOORD_W;
+localparam integer QM_BW_BOX_TX0_LSB = 0;            // {ty1, tx1, ty0, tx0}, inclusive
+localparam integer QM_BW_BOX_TY0_LSB = 8;
+localparam integer QM_BW_BOX_TX1_LSB = 16;
+localparam integer QM_BW_BOX_TY1_LSB = 24;
 localparam integer QM_BW_RANGE_W     = 28;           // block range of the scan
 
 // -----------------------------------------------------------------------------
