@@ -14,6 +14,8 @@ localparam [1:0] BL_CLS_NAN      = 2'd3;
 // -----------------------------------------------------------------------------
 // Floating point
 // -----------------------------------------------------------------------------
+localparam integer BL_F16_W      = 16;           // one RGBA16F channel
+localparam integer BL_F32_W      = 32;
 localparam [31:0] BL_F32_ONE     = 32'h3f80_0000;
 localparam [31:0] BL_F32_NAN     = 32'h7fc0_0000;
 localparam [15:0] BL_F16_NAN     = 16'h7e00;

@@ -458,49 +458,49 @@ module qm_blend_f16 (
   // ---------------------------------------------------------------------------
   // Pipeline registers
   // ---------------------------------------------------------------------------
-  reg [63:0] src_s2;
-  reg [63:0] src_s3;
-  reg [63:0] src_s4;
-  reg [63:0] src_s5;
-  reg [63:0] src_s6;
-  reg [63:0] src_s7;
-  reg [63:0] src_s8;
-  reg [63:0] src_s9;
-  reg [63:0] dst_s3;
-  reg [63:0] dst_s4;
-  reg [63:0] dst_s5;
-  reg [63:0] dst_s6;
-  reg [63:0] dst_s7;
-  reg [63:0] dst_s8;
-  reg [63:0] dst_s9;
-  reg [31:0] s32_s2[0:3];
-  reg [31:0] c32_s2[0:3];
-  reg [63:0] const_s2;
-  reg [31:0] s32_s3[0:3];
-  reg [31:0] c32_s3[0:3];
+  reg [QM_COLOR_W-1:0] src_s2;
+  reg [QM_COLOR_W-1:0] src_s3;
+  reg [QM_COLOR_W-1:0] src_s4;
+  reg [QM_COLOR_W-1:0] src_s5;
+  reg [QM_COLOR_W-1:0] src_s6;
+  reg [QM_COLOR_W-1:0] src_s7;
+  reg [QM_COLOR_W-1:0] src_s8;
+  reg [QM_COLOR_W-1:0] src_s9;
+  reg [QM_COLOR_W-1:0] dst_s3;
+  reg [QM_COLOR_W-1:0] dst_s4;
+  reg [QM_COLOR_W-1:0] dst_s5;
+  reg [QM_COLOR_W-1:0] dst_s6;
+  reg [QM_COLOR_W-1:0] dst_s7;
+  reg [QM_COLOR_W-1:0] dst_s8;
+  reg [QM_COLOR_W-1:0] dst_s9;
+  reg [BL_F32_W-1:0] s32_s2[0:3];
+  reg [BL_F32_W-1:0] c32_s2[0:3];
+  reg [QM_COLOR_W-1:0] const_s2;
+  reg [BL_F32_W-1:0] s32_s3[0:3];
+  reg [BL_F32_W-1:0] c32_s3[0:3];
   reg [BL_INV_W-1:0] sinv_s3[0:3];
   reg [BL_INV_W-1:0] cinv_s3[0:3];
-  reg [31:0] d32_s3[0:3];
-  reg [31:0] s32_s4[0:3];
-  reg [31:0] d32_s4[0:3];
-  reg [31:0] fs_s4[0:3];
-  reg [31:0] fd_s4[0:3];
+  reg [BL_F32_W-1:0] d32_s3[0:3];
+  reg [BL_F32_W-1:0] s32_s4[0:3];
+  reg [BL_F32_W-1:0] d32_s4[0:3];
+  reg [BL_F32_W-1:0] fs_s4[0:3];
+  reg [BL_F32_W-1:0] fd_s4[0:3];
   reg [BL_TOP_W-1:0] ps_top_s5[0:3];
   reg [BL_TOP_W-1:0] pd_top_s5[0:3];
   reg [BL_LO_W-1:0] ps_lo_s5[0:3];
   reg [BL_LO_W-1:0] pd_lo_s5[0:3];
   reg [BL_HI_W-1:0] ps_hi_s5[0:3];
   reg [BL_HI_W-1:0] pd_hi_s5[0:3];
-  reg [31:0] ps_s6[0:3];
-  reg [31:0] pd_s6[0:3];
+  reg [BL_F32_W-1:0] ps_s6[0:3];
+  reg [BL_F32_W-1:0] pd_s6[0:3];
   reg [3:0] swap_s6;
   reg [3:0] ps_sign_s6;
   reg [3:0] pd_sign_s6;
   reg [BL_ALIGN_W-1:0] align_s7[0:3];
   reg [BL_ANORM_W-1:0] norm_s8[0:3];
-  reg [31:0] r32_s9[0:3];
-  reg [15:0] pick_s9[0:3];
-  reg [63:0] result_q;
+  reg [BL_F32_W-1:0] r32_s9[0:3];
+  reg [BL_F16_W-1:0] pick_s9[0:3];
+  reg [QM_COLOR_W-1:0] result_q;
 
   // ---------------------------------------------------------------------------
   // Source and constant unpack
@@ -513,8 +513,8 @@ module qm_blend_f16 (
     src_s2   <= src_s1;
     const_s2 <= const_s1;
     for (ch = 0; ch < 4; ch = ch + 1) begin
-      s32_s2[ch] <= f16_to_f32(src_s1[16*ch+:16]);
-      c32_s2[ch] <= f16_to_f32(const_s1[16*ch+:16]);
+      s32_s2[ch] <= f16_to_f32(src_s1[BL_F16_W*ch+:BL_F16_W]);
+      c32_s2[ch] <= f16_to_f32(const_s1[BL_F16_W*ch+:BL_F16_W]);
     end
   end
 
@@ -528,9 +528,9 @@ module qm_blend_f16 (
     for (ch = 0; ch < 4; ch = ch + 1) begin
       s32_s3[ch]  <= s32_s2[ch];
       c32_s3[ch]  <= c32_s2[ch];
-      sinv_s3[ch] <= inv_split(src_s2[16*ch+:16]);
-      cinv_s3[ch] <= inv_split(const_s2[16*ch+:16]);
-      d32_s3[ch]  <= f16_to_f32(dst_s2[16*ch+:16]);
+      sinv_s3[ch] <= inv_split(src_s2[BL_F16_W*ch+:BL_F16_W]);
+      cinv_s3[ch] <= inv_split(const_s2[BL_F16_W*ch+:BL_F16_W]);
+      d32_s3[ch]  <= f16_to_f32(dst_s2[BL_F16_W*ch+:BL_F16_W]);
     end
   end
 
@@ -541,7 +541,7 @@ module qm_blend_f16 (
 
   always @(*) begin : inverse3
     integer ch;
-    for (ch = 0; ch < 4; ch = ch + 1) dinv_s3[ch] = inv_split(dst_s3[16*ch+:16]);
+    for (ch = 0; ch < 4; ch = ch + 1) dinv_s3[ch] = inv_split(dst_s3[BL_F16_W*ch+:BL_F16_W]);
   end
 
   wire sat_src_s3 = sat_lt(s32_s3[3], dinv_s3[3]);
@@ -685,8 +685,10 @@ module qm_blend_f16 (
     src_s9 <= src_s8;
     dst_s9 <= dst_s8;
     for (ch = 0; ch < 4; ch = ch + 1) begin
-      r32_s9[ch]  <= add_round(norm_s8[ch]);
-      pick_s9[ch] <= min_max((ch == 3) ? opa_s8 : opc_s8, src_s8[16*ch+:16], dst_s8[16*ch+:16]);
+      r32_s9[ch] <= add_round(norm_s8[ch]);
+      pick_s9[ch] <= min_max(
+          (ch == 3) ? opa_s8 : opc_s8, src_s8[BL_F16_W*ch+:BL_F16_W], dst_s8[BL_F16_W*ch+:BL_F16_W]
+      );
     end
   end
 
@@ -696,11 +698,11 @@ module qm_blend_f16 (
   always @(posedge clk) begin : step9
     integer ch;
     for (ch = 0; ch < 4; ch = ch + 1) begin
-      if (!wmask_s9[ch]) result_q[16*ch+:16] <= dst_s9[16*ch+:16];
-      else if (!blend_en_s9) result_q[16*ch+:16] <= src_s9[16*ch+:16];
+      if (!wmask_s9[ch]) result_q[BL_F16_W*ch+:BL_F16_W] <= dst_s9[BL_F16_W*ch+:BL_F16_W];
+      else if (!blend_en_s9) result_q[BL_F16_W*ch+:BL_F16_W] <= src_s9[BL_F16_W*ch+:BL_F16_W];
       else if (((ch == 3) ? opa_s9 : opc_s9) == QM_BO_MIN || ((ch == 3) ? opa_s9 : opc_s9) == QM_BO_MAX)
-        result_q[16*ch+:16] <= pick_s9[ch];
-      else result_q[16*ch+:16] <= f32_to_f16(r32_s9[ch]);
+        result_q[BL_F16_W*ch+:BL_F16_W] <= pick_s9[ch];
+      else result_q[BL_F16_W*ch+:BL_F16_W] <= f32_to_f16(r32_s9[ch]);
     end
   end
 
