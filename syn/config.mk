@@ -95,7 +95,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # RAM macros
 # -----------------------------------------------------------------------------
-QM_MACROS  = fakeregfile_128x64 fakeregfile_64x64
+QM_MACROS  = fakeregfile_128x64 fakeregfile_64x64 fakeram_256x64
 QM_ASAP7  := $(FLOW_HOME)/platforms/asap7
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(QM_MACROS),$(QM_ASAP7)/lef/$(macro).lef)
