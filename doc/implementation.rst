@@ -268,6 +268,10 @@ fakeregfile_128x64    1R1W, mask   8.36 x 33.6   ``qm_ram_1r1w``, depth > 64
 fakeregfile_64x64     1R1W, mask   8.36 x 28.0   ``qm_ram_1r1w``, depth <= 64
 ===================== ============ ============= =============================
 
+The macro list of ``syn/config.mk`` also names fakeram_256x64, which no
+block instantiates. It stays in the list because the file is part of the
+netlist key of every passed block (section 9).
+
 The flow keeps a halo of 2 um around each macro, and the final GDS may leave
 the macro cells empty. The platform's own Verilog for these macros has the
 wrong ports, so ``dv/models`` holds models written from the Liberty and LEF
