@@ -2653,20 +2653,20 @@ report (qm_list_line, qm_zs_pend_ctx, qm_resolve_filter_row,
 qm_setup_edge_mac and qm_ts_lists) are all counted and fully reached.
 
 Four case items are excluded, because no input can select them. They are
-listed below.
+listed below, and ``dv/cov/exclusions.txt`` gives the line of each.
 
-================================== ======= ===============================================
-File                               Line    Reason
-================================== ======= ===============================================
-``rtl/axi_regs/qm_axi_regs_job.v`` 173     default item, J_ABORT is taken by the branch
-                                           above the case and codes 5 to 7 are never written
-``rtl/raster/qm_raster_term.v``    55      default item of times_pos, called only with the
-                                           sample positions 2, 6, 10 and 14
-``rtl/tile_sched/qm_ts_order.v``   443     default item, all six states listed, codes 6
-                                           and 7 never written
-``rtl/tile_sched/qm_ts_phase.v``   281     default item, all six phases listed, codes 6
-                                           and 7 never written
-================================== ======= ===============================================
+================================== ================ ======================================
+File                               Item             Reason
+================================== ================ ======================================
+``rtl/axi_regs/qm_axi_regs_job.v`` default, state   J_ABORT is taken by the branch above
+                                                    the case, codes 5 to 7 never written
+``rtl/raster/qm_raster_term.v``    default,         called only with the sample positions
+                                   ``times_pos``    2, 6, 10 and 14
+``rtl/tile_sched/qm_ts_order.v``   default, state   all six states listed, codes 6 and 7
+                                                    never written
+``rtl/tile_sched/qm_ts_phase.v``   default, phase   all six phases listed, codes 6 and 7
+                                                    never written
+================================== ================ ======================================
 
 Five branch arms are reachable but never reached. They are left in the
 figure and are listed below with the case that would reach them, at their
