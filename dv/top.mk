@@ -41,13 +41,17 @@ RANDOM_BIG   = +test=random+tris=1500+target=384x384+guard=16+hot=4+cover=1
 AXI_CLASSES  = 0 1 2 3 4 5
 QUICK_AXI    = 0 1 2 4 5
 
+# The lockstep streams of partial_sync on a short scene, so that all four
+# binners raise stop in one cycle within the CI time
+SYNC_SHORT   = +test=partial_sync+tris=160+target=128x96
+
 QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                $(subst +hot=4,+hot=2,$(RANDOM_BIG))+insts=2 \
                +test=scene+scene=dv/tests/cases/reverse_return.txt \
                +test=scene+scene=dv/tests/cases/tile_corners.txt \
                +test=scene+scene=dv/tests/cases/guard_band.txt \
                +test=watertight+insts=4 \
-               +test=partial+insts=4 \
+               +test=partial+insts=4 $(SYNC_SHORT) \
                $(foreach c,$(QUICK_AXI),+test=axi_error+insts=2+class=$(c)) \
                +test=abort_full+insts=2 +test=abort_late +test=slot_wait \
                +test=binner_rate \

@@ -296,8 +296,8 @@ inline Job marker_jump_scene(uint64_t seed, int insts, int triangles) {
 // Every instance gets the same triangles in the same cycles, so their
 // binners fill the rings alike and reach the watermark together. Sequence
 // numbers start at 200, so first entries take two-byte deltas everywhere.
-inline Job lockstep_scene(uint64_t seed, int triangles) {
-  Job job = random_scene(seed, 1, triangles, 256, 192, kFormatRgba8);
+inline Job lockstep_scene(uint64_t seed, int triangles, int width, int height) {
+  Job job = random_scene(seed, 1, triangles, width, height, kFormatRgba8);
   std::vector<InputBeat> list = scene_triangles(job);
   job.desc.insts = 4;
   for (auto &stream : job.stream) stream.clear();

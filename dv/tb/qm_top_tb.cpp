@@ -110,6 +110,7 @@ int main(int argc, char **argv) {
   std::string stores = plusarg(argc, argv, "stores", "color");
   std::string shape = plusarg(argc, argv, "shape", "random");
   bool late_tests = plusarg(argc, argv, "late", "0") != "0";
+  size_t fewest_partials = 3;
 
   HarnessKnobs knobs;
   knobs.seed = seed;
@@ -534,9 +535,17 @@ int main(int argc, char **argv) {
     knobs.layout.prim_blocks = 256;
     knobs.layout.prim_wm = 240;
   } else if (test == "partial_sync") {
-    // No random delay anywhere, so the four instances stay in step
+    // No random delay anywhere, so the four instances stay in step. A short
+    // scene (+tris) is cut only once or twice and must show one partial
+    // render instead of three.
     insts = 4;
-    job = lockstep_scene(seed, 1500);
+    bool short_scene = !plusarg(argc, argv, "tris", "").empty();
+    if (plusarg(argc, argv, "target", "").empty()) {
+      width = 256;
+      height = 192;
+    }
+    job = lockstep_scene(seed, short_scene ? triangles : 1500, width, height);
+    if (short_scene) fewest_partials = 1;
     knobs.layout.ring_size = 128;
     knobs.layout.list_wm = 100;
     knobs.layout.prim_blocks = 256;
@@ -711,7 +720,8 @@ int main(int argc, char **argv) {
     require(c.chained_lists > 0, "list of two or more blocks");
   }
   if (test == "partial" || test == "partial_marker" || test == "partial_sync" || test == "partial_8k")
-    require(c.partial_renders >= 3, "three or more partial renders");
+    require(c.partial_renders >= fewest_partials,
+            fewest_partials > 1 ? "three or more partial renders" : "a partial render");
   if (test == "partial_sync") require(c.joint_stops > 0, "four stops raised in one cycle");
   if (test == "partial_8k") {
     uint64_t far = 0;
