@@ -324,7 +324,8 @@ RTL is not changed by it.
 The tests below are in ``dv/tb/qm_top_tb.cpp``, with the directed scenes in
 ``dv/tb/qm_directed.h``. Each test is selected with ``+test=NAME``, and
 ``+insts`` and ``+seed`` apply to all of them. The random test also takes
-``+tris=N``, ``+target=WxH`` and ``+guard=N``, and the random and
+``+tris=N``, ``+target=WxH`` and ``+guard=N``, partial_sync takes ``+tris=N``
+and ``+target=WxH``, and the random and
 blend_latency tests take ``+format=rgba8|rgba16f`` (by default RGBA16F on odd
 seeds). Every test takes the memory and shader modes ``+latency=N`` (fixed
 read latency), ``+backpressure=P`` (AR, AW and W ready low and R idle with
@@ -368,7 +369,11 @@ partial_marker      instance 1 takes short runs of sequence numbers 300 apart an
                     taken while an instance's ``winp`` lies above it required
 partial_sync        four instances with the same triangles, no random delay in memory or
                     input, so their binners reach the watermark together, a stop raised by
-                    all four in one cycle required
+                    all four in one cycle required. By default the scene holds 1,500
+                    triangles on 256x192 and three partial renders are required. With
+                    ``+tris=N`` the scene is short and one partial render is required.
+                    top-quick runs 160 triangles on 128x96, where every list takes one
+                    block, so the first stop is raised by the primitive watermark
 watertight          a jittered grid mesh and three fans on 224x160, shared edges and
                     vertices on sample positions and on tile and 8x8-block corners, both
                     windings, stencil always passing with INCR_SAT, every sample read back
@@ -567,6 +572,7 @@ top-quick   CI       random with 1,500 triangles on 384x384 for one, two and fou
                      instances (``+guard=16 +hot=4 +cover=1``) and for two instances
                      with ``+hot=2``, the reverse_return, tile_corners and guard_band
                      scenes, watertight with four instances, partial with four,
+                     partial_sync with 160 triangles on 128x96,
                      axi_error in classes 0, 1, 2, 4 and 5 and abort_full with two,
                      abort_late, slot_wait, binner_rate, tile_gap and frame_end with
                      one (also with the last two tiles together), sparse with four,
@@ -1122,6 +1128,32 @@ cycles (154 CPU seconds). Instance 1 had aborted on the stale owe bit and
 dropped its frame (89 beats), and instance 0 showed ``active`` at phase 0
 with 12 beats taken, held by the window, because instance 1 counts as
 progress 0.
+
+The short partial_sync scene of top-quick was run on seeds 1 to 7 on the
+simulator of ``make top-build`` at commit 4bf4619, at most two runs at a
+time on a shared machine at a load of about 20 on eight cores, with the
+command below.
+
+``dv/tb/run_top build/top2/sim build/top2/q_sSEED SEED 1 1800 +test=partial_sync+tris=160+target=128x96``
+
+Every run matched the model and ended its job, and the same runs on the RTL
+of commit 044c7ac gave the same cycles. The results are listed below.
+
+==== ======== ====== ======== ================ ======================
+Seed Result   CPU s  Cycles   Partial renders  Stops by all four in
+                                               one cycle
+==== ======== ====== ======== ================ ======================
+1    pass     37     53,388   1                1
+2    pass     49     73,005   1                1
+3    pass     58     73,380   1                2
+4    pass     45     56,987   1                2
+5    pass     38     54,660   1                1
+6    pass     37     52,593   1                1
+7    pass     53     80,051   1                1
+==== ======== ====== ======== ================ ======================
+
+On every seed each stop was raised by all four instances in one cycle, as
+the sideband counted four rises for each joint stop.
 
 6.5 Full tier
 -------------
@@ -2420,8 +2452,8 @@ partial render, three or more per frame sideband cuts           required in part
                                                                 partial_sync and partial_8k
 stop while an instance is ended         sideband                8 stops in partial with four instances,
                                                                 whose last instance ends halfway
-stop raised by all instances in one     sideband                required in partial_sync
-cycle
+stop raised by all instances in one     sideband                required in partial_sync, once on seed 1
+cycle                                                           with 160 triangles on 128x96 (top-quick)
 cut with an instance ahead by a marker  sideband                required in partial_marker
 all instances frozen in one cycle       sideband                every cut
 quad returned out of order at one       shader log              printed in every run
@@ -2459,8 +2491,12 @@ and discards and the blend mix give the top-quick runs on seed 1, run with
 ``dv/cov/cover_check.py`` with the output of
 ``make -f dv/unit/model/test.mk test-model``. All 25 runs passed, and the
 check reached 24 of the 25 points. The stop raised by all instances in one
-cycle is reached in top-full only (partial_sync) and stays listed in
-``dv/known_failures.txt``. ``make top-quick COVERAGE=1`` was started on
+cycle was then reached in top-full only (partial_sync). The short
+partial_sync scene was added to top-quick after that run. Its log alone,
+read with ``dv/cov/cover_check.py``, reaches the point (one stop by all four
+instances on seed 1, commit 4bf4619), so the point is no longer listed in
+``dv/known_failures.txt``. The whole top-quick tier was not run again with
+it. ``make top-quick COVERAGE=1`` was started on
 the coverage build and stopped for time after its first two runs, random
 with one and with two instances, which passed in 264 and 353 CPU seconds
 at a load of about 21. ``make coverage-check`` was not run.
