@@ -19,6 +19,7 @@ struct GeomKnobs {
   uint64_t stall_until    = 0;  // cycle
   size_t   late_beat      = 0;  // a later beat of the same instance held longer
   uint64_t late_until     = 0;
+  bool     marker_fill    = false;  // random bits outside the sequence field of a marker
 };
 
 template <class Top>
@@ -52,6 +53,7 @@ class GeomTb {
     if (valid_) {
       uint32_t words[8];
       beats_[next_].to_tdata(words);
+      if (knobs_.marker_fill && beats_[next_].marker) fill_marker(words);
       for (int w = 0; w < 8; w++) top.s_tri_tdata[w] = words[w];
       top.s_tri_tuser = beats_[next_].marker ? 1 : 0;
       top.s_tri_tlast = beats_[next_].last ? 1 : 0;
@@ -73,6 +75,14 @@ class GeomTb {
   }
 
  private:
+  // Drawn from the beat index, so the data stays stable while TVALID waits
+  void fill_marker(uint32_t words[8]) const {
+    std::mt19937_64 fill(0x9e3779b97f4a7c15ull * (next_ + 1) + (uint64_t)instance_);
+    for (int w = 0; w < 6; w++) words[w] = (uint32_t)fill();
+    words[6] = (words[6] & 0xff000000u) | ((uint32_t)fill() & 0x00ffffffu);
+    words[7] = (words[7] & 0x00ffffffu) | ((uint32_t)fill() & 0xff000000u);
+  }
+
   const std::vector<InputBeat> &beats_;
   GeomKnobs knobs_;
   int instance_;

@@ -29,6 +29,8 @@ namespace qm {
 
 template <class Top> class AbortWrites;
 template <class Top> class StaleTag;
+template <class Top> class ErrorCodes;
+template <class Top> class JobRepeat;
 
 // -----------------------------------------------------------------------------
 // Sideband fields
@@ -235,6 +237,8 @@ class Harness {
  private:
   friend class AbortWrites<Top>;
   friend class StaleTag<Top>;
+  friend class ErrorCodes<Top>;
+  friend class JobRepeat<Top>;
 
   // ---------------------------------------------------------------------------
   // Abort at job start

@@ -22,6 +22,7 @@ struct LayoutKnobs {
   uint32_t pitch_extra   = 256;              // bytes past the last pixel of a row
   uint8_t  guard         = 0xa5;             // pattern around the resolved surface
   bool     shuffle_ring  = true;
+  uint16_t st_count      = 0;                // descriptor st_count when nonzero, the table as given
 };
 
 struct Placement {
@@ -144,6 +145,10 @@ inline Placement place_job(Dram &dram, Job &job, const LayoutKnobs &layout, uint
 
   uint8_t bytes[kDescBytes];
   d.encode(bytes);
+  if (layout.st_count) {
+    bytes[0x048] = (uint8_t)layout.st_count;
+    bytes[0x049] = (uint8_t)(layout.st_count >> 8);
+  }
   dram.write(placed.desc_addr, bytes, kDescBytes);
   return placed;
 }

@@ -142,6 +142,7 @@ struct CounterInputs {
   uint64_t        window_ahead_lagged[kMaxInstances] = {};
   uint64_t        window_episodes[kMaxInstances] = {};
   int             tag_wait_expected = -1;  // 1 nonzero, 0 zero, -1 not checked
+  uint64_t        phase_slack = 2000;      // job cycles outside binning and render
 };
 
 // Reads every counter of every instance, prints them and returns the number
@@ -211,8 +212,8 @@ int check_counters(std::vector<Top *> &tops, const CounterInputs &in, uint32_t (
     }
     uint64_t phases = (uint64_t)value[kCntBinCycles] + value[kCntRenderCycles];
     rows.push_back({kCntBinCycles, "binning and render together within the " + std::to_string(job_cycles) +
-                                       " job cycles, at most 2,000 fewer",
-                    value[kCntBinCycles] > 0 && phases <= job_cycles && phases + 2000 >= job_cycles});
+                                       " job cycles, at most " + std::to_string(in.phase_slack) + " fewer",
+                    value[kCntBinCycles] > 0 && phases <= job_cycles && phases + in.phase_slack >= job_cycles});
     rows.push_back({kCntRenderCycles, "at least one per tile", value[kCntRenderCycles] >= m.tiles_rendered});
 
     std::printf("event counters of instance %d:\n", i);

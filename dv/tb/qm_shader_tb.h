@@ -22,6 +22,7 @@ struct ShaderTbKnobs {
   uint32_t reverse_batch  = 0;      // hold this many quads, return them last first
   double   bad_tag_rate   = 0.0;    // returns with a tag not in flight
   uint32_t bad_tag_limit  = 0;      // at most this many of them, 0 for no limit
+  bool     pad_fill       = false;  // random bits in the ignored bits 383:364 of a return
 };
 
 struct QuadDispatch {
@@ -73,6 +74,10 @@ class ShaderTb {
     top.s_ret_tvalid = ret_valid_ ? 1 : 0;
     if (ret_valid_) {
       for (int w = 0; w < 12; w++) top.s_ret_tdata[w] = ret_data_[w];
+      if (knobs_.pad_fill) {
+        uint32_t fill = (uint32_t)((returned + 1) * 0x9e3779b97f4a7c15ull >> 32);
+        top.s_ret_tdata[11] = (ret_data_[11] & 0x00000fffu) | (fill & 0xfffff000u);
+      }
     }
   }
 

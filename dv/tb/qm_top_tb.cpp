@@ -14,7 +14,10 @@
 #include "qm_abort_writes.h"
 #include "qm_cover_probe.h"
 #include "qm_directed.h"
+#include "qm_error_codes.h"
+#include "qm_gap_scenes.h"
 #include "qm_harness.h"
+#include "qm_job_repeat.h"
 #include "qm_measure.h"
 #include "qm_measure_regs.h"
 #include "qm_read_depth.h"
@@ -587,6 +590,46 @@ int main(int argc, char **argv) {
     knobs.layout.ring_size = 8192;
     knobs.shader.latency_min = 20;
     knobs.shader.latency_max = 40;
+  } else if (test == "input_rules") {
+    job = input_rules_scene(seed, insts, format_code);
+    knobs.geom.marker_fill = true;
+    knobs.shader.pad_fill = true;
+  } else if (test == "state_count") {
+    // Every handle of a full table, and with +count above 256 a descriptor
+    // count that must be taken as 256
+    job = random_scene(seed, insts, 300, 128, 96, format_code, 1, 256);
+    knobs.layout.st_count = (uint16_t)std::atoi(plusarg(argc, argv, "count", "256").c_str());
+  } else if (test == "seq_top") {
+    // +at=top ends at 2^32 - 2 with a window of 2^32 - 1, +at=sign crosses
+    // 2^31 with the rings of partial
+    job = random_scene(seed, insts, 600, 128, 128, format_code);
+    if (plusarg(argc, argv, "at", "top") == "top") {
+      job.desc.window = 0xffffffffu;
+      move_sequences(job, 0);
+    } else {
+      uint32_t top = 0;
+      for (int i = 0; i < job.desc.insts; i++) top = std::max(top, job.stream[i].back().seq);
+      move_sequences(job, 0x80000000u - kSeqSpread * top / 2);
+      knobs.layout.ring_size = 128;
+      knobs.layout.list_wm = 100;
+      knobs.layout.prim_blocks = 256;
+      knobs.layout.prim_wm = 240;
+    }
+  } else if (test == "error_codes") {
+    // No guard-band triangles and resolved color only, to keep the final
+    // job short. Each binner still lists most of the 96 tiles.
+    job = random_scene(seed, insts, 800, 384, 256, format_code, 1000);
+    job.desc.flags = kFlagStoreColor;
+  } else if (test == "job_repeat") {
+    // On even seeds the primitive watermark stops binning after 8 blocks,
+    // so both jobs take partial renders
+    job = random_scene(seed, insts, 150 * std::max(insts, 2), 128, 96, format_code);
+    if (seed % 2 == 0) {
+      knobs.layout.ring_size = 128;
+      knobs.layout.list_wm = 100;
+      knobs.layout.prim_blocks = 256;
+      knobs.layout.prim_wm = 248;
+    }
   } else if (test == "bad_tag") {
     job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
     knobs.shader.bad_tag_rate = 0.01;
@@ -623,11 +666,23 @@ int main(int argc, char **argv) {
   uint8_t presented[kMaxInstances] = {};
   uint64_t last_taken[kMaxInstances] = {};  // one above the last triangle taken at the port
   uint64_t ahead_unwaited[kMaxInstances] = {};
+  uint64_t fetch_span[kMaxInstances] = {};  // job start to the first bundle showing active
 #ifndef QM_TB_MOCK
   uint64_t first_assertion = 0;
 #endif
   harness.on_sample = [&](const TopType &top, int instance, uint64_t cycle) {
-    // The counters restart at a reset, and so do their references
+    // The counters restart at a reset, and so do their references. The
+    // second job of job_repeat restarts them with its DESC_LO write.
+    bool restart = test == "job_repeat" && instance == 0 && top.psel && top.penable && top.pwrite && top.pready &&
+                   top.paddr == QM_REG_DESC_LO;
+    if (restart) {
+      sideband = SidebandProbe(active, job.desc.window);
+      for (int i = 0; i < kMaxInstances; i++) {
+        presented[i] = 0;
+        last_taken[i] = 0;
+        ahead_unwaited[i] = 0;
+      }
+    }
     if (!top.rst_n) {
       sideband = SidebandProbe(active, job.desc.window);
       if (instance < kMaxInstances) {
@@ -649,7 +704,13 @@ int main(int argc, char **argv) {
     if (test == "read_depth") reads.sample(top, instance, cycle);
     if (test == "store_fair") fair.sample(top, instance, cycle, harness.job().desc);
     if (test == "sparse") gaps.sample(top, instance, cycle);
-    if (instance < kMaxInstances) count_port_events(top, port_events[instance], cycle);
+    if (instance < kMaxInstances) {
+      bool fresh = !port_events[instance].started;
+      count_port_events(top, port_events[instance], cycle);
+      if (fresh || port_events[instance].start_cycle == cycle) fetch_span[instance] = 0;
+      if (port_events[instance].started && !fetch_span[instance] && wide_get(top.sb_out, kSbActive, 1))
+        fetch_span[instance] = cycle - port_events[instance].start_cycle;
+    }
     frame.sample(top, instance, cycle);
     if (instance < kMaxInstances) {
       bool triangle = top.s_tri_tvalid && !top.s_tri_tuser;
@@ -667,7 +728,9 @@ int main(int argc, char **argv) {
       }
     }
   };
-  bool passed = harness.run();
+  bool passed = test == "error_codes"  ? ErrorCodes<TopType>(harness).run()
+                : test == "job_repeat" ? JobRepeat<TopType>(harness).run()
+                                       : harness.run();
   cover.print();
 
   // Directed checks on the images read back from DRAM
@@ -729,6 +792,12 @@ int main(int argc, char **argv) {
     require(far > 0, "tile at owner order index 4,096 or above loaded after a partial store");
   }
   if (test == "partial_marker") require(c.cuts_past_marker > 0, "cut with an instance ahead by a marker");
+  if (test == "seq_top") {
+    std::printf("seq_top: window 0x%x, cuts:", job.desc.window);
+    for (uint32_t cut : sideband.cuts) std::printf(" 0x%08x", cut);
+    std::printf("\n");
+    if (plusarg(argc, argv, "at", "top") != "top") require(c.partial_renders >= 1, "partial render near 2^31");
+  }
   if (test == "slot_wait") require(cover.slot_wait_cycles > 0, "return waiting for a color slot");
   if (test == "abort_full") require(c.abort_cycle > 0, "abort with 256 quads at the shader");
   if (test == "abort_start" && knobs.abort_start == 1)
@@ -930,7 +999,9 @@ int main(int argc, char **argv) {
   // Event counters against the model with the cuts seen, and the ports
   bool counted_test = test == "counters" || test == "blend_latency" || test == "frame_end" || test == "tile_gap" ||
                       test == "binner_rate" || test == "window" || test == "window_nomarker" ||
-                      test == "partial" || test == "partial_additive" || test == "reset_sweep";
+                      test == "partial" || test == "partial_additive" || test == "reset_sweep" ||
+                      test == "input_rules" || test == "state_count" || test == "seq_top" ||
+                      test == "job_repeat";
   if (counted_test && !kCountersInMap) {
     std::printf("event counters are not in this register map, so they are not checked\n");
     if (test == "counters") {
@@ -953,7 +1024,12 @@ int main(int argc, char **argv) {
     }
     for (const StateEntry &st : job.states) in.early_tests |= st.ztest || st.sten;
     in.window_check = test == "window" || test == "window_nomarker";
-    if (m.peak_in_flight >= 256 && test != "reset_sweep") in.tag_wait_expected = 1;
+    if (m.peak_in_flight >= 256 && test != "reset_sweep" && test != "job_repeat") in.tag_wait_expected = 1;
+
+    // A full state table takes longer to fetch than the usual slack allows
+    if (test == "state_count")
+      for (int i = 0; i < active && i < kMaxInstances; i++)
+        in.phase_slack = std::max<uint64_t>(in.phase_slack, 2000 + fetch_span[i]);
     uint32_t counted[kMaxInstances][kCounters] = {};
     int failures = check_counters(tops, in, counted);
     if (failures) {
