@@ -532,6 +532,42 @@ stale_tag           four instances. A job under tag 5 is started on instance 0 a
                     model. Last, a job under tag 9 is started on all four and aborted
                     once every bundle shows ``active``. No owe bit may be left, and the
                     same job under tag 9 must then be accepted and match the model
+input_rules         the random scene with sequence numbers and window spread by eight,
+                    instance 0 opening with sequence number 0, and an error group before
+                    about one beat in five: a bad state handle above the next valid
+                    beat, a marker followed by a triangle with its number, a triangle
+                    with both faults, or a repeated marker. The frames end on a beat
+                    with both faults (instance 0), a bad state handle (1), a repeated
+                    marker (2) or a valid marker (3). Every marker carries random bits
+                    outside its sequence field and every return random bits in 383:364.
+                    Lists, images, ERR.DROP, ERR.DROP_CAUSE and the counters must match
+                    the model, and ``s_tri_tready`` must stay low after each TLAST
+state_count         300 triangles on 128x96 over a table of 256 states. ``+count=N``
+                    writes N into the descriptor's ``st_count`` (256 by default), which
+                    must be taken as 256 above 256. Lists, images and counters must
+                    match the model
+seq_top             600 triangles on 128x128 with sequence numbers spread by four and a
+                    leading marker on every stream. ``+at=top`` ends the streams at
+                    2^32 - 2 with a window of 2^32 - 1, ``+at=sign`` centres them on
+                    2^31 with the rings of partial and requires a partial render
+error_codes         800 triangles on 384x256, resolved color only, four jobs without a
+                    reset: a ring below its list watermark on one instance drawn by seed,
+                    a primitive region below its watermark on another, a descriptor
+                    ``insts`` that differs from DESC_LO.INSTS, and rings of 64 blocks
+                    with no list watermark, so binning runs out of blocks. Each must end
+                    in abort done on every instance with IRQ_STATUS at ABORT and ERROR,
+                    no AXI valid after abort done and the input drained, the first two
+                    with ERR.RESERVE and the third with ERR.REFUSED on every instance
+                    that had its descriptor before another showed the abort, and no
+                    write burst in the first three. The same job then runs under the
+                    same tag and must match the model
+job_repeat          150 triangles per instance (at least 300) on 128x96, the same job
+                    started again in the first cycles after IRQ_STATUS.DONE with
+                    IRQ_CLEAR, DESC_HI and DESC_LO back to back and no reset. The
+                    surfaces, primitive regions and bitmaps of the first job are
+                    overwritten before the second starts. Both jobs must match the
+                    model, the second with its counters. Even seeds stop binning after
+                    8 primitive blocks, so both jobs take partial renders
 =================== ========================================================================
 
 The failing bursts of axi_error are listed below. Each is a range of instance
@@ -2288,6 +2324,69 @@ instances), stale_tag on seeds 1 to 4 and store_fair on seeds 1 to 3 were
 run three at a time on the simulator of ``make top-build``, and all 43
 passed, in 3,187 CPU seconds. No instance of any abort_writes run made an
 AW or AR handshake from cycle A on.
+
+6.11 Interface rules without a top-level check
+----------------------------------------------
+
+The interface specification was compared rule by rule with the checks of the
+harness (section 3.2), of the tests of section 6.2 and of the register rules
+of section 6.6. The rules that no top-level test checked are listed below
+with the test that checks each now. The expected values come from the
+specification and from the reference model.
+
+================================================= ============ ===================================
+Rule                                              Section      Test
+================================================= ============ ===================================
+a dropped beat does not become the reference for  2.3          input_rules
+the next comparison
+a dropped beat with TLAST ends the frame, also a  2.3          input_rules
+dropped marker
+the first beat of a frame is never dropped for    2.3          input_rules
+its sequence number (sequence number 0)
+a beat with both faults is dropped with cause 1   2.3          input_rules
+the bits of a marker outside its sequence number  2.1, 3.2     input_rules
+and return bits 383:364 are ignored
+a table of 256 states, and ``st_count`` above 256 6, 12.2      state_count
+taken as 256
+reserved blend factor 15 and operations 5 to 7    10.7         state_count ``+reserved=1``
+act as ZERO and add
+sequence numbers above 2^31 and up to 2^32 - 2,   2.2, 9.2     seq_top
+window limit saturating at 2^32 - 1
+a ring or primitive region below its watermark    10.9, 11.1   error_codes
+refuses the job on every instance with
+ERR.RESERVE
+a descriptor ``insts`` other than DESC_LO.INSTS   12.2, 12.4   error_codes
+aborts the job with ERR.REFUSED
+running out of list blocks aborts the job on      5.5, 11.1    error_codes
+every instance with ERR.OOM
+the same job again right after job done, without  12.2, 12.6,  job_repeat
+a reset, with the ring full again and the         5.5
+counters cleared by the start
+================================================= ============ ===================================
+
+The rules below still have no top-level check, besides those of section 6.6.
+
+- A counter shows its event three cycles after it occurs, and it keeps
+  counting between jobs (12.6). The tests read the counters only after a job.
+- ``s_tri_tready`` is low before a job starts while a beat of the next frame
+  waits at the port (2.3). The geometry model presents its first beat before
+  the start, but no test presents a beat of the next frame in the cycles
+  after TLAST.
+
+The specification leaves the points below open. The tests accept either
+reading.
+
+- Whether an instance that is aborted by another instance before it has made
+  its own check still sets ERR.RESERVE or ERR.REFUSED (10.9, 12.2 and 9.5).
+  error_codes requires the bit only from an instance that had the beats it
+  checks (the whole descriptor for the reserve, its first beat for the
+  instance count) before another instance showed ``abort``.
+- Whether ERR.REMOTE is set beside ERR.RESERVE or ERR.REFUSED. The RTL sets
+  it beside ERR.REFUSED on some instances.
+- Whether the beats that an aborting instance takes and discards count in
+  CNT_TRIANGLES (12.6).
+- Whether the free ring starts again at entry 0 at every job start (5.5).
+  The harness expects it, and job_repeat passes with it.
 
 7 Corner Cases
 ==============

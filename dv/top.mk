@@ -60,7 +60,9 @@ QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                +test=blend_latency+format=rgba8 +test=blend_latency+format=rgba16f \
                +test=counters+insts=2 \
                +test=read_depth+target=128x96 \
-               +test=abort_writes+insts=1+at=prim +test=stale_tag
+               +test=abort_writes+insts=1+at=prim +test=stale_tag \
+               +test=input_rules+insts=4 +test=state_count+insts=2+count=300 +test=seq_top+insts=4 \
+               +test=error_codes+insts=2 +test=job_repeat+insts=2
 
 # Measurement matrices: seeds, instances, formats and shader latency. The
 # runs with +late=1 add states that fail the late test.
@@ -92,6 +94,15 @@ WRITES_AT    = store bin prim
 WRITES_RUNS  = $(foreach a,$(WRITES_AT),$(foreach s,1 2 3 4 5 6,$(foreach n,1 4,+test=abort_writes+insts=$(n)+at=$(a)$(if \
                $(filter 4+1 4+3 4+5,$(n)+$(s)),+scope=one)+seed=$(s))))
 STALE_TAG_RUNS = $(foreach s,1 2 3 4,+test=stale_tag+seed=$(s))
+
+# Input errors between valid beats, full state tables, sequence numbers at
+# the top of the range and across 2^31, reserve, instance count and
+# out-of-memory aborts, and the same job again right after job done
+GAP_RUNS     = $(foreach n,1 2 4,+test=input_rules+insts=$(n)) +test=input_rules+insts=2+seed=2 \
+               $(foreach c,256 300 512,+test=state_count+insts=2+count=$(c)) +test=state_count+insts=2+reserved=1 \
+               +test=seq_top+insts=4 +test=seq_top+insts=2+seed=2 +test=seq_top+insts=4+at=sign \
+               $(foreach s,1 2 3,+test=error_codes+insts=4+seed=$(s)) +test=error_codes+insts=2 \
+               $(foreach s,1 2,+test=job_repeat+insts=2+seed=$(s)) +test=job_repeat+insts=4+seed=4
 
 # Ten seeds of each instance count, in the default memory and shader modes,
 # with a fixed read latency of 200, with 50% backpressure and with reverse
@@ -126,7 +137,7 @@ FULL_LIST   := $(FULL_RANDOM) \
                +test=abort_stop \
                +test=bad_tag +test=binner_rate +test=tile_gap+insts=1 \
                +test=regs +test=regs_capture +test=regs_capture+seed=2 +test=abort_fetch $(STALE_RUNS) \
-               $(WRITES_RUNS) $(STALE_TAG_RUNS) \
+               $(WRITES_RUNS) $(STALE_TAG_RUNS) $(GAP_RUNS) \
                $(FRAME_RUNS) $(BLEND_RUNS) $(COUNTER_RUNS) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) $(SCENE_SEEDS) \
                $(foreach s,1 2 3,+test=store_fair+seed=$(s)) \

@@ -599,6 +599,23 @@ int main(int argc, char **argv) {
     // count that must be taken as 256
     job = random_scene(seed, insts, 300, 128, 96, format_code, 1, 256);
     knobs.layout.st_count = (uint16_t)std::atoi(plusarg(argc, argv, "count", "256").c_str());
+
+    // +reserved=1: every other state blends with the reserved factor code
+    // 15 and operation codes 5 to 7, which act as ZERO and add
+    if (plusarg(argc, argv, "reserved", "0") != "0")
+      for (size_t k = 0; k < job.states.size(); k += 2) {
+        StateEntry &st = job.states[k];
+        st.blend_en = true;
+        st.opc = (uint8_t)(5 + (k / 2) % 3);
+        st.opa = (uint8_t)(5 + (k / 2 + 1) % 3);
+        if (k % 4 == 0) {
+          st.srcc = 15;
+          st.dsta = 15;
+        } else {
+          st.dstc = 15;
+          st.srca = 15;
+        }
+      }
   } else if (test == "seq_top") {
     // +at=top ends at 2^32 - 2 with a window of 2^32 - 1, +at=sign crosses
     // 2^31 with the rings of partial
