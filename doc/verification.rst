@@ -614,7 +614,9 @@ top-quick   CI       random with 1,500 triangles on 384x384 for one, two and fou
                      one (also with the last two tiles together), sparse with four,
                      blend_latency at RGBA8 and RGBA16F, counters with two instances,
                      read_depth with one instance on 128x96, abort_writes with one
-                     instance at ``prim`` and stale_tag
+                     instance at ``prim``, stale_tag, input_rules with four instances,
+                     state_count with ``+count=300``, seq_top with four instances,
+                     and error_codes and job_repeat with two
 top-full    outside  the large random scene on seeds 1 to 10 for one, two and four
                      instances in each of four modes (default, ``+latency=200``,
                      ``+backpressure=0.5``, ``+order=reverse``), 120 runs, the same
@@ -628,7 +630,7 @@ top-full    outside  the large random scene on seeds 1 to 10 for one, two and fo
                      abort_start in both modes, abort_late, abort_stop, watertight_blend,
                      reset_mid, reset_sweep in 24 runs, regs, regs_capture on seeds 1
                      and 2, abort_fetch, abort_stale in 12 runs, abort_writes in 36
-                     runs, stale_tag on seeds 1 to 4),
+                     runs, stale_tag on seeds 1 to 4, and the 18 runs of section 6.11),
                      every scene, hiz_less_greater and untouched_stored also on seeds 2
                      and 3 and hiz_less_greater with ``+shader_max=40`` on seeds 1 to 3,
                      store_fair on seeds 1 to 3, sparse with one and four instances,
@@ -2387,6 +2389,73 @@ reading.
   CNT_TRIANGLES (12.6).
 - Whether the free ring starts again at entry 0 at every job start (5.5).
   The harness expects it, and job_repeat passes with it.
+
+The runs below were made with ``dv/tb/run_top``, two at a time, on the
+simulator of ``make top-build`` (checkers bound) with the RTL of c58168c and
+the testbench of the commit that added these tests. The machine was shared
+with a layout run and another regression at a load of about 20 on eight
+cores. CPU s is user plus system time. The results are listed below.
+
+=================================== ====== ===== ==============================================
+Run                                 Result CPU s Figure or cause
+=================================== ====== ===== ==============================================
+input_rules insts=1                 pass   15    model drops by sequence and by state 65 and 12
+input_rules insts=2                 pass   17    65 and 13
+input_rules insts=2 seed=2          pass   23    73 and 20
+input_rules insts=4                 pass   22    66 and 13
+state_count insts=2 count=256       pass   12    34,787 cycles
+state_count insts=2 count=300       pass   12    same job as count=256
+state_count insts=2 count=512       pass   11    same job as count=256
+seq_top insts=4                     pass   37    sequence numbers up to 2^32 - 2, window
+                                                 2^32 - 1
+seq_top insts=2 seed=2              pass   33    same range
+seq_top insts=4 at=sign             pass   62    cuts 0x7fffffdb and 0x8000099b
+error_codes insts=2                 known  27    ERR.RESERVE missing on one of two instances
+                                                 in both reserve steps
+error_codes insts=4 seed=1          known  33    ERR.RESERVE missing on three of four
+                                                 instances, two in the primitive step
+error_codes insts=4 seed=2          known  52    three of four in both reserve steps
+error_codes insts=4 seed=3          known  51    three of four in both reserve steps
+job_repeat insts=2 seed=1           pass   31    second DESC_LO done 5 cycles after ``irq``
+job_repeat insts=2 seed=2           pass   58    two partial renders in each job
+job_repeat insts=4 seed=4           pass   141   four and three partial renders
+=================================== ====== ===== ==============================================
+
+After the rebase onto the RTL of 5d960f7, which names the widths of several
+units and reformats every module, nine runs were made again in the same way.
+The five runs of top-quick (input_rules insts=4, state_count count=300,
+seq_top insts=4, error_codes insts=2 and job_repeat insts=2), input_rules
+insts=1, seq_top insts=4 at=sign, error_codes insts=4 seed=2 and the new
+state_count insts=2 reserved=1 gave the results of the table, the known
+failure at the same cycles, in 11 to 61 CPU s each (279 CPU s in all). The
+other nine runs were not repeated on that RTL. The testbench self-test
+(``make -f dv/unit/model/test.mk test-tb-selftest``), which builds the
+top-level test on the port mock, passed before the rebase.
+
+In every error_codes run the instance count step and the out-of-memory step
+passed. One instance reported ERR.OOM and the others ERR.REMOTE, and every
+instance showed abort done with IRQ_STATUS at ABORT and ERROR, no write burst
+in the refused jobs, no AXI valid after abort done and a drained input. The
+job that followed under the same tag matched the model.
+
+The failure is described below.
+
+1. Reserve status. Command: ``build/top2/sim +test=error_codes +insts=2
+   +seed=1``. Stimulus: both instances started in cycle 11 with a descriptor
+   in which instance 1 has ``list_wm`` one above its ``ring_size`` (1,025 and
+   1,024). Expected: every instance reads the whole descriptor, checks the
+   regions of all active instances, sets ERR.RESERVE and aborts (interface
+   specification sections 10.9 and 11.1). Observed: instance 0 takes the
+   12 beats of its descriptor in cycles 84 to 173 and goes on to read the
+   state table. Instance 1 shows ``abort`` from cycle 311, and instance 0
+   ends with ERR 0x40 (REMOTE alone) and instance 1 with ERR 0x80
+   (RESERVE). The next step, with the primitive region of instance 1 one
+   block below its watermark, ends the same way (descriptor of instance 0
+   in cycles 1,004 to 1,015, abort of instance 1 shown from 1,137). With
+   four instances, the instance that reports ERR.RESERVE is not always the
+   one with the short region (seed 2: ring of instance 0 short, instance 3
+   reports it). The instance that finishes its fetch first sets the bit,
+   and the others take the remote abort before they make their own check.
 
 7 Corner Cases
 ==============
