@@ -2428,7 +2428,9 @@ seq_top insts=4, error_codes insts=2 and job_repeat insts=2), input_rules
 insts=1, seq_top insts=4 at=sign, error_codes insts=4 seed=2 and the new
 state_count insts=2 reserved=1 gave the results of the table, the known
 failure at the same cycles, in 11 to 61 CPU s each (279 CPU s in all). The
-other nine runs were not repeated on that RTL. The testbench self-test
+other nine runs were not repeated on that RTL. On 517c977, which changes
+partial_sync and the layout files only, input_rules insts=4 passed (22 CPU s)
+and error_codes insts=2 failed as before (25 CPU s). The testbench self-test
 (``make -f dv/unit/model/test.mk test-tb-selftest``), which builds the
 top-level test on the port mock, passed before the rebase.
 
