@@ -20,7 +20,29 @@ select -set qm_cut {*}$cut
 select -set qm_driven @qm_cut %co w:* %i
 select -set qm_read @qm_cut %ci w:* %i @qm_driven %d
 
+# A cut output that is also an output of the block would become an inout,
+# which global routing cannot take. It gets an input of its own, and the
+# output is assigned from it, so synthesis places a buffer between them.
+select -set qm_through @qm_driven o:* %i
+set through {}
+foreach path [split [string trim [tee -q -s result.string select -list @qm_through]] "\n"] {
+  set path [string trim $path]
+  if {$path eq ""} continue
+  set name [lindex [split $path /] end]
+  set width 1
+  regexp {wire width (\d+)} [tee -q -s result.string dump $path] -> width
+  add -input ${name}_cut $width $top
+  lappend through $name
+}
+select -set qm_driven @qm_driven @qm_through %d
+
 expose -input @qm_driven
 expose @qm_read
 delete @qm_cut
 select -clear
+
+yosys cd $top
+foreach name $through {
+  connect -set $name ${name}_cut
+}
+yosys cd ..
