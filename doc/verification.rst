@@ -318,6 +318,40 @@ readies ``zs_rt_ready`` and ``bl_rt_ready`` and the color-slot bindings
 ``rs_or_bind_*`` of the Design Description, section 2, readable from the testbench. The product
 RTL is not changed by it.
 
+The internal streams of the units and the queues without a ``qm_fifo_clr``
+are checked by the files below. Valid ports with no ready carry only the
+known-value rules of ``qm_hs_sva``. A stream that an abort drops is flushed by
+the abort signal of its module.
+
+=============================== ==================================================================
+File                            Checks
+=============================== ==================================================================
+``qm_fifo_count_sva.sv``        queue count equal to pushes minus pops, within the depth, no push
+                                into a full queue without a pop, no pop from an empty one
+``qm_axi_regs_wr_sva.sv``       client AW, W and B, master AW, W and B and the error capture of
+                                qm_axi_regs_wr, with the known-value rules only on client W
+``qm_axi_regs_port_bind.sv``    qm_axi_regs_wr, qm_axi_regs_rbuf input and output, counts of the
+                                read buffer RAM and of its two output registers
+``qm_bin_walk_port_bind.sv``    triangle and block streams of the scan and group walks, output to
+                                qm_list_wr, count of the block queue of qm_bin_walk
+``qm_blend_port_bind.sv``       write command of qm_blend_slot
+``qm_list_wb_sva.sv``           bank jobs and write port of the list write-back engine
+``qm_list_wr_port_bind.sv``     qm_list_wb
+``qm_order_port_bind.sv``       retire stream, late results, count of the dispatch queue of
+                                qm_order and of the retired tag ring of qm_order_alloc
+``qm_prim_in_port_bind.sv``     input and output of the cull pipeline
+``qm_raster_port_bind.sv``      setup input, job, walk, stamp output and counter events of the
+                                raster stages, with the HiZ block field of the job free to change
+``qm_resolve_port_bind.sv``     tile command, depth commands, load AR and R, slot bindings, HiZ
+                                initialization and color load writes of qm_resolve_prep
+``qm_tile_sched_port_bind.sv``  entry streams of both bins of qm_ts_lists
+``qm_zs_port_bind.sv``          pending counter events of qm_zs_pend_ctx, input, poison and sum of
+                                qm_zs_range
+=============================== ==================================================================
+
+qm_order_chain has no valid and ready pair and carries no checker of this
+kind.
+
 6.2 Tests
 ---------
 

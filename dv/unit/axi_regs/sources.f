@@ -8,6 +8,9 @@ rtl/axi_regs/qm_axi_regs_job.v
 rtl/axi_regs/qm_axi_regs.v
 dv/sva/qm_hs_sva.sv
 dv/sva/qm_fifo_clr_sva.sv
+dv/sva/qm_fifo_count_sva.sv
+dv/sva/qm_axi_regs_wr_sva.sv
 dv/sva/qm_axi_regs_sva.sv
 dv/sva/qm_axi_regs_bind.sv
+dv/sva/qm_axi_regs_port_bind.sv
 dv/sva/qm_common_bind.sv

@@ -15,4 +15,6 @@ dv/sva/qm_setup_sva.sv
 dv/sva/qm_setup_bind.sv
 dv/sva/qm_bin_walk_sva.sv
 dv/sva/qm_bin_walk_bind.sv
+dv/sva/qm_fifo_count_sva.sv
+dv/sva/qm_bin_walk_port_bind.sv
 dv/unit/bin_walk/qm_bin_walk_tb_top.sv

@@ -6,3 +6,4 @@ rtl/blend/qm_blend.v
 dv/sva/qm_hs_sva.sv
 dv/sva/qm_blend_sva.sv
 dv/sva/qm_blend_bind.sv
+dv/sva/qm_blend_port_bind.sv

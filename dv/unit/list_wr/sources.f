@@ -19,3 +19,5 @@ dv/sva/qm_list_wr_alloc_sva.sv
 dv/sva/qm_list_wr_bank_sva.sv
 dv/sva/qm_list_wr_alloc_bind.sv
 dv/sva/qm_list_wr_bind.sv
+dv/sva/qm_list_wb_sva.sv
+dv/sva/qm_list_wr_port_bind.sv

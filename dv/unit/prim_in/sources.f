@@ -4,3 +4,4 @@ rtl/prim_in/qm_prim_in.v
 dv/sva/qm_hs_sva.sv
 dv/sva/qm_prim_in_sva.sv
 dv/sva/qm_prim_in_bind.sv
+dv/sva/qm_prim_in_port_bind.sv

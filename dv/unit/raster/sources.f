@@ -9,3 +9,4 @@ rtl/raster/qm_raster.v
 dv/sva/qm_hs_sva.sv
 dv/sva/qm_raster_sva.sv
 dv/sva/qm_raster_bind.sv
+dv/sva/qm_raster_port_bind.sv

@@ -17,5 +17,7 @@ dv/sva/qm_fifo_clr_sva.sv
 dv/sva/qm_common_bind.sv
 dv/sva/qm_blend_sva.sv
 dv/sva/qm_blend_bind.sv
+dv/sva/qm_blend_port_bind.sv
 dv/sva/qm_resolve_sva.sv
 dv/sva/qm_resolve_bind.sv
+dv/sva/qm_resolve_port_bind.sv

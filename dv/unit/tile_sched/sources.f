@@ -19,4 +19,5 @@ dv/sva/qm_tile_sched_sva.sv
 dv/sva/qm_tile_sched_phase_sva.sv
 dv/sva/qm_tile_sched_queue_sva.sv
 dv/sva/qm_tile_sched_bind.sv
+dv/sva/qm_tile_sched_port_bind.sv
 dv/sva/qm_common_bind.sv

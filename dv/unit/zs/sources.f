@@ -15,3 +15,4 @@ dv/sva/qm_fifo_clr_sva.sv
 dv/sva/qm_zs_sva.sv
 dv/sva/qm_common_bind.sv
 dv/sva/qm_zs_bind.sv
+dv/sva/qm_zs_port_bind.sv
