@@ -319,9 +319,10 @@ readies ``zs_rt_ready`` and ``bl_rt_ready`` and the color-slot bindings
 RTL is not changed by it.
 
 The internal streams of the units and the queues without a ``qm_fifo_clr``
-are checked by the files below. Valid ports with no ready carry only the
-known-value rules of ``qm_hs_sva``. A stream that an abort drops is flushed by
-the abort signal of its module.
+are checked by the files below. A stream that an abort drops is flushed by
+the abort signal of its module. Valid ports with no ready carry only the
+known-value rules of ``qm_hs_sva``. Note that these rules take effect only in
+a four-state simulator, because Verilator has no X.
 
 =============================== ==================================================================
 File                            Checks
@@ -350,7 +351,13 @@ File                            Checks
 =============================== ==================================================================
 
 qm_order_chain has no valid and ready pair and carries no checker of this
-kind.
+kind. With these files on commit b733624, the unit tests of the ten units
+that hold the modules passed on their three seeds (``dv/bin/run_unit``), and
+the following top-level runs passed on seed 1: random with 1,500 triangles at
+384x384 and four instances, abort_full with two instances, partial with four,
+axi_error class 1 with two, abort_writes at ``prim`` with one and
+reset_sweep at ``store`` with two instances on seed 5. No other tier was run
+with them.
 
 6.2 Tests
 ---------
