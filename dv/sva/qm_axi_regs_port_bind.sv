@@ -82,7 +82,7 @@ bind qm_axi_regs_rbuf qm_fifo_count_sva #(
     .count      (ram_cnt_q)
 );
 
-// The two output registers hold the words read from the RAM
+// The two output registers hold the words read from the RAM.
 bind qm_axi_regs_rbuf qm_fifo_count_sva #(
     .DEPTH(2),
     .CNT_W(2)

@@ -21,7 +21,7 @@ bind qm_order_retire qm_hs_sva #(
     .data (or_rt_data)
 );
 
-// Late results and the stage 2 retire pulse have no ready
+// Late results and the stage 2 retire pulse have no ready.
 bind qm_order_retire qm_hs_sva #(
     .WIDTH($bits(late_pass))
 ) u_late_hs_sva (

@@ -62,7 +62,7 @@ bind qm_raster_walk qm_hs_sva #(
 );
 
 // walk_enable advances the walk and takes the stamp position, so it serves
-// as the ready of the walk stream
+// as the ready of the walk stream.
 bind qm_raster_walk qm_hs_sva #(
     .WIDTH($bits({walk_job, walk_sx, walk_sy, walk_last}))
 ) u_walk_hs_sva (

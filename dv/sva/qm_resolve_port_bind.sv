@@ -30,7 +30,7 @@ bind qm_resolve_prep qm_hs_sva #(
 );
 
 // Queued depth commands are dropped by an abort, and the read buffer of
-// qm_axi_regs is flushed at the end of one
+// qm_axi_regs is flushed at the end of one.
 bind qm_resolve_prep qm_hs_sva #(
     .WIDTH($bits({zcmd_op, zcmd_ctx, zcmd_stamp, zcmd_wdata}))
 ) u_zcmd_hs_sva (

@@ -2,7 +2,7 @@
 // qm_tile_sched_port_bind.sv : list entry stream checkers
 // =============================================================================
 
-// Each list bin has its own entry stream, emptied by the clear of that bin
+// Each list bin has its own entry stream, emptied by the clear of that bin.
 bind qm_ts_lists qm_hs_sva #(
     .WIDTH(TS_EN_W)
 ) u_bin0_hs_sva (
