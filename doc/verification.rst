@@ -351,13 +351,13 @@ File                            Checks
 =============================== ==================================================================
 
 qm_order_chain has no valid and ready pair and carries no checker of this
-kind. With these files on commit b733624, the unit tests of the ten units
-that hold the modules passed on their three seeds (``dv/bin/run_unit``), and
-the following top-level runs passed on seed 1: random with 1,500 triangles at
-384x384 and four instances, abort_full with two instances, partial with four,
-axi_error class 1 with two, abort_writes at ``prim`` with one and
-reset_sweep at ``store`` with two instances on seed 5. No other tier was run
-with them.
+kind. With these files, on the RTL of commit 4b5dbc9, the unit tests of the
+ten units that hold the modules passed on their three seeds
+(``dv/bin/run_unit``), and the following top-level runs passed on seed 1:
+random with 1,500 triangles at 384x384 and four instances, abort_full with two
+instances, partial with four, axi_error class 1 with two, abort_writes at
+``prim`` with one and reset_sweep at ``store`` with two instances on seed 5.
+No other tier was run with them.
 
 6.2 Tests
 ---------
