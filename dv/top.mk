@@ -87,6 +87,10 @@ STALE_AT     = fetch load desc fetch load desc
 STALE_RUNS   = $(foreach s,1 2 3 4 5 6,$(foreach n,1 4,+test=abort_stale+insts=$(n)+at=$(word $(s),$(STALE_AT))$(if \
                $(filter 4+1 4+3 4+5,$(n)+$(s)),+scope=one)+seed=$(s)))
 
+# Seed 7 under heavy backpressure drew its abort point past the end of the
+# second pass, which ran shorter than the first
+STALE_RUNS  += +test=abort_stale+insts=4+at=fetch+seed=7+backpressure=0.8
+
 # Software abort with the writes of one kind outstanding at a fixed B delay
 # of 200 to 400 cycles by seed. On four instances the odd seeds abort one
 # instance alone.

@@ -678,7 +678,9 @@ class Harness {
       note(std::string("abort_stale: no ") + stale_name(knobs_.stale_at) + " read outstanding in the first pass");
       return finish();
     }
-    uint64_t at = candidates[rng() % candidates.size()];
+    // The second pass follows a completed job and can end earlier than the
+    // first, so the point is drawn from the earlier half of the candidates.
+    uint64_t at = candidates[rng() % ((candidates.size() + 1) / 2)];
     unsigned mask = (1u << n) - 1;
     if (knobs_.stale_one && n > 1) mask = 1u << (rng() % n);
     software_aborts_ = mask;
