@@ -1191,7 +1191,7 @@ ERR.OOM                  out of free blocks, the job was aborted
 ERR.DROP                 a triangle was dropped at the input
 ERR.STRAY                a return beat carried a tag not in flight
 ERR.DISCARD              a discard mask was set for a state that does not discard
-ERR.REFUSED              a job start was refused, or DESC_LO.INSTS differed from the descriptor's instance count
+ERR.REFUSED              a start while busy or with a bad INSTS, or DESC_LO.INSTS differed from the descriptor's count
 ERR.REMOTE               another instance aborted the job
 ERR.RESERVE              a free ring or primitive region is below its watermark at job start
 ERR.DROP_CAUSE           cause of the last dropped triangle, read-only
