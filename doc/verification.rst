@@ -609,6 +609,31 @@ job_repeat          150 triangles per instance (at least 300) on 128x96, the sam
                     overwritten before the second starts. Both jobs must match the
                     model, the second with its counters. Even seeds stop binning after
                     8 primitive blocks, so both jobs take partial renders
+late_pair           a 384x320 target whose every tile ends with two late-tested quads at
+                    one quad position (A, which writes depth or may discard, then B,
+                    which writes depth with ALWAYS or LESS or may discard). The shader
+                    model returns the pair 100 cycles after the dispatch of A and the
+                    other quads of the tile after 20 to 40 cycles, with B 1 to 3 cycles
+                    after A or, in one tile in three, ahead of A. The images must match
+                    the model. The run fails when fewer than 50 tiles end with A writing
+                    and B returned 1 to 3 cycles after it as the last two returns of the
+                    tile, or when no tile ends with the reversed pair
+fetch_order         one instance, a 640x256 target whose tiles (0, 0) and (1, 0) hold 300
+                    triangles each in 200 primitive blocks and whose other 158 tiles hold
+                    one triangle each. Reads take a fixed 300 cycles and AR is never
+                    stalled. Render-fetch reads are classed by address as records, list
+                    blocks, primitive blocks and bitmaps, and the lists are decoded from
+                    memory as their records return. The primitive blocks are put in the
+                    order the merge needs them. The first of them not yet read is due
+                    from the later of the last R beat of the list block naming it and
+                    the AR of the block before it, and a record AR issued while it has
+                    been due for more than 64 cycles is an error. The run fails with
+                    fewer than 65 primitive block reads or 100 record reads. The unit
+                    description fixes the priority only among the sources that request,
+                    and a primitive block also waits for room among the pending
+                    triangles and cache entries, which the ports do not show. The slack
+                    covers that wait, and the age of the oldest block named by any
+                    returned list block is only reported
 =================== ========================================================================
 
 The failing bursts of axi_error are listed below. Each is a range of instance

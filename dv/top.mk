@@ -62,7 +62,8 @@ QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                +test=read_depth+target=128x96 \
                +test=abort_writes+insts=1+at=prim +test=stale_tag \
                +test=input_rules+insts=4 +test=state_count+insts=2+count=300 +test=seq_top+insts=4 \
-               +test=error_codes+insts=2 +test=job_repeat+insts=2
+               +test=error_codes+insts=2 +test=job_repeat+insts=2 \
+               +test=late_pair+insts=4
 
 # Measurement matrices: seeds, instances, formats and shader latency. The
 # runs with +late=1 add states that fail the late test.
@@ -146,7 +147,9 @@ FULL_LIST   := $(FULL_RANDOM) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) $(SCENE_SEEDS) \
                $(foreach s,1 2 3,+test=store_fair+seed=$(s)) \
                +test=sparse+insts=1 +test=sparse+insts=4 \
-               +test=partial_8k+limit=14400
+               +test=partial_8k+limit=14400 \
+               $(foreach n,1 4,$(foreach s,1 2 3,+test=late_pair+insts=$(n)+seed=$(s))) \
+               $(foreach s,1 2 3,+test=fetch_order+seed=$(s))
 
 # Queue: the classes not yet run on the current RTL first, the short
 # matrices ahead of the random modes, which go seed by seed so that every

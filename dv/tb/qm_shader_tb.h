@@ -15,6 +15,8 @@
 
 namespace qm {
 
+struct QuadDispatch;
+
 struct ShaderTbKnobs {
   uint32_t latency_min    = 20;
   uint32_t latency_max    = 2000;   // 40 for the tile-gap measurement
@@ -23,6 +25,8 @@ struct ShaderTbKnobs {
   double   bad_tag_rate   = 0.0;    // returns with a tag not in flight
   uint32_t bad_tag_limit  = 0;      // at most this many of them, 0 for no limit
   bool     pad_fill       = false;  // random bits in the ignored bits 383:364 of a return
+  // Return cycle of a quad: (instance, dispatch, drawn due cycle) to due cycle
+  std::function<uint64_t(int, const QuadDispatch &, uint64_t)> retime;
 };
 
 struct QuadDispatch {
@@ -153,6 +157,7 @@ class ShaderTb {
     log.push_back(q);
     uint32_t span = knobs_.latency_max - knobs_.latency_min + 1;
     Pending pending{q, cycle_ + knobs_.latency_min + (uint32_t)(rng_() % span)};
+    if (knobs_.retime) pending.due = knobs_.retime(instance_, q, pending.due);
     if (knobs_.reverse_batch) {
       held_.push_back(pending);
       if (held_.size() >= knobs_.reverse_batch || batch_due()) release_held();

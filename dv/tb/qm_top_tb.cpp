@@ -15,9 +15,11 @@
 #include "qm_cover_probe.h"
 #include "qm_directed.h"
 #include "qm_error_codes.h"
+#include "qm_fetch_order.h"
 #include "qm_gap_scenes.h"
 #include "qm_harness.h"
 #include "qm_job_repeat.h"
+#include "qm_late_pair.h"
 #include "qm_measure.h"
 #include "qm_measure_regs.h"
 #include "qm_read_depth.h"
@@ -130,6 +132,7 @@ int main(int argc, char **argv) {
   if (order == "reverse") knobs.shader.reverse_batch = 64;
   Job job;
   std::string error;
+  std::vector<LatePair> late_pairs;
 
   // Register, status and interrupt rules on two instances of their own
   if (test == "regs" || test == "regs_capture" || test == "abort_fetch") {
@@ -647,6 +650,21 @@ int main(int argc, char **argv) {
       knobs.layout.prim_blocks = 256;
       knobs.layout.prim_wm = 248;
     }
+  } else if (test == "late_pair") {
+    LatePairScene scene = late_pair_scene(seed, insts, format_code);
+    job = scene.job;
+    late_pairs = scene.pairs;
+    knobs.shader.latency_min = 20;
+    knobs.shader.latency_max = 40;
+  } else if (test == "fetch_order") {
+    // Fixed reads of 300 cycles and AR never stalled, so the records of the
+    // one-triangle tiles are always waiting behind the primitive blocks
+    insts = 1;
+    job = fetch_order_scene(seed);
+    knobs.dram.read_latency_min = knobs.dram.read_latency_max = latency ? latency : 300;
+    knobs.dram.ar_stall = knobs.dram.r_gap = 0;
+    knobs.shader.latency_min = 20;
+    knobs.shader.latency_max = 40;
   } else if (test == "bad_tag") {
     job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
     knobs.shader.bad_tag_rate = 0.01;
@@ -664,6 +682,13 @@ int main(int argc, char **argv) {
   if (insts > job.desc.insts) job.desc.insts = (uint8_t)insts;
   if (test == "abort_stop") job.desc.insts = 2;
 
+  // Pair returns placed by the probe
+  LatePairProbe pairs(late_pairs, knobs.shader.latency_min);
+  if (test == "late_pair")
+    knobs.shader.retime = [&pairs](int instance, const QuadDispatch &q, uint64_t due) {
+      return pairs.retime(instance, q, due);
+    };
+
   std::vector<TopType *> tops;
   for (int i = 0; i < std::max<int>(insts, job.desc.insts); i++) tops.push_back(make_top());
   Harness<TopType> harness(tops, job, knobs);
@@ -672,6 +697,7 @@ int main(int argc, char **argv) {
   ReadDepthProbe reads;
   FrameEndProbe frame;
   StoreFairProbe fair;
+  FetchOrderProbe fetch_order;
   TileGapProbe gaps;
   SidebandProbe sideband(active, job.desc.window);
   PortEvents port_events[kMaxInstances];
@@ -729,6 +755,8 @@ int main(int argc, char **argv) {
         fetch_span[instance] = cycle - port_events[instance].start_cycle;
     }
     frame.sample(top, instance, cycle);
+    if (test == "late_pair") pairs.sample(top, instance, cycle);
+    if (test == "fetch_order") fetch_order.sample(top, instance, cycle, harness.dram(), frame.desc_addr);
     if (instance < kMaxInstances) {
       bool triangle = top.s_tri_tvalid && !top.s_tri_tuser;
       presented[instance] = (uint8_t)(presented[instance] << 1 | triangle);
@@ -853,6 +881,26 @@ int main(int argc, char **argv) {
                   (unsigned long long)fair.worst_wait(), (unsigned long long)StoreFairProbe::kWaitLimit);
     passed &= in_order;
     require(c.partial_renders >= 1, "partial render");
+  }
+
+  // Late pairs ending their tiles
+  if (test == "late_pair") {
+    LatePairProbe::Counts n = pairs.count();
+    std::printf("late pairs: %zu planned, %zu with B 1 to 3 cycles after A (%zu, %zu and %zu), %zu reversed, "
+                "%zu tiles ending otherwise, third-last return at least %llu cycles before the pair\n",
+                n.planned, n.in_order, n.by_gap[1], n.by_gap[2], n.by_gap[3], n.reversed, n.missed,
+                (unsigned long long)n.least_lead);
+    require(n.in_order >= LatePairProbe::kWanted, "50 late pairs with B 1 to 3 cycles after A at a tile end");
+    require(n.reversed > 0, "late pair with A 1 to 3 cycles after B at a tile end");
+  }
+
+  // Render-fetch priority
+  if (test == "fetch_order") {
+    fetch_order.print();
+    for (const std::string &e : fetch_order.errors) std::printf("ERROR: %s\n", e.c_str());
+    passed &= fetch_order.errors.empty();
+    require(fetch_order.ars[FetchOrderProbe::kPrim] > 64, "more than 64 primitive block reads");
+    require(fetch_order.records_checked >= 100, "100 record reads checked");
   }
 
   // Targets
