@@ -625,15 +625,12 @@ fetch_order         one instance, a 640x256 target whose tiles (0, 0) and (1, 0)
                     blocks, primitive blocks and bitmaps, and the lists are decoded from
                     memory as their records return. The primitive blocks are put in the
                     order the merge needs them. The first of them not yet read is due
-                    from the later of the last R beat of the list block naming it and
-                    the AR of the block before it, and a record AR issued while it has
-                    been due for more than 64 cycles is an error. The run fails with
-                    fewer than 65 primitive block reads or 100 record reads. The unit
-                    description fixes the priority only among the sources that request,
-                    and a primitive block also waits for room among the pending
-                    triangles and cache entries, which the ports do not show. The slack
-                    covers that wait, and the age of the oldest block named by any
-                    returned list block is only reported
+                    once the list block naming it has returned, the block before it has
+                    been read, and its first triangle lies fewer than 112 pending items
+                    (triangles plus a tile start and end per tile) and 56 triangles past
+                    the last triangle seen at the dispatch port. A record AR issued while
+                    it has been due for more than 64 cycles is an error. The run fails
+                    with fewer than 65 primitive block reads or 100 record reads
 =================== ========================================================================
 
 The failing bursts of axi_error are listed below. Each is a range of instance
@@ -658,6 +655,29 @@ value plus one, and every other sample the clear value. With the blend, each
 color sample must hold 0.25 where the stencil counts one and zero where it
 counts none. The region borders lie on pixel corners, where no sample lies,
 so the expected count is exact.
+
+The qm_tile_sched Tile Scheduler description (section 5, Fetch) fixes the
+fetch priority only among the sources that request, and a primitive block is
+requested only when the pending queue and the cache have room. Neither is
+visible at the ports, so fetch_order makes a block due only where the room
+follows from the dispatch port. A block named by a returned list block and
+not yet read was up to 10,963 cycles old at a record AR, because the merge
+runs ahead only as far as that room allows, so a rule that makes every such
+block due from the list block's last beat cannot be checked with a fixed
+slack. The figures from ``build/top2/sim +test=fetch_order +seed=S`` at commit
+546e123 are given below.
+
+==== =============== ================= ================= =================== ===============
+Seed Record ARs      Primitive block   Blocks due        Longest wait of a   Oldest named
+     checked         ARs               (merge order)     due block (cycles)  block (cycles)
+==== =============== ================= ================= =================== ===============
+1    160             253               19                15                  10,882
+2    160             253               19                15                  10,836
+3    160             253               19                15                  10,963
+==== =============== ================= ================= =================== ===============
+
+No record AR was issued with a due block on any seed, so the slack of 64
+cycles is more than four times the longest wait of a due block.
 
 6.3 Tiers
 ---------
