@@ -665,7 +665,7 @@ not yet read was up to 10,963 cycles old at a record AR, because the merge
 runs ahead only as far as that room allows, so a rule that makes every such
 block due from the list block's last beat cannot be checked with a fixed
 slack. The figures from ``build/top2/sim +test=fetch_order +seed=S`` at commit
-2833e76 are given below.
+b96c1d1 are given below.
 
 ==== =============== ================= ================= =================== ===============
 Seed Record ARs      Primitive block   Blocks due        Longest wait of a   Oldest named
