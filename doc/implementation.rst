@@ -106,6 +106,15 @@ identical for all 13 tops. In the RTLIL without src attributes, ``qm_top``
 and ``qm_zs`` listed a few wires in a different order, and the sorted lines
 were identical.
 
+The comment, formatting, declaration and field-name changes of commits
+baca27b to acdb6a4 and ea3a78d to f9d0323 were checked the same way. Every
+unit top read with ``read_slang`` and run through ``hierarchy``, ``proc``
+and ``opt_clean`` gave byte-identical RTLIL without attributes against
+c58168c. The bit select that replaced a divide in the macro branch of
+``qm_ram_1r1w`` was read with ``QM_ASAP7_MACROS`` defined, for each of the
+31 parameter sets of ``qm_top``, and proved equivalent by ``equiv_make``,
+``equiv_simple``, ``equiv_induct`` and ``equiv_status -assert``.
+
 2 Make Targets
 ==============
 

@@ -1282,20 +1282,21 @@ the sideband counted four rises for each joint stop.
 6.5 Full tier
 -------------
 
-``make top-full`` was run on seed 1 on the simulator sources of commit
-ce56e31 (hash a04f5130ce98), which commits up to the one of this section
-leave unchanged, from 19:22 to 22:15 UTC, while layout, synthesis, unit
-work and ``.ci/run`` shared the eight processors. The make target ran with
-``TOP_JOBS=3``, and beside it two more queues of ``dv/tb/run_top`` took the
-same list from its end, one and four runs at a time, with the same
-simulator and results file, so a few runs ended twice with the same result.
-The tier was stopped with 211 of its 307 runs ended: 208 passed and 3
-failed as listed known failures, in 26,845 CPU seconds. The other
-96 runs have no result on these sources: 85 of the 122 random runs, the partial runs with one, two and four instances,
-partial_marker with two and four, partial_ended, partial_additive,
-partial_sync and the three read_depth runs. The results of
-earlier tiers, on RTL that has changed since, are in the earlier versions of
-this section and in section 6.4.
+``make top-full`` was run as a whole on seed 1 on the simulator sources of
+commit c58168c (hash e0c2d6770ce4), from 03:07 to 05:41 UTC, with
+``TOP_JOBS=4``. Beside it one more queue of ``dv/tb/run_top`` took the same
+list from its end, two runs at a time, with the same simulator and results
+file, so six runs ended twice with the same result. Layout flows and other
+simulations shared the eight processors at a load of 15 to 22. Every one of
+the 352 runs of the list ended: 349 passed, the two ``sparse`` runs failed as
+listed known failures, and one run failed (below). The runs took 37,231 CPU
+seconds. The RTL commits after c58168c up to the one of this section change
+comments, formatting, declaration layout and field names only, and every
+unit elaborates to the same Yosys netlist before and after them
+(Implementation, section 2), so these results hold for that RTL. The
+testbench, the checkers and the run list have grown since, and the runs
+added to the list after c58168c are not in this table (sections 6.11 and
+6.12).
 
 The table below lists every run of the list in queue order (column ``#``),
 with its result on these sources. Result, CPU seconds and cycles come from
@@ -1303,381 +1304,388 @@ with its result on these sources. Result, CPU seconds and cycles come from
 random scene (1,500 triangles on 384x384, ``+guard=16 +hot=4 +cover=1``) is
 written as ``random`` with its remaining options.
 
-=== ========================================================================= ======= ===== =======
-#   Run                                                                       Result  CPU s Cycles
-=== ========================================================================= ======= ===== =======
-1   ``frame_end insts=1 seed=1``                                              pass    74    196105
-2   ``frame_end insts=1 seed=2``                                              pass    68    183654
-3   ``frame_end insts=1 seed=3``                                              pass    70    181587
-4   ``frame_end insts=1 seed=4``                                              pass    69    174463
-5   ``frame_end insts=1 seed=5``                                              pass    86    216196
-6   ``frame_end insts=1 seed=6``                                              pass    76    189171
-7   ``frame_end insts=1 seed=7``                                              pass    57    173324
-8   ``frame_end insts=1 seed=8``                                              pass    75    226516
-9   ``frame_end insts=1 seed=9``                                              pass    70    207468
-10  ``frame_end insts=1 seed=10``                                             pass    46    128661
-11  ``frame_end insts=1 shape=last2``                                         pass    15    33825
-12  ``frame_end insts=1 stores=all``                                          pass    68    197281
-13  ``frame_end insts=2 seed=1``                                              pass    72    99629
-14  ``frame_end insts=2 seed=2``                                              pass    66    93202
-15  ``frame_end insts=2 seed=3``                                              pass    72    92673
-16  ``frame_end insts=2 seed=4``                                              pass    70    88516
-17  ``frame_end insts=2 seed=5``                                              pass    86    109283
-18  ``frame_end insts=2 seed=6``                                              pass    70    95867
-19  ``frame_end insts=2 seed=7``                                              pass    66    87989
-20  ``frame_end insts=2 seed=8``                                              pass    87    114619
-21  ``frame_end insts=2 seed=9``                                              pass    80    104906
-22  ``frame_end insts=2 seed=10``                                             pass    53    65891
-23  ``frame_end insts=2 shape=last2``                                         pass    16    17796
-24  ``frame_end insts=2 stores=all``                                          pass    82    101075
-25  ``frame_end insts=4 seed=1``                                              pass    88    52013
-26  ``frame_end insts=4 seed=2``                                              pass    79    48493
-27  ``frame_end insts=4 seed=3``                                              pass    82    47938
-28  ``frame_end insts=4 seed=4``                                              pass    83    46650
-29  ``frame_end insts=4 seed=5``                                              pass    92    56615
-30  ``frame_end insts=4 seed=6``                                              pass    82    49863
-31  ``frame_end insts=4 seed=7``                                              pass    71    45731
-32  ``frame_end insts=4 seed=8``                                              pass    106   58992
-33  ``frame_end insts=4 seed=9``                                              pass    90    54405
-34  ``frame_end insts=4 seed=10``                                             pass    61    34557
-35  ``frame_end insts=4 shape=last2``                                         pass    17    11140
-36  ``frame_end insts=4 stores=all``                                          pass    70    53321
-37  ``counters insts=1 seed=1``                                               pass    52    200826
-38  ``counters insts=1 seed=2``                                               pass    91    336054
-39  ``counters insts=1 seed=3``                                               pass    87    267609
-40  ``counters insts=1 seed=4``                                               pass    127   404626
-41  ``counters insts=2 seed=1``                                               pass    72    107182
-42  ``counters insts=2 seed=2``                                               pass    116   165041
-43  ``counters insts=2 seed=3``                                               pass    103   144833
-44  ``counters insts=2 seed=4``                                               pass    115   161183
-45  ``counters insts=4 seed=1``                                               pass    116   78144
-46  ``counters insts=4 seed=2``                                               pass    145   94823
-47  ``counters insts=4 seed=3``                                               pass    166   107611
-48  ``counters insts=4 seed=4``                                               pass    224   133629
-49  ``random insts=1 latency=200 seed=1``                                     pass    245   621268
-50  ``random insts=1 backpressure=0.5 seed=1``                                pass    272   698830
-51  ``random insts=1 order=reverse seed=1``                                   pass    181   455706
-52  ``random insts=2 latency=200 seed=1``                                     pass    371   405093
-53  ``random insts=2 backpressure=0.5 seed=1``                                pass    405   432874
-54  ``random insts=2 order=reverse seed=1``                                   pass    289   288784
-55  ``random insts=4 latency=200 seed=1``                                     pass    313   203482
-56  ``random insts=4 backpressure=0.5 seed=1``                                pass    315   220269
-57  ``random insts=4 order=reverse seed=1``                                   pass    201   145632
-58  ``random insts=1 latency=200 seed=2``                                     pass    324   1226865
-59  ``random insts=1 backpressure=0.5 seed=2``                                pass    322   1229672
-60  ``random insts=1 order=reverse seed=2``                                   pass    229   842343
-61  ``random insts=2 latency=200 seed=2``                                     pass    294   632472
-62  ``random insts=2 backpressure=0.5 seed=2``                                pass    293   633027
-63  ``random insts=2 order=reverse seed=2``                                   pass    202   435421
-64  ``random insts=4 latency=200 seed=2``                                     pass    236   272611
-65  ``random insts=4 backpressure=0.5 seed=2``                                pass    243   275023
-66  ``random insts=4 order=reverse seed=2``                                   pass    162   185645
-67  ``random insts=1 latency=200 seed=3``                                     pass    304   1330546
-68  ``random insts=1 backpressure=0.5 seed=3``                                pass    303   1339048
-69  ``random insts=1 order=reverse seed=3``                                   pass    208   906858
-70  ``random insts=2 latency=200 seed=3``                                     pass    245   492160
-71  ``random insts=2 backpressure=0.5 seed=3``                                pass    261   504326
-72  ``random insts=2 order=reverse seed=3``                                   pass    165   338142
-73  ``random insts=4 latency=200 seed=3``                                     pass    321   252978
-74  ``random insts=4 backpressure=0.5 seed=3``                                pass    310   260832
-75  ``random insts=4 order=reverse seed=3``                                   pass    216   172945
-76  ``random insts=1 latency=200 seed=4``                                     pass    201   783815
-77  ``random insts=1 backpressure=0.5 seed=4``                                pass    229   793567
-78  ``random insts=1 order=reverse seed=4``                                   pass    139   530985
-79  ``random insts=2 latency=200 seed=4``                                     pass    242   407800
-80  ``random insts=2 backpressure=0.5 seed=4``                                pass    240   414131
-81  ``random insts=2 order=reverse seed=4``                                   pass    155   278513
-82  ``random insts=4 latency=200 seed=4``                                     pass    231   210988
-83  ``random insts=4 backpressure=0.5 seed=4``                                pass    257   214291
-84  ``random insts=4 order=reverse seed=4``                                   pass    199   144519
-85  ``random insts=1 latency=200 seed=5``                                     not run --    --
-86  ``random insts=1 backpressure=0.5 seed=5``                                not run --    --
-87  ``random insts=1 order=reverse seed=5``                                   pass    301   1276130
-88  ``random insts=2 latency=200 seed=5``                                     not run --    --
-89  ``random insts=2 backpressure=0.5 seed=5``                                not run --    --
-90  ``random insts=2 order=reverse seed=5``                                   not run --    --
-91  ``random insts=4 latency=200 seed=5``                                     not run --    --
-92  ``random insts=4 backpressure=0.5 seed=5``                                not run --    --
-93  ``random insts=4 order=reverse seed=5``                                   not run --    --
-94  ``random insts=1 latency=200 seed=6``                                     not run --    --
-95  ``random insts=1 backpressure=0.5 seed=6``                                not run --    --
-96  ``random insts=1 order=reverse seed=6``                                   not run --    --
-97  ``random insts=2 latency=200 seed=6``                                     not run --    --
-98  ``random insts=2 backpressure=0.5 seed=6``                                not run --    --
-99  ``random insts=2 order=reverse seed=6``                                   not run --    --
-100 ``random insts=4 latency=200 seed=6``                                     not run --    --
-101 ``random insts=4 backpressure=0.5 seed=6``                                not run --    --
-102 ``random insts=4 order=reverse seed=6``                                   not run --    --
-103 ``random insts=1 latency=200 seed=7``                                     not run --    --
-104 ``random insts=1 backpressure=0.5 seed=7``                                not run --    --
-105 ``random insts=1 order=reverse seed=7``                                   not run --    --
-106 ``random insts=2 latency=200 seed=7``                                     not run --    --
-107 ``random insts=2 backpressure=0.5 seed=7``                                not run --    --
-108 ``random insts=2 order=reverse seed=7``                                   not run --    --
-109 ``random insts=4 latency=200 seed=7``                                     not run --    --
-110 ``random insts=4 backpressure=0.5 seed=7``                                not run --    --
-111 ``random insts=4 order=reverse seed=7``                                   not run --    --
-112 ``random insts=1 latency=200 seed=8``                                     not run --    --
-113 ``random insts=1 backpressure=0.5 seed=8``                                not run --    --
-114 ``random insts=1 order=reverse seed=8``                                   not run --    --
-115 ``random insts=2 latency=200 seed=8``                                     not run --    --
-116 ``random insts=2 backpressure=0.5 seed=8``                                not run --    --
-117 ``random insts=2 order=reverse seed=8``                                   not run --    --
-118 ``random insts=4 latency=200 seed=8``                                     not run --    --
-119 ``random insts=4 backpressure=0.5 seed=8``                                not run --    --
-120 ``random insts=4 order=reverse seed=8``                                   not run --    --
-121 ``random insts=1 latency=200 seed=9``                                     not run --    --
-122 ``random insts=1 backpressure=0.5 seed=9``                                not run --    --
-123 ``random insts=1 order=reverse seed=9``                                   not run --    --
-124 ``random insts=2 latency=200 seed=9``                                     not run --    --
-125 ``random insts=2 backpressure=0.5 seed=9``                                not run --    --
-126 ``random insts=2 order=reverse seed=9``                                   not run --    --
-127 ``random insts=4 latency=200 seed=9``                                     not run --    --
-128 ``random insts=4 backpressure=0.5 seed=9``                                not run --    --
-129 ``random insts=4 order=reverse seed=9``                                   not run --    --
-130 ``random insts=1 latency=200 seed=10``                                    not run --    --
-131 ``random insts=1 backpressure=0.5 seed=10``                               not run --    --
-132 ``random insts=1 order=reverse seed=10``                                  not run --    --
-133 ``random insts=2 latency=200 seed=10``                                    not run --    --
-134 ``random insts=2 backpressure=0.5 seed=10``                               not run --    --
-135 ``random insts=2 order=reverse seed=10``                                  not run --    --
-136 ``random insts=4 latency=200 seed=10``                                    not run --    --
-137 ``random insts=4 backpressure=0.5 seed=10``                               not run --    --
-138 ``random insts=4 order=reverse seed=10``                                  not run --    --
-139 ``random insts=1 order=random seed=1``                                    not run --    --
-140 ``random insts=1 order=random seed=2``                                    not run --    --
-141 ``random insts=1 order=random seed=3``                                    not run --    --
-142 ``random insts=1 order=random seed=4``                                    not run --    --
-143 ``random insts=1 order=random seed=5``                                    not run --    --
-144 ``random insts=1 order=random seed=6``                                    not run --    --
-145 ``random insts=1 order=random seed=7``                                    not run --    --
-146 ``random insts=1 order=random seed=8``                                    not run --    --
-147 ``random insts=1 order=random seed=9``                                    not run --    --
-148 ``random insts=1 order=random seed=10``                                   not run --    --
-149 ``random insts=2 order=random seed=1``                                    not run --    --
-150 ``random insts=2 order=random seed=2``                                    not run --    --
-151 ``random insts=2 order=random seed=3``                                    not run --    --
-152 ``random insts=2 order=random seed=4``                                    not run --    --
-153 ``random insts=2 order=random seed=5``                                    not run --    --
-154 ``random insts=2 order=random seed=6``                                    not run --    --
-155 ``random insts=2 order=random seed=7``                                    not run --    --
-156 ``random insts=2 order=random seed=8``                                    not run --    --
-157 ``random insts=2 order=random seed=9``                                    not run --    --
-158 ``random insts=2 order=random seed=10``                                   not run --    --
-159 ``random insts=4 order=random seed=1``                                    not run --    --
-160 ``random insts=4 order=random seed=2``                                    not run --    --
-161 ``random insts=4 order=random seed=3``                                    not run --    --
-162 ``random insts=4 order=random seed=4``                                    not run --    --
-163 ``random insts=4 order=random seed=5``                                    not run --    --
-164 ``random insts=4 order=random seed=6``                                    not run --    --
-165 ``random insts=4 order=random seed=7``                                    not run --    --
-166 ``random insts=4 order=random seed=8``                                    not run --    --
-167 ``random insts=4 order=random seed=9``                                    not run --    --
-168 ``random insts=4 order=random seed=10``                                   not run --    --
-169 ``random tris=1500 target=384x384 guard=16 hot=2 cover=1 insts=4 seed=6`` not run --    --
-170 ``random insts=4 tris=1500 target=256x256 seed=5``                        not run --    --
-171 ``read_depth target=128x96``                                              not run --    --
-172 ``read_depth insts=4 tris=1500 target=256x256``                           not run --    --
-173 ``read_depth target=128x96 fetch_only=1``                                 not run --    --
-174 ``partial insts=1``                                                       not run --    --
-175 ``partial insts=2``                                                       not run --    --
-176 ``partial insts=4``                                                       not run --    --
-177 ``partial_ended``                                                         not run --    --
-178 ``partial_additive``                                                      not run --    --
-179 ``partial_marker insts=2``                                                not run --    --
-180 ``partial_marker insts=4``                                                not run --    --
-181 ``partial_sync limit=7200``                                               not run --    --
-182 ``watertight insts=1``                                                    pass    19    88277
-183 ``watertight insts=4``                                                    pass    30    29966
-184 ``watertight_blend insts=2``                                              pass    35    51459
-185 ``watertight_blend insts=4``                                              pass    40    34578
-186 ``window``                                                                pass    106   190599
-187 ``window_nomarker``                                                       pass    104   191740
-188 ``reset_mid insts=2``                                                     pass    32    55760
-189 ``reset_sweep insts=1 at=any seed=1``                                     pass    56    102028
-190 ``reset_sweep insts=2 at=any seed=1``                                     pass    75    59549
-191 ``reset_sweep insts=4 at=any scope=one seed=1``                           pass    119   43269
-192 ``reset_sweep insts=1 at=bin seed=2``                                     pass    130   191841
-193 ``reset_sweep insts=2 at=bin scope=one seed=2``                           pass    94    85199
-194 ``reset_sweep insts=4 at=bin seed=2``                                     pass    114   48134
-195 ``reset_sweep insts=1 at=fetch seed=3``                                   pass    72    108223
-196 ``reset_sweep insts=2 at=fetch seed=3``                                   pass    70    61903
-197 ``reset_sweep insts=4 at=fetch scope=one seed=3``                         pass    107   44625
-198 ``reset_sweep insts=1 at=load seed=4``                                    pass    146   248136
-199 ``reset_sweep insts=2 at=load scope=one seed=4``                          pass    134   82346
-200 ``reset_sweep insts=4 at=load seed=4``                                    pass    256   74818
-201 ``reset_sweep insts=1 at=shade seed=5``                                   pass    76    124615
-202 ``reset_sweep insts=2 at=shade seed=5``                                   pass    99    71641
-203 ``reset_sweep insts=4 at=shade scope=one seed=5``                         pass    187   52019
-204 ``reset_sweep insts=1 at=store seed=6``                                   pass    171   185598
-205 ``reset_sweep insts=2 at=store scope=one seed=6``                         pass    134   72380
-206 ``reset_sweep insts=4 at=store seed=6``                                   pass    96    31935
-207 ``reset_sweep insts=1 at=partial seed=7``                                 pass    217   330330
-208 ``reset_sweep insts=2 at=partial seed=7``                                 pass    131   110393
-209 ``reset_sweep insts=4 at=partial scope=one seed=7``                       known   75    54990
-210 ``reset_sweep insts=1 at=abort seed=8``                                   pass    206   296855
-211 ``reset_sweep insts=2 at=abort scope=one seed=8``                         pass    164   117349
-212 ``reset_sweep insts=4 at=abort seed=8``                                   pass    243   96610
-213 ``axi_error insts=4 class=0``                                             pass    48    40265
-214 ``axi_error insts=4 class=1``                                             pass    44    40429
-215 ``axi_error insts=4 class=2``                                             pass    38    40402
-216 ``axi_error insts=4 class=3``                                             pass    268   248285
-217 ``axi_error insts=4 class=4``                                             pass    38    40308
-218 ``axi_error insts=4 class=5``                                             pass    65    40209
-219 ``abort_full insts=4``                                                    pass    118   112457
-220 ``slot_wait``                                                             pass    5     22729
-221 ``abort_start insts=2 when=fetch``                                        pass    28    51191
-222 ``abort_start insts=2 when=shown``                                        pass    24    51425
-223 ``abort_late``                                                            pass    29    28402
-224 ``abort_stop``                                                            pass    34    34674
-225 ``bad_tag``                                                               pass    22    95054
-226 ``binner_rate``                                                           pass    59    252017
-227 ``tile_gap insts=1``                                                      pass    56    197281
-228 ``regs``                                                                  pass    31    0
-229 ``regs_capture``                                                          pass    6     0
-230 ``regs_capture seed=2``                                                   pass    11    0
-231 ``abort_fetch``                                                           pass    44    0
-232 ``abort_stale insts=1 at=fetch seed=1``                                   pass    37    89801
-233 ``abort_stale insts=4 at=fetch scope=one seed=1``                         pass    73    37936
-234 ``abort_stale insts=1 at=load seed=2``                                    pass    53    128133
-235 ``abort_stale insts=4 at=load seed=2``                                    pass    102   50166
-236 ``abort_stale insts=1 at=desc seed=3``                                    pass    46    96870
-237 ``abort_stale insts=4 at=desc scope=one seed=3``                          pass    76    40595
-238 ``abort_stale insts=1 at=fetch seed=4``                                   pass    119   283441
-239 ``abort_stale insts=4 at=fetch seed=4``                                   pass    125   71168
-240 ``abort_stale insts=1 at=load seed=5``                                    pass    214   360662
-241 ``abort_stale insts=4 at=load scope=one seed=5``                          pass    125   61696
-242 ``abort_stale insts=1 at=desc seed=6``                                    pass    103   239007
-243 ``abort_stale insts=4 at=desc seed=6``                                    pass    57    30196
-244 ``blend_latency format=rgba8 shader=short insts=1 seed=1``                pass    18    72189
-245 ``blend_latency format=rgba8 shader=short insts=1 seed=2``                pass    20    84780
-246 ``blend_latency format=rgba8 shader=short insts=1 seed=3``                pass    16    67613
-247 ``blend_latency format=rgba8 shader=short insts=1 seed=4``                pass    21    86809
-248 ``blend_latency format=rgba8 shader=short insts=1 seed=5``                pass    21    85569
-249 ``blend_latency format=rgba8 shader=short insts=4 seed=1``                pass    26    26084
-250 ``blend_latency format=rgba8 shader=short insts=4 seed=2``                pass    30    30462
-251 ``blend_latency format=rgba8 shader=short insts=4 seed=3``                pass    29    24462
-252 ``blend_latency format=rgba8 shader=short insts=4 seed=4``                pass    36    31886
-253 ``blend_latency format=rgba8 shader=short insts=4 seed=5``                known   33    31173
-254 ``blend_latency format=rgba8 shader=long insts=1 seed=1``                 pass    64    278697
-255 ``blend_latency format=rgba8 shader=long insts=1 seed=2``                 pass    75    328272
-256 ``blend_latency format=rgba8 shader=long insts=1 seed=3``                 pass    61    259189
-257 ``blend_latency format=rgba8 shader=long insts=1 seed=4``                 pass    77    337169
-258 ``blend_latency format=rgba8 shader=long insts=1 seed=5``                 pass    75    329515
-259 ``blend_latency format=rgba8 shader=long insts=4 seed=1``                 pass    90    93826
-260 ``blend_latency format=rgba8 shader=long insts=4 seed=2``                 pass    121   111413
-261 ``blend_latency format=rgba8 shader=long insts=4 seed=3``                 pass    92    87375
-262 ``blend_latency format=rgba8 shader=long insts=4 seed=4``                 pass    124   118698
-263 ``blend_latency format=rgba8 shader=long insts=4 seed=5``                 pass    122   114845
-264 ``blend_latency format=rgba8 late=1 insts=1``                             pass    21    64326
-265 ``blend_latency format=rgba8 late=1 insts=4``                             pass    33    23640
-266 ``blend_latency format=rgba16f shader=short insts=1 seed=1``              pass    29    73104
-267 ``blend_latency format=rgba16f shader=short insts=1 seed=2``              pass    34    85367
-268 ``blend_latency format=rgba16f shader=short insts=1 seed=3``              pass    27    68066
-269 ``blend_latency format=rgba16f shader=short insts=1 seed=4``              pass    35    87470
-270 ``blend_latency format=rgba16f shader=short insts=1 seed=5``              pass    33    86182
-271 ``blend_latency format=rgba16f shader=short insts=4 seed=1``              pass    48    26921
-272 ``blend_latency format=rgba16f shader=short insts=4 seed=2``              pass    40    31183
-273 ``blend_latency format=rgba16f shader=short insts=4 seed=3``              pass    39    25064
-274 ``blend_latency format=rgba16f shader=short insts=4 seed=4``              pass    43    32559
-275 ``blend_latency format=rgba16f shader=short insts=4 seed=5``              known   41    32077
-276 ``blend_latency format=rgba16f shader=long insts=1 seed=1``               pass    97    279501
-277 ``blend_latency format=rgba16f shader=long insts=1 seed=2``               pass    101   329069
-278 ``blend_latency format=rgba16f shader=long insts=1 seed=3``               pass    90    260027
-279 ``blend_latency format=rgba16f shader=long insts=1 seed=4``               pass    116   337929
-280 ``blend_latency format=rgba16f shader=long insts=1 seed=5``               pass    127   330341
-281 ``blend_latency format=rgba16f shader=long insts=4 seed=1``               pass    142   94621
-282 ``blend_latency format=rgba16f shader=long insts=4 seed=2``               pass    236   112187
-283 ``blend_latency format=rgba16f shader=long insts=4 seed=3``               pass    189   88193
-284 ``blend_latency format=rgba16f shader=long insts=4 seed=4``               pass    249   119488
-285 ``blend_latency format=rgba16f shader=long insts=4 seed=5``               pass    241   115629
-286 ``blend_latency format=rgba16f late=1 insts=1``                           pass    33    65149
-287 ``blend_latency format=rgba16f late=1 insts=4``                           pass    52    24234
-288 ``blend_rgba16f``                                                         pass    6     14365
-289 ``depth_order``                                                           pass    2     5619
-290 ``discard_zout``                                                          pass    5     12338
-291 ``edge_target``                                                           pass    10    12416
-292 ``guard_band``                                                            pass    7     21603
-293 ``hiz_less_greater``                                                      pass    3     6819
-294 ``input_errors``                                                          pass    2     5408
-295 ``reverse_return``                                                        pass    2     4654
-296 ``skewed_streams``                                                        pass    43    26683
-297 ``tile_corners``                                                          pass    5     14512
-298 ``untouched_load``                                                        pass    21    26962
-299 ``untouched_stored``                                                      pass    23    59610
-300 ``hiz_less_greater seed=2``                                               pass    2     6586
-301 ``untouched_stored seed=2``                                               pass    23    59516
-302 ``hiz_less_greater seed=3``                                               pass    3     6918
-303 ``untouched_stored seed=3``                                               pass    22    58869
-304 ``hiz_less_greater shader_max=40 seed=1``                                 pass    2     4935
-305 ``hiz_less_greater shader_max=40 seed=2``                                 pass    2     4777
-306 ``hiz_less_greater shader_max=40 seed=3``                                 pass    2     5002
-307 ``partial_8k limit=14400``                                                pass    4424  2816487
-=== ========================================================================= ======= ===== =======
+=== ============================================================ ======= ===== =======
+#   Run                                                          Result  CPU s Cycles
+=== ============================================================ ======= ===== =======
+1   ``frame_end insts=1 seed=1``                                 pass    38    196150
+2   ``frame_end insts=1 seed=2``                                 pass    37    183728
+3   ``frame_end insts=1 seed=3``                                 pass    35    181652
+4   ``frame_end insts=1 seed=4``                                 pass    35    174500
+5   ``frame_end insts=1 seed=5``                                 pass    39    216362
+6   ``frame_end insts=1 seed=6``                                 pass    35    189201
+7   ``frame_end insts=1 seed=7``                                 pass    32    173364
+8   ``frame_end insts=1 seed=8``                                 pass    41    226578
+9   ``frame_end insts=1 seed=9``                                 pass    39    207570
+10  ``frame_end insts=1 seed=10``                                pass    24    128777
+11  ``frame_end insts=1 shape=last2``                            pass    6     33915
+12  ``frame_end insts=1 stores=all``                             pass    40    197455
+13  ``frame_end insts=2 seed=1``                                 pass    39    99691
+14  ``frame_end insts=2 seed=2``                                 pass    38    93287
+15  ``frame_end insts=2 seed=3``                                 pass    40    92732
+16  ``frame_end insts=2 seed=4``                                 pass    39    88535
+17  ``frame_end insts=2 seed=5``                                 pass    47    109492
+18  ``frame_end insts=2 seed=6``                                 pass    41    95941
+19  ``frame_end insts=2 seed=7``                                 pass    36    87950
+20  ``frame_end insts=2 seed=8``                                 pass    47    114590
+21  ``frame_end insts=2 seed=9``                                 pass    42    104999
+22  ``frame_end insts=2 seed=10``                                pass    26    65832
+23  ``frame_end insts=2 shape=last2``                            pass    8     17866
+24  ``frame_end insts=2 stores=all``                             pass    41    101075
+25  ``frame_end insts=4 seed=1``                                 pass    42    52013
+26  ``frame_end insts=4 seed=2``                                 pass    39    48493
+27  ``frame_end insts=4 seed=3``                                 pass    37    47938
+28  ``frame_end insts=4 seed=4``                                 pass    37    46650
+29  ``frame_end insts=4 seed=5``                                 pass    47    56615
+30  ``frame_end insts=4 seed=6``                                 pass    42    49863
+31  ``frame_end insts=4 seed=7``                                 pass    39    45731
+32  ``frame_end insts=4 seed=8``                                 pass    53    58992
+33  ``frame_end insts=4 seed=9``                                 pass    45    54405
+34  ``frame_end insts=4 seed=10``                                pass    29    34557
+35  ``frame_end insts=4 shape=last2``                            pass    9     11140
+36  ``frame_end insts=4 stores=all``                             pass    44    53332
+37  ``counters insts=1 seed=1``                                  pass    35    200934
+38  ``counters insts=1 seed=2``                                  pass    56    336646
+39  ``counters insts=1 seed=3``                                  pass    46    267568
+40  ``counters insts=1 seed=4``                                  pass    71    408087
+41  ``counters insts=2 seed=1``                                  pass    37    107223
+42  ``counters insts=2 seed=2``                                  pass    59    165851
+43  ``counters insts=2 seed=3``                                  pass    53    144827
+44  ``counters insts=2 seed=4``                                  pass    58    161544
+45  ``counters insts=4 seed=1``                                  pass    54    78092
+46  ``counters insts=4 seed=2``                                  pass    62    94724
+47  ``counters insts=4 seed=3``                                  pass    69    107600
+48  ``counters insts=4 seed=4``                                  pass    90    134064
+49  ``random insts=1 latency=200 seed=1``                        pass    109   629098
+50  ``random insts=1 backpressure=0.5 seed=1``                   pass    134   723847
+51  ``random insts=1 order=reverse seed=1``                      pass    85    461707
+52  ``random insts=2 latency=200 seed=1``                        pass    151   411089
+53  ``random insts=2 backpressure=0.5 seed=1``                   pass    155   445630
+54  ``random insts=2 order=reverse seed=1``                      pass    107   288982
+55  ``random insts=4 latency=200 seed=1``                        pass    143   206079
+56  ``random insts=4 backpressure=0.5 seed=1``                   pass    159   226885
+57  ``random insts=4 order=reverse seed=1``                      pass    105   148485
+58  ``random insts=1 latency=200 seed=2``                        pass    213   1227873
+59  ``random insts=1 backpressure=0.5 seed=2``                   pass    210   1229930
+60  ``random insts=1 order=reverse seed=2``                      pass    149   836093
+61  ``random insts=2 latency=200 seed=2``                        pass    218   632720
+62  ``random insts=2 backpressure=0.5 seed=2``                   pass    222   634212
+63  ``random insts=2 order=reverse seed=2``                      pass    151   433794
+64  ``random insts=4 latency=200 seed=2``                        pass    193   272858
+65  ``random insts=4 backpressure=0.5 seed=2``                   pass    202   276228
+66  ``random insts=4 order=reverse seed=2``                      pass    132   187049
+67  ``random insts=1 latency=200 seed=3``                        pass    236   1336159
+68  ``random insts=1 backpressure=0.5 seed=3``                   pass    236   1349838
+69  ``random insts=1 order=reverse seed=3``                      pass    163   920802
+70  ``random insts=2 latency=200 seed=3``                        pass    171   497092
+71  ``random insts=2 backpressure=0.5 seed=3``                   pass    170   520213
+72  ``random insts=2 order=reverse seed=3``                      pass    117   338549
+73  ``random insts=4 latency=200 seed=3``                        pass    168   255631
+74  ``random insts=4 backpressure=0.5 seed=3``                   pass    173   268453
+75  ``random insts=4 order=reverse seed=3``                      pass    108   173222
+76  ``random insts=1 latency=200 seed=4``                        pass    126   785703
+77  ``random insts=1 backpressure=0.5 seed=4``                   pass    131   803719
+78  ``random insts=1 order=reverse seed=4``                      pass    88    539014
+79  ``random insts=2 latency=200 seed=4``                        pass    136   410593
+80  ``random insts=2 backpressure=0.5 seed=4``                   pass    140   417545
+81  ``random insts=2 order=reverse seed=4``                      pass    94    277227
+82  ``random insts=4 latency=200 seed=4``                        pass    141   212117
+83  ``random insts=4 backpressure=0.5 seed=4``                   pass    144   215671
+84  ``random insts=4 order=reverse seed=4``                      pass    102   145902
+85  ``random insts=1 latency=200 seed=5``                        pass    292   1857228
+86  ``random insts=1 backpressure=0.5 seed=5``                   pass    291   1856530
+87  ``random insts=1 order=reverse seed=5``                      pass    201   1273873
+88  ``random insts=2 latency=200 seed=5``                        pass    290   943505
+89  ``random insts=2 backpressure=0.5 seed=5``                   pass    293   945159
+90  ``random insts=2 order=reverse seed=5``                      pass    202   653373
+91  ``random insts=4 latency=200 seed=5``                        pass    264   435046
+92  ``random insts=4 backpressure=0.5 seed=5``                   pass    263   437875
+93  ``random insts=4 order=reverse seed=5``                      pass    177   295406
+94  ``random insts=1 latency=200 seed=6``                        pass    91    613897
+95  ``random insts=1 backpressure=0.5 seed=6``                   pass    100   640619
+96  ``random insts=1 order=reverse seed=6``                      pass    66    412315
+97  ``random insts=2 latency=200 seed=6``                        pass    99    313396
+98  ``random insts=2 backpressure=0.5 seed=6``                   pass    100   325777
+99  ``random insts=2 order=reverse seed=6``                      pass    64    208183
+100 ``random insts=4 latency=200 seed=6``                        pass    106   175121
+101 ``random insts=4 backpressure=0.5 seed=6``                   pass    113   182297
+102 ``random insts=4 order=reverse seed=6``                      pass    77    120147
+103 ``random insts=1 latency=200 seed=7``                        pass    148   907197
+104 ``random insts=1 backpressure=0.5 seed=7``                   pass    163   950809
+105 ``random insts=1 order=reverse seed=7``                      pass    101   621202
+106 ``random insts=2 latency=200 seed=7``                        pass    151   445351
+107 ``random insts=2 backpressure=0.5 seed=7``                   pass    159   469279
+108 ``random insts=2 order=reverse seed=7``                      pass    111   307578
+109 ``random insts=4 latency=200 seed=7``                        pass    168   254328
+110 ``random insts=4 backpressure=0.5 seed=7``                   pass    172   263946
+111 ``random insts=4 order=reverse seed=7``                      pass    120   178964
+112 ``random insts=1 latency=200 seed=8``                        pass    231   1464388
+113 ``random insts=1 backpressure=0.5 seed=8``                   pass    240   1467627
+114 ``random insts=1 order=reverse seed=8``                      pass    159   1007695
+115 ``random insts=2 latency=200 seed=8``                        pass    260   815139
+116 ``random insts=2 backpressure=0.5 seed=8``                   pass    262   815196
+117 ``random insts=2 order=reverse seed=8``                      pass    182   568846
+118 ``random insts=4 latency=200 seed=8``                        pass    246   398725
+119 ``random insts=4 backpressure=0.5 seed=8``                   pass    247   400174
+120 ``random insts=4 order=reverse seed=8``                      pass    168   272226
+121 ``random insts=1 latency=200 seed=9``                        pass    217   1388280
+122 ``random insts=1 backpressure=0.5 seed=9``                   pass    221   1403302
+123 ``random insts=1 order=reverse seed=9``                      pass    150   946220
+124 ``random insts=2 latency=200 seed=9``                        pass    293   941876
+125 ``random insts=2 backpressure=0.5 seed=9``                   pass    300   944641
+126 ``random insts=2 order=reverse seed=9``                      pass    210   643622
+127 ``random insts=4 latency=200 seed=9``                        pass    277   427798
+128 ``random insts=4 backpressure=0.5 seed=9``                   pass    276   430415
+129 ``random insts=4 order=reverse seed=9``                      pass    197   294171
+130 ``random insts=1 latency=200 seed=10``                       pass    222   1341386
+131 ``random insts=1 backpressure=0.5 seed=10``                  pass    218   1342214
+132 ``random insts=1 order=reverse seed=10``                     pass    144   919165
+133 ``random insts=2 latency=200 seed=10``                       pass    205   653087
+134 ``random insts=2 backpressure=0.5 seed=10``                  pass    200   655168
+135 ``random insts=2 order=reverse seed=10``                     pass    140   448498
+136 ``random insts=4 latency=200 seed=10``                       pass    221   337698
+137 ``random insts=4 backpressure=0.5 seed=10``                  pass    230   338665
+138 ``random insts=4 order=reverse seed=10``                     pass    156   228209
+139 ``random insts=1 order=random seed=1``                       pass    117   627255
+140 ``random insts=1 order=random seed=2``                       pass    206   1227348
+141 ``random insts=1 order=random seed=3``                       pass    225   1332640
+142 ``random insts=1 order=random seed=4``                       pass    133   786884
+143 ``random insts=1 order=random seed=5``                       pass    307   1855338
+144 ``random insts=1 order=random seed=6``                       pass    106   615866
+145 ``random insts=1 order=random seed=7``                       pass    158   906529
+146 ``random insts=1 order=random seed=8``                       pass    241   1464656
+147 ``random insts=1 order=random seed=9``                       pass    236   1386006
+148 ``random insts=1 order=random seed=10``                      pass    222   1339241
+149 ``random insts=2 order=random seed=1``                       pass    135   409536
+150 ``random insts=2 order=random seed=2``                       pass    201   632196
+151 ``random insts=2 order=random seed=3``                       pass    165   498267
+152 ``random insts=2 order=random seed=4``                       pass    131   408548
+153 ``random insts=2 order=random seed=5``                       pass    285   942810
+154 ``random insts=2 order=random seed=6``                       pass    94    312123
+155 ``random insts=2 order=random seed=7``                       pass    140   444973
+156 ``random insts=2 order=random seed=8``                       pass    247   812825
+157 ``random insts=2 order=random seed=9``                       pass    294   940419
+158 ``random insts=2 order=random seed=10``                      pass    201   652971
+159 ``random insts=4 order=random seed=1``                       pass    131   206091
+160 ``random insts=4 order=random seed=2``                       pass    174   272740
+161 ``random insts=4 order=random seed=3``                       pass    169   255210
+162 ``random insts=4 order=random seed=4``                       pass    144   212131
+163 ``random insts=4 order=random seed=5``                       pass    286   434570
+164 ``random insts=4 order=random seed=6``                       pass    120   174522
+165 ``random insts=4 order=random seed=7``                       pass    165   254196
+166 ``random insts=4 order=random seed=8``                       pass    250   397545
+167 ``random insts=4 order=random seed=9``                       pass    288   427235
+168 ``random insts=4 order=random seed=10``                      pass    220   337120
+169 ``random hot=2 insts=4 seed=6``                              pass    108   171492
+170 ``random insts=4 tris=1500 target=256x256 seed=5``           pass    443   599665
+171 ``read_depth target=128x96``                                 pass    18    99199
+172 ``read_depth insts=4 tris=1500 target=256x256``              pass    250   358684
+173 ``read_depth target=128x96 fetch_only=1``                    pass    15    88498
+174 ``partial insts=1``                                          pass    403   2348175
+175 ``partial insts=2``                                          pass    203   615755
+176 ``partial insts=4``                                          pass    189   284797
+177 ``partial_ended``                                            pass    169   256879
+178 ``partial_additive``                                         pass    343   512270
+179 ``partial_marker insts=2``                                   pass    310   1000182
+180 ``partial_marker insts=4``                                   pass    184   275420
+181 ``partial_sync limit=7200``                                  pass    547   859100
+182 ``watertight insts=1``                                       pass    16    89753
+183 ``watertight insts=4``                                       pass    21    30314
+184 ``watertight_blend insts=2``                                 pass    19    54131
+185 ``watertight_blend insts=4``                                 pass    25    36462
+186 ``window``                                                   pass    65    190692
+187 ``window_nomarker``                                          pass    64    191732
+188 ``reset_mid insts=2``                                        pass    21    55930
+189 ``reset_sweep insts=1 at=any seed=1``                        pass    53    120409
+190 ``reset_sweep insts=2 at=any seed=1``                        pass    46    67419
+191 ``reset_sweep insts=4 at=any scope=one seed=1``              pass    78    47008
+192 ``reset_sweep insts=1 at=bin seed=2``                        pass    69    200771
+193 ``reset_sweep insts=2 at=bin scope=one seed=2``              pass    57    85543
+194 ``reset_sweep insts=4 at=bin seed=2``                        pass    65    48203
+195 ``reset_sweep insts=1 at=fetch seed=3``                      pass    41    124773
+196 ``reset_sweep insts=2 at=fetch seed=3``                      pass    42    67178
+197 ``reset_sweep insts=4 at=fetch scope=one seed=3``            pass    63    47180
+198 ``reset_sweep insts=1 at=load seed=4``                       pass    95    248409
+199 ``reset_sweep insts=2 at=load scope=one seed=4``             pass    63    81361
+200 ``reset_sweep insts=4 at=load seed=4``                       pass    124   74921
+201 ``reset_sweep insts=1 at=shade seed=5``                      pass    46    137118
+202 ``reset_sweep insts=2 at=shade seed=5``                      pass    60    75344
+203 ``reset_sweep insts=4 at=shade scope=one seed=5``            pass    95    56015
+204 ``reset_sweep insts=1 at=store seed=6``                      pass    74    185411
+205 ``reset_sweep insts=2 at=store scope=one seed=6``            pass    64    75008
+206 ``reset_sweep insts=4 at=store seed=6``                      pass    50    31382
+207 ``reset_sweep insts=1 at=partial seed=7``                    pass    136   356752
+208 ``reset_sweep insts=2 at=partial seed=7``                    pass    129   158602
+209 ``reset_sweep insts=4 at=partial scope=one seed=7``          pass    265   153068
+210 ``reset_sweep insts=1 at=abort seed=8``                      pass    131   297917
+211 ``reset_sweep insts=2 at=abort scope=one seed=8``            pass    92    116851
+212 ``reset_sweep insts=4 at=abort seed=8``                      fail    112   96809
+213 ``axi_error insts=4 class=0``                                pass    26    40265
+214 ``axi_error insts=4 class=1``                                pass    26    40280
+215 ``axi_error insts=4 class=2``                                pass    25    40414
+216 ``axi_error insts=4 class=3``                                pass    158   248172
+217 ``axi_error insts=4 class=4``                                pass    25    40395
+218 ``axi_error insts=4 class=5``                                pass    33    40108
+219 ``abort_full insts=4``                                       pass    72    112457
+220 ``slot_wait``                                                pass    4     22900
+221 ``abort_start insts=2 when=fetch``                           pass    17    51206
+222 ``abort_start insts=2 when=shown``                           pass    18    51417
+223 ``abort_late``                                               pass    17    28408
+224 ``abort_stop``                                               pass    20    34455
+225 ``bad_tag``                                                  pass    15    95253
+226 ``binner_rate``                                              pass    41    252016
+227 ``tile_gap insts=1``                                         pass    36    197455
+228 ``regs``                                                     pass    17    0
+229 ``regs_capture``                                             pass    5     0
+230 ``regs_capture seed=2``                                      pass    5     0
+231 ``abort_fetch``                                              pass    30    0
+232 ``abort_stale insts=1 at=fetch seed=1``                      pass    32    94543
+233 ``abort_stale insts=4 at=fetch scope=one seed=1``            pass    49    38555
+234 ``abort_stale insts=1 at=load seed=2``                       pass    40    128071
+235 ``abort_stale insts=4 at=load seed=2``                       pass    68    50254
+236 ``abort_stale insts=1 at=desc seed=3``                       pass    30    98731
+237 ``abort_stale insts=4 at=desc scope=one seed=3``             pass    49    40193
+238 ``abort_stale insts=1 at=fetch seed=4``                      pass    97    283538
+239 ``abort_stale insts=4 at=fetch seed=4``                      pass    90    70919
+240 ``abort_stale insts=1 at=load seed=5``                       pass    165   372750
+241 ``abort_stale insts=4 at=load scope=one seed=5``             pass    92    64555
+242 ``abort_stale insts=1 at=desc seed=6``                       pass    78    239218
+243 ``abort_stale insts=4 at=desc seed=6``                       pass    39    30195
+244 ``abort_writes insts=1 at=store seed=1``                     pass    42    107061
+245 ``abort_writes insts=4 at=store scope=one seed=1``           pass    71    43559
+246 ``abort_writes insts=1 at=store seed=2``                     pass    44    116834
+247 ``abort_writes insts=4 at=store seed=2``                     pass    71    44686
+248 ``abort_writes insts=1 at=store seed=3``                     pass    51    145071
+249 ``abort_writes insts=4 at=store scope=one seed=3``           pass    88    55948
+250 ``abort_writes insts=1 at=store seed=4``                     pass    51    118570
+251 ``abort_writes insts=4 at=store seed=4``                     pass    83    48517
+252 ``abort_writes insts=1 at=store seed=5``                     pass    67    182553
+253 ``abort_writes insts=4 at=store scope=one seed=5``           pass    102   72038
+254 ``abort_writes insts=1 at=store seed=6``                     pass    51    145746
+255 ``abort_writes insts=4 at=store seed=6``                     pass    81    54880
+256 ``abort_writes insts=1 at=bin seed=1``                       pass    35    106814
+257 ``abort_writes insts=4 at=bin scope=one seed=1``             pass    54    43326
+258 ``abort_writes insts=1 at=bin seed=2``                       pass    36    117012
+259 ``abort_writes insts=4 at=bin seed=2``                       pass    56    44996
+260 ``abort_writes insts=1 at=bin seed=3``                       pass    43    144749
+261 ``abort_writes insts=4 at=bin scope=one seed=3``             pass    67    55882
+262 ``abort_writes insts=1 at=bin seed=4``                       pass    35    118493
+263 ``abort_writes insts=4 at=bin seed=4``                       pass    58    48428
+264 ``abort_writes insts=1 at=bin seed=5``                       pass    59    182824
+265 ``abort_writes insts=4 at=bin scope=one seed=5``             pass    89    71831
+266 ``abort_writes insts=1 at=bin seed=6``                       pass    45    145653
+267 ``abort_writes insts=4 at=bin seed=6``                       pass    67    54824
+268 ``abort_writes insts=1 at=prim seed=1``                      pass    34    107139
+269 ``abort_writes insts=4 at=prim scope=one seed=1``            pass    54    43290
+270 ``abort_writes insts=1 at=prim seed=2``                      pass    36    117026
+271 ``abort_writes insts=4 at=prim seed=2``                      pass    54    44940
+272 ``abort_writes insts=1 at=prim seed=3``                      pass    48    144606
+273 ``abort_writes insts=4 at=prim scope=one seed=3``            pass    69    55852
+274 ``abort_writes insts=1 at=prim seed=4``                      pass    37    118681
+275 ``abort_writes insts=4 at=prim seed=4``                      pass    59    48487
+276 ``abort_writes insts=1 at=prim seed=5``                      pass    54    182810
+277 ``abort_writes insts=4 at=prim scope=one seed=5``            pass    86    72041
+278 ``abort_writes insts=1 at=prim seed=6``                      pass    47    145723
+279 ``abort_writes insts=4 at=prim seed=6``                      pass    68    54962
+280 ``stale_tag seed=1``                                         pass    40    28402
+281 ``stale_tag seed=2``                                         pass    52    37632
+282 ``stale_tag seed=3``                                         pass    48    33393
+283 ``stale_tag seed=4``                                         pass    46    31789
+284 ``blend_latency format=rgba8 shader=short insts=1 seed=1``   pass    14    72182
+285 ``blend_latency format=rgba8 shader=short insts=1 seed=2``   pass    17    84889
+286 ``blend_latency format=rgba8 shader=short insts=1 seed=3``   pass    13    67270
+287 ``blend_latency format=rgba8 shader=short insts=1 seed=4``   pass    19    86461
+288 ``blend_latency format=rgba8 shader=short insts=1 seed=5``   pass    18    85467
+289 ``blend_latency format=rgba8 shader=short insts=4 seed=1``   pass    18    26152
+290 ``blend_latency format=rgba8 shader=short insts=4 seed=2``   pass    21    30452
+291 ``blend_latency format=rgba8 shader=short insts=4 seed=3``   pass    17    24363
+292 ``blend_latency format=rgba8 shader=short insts=4 seed=4``   pass    22    31871
+293 ``blend_latency format=rgba8 shader=short insts=4 seed=5``   pass    22    31173
+294 ``blend_latency format=rgba8 shader=long insts=1 seed=1``    pass    48    279202
+295 ``blend_latency format=rgba8 shader=long insts=1 seed=2``    pass    55    328247
+296 ``blend_latency format=rgba8 shader=long insts=1 seed=3``    pass    45    259166
+297 ``blend_latency format=rgba8 shader=long insts=1 seed=4``    pass    57    337180
+298 ``blend_latency format=rgba8 shader=long insts=1 seed=5``    pass    53    329412
+299 ``blend_latency format=rgba8 shader=long insts=4 seed=1``    pass    61    93804
+300 ``blend_latency format=rgba8 shader=long insts=4 seed=2``    pass    68    111413
+301 ``blend_latency format=rgba8 shader=long insts=4 seed=3``    pass    64    87380
+302 ``blend_latency format=rgba8 shader=long insts=4 seed=4``    pass    82    118703
+303 ``blend_latency format=rgba8 shader=long insts=4 seed=5``    pass    81    114845
+304 ``blend_latency format=rgba8 late=1 insts=1``                pass    12    64306
+305 ``blend_latency format=rgba8 late=1 insts=4``                pass    18    23376
+306 ``blend_latency format=rgba16f shader=short insts=1 seed=1`` pass    17    73059
+307 ``blend_latency format=rgba16f shader=short insts=1 seed=2`` pass    22    85490
+308 ``blend_latency format=rgba16f shader=short insts=1 seed=3`` pass    17    68320
+309 ``blend_latency format=rgba16f shader=short insts=1 seed=4`` pass    20    87255
+310 ``blend_latency format=rgba16f shader=short insts=1 seed=5`` pass    19    85795
+311 ``blend_latency format=rgba16f shader=short insts=4 seed=1`` pass    22    26913
+312 ``blend_latency format=rgba16f shader=short insts=4 seed=2`` pass    24    31142
+313 ``blend_latency format=rgba16f shader=short insts=4 seed=3`` pass    22    25202
+314 ``blend_latency format=rgba16f shader=short insts=4 seed=4`` pass    29    32759
+315 ``blend_latency format=rgba16f shader=short insts=4 seed=5`` pass    26    32013
+316 ``blend_latency format=rgba16f shader=long insts=1 seed=1``  pass    50    280002
+317 ``blend_latency format=rgba16f shader=long insts=1 seed=2``  pass    56    329069
+318 ``blend_latency format=rgba16f shader=long insts=1 seed=3``  pass    47    259954
+319 ``blend_latency format=rgba16f shader=long insts=1 seed=4``  pass    63    337983
+320 ``blend_latency format=rgba16f shader=long insts=1 seed=5``  pass    60    330244
+321 ``blend_latency format=rgba16f shader=long insts=4 seed=1``  pass    65    94606
+322 ``blend_latency format=rgba16f shader=long insts=4 seed=2``  pass    79    112218
+323 ``blend_latency format=rgba16f shader=long insts=4 seed=3``  pass    66    88219
+324 ``blend_latency format=rgba16f shader=long insts=4 seed=4``  pass    90    119514
+325 ``blend_latency format=rgba16f shader=long insts=4 seed=5``  pass    75    115644
+326 ``blend_latency format=rgba16f late=1 insts=1``              pass    13    65020
+327 ``blend_latency format=rgba16f late=1 insts=4``              pass    18    24189
+328 ``blend_rgba16f``                                            pass    2     14365
+329 ``depth_order``                                              pass    1     5619
+330 ``discard_zout``                                             pass    2     12338
+331 ``edge_target``                                              pass    4     12433
+332 ``guard_band``                                               pass    4     21643
+333 ``hiz_less_greater``                                         pass    1     6767
+334 ``input_errors``                                             pass    1     5408
+335 ``reverse_return``                                           pass    1     4654
+336 ``skewed_streams``                                           pass    16    26574
+337 ``tile_corners``                                             pass    2     14770
+338 ``untouched_load``                                           pass    8     26890
+339 ``untouched_stored``                                         pass    10    61801
+340 ``hiz_less_greater seed=2``                                  pass    1     6606
+341 ``untouched_stored seed=2``                                  pass    10    61428
+342 ``hiz_less_greater seed=3``                                  pass    2     6906
+343 ``untouched_stored seed=3``                                  pass    11    61479
+344 ``hiz_less_greater shader_max=40 seed=1``                    pass    1     4948
+345 ``hiz_less_greater shader_max=40 seed=2``                    pass    1     4767
+346 ``hiz_less_greater shader_max=40 seed=3``                    pass    1     4957
+347 ``store_fair seed=1``                                        pass    181   1082067
+348 ``store_fair seed=2``                                        pass    109   654187
+349 ``store_fair seed=3``                                        pass    179   1079775
+350 ``sparse insts=1``                                           known   111   675121
+351 ``sparse insts=4``                                           known   118   170627
+352 ``partial_8k limit=14400``                                   pass    2044  2812608
+=== ============================================================ ======= ===== =======
 
-Three runs fail, and each is listed in ``dv/known_failures.txt``. In the
-blend_latency runs with a short shader latency, four instances and seed 5,
-in both formats, three counted quads of instance 0 at the start of tile
-(0, 2) are written 21, 47 and 73 cycles after their return, against the 12
-of Interface Specification, section 3.3. qm_order had put the end of the previous tile into
-the retire stage, and qm_blend held that end for three cycles while its
-interlock buffer held a quad. The quads of the next tile that returned in
-those cycles lost their fresh bypass and queued behind later returns. The
-other 38 runs of the matrix and the four ``+late=1`` runs pass: 2,670,072
-counted quads in the 40 runs of the matrix, 6 of them above 12 cycles, all
-in the two runs of seed 5, and 221,980 counted quads in the ``+late=1`` runs,
-worst 12. The matrix had last passed as a whole on the RTL of 33dc7f2, before
-the late-result wait of qm_order and the quiet parked quads of qm_blend.
+reset_sweep with four instances at an abort on seed 8 failed because of the
+test. It drew the abort from every cycle of its first pass, which took
+96,809 cycles and one partial render. The second pass of the same scene,
+whose memory, shader and input models carry their random streams on from
+the first, took no partial render and ended with job done on every instance
+at cycle 72,097, matching the model, before the drawn cycle 89,983. The test
+now draws the abort from the earlier half of the first pass, and the run
+passes on the later testbench (section 6.7). Whether a scene takes a partial
+render depends on whether a stop is raised before every other instance has
+ended its stream, which depends on timing (Interface Specification,
+section 9.3).
 
-reset_sweep with four instances at a partial render on seed 7 finds no
-partial render in its first pass, so it has no cycle at which to reset. Each
-binner gets 63 to 89 triangles, and both stops of the run are raised after
-another instance has ended its stream, which ends the frame without a
-partial render. The model agrees (no partial render). The run passed on the
-RTL before the bin walk folded the primitive end into the last group, which
-doubled the binner rate, and its scene is now too short for four instances.
-
-The frame_end runs put the resolved-color store 180 to 204 cycles after the
-last return on seeds 1 to 10 with one, two and four instances, 319 to 359
-with the last two tiles together, and the last store of any kind 1,477 to
-1,501 cycles after it with every store kind on. partial_8k passed with four
-partial renders in 2,816,487 cycles and 4,424 CPU seconds.
-
-The figures below are of an earlier tier, on commit 00e4806 (simulator
-sources of 33dc7f2), which ran the frame_end and counters matrices and the
-random scene with a fixed read latency, with backpressure and in reverse
-order on seeds 1 to 4. The runs above passed the same checks on the current
-sources, and their figures were not collected again.
-
-The frame_end runs put the resolved-color store 175 to 199 cycles after the
-last quad return on seeds 1 to 10 with one, two and four instances, against
-the target of 400. With the last two tiles together it came 335 to 348
-cycles after the return, and with every store kind on (``stores=all``) the
-last store of any kind came 1,459 to 1,466 cycles after it, the resolved
-color 189 to 193. The counters runs checked every event counter of every
-instance against the model and the port events, with seven, three and two
-partial renders per frame on the even seeds with one, two and four
-instances. Every random run reached 256 quads at the shader and every
-required cover point, with at most 32 reads outstanding.
-
-Four instances on seed 6 miss the cover point of a list of two or more
-blocks, because the scene holds no such list. The model's lists of that
-scene hold 43, 49, 48 and 53 references in tile (1, 1) for binners 0 to 3,
-and every list of every binner fits in one block (section 6.3). In the run on
-commit e6bc9fa the hardware lists and the images matched the model, and the
-same seed with ``+hot=2`` reached the point in every binner. With the runs of
-shared vertices of section 6.3 the scene of that seed chains a list in every
-binner, and the run in the default mode passes. Its four lines, one per mode,
-were therefore removed from ``dv/known_failures.txt``. The other three modes
-were not run on the new scene.
-
-In the tier on commit e6bc9fa random with two instances on seeds 5 and 9
-was stopped by the wall-clock limit, at a third of a processor. Seed 5
-passed alone without the limit. Seed 9 has no result on any RTL.
-
-The shader model holds a reverse batch until its oldest quad has waited
-1,010 to 2,000 cycles and then returns it last first, one quad per cycle,
-so the reverse runs reach 256 quads at the shader.
+Every random run with ``+cover=1`` reached each required cover point,
+four instances on seed 6 included, and every one reached 64 reads
+outstanding. The 44 blend_latency runs counted 5,783,838 quads with no
+earlier overlapping quad pending, each written within 12 cycles of its
+return, and 397,708 quads that returned behind a pending quad, written up to
+94 cycles after the end of that quad. The frame_end runs put the
+resolved-color store 179 to 204 cycles after the last return on seeds 1 to
+10 with one, two and four instances, 338 to 348 with the last two tiles
+together, and with every store kind on the resolved color 185 to 191 cycles
+and the last store of any kind 1,459 to 1,491 cycles after it. partial_8k
+passed with 2,812,608 cycles in 2,044 CPU seconds. The results of earlier
+tiers, on RTL that has changed since, are in the earlier versions of this
+section.
 
 6.6 Register and status rules
 -----------------------------
