@@ -469,7 +469,13 @@ reset_sweep         300 triangles on 128x96 with color and D24S8 loads and every
                     second pass at a cycle drawn among those of the activity named by
                     ``+at`` and held for 1 to 64 cycles. The first APB access and the
                     start of the job follow in the first cycle after the release, and
-                    the job must match the model, counters included (section 6.7)
+                    the job must match the model, counters included (section 6.7).
+                    With ``+at=abort`` CTRL.ABORT is written to instance 0 at a cycle
+                    drawn from the earlier half of the first pass, and ``rst_n`` is
+                    asserted 0 to 15 cycles after a bundle shows ``abort``, before
+                    abort done. The second pass can take fewer partial renders on the
+                    small rings than the first and end much earlier, so a point drawn
+                    from the whole first pass could lie past its end
 axi_error           SLVERR or DECERR on the bursts of one traffic class (``+class``) of
                     instance 0, abort, and the same job again in the first cycle after the
                     interrupt, without a reset. The response is SLVERR when the seed plus

@@ -519,13 +519,17 @@ class Harness {
     std::vector<uint64_t> candidates;
     for (uint64_t c = 0; c < activity_.size(); c++)
       if (target == kAtAny || (activity_[c] >> target & 1)) candidates.push_back(c);
-    std::printf("reset_sweep: first pass %llu cycles, %zu of them with activity %s\n", (unsigned long long)length,
-                candidates.size(), sweep_name(target));
+    std::printf("reset_sweep: first pass %llu cycles, %zu of them with activity %s, %zu partial renders\n",
+                (unsigned long long)length, candidates.size(), sweep_name(target), cuts_.size());
     if (candidates.empty()) {
       note(std::string("activity ") + sweep_name(target) + " never seen in the first pass");
       return finish();
     }
-    uint64_t at = candidates[rng() % candidates.size()];
+    // The abort is drawn from the earlier half of the first pass. The second
+    // pass can take fewer partial renders on the small rings and end well
+    // before the first did, so a later point may never be reached.
+    size_t span = knobs_.sweep_at == kAtAbort ? (candidates.size() + 1) / 2 : candidates.size();
+    uint64_t at = candidates[rng() % span];
     int hold = 1 + (int)(rng() % 64);
     unsigned mask = (1u << n) - 1;
     int lone = -1;
