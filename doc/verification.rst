@@ -2118,6 +2118,44 @@ insts=2 at=partial seed=8           pass   91    83,973 of 132,072  1        1
 insts=4 at=partial seed=8           pass   198   123,731 of 159,112 1        1
 =================================== ====== ===== ================== ======== ====
 
+The run with four instances at ``abort`` on seed 8 failed on the RTL of
+d967c88 with "the job ended before the step, cycle 72097". Its first pass
+took 96,809 cycles with one partial render, and the abort point drawn from
+it was cycle 89,983. The second pass, run to its end without the abort on a
+testbench build with a temporary probe, ended at cycle 72,097 with job done
+on every instance (IRQ_STATUS 0x1, STATUS and ERR zero), and its lists,
+primitive blocks, surfaces and counters matched the model. The same second
+pass of the corrected run had passed its end-of-binning barrier without a
+cut by cycle 41,904, so it rendered in one phase and was shorter by about
+one partial render. The fault lay in the test, which drew a point past the
+end of a shorter pass that the design had run correctly. The abort is now
+drawn from the earlier half of the first pass. The runs at ``abort`` made
+with this change on the RTL of a39b0bb are listed below. Reset cycle gives the cycle
+of the reset in the second pass against the length of the first, and Quads
+and Reads and writes the quads at the shader and the bursts outstanding at
+the reset. Every run took its reset while a bundle showed ``abort`` and
+before abort done, which the test checks.
+
+================================= ====== ===== ================== ===== ================
+Run                               Result CPU s Reset cycle of job Quads Reads and writes
+================================= ====== ===== ================== ===== ================
+insts=4 at=abort seed=1           pass   91    16,460 of 46,950   936   0 and 30
+insts=4 at=abort seed=2           pass   78    7,572 of 48,558    1005  91 and 0
+insts=4 at=abort seed=3           pass   79    17,736 of 47,605   943   0 and 25
+insts=4 at=abort seed=4           pass   123   8,625 of 74,978    876   85 and 0
+insts=4 at=abort seed=5           pass   80    7,403 of 55,023    0     60 and 0
+insts=4 at=abort seed=6           pass   48    3,339 of 31,890    0     116 and 0
+insts=4 at=abort seed=7           pass   82    6,096 of 55,292    117   59 and 0
+insts=1 at=abort seed=8           pass   129   122,489 of 298,189 21    3 and 15
+insts=2 at=abort scope=one seed=8 pass   91    24,684 of 116,115  489   0 and 15
+insts=4 at=abort seed=8           pass   162   41,904 of 96,809   477   29 and 52
+================================= ====== ===== ================== ===== ================
+
+The run with four instances on seed 8 was made on the same test code before
+the rebase onto a39b0bb, which changed no RTL. The job after its reset took
+96,810 cycles and one partial render. The runs were not repeated after the
+rebase onto 4353968, which adds checkers and tests but changes no RTL.
+
 6.8 Abort with late read responses
 ----------------------------------
 
