@@ -83,7 +83,7 @@ Port                      Dir    Width Description
 ``ts_ax_done``            in     1     pulse when the job completes
 ``ts_ax_oom``             in     1     out of free blocks
 ``ts_ax_abort``           in     1     another instance shows an abort
-``ts_ax_reserve``         in     1     a region is below its watermark at job start, sets ERR.RESERVE
+``ts_ax_reserve``         in     1     reserve refusal of qm_tile_sched at job start, sets ERR.RESERVE
 ``sb_abort``              in     4     abort field of every instance's bundle
 ``sb_active``             in     4     active field of every instance's bundle
 ``sb_owed``               in     4     owe bit of this instance in every instance's bundle
@@ -206,6 +206,18 @@ other configuration registers change only while the descriptor is read, so
 ``ax_cfg_*`` is stable for the whole job. A descriptor whose instance count
 differs from DESC_LO sets ERR.REFUSED and aborts the job two cycles after its
 first beat.
+
+The region beats (beat 4 + 2 i for instance i) are checked for every
+instance below ``ax_cfg_insts``. A descriptor in which such an instance has
+``ring_size`` below ``list_wm`` or ``prim_blocks`` below ``prim_wm`` sets
+ERR.RESERVE and aborts the job two cycles after its last beat, before any
+state entry is requested. The result of each compare is registered on its
+beat, so the refusal itself is made from flops. Every instance reads all of
+the regions, so each instance that receives the whole descriptor before an
+abort from another instance reaches it sets ERR.RESERVE itself. The bit is
+also set when a remote abort arrives in the same or the next cycle. The
+check in qm_tile_sched that raises ``ts_ax_reserve`` sees the same regions
+at job start and is therefore not reached.
 
 5.2 Errors and abort
 --------------------

@@ -126,7 +126,9 @@ Every instance compares ``ring_size`` with ``list_wm`` and ``prim_blocks``
 with ``prim_wm`` for all active instances in a registered check. When any
 region is below its watermark, ``ax_job_start`` leaves the controller idle
 and raises ``ts_ax_reserve`` until ``ax_abort``. Such a job would otherwise
-raise a stop with nothing binned after every release.
+raise a stop with nothing binned after every release. Note that qm_axi_regs
+refuses the same descriptor at its last beat, before the state table is
+read, so ``ax_job_start`` never comes for it and this check is not reached.
 
 ``ts_pi_freeze`` rises the cycle after a stop is seen and stays high until
 ``ts_pi_resume``. ``ts_pi_cut_valid`` rises three cycles after the cycle in

@@ -592,6 +592,7 @@ module qm_axi_regs (
   wire start_refused;
   wire tag_refused;
   wire insts_refused;
+  wire reserve_refused;
   wire remote_abort;
   wire abort_finish;
   wire job_done;
@@ -636,6 +637,7 @@ module qm_axi_regs (
       .tag_refused         (tag_refused),
       .issue_stop          (issue_stop),
       .insts_refused       (insts_refused),
+      .reserve_refused     (reserve_refused),
       .remote_abort        (remote_abort),
       .abort_ending        (abort_ending),
       .abort_finish        (abort_finish),
@@ -701,7 +703,7 @@ module qm_axi_regs (
   assign err_set[ERR_DISCARD] = bl_ax_discard_err;
   assign err_set[ERR_REFUSED] = start_refused || insts_refused;
   assign err_set[ERR_REMOTE]  = remote_abort && !ax_abort;
-  assign err_set[ERR_RESERVE] = ts_ax_reserve;
+  assign err_set[ERR_RESERVE] = ts_ax_reserve || reserve_refused;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

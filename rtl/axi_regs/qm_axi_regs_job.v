@@ -36,6 +36,7 @@ module qm_axi_regs_job (
     tag_refused,
     issue_stop,
     insts_refused,
+    reserve_refused,
     remote_abort,
     abort_ending,
     abort_finish,
@@ -121,6 +122,7 @@ module qm_axi_regs_job (
   output wire tag_refused;
   output wire issue_stop;
   output wire insts_refused;
+  output wire reserve_refused;
   output wire remote_abort;
   output wire abort_ending;
   output wire abort_finish;
@@ -203,8 +205,10 @@ module qm_axi_regs_job (
   wire sw_abort = wr_ctrl && pwdata[0];
   wire start_remote;
   reg  insts_refused_q;
+  reg  reserve_refused_q;
   assign remote_abort = ts_ax_abort || start_remote;
-  wire abort_req = sw_abort || axi_err || ts_ax_oom || ts_ax_reserve || remote_abort || insts_refused_q;
+  wire abort_req = sw_abort || axi_err || ts_ax_oom || ts_ax_reserve || remote_abort || insts_refused_q ||
+      reserve_refused_q;
 
   // Idle reports are taken only once every unit has seen the abort. Grants
   // are held from registered terms in every cycle in which the abort may
@@ -481,7 +485,38 @@ module qm_axi_regs_job (
     end
   end
 
+  // Region reserve check
+  // The compares are taken into reserve_short_q on each region beat and the
+  // refusal is registered again at the last beat, so no 32-bit compare lies
+  // between the R data and the abort request.
+  reg [QM_INSTS-1:0] region_beat;
+  reg reserve_short_q;
+
+  wire ring_short = fetch_r_data[QM_DESC_RING_SIZE_LSB+:QM_CFG_WORD_W] <
+      fetch_r_data[QM_DESC_LIST_WM_LSB+:QM_CFG_WORD_W];
+  wire prim_short = fetch_r_data[QM_DESC_PRIM_BLOCKS_LSB+:QM_CFG_WORD_W] <
+      fetch_r_data[QM_DESC_PRIM_WM_LSB+:QM_CFG_WORD_W];
+
+  always @(*) begin
+    for (k = 0; k < QM_INSTS; k = k + 1) begin
+      region_beat[k] = (rcv_cnt_q == {k[7:0], 1'b0} + 9'd4) && (k < cfg_insts_q);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_short_q   <= 1'b0;
+      reserve_refused_q <= 1'b0;
+    end else begin
+      if (start_ok) reserve_short_q <= 1'b0;
+      else if (desc_beat && |region_beat && (ring_short || prim_short)) reserve_short_q <= 1'b1;
+
+      reserve_refused_q <= desc_done && reserve_short_q;
+    end
+  end
+
   assign insts_refused        = insts_refused_q;
+  assign reserve_refused      = reserve_refused_q;
   assign ax_cfg_width         = cfg_width_q;
   assign ax_cfg_height        = cfg_height_q;
   assign ax_cfg_format        = cfg_format_q;

@@ -610,13 +610,14 @@ static Desc make_desc(int st_count) {
   d.zs_addr = r40();
   d.st_addr = ST_BASE;
   d.st_count = st_count;
+  // Regions hold their watermarks
   for (int i = 0; i < 4; i++) {
     d.ring_addr[i] = r40();
     d.ring_size[i] = 64u << rnd(8);
-    d.list_wm[i] = (uint32_t)rng();
+    d.list_wm[i] = (uint32_t)(rng() % ((uint64_t)d.ring_size[i] + 1));
     d.prim_base[i] = r40();
     d.prim_blocks[i] = (uint32_t)rng();
-    d.prim_wm[i] = (uint32_t)rng();
+    d.prim_wm[i] = (uint32_t)(rng() % ((uint64_t)d.prim_blocks[i] + 1));
     d.rec_base[i] = r40();
     d.bmp_base[i] = r40();
   }
@@ -1258,6 +1259,46 @@ int main(int argc, char** argv) {
     while (top->ax_abort) tick();
     CHECK(rd(QM_REG_ERR) & QM_ERR_RESERVE_MASK, "ERR.RESERVE");
     wr(QM_REG_ERR, QM_ERR_RESERVE_MASK);
+
+    // Region below its watermark in the descriptor, each field on the last
+    // active instance, then on an instance past the count
+    for (int step = 0; step < 3; step++) {
+      make_desc(4);
+      put8(DESC_BASE + 0x06, 2, 1);
+      int inst = step < 2 ? 1 : 3;
+      uint64_t b = DESC_BASE + 0x80 + 64 * inst;
+      if (step == 1) {
+        put8(b + 0x18, 100, 4);
+        put8(b + 0x1C, 101, 4);
+      } else {
+        put8(b + 0x08, 1024, 4);
+        put8(b + 0x0C, 1025, 4);
+      }
+      st_next = 0;
+      st_expect = 4;
+      starts = job_starts;
+      int aborts_before = aborts;
+      start_job(DESC_BASE);
+      for (int i = 0; i < 3000 && job_starts == starts && !top->ax_abort; i++) tick();
+      if (step == 2) {
+        CHECK(job_starts == starts + 1 && !top->ax_abort, "region past the count refused");
+        wr(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+        while (top->ax_abort) tick();
+        tick();
+        CHECK(!(rd(QM_REG_ERR) & QM_ERR_RESERVE_MASK), "ERR.RESERVE for a region past the count");
+      } else {
+        while (top->ax_abort) tick();
+        tick();
+        uint32_t e = rd(QM_REG_ERR);
+        CHECK(job_starts == starts && aborts == aborts_before + 1 && st_next == 0,
+              "short region %d: %d starts, %d aborts, %d state entries", step, job_starts - starts,
+              aborts - aborts_before, st_next);
+        CHECK((e & (QM_ERR_RESERVE_MASK | QM_ERR_REMOTE_MASK)) == QM_ERR_RESERVE_MASK,
+              "ERR %x after a short region", e);
+      }
+      wr(QM_REG_ERR, 0xFF);
+      wr(QM_REG_IRQ_CLEAR, 7);
+    }
 
     // Abort shown by another instance
     st_next = 0;
