@@ -2597,6 +2597,21 @@ The failure is described below.
    reports it). The instance that finishes its fetch first sets the bit,
    and the others take the remote abort before they make their own check.
 
+The reserve check was then moved to the descriptor beats in qm_axi_regs_job,
+so the job is refused two cycles after the last descriptor beat and before
+the state table is read. The four error_codes runs of the table (insts=2
+seed=1 and insts=4 seeds 1 to 3) passed with the RTL of defa942, first on
+a simulator built with the testbench and checkers of 03329a5 and then on
+one built with those of a441611, and error_codes was removed from the known
+failures. The testbench changes of 4a7a933 and c7cc358 were not built. The
+descriptor fetches of the instances do not end together, so ERR.RESERVE is
+set by each instance whose last descriptor beat arrives before the first
+abort is shown, and ERR.REMOTE alone by the others. In insts=4 seed=1 the
+last beats of the ring step arrived in cycles 173 to 190 with the first
+abort shown in cycle 180, and one instance set ERR.RESERVE in each reserve
+step. abort_writes insts=1 at=prim, stale_tag, abort_full insts=2,
+axi_error insts=2 class=0 and regs passed on both simulators.
+
 7 Corner Cases
 ==============
 
