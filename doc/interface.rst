@@ -1058,10 +1058,13 @@ Every buffer is full again after a release, so a buffer that holds at least
 its watermark is not below it at the start of each epoch. A descriptor in which
 any active instance has a ``ring_size`` below its ``list_wm`` or a
 ``prim_blocks`` below its ``prim_wm`` would raise a stop with nothing binned
-and is refused at job start. Every instance reads the whole descriptor and
-checks the regions of all active instances, so all of them refuse the job.
-Each sets the reserve status and aborts, and its window limit stays at zero,
-so no triangle is accepted. An instance started under the same tag after
+and is refused at job start. Each instance checks the regions of all active
+instances as its descriptor arrives and, at the last descriptor beat, sets
+the reserve status and aborts before it reads the state table. An instance
+that takes the abort of another instance before its own last descriptor
+beat sets ERR.REMOTE instead, because no read is issued after an abort.
+Every instance of the job aborts, and its window limit stays at zero, so no
+triangle is accepted. An instance started under the same tag after
 another has refused and ended is refused in turn with ERR.TAG (section 9.5).
 
 11 Errors, Reset and Abort
