@@ -2612,6 +2612,57 @@ abort shown in cycle 180, and one instance set ERR.RESERVE in each reserve
 step. abort_writes insts=1 at=prim, stale_tag, abort_full insts=2,
 axi_error insts=2 class=0 and regs passed on both simulators.
 
+6.12 Planted-fault probe of the newest logic
+--------------------------------------------
+
+Beside the 30 rows of the mutant table, thirteen one-line faults were
+planted in the logic changed in the last round of work, to see whether the
+tests catch faults there. These are deliberate test faults. Each was applied
+to a scratch copy of the RTL, never committed, and run first against the
+unit test of its unit on seeds 1 to 3 (``dv/bin/run_unit``) and, where that
+passed, against the top-level runs that target the logic. The faults were
+made on the RTL of c58168c and are listed below. A build error or a
+wall-clock limit would not have counted as a catch, and none occurred.
+
+==== ========== ========================================================== ===================================
+ID   Unit       Fault                                                      Result
+==== ========== ========================================================== ===================================
+p01  axi_regs   stale-tag refusal taken when no owe bit is pending          caught, axi_regs unit test
+p02  axi_regs   write drop started while a B response is valid              caught, axi_regs unit test
+p03  axi_regs   local read answered with SLVERR instead of OKAY             caught, axi_regs unit test
+p04  tile_sched fetch state not cleared on a restart                        caught, tile_sched unit test
+p05  tile_sched record reads issued ahead of primitive-block reads          not caught (below)
+p06  tile_sched merge-queue room check dropped                              withdrawn, room never reached
+p07  ts_phase   ``winp`` loaded instead of cleared at job start             caught, stale_tag at the top level
+p08  resolve    store-order window term ``||`` made ``&&``                  caught, assertion a_copy_window
+p09  resolve    D24S8 turn not taken after the first sample store           caught, assertion a_zs_pass
+p10  blend      tile end allowed past a quad that is still passing          caught by late_pair only (below)
+p11  blend      late flag of a parked tile end cleared                      caught, blend unit test
+p12  zs         stencil clear value lost on the late path                   caught, zs unit test
+p13  tile_sched room check of the 128-tile command queue dropped            caught, assertion a_no_overflow
+==== ========== ========================================================== ===================================
+
+p06 was withdrawn because the per-lane limits hold the merge tile queue at
+about 104 of its 128 entries (peaks of 104, 102 and 102 in the tile_sched
+unit test), so the check it removes cannot matter. It is not counted.
+
+p10 passed every existing run that targets it (the blend unit test on seeds
+1 to 3, blend_latency in both formats with and without ``+late=1``, and the
+large random scene with one and four instances). The case it needs, two
+late-tested quads at one quad position as the last returns of a tile,
+returned one to three cycles apart, was not produced by any scene. The
+late_pair test was written for it from the specification. On a build with
+p10 applied to the RTL of 4353968, ``+test=late_pair`` with one instance on
+seeds 1 and 2 and with four instances on seed 1 failed with the assertion
+``a_end_after_park`` of the qm_blend checker. On the same commit without the
+fault, late_pair passes at one and four instances on seeds 1 to 3.
+
+p05 changes only the order of render-fetch reads and so only their timing,
+and no image. The fetch_order test was written for it, but the rule it can
+check at the ports is weak (section 6.2), and on a build with p05 applied to
+the RTL of 4353968 it passed on seeds 1 to 3. p05 is therefore still not
+caught, and it is listed as a known weakness.
+
 7 Corner Cases
 ==============
 
