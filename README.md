@@ -90,8 +90,10 @@ sparse frame, whose tiles hold too little work to cover the store of the
 tile before (known issues). Every unit meets 533 MHz at the slow corner
 after synthesis, and `qm_top` as a whole meets it on the unit netlists of
 85aca9d. The layout is of the partition blocks, unit by unit (`make pnr`,
-table in the Implementation, section 9). Seven of its 42 blocks have
+table in the Implementation, section 9). Nine of its 42 blocks have
 passed, and the queue is restarted on a copy of main in every session.
+`make top-full` has run as a whole on the RTL of c58168c, whose logic the
+later commits leave unchanged apart from the reserve check of defa942.
 
 ## Measured results
 
@@ -104,10 +106,10 @@ are the customer's.
 | Binner, scattered single-tile triangles (reported beside) | none | 0.39 triangle per clock (list writer alone) | `make test` (`list_wr`) |
 | Tile gap with lists prefetched | at most 16 cycles | 3 cycles after the first four tiles (`.ci/run` of 21a77af) | `make top-quick` (`tile_gap`) |
 | Tile gap on a sparse 2048x2048 frame, one or two small triangles per tile | at most 16 cycles | missed: median 152, 99th percentile 171, worst 183 cycles with one instance (181 with four), every boundary waiting for a color slot held by the store of an earlier tile; with `+stores=none` median 26 and worst 105 (RTL of 626fe52) | `make top-quick` (`sparse`, four instances), `make top-full` |
-| Blend latency, no earlier overlapping quad pending (Interface Specification, section 3.3) | at most 12 cycles from return to the color-slot write | met by 2,669,815 counted quads in the 40 runs of the matrix (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency), each written 12 cycles after its return, and by the 221,992 counted quads of the four runs with states that fail the late test (`+late=1`), also at 12 (main at f93517f with the qm_blend and qm_zs_late changes of d0b7fe6 and 7365c6c, each run with `build/top2/sim`) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
-| Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 179 to 204 cycles on seeds 1 to 10 with one, two and four instances, 338 to 348 with the last two tiles together, 185 to 191 with sample and D24S8 stores as well (each run started with `build/top2/sim` on the qm_resolve RTL of 38ed52c, the matrix on a tree before the qm_axi_regs changes of a2c04b5 and 8dc3f6f and the qm_ts_phase change of 2534843, and every run repeated after them gave the same figures) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
-| Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,459 to 1,491 cycles on seed 1 with one, two and four instances, limited by the store beats of the last tile (RTL of 38ed52c) | `make top-full` (`frame_end` with `stores=all`) |
-| Clock | 533 MHz at the slow corner | met by every unit after synthesis, the thinnest qm_list_wr (+84.0 ps) and qm_axi_regs (+137.8 ps on a2c04b5). `qm_top` as a whole meets it at +81.3 ps on the unit and glue netlists of 85aca9d, from the abort flag of qm_axi_regs through the read grant to the render-fetch tag queue of qm_tile_sched (Implementation, section 6) | `make synth UNIT=...`, `make sta-top` |
+| Blend latency, no earlier overlapping quad pending (Interface Specification, section 3.3) | at most 12 cycles from return to the color-slot write | met by 5,783,838 counted quads in the 44 runs of the matrix (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency, and the four runs with states that fail the late test), each written within 12 cycles of its return, worst 12 (`make top-full` on the simulator sources of c58168c) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
+| Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 179 to 204 cycles on seeds 1 to 10 with one, two and four instances, 338 to 348 with the last two tiles together, 185 to 191 with sample and D24S8 stores as well (`make top-full` on the simulator sources of c58168c) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
+| Last store of any kind, sample and D24S8 stores as well (reported beside) | none | 1,459 to 1,491 cycles on seed 1 with one, two and four instances, limited by the store beats of the last tile (`make top-full` on c58168c) | `make top-full` (`frame_end` with `stores=all`) |
+| Clock | 533 MHz at the slow corner | met by every unit after synthesis, the thinnest qm_list_wr (+84.0 ps) and qm_axi_regs (+98.3 ps on defa942). `qm_top` as a whole meets it at +81.3 ps on the unit and glue netlists of 85aca9d, from the abort flag of qm_axi_regs through the read grant to the render-fetch tag queue of qm_tile_sched (Implementation, section 6) | `make synth UNIT=...`, `make sta-top` |
 | Memory | 32 bytes per clock | 32.0 bytes per clock for a long render fetch at 200 cycles of latency; 23.2 at the top level with four instances and 64 reads outstanding (`read_depth`) | `make test` (`axi_regs`), `make top-full` (`read_depth`) |
 | Render fetch alone at the top level, 200 cycles of read latency (reported beside) | none | 64 reads outstanding, all of the render-fetch class, and 32.0 bytes per clock in its best 256 cycles (the 8 KB bitmap read at render start), on seed 1 with one instance on 128x96 with and without descriptor loads and with four on 256x256 with loads | `make top-quick` (`read_depth`), `make top-full` (`read_depth`, also `fetch_only=1`) |
 
@@ -120,20 +122,24 @@ Other checks that were run:
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds, on the coverage build with assertions on | `make test` in `make ci` |
 | Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | 27 of the 28 runs pass on the coverage build with assertions on, and `sparse` with four instances misses the tile gap as a listed known failure (`.ci/run` of 21a77af) | `make top-quick` in `make ci` |
-| Reset at a drawn cycle of each job activity (binning, render fetch, tile loads, quads at the shader, tile stores, partial render, abort), of every instance or of one alone, outputs quiet and no transfer in reset, first APB access and the next job from the first cycle after the release against the model (`reset_sweep`) | 23 of the 24 runs pass on the RTL of ce56e31. The scene at a partial render now has 150 triangles per instance, and its runs take a partial render in the first pass and pass on seeds 1 to 8 with one, two and four instances (RTL of 2dfac8a and a400c8b), seed 7 with one, two and four instances also on 21a77af | `make top-full` |
+| Reset at a drawn cycle of each job activity (binning, render fetch, tile loads, quads at the shader, tile stores, partial render, abort), of every instance or of one alone, outputs quiet and no transfer in reset, first APB access and the next job from the first cycle after the release against the model (`reset_sweep`) | 23 of the 24 runs pass in `make top-full` on c58168c. The run at an abort with four instances on seed 8 failed because the test drew its abort after the end of a shorter second pass. With the abort drawn from the earlier half of the first pass, the three runs of seed 8 and the four-instance runs at an abort on seeds 1 to 7 pass (testbench of 4a7a933, RTL of a39b0bb) | `make top-full` |
 | Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,298 of 1,298), 99.7% of branches (1,985 of 1,990) and 96.6% of the toggle points of the modules without a procedural block (10,289 of 10,648), `.ci/run` of 21a77af; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
 | Cover points of the Verification Plan | 24 of 25 reached by the CI runs; `stop_joint` is reached in top-full only and listed as a known issue | `make coverage-check` in `make ci` |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
 | Job start and abort, three instances started in any order and at any delay, aborts at any time, either of two tags for every job, starts under a stale tag refused, a driver that gives up on instances after an abort or a refused start, with no abort after a refusal: every job ends, a job after the last abort with no refused start completes | no error in 206,524 states, 71 s at a load of about 15 | `make model` (`dv/murphi/qm_start_abort.m`) |
-| Abort with tile stores, binning writes or primitive writes outstanding at a fixed B delay of 200 to 400 cycles, no AW or AR handshake from the cycle the bundle shows the abort, nothing outstanding at abort done, next job against the model (`abort_writes`) | all 36 runs of the list pass on the RTL of 21a77af with the testbench of 4c94409, no AW or AR handshake after the abort; on 2dfac8a 9 of 12 runs failed with up to 15 AW handshakes after it | `make top-full`, one run in `make top-quick` |
-| Start under the tag of an aborted job that still owes instances, four instances (`stale_tag`) | every start refused with ERR.TAG and no sideband change, then the job under a new tag completes and matches the model, on seeds 1 to 4 (RTL of 2534843 and 21a77af) | `make top-full`, seed 1 in `make top-quick` |
-| Store order with every B response at 360 cycles, one instance, small rings, every store kind (`store_fair`) | passes on seeds 1 to 3, lag of one tile, D24S8 waits of 1,030 to 1,785 cycles (qm_resolve of 38ed52c), again on the RTL of 21a77af | `make top-full` |
-| Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, four partial renders, 2,816,487 cycles, 4,424 CPU s (RTL of ce56e31) | `make top-full` |
+| Abort with tile stores, binning writes or primitive writes outstanding at a fixed B delay of 200 to 400 cycles, no AW or AR handshake from the cycle the bundle shows the abort, nothing outstanding at abort done, next job against the model (`abort_writes`) | all 36 runs of the list pass in `make top-full` on c58168c, no AW or AR handshake after the abort; on 2dfac8a 9 of 12 runs failed with up to 15 AW handshakes after it | `make top-full`, one run in `make top-quick` |
+| Start under the tag of an aborted job that still owes instances, four instances (`stale_tag`) | every start refused with ERR.TAG and no sideband change, then the job under a new tag completes and matches the model, on seeds 1 to 4 (`make top-full` on c58168c) | `make top-full`, seed 1 in `make top-quick` |
+| Interface rules that had no top-level check: dropped input beats and their causes, ignored marker and return bits, a 256-entry state table and `st_count` above 256, reserved blend codes, sequence numbers near 2^32, ERR.RESERVE, ERR.REFUSED and ERR.OOM, the same job again after job done (`input_rules`, `state_count`, `seq_top`, `error_codes`, `job_repeat`) | every run passes; error_codes failed until defa942 moved the reserve check to the descriptor (Verification Plan, section 6.11) | `make top-full`, five short runs in `make top-quick` |
+| Two late-tested quads at one quad position as the last returns of a tile, 1 to 3 cycles apart, in both orders (`late_pair`) | passes at one and four instances on seeds 1 to 3, 73 to 76 pairs in order per run; catches the planted fault of a tile end passing such a quad (Verification Plan, section 6.12) | `make top-full`, one run in `make top-quick` |
+| Render-fetch order, no record read while a primitive block has been due for 64 cycles (`fetch_order`) | passes on seeds 1 to 3, 19 blocks due, each read within 15 cycles; a weak check, see the known issues | `make top-full` |
+| Bound handshake checkers on 15 unit-internal modules and occupancy checkers on four queues | no firing in the unit tests of ten units on seeds 1 to 3 and six top-level runs (Verification Plan, section 6.1) | every simulation with checkers |
+| Store order with every B response at 360 cycles, one instance, small rings, every store kind (`store_fair`) | passes on seeds 1 to 3 (`make top-full` on c58168c), lag of one tile, D24S8 waits of 1,030 to 1,785 cycles (qm_resolve of 38ed52c) | `make top-full` |
+| Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, 2,812,608 cycles, 2,044 CPU s (`make top-full` on c58168c) | `make top-full` |
 | Driver that stops after an error: a four-instance job fails with instance 1 never started, the next job on instances 0 and 1 under another tag (`abort_stop`) | passes on the RTL of a2c04b5, instances 2 and 3 refused with ERR.TAG and the next job completed and matched against the model; on a copy of the tree that ignored the tag, before the stale-tag refusal, it hung (no handshake for 200,000 cycles) | `make top-full` |
 | Register, status and interrupt rules of the Interface Specification, sections 11 and 12, and CTRL.ABORT to an instance of a two-instance job before its start (section 9.5, rule 1) (`regs`) | passes on seed 1 (RTL of ce56e31), and on seeds 1 and 2 on the RTL of c051410; both instances of the job end in job done and the abort is not shown on the sideband | `make top-full` |
-| Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 17 partial renders, a stop raised by all four in one cycle 18 times, 1,101 CPU s, on earlier RTL | `make top-full` |
+| Four instances reaching the watermark in one cycle (`partial_sync`) | passes, 14 partial renders, a stop raised by all four in one cycle 15 times, 547 CPU s (`make top-full` on c58168c); a short lockstep scene of 160 triangles on 128x96 raises it once or twice and passes on seeds 1 to 7 in 37 to 58 CPU s | `make top-full`, the short scene in `make top-quick` |
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
 | Gate-level reset check, every control output known after reset | passes on all twelve units on netlists of the current RTL (85aca9d; qm_setup, qm_raster, qm_zs, qm_resolve and qm_blend synthesized from 5be727d, which holds the same RTL for them), zs_ra_hiz_narrow of qm_zs checked only while its valid is high; qm_blend 8 control outputs, 4 min 43 s and 9.3 GB; see the Implementation, section 5 | `make gls UNIT=...` |
 | Top-level test on the netlist, reverse_return scene on seed 1 | passes on the whole netlist, all twelve unit netlists and the glue netlist of 85aca9d, no unit in RTL (2,583,354 cells of unit netlists in 102 libraries, 2,583,437 with the glue, 8,665 s of library steps at two at a time, 1 h 14 min of wall time, none above 1.44 GB, top build 1 min 11 s, run 2 min 17 s, 4,654 clocks); see the Implementation, section 5.2 | `make gls-top` |
@@ -145,29 +151,37 @@ Each line is a missed target, a failing test, a feature not yet built, or a
 weakness found by a test or by reading. The failing tests are also listed in
 `dv/known_failures.txt`.
 
-- Layout: 7 of the 42 blocks of the partition have passed `make pnr`, with
+- Layout: 9 of the 42 blocks of the partition have passed `make pnr`, with
   no DRC violation and positive setup, hold, recovery and removal at WC and
-  BC: qm_zs_hiz, qm_zs_pend_ctx, qm_order_alloc and qm_blend_u8 in the
-  current queue, recorded under their netlist keys in `syn/pnr_passed.txt`,
-  and qm_raster_depth, qm_bin_walk_scan and qm_zs_range on f51c617, which
-  have no netlist key yet. The other 35 have no passing layout. qm_zs_out
-  failed twice, in global routing on 5be727d and then routed clean with
-  -0.4 ps of BC hold on a84b073, on an input to a register-file macro. Hold
-  is now repaired to a 15 ps margin, and no block has been laid out to the
-  end on that setting. qm_zs_late failed WC setup by -105 ps at its cut
-  boundary on 5be727d, and its RTL registers that input since 7365c6c, with
-  no layout since. The queue takes well over a day of flow time and is
-  restarted on a copy of main in every session. qm_raster_stamp (19 GB),
-  qm_zs_early (18 GB) and four blocks of 17 GB run alone on four cores and
-  are expected to need 19 to 22 GB of a 24 GB host without swap, so the
-  out-of-memory killer can end them while other work runs. Port minimum
-  delays come from one reference flop's clock pin, which leaves the skew to
-  the capturing flops to hold repair, and a block cut from its unit gets
-  the full port budgets on its cut boundary.
+  BC: qm_zs_hiz, qm_zs_pend_ctx, qm_order_alloc, qm_blend_u8, qm_zs_range,
+  qm_order and qm_axi_regs_rd, recorded under their netlist keys in
+  `syn/pnr_passed.txt`, and qm_raster_depth and qm_bin_walk_scan on
+  f51c617, which have no netlist key yet. The other 33 have no passing
+  layout. qm_zs_out failed twice, in global routing on 5be727d and then
+  routed clean with -0.4 ps of BC hold on a84b073, on an input to a
+  register-file macro. Hold is now repaired to a 15 ps margin, and
+  qm_zs_out has not been laid out on that setting. qm_order_retire (14
+  macros) was ended by the out-of-memory killer at 11.3 GB in its first
+  detailed-routing pass, with 6,260 violations at 90% of it, and is now
+  estimated at 12 GB. qm_resolve and qm_axi_regs failed in global routing,
+  because an output of the block driven by a cut cell became an inout port.
+  The cut script gives such an output an input of its own and a buffer
+  since a39b0bb, and neither block has been laid out again. qm_list_wr and
+  qm_zs_late were stopped in layout at the end of the session. qm_zs_late
+  failed WC setup by -105 ps at its cut boundary on 5be727d, and its RTL
+  registers that input since 7365c6c. The queue takes well over a day of
+  flow time and is restarted on a copy of main in every session.
+  qm_raster_stamp (19 GB), qm_zs_early (18 GB) and four blocks of 17 GB run
+  alone on four cores and are expected to need 19 to 22 GB of a 24 GB host
+  without swap, so the out-of-memory killer can end them while other work
+  runs. Port minimum delays come from one reference flop's clock pin, which
+  leaves the skew to the capturing flops to hold repair, and a block cut
+  from its unit gets the full port budgets on its cut boundary.
 - The timing margin after synthesis is thin in qm_list_wr (+84.0 ps).
-  qm_axi_regs gives +137.8 ps on 8dc3f6f (`make synth UNIT=qm_axi_regs`),
-  from the bin read length through the read arbiter to its ready, and
-  +64.3 ps on 2dfac8a in the same flow. `qm_top` as
+  qm_axi_regs gives +98.3 ps on defa942 (`make synth UNIT=qm_axi_regs`),
+  from the render-fetch read length through the read arbiter to the read
+  ready of qm_resolve, a path that the change of defa942 does not touch,
+  against +137.8 ps on 8dc3f6f and +64.3 ps on 2dfac8a in the same flow. `qm_top` as
   a whole gives +81.3 ps on the RTL of 85aca9d (`make sta-top`), on unplaced
   netlists, 27 ps less than on the netlists of ad45c53. Its worst path runs
   from the abort flag of qm_axi_regs, whose inverter drives 77 loads, through
@@ -180,22 +194,18 @@ weakness found by a test or by reading. The failing tests are also listed in
   simulation has two states, so it checks function and not unknowns, and
   the reset check of each unit netlist covers only its control outputs in
   the 32 clocks after reset.
-- Blend latency: the 44 runs of the matrix were run one by one on f93517f
-  with the qm_blend change of d0b7fe6, not by `make top-full`, and only the
-  two runs of seed 5 with four instances were repeated on the final RTL.
+- `make top-full` ran as a whole on the simulator sources of c58168c
+  (Verification Plan, section 6.5): 349 of its 352 runs passed, the two
+  sparse runs failed as listed, and reset_sweep at an abort on four
+  instances, seed 8, failed because the test drew its abort after the end
+  of a shorter second pass. The test now draws from the earlier half of the
+  first pass, as abort_stale and abort_writes do, which leaves aborts late
+  in a job to the other abort tests. The runs added to the list since
+  (section 6.11, late_pair, fetch_order, abort_stale on seed 7 with
+  backpressure), the new bound checkers and the reserve check of defa942
+  have run only in the named runs and in top-quick, not in a whole tier.
   Quads that returned behind a pending quad, for which no target is set,
-  were written up to 86 cycles after the end of that quad (qm_order
-  Dispatch and Ordered Retire, section 7.4).
-- `make top-full` has not been run to the end, and not at all on the
-  current RTL, whose qm_axi_regs, qm_tile_sched, qm_resolve, qm_blend and
-  qm_zs_late changed in the last round of work. It records each result
-  under the hash of the simulator's sources and skips the runs that passed
-  on the same sources, so it can be stopped and started again (`make
-  top-full-table` prints every run). On the simulator sources of ce56e31 it
-  was stopped with 211 of its 307 runs ended, 208 passed and 3 failed as
-  listed known failures (Verification Plan, section 6.5). On the
-  current RTL only the runs named in the rows above were made, one by one
-  with `build/top2/sim`.
+  were written up to 94 cycles after the end of that quad.
 - Abort with writes outstanding: an instance makes no AR or AW handshake
   from the first cycle in which its bundle shows the abort until its next
   job start (Interface Specification, section 11.3). An address already presented is held
@@ -232,10 +242,12 @@ weakness found by a test or by reading. The failing tests are also listed in
   tile loads, and `abort_writes` with writes outstanding (verification
   plan, sections 6.8 and 6.10). Neither has shown a tile store after abort
   done.
-- The cover point `stop_joint` of the Verification Plan is not reached by
-  the CI runs and is listed: only partial_sync, in top-full, raises stop on
-  every instance in one cycle. `entry_straddle` is reached by the seed 1
-  scenes and no run requires it.
+- `entry_straddle` of the Verification Plan's cover points is reached by
+  the seed 1 scenes and no run requires it. `stop_joint` is reached in
+  top-quick by a short partial_sync scene whose four instances run in
+  lockstep, so the joint stop comes from identical inputs and not from
+  instances that reach the watermark by different paths. A passing run
+  shows that case ends, and the sideband protocol model covers the rest.
 - A start under the tag of an aborted job that some instances never
   joined is refused with ERR.TAG (Interface Specification, section 9.5), on every instance
   of the job, because any owe bit under the tag refuses it. `abort_late`, `abort_stop` and `abort_start` with
@@ -272,6 +284,29 @@ weakness found by a test or by reading. The failing tests are also listed in
   proved equivalent with Yosys's own equivalence passes, not eqy, because
   eqy split one module into 9,712 partitions and its partition merge
   crashed.
+- A planted fault that issues render-fetch record reads ahead of
+  primitive-block reads is not caught by any test (Verification Plan,
+  section 6.12). It changes only timing, and fetch_order can check the
+  documented priority at the ports only where the room of the primitive
+  queue is certain, for 19 of 253 blocks.
+- The reserve check of qm_tile_sched at job start is no longer reached,
+  because qm_axi_regs refuses such a job at its last descriptor beat
+  (defa942). It is left in place, with the region configuration ports that
+  feed it, until it is removed with its unit test cases and checker.
+- RTL rules read across every file: flop arrays of RAM size outside the RAM
+  wrappers (the 256-entry ring of qm_order_alloc, the cover bits of
+  qm_order_retire, the victim arrays of qm_list_victim, the job queue of
+  qm_list_line), priority loops over flop arrays (a 32-deep chain in
+  qm_list_bank_look), literal widths in datapath files (qm_setup_plane,
+  qm_blend_f16 conversions) and in files not yet worked (qm_axi_regs,
+  qm_bin_walk, qm_zs), and 17 comments of five or more lines. Of the 174
+  clocked blocks without reset only those with control-like names were
+  read, and each holds data qualified by a reset valid.
+- The specification leaves open whether ERR.REMOTE may be set together
+  with ERR.RESERVE or ERR.REFUSED (the RTL sets 0x60 on some instances),
+  whether beats that an aborting instance takes and drops count in
+  CNT_TRIANGLES, and whether the free ring restarts at entry 0 at every job
+  start. The tests accept either reading (Verification Plan, section 6.11).
 
 ## Documents
 
