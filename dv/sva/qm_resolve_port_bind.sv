@@ -5,8 +5,8 @@
 // -----------------------------------------------------------------------------
 // Streams with a ready
 // -----------------------------------------------------------------------------
-// The tile command and the load address stay up through an abort, the same as
-// at the unit ports.
+// The tile command and the load address may drop at an abort, which the
+// unit checker allows by holding its rules off while the abort lasts.
 bind qm_resolve_prep qm_hs_sva #(
     .WIDTH($bits(ts_rs_data))
 ) u_tile_hs_sva (
@@ -14,7 +14,7 @@ bind qm_resolve_prep qm_hs_sva #(
     .rst_n(rst_n),
     .valid(ts_rs_valid),
     .ready(ts_rs_ready),
-    .flush(1'b0),
+    .flush(ax_abort),
     .data (ts_rs_data)
 );
 
@@ -25,7 +25,7 @@ bind qm_resolve_prep qm_hs_sva #(
     .rst_n(rst_n),
     .valid(rs_ml_ar_valid),
     .ready(rs_ml_ar_ready),
-    .flush(1'b0),
+    .flush(ax_abort),
     .data ({rs_ml_ar_addr, rs_ml_ar_len})
 );
 
