@@ -3246,3 +3246,20 @@ lines, 1,985 of 1,990 branches and 10,289 of 10,648 toggle points, 24 of 25
 cover points were reached with ``stop_joint`` known, and the mutants gave
 25 killed, 3 proved equivalent and 2 waived. This is the first run on an
 otherwise idle machine, and it is within the 60 minutes.
+
+``.ci/run`` of commit cd3baf0 was run on a clean clone with an empty HOME,
+pinned with ``taskset -c 0,1``, with the layout queue stopped. From its
+fifth to its ninth minute 16 top-level runs of the quick list were made on
+the other six processors with the plain build, so its time is not a clean
+measurement. It passed in 41 minutes and 48 seconds, of which ``make ci``
+took 2,498 seconds and 4,925 CPU seconds: lint 0 to 159 s, elab 159 to
+343 s, formal 343 to 466 s, test 0 to 1,191 s, mutants 1,191 to 1,834 s,
+top-quick 0 to 2,478 s and the coverage check 2,478 to 2,498 s. The 17 unit
+tests and self-tests passed, 34 of the 35 top-quick runs passed and
+``sparse`` failed as listed, coverage was 1,302 of 1,302 lines, 1,989 of
+1,994 branches and 10,289 of 10,648 toggle points, all 25 cover points were
+reached, and the mutants gave 25 killed, 3 proved equivalent and 2 waived.
+An earlier run of commit 5543951 was stopped when its mutant stage failed
+on a row whose line had moved by two and a new bound checker of
+qm_resolve_prep fired at an abort. The row, the coverage exclusion of the
+same file and the checker were mended in commits a163bb8 and cd3baf0.

@@ -102,9 +102,9 @@ are the customer's.
 
 | Target | Figure | Measured | Make target |
 |---|---|---|---|
-| Binner, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | 0.952 on seed 1 in `make top-quick` (`.ci/run` of 21a77af); 0.952, 0.951, 1.000, 1.000 and 0.965 on seeds 1 to 5 with `dv/tb/run_top` and the options of `make top-quick` (RTL of a84b073) | `make top-quick` (`binner_rate`) |
+| Binner, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | 0.952 on seed 1 in `make top-quick` (`.ci/run` of cd3baf0); 0.952, 0.951, 1.000, 1.000 and 0.965 on seeds 1 to 5 with `dv/tb/run_top` and the options of `make top-quick` (RTL of a84b073) | `make top-quick` (`binner_rate`) |
 | Binner, scattered single-tile triangles (reported beside) | none | 0.39 triangle per clock (list writer alone) | `make test` (`list_wr`) |
-| Tile gap with lists prefetched | at most 16 cycles | 3 cycles after the first four tiles (`.ci/run` of 21a77af) | `make top-quick` (`tile_gap`) |
+| Tile gap with lists prefetched | at most 16 cycles | 3 cycles after the first four tiles (`.ci/run` of cd3baf0) | `make top-quick` (`tile_gap`) |
 | Tile gap on a sparse 2048x2048 frame, one or two small triangles per tile | at most 16 cycles | missed: median 152, 99th percentile 171, worst 183 cycles with one instance (181 with four), every boundary waiting for a color slot held by the store of an earlier tile; with `+stores=none` median 26 and worst 105 (RTL of 626fe52) | `make top-quick` (`sparse`, four instances), `make top-full` |
 | Blend latency, no earlier overlapping quad pending (Interface Specification, section 3.3) | at most 12 cycles from return to the color-slot write | met by 5,783,838 counted quads in the 44 runs of the matrix (seeds 1 to 5, one and four instances, both formats, 20 to 40 and 20 to 2,000 cycles of shader latency, and the four runs with states that fail the late test), each written within 12 cycles of its return, worst 12 (`make top-full` on the simulator sources of c58168c) | `make top-full` (`blend_latency` matrix), seed 1 in `make top-quick` |
 | Last tile store after the last return, RGBA8 4x, resolved color | at most 400 cycles | 179 to 204 cycles on seeds 1 to 10 with one, two and four instances, 338 to 348 with the last two tiles together, 185 to 191 with sample and D24S8 stores as well (`make top-full` on the simulator sources of c58168c) | `make top-full` (`frame_end` matrix), seed 1 in `make top-quick` |
@@ -121,10 +121,10 @@ Other checks that were run:
 | Verilog-2005 parsing: Icarus `-g2005` elaboration of `qm_top` and of each unit alone, Yosys `read_verilog` of every file with `QM_ASAP7_MACROS` | clean | `make lint` |
 | Yosys elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check against softfloatpy | all pass on fixed seeds, on the coverage build with assertions on | `make test` in `make ci` |
-| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | 27 of the 28 runs pass on the coverage build with assertions on, and `sparse` with four instances misses the tile gap as a listed known failure (`.ci/run` of 21a77af) | `make top-quick` in `make ci` |
+| Top-level quick tier (random scenes, watertight meshes, partial renders, errors, 64 reads outstanding, measurements) | 34 of the 35 runs pass on the coverage build with assertions on, and `sparse` with four instances misses the tile gap as a listed known failure (`.ci/run` of cd3baf0) | `make top-quick` in `make ci` |
 | Reset at a drawn cycle of each job activity (binning, render fetch, tile loads, quads at the shader, tile stores, partial render, abort), of every instance or of one alone, outputs quiet and no transfer in reset, first APB access and the next job from the first cycle after the release against the model (`reset_sweep`) | 23 of the 24 runs pass in `make top-full` on c58168c. The run at an abort with four instances on seed 8 failed because the test drew its abort after the end of a shorter second pass. With the abort drawn from the earlier half of the first pass, the three runs of seed 8 and the four-instance runs at an abort on seeds 1 to 7 pass (testbench of 4a7a933, RTL of a39b0bb) | `make top-full` |
-| Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,298 of 1,298), 99.7% of branches (1,985 of 1,990) and 96.6% of the toggle points of the modules without a procedural block (10,289 of 10,648), `.ci/run` of 21a77af; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
-| Cover points of the Verification Plan | 24 of 25 reached by the CI runs; `stop_joint` is reached in top-full only and listed as a known issue | `make coverage-check` in `make ci` |
+| Line, branch and toggle coverage of the RTL from the runs above, every module of the file lists counted | 100% of lines (1,302 of 1,302), 99.7% of branches (1,989 of 1,994) and 96.6% of the toggle points of the modules without a procedural block (10,289 of 10,648), `.ci/run` of cd3baf0; exclusions with reasons in `dv/cov/exclusions.txt` | `make coverage-check` in `make ci` |
+| Cover points of the Verification Plan | 25 of 25 reached by the CI runs (`.ci/run` of cd3baf0) | `make coverage-check` in `make ci` |
 | Free-list allocator, no block handed out twice, nothing lost | unbounded proof (PDR) passes | `make formal` |
 | qm_order retire order per position, each tag retired once, across an abort | k-induction proof at four tags passes, and at eight tags outside CI (`sby -f dv/formal/order/qm_order.sby kind8`) | `make formal` |
 | Sideband protocol, four instances, up to three partial renders, deadlock, common cut, no double draw | no error in 270,982 states | `make model` |
@@ -143,7 +143,7 @@ Other checks that were run:
 | Planted faults | 30 in the table, 25 caught, 3 proved equivalent by Yosys equivalence passes (`dv/mutants/equiv.ys`), 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` in `make ci` |
 | Gate-level reset check, every control output known after reset | passes on all twelve units on netlists of the current RTL (85aca9d; qm_setup, qm_raster, qm_zs, qm_resolve and qm_blend synthesized from 5be727d, which holds the same RTL for them), zs_ra_hiz_narrow of qm_zs checked only while its valid is high; qm_blend 8 control outputs, 4 min 43 s and 9.3 GB; see the Implementation, section 5 | `make gls UNIT=...` |
 | Top-level test on the netlist, reverse_return scene on seed 1 | passes on the whole netlist, all twelve unit netlists and the glue netlist of 85aca9d, no unit in RTL (2,583,354 cells of unit netlists in 102 libraries, 2,583,437 with the glue, 8,665 s of library steps at two at a time, 1 h 14 min of wall time, none above 1.44 GB, top build 1 min 11 s, run 2 min 17 s, 4,654 clocks); see the Implementation, section 5.2 | `make gls-top` |
-| Time of `make ci` on two cores | 42 min 22 s for `make ci` (42 min 28 s for `.ci/run`) on commit 21a77af, every stage passing, 5,144 CPU s: test 0 to 1,069 s, mutants 1,069 to 2,116 s, top-quick 0 to 2,521 s, coverage check 2,521 to 2,542 s. The layout queue was stopped during the run and nothing else ran on the machine | `.ci/run` on a clean clone with an empty HOME, pinned with `taskset -c 0,1` |
+| Time of `make ci` on two cores | 41 min 38 s for `make ci` (41 min 48 s for `.ci/run`) on commit cd3baf0, every stage passing, 4,925 CPU s: test 0 to 1,191 s, mutants 1,191 to 1,834 s, top-quick 0 to 2,478 s, coverage check 2,478 to 2,498 s. The layout queue was stopped during the run, but from its fifth to its ninth minute 16 top-level runs were made on the other six processors, so the figure is not a clean measurement. The last clean one, 42 min 28 s on 21a77af, was taken with nothing else running | `.ci/run` on a clean clone with an empty HOME, pinned with `taskset -c 0,1` |
 
 ## Known issues
 
