@@ -134,7 +134,7 @@ Other checks that were run:
 | Interface rules that had no top-level check: dropped input beats and their causes, ignored marker and return bits, a 256-entry state table and `st_count` above 256, reserved blend codes, sequence numbers near 2^32, ERR.RESERVE, ERR.REFUSED and ERR.OOM, the same job again after job done (`input_rules`, `state_count`, `seq_top`, `error_codes`, `job_repeat`) | every run passes; error_codes failed until defa942 moved the reserve check to the descriptor (Verification Plan, section 6.11) | `make top-full`, five short runs in `make top-quick` |
 | Two late-tested quads at one quad position as the last returns of a tile, 1 to 3 cycles apart, in both orders (`late_pair`) | passes at one and four instances on seeds 1 to 3, 73 to 76 pairs in order per run; catches the planted fault of a tile end passing such a quad (Verification Plan, section 6.12) | `make top-full`, one run in `make top-quick` |
 | Render-fetch order, no record read while a primitive block has been due for 64 cycles (`fetch_order`) | passes on seeds 1 to 3, 19 blocks due, each read within 15 cycles; a weak check, see the known issues | `make top-full` |
-| Bound handshake checkers on 15 unit-internal modules and occupancy checkers on four queues | no firing in the unit tests of ten units on seeds 1 to 3 and six top-level runs (Verification Plan, section 6.1) | every simulation with checkers |
+| Bound handshake checkers on 15 unit-internal modules and occupancy checkers on four queues | no firing in the unit tests and the 35 top-quick runs of `.ci/run` of cd3baf0, after the checker of the qm_resolve_prep load address was given the abort flush that the unit checker already had (Verification Plan, section 6.1) | every simulation with checkers |
 | Store order with every B response at 360 cycles, one instance, small rings, every store kind (`store_fair`) | passes on seeds 1 to 3 (`make top-full` on c58168c), lag of one tile, D24S8 waits of 1,030 to 1,785 cycles (qm_resolve of 38ed52c) | `make top-full` |
 | Four instances at 8192x8192 with partial renders (`partial_8k`) | passes, 2,812,608 cycles, 2,044 CPU s (`make top-full` on c58168c) | `make top-full` |
 | Driver that stops after an error: a four-instance job fails with instance 1 never started, the next job on instances 0 and 1 under another tag (`abort_stop`) | passes on the RTL of a2c04b5, instances 2 and 3 refused with ERR.TAG and the next job completed and matched against the model; on a copy of the tree that ignored the tag, before the stale-tag refusal, it hung (no handshake for 200,000 cycles) | `make top-full` |
