@@ -12,14 +12,22 @@
 #include <string>
 #include <vector>
 
+#include "qm_directed_steps.h"
 #include "qm_harness.h"
 
 namespace qm {
 
 template <class Top>
-class ErrorCodes {
+class ErrorCodes : private DirectedSteps<Top> {
+  using Steps = DirectedSteps<Top>;
+  using Steps::all_idle;
+  using Steps::clock_to;
+  using Steps::h_;
+  using Steps::note;
+  using Steps::read_regs;
+
  public:
-  explicit ErrorCodes(Harness<Top> &harness) : h_(harness) {}
+  explicit ErrorCodes(Harness<Top> &harness) : Steps(harness, "error_codes") {}
 
   bool run() {
     auto outer = h_.on_sample;
@@ -244,44 +252,6 @@ class ErrorCodes {
     }
   }
 
-  // ---------------------------------------------------------------------------
-  // Helpers
-  // ---------------------------------------------------------------------------
-  template <class Done>
-  bool clock_to(Done done, const char *what) {
-    for (uint64_t k = 0; k < h_.knobs_.idle_limit; k++) {
-      if (done()) return true;
-      h_.clock();
-    }
-    note("%s not reached within %llu cycles", what, (unsigned long long)h_.knobs_.idle_limit);
-    return false;
-  }
-
-  bool all_idle() const {
-    for (int i = 0; i < h_.active(); i++)
-      if (!h_.apbs_[i]->idle()) return false;
-    return true;
-  }
-
-  std::vector<uint32_t> read_regs(int i, std::initializer_list<uint16_t> addrs) {
-    h_.apbs_[i]->results.clear();
-    for (uint16_t addr : addrs) h_.apbs_[i]->read(addr);
-    clock_to([&] { return h_.apbs_[i]->idle(); }, "a register read");
-    std::vector<uint32_t> values;
-    for (const ApbResult &r : h_.apbs_[i]->results)
-      if (!r.write) values.push_back(r.data);
-    values.resize(addrs.size(), 0xdeadbeefu);
-    return values;
-  }
-
-  template <class... Args>
-  void note(const char *format, Args... args) {
-    char text[300];
-    std::snprintf(text, sizeof text, format, args...);
-    h_.note(std::string("error_codes: ") + text);
-  }
-
-  Harness<Top> &h_;
   Watch watch_[kMaxInstances];
   const char *step_ = "";
   uint64_t step_from_ = 0;

@@ -30,6 +30,7 @@ namespace qm {
 template <class Top> class AbortWrites;
 template <class Top> class StaleTag;
 template <class Top> class ErrorCodes;
+template <class Top> class DirectedSteps;
 template <class Top> class JobRepeat;
 
 // -----------------------------------------------------------------------------
@@ -238,6 +239,7 @@ class Harness {
   friend class AbortWrites<Top>;
   friend class StaleTag<Top>;
   friend class ErrorCodes<Top>;
+  friend class DirectedSteps<Top>;
   friend class JobRepeat<Top>;
 
   // ---------------------------------------------------------------------------

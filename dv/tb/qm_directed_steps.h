@@ -1,0 +1,61 @@
+// =============================================================================
+// qm_directed_steps.h : register steps shared by directed tests
+// =============================================================================
+#pragma once
+
+#include <cstdint>
+#include <cstdio>
+#include <initializer_list>
+#include <string>
+#include <vector>
+
+#include "qm_harness.h"
+
+namespace qm {
+
+template <class Top>
+class DirectedSteps {
+ protected:
+  DirectedSteps(Harness<Top> &harness, const char *test) : h_(harness), test_(test) {}
+
+  template <class Done>
+  bool clock_to(Done done, const char *what) {
+    for (uint64_t k = 0; k < h_.knobs_.idle_limit; k++) {
+      if (done()) return true;
+      h_.clock();
+    }
+    note("%s not reached within %llu cycles", what, (unsigned long long)h_.knobs_.idle_limit);
+    return false;
+  }
+
+  bool all_idle() const {
+    for (int i = 0; i < h_.active(); i++)
+      if (!h_.apbs_[i]->idle()) return false;
+    return true;
+  }
+
+  std::vector<uint32_t> read_regs(int i, std::initializer_list<uint16_t> addrs) {
+    h_.apbs_[i]->results.clear();
+    for (uint16_t addr : addrs) h_.apbs_[i]->read(addr);
+    clock_to([&] { return h_.apbs_[i]->idle(); }, "a register read");
+    std::vector<uint32_t> values;
+    for (const ApbResult &r : h_.apbs_[i]->results)
+      if (!r.write) values.push_back(r.data);
+    values.resize(addrs.size(), 0xdeadbeefu);
+    return values;
+  }
+
+  template <class... Args>
+  void note(const char *format, Args... args) {
+    char text[300];
+    std::snprintf(text, sizeof text, format, args...);
+    h_.note(std::string(test_) + ": " + text);
+  }
+
+  Harness<Top> &h_;
+
+ private:
+  const char *test_;
+};
+
+}  // namespace qm
