@@ -87,10 +87,8 @@ class AbortWrites {
       h_.note(std::string("abort_writes: no ") + kind + " write outstanding in the first pass");
       return h_.finish();
     }
-    // The second pass runs after a completed job, so its timing drifts from
-    // the first. The point is drawn from the earlier half of the candidates,
-    // so that enough writes of the kind are still to come after it.
-    uint64_t at = candidates[rng() % ((candidates.size() + 1) / 2)];
+    // Enough writes of the kind are still to come after an early point
+    uint64_t at = draw_early(candidates, rng);
     unsigned mask = (1u << n) - 1;
     if (h_.knobs_.writes_one && n > 1) mask = 1u << (rng() % n);
     h_.software_aborts_ = mask;

@@ -27,6 +27,13 @@
 
 namespace qm {
 
+// A point drawn from the earlier half of the candidate cycles of a first
+// pass. The second pass follows a completed job and can end before a later
+// point, for example with fewer partial renders on small rings.
+inline uint64_t draw_early(const std::vector<uint64_t> &candidates, std::mt19937_64 &rng) {
+  return candidates[rng() % ((candidates.size() + 1) / 2)];
+}
+
 template <class Top> class AbortWrites;
 template <class Top> class StaleTag;
 template <class Top> class ErrorCodes;
@@ -527,11 +534,7 @@ class Harness {
       note(std::string("activity ") + sweep_name(target) + " never seen in the first pass");
       return finish();
     }
-    // The abort is drawn from the earlier half of the first pass. The second
-    // pass can take fewer partial renders on the small rings and end well
-    // before the first did, so a later point may never be reached.
-    size_t span = knobs_.sweep_at == kAtAbort ? (candidates.size() + 1) / 2 : candidates.size();
-    uint64_t at = candidates[rng() % span];
+    uint64_t at = knobs_.sweep_at == kAtAbort ? draw_early(candidates, rng) : candidates[rng() % candidates.size()];
     int hold = 1 + (int)(rng() % 64);
     unsigned mask = (1u << n) - 1;
     int lone = -1;
@@ -684,9 +687,7 @@ class Harness {
       note(std::string("abort_stale: no ") + stale_name(knobs_.stale_at) + " read outstanding in the first pass");
       return finish();
     }
-    // The second pass follows a completed job and can end earlier than the
-    // first, so the point is drawn from the earlier half of the candidates.
-    uint64_t at = candidates[rng() % ((candidates.size() + 1) / 2)];
+    uint64_t at = draw_early(candidates, rng);
     unsigned mask = (1u << n) - 1;
     if (knobs_.stale_one && n > 1) mask = 1u << (rng() % n);
     software_aborts_ = mask;
