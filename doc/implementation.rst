@@ -766,7 +766,7 @@ qm_zs_out             14278   24     7225.4    31.3  0        0     300.0    35.
 qm_zs_hiz             5266    4      1734.9    32.8  0        0     595.9    36.8     706.9    0.7      772.6     11.2      56.3  3.80  a84b073 PASS
 qm_zs_pend_ctx        17746   0      2471.3    39.7  0        0     22.2     67.4     422.0    40.7     809.1     13.7      66.3  6.11  a84b073 PASS
 qm_resolve_filter_row -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
-qm_resolve_copy       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_resolve_copy       29885   0      4129.6    43.2  0        0     264.3    31.4     552.9    19.2     1045.1    38.7      54.0  9.26  2af3588 PASS
 qm_resolve            13150   -      -         -     -        -     -        -        -        -        -         -         -     -     38ed52c FAIL grt
 qm_prim_in            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_prim_wr            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run

@@ -90,7 +90,7 @@ sparse frame, whose tiles hold too little work to cover the store of the
 tile before (known issues). Every unit meets 533 MHz at the slow corner
 after synthesis, and `qm_top` as a whole meets it on the unit netlists of
 85aca9d. The layout is of the partition blocks, unit by unit (`make pnr`,
-table in the Implementation, section 9). Nine of its 42 blocks have
+table in the Implementation, section 9). Ten of its 42 blocks have
 passed, and the queue is restarted on a copy of main in every session.
 `make top-full` has run as a whole on the RTL of c58168c, whose logic the
 later commits leave unchanged apart from the reserve check of defa942.
@@ -151,25 +151,25 @@ Each line is a missed target, a failing test, a feature not yet built, or a
 weakness found by a test or by reading. The failing tests are also listed in
 `dv/known_failures.txt`.
 
-- Layout: 9 of the 42 blocks of the partition have passed `make pnr`, with
+- Layout: 10 of the 42 blocks of the partition have passed `make pnr`, with
   no DRC violation and positive setup, hold, recovery and removal at WC and
   BC: qm_zs_hiz, qm_zs_pend_ctx, qm_order_alloc, qm_blend_u8, qm_zs_range,
-  qm_order and qm_axi_regs_rd, recorded under their netlist keys in
-  `syn/pnr_passed.txt`, and qm_raster_depth and qm_bin_walk_scan on
-  f51c617, which have no netlist key yet. The other 33 have no passing
+  qm_order, qm_axi_regs_rd and qm_resolve_copy, recorded under their netlist
+  keys in `syn/pnr_passed.txt`, and qm_raster_depth and qm_bin_walk_scan on
+  f51c617, which have no netlist key yet. The other 32 have no passing
   layout. qm_zs_out failed twice, in global routing on 5be727d and then
   routed clean with -0.4 ps of BC hold on a84b073, on an input to a
   register-file macro. Hold is now repaired to a 15 ps margin, and
   qm_zs_out has not been laid out on that setting. qm_order_retire (14
   macros) was ended by the out-of-memory killer at 11.3 GB in its first
-  detailed-routing pass, with 6,260 violations at 90% of it, and is now
-  estimated at 12 GB. qm_resolve and qm_axi_regs failed in global routing,
-  because an output of the block driven by a cut cell became an inout port.
-  The cut script gives such an output an input of its own and a buffer
-  since a39b0bb, and neither block has been laid out again. qm_list_wr and
-  qm_zs_late were stopped in layout at the end of the session. qm_zs_late
-  failed WC setup by -105 ps at its cut boundary on 5be727d, and its RTL
-  registers that input since 7365c6c. The queue takes well over a day of
+  detailed-routing pass and is now estimated at 12 GB. On 8b9fe38,
+  qm_resolve, qm_axi_regs, qm_list_wr and qm_zs_late passed global routing
+  (the cut fix of a39b0bb holds) and were all ended by the out-of-memory
+  killer in detailed routing, at peaks of 18.0, 13.2, 17.2 and 24.4 GB,
+  two at a time, against estimates of 4 to 6 GB. Their estimates in
+  `syn/pnr_blocks.txt` are now 14 to 20 GB, so the queue runs them alone.
+  qm_axi_regs had +42.7 ps and qm_zs_late +1.3 ps of WC setup before
+  routing. The queue takes well over a day of
   flow time and is restarted on a copy of main in every session.
   qm_raster_stamp (19 GB), qm_zs_early (18 GB) and four blocks of 17 GB run
   alone on four cores and are expected to need 19 to 22 GB of a 24 GB host
