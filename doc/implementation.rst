@@ -761,33 +761,35 @@ qm_bin_walk           -       -      -         -     -        -     -        -  
 qm_bin_walk_scan      23644   0      3808.7    41.6  0        0     423.1    56.3     579.5    31.4     1259.8    19.8      171.2 8.23  a21639a PASS
 qm_zs                 -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_range           19776   0      2779.4    42.5  0        0     459.5    16.5     619.6    16.6     1267.4    15.6      88.9  6.26  9732927 PASS
-qm_zs_late            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_late            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
 qm_zs_out             14278   24     7225.4    31.3  0        0     300.0    35.0     676.5    -0.4     838.2     26.7      94.2  9.78  a84b073 FAIL
 qm_zs_hiz             5266    4      1734.9    32.8  0        0     595.9    36.8     706.9    0.7      772.6     11.2      56.3  3.80  a84b073 PASS
 qm_zs_pend_ctx        17746   0      2471.3    39.7  0        0     22.2     67.4     422.0    40.7     809.1     13.7      66.3  6.11  a84b073 PASS
 qm_resolve_filter_row -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_resolve_copy       29885   0      4129.6    43.2  0        0     264.3    31.4     552.9    19.2     1045.1    38.7      54.0  9.26  2af3588 PASS
-qm_resolve            13150   -      -         -     -        -     -        -        -        -        -         -         -     -     38ed52c FAIL grt
+qm_resolve            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
 qm_prim_in            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_prim_wr            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_tile_sched         -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_ts_lists           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_ts_primcache       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_list_wb            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
-qm_list_wr            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_list_wr            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
 qm_blend_u8           13653   0      1653.6    40.6  0        0     471.0    14.6     942.3    12.8     none      none      26.7  4.10  9732927 PASS
 qm_order_alloc        10959   0      1621.8    39.8  0        0     300.7    14.5     839.0    16.2     1206.2    26.0      37.9  4.12  a84b073 PASS
 qm_order_retire       23148   14     -         -     -        -     -        -        -        -        -         -         -     11.3  9732927 FAIL route
 qm_order              5748    0      865.4     28.8  0        0     361.2    15.7     579.5    17.0     789.0     25.4      46.7  3.02  9732927 PASS
 qm_axi_regs_rd        16771   27     9089.9    31.9  0        0     49.4     70.5     426.0    25.5     823.6     46.2      66.9  11.75 8dc3f6f PASS
-qm_axi_regs           13746   -      -         -     -        -     -        -        -        -        -         -         -     -     8dc3f6f FAIL grt
+qm_axi_regs           -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
 qm_list_bank          -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
 
 The rows of ``qm_raster_depth`` and ``qm_bin_walk_scan`` are from the
 queue on commit f51c617 below. The rows of ``qm_zs_range``, ``qm_order``,
-``qm_axi_regs_rd``, ``qm_order_retire``, ``qm_resolve`` and ``qm_axi_regs``
-are from the latest queue, described below. The other rows are from the
+``qm_axi_regs_rd`` and ``qm_order_retire`` are from the queue on commit
+c58168c, and the rows of ``qm_resolve_copy``, ``qm_resolve``,
+``qm_axi_regs``, ``qm_list_wr`` and ``qm_zs_late`` from the queue on commit
+8b9fe38, both described below. The other rows are from the
 queue before it, which was started on a copy of commit 76b5197 with
 ``PNR_MEMORY_GB=12``, two cores per flow, and ``PNR_BLOCKS`` in the order
 below: first the blocks of up to 6 GB that had failed or not passed, then
@@ -801,7 +803,7 @@ processes were stopped, not ended, while ``.ci/run`` was measured on two
 processors of the otherwise idle machine, so the run times of the blocks
 running then include that pause.
 
-The latest queue was started on a copy of commit c58168c with
+The queue on commit c58168c was started on a copy of it with
 ``PNR_MEMORY_GB=12`` and two cores per flow, with the passed blocks and
 ``qm_zs_out`` left out and the small blocks first. The copy was brought up
 to commit a39b0bb at 05:18, after the cut fix below, and its processes were
@@ -820,6 +822,17 @@ of its own (``<name>_cut``), from which synthesis buffers the output. Both
 blocks were synthesized before that commit and have not been laid out
 again. ``qm_list_wr`` and ``qm_zs_late``, also started before it, were in
 layout when the session ended.
+
+The queue after it was started on a copy of commit 8b9fe38 with
+``PNR_MEMORY_GB=14`` and two cores per flow, with the passed blocks left
+out and ``qm_resolve``, ``qm_axi_regs``, ``qm_list_wr`` and ``qm_zs_late``
+first. ``qm_resolve_copy`` passed. The four blocks named first passed global
+routing, so the cut fix holds, and each was ended by the out-of-memory killer
+in detailed routing, at peaks of 18.0, 13.2, 17.2 and 24.4 GB while two
+flows ran, against estimates of 4 to 6 GB. Their rows above show
+``FAIL oom``. They are now estimated at 14 to 20 GB, so they run alone.
+Before routing, ``qm_axi_regs`` had +42.7 ps and ``qm_zs_late`` +1.3 ps
+of WC setup.
 
 ``qm_zs_hiz``, ``qm_zs_pend_ctx``, ``qm_order_alloc`` and ``qm_blend_u8``
 passed, and their lines are in ``syn/pnr_passed.txt``. ``qm_zs_hiz``,
