@@ -59,21 +59,49 @@ module qm_ram_1r1w #(
   localparam integer COLS = (WIDTH + 63) / 64;
   localparam integer PAD_W = COLS * 64;
 
-  wire [ PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
-  wire [ PAD_W-1:0] wr_bits_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_bits};
-  wire [ PAD_W-1:0] row_data                                          [0:ROWS-1];
-  reg  [ADDR_W-1:0] rd_addr_q;
+  localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+  wire [  PAD_W-1:0] wr_data_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_data};
+  wire [  PAD_W-1:0] wr_bits_pad = {{(PAD_W - WIDTH) {1'b0}}, wr_bits};
+  wire [  PAD_W-1:0] row_data                                          [0:ROWS-1];
+  wire [TILE_AW-1:0] rd_tile_addr;
+  wire [TILE_AW-1:0] wr_tile_addr;
+  wire [  ROW_W-1:0] rd_row;
+  wire [  ROW_W-1:0] wr_row;
+  reg  [  ROW_W-1:0] rd_row_q;
+
+  // Address split: word within a macro, macro row above it. A shallow array
+  // is zero-extended into the macro, so no part-select reaches past ADDR_W.
+  generate
+    if (ADDR_W > TILE_AW) begin : gen_rows
+      assign rd_tile_addr = rd_addr[TILE_AW-1:0];
+      assign wr_tile_addr = wr_addr[TILE_AW-1:0];
+      assign rd_row       = rd_addr[ADDR_W-1:TILE_AW];
+      assign wr_row       = wr_addr[ADDR_W-1:TILE_AW];
+    end else if (ADDR_W == TILE_AW) begin : gen_full
+      assign rd_tile_addr = rd_addr;
+      assign wr_tile_addr = wr_addr;
+      assign rd_row       = {ROW_W{1'b0}};
+      assign wr_row       = {ROW_W{1'b0}};
+    end else begin : gen_shallow
+      assign rd_tile_addr = {{(TILE_AW - ADDR_W) {1'b0}}, rd_addr};
+      assign wr_tile_addr = {{(TILE_AW - ADDR_W) {1'b0}}, wr_addr};
+      assign rd_row       = {ROW_W{1'b0}};
+      assign wr_row       = {ROW_W{1'b0}};
+    end
+  endgenerate
 
   always @(posedge clk) begin
-    if (rd_en) rd_addr_q <= rd_addr;
+    if (rd_en) rd_row_q <= rd_row;
   end
 
   genvar r;
   genvar c;
   generate
     for (r = 0; r < ROWS; r = r + 1) begin : gen_row
-      wire row_wr = wr_en && ((wr_addr >> TILE_AW) == r);
-      wire row_rd = rd_en && ((rd_addr >> TILE_AW) == r);
+      localparam [ROW_W-1:0] ROW = r;
+      wire row_wr = wr_en && (wr_row == ROW);
+      wire row_rd = rd_en && (rd_row == ROW);
       for (c = 0; c < COLS; c = c + 1) begin : gen_col
         if (TILE_D == 64) begin : gen_64
           fakeregfile_64x64 u_macro (
@@ -81,8 +109,8 @@ module qm_ram_1r1w #(
               .wclk     (clk),
               .ren_in   (row_rd),
               .wen_in   (row_wr),
-              .raddr_in (rd_addr[TILE_AW-1:0]),
-              .waddr_in (wr_addr[TILE_AW-1:0]),
+              .raddr_in (rd_tile_addr),
+              .waddr_in (wr_tile_addr),
               .wdata_in (wr_data_pad[c*64+:64]),
               .wmask_in (wr_bits_pad[c*64+:64]),
               .rdata_out(row_data[r][c*64+:64])
@@ -93,8 +121,8 @@ module qm_ram_1r1w #(
               .wclk     (clk),
               .ren_in   (row_rd),
               .wen_in   (row_wr),
-              .raddr_in (rd_addr[TILE_AW-1:0]),
-              .waddr_in (wr_addr[TILE_AW-1:0]),
+              .raddr_in (rd_tile_addr),
+              .waddr_in (wr_tile_addr),
               .wdata_in (wr_data_pad[c*64+:64]),
               .wmask_in (wr_bits_pad[c*64+:64]),
               .rdata_out(row_data[r][c*64+:64])
@@ -104,7 +132,7 @@ module qm_ram_1r1w #(
     end
   endgenerate
 
-  assign rd_data = row_data[rd_addr_q>>TILE_AW][WIDTH-1:0];
+  assign rd_data = row_data[rd_row_q][WIDTH-1:0];
 
 `else
   // ---------------------------------------------------------------------------
