@@ -88,7 +88,7 @@ corners, which use the platform's Liberty files as follows.
 Corner Cells             Supply       Temperature   Use
 ====== ================= ============ ============= ===========================
 WC     RVT, SS           0.63 V       100 C         synthesis mapping, setup
-BC     RVT, FF           0.77 V       25 C          hold
+BC     RVT, FF           0.77 V       0 C           hold
 ====== ================= ============ ============= ===========================
 
 The macros have one typical Liberty view, read at both corners, so their
