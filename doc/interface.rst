@@ -234,14 +234,15 @@ An SLVERR or DECERR response on any channel aborts the job (section 11).
 --------------------
 
 The tile stores of an instance (ID 5) are resolved rows, color samples and
-D24S8, at the surfaces of section 5.6. Tiles are counted in the order the
-instance renders them (section 8.1), within one render. Every rule below
-holds at any write response latency.
+D24S8, at the surfaces of section 5.6. Tiles are counted in the order in
+which they complete within one render, which is the order of section 8.1
+unless a tile still waits for a quad when a later tile completes. Every rule
+below holds at any write response latency.
 
 ==== ==========================================================================
 Rule Order of tile store bursts
 ==== ==========================================================================
-1    Bursts of one kind are issued in tile order.
+1    Bursts of one kind are issued in the order in which tiles are counted.
 2    Every store burst of the n-th tile is issued before the first store burst
      of tile n + 2.
 3    Before the last store burst of the n-th tile, no more bursts of later

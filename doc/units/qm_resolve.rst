@@ -111,16 +111,19 @@ returns in request order.
 4.1 Order of work
 -----------------
 
-Tiles are taken in the order qm_blend reports them done. The resolve engine
+Tiles are taken in the order qm_blend reports them done, which is the order
+in which their tile ends retire in qm_order. A tile end retires as soon as its
+context holds a slot and has no quad left, so a tile that waits for a quad is
+passed by later tiles that complete on the other slot. The resolve engine
 stores the resolved image when descriptor flag bit 2 is set and the tile is
 not marked ``QM_TF_PARTIAL``. A tile that also needs color samples
 (``QM_TF_STORE_SAMP`` or flag bit 3) or D24S8 (``QM_TF_STORE_SAMP`` or flag
 bit 4) is then passed to the sample engine, the D24S8 engine or both, each
 through a queue of two tiles, and the resolve engine goes on with the next
 tile. The two copy engines work independently. The resolve engine takes a
-tile only when every copy still owed belongs to the tile before it (section
-4.7). The next tile's first slot read then follows the previous tile's last
-resolve read by five cycles when the copy queues have room.
+tile only when every copy still owed belongs to the tile taken before it
+(section 4.7). The next tile's first slot read then follows the previous
+tile's last resolve read by five cycles when the copy queues have room.
 
 The color slot and the depth context are released at the points listed
 below. A slot is bound again, and a context is prepared again, only after its
@@ -209,18 +212,18 @@ when that count is zero and no store work remains.
 -------------------------
 
 Tiles are numbered in the order the resolve engine takes them, which is the
-order of their tile commands. Each store kind is served by its own engine
-in tile order. The resolve engine takes tile n only when no sample or D24S8
-store of a tile before n - 1 is still owed, where a copy is owed until its
-last beat has entered the write queue. The resolved rows of a tile can
-therefore pass the copies of the tile before it, but never those of two
+order in which they complete (section 4.1). Each store kind is served by its
+own engine in that order. The resolve engine takes tile n only when no sample
+or D24S8 store of a tile before n - 1 is still owed, where a copy is owed
+until its last beat has entered the write queue. The resolved rows of a tile
+can therefore pass the copies of the tile before it, but never those of two
 tiles before. The table below gives the rules that follow from this. None
 of them depends on the B response latency.
 
 ==== ======================================================= ===========================================
 Rule Statement                                               Bound
 ==== ======================================================= ===========================================
-1    bursts of one kind are issued in tile order             --
+1    bursts of one kind are issued in order of tile number   --
 2    every store burst of tile n is issued before the first  window of one tile
      store burst of tile n + 2
 3    bursts of later tiles issued before the last store      the bursts of tile n + 1 of the two other
