@@ -1259,7 +1259,8 @@ delay. An IRQ_STATUS bit stays set until software writes one to the same
 bit of IRQ_CLEAR. A bit that is set and cleared in the same cycle stays set.
 IRQ_STATUS.ERROR is set whenever any ERR bit is set, including a bit that
 was already set. The ERR bits stay set until software clears them, and an
-ERR bit that is set in the cycle of the write that clears it stays set.
+ERR bit that is set in the cycle of the write that clears it stays set. An
+SLVERR or DECERR response sets ERR.AXI in the cycle after its handshake.
 
 12.4 Abort
 ----------
@@ -1309,9 +1310,11 @@ r + 3 or later the bit of the check
 The first SLVERR or DECERR is captured in ERR_INFO, ERR_ADDR_LO and
 ERR_ADDR_HI, which keep their values until software clears ERR.AXI. When an
 R beat and a B response with an error are taken in the same cycle, the read
-is captured. Later error responses set no new capture while ERR.AXI stays
-set. After a write that clears ERR.AXI, the next error response is
-captured, including one taken in the cycle of that write.
+is captured. An error response is captured in the cycle after its
+handshake, in which it sets ERR.AXI, when ERR_INFO.VALID is clear in that
+cycle or ERR.AXI is cleared in it. Otherwise it sets no new capture. A
+response taken in the cycle before the write that clears ERR.AXI is therefore
+captured and leaves ERR.AXI set, so ERR.AXI is never set without a capture.
 
 12.5 Reset
 ----------

@@ -589,8 +589,8 @@ Section        Rule                                                             
 2.3            ``s_tri_tready`` low before the first job start                               regs
 12.4           the first error response is captured, later ones of the same abort are not,   regs_capture
                and the capture is kept until ERR.AXI is cleared
-12.4           an error response taken in the cycle of a write that clears ERR.AXI is        axi_regs unit test,
-               captured                                                                      capture race
+12.4           an error response taken in the cycle before a write that clears ERR.AXI is    axi_regs unit test,
+               captured and leaves ERR.AXI set                                               capture race
 11.3, 12.4     no AXI request after abort done, and no error while no job runs               regs_capture, abort_fetch
 11.3, 4.2, 2.3 responses due at an abort taken with RREADY high, none outstanding at abort   abort_stale
                done and no AXI request after it, input taken to TLAST with ``s_tri_tready``
