@@ -1308,13 +1308,15 @@ r + 3 or later the bit of the check
 ============== ======================================
 
 The first SLVERR or DECERR is captured in ERR_INFO, ERR_ADDR_LO and
-ERR_ADDR_HI, which keep their values until software clears ERR.AXI. When an
-R beat and a B response with an error are taken in the same cycle, the read
-is captured. An error response is captured in the cycle after its
-handshake, in which it sets ERR.AXI, when ERR_INFO.VALID is clear in that
-cycle or ERR.AXI is cleared in it. Otherwise it sets no new capture. A
-response taken in the cycle before the write that clears ERR.AXI is therefore
-captured and leaves ERR.AXI set, so ERR.AXI is never set without a capture.
+ERR_ADDR_HI, and no later response replaces it until software clears
+ERR.AXI. When an R beat and a B response with an error are taken in the same
+cycle, the read is captured. An error response is captured in the cycle
+after its handshake, in which it sets ERR.AXI, when ERR_INFO.VALID is clear
+in that cycle or ERR.AXI is cleared in it. Otherwise it sets no new capture.
+A response taken in the cycle before the write that clears ERR.AXI is
+therefore captured and leaves ERR.AXI set, so ERR.AXI is never set without a
+capture. Clearing ERR.AXI clears ERR_INFO.VALID, and ERR_INFO.CLASS,
+ERR_INFO.RESP, ERR_ADDR_LO and ERR_ADDR_HI keep the last capture.
 
 12.5 Reset
 ----------

@@ -1414,6 +1414,9 @@ The rules of the Interface Specification below have no check.
 - ``s_tri_tready`` is low before a job starts while a beat of the next frame
   waits at the port (2.3). No test presents a beat of the next frame in the
   cycles after TLAST.
+- ERR_INFO.CLASS, ERR_INFO.RESP and ERR_ADDR keep the last capture when
+  ERR.AXI is cleared (12.4). regs_capture prints ERR_INFO after the clear,
+  and the axi_regs unit test checks only that VALID is clear.
 
 12.4 Open points of the specification
 -------------------------------------
@@ -1423,8 +1426,6 @@ the RTL does and accept either reading.
 
 - Offsets of ``paddr`` that are not word aligned (12.1). The RTL answers
   0x001, 0x002, 0x003, 0x00A, 0x025 and 0x102 with PSLVERR and zero data.
-- ERR_INFO after ERR.AXI is cleared. The RTL clears VALID and keeps the class
-  and response fields (0x24 after a class 4 SLVERR capture).
 - A write of DESC_HI while STATUS.BUSY is high. Only the refusal of DESC_LO is
   specified, and the tests write DESC_HI with its current value only.
 - The duration of an abort without a job ("a few cycles", 12.4). The RTL shows
