@@ -72,9 +72,9 @@ unique across instances. The four streams are independent, so a stalled
 instance never holds back another instance's stream. A triangle whose
 sequence number is not above the previous triangle or marker of the same
 frame, or whose state handle is not below the job's state entry count, is
-dropped, counted, and sets the input error status. The geometry pipeline must
-send a marker to an instance whose next triangle lies more than W sequence
-numbers beyond the last triangle it sent there (section 9.2).
+dropped and sets ERR.DROP. The geometry pipeline must send a marker to an
+instance whose next triangle lies more than W sequence numbers beyond the
+last triangle it sent there (section 9.2).
 
 2.3 Acceptance
 --------------
@@ -111,8 +111,9 @@ progress published to the other instances never moves backwards. A triangle
 must not carry the sequence number 2^32 - 1, because neither the window
 limit nor the cut can exceed it and the triangle would never be accepted.
 
-A dropped beat that carries ``tlast`` still ends the frame. Every drop is
-counted and sets the input error status. The causes are given below.
+A dropped beat that carries ``tlast`` still ends the frame. Every drop sets
+ERR.DROP, and ERR.DROP_CAUSE holds the cause of the last one. The causes are
+given below.
 
 ===== ==========================================================
 Cause Meaning
@@ -169,7 +170,7 @@ Bits       Field     Description
 
 ``s_ret_tready`` is never low for ordering. It is low only in reset and for
 at most one cycle after a return beat with a tag not in flight. Such a beat
-is dropped, counted and sets the return error status.
+is dropped and sets ERR.STRAY.
 
 3.3 Blend latency
 -----------------
@@ -1094,10 +1095,10 @@ Error                                           Action
 AXI SLVERR or DECERR on any channel             class, address and response captured, job aborted on every instance
 out of list or primitive blocks                 out-of-memory status set, job aborted on every instance
 ring or primitive region below its watermark    reserve status (ERR.RESERVE) set, job refused on every instance (section 10.9)
-triangle sequence number not increasing         triangle dropped and counted
-triangle state handle at or above the count     triangle dropped and counted
-nonzero discard mask for a non-discarding state color write of the quad suppressed, counted
-return with a tag not in flight                 beat dropped and counted
+triangle sequence number not increasing         triangle dropped, ERR.DROP set with cause 1
+triangle state handle at or above the count     triangle dropped, ERR.DROP set with cause 2
+nonzero discard mask for a non-discarding state color write of the quad suppressed, ERR.DISCARD set
+return with a tag not in flight                 beat dropped, ERR.STRAY set
 APB access to an unmapped address               PSLVERR, no other effect
 =============================================== ==================================================
 
