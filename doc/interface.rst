@@ -483,10 +483,10 @@ Bits      Field        Description
 140       blend_en     blend enable
 144:141   srcc         source color factor (section 10.7)
 148:145   dstc         destination color factor
-151:149   opc          color operation
+151:149   opc          color operation (section 10.7)
 155:152   srca         source alpha factor
 159:156   dsta         destination alpha factor
-162:160   opa          alpha operation
+162:160   opa          alpha operation (section 10.7)
 166:163   wmask        write mask, bit 0 R to bit 3 A
 175:167   --           zero
 239:176   constant     blend constant color, RGBA16F, R lowest
@@ -1021,8 +1021,20 @@ Code Factor                  Color (R, G, B)       Alpha
 ==== ======================= ===================== ==================
 
 In fp32 the saturate factor is As when As < 1 - Ad, and 1 - Ad otherwise.
-Codes 15 and the operation codes 5 to 7 are reserved and behave as ``ZERO``
-and add.
+Factor code 15 is reserved and behaves as ``ZERO``.
+
+The operation codes of ``opc`` and ``opa`` are listed below. Codes 5 to 7
+are reserved and behave as add.
+
+==== ==================
+Code Operation
+==== ==================
+0    add
+1    subtract
+2    reverse subtract
+3    min
+4    max
+==== ==================
 
 When ``blend_en`` is clear, the source replaces the destination (the fp16
 source bits in RGBA16F, the unorm8 source in RGBA8). A channel whose
