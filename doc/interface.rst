@@ -549,7 +549,7 @@ stop      set while binning when the instance's list or primitive blocks fall be
 abort     the instance's own abort of a started job, high until every unit is idle
 frozen    set when the instance has frozen its input for a cut, or waits at its end-of-binning barrier, cleared when that barrier is passed
 ended     the instance's input has ended (frame TLAST accepted)
-active    high from job start until the job ends or is aborted
+active    rises in the cycle after STATUS.FETCH falls, once the descriptor and state table have been read, and falls when the job ends or is aborted
 cutp      one above the last triangle accepted
 winp      the largest of cutp, the last marker, and the sequence number of a triangle with a valid state handle waiting at the input
 owe       the active instances noted since job start and not yet seen to take part (section 9.5), zero while a job is started and not aborting
