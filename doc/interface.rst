@@ -1036,14 +1036,15 @@ Code Operation
 4    max
 ==== ==================
 
-When ``blend_en`` is clear, the source replaces the destination (the fp16
-source bits in RGBA16F, the unorm8 source in RGBA8). A channel whose
-``wmask`` bit is clear keeps the destination. A sample is written only when
-its bit is set in the sample mask and in the late-test pass mask, and the
-shader did not discard its pixel. When the state's ``discard`` flag is clear
-and the shader discards any pixel of a quad, the whole quad is left
-unwritten and the discard error is raised. A tile prepared by a fast clear
-reads as the clear color until a quad is written.
+When ``blend_en`` is clear, the source replaces the destination. In RGBA16F
+the fp16 source bits are stored unchanged, NaN payloads included, and in
+RGBA8 the unorm8 source is stored. A channel whose ``wmask`` bit is clear
+keeps the destination. A sample is written only when its bit is set in the
+sample mask and in the late-test pass mask, and the shader did not discard
+its pixel. When the state's ``discard`` flag is clear and the shader
+discards any pixel of a quad, the whole quad is left unwritten and the
+discard error is raised. A tile prepared by a fast clear reads as the clear
+color until a quad is written.
 
 10.8 Resolve
 ------------
