@@ -1213,7 +1213,7 @@ STATUS.BUSY              a job or an abort is in progress
 STATUS.ABORTING          ``ax_abort`` is high
 STATUS.ABORT_DONE        the last abort has completed, cleared by the next job start
 STATUS.FETCH             the descriptor or the state table is being read
-STATUS.PHASE             phase controller state of qm_tile_sched, 0 when no job runs
+STATUS.PHASE             0 idle, 1 binning, 2 waiting at the end-of-binning barrier, 3 render, 4 waiting at the end-of-render barrier, 5 release
 ERR.AXI                  SLVERR or DECERR response, details in ERR_INFO
 ERR.OOM                  out of free blocks, the job was aborted
 ERR.DROP                 a triangle was dropped at the input
@@ -1384,8 +1384,8 @@ Offset  Name              Access Reset      Fields       Counts
 0x150   CNT_WAIT_WINDOW   RO     0x00000000 COUNT[31:0]  cycles in which a triangle waits for the run-ahead window
 0x154   CNT_READ_BEATS    RO     0x00000000 COUNT[31:0]  AXI read data beats
 0x158   CNT_WRITE_BEATS   RO     0x00000000 COUNT[31:0]  AXI write data beats
-0x15C   CNT_BIN_CYCLES    RO     0x00000000 COUNT[31:0]  cycles in the binning phase, its barrier wait included
-0x160   CNT_RENDER_CYCLES RO     0x00000000 COUNT[31:0]  cycles in the render phase, its barrier wait included
+0x15C   CNT_BIN_CYCLES    RO     0x00000000 COUNT[31:0]  cycles with STATUS.PHASE 1 or 2
+0x160   CNT_RENDER_CYCLES RO     0x00000000 COUNT[31:0]  cycles with STATUS.PHASE 3 or 4
 ======= ================= ====== ========== ============ =======================================================================
 
 CNT_TRIANGLES counts every triangle beat taken at the port, also those that
