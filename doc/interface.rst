@@ -433,9 +433,9 @@ Offset    Field      Description
 0x018     window     u32, run-ahead window W, at least 1
 0x020     color_addr u64, resolved color surface
 0x028     pitch      u32, resolved color row pitch in bytes
-0x030     samp_addr  u64, color sample surface
-0x038     zs_addr    u64, D24S8 surface
-0x040     st_addr    u64, state table, 32 bytes per entry
+0x030     samp_addr  u64, color sample surface, a multiple of 128
+0x038     zs_addr    u64, D24S8 surface, a multiple of 128
+0x040     st_addr    u64, state table, 32 bytes per entry, a multiple of 32
 0x048     st_count   u16, state entries, 1 to 256
 0x080     inst[4]    64 bytes per instance, instance i at 0x080 + 64 i (below)
 ========= ========== ==============================================
@@ -448,11 +448,11 @@ Offset    Field        Description
 +0x00     ring_addr    u64, free ring base
 +0x08     ring_size    u32, free ring entries, power of two, at least 64
 +0x0C     list_wm      u32, list block watermark
-+0x10     prim_base    u64, primitive region base
++0x10     prim_base    u64, primitive region base, a multiple of 128
 +0x18     prim_blocks  u32, primitive region size in blocks
 +0x1C     prim_wm      u32, primitive block watermark
-+0x20     rec_base     u64, tile record array (2 MB)
-+0x28     bmp_base     u64, touched bitmap area (8 KB)
++0x20     rec_base     u64, tile record array (2 MB), a multiple of 32
++0x28     bmp_base     u64, touched bitmap area (8 KB), a multiple of 128
 ========= ============ ==============================================
 
 7 State Table Entry
