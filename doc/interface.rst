@@ -440,6 +440,11 @@ Offset    Field      Description
 0x080     inst[4]    64 bytes per instance, instance i at 0x080 + 64 i (below)
 ========= ========== ==============================================
 
+A partial render (section 9.4) stores the color samples and D24S8 of every
+tile it renders at ``samp_addr`` and ``zs_addr``, whatever the flags, and
+every later render of the job loads them for that tile. Both addresses must
+therefore be valid in every job that can take a partial render.
+
 The per-instance part is given below.
 
 ========= ============ ==============================================
