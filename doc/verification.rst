@@ -1417,6 +1417,13 @@ The rules of the Interface Specification below have no check.
 - ERR_INFO.CLASS, ERR_INFO.RESP and ERR_ADDR keep the last capture when
   ERR.AXI is cleared (12.4). regs_capture prints ERR_INFO after the clear,
   and the axi_regs unit test checks only that VALID is clear.
+- ``active`` rises in the cycle after STATUS.FETCH falls (9.1). No test
+  compares the two.
+- STATUS.PHASE shows codes 1 to 5 in their phases, and CNT_BIN_CYCLES and
+  CNT_RENDER_CYCLES count the cycles with codes 1 or 2 and 3 or 4 (12.1,
+  12.6). regs requires only some nonzero PHASE during a job, and the counter
+  tests hold the sum of the two counters within the cycles of the job and
+  CNT_RENDER_CYCLES at or above the tiles rendered.
 
 12.4 Open points of the specification
 -------------------------------------
