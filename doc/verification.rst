@@ -1421,8 +1421,8 @@ The rules of the Interface Specification below have no check.
   compares the two.
 - STATUS.PHASE shows codes 1 to 5 in their phases, and CNT_BIN_CYCLES and
   CNT_RENDER_CYCLES count the cycles with codes 1 or 2 and 3 or 4 (12.1,
-  12.6). regs requires only some nonzero PHASE during a job, and the counter
-  tests hold the sum of the two counters within the cycles of the job and
+  12.6). regs requires only some nonzero PHASE during a job, and the tests
+  that read the counters hold their sum within the cycles of the job and
   CNT_RENDER_CYCLES at or above the tiles rendered.
 
 12.4 Open points of the specification
