@@ -72,9 +72,9 @@ unique across instances. The four streams are independent, so a stalled
 instance never holds back another instance's stream. A triangle whose
 sequence number is not above the previous triangle or marker of the same
 frame, or whose state handle is not below the job's state entry count, is
-dropped, counted, and sets the input error status. The geometry pipeline must
-send a marker to an instance whose next triangle lies more than W sequence
-numbers beyond the last triangle it sent there (section 9.2).
+dropped and sets ERR.DROP. The geometry pipeline must send a marker to an
+instance whose next triangle lies more than W sequence numbers beyond the
+last triangle it sent there (section 9.2).
 
 2.3 Acceptance
 --------------
@@ -111,8 +111,9 @@ progress published to the other instances never moves backwards. A triangle
 must not carry the sequence number 2^32 - 1, because neither the window
 limit nor the cut can exceed it and the triangle would never be accepted.
 
-A dropped beat that carries ``tlast`` still ends the frame. Every drop is
-counted and sets the input error status. The causes are given below.
+A dropped beat that carries ``tlast`` still ends the frame. Every drop sets
+ERR.DROP, and ERR.DROP_CAUSE holds the cause of the last one. The causes are
+given below.
 
 ===== ==========================================================
 Cause Meaning
@@ -169,7 +170,7 @@ Bits       Field     Description
 
 ``s_ret_tready`` is never low for ordering. It is low only in reset and for
 at most one cycle after a return beat with a tag not in flight. Such a beat
-is dropped, counted and sets the return error status.
+is dropped and sets ERR.STRAY.
 
 3.3 Blend latency
 -----------------
@@ -234,14 +235,15 @@ An SLVERR or DECERR response on any channel aborts the job (section 11).
 --------------------
 
 The tile stores of an instance (ID 5) are resolved rows, color samples and
-D24S8, at the surfaces of section 5.6. Tiles are counted in the order the
-instance renders them (section 8.1), within one render. Every rule below
-holds at any write response latency.
+D24S8, at the surfaces of section 5.6. Tiles are counted in the order in
+which they complete within one render, which is the order of section 8.1
+unless a tile still waits for a quad when a later tile completes. Every rule
+below holds at any write response latency.
 
 ==== ==========================================================================
 Rule Order of tile store bursts
 ==== ==========================================================================
-1    Bursts of one kind are issued in tile order.
+1    Bursts of one kind are issued in the order in which tiles are counted.
 2    Every store burst of the n-th tile is issued before the first store burst
      of tile n + 2.
 3    Before the last store burst of the n-th tile, no more bursts of later
@@ -431,12 +433,17 @@ Offset    Field      Description
 0x018     window     u32, run-ahead window W, at least 1
 0x020     color_addr u64, resolved color surface
 0x028     pitch      u32, resolved color row pitch in bytes
-0x030     samp_addr  u64, color sample surface
-0x038     zs_addr    u64, D24S8 surface
-0x040     st_addr    u64, state table, 32 bytes per entry
+0x030     samp_addr  u64, color sample surface, a multiple of 128
+0x038     zs_addr    u64, D24S8 surface, a multiple of 128
+0x040     st_addr    u64, state table, 32 bytes per entry, a multiple of 32
 0x048     st_count   u16, state entries, 1 to 256
 0x080     inst[4]    64 bytes per instance, instance i at 0x080 + 64 i (below)
 ========= ========== ==============================================
+
+A partial render (section 9.4) stores the color samples and D24S8 of every
+tile it renders at ``samp_addr`` and ``zs_addr``, whatever the flags, and
+every later render of the job loads them for that tile. Both addresses must
+therefore be valid in every job that can take a partial render.
 
 The per-instance part is given below.
 
@@ -446,11 +453,11 @@ Offset    Field        Description
 +0x00     ring_addr    u64, free ring base
 +0x08     ring_size    u32, free ring entries, power of two, at least 64
 +0x0C     list_wm      u32, list block watermark
-+0x10     prim_base    u64, primitive region base
++0x10     prim_base    u64, primitive region base, a multiple of 128
 +0x18     prim_blocks  u32, primitive region size in blocks
 +0x1C     prim_wm      u32, primitive block watermark
-+0x20     rec_base     u64, tile record array (2 MB)
-+0x28     bmp_base     u64, touched bitmap area (8 KB)
++0x20     rec_base     u64, tile record array (2 MB), a multiple of 32
++0x28     bmp_base     u64, touched bitmap area (8 KB), a multiple of 128
 ========= ============ ==============================================
 
 7 State Table Entry
@@ -481,10 +488,10 @@ Bits      Field        Description
 140       blend_en     blend enable
 144:141   srcc         source color factor (section 10.7)
 148:145   dstc         destination color factor
-151:149   opc          color operation
+151:149   opc          color operation (section 10.7)
 155:152   srca         source alpha factor
 159:156   dsta         destination alpha factor
-162:160   opa          alpha operation
+162:160   opa          alpha operation (section 10.7)
 166:163   wmask        write mask, bit 0 R to bit 3 A
 175:167   --           zero
 239:176   constant     blend constant color, RGBA16F, R lowest
@@ -547,7 +554,7 @@ stop      set while binning when the instance's list or primitive blocks fall be
 abort     the instance's own abort of a started job, high until every unit is idle
 frozen    set when the instance has frozen its input for a cut, or waits at its end-of-binning barrier, cleared when that barrier is passed
 ended     the instance's input has ended (frame TLAST accepted)
-active    high from job start until the job ends or is aborted
+active    rises in the cycle after STATUS.FETCH falls, once the descriptor and state table have been read, and falls when the job ends or is aborted
 cutp      one above the last triangle accepted
 winp      the largest of cutp, the last marker, and the sequence number of a triangle with a valid state handle waiting at the input
 owe       the active instances noted since job start and not yet seen to take part (section 9.5), zero while a job is started and not aborting
@@ -1019,17 +1026,30 @@ Code Factor                  Color (R, G, B)       Alpha
 ==== ======================= ===================== ==================
 
 In fp32 the saturate factor is As when As < 1 - Ad, and 1 - Ad otherwise.
-Codes 15 and the operation codes 5 to 7 are reserved and behave as ``ZERO``
-and add.
+Factor code 15 is reserved and behaves as ``ZERO``.
 
-When ``blend_en`` is clear, the source replaces the destination (the fp16
-source bits in RGBA16F, the unorm8 source in RGBA8). A channel whose
-``wmask`` bit is clear keeps the destination. A sample is written only when
-its bit is set in the sample mask and in the late-test pass mask, and the
-shader did not discard its pixel. When the state's ``discard`` flag is clear
-and the shader discards any pixel of a quad, the whole quad is left
-unwritten and the discard error is raised. A tile prepared by a fast clear
-reads as the clear color until a quad is written.
+The operation codes of ``opc`` and ``opa`` are listed below. Codes 5 to 7
+are reserved and behave as add.
+
+==== ==================
+Code Operation
+==== ==================
+0    add
+1    subtract
+2    reverse subtract
+3    min
+4    max
+==== ==================
+
+When ``blend_en`` is clear, the source replaces the destination. In RGBA16F
+the fp16 source bits are stored unchanged, NaN payloads included, and in
+RGBA8 the unorm8 source is stored. A channel whose ``wmask`` bit is clear
+keeps the destination. A sample is written only when its bit is set in the
+sample mask and in the late-test pass mask, and the shader did not discard
+its pixel. When the state's ``discard`` flag is clear and the shader
+discards any pixel of a quad, the whole quad is left unwritten and the
+discard error is raised. A tile prepared by a fast clear reads as the clear
+color until a quad is written.
 
 10.8 Resolve
 ------------
@@ -1093,10 +1113,10 @@ Error                                           Action
 AXI SLVERR or DECERR on any channel             class, address and response captured, job aborted on every instance
 out of list or primitive blocks                 out-of-memory status set, job aborted on every instance
 ring or primitive region below its watermark    reserve status (ERR.RESERVE) set, job refused on every instance (section 10.9)
-triangle sequence number not increasing         triangle dropped and counted
-triangle state handle at or above the count     triangle dropped and counted
-nonzero discard mask for a non-discarding state color write of the quad suppressed, counted
-return with a tag not in flight                 beat dropped and counted
+triangle sequence number not increasing         triangle dropped, ERR.DROP set with cause 1
+triangle state handle at or above the count     triangle dropped, ERR.DROP set with cause 2
+nonzero discard mask for a non-discarding state color write of the quad suppressed, ERR.DISCARD set
+return with a tag not in flight                 beat dropped, ERR.STRAY set
 APB access to an unmapped address               PSLVERR, no other effect
 =============================================== ==================================================
 
@@ -1198,7 +1218,7 @@ STATUS.BUSY              a job or an abort is in progress
 STATUS.ABORTING          ``ax_abort`` is high
 STATUS.ABORT_DONE        the last abort has completed, cleared by the next job start
 STATUS.FETCH             the descriptor or the state table is being read
-STATUS.PHASE             phase controller state of qm_tile_sched, 0 when no job runs
+STATUS.PHASE             0 idle, 1 binning, 2 waiting at the end-of-binning barrier, 3 render, 4 waiting at the end-of-render barrier, 5 release
 ERR.AXI                  SLVERR or DECERR response, details in ERR_INFO
 ERR.OOM                  out of free blocks, the job was aborted
 ERR.DROP                 a triangle was dropped at the input
@@ -1258,7 +1278,8 @@ delay. An IRQ_STATUS bit stays set until software writes one to the same
 bit of IRQ_CLEAR. A bit that is set and cleared in the same cycle stays set.
 IRQ_STATUS.ERROR is set whenever any ERR bit is set, including a bit that
 was already set. The ERR bits stay set until software clears them, and an
-ERR bit that is set in the cycle of the write that clears it stays set.
+ERR bit that is set in the cycle of the write that clears it stays set. An
+SLVERR or DECERR response sets ERR.AXI in the cycle after its handshake.
 
 12.4 Abort
 ----------
@@ -1306,11 +1327,15 @@ r + 3 or later the bit of the check
 ============== ======================================
 
 The first SLVERR or DECERR is captured in ERR_INFO, ERR_ADDR_LO and
-ERR_ADDR_HI, which keep their values until software clears ERR.AXI. When an
-R beat and a B response with an error are taken in the same cycle, the read
-is captured. Later error responses set no new capture while ERR.AXI stays
-set. After a write that clears ERR.AXI, the next error response is
-captured, including one taken in the cycle of that write.
+ERR_ADDR_HI, and no later response replaces it until software clears
+ERR.AXI. When an R beat and a B response with an error are taken in the same
+cycle, the read is captured. An error response is captured in the cycle
+after its handshake, in which it sets ERR.AXI, when ERR_INFO.VALID is clear
+in that cycle or ERR.AXI is cleared in it. Otherwise it sets no new capture.
+A response taken in the cycle before the write that clears ERR.AXI is
+therefore captured and leaves ERR.AXI set, so ERR.AXI is never set without a
+capture. Clearing ERR.AXI clears ERR_INFO.VALID, and ERR_INFO.CLASS,
+ERR_INFO.RESP, ERR_ADDR_LO and ERR_ADDR_HI keep the last capture.
 
 12.5 Reset
 ----------
@@ -1364,8 +1389,8 @@ Offset  Name              Access Reset      Fields       Counts
 0x150   CNT_WAIT_WINDOW   RO     0x00000000 COUNT[31:0]  cycles in which a triangle waits for the run-ahead window
 0x154   CNT_READ_BEATS    RO     0x00000000 COUNT[31:0]  AXI read data beats
 0x158   CNT_WRITE_BEATS   RO     0x00000000 COUNT[31:0]  AXI write data beats
-0x15C   CNT_BIN_CYCLES    RO     0x00000000 COUNT[31:0]  cycles in the binning phase, its barrier wait included
-0x160   CNT_RENDER_CYCLES RO     0x00000000 COUNT[31:0]  cycles in the render phase, its barrier wait included
+0x15C   CNT_BIN_CYCLES    RO     0x00000000 COUNT[31:0]  cycles with STATUS.PHASE 1 or 2
+0x160   CNT_RENDER_CYCLES RO     0x00000000 COUNT[31:0]  cycles with STATUS.PHASE 3 or 4
 ======= ================= ====== ========== ============ =======================================================================
 
 CNT_TRIANGLES counts every triangle beat taken at the port, also those that

@@ -589,8 +589,8 @@ Section        Rule                                                             
 2.3            ``s_tri_tready`` low before the first job start                               regs
 12.4           the first error response is captured, later ones of the same abort are not,   regs_capture
                and the capture is kept until ERR.AXI is cleared
-12.4           an error response taken in the cycle of a write that clears ERR.AXI is        axi_regs unit test,
-               captured                                                                      capture race
+12.4           an error response taken in the cycle before a write that clears ERR.AXI is    axi_regs unit test,
+               captured and leaves ERR.AXI set                                               capture race
 11.3, 12.4     no AXI request after abort done, and no error while no job runs               regs_capture, abort_fetch
 11.3, 4.2, 2.3 responses due at an abort taken with RREADY high, none outstanding at abort   abort_stale
                done and no AXI request after it, input taken to TLAST with ``s_tri_tready``
@@ -1414,6 +1414,16 @@ The rules of the Interface Specification below have no check.
 - ``s_tri_tready`` is low before a job starts while a beat of the next frame
   waits at the port (2.3). No test presents a beat of the next frame in the
   cycles after TLAST.
+- ERR_INFO.CLASS, ERR_INFO.RESP and ERR_ADDR keep the last capture when
+  ERR.AXI is cleared (12.4). regs_capture prints ERR_INFO after the clear,
+  and the axi_regs unit test checks only that VALID is clear.
+- ``active`` rises in the cycle after STATUS.FETCH falls (9.1). No test
+  compares the two.
+- STATUS.PHASE shows codes 1 to 5 in their phases, and CNT_BIN_CYCLES and
+  CNT_RENDER_CYCLES count the cycles with codes 1 or 2 and 3 or 4 (12.1,
+  12.6). regs requires only some nonzero PHASE during a job, and the tests
+  that read the counters hold their sum within the cycles of the job and
+  CNT_RENDER_CYCLES at or above the tiles rendered.
 
 12.4 Open points of the specification
 -------------------------------------
@@ -1423,8 +1433,6 @@ the RTL does and accept either reading.
 
 - Offsets of ``paddr`` that are not word aligned (12.1). The RTL answers
   0x001, 0x002, 0x003, 0x00A, 0x025 and 0x102 with PSLVERR and zero data.
-- ERR_INFO after ERR.AXI is cleared. The RTL clears VALID and keeps the class
-  and response fields (0x24 after a class 4 SLVERR capture).
 - A write of DESC_HI while STATUS.BUSY is high. Only the refusal of DESC_LO is
   specified, and the tests write DESC_HI with its current value only.
 - The duration of an abort without a job ("a few cycles", 12.4). The RTL shows
