@@ -8,7 +8,7 @@ INC         := -Irtl/include
 TOP         := qm_top
 LINT_TOPS   ?= $(shell cat rtl/lint_tops.txt)
 UNIT_TESTS  ?= $(sort $(notdir $(patsubst %/test.conf,%,$(wildcard dv/unit/*/test.conf))))
-KNOWN_FAIL  := $(shell grep -v '^\#' dv/known_failures.txt 2>/dev/null | cut -d' ' -f1)
+KNOWN_LIST  := dv/known_failures.txt
 JOBS        ?= $(shell n=$$(nproc); echo $$(( n > 4 ? n / 2 : n )))
 TOP_JOBS    ?= $(JOBS)
 
@@ -107,12 +107,17 @@ test:
 	  then echo "PASSED: $$n" >> build/unit/$$n.result; echo 0 > build/unit/$$n.rc; \
 	  else echo "FAILED: $$n" >> build/unit/$$n.result; echo 1 > build/unit/$$n.rc; fi; \
 	done
-	@pass=0; fail=0; known=0; \
+	@python3 dv/tb/known_failures.py list $(KNOWN_LIST) || exit 1; \
+	pass=0; fail=0; known=0; \
 	for t in $(UNIT_TESTS) $(foreach c,$(EXTRA_CHECKS),$(firstword $(subst :, ,$(c)))); do \
 	  tail -1 build/unit/$$t.result; \
-	  if [ "$$(cat build/unit/$$t.rc)" = 0 ]; then pass=$$((pass+1)); \
-	  elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then known=$$((known+1)); echo "KNOWN ISSUE: $$t"; \
-	  else fail=$$((fail+1)); tail -30 build/unit/$$t.result; fi; \
+	  rc=$$(cat build/unit/$$t.rc 2>/dev/null || echo 1); \
+	  if [ "$$rc" = 0 ]; then pass=$$((pass+1)); continue; fi; \
+	  result=$$(python3 dv/tb/known_failures.py check $(KNOWN_LIST) $$t $$rc build/unit/$$t.result \
+	    $(if $(filter 1,$(COVERAGE)),build/cov/unit/$$t,build/unit/$$t)); \
+	  why=$${result#*$$'\t'}; \
+	  if [ "$${result%%$$'\t'*}" = known ]; then known=$$((known+1)); echo "KNOWN ISSUE: $$t, $$why"; \
+	  else fail=$$((fail+1)); tail -30 build/unit/$$t.result; echo "FAILED: $$t, $$why"; fi; \
 	done; \
 	echo "known issues failing: $$known"; \
 	echo "$$pass passed, $$fail failed"; \

@@ -249,7 +249,8 @@ top-full: $(TOP_SIM)
 	  dv/tb/run_top $(TOP_SIM) $(TOP_DIR)/full_s$(SEED)/$(FULL_HASH) $(SEED) $(TOP_JOBS) $(TOP_TIMEOUT) $(FULL_RUNS)
 
 top-full-table:
-	@python3 dv/tb/full_table.py $(FULL_RESULTS) $(FULL_HASH) $(SEED) dv/known_failures.txt $(FULL_RUNS)
+	@python3 dv/tb/full_table.py $(FULL_RESULTS) $(FULL_HASH) $(SEED) dv/known_failures.txt \
+	  $(TOP_DIR)/full_s$(SEED)/$(FULL_HASH) $(FULL_RUNS)
 
 # -----------------------------------------------------------------------------
 # Coverage check on the counts and logs of the CI runs

@@ -8,6 +8,9 @@ import os
 import re
 import sys
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tb"))
+import known_failures  # noqa: E402
+
 # -----------------------------------------------------------------------------
 # Log lines of the top-level testbench and the model self-test
 # -----------------------------------------------------------------------------
@@ -267,12 +270,11 @@ def main():
         print(f"FAILED: no run logs in {args.logdir}")
         return 1
     runs = [read_run(path) for path in logs]
-    known = {}
-    if os.path.isfile(args.known):
-        for line in open(args.known):
-            if line.startswith("cover:"):
-                name, _, reason = line.strip().partition(" ")
-                known[name[6:]] = reason
+    try:
+        _, known = known_failures.read_list(args.known)
+    except known_failures.ListError as error:
+        print(f"FAILED: {error}")
+        return 1
 
     hit = 0
     missed = []

@@ -6,8 +6,10 @@ import hashlib
 import os
 import sys
 
-results, source_hash, seed, known_file = sys.argv[1:5]
-runs = sys.argv[5:]
+import known_failures
+
+results, source_hash, seed, known_file, log_dir = sys.argv[1:6]
+runs = sys.argv[6:]
 
 
 # Same label and hash as dv/tb/run_top
@@ -30,11 +32,11 @@ def run_hash(run):
     return source_hash
 
 
-known = {}
-with open(known_file) as file:
-    for line in file:
-        if line.strip() and not line.startswith('#'):
-            known.setdefault(line.split()[0], True)
+try:
+    known_failures.read_list(known_file)
+except known_failures.ListError as error:
+    print(f'FAILED: {error}')
+    sys.exit(1)
 
 # Last record of each run, on these sources and on any
 current = {}
@@ -48,7 +50,8 @@ if os.path.exists(results):
             latest[fields[2]] = fields
             current[(fields[0], fields[2])] = fields
 
-# A failure is shown as known when dv/known_failures.txt lists it now
+# A failure is judged again on its log and exit status against the list as it
+# is now. A record without them is a failure.
 rows = []
 counts = {}
 cpu_total = 0
@@ -58,8 +61,12 @@ for position, run in enumerate(runs, 1):
     if record:
         result, cycles, cpu, wall, commit, why = record[3:9]
         if result != 'pass':
-            listed = known.get(name.split()[0]) or known.get(name.replace(' ', '+'))
-            result = 'known' if listed else 'fail'
+            log = os.path.join(log_dir, name.replace(' ', '_').replace('=', '-') + '.log')
+            status = record[9] if len(record) > 9 else ''
+            if status.isdigit() and os.path.isfile(log):
+                result, why = known_failures.verdict_run(known_file, name, log, int(status), '')
+            else:
+                result = 'fail'
         cpu_total += int(cpu)
     else:
         result, cycles, cpu, wall, commit, why = 'not run', '', '', '', '', ''
