@@ -51,12 +51,31 @@ RTL_FILES    = $(call qm_flist,$(RTL_F))
 RTL_COMMON   = $(call qm_common,$(RTL_F))
 UNIT_LISTS   = $(filter-out rtl/top/%,$(wildcard rtl/*/qm_*.f))
 
+# Both shipped builds of every top: the behavioural RAMs (plain), and the
+# ASAP7 register-file macros with their simulation models (macros), which
+# synthesis and layout take. The two Verilator runs of a top go side by side.
+LINT_MODELS := dv/models/fakeregfile_64x64.v dv/models/fakeregfile_128x64.v
+LINT_MACROS := -DQM_ASAP7_MACROS $(LINT_MODELS)
+
 lint:
-	@set -e; for t in $(LINT_TOPS); do \
-	  echo "lint verilator $$t"; \
-	  verilator --lint-only -Wall $(INC) rtl/lint_waivers.vlt -f $(RTL_F) --top-module $$t; \
-	  echo "lint slang $$t"; \
-	  slang -q $(INC) -f $(RTL_F) --top $$t; \
+	@mkdir -p build/lint
+	@set -e; plain=""; macros="$(LINT_MACROS)"; \
+	for t in $(LINT_TOPS); do \
+	  for b in plain macros; do \
+	    rm -f build/lint/verilator_$${t}_$$b.rc; \
+	    { rc=0; verilator --lint-only -Wall $(INC) rtl/lint_waivers.vlt $${!b} -f $(RTL_F) --top-module $$t \
+	      > build/lint/verilator_$${t}_$$b.log 2>&1 || rc=$$?; echo $$rc > build/lint/verilator_$${t}_$$b.rc; } & \
+	  done; \
+	  wait; \
+	  for b in plain macros; do \
+	    echo "lint verilator $$t ($$b)"; \
+	    cat build/lint/verilator_$${t}_$$b.log; \
+	    test "$$(cat build/lint/verilator_$${t}_$$b.rc)" = 0 || { echo "FAILED: verilator $$t ($$b)"; exit 1; }; \
+	  done; \
+	  for b in plain macros; do \
+	    echo "lint slang $$t ($$b)"; \
+	    slang -q $(INC) $${!b} -f $(RTL_F) --top $$t; \
+	  done; \
 	done
 	@$(MAKE) --no-print-directory lint-v2005
 
