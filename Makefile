@@ -113,7 +113,7 @@ elab:
 # Tests: unit and top-level, on fixed seeds, assertions on
 # -----------------------------------------------------------------------------
 # Checks that are not unit tests: name and make target
-EXTRA_CHECKS ?= model:test-model fp16_blend:test-fp16-blend tb_selftest:test-tb-selftest
+EXTRA_CHECKS ?= model:test-model fp16_blend:test-fp16-blend tb_selftest:test-tb-selftest ram_1r1w:test-ram
 
 test:
 	@mkdir -p build/unit
