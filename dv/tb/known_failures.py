@@ -15,7 +15,6 @@ COVER_LINE = re.compile(r"^cover:(\S+)\s+(\S.*)$")
 FAILURE = re.compile(r"^(ERROR|FAIL|FAILED|TARGET MISSED|COVER MISSED|TIMEOUT|BUILD FAILED)\b|%Error|"
                      r"Assertion failed|first assertion failure|Aborting|Segmentation fault|core dumped")
 TOP_END = re.compile(r"^(PASS|FAIL) qm_top \S+: (\d+) errors$")
-CHECK_END = re.compile(r"^FAILED: \S+( seed \d+)?$")
 
 
 class ListError(Exception):
@@ -61,17 +60,19 @@ def read_lines(paths):
     return lines
 
 
-def judge(entry, lines, status, kind):
-    """Known when the run failed exactly as the entry allows: its exit status,
-    the allowed line present, and every other failure line one of the run's
-    own closing lines. Returns (known, line that tells why)."""
+def judge(entry, lines, status, name=None):
+    """Known when the run failed exactly as the entry allows. The exit status
+    must be the listed one, and every failure line but the closing one must
+    match the allowed pattern. A top-level run closes with no errors, and a
+    unit test or check (given its name) with its FAILED line."""
+    check_end = re.compile(rf"^FAILED: {re.escape(name)}( seed \d+)?$") if name else None
     failures = [line for line in lines if FAILURE.search(line)]
     closing = []
     for line in failures:
         end = TOP_END.match(line)
-        if kind == "top" and end and end.group(1) == "FAIL" and end.group(2) == "0":
+        if not name and end and end.group(1) == "FAIL" and end.group(2) == "0":
             closing.append(line)
-        elif kind == "check" and CHECK_END.match(line):
+        elif name and check_end.match(line):
             closing.append(line)
     others = [line for line in failures if line not in closing]
     if entry is None:
@@ -97,7 +98,7 @@ def verdict_run(list_path, label, log, status, limit):
         return "pass", ends[-1] if ends else ""
     runs, _ = read_list(list_path)
     entry = entry_for(runs, label)
-    known, why = judge(entry, lines, status, "top")
+    known, why = judge(entry, lines, status)
     if known:
         return "known", f"{why} ({entry[2]})"
     if status == 124:
@@ -123,7 +124,7 @@ def verdict_check(list_path, name, result, status, unit_dir):
             if seed:
                 lines += read_lines([os.path.join(unit_dir, f"run_{seed.group(1)}.log")])
                 break
-    known, why = judge(entry, lines, status, "check")
+    known, why = judge(entry, lines, status, name)
     if known:
         return "known", f"{why} ({entry[2]})"
     return "fail", why or f"exit status {status}"
