@@ -254,7 +254,8 @@ bad discard rate          0           per pixel, states that may not discard
 3.5 Model and harness self-tests
 --------------------------------
 
-The tests below need no RTL and run in ``make test`` from the repository root.
+The tests below run in ``make test`` from the repository root. Only the RAM
+check reads RTL, the wrapper and the register-file models of ``dv/models``.
 The FP16 test needs the Python packages pytest and softfloatpy.
 
 ================================================== ====================================================================
@@ -271,8 +272,15 @@ Command                                            Content
                                                    and the RGBA16F resolve
 ``make -f dv/unit/model/test.mk test-tb-selftest`` decoders on memory images written in the specified formats, planted
                                                    faults found, DRAM port against a scripted master (a write under an
-                                                   outstanding read included), harness against an idle mock, and a
-                                                   build of the top-level test on the mock
+                                                   outstanding read included), harness against an idle mock, a
+                                                   build of the top-level test on the mock, and the known-failure
+                                                   verdicts of ``dv/tb/run_top`` and of ``make test`` on fabricated
+                                                   logs and exit statuses
+``make -f dv/unit/model/test.mk test-ram``         ``qm_ram_1r1w`` in four-state Icarus, with ``QM_ASAP7_MACROS`` and the
+                                                   macro models and without, at depths 8, 16, 32, 64, 128, 200 and
+                                                   512 and widths 64, 40 and 130 with 8, 5 and 10 mask bits, random
+                                                   masked writes and reads against an array in the testbench, every
+                                                   read checked for X and for its data
 ================================================== ====================================================================
 
 The order-independence test retires the quads of a random scene in a random
@@ -810,11 +818,13 @@ command of CI.
 ======================= ======= ======================================================================================
 Target                  Where   Content
 ======================= ======= ======================================================================================
-``make lint``           CI      Verilator -Wall and slang on every shipped top, Icarus ``-g2005`` elaboration of every
-                                top and of every unit alone, Yosys parsing of every file with ``QM_ASAP7_MACROS``
+``make lint``           CI      Verilator -Wall and slang on every shipped top in both builds, with behavioural RAMs
+                                and with ``QM_ASAP7_MACROS`` and the macro models of ``dv/models``, Icarus ``-g2005``
+                                elaboration of every top and of every unit alone, Yosys parsing of every file with
+                                ``QM_ASAP7_MACROS``
 ``make elab``           CI      Yosys elaboration, no latch, loop, undriven or multiply driven net
 ``make test``           CI      the 14 unit tests of ``dv/unit/*/test.conf`` on seeds 1 to 3, and the three self-tests
-                                of section 3.5
+                                and the RAM check of section 3.5
 ``make top-quick``      CI      36 top-level runs on ``SEED`` (1 by default)
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
@@ -899,9 +909,17 @@ of the simulator taken at the start. Each run prints its result, run time and
 CPU time (user plus system), and the target ends with the total CPU time and
 ``N passed, M failed``, failing when M is not zero. A failing run named in
 ``dv/known_failures.txt`` is printed as ``KNOWN`` and counted in neither
-figure. A line of that file names a test, one run as its label joined by ``+``
-(``axi_error+insts=2+class=3``), or a cover point as ``cover:<point>``, then
-the reason. A run without its own limit (``+limit=N``) is stopped after
+figure when it failed exactly as its line allows. A line names a test, or one
+run as its label joined by ``+`` (``axi_error+insts=2+class=3``), then the
+exit status, the failure line allowed as a regular expression between
+slashes, and the reason. The run is known only with that exit status, the
+closing line ``FAIL qm_top <test>: 0 errors``, at least one allowed line, and
+no other failure line (``ERROR``, ``FAIL:``, ``TARGET MISSED``, ``COVER
+MISSED``, a Verilator ``%Error`` or assertion stop). A time-out, a watchdog
+and a crash therefore fail the tier. ``make test`` and ``make
+top-full-table`` judge by the same rule (``dv/tb/known_failures.py``), and a
+cover point that is not reached is listed as ``cover:<point>`` with its
+reason. A run without its own limit (``+limit=N``) is stopped after
 ``TOP_TIMEOUT`` (1,800 seconds of wall time). Logs go to
 ``build/top2/quick_s<seed>`` and ``build/top2/full_s<seed>``.
 
@@ -1324,7 +1342,9 @@ image. fetch_order was written for it, and with p05 applied to the RTL of
 ------------------
 
 ``dv/known_failures.txt`` lists one failing test, sparse, whose 2048x2048
-frame misses the tile gap of 16 cycles at every boundary. With the resolved
+frame misses the tile gap of 16 cycles at every boundary. Its line allows
+exit status 1 with the ``TARGET MISSED`` line of the tile gaps alone, so any
+other failure of a sparse run fails the tier. With the resolved
 store a tile is paced by its store, and the bound is 132 cycles per tile, the
 128 beats of the 32-byte store port and the 4-cycle turn of the resolve
 engine (qm_resolve Unit Description, section 5.2). The memory model holds

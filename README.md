@@ -80,9 +80,10 @@ The test command, which CI runs, is
 make ci
 ```
 
-It runs `make lint` (Verilator -Wall, slang, and Verilog-2005 parsing by
-Icarus and Yosys), `make elab` (Yosys elaboration of `qm_top`), `make test`
-(unit tests, the reference model's self-test and the FP16 cross-check) and
+It runs `make lint` (Verilator -Wall and slang on both builds, and
+Verilog-2005 parsing by Icarus and Yosys), `make elab` (Yosys elaboration of
+`qm_top`), `make test` (unit tests, the reference model's and testbench's
+self-tests, the FP16 cross-check and the RAM wrapper check) and
 `make top-quick` (top-level tests with every checker bound), both on a build
 with coverage and assertions on, then `make coverage-check`, `make formal`
 and `make mutants`. The stages run in three lanes, and their start, end and
@@ -96,13 +97,17 @@ passed on the same sources (`make top-full-table` prints the results), and
 and `make gls` and `make gls-top` simulate netlists.
 
 The other checks are listed below. Those of `make ci` all passed in the
-`.ci/run` of 1a577e8.
+`.ci/run` of 1a577e8. Lint of the macro build, the known-failure cases of the
+testbench self-test and the RAM wrapper check came after that run and pass by
+their own targets.
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint of `qm_top` and of each unit | clean, waivers with reasons in `rtl/lint_waivers.vlt` | `make lint` |
+| Lint of `qm_top` and of each unit | clean with behavioural RAMs and with `QM_ASAP7_MACROS` and the macro models, waivers with reasons in `rtl/lint_waivers.vlt` | `make lint` |
 | Elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check | all pass on fixed seeds | `make test` |
+| Testbench self-test, known-failure verdicts of `run_top` on fabricated runs included | passes | `make -f dv/unit/model/test.mk test-tb-selftest` (in `make test`) |
+| RAM wrapper, four-state, 21 depth and width pairs with masks | passes in the macro build and the plain build, no X read | `make -f dv/unit/model/test.mk test-ram` (in `make test`) |
 | Top-level quick tier | 35 of 36 runs pass, `sparse` with four instances is the listed known failure | `make top-quick` |
 | Top-level full tier | 378 of 380 runs pass on the sources of edf05d0, the two `sparse` runs are listed known failures (Verification Plan, section 13.1) | `make top-full` |
 | Code coverage and cover points | 100% of lines (1,302), 99.7% of branches (1,989 of 1,994), 96.6% of toggle points (10,289 of 10,648), 25 of 25 cover points | `make coverage-check` |
@@ -116,7 +121,8 @@ The other checks are listed below. Those of `make ci` all passed in the
 
 Each line is a missed target, a failing test, a feature not yet built, or a
 weakness found by a test or by reading. The failing tests are also listed in
-`dv/known_failures.txt`.
+`dv/known_failures.txt`, each with the exit status and the failure line that
+it allows, and any other failure of a listed test fails.
 
 - On the sparse 2048x2048 frame every tile gap is above 16 cycles (known failure `sparse`). With the resolved store the bound is 132 cycles per tile and the median gap 152, because the memory's WREADY stalls stretch the 128 store beats to 160 cycles. With `+stores=none` the median is 26, paced by the loop through the four depth contexts (qm_resolve Unit Description, section 5.2, and qm_tile_sched Tile Scheduler, section 9.2).
 - Sparse case of the qm_tile_sched unit test: 10, 8 and 12 boundaries inside a render phase are above 16 cycles on seeds 1 to 3, worst 166, each tile waiting for its record, list block and primitive block in turn, cause not isolated, and with four instances each binner keeps one list lane (qm_tile_sched Tile Scheduler, section 9.1).
