@@ -8,7 +8,7 @@ INC         := -Irtl/include
 TOP         := qm_top
 LINT_TOPS   ?= $(shell cat rtl/lint_tops.txt)
 UNIT_TESTS  ?= $(sort $(notdir $(patsubst %/test.conf,%,$(wildcard dv/unit/*/test.conf))))
-KNOWN_FAIL  := $(shell grep -v '^\#' dv/known_failures.txt 2>/dev/null | cut -d' ' -f1)
+KNOWN_LIST  := dv/known_failures.txt
 JOBS        ?= $(shell n=$$(nproc); echo $$(( n > 4 ? n / 2 : n )))
 TOP_JOBS    ?= $(JOBS)
 
@@ -51,12 +51,31 @@ RTL_FILES    = $(call qm_flist,$(RTL_F))
 RTL_COMMON   = $(call qm_common,$(RTL_F))
 UNIT_LISTS   = $(filter-out rtl/top/%,$(wildcard rtl/*/qm_*.f))
 
+# Both shipped builds of every top: the behavioural RAMs (plain), and the
+# ASAP7 register-file macros with their simulation models (macros), which
+# synthesis and layout take. The two Verilator runs of a top go side by side.
+LINT_MODELS := dv/models/fakeregfile_64x64.v dv/models/fakeregfile_128x64.v
+LINT_MACROS := -DQM_ASAP7_MACROS $(LINT_MODELS)
+
 lint:
-	@set -e; for t in $(LINT_TOPS); do \
-	  echo "lint verilator $$t"; \
-	  verilator --lint-only -Wall $(INC) rtl/lint_waivers.vlt -f $(RTL_F) --top-module $$t; \
-	  echo "lint slang $$t"; \
-	  slang -q $(INC) -f $(RTL_F) --top $$t; \
+	@mkdir -p build/lint
+	@set -e; plain=""; macros="$(LINT_MACROS)"; \
+	for t in $(LINT_TOPS); do \
+	  for b in plain macros; do \
+	    rm -f build/lint/verilator_$${t}_$$b.rc; \
+	    { rc=0; verilator --lint-only -Wall $(INC) rtl/lint_waivers.vlt $${!b} -f $(RTL_F) --top-module $$t \
+	      > build/lint/verilator_$${t}_$$b.log 2>&1 || rc=$$?; echo $$rc > build/lint/verilator_$${t}_$$b.rc; } & \
+	  done; \
+	  wait; \
+	  for b in plain macros; do \
+	    echo "lint verilator $$t ($$b)"; \
+	    cat build/lint/verilator_$${t}_$$b.log; \
+	    test "$$(cat build/lint/verilator_$${t}_$$b.rc)" = 0 || { echo "FAILED: verilator $$t ($$b)"; exit 1; }; \
+	  done; \
+	  for b in plain macros; do \
+	    echo "lint slang $$t ($$b)"; \
+	    slang -q $(INC) $${!b} -f $(RTL_F) --top $$t; \
+	  done; \
 	done
 	@$(MAKE) --no-print-directory lint-v2005
 
@@ -94,7 +113,7 @@ elab:
 # Tests: unit and top-level, on fixed seeds, assertions on
 # -----------------------------------------------------------------------------
 # Checks that are not unit tests: name and make target
-EXTRA_CHECKS ?= model:test-model fp16_blend:test-fp16-blend tb_selftest:test-tb-selftest
+EXTRA_CHECKS ?= model:test-model fp16_blend:test-fp16-blend tb_selftest:test-tb-selftest ram_1r1w:test-ram
 
 test:
 	@mkdir -p build/unit
@@ -107,12 +126,17 @@ test:
 	  then echo "PASSED: $$n" >> build/unit/$$n.result; echo 0 > build/unit/$$n.rc; \
 	  else echo "FAILED: $$n" >> build/unit/$$n.result; echo 1 > build/unit/$$n.rc; fi; \
 	done
-	@pass=0; fail=0; known=0; \
+	@python3 dv/tb/known_failures.py list $(KNOWN_LIST) || exit 1; \
+	pass=0; fail=0; known=0; \
 	for t in $(UNIT_TESTS) $(foreach c,$(EXTRA_CHECKS),$(firstword $(subst :, ,$(c)))); do \
 	  tail -1 build/unit/$$t.result; \
-	  if [ "$$(cat build/unit/$$t.rc)" = 0 ]; then pass=$$((pass+1)); \
-	  elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then known=$$((known+1)); echo "KNOWN ISSUE: $$t"; \
-	  else fail=$$((fail+1)); tail -30 build/unit/$$t.result; fi; \
+	  rc=$$(cat build/unit/$$t.rc 2>/dev/null || echo 1); \
+	  if [ "$$rc" = 0 ]; then pass=$$((pass+1)); continue; fi; \
+	  result=$$(python3 dv/tb/known_failures.py check $(KNOWN_LIST) $$t $$rc build/unit/$$t.result \
+	    $(if $(filter 1,$(COVERAGE)),build/cov/unit/$$t,build/unit/$$t)); \
+	  why=$${result#*$$'\t'}; \
+	  if [ "$${result%%$$'\t'*}" = known ]; then known=$$((known+1)); echo "KNOWN ISSUE: $$t, $$why"; \
+	  else fail=$$((fail+1)); tail -30 build/unit/$$t.result; echo "FAILED: $$t, $$why"; fi; \
 	done; \
 	echo "known issues failing: $$known"; \
 	echo "$$pass passed, $$fail failed"; \
