@@ -558,16 +558,26 @@ An active instance that does not yet show ``active`` (its job has not
 started) holds back every barrier and every cut, and counts as progress 0 in
 the window limit.
 
+Each instance registers the bundles of ``sb_in`` as they enter. It passes a
+barrier or takes a cut only when the condition holds in the bundles of two
+consecutive cycles, and it takes the barrier kind and the cut value from the
+first of them. Its window limit is the smaller of the limits of two
+consecutive cycles. A bundle sampled in the cycle in which its instance is
+reset can be a mix of its old values and zero (section 11.2), and the next
+one is zero, so no single sample can pass a barrier, take a cut or raise a
+limit. The stop, the freeze and the abort act on the bundles of one cycle.
+
 9.2 Binning and the window
 --------------------------
 
 An instance accepts a triangle only when its sequence number is below the
 limit L = min(winp) + W, where the minimum runs over the active instances
 that have not ended and W is the descriptor's window. L saturates at
-2^32 - 1, and it is 2^32 - 1 when every active instance has ended. The limit
-is recomputed every cycle with a delay of three cycles after the sideband.
-Because winp never decreases within a job, the delayed limit is never above
-the exact one.
+2^32 - 1, and it is 2^32 - 1 when every active instance has ended. With
+L(t) the limit of the bundles of cycle t, the instance drives the limit
+min(L(t - 3), L(t - 4)) in cycle t, so a fall of L reaches the binner three
+cycles after the sideband and a rise four cycles after it. Because winp never
+decreases within a job, the driven limit is never above the exact one.
 
 9.3 Stop, freeze and cut
 ------------------------
@@ -584,11 +594,12 @@ The cut is taken as follows.
    instance freezes its input. It completes the triangle in progress and then
    shows ``frozen``. An instance that waits at its end-of-binning barrier
    shows ``frozen`` already.
-2. In the first cycle t in which every active bundle shows ``active`` and
-   ``frozen``, every binning instance takes the cut S, the largest ``cutp``
-   of all active bundles in cycle t, ended instances included. Every cutp is
-   constant while all instances are frozen, so every instance takes the same
-   S. The cut is driven from cycle t + 3.
+2. With t the first cycle such that every active bundle shows ``active``
+   and ``frozen`` in both cycles t and t + 1, every binning instance takes
+   the cut S in cycle t + 2. S is the largest ``cutp`` of all active bundles
+   in cycle t, ended instances included. Every cutp is constant while all
+   instances are frozen, so every instance takes the same S. The cut is
+   driven from cycle t + 3.
 3. The instance bins its triangles below S. It stops at the first triangle or
    marker at or above S, which stays at the input, and sends ``CUT_END``, or
    it reaches its TLAST and sends ``FRAME_END``. Freeze and cut stay in force
@@ -605,25 +616,27 @@ its B response. It reaches its end-of-render barrier when it has rendered all
 its tiles and every tile store has its B response. In both cases it
 increments its phase counter and waits.
 
-A waiting instance passes the barrier in the first cycle in which every
-active bundle shows ``active`` and a phase equal to its own. All active
-instances therefore pass in the same cycle. An end-of-binning barrier is a
-partial one when any active bundle shows ``stop`` in that cycle and at least
-one active bundle does not show ``ended``, and a final one otherwise. A stop
-raised after every instance has ended is dropped at the final render, because
-nothing is left to bin. No stop can be raised while all instances wait, so every
-instance takes the same kind. The render phase starts in the next cycle.
+A waiting instance passes the barrier in cycle t + 2, where t is the first
+cycle such that every active bundle shows ``active`` and a phase equal to its
+own in both cycles t and t + 1. All active instances therefore pass in the
+same cycle, two cycles after the last of them shows its phase. An
+end-of-binning barrier is a partial one when any active bundle shows ``stop``
+in cycle t and at least one active bundle does not show ``ended`` in cycle t,
+and a final one otherwise. A stop raised after every instance has ended is
+dropped at the final render, because nothing is left to bin. No stop can be
+raised while all instances wait, so every instance takes the same kind. The
+render phase starts in the next cycle.
 
 The events after a passed barrier are listed below, with the cycle of the
-pass as t.
+pass as p.
 
 ================================ ======================================================
 Barrier                          Events
 ================================ ======================================================
-end of binning, partial          partial render from t + 1, every rendered tile stored
-end of binning, final            final render from t + 1
-end of render after a partial    ``ts_bin_release`` at t + 1, stop, freeze and cut cleared at t + 1, ``ts_pi_resume`` at t + 2
-end of render after a final      job done, phase 0 and ``active`` low, all at t + 1
+end of binning, partial          partial render from p + 1, every rendered tile stored
+end of binning, final            final render from p + 1
+end of render after a partial    ``ts_bin_release`` at p + 1, stop, freeze and cut cleared at p + 1, ``ts_pi_resume`` at p + 2
+end of render after a final      job done, phase 0 and ``active`` low, all at p + 1
 ================================ ======================================================
 
 On the resume an instance whose input has ended sends ``FRAME_END`` again,
@@ -1114,11 +1127,29 @@ Registers return to their reset values, the state tables must be written
 again by the next job, and no job is active.
 
 An instance in reset shows a zero bundle on the sideband, which the other
-instances take for an instance whose job has not been started. When one
-instance of a running job of two or four instances is reset alone, the
-others therefore wait at their next barrier. Software must then write
-CTRL.ABORT to each of the others, wait for their abort done, and start the
-next job on every instance, the reset instance last.
+instances take for an instance whose job has not been started. The fall of
+``rst_n`` clears the bundle flops without waiting for a clock edge. With F
+the cycle in which ``rst_n`` falls, the bundle that the other instances
+sample at the end of cycle F can therefore hold any mix of its old values and
+zero, and a bit that was 1 can be metastable at that edge. From cycle F + 1
+the bundle is zero until the block leaves reset.
+
+The other instances register the bundles at their input and act on a barrier
+or a cut only when it holds in two consecutive cycles (section 9.1), so the
+sample of cycle F neither passes a barrier nor takes a cut by itself. A pass
+or a cut in cycle F + 1 rests on the bundles of cycles F - 1 and F, and the
+condition must already have held in cycle F - 1. From cycle F + 2 no pass or
+cut rests on the old bundle. Each other instance can take or miss a decision
+of cycle F + 1, depending on how it sampled cycle F, so it can pass one
+barrier more than another. The window limit of every other instance counts
+the reset instance as progress 0 from cycle F + 4, and before that it is
+never above a limit computed from a sample taken before cycle F.
+
+When one instance of a running job of two or four instances is reset alone,
+the others therefore wait, at their next barrier or frozen for a cut.
+Software must then write CTRL.ABORT to each of the others, wait for their
+abort done, and start the next job on every instance, the reset instance
+last.
 
 11.3 Abort
 ----------
