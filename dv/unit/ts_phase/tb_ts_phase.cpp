@@ -432,6 +432,204 @@ static void run(const Scenario &s) {
   if (s.late_stop) CHECK(late_forced, "late stop not reached");
 }
 
+// -----------------------------------------------------------------------------
+// Instance 1 reset while instance 0 runs
+// -----------------------------------------------------------------------------
+// The bundle of instance 1 is forced. Its reset clears the flops as rst_n
+// falls, so one sample can hold some old bits and zeros, and the next one is
+// zero. A clearing flop only goes from 1 to 0.
+struct Bundle {
+  unsigned phase = 0;
+  bool stop = false, abort = false, frozen = false, ended = false, active = false;
+  uint32_t cutp = 0, winp = 0;
+};
+
+static void wide_set(uint32_t *w, int lsb, int width, uint64_t v) {
+  for (int b = 0; b < width; b++) {
+    int i = lsb + b;
+    uint32_t m = 1u << (i % 32);
+    if ((v >> b) & 1)
+      w[i / 32] |= m;
+    else
+      w[i / 32] &= ~m;
+  }
+}
+
+static void force_bundle(int inst, const Bundle &b) {
+  uint32_t *w = dut->sb_forced.data();
+  int base = inst * 79;
+  wide_set(w, base + 0, 2, b.phase);
+  wide_set(w, base + 2, 1, b.stop);
+  wide_set(w, base + 3, 1, b.abort);
+  wide_set(w, base + 4, 1, b.frozen);
+  wide_set(w, base + 5, 1, b.ended);
+  wide_set(w, base + 6, 1, b.active);
+  wide_set(w, base + 7, 32, b.cutp);
+  wide_set(w, base + 39, 32, b.winp);
+  wide_set(w, base + 71, 8, 0);
+  dut->sb_force = 1u << inst;
+}
+
+static int phase_of(int k) { return (dut->ts_ax_phase >> (3 * k)) & 7; }
+
+struct Directed {
+  Bundle other;
+  uint32_t cutp = 0, winp = 0;
+  int starts = 0, partial_starts = 0, releases = 0, dones = 0, cuts = 0;
+  uint32_t cut = 0;
+  bool cut_was = false;
+
+  void step(bool start = false, bool flushed = false, bool rdone = false, bool abort = false) {
+    force_bundle(1, other);
+    dut->ax_job_start = start;
+    dut->ax_abort = abort;
+    dut->reserve_short = 0;
+    set32(dut->pi_ts_cutp.data(), 0, cutp);
+    set32(dut->pi_ts_winp.data(), 0, winp);
+    dut->pi_ts_frozen = 1;
+    dut->pi_ts_ended = 0;
+    dut->lw_ts_stop_req = 0;
+    dut->pw_ts_stop_req = 0;
+    dut->lw_ts_flushed = flushed;
+    dut->render_done = rdone;
+    dut->eval();
+    tick();
+    starts += bit(dut->render_start, 0);
+    partial_starts += bit(dut->render_start, 0) && bit(dut->render_partial, 0);
+    releases += bit(dut->ts_bin_release, 0);
+    dones += bit(dut->ts_ax_done, 0);
+    bool cv = bit(dut->ts_pi_cut_valid, 0);
+    if (cv && !cut_was) {
+      cuts++;
+      cut = get32(dut->ts_pi_cut.data(), 0);
+    }
+    cut_was = cv;
+  }
+
+  bool until(bool (*pred)(), int limit, const char *what) {
+    for (int n = 0; n < limit; n++) {
+      step();
+      if (pred()) return true;
+    }
+    CHECK(false, "directed: %s not reached", what);
+    return false;
+  }
+
+  void start_job() {
+    dut->ax_cfg_insts = 2;
+    dut->ax_cfg_window = 64;
+    step(true);
+    until([] { return phase_of(0) == PH_BIN; }, 8, "binning");
+  }
+
+  void abort_job() {
+    for (int n = 0; n < 4; n++) step(false, false, false, true);
+    other = Bundle();
+    for (int n = 0; n < 4; n++) step();
+    CHECK(phase_of(0) == PH_IDLE, "directed: instance 0 not idle after its abort");
+  }
+
+  // One partial render with instance 1 driving the stop
+  void partial(uint32_t own_cutp, uint32_t other_cutp) {
+    cutp = winp = own_cutp;
+    other.cutp = other.winp = other_cutp;
+    other.stop = true;
+    for (int n = 0; n < 4; n++) step();
+    other.frozen = true;
+    int before = cuts;
+    until([] { return bit(dut->ts_pi_cut_valid, 0) != 0; }, 12, "cut");
+    CHECK(cuts == before + 1 && cut == std::max(own_cutp, other_cutp), "directed: cut %u, expected %u", cut,
+          std::max(own_cutp, other_cutp));
+    step(false, true);
+    other.phase = (other.phase + 1) % 4;
+    int partials_before = partial_starts;
+    until([] { return bit(dut->render_start, 0) != 0; }, 12, "partial render");
+    CHECK(partial_starts == partials_before + 1, "directed: render after the cut is not partial");
+    other.frozen = false;
+    for (int n = 0; n < 4; n++) step();
+  }
+};
+
+// Instance 0 waits at its end-of-render barrier after two partial renders,
+// with its phase wrapped to 0, while instance 1 still renders with phase 3.
+// The reset of instance 1 shows phase 0 with active still set for one
+// sample, then the zero bundle.
+static void reset_at_render_barrier() {
+  Directed d;
+  d.other.active = true;
+  d.start_job();
+  for (int r = 0; r < 2; r++) {
+    d.partial(10 + 20 * r, 20 + 20 * r);
+    if (r == 0) {
+      d.step(false, false, true);
+      d.other.phase = (d.other.phase + 1) % 4;
+      d.until([] { return bit(dut->ts_bin_release, 0) != 0; }, 12, "release");
+      d.other.stop = false;
+      d.until([] { return phase_of(0) == PH_BIN; }, 8, "resume");
+    }
+  }
+  d.step(false, false, true);
+  for (int n = 0; n < 8; n++) d.step();
+  CHECK(phase_of(0) == PH_REND_BAR && (dut->sideband[0] & 3) == 0,
+        "directed: instance 0 is not at its end-of-render barrier with phase 0");
+  int releases = d.releases, dones = d.dones;
+  d.other.phase = 0;
+  d.step();
+  d.other = Bundle();
+  for (int n = 0; n < 30; n++) d.step();
+  CHECK(d.releases == releases && d.dones == dones,
+        "directed: instance 0 passed its end-of-render barrier on the bundle of a reset instance");
+  CHECK(phase_of(0) == PH_REND_BAR, "directed: instance 0 left its barrier, state %d", phase_of(0));
+  d.abort_job();
+  printf("reset at the render barrier: %d releases, %d job done\n", d.releases - releases,
+         d.dones - dones);
+}
+
+// Instance 1 shows frozen for the first time in the sample of its reset,
+// with high bits of cutp already cleared, so that sample alone would give a
+// cut below the largest cutp.
+static void reset_at_cut() {
+  Directed d;
+  d.other.active = true;
+  d.start_job();
+  d.cutp = d.winp = 100;
+  d.other.cutp = d.other.winp = 300;
+  d.other.stop = true;
+  for (int n = 0; n < 6; n++) d.step();
+  CHECK(d.cuts == 0, "directed: cut taken before instance 1 shows frozen");
+  d.other.frozen = true;
+  d.other.cutp = 300 & ~0x100u;
+  d.step();
+  d.other = Bundle();
+  for (int n = 0; n < 20; n++) d.step();
+  if (d.cuts) CHECK(d.cut == 300, "directed: cut %u taken from a mixed bundle, the largest cutp before it is 300", d.cut);
+  CHECK(d.cuts == 0, "directed: cut taken without frozen in two consecutive samples");
+  CHECK(phase_of(0) == PH_BIN && d.starts == 0, "directed: instance 0 left binning");
+  d.abort_job();
+  printf("reset at the cut: %d cuts\n", d.cuts);
+}
+
+// Every bundle shows frozen in one sample, and the reset of instance 1
+// shows in the next with a lower cutp. The cut comes from the first sample.
+static void reset_after_cut() {
+  Directed d;
+  d.other.active = true;
+  d.start_job();
+  d.cutp = d.winp = 100;
+  d.other.cutp = d.other.winp = 300;
+  d.other.stop = true;
+  for (int n = 0; n < 6; n++) d.step();
+  d.other.frozen = true;
+  d.step();
+  d.other.cutp = 300 & ~0x100u;
+  d.step();
+  d.other = Bundle();
+  for (int n = 0; n < 20; n++) d.step();
+  CHECK(d.cuts == 1 && d.cut == 300, "directed: %d cuts, last %u, expected one of 300", d.cuts, d.cut);
+  d.abort_job();
+  printf("reset after the cut: %d cuts\n", d.cuts);
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   int seed = 1;
@@ -460,6 +658,7 @@ int main(int argc, char **argv) {
   dut->pw_ts_oom = 0;
   dut->lw_ts_flushed = 0;
   dut->render_done = 0;
+  dut->sb_force = 0;
   dut->eval();
   for (int i = 0; i < 5; i++) tick();
   dut->rst_n = 1;
@@ -491,6 +690,10 @@ int main(int argc, char **argv) {
     run(s);
     if (errors) break;
   }
+  reset_at_render_barrier();
+  reset_at_cut();
+  reset_after_cut();
+  dut->sb_force = 0;
   dut->final();
   delete dut;
   if (errors) {

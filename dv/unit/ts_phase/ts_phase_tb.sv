@@ -20,6 +20,8 @@ module ts_phase_tb (
     input  logic [     3:0] pw_ts_oom,
     input  logic [     3:0] lw_ts_flushed,
     input  logic [     3:0] render_done,
+    input  logic [     3:0] sb_force,
+    input  logic [4*79-1:0] sb_forced,
     output logic [4*32-1:0] ts_pi_limit,
     output logic [     3:0] ts_pi_freeze,
     output logic [     3:0] ts_pi_cut_valid,
@@ -37,6 +39,13 @@ module ts_phase_tb (
     output logic [4*79-1:0] sideband
 );
 
+  // A forced bundle stands in for its instance on every sb_in
+  logic [4*79-1:0] sb_bus;
+
+  for (genvar i = 0; i < 4; i++) begin : gen_bus
+    assign sb_bus[i*79+:79] = sb_force[i] ? sb_forced[i*79+:79] : sideband[i*79+:79];
+  end
+
   for (genvar i = 0; i < 4; i++) begin : gen_inst
     qm_ts_phase u_phase (
         .clk            (clk),
@@ -50,7 +59,7 @@ module ts_phase_tb (
         .ax_tag         (4'd0),
         .reserve_short  (reserve_short[i]),
         .sb_out         (sideband[i*79+:79]),
-        .sb_in          (sideband),
+        .sb_in          (sb_bus),
         .ts_pi_limit    (ts_pi_limit[i*32+:32]),
         .ts_pi_freeze   (ts_pi_freeze[i]),
         .ts_pi_cut_valid(ts_pi_cut_valid[i]),
