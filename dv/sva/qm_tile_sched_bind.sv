@@ -33,19 +33,22 @@ bind qm_tile_sched qm_tile_sched_sva u_sva (
 );
 
 bind qm_ts_phase qm_tile_sched_phase_sva u_phase_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .ax_cfg_insts  (ax_cfg_insts),
-    .ax_abort      (ax_abort),
-    .lw_ts_stop_req(lw_ts_stop_req),
-    .pw_ts_stop_req(pw_ts_stop_req),
-    .ts_ax_reserve (ts_ax_reserve),
-    .sb_in         (sb_in),
-    .sb_out        (sb_out),
-    .state_q       (state_q),
-    .render_start  (render_start),
-    .ts_bin_release(ts_bin_release),
-    .ts_pi_resume  (ts_pi_resume)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .ax_cfg_insts   (ax_cfg_insts),
+    .ax_abort       (ax_abort),
+    .lw_ts_stop_req (lw_ts_stop_req),
+    .pw_ts_stop_req (pw_ts_stop_req),
+    .ts_ax_reserve  (ts_ax_reserve),
+    .sb_in          (sb_in),
+    .sb_out         (sb_out),
+    .state_q        (state_q),
+    .render_start   (render_start),
+    .ts_bin_release (ts_bin_release),
+    .ts_pi_resume   (ts_pi_resume),
+    .ts_ax_done     (ts_ax_done),
+    .ts_pi_cut_valid(ts_pi_cut_valid),
+    .ts_pi_cut      (ts_pi_cut)
 );
 
 // The queues of this unit are never pushed when full

@@ -15,7 +15,10 @@ module qm_tile_sched_phase_sva (
     input logic [  2:0] state_q,
     input logic         render_start,
     input logic         ts_bin_release,
-    input logic         ts_pi_resume
+    input logic         ts_pi_resume,
+    input logic         ts_ax_done,
+    input logic         ts_pi_cut_valid,
+    input logic [ 31:0] ts_pi_cut
 );
 
   localparam logic [2:0] PH_IDLE = 3'd0;
@@ -24,13 +27,20 @@ module qm_tile_sched_phase_sva (
   localparam logic [2:0] PH_REND_BAR = 3'd4;
   localparam logic [2:0] PH_RELEASE = 3'd5;
 
-  // Phases of running instances differ by at most one barrier.
-  function automatic logic phases_close(input logic [315:0] sb, input logic [2:0] insts);
+  // Phases of running instances differ by at most one barrier. A bundle is
+  // compared once its phase and active have held for a cycle, because the
+  // sample taken as an instance is reset can mix old bits with zeros.
+  function automatic logic phases_close(input logic [315:0] sb, input logic [315:0] sb_before,
+                                        input logic [2:0] insts);
     logic ok;
+    logic [3:0] settled;
     ok = 1'b1;
     for (int i = 0; i < 4; i++) begin
+      settled[i] = sb[i*79+6] && sb_before[i*79+6] && sb[i*79+:2] == sb_before[i*79+:2];
+    end
+    for (int i = 0; i < 4; i++) begin
       for (int j = 0; j < 4; j++) begin
-        if (i < insts && j < insts && sb[i*79+6] && sb[j*79+6]) begin
+        if (i < insts && j < insts && settled[i] && settled[j]) begin
           if (2'(sb[i*79+:2] - sb[j*79+:2]) == 2'd2) ok = 1'b0;
         end
       end
@@ -39,7 +49,66 @@ module qm_tile_sched_phase_sva (
   endfunction
 
   a_phases_close :
-  assert property (@(posedge clk) disable iff (!rst_n) phases_close(sb_in, ax_cfg_insts));
+  assert property (@(posedge clk) disable iff (!rst_n) phases_close(
+      sb_in, $past(sb_in), ax_cfg_insts
+  ));
+
+  // ---------------------------------------------------------------------------
+  // Barrier pass and cut on two consecutive samples
+  // ---------------------------------------------------------------------------
+  function automatic logic all_at_phase(input logic [315:0] sb, input logic [1:0] phase,
+                                        input logic [2:0] insts);
+    logic ok;
+    ok = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      if (i < insts && !(sb[i*79+6] && sb[i*79+:2] == phase)) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  function automatic logic all_frozen(input logic [315:0] sb, input logic [2:0] insts);
+    logic ok;
+    ok = 1'b1;
+    for (int i = 0; i < 4; i++) begin
+      if (i < insts && !(sb[i*79+6] && sb[i*79+4])) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  function automatic logic [31:0] max_cutp(input logic [315:0] sb, input logic [2:0] insts);
+    logic [31:0] cut;
+    cut = 32'd0;
+    for (int i = 0; i < 4; i++) begin
+      if (i < insts && sb[i*79+7+:32] > cut) cut = sb[i*79+7+:32];
+    end
+    return cut;
+  endfunction
+
+  // The pass is decided in the cycle before these pulses, from the bundles
+  // of the two cycles before that.
+  a_pass_two_samples :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (render_start || ts_bin_release || ts_ax_done) && $past(
+      rst_n, 3
+  ) |-> all_at_phase(
+      $past(sb_in, 2), $past(sb_out[1:0]), ax_cfg_insts
+  ) && all_at_phase(
+      $past(sb_in, 3), $past(sb_out[1:0]), ax_cfg_insts
+  ));
+
+  // The cut is the largest cutp of the older sample
+  a_cut_two_samples :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      ts_pi_cut_valid
+  ) && $past(
+      rst_n, 3
+  ) |-> all_frozen(
+      $past(sb_in, 2), ax_cfg_insts
+  ) && all_frozen(
+      $past(sb_in, 3), ax_cfg_insts
+  ) && ts_pi_cut == max_cutp(
+      $past(sb_in, 3), ax_cfg_insts
+  ));
 
   // ---------------------------------------------------------------------------
   // Own bundle

@@ -89,22 +89,35 @@ module qm_ts_phase (
   // ---------------------------------------------------------------------------
   // Sideband fields of every instance
   // ---------------------------------------------------------------------------
-  reg     [QM_INSTS-1:0] inst_on;
-  wire    [QM_INSTS-1:0] sb_phase_eq;
-  wire    [QM_INSTS-1:0] sb_stop;
-  wire    [QM_INSTS-1:0] sb_abort;
-  wire    [QM_INSTS-1:0] sb_frozen;
-  wire    [QM_INSTS-1:0] sb_ended;
-  wire    [QM_INSTS-1:0] sb_active;
-  wire    [        31:0] sb_cutp     [0:QM_INSTS-1];
-  wire    [        31:0] sb_winp     [0:QM_INSTS-1];
-  wire    [        31:0] win_term    [0:QM_INSTS-1];
-  wire    [        31:0] cut_term    [0:QM_INSTS-1];
+  reg     [  QM_INSTS-1:0] inst_on;
+  wire    [QM_INSTS*2-1:0] sb_phase;
+  wire    [  QM_INSTS-1:0] sb_stop;
+  wire    [  QM_INSTS-1:0] sb_abort;
+  wire    [  QM_INSTS-1:0] sb_frozen;
+  wire    [  QM_INSTS-1:0] sb_ended;
+  wire    [  QM_INSTS-1:0] sb_active;
+  wire    [          31:0] sb_cutp   [0:QM_INSTS-1];
+  wire    [          31:0] sb_winp   [0:QM_INSTS-1];
+  wire    [          31:0] win_term  [0:QM_INSTS-1];
+  wire    [          31:0] cut_term  [0:QM_INSTS-1];
 
-  reg     [         2:0] state_q;
-  reg     [         1:0] phase_q;
+  // Control fields registered on entry (s1) and one sample older (s2)
+  reg     [QM_INSTS*2-1:0] phase_s1;
+  reg     [QM_INSTS*2-1:0] phase_s2;
+  reg     [  QM_INSTS-1:0] stop_s1;
+  reg     [  QM_INSTS-1:0] stop_s2;
+  reg     [  QM_INSTS-1:0] frozen_s1;
+  reg     [  QM_INSTS-1:0] frozen_s2;
+  reg     [  QM_INSTS-1:0] ended_s1;
+  reg     [  QM_INSTS-1:0] ended_s2;
+  reg     [  QM_INSTS-1:0] active_s1;
+  reg     [  QM_INSTS-1:0] active_s2;
+  wire    [  QM_INSTS-1:0] phase_eq;
 
-  integer                k;
+  reg     [           2:0] state_q;
+  reg     [           1:0] phase_q;
+
+  integer                  k;
   always @(*) begin
     for (k = 0; k < QM_INSTS; k = k + 1) inst_on[k] = (k < ax_cfg_insts);
   end
@@ -113,7 +126,7 @@ module qm_ts_phase (
   generate
     for (g = 0; g < QM_INSTS; g = g + 1) begin : gen_sb
       wire [QM_SB_W-1:0] bundle = sb_in[g*QM_SB_W+:QM_SB_W];
-      assign sb_phase_eq[g] = bundle[QM_SB_PHASE_LSB+:2] == phase_q;
+      assign sb_phase[g*2+:2] = bundle[QM_SB_PHASE_LSB+:2];
       assign sb_stop[g] = bundle[QM_SB_STOP] & inst_on[g];
       assign sb_abort[g] = bundle[QM_SB_ABORT] & inst_on[g];
       assign sb_frozen[g] = bundle[QM_SB_FROZEN];
@@ -121,6 +134,8 @@ module qm_ts_phase (
       assign sb_active[g] = bundle[QM_SB_ACTIVE];
       assign sb_cutp[g] = bundle[QM_SB_CUTP_LSB+:32];
       assign sb_winp[g] = bundle[QM_SB_WINP_LSB+:32];
+
+      assign phase_eq[g] = (phase_s1[g*2+:2] == phase_q) && (phase_s2[g*2+:2] == phase_q);
 
       // The owe bits and tags are read by qm_axi_regs
       /* verilator lint_off UNUSEDSIGNAL */
@@ -135,30 +150,71 @@ module qm_ts_phase (
     end
   endgenerate
 
-  wire any_stop = |sb_stop;
-  wire any_abort = |sb_abort;
-  wire all_frozen = &(~inst_on | (sb_frozen & sb_active));
-  wire all_equal = &(~inst_on | (sb_phase_eq & sb_active));
-  wire all_ended = &(~inst_on | sb_ended);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_s1  <= {QM_INSTS * 2{1'b0}};
+      phase_s2  <= {QM_INSTS * 2{1'b0}};
+      stop_s1   <= {QM_INSTS{1'b0}};
+      stop_s2   <= {QM_INSTS{1'b0}};
+      frozen_s1 <= {QM_INSTS{1'b0}};
+      frozen_s2 <= {QM_INSTS{1'b0}};
+      ended_s1  <= {QM_INSTS{1'b0}};
+      ended_s2  <= {QM_INSTS{1'b0}};
+      active_s1 <= {QM_INSTS{1'b0}};
+      active_s2 <= {QM_INSTS{1'b0}};
+    end else begin
+      phase_s1  <= sb_phase;
+      phase_s2  <= phase_s1;
+      stop_s1   <= sb_stop;
+      stop_s2   <= stop_s1;
+      frozen_s1 <= sb_frozen;
+      frozen_s2 <= frozen_s1;
+      ended_s1  <= sb_ended;
+      ended_s2  <= ended_s1;
+      active_s1 <= sb_active;
+      active_s2 <= active_s1;
+    end
+  end
+
+  // A bundle sampled as its instance is reset can mix old bits with zeros,
+  // and the sample after it is zero. Barriers and cuts therefore need their
+  // condition in both samples, and take the barrier kind and the cut value
+  // from the older one. Freeze and abort act on one raw sample.
+  wire        any_stop = |sb_stop;
+  wire        any_abort = |sb_abort;
+  wire        both_active = &(~inst_on | (active_s1 & active_s2));
+  wire        all_frozen = both_active && &(~inst_on | (frozen_s1 & frozen_s2));
+  wire        all_equal = both_active && &(~inst_on | phase_eq);
+  wire        first_stop = |stop_s2;
+  wire        first_ended = &(~inst_on | ended_s2);
 
   // ---------------------------------------------------------------------------
   // Window limit: smallest winp plus W, saturating
   // ---------------------------------------------------------------------------
-  reg [31:0] win_min_a_s1;
-  reg [31:0] win_min_b_s1;
-  reg [31:0] win_min_s2;
+  // The limit is the smaller of those of two consecutive samples, so that no
+  // single sample can raise it. The compare runs beside the add, and the
+  // previous sample's sum is kept for the case that its minimum was lower.
+  reg  [31:0] win_min_a_s1;
+  reg  [31:0] win_min_b_s1;
+  reg  [31:0] win_min_s2;
+  reg  [31:0] win_min_s3;
+  reg  [31:0] win_cand_s3;
   wire [32:0] win_sum = {1'b0, win_min_s2} + {1'b0, ax_cfg_window};
+  wire [31:0] win_cand = win_sum[32] ? SEQ_TOP : win_sum[31:0];
+  wire        win_rose = win_min_s2 > win_min_s3;
 
   always @(posedge clk) begin
     win_min_a_s1 <= (win_term[0] < win_term[1]) ? win_term[0] : win_term[1];
     win_min_b_s1 <= (win_term[2] < win_term[3]) ? win_term[2] : win_term[3];
     win_min_s2   <= (win_min_a_s1 < win_min_b_s1) ? win_min_a_s1 : win_min_b_s1;
+    win_min_s3   <= win_min_s2;
+    win_cand_s3  <= win_cand;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ts_pi_limit <= 32'd0;
     else if (state_q == TS_PH_IDLE) ts_pi_limit <= 32'd0;
-    else ts_pi_limit <= win_sum[32] ? SEQ_TOP : win_sum[31:0];
+    else ts_pi_limit <= win_rose ? win_cand_s3 : win_cand;
   end
 
   // ---------------------------------------------------------------------------
@@ -188,7 +244,6 @@ module qm_ts_phase (
   reg  [31:0] cutp_q;
   reg  [31:0] winp_q;
   reg         cut_busy_q;
-  reg  [ 1:0] cut_wait_q;
   reg         cut_valid_q;
   reg  [31:0] cut_q;
   reg         partial_q;
@@ -213,7 +268,6 @@ module qm_ts_phase (
       cutp_q         <= 32'd0;
       winp_q         <= 32'd0;
       cut_busy_q     <= 1'b0;
-      cut_wait_q     <= 2'd0;
       cut_valid_q    <= 1'b0;
       cut_q          <= 32'd0;
       partial_q      <= 1'b0;
@@ -246,18 +300,12 @@ module qm_ts_phase (
         if (freeze_q && pi_ts_frozen) frozen_q <= 1'b1;
       end
 
-      // The cut pipeline is two cycles deep and every cutp is stable while
-      // all instances are frozen, so the value taken matches the other
-      // instances' values.
+      // The cut pipeline is as deep as the two samples of the frozen flags,
+      // so cut_max_s2 holds the cutp values of the older sample.
       if (cut_take) begin
-        cut_busy_q <= 1'b1;
-        cut_wait_q <= 2'd2;
-      end else if (cut_wait_q != 2'd0) begin
-        cut_wait_q <= cut_wait_q - 2'd1;
-        if (cut_wait_q == 2'd1) begin
-          cut_valid_q <= 1'b1;
-          cut_q       <= cut_max_s2;
-        end
+        cut_busy_q  <= 1'b1;
+        cut_valid_q <= 1'b1;
+        cut_q       <= cut_max_s2;
       end
 
       case (state_q)
@@ -289,7 +337,7 @@ module qm_ts_phase (
             state_q      <= TS_PH_RENDER;
             // A stop raised after every instance has ended needs no
             // partial render, because nothing is left to bin.
-            partial_q    <= any_stop && !all_ended;
+            partial_q    <= first_stop && !first_ended;
             render_start <= 1'b1;
             frozen_q     <= 1'b0;
           end
@@ -336,7 +384,6 @@ module qm_ts_phase (
         frozen_q      <= 1'b0;
         active_q      <= 1'b0;
         cut_busy_q    <= 1'b0;
-        cut_wait_q    <= 2'd0;
         cut_valid_q   <= 1'b0;
         partial_q     <= 1'b0;
         render_start  <= 1'b0;
