@@ -5,7 +5,8 @@
 -- the model advances every instance in one synchronous step. The choice
 -- bits of a step stand for what the environment decides in that cycle:
 -- input beats present, flushes and renders finished, watermarks crossed and
--- a software abort.
+-- a software abort. A barrier pass and a cut need their condition in the
+-- views of two consecutive steps and take kind and cut from the older one.
 
 const
   N        : 4;          -- instances
@@ -48,6 +49,10 @@ type
                waitr   : boolean;
                lim     : seq_t;
                cut     : seq_t;
+               pass_b  : boolean;
+               pass_r  : boolean;
+               take    : boolean;
+               kind    : boolean;
              end;
 
 var
@@ -62,6 +67,12 @@ var
   epoch    : 0..MAXPART;
   partials : 0..MAXPART;
   fin      : boolean;
+  -- conditions of the view of the step before
+  held_b   : boolean;
+  held_r   : boolean;
+  held_f   : boolean;
+  held_k   : boolean;
+  held_cut : seq_t;
 
 -- -----------------------------------------------------------------------------
 -- Sideband views
@@ -104,6 +115,15 @@ begin
     if inst[j].phase != inst[0].phase then return false; endif;
   endfor;
   return true;
+end;
+
+-- An instance still binning, or waiting without the cut
+function cut_pending() : boolean;
+begin
+  for j : inst_t do
+    if inst[j].mode = BIN | (inst[j].mode = WAITB & isundefined(inst[j].cut)) then return true; endif;
+  endfor;
+  return false;
 end;
 
 function all_in(m : mode_t) : boolean;
@@ -206,7 +226,7 @@ begin
     endif;
     if stop_seen then
       if go then s.frozen := true; endif;
-      if v.frozen then
+      if v.take then
         s.cut := v.cut;
         s.mode := CATCH;
       endif;
@@ -231,9 +251,9 @@ begin
 
   case WAITB:
     if stop_seen then s.frozen := true; endif;
-    if v.frozen & isundefined(s.cut) then s.cut := v.cut; endif;
-    if v.same & v.waitb then
-      s.partial := stop_seen & !v.ended;
+    if v.take & isundefined(s.cut) then s.cut := v.cut; endif;
+    if v.pass_b then
+      s.partial := v.kind;
       if !s.partial then s.stop := false; endif;
       s.mode := RENDER;
     endif;
@@ -245,7 +265,7 @@ begin
     endif;
 
   case WAITR:
-    if v.same & v.waitr then
+    if v.pass_r then
       if s.partial then
         listed[i] := 0;
         s.stop := false;
@@ -309,6 +329,11 @@ ruleset scenario : 0..4; w : 1..2 do
     epoch := 0;
     partials := 0;
     fin := false;
+    held_b := false;
+    held_r := false;
+    held_f := false;
+    held_k := false;
+    undefine held_cut;
 
     switch scenario
     case 0:
@@ -401,8 +426,10 @@ ruleset g0 : boolean; g1 : boolean; g2 : boolean; g3 : boolean; wi : 0..N+1 do
       go   : array [inst_t] of boolean;
       wm   : array [inst_t] of boolean;
       kind : boolean;
+      cv   : seq_t;
       v    : view_r;
   begin
+    cv := cut_value();
     v.stop := any_stop();
     v.abort := any_abort();
     v.frozen := all_frozen();
@@ -411,15 +438,27 @@ ruleset g0 : boolean; g1 : boolean; g2 : boolean; g3 : boolean; wi : 0..N+1 do
     v.waitb := all_in(WAITB);
     v.waitr := all_in(WAITR);
     v.lim := limit();
-    v.cut := cut_value();
+    v.pass_b := v.same & v.waitb & held_b;
+    v.pass_r := v.same & v.waitr & held_r;
+    v.take := v.frozen & held_f;
+    v.kind := held_k;
+    if v.take then
+      assert held_cut = cv "cutp changed while every instance was frozen";
+      v.cut := held_cut;
+    else
+      v.cut := cv;
+    endif;
+    if v.pass_b then
+      assert held_k = (v.stop & !v.ended) "barrier kind changed while every instance waited";
+    endif;
 
     go[0] := g0; go[1] := g1; go[2] := g2; go[3] := g3;
     -- wi = N raises no watermark, N + 1 raises all four in this cycle
     for i : inst_t do wm[i] := (wi = i) | (wi = N + 1); endfor;
 
     -- End-of-binning barrier: common cut and agreement
-    if v.same & v.waitb & !v.abort then
-      kind := v.stop & !v.ended;
+    if v.pass_b & !v.abort then
+      kind := v.kind;
       for t : 0..TOP-1 do
         if kind then
           assert (binned[t] != 0) = (t < inst[0].cut) | !is_tri(t)
@@ -435,7 +474,7 @@ ruleset g0 : boolean; g1 : boolean; g2 : boolean; g3 : boolean; wi : 0..N+1 do
     endif;
 
     -- End-of-render barrier: what the render drew
-    if v.same & v.waitr & !v.abort then
+    if v.pass_r & !v.abort then
       for t : 0..TOP-1 do
         if owner[t] != N & binned[t] != 0 & listed[owner[t]] = binned[t] then
           rendered[t] := rendered[t] + 1;
@@ -450,6 +489,13 @@ ruleset g0 : boolean; g1 : boolean; g2 : boolean; g3 : boolean; wi : 0..N+1 do
       step(next[i], i, v, go[i], wm[i], false);
     endfor;
     inst := next;
+
+    -- Only a condition that can still be acted on in the next step is kept
+    held_b := v.same & v.waitb & !v.pass_b;
+    held_r := v.same & v.waitr & !v.pass_r;
+    held_f := v.frozen & cut_pending();
+    held_k := held_b & v.stop & !v.ended;
+    if held_f then held_cut := cv; else undefine held_cut; endif;
   end;
 endruleset;
 
