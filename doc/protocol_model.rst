@@ -27,6 +27,16 @@ blocks must be taken before it can fall below the watermark. The stop is
 therefore raised again in the first epoch that binned anything after a
 release, as the phase controller does.
 
+A barrier is passed and a cut is taken only when the condition holds in the
+views of two consecutive steps, and the barrier kind and the cut come from
+the older view, as in the phase controller (Interface Specification, section
+9.1). The model keeps each condition of the step before in a flag, with the
+cut value while every instance is frozen, and asserts that the kind and the
+cut of the two views agree. It has no reset of one instance, so every view is
+a whole bundle, and it leaves out the cycles of the input registers and of the
+window limit. Its limit is that of the current view, which is never below the
+limit that the phase controller drives.
+
 Each instance holds its phase counter, its stop, frozen, ended and active
 flags, its cut progress (one above the last accepted triangle), its last
 marker, the latched cut, and its position in a fixed input stream. The window
@@ -50,6 +60,8 @@ no deadlock or stall of the whole system              rumur deadlock detection
 every partial render holds exactly the triangles      assertion at each partial end-of-binning
 below the common cut S                                barrier
 every instance takes the same cut                     assertion at each partial barrier
+cutp constant and the barrier kind unchanged over     assertion at each cut and each
+the two views of a cut or a pass                      end-of-binning barrier
 no triangle is binned twice                           assertion at each acceptance
 no triangle is drawn twice, every triangle is drawn   assertion at each end-of-render barrier,
 once by the end of the job                            invariant at the end
@@ -80,9 +92,9 @@ A cover property counts the states in which a run has taken its third
 partial render, so the run shows that repeated partial renders are reached
 and not only allowed.
 
-On commit c58168c, whose model is that of 6d0ec41, ``make model`` explores
-270,982 states with 1,374,769 rule firings in 55 s on one thread and finds no
-error, and the cover property is hit in 2,174 states. Rules whose choice bits
+On commit 424cf14, ``make model`` explores 273,503 states with 1,395,331 rule
+firings in 62 s on one thread, beside other jobs on the machine, and finds no
+error, and the cover property is hit in 2,196 states. Rules whose choice bits
 change nothing are disabled, which cut the firings per state from 96 to about
 five. A first version with seven sequence numbers, three beats in every
 stream and two partial renders per run did not finish in five minutes. The
@@ -182,10 +194,10 @@ started instance ends in job done or abort done.
 5.3 Results
 -----------
 
-On commit c58168c, whose model is that of 8dc3f6f, ``make model`` explores
-206,524 states with 3,482,404 rule firings in 61 s and finds no error. The
+On commit 424cf14, whose model is that of 8dc3f6f, ``make model`` explores
+206,524 states with 3,482,404 rule firings in 70 s and finds no error. The
 three cover properties are hit. The whole target, both models with their
-compilation, took 2 min 3 s. The version before, which refused a start only
+compilation, took 2 min 28 s beside other jobs on the machine. The version before, which refused a start only
 where this instance was owed and needed software to abort the started
 instances after a refusal, explored 226,334 states in 104 s, and the whole
 target then took 179 s. A first version of the stale-tag model, which also
@@ -196,7 +208,9 @@ tag for every job, explored 120,008 states in 69 s.
 
 The model leaves out the cycles between the drop of ``active`` and the
 first cycle with ``abort`` on the bundle, because an instance aborts in one
-step here. It also leaves out an owe bit that appears after a start has been
+step here. It passes the first barrier on one view, where the phase
+controller needs two, because the second view only delays the pass, and an
+abort seen in between ends the instance in abort done either way. It also leaves out an owe bit that appears after a start has been
 taken, so the cover of a start aborted by owe bits alone is gone, and that
 case is checked by the qm_axi_regs unit test only. Four instances were not
 run. With four instances and a fourth choice bit, the model before the tag

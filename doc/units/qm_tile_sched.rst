@@ -108,12 +108,28 @@ Code  State        Meaning
 5     release      one cycle between ``ts_bin_release`` and ``ts_pi_resume``
 ===== ============ ===================================================
 
+The phase, stop, frozen, ended and active fields of every bundle are
+registered on entry (``*_s1``) and kept for one more cycle (``*_s2``). A
+barrier is passed and a cut is taken only when the condition holds in both
+samples, and the barrier kind comes from the older one. The bundle of an
+instance that is being reset is cleared without a clock edge, so one sample
+of it can mix old bits with zeros or catch a bit as it falls, and the sample
+after it is zero (Interface Specification, section 11.2). The entry flops let
+such a bit settle before it reaches the decisions, and the second sample
+keeps the mixed one from acting alone. A barrier is therefore passed two
+cycles after the last instance shows its phase. The freeze and the remote
+abort act on the raw bundles, because neither passes a barrier or changes
+the cut.
+
 The window limit is the smallest ``winp`` of the active instances that have
 not ended, plus W, saturating at 2^32 - 1. An active instance that does not
 show ``active`` yet counts with progress zero. The minimum takes two pipeline
-stages and the addition a third, so ``ts_pi_limit`` trails the sideband by
-three cycles. Because every ``winp`` only grows, the delayed limit is never
-above the current one.
+stages on the raw bundles. The third stage adds W and at the same time
+compares the minimum with that of the cycle before, and it drives the sum of
+the smaller one, which it keeps from the cycle before when that minimum was
+lower. ``ts_pi_limit`` therefore trails a fall of the exact limit by three
+cycles and a rise by four, and no single sample can raise it. Because every
+``winp`` only grows, the delayed limit is never above the current one.
 
 A stop request (``lw_ts_stop_req`` or ``pw_ts_stop_req``) is taken in any
 cycle of the binning state and is held until the release. qm_list_wr and
@@ -131,9 +147,12 @@ refuses the same descriptor at its last beat, before the state table is
 read, so ``ax_job_start`` never comes for it and this check is not reached.
 
 ``ts_pi_freeze`` rises the cycle after a stop is seen and stays high until
-``ts_pi_resume``. ``ts_pi_cut_valid`` rises three cycles after the cycle in
-which every active instance shows ``frozen``, also stays high until the
-resume, and takes precedence over the freeze in qm_prim_in. Out of memory is
+``ts_pi_resume``. ``ts_pi_cut_valid`` rises three cycles after the first of
+two consecutive cycles in which every active instance shows ``frozen``, also
+stays high until the resume, and takes precedence over the freeze in
+qm_prim_in. The maximum of the ``cutp`` values runs in two stages on the raw
+bundles, as deep as the two samples of the frozen flags, so the cut is the
+maximum of the older sample. Out of memory is
 reported on ``ts_ax_oom`` and qm_axi_regs aborts the job. An abort seen in
 another instance's bundle raises ``ts_ax_abort`` until qm_axi_regs asserts
 ``ax_abort``, which returns the controller to idle.
@@ -481,10 +500,10 @@ section 5.2). Without it the ratio is set by the depth-context loop.
 9.3 Synthesis
 -------------
 
-``make synth UNIT=qm_tile_sched`` on the RTL of 626fe52 gives +182.0 ps of
-WC setup slack, with 143,205 cells, 20,064 flops and 101 macros. The worst
-path is the unpin of the primitive cache, as before the change. The two tile
-queues take one register file each.
+``make synth UNIT=qm_tile_sched`` on the RTL of 473595a gives +188.4 ps of
+WC setup slack, with 143,877 cells, 20,174 flops and 101 macros. The worst
+path is the unpin of the primitive cache. The two tile queues take one
+register file each.
 
 10 Verification
 ===============
@@ -507,13 +526,19 @@ Test           Content
                skewed streams with markers, late job starts, abort and restart, 1 and 2
                instances, 6 or more partial renders per frame at 1, 2 and 4 instances with
                a stop in the first cycle after each of three releases, a refused job start
-               and the outputs after reset
+               and the outputs after reset, and the reset of one of two instances shown as
+               one mixed sample and then a zero bundle: at the other's end-of-render barrier
+               after two partial renders (phase wrapped to 0), where no barrier may be
+               passed, at the first sample with every instance frozen, where no cut may be
+               taken, and one sample after it, where the cut must come from the earlier one
 ============== ==========================================================================
 
 The bound checkers cover the ``ts_su``, ``ts_rs`` and fetch address
 handshakes, burst alignment, read data only with a read outstanding and its
-tag at the head of the tag queue, phase counters of running instances never
-two apart, stop requests raised only while binning, taken in the next cycle
+tag at the head of the tag queue, phase counters of settled bundles of
+running instances never two apart, every barrier pass on two samples of every
+active bundle at the instance's phase, every cut on two samples of every
+active bundle frozen with the largest ``cutp`` of the older one, stop requests raised only while binning, taken in the next cycle
 and held until the release, both request inputs low after the release, a
 refused job kept idle, every internal queue written only when it has room,
 every record read and every merged list on a lane that equals its binner

@@ -107,7 +107,7 @@ The other checks are listed below. Those of `make ci` all passed in the
 | Top-level full tier | 378 of 380 runs pass on the sources of edf05d0, the two `sparse` runs are listed known failures (Verification Plan, section 13.1) | `make top-full` |
 | Code coverage and cover points | 100% of lines (1,302), 99.7% of branches (1,989 of 1,994), 96.6% of toggle points (10,289 of 10,648), 25 of 25 cover points | `make coverage-check` |
 | Formal | free-list allocator unbounded (PDR), `qm_order` retire order by k-induction at four tags | `make formal` |
-| Protocol models | no error in 270,982 states of the sideband model, and in 206,524 states of the start and abort model with three instances | `make model` |
+| Protocol models | no error in 273,503 states of the sideband model, and in 206,524 states of the start and abort model with three instances | `make model` |
 | Planted faults | 30 planted, 25 caught, 3 proved equivalent, 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` |
 | Gate-level | reset check passes on all twelve unit netlists, `reverse_return` passes on the whole `qm_top` netlist (85aca9d) | `make gls UNIT=...`, `make gls-top` |
 | Time of `make ci` on two cores | 53 min 16 s on 1a577e8 with a top-level tier and two layout flows on the other six processors (not a clean measurement), 42 min 28 s on 21a77af with nothing else running | `.ci/run` pinned with `taskset -c 0,1` |
@@ -133,6 +133,7 @@ weakness found by a test or by reading. The failing tests are also listed in
 - `make top-full` last ran on the sources of edf05d0, and the error capture change of qm_axi_regs and the testbench runs and checks added since have run alone, in top-quick or in the unit tests, not in a whole tier (Verification Plan, section 13.2).
 - `reset_sweep` draws its abort from the earlier half of the first pass, because a second pass can end sooner than the first, which leaves aborts late in a job to the other abort tests (Verification Plan, section 5.6).
 - Quads that return behind a pending quad have no latency target and were written up to 94 cycles after the end of that quad (Verification Plan, section 13.1).
+- qm_axi_regs takes the `active`, `abort`, `owe` and `tag` fields of `sb_in` from one sample. The mixed bundle of an instance that is being reset (Interface Specification, section 11.2) can therefore show `active` under a partly cleared tag, which makes the other instances drop the instances they have noted, or match an owe bit against the tag of a DESC_LO written in that cycle. Found by reading, no test covers it.
 - An address already presented at an abort is held to its handshake, so the bundle shows the abort at least one cycle after `active` drops, and the other instances wait at their barriers meanwhile (Interface Specification, section 11.3).
 - The D24S8 store wait is bounded in bursts, not cycles, so the progress checker could fire only above a B delay of about 1,900 cycles, which no run has tried (Interface Specification, section 4.3).
 - Before e5b89d6 an abort after a stale render-fetch response was seen to end once with a tile store after abort done and once with the triangle input not drained, and neither was isolated or has been seen since (Verification Plan, section 12.2).
