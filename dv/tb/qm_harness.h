@@ -39,6 +39,8 @@ template <class Top> class StaleTag;
 template <class Top> class ErrorCodes;
 template <class Top> class DirectedSteps;
 template <class Top> class JobRepeat;
+template <class Top> class ResetMix;
+template <class Top> class RingResize;
 
 // -----------------------------------------------------------------------------
 // Sideband fields
@@ -56,6 +58,34 @@ constexpr int kSbCutp      = 7;
 constexpr int kSbWinp      = 39;
 constexpr int kSbOwe       = 71;
 constexpr int kSbTag       = 75;
+constexpr int kSbWords     = (kSbWidth + 31) / 32;
+
+// Bundle of an instance whose flops clear under rst_n, as the others capture
+// it in the first edge after rst_n falls (+sb_mix): phase cleared, cutp bits
+// 15:0 cleared, or every field cleared but frozen and active
+enum SbMix { kMixNone, kMixPhase, kMixCutp, kMixFrozen, kMixCount };
+
+inline const char *sb_mix_name(int mix) {
+  static const char *const names[kMixCount] = {"none", "phase", "cutp", "frozen"};
+  return mix >= 0 && mix < kMixCount ? names[mix] : "unknown";
+}
+
+inline int sb_mix_code(const std::string &name) {
+  for (int mix = 0; mix < kMixCount; mix++)
+    if (name == sb_mix_name(mix)) return mix;
+  return -1;
+}
+
+inline void sb_mix_apply(uint32_t (&bundle)[kSbWords], int mix) {
+  if (mix == kMixPhase) wide_set(bundle, kSbPhase, 2, 0);
+  if (mix == kMixCutp) wide_set(bundle, kSbCutp, 16, 0);
+  if (mix == kMixFrozen) {
+    uint64_t frozen = wide_get(bundle, kSbFrozen, 1), active = wide_get(bundle, kSbActive, 1);
+    for (uint32_t &word : bundle) word = 0;
+    wide_set(bundle, kSbFrozen, 1, frozen);
+    wide_set(bundle, kSbActive, 1, active);
+  }
+}
 
 struct HarnessKnobs {
   uint64_t      seed          = 1;
@@ -81,6 +111,7 @@ struct HarnessKnobs {
   int           writes_at     = -1;       // abort_writes: write kind outstanding at the abort (WritesAt), -1 none
   bool          writes_one    = false;    // abort_writes: CTRL.ABORT to one instance, not to all
   bool          stale_tag     = false;    // stale_tag: starts under the tag of a job that still owes
+  int           sb_mix        = kMixNone; // mixed capture of a bundle in the first edge of its reset (SbMix)
 };
 
 // Read activity at which abort_stale writes CTRL.ABORT: the descriptor and
@@ -248,6 +279,8 @@ class Harness {
   friend class ErrorCodes<Top>;
   friend class DirectedSteps<Top>;
   friend class JobRepeat<Top>;
+  friend class ResetMix<Top>;
+  friend class RingResize<Top>;
 
   // ---------------------------------------------------------------------------
   // Abort at job start
@@ -1050,9 +1083,32 @@ class Harness {
       geoms_[i]->drive(top, cycle_);
       apbs_[i]->drive(top, cycle_);
     }
+    // A bundle whose rst_n has just fallen still holds its flops here, and
+    // the others take it mixed in this edge alone
+    uint32_t mixed[kMaxInstances][kSbWords] = {};
+    unsigned mixing = 0;
+    for (size_t k = 0; k < tops_.size() && k < kMaxInstances; k++) {
+      bool low = !tops_[k]->rst_n;
+      if (knobs_.sb_mix != kMixNone && low && !rst_low_[k]) {
+        mixing |= 1u << k;
+        for (int b = 0; b < kSbWidth; b += 32)
+          wide_set(mixed[k], b, std::min(32, kSbWidth - b), wide_get(tops_[k]->sb_out, b, std::min(32, kSbWidth - b)));
+        sb_mix_apply(mixed[k], knobs_.sb_mix);
+        mixed_captures_++;
+      }
+      rst_low_[k] = low;
+    }
     for (Top *top : tops_) {
       for (int w = 0; w < 10; w++) top->sb_in[w] = 0;
-      for (size_t k = 0; k < tops_.size(); k++) copy_sideband(*top, *tops_[k], (int)k);
+      for (size_t k = 0; k < tops_.size(); k++) {
+        if (!(mixing >> k & 1) || top == tops_[k]) {
+          copy_sideband(*top, *tops_[k], (int)k);
+          continue;
+        }
+        for (int b = 0; b < kSbWidth; b += 32)
+          wide_set(top->sb_in, kSbWidth * (int)k + b, std::min(32, kSbWidth - b),
+                   wide_get(mixed[k], b, std::min(32, kSbWidth - b)));
+      }
       top->clk = 0;
       top->eval();
     }
@@ -1809,6 +1865,8 @@ class Harness {
   uint64_t last_progress_ = 0;
   uint64_t quiet_cycles_[kMaxInstances] = {};
   uint64_t quiet_noted_[kMaxInstances] = {};
+  bool rst_low_[kMaxInstances] = {};
+  uint64_t mixed_captures_ = 0;
   uint32_t reads_out_[kMaxInstances][8] = {};
   uint32_t writes_out_[kMaxInstances][8] = {};
   bool recording_ = false;

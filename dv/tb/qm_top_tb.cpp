@@ -25,6 +25,8 @@
 #include "qm_partial_8k.h"
 #include "qm_read_depth.h"
 #include "qm_regs_audit.h"
+#include "qm_reset_mix.h"
+#include "qm_ring_resize.h"
 #include "qm_scene_gen.h"
 #include "qm_sparse.h"
 #include "qm_stale_tag.h"
@@ -129,9 +131,15 @@ int main(int argc, char **argv) {
   double backpressure = std::atof(plusarg(argc, argv, "backpressure", "0").c_str());
   if (backpressure > 0)
     knobs.dram.ar_stall = knobs.dram.aw_stall = knobs.dram.w_stall = knobs.dram.r_gap = backpressure;
+  knobs.sb_mix = sb_mix_code(plusarg(argc, argv, "sb_mix", "none"));
+  if (knobs.sb_mix < 0) {
+    std::printf("FAIL qm_top: unknown sideband mix %s\n", plusarg(argc, argv, "sb_mix", "").c_str());
+    return 1;
+  }
   std::string order = plusarg(argc, argv, "order", "random");
   if (order == "reverse") knobs.shader.reverse_batch = 64;
   Job job;
+  int mix_at = kMixAtRender;
   std::string error;
   std::vector<LatePair> late_pairs;
 
@@ -686,6 +694,25 @@ int main(int argc, char **argv) {
     knobs.dram.ar_stall = knobs.dram.r_gap = 0;
     knobs.shader.latency_min = 20;
     knobs.shader.latency_max = 40;
+  } else if (test == "ring_resize") {
+    // 150 triangles per instance (at least 300) on 128x96 unless +tris and
+    // +target are given
+    bool sized = !plusarg(argc, argv, "target", "").empty();
+    job = random_scene(seed, insts, plusarg(argc, argv, "tris", "").empty() ? 150 * std::max(insts, 2) : triangles,
+                       sized ? width : 128, sized ? height : 96, format_code);
+  } else if (test == "reset_mix") {
+    insts = 2;
+    mix_at = -1;
+    for (int a = 0; a < kMixAtCount; a++)
+      if (plusarg(argc, argv, "at", "render") == mix_at_name(a)) mix_at = a;
+    if (mix_at < 0) {
+      std::printf("FAIL qm_top: unknown reset point %s\n", plusarg(argc, argv, "at", "").c_str());
+      return 1;
+    }
+    job = reset_mix_scene(seed, format_code);
+    knobs.shader.latency_max = 200;
+    knobs.layout.prim_blocks = 256;
+    knobs.layout.prim_wm = 248;
   } else if (test == "bad_tag") {
     job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
     knobs.shader.bad_tag_rate = 0.01;
@@ -802,6 +829,8 @@ int main(int argc, char **argv) {
   };
   bool passed = test == "error_codes"  ? ErrorCodes<TopType>(harness, plusarg(argc, argv, "race", "0") != "0").run()
                 : test == "job_repeat" ? JobRepeat<TopType>(harness).run()
+                : test == "ring_resize" ? RingResize<TopType>(harness).run()
+                : test == "reset_mix"   ? ResetMix<TopType>(harness, mix_at).run()
                                        : harness.run();
   cover.print();
 

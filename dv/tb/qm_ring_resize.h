@@ -1,0 +1,161 @@
+// =============================================================================
+// qm_ring_resize.h : job sequence with a new ring_size per job
+// =============================================================================
+#pragma once
+
+#include <cstdint>
+#include <cstdio>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "qm_directed_steps.h"
+#include "qm_harness.h"
+
+#ifndef QM_TB_MOCK
+#include "verilated.h"
+#endif
+
+namespace qm {
+
+// Parameter buffers of one job of the sequence
+struct RingStep {
+  uint32_t ring_size;
+  uint32_t list_wm;
+  uint32_t prim_blocks;
+  uint32_t prim_wm;
+  bool     partial;  // a partial render is required
+};
+
+template <class Top>
+class RingResize : private DirectedSteps<Top> {
+  using Steps = DirectedSteps<Top>;
+  using Steps::h_;
+  using Steps::note;
+  using Steps::read_regs;
+
+ public:
+  explicit RingResize(Harness<Top> &harness) : Steps(harness, "ring_resize") {}
+
+  bool run() {
+    // A failing bound checker ends the process, so the line that names it
+    // is printed from the exit callback
+#ifndef QM_TB_MOCK
+    Verilated::addExitCb(&RingResize::stopped, this);
+#endif
+    bool passed = body();
+#ifndef QM_TB_MOCK
+    Verilated::removeExitCb(&RingResize::stopped, this);
+    if (Verilated::threadContextp()->errorCount()) {
+      std::printf("ERROR: ring_resize: %llu bound checker failures\n",
+                  (unsigned long long)Verilated::threadContextp()->errorCount());
+      passed = false;
+    }
+#endif
+    return passed;
+  }
+
+ private:
+  // Larger to smaller and back. The 64-entry rings hold their list
+  // watermark plus four blocks, and the 128-entry ring takes the small
+  // primitive region of partial as well.
+  static constexpr int kJobs = 7;
+  static constexpr RingStep kSteps[kJobs] = {
+      {1024, 64, 4096, 64, false}, {64, 60, 4096, 64, true}, {1024, 64, 4096, 64, false},
+      {128, 100, 256, 240, true},  {256, 64, 4096, 64, false}, {64, 60, 4096, 64, true},
+      {4096, 64, 4096, 64, false},
+  };
+
+  struct Result {
+    uint64_t cycles = 0;
+    size_t   partials = 0;
+    uint32_t blocks = 0;  // list blocks of instance 0
+  };
+
+  bool body() {
+    const int n = h_.active();
+    for (job_ = 0; job_ < kJobs; job_++) {
+      const RingStep &s = kSteps[job_];
+      LayoutKnobs &layout = h_.knobs_.layout;
+      layout.ring_size = s.ring_size;
+      layout.list_wm = s.list_wm;
+      layout.prim_blocks = s.prim_blocks;
+      layout.prim_wm = s.prim_wm;
+
+      // Every job after the first starts without a reset, on a memory image
+      // of its own
+      if (job_ == 0) {
+        h_.prepare(true);
+      } else {
+        h_.dram_.clear();
+        h_.prepare(false);
+        for (auto &port : h_.ports_) port->errors.clear();
+        for (auto &shader : h_.shaders_) shader->errors.clear();
+        for (auto &geom : h_.geoms_) geom->errors.clear();
+        h_.components_collected_ = false;
+      }
+      size_t errors_before = h_.errors.size();
+      h_.start(job_ == 0);
+      if (!h_.wait(0)) {
+        note("job %d (ring_size %u) did not end", job_ + 1, s.ring_size);
+        print_figures();
+        return h_.finish();
+      }
+      Result &r = results_[job_];
+      r.cycles = h_.measured.cycles;
+      h_.collect_status();
+      h_.check_results();
+      r.partials = h_.cuts_.size();
+      check_blocks(r);
+      if (s.partial && !r.partials) note("job %d (ring_size %u, list_wm %u) took no partial render", job_ + 1,
+                                         s.ring_size, s.list_wm);
+      std::printf("ring_resize: job %d, ring_size %u, list_wm %u, prim_blocks %u, prim_wm %u on %d instances: done "
+                  "in %llu cycles, %zu partial renders, %u list blocks on instance 0, %zu errors\n",
+                  job_ + 1, s.ring_size, s.list_wm, s.prim_blocks, s.prim_wm, n, (unsigned long long)r.cycles,
+                  r.partials, r.blocks, h_.errors.size() - errors_before);
+    }
+    print_figures();
+    return h_.finish();
+  }
+
+  // CNT_LIST_BLOCKS of every instance against the blocks its lists use
+  void check_blocks(Result &r) {
+    for (int i = 0; i < h_.active(); i++) {
+      uint64_t taken = 0;
+      for (const auto &epoch : h_.snapshots_)
+        taken += std::set<uint32_t>(epoch[i].lists.blocks.begin(), epoch[i].lists.blocks.end()).size();
+      std::vector<uint32_t> v = read_regs(i, {QM_REG_CNT_LIST_BLOCKS});
+      if (v[0] != taken)
+        note("job %d: instance %d CNT_LIST_BLOCKS %u, lists use %llu blocks", job_ + 1, i, v[0],
+             (unsigned long long)taken);
+      if (i == 0) r.blocks = v[0];
+    }
+  }
+
+  void print_figures() const {
+    std::string line;
+    for (int k = 0; k < kJobs && k <= job_; k++) {
+      const Result &r = results_[k];
+      char text[120];
+      std::snprintf(text, sizeof text, "%s%u/%u: %llu cycles %zu partials %u blocks", k ? ", " : "",
+                    kSteps[k].ring_size, kSteps[k].list_wm, (unsigned long long)r.cycles, r.partials, r.blocks);
+      line += text;
+    }
+    std::printf("ring_resize figures, %d instances, ring_size/list_wm by job: %s\n", h_.active(), line.c_str());
+  }
+
+  static void stopped(void *self) {
+    const RingResize &test = *static_cast<const RingResize *>(self);
+    const int job = test.job_ < kJobs ? test.job_ : kJobs - 1;
+    std::printf("ERROR: ring_resize: a bound checker failed in job %d (ring_size %u, list_wm %u after ring_size %u), "
+                "cycle %llu of the job\n",
+                job + 1, kSteps[job].ring_size, kSteps[job].list_wm, job ? kSteps[job - 1].ring_size : 0,
+                (unsigned long long)(test.h_.cycle_ - test.h_.job_start_));
+    test.print_figures();
+  }
+
+  int job_ = 0;
+  Result results_[kJobs];
+};
+
+}  // namespace qm
