@@ -421,6 +421,8 @@ slot_wait        one instance, 400 small triangles on 256x64, shader latency 20 
                  slot required
 reset_mid        ``rst_n`` asserted with AXI writes outstanding, then the job again
 reset_sweep      ``rst_n`` asserted in one activity of the job, then the job again (section 5.6)
+reset_mix        two instances, one reset alone while the other waits at a barrier or takes a cut, with a mixed capture
+                 of the reset bundle (section 5.6)
 axi_error        SLVERR (seed plus class odd) or DECERR on the bursts of one traffic class (``+class``, section 5.4) of
                  instance 0, abort, and the same job again in the first cycle after the interrupt without a reset
 abort_full       CTRL.ABORT on instance 0 once 256 quads are at the shader and some have returned (shader latency 3,000
@@ -488,6 +490,11 @@ job_repeat       150 triangles per instance (at least 300) on 128x96, five jobs 
                  done on instance 0 and job done on the others, and the fourth with ERR.REMOTE alone on the others.
                  List blocks must equal CNT_LIST_BLOCKS and start at ring entry 0, and every completed job must match
                  with its counters. Even seeds stop binning after 8 primitive blocks, so the jobs take partial renders
+ring_resize      150 triangles per instance (at least 300) on 128x96 with a window of 4, seven jobs without a reset on
+                 rings of 1,024, 64, 1,024, 128, 256, 64 and 4,096 entries. The 64-entry rings have a list watermark
+                 of 62, and the 128-entry ring a watermark of 100 with a primitive region of 256 blocks that stops
+                 binning after 8. These three jobs must take a partial render. Every job must match the model, with
+                 CNT_LIST_BLOCKS equal to the blocks its lists use. ``+tris`` and ``+target`` shorten the scene
 late_pair        384x320, every tile ending with two late-tested quads at one quad position, A (writes depth or may
                  discard) and B (writes depth with ALWAYS or LESS or may discard), returned 100 cycles after A's
                  dispatch, B 1 to 3 cycles after A or, in one tile in three, ahead of it. The other quads return after
@@ -657,6 +664,51 @@ The 24 runs of ``SWEEP_RUNS`` in ``dv/top.mk`` take one activity per seed, in
 the order of the table on seeds 1 to 8, each with one, two and four instances.
 Eight of them reset one instance alone.
 
+reset_mix checks the rule of Interface Specification, section 11.2 that the
+other instances of a job wait at their next barrier when one instance is
+reset alone, also when they capture its bundle as its flops clear. The fall
+of ``rst_n`` clears the bundle without waiting for a clock edge, so an edge
+shortly after it can sample some fields old and others already zero. With
+``+sb_mix`` the harness hands the other instances, in the first edge after an
+instance's ``rst_n`` falls, the bundle of the cycle before with the fields
+below cleared, and the true bundle from the next edge on. This is a capture
+that the ports allow, so it is legal stimulus.
+
+========== ======================================================
+``+sb_mix`` Bundle in the first edge of the reset
+========== ======================================================
+phase      phase cleared, every other field kept
+cutp       bits 15:0 of ``cutp`` cleared, every other field kept
+frozen     every field cleared except ``frozen`` and ``active``
+========== ======================================================
+
+The scene holds 180 triangles on 64x64, with a primitive region of 256 blocks
+and a watermark of 248 and shader latencies of 20 to 200 cycles. Instance 0
+takes 40 of the first 80 triangles and ends, and instance 1 takes the other
+40 and 100 more. Seven triangles in eight fill half of a tile owned by
+instance 1, so instance 1 renders longer in every epoch. Instance 1 is reset
+for 2 to 16 cycles at the point that ``+at`` names, given below with the mix
+used when ``+sb_mix`` is not given.
+
+======= ========================================================================================================= =====
+``+at`` Point of the reset                                                                                        Mix
+======= ========================================================================================================= =====
+render  instance 0 has waited 4 to 32 cycles at its end-of-render barrier of the second partial render (phase 0)   phase
+        and instance 1 still renders (phase 3)
+bin     instance 0 has waited 4 to 32 cycles at an end-of-binning barrier and instance 1 still bins                 phase
+cut     the first cycle in which both bundles show ``active`` and ``frozen`` with a stop, both instances binning   cutp
+======= ========================================================================================================= =====
+
+From the reset until CTRL.ABORT, 4,000 cycles after the release, instance 0
+must keep its phase and ``active``, take no triangle, make no tile store, no
+touched-bitmap write and no render-fetch or tile-load read, and keep ``irq``
+low, and while it waits at a barrier it must make no write at all. The first
+APB access of instance 1 starts in cycle R. Instance 0 must then end in abort
+done with IRQ_STATUS at ABORT, STATUS at ABORT_DONE and no abort cause in ERR,
+and the next job, started on instance 0 and then on instance 1, must complete
+and match the model. A failing bound checker ends a run of reset_mix or
+ring_resize with an ERROR line that names the point or the job.
+
 5.7 Abort with transfers outstanding and stale tags
 ---------------------------------------------------
 
@@ -749,6 +801,10 @@ Section         Rule                                                            
 5.5             the free ring restarts at entry 0 at every job start                       job_repeat
 12.2, 12.6, 5.5 the same job again right after job done without a reset, with the ring     job_repeat
                 full again and the counters cleared by the start
+5.5             a ``ring_size`` of its own in every job, above or below that of the job    ring_resize
+                before, with no bound checker failing
+11.2            no barrier passed and no cut taken by the others when one instance is     reset_mix
+                reset alone, with its bundle captured mixed as its flops clear
 =============== ========================================================================== ===========================
 
 error_codes computes the expected ERR bits of the reserve and instance-count
@@ -1323,7 +1379,19 @@ image. fetch_order was written for it, and with p05 applied to the RTL of
 12.1 Failing tests
 ------------------
 
-``dv/known_failures.txt`` lists one failing test, sparse, whose 2048x2048
+``dv/known_failures.txt`` lists three failing tests. ring_resize fails on
+one and two instances (seed 1) in the cycle in which job 2 stores its
+descriptor with a ring of 64 entries after job 1 completed on 1,024. The
+allocator checker ``a_conserved`` then finds the free and taken counts of
+job 1 against the ring size of job 2, before job 2 starts. reset_mix fails
+at the end-of-render barrier and at the cut. At the barrier, instance 0
+passes on the bundle of instance 1 captured with phase 0, resumes, writes an
+empty touched bitmap and reaches phase 1. At the cut, instance 0 takes the
+cut, reaches its end-of-binning barrier and writes its bitmap. The run at an
+end-of-binning barrier passes. These results are from single runs of the
+simulator of ``make top-build`` on the RTL of b3adf5e.
+
+The third failing test is sparse, whose 2048x2048
 frame misses the tile gap of 16 cycles at every boundary. With the resolved
 store a tile is paced by its store, and the bound is 132 cycles per tile, the
 128 beats of the 32-byte store port and the 4-cycle turn of the resolve

@@ -45,6 +45,13 @@ QUICK_AXI    = 0 1 2 4 5
 # binners raise stop in one cycle within the CI time
 SYNC_SHORT   = +test=partial_sync+tris=160+target=128x96
 
+# Jobs that change ring_size without a reset, shortened for the quick tier,
+# and a reset of one instance with the other instance's capture mixed
+RESIZE_SHORT = +test=ring_resize+insts=2+tris=60+target=64x64
+RESIZE_RUNS  = $(foreach n,1 2 4,+test=ring_resize+insts=$(n)) $(RESIZE_SHORT)
+MIX_RUNS     = $(foreach a,render bin cut,+test=reset_mix+at=$(a)) +test=reset_mix+at=render+sb_mix=frozen \
+               +test=reset_mix+at=cut+sb_mix=frozen +test=reset_mix+at=cut+sb_mix=phase +test=reset_mix+at=render+seed=2
+
 QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                $(subst +hot=4,+hot=2,$(RANDOM_BIG))+insts=2 \
                +test=scene+scene=dv/tests/cases/reverse_return.txt \
@@ -63,7 +70,8 @@ QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                +test=abort_writes+insts=1+at=prim +test=stale_tag \
                +test=input_rules+insts=4 +test=state_count+insts=2+count=300 +test=seq_top+insts=4 \
                +test=error_codes+insts=2 +test=error_codes+insts=2+race=1 +test=job_repeat+insts=2 \
-               +test=late_pair+insts=4
+               +test=late_pair+insts=4 \
+               $(RESIZE_SHORT) +test=reset_mix+at=render +test=reset_mix+at=cut
 
 # Measurement matrices: seeds, instances, formats and shader latency. The
 # runs with +late=1 add states that fail the late test.
@@ -151,7 +159,8 @@ FULL_LIST   := $(FULL_RANDOM) \
                +test=sparse+insts=1 +test=sparse+insts=4 \
                +test=partial_8k+limit=14400 +test=partial_8k+insts=1+limit=7200 \
                $(foreach n,1 4,$(foreach s,1 2 3,+test=late_pair+insts=$(n)+seed=$(s))) \
-               $(foreach s,1 2 3,+test=fetch_order+seed=$(s))
+               $(foreach s,1 2 3,+test=fetch_order+seed=$(s)) \
+               $(RESIZE_RUNS) $(MIX_RUNS)
 
 # Queue: the classes not yet run on the current RTL first, the short
 # matrices ahead of the random modes, which go seed by seed so that every

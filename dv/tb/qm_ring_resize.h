@@ -57,12 +57,12 @@ class RingResize : private DirectedSteps<Top> {
 
  private:
   // Larger to smaller and back. The 64-entry rings hold their list
-  // watermark plus four blocks, and the 128-entry ring takes the small
-  // primitive region of partial as well.
+  // watermark plus two blocks, and the 128-entry ring comes with a primitive
+  // region that stops binning after 8 blocks.
   static constexpr int kJobs = 7;
   static constexpr RingStep kSteps[kJobs] = {
-      {1024, 64, 4096, 64, false}, {64, 60, 4096, 64, true}, {1024, 64, 4096, 64, false},
-      {128, 100, 256, 240, true},  {256, 64, 4096, 64, false}, {64, 60, 4096, 64, true},
+      {1024, 64, 4096, 64, false}, {64, 62, 4096, 64, true}, {1024, 64, 4096, 64, false},
+      {128, 100, 256, 248, true},  {256, 64, 4096, 64, false}, {64, 62, 4096, 64, true},
       {4096, 64, 4096, 64, false},
   };
 

@@ -696,10 +696,13 @@ int main(int argc, char **argv) {
     knobs.shader.latency_max = 40;
   } else if (test == "ring_resize") {
     // 150 triangles per instance (at least 300) on 128x96 unless +tris and
-    // +target are given
+    // +target are given. With a window of 4 the list watermark of 62 is
+    // above the full reserve of 12 tiles, so the smallest ring never runs
+    // out.
     bool sized = !plusarg(argc, argv, "target", "").empty();
     job = random_scene(seed, insts, plusarg(argc, argv, "tris", "").empty() ? 150 * std::max(insts, 2) : triangles,
                        sized ? width : 128, sized ? height : 96, format_code);
+    job.desc.window = 4;
   } else if (test == "reset_mix") {
     insts = 2;
     mix_at = -1;
