@@ -21,10 +21,10 @@
 namespace qm {
 
 // Where instance 0 is when instance 1 is reset
-enum MixAt { kMixAtRender, kMixAtBin, kMixAtCut, kMixAtCount };
+enum MixAt { kMixAtRender, kMixAtBin, kMixAtCut, kMixAtAfterCut, kMixAtCount };
 
 inline const char *mix_at_name(int at) {
-  static const char *const names[kMixAtCount] = {"render", "bin", "cut"};
+  static const char *const names[kMixAtCount] = {"render", "bin", "cut", "after_cut"};
   return at >= 0 && at < kMixAtCount ? names[at] : "none";
 }
 
@@ -90,7 +90,7 @@ class ResetMix : private DirectedSteps<Top> {
 
  public:
   ResetMix(Harness<Top> &harness, int at) : Steps(harness, "reset_mix"), at_(at) {
-    static const int kDefault[kMixAtCount] = {kMixPhase, kMixPhase, kMixCutp};
+    static const int kDefault[kMixAtCount] = {kMixPhase, kMixPhase, kMixCutp, kMixCutp};
     mix_ = harness.knobs_.sb_mix != kMixNone ? harness.knobs_.sb_mix : kDefault[at];
     harness.knobs_.sb_mix = kMixNone;
     delay_ = 4 + h_.knobs_.seed % 29;
@@ -121,7 +121,7 @@ class ResetMix : private DirectedSteps<Top> {
 
   // Instance 0 from the mixed edge to the CTRL.ABORT write
   struct After {
-    uint64_t phase_changes = 0, active_changes = 0;
+    uint64_t phase_changes = 0, phase_steps = 0, active_changes = 0;
     uint64_t triangles = 0, stores = 0, bitmaps = 0, writes = 0, render_reads = 0;
     uint64_t irq_from = 0;
   };
@@ -139,6 +139,7 @@ class ResetMix : private DirectedSteps<Top> {
     phase_at_ = (uint32_t)wide_get(waiter.sb_out, kSbPhase, 2);
     active_at_ = wide_get(waiter.sb_out, kSbActive, 1) != 0;
     other_phase_ = (uint32_t)wide_get(h_.tops_[kReset]->sb_out, kSbPhase, 2);
+    phase_seen_ = phase_at_;
     reset_at_ = h_.cycle_ - h_.job_start_;
     captures_ = h_.mixed_captures_;
     h_.knobs_.sb_mix = mix_;
@@ -265,9 +266,13 @@ class ResetMix : private DirectedSteps<Top> {
       for (int i = 0; i < h_.active(); i++) all_ended &= h_.tops_[i]->irq && h_.apbs_[i]->idle();
       if (all_ended && h_.cycle_ > h_.job_start_ + 16) break;
       h_.clock();
-      if (at_ == kMixAtCut && h_.cuts_.size() > cuts && h_.barriers_ % 2 == 0) {
+      bool cut = at_ == kMixAtCut || at_ == kMixAtAfterCut;
+      if (cut && h_.cuts_.size() > cuts && h_.barriers_ % 2 == 0) {
         uint32_t qa = (uint32_t)wide_get(a.sb_out, kSbPhase, 2), qb = (uint32_t)wide_get(b.sb_out, kSbPhase, 2);
-        if (qa == qb) return true;
+        if (qa != qb) continue;
+        cut_value_ = h_.cuts_.back();
+        if (at_ == kMixAtAfterCut) h_.clock();
+        return true;
       }
     }
     note("reset point %s not reached before the job ended", mix_at_name(at_));
@@ -284,7 +289,10 @@ class ResetMix : private DirectedSteps<Top> {
     if (i != kWaiter || !watching_) return;
     After &a = after_;
     const JobDesc &d = h_.job_.desc;
-    if ((uint32_t)wide_get(top.sb_out, kSbPhase, 2) != phase_at_) a.phase_changes++;
+    uint32_t phase = (uint32_t)wide_get(top.sb_out, kSbPhase, 2);
+    if (phase != phase_at_) a.phase_changes++;
+    if (phase != phase_seen_) a.phase_steps++;
+    phase_seen_ = phase;
     if ((wide_get(top.sb_out, kSbActive, 1) != 0) != active_at_) a.active_changes++;
     if (top.s_tri_tvalid && top.s_tri_tready) a.triangles++;
     if (top.m_axi_awvalid && top.m_axi_awready) {
@@ -299,22 +307,50 @@ class ResetMix : private DirectedSteps<Top> {
   }
 
   // Interface Specification, section 11.2: the others wait at their next
-  // barrier, so instance 0 neither passes its barrier nor takes the cut
+  // barrier, so instance 0 neither passes its barrier nor takes the cut.
+  // One cycle after the first frozen cycle the cut may already rest on the
+  // bundles before the reset, so instance 0 may then bin exactly its beats
+  // below that cut and wait at its end-of-binning barrier.
   void check_after() {
     const After &a = after_;
+    if (at_ == kMixAtAfterCut) {
+      size_t below = 0;
+      for (const InputBeat &beat : h_.job_.stream[kWaiter]) below += beat.seq < cut_value_;
+      size_t accepted = h_.geoms_[kWaiter]->accepted;
+      took_cut_ = a.phase_steps == 1 && phase_seen_ == ((phase_at_ + 1) & 3);
+      if (a.phase_steps > 1 || (a.phase_steps == 1 && !took_cut_))
+        note("instance 0 went from phase %u through %llu phase changes to %u after instance 1 was reset", phase_at_,
+             (unsigned long long)a.phase_steps, phase_seen_);
+      if (took_cut_ && accepted != below)
+        note("instance 0 reached its end-of-binning barrier with %zu beats taken, %zu of its beats lie below the cut "
+             "%u of the bundles before the reset",
+             accepted, below, cut_value_);
+      if (!took_cut_ && (a.triangles || a.bitmaps))
+        note("instance 0 took %llu triangle beats and wrote %llu bitmap bursts without reaching its barrier",
+             (unsigned long long)a.triangles, (unsigned long long)a.bitmaps);
+      if (a.bitmaps > 64) note("instance 0 wrote %llu touched-bitmap bursts, more than one bitmap", (unsigned long long)a.bitmaps);
+      if (a.active_changes) note("instance 0 changed active after instance 1 was reset");
+      check_quiet(a);
+      return;
+    }
     if (a.phase_changes || a.active_changes)
       note("instance 0 left phase %u (active %d) after instance 1 was reset, in %llu cycles of phase and %llu of "
            "active",
            phase_at_, active_at_ ? 1 : 0, (unsigned long long)a.phase_changes, (unsigned long long)a.active_changes);
     if (a.triangles) note("instance 0 took %llu triangle beats after instance 1 was reset", (unsigned long long)a.triangles);
-    if (a.stores) note("instance 0 issued %llu tile-store bursts after instance 1 was reset", (unsigned long long)a.stores);
     if (a.bitmaps)
       note("instance 0 wrote %llu touched-bitmap bursts after instance 1 was reset", (unsigned long long)a.bitmaps);
+    if (at_ != kMixAtCut && a.writes)
+      note("instance 0 issued %llu write bursts while it waited at its barrier", (unsigned long long)a.writes);
+    check_quiet(a);
+  }
+
+  // No render, no interrupt, and the first access of instance 1 in cycle R
+  void check_quiet(const After &a) {
+    if (a.stores) note("instance 0 issued %llu tile-store bursts after instance 1 was reset", (unsigned long long)a.stores);
     if (a.render_reads)
       note("instance 0 issued %llu render-fetch or tile-load reads after instance 1 was reset",
            (unsigned long long)a.render_reads);
-    if (at_ != kMixAtCut && a.writes)
-      note("instance 0 issued %llu write bursts while it waited at its barrier", (unsigned long long)a.writes);
     if (a.irq_from)
       note("instance 0 raised irq in cycle %llu, before CTRL.ABORT", (unsigned long long)a.irq_from);
     if (first_psel_ != release_)
@@ -328,15 +364,15 @@ class ResetMix : private DirectedSteps<Top> {
                 "instance 0 at phase %u for %llu cycles and instance 1 at phase %u, %llu mixed captures; instance 0 "
                 "after it: %llu cycles off its phase, %llu off active, %llu triangles, %llu tile stores, %llu bitmap "
                 "writes, %llu write bursts, %llu render reads, irq from %llu; first access of instance 1 started in "
-                "R + %lld and done in R + %lld; abort done %llu cycles after CTRL.ABORT; next job %llu cycles with "
-                "%zu partial renders\n",
+                "R + %lld and done in R + %lld; cut %u before the reset, instance 0 at phase %u at CTRL.ABORT; abort done %llu cycles after CTRL.ABORT; next job %llu "
+                "cycles with %zu partial renders\n",
                 mix_at_name(at_), sb_mix_name(mix_), (unsigned long long)reset_at_, hold_, phase_at_,
                 (unsigned long long)waited_, other_phase_, (unsigned long long)captures_,
                 (unsigned long long)a.phase_changes, (unsigned long long)a.active_changes,
                 (unsigned long long)a.triangles, (unsigned long long)a.stores, (unsigned long long)a.bitmaps,
                 (unsigned long long)a.writes, (unsigned long long)a.render_reads, (unsigned long long)a.irq_from,
-                (long long)(first_psel_ - release_), (long long)(first_done_ - release_),
-                (unsigned long long)abort_done_, (unsigned long long)next_cycles_, next_partials_);
+                (long long)(first_psel_ - release_), (long long)(first_done_ - release_), cut_value_,
+                phase_seen_, (unsigned long long)abort_done_, (unsigned long long)next_cycles_, next_partials_);
   }
 
   static void stopped(void *self) {
@@ -352,7 +388,8 @@ class ResetMix : private DirectedSteps<Top> {
   int hold_ = 0;
   bool watching_ = false;
   After after_;
-  uint32_t phase_at_ = 0, other_phase_ = 0;
+  uint32_t phase_at_ = 0, other_phase_ = 0, phase_seen_ = 0, cut_value_ = 0;
+  bool took_cut_ = false;
   bool active_at_ = false;
   uint64_t reset_at_ = 0, waited_ = 0, captures_ = 0;
   uint64_t release_ = 0, first_psel_ = 0, first_done_ = 0;
