@@ -1379,19 +1379,15 @@ image. fetch_order was written for it, and with p05 applied to the RTL of
 12.1 Failing tests
 ------------------
 
-``dv/known_failures.txt`` lists three failing tests. ring_resize fails on
+``dv/known_failures.txt`` lists two failing tests. ring_resize fails on
 one and two instances (seed 1) in the cycle in which job 2 stores its
 descriptor with a ring of 64 entries after job 1 completed on 1,024. The
 allocator checker ``a_conserved`` then finds the free and taken counts of
-job 1 against the ring size of job 2, before job 2 starts. reset_mix fails
-at the end-of-render barrier and at the cut. At the barrier, instance 0
-passes on the bundle of instance 1 captured with phase 0, resumes, writes an
-empty touched bitmap and reaches phase 1. At the cut, instance 0 takes the
-cut, reaches its end-of-binning barrier and writes its bitmap. The run at an
-end-of-binning barrier passes. These results are from single runs of the
-simulator of ``make top-build`` on the RTL of b3adf5e.
+job 1 against the ring size of job 2, before job 2 starts. This result is
+from a single run of the simulator of ``make top-build`` on the RTL of
+b3adf5e.
 
-The third failing test is sparse, whose 2048x2048
+The other failing test is sparse, whose 2048x2048
 frame misses the tile gap of 16 cycles at every boundary. With the resolved
 store a tile is paced by its store, and the bound is 132 cycles per tile, the
 128 beats of the 32-byte store port and the 4-cycle turn of the resolve
