@@ -530,7 +530,8 @@ Test           Content
                one mixed sample and then a zero bundle: at the other's end-of-render barrier
                after two partial renders (phase wrapped to 0), where no barrier may be
                passed, at the first sample with every instance frozen, where no cut may be
-               taken, and one sample after it, where the cut must come from the earlier one
+               taken, and one sample after it, where the cut must come from the earlier one,
+               and one sample of a far higher ``winp``, which must not raise the limit
 ============== ==========================================================================
 
 The bound checkers cover the ``ts_su``, ``ts_rs`` and fetch address

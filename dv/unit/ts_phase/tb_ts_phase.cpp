@@ -630,6 +630,38 @@ static void reset_after_cut() {
   printf("reset after the cut: %d cuts\n", d.cuts);
 }
 
+// One sample of instance 1 shows a far higher winp, as a bit caught while it
+// falls can resolve either way in each flop that takes it. The limit is the
+// smaller of two consecutive limits, so that sample must not raise it.
+static void reset_window() {
+  Directed d;
+  d.other.active = true;
+  d.start_job();
+  d.cutp = d.winp = 5000;
+  d.other.cutp = d.other.winp = 100;
+  for (int n = 0; n < 10; n++) d.step();
+  uint32_t steady = get32(dut->ts_pi_limit.data(), 0);
+  CHECK(steady == 100 + 64, "directed: limit %u with instance 1 at progress 100, expected 164", steady);
+  uint32_t highest = steady;
+  d.other.winp = 9000;
+  d.step();
+  d.other.winp = 100;
+  for (int n = 0; n < 6; n++) {
+    d.step();
+    highest = std::max(highest, get32(dut->ts_pi_limit.data(), 0));
+  }
+  d.other = Bundle();
+  for (int n = 0; n < 8; n++) {
+    d.step();
+    highest = std::max(highest, get32(dut->ts_pi_limit.data(), 0));
+  }
+  CHECK(highest == steady, "directed: one sample of winp 9000 raised the limit to %u", highest);
+  CHECK(get32(dut->ts_pi_limit.data(), 0) == 64, "directed: limit %u after the reset of instance 1, expected 64",
+        get32(dut->ts_pi_limit.data(), 0));
+  d.abort_job();
+  printf("reset window: highest limit %u\n", highest);
+}
+
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   int seed = 1;
@@ -693,6 +725,7 @@ int main(int argc, char **argv) {
   reset_at_render_barrier();
   reset_at_cut();
   reset_after_cut();
+  reset_window();
   dut->sb_force = 0;
   dut->final();
   delete dut;
