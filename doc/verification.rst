@@ -674,13 +674,13 @@ instance's ``rst_n`` falls, the bundle of the cycle before with the fields
 below cleared, and the true bundle from the next edge on. This is a capture
 that the ports allow, so it is legal stimulus.
 
-========== ======================================================
+=========== ======================================================
 ``+sb_mix`` Bundle in the first edge of the reset
-========== ======================================================
-phase      phase cleared, every other field kept
-cutp       bits 15:0 of ``cutp`` cleared, every other field kept
-frozen     every field cleared except ``frozen`` and ``active``
-========== ======================================================
+=========== ======================================================
+phase       phase cleared, every other field kept
+cutp        bits 15:0 of ``cutp`` cleared, every other field kept
+frozen      every field cleared except ``frozen`` and ``active``
+=========== ======================================================
 
 The scene holds 180 triangles on 64x64, with a primitive region of 256 blocks
 and a watermark of 248 and shader latencies of 20 to 200 cycles. Instance 0
@@ -690,20 +690,25 @@ instance 1, so instance 1 renders longer in every epoch. Instance 1 is reset
 for 2 to 16 cycles at the point that ``+at`` names, given below with the mix
 used when ``+sb_mix`` is not given.
 
-======= ========================================================================================================= =====
-``+at`` Point of the reset                                                                                        Mix
-======= ========================================================================================================= =====
-render  instance 0 has waited 4 to 32 cycles at its end-of-render barrier of the second partial render (phase 0)   phase
-        and instance 1 still renders (phase 3)
-bin     instance 0 has waited 4 to 32 cycles at an end-of-binning barrier and instance 1 still bins                 phase
-cut     the first cycle in which both bundles show ``active`` and ``frozen`` with a stop, both instances binning   cutp
-======= ========================================================================================================= =====
+========= ========================================================================================================= =====
+``+at``   Point of the reset                                                                                        Mix
+========= ========================================================================================================= =====
+render    instance 0 has waited 4 to 32 cycles at its end-of-render barrier of the second partial render (phase 0)   phase
+          and instance 1 still renders (phase 3)
+bin       instance 0 has waited 4 to 32 cycles at an end-of-binning barrier and instance 1 still bins                 phase
+cut       the first cycle in which both bundles show ``active`` and ``frozen`` with a stop, both instances binning   cutp
+after_cut the cycle after that of cut                                                                               cutp
+========= ========================================================================================================= =====
 
 From the reset until CTRL.ABORT, 4,000 cycles after the release, instance 0
-must keep its phase and ``active``, take no triangle, make no tile store, no
-touched-bitmap write and no render-fetch or tile-load read, and keep ``irq``
-low, and while it waits at a barrier it must make no write at all. The first
-APB access of instance 1 starts in cycle R. Instance 0 must then end in abort
+must keep its phase, ``active`` and ``cutp``, take at most two beats into its
+input buffer, make no tile store, no touched-bitmap write and no render-fetch
+or tile-load read, and keep ``irq`` low, and while it waits at a barrier it
+must make no write at all. At after_cut the cut can already rest on the
+bundles of the cycles before the reset, so instance 0 may instead reach its
+end-of-binning barrier once, with one bitmap and a ``cutp`` one above its
+last triangle below the cut that the harness saw, and pass no barrier. The
+first APB access of instance 1 starts in cycle R. Instance 0 must then end in abort
 done with IRQ_STATUS at ABORT, STATUS at ABORT_DONE and no abort cause in ERR,
 and the next job, started on instance 0 and then on instance 1, must complete
 and match the model. A failing bound checker ends a run of reset_mix or
@@ -803,7 +808,7 @@ Section         Rule                                                            
                 full again and the counters cleared by the start
 5.5             a ``ring_size`` of its own in every job, above or below that of the job    ring_resize
                 before, with no bound checker failing
-11.2            no barrier passed and no cut taken by the others when one instance is     reset_mix
+11.2            no barrier passed and no cut taken by the others when one instance is      reset_mix
                 reset alone, with its bundle captured mixed as its flops clear
 =============== ========================================================================== ===========================
 

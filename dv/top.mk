@@ -49,7 +49,7 @@ SYNC_SHORT   = +test=partial_sync+tris=160+target=128x96
 # and a reset of one instance with the other instance's capture mixed
 RESIZE_SHORT = +test=ring_resize+insts=2+tris=60+target=64x64
 RESIZE_RUNS  = $(foreach n,1 2 4,+test=ring_resize+insts=$(n)) $(RESIZE_SHORT)
-MIX_RUNS     = $(foreach a,render bin cut,+test=reset_mix+at=$(a)) +test=reset_mix+at=render+sb_mix=frozen \
+MIX_RUNS     = $(foreach a,render bin cut after_cut,+test=reset_mix+at=$(a)) +test=reset_mix+at=render+sb_mix=frozen \
                +test=reset_mix+at=cut+sb_mix=frozen +test=reset_mix+at=cut+sb_mix=phase +test=reset_mix+at=render+seed=2
 
 QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \

@@ -122,7 +122,7 @@ class ResetMix : private DirectedSteps<Top> {
   // Instance 0 from the mixed edge to the CTRL.ABORT write
   struct After {
     uint64_t phase_changes = 0, phase_steps = 0, active_changes = 0;
-    uint64_t triangles = 0, stores = 0, bitmaps = 0, writes = 0, render_reads = 0;
+    uint64_t beats = 0, cutp_changes = 0, stores = 0, bitmaps = 0, writes = 0, render_reads = 0;
     uint64_t irq_from = 0;
   };
 
@@ -140,6 +140,7 @@ class ResetMix : private DirectedSteps<Top> {
     active_at_ = wide_get(waiter.sb_out, kSbActive, 1) != 0;
     other_phase_ = (uint32_t)wide_get(h_.tops_[kReset]->sb_out, kSbPhase, 2);
     phase_seen_ = phase_at_;
+    cutp_at_ = cutp_seen_ = (uint32_t)wide_get(waiter.sb_out, kSbCutp, 32);
     reset_at_ = h_.cycle_ - h_.job_start_;
     captures_ = h_.mixed_captures_;
     h_.knobs_.sb_mix = mix_;
@@ -294,7 +295,9 @@ class ResetMix : private DirectedSteps<Top> {
     if (phase != phase_seen_) a.phase_steps++;
     phase_seen_ = phase;
     if ((wide_get(top.sb_out, kSbActive, 1) != 0) != active_at_) a.active_changes++;
-    if (top.s_tri_tvalid && top.s_tri_tready) a.triangles++;
+    cutp_seen_ = (uint32_t)wide_get(top.sb_out, kSbCutp, 32);
+    if (cutp_seen_ != cutp_at_) a.cutp_changes++;
+    if (top.s_tri_tvalid && top.s_tri_tready) a.beats++;
     if (top.m_axi_awvalid && top.m_axi_awready) {
       a.writes++;
       if ((top.m_axi_awid & 7) == 5) a.stores++;
@@ -307,37 +310,42 @@ class ResetMix : private DirectedSteps<Top> {
   }
 
   // Interface Specification, section 11.2: the others wait at their next
-  // barrier, so instance 0 neither passes its barrier nor takes the cut.
-  // One cycle after the first frozen cycle the cut may already rest on the
-  // bundles before the reset, so instance 0 may then bin exactly its beats
-  // below that cut and wait at its end-of-binning barrier.
+  // barrier, so instance 0 neither passes its barrier nor takes the cut,
+  // and its cutp stays. Taking a beat into the two-beat input buffer is not
+  // accepting it (section 2.3). One cycle after the first frozen cycle the
+  // cut may already rest on the bundles before the reset, so instance 0 may
+  // then bin exactly its triangles below that cut and wait at its
+  // end-of-binning barrier.
   void check_after() {
     const After &a = after_;
+    if (a.active_changes) note("instance 0 changed active after instance 1 was reset");
     if (at_ == kMixAtAfterCut) {
-      size_t below = 0;
-      for (const InputBeat &beat : h_.job_.stream[kWaiter]) below += beat.seq < cut_value_;
-      size_t accepted = h_.geoms_[kWaiter]->accepted;
+      uint32_t expected = 0;
+      for (const InputBeat &beat : h_.job_.stream[kWaiter])
+        if (!beat.marker && beat.seq < cut_value_) expected = std::max(expected, beat.seq + 1);
       took_cut_ = a.phase_steps == 1 && phase_seen_ == ((phase_at_ + 1) & 3);
       if (a.phase_steps > 1 || (a.phase_steps == 1 && !took_cut_))
         note("instance 0 went from phase %u through %llu phase changes to %u after instance 1 was reset", phase_at_,
              (unsigned long long)a.phase_steps, phase_seen_);
-      if (took_cut_ && accepted != below)
-        note("instance 0 reached its end-of-binning barrier with %zu beats taken, %zu of its beats lie below the cut "
-             "%u of the bundles before the reset",
-             accepted, below, cut_value_);
-      if (!took_cut_ && (a.triangles || a.bitmaps))
-        note("instance 0 took %llu triangle beats and wrote %llu bitmap bursts without reaching its barrier",
-             (unsigned long long)a.triangles, (unsigned long long)a.bitmaps);
+      if (took_cut_ && cutp_seen_ != expected)
+        note("instance 0 reached its end-of-binning barrier with cutp %u, one above its last triangle below the cut "
+             "%u of the bundles before the reset is %u",
+             cutp_seen_, cut_value_, expected);
+      if (!took_cut_ && (a.cutp_changes || a.bitmaps))
+        note("instance 0 moved cutp from %u to %u and wrote %llu bitmap bursts without reaching its barrier", cutp_at_,
+             cutp_seen_, (unsigned long long)a.bitmaps);
       if (a.bitmaps > 64) note("instance 0 wrote %llu touched-bitmap bursts, more than one bitmap", (unsigned long long)a.bitmaps);
-      if (a.active_changes) note("instance 0 changed active after instance 1 was reset");
       check_quiet(a);
       return;
     }
-    if (a.phase_changes || a.active_changes)
-      note("instance 0 left phase %u (active %d) after instance 1 was reset, in %llu cycles of phase and %llu of "
-           "active",
-           phase_at_, active_at_ ? 1 : 0, (unsigned long long)a.phase_changes, (unsigned long long)a.active_changes);
-    if (a.triangles) note("instance 0 took %llu triangle beats after instance 1 was reset", (unsigned long long)a.triangles);
+    if (a.phase_changes)
+      note("instance 0 left phase %u after instance 1 was reset, in %llu cycles", phase_at_,
+           (unsigned long long)a.phase_changes);
+    if (a.cutp_changes)
+      note("instance 0 moved cutp from %u to %u after instance 1 was reset", cutp_at_, cutp_seen_);
+    if (a.beats > 2)
+      note("instance 0 took %llu beats at its port after instance 1 was reset, more than its input buffer holds",
+           (unsigned long long)a.beats);
     if (a.bitmaps)
       note("instance 0 wrote %llu touched-bitmap bursts after instance 1 was reset", (unsigned long long)a.bitmaps);
     if (at_ != kMixAtCut && a.writes)
@@ -362,14 +370,14 @@ class ResetMix : private DirectedSteps<Top> {
     const After &a = after_;
     std::printf("reset_mix figures: at %s, mix %s, instance 1 reset in cycle %llu of the job for %d cycles with "
                 "instance 0 at phase %u for %llu cycles and instance 1 at phase %u, %llu mixed captures; instance 0 "
-                "after it: %llu cycles off its phase, %llu off active, %llu triangles, %llu tile stores, %llu bitmap "
+                "after it: %llu cycles off its phase, %llu off active, cutp %u to %u, %llu beats taken, %llu tile stores, %llu bitmap "
                 "writes, %llu write bursts, %llu render reads, irq from %llu; first access of instance 1 started in "
                 "R + %lld and done in R + %lld; cut %u before the reset, instance 0 at phase %u at CTRL.ABORT; abort done %llu cycles after CTRL.ABORT; next job %llu "
                 "cycles with %zu partial renders\n",
                 mix_at_name(at_), sb_mix_name(mix_), (unsigned long long)reset_at_, hold_, phase_at_,
                 (unsigned long long)waited_, other_phase_, (unsigned long long)captures_,
-                (unsigned long long)a.phase_changes, (unsigned long long)a.active_changes,
-                (unsigned long long)a.triangles, (unsigned long long)a.stores, (unsigned long long)a.bitmaps,
+                (unsigned long long)a.phase_changes, (unsigned long long)a.active_changes, cutp_at_, cutp_seen_,
+                (unsigned long long)a.beats, (unsigned long long)a.stores, (unsigned long long)a.bitmaps,
                 (unsigned long long)a.writes, (unsigned long long)a.render_reads, (unsigned long long)a.irq_from,
                 (long long)(first_psel_ - release_), (long long)(first_done_ - release_), cut_value_,
                 phase_seen_, (unsigned long long)abort_done_, (unsigned long long)next_cycles_, next_partials_);
@@ -388,7 +396,7 @@ class ResetMix : private DirectedSteps<Top> {
   int hold_ = 0;
   bool watching_ = false;
   After after_;
-  uint32_t phase_at_ = 0, other_phase_ = 0, phase_seen_ = 0, cut_value_ = 0;
+  uint32_t phase_at_ = 0, other_phase_ = 0, phase_seen_ = 0, cut_value_ = 0, cutp_at_ = 0, cutp_seen_ = 0;
   bool took_cut_ = false;
   bool active_at_ = false;
   uint64_t reset_at_ = 0, waited_ = 0, captures_ = 0;
