@@ -348,10 +348,11 @@ The tests are in ``dv/tb/qm_top_tb.cpp`` and selected with ``+test=NAME``.
 Every test takes ``+insts``, ``+seed``, ``+latency=N`` (fixed read latency),
 ``+backpressure=P`` (AR, AW and W ready low and R idle with probability P),
 ``+order=random|reverse``, ``+shader_min=N`` and ``+shader_max=N``, which
-replace the shader latency that the test sets, and ``+limit=N``, a time limit
-in seconds. The random and blend_latency tests take ``+format=rgba8|rgba16f``
-(by default RGBA16F on odd seeds). A run prints one progress line per instance
-every million cycles into a line-buffered log.
+replace the shader latency that the test sets, ``+sb_mix=phase|cutp|frozen``,
+the mixed capture of a bundle in the first edge of its reset (section 5.6),
+and ``+limit=N``, a time limit in seconds. The random and blend_latency tests
+take ``+format=rgba8|rgba16f`` (by default RGBA16F on odd seeds). A run prints
+one progress line per instance every million cycles into a line-buffered log.
 
 5.2 Tests
 ---------
@@ -492,8 +493,9 @@ job_repeat       150 triangles per instance (at least 300) on 128x96, five jobs 
                  with its counters. Even seeds stop binning after 8 primitive blocks, so the jobs take partial renders
 ring_resize      150 triangles per instance (at least 300) on 128x96 with a window of 4, seven jobs without a reset on
                  rings of 1,024, 64, 1,024, 128, 256, 64 and 4,096 entries. The 64-entry rings have a list watermark
-                 of 62, and the 128-entry ring a watermark of 100 with a primitive region of 256 blocks that stops
-                 binning after 8. These three jobs must take a partial render. Every job must match the model, with
+                 of 62 and take the first 12 triangles of each stream, and the 128-entry ring a watermark of 100 with
+                 a primitive region of 256 blocks that stops binning after 8. These three jobs must take a partial
+                 render. Every job must match the model, with
                  CNT_LIST_BLOCKS equal to the blocks its lists use. ``+tris`` and ``+target`` shorten the scene
 late_pair        384x320, every tile ending with two late-tested quads at one quad position, A (writes depth or may
                  discard) and B (writes depth with ALWAYS or LESS or may discard), returned 100 cycles after A's

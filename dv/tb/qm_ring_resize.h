@@ -24,7 +24,8 @@ struct RingStep {
   uint32_t list_wm;
   uint32_t prim_blocks;
   uint32_t prim_wm;
-  bool     partial;  // a partial render is required
+  uint32_t triangles;  // triangles kept at the head of each stream, 0 for all
+  bool     partial;    // a partial render is required
 };
 
 template <class Top>
@@ -57,13 +58,14 @@ class RingResize : private DirectedSteps<Top> {
 
  private:
   // Larger to smaller and back. The 64-entry rings hold their list
-  // watermark plus two blocks, and the 128-entry ring comes with a primitive
-  // region that stops binning after 8 blocks.
+  // watermark plus two blocks, so they stop binning every few triangles and
+  // run on the first 12 triangles of each stream. The 128-entry ring comes
+  // with a primitive region that stops binning after 8 blocks.
   static constexpr int kJobs = 7;
   static constexpr RingStep kSteps[kJobs] = {
-      {1024, 64, 4096, 64, false}, {64, 62, 4096, 64, true}, {1024, 64, 4096, 64, false},
-      {128, 100, 256, 248, true},  {256, 64, 4096, 64, false}, {64, 62, 4096, 64, true},
-      {4096, 64, 4096, 64, false},
+      {1024, 64, 4096, 64, 0, false}, {64, 62, 4096, 64, 12, true}, {1024, 64, 4096, 64, 0, false},
+      {128, 100, 256, 248, 0, true},  {256, 64, 4096, 64, 0, false}, {64, 62, 4096, 64, 12, true},
+      {4096, 64, 4096, 64, 0, false},
   };
 
   struct Result {
@@ -74,8 +76,10 @@ class RingResize : private DirectedSteps<Top> {
 
   bool body() {
     const int n = h_.active();
+    for (int i = 0; i < n; i++) full_[i] = h_.job_.stream[i];
     for (job_ = 0; job_ < kJobs; job_++) {
       const RingStep &s = kSteps[job_];
+      for (int i = 0; i < n; i++) h_.job_.stream[i] = head(full_[i], s.triangles);
       LayoutKnobs &layout = h_.knobs_.layout;
       layout.ring_size = s.ring_size;
       layout.list_wm = s.list_wm;
@@ -109,13 +113,34 @@ class RingResize : private DirectedSteps<Top> {
       check_blocks(r);
       if (s.partial && !r.partials) note("job %d (ring_size %u, list_wm %u) took no partial render", job_ + 1,
                                          s.ring_size, s.list_wm);
-      std::printf("ring_resize: job %d, ring_size %u, list_wm %u, prim_blocks %u, prim_wm %u on %d instances: done "
-                  "in %llu cycles, %zu partial renders, %u list blocks on instance 0, %zu errors\n",
-                  job_ + 1, s.ring_size, s.list_wm, s.prim_blocks, s.prim_wm, n, (unsigned long long)r.cycles,
+      std::printf("ring_resize: job %d, ring_size %u, list_wm %u, prim_blocks %u, prim_wm %u on %d instances, %s "
+                  "triangles: done in %llu cycles, %zu partial renders, %u list blocks on instance 0, %zu errors\n",
+                  job_ + 1, s.ring_size, s.list_wm, s.prim_blocks, s.prim_wm, n, (s.triangles ? "the first " + std::to_string(s.triangles) : std::string("all")).c_str(),
+                  (unsigned long long)r.cycles,
                   r.partials, r.blocks, h_.errors.size() - errors_before);
     }
     print_figures();
     return h_.finish();
+  }
+
+  // The first triangles of a stream and an end marker with the sequence
+  // number of the first beat left out, which no other stream uses
+  static std::vector<InputBeat> head(const std::vector<InputBeat> &stream, uint32_t triangles) {
+    if (!triangles) return stream;
+    std::vector<InputBeat> kept;
+    uint32_t count = 0;
+    for (const InputBeat &beat : stream) {
+      if (beat.last || (!beat.marker && count == triangles)) {
+        InputBeat end = beat;
+        end.marker = true;
+        end.last = true;
+        kept.push_back(end);
+        break;
+      }
+      count += !beat.marker;
+      kept.push_back(beat);
+    }
+    return kept;
   }
 
   // CNT_LIST_BLOCKS of every instance against the blocks its lists use
@@ -156,6 +181,7 @@ class RingResize : private DirectedSteps<Top> {
 
   int job_ = 0;
   Result results_[kJobs];
+  std::vector<InputBeat> full_[kMaxInstances];
 };
 
 }  // namespace qm
