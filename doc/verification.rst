@@ -1387,7 +1387,7 @@ image. fetch_order was written for it, and with p05 applied to the RTL of
 ------------------
 
 ``dv/known_failures.txt`` lists three failing tests. ring_resize fails on
-one and two instances (seed 1) in the cycle in which job 2 stores its
+one, two and four instances (seed 1) in the cycle in which job 2 stores its
 descriptor with a ring of 64 entries after job 1 completed on 1,024. The
 allocator checker ``a_conserved`` then finds the free and taken counts of
 job 1 against the ring size of job 2, before job 2 starts. reset_mix fails
@@ -1572,7 +1572,7 @@ last store (no target) frame_end with ``+stores=all``     1,459 to 1,491 cycles 
 The runs and checks added to the testbench after edf05d0 have not run in a
 whole tier. Their latest results, from single runs with ``dv/tb/run_top``
 on the simulator of ``make top-build``, are listed below with the sources
-each ran on. Three of them also run in top-quick.
+each ran on. Six of them also run in top-quick.
 
 ================================= ===== ====================== ========================================================
 Runs                              Count Sources                Result
@@ -1587,6 +1587,10 @@ partial_8k, four instances        1     83d7f6d                pass with the sto
 sparse, with the tile-work        4     1f6d1d1                known failure as listed, figures of section 12.1
 comparison
 writes under outstanding reads    12    3da6020                pass, neither new check fired (section 3.3)
+ring_resize                       3     611a108 and later      known failure as listed, ``a_conserved`` in job 2 on one,
+                                                               two (``+tris=60+target=64x64``) and four instances
+reset_mix                         8     26dd4c3                known failure as listed at render and cut with every
+                                                               mix, pass at bin and after_cut
 ================================= ===== ====================== ========================================================
 
 13.3 make ci
