@@ -47,7 +47,7 @@ SYNC_SHORT   = +test=partial_sync+tris=160+target=128x96
 
 # Jobs that change ring_size without a reset, shortened for the quick tier,
 # and a reset of one instance with the other instance's capture mixed
-RESIZE_SHORT = +test=ring_resize+insts=2+tris=60+target=64x64
+RESIZE_SHORT = +test=ring_resize+insts=2+tris=60+target=64x64+format=rgba8
 RESIZE_RUNS  = $(foreach n,1 2 4,+test=ring_resize+insts=$(n)) $(RESIZE_SHORT)
 MIX_RUNS     = $(foreach a,render bin cut after_cut,+test=reset_mix+at=$(a)) +test=reset_mix+at=render+sb_mix=frozen \
                +test=reset_mix+at=cut+sb_mix=frozen +test=reset_mix+at=cut+sb_mix=phase +test=reset_mix+at=render+seed=2
