@@ -495,8 +495,8 @@ ring_resize      150 triangles per instance (at least 300) on 128x96 with a wind
                  rings of 1,024, 64, 1,024, 128, 256, 64 and 4,096 entries. The 64-entry rings have a list watermark
                  of 62 and take the first 4 triangles of each stream, and the 128-entry ring a watermark of 100 with
                  a primitive region of 256 blocks that stops binning after 8 and the first 30 triangles. These three
-                 jobs must take a partial render. Every job must match the model, with
-                 CNT_LIST_BLOCKS equal to the blocks its lists use. ``+tris`` and ``+target`` shorten the scene
+                 jobs must take a partial render. Every job must match the model, with CNT_LIST_BLOCKS equal to the
+                 blocks its lists use. ``+tris`` and ``+target`` shorten the scene
 late_pair        384x320, every tile ending with two late-tested quads at one quad position, A (writes depth or may
                  discard) and B (writes depth with ALWAYS or LESS or may discard), returned 100 cycles after A's
                  dispatch, B 1 to 3 cycles after A or, in one tile in three, ahead of it. The other quads return after
@@ -710,11 +710,11 @@ must make no write at all. At after_cut the cut can already rest on the
 bundles of the cycles before the reset, so instance 0 may instead reach its
 end-of-binning barrier once, with one bitmap and a ``cutp`` one above its
 last triangle below the cut that the harness saw, and pass no barrier. The
-first APB access of instance 1 starts in cycle R. Instance 0 must then end in abort
-done with IRQ_STATUS at ABORT, STATUS at ABORT_DONE and no abort cause in ERR,
-and the next job, started on instance 0 and then on instance 1, must complete
-and match the model. A failing bound checker ends a run of reset_mix or
-ring_resize with an ERROR line that names the point or the job.
+first APB access of instance 1 starts in cycle R. Instance 0 must then end in
+abort done with IRQ_STATUS at ABORT, STATUS at ABORT_DONE and no abort cause
+in ERR, and the next job, started on instance 0 and then on instance 1, must
+complete and match the model. A failing bound checker ends a run of reset_mix
+or ring_resize with an ERROR line that names the point or the job.
 
 5.7 Abort with transfers outstanding and stale tags
 ---------------------------------------------------
@@ -1394,14 +1394,14 @@ job 1 against the ring size of job 2, before job 2 starts. reset_mix fails
 at the end-of-render barrier and at the cut. At the barrier, instance 0
 passes on the bundle of instance 1 captured with phase 0, resumes, writes an
 empty touched bitmap and reaches phase 1. At the cut, instance 0 takes the
-cut, reaches its end-of-binning barrier and writes its bitmap. The run at an
-end-of-binning barrier passes. These results are from single runs of the
-simulator of ``make top-build`` on the RTL of b3adf5e.
+cut, reaches its end-of-binning barrier and writes its bitmap. The runs at an
+end-of-binning barrier and one cycle after the first frozen cycle pass. These
+results are from single runs of the simulator of ``make top-build`` on the RTL
+of b3adf5e.
 
-The third failing test is sparse, whose 2048x2048
-frame misses the tile gap of 16 cycles at every boundary. With the resolved
-store a tile is paced by its store, and the bound is 132 cycles per tile, the
-128 beats of the 32-byte store port and the 4-cycle turn of the resolve
+The third failing test is sparse, whose 2048x2048 frame misses the tile gap
+of 16 cycles at every boundary. With the resolved store a tile is paced by its
+store, and the bound is 132 cycles per tile, the 128 beats of the 32-byte store port and the 4-cycle turn of the resolve
 engine (qm_resolve Unit Description, section 5.2). The memory model holds
 WREADY low in one cycle in five, which stretches the 128 beats to 160 cycles,
 so the median gap is 152 with one and with four instances. Quad dispatch
