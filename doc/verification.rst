@@ -1400,8 +1400,9 @@ results are from single runs of the simulator of ``make top-build`` on the RTL
 of b3adf5e.
 
 The third failing test is sparse, whose 2048x2048 frame misses the tile gap
-of 16 cycles at every boundary. With the resolved store a tile is paced by its
-store, and the bound is 132 cycles per tile, the 128 beats of the 32-byte store port and the 4-cycle turn of the resolve
+of 16 cycles at every boundary. With the resolved
+store a tile is paced by its store, and the bound is 132 cycles per tile, the
+128 beats of the 32-byte store port and the 4-cycle turn of the resolve
 engine (qm_resolve Unit Description, section 5.2). The memory model holds
 WREADY low in one cycle in five, which stretches the 128 beats to 160 cycles,
 so the median gap is 152 with one and with four instances. Quad dispatch
