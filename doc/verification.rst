@@ -356,10 +356,11 @@ The tests are in ``dv/tb/qm_top_tb.cpp`` and selected with ``+test=NAME``.
 Every test takes ``+insts``, ``+seed``, ``+latency=N`` (fixed read latency),
 ``+backpressure=P`` (AR, AW and W ready low and R idle with probability P),
 ``+order=random|reverse``, ``+shader_min=N`` and ``+shader_max=N``, which
-replace the shader latency that the test sets, and ``+limit=N``, a time limit
-in seconds. The random and blend_latency tests take ``+format=rgba8|rgba16f``
-(by default RGBA16F on odd seeds). A run prints one progress line per instance
-every million cycles into a line-buffered log.
+replace the shader latency that the test sets, ``+sb_mix=phase|cutp|frozen``,
+the mixed capture of a bundle in the first edge of its reset (section 5.6),
+and ``+limit=N``, a time limit in seconds. The random and blend_latency tests
+take ``+format=rgba8|rgba16f`` (by default RGBA16F on odd seeds). A run prints
+one progress line per instance every million cycles into a line-buffered log.
 
 5.2 Tests
 ---------
@@ -500,9 +501,10 @@ job_repeat       150 triangles per instance (at least 300) on 128x96, five jobs 
                  with its counters. Even seeds stop binning after 8 primitive blocks, so the jobs take partial renders
 ring_resize      150 triangles per instance (at least 300) on 128x96 with a window of 4, seven jobs without a reset on
                  rings of 1,024, 64, 1,024, 128, 256, 64 and 4,096 entries. The 64-entry rings have a list watermark
-                 of 62, and the 128-entry ring a watermark of 100 with a primitive region of 256 blocks that stops
-                 binning after 8. These three jobs must take a partial render. Every job must match the model, with
-                 CNT_LIST_BLOCKS equal to the blocks its lists use. ``+tris`` and ``+target`` shorten the scene
+                 of 62 and take the first 4 triangles of each stream, and the 128-entry ring a watermark of 100 with
+                 a primitive region of 256 blocks that stops binning after 8 and the first 30 triangles. These three
+                 jobs must take a partial render. Every job must match the model, with CNT_LIST_BLOCKS equal to the
+                 blocks its lists use. ``+tris`` and ``+target`` shorten the scene
 late_pair        384x320, every tile ending with two late-tested quads at one quad position, A (writes depth or may
                  discard) and B (writes depth with ALWAYS or LESS or may discard), returned 100 cycles after A's
                  dispatch, B 1 to 3 cycles after A or, in one tile in three, ahead of it. The other quads return after
@@ -682,13 +684,13 @@ instance's ``rst_n`` falls, the bundle of the cycle before with the fields
 below cleared, and the true bundle from the next edge on. This is a capture
 that the ports allow, so it is legal stimulus.
 
-========== ======================================================
+=========== ======================================================
 ``+sb_mix`` Bundle in the first edge of the reset
-========== ======================================================
-phase      phase cleared, every other field kept
-cutp       bits 15:0 of ``cutp`` cleared, every other field kept
-frozen     every field cleared except ``frozen`` and ``active``
-========== ======================================================
+=========== ======================================================
+phase       phase cleared, every other field kept
+cutp        bits 15:0 of ``cutp`` cleared, every other field kept
+frozen      every field cleared except ``frozen`` and ``active``
+=========== ======================================================
 
 The scene holds 180 triangles on 64x64, with a primitive region of 256 blocks
 and a watermark of 248 and shader latencies of 20 to 200 cycles. Instance 0
@@ -698,24 +700,29 @@ instance 1, so instance 1 renders longer in every epoch. Instance 1 is reset
 for 2 to 16 cycles at the point that ``+at`` names, given below with the mix
 used when ``+sb_mix`` is not given.
 
-======= ========================================================================================================= =====
-``+at`` Point of the reset                                                                                        Mix
-======= ========================================================================================================= =====
-render  instance 0 has waited 4 to 32 cycles at its end-of-render barrier of the second partial render (phase 0)   phase
-        and instance 1 still renders (phase 3)
-bin     instance 0 has waited 4 to 32 cycles at an end-of-binning barrier and instance 1 still bins                 phase
-cut     the first cycle in which both bundles show ``active`` and ``frozen`` with a stop, both instances binning   cutp
-======= ========================================================================================================= =====
+========= ========================================================================================================= =====
+``+at``   Point of the reset                                                                                        Mix
+========= ========================================================================================================= =====
+render    instance 0 has waited 4 to 32 cycles at its end-of-render barrier of the second partial render (phase 0)   phase
+          and instance 1 still renders (phase 3)
+bin       instance 0 has waited 4 to 32 cycles at an end-of-binning barrier and instance 1 still bins                 phase
+cut       the first cycle in which both bundles show ``active`` and ``frozen`` with a stop, both instances binning   cutp
+after_cut the cycle after that of cut                                                                               cutp
+========= ========================================================================================================= =====
 
 From the reset until CTRL.ABORT, 4,000 cycles after the release, instance 0
-must keep its phase and ``active``, take no triangle, make no tile store, no
-touched-bitmap write and no render-fetch or tile-load read, and keep ``irq``
-low, and while it waits at a barrier it must make no write at all. The first
-APB access of instance 1 starts in cycle R. Instance 0 must then end in abort
-done with IRQ_STATUS at ABORT, STATUS at ABORT_DONE and no abort cause in ERR,
-and the next job, started on instance 0 and then on instance 1, must complete
-and match the model. A failing bound checker ends a run of reset_mix or
-ring_resize with an ERROR line that names the point or the job.
+must keep its phase, ``active`` and ``cutp``, take at most two beats into its
+input buffer, make no tile store, no touched-bitmap write and no render-fetch
+or tile-load read, and keep ``irq`` low, and while it waits at a barrier it
+must make no write at all. At after_cut the cut can already rest on the
+bundles of the cycles before the reset, so instance 0 may instead reach its
+end-of-binning barrier once, with one bitmap and a ``cutp`` one above its
+last triangle below the cut that the harness saw, and pass no barrier. The
+first APB access of instance 1 starts in cycle R. Instance 0 must then end in
+abort done with IRQ_STATUS at ABORT, STATUS at ABORT_DONE and no abort cause
+in ERR, and the next job, started on instance 0 and then on instance 1, must
+complete and match the model. A failing bound checker ends a run of reset_mix
+or ring_resize with an ERROR line that names the point or the job.
 
 5.7 Abort with transfers outstanding and stale tags
 ---------------------------------------------------
@@ -811,7 +818,7 @@ Section         Rule                                                            
                 full again and the counters cleared by the start
 5.5             a ``ring_size`` of its own in every job, above or below that of the job    ring_resize
                 before, with no bound checker failing
-11.2            no barrier passed and no cut taken by the others when one instance is     reset_mix
+11.2            no barrier passed and no cut taken by the others when one instance is      reset_mix
                 reset alone, with its bundle captured mixed as its flops clear
 =============== ========================================================================== ===========================
 
@@ -1581,7 +1588,7 @@ last store (no target) frame_end with ``+stores=all``     1,459 to 1,491 cycles 
 The runs and checks added to the testbench after edf05d0 have not run in a
 whole tier. Their latest results, from single runs with ``dv/tb/run_top``
 on the simulator of ``make top-build``, are listed below with the sources
-each ran on. Three of them also run in top-quick.
+each ran on. Six of them also run in top-quick.
 
 ================================= ===== ====================== ========================================================
 Runs                              Count Sources                Result
@@ -1596,6 +1603,10 @@ partial_8k, four instances        1     83d7f6d                pass with the sto
 sparse, with the tile-work        4     1f6d1d1                known failure as listed, figures of section 12.1
 comparison
 writes under outstanding reads    12    3da6020                pass, neither new check fired (section 3.3)
+ring_resize                       3     611a108 and later      known failure as listed, ``a_conserved`` in job 2 on one,
+                                                               two (``+tris=60+target=64x64``) and four instances
+reset_mix                         8     26dd4c3                known failure as listed at render and cut with every
+                                                               mix, pass at bin and after_cut
 ================================= ===== ====================== ========================================================
 
 13.3 make ci
