@@ -488,10 +488,43 @@ static void monitor() {
 }
 
 // -----------------------------------------------------------------------------
+// Bundle of an instance that is reset
+// -----------------------------------------------------------------------------
+// The bundle holds its fields before cycle at, shows the mixed tag in cycle
+// at as the flops clear, and is zero from then on.
+struct ResetBundle {
+  bool on;
+  int inst;
+  uint64_t at;
+  bool active, owed, owe_any;
+  int tag, mixed_tag;
+};
+
+static ResetBundle reset_bundle = {};
+static uint64_t desc_lo_cycle = 0;
+
+static void set_bundle(int inst, bool active, bool owed, bool owe_any, int tag) {
+  uint32_t bit = 1u << inst;
+  top->sb_active = active ? (top->sb_active | bit) : (top->sb_active & ~bit);
+  top->sb_owed = owed ? (top->sb_owed | bit) : (top->sb_owed & ~bit);
+  top->sb_owe_any = owe_any ? (top->sb_owe_any | bit) : (top->sb_owe_any & ~bit);
+  top->sb_tag = (uint16_t)((top->sb_tag & ~(0xFu << (4 * inst))) | ((uint32_t)tag << (4 * inst)));
+}
+
+static void drive_reset_bundle() {
+  const ResetBundle& b = reset_bundle;
+  if (!b.on) return;
+  if (cycle < b.at) set_bundle(b.inst, b.active, b.owed, b.owe_any, b.tag);
+  else if (cycle == b.at) set_bundle(b.inst, b.active, b.owed, b.owe_any, b.mixed_tag);
+  else set_bundle(b.inst, false, false, false, 0);
+}
+
+// -----------------------------------------------------------------------------
 // Clock
 // -----------------------------------------------------------------------------
 static void tick() {
   top->contextp()->time(cycle * 10);
+  drive_reset_bundle();
   slave_drive();
   for (auto& c : readers) reader_drive(c);
   for (auto& c : writers) writer_drive(c);
@@ -517,6 +550,7 @@ static void tick() {
 
   top->clk = 0;
   top->eval();
+  if (top->psel && top->penable && top->pwrite && top->pready && top->paddr == QM_REG_DESC_LO) desc_lo_cycle = cycle;
   slave_sample();
   for (auto& c : readers) reader_sample(c);
   for (auto& c : writers) writer_sample(c);
@@ -1650,6 +1684,95 @@ int main(int argc, char** argv) {
       top->sb_active = 0;
       wr(QM_REG_ERR, 0xFF);
       wr(QM_REG_IRQ_CLEAR, 7);
+    }
+
+    // A member is reset while this instance holds noted members, has just
+    // written DESC_LO, or has started. The sample taken as its flops clear
+    // keeps active or an owe bit under a partly cleared tag, and the next one
+    // is zero. No whole bundle shows a later job or an owe bit under the tag
+    // of this instance, so none of them may drop notes, refuse or abort.
+    {
+      Desc d4 = make_desc(4);
+      d4.insts = 4;
+      put8(DESC_BASE + 0x06, d4.insts, 1);
+      st_expect = 4;
+
+      // Instance 3 takes part under tag 10 and is reset, its tag read as 8
+      st_next = 0;
+      starts = job_starts;
+      int aborts_before = aborts;
+      start_job_tag(DESC_BASE, 10);
+      for (int i = 0; i < 4; i++) tick();
+      reset_bundle = {true, 3, cycle + 3, true, false, false, 10, 8};
+      for (int i = 0; i < 8; i++) tick();
+      reset_bundle.on = false;
+      for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
+      CHECK(job_starts == starts + 1 && aborts == aborts_before, "job with instance 3 reset did not start");
+      wr(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+      while (top->ax_abort) tick();
+      tick();
+      CHECK(top->ax_owe == 0x3, "owe bits %x after instance 3 was reset, expected 3", top->ax_owe);
+      wr(QM_REG_ERR, 0xFFF);
+      wr(QM_REG_IRQ_CLEAR, 7);
+
+      // Instance 0 owes instance 1 under tag 15 and is reset around the
+      // write of DESC_LO, its tag read as that of the start
+      const int mixed_tags[4] = {5, 6, 9, 12};
+      for (int at = -2; at <= 1; at++) {
+        int tag = mixed_tags[at + 2];
+        st_next = 0;
+        starts = job_starts;
+        aborts_before = aborts;
+        wr(QM_REG_DESC_HI, (uint32_t)(DESC_BASE >> 32));
+        reset_bundle = {true, 0, cycle + 4 + at, false, false, true, 15, tag};
+        for (int i = 0; i < 3; i++) tick();
+        job_tag = tag;
+        after_shown = false;
+        wr(QM_REG_DESC_LO, desc_lo(DESC_BASE) | tag_bits(tag));
+        CHECK(desc_lo_cycle + at == reset_bundle.at, "DESC_LO written in cycle %llu",
+              (unsigned long long)desc_lo_cycle);
+        for (int i = 0; i < 4; i++) tick();
+        reset_bundle.on = false;
+        uint32_t e = rd(QM_REG_ERR);
+        CHECK(!(e & QM_ERR_TAG_MASK), "start under tag %d refused, mixed bundle at write %+d", tag, at);
+        for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
+        CHECK(job_starts == starts + 1 && aborts == aborts_before,
+              "start under tag %d, mixed bundle at write %+d, did not start", tag, at);
+        wr(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+        while (top->ax_abort) tick();
+        tick();
+        wr(QM_REG_ERR, 0xFFF);
+        wr(QM_REG_IRQ_CLEAR, 7);
+      }
+
+      // Instance 0 owes this instance under tag 7 and is reset while the
+      // start under tag 5 fetches, its tag read as 5
+      st_next = 0;
+      starts = job_starts;
+      aborts_before = aborts;
+      reset_bundle = {true, 0, cycle + 8, false, true, true, 7, 5};
+      start_job_tag(DESC_BASE, 5);
+      for (int i = 0; i < 8; i++) tick();
+      reset_bundle.on = false;
+      for (int i = 0; i < 3000 && job_starts == starts && !top->ax_abort; i++) tick();
+      CHECK(job_starts == starts + 1 && aborts == aborts_before, "start aborted by the mixed bundle of a reset owing "
+            "instance");
+      wr(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+      while (top->ax_abort) tick();
+      tick();
+      wr(QM_REG_ERR, 0xFFF);
+      wr(QM_REG_IRQ_CLEAR, 7);
+
+      // A later job on instance 0 drops the notes
+      set_bundle(0, true, false, false, 1);
+      for (int i = 0; i < 3; i++) tick();
+      set_bundle(0, false, false, false, 0);
+      tick();
+      CHECK(top->ax_owe == 0, "owe bits %x kept after a later job showed active", top->ax_owe);
+      d = make_desc(8);
+      d.insts = 2;
+      put8(DESC_BASE + 0x06, d.insts, 1);
+      st_expect = 8;
     }
 
     // The next job starts normally
