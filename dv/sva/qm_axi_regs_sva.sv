@@ -37,6 +37,12 @@ module qm_axi_regs_sva (
     input logic         ax_abort_shown,
     input logic [  3:0] ax_owe,
     input logic [  3:0] sb_owed,
+    input logic [  3:0] port_active,
+    input logic [  3:0] port_abort,
+    input logic [  3:0] port_owed,
+    input logic [  3:0] port_owe_any,
+    input logic [  3:0] owe_wr_tag,
+    input logic         later_job,
     input logic         job_started,
     input logic [  3:0] job_members,
     input logic         units_idle,
@@ -186,5 +192,19 @@ module qm_axi_regs_sva (
   a_owed_aborts :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_started && !ax_abort && |(sb_owed & job_members & ~(4'd1 << strap_inst)) |-> ##[1:3] ax_abort);
+
+  // A decision on a remote tag needs its flag at the ports in the two cycles
+  // before, so the sample of an instance being reset takes no part
+  a_owed_two_samples :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sb_owed & ~($past(port_owed, 1) & $past(port_owed, 2))) == 4'd0);
+
+  a_stale_two_samples :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (owe_wr_tag & ~($past(port_owe_any, 1) & $past(port_owe_any, 2))) == 4'd0);
+
+  a_later_two_samples :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      later_job |-> |($past(port_active | port_abort, 1) & $past(port_active | port_abort, 2)));
 
 endmodule

@@ -563,14 +563,57 @@ module qm_axi_regs_job (
   reg  [QM_JOB_TAG_W-1:0] tag_q;
   reg                     start_remote_q;
 
+  // Bundle fields registered on entry (s1) and one sample older (s2)
+  reg  [    QM_INSTS-1:0] active_s1;
+  reg  [    QM_INSTS-1:0] active_s2;
+  reg  [    QM_INSTS-1:0] abort_s1;
+  reg  [    QM_INSTS-1:0] abort_s2;
+  reg  [    QM_INSTS-1:0] owed_s1;
+  reg  [    QM_INSTS-1:0] owed_s2;
+  reg  [    QM_INSTS-1:0] owe_any_s1;
+  reg  [    QM_INSTS-1:0] owe_any_s2;
+  reg  [QM_INSTS*QM_JOB_TAG_W-1:0] tag_s1;
+  reg  [QM_INSTS*QM_JOB_TAG_W-1:0] tag_s2;
+
   wire [    QM_INSTS-1:0] self_bit = {{(QM_INSTS - 1) {1'b0}}, 1'b1} << strap_inst;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_s1  <= {QM_INSTS{1'b0}};
+      active_s2  <= {QM_INSTS{1'b0}};
+      abort_s1   <= {QM_INSTS{1'b0}};
+      abort_s2   <= {QM_INSTS{1'b0}};
+      owed_s1    <= {QM_INSTS{1'b0}};
+      owed_s2    <= {QM_INSTS{1'b0}};
+      owe_any_s1 <= {QM_INSTS{1'b0}};
+      owe_any_s2 <= {QM_INSTS{1'b0}};
+      tag_s1     <= {QM_INSTS * QM_JOB_TAG_W{1'b0}};
+      tag_s2     <= {QM_INSTS * QM_JOB_TAG_W{1'b0}};
+    end else begin
+      active_s1  <= sb_active;
+      active_s2  <= active_s1;
+      abort_s1   <= sb_abort;
+      abort_s2   <= abort_s1;
+      owed_s1    <= sb_owed;
+      owed_s2    <= owed_s1;
+      owe_any_s1 <= sb_owe_any;
+      owe_any_s2 <= owe_any_s1;
+      tag_s1     <= sb_tag;
+      tag_s2     <= tag_s1;
+    end
+  end
+
+  // A bundle sampled as its instance is reset can keep active, abort or an
+  // owe bit under a partly cleared tag, and the sample after it is zero.
+  // Every decision on a tag therefore needs its flag in both samples and
+  // takes the tag from the older one. A flag alone acts on one sample,
+  // because a clearing flop shows 1 only if the field was set.
   always @(*) begin
     for (k = 0; k < QM_INSTS; k = k + 1) begin
-      start_on[k] = (k < cfg_insts_q);
-      wr_on[k]    = (k < wr_insts);
-      tag_same[k] = (sb_tag[4*k+:4] == tag_q);
-      owe_wr_tag[k] = sb_owe_any[k] && (sb_tag[4*k+:4] == wr_tag);
+      start_on[k]   = (k < cfg_insts_q);
+      wr_on[k]      = (k < wr_insts);
+      tag_same[k]   = (tag_s2[4*k+:4] == tag_q);
+      owe_wr_tag[k] = owe_any_s1[k] && owe_any_s2[k] && (tag_s2[4*k+:4] == wr_tag);
     end
   end
 
@@ -578,8 +621,9 @@ module qm_axi_regs_job (
   // instance that shows active or an abort under a different tag has begun a
   // later job, so the owe bits left by a job that software gave up are
   // dropped then.
-  wire [QM_INSTS-1:0] owed_same = sb_owed & tag_same;
-  wire                later_job = |((sb_active | sb_abort) & ~tag_same & ~self_bit);
+  wire [QM_INSTS-1:0] owed_same = owed_s1 & owed_s2 & tag_same;
+  wire [QM_INSTS-1:0] shown_both = (active_s1 & active_s2) | (abort_s1 & abort_s2);
+  wire                later_job = |(shown_both & ~tag_same & ~self_bit);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -591,7 +635,7 @@ module qm_axi_regs_job (
     end else if (later_job) begin
       pend_q <= {QM_INSTS{1'b0}};
     end else begin
-      pend_q <= pend_q & ~(sb_active | sb_abort | owed_same);
+      pend_q <= pend_q & ~(active_s1 | abort_s1 | owed_same);
     end
   end
 
@@ -614,7 +658,7 @@ module qm_axi_regs_job (
       start_seen_q   <= {QM_INSTS{1'b0}};
       start_remote_q <= 1'b0;
     end else begin
-      start_seen_q   <= started ? (start_seen_q | sb_abort | owed_same) : {QM_INSTS{1'b0}};
+      start_seen_q   <= started ? (start_seen_q | abort_s1 | owed_same) : {QM_INSTS{1'b0}};
       start_remote_q <= started && !abort_q && |(start_seen_q & start_on & ~self_bit);
     end
   end

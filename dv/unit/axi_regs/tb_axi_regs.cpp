@@ -1567,9 +1567,10 @@ int main(int argc, char** argv) {
       CHECK(top->ax_owe == 0x3, "owe bits %x dropped by an instance of the same tag", top->ax_owe);
       top->sb_tag = 0x7000;
       tick();
+      tick();
       top->sb_active = 0;
       top->sb_tag = 0;
-      tick();
+      for (int i = 0; i < 2; i++) tick();
       CHECK(top->ax_owe == 0, "owe bits %x kept after a later job showed active", top->ax_owe);
       wr(QM_REG_ERR, 0xFFF);
       wr(QM_REG_IRQ_CLEAR, 7);
