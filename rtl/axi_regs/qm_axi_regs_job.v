@@ -606,8 +606,9 @@ module qm_axi_regs_job (
   // A bundle sampled as its instance is reset can keep active, abort or an
   // owe bit under a partly cleared tag, and the sample after it is zero.
   // Every decision on a tag therefore needs its flag in both samples and
-  // takes the tag from the older one. A flag alone acts on one sample,
-  // because a clearing flop shows 1 only if the field was set.
+  // takes the tag from the older one. Active and abort alone still act on
+  // the raw bundle, because a clearing flop shows 1 only if the field was
+  // set.
   always @(*) begin
     for (k = 0; k < QM_INSTS; k = k + 1) begin
       start_on[k]   = (k < cfg_insts_q);
@@ -635,7 +636,7 @@ module qm_axi_regs_job (
     end else if (later_job) begin
       pend_q <= {QM_INSTS{1'b0}};
     end else begin
-      pend_q <= pend_q & ~(active_s1 | abort_s1 | owed_same);
+      pend_q <= pend_q & ~(sb_active | sb_abort | owed_same);
     end
   end
 
@@ -658,7 +659,7 @@ module qm_axi_regs_job (
       start_seen_q   <= {QM_INSTS{1'b0}};
       start_remote_q <= 1'b0;
     end else begin
-      start_seen_q   <= started ? (start_seen_q | abort_s1 | owed_same) : {QM_INSTS{1'b0}};
+      start_seen_q   <= started ? (start_seen_q | sb_abort | owed_same) : {QM_INSTS{1'b0}};
       start_remote_q <= started && !abort_q && |(start_seen_q & start_on & ~self_bit);
     end
   end
