@@ -688,8 +688,8 @@ A write of DESC_LO that would start a job with tag T is refused in either of
 the two cases below, because the instance cannot tell a new job from a late
 start of the aborted one.
 
-1. The bundle of another instance shows any owe bit under tag T, for this
-   instance or for another one.
+1. The bundle of another instance shows any owe bit under tag T in each of
+   the two cycles before the write, for this instance or for another one.
 2. The owe bits of this instance are nonzero and were noted under tag T,
    that is, it aborted a job with tag T in which some instances never took
    part.
@@ -707,6 +707,18 @@ another tag neither aborts nor refuses a start, and does not count as taking
 part. An instance that sees another instance show ``active`` or ``abort``
 under a tag that differs from its own clears every instance it has noted,
 because that instance has begun a later job.
+
+Each instance registers the ``active``, ``abort``, ``owe`` and ``tag``
+fields of ``sb_in`` as they enter. A decision that compares a tag is taken
+only when its flag holds in the bundles of two consecutive cycles, and it
+uses the tag of the first of them. This applies to an owe bit that aborts a
+start or counts as taking part, to an instance seen in a later job, and to
+the owe bits of case 1 above. An instance seen with ``active`` or ``abort``
+counts as having taken part, and an ``abort`` aborts a start, on the bundle
+of one cycle, because a field of a bundle sampled as its instance is reset
+(section 11.2) reads 1 only when it was set. A start is therefore aborted
+on an owe bit one cycle later than on an ``abort`` shown in the second of
+the two cycles (section 12.4).
 
 Software must keep the two rules below, which a driver that starts every
 instance of a frame and waits for all of their interrupts keeps.
@@ -1156,7 +1168,9 @@ the bundle is zero until the block leaves reset.
 
 The other instances register the bundles at their input and act on a barrier
 or a cut only when it holds in two consecutive cycles (section 9.1), so the
-sample of cycle F neither passes a barrier nor takes a cut by itself. A pass
+sample of cycle F neither passes a barrier nor takes a cut by itself. Nor
+does it match an owe bit or a later job against a partly cleared tag, or
+refuse a start (section 9.5). A pass
 or a cut in cycle F + 1 rests on the bundles of cycles F - 1 and F, and the
 condition must already have held in cycle F - 1. From cycle F + 2 no pass or
 cut rests on the old bundle. Each other instance can take or miss a decision
@@ -1342,8 +1356,9 @@ the same time, the bits set depend on the two cycles below.
   own ``m_axi`` port, the first descriptor beat for the instance count and
   the last for the reserve.
 - t is the first cycle after the write of DESC_LO that started the job in
-  which ``sb_in`` shows, for another active instance, ``abort`` or this
-  instance's owe bit under the tag of the job.
+  which ``sb_in`` shows ``abort`` for another active instance, or that
+  follows two consecutive cycles in which ``sb_in`` shows this instance's
+  owe bit for another active instance under the tag of the job.
 
 The bits are given below for an instance with no other abort cause in these
 cycles. The bit of the check is ERR.REFUSED for the instance count and

@@ -210,7 +210,24 @@ The model leaves out the cycles between the drop of ``active`` and the
 first cycle with ``abort`` on the bundle, because an instance aborts in one
 step here. It passes the first barrier on one view, where the phase
 controller needs two, because the second view only delays the pass, and an
-abort seen in between ends the instance in abort done either way. It also leaves out an owe bit that appears after a start has been
+abort seen in between ends the instance in abort done either way. It
+also reads the owe bits, the later jobs and the refusal on one view, where
+qm_axi_regs acts on an owe bit or a later job only when its flag holds in two
+consecutive cycles, with the tag of the first (Interface Specification,
+section 9.5). With no reset of one instance every view is a whole bundle, so
+the second view only delays these decisions by one step, and none of the
+delays changes an outcome. An owe bit that aborts a start stays on the bundle
+until the started instance takes part, because rule 2 holds back the owing
+instance's next start, so the start still aborts. An instance in a later job
+shows ``active`` or ``abort`` for at least two cycles, and the notes that it
+drops were taken under another tag, which refuses no start of the later job.
+An owe bit appears no later than the abort of its instance, while every
+instance of the job that has not started is still noted, so a start that
+the older view lets through is aborted by that bit and ends in abort done.
+An owe bit that the older view still shows after it was cleared refuses
+only a start up to the cycle in which the instance whose part cleared it
+ends its abort, and the model's software starts the next job only after
+that. It also leaves out an owe bit that appears after a start has been
 taken, so the cover of a start aborted by owe bits alone is gone, and that
 case is checked by the qm_axi_regs unit test only. Four instances were not
 run. With four instances and a fourth choice bit, the model before the tag

@@ -263,8 +263,10 @@ Q + 3 or later   abort ends, STATUS.ABORT_DONE set in the next cycle
 
 qm_tile_sched reports the aborts of other instances only while its job
 runs. From the write of DESC_LO until then, the unit watches ``sb_abort`` and
-``sb_owed`` itself. The bits are gathered in a register, and the abort
-begins two cycles after a bit of another active instance is seen. When an
+``sb_owed`` itself. The bits are gathered in a register. ``ax_abort`` rises
+three cycles after ``sb_abort`` shows another active instance, and four
+cycles after the second of two consecutive cycles in which ``sb_owed`` shows
+one under the tag of the job (section 5.3). When an
 abort begins in the desc or state state,
 ``ax_abort_drain`` pulses in the first cycle of ``ax_abort``. qm_prim_in then
 opens its port and drops the frame up to its TLAST, because the port is
@@ -280,7 +282,8 @@ than this one and loads DESC_LO.TAG into a 4-bit tag register. Every cycle,
 the bit of each instance whose bundle shows ``active``, ``abort``, or the owe
 bit of this instance with a tag equal to its own is cleared. The whole
 register is cleared instead when another instance shows ``active`` or
-``abort`` with a different tag. ``ax_owe`` shows the register in the idle and
+``abort`` with a different tag. The owe bit and the different tag count only
+in two consecutive samples (section 5.3). ``ax_owe`` shows the register in the idle and
 abort states, and qm_ts_phase puts it and ``ax_tag`` on the bundle one cycle
 later, in step with ``abort``. The same tag comparison masks ``sb_owed``
 while a job is started, so an owe bit left by a job that software gave up
@@ -291,8 +294,8 @@ T is stale, that is when another instance shows any owe bit with tag T
 (``sb_owe_any``), or when the owe register is nonzero and the tag register
 holds T. Any owe bit refuses the start, not only one for this instance, so
 that every instance of such a job is refused and none waits for another.
-The check compares ``pwdata[6:3]`` with the four ``sb_tag`` fields and the
-tag register in the cycle of the write. A refused start sets ERR.TAG (bit
+The check compares ``pwdata[6:3]`` with the older entry register of the four
+``sb_tag`` fields and with the tag register in the cycle of the write. A refused start sets ERR.TAG (bit
 10) and IRQ_STATUS.ERROR and changes no other register, so the job stays
 idle and ``ax_owe``, ``ax_tag`` and ``ax_abort_shown`` keep their values.
 ERR.REFUSED is set only for a start refused while busy or with a bad
@@ -308,6 +311,39 @@ its grant, before the first beat of its burst can arrive, and the ring head
 of the beat's class is read only for a beat with an error response. The
 address is then available one cycle after that beat, together with the class
 and the response code.
+
+5.3 Sideband reads
+------------------
+
+The ``sb_active``, ``sb_abort``, ``sb_owed``, ``sb_owe_any`` and ``sb_tag``
+inputs are registered on entry and again one cycle later, in 64 flops. A
+bundle sampled in the cycle in which its instance is reset can hold any mix
+of its old values and zero, and the next sample is zero (Interface
+Specification, section 11.2). A clearing flop only falls, so a flag that
+reads 1 in that sample was set, while the tag beside it can be partly
+cleared. Every decision on a remote tag therefore needs its flag in both
+entry registers and takes the tag from the older one. A decision on a flag
+alone acts on the input of one cycle. The decisions are listed below.
+
+========================================= ============================== ==================================
+Decision                                  Inputs                         Sample
+========================================= ============================== ==================================
+start aborted by an abort                 ``sb_abort``                   input
+start aborted by an owe bit               ``sb_owed``, ``sb_tag``        both registers, older tag
+noted instance cleared, active or abort   ``sb_active``, ``sb_abort``    input
+noted instance cleared, owe bit           ``sb_owed``, ``sb_tag``        both registers, older tag
+every note dropped for a later job        ``sb_active``, ``sb_abort``,   flag in both registers, older tag
+                                          ``sb_tag``
+start refused for another instance's owe  ``sb_owe_any``, ``sb_tag``     both registers, older tag
+========================================= ============================== ==================================
+
+The mixed sample can therefore take part in no decision on a tag. In the
+cycle after it, a decision rests on the older register, which holds the whole
+bundle of the cycle before the reset. On a flag alone the mixed sample can
+only take or miss the decision of its cycle, and the instance that is reset
+has set that flag in either case. The registers sit at the inputs, so the
+refusal compares ``pwdata[6:3]`` with a flop in place of an input port and
+no path through the job logic gets longer.
 
 6 Storage
 =========
@@ -439,7 +475,11 @@ with the captured class, address and code, software, out-of-memory and remote
 aborts, an owe bit after the job start and the owe bits left after that
 abort, an owe bit under another tag that neither aborts a start nor counts as
 taking part, the owe bits dropped when another instance shows active under a
-different tag, DESC_LO.TAG read back, an abort shown by another instance from
+different tag, the mixed bundle of an instance that is reset (``active`` or an
+owe bit under a partly cleared tag for one cycle, then zero) while this
+instance holds noted instances, in each of the cycles from two before to one
+after a write of DESC_LO, and while a start fetches, none of which drops a
+note, refuses the start or aborts it, DESC_LO.TAG read back, an abort shown by another instance from
 three cycles before ``ts_ax_done`` to two cycles after it (the job aborts
 when the abort is seen before ``ts_ax_done`` and completes with no abort of
 its own otherwise), an abort without a job kept off the sideband, an instance
@@ -483,7 +523,9 @@ buffer limits, the credit total against the class counts, PSLVERR only in an
 access phase, that ``ax_abort`` falls only after every unit and both
 paths were idle, ``ax_abort_shown`` only during ``ax_abort``, no owe bit for
 the instance itself, an abort within three cycles of an owe bit seen
-under the job's tag while a job is started, no AR or AW valid while the
+under the job's tag while a job is started, an owe bit, a later job or an
+owe bit of a stale tag taken only with its flag at the ports in the two
+cycles before, no AR or AW valid while the
 quiet flag is high, no AXI valid while STATUS.ABORT_DONE is set, and a
 start refused for its tag leaving the job idle with no abort. At the top
 level, ``dv/sva/qm_top_sva.sv`` asserts that no AR or AW handshake takes

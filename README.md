@@ -140,7 +140,6 @@ it allows, and any other failure of a listed test fails.
 - `ring_resize` fails on one and two instances. The allocator checker `a_conserved` fires in the cycle in which job 2 stores its descriptor with a ring of 64 entries after job 1 completed on 1,024, although every job may set its own `ring_size` (Interface Specification, section 5.5, known failure `ring_resize`).
 - `reset_sweep` draws its abort from the earlier half of the first pass, because a second pass can end sooner than the first, which leaves aborts late in a job to the other abort tests (Verification Plan, section 5.6).
 - Quads that return behind a pending quad have no latency target and were written up to 94 cycles after the end of that quad (Verification Plan, section 13.1).
-- qm_axi_regs takes the `active`, `abort`, `owe` and `tag` fields of `sb_in` from one sample. The mixed bundle of an instance that is being reset (Interface Specification, section 11.2) can therefore show `active` under a partly cleared tag, which makes the other instances drop the instances they have noted, or match an owe bit against the tag of a DESC_LO written in that cycle. Found by reading, no test covers it.
 - An address already presented at an abort is held to its handshake, so the bundle shows the abort at least one cycle after `active` drops, and the other instances wait at their barriers meanwhile (Interface Specification, section 11.3).
 - The D24S8 store wait is bounded in bursts, not cycles, so the progress checker could fire only above a B delay of about 1,900 cycles, which no run has tried (Interface Specification, section 4.3).
 - Before e5b89d6 an abort after a stale render-fetch response was seen to end once with a tile store after abort done and once with the triangle input not drained, and neither was isolated or has been seen since (Verification Plan, section 12.2).
