@@ -554,28 +554,28 @@ module qm_axi_regs_job (
   // instance. Once the job has ended, the noted members are shown as owe bits
   // until the next start, so a member started under the same tag after the
   // abort has ended is refused.
-  reg  [    QM_INSTS-1:0] pend_q;
-  reg  [    QM_INSTS-1:0] start_seen_q;
-  reg  [    QM_INSTS-1:0] start_on;
-  reg  [    QM_INSTS-1:0] wr_on;
-  reg  [    QM_INSTS-1:0] tag_same;
-  reg  [    QM_INSTS-1:0] owe_wr_tag;
-  reg  [QM_JOB_TAG_W-1:0] tag_q;
-  reg                     start_remote_q;
+  reg  [             QM_INSTS-1:0] pend_q;
+  reg  [             QM_INSTS-1:0] start_seen_q;
+  reg  [             QM_INSTS-1:0] start_on;
+  reg  [             QM_INSTS-1:0] wr_on;
+  reg  [             QM_INSTS-1:0] tag_same;
+  reg  [             QM_INSTS-1:0] owe_wr_tag;
+  reg  [         QM_JOB_TAG_W-1:0] tag_q;
+  reg                              start_remote_q;
 
   // Bundle fields registered on entry (s1) and one sample older (s2)
-  reg  [    QM_INSTS-1:0] active_s1;
-  reg  [    QM_INSTS-1:0] active_s2;
-  reg  [    QM_INSTS-1:0] abort_s1;
-  reg  [    QM_INSTS-1:0] abort_s2;
-  reg  [    QM_INSTS-1:0] owed_s1;
-  reg  [    QM_INSTS-1:0] owed_s2;
-  reg  [    QM_INSTS-1:0] owe_any_s1;
-  reg  [    QM_INSTS-1:0] owe_any_s2;
+  reg  [             QM_INSTS-1:0] active_s1;
+  reg  [             QM_INSTS-1:0] active_s2;
+  reg  [             QM_INSTS-1:0] abort_s1;
+  reg  [             QM_INSTS-1:0] abort_s2;
+  reg  [             QM_INSTS-1:0] owed_s1;
+  reg  [             QM_INSTS-1:0] owed_s2;
+  reg  [             QM_INSTS-1:0] owe_any_s1;
+  reg  [             QM_INSTS-1:0] owe_any_s2;
   reg  [QM_INSTS*QM_JOB_TAG_W-1:0] tag_s1;
   reg  [QM_INSTS*QM_JOB_TAG_W-1:0] tag_s2;
 
-  wire [    QM_INSTS-1:0] self_bit = {{(QM_INSTS - 1) {1'b0}}, 1'b1} << strap_inst;
+  wire [             QM_INSTS-1:0] self_bit = {{(QM_INSTS - 1) {1'b0}}, 1'b1} << strap_inst;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
