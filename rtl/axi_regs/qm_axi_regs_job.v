@@ -606,9 +606,8 @@ module qm_axi_regs_job (
   // A bundle sampled as its instance is reset can keep active, abort or an
   // owe bit under a partly cleared tag, and the sample after it is zero.
   // Every decision on a tag therefore needs its flag in both samples and
-  // takes the tag from the older one. Active and abort alone still act on
-  // the raw bundle, because a clearing flop shows 1 only if the field was
-  // set.
+  // takes the tag from the older one. Active and abort alone act on the raw
+  // bundle, because a clearing flop shows 1 only if the field was set.
   always @(*) begin
     for (k = 0; k < QM_INSTS; k = k + 1) begin
       start_on[k]   = (k < cfg_insts_q);
