@@ -252,7 +252,7 @@ block with an ``rst_n`` port fails when the check finds no path.
 The table below gives ``make synth UNIT=<unit>`` with ``NUM_CORES=1``. The
 rows of ``qm_prim_in`` and ``qm_prim_wr`` are of commit 85aca9d, whose logic
 the later commits of both units leave unchanged (section 1.4), the row of
-``qm_axi_regs`` is of commit 0821383, and the other rows are of commit
+``qm_axi_regs`` is of commit 39805c5, and the other rows are of commit
 edf05d0. The figures include the macros, and the slack is the worst setup
 slack at WC on the unplaced netlist, which is pessimistic on nets of large
 fanout.
@@ -268,7 +268,7 @@ qm_list_wr    396,924   55,251  92     71,870.2    +84.0 ps
 qm_raster     227,527   27,490  4      32,250.8    +286.4 ps
 qm_tile_sched 143,345   20,064  101    42,820.0    +176.8 ps
 qm_order      85,313    12,111  22     17,116.1    +195.1 ps
-qm_axi_regs   72,331    13,925  27     16,943.8    +121.8 ps
+qm_axi_regs   72,609    13,989  27     17,007.2    +129.5 ps
 qm_zs         231,408   44,496  176    76,026.9    +390.0 ps
 qm_resolve    161,288   26,301  0      22,577.2    +140.0 ps
 qm_blend      910,467   81,282  68     129,442.3   +299.3 ps
