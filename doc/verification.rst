@@ -817,8 +817,8 @@ Section         Rule                                                            
 
 error_codes computes the expected ERR bits of the reserve and instance-count
 checks from the cycle r of the checked descriptor beat and the first cycle t
-in which ``sb_in`` shows a remote abort or an owe bit under the job's tag
-(Interface Specification, section 12.4). It requires them exactly, and after
+in which ``sb_in`` shows a remote abort or that follows two cycles with an
+owe bit under the job's tag (Interface Specification, section 12.4). It requires them exactly, and after
 each abort done it requires CNT_TRIANGLES to hold every triangle beat of the
 frame. With ``+race=1`` reads take a fixed 80 cycles and no port stalls. The
 starts are placed so that t - r runs from -1 to +4 for both checks, the ERR

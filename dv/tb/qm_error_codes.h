@@ -82,6 +82,7 @@ class ErrorCodes : private DirectedSteps<Top> {
     uint64_t desc_first = 0, desc_last = 0;              // R beats of the descriptor
     uint32_t desc_beats = 0;
     uint64_t remote = 0;                                 // t: another's abort or own owe bit on sb_in
+    uint8_t  owe_1[4] = {}, owe_2[4] = {};               // own owe bit and tag of each bundle, 1 and 2 cycles back
     uint64_t abort_shown = 0;                            // own bundle shows abort
     uint64_t tlast = 0, irq_rise = 0;
   };
@@ -703,19 +704,17 @@ class ErrorCodes : private DirectedSteps<Top> {
       if (top.s_tri_tlast) w.tlast = cycle;
     }
 
-    // t: another active instance shows abort, or this instance's owe bit
-    // under the tag of the job
-    if (w.start && cycle > w.start && !w.remote)
-      for (int k = 0; k < h_.active(); k++) {
-        if (k == i) continue;
-        int at = kSbWidth * k;
-        bool abort = wide_get(top.sb_in, at + kSbAbort, 1) != 0;
-        bool owed = wide_get(top.sb_in, at + kSbOwe + i, 1) && wide_get(top.sb_in, at + kSbTag, 4) == w.tag;
-        if (abort || owed) {
-          w.remote = cycle;
-          break;
-        }
-      }
+    // t: another active instance shows abort, or this instance's owe bit in
+    // the two cycles before, under the tag of the job in the older one
+    for (int k = 0; k < h_.active(); k++) {
+      if (k == i) continue;
+      int at = kSbWidth * k;
+      bool abort = wide_get(top.sb_in, at + kSbAbort, 1) != 0;
+      bool owed = (w.owe_1[k] & w.owe_2[k] & 0x10) && (w.owe_2[k] & 0xF) == w.tag;
+      if (w.start && cycle > w.start && !w.remote && (abort || owed)) w.remote = cycle;
+      w.owe_2[k] = w.owe_1[k];
+      w.owe_1[k] = (uint8_t)(wide_get(top.sb_in, at + kSbOwe + i, 1) << 4 | wide_get(top.sb_in, at + kSbTag, 4));
+    }
 
     if (i == 0 && trace_.on && w.start) record(top, cycle - w.start);
 
