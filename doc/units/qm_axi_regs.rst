@@ -276,30 +276,30 @@ otherwise opened only by ``ax_job_start``.
 the desc, state or run state until the abort ends. An abort in the idle
 state is not shown, so it leaves the other instances alone.
 
-The owe bits of the Interface Specification, section 9.5, are a 4-bit register.
-The write of DESC_LO that starts a job sets it to the active instances other
-than this one and loads DESC_LO.TAG into a 4-bit tag register. Every cycle,
-the bit of each instance whose bundle shows ``active``, ``abort``, or the owe
-bit of this instance with a tag equal to its own is cleared. The whole
-register is cleared instead when another instance shows ``active`` or
-``abort`` with a different tag. The owe bit and the different tag count only
-in two consecutive samples (section 5.3). ``ax_owe`` shows the register in the idle and
-abort states, and qm_ts_phase puts it and ``ax_tag`` on the bundle one cycle
-later, in step with ``abort``. The same tag comparison masks ``sb_owed``
-while a job is started, so an owe bit left by a job that software gave up
-does not abort the start.
+The owe bits of the Interface Specification, section 9.5, are a 4-bit
+register. The write of DESC_LO that starts a job sets it to the active
+instances other than this one and loads DESC_LO.TAG into a 4-bit tag register.
+Every cycle, the bit of each instance whose bundle shows ``active``,
+``abort``, or the owe bit of this instance with a tag equal to its own is
+cleared. The whole register is cleared instead when another instance shows
+``active`` or ``abort`` with a different tag. The owe bit and the different
+tag count only in two consecutive samples (section 5.3). ``ax_owe`` shows the
+register in the idle and abort states, and qm_ts_phase puts it and ``ax_tag``
+on the bundle one cycle later, in step with ``abort``. The same tag comparison
+masks ``sb_owed`` while a job is started, so an owe bit left by a job that
+software gave up does not abort the start.
 
-A write of DESC_LO that would otherwise start a job is refused when its tag
-T is stale, that is when another instance shows any owe bit with tag T
+A write of DESC_LO that would otherwise start a job is refused when its tag T
+is stale, that is when another instance shows any owe bit with tag T
 (``sb_owe_any``), or when the owe register is nonzero and the tag register
 holds T. Any owe bit refuses the start, not only one for this instance, so
-that every instance of such a job is refused and none waits for another.
-The check compares ``pwdata[6:3]`` with the older entry register of the four
-``sb_tag`` fields and with the tag register in the cycle of the write. A refused start sets ERR.TAG (bit
-10) and IRQ_STATUS.ERROR and changes no other register, so the job stays
-idle and ``ax_owe``, ``ax_tag`` and ``ax_abort_shown`` keep their values.
-ERR.REFUSED is set only for a start refused while busy or with a bad
-instance count.
+that every instance of such a job is refused and none waits for another. The
+check compares ``pwdata[6:3]`` with the older entry register of the four
+``sb_tag`` fields and with the tag register in the cycle of the write. A
+refused start sets ERR.TAG (bit 10) and IRQ_STATUS.ERROR and changes no other
+register, so the job stays idle and ``ax_owe``, ``ax_tag`` and
+``ax_abort_shown`` keep their values. ERR.REFUSED is set only for a start
+refused while busy or with a bad instance count.
 
 The first error response is captured with its class, the start address of
 its burst and the response code. Unit error pulses set their ERR bits and
@@ -463,24 +463,24 @@ cycle of the rejection.
 
 The unit test ``dv/unit/axi_regs`` connects qm_axi_regs to a C++ AXI slave
 with random latency, random ready on AR, AW and W, and beats of different IDs
-interleaved. Read and write client models drive all seven memory ports at
-once with random burst lengths and random ready on the R channels. The test
-checks every read beat against the memory image, every written byte, the
-order and codes of B responses, the burst shape, at most 64 reads in flight,
-RREADY during RVALID, write data following each address without a gap, and
-that every client keeps being served. It runs jobs with 256 and random state
-entry counts and checks every ``ax_cfg_*`` field and state entry, refused
-starts while busy and during an abort, SLVERR and DECERR on reads and writes
-with the captured class, address and code, software, out-of-memory and remote
-aborts, an owe bit after the job start and the owe bits left after that
-abort, an owe bit under another tag that neither aborts a start nor counts as
-taking part, the owe bits dropped when another instance shows active under a
-different tag, the mixed bundle of an instance that is reset (``active`` or an
-owe bit under a partly cleared tag for one cycle, then zero) while this
-instance holds noted instances, in each of the cycles from two before to one
-after a write of DESC_LO, and while a start fetches, none of which drops a
-note, refuses the start or aborts it, DESC_LO.TAG read back, an abort shown by another instance from
-three cycles before ``ts_ax_done`` to two cycles after it (the job aborts
+interleaved. Read and write client models drive all seven memory ports at once
+with random burst lengths and random ready on the R channels. The test checks
+every read beat against the memory image, every written byte, the order and
+codes of B responses, the burst shape, at most 64 reads in flight, RREADY
+during RVALID, write data following each address without a gap, and that every
+client keeps being served. It runs jobs with 256 and random state entry counts
+and checks every ``ax_cfg_*`` field and state entry, refused starts while busy
+and during an abort, SLVERR and DECERR on reads and writes with the captured
+class, address and code, software, out-of-memory and remote aborts, an owe bit
+after the job start and the owe bits left after that abort, an owe bit under
+another tag that neither aborts a start nor counts as taking part, the owe
+bits dropped when another instance shows active under a different tag, the
+mixed bundle of an instance that is reset (``active`` or an owe bit under a
+partly cleared tag for one cycle, then zero) while this instance holds noted
+instances, in each of the cycles from two before to one after a write of
+DESC_LO, and while a start fetches, none of which drops a note, refuses the
+start or aborts it, DESC_LO.TAG read back, an abort shown by another instance
+from three cycles before ``ts_ax_done`` to two cycles after it (the job aborts
 when the abort is seen before ``ts_ax_done`` and completes with no abort of
 its own otherwise), an abort without a job kept off the sideband, an instance
 count that is refused or differs from the descriptor, unit error pulses,
@@ -496,8 +496,8 @@ member joined are taken), unmapped APB offsets and those past the last
 counter, and APB accesses in the first cycle after reset. It clears the
 counters with a job start, checks the descriptor and state table beats in
 CNT_READ_BEATS, drives every event input at random for 4,000 cycles and
-compares each counter with a model (``dv/bin/run_unit axi_regs``). The wrap
-at 2^32 is not reached by the test. It first runs
+compares each counter with a model (``dv/bin/run_unit axi_regs``). The wrap at
+2^32 is not reached by the test. It first runs
 ``dv/unit/axi_regs/check_regs.py``, which compares ``sw/qm_regs.h`` with the
 register tables of the Interface Specification, section 12, and fails on any
 difference.
