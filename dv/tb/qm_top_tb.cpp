@@ -25,6 +25,7 @@
 #include "qm_partial_8k.h"
 #include "qm_read_depth.h"
 #include "qm_regs_audit.h"
+#include "qm_reserve_catchup.h"
 #include "qm_scene_gen.h"
 #include "qm_sparse.h"
 #include "qm_stale_tag.h"
@@ -134,6 +135,7 @@ int main(int argc, char **argv) {
   Job job;
   std::string error;
   std::vector<LatePair> late_pairs;
+  ReservePlan reserve;
 
   // Register, status and interrupt rules on two instances of their own
   if (test == "regs" || test == "regs_capture" || test == "abort_fetch") {
@@ -686,6 +688,12 @@ int main(int argc, char **argv) {
     knobs.dram.ar_stall = knobs.dram.r_gap = 0;
     knobs.shader.latency_min = 20;
     knobs.shader.latency_max = 40;
+  } else if (test == "reserve_catchup") {
+    reserve = reserve_plan(seed, [&](const char *name, const char *fallback) {
+      return plusarg(argc, argv, name, fallback);
+    });
+    job = reserve_setup(seed, reserve, knobs);
+    insts = reserve.insts;
   } else if (test == "bad_tag") {
     job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
     knobs.shader.bad_tag_rate = 0.01;
@@ -724,6 +732,7 @@ int main(int argc, char **argv) {
   SparseWork sparse_work;
   SidebandProbe sideband(active, job.desc.window);
   PortEvents port_events[kMaxInstances];
+  ReserveProbe reserve_probe;
 
   // Cycles ahead of the window on the sideband with no triangle waiting, so
   // that winp is the last marker or cutp. The counter does not count these.
@@ -783,6 +792,7 @@ int main(int argc, char **argv) {
     }
     frame.sample(top, instance, cycle);
     if (test == "late_pair") pairs.sample(top, instance, cycle);
+    if (test == "reserve_catchup" && instance == (int)tops.size() - 1) reserve_probe.sample(tops, active);
     if (test == "fetch_order") fetch_order.sample(top, instance, cycle, harness.dram(), frame.desc_addr);
     if (instance < kMaxInstances) {
       bool triangle = top.s_tri_tvalid && !top.s_tri_tuser;
@@ -1062,6 +1072,8 @@ int main(int argc, char **argv) {
       passed = false;
     }
   }
+
+  if (test == "reserve_catchup") passed &= reserve_report(reserve, job, reserve_probe, sideband.cuts);
 
   // Window and partial paths
   if (test == "window" || test == "window_nomarker") {
