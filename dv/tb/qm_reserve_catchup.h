@@ -30,6 +30,9 @@ inline uint32_t target_tiles(int width, int height) {
   return (uint32_t)(((width + 31) / 32) * ((height + 31) / 32));
 }
 
+// List entries of five bytes in the 124 entry bytes of a block
+constexpr uint32_t kListEntries = 24;
+
 struct ReservePlan {
   std::string side      = "prim";
   bool        random    = false;
@@ -123,10 +126,11 @@ inline Job reserve_prim_scene(uint64_t seed, const ReservePlan &plan) {
 // -----------------------------------------------------------------------------
 // List side
 // -----------------------------------------------------------------------------
-// Every triangle covers the whole target, so it adds one entry to each of the
-// T tiles. The triangles of one instance lie `step` sequence numbers apart,
-// each behind a marker one below it, so every entry takes a long sequence
-// delta and a block holds few entries.
+// Every triangle is a thin wedge across the target, which lists each of its
+// T tiles and covers few samples, so binning and not rendering sets the pace.
+// The triangles of one instance lie `step` sequence numbers apart, each
+// behind a marker one below it, so every entry takes a long sequence delta
+// and a list block holds few entries.
 inline Job reserve_list_scene(uint64_t seed, const ReservePlan &plan) {
   Job job = reserve_job(seed, plan);
   int32_t w = plan.width * 256, h = plan.height * 256;
@@ -143,19 +147,19 @@ inline Job reserve_list_scene(uint64_t seed, const ReservePlan &plan) {
       InputBeat t;
       t.seq = seq;
       t.state = 0;
-      int32_t jitter = 16 * (plan.insts * k + i);
-      t.v[0].x = -16 * 256 - jitter;
-      t.v[0].y = -16 * 256;
-      t.v[1].x = 2 * w + 64 * 256;
-      t.v[1].y = -16 * 256 - jitter;
+      int32_t slot = plan.insts * k + i;
+      int32_t row = 256 * (int32_t)(((uint64_t)slot * 7 + seed) % (uint64_t)std::max(plan.height - 4, 1));
+      t.v[0].x = -16 * 256 - slot;
+      t.v[0].y = std::min(row, h - 4 * 256);
+      t.v[1].x = w + 64 * 256;
+      t.v[1].y = std::min(row, h - 4 * 256) + 2 * 256;
       t.v[2].x = -16 * 256;
-      t.v[2].y = 2 * h + 64 * 256 + jitter;
+      t.v[2].y = std::min(row, h - 4 * 256) + 4 * 256;
       for (Vertex &v : t.v) v.z = z++ & 0xffffff;
       job.stream[i].push_back(t);
     }
     job.stream[i].back().last = true;
   }
-  (void)seed;
   return job;
 }
 
@@ -179,15 +183,20 @@ inline ReservePlan random_reserve_plan(uint64_t seed, const std::string &side) {
     plan.prim_blocks = plan.prim_wm + 1 + (uint32_t)(rng() % 4);
     plan.triangles = 30 + (int)(rng() % 40);
   } else {
+    // One row of T tiles, with T as large as the ring allows, and enough
+    // triangles for the first stop and some 60 to 100 beyond it
     plan.window = 1 + (uint32_t)(rng() % 2);
-    plan.width = 32 * (2 + (int)(rng() % 3));
-    plan.height = 32 * (1 + (int)(rng() % 2));
-    plan.list_wm = least_list_wm(plan.window, target_tiles(plan.width, plan.height));
     plan.ring = 64;
+    uint32_t most = plan.ring / (plan.window + 1);
+    uint32_t tiles = 8 + (uint32_t)(rng() % (most - 7));
+    plan.width = 32 * (int)tiles;
+    plan.height = 32;
+    plan.list_wm = least_list_wm(plan.window, tiles);
     plan.step = 1u << 21;
     plan.prim_blocks = 4096;
     plan.prim_wm = 64;
-    plan.triangles = 200 + (int)(rng() % 100);
+    uint32_t blocks_at_stop = (plan.ring - plan.list_wm) / tiles + 1;
+    plan.triangles = (int)(kListEntries * (blocks_at_stop - 1) + 60 + rng() % 40);
   }
   return plan;
 }
@@ -205,9 +214,9 @@ inline ReservePlan reserve_plan(uint64_t seed, const PlusArg &arg) {
   plan.insts = std::atoi(arg("insts", "1").c_str());
   if (side == "list") {
     plan.window = 1;
-    plan.width = 256;
-    plan.height = 128;
-    plan.triangles = 240;
+    plan.width = 512;
+    plan.height = 32;
+    plan.triangles = 100;
     plan.step = 1u << 21;
     plan.ring = 64;
     plan.prim_blocks = 4096;
@@ -229,6 +238,13 @@ inline Job reserve_setup(uint64_t seed, const ReservePlan &plan, HarnessKnobs &k
   knobs.layout.prim_blocks = plan.prim_blocks;
   knobs.layout.prim_wm = plan.prim_wm;
   knobs.geom.gap_rate = 0;
+
+  // Wedges on one tile row overlap at most samples, so a short shader
+  // latency keeps the ordered retire of the list side from setting the pace
+  if (plan.side == "list") {
+    knobs.shader.latency_min = 20;
+    knobs.shader.latency_max = 40;
+  }
   return plan.side == "list" ? reserve_list_scene(seed, plan) : reserve_prim_scene(seed, plan);
 }
 
@@ -245,6 +261,7 @@ class ReserveProbe {
     uint32_t stop_cutp  = 0;
     uint64_t cut_cycle  = 0;
     uint32_t cut        = 0;
+    uint32_t least_winp = ~0u;   // of the instances not ended, at the cut
   };
 
   std::vector<Epoch> epochs;
@@ -285,8 +302,12 @@ class ReserveProbe {
       any_stop |= stop;
     }
     if (any_raised_ && all_active && all_frozen && any_stop && !epochs.back().cut_cycle) {
-      epochs.back().cut_cycle = cycle_ - start_;
-      epochs.back().cut = cut;
+      Epoch &e = epochs.back();
+      e.cut_cycle = cycle_ - start_;
+      e.cut = cut;
+      for (int i = 0; i < active; i++)
+        if (!wide_get(tops[i]->sb_out, kSbEnded, 1))
+          e.least_winp = std::min<uint32_t>(e.least_winp, (uint32_t)wide_get(tops[i]->sb_out, kSbWinp, 32));
     }
     if (!any_stop) any_raised_ = false;
     cycle_++;
@@ -374,6 +395,15 @@ inline bool reserve_report(const ReservePlan &plan, const Job &job, const Reserv
     std::printf("ERROR: no partial render\n");
     passed = false;
   }
+
+  // The cut lies at most W above the progress of every instance still
+  // binning (Interface Specification, section 10.9)
+  for (const ReserveProbe::Epoch &e : probe.epochs)
+    if (e.cut_cycle && e.least_winp != ~0u && e.cut > e.least_winp + plan.window) {
+      std::printf("ERROR: cut %u taken at cycle %llu lies more than W = %u above the lowest winp %u\n", e.cut,
+                  (unsigned long long)e.cut_cycle, plan.window, e.least_winp);
+      passed = false;
+    }
 
   Job cut_job = job;
   cut_job.cuts = cuts;
