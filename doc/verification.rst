@@ -390,6 +390,17 @@ partial_sync     four instances with the same triangles and no random delay, so 
                  together, and a stop raised by all four in one cycle is required. The default scene of 1,500 triangles
                  on 256x192 requires three partial renders, a short one (``+tris=N``) one. On 160 triangles at 128x96
                  the first stop comes from the primitive watermark
+reserve_catchup  the least reserve of Interface Specification, section 10.9. One instance on 64x32 at RGBA8 with a window
+                 of 4, ``prim_blocks`` 6 and ``prim_wm`` 3, a marker at 5 and 40 triangles from sequence number 10, each
+                 with three vertices of its own, presented in every cycle, so three fill a primitive block. With
+                 ``+insts=2`` or ``4`` each instance takes a stream of the same shape with interleaved sequence
+                 numbers. ``+side=list`` takes one tile row of 512x32 (T of 16), a window of 1, a ring of 64 blocks
+                 with ``list_wm`` 32, that is (W + 1) T, and 100 thin wedges across the row, 2^21 sequence numbers apart
+                 and each behind a marker, so every list entry takes five bytes. ``+random=1`` draws the window, the
+                 target, the region and the count for four instances with streams of one shape, which reach the
+                 watermark within a few cycles of each other. No abort, a partial render, and a cut at most W above the
+                 lowest ``winp`` of the instances still binning are required. The run prints the cuts, the epochs and
+                 the blocks left at the lowest point, taken from the model with the cuts seen
 watertight       a jittered grid mesh and three fans on 224x160 with shared edges and vertices on sample positions and
                  on tile and 8x8-block corners, both windings, stencil INCR_SAT always passing. Every sample inside the
                  four regions must hold the clear stencil plus one and every other sample the clear value (the region
@@ -819,7 +830,7 @@ Target                  Where   Content
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
 ``make mutants``        CI      planted faults of the units in ``dv/mutants/units.txt`` (section 11)
-``make top-full``       outside every top-level run of the list, 383 runs
+``make top-full``       outside every top-level run of the list, 411 runs
 ``make model``          outside the sideband and start and abort models (Sideband Protocol Model)
 ======================= ======= ======================================================================================
 
@@ -832,7 +843,7 @@ stage does not stop the others, and the target fails at the end. The times of
 each stage go to ``build/ci/stages.txt``. CI allows 60 minutes for ``make ci``
 on a two-core runner, and 25 CPU minutes (1,500 s) for the runs of top-quick.
 
-The 36 runs of top-quick are the large random scene (1,500 triangles on
+The 39 runs of top-quick are the large random scene (1,500 triangles on
 384x384 with ``+guard=16 +hot=4 +cover=1``) with one, two and four instances
 and with two at ``+hot=2``, the reverse_return, tile_corners and guard_band
 scenes, watertight and partial with four instances, partial_sync with 160
@@ -843,9 +854,10 @@ with four instances, blend_latency at RGBA8 and RGBA16F, counters with two
 instances, read_depth on 128x96, abort_writes with one instance at ``prim``,
 stale_tag, input_rules with four instances, state_count with two at
 ``+count=300``, seq_top with four, error_codes with two and again with
-``+race=1``, job_repeat with two, and late_pair with four.
+``+race=1``, job_repeat with two, late_pair with four, and reserve_catchup
+with one and four instances and with ``+side=list``.
 
-The 383 runs of top-full are listed below by class. Runs take seed 1 unless a
+The 411 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.
 
 ================== ==== ==============================================================================================
@@ -861,6 +873,9 @@ random             122  the large scene on seeds 1 to 10 for one, two and four i
 read_depth         3    128x96 with and without ``+fetch_only=1``, four instances with 1,500 triangles on 256x256
 partial renders    8    partial with one, two and four instances, partial_ended, partial_additive, partial_marker with
                         two and four, partial_sync (``+limit=7200``)
+reserve_catchup    28   one, two and four instances in the four modes of the random runs, ``+side=list`` with one, two
+                        and four instances and with ``+backpressure=0.5``, both sides with ``+random=1`` on seeds 1 to 6
+                        (``RESERVE_RUNS``)
 watertight, window 6    watertight with one and four instances, watertight_blend with two and four, window,
                         window_nomarker
 reset              25   reset_mid with two instances, the 24 runs of reset_sweep (section 5.6)

@@ -183,8 +183,8 @@ inline ReservePlan random_reserve_plan(uint64_t seed, const std::string &side) {
     plan.prim_blocks = plan.prim_wm + 1 + (uint32_t)(rng() % 4);
     plan.triangles = 30 + (int)(rng() % 40);
   } else {
-    // One row of T tiles, with T as large as the ring allows, and enough
-    // triangles for the first stop and some 60 to 100 beyond it
+    // One row of 8 to 64 / (W + 1) tiles, and enough triangles for the
+    // first stop and 60 to 99 beyond it
     plan.window = 1 + (uint32_t)(rng() % 2);
     plan.ring = 64;
     uint32_t most = plan.ring / (plan.window + 1);
@@ -434,12 +434,14 @@ inline bool reserve_report(const ReservePlan &plan, const Job &job, const Reserv
                   (unsigned long long)e.stop_cycle, e.stop_inst, e.stop_cutp, (unsigned long long)e.cut_cycle);
     stop_text += text;
   }
-  std::printf("reserve_catchup: side %s, %d instances, W %u, %dx%d (%u tiles), first triangle taken at "
-              "cycle %llu, cuts %s, epochs %d, stop cycle/instance/cutp/cut cycle %s, stop rises %llu cycles apart at most, primitive blocks left at the "
-              "lowest point %lld of %u (watermark %u), list blocks left %lld of %u (watermark %u), catch-up of %u "
-              "triangles taking %u blocks with %u free at the stop at most\n",
+  std::printf("reserve_catchup: side %s, %d instances, W %u, %dx%d (%u tiles), first triangle taken at cycle %llu, "
+              "cuts %s, epochs %d, stop cycle/instance/cutp/cut cycle %s, stop rises %llu cycles apart at most, "
+              "primitive blocks left at the lowest point %lld of %u (watermark %u), list blocks left %lld of %u "
+              "(watermark %u), after the first triangle leaving less than the watermark free at most %u triangles "
+              "binned taking %u blocks, %u free then at least\n",
               plan.side.c_str(), plan.insts, plan.window, plan.width, plan.height,
-              target_tiles(plan.width, plan.height), (unsigned long long)probe.first_take, cut_text.empty() ? "none" : cut_text.c_str(), model.epochs(),
+              target_tiles(plan.width, plan.height), (unsigned long long)probe.first_take,
+              cut_text.empty() ? "none" : cut_text.c_str(), model.epochs(),
               stop_text.empty() ? "none" : stop_text.c_str(), (unsigned long long)probe.stop_spread,
               (long long)prim_left, plan.prim_blocks, plan.prim_wm, (long long)list_left, plan.ring, plan.list_wm,
               most_after, most_needed, least_free == ~0u ? 0u : least_free);
