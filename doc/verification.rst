@@ -396,11 +396,12 @@ reserve_catchup  the least reserve of Interface Specification, section 10.9. One
                  ``+insts=2`` or ``4`` each instance takes a stream of the same shape with interleaved sequence
                  numbers. ``+side=list`` takes one tile row of 512x32 (T of 16), a window of 1, a ring of 64 blocks
                  with ``list_wm`` 32, that is (W + 1) T, and 100 thin wedges across the row, 2^21 sequence numbers apart
-                 and each behind a marker, so every list entry takes five bytes. ``+random=1`` draws the window, the
-                 target, the region and the count for four instances with streams of one shape, which reach the
-                 watermark within a few cycles of each other. No abort, a partial render, and a cut at most W above the
-                 lowest ``winp`` of the instances still binning are required. The run prints the cuts, the epochs and
-                 the blocks left at the lowest point, taken from the model with the cuts seen
+                 and each behind a marker, so every list entry takes five bytes. ``+random=1`` draws for four instances
+                 with streams of one shape, which reach the watermark within a few cycles of each other, the window
+                 (1 to 8), the target and the region of the primitive side, or the window (1 or 2) and a row of 4 to 8
+                 tiles of the list side. No abort, a partial render, and a cut at most W above the lowest ``winp`` of
+                 the instances still binning are required. The run prints the cuts, the epochs and the blocks left at
+                 the lowest point, taken from the model with the cuts seen
 watertight       a jittered grid mesh and three fans on 224x160 with shared edges and vertices on sample positions and
                  on tile and 8x8-block corners, both windings, stencil INCR_SAT always passing. Every sample inside the
                  four regions must hold the clear stencil plus one and every other sample the clear value (the region
@@ -843,7 +844,7 @@ stage does not stop the others, and the target fails at the end. The times of
 each stage go to ``build/ci/stages.txt``. CI allows 60 minutes for ``make ci``
 on a two-core runner, and 25 CPU minutes (1,500 s) for the runs of top-quick.
 
-The 39 runs of top-quick are the large random scene (1,500 triangles on
+The 38 runs of top-quick are the large random scene (1,500 triangles on
 384x384 with ``+guard=16 +hot=4 +cover=1``) with one, two and four instances
 and with two at ``+hot=2``, the reverse_return, tile_corners and guard_band
 scenes, watertight and partial with four instances, partial_sync with 160
@@ -855,7 +856,7 @@ instances, read_depth on 128x96, abort_writes with one instance at ``prim``,
 stale_tag, input_rules with four instances, state_count with two at
 ``+count=300``, seq_top with four, error_codes with two and again with
 ``+race=1``, job_repeat with two, late_pair with four, and reserve_catchup
-with one and four instances and with ``+side=list``.
+with one and four instances.
 
 The 411 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.

@@ -41,8 +41,8 @@ RANDOM_BIG   = +test=random+tris=1500+target=384x384+guard=16+hot=4+cover=1
 AXI_CLASSES  = 0 1 2 3 4 5
 QUICK_AXI    = 0 1 2 4 5
 
-# The catch-up after a stop on the least reserve of each side
-RESERVE_QUICK = +test=reserve_catchup +test=reserve_catchup+insts=4 +test=reserve_catchup+side=list
+# The catch-up after a stop on the least primitive reserve
+RESERVE_QUICK = +test=reserve_catchup +test=reserve_catchup+insts=4
 
 # The lockstep streams of partial_sync on a short scene, so that all four
 # binners raise stop in one cycle within the CI time

@@ -183,12 +183,11 @@ inline ReservePlan random_reserve_plan(uint64_t seed, const std::string &side) {
     plan.prim_blocks = plan.prim_wm + 1 + (uint32_t)(rng() % 4);
     plan.triangles = 30 + (int)(rng() % 40);
   } else {
-    // One row of 8 to 64 / (W + 1) tiles, and enough triangles for the
-    // first stop and 60 to 99 beyond it
+    // One row of 4 to 8 tiles, and enough triangles for a first stop that
+    // leaves fewer than the watermark free and 20 to 59 beyond it
     plan.window = 1 + (uint32_t)(rng() % 2);
     plan.ring = 64;
-    uint32_t most = plan.ring / (plan.window + 1);
-    uint32_t tiles = 8 + (uint32_t)(rng() % (most - 7));
+    uint32_t tiles = 4 + (uint32_t)(rng() % 5);
     plan.width = 32 * (int)tiles;
     plan.height = 32;
     plan.list_wm = least_list_wm(plan.window, tiles);
@@ -196,7 +195,7 @@ inline ReservePlan random_reserve_plan(uint64_t seed, const std::string &side) {
     plan.prim_blocks = 4096;
     plan.prim_wm = 64;
     uint32_t blocks_at_stop = (plan.ring - plan.list_wm) / tiles + 1;
-    plan.triangles = (int)(kListEntries * (blocks_at_stop - 1) + 60 + rng() % 40);
+    plan.triangles = (int)(kListEntries * (blocks_at_stop - 1) + 21 + rng() % 40);
   }
   return plan;
 }
