@@ -41,9 +41,6 @@ RANDOM_BIG   = +test=random+tris=1500+target=384x384+guard=16+hot=4+cover=1
 AXI_CLASSES  = 0 1 2 3 4 5
 QUICK_AXI    = 0 1 2 4 5
 
-# The catch-up after a stop on the least primitive reserve
-RESERVE_QUICK = +test=reserve_catchup +test=reserve_catchup+insts=4
-
 # The lockstep streams of partial_sync on a short scene, so that all four
 # binners raise stop in one cycle within the CI time
 SYNC_SHORT   = +test=partial_sync+tris=160+target=128x96
@@ -66,16 +63,7 @@ QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                +test=abort_writes+insts=1+at=prim +test=stale_tag \
                +test=input_rules+insts=4 +test=state_count+insts=2+count=300 +test=seq_top+insts=4 \
                +test=error_codes+insts=2 +test=error_codes+insts=2+race=1 +test=job_repeat+insts=2 \
-               +test=late_pair+insts=4 $(RESERVE_QUICK)
-
-# Catch-up after a stop on the least reserve of each side, the primitive
-# case on one, two and four instances and in the memory and shader modes of
-# the random runs, the list case, and four instances that reach the
-# watermark together on drawn seeds
-RESERVE_RUNS  = $(foreach n,1 2 4,$(foreach m,$(FULL_MODES),+test=reserve_catchup+insts=$(n)$(m))) \
-                $(foreach n,1 2 4,+test=reserve_catchup+side=list+insts=$(n)) \
-                +test=reserve_catchup+side=list+backpressure=0.5 \
-                $(foreach s,1 2 3 4 5 6,+test=reserve_catchup+random=1+seed=$(s) +test=reserve_catchup+side=list+random=1+seed=$(s))
+               +test=late_pair+insts=4
 
 # Measurement matrices: seeds, instances, formats and shader latency. The
 # runs with +late=1 add states that fail the late test.
@@ -163,7 +151,20 @@ FULL_LIST   := $(FULL_RANDOM) \
                +test=sparse+insts=1 +test=sparse+insts=4 \
                +test=partial_8k+limit=14400 +test=partial_8k+insts=1+limit=7200 \
                $(foreach n,1 4,$(foreach s,1 2 3,+test=late_pair+insts=$(n)+seed=$(s))) \
-               $(foreach s,1 2 3,+test=fetch_order+seed=$(s)) $(RESERVE_RUNS)
+               $(foreach s,1 2 3,+test=fetch_order+seed=$(s))
+
+# Catch-up after a stop on the least reserve of each side: the primitive
+# case on one, two and four instances in the memory and shader modes of the
+# random runs, the list case, and four instances that reach the watermark
+# together on drawn seeds. The primitive case on one and four instances is
+# also in top-quick.
+RESERVE_QUICK = +test=reserve_catchup +test=reserve_catchup+insts=4
+RESERVE_RUNS  = $(foreach n,1 2 4,$(foreach m,$(FULL_MODES),+test=reserve_catchup+insts=$(n)$(m))) \
+                $(foreach n,1 2 4,+test=reserve_catchup+side=list+insts=$(n)) \
+                +test=reserve_catchup+side=list+backpressure=0.5 \
+                $(foreach s,1 2 3 4 5 6,+test=reserve_catchup+random=1+seed=$(s) +test=reserve_catchup+side=list+random=1+seed=$(s))
+QUICK_RUNS   += $(RESERVE_QUICK)
+FULL_LIST    += $(RESERVE_RUNS)
 
 # Queue: the classes not yet run on the current RTL first, the short
 # matrices ahead of the random modes, which go seed by seed so that every
