@@ -831,7 +831,7 @@ Target                  Where   Content
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
 ``make mutants``        CI      planted faults of the units in ``dv/mutants/units.txt`` (section 11)
-``make top-full``       outside every top-level run of the list, 411 runs
+``make top-full``       outside every top-level run of the list, 409 runs
 ``make model``          outside the sideband and start and abort models (Sideband Protocol Model)
 ======================= ======= ======================================================================================
 
@@ -858,7 +858,7 @@ stale_tag, input_rules with four instances, state_count with two at
 ``+race=1``, job_repeat with two, late_pair with four, and reserve_catchup
 with one and four instances.
 
-The 411 runs of top-full are listed below by class. Runs take seed 1 unless a
+The 409 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.
 
 ================== ==== ==============================================================================================
@@ -874,9 +874,8 @@ random             122  the large scene on seeds 1 to 10 for one, two and four i
 read_depth         3    128x96 with and without ``+fetch_only=1``, four instances with 1,500 triangles on 256x256
 partial renders    8    partial with one, two and four instances, partial_ended, partial_additive, partial_marker with
                         two and four, partial_sync (``+limit=7200``)
-reserve_catchup    28   one, two and four instances in the four modes of the random runs, ``+side=list`` with one, two
-                        and four instances and with ``+backpressure=0.5``, both sides with ``+random=1`` on seeds 1 to 6
-                        (``RESERVE_RUNS``)
+reserve_catchup    26   one, two and four instances in the four modes of the random runs, ``+side=list`` alone and with
+                        ``+backpressure=0.5``, both sides with ``+random=1`` on seeds 1 to 6 (``RESERVE_RUNS``)
 watertight, window 6    watertight with one and four instances, watertight_blend with two and four, window,
                         window_nomarker
 reset              25   reset_mid with two instances, the 24 runs of reset_sweep (section 5.6)
