@@ -144,6 +144,7 @@ weakness found by a test or by reading. The failing tests are also listed in
 - RTL rules read across every file: flop arrays of RAM size outside the RAM wrappers, priority loops over flop arrays (32 deep in qm_list_bank_look), literal widths in datapath files, 17 comments of five or more lines, and of 174 clocked blocks without reset only those with control-like names read.
 - The out-of-memory job of `error_codes` requires ERR.OOM alone only of an instance whose own abort shows first, because the ports do not show which instance ran out of blocks when aborts meet (Verification Plan, section 12.2).
 - The checks against a write under an outstanding read and a render-fetch or tile-load read outstanding at a render end have not been shown to fire on a planted RTL fault (Verification Plan, section 12.2).
+- The list case of `reserve_catchup` cannot run out of blocks even with a stop that ignores the triangles in flight, because a list block holds 24 of its five-byte entries and fewer than 48 triangles are binned after a stop, so each tile takes at most two further blocks. It shows that the list reserve of Interface Specification, section 10.9, holds at the ports, not that a catch-up beyond it is prevented (Verification Plan, section 5.2).
 
 ## Layout
 
