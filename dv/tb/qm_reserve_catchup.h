@@ -261,6 +261,8 @@ class ReserveProbe {
     uint64_t cut_cycle  = 0;
     uint32_t cut        = 0;
     uint32_t least_winp = ~0u;   // of the instances not ended, at the cut
+    uint32_t cutp[kMaxInstances] = {};
+    bool     ended[kMaxInstances] = {};
   };
 
   std::vector<Epoch> epochs;
@@ -304,9 +306,12 @@ class ReserveProbe {
       Epoch &e = epochs.back();
       e.cut_cycle = cycle_ - start_;
       e.cut = cut;
-      for (int i = 0; i < active; i++)
-        if (!wide_get(tops[i]->sb_out, kSbEnded, 1))
+      for (int i = 0; i < active && i < kMaxInstances; i++) {
+        e.cutp[i] = (uint32_t)wide_get(tops[i]->sb_out, kSbCutp, 32);
+        e.ended[i] = wide_get(tops[i]->sb_out, kSbEnded, 1) != 0;
+        if (!e.ended[i])
           e.least_winp = std::min<uint32_t>(e.least_winp, (uint32_t)wide_get(tops[i]->sb_out, kSbWinp, 32));
+      }
     }
     if (!any_stop) any_raised_ = false;
     cycle_++;
@@ -396,13 +401,25 @@ inline bool reserve_report(const ReservePlan &plan, const Job &job, const Reserv
   }
 
   // The cut lies at most W above the progress of every instance still
-  // binning (Interface Specification, section 10.9)
-  for (const ReserveProbe::Epoch &e : probe.epochs)
-    if (e.cut_cycle && e.least_winp != ~0u && e.cut > e.least_winp + plan.window) {
+  // binning, so none bins more than W triangles once all are frozen
+  // (Interface Specification, section 10.9)
+  for (const ReserveProbe::Epoch &e : probe.epochs) {
+    if (!e.cut_cycle) continue;
+    if (e.least_winp != ~0u && e.cut > e.least_winp + plan.window) {
       std::printf("ERROR: cut %u taken at cycle %llu lies more than W = %u above the lowest winp %u\n", e.cut,
                   (unsigned long long)e.cut_cycle, plan.window, e.least_winp);
       passed = false;
     }
+    for (int i = 0; i < plan.insts && i < kMaxInstances; i++) {
+      uint32_t later = 0;
+      for (const InputBeat &beat : job.stream[i]) later += !beat.marker && beat.seq >= e.cutp[i] && beat.seq < e.cut;
+      if (e.ended[i] || later <= plan.window) continue;
+      std::printf("ERROR: instance %d bins %u triangles from its cutp %u to the cut %u taken at cycle %llu, more "
+                  "than W = %u\n",
+                  i, later, e.cutp[i], e.cut, (unsigned long long)e.cut_cycle, plan.window);
+      passed = false;
+    }
+  }
 
   Job cut_job = job;
   cut_job.cuts = cuts;
