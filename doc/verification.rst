@@ -831,7 +831,7 @@ Target                  Where   Content
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
 ``make mutants``        CI      planted faults of the units in ``dv/mutants/units.txt`` (section 11)
-``make top-full``       outside every top-level run of the list, 409 runs
+``make top-full``       outside every top-level run of the list, 411 runs
 ``make model``          outside the sideband and start and abort models (Sideband Protocol Model)
 ======================= ======= ======================================================================================
 
@@ -844,7 +844,7 @@ stage does not stop the others, and the target fails at the end. The times of
 each stage go to ``build/ci/stages.txt``. CI allows 60 minutes for ``make ci``
 on a two-core runner, and 25 CPU minutes (1,500 s) for the runs of top-quick.
 
-The 38 runs of top-quick are the large random scene (1,500 triangles on
+The 39 runs of top-quick are the large random scene (1,500 triangles on
 384x384 with ``+guard=16 +hot=4 +cover=1``) with one, two and four instances
 and with two at ``+hot=2``, the reverse_return, tile_corners and guard_band
 scenes, watertight and partial with four instances, partial_sync with 160
@@ -856,9 +856,9 @@ instances, read_depth on 128x96, abort_writes with one instance at ``prim``,
 stale_tag, input_rules with four instances, state_count with two at
 ``+count=300``, seq_top with four, error_codes with two and again with
 ``+race=1``, job_repeat with two, late_pair with four, and reserve_catchup
-with one and four instances.
+with one and four instances and with ``+side=list``.
 
-The 409 runs of top-full are listed below by class. Runs take seed 1 unless a
+The 411 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.
 
 ================== ==== ==============================================================================================
@@ -874,8 +874,9 @@ random             122  the large scene on seeds 1 to 10 for one, two and four i
 read_depth         3    128x96 with and without ``+fetch_only=1``, four instances with 1,500 triangles on 256x256
 partial renders    8    partial with one, two and four instances, partial_ended, partial_additive, partial_marker with
                         two and four, partial_sync (``+limit=7200``)
-reserve_catchup    26   one, two and four instances in the four modes of the random runs, ``+side=list`` alone and with
-                        ``+backpressure=0.5``, both sides with ``+random=1`` on seeds 1 to 6 (``RESERVE_RUNS``)
+reserve_catchup    28   one, two and four instances in the four modes of the random runs, ``+side=list`` with one, two
+                        and four instances and with ``+backpressure=0.5``, both sides with ``+random=1`` on seeds 1 to 6
+                        (``RESERVE_RUNS``)
 watertight, window 6    watertight with one and four instances, watertight_blend with two and four, window,
                         window_nomarker
 reset              25   reset_mid with two instances, the 24 runs of reset_sweep (section 5.6)

@@ -155,12 +155,13 @@ FULL_LIST   := $(FULL_RANDOM) \
 
 # Catch-up after a stop on the least reserve of each side: the primitive
 # case on one, two and four instances in the memory and shader modes of the
-# random runs, the list case on one instance, and four instances that reach
-# the watermark together on drawn seeds. The primitive case on one and four
-# instances is also in top-quick.
-RESERVE_QUICK = +test=reserve_catchup +test=reserve_catchup+insts=4
+# random runs, the list case, and four instances that reach the watermark
+# together on drawn seeds. The primitive case on one and four instances and
+# the list case on one are also in top-quick.
+RESERVE_QUICK = +test=reserve_catchup +test=reserve_catchup+insts=4 +test=reserve_catchup+side=list
 RESERVE_RUNS  = $(foreach n,1 2 4,$(foreach m,$(FULL_MODES),+test=reserve_catchup+insts=$(n)$(m))) \
-                +test=reserve_catchup+side=list +test=reserve_catchup+side=list+backpressure=0.5 \
+                $(foreach n,1 2 4,+test=reserve_catchup+side=list+insts=$(n)) \
+                +test=reserve_catchup+side=list+backpressure=0.5 \
                 $(foreach s,1 2 3 4 5 6,+test=reserve_catchup+random=1+seed=$(s) +test=reserve_catchup+side=list+random=1+seed=$(s))
 QUICK_RUNS   += $(RESERVE_QUICK)
 FULL_LIST    += $(RESERVE_RUNS)
