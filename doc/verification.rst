@@ -788,7 +788,7 @@ No.  Corner case                                              Test
 3    guard-band triangles covering the whole target           guard_band scene, random
 4    parameter buffer exhausted in mid-draw                   partial with one, two and four instances, partial_ended,
                                                               partial_additive, partial_marker, partial_sync,
-                                                              partial_8k
+                                                              partial_8k, reserve_catchup
 5    three and more partial renders in one frame              partial, partial_marker, partial_sync, partial_8k
 6    stop raised by every instance in one cycle               partial_sync
 7    AXI error response in every traffic class                axi_error with ``+class`` 0 to 5
