@@ -25,6 +25,7 @@
 #include "qm_partial_8k.h"
 #include "qm_read_depth.h"
 #include "qm_regs_audit.h"
+#include "qm_reserve_catchup.h"
 #include "qm_reset_mix.h"
 #include "qm_ring_resize.h"
 #include "qm_scene_gen.h"
@@ -142,6 +143,7 @@ int main(int argc, char **argv) {
   int mix_at = kMixAtRender;
   std::string error;
   std::vector<LatePair> late_pairs;
+  ReservePlan reserve;
 
   // Register, status and interrupt rules on two instances of their own
   if (test == "regs" || test == "regs_capture" || test == "abort_fetch") {
@@ -694,6 +696,12 @@ int main(int argc, char **argv) {
     knobs.dram.ar_stall = knobs.dram.r_gap = 0;
     knobs.shader.latency_min = 20;
     knobs.shader.latency_max = 40;
+  } else if (test == "reserve_catchup") {
+    reserve = reserve_plan(seed, [&](const char *name, const char *fallback) {
+      return plusarg(argc, argv, name, fallback);
+    });
+    job = reserve_setup(seed, reserve, knobs);
+    insts = reserve.insts;
   } else if (test == "ring_resize") {
     // 150 triangles per instance (at least 300) on 128x96 unless +tris and
     // +target are given. With a window of 4 the list watermark of 62 is
@@ -754,6 +762,7 @@ int main(int argc, char **argv) {
   SparseWork sparse_work;
   SidebandProbe sideband(active, job.desc.window);
   PortEvents port_events[kMaxInstances];
+  ReserveProbe reserve_probe;
 
   // Cycles ahead of the window on the sideband with no triangle waiting, so
   // that winp is the last marker or cutp. The counter does not count these.
@@ -813,6 +822,7 @@ int main(int argc, char **argv) {
     }
     frame.sample(top, instance, cycle);
     if (test == "late_pair") pairs.sample(top, instance, cycle);
+    if (test == "reserve_catchup" && instance == (int)tops.size() - 1) reserve_probe.sample(tops, active);
     if (test == "fetch_order") fetch_order.sample(top, instance, cycle, harness.dram(), frame.desc_addr);
     if (instance < kMaxInstances) {
       bool triangle = top.s_tri_tvalid && !top.s_tri_tuser;
@@ -1094,6 +1104,8 @@ int main(int argc, char **argv) {
       passed = false;
     }
   }
+
+  if (test == "reserve_catchup") passed &= reserve_report(reserve, job, reserve_probe, sideband.cuts);
 
   // Window and partial paths
   if (test == "window" || test == "window_nomarker") {
