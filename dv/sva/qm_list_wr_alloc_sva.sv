@@ -68,9 +68,10 @@ module qm_list_wr_alloc_sva #(
   a_release_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) epoch_release |-> req == '0);
 
-  // After a release the ring is full again
+  // After a release the ring is full again. The size is that of the released
+  // job, because the next descriptor can be stored in the cycle after.
   a_release_full :
   assert property (@(posedge clk) disable iff (!rst_n)
-      steady && epoch_release |=> free_q == cfg_ring_size && used_q == 32'd0);
+      steady && epoch_release |=> free_q == $past(cfg_ring_size) && used_q == 32'd0);
 
 endmodule

@@ -15,6 +15,7 @@ module qm_list_alloc #(
     cfg_list_wm,
     job_start,
     epoch_release,
+    job_done,
     job_abort,
     req,
     grant,
@@ -47,6 +48,7 @@ module qm_list_alloc #(
   input wire [QM_CFG_WORD_W-1:0] cfg_list_wm;
   input wire job_start;
   input wire epoch_release;
+  input wire job_done;
   input wire job_abort;
   input wire [BANKS-1:0] req;
   output wire [BANKS-1:0] grant;
@@ -214,6 +216,8 @@ module qm_list_alloc #(
       cons_q     <= {BUF_W{1'b0}};
       fill_q     <= {BUF_W{1'b0}};
     end else begin
+      // The run ends with the job, so the next descriptor can change the ring
+      if (job_done) run_q <= 1'b0;
       if (run_q && short_c) oom_q <= 1'b1;
       stop_q     <= run_q && !epoch_release && (free_q < cfg_list_wm);
       free_q     <= free_next;

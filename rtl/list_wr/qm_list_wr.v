@@ -25,6 +25,7 @@ module qm_list_wr #(
     ax_job_start,
     ax_abort,
     ts_bin_release,
+    ts_job_done,
     lw_ts_stop_req,
     lw_ts_oom,
     lw_ts_flushed,
@@ -84,6 +85,7 @@ module qm_list_wr #(
   input wire ax_abort;
   // phase control
   input wire ts_bin_release;
+  input wire ts_job_done;
   output wire lw_ts_stop_req;
   output wire lw_ts_oom;
   output wire lw_ts_flushed;
@@ -359,6 +361,7 @@ module qm_list_wr #(
       .cfg_list_wm  (list_wm),
       .job_start    (ax_job_start && !ax_abort),
       .epoch_release(epoch_release),
+      .job_done     (ts_job_done),
       .job_abort    (ax_abort),
       .req          (alloc_req),
       .grant        (alloc_grant),

@@ -822,6 +822,7 @@ module qm_top (
       .ax_job_start    (ax_job_start),
       .ax_abort        (ax_abort),
       .ts_bin_release  (ts_bin_release),
+      .ts_job_done     (ts_ax_done),
       .lw_ts_stop_req  (lw_ts_stop_req),
       .lw_ts_oom       (lw_ts_oom),
       .lw_ts_flushed   (lw_ts_flushed),

@@ -21,6 +21,7 @@ module alloc_fv (
   (* anyseq *) logic [BANKS-1:0] req;
   (* anyseq *) logic job_start;
   (* anyseq *) logic epoch_release;
+  (* anyseq *) logic job_done;
   (* anyseq *) logic ar_ready;
   (* anyseq *) logic r_go;
 
@@ -56,6 +57,7 @@ module alloc_fv (
       .cfg_list_wm  (32'd4),
       .job_start    (job_start),
       .epoch_release(epoch_release),
+      .job_done     (job_done),
       .job_abort    (1'b0),
       .req          (req),
       .grant        (grant),
@@ -114,6 +116,7 @@ module alloc_fv (
 
   always @(*) begin
     assume (!(job_start && epoch_release));
+    assume (!(job_start && job_done));
     if (job_start || epoch_release) assume (req == '0);
     if (!rst_n) assume (!job_start);
     // Job starts only after earlier prefetch has drained

@@ -129,6 +129,16 @@ struct Tb {
     top->job_start = 0;
   }
 
+  // Job done, then the next descriptor's ring size stored ahead of its start
+  void finish_job(uint32_t next_size, int gap) {
+    top->job_done = 1;
+    tick(0);
+    top->job_done = 0;
+    for (int i = 0; i < gap; ++i) tick(0);
+    top->cfg_ring_size = next_size;
+    for (int i = 0; i < gap; ++i) tick(0);
+  }
+
   void release() {
     top->epoch_release = 1;
     tick(0);
@@ -149,9 +159,25 @@ int main(int argc, char** argv) {
   tb.top->job_start = 0;
   tb.top->epoch_release = 0;
   tb.top->job_abort = 0;
+  tb.top->job_done = 0;
   tb.top->mc_r_resp = 0;
   for (int i = 0; i < 3; ++i) tb.tick(0);
   tb.top->rst_n = 1;
+
+  // Ring change between completed jobs: 1024 entries with one block taken,
+  // then 64. The allocator's checkers stay bound through the gap.
+  tb.start_job(1024, 10);
+  for (int n = 0; tb.taken == 0 && n < 2000; ++n) tb.tick(1);
+  CHECK(tb.taken == 1, "first job took %llu blocks", (unsigned long long)tb.taken);
+  tb.finish_job(64, 8);
+  tb.start_job(64, 10);
+  for (int c = 0; c < 300; ++c) {
+    uint8_t req = chance(30) ? (uint8_t)urand(0, 15) : 0;
+    if (tb.top->oom || tb.taken + 8 > tb.size) req = 0;
+    tb.tick(req);
+  }
+  tb.release();
+  tb.finish_job(256, 4);
 
   for (int job = 0; job < 12; ++job) {
     // Job start may come while ring reads are in flight; their data is dropped
