@@ -749,6 +749,7 @@ int main(int argc, char** argv) {
   tb.top->ax_abort = 0;
   tb.top->ax_job_start = 0;
   tb.top->ts_bin_release = 0;
+  tb.top->ts_job_done = 0;
   reset_dut(tb, 5);
 
   // Random epochs, one instance, release and a second epoch
