@@ -59,7 +59,8 @@ module qm_list_bank #(
     vb_free,
     vb_free_slot,
     empty,
-    jobs_empty
+    jobs_empty,
+    appended
 );
 
   // Shared definitions
@@ -120,6 +121,7 @@ module qm_list_bank #(
   input wire [VB_W-1:0] vb_free_slot;
   output wire empty;
   output wire jobs_empty;
+  output wire appended;
 
   localparam integer LINE_BYTES = QM_BLOCK_BYTES;
   // Write job fields
@@ -409,6 +411,7 @@ module qm_list_bank #(
   // ---------------------------------------------------------------------------
   assign empty = look_idle && place_idle && !line_busy;
   assign jobs_empty = !job_valid;
+  assign appended = line_write;
 
   wire unused_ok = &{1'b0, rsp_data[255:192], rsp_data[95:71]};
 

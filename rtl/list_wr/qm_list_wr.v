@@ -26,6 +26,9 @@ module qm_list_wr #(
     ax_abort,
     ts_bin_release,
     ts_job_done,
+    pi_lw_need,
+    lw_pi_room,
+    lw_pi_done,
     lw_ts_stop_req,
     lw_ts_oom,
     lw_ts_flushed,
@@ -86,6 +89,9 @@ module qm_list_wr #(
   // phase control
   input wire ts_bin_release;
   input wire ts_job_done;
+  input wire [QM_NEED_W-1:0] pi_lw_need;
+  output wire [QM_ROOM_W-1:0] lw_pi_room;
+  output wire lw_pi_done;
   output wire lw_ts_stop_req;
   output wire lw_ts_oom;
   output wire lw_ts_flushed;
@@ -203,6 +209,7 @@ module qm_list_wr #(
   wire [       BANKS-1:0] bank_ready;
   wire [       BANKS-1:0] bank_empty;
   wire [       BANKS-1:0] bank_jobs_empty;
+  wire [       BANKS-1:0] bank_appended;
   wire                    all_ready = &bank_ready;
   wire                    run_take = (state_q == ST_RUN) && s1_valid && s1_tri && all_ready;
   wire                    walk_take = (state_q == ST_EVICT) && all_ready;
@@ -305,7 +312,8 @@ module qm_list_wr #(
           .vb_free      (vb_free[g]),
           .vb_free_slot (vb_free_slot[g*VB_W+:VB_W]),
           .empty        (bank_empty[g]),
-          .jobs_empty   (bank_jobs_empty[g])
+          .jobs_empty   (bank_jobs_empty[g]),
+          .appended     (bank_appended[g])
       );
     end
   endgenerate
@@ -629,9 +637,76 @@ module qm_list_wr #(
   end
 
   // ---------------------------------------------------------------------------
+  // Reserve room
+  // ---------------------------------------------------------------------------
+  // Room is the free count less the watermark and less one block for every
+  // entry taken into a bank and not yet appended. The changes of a cycle are
+  // registered before the add. A grant always comes with its append, so the
+  // delay leaves room late only for entries entering a bank, and the end of
+  // their triangle reaches qm_prim_in's count later still.
+  localparam integer DELTA_W = 4;
+
+  function automatic [DELTA_W-1:0] count4;
+    input [BANKS-1:0] bits;
+    begin
+      count4 = {3'd0, bits[0]} + {3'd0, bits[1]} + {3'd0, bits[2]} + {3'd0, bits[3]};
+    end
+  endfunction
+
+  reg  [  QM_ROOM_W-1:0] room_q;
+  reg  [    DELTA_W-1:0] room_add_q;
+  reg  [    DELTA_W-1:0] room_sub_q;
+  reg                    stop_q;
+  reg                    done_q;
+  reg                    lw_run_q;
+
+  wire [BANKS-1:0] ops_in = run_take ? s1_mask : {BANKS{1'b0}};
+  wire [DELTA_W-1:0] ops_taken = count4(alloc_grant) + count4(ops_in);
+  wire [QM_ROOM_W-1:0] room_next = room_q + {{(QM_ROOM_W - DELTA_W) {1'b0}}, room_add_q} -
+      {{(QM_ROOM_W - DELTA_W) {1'b0}}, room_sub_q};
+  wire room_start = (ax_job_start && !ax_abort) || epoch_release;
+  wire tri_end_take = (state_q == ST_RUN) && s1_valid && s1_ready &&
+      ((s1_kind == QM_KIND_TRI_LAST) || (s1_kind == QM_KIND_PRIM_END));
+  wire room_short = room_q[QM_ROOM_W-1] ||
+      (room_q < {{(QM_ROOM_W - QM_NEED_W) {1'b0}}, pi_lw_need});
+
+  wire [QM_ROOM_W-1:0] cfg_room = {{(QM_ROOM_W - 32) {1'b0}}, ring_size} -
+      {{(QM_ROOM_W - 32) {1'b0}}, list_wm};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_q      <= {QM_ROOM_W{1'b0}};
+      room_add_q  <= {DELTA_W{1'b0}};
+      room_sub_q  <= {DELTA_W{1'b0}};
+      stop_q      <= 1'b0;
+      done_q      <= 1'b0;
+      lw_run_q    <= 1'b0;
+    end else if (ax_abort) begin
+      room_add_q  <= {DELTA_W{1'b0}};
+      room_sub_q  <= {DELTA_W{1'b0}};
+      stop_q      <= 1'b0;
+      done_q      <= 1'b0;
+      lw_run_q    <= 1'b0;
+    end else begin
+      room_add_q  <= count4(bank_appended);
+      room_sub_q  <= ops_taken;
+      // No entry is in a bank at a job start or release
+      if (room_start) room_q <= cfg_room;
+      else room_q <= room_next;
+      if (ax_job_start) lw_run_q <= 1'b1;
+      else if (ts_job_done) lw_run_q <= 1'b0;
+      stop_q <= lw_run_q && !ax_job_start && !room_start && room_short;
+      done_q <= tri_end_take;
+    end
+  end
+
+  assign lw_pi_room = room_q;
+  assign lw_pi_done = done_q;
+
+  // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
-  assign lw_ts_stop_req = alloc_stop;
+  assign lw_ts_stop_req = stop_q;
   assign lw_ts_oom = alloc_oom;
   assign lw_ts_flushed = flushed_q;
   assign lw_idle        = quiet && alloc_idle && !s1_valid &&
@@ -639,7 +714,7 @@ module qm_list_wr #(
       (state_q == ST_ABORT));
 
   wire unused_ok = &{
-    1'b0, lw_mr_r_last, lw_mr_r_resp, order_valid, order_room, alloc_free, alloc_used
+    1'b0, lw_mr_r_last, lw_mr_r_resp, order_valid, order_room, alloc_free, alloc_used, alloc_stop
   };
 
 endmodule

@@ -31,6 +31,12 @@ module qm_prim_in (
     pi_pw_valid,
     pi_pw_ready,
     pi_pw_data,
+    pi_pw_count,
+    pi_lw_need,
+    pw_pi_room,
+    pw_pi_place,
+    lw_pi_room,
+    lw_pi_done,
     pi_ax_drop,
     pi_ax_drop_cause,
     pi_ax_cull_zero,
@@ -74,6 +80,12 @@ module qm_prim_in (
   output wire pi_pw_valid;
   input wire pi_pw_ready;
   output wire [QM_PR_W-1:0] pi_pw_data;
+  output wire [QM_FLIGHT_W-1:0] pi_pw_count;
+  output wire [QM_NEED_W-1:0] pi_lw_need;
+  input wire [QM_ROOM_W-1:0] pw_pi_room;
+  input wire pw_pi_place;
+  input wire [QM_ROOM_W-1:0] lw_pi_room;
+  input wire lw_pi_done;
   output wire pi_ax_drop;
   output wire [QM_DROP_W-1:0] pi_ax_drop_cause;
   output wire pi_ax_cull_zero;
@@ -93,6 +105,11 @@ module qm_prim_in (
   localparam integer OUT_CNT_W = 4;
   localparam [OUT_PTR_W-1:0] OUT_PTR_LAST = OUT_DEPTH[OUT_PTR_W-1:0] - 1'b1;
   localparam [OUT_CNT_W-1:0] OUT_FULL = OUT_DEPTH[OUT_CNT_W-1:0];
+  localparam integer SPAN_W = QM_TCOORD_W + 1;
+  localparam integer TILE_LSB = QM_SUBPIX_BITS + QM_TILE_LOG2;
+  localparam integer FLIGHT_PTR_W = QM_FLIGHT_W - 1;
+  localparam integer CULL_DELAY = 8;
+  localparam [QM_FLIGHT_W-1:0] FLIGHT_FULL = QM_FLIGHT[QM_FLIGHT_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Job and frame flags
@@ -113,9 +130,9 @@ module qm_prim_in (
 
   wire              port_take = s_tri_tvalid && s_tri_tready;
   wire              ibuf_push = port_take && !ax_abort;
-  wire              head_pop;
-  wire              head_valid = (ibuf_cnt_q != 2'd0);
-  wire [BEAT_W-1:0] head = ibuf_q[ibuf_rd_q];
+  wire              ibuf_pop;
+  wire              ibuf_valid = (ibuf_cnt_q != 2'd0);
+  wire [BEAT_W-1:0] ibuf_head = ibuf_q[ibuf_rd_q];
 
   assign s_tri_tready = port_open_q && (ax_abort || (ibuf_cnt_q != 2'd2));
 
@@ -130,15 +147,122 @@ module qm_prim_in (
       ibuf_cnt_q <= 2'd0;
     end else begin
       if (ibuf_push) ibuf_wr_q <= !ibuf_wr_q;
-      if (head_pop) ibuf_rd_q <= !ibuf_rd_q;
-      if (ibuf_push && !head_pop) ibuf_cnt_q <= ibuf_cnt_q + 2'd1;
-      else if (head_pop && !ibuf_push) ibuf_cnt_q <= ibuf_cnt_q - 2'd1;
+      if (ibuf_pop) ibuf_rd_q <= !ibuf_rd_q;
+      if (ibuf_push && !ibuf_pop) ibuf_cnt_q <= ibuf_cnt_q + 2'd1;
+      else if (ibuf_pop && !ibuf_push) ibuf_cnt_q <= ibuf_cnt_q - 2'd1;
     end
   end
 
   always @(posedge clk) begin
     if (ibuf_push) ibuf_q[ibuf_wr_q] <= {s_tri_tlast, s_tri_tuser, s_tri_tdata};
   end
+
+  // ---------------------------------------------------------------------------
+  // List need ahead of the head: vertex box clamped to the target's tiles
+  // ---------------------------------------------------------------------------
+  // The need is known when the triangle reaches the head, so the reserve
+  // counts every accepted triangle from the next cycle. Each vertex is
+  // clamped on its own, which can only widen the box.
+  reg [QM_TCOORD_W-1:0] last_tx_q;
+  reg [QM_TCOORD_W-1:0] last_ty_q;
+
+  wire [QM_PCOORD_W-1:0] last_x = ax_cfg_width - {{(QM_PCOORD_W - 1) {1'b0}}, 1'b1};
+  wire [QM_PCOORD_W-1:0] last_y = ax_cfg_height - {{(QM_PCOORD_W - 1) {1'b0}}, 1'b1};
+  wire                   last_unused = last_x[QM_PCOORD_W-1] | last_y[QM_PCOORD_W-1];
+
+  always @(posedge clk) begin
+    last_tx_q <= last_x[QM_TILE_LOG2+:QM_TCOORD_W];
+    last_ty_q <= last_y[QM_TILE_LOG2+:QM_TCOORD_W];
+  end
+
+  function automatic [QM_TCOORD_W-1:0] clamp_tile;
+    input [QM_VTX_W-1:0] coord;
+    input [QM_TCOORD_W-1:0] last;
+    begin
+      if (coord[QM_VTX_W-1]) clamp_tile = {QM_TCOORD_W{1'b0}};
+      else if (coord[QM_VTX_W-2:TILE_LSB] > {2'b00, last}) clamp_tile = last;
+      else clamp_tile = coord[TILE_LSB+:QM_TCOORD_W];
+    end
+  endfunction
+
+  function automatic [SPAN_W-1:0] tile_span;
+    input [QM_TCOORD_W-1:0] t0;
+    input [QM_TCOORD_W-1:0] t1;
+    input [QM_TCOORD_W-1:0] t2;
+    reg [QM_TCOORD_W-1:0] lo;
+    reg [QM_TCOORD_W-1:0] hi;
+    begin
+      lo = (t0 < t1) ? t0 : t1;
+      lo = (t2 < lo) ? t2 : lo;
+      hi = (t0 > t1) ? t0 : t1;
+      hi = (t2 > hi) ? t2 : hi;
+      tile_span = {1'b0, hi} - {1'b0, lo} + {{(SPAN_W - 1) {1'b0}}, 1'b1};
+    end
+  endfunction
+
+  wire [QM_TCOORD_W-1:0] ib_tx0 = clamp_tile(
+      ibuf_head[QM_BEAT_V0_LSB+QM_VERT_X_LSB+:QM_VTX_W], last_tx_q
+  );
+  wire [QM_TCOORD_W-1:0] ib_tx1 = clamp_tile(
+      ibuf_head[QM_BEAT_V1_LSB+QM_VERT_X_LSB+:QM_VTX_W], last_tx_q
+  );
+  wire [QM_TCOORD_W-1:0] ib_tx2 = clamp_tile(
+      ibuf_head[QM_BEAT_V2_LSB+QM_VERT_X_LSB+:QM_VTX_W], last_tx_q
+  );
+  wire [QM_TCOORD_W-1:0] ib_ty0 = clamp_tile(
+      ibuf_head[QM_BEAT_V0_LSB+QM_VERT_Y_LSB+:QM_VTX_W], last_ty_q
+  );
+  wire [QM_TCOORD_W-1:0] ib_ty1 = clamp_tile(
+      ibuf_head[QM_BEAT_V1_LSB+QM_VERT_Y_LSB+:QM_VTX_W], last_ty_q
+  );
+  wire [QM_TCOORD_W-1:0] ib_ty2 = clamp_tile(
+      ibuf_head[QM_BEAT_V2_LSB+QM_VERT_Y_LSB+:QM_VTX_W], last_ty_q
+  );
+
+  // Stage X: spans, stage H: need, the head of the decision below
+  reg                     x_valid_q;
+  reg  [      BEAT_W-1:0] x_beat_q;
+  reg  [      SPAN_W-1:0] x_span_x_q;
+  reg  [      SPAN_W-1:0] x_span_y_q;
+  reg                     h_valid_q;
+  reg  [      BEAT_W-1:0] h_beat_q;
+  reg  [QM_TRI_NEED_W-1:0] h_need_q;
+
+  wire                    head_pop;
+  wire                    h_load = !h_valid_q || head_pop;
+  wire                    x_load = !x_valid_q || h_load;
+  wire [2*SPAN_W-1:0]     x_need = x_span_x_q * x_span_y_q;
+  wire                    need_unused = x_need[2*SPAN_W-1];
+
+  assign ibuf_pop = ibuf_valid && x_load && !ax_abort;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      x_valid_q <= 1'b0;
+      h_valid_q <= 1'b0;
+    end else if (ax_abort) begin
+      x_valid_q <= 1'b0;
+      h_valid_q <= 1'b0;
+    end else begin
+      if (x_load) x_valid_q <= ibuf_valid;
+      if (h_load) h_valid_q <= x_valid_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (x_load) begin
+      x_beat_q   <= ibuf_head;
+      x_span_x_q <= tile_span(ib_tx0, ib_tx1, ib_tx2);
+      x_span_y_q <= tile_span(ib_ty0, ib_ty1, ib_ty2);
+    end
+    if (h_load) begin
+      h_beat_q <= x_beat_q;
+      h_need_q <= x_need[QM_TRI_NEED_W-1:0];
+    end
+  end
+
+  wire              head_valid = h_valid_q;
+  wire [BEAT_W-1:0] head = h_beat_q;
 
   // ---------------------------------------------------------------------------
   // State table
@@ -184,12 +308,24 @@ module qm_prim_in (
   wire below_limit = head_seq < ts_pi_limit;
   wire open_head = head_valid && !fend_pend_q && !stopped;
 
+  // Reserve gates, from counts that hold every triangle accepted before the head
+  reg [QM_FLIGHT_W-1:0] place_cnt_q;
+  reg [QM_FLIGHT_W-1:0] flight_q;
+  reg [QM_NEED_W-1:0] need_q;
+
+  wire flight_room = (flight_q != FLIGHT_FULL);
+  wire prim_room = !pw_pi_room[QM_ROOM_W-1] &&
+      (pw_pi_room >= {{(QM_ROOM_W - QM_FLIGHT_W) {1'b0}}, place_cnt_q});
+  wire list_room = !lw_pi_room[QM_ROOM_W-1] &&
+      (lw_pi_room >= {{(QM_ROOM_W - QM_NEED_W) {1'b0}}, need_q});
+
   wire issue_fend = fend_pend_q && credit;
   wire issue_cut = open_head && at_cut && credit;
   wire drop_head = open_head && !at_cut && (seq_bad || state_bad);
   wire take_marker = open_head && !at_cut && !seq_bad && head_marker && (cut_mode || !ts_pi_freeze);
   wire        take_tri    = open_head && !at_cut && !seq_bad && !state_bad && !head_marker &&
-                            credit && (cut_mode || (!ts_pi_freeze && below_limit));
+                            credit && flight_room &&
+                            (cut_mode || (!ts_pi_freeze && below_limit && prim_room && list_room));
 
   wire issue = issue_fend || issue_cut || take_tri;
   wire [2:0]  issue_kind  = issue_fend ? QM_KIND_FRAME_END :
@@ -389,7 +525,99 @@ module qm_prim_in (
     oq_head[QM_PR_REF_LSB-1:0]
   };
 
-  assign pi_idle = !port_open_q && (ibuf_cnt_q == 2'd0) && !fend_pend_q &&
-                   (occ_q == {OUT_CNT_W{1'b0}});
+  assign pi_idle = !port_open_q && (ibuf_cnt_q == 2'd0) && !x_valid_q && !h_valid_q &&
+                   !fend_pend_q && (occ_q == {OUT_CNT_W{1'b0}});
+
+  // ---------------------------------------------------------------------------
+  // Reserve counts
+  // ---------------------------------------------------------------------------
+  // The need of each triangle travels beside the cull pipeline. A culled
+  // triangle returns its need there, and a kept one queues it until
+  // qm_list_wr reports the triangle's last beat, in the same order.
+  reg     [        CULL_DELAY-1:0] cn_tri_q;
+  reg     [     QM_TRI_NEED_W-1:0] cn_need_q [0:CULL_DELAY-1];
+  reg     [      FLIGHT_PTR_W-1:0] fq_wr_q;
+  reg     [      FLIGHT_PTR_W-1:0] fq_rd_q;
+  reg                              fq_pop_q;
+  reg     [     QM_TRI_NEED_W-1:0] ret_cull_q;
+  wire    [     QM_TRI_NEED_W-1:0] fq_rd_need;
+  integer                          c;
+
+  wire                             cull_tri = cn_tri_q[CULL_DELAY-1];
+  wire                             cull_drop = retire;
+  wire                             fq_push = oq_push && cull_tri;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cn_tri_q <= {CULL_DELAY{1'b0}};
+    end else if (ax_abort) begin
+      cn_tri_q <= {CULL_DELAY{1'b0}};
+    end else begin
+      cn_tri_q <= {cn_tri_q[CULL_DELAY-2:0], take_tri};
+    end
+  end
+
+  always @(posedge clk) begin
+    cn_need_q[0] <= h_need_q;
+    for (c = 1; c < CULL_DELAY; c = c + 1) cn_need_q[c] <= cn_need_q[c-1];
+  end
+
+  qm_ram_1r1w #(
+      .DEPTH (QM_FLIGHT),
+      .WIDTH (QM_TRI_NEED_W),
+      .MASK_W(1)
+  ) u_need (
+      .clk    (clk),
+      .wr_en  (fq_push),
+      .wr_addr(fq_wr_q),
+      .wr_data(cn_need_q[CULL_DELAY-1]),
+      .wr_mask(1'b1),
+      .rd_en  (lw_pi_done),
+      .rd_addr(fq_rd_q),
+      .rd_data(fq_rd_need)
+  );
+
+  // Needs returned in one cycle are summed first, so the count takes one add
+  wire [QM_TRI_NEED_W:0] ret_sum = {1'b0, ret_cull_q} +
+      {1'b0, fq_pop_q ? fq_rd_need : {QM_TRI_NEED_W{1'b0}}};
+  wire [QM_NEED_W-1:0] need_kept = need_q - {{(QM_NEED_W - QM_TRI_NEED_W - 1) {1'b0}}, ret_sum};
+  wire [QM_NEED_W-1:0] need_taken = need_kept +
+      {{(QM_NEED_W - QM_TRI_NEED_W) {1'b0}}, h_need_q};
+
+  wire [QM_FLIGHT_W-1:0] take_w = {{(QM_FLIGHT_W - 1) {1'b0}}, take_tri};
+  wire [QM_FLIGHT_W-1:0] drop_w = {{(QM_FLIGHT_W - 1) {1'b0}}, cull_drop};
+  wire [QM_FLIGHT_W-1:0] place_w = {{(QM_FLIGHT_W - 1) {1'b0}}, pw_pi_place};
+  wire [QM_FLIGHT_W-1:0] done_w = {{(QM_FLIGHT_W - 1) {1'b0}}, lw_pi_done};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_cnt_q <= {QM_FLIGHT_W{1'b0}};
+      flight_q    <= {QM_FLIGHT_W{1'b0}};
+      need_q      <= {QM_NEED_W{1'b0}};
+      fq_wr_q     <= {FLIGHT_PTR_W{1'b0}};
+      fq_rd_q     <= {FLIGHT_PTR_W{1'b0}};
+      fq_pop_q    <= 1'b0;
+      ret_cull_q  <= {QM_TRI_NEED_W{1'b0}};
+    end else if (ax_abort || ax_job_start) begin
+      place_cnt_q <= {QM_FLIGHT_W{1'b0}};
+      flight_q    <= {QM_FLIGHT_W{1'b0}};
+      need_q      <= {QM_NEED_W{1'b0}};
+      fq_wr_q     <= {FLIGHT_PTR_W{1'b0}};
+      fq_rd_q     <= {FLIGHT_PTR_W{1'b0}};
+      fq_pop_q    <= 1'b0;
+      ret_cull_q  <= {QM_TRI_NEED_W{1'b0}};
+    end else begin
+      place_cnt_q <= place_cnt_q + take_w - drop_w - place_w;
+      flight_q    <= flight_q + take_w - drop_w - done_w;
+      need_q      <= take_tri ? need_taken : need_kept;
+      if (fq_push) fq_wr_q <= fq_wr_q + 1'b1;
+      if (lw_pi_done) fq_rd_q <= fq_rd_q + 1'b1;
+      fq_pop_q   <= lw_pi_done;
+      ret_cull_q <= cull_drop ? cn_need_q[CULL_DELAY-1] : {QM_TRI_NEED_W{1'b0}};
+    end
+  end
+
+  assign pi_pw_count = place_cnt_q;
+  assign pi_lw_need  = need_q;
 
 endmodule

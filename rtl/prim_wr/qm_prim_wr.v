@@ -29,6 +29,9 @@ module qm_prim_wr (
     ax_job_start,
     ax_abort,
     ts_bin_release,
+    pi_pw_count,
+    pw_pi_room,
+    pw_pi_place,
     pw_ts_stop_req,
     pw_ts_oom,
     pw_ax_block,
@@ -66,6 +69,9 @@ module qm_prim_wr (
   input wire ax_job_start;
   input wire ax_abort;
   input wire ts_bin_release;
+  input wire [QM_FLIGHT_W-1:0] pi_pw_count;
+  output wire [QM_ROOM_W-1:0] pw_pi_room;
+  output wire pw_pi_place;
   output wire pw_ts_stop_req;
   output wire pw_ts_oom;
   output wire pw_ax_block;
@@ -84,6 +90,7 @@ module qm_prim_wr (
 
   localparam [IDX_W-1:0] VCOUNT_MAX = MAX_VERTS[IDX_W-1:0];
   localparam [TCNT_W-1:0] TCOUNT_MAX = MAX_TRIS[TCNT_W-1:0];
+  localparam [QM_ROOM_W-1:0] ROOM_STEP = 3;
 
   wire                 rsp_unused = ^pw_mw_b_resp;
 
@@ -373,6 +380,21 @@ module qm_prim_wr (
     end
   end
 
+  // Room in thirds of a block: three times the blocks left over the watermark,
+  // against one third for each triangle without a slot. The configuration is
+  // static long before a job start, so its product is registered ahead.
+  reg [QM_ROOM_W-1:0] cfg_room_q;
+  reg [QM_ROOM_W-1:0] cfg_room3_q;
+  reg [QM_ROOM_W-1:0] room3_q;
+
+  always @(posedge clk) begin
+    cfg_room_q  <= {{(QM_ROOM_W - 32) {1'b0}}, cfg_blocks} - {{(QM_ROOM_W - 32) {1'b0}}, cfg_wm};
+    cfg_room3_q <= cfg_room_q + {cfg_room_q[QM_ROOM_W-2:0], 1'b0};
+  end
+
+  wire room_short = room3_q[QM_ROOM_W-1] ||
+      (room3_q < {{(QM_ROOM_W - QM_FLIGHT_W) {1'b0}}, pi_pw_count});
+
   wire [REF_BLK_W-1:0] ref_block = fit ? cur_idx_q : used_q[REF_BLK_W-1:0];
   wire [ QM_REF_W-1:0] d_ref = {ref_block, slot};
 
@@ -384,6 +406,7 @@ module qm_prim_wr (
       cur_block_q  <= {BLOCK_W{1'b0}};
       remain_q     <= 32'd0;
       none_left_q  <= 1'b1;
+      room3_q      <= {QM_ROOM_W{1'b0}};
       job_q        <= 1'b0;
       stop_q       <= 1'b0;
       oom_q        <= 1'b0;
@@ -397,6 +420,7 @@ module qm_prim_wr (
         next_block_q <= cfg_base[QM_ADDR_W-1:7];
         remain_q     <= cfg_blocks;
         none_left_q  <= (cfg_blocks == 32'd0);
+        room3_q      <= cfg_room3_q;
       end else if (opening) begin
         used_q       <= used_q + 32'd1;
         cur_idx_q    <= used_q[REF_BLK_W-1:0];
@@ -404,17 +428,19 @@ module qm_prim_wr (
         cur_block_q  <= next_block_q;
         remain_q     <= remain_q - 32'd1;
         none_left_q  <= (remain_q == 32'd1);
+        room3_q      <= room3_q - ROOM_STEP;
       end
       if (ax_job_start) begin
         job_q <= 1'b1;
         oom_q <= 1'b0;
       end
-      stop_q <= job_q && !ax_job_start && !ts_bin_release && (remain_q < cfg_wm);
+      stop_q <= job_q && !ax_job_start && !ts_bin_release && room_short;
       if (d_tri && tri_blk) oom_q <= 1'b1;
     end
   end
 
   assign pw_ts_stop_req = stop_q;
+  assign pw_pi_room     = room3_q;
   assign pw_ts_oom      = oom_q;
 
   // Block open event
@@ -426,6 +452,16 @@ module qm_prim_wr (
   end
 
   assign pw_ax_block = block_q;
+
+  // Slot given, one per triangle
+  reg place_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) place_q <= 1'b0;
+    else place_q <= tri_fire && !ax_abort;
+  end
+
+  assign pw_pi_place = place_q;
 
   // ---------------------------------------------------------------------------
   // Open block update
