@@ -21,7 +21,12 @@ bind qm_list_wr qm_list_wr_sva u_list_wr_sva (
     .lw_mr_r_valid (lw_mr_r_valid),
     .order_count   (5'(order_count)),
     .lw_idle       (lw_idle),
-    .ax_abort      (ax_abort)
+    .ax_abort      (ax_abort),
+    .alloc_grant   (alloc_grant),
+    .bank_appended (bank_appended),
+    .room_q        (room_q),
+    .alloc_free    (alloc_free),
+    .list_wm       (list_wm)
 );
 
 // Handshakes at the ports

@@ -21,7 +21,12 @@ module qm_list_wr_sva (
     input logic        lw_mr_r_valid,
     input logic [ 4:0] order_count,
     input logic        lw_idle,
-    input logic        ax_abort
+    input logic        ax_abort,
+    input logic [ 3:0] alloc_grant,
+    input logic [ 3:0] bank_appended,
+    input logic [35:0] room_q,
+    input logic [31:0] alloc_free,
+    input logic [31:0] list_wm
 );
 
   localparam logic [3:0] ST_DONE = 4'd8;
@@ -74,5 +79,15 @@ module qm_list_wr_sva (
 
   c_release :
   cover property (@(posedge clk) disable iff (!rst_n) state_q == ST_DONE && ts_bin_release);
+
+  // Room: a block is granted only with its append, and with no entry in a
+  // bank at the flush the room is the free count over the watermark
+  a_grant_appends :
+  assert property (@(posedge clk) disable iff (!rst_n || ax_abort)
+      (alloc_grant & ~bank_appended) == 4'd0);
+
+  a_room_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n || ax_abort)
+      lw_ts_flushed |-> $signed(room_q) == $signed({4'd0, alloc_free}) - $signed({4'd0, list_wm}));
 
 endmodule

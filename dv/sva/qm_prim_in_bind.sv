@@ -27,6 +27,8 @@ bind qm_prim_in qm_prim_in_sva #(
     .pi_idle         (pi_idle),
     .port_open_q     (port_open_q),
     .ibuf_cnt_q      (ibuf_cnt_q),
+    .ibuf_pop        (ibuf_pop),
+    .head_valid      (head_valid),
     .head_pop        (head_pop),
     .ended_q         (ended_q),
     .cut_done_q      (cut_done_q),
@@ -35,5 +37,8 @@ bind qm_prim_in qm_prim_in_sva #(
     .take_tri        (take_tri),
     .oq_push         (oq_push),
     .oq_cnt_q        (oq_cnt_q),
-    .occ_q           (occ_q)
+    .occ_q           (occ_q),
+    .flight_q        (flight_q),
+    .place_cnt_q     (place_cnt_q),
+    .need_q          (need_q)
 );

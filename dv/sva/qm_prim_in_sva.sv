@@ -27,6 +27,8 @@ module qm_prim_in_sva #(
     input logic                 pi_idle,
     input logic                 port_open_q,
     input logic [          1:0] ibuf_cnt_q,
+    input logic                 ibuf_pop,
+    input logic                 head_valid,
     input logic                 head_pop,
     input logic                 ended_q,
     input logic                 cut_done_q,
@@ -35,7 +37,10 @@ module qm_prim_in_sva #(
     input logic                 take_tri,
     input logic                 oq_push,
     input logic [OUT_CNT_W-1:0] oq_cnt_q,
-    input logic [OUT_CNT_W-1:0] occ_q
+    input logic [OUT_CNT_W-1:0] occ_q,
+    input logic [          6:0] flight_q,
+    input logic [          6:0] place_cnt_q,
+    input logic [         23:0] need_q
 );
 
   `include "qm_defs.vh"
@@ -62,7 +67,8 @@ module qm_prim_in_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) ibuf_cnt_q <= 2'd2);
 
   a_pop_needs_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> ibuf_cnt_q != 2'd0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (head_pop |-> head_valid) and (ibuf_pop |-> ibuf_cnt_q != 2'd0));
 
   a_stopped_holds :
   assert property (@(posedge clk) disable iff (!rst_n || ax_abort)
@@ -113,6 +119,18 @@ module qm_prim_in_sva #(
 
   a_valid_count :
   assert property (@(posedge clk) disable iff (!rst_n) pi_pw_valid == (oq_cnt_q != '0));
+
+  // ---------------------------------------------------------------------------
+  // Reserve counts: a triangle without a slot is also in flight, and a list
+  // need is left only while a triangle is in flight or just returned
+  // ---------------------------------------------------------------------------
+  a_flight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flight_q <= QM_FLIGHT && place_cnt_q <= flight_q);
+
+  a_need_returned :
+  assert property (@(posedge clk) disable iff (!rst_n || ax_abort || ax_job_start)
+      flight_q == '0 && $past(flight_q) == '0 && $past(flight_q, 2) == '0 |-> need_q == '0);
 
   // ---------------------------------------------------------------------------
   // Progress and errors

@@ -33,5 +33,13 @@ bind qm_prim_wr qm_prim_wr_sva u_prim_wr_sva (
     .mw_space      (mw_space),
     .mw_cnt_q      (u_mw.cnt_q),
     .mw_aw_cnt_q   (u_mw.aw_cnt_q),
-    .mw_bout_q     (u_mw.bout_q)
+    .mw_bout_q     (u_mw.bout_q),
+    .ax_job_start  (ax_job_start),
+    .ts_bin_release(ts_bin_release),
+    .opening       (opening),
+    .cfg_blocks    (cfg_blocks),
+    .cfg_wm        (cfg_wm),
+    .remain_q      (remain_q),
+    .cfg_room3_q   (cfg_room3_q),
+    .room3_q       (room3_q)
 );

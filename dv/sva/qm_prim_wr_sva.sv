@@ -33,7 +33,15 @@ module qm_prim_wr_sva (
     input logic         mw_space,
     input logic [  1:0] mw_cnt_q,
     input logic [  1:0] mw_aw_cnt_q,
-    input logic [  3:0] mw_bout_q
+    input logic [  3:0] mw_bout_q,
+    input logic         ax_job_start,
+    input logic         ts_bin_release,
+    input logic         opening,
+    input logic [ 31:0] cfg_blocks,
+    input logic [ 31:0] cfg_wm,
+    input logic [ 31:0] remain_q,
+    input logic [ 35:0] cfg_room3_q,
+    input logic [ 35:0] room3_q
 );
 
   `include "qm_defs.vh"
@@ -120,5 +128,21 @@ module qm_prim_wr_sva (
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       pw_idle |-> !pw_su_valid && !pw_mw_aw_valid && !pw_mw_w_valid && mw_bout_q == '0);
+
+  // ---------------------------------------------------------------------------
+  // Room in thirds of a block: the product registered ahead of a start holds,
+  // so the configuration is static from two cycles before it
+  // ---------------------------------------------------------------------------
+  wire signed [35:0] room3_cfg = 36'sd3 * ($signed({4'd0, cfg_blocks}) - $signed({4'd0, cfg_wm}));
+  wire signed [35:0] room3_left = 36'sd3 * ($signed({4'd0, remain_q}) - $signed({4'd0, cfg_wm}));
+
+  a_room_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n || ax_abort)
+      ax_job_start || ts_bin_release |-> $signed(cfg_room3_q) == room3_cfg);
+
+  a_room_tracks :
+  assert property (@(posedge clk) disable iff (!rst_n || ax_abort)
+      $past(ax_job_start || ts_bin_release || opening) && !$past(ax_abort) |->
+      $signed(room3_q) == room3_left);
 
 endmodule
