@@ -157,6 +157,7 @@ struct Tb {
   bool in_valid = false;
   int in_stall = 10;
   uint64_t flushed_pulses = 0;
+  uint64_t done_pulses = 0, tri_ends = 0;
   uint64_t first_take = 0, last_take = 0, takes = 0;
   uint64_t rec_lo = 0, rec_hi = 0;
   uint64_t list_lo = 0, list_hi = 0;
@@ -230,12 +231,14 @@ struct Tb {
     bool wlast = top->lw_mw_w_last;
     for (int i = 0; i < 32; ++i) wdata[i] = (top->lw_mw_w_data[i / 4] >> (8 * (i % 4))) & 0xFF;
     if (top->lw_ts_flushed) ++flushed_pulses;
+    if (live && top->lw_pi_done) ++done_pulses;
     top->clk = 1;
     top->eval();
     ++cycle;
 
     if (in_fire) {
       uint32_t kind = beats.front()[0] & 7;
+      if (kind == kTriLast || kind == kPrimEnd) ++tri_ends;
       if (kind == kTri || kind == kTriLast) {
         if (takes == 0) first_take = cycle;
         last_take = cycle;
@@ -387,6 +390,7 @@ struct Tb {
     list_hi = list_lo + kBlockBytes * (2ull * ring_size + 2);
     ring_cons = 0;
     written_bytes.clear();
+    done_pulses = tri_ends = 0;
     top->ax_job_start = 1;
     tick();
     top->ax_job_start = 0;
@@ -605,6 +609,23 @@ static void finish_epoch(Tb& tb, Epoch& ep, const char* name, int end_kind) {
   uint32_t free_now = tb.cfg.ring_size[tb.cfg.inst] - (uint32_t)blocks.size();
   CHECK(tb.top->lw_ts_stop_req == (free_now < tb.cfg.list_wm[tb.cfg.inst]),
         "%s stop request %d with %u free", name, tb.top->lw_ts_stop_req, free_now);
+
+  // Room with no entry in a bank, one end event per triangle, and the stop
+  // against the list need that qm_prim_in reports
+  int64_t room = (int64_t)free_now - (int64_t)tb.cfg.list_wm[tb.cfg.inst];
+  int64_t got = (int64_t)((uint64_t)tb.top->lw_pi_room << 28) >> 28;
+  CHECK(got == room, "%s list room %lld, expected %lld", name, (long long)got, (long long)room);
+  CHECK(tb.done_pulses == tb.tri_ends, "%s %llu triangle end events for %llu triangles", name,
+        (unsigned long long)tb.done_pulses, (unsigned long long)tb.tri_ends);
+  uint32_t need = (uint32_t)urand(0, 3) == 0 ? 0 : (uint32_t)urand(0, 5000);
+  tb.top->pi_lw_need = need;
+  tb.tick();
+  tb.tick();
+  CHECK(tb.top->lw_ts_stop_req == (room < (int64_t)need), "%s stop request %d with room %lld need %u",
+        name, tb.top->lw_ts_stop_req, (long long)room, need);
+  tb.top->pi_lw_need = 0;
+  tb.tick();
+  tb.tick();
   std::printf("%s: %zu tiles, %zu blocks, %llu record reads, cycle %llu\n", name,
               ep.lists.size(), blocks.size(), (unsigned long long)tb.mr.reads,
               (unsigned long long)tb.cycle);
@@ -750,6 +771,7 @@ int main(int argc, char** argv) {
   tb.top->ax_job_start = 0;
   tb.top->ts_bin_release = 0;
   tb.top->ts_job_done = 0;
+  tb.top->pi_lw_need = 0;
   reset_dut(tb, 5);
 
   // Random epochs, one instance, release and a second epoch

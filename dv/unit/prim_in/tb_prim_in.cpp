@@ -72,6 +72,7 @@ struct Expect {
   int kind;
   Bits rec;
   uint32_t seq;
+  uint32_t need = 0;
 };
 
 static int64_t floor_div256(int64_t v) {
@@ -83,6 +84,21 @@ static uint32_t pack24(int32_t v) { return (uint32_t)v & 0xFFFFFF; }
 struct Ref {
   StateEntry st[256];
   int width = 1, height = 1, st_count = 1;
+
+  // List need: tiles of the vertex box, each vertex clamped to the target
+  uint32_t need(const Beat &b) const {
+    int64_t lo[2] = {255, 255}, hi[2] = {0, 0};
+    int64_t last[2] = {(width - 1) >> 5, (height - 1) >> 5};
+    for (int i = 0; i < 3; i++) {
+      int64_t c[2] = {b.v[i].x, b.v[i].y};
+      for (int a = 0; a < 2; a++) {
+        int64_t t = c[a] < 0 ? 0 : std::min<int64_t>(c[a] >> 13, last[a]);
+        lo[a] = std::min(lo[a], t);
+        hi[a] = std::max(hi[a], t);
+      }
+    }
+    return (uint32_t)((hi[0] - lo[0] + 1) * (hi[1] - lo[1] + 1));
+  }
 
   // True when the triangle survives, with its record filled in
   bool tri(const Beat &b, Bits &rec) {
@@ -167,6 +183,43 @@ struct Tb {
   // Knobs
   int gap_pct = 20, stall_pct = 20;
 
+  // Reserve model: qm_prim_wr places and qm_list_wr ends each triangle output
+  // after a delay, in order. The rooms are constant over a frame.
+  uint64_t room_l = 1ull << 34, room_p = 1ull << 34;
+  std::deque<uint64_t> place_due, done_due;
+  std::deque<uint32_t> kept_need;
+  uint64_t model_need = 0, model_place = 0;
+  long n_gated = 0, quiet_resv = 0;
+
+  void reserve_clear() {
+    place_due.clear();
+    done_due.clear();
+    kept_need.clear();
+    model_need = model_place = 0;
+    quiet_resv = 0;
+  }
+
+  void drive_reserve() {
+    top->pw_pi_room = room_p;
+    top->lw_pi_room = room_l;
+    top->pw_pi_place = 0;
+    top->lw_pi_done = 0;
+    if (!top->rst_n || aborting || top->ax_job_start) return;
+    if (!place_due.empty() && place_due.front() <= cycle) {
+      place_due.pop_front();
+      top->pw_pi_place = 1;
+      model_place--;
+      quiet_resv = 0;
+    }
+    if (!done_due.empty() && done_due.front() <= cycle) {
+      done_due.pop_front();
+      top->lw_pi_done = 1;
+      model_need -= kept_need.front();
+      kept_need.pop_front();
+      quiet_resv = 0;
+    }
+  }
+
   uint32_t rnd(uint32_t n) { return (uint32_t)(rng() % n); }
 
   void fail(const char *msg) {
@@ -191,10 +244,15 @@ struct Tb {
     top->ts_pi_cut = 0;
     top->ts_pi_resume = 0;
     top->pi_pw_ready = 0;
+    top->pw_pi_place = 0;
+    top->lw_pi_done = 0;
+    top->pw_pi_room = room_p;
+    top->lw_pi_room = room_l;
   }
 
   // One clock: inputs are set by the caller before tick
   void tick() {
+    drive_reserve();
     top->clk = 0;
     top->eval();
     sample();
@@ -228,6 +286,7 @@ struct Tb {
 
     if (top->pi_pw_valid && top->pi_pw_ready && !aborting) on_out();
     if (top->pi_ax_drop && !aborting) on_drop();
+    if (top->pi_lw_need > room_l || top->pi_pw_count > room_p) n_gated++;
   }
 
   void on_pop() {
@@ -256,12 +315,25 @@ struct Tb {
       ref_marker = b.seq;
     } else {
       check(cut_mode || (!freeze && b.seq < limit), "triangle taken outside the window");
+      if (!cut_mode) {
+        check(top->pi_lw_need <= room_l, "triangle taken beyond the list room");
+        check(top->pi_pw_count <= room_p, "triangle taken beyond the primitive room");
+      }
       ref_cutp = b.seq + 1;
+      quiet_resv = 0;
       Expect e;
+      uint32_t need = ref.need(b);
       if (ref.tri(b, e.rec)) {
         e.kind = KIND_TRI;
         e.seq = b.seq;
+        e.need = need;
+        uint32_t tiles = (get(e.rec, 308, 8) - get(e.rec, 292, 8) + 1) *
+                         (get(e.rec, 316, 8) - get(e.rec, 300, 8) + 1);
+        check(tiles <= need, "tile box wider than the list need");
         expect.push_back(e);
+        model_need += need;
+        model_place++;
+        kept_need.push_back(need);
       } else {
         n_culled++;
       }
@@ -309,6 +381,12 @@ struct Tb {
       fail(m);
     }
     if (e.kind == KIND_CUT_END) cut_seen = true;
+    if (e.kind == KIND_TRI) {
+      place_due.push_back(std::max(place_due.empty() ? 0 : place_due.back(), cycle + 1 + rnd(4)));
+      done_due.push_back(std::max(done_due.empty() ? 0 : done_due.back(),
+                                  place_due.back() + 2 + rnd(30)));
+      quiet_resv = 0;
+    }
     n_out[e.kind & 7]++;
   }
 
@@ -346,13 +424,19 @@ struct Tb {
       snprintf(m, sizeof m, "winp %u below cutp %u", (unsigned)top->pi_ts_winp, (unsigned)top->pi_ts_cutp);
       fail(m);
     }
-    if (sent > popped + top->rootp->qm_prim_in__DOT__ibuf_cnt_q && errors < 3) {
+    size_t held = top->rootp->qm_prim_in__DOT__ibuf_cnt_q + top->rootp->qm_prim_in__DOT__x_valid_q +
+                  top->rootp->qm_prim_in__DOT__h_valid_q;
+    if (sent > popped + held && errors < 3) {
       char m[160];
       snprintf(m, sizeof m, "beat lost: sent %zu popped %zu ibuf %d", sent, popped,
                (int)top->rootp->qm_prim_in__DOT__ibuf_cnt_q);
       fail(m);
     }
     check(top->pi_ts_cutp == ref_cutp, "cutp");
+    if (++quiet_resv > 12) {
+      check(top->pi_lw_need == model_need, "list need at rest");
+      check(top->pi_pw_count == model_place, "triangles without a slot at rest");
+    }
     check((bool)top->pi_ts_ended == ref_ended, "ended");
     quiet = pop_now ? 0 : quiet + 1;
     if (sent > popped && !beats[popped].marker && beats[popped].seq >= limit && quiet > 2)
@@ -412,6 +496,7 @@ struct Tb {
     ref_ended = false;
     expect.clear();
     expect_drop.clear();
+    reserve_clear();
     top->rst_n = 0;
     for (int i = 0; i < n; i++) tick();
     top->rst_n = 1;
@@ -527,6 +612,7 @@ struct Tb {
     freeze = cut_valid = resume = false;
     cut_at = -1;
     cut_seen = false;
+    reserve_clear();
     top->ax_job_start = 1;
     tick();
     top->ax_job_start = 0;
@@ -644,6 +730,7 @@ struct Tb {
 
   bool do_abort() {
     aborting = true;
+    reserve_clear();
     top->ax_abort = 1;
     top->ts_pi_freeze = 0;
     top->ts_pi_cut_valid = 0;
@@ -766,6 +853,24 @@ int main(int argc, char **argv) {
     frames++;
   }
 
+  // Small rooms: outside a cut a triangle is taken only while the counts of
+  // the triangles taken before it fit the rooms
+  int gated_frames = 0;
+  for (int f = 0; f < 12 && tb.errors == 0; f++) {
+    tb.gap_pct = tb.rnd(3) == 0 ? 0 : tb.rnd(40);
+    tb.stall_pct = tb.rnd(3) == 0 ? 0 : tb.rnd(40);
+    tb.load_states();
+    tb.room_l = tb.rnd(4) == 0 ? 0 : tb.rnd(f < 6 ? 40 : 4000);
+    tb.room_p = tb.rnd(4) == 0 ? 0 : tb.rnd(12);
+    tb.make_frame(100 + tb.rnd(300), 0, tb.rnd(5));
+    tb.start_frame();
+    long before = tb.n_gated;
+    tb.run_frame(tb.rnd(2), tb.rnd(2), -1);
+    if (tb.n_gated > before) gated_frames++;
+  }
+  tb.check(gated_frames > 0, "no frame held back by the rooms");
+  tb.room_l = tb.room_p = 1ull << 34;
+
   // Stop after the end of input, then an abort with nothing left to drop
   if (tb.errors == 0) {
     tb.gap_pct = 0;
@@ -807,7 +912,8 @@ int main(int argc, char **argv) {
     tb.aborting = false;
   }
 
-  printf("frames %d, aborts %d, resets %d\n", frames, aborts, resets);
+  printf("frames %d, aborts %d, resets %d, %d frames and %ld cycles held by the rooms\n", frames,
+         aborts, resets, gated_frames, tb.n_gated);
   printf("out: %ld triangles, %ld FRAME_END, %ld CUT_END; %ld culled, %ld dropped, %ld markers, "
          "%ld cycles blocked by the window\n",
          tb.n_out[KIND_TRI], tb.n_out[KIND_FRAME_END], tb.n_out[KIND_CUT_END], tb.n_culled,

@@ -180,7 +180,7 @@ struct Tb {
 
   int gap_pct = 20, stall_pct = 20, aw_stall = 20, w_stall = 20;
   int b_min = 5, b_max = 60;
-  long n_tri = 0, n_blocks = 0, n_tokens = 0;
+  long n_tri = 0, n_blocks = 0, n_tokens = 0, n_place = 0, n_tri_seg = 0;
 
   uint32_t rnd(uint32_t n) { return (uint32_t)(rng() % n); }
 
@@ -203,6 +203,7 @@ struct Tb {
     top->ax_job_start = 0;
     top->ax_abort = 0;
     top->ts_bin_release = 0;
+    top->pi_pw_count = 0;
   }
 
   void tick() {
@@ -251,6 +252,7 @@ struct Tb {
     }
     in_fire = top->pi_pw_valid && top->pi_pw_ready;
     if (in_fire) on_input();
+    if (top->pw_pi_place) n_place++;
     if (top->pw_mw_b_valid) {
       check(!b_q.empty(), "B response model");
       if (!b_q.empty()) b_q.pop_front();
@@ -283,6 +285,7 @@ struct Tb {
         oom_expected = true;
         return;
       }
+      n_tri_seg++;
       put(e.rec, 260, 32, ref);
     } else {
       if (oom_expected) return;
@@ -461,6 +464,10 @@ struct Tb {
     pk.epoch();
     pk.closed.clear();
     oom_expected = false;
+    n_place = n_tri_seg = 0;
+    // The descriptor is stored well before the start, as qm_axi_regs does
+    tick();
+    tick();
     top->ax_job_start = 1;
     tick();
     top->ax_job_start = 0;
@@ -498,9 +505,21 @@ struct Tb {
     }
   }
 
+  // Room in thirds of a block, and the stop against the count of triangles
+  // without a slot that qm_prim_in reports
   void check_stop() {
     uint32_t free_blocks = reg.blocks - pk.used;
-    check((bool)top->pw_ts_stop_req == (free_blocks < reg.wm), "stop request");
+    int64_t room3 = 3 * ((int64_t)free_blocks - (int64_t)reg.wm);
+    int64_t got = (int64_t)((uint64_t)top->pw_pi_room << 28) >> 28;
+    check(got == room3, "primitive room");
+    check((bool)top->pw_ts_stop_req == (room3 < 0), "stop request");
+    uint32_t count = rnd(3) == 0 ? 0 : rnd(40);
+    top->pi_pw_count = count;
+    settle(2);
+    check((bool)top->pw_ts_stop_req == (room3 < (int64_t)count), "stop request with triangles in flight");
+    top->pi_pw_count = 0;
+    settle(2);
+    check(n_place == n_tri_seg, "one slot event per triangle");
   }
 
   void abort() {
