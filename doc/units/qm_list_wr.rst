@@ -60,7 +60,11 @@ Port                 Dir    Width  Description
 ``ax_job_start``     in     1      reset the ring indices and clear all state (pulse)
 ``ax_abort``         in     1      drop all state and drain transactions
 ``ts_bin_release``   in     1      release the epoch's blocks (pulse)
-``lw_ts_stop_req``   out    1      free blocks below the watermark
+``ts_job_done``      in     1      job done (pulse), ends the allocator's run
+``pi_lw_need``       in     24     list blocks that the triangles in qm_prim_in's count can still take
+``lw_pi_room``       out    36     signed, free count - ``list_wm`` - entries in the banks
+``lw_pi_done``       out    1      the last beat of a triangle (``TRI_LAST`` or ``PRIM_END``) was taken (event)
+``lw_ts_stop_req``   out    1      room below ``pi_lw_need``
 ``lw_ts_oom``        out    1      a block was needed and the ring was empty
 ``lw_ts_flushed``    out    1      end of binning written back (pulse)
 ``lw_ax_block``      out    4      bank b was granted a list block (event)
@@ -208,7 +212,24 @@ from the head of the buffer, up to four per clock. The fetch address is
 computed from copies of the ring address and size registered one cycle
 earlier, so the configuration must not change during a job.
 
-``lw_ts_stop_req`` is high while the free count is below ``list_wm``.
+The allocator's run ends at an abort and at ``ts_job_done``, so its checks
+hold only within a job and the next descriptor may set another ring size.
+
+The room is the free count less ``list_wm`` and less one block for every
+entry that has entered a bank and not yet been appended, because each entry
+can need one new block. It is loaded with ``ring_size - list_wm`` at job
+start and release, when no entry is in a bank, and then changes by the
+appends, grants and entries of each cycle, registered once before the add. A
+grant always comes with its append, so the delay leaves the room late only
+for entries entering a bank, and the end of their triangle leaves
+qm_prim_in's count later still. A triangle is counted there from its
+acceptance until ``lw_pi_done`` and here by its entries from the bank entry
+on, so it is counted twice for a while and never not at all.
+``lw_ts_stop_req`` is high while the room is below ``pi_lw_need``, during a
+job, and low in the cycle after a job start or release. qm_prim_in holds back
+triangles against the same room, so at the freeze the room less the need in
+flight is at least minus T, and ``list_wm`` of (W + 1) T leaves W T for the
+catch-up (Interface Specification, section 10.9).
 ``lw_ts_oom`` is set when a bank needs a block and the ring holds none for
 it, and it holds until a job start or an abort. The bank then stalls.
 
@@ -391,6 +412,8 @@ re-miss after the B response reads the record once          ``remiss``
 walk rate of full-target triangles printed                  ``full-*``
 append rate of single-tile streams printed                  ``mesh``, ``scattered``
 stop request against free count and watermark               every epoch
+room at the flush, stop against a random need               every epoch
+one triangle end event per ``TRI_LAST`` or ``PRIM_END``     every epoch
 out of memory, abort, idle with nothing outstanding         ``after-abort``
 abort in a flush with B held, idle only after every B       ``after-flush-abort``
 reset in mid-traffic, job start right after                 ``after-reset``
@@ -399,12 +422,16 @@ reset in mid-traffic, job start right after                 ``after-reset``
 The unit test ``list_alloc`` runs the allocator alone with random requests,
 releases, watermarks, out of memory, aborts and job starts while ring reads
 are in flight. It checks every block handed out against the ring contents of
-the current job, the bank order of partial grants and the stop request.
+the current job, the bank order of partial grants and the stop request, and
+a first case of two completed jobs with ring sizes 1024 and 64 whose second
+descriptor is stored several cycles before its start, with the checkers
+bound.
 
 The bound checkers ``qm_list_wr_sva``, ``qm_list_wr_bank_sva`` and
 ``qm_list_wr_alloc_sva`` hold the port handshakes, burst alignment, the
-flushed pulse, unique tags, exclusive victim buffer entries, queue bounds and
-the allocator's conservation rules.
+flushed pulse, unique tags, exclusive victim buffer entries, queue bounds,
+grants only with their appends, the room at the flush and the allocator's
+conservation rules within a job.
 
 ``dv/formal/list_alloc`` proves with PDR, unbounded, that the allocator hands
 no ring position out twice in an epoch, that each block handed out is the

@@ -59,6 +59,12 @@ Port                    Dir   Width  Description
 ``pi_pw_valid``         out   1      record valid
 ``pi_pw_ready``         in    1      record ready
 ``pi_pw_data``          out   350    primitive record ``QM_PR_*``
+``pi_pw_count``         out   7      triangles accepted and not yet placed in a primitive block
+``pi_lw_need``          out   24     list blocks that the accepted triangles can still take
+``pw_pi_room``          in    36     signed, three times the primitive blocks left over ``prim_wm``
+``pw_pi_place``         in    1      a triangle was given its slot (event)
+``lw_pi_room``          in    36     signed, free list blocks over ``list_wm`` less the entries in qm_list_wr
+``lw_pi_done``          in    1      qm_list_wr took the last beat of a triangle (event)
 ``pi_ax_drop``          out   1      pulse when a beat is dropped
 ``pi_ax_drop_cause``    out   2      ``QM_DROP_SEQ`` or ``QM_DROP_STATE``
 ``pi_ax_cull_zero``     out   1      triangle culled for a zero area (event)
@@ -76,7 +82,10 @@ Port                    Dir   Width  Description
 ------------------------
 
 Beats enter a two-entry buffer, so ``s_tri_tready`` comes from flops and the
-port still takes one beat per clock. The beat at the head is accepted,
+port still takes one beat per clock. Two stages follow, X and H. X forms the
+tile span of the vertex box in x and y, each vertex clamped to the target,
+and H holds their product, the list need of section 3.5, so the need is
+known when the beat reaches the head. The beat at the head (H) is accepted,
 dropped or held in each cycle by the rules of the Interface Specification,
 section 2.3, which compare its sequence number with the window limit, the cut
 and the last accepted sequence number in parallel. An accepted marker only
@@ -156,6 +165,40 @@ sets ``cutp``, ``winp`` and the base of ``winp`` (one above the last accepted
 triangle, or the last accepted marker) in the same edge, and a triangle that
 is dropped for its state handle is never counted.
 
+3.5 Reserve counts
+------------------
+
+The unit keeps the counts of the Interface Specification, section 9.3, from
+which qm_prim_wr and qm_list_wr raise their stop requests. They are listed
+below.
+
+================ ==========================================================================
+Count            Held from the acceptance of a triangle until
+================ ==========================================================================
+``pi_pw_count``  ``pw_pi_place``, or the cull decision for a culled triangle
+``pi_lw_need``   ``lw_pi_done``, or the cull decision, adding (tx1 - tx0 + 1)(ty1 - ty0 + 1)
+in flight        ``lw_pi_done`` or the cull decision, at most 64
+================ ==========================================================================
+
+Outside a cut a triangle is accepted only while ``pi_pw_count`` is at most
+``pw_pi_room`` and ``pi_lw_need`` at most ``lw_pi_room``. The counts hold
+every triangle accepted before the head, so only the head itself is not yet
+in them, and the instance holds back its own input from the cycle in which a
+count passes its room, ahead of the freeze. A cut lets triangles below S in
+whatever the counts, because the reserve covers them (Interface
+Specification, section 10.9). The third count bounds the triangles in flight
+to the depth of the need queue, also in a cut.
+
+The need of each triangle travels beside the cull pipeline. A culled
+triangle returns its need after stage 7. A kept one writes its need to a
+64-entry ``qm_ram_1r1w`` queue, and each ``lw_pi_done`` returns the oldest,
+because triangles reach qm_list_wr in the order they leave here and each
+ends there with exactly one ``TRI_LAST`` or ``PRIM_END`` beat. Returns are
+summed in a register before they reach ``pi_lw_need``, so a count can fall
+up to three cycles after its event, which only holds triangles back longer.
+At job start and on abort every count is cleared. After a release the counts
+are zero, because every triangle below the cut has been placed and listed.
+
 4 Partial Render
 ================
 
@@ -209,7 +252,11 @@ backpressure. The test model of qm_tile_sched drives a window from a slower
 imaginary instance, stop requests, cuts at and above ``cutp`` and resumes.
 Every record, every drop cause and ``cutp`` in every cycle are checked,
 ``winp`` at rest, for never falling and for never being below ``cutp``, and
-so is the legality of every beat taken at the head. Frames include aborts and
+so is the legality of every beat taken at the head. The test model of
+qm_prim_wr and qm_list_wr returns each record's slot and end after random
+delays, and twelve frames with small rooms check that no triangle is taken
+outside a cut while a count passes its room, and that the counts at rest
+equal the needs of the clamped vertex boxes computed by the model. Frames include aborts and
 resets at random points. A stream without gaps or backpressure measures 1.000
 triangles per clock on seeds 1 to 3 (``dv/bin/run_unit prim_in`` on commit
 c58168c).
@@ -218,4 +265,6 @@ The bound checker ``qm_prim_in_sva`` checks both handshakes, the flushing of
 the record stream only under abort, token records with no field but the
 kind, ordered tile boxes, the credit invariant of the output queue, that
 nothing leaves the head after the end or the cut, that ``cutp`` and ``winp``
-never fall within a job, and that ``winp`` is never below ``cutp``.
+never fall within a job, that ``winp`` is never below ``cutp``, that the
+triangles in flight stay within 64 and that the list need is returned once
+nothing is in flight.

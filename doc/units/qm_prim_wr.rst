@@ -56,7 +56,10 @@ Port                     Dir   Width  Description
 ``ax_job_start``         in    1      pulse at job start
 ``ax_abort``             in    1      high while the job is aborted
 ``ts_bin_release``       in    1      pulse when the epoch's blocks are released
-``pw_ts_stop_req``       out   1      free blocks below the watermark
+``pi_pw_count``          in    7      triangles accepted by qm_prim_in and not yet placed
+``pw_pi_room``           out   36     signed, 3 (blocks left - ``prim_wm``)
+``pw_pi_place``          out   1      a triangle was given its slot (event)
+``pw_ts_stop_req``       out   1      blocks left do not cover the watermark and the triangles in flight
 ``pw_ts_oom``            out   1      a block was needed and none was left
 ``pw_ax_block``          out   1      a new primitive block was opened (event)
 ``pw_idle``              out   1      no work held and no write outstanding
@@ -149,12 +152,28 @@ below.
 ==================== ==============================================================
 Output               Condition
 ==================== ==============================================================
-``pw_ts_stop_req``   ``prim_blocks`` minus the blocks opened in the epoch is below ``prim_wm``, during a job, one cycle after the count changes
+``pw_ts_stop_req``   ``pw_pi_room`` is below ``pi_pw_count``, during a job, one cycle after either changes
+``pw_pi_room``       three times ``prim_blocks`` minus the blocks opened in the epoch minus ``prim_wm``
+``pw_pi_place``      one cycle after a triangle leaves stage D with its slot
 ``pw_ts_oom``        a triangle in stage D must open a block and none is left, held until the abort
 ==================== ==============================================================
 
 A triangle that finds no block stays in stage D, so the unit stops consuming
 until the abort. The region is never written beyond ``prim_blocks``.
+
+The room is kept in thirds of a block, because a block holds at least three
+triangles and n triangles need at most n / 3 new blocks, rounded up, from any
+state of the open block. The stop rule ``3 (P - prim_wm) < n`` is then a
+compare without a divide. The product 3 (``prim_blocks`` - ``prim_wm``) is
+registered from the configuration two cycles ahead and loaded at job start
+and release, and each opened block takes 3 from the room, so the
+configuration must be static from two cycles before ``ax_job_start``, as
+qm_axi_regs keeps it. qm_prim_in holds back triangles against the same room
+(qm_prim_in Datasheet, section 3.5), so at the freeze the n triangles in
+flight number at most 3 (P - ``prim_wm``) + 1. With the W of a catch-up they
+need at most P - ``prim_wm`` + (W + 1) / 3 blocks, rounded up, which is below
+P when ``prim_wm`` holds the reserve of the Interface Specification, section
+10.9.
 
 6 Abort and Reset
 =================
@@ -182,11 +201,15 @@ decodes each burst and compares it with the packer's next block. Every token
 is checked to leave after the B responses of all earlier blocks. Segments
 include aborts, resets in mid-traffic with writes outstanding, and regions
 small enough to run out, where ``pw_ts_oom`` and the last accepted triangle
-are checked. On a strip stream without stalls the unit packs 1.000 triangles
+are checked. At every rest point the room is compared with the packer's
+blocks left, the stop with the room against a random count of triangles in
+flight, and the slot events with the triangles placed. On a strip stream without stalls the unit packs 1.000 triangles
 per clock, and 0.723 to 0.724 with independent triangles, on seeds 1 to 3
 (``dv/bin/run_unit prim_wr`` on commit c58168c).
 
 The bound checker ``qm_prim_wr_sva`` checks both record handshakes, the AW
 and W handshakes (which also hold through an abort), burst length, alignment
 and strobes, W only after its address, B responses only when expected, the
-block counts, and that a token leaves only after every B response.
+block counts, that a token leaves only after every B response, that the
+registered room product is correct at each start and release, and that the
+room follows the blocks left.
