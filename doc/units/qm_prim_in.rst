@@ -59,7 +59,7 @@ Port                    Dir   Width  Description
 ``pi_pw_valid``         out   1      record valid
 ``pi_pw_ready``         in    1      record ready
 ``pi_pw_data``          out   350    primitive record ``QM_PR_*``
-``pi_pw_count``         out   7      triangles accepted and not yet placed in a primitive block
+``pi_pw_count``         out   8      triangles accepted and not yet placed in a primitive block
 ``pi_lw_need``          out   24     list blocks that the accepted triangles can still take
 ``pw_pi_room``          in    36     signed, three times the primitive blocks left over ``prim_wm``
 ``pw_pi_place``         in    1      a triangle was given its slot (event)
@@ -177,7 +177,7 @@ Count            Held from the acceptance of a triangle until
 ================ ==========================================================================
 ``pi_pw_count``  ``pw_pi_place``, or the cull decision for a culled triangle
 ``pi_lw_need``   ``lw_pi_done``, or the cull decision, adding (tx1 - tx0 + 1)(ty1 - ty0 + 1)
-in flight        ``lw_pi_done`` or the cull decision, at most 64
+in flight        ``lw_pi_done`` or the cull decision, at most 128
 ================ ==========================================================================
 
 Outside a cut a triangle is accepted only while ``pi_pw_count`` is at most
@@ -187,11 +187,13 @@ in them, and the instance holds back its own input from the cycle in which a
 count passes its room, ahead of the freeze. A cut lets triangles below S in
 whatever the counts, because the reserve covers them (Interface
 Specification, section 10.9). The third count bounds the triangles in flight
-to the depth of the need queue, also in a cut.
+to the depth of the need queue, also in a cut. The path to qm_list_wr holds
+about 100 triangles (59 stages of qm_setup alone), so 128 never limits the
+rate.
 
 The need of each triangle travels beside the cull pipeline. A culled
 triangle returns its need after stage 7. A kept one writes its need to a
-64-entry ``qm_ram_1r1w`` queue, and each ``lw_pi_done`` returns the oldest,
+128-entry ``qm_ram_1r1w`` queue, and each ``lw_pi_done`` returns the oldest,
 because triangles reach qm_list_wr in the order they leave here and each
 ends there with exactly one ``TRI_LAST`` or ``PRIM_END`` beat. Returns are
 summed in a register before they reach ``pi_lw_need``, so a count can fall
@@ -266,5 +268,5 @@ the record stream only under abort, token records with no field but the
 kind, ordered tile boxes, the credit invariant of the output queue, that
 nothing leaves the head after the end or the cut, that ``cutp`` and ``winp``
 never fall within a job, that ``winp`` is never below ``cutp``, that the
-triangles in flight stay within 64 and that the list need is returned once
+triangles in flight stay within 128 and that the list need is returned once
 nothing is in flight.

@@ -56,7 +56,7 @@ Port                     Dir   Width  Description
 ``ax_job_start``         in    1      pulse at job start
 ``ax_abort``             in    1      high while the job is aborted
 ``ts_bin_release``       in    1      pulse when the epoch's blocks are released
-``pi_pw_count``          in    7      triangles accepted by qm_prim_in and not yet placed
+``pi_pw_count``          in    8      triangles accepted by qm_prim_in and not yet placed
 ``pw_pi_room``           out   36     signed, 3 (blocks left - ``prim_wm``)
 ``pw_pi_place``          out   1      a triangle was given its slot (event)
 ``pw_ts_stop_req``       out   1      blocks left do not cover the watermark and the triangles in flight

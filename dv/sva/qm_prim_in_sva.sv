@@ -38,8 +38,8 @@ module qm_prim_in_sva #(
     input logic                 oq_push,
     input logic [OUT_CNT_W-1:0] oq_cnt_q,
     input logic [OUT_CNT_W-1:0] occ_q,
-    input logic [          6:0] flight_q,
-    input logic [          6:0] place_cnt_q,
+    input logic [          7:0] flight_q,
+    input logic [          7:0] place_cnt_q,
     input logic [         23:0] need_q
 );
 

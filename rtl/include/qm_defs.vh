@@ -491,8 +491,8 @@ localparam integer QM_BW_RANGE_W     = 28;           // block range of the scan
 localparam integer QM_ROOM_W         = 36;           // signed blocks left over the watermark
 localparam integer QM_NEED_W         = 24;           // list blocks of triangles in flight
 localparam integer QM_TRI_NEED_W     = 17;           // list blocks of one triangle, 1 to 65,536
-localparam integer QM_FLIGHT         = 64;           // triangles accepted and not yet at list_wr
-localparam integer QM_FLIGHT_W       = 7;
+localparam integer QM_FLIGHT         = 128;          // triangles accepted and not yet at list_wr
+localparam integer QM_FLIGHT_W       = 8;
 
 // -----------------------------------------------------------------------------
 // qm_list_wr: tail cache records and list entries
