@@ -405,8 +405,8 @@ producer index, which are read but not taken. The unit keeps the free count
 (producer minus consumer) and the count taken in the epoch. A release adds the
 count taken to the free count, so the ring is full at the start of each epoch
 and the blocks of an epoch are the ring entries that follow those of the epoch
-before. ``lw_ts_stop_req`` follows the list count of section 9.3.
-``lw_ts_oom`` rises when a block is needed and none is free, and
+before. ``lw_ts_stop_req`` is high while the free count is below
+``list_wm``. ``lw_ts_oom`` rises when a block is needed and none is free, and
 it stays high until the abort.
 
 6 Job Descriptor
@@ -543,7 +543,7 @@ The fields are driven as listed below.
 Field     Value
 ========= ==============================================================
 phase     0 at job start, incremented at each barrier the instance reaches, 0 after the job
-stop      set while binning when the instance's list or primitive blocks left, less those its triangles in flight can take, fall below a watermark (section 9.3), cleared by the release
+stop      set while binning when the instance's list or primitive blocks fall below a watermark, cleared by the release
 abort     the instance's own abort of a started job, high until every unit is idle
 frozen    set when the instance has frozen its input for a cut, or waits at its end-of-binning barrier, cleared when that barrier is passed
 ended     the instance's input has ended (frame TLAST accepted)
@@ -572,19 +572,21 @@ the exact one.
 9.3 Stop, freeze and cut
 ------------------------
 
-The stop counts the blocks that the triangles an instance has accepted can
-still take. A triangle is counted from the cycle after its acceptance. On the
+With F the free count of the ring and P the primitive blocks of the epoch
+not yet opened, an instance raises ``stop`` while F is below ``list_wm`` or P
+is below ``prim_wm``. Its own input is held by counts of the blocks that its
+accepted triangles can still take, so the watermark is never spent before
+the stop. A triangle is counted from the cycle after its acceptance. On the
 list side it counts (tx1 - tx0 + 1) (ty1 - ty0 + 1) blocks, the tiles of its
 vertex box clamped to the target, until qm_list_wr takes the last beat of
 the triangle, and from then each of its entries still in qm_list_wr counts
 one block until it is placed. On the primitive side the n triangles that do
 not yet have a slot in a primitive block count n / 3 blocks, rounded up.
-With F the free count of the ring and P the primitive blocks of the epoch
-not yet opened, the instance raises ``stop`` while F - ``list_wm`` is below
-the list count or P - ``prim_wm`` is below the primitive count. Outside a cut
-the instance accepts no triangle while either holds, so a triangle can wait
-at the input before the freeze. A count falls up to four cycles after the
-event that ends it, which can only raise the stop earlier.
+Outside a cut the instance accepts a triangle only while F - ``list_wm``
+covers the list count and P - ``prim_wm`` the primitive count. A triangle
+held by a count waits at the input until the triangles in flight are placed,
+and then goes in or, once the blocks left fall below the watermark, waits for
+the cut. A count falls up to four cycles after the event that ends it.
 
 A stop request is raised only while the instance is binning, that is between
 job start or resume and the increment of its end-of-binning barrier. It is
@@ -1083,8 +1085,9 @@ which aborts the job and never hangs it.
 
 The argument follows. Outside a cut a triangle is accepted only while the
 counts of section 9.3 for the triangles accepted before it leave the
-watermark free. Every triangle accepted before the freeze is therefore
-covered except the last one, which needs at most T list blocks. On the list
+watermark free. Whenever the freeze comes, after this instance's stop or
+another's, every triangle accepted before it is therefore covered except the
+last one, which needs at most T list blocks. On the list
 side F - ``list_wm`` + T blocks cover the triangles in flight, so ``list_wm``
 less T, at least W T, is left for the catch-up. On the primitive side at most
 n = 3 (P - ``prim_wm``) + 1 triangles are in flight, and the n + W triangles
