@@ -26,7 +26,6 @@ module qm_list_wr #(
     ax_abort,
     ts_bin_release,
     ts_job_done,
-    pi_lw_need,
     lw_pi_room,
     lw_pi_done,
     lw_ts_stop_req,
@@ -89,7 +88,6 @@ module qm_list_wr #(
   // phase control
   input wire ts_bin_release;
   input wire ts_job_done;
-  input wire [QM_NEED_W-1:0] pi_lw_need;
   output wire [QM_ROOM_W-1:0] lw_pi_room;
   output wire lw_pi_done;
   output wire lw_ts_stop_req;
@@ -656,9 +654,7 @@ module qm_list_wr #(
   reg  [  QM_ROOM_W-1:0] room_q;
   reg  [    DELTA_W-1:0] room_add_q;
   reg  [    DELTA_W-1:0] room_sub_q;
-  reg                    stop_q;
   reg                    done_q;
-  reg                    lw_run_q;
 
   wire [BANKS-1:0] ops_in = run_take ? s1_mask : {BANKS{1'b0}};
   wire [DELTA_W-1:0] ops_taken = count4(alloc_grant) + count4(ops_in);
@@ -667,8 +663,6 @@ module qm_list_wr #(
   wire room_start = (ax_job_start && !ax_abort) || epoch_release;
   wire tri_end_take = (state_q == ST_RUN) && s1_valid && s1_ready &&
       ((s1_kind == QM_KIND_TRI_LAST) || (s1_kind == QM_KIND_PRIM_END));
-  wire room_short = room_q[QM_ROOM_W-1] ||
-      (room_q < {{(QM_ROOM_W - QM_NEED_W) {1'b0}}, pi_lw_need});
 
   wire [QM_ROOM_W-1:0] cfg_room = {{(QM_ROOM_W - 32) {1'b0}}, ring_size} -
       {{(QM_ROOM_W - 32) {1'b0}}, list_wm};
@@ -678,24 +672,17 @@ module qm_list_wr #(
       room_q      <= {QM_ROOM_W{1'b0}};
       room_add_q  <= {DELTA_W{1'b0}};
       room_sub_q  <= {DELTA_W{1'b0}};
-      stop_q      <= 1'b0;
       done_q      <= 1'b0;
-      lw_run_q    <= 1'b0;
     end else if (ax_abort) begin
       room_add_q  <= {DELTA_W{1'b0}};
       room_sub_q  <= {DELTA_W{1'b0}};
-      stop_q      <= 1'b0;
       done_q      <= 1'b0;
-      lw_run_q    <= 1'b0;
     end else begin
       room_add_q  <= count4(bank_appended);
       room_sub_q  <= ops_taken;
       // No entry is in a bank at a job start or release
       if (room_start) room_q <= cfg_room;
       else room_q <= room_next;
-      if (ax_job_start) lw_run_q <= 1'b1;
-      else if (ts_job_done) lw_run_q <= 1'b0;
-      stop_q <= lw_run_q && !ax_job_start && !room_start && room_short;
       done_q <= tri_end_take;
     end
   end
@@ -706,7 +693,7 @@ module qm_list_wr #(
   // ---------------------------------------------------------------------------
   // Status
   // ---------------------------------------------------------------------------
-  assign lw_ts_stop_req = stop_q;
+  assign lw_ts_stop_req = alloc_stop;
   assign lw_ts_oom = alloc_oom;
   assign lw_ts_flushed = flushed_q;
   assign lw_idle        = quiet && alloc_idle && !s1_valid &&
@@ -714,7 +701,7 @@ module qm_list_wr #(
       (state_q == ST_ABORT));
 
   wire unused_ok = &{
-    1'b0, lw_mr_r_last, lw_mr_r_resp, order_valid, order_room, alloc_free, alloc_used, alloc_stop
+    1'b0, lw_mr_r_last, lw_mr_r_resp, order_valid, order_room, alloc_free, alloc_used
   };
 
 endmodule

@@ -31,8 +31,6 @@ module qm_prim_in (
     pi_pw_valid,
     pi_pw_ready,
     pi_pw_data,
-    pi_pw_count,
-    pi_lw_need,
     pw_pi_room,
     pw_pi_place,
     lw_pi_room,
@@ -80,8 +78,6 @@ module qm_prim_in (
   output wire pi_pw_valid;
   input wire pi_pw_ready;
   output wire [QM_PR_W-1:0] pi_pw_data;
-  output wire [QM_FLIGHT_W-1:0] pi_pw_count;
-  output wire [QM_NEED_W-1:0] pi_lw_need;
   input wire [QM_ROOM_W-1:0] pw_pi_room;
   input wire pw_pi_place;
   input wire [QM_ROOM_W-1:0] lw_pi_room;
@@ -616,8 +612,5 @@ module qm_prim_in (
       ret_cull_q <= cull_drop ? cn_need_q[CULL_DELAY-1] : {QM_TRI_NEED_W{1'b0}};
     end
   end
-
-  assign pi_pw_count = place_cnt_q;
-  assign pi_lw_need  = need_q;
 
 endmodule

@@ -29,7 +29,6 @@ module qm_prim_wr (
     ax_job_start,
     ax_abort,
     ts_bin_release,
-    pi_pw_count,
     pw_pi_room,
     pw_pi_place,
     pw_ts_stop_req,
@@ -69,7 +68,6 @@ module qm_prim_wr (
   input wire ax_job_start;
   input wire ax_abort;
   input wire ts_bin_release;
-  input wire [QM_FLIGHT_W-1:0] pi_pw_count;
   output wire [QM_ROOM_W-1:0] pw_pi_room;
   output wire pw_pi_place;
   output wire pw_ts_stop_req;
@@ -381,8 +379,9 @@ module qm_prim_wr (
   end
 
   // Room in thirds of a block: three times the blocks left over the watermark,
-  // against one third for each triangle without a slot. The configuration is
-  // static long before a job start, so its product is registered ahead.
+  // against which qm_prim_in counts one third for each triangle without a
+  // slot. The configuration is static long before a job start, so its product
+  // is registered ahead.
   reg [QM_ROOM_W-1:0] cfg_room_q;
   reg [QM_ROOM_W-1:0] cfg_room3_q;
   reg [QM_ROOM_W-1:0] room3_q;
@@ -391,9 +390,6 @@ module qm_prim_wr (
     cfg_room_q  <= {{(QM_ROOM_W - 32) {1'b0}}, cfg_blocks} - {{(QM_ROOM_W - 32) {1'b0}}, cfg_wm};
     cfg_room3_q <= cfg_room_q + {cfg_room_q[QM_ROOM_W-2:0], 1'b0};
   end
-
-  wire room_short = room3_q[QM_ROOM_W-1] ||
-      (room3_q < {{(QM_ROOM_W - QM_FLIGHT_W) {1'b0}}, pi_pw_count});
 
   wire [REF_BLK_W-1:0] ref_block = fit ? cur_idx_q : used_q[REF_BLK_W-1:0];
   wire [ QM_REF_W-1:0] d_ref = {ref_block, slot};
@@ -434,7 +430,7 @@ module qm_prim_wr (
         job_q <= 1'b1;
         oom_q <= 1'b0;
       end
-      stop_q <= job_q && !ax_job_start && !ts_bin_release && room_short;
+      stop_q <= job_q && !ax_job_start && !ts_bin_release && (remain_q < cfg_wm);
       if (d_tri && tri_blk) oom_q <= 1'b1;
     end
   end

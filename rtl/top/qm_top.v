@@ -246,8 +246,6 @@ module qm_top (
   wire                           ts_bin_release;
 
   // Reserve counts
-  wire [        QM_FLIGHT_W-1:0] pi_pw_count;
-  wire [          QM_NEED_W-1:0] pi_lw_need;
   wire [          QM_ROOM_W-1:0] pw_pi_room;
   wire                           pw_pi_place;
   wire [          QM_ROOM_W-1:0] lw_pi_room;
@@ -738,8 +736,6 @@ module qm_top (
       .pi_pw_valid       (pi_pw_valid),
       .pi_pw_ready       (pi_pw_ready),
       .pi_pw_data        (pi_pw_data),
-      .pi_pw_count       (pi_pw_count),
-      .pi_lw_need        (pi_lw_need),
       .pw_pi_room        (pw_pi_room),
       .pw_pi_place       (pw_pi_place),
       .lw_pi_room        (lw_pi_room),
@@ -781,7 +777,6 @@ module qm_top (
       .ax_job_start      (ax_job_start),
       .ax_abort          (ax_abort),
       .ts_bin_release    (ts_bin_release),
-      .pi_pw_count       (pi_pw_count),
       .pw_pi_room        (pw_pi_room),
       .pw_pi_place       (pw_pi_place),
       .pw_ts_stop_req    (pw_ts_stop_req),
@@ -840,7 +835,6 @@ module qm_top (
       .ax_abort        (ax_abort),
       .ts_bin_release  (ts_bin_release),
       .ts_job_done     (ts_ax_done),
-      .pi_lw_need      (pi_lw_need),
       .lw_pi_room      (lw_pi_room),
       .lw_pi_done      (lw_pi_done),
       .lw_ts_stop_req  (lw_ts_stop_req),

@@ -610,22 +610,12 @@ static void finish_epoch(Tb& tb, Epoch& ep, const char* name, int end_kind) {
   CHECK(tb.top->lw_ts_stop_req == (free_now < tb.cfg.list_wm[tb.cfg.inst]),
         "%s stop request %d with %u free", name, tb.top->lw_ts_stop_req, free_now);
 
-  // Room with no entry in a bank, one end event per triangle, and the stop
-  // against the list need that qm_prim_in reports
+  // Room with no entry in a bank, one end event per triangle
   int64_t room = (int64_t)free_now - (int64_t)tb.cfg.list_wm[tb.cfg.inst];
   int64_t got = (int64_t)((uint64_t)tb.top->lw_pi_room << 28) >> 28;
   CHECK(got == room, "%s list room %lld, expected %lld", name, (long long)got, (long long)room);
   CHECK(tb.done_pulses == tb.tri_ends, "%s %llu triangle end events for %llu triangles", name,
         (unsigned long long)tb.done_pulses, (unsigned long long)tb.tri_ends);
-  uint32_t need = (uint32_t)urand(0, 3) == 0 ? 0 : (uint32_t)urand(0, 5000);
-  tb.top->pi_lw_need = need;
-  tb.tick();
-  tb.tick();
-  CHECK(tb.top->lw_ts_stop_req == (room < (int64_t)need), "%s stop request %d with room %lld need %u",
-        name, tb.top->lw_ts_stop_req, (long long)room, need);
-  tb.top->pi_lw_need = 0;
-  tb.tick();
-  tb.tick();
   std::printf("%s: %zu tiles, %zu blocks, %llu record reads, cycle %llu\n", name,
               ep.lists.size(), blocks.size(), (unsigned long long)tb.mr.reads,
               (unsigned long long)tb.cycle);
@@ -771,7 +761,6 @@ int main(int argc, char** argv) {
   tb.top->ax_job_start = 0;
   tb.top->ts_bin_release = 0;
   tb.top->ts_job_done = 0;
-  tb.top->pi_lw_need = 0;
   reset_dut(tb, 5);
 
   // Random epochs, one instance, release and a second epoch

@@ -286,7 +286,7 @@ struct Tb {
 
     if (top->pi_pw_valid && top->pi_pw_ready && !aborting) on_out();
     if (top->pi_ax_drop && !aborting) on_drop();
-    if (top->pi_lw_need > room_l || top->pi_pw_count > room_p) n_gated++;
+    if (top->rootp->qm_prim_in__DOT__need_q > room_l || top->rootp->qm_prim_in__DOT__place_cnt_q > room_p) n_gated++;
   }
 
   void on_pop() {
@@ -316,8 +316,8 @@ struct Tb {
     } else {
       check(cut_mode || (!freeze && b.seq < limit), "triangle taken outside the window");
       if (!cut_mode) {
-        check(top->pi_lw_need <= room_l, "triangle taken beyond the list room");
-        check(top->pi_pw_count <= room_p, "triangle taken beyond the primitive room");
+        check(top->rootp->qm_prim_in__DOT__need_q <= room_l, "triangle taken beyond the list room");
+        check(top->rootp->qm_prim_in__DOT__place_cnt_q <= room_p, "triangle taken beyond the primitive room");
       }
       ref_cutp = b.seq + 1;
       quiet_resv = 0;
@@ -434,8 +434,8 @@ struct Tb {
     }
     check(top->pi_ts_cutp == ref_cutp, "cutp");
     if (++quiet_resv > 12) {
-      check(top->pi_lw_need == model_need, "list need at rest");
-      check(top->pi_pw_count == model_place, "triangles without a slot at rest");
+      check(top->rootp->qm_prim_in__DOT__need_q == model_need, "list need at rest");
+      check(top->rootp->qm_prim_in__DOT__place_cnt_q == model_place, "triangles without a slot at rest");
     }
     check((bool)top->pi_ts_ended == ref_ended, "ended");
     quiet = pop_now ? 0 : quiet + 1;

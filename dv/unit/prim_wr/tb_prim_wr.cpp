@@ -203,7 +203,6 @@ struct Tb {
     top->ax_job_start = 0;
     top->ax_abort = 0;
     top->ts_bin_release = 0;
-    top->pi_pw_count = 0;
   }
 
   void tick() {
@@ -505,20 +504,13 @@ struct Tb {
     }
   }
 
-  // Room in thirds of a block, and the stop against the count of triangles
-  // without a slot that qm_prim_in reports
+  // Stop, room in thirds of a block and one slot event per triangle
   void check_stop() {
     uint32_t free_blocks = reg.blocks - pk.used;
     int64_t room3 = 3 * ((int64_t)free_blocks - (int64_t)reg.wm);
     int64_t got = (int64_t)((uint64_t)top->pw_pi_room << 28) >> 28;
+    check((bool)top->pw_ts_stop_req == (free_blocks < reg.wm), "stop request");
     check(got == room3, "primitive room");
-    check((bool)top->pw_ts_stop_req == (room3 < 0), "stop request");
-    uint32_t count = rnd(3) == 0 ? 0 : rnd(40);
-    top->pi_pw_count = count;
-    settle(2);
-    check((bool)top->pw_ts_stop_req == (room3 < (int64_t)count), "stop request with triangles in flight");
-    top->pi_pw_count = 0;
-    settle(2);
     check(n_place == n_tri_seg, "one slot event per triangle");
   }
 
