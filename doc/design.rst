@@ -181,10 +181,8 @@ Signal                       Direction      Meaning
 ``pi_ts_winp[31:0]``         pi to ts       lowest sequence number still to bin
 ``pi_ts_frozen``             pi to ts       no triangle in progress and none accepted
 ``pi_ts_ended``              pi to ts       frame TLAST accepted
-``lw_ts_stop_req``           lw to ts       list room below the need of the triangles in flight
-``pw_ts_stop_req``           pw to ts       primitive room below the triangles without a slot
-``pi_lw_need[23:0]``         pi to lw       list blocks that the accepted triangles can still take
-``pi_pw_count[7:0]``         pi to pw       triangles accepted and not yet placed
+``lw_ts_stop_req``           lw to ts       list blocks below the watermark
+``pw_ts_stop_req``           pw to ts       primitive blocks below the watermark
 ``lw_pi_room[35:0]``         lw to pi       signed, free list blocks over ``list_wm`` less the entries in the banks
 ``pw_pi_room[35:0]``         pw to pi       signed, three times the primitive blocks left over ``prim_wm``
 ``lw_pi_done``               lw to pi       pulse when the last beat of a triangle is taken

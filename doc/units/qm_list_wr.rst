@@ -61,10 +61,9 @@ Port                 Dir    Width  Description
 ``ax_abort``         in     1      drop all state and drain transactions
 ``ts_bin_release``   in     1      release the epoch's blocks (pulse)
 ``ts_job_done``      in     1      job done (pulse), ends the allocator's run
-``pi_lw_need``       in     24     list blocks that the triangles in qm_prim_in's count can still take
 ``lw_pi_room``       out    36     signed, free count - ``list_wm`` - entries in the banks
 ``lw_pi_done``       out    1      the last beat of a triangle (``TRI_LAST`` or ``PRIM_END``) was taken (event)
-``lw_ts_stop_req``   out    1      room below ``pi_lw_need``
+``lw_ts_stop_req``   out    1      free blocks below the watermark
 ``lw_ts_oom``        out    1      a block was needed and the ring was empty
 ``lw_ts_flushed``    out    1      end of binning written back (pulse)
 ``lw_ax_block``      out    4      bank b was granted a list block (event)
@@ -225,11 +224,10 @@ for entries entering a bank, and the end of their triangle leaves
 qm_prim_in's count later still. A triangle is counted there from its
 acceptance until ``lw_pi_done`` and here by its entries from the bank entry
 on, so it is counted twice for a while and never not at all.
-``lw_ts_stop_req`` is high while the room is below ``pi_lw_need``, during a
-job, and low in the cycle after a job start or release. qm_prim_in holds back
-triangles against the same room, so at the freeze the room less the need in
-flight is at least minus T, and ``list_wm`` of (W + 1) T leaves W T for the
-catch-up (Interface Specification, section 10.9).
+``lw_ts_stop_req`` is high while the free count is below ``list_wm``.
+qm_prim_in holds back triangles against the room, so at any freeze the room
+less the need in flight is at least minus T, and ``list_wm`` of (W + 1) T
+leaves W T for the catch-up (Interface Specification, section 10.9).
 ``lw_ts_oom`` is set when a bank needs a block and the ring holds none for
 it, and it holds until a job start or an abort. The bank then stalls.
 
@@ -412,7 +410,7 @@ re-miss after the B response reads the record once          ``remiss``
 walk rate of full-target triangles printed                  ``full-*``
 append rate of single-tile streams printed                  ``mesh``, ``scattered``
 stop request against free count and watermark               every epoch
-room at the flush, stop against a random need               every epoch
+room at the flush                                           every epoch
 one triangle end event per ``TRI_LAST`` or ``PRIM_END``     every epoch
 out of memory, abort, idle with nothing outstanding         ``after-abort``
 abort in a flush with B held, idle only after every B       ``after-flush-abort``

@@ -59,8 +59,6 @@ Port                    Dir   Width  Description
 ``pi_pw_valid``         out   1      record valid
 ``pi_pw_ready``         in    1      record ready
 ``pi_pw_data``          out   350    primitive record ``QM_PR_*``
-``pi_pw_count``         out   8      triangles accepted and not yet placed in a primitive block
-``pi_lw_need``          out   24     list blocks that the accepted triangles can still take
 ``pw_pi_room``          in    36     signed, three times the primitive blocks left over ``prim_wm``
 ``pw_pi_place``         in    1      a triangle was given its slot (event)
 ``lw_pi_room``          in    36     signed, free list blocks over ``list_wm`` less the entries in qm_list_wr
@@ -168,23 +166,25 @@ is dropped for its state handle is never counted.
 3.5 Reserve counts
 ------------------
 
-The unit keeps the counts of the Interface Specification, section 9.3, from
-which qm_prim_wr and qm_list_wr raise their stop requests. They are listed
-below.
+The unit keeps the counts of the Interface Specification, section 9.3, that
+hold its own input. They are listed below.
 
-================ ==========================================================================
-Count            Held from the acceptance of a triangle until
-================ ==========================================================================
-``pi_pw_count``  ``pw_pi_place``, or the cull decision for a culled triangle
-``pi_lw_need``   ``lw_pi_done``, or the cull decision, adding (tx1 - tx0 + 1)(ty1 - ty0 + 1)
-in flight        ``lw_pi_done`` or the cull decision, at most 128
-================ ==========================================================================
+=============== ==========================================================================
+Count           Held from the acceptance of a triangle until
+=============== ==========================================================================
+``place_cnt_q`` ``pw_pi_place``, or the cull decision for a culled triangle
+``need_q``      ``lw_pi_done``, or the cull decision, adding (tx1 - tx0 + 1)(ty1 - ty0 + 1)
+``flight_q``    ``lw_pi_done`` or the cull decision, at most 128
+=============== ==========================================================================
 
-Outside a cut a triangle is accepted only while ``pi_pw_count`` is at most
-``pw_pi_room`` and ``pi_lw_need`` at most ``lw_pi_room``. The counts hold
-every triangle accepted before the head, so only the head itself is not yet
-in them, and the instance holds back its own input from the cycle in which a
-count passes its room, ahead of the freeze. A cut lets triangles below S in
+Outside a cut a triangle is accepted only while ``place_cnt_q`` is at most
+``pw_pi_room`` and ``need_q`` at most ``lw_pi_room``. The counts hold every
+triangle accepted before the head, so only the head itself is not yet in
+them, and the instance holds back its own input from the cycle in which a
+count passes its room, whenever the freeze comes. The stop requests of
+qm_prim_wr and qm_list_wr stay at the watermarks. A triangle held by a count
+waits until the triangles in flight are placed, which returns their counts
+and leaves the room less only the blocks they took. A cut lets triangles below S in
 whatever the counts, because the reserve covers them (Interface
 Specification, section 10.9). The third count bounds the triangles in flight
 to the depth of the need queue, also in a cut. The path to qm_list_wr holds

@@ -56,10 +56,9 @@ Port                     Dir   Width  Description
 ``ax_job_start``         in    1      pulse at job start
 ``ax_abort``             in    1      high while the job is aborted
 ``ts_bin_release``       in    1      pulse when the epoch's blocks are released
-``pi_pw_count``          in    8      triangles accepted by qm_prim_in and not yet placed
 ``pw_pi_room``           out   36     signed, 3 (blocks left - ``prim_wm``)
 ``pw_pi_place``          out   1      a triangle was given its slot (event)
-``pw_ts_stop_req``       out   1      blocks left do not cover the watermark and the triangles in flight
+``pw_ts_stop_req``       out   1      blocks left below the watermark
 ``pw_ts_oom``            out   1      a block was needed and none was left
 ``pw_ax_block``          out   1      a new primitive block was opened (event)
 ``pw_idle``              out   1      no work held and no write outstanding
@@ -152,7 +151,7 @@ below.
 ==================== ==============================================================
 Output               Condition
 ==================== ==============================================================
-``pw_ts_stop_req``   ``pw_pi_room`` is below ``pi_pw_count``, during a job, one cycle after either changes
+``pw_ts_stop_req``   ``prim_blocks`` minus the blocks opened in the epoch is below ``prim_wm``, during a job, one cycle after the count changes
 ``pw_pi_room``       three times ``prim_blocks`` minus the blocks opened in the epoch minus ``prim_wm``
 ``pw_pi_place``      one cycle after a triangle leaves stage D with its slot
 ``pw_ts_oom``        a triangle in stage D must open a block and none is left, held until the abort
@@ -163,8 +162,9 @@ until the abort. The region is never written beyond ``prim_blocks``.
 
 The room is kept in thirds of a block, because a block holds at least three
 triangles and n triangles need at most n / 3 new blocks, rounded up, from any
-state of the open block. The stop rule ``3 (P - prim_wm) < n`` is then a
-compare without a divide. The product 3 (``prim_blocks`` - ``prim_wm``) is
+state of the open block. qm_prim_in compares its count n of triangles
+without a slot with the room, ``n <= 3 (P - prim_wm)``, without a divide.
+The product 3 (``prim_blocks`` - ``prim_wm``) is
 registered from the configuration two cycles ahead and loaded at job start
 and release, and each opened block takes 3 from the room, so the
 configuration must be static from two cycles before ``ax_job_start``, as
@@ -201,9 +201,8 @@ decodes each burst and compares it with the packer's next block. Every token
 is checked to leave after the B responses of all earlier blocks. Segments
 include aborts, resets in mid-traffic with writes outstanding, and regions
 small enough to run out, where ``pw_ts_oom`` and the last accepted triangle
-are checked. At every rest point the room is compared with the packer's
-blocks left, the stop with the room against a random count of triangles in
-flight, and the slot events with the triangles placed. On a strip stream without stalls the unit packs 1.000 triangles
+are checked. At every rest point the stop and the room are compared with the
+packer's blocks left, and the slot events with the triangles placed. On a strip stream without stalls the unit packs 1.000 triangles
 per clock, and 0.723 to 0.724 with independent triangles, on seeds 1 to 3
 (``dv/bin/run_unit prim_wr`` on commit c58168c).
 
