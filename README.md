@@ -131,7 +131,7 @@ weakness found by a test or by reading. The failing tests are also listed in
 - `rst_n` of `qm_top` has no recovery or removal figure before layout (Implementation, section 4).
 - The whole `qm_top` netlist has passed one gate-level test only (`reverse_return`, seed 1, over an hour to build), in two-state simulation, and the unit reset check covers control outputs for 32 clocks after reset (Implementation, section 5).
 - `make top-full` last ran on the sources of edf05d0, and the error capture change of qm_axi_regs and the testbench runs and checks added since have run alone, in top-quick or in the unit tests, not in a whole tier (Verification Plan, section 13.2).
-- `ring_resize` fails on one, two and four instances. The allocator checker `a_conserved` fires in the cycle in which job 2 stores its descriptor with a ring of 64 entries after job 1 completed on 1,024, although every job may set its own `ring_size` (Interface Specification, section 5.5, known failure `ring_resize`).
+- `ring_resize` fails on one and two instances, because it requires a partial render in job 4 (a ring of 128 entries with `list_wm` 100 and 256 primitive blocks with `prim_wm` 248), whose streams hold only their first 30 triangles. With the stop at the watermarks these triangles bring neither region below its watermark. Every job ends and matches the model, and the allocator's checks hold across the ring sizes (known failure `ring_resize`).
 - `reset_mix` fails at the end-of-render barrier and at a cut. When one of two instances is reset and the other captures its bundle partly cleared in the first edge of the reset, the other passes its barrier or takes the cut, and section 11.2 of the Interface Specification forbids both (known failures `reset_mix`).
 - `reset_sweep` draws its abort from the earlier half of the first pass, because a second pass can end sooner than the first, which leaves aborts late in a job to the other abort tests (Verification Plan, section 5.6).
 - Quads that return behind a pending quad have no latency target and were written up to 94 cycles after the end of that quad (Verification Plan, section 13.1).
