@@ -575,8 +575,8 @@ the exact one.
 With F the free count of the ring and P the primitive blocks of the epoch
 not yet opened, an instance raises ``stop`` while F is below ``list_wm`` or P
 is below ``prim_wm``. Its own input is held by counts of the blocks that its
-accepted triangles can still take, so the watermark is never spent before
-the stop. A triangle is counted from the cycle after its acceptance. On the
+accepted triangles can still take, so at any freeze its triangles in flight
+take at most the need of one triangle out of the watermark (section 10.9). A triangle is counted from the cycle after its acceptance. On the
 list side it counts (tx1 - tx0 + 1) (ty1 - ty0 + 1) blocks, the tiles of its
 vertex box clamped to the target, until qm_list_wr takes the last beat of
 the triangle, and from then each of its entries still in qm_list_wr counts
