@@ -181,11 +181,11 @@ Outside a cut a triangle is accepted only while ``place_cnt_q`` is at most
 ``pw_pi_room`` and ``need_q`` at most ``lw_pi_room``. The counts hold every
 triangle accepted before the head, so only the head itself is not yet in
 them, and the instance holds back its own input from the cycle in which a
-count passes its room, whenever the freeze comes. The stop requests of
+count passes its room, whatever the timing of the freeze. The stop requests of
 qm_prim_wr and qm_list_wr stay at the watermarks. A triangle held by a count
 waits until the triangles in flight are placed, which returns their counts
-and leaves the room less only the blocks they took. A cut lets triangles below S in
-whatever the counts, because the reserve covers them (Interface
+and leaves the room less only the blocks they took. A cut lets triangles
+below S in whatever the counts, because the reserve covers them (Interface
 Specification, section 10.9). The third count bounds the triangles in flight
 to the depth of the need queue, also in a cut. The path to qm_list_wr holds
 about 100 triangles (59 stages of qm_setup alone), so 128 never limits the
@@ -196,7 +196,7 @@ triangle returns its need after stage 7. A kept one writes its need to a
 128-entry ``qm_ram_1r1w`` queue, and each ``lw_pi_done`` returns the oldest,
 because triangles reach qm_list_wr in the order they leave here and each
 ends there with exactly one ``TRI_LAST`` or ``PRIM_END`` beat. Returns are
-summed in a register before they reach ``pi_lw_need``, so a count can fall
+summed in a register before they reach ``need_q``, so a count can fall
 up to three cycles after its event, which only holds triangles back longer.
 At job start and on abort every count is cleared. After a release the counts
 are zero, because every triangle below the cut has been placed and listed.
