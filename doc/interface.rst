@@ -589,6 +589,22 @@ decreases within a job, the driven limit is never above the exact one.
 9.3 Stop, freeze and cut
 ------------------------
 
+With F the free count of the ring and P the primitive blocks of the epoch
+not yet opened, an instance raises ``stop`` while F is below ``list_wm`` or P
+is below ``prim_wm``. Its own input is held by counts of the blocks that its
+accepted triangles can still take, so at any freeze its triangles in flight
+take at most the need of one triangle out of the watermark (section 10.9). A triangle is counted from the cycle after its acceptance. On the
+list side it counts (tx1 - tx0 + 1) (ty1 - ty0 + 1) blocks, the tiles of its
+vertex box clamped to the target, until qm_list_wr takes the last beat of
+the triangle, and from then each of its entries still in qm_list_wr counts
+one block until it is placed. On the primitive side the n triangles that do
+not yet have a slot in a primitive block count n / 3 blocks, rounded up.
+Outside a cut the instance accepts a triangle only while F - ``list_wm``
+covers the list count and P - ``prim_wm`` the primitive count. A triangle
+held by a count waits at the input until the triangles in flight are placed,
+and then goes in or, once the blocks left fall below the watermark, waits for
+the cut. A count falls up to four cycles after the event that ends it.
+
 A stop request is raised only while the instance is binning, that is between
 job start or resume and the increment of its end-of-binning barrier. It is
 held until the release. The release returns every block of the epoch, and a
@@ -1096,18 +1112,34 @@ tile to [0, 2^24 - 1].
 ---------------------------------
 
 A triangle is accepted only below the limit of section 9.2, so the cut S of a
-partial render is at most W above the smallest ``winp`` of the instances
-still binning. After a stop each instance therefore bins at most W further
-sequence numbers, plus the triangle in progress when the stop was raised.
+partial render is at most W above the ``winp`` that any instance still
+binning shows at the freeze. Every later triangle of that instance has a
+sequence number of at least its ``winp``, so after the freeze each instance
+bins at most W further triangles.
 
-A triangle adds at most one entry to each of the T tiles of the render
-target, and each entry can need a new list block. A triangle uses one slot
-and at most three vertices of a primitive block, so a block holds at least
-three triangles. A parameter buffer with ``list_wm`` of at least (W + 1) T
-blocks and ``prim_wm`` of at least (W + 1) / 3 + 1 blocks, rounded up, never
-runs out during a catch-up. A smaller reserve is allowed when the driver
-knows that the triangles cover fewer tiles. Running out of blocks is the
-out-of-memory error of section 11, which aborts the job and never hangs it.
+A triangle adds at most one entry to each tile of its clamped vertex box, at
+most the T tiles of the render target, and each entry can need a new list
+block. A triangle uses one slot and at most three vertices of a primitive
+block, so a block holds at least three triangles and k triangles need at most
+k / 3 new blocks, rounded up, whatever the open block holds. A parameter
+buffer with ``list_wm`` of at least (W + 1) T blocks and ``prim_wm`` of at
+least (W + 1) / 3 + 1 blocks, rounded up, never runs out during a catch-up.
+A smaller reserve is allowed when the driver knows that the triangles cover
+fewer tiles. Running out of blocks is the out-of-memory error of section 11,
+which aborts the job and never hangs it.
+
+The argument follows. Outside a cut a triangle is accepted only while the
+counts of section 9.3 for the triangles accepted before it leave the
+watermark free. Whenever the freeze comes, after this instance's stop or
+another's, every triangle accepted before it is therefore covered except the
+last one, which needs at most T list blocks. On the list
+side F - ``list_wm`` + T blocks cover the triangles in flight, so ``list_wm``
+less T, at least W T, is left for the catch-up. On the primitive side at most
+n = 3 (P - ``prim_wm``) + 1 triangles are in flight, and the n + W triangles
+still to place need at most P - ``prim_wm`` + (W + 1) / 3 blocks, rounded up,
+which is below P. At job start and after a release the counts are zero and
+the buffer holds at least its watermark, so the first triangle at the input
+is accepted and no stop is raised before it.
 
 Every buffer is full again after a release, so a buffer that holds at least
 its watermark is not below it at the start of each epoch. A descriptor in which

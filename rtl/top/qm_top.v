@@ -245,6 +245,12 @@ module qm_top (
   wire                           lw_ts_flushed;
   wire                           ts_bin_release;
 
+  // Reserve counts
+  wire [          QM_ROOM_W-1:0] pw_pi_room;
+  wire                           pw_pi_place;
+  wire [          QM_ROOM_W-1:0] lw_pi_room;
+  wire                           lw_pi_done;
+
   // Binning streams
   wire                           pi_pw_valid;
   wire                           pi_pw_ready;
@@ -730,6 +736,10 @@ module qm_top (
       .pi_pw_valid       (pi_pw_valid),
       .pi_pw_ready       (pi_pw_ready),
       .pi_pw_data        (pi_pw_data),
+      .pw_pi_room        (pw_pi_room),
+      .pw_pi_place       (pw_pi_place),
+      .lw_pi_room        (lw_pi_room),
+      .lw_pi_done        (lw_pi_done),
       .pi_ax_drop        (pi_ax_drop),
       .pi_ax_drop_cause  (pi_ax_drop_cause),
       .pi_ax_cull_zero   (pi_ax_cull_zero),
@@ -767,6 +777,8 @@ module qm_top (
       .ax_job_start      (ax_job_start),
       .ax_abort          (ax_abort),
       .ts_bin_release    (ts_bin_release),
+      .pw_pi_room        (pw_pi_room),
+      .pw_pi_place       (pw_pi_place),
       .pw_ts_stop_req    (pw_ts_stop_req),
       .pw_ts_oom         (pw_ts_oom),
       .pw_ax_block       (pw_ax_block),
@@ -822,6 +834,9 @@ module qm_top (
       .ax_job_start    (ax_job_start),
       .ax_abort        (ax_abort),
       .ts_bin_release  (ts_bin_release),
+      .ts_job_done     (ts_ax_done),
+      .lw_pi_room      (lw_pi_room),
+      .lw_pi_done      (lw_pi_done),
       .lw_ts_stop_req  (lw_ts_stop_req),
       .lw_ts_oom       (lw_ts_oom),
       .lw_ts_flushed   (lw_ts_flushed),
