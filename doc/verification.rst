@@ -514,7 +514,7 @@ job_repeat       150 triangles per instance (at least 300) on 128x96, five jobs 
 ring_resize      150 triangles per instance (at least 300) on 128x96 with a window of 4, seven jobs without a reset on
                  rings of 1,024, 64, 1,024, 128, 256, 64 and 4,096 entries. The 64-entry rings have a list watermark
                  of 62 and take the first 4 triangles of each stream, and the 128-entry ring a watermark of 100 with
-                 a primitive region of 256 blocks that stops binning after 8 and the first 30 triangles. These three
+                 a primitive region of 256 blocks that stops binning after 2 and the first 120 triangles. These three
                  jobs must take a partial render. Every job must match the model, with CNT_LIST_BLOCKS equal to the
                  blocks its lists use. ``+tris`` and ``+target`` shorten the scene
 late_pair        384x320, every tile ending with two late-tested quads at one quad position, A (writes depth or may

@@ -60,12 +60,12 @@ class RingResize : private DirectedSteps<Top> {
   // Larger to smaller and back. The 64-entry rings hold their list
   // watermark plus two blocks, so they stop binning every few triangles and
   // run on the first 4 triangles of each stream. The 128-entry ring comes
-  // with a primitive region that stops binning after 8 blocks and runs on
-  // the first 30.
+  // with a primitive region two blocks above its watermark, which the 30
+  // triangles of the shortened run already pass, and runs on the first 120.
   static constexpr int kJobs = 7;
   static constexpr RingStep kSteps[kJobs] = {
       {1024, 64, 4096, 64, 0, false}, {64, 62, 4096, 64, 4, true},  {1024, 64, 4096, 64, 0, false},
-      {128, 100, 256, 248, 30, true}, {256, 64, 4096, 64, 0, false}, {64, 62, 4096, 64, 4, true},
+      {128, 100, 256, 254, 120, true}, {256, 64, 4096, 64, 0, false}, {64, 62, 4096, 64, 4, true},
       {4096, 64, 4096, 64, 0, false},
   };
 
