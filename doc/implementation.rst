@@ -249,24 +249,23 @@ block with an ``rst_n`` port fails when the check finds no path.
 3 Unit Synthesis Results
 ========================
 
-The table below gives ``make synth UNIT=<unit>`` with ``NUM_CORES=1``. The
-rows of ``qm_prim_in`` and ``qm_prim_wr`` are of commit 85aca9d, whose logic
-the later commits of both units leave unchanged (section 1.4), the row of
-``qm_axi_regs`` is of commit 39805c5, and the other rows are of commit
-edf05d0. The figures include the macros, and the slack is the worst setup
-slack at WC on the unplaced netlist, which is pessimistic on nets of large
-fanout.
+The table below gives ``make synth UNIT=<unit>``. The rows of
+``qm_prim_in``, ``qm_prim_wr`` and ``qm_list_wr`` are of commit f0235f4, the
+row of ``qm_tile_sched`` of commit 473595a, the row of ``qm_axi_regs`` of
+commit 39805c5, and the other rows of commit edf05d0. The figures include
+the macros, and the slack is the worst setup slack at WC on the unplaced
+netlist, which is pessimistic on nets of large fanout.
 
 ============= ========= ======= ====== =========== ============
 Unit          Cells     Flops   Macros Area (um2)  WC setup
 ============= ========= ======= ====== =========== ============
-qm_prim_in    35,543    7,293   2      5,960.2     +579.1 ps
-qm_prim_wr    31,155    4,884   0      4,381.0     +590.9 ps
+qm_prim_in    39,737    8,078   3      6,858.3     +311.4 ps
+qm_prim_wr    32,565    4,989   0      4,529.2     +555.7 ps
 qm_setup      208,176   24,533  10     30,751.7    +391.6 ps
 qm_bin_walk   74,867    14,779  0      11,434.1    +496.6 ps
-qm_list_wr    396,924   55,251  92     71,870.2    +84.0 ps
+qm_list_wr    400,168   55,295  92     72,482.5    +103.1 ps
 qm_raster     227,527   27,490  4      32,250.8    +286.4 ps
-qm_tile_sched 143,345   20,064  101    42,820.0    +176.8 ps
+qm_tile_sched 143,877   20,174  101    42,882.1    +188.4 ps
 qm_order      85,313    12,111  22     17,116.1    +195.1 ps
 qm_axi_regs   72,609    13,989  27     17,007.2    +129.5 ps
 qm_zs         231,408   44,496  176    76,026.9    +390.0 ps
@@ -275,8 +274,8 @@ qm_blend      910,467   81,282  68     129,442.3   +299.3 ps
 ============= ========= ======= ====== =========== ============
 
 Every unit meets 533 MHz at WC. The thinnest margin is in ``qm_list_wr``,
-from the ``ax_cfg_inst`` input through a buffer tree of about 450 ps to the
-stop request of the allocator.
+from the ``ax_cfg_inst`` input through a buffer tree to the stop request of
+the allocator.
 
 ``qm_blend`` takes about an hour of wall time with ``NUM_CORES=1`` and a
 peak of 3.8 GB, ``qm_list_wr`` about 25 minutes and every other unit less
