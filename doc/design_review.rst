@@ -18,7 +18,8 @@ top-full`` named below is in the latest run of that tier, on the sources of
 edf05d0 (Verification Plan, section 13.1), and passed there unless that
 section lists it otherwise. The one-instance ``partial_8k`` of finding 14
 and the per-frame comparison of finding 10 were added after that run and
-ran alone (Verification Plan, section 13.2).
+ran alone, and so were the runs of findings 26 and 27 and the top-quick
+runs among them (Verification Plan, section 13.2).
 
 The findings of the first review are listed below.
 
@@ -264,8 +265,9 @@ The findings of the first review are listed below.
        of 83d7f6d).
 
 The findings of the second review and of the protocol models, one found
-after them by reading (22), and two found by the top-level tests (24 and
-25), are listed below.
+after them by reading (22), two found by the top-level tests (24 and 25),
+and two found at the ports of ``qm_top`` and by reading (26 and 27), are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -408,3 +410,38 @@ after them by reading (22), and two found by the top-level tests (24 and
      - qm_ts_phase clears the progress and cut fields of its bundle in the
        edge that raises ``active``.
      - Top-level ``stale_tag`` (found by it), ``window``.
+   * - 26
+     - One instance with W = 4, ``prim_blocks`` 6 and ``prim_wm`` 3, the
+       least reserve of Interface Specification, section 10.9, and 40
+       triangles of three vertices each. The stop rises when four blocks are
+       open, but nine triangles accepted at the input have no slot yet and
+       the catch-up of the cut needs a seventh block, so the job aborts with
+       ERR.OOM. The list reserve rests on the same argument.
+     - serious
+     - qm_prim_in counts, for every accepted triangle, a third of a block
+       until it has a slot and the tiles of its clamped vertex box until
+       qm_list_wr takes its last beat, and outside a cut accepts a triangle
+       only while these counts fit the blocks left above the watermarks
+       (Interface Specification, section 9.3). The reserve then covers the
+       catch-up as written.
+     - ``dv/unit/prim_in``, ``dv/unit/prim_wr``, ``dv/unit/list_wr``,
+       top-level ``reserve_catchup`` (the case above fails on the RTL of
+       b3adf5e and passes since ccccb06), with its list, four-instance and
+       random variants in top-full.
+   * - 27
+     - Two instances, two partial renders. Instance 0 waits at its
+       end-of-render barrier with phase 0 while instance 1 renders with
+       phase 3. The reset of instance 1 falls just before an edge, and
+       instance 0 captures its bundle with the phase cleared and ``active``
+       still set, so instance 0 passes the barrier that instance 1 never
+       reached. A lower ``cutp`` in the same mixed sample gives a wrong cut.
+     - serious
+     - The receivers register the control fields of the bundles and pass a
+       barrier or take a cut only when the condition holds in two
+       consecutive samples, with the kind and the cut value from the older
+       one. The window limit is the smaller of two consecutive limits, and
+       qm_axi_regs reads a remote tag and its flags from two samples
+       (Interface Specification, sections 9.2 to 9.5 and 11.2).
+     - ``dv/unit/ts_phase``, ``dv/unit/axi_regs`` (mixed samples, which fail
+       on the RTL of b3adf5e), ``make model`` (two views per pass and cut),
+       top-level ``reset_mix`` with ``+sb_mix`` at a barrier and at a cut.

@@ -1604,7 +1604,7 @@ last store (no target) frame_end with ``+stores=all``     1,459 to 1,491 cycles 
 The runs and checks added to the testbench after edf05d0 have not run in a
 whole tier. Their latest results, from single runs with ``dv/tb/run_top``
 on the simulator of ``make top-build``, are listed below with the sources
-each ran on. Six of them also run in top-quick.
+each ran on. Those that also run in top-quick are listed in ``dv/top.mk``.
 
 ================================= ===== ====================== ========================================================
 Runs                              Count Sources                Result
@@ -1619,10 +1619,12 @@ partial_8k, four instances        1     83d7f6d                pass with the sto
 sparse, with the tile-work        4     1f6d1d1                known failure as listed, figures of section 12.1
 comparison
 writes under outstanding reads    12    3da6020                pass, neither new check fired (section 3.3)
-ring_resize                       3     611a108 and later      known failure as listed, ``a_conserved`` in job 2 on one,
-                                                               two (``+tris=60+target=64x64``) and four instances
-reset_mix                         8     26dd4c3                known failure as listed at render and cut with every
-                                                               mix, pass at bin and after_cut
+ring_resize                       4     7e3bf1a                pass on one, two and four instances and the shortened
+                                                               run, every job against the model, 268, 288, 889 and
+                                                               45 s
+reset_mix                         8     7e3bf1a                pass at every point and mix, 62 to 90 s each
+reserve_catchup                   3     7e3bf1a                pass, the runs of top-quick (primitive case on one and
+                                                               four instances, list case on one)
 ================================= ===== ====================== ========================================================
 
 13.3 make ci
