@@ -617,7 +617,7 @@ qm_zs_range           19775   0      2778.4    42.5  0        0     112.5    16.
 qm_zs_late            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
 qm_zs_out             14278   24     7225.4    31.3  0        0     300.0    35.0     676.5    -0.4     838.2     26.7      94.2  9.78  a84b073 FAIL
 qm_zs_hiz             5277    4      1732.7    32.7  0        0     135.2    44.9     200.6    11.8     796.0     17.7      58.8  3.41  b3adf5e PASS
-qm_zs_pend_ctx        17746   0      2471.3    39.7  0        0     22.2     67.4     422.0    40.7     809.1     13.7      66.3  6.11  a84b073 old
+qm_zs_pend_ctx        17673   0      2466.3    39.6  0        0     127.1    69.9     240.2    41.2     804.1     27.1      125.1 6.13  b3adf5e PASS
 qm_resolve_filter_row -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_resolve_copy       29885   0      4129.6    43.2  0        0     264.3    31.4     552.9    19.2     1045.1    38.7      54.0  9.26  2af3588 old
 qm_resolve            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
