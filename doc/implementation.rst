@@ -623,7 +623,7 @@ qm_resolve_copy       29885   0      4129.6    43.2  0        0     264.3    31.
 qm_resolve            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
 qm_prim_in            35118   2      6128.8    40.0  0        0     150.3    28.4     633.3    -0.1     855.3     27.1      67.0  12.17 2af3588 FAIL
 qm_prim_wr            30367   0      4474.5    40.7  0        0     428.4    29.0     620.1    19.2     889.4     18.0      59.6  11.29 2af3588 old
-qm_tile_sched         -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_tile_sched         -       -      -         -     -        -     -        -        -        -        -         -         -     15.7  473595a FAIL oom
 qm_ts_lists           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_ts_primcache       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_list_wb            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
@@ -637,13 +637,19 @@ qm_axi_regs           -       -      -         -     -        -     -        -  
 qm_list_bank          -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
 
-Two blocks have passed under the port budgets of section 2.2,
-``qm_order_alloc`` and ``qm_zs_hiz``, and are recorded under their netlist
-keys in ``syn/pnr_passed.txt``. A row marked old passed with 563 ps on its
-cut ports, before the budgets. Its key no longer matches, because the
-constraint file and the budgets are part of it, so the block is laid out
-again. ``qm_prim_wr`` is a whole unit without cut ports, so its constraints
-are unchanged in effect, but its key changed with the constraint file too.
+Four blocks have passed under the port budgets of section 2.2,
+``qm_order_alloc``, ``qm_zs_hiz``, ``qm_zs_range`` and ``qm_zs_pend_ctx``,
+and are recorded under their netlist keys in ``syn/pnr_passed.txt``. A row
+marked old passed with 563 ps on its cut ports, before the budgets. Its key
+no longer matches, because the constraint file and the budgets are part of
+it, so the block is laid out again. A block whose sources changed after its
+run is laid out again as well. Since the runs of the table, the catch-up
+reserve changed ``qm_prim_in``, ``qm_prim_wr``, ``qm_list_wr``,
+``qm_list_alloc`` and ``qm_list_bank``, the two-sample sideband reads changed
+``qm_tile_sched`` and ``qm_axi_regs``, and the RAM wrapper gave new net names
+to every block with a register-file macro. Of these, ``qm_zs_hiz``
+passed again, ``qm_prim_wr`` has no result yet, ``qm_tile_sched`` was ended by the out-of-memory killer, and the others have
+not been laid out on their new sources.
 ``qm_blend_u8`` has no reset, so it has no recovery or removal figure. A
 block that fails twice is listed among the known issues with the figure it
 missed. The failures are as follows.
@@ -664,6 +670,10 @@ missed. The failures are as follows.
   It is the second failure of ``qm_resolve``, ``qm_axi_regs`` and
   ``qm_zs_late``. These blocks must be split or re-cut before their next
   run.
+* ``qm_tile_sched`` (its unit logic, 44,113 cells with 19 macros)
+  was ended by the out-of-memory killer in detailed routing at 15.7 GB on
+  473595a, its first run, while a second flow and ``make ci`` ran. It must
+  be split before its next run.
 * ``qm_order_retire`` (14 macros) was ended by the out-of-memory killer at
   11.3 GB in its first detailed-routing pass, while other work ran, and
   fails WC setup by 22.0 ps after synthesis under its budgets.

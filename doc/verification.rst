@@ -1630,25 +1630,24 @@ reserve_catchup                   3     7e3bf1a                pass, the runs of
 13.3 make ci
 ------------
 
-``.ci/run`` of commit 1a577e8 passed in 53 minutes and 16 seconds on a
+``.ci/run`` of commit 02aec1c failed after 95 minutes and 54 seconds on a
 clean clone with an empty HOME, pinned to two processors with ``taskset -c
-0,1``, and its stages are listed below. A ``make top-full`` tier and two
-layout flows ran on the other six processors throughout, so the time is not
-a clean measurement. The last clean one, 42 minutes and 28 seconds on
-21a77af, was taken with nothing else running, before the runs and checks
-added since.
+0,1``, and its stages are listed below. Up to three layout flows and single
+top-level runs used the other six processors, so the time is not a clean
+measurement. The last clean one, 42 minutes and 28 seconds on 21a77af, was
+taken with nothing else running, before the runs and checks added since.
 
 ============== ============== ====== ================================================================================
 Stage          Seconds        Result Figures
 ============== ============== ====== ================================================================================
-lint           0 to 128       pass
-elab           128 to 272     pass
-formal         272 to 369     pass   three proofs
-test           0 to 1,131     pass   14 unit tests and 3 self-tests
-mutants        1,131 to 2,197 pass   30 rows, 25 killed, 3 proved equivalent, 2 waived
-top-quick      0 to 3,168     pass   35 of 36 runs pass and sparse fails as listed, binner_rate 0.952 triangle per
-                                     clock, tile_gap 3 cycles after the first four tiles, no bound checker fired
-coverage-check 3,168 to 3,191 pass   lines 1,302 of 1,302 (100%), branches 1,989 of 1,994 (99.7%), toggles 10,289 of
-                                     10,648 (96.6%), cover points 25 of 25
-total          3,191          pass   5,619 CPU s for ``make ci``
+lint           0 to 235       pass   both builds
+elab           235 to 532     pass
+formal         532 to 743     pass   three proofs
+test           0 to 2,549     pass   18 unit tests and checks, the self-tests, FP16 cross-check and RAM check among them
+mutants        2,549 to 4,802 pass   30 rows, 25 killed, 3 proved equivalent, 2 waived
+top-quick      0 to 5,708     fail   40 of 42 runs pass, sparse fails as listed, partial with four instances reached
+                                     the wall-clock limit of 1,800 s after 736 CPU s, no bound checker fired
+coverage-check 5,708 to 5,742 pass   lines 1,331 of 1,331 (100%), branches 2,025 of 2,030 (99.8%), toggles 10,291 of
+                                     10,650 (96.6%), cover points 25 of 25
+total          5,754          fail   11,537 CPU s for ``make ci``
 ============== ============== ====== ================================================================================

@@ -68,9 +68,8 @@ without it, by the loop through the four depth contexts. The clock is met
 by every unit after synthesis and by `qm_top` on the unit netlists. The
 layout is of the partition blocks, unit by unit (Implementation, section
 7), with port budgets on the boundaries between blocks of one unit
-(Implementation, section 2.2). Two of the 42 blocks have passed under those
-budgets, and the seven others that passed before them are laid out again (the
-block table of the Implementation, section 8).
+(Implementation, section 2.2). Four of the 42 blocks have passed under
+those budgets (the block table of the Implementation, section 8).
 
 ## Build and test
 
@@ -96,10 +95,9 @@ passed on the same sources (`make top-full-table` prints the results), and
 `make pnr` lays out the partition blocks (`make pnr BLOCK=<block>` for one),
 and `make gls` and `make gls-top` simulate netlists.
 
-The other checks are listed below. Those of `make ci` all passed in the
-`.ci/run` of 1a577e8. Lint of the macro build, the known-failure cases of the
-testbench self-test and the RAM wrapper check came after that run and pass by
-their own targets.
+The other checks are listed below, with the `.ci/run` of 02aec1c for those
+of `make ci`. That run failed in top-quick on one wall-clock time-out, and
+every other stage passed.
 
 | Check | Result | Make target |
 |---|---|---|
@@ -108,14 +106,14 @@ their own targets.
 | Unit tests, model self-test, FP16 cross-check | all pass on fixed seeds | `make test` |
 | Testbench self-test, known-failure verdicts of `run_top` on fabricated runs included | passes | `make -f dv/unit/model/test.mk test-tb-selftest` (in `make test`) |
 | RAM wrapper, four-state, 21 depth and width pairs with masks | passes in the macro build and the plain build, no X read | `make -f dv/unit/model/test.mk test-ram` (in `make test`) |
-| Top-level quick tier | 35 of 36 runs pass, `sparse` with four instances is the listed known failure | `make top-quick` |
+| Top-level quick tier | 40 of 42 runs pass, `sparse` with four instances fails as listed, and `partial` with four instances reached the 1,800 s wall-clock limit after 736 CPU s (a failure) | `make top-quick` |
 | Top-level full tier | 378 of 380 runs pass on the sources of edf05d0, the two `sparse` runs are listed known failures (Verification Plan, section 13.1) | `make top-full` |
-| Code coverage and cover points | 100% of lines (1,302), 99.7% of branches (1,989 of 1,994), 96.6% of toggle points (10,289 of 10,648), 25 of 25 cover points | `make coverage-check` |
+| Code coverage and cover points | 100% of lines (1,331), 99.8% of branches (2,025 of 2,030), 96.6% of toggle points (10,291 of 10,650), 25 of 25 cover points | `make coverage-check` |
 | Formal | free-list allocator unbounded (PDR), `qm_order` retire order by k-induction at four tags | `make formal` |
 | Protocol models | no error in 273,503 states of the sideband model, and in 206,524 states of the start and abort model with three instances | `make model` |
 | Planted faults | 30 planted, 25 caught, 3 proved equivalent, 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` |
 | Gate-level | reset check passes on all twelve unit netlists, `reverse_return` passes on the whole `qm_top` netlist (85aca9d) | `make gls UNIT=...`, `make gls-top` |
-| Time of `make ci` on two cores | 53 min 16 s on 1a577e8 with a top-level tier and two layout flows on the other six processors (not a clean measurement), 42 min 28 s on 21a77af with nothing else running | `.ci/run` pinned with `taskset -c 0,1` |
+| Time of `make ci` on two cores | 95 min 54 s on 02aec1c with up to three layout flows and single top-level runs on the other six processors (not a clean measurement), 42 min 28 s on 21a77af with nothing else running | `.ci/run` pinned with `taskset -c 0,1` |
 
 ## Known issues
 
@@ -126,17 +124,17 @@ it allows, and any other failure of a listed test fails.
 
 - On the sparse 2048x2048 frame every tile gap is above 16 cycles (known failure `sparse`). With the resolved store the bound is 132 cycles per tile and the median gap 152, because the memory's WREADY stalls stretch the 128 store beats to 160 cycles. With `+stores=none` the median is 26, paced by the loop through the four depth contexts (qm_resolve Unit Description, section 5.2, and qm_tile_sched Tile Scheduler, section 9.2).
 - Sparse case of the qm_tile_sched unit test: 10, 8 and 12 boundaries inside a render phase are above 16 cycles on seeds 1 to 3, worst 166, each tile waiting for its record, list block and primitive block in turn, cause not isolated, and with four instances each binner keeps one list lane (qm_tile_sched Tile Scheduler, section 9.1).
-- Layout: 2 of the 42 partition blocks have passed under the cut-boundary port budgets, 7 passed only before them and are laid out again, `qm_order` and `qm_blend_u8` fail WC setup by 9.8 and 19.6 ps under their budgets and `qm_prim_in` BC hold by 0.1 ps, and the full queue takes well over a day of flow time (Implementation, section 8).
+- Layout: 4 of the 42 partition blocks have passed under the cut-boundary port budgets. Of the blocks whose sources changed with the catch-up reserve, the two-sample sideband reads and the RAM wrapper, qm_zs_hiz passed again, qm_prim_wr has no result yet, qm_tile_sched was ended by the out-of-memory killer at 15.7 GB and must be split, and qm_prim_in, qm_list_wr, qm_list_alloc, qm_list_bank, qm_axi_regs and the register-file blocks other than qm_zs_hiz have not been laid out on their new sources. `qm_order` and `qm_blend_u8` fail WC setup by 9.8 and 19.6 ps under their budgets, `qm_prim_in` failed BC hold by 0.1 ps on its earlier sources, and the full queue takes well over a day of flow time (Implementation, section 8).
 - qm_zs_out has failed twice, last at -0.4 ps of BC hold on an input to a register-file macro (a84b073), and has not been laid out with the 15 ps hold margin (Implementation, section 8).
 - qm_resolve, qm_axi_regs, qm_list_wr and qm_zs_late were ended by the out-of-memory killer in detailed routing at 13.2 to 24.4 GB (8b9fe38), the second failure of three of them, and qm_order_retire at 11.3 GB, and none of them has yet been split or re-cut (Implementation, section 8).
 - qm_raster_stamp, qm_zs_early and four blocks of 17 GB are expected to need 19 to 22 GB of a 24 GB host without swap, so the out-of-memory killer can end them while other work runs (Implementation, section 6.4).
 - Minimum port delays come from one reference flop, which leaves the skew to the capturing flops to hold repair (Implementation, section 2.1).
 - Cut-boundary budgets: after synthesis under them `qm_order_retire` misses WC setup by 22.0 ps and `qm_zs_early` by 1.4 ps, nets that pass straight through `qm_raster_stamp`, `qm_list_bank` and `qm_resolve_store` get 0 ps, and cut pins on unpacked-array elements (249 bits of `qm_bin_walk`) get no port from the cut, so those blocks are not yet laid out as the unit is timed (Implementation, section 2.2).
-- Synthesis margins are thin in qm_list_wr (+84.0 ps) and qm_axi_regs (+129.5 ps on 39805c5), both on unplaced netlists (Implementation, section 3).
-- `qm_top` timing (+81.3 ps) and both gate-level checks are of the netlists of 85aca9d, before the logic changes of qm_tile_sched, qm_axi_regs, qm_zs, qm_resolve and qm_blend. Every unit has been synthesized again on its current logic, but `qm_top` has not been timed or simulated with those netlists (Implementation, sections 3 to 5).
+- Synthesis margins are thin in qm_list_wr (+103.1 ps on f0235f4) and qm_axi_regs (+129.5 ps on 39805c5), both on unplaced netlists (Implementation, section 3).
+- `qm_top` timing (+81.3 ps) and both gate-level checks are of the netlists of 85aca9d, before the logic changes of qm_prim_in, qm_prim_wr, qm_list_wr, qm_tile_sched, qm_axi_regs, qm_zs, qm_resolve and qm_blend. Every unit has been synthesized again on its current logic, but `qm_top` has not been timed or simulated with those netlists (Implementation, sections 3 to 5).
 - `rst_n` of `qm_top` has no recovery or removal figure before layout (Implementation, section 4).
 - The whole `qm_top` netlist has passed one gate-level test only (`reverse_return`, seed 1, over an hour to build), in two-state simulation, and the unit reset check covers control outputs for 32 clocks after reset (Implementation, section 5).
-- `make top-full` last ran on the sources of edf05d0, and the error capture change of qm_axi_regs and the testbench runs and checks added since have run alone, in top-quick or in the unit tests, not in a whole tier (Verification Plan, section 13.2).
+- `make top-full` last ran on the sources of edf05d0. The changes since (the catch-up reserve, the two-sample sideband reads, the error capture of qm_axi_regs, the RAM wrapper) and the tests added with them (`reserve_catchup`, `ring_resize`, `reset_mix`) have run alone, in top-quick or in the unit tests, not in a whole tier (Verification Plan, section 13.2).
 - `reset_sweep` draws its abort from the earlier half of the first pass, because a second pass can end sooner than the first, which leaves aborts late in a job to the other abort tests (Verification Plan, section 5.6).
 - Quads that return behind a pending quad have no latency target and were written up to 94 cycles after the end of that quad (Verification Plan, section 13.1).
 - An address already presented at an abort is held to its handshake, so the bundle shows the abort at least one cycle after `active` drops, and the other instances wait at their barriers meanwhile (Interface Specification, section 11.3).
@@ -151,6 +149,12 @@ it allows, and any other failure of a listed test fails.
 - The out-of-memory job of `error_codes` requires ERR.OOM alone only of an instance whose own abort shows first, because the ports do not show which instance ran out of blocks when aborts meet (Verification Plan, section 12.2).
 - The checks against a write under an outstanding read and a render-fetch or tile-load read outstanding at a render end have not been shown to fire on a planted RTL fault (Verification Plan, section 12.2).
 - The list case of `reserve_catchup` cannot run out of blocks even with a stop that ignores the triangles in flight, because a list block holds 24 of its five-byte entries and fewer than 48 triangles are binned after a stop, so each tile takes at most two further blocks. It shows that the list reserve of Interface Specification, section 10.9, holds at the ports, not that a catch-up beyond it is prevented (Verification Plan, section 5.2).
+- `partial` with four instances takes 846,573 job cycles (881 s on the plain simulator) against 284,788 before the reserve counts, because binning slows as the triangles in flight claim the little room left above the small watermarks of that scene. In the `.ci/run` of 02aec1c its coverage run reached the 1,800 s wall-clock limit of top-quick after 736 CPU s, with two runs and the planted faults sharing two processors, so `make ci` failed there. The time of `make ci` on two idle processors has not been measured on the current sources, and may be above 60 minutes.
+- The reserve counts hold the input while the triangles in flight claim the blocks above the watermarks, so a buffer only a few blocks above its watermark bins one or two triangles per epoch (the list case of `reserve_catchup` on a ring of exactly `list_wm`), and no test bounds at the ports how early a stop or a hold may come (Interface Specification, section 9.3).
+- `reset_mix` checks the barrier and the cut on a mixed capture but not the window limit, which only the ts_phase unit test checks, and its `+sb_mix` modes never clear part of a tag or an owe field, so the two-sample tag decisions of qm_axi_regs are checked by its unit test only.
+- qm_axi_regs drops its noted instances on a later job seen in the bundles one and two cycles back, so a job started in the cycle in which another instance's STATUS.BUSY falls after an abort could still see that instance's `abort`. Software that reads STATUS before it writes DESC_LO cannot start that early (qm_axi_regs Unit Description, section 5.3).
+- The cover-point check counts evidence for some points (`chained_list`, `tags_out`, `reads_64`, `overtake`) from runs that failed.
+- Tiles are stored in the order in which they complete (Interface Specification, section 4.3), but the qm_resolve unit test retires tiles in command order only and no top-level test makes a tile complete after a later one.
 
 ## Layout
 
