@@ -39,7 +39,6 @@ bind qm_ts_phase qm_tile_sched_phase_sva u_phase_sva (
     .ax_abort       (ax_abort),
     .lw_ts_stop_req (lw_ts_stop_req),
     .pw_ts_stop_req (pw_ts_stop_req),
-    .ts_ax_reserve  (ts_ax_reserve),
     .sb_in          (sb_in),
     .sb_out         (sb_out),
     .state_q        (state_q),

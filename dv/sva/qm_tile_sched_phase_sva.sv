@@ -9,7 +9,6 @@ module qm_tile_sched_phase_sva (
     input logic         ax_abort,
     input logic         lw_ts_stop_req,
     input logic         pw_ts_stop_req,
-    input logic         ts_ax_reserve,
     input logic [315:0] sb_in,
     input logic [ 78:0] sb_out,
     input logic [  2:0] state_q,
@@ -149,9 +148,6 @@ module qm_tile_sched_phase_sva (
   a_stop_clear_after_release :
   assert property (@(posedge clk) disable iff (!rst_n)
       ts_bin_release |=> !lw_ts_stop_req && !pw_ts_stop_req);
-
-  a_reserve_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) ts_ax_reserve |-> state_q == PH_IDLE);
 
   a_start_from_barrier :
   assert property (@(posedge clk) disable iff (!rst_n) render_start |-> $past(

@@ -148,7 +148,6 @@ module qm_axi_regs (
     ts_ax_phase,
     ts_ax_done,
     ts_ax_oom,
-    ts_ax_reserve,
     ts_ax_abort,
     sb_abort,
     sb_active,
@@ -353,7 +352,6 @@ module qm_axi_regs (
   input wire [QM_PHASE_W-1:0] ts_ax_phase;
   input wire ts_ax_done;
   input wire ts_ax_oom;
-  input wire ts_ax_reserve;
   input wire ts_ax_abort;
   input wire [QM_INSTS-1:0] sb_abort;
   input wire [QM_INSTS-1:0] sb_active;
@@ -621,7 +619,6 @@ module qm_axi_regs (
       .axi_err             (axi_err),
       .ts_ax_done          (ts_ax_done),
       .ts_ax_oom           (ts_ax_oom),
-      .ts_ax_reserve       (ts_ax_reserve),
       .ts_ax_abort         (ts_ax_abort),
       .sb_abort            (sb_abort),
       .sb_active           (sb_active),
@@ -704,7 +701,7 @@ module qm_axi_regs (
   assign err_set[ERR_DISCARD] = bl_ax_discard_err;
   assign err_set[ERR_REFUSED] = start_refused || insts_refused;
   assign err_set[ERR_REMOTE]  = remote_abort && !ax_abort;
-  assign err_set[ERR_RESERVE] = ts_ax_reserve || reserve_refused;
+  assign err_set[ERR_RESERVE] = reserve_refused;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

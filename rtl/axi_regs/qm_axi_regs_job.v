@@ -19,7 +19,6 @@ module qm_axi_regs_job (
     axi_err,
     ts_ax_done,
     ts_ax_oom,
-    ts_ax_reserve,
     ts_ax_abort,
     sb_abort,
     sb_active,
@@ -104,7 +103,6 @@ module qm_axi_regs_job (
   input wire axi_err;
   input wire ts_ax_done;
   input wire ts_ax_oom;
-  input wire ts_ax_reserve;
   input wire ts_ax_abort;
   input wire [QM_INSTS-1:0] sb_abort;
   input wire [QM_INSTS-1:0] sb_active;
@@ -207,8 +205,7 @@ module qm_axi_regs_job (
   reg  insts_refused_q;
   reg  reserve_refused_q;
   assign remote_abort = ts_ax_abort || start_remote;
-  wire abort_req = sw_abort || axi_err || ts_ax_oom || ts_ax_reserve || remote_abort || insts_refused_q ||
-      reserve_refused_q;
+  wire abort_req = sw_abort || axi_err || ts_ax_oom || remote_abort || insts_refused_q || reserve_refused_q;
 
   // Idle reports are taken only once every unit has seen the abort. Grants
   // are held from registered terms in every cycle in which the abort may

@@ -14,17 +14,12 @@ module qm_tile_sched (
     ax_cfg_prim_base,
     ax_cfg_rec_base,
     ax_cfg_bmp_base,
-    ax_cfg_ring_size,
-    ax_cfg_list_wm,
-    ax_cfg_prim_blocks,
-    ax_cfg_prim_wm,
     ax_job_start,
     ax_abort,
     ax_abort_shown,
     ax_owe,
     ax_tag,
     ts_ax_oom,
-    ts_ax_reserve,
     ts_ax_abort,
     ts_ax_done,
     ts_ax_phase,
@@ -86,17 +81,12 @@ module qm_tile_sched (
   input wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_prim_base;
   input wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_rec_base;
   input wire [QM_INSTS*QM_ADDR_W-1:0] ax_cfg_bmp_base;
-  input wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_ring_size;
-  input wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_list_wm;
-  input wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_prim_blocks;
-  input wire [QM_INSTS*QM_CFG_WORD_W-1:0] ax_cfg_prim_wm;
   input wire ax_job_start;
   input wire ax_abort;
   input wire ax_abort_shown;
   input wire [QM_INSTS-1:0] ax_owe;
   input wire [QM_JOB_TAG_W-1:0] ax_tag;
   output wire ts_ax_oom;
-  output wire ts_ax_reserve;
   output wire ts_ax_abort;
   output wire ts_ax_done;
   output wire [TS_PH_W-1:0] ts_ax_phase;
@@ -176,29 +166,7 @@ module qm_tile_sched (
     end
   endgenerate
 
-  wire                   clear = clear_q[CLR_TOP];
-
-  // ---------------------------------------------------------------------------
-  // Reserve check
-  // ---------------------------------------------------------------------------
-  // Every instance checks the regions of all active instances, so all of them
-  // refuse the same job without waiting for each other.
-  reg     [QM_INSTS-1:0] region_short;
-  reg                    reserve_short_q;
-
-  integer                r;
-  always @(*) begin
-    for (r = 0; r < QM_INSTS; r = r + 1) begin
-      region_short[r] = (r < ax_cfg_insts) &&
-                        ((ax_cfg_ring_size[r*32+:32] < ax_cfg_list_wm[r*32+:32]) ||
-                         (ax_cfg_prim_blocks[r*32+:32] < ax_cfg_prim_wm[r*32+:32]));
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) reserve_short_q <= 1'b0;
-    else reserve_short_q <= |region_short;
-  end
+  wire clear = clear_q[CLR_TOP];
 
   // ---------------------------------------------------------------------------
   // Phase controller and sideband
@@ -217,7 +185,6 @@ module qm_tile_sched (
       .ax_abort_shown (ax_abort_shown),
       .ax_owe         (ax_owe),
       .ax_tag         (ax_tag),
-      .reserve_short  (reserve_short_q),
       .sb_out         (sb_out),
       .sb_in          (sb_in),
       .ts_pi_limit    (ts_pi_limit),
@@ -237,7 +204,6 @@ module qm_tile_sched (
       .ts_bin_release (ts_bin_release),
       .ts_su_render   (ts_su_render),
       .ts_ax_oom      (ts_ax_oom),
-      .ts_ax_reserve  (ts_ax_reserve),
       .ts_ax_abort    (ts_ax_abort),
       .ts_ax_done     (ts_ax_done),
       .ts_ax_phase    (ts_ax_phase),

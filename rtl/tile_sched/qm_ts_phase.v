@@ -12,7 +12,6 @@ module qm_ts_phase (
     ax_abort_shown,
     ax_owe,
     ax_tag,
-    reserve_short,
     sb_out,
     sb_in,
     ts_pi_limit,
@@ -32,7 +31,6 @@ module qm_ts_phase (
     ts_bin_release,
     ts_su_render,
     ts_ax_oom,
-    ts_ax_reserve,
     ts_ax_abort,
     ts_ax_done,
     ts_ax_phase,
@@ -56,7 +54,6 @@ module qm_ts_phase (
   input wire ax_abort_shown;
   input wire [QM_INSTS-1:0] ax_owe;
   input wire [QM_JOB_TAG_W-1:0] ax_tag;
-  input wire reserve_short;
   output wire [QM_SB_W-1:0] sb_out;
   input wire [QM_INSTS*QM_SB_W-1:0] sb_in;
   output reg [QM_SEQ_W-1:0] ts_pi_limit;
@@ -76,7 +73,6 @@ module qm_ts_phase (
   output reg ts_bin_release;
   output wire ts_su_render;
   output reg ts_ax_oom;
-  output reg ts_ax_reserve;
   output reg ts_ax_abort;
   output reg ts_ax_done;
   output wire [TS_PH_W-1:0] ts_ax_phase;
@@ -274,7 +270,6 @@ module qm_ts_phase (
       ts_pi_resume   <= 1'b0;
       ts_bin_release <= 1'b0;
       ts_ax_oom      <= 1'b0;
-      ts_ax_reserve  <= 1'b0;
       ts_ax_abort    <= 1'b0;
       ts_ax_done     <= 1'b0;
       render_start   <= 1'b0;
@@ -310,11 +305,7 @@ module qm_ts_phase (
 
       case (state_q)
         TS_PH_IDLE: begin
-          // Every instance sees the same short region and refuses alone,
-          // then waits for its own abort.
-          if (ax_job_start && !ax_abort && reserve_short) begin
-            ts_ax_reserve <= 1'b1;
-          end else if (ax_job_start && !ax_abort) begin
+          if (ax_job_start && !ax_abort) begin
             state_q  <= TS_PH_BIN;
             phase_q  <= 2'd0;
             active_q <= 1'b1;
@@ -377,18 +368,17 @@ module qm_ts_phase (
 
       // Abort from any source
       if (ax_abort) begin
-        state_q       <= TS_PH_IDLE;
-        phase_q       <= 2'd0;
-        stop_q        <= 1'b0;
-        freeze_q      <= 1'b0;
-        frozen_q      <= 1'b0;
-        active_q      <= 1'b0;
-        cut_busy_q    <= 1'b0;
-        cut_valid_q   <= 1'b0;
-        partial_q     <= 1'b0;
-        render_start  <= 1'b0;
-        ts_ax_done    <= 1'b0;
-        ts_ax_reserve <= 1'b0;
+        state_q      <= TS_PH_IDLE;
+        phase_q      <= 2'd0;
+        stop_q       <= 1'b0;
+        freeze_q     <= 1'b0;
+        frozen_q     <= 1'b0;
+        active_q     <= 1'b0;
+        cut_busy_q   <= 1'b0;
+        cut_valid_q  <= 1'b0;
+        partial_q    <= 1'b0;
+        render_start <= 1'b0;
+        ts_ax_done   <= 1'b0;
       end
     end
   end

@@ -191,7 +191,6 @@ module qm_top (
   wire                           ts_ax_done;
   wire                           ts_ax_abort;
   wire                           ts_ax_oom;
-  wire                           ts_ax_reserve;
   wire                           pi_ax_drop;
   wire [                    1:0] pi_ax_drop_cause;
   wire                           or_ax_stray;
@@ -657,7 +656,6 @@ module qm_top (
       .ts_ax_phase         (ts_ax_phase),
       .ts_ax_done          (ts_ax_done),
       .ts_ax_oom           (ts_ax_oom),
-      .ts_ax_reserve       (ts_ax_reserve),
       .ts_ax_abort         (ts_ax_abort),
       .sb_abort            (sb_abort),
       .sb_active           (sb_active),
@@ -888,14 +886,9 @@ module qm_top (
       .ax_cfg_prim_base   (ax_cfg_prim_base),
       .ax_cfg_rec_base    (ax_cfg_rec_base),
       .ax_cfg_bmp_base    (ax_cfg_bmp_base),
-      .ax_cfg_ring_size   (ax_cfg_ring_size),
-      .ax_cfg_list_wm     (ax_cfg_list_wm),
-      .ax_cfg_prim_blocks (ax_cfg_prim_blocks),
-      .ax_cfg_prim_wm     (ax_cfg_prim_wm),
       .ax_job_start       (ax_job_start),
       .ax_abort           (ax_abort),
       .ts_ax_oom          (ts_ax_oom),
-      .ts_ax_reserve      (ts_ax_reserve),
       .ts_ax_abort        (ts_ax_abort),
       .ts_ax_done         (ts_ax_done),
       .ts_ax_phase        (ts_ax_phase),

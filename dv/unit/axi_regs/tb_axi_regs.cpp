@@ -563,7 +563,6 @@ static void tick() {
   top->bl_ax_discard_err = 0;
   top->ts_ax_done = 0;
   top->ts_ax_oom = 0;
-  top->ts_ax_reserve = 0;
   top->ts_ax_abort = 0;
 }
 
@@ -963,7 +962,6 @@ int main(int argc, char** argv) {
   top->ts_ax_phase = 0;
   top->ts_ax_done = 0;
   top->ts_ax_oom = 0;
-  top->ts_ax_reserve = 0;
   top->ts_ax_abort = 0;
   top->sb_abort = 0;
   top->sb_active = 0;
@@ -1362,19 +1360,6 @@ int main(int argc, char** argv) {
     while (top->ax_abort) tick();
     CHECK(rd(QM_REG_ERR) & QM_ERR_OOM_MASK, "ERR.OOM");
     top->ts_ax_oom = 0;
-
-    // Region below its reserve at job start
-    st_next = 0;
-    starts = job_starts;
-    start_job(DESC_BASE);
-    for (int i = 0; i < 3000 && job_starts == starts; i++) tick();
-    top->ts_ax_reserve = 1;
-    tick();
-    top->ts_ax_reserve = 0;
-    CHECK(top->ax_abort, "reserve abort");
-    while (top->ax_abort) tick();
-    CHECK(rd(QM_REG_ERR) & QM_ERR_RESERVE_MASK, "ERR.RESERVE");
-    wr(QM_REG_ERR, QM_ERR_RESERVE_MASK);
 
     // Region below its watermark in the descriptor, each field on the last
     // active instance, then on an instance past the count

@@ -106,7 +106,6 @@ struct Config {
   int flags;
   uint64_t prim_base[4], rec_base[4], bmp_base[4];
   uint64_t list_area;
-  int short_region = -1;  // this instance's ring is below its watermark
 };
 
 static int tiles_w(const Config &c) { return (c.width + 31) / 32; }
@@ -351,57 +350,6 @@ static void set_cfg(const Config &c) {
     set_bits(dut->ax_cfg_prim_base.data(), 40 * b, 40, c.prim_base[b]);
     set_bits(dut->ax_cfg_rec_base.data(), 40 * b, 40, c.rec_base[b]);
     set_bits(dut->ax_cfg_bmp_base.data(), 40 * b, 40, c.bmp_base[b]);
-    bool tight = (b == c.short_region);
-    set_bits(dut->ax_cfg_ring_size.data(), 32 * b, 32, 256);
-    set_bits(dut->ax_cfg_list_wm.data(), 32 * b, 32, tight ? 257 : 200);
-    set_bits(dut->ax_cfg_prim_blocks.data(), 32 * b, 32, 64);
-    set_bits(dut->ax_cfg_prim_wm.data(), 32 * b, 32, 64);
-  }
-}
-
-// A region below its watermark on an active instance refuses the job start,
-// and the abort that answers it returns the unit to idle.
-static void refused_start(Config c, int short_region) {
-  c.short_region = short_region;
-  set_cfg(c);
-  bool expect = short_region < c.insts;
-  for (int i = 0; i < 3; i++) {
-    dut->clk = 1;
-    dut->eval();
-    dut->clk = 0;
-    dut->eval();
-    cycle_no++;
-  }
-  dut->ax_job_start = 1;
-  bool raised = false;
-  for (int i = 0; i < 12; i++) {
-    dut->clk = 1;
-    dut->eval();
-    dut->clk = 0;
-    dut->eval();
-    cycle_no++;
-    dut->ax_job_start = 0;
-    raised |= dut->ts_ax_reserve;
-    if (expect) CHECK(dut->ts_ax_phase == 0, "refused job left idle");
-  }
-  CHECK(raised == expect, "region %d of %d instances: reserve %d", short_region, c.insts, raised);
-  dut->ax_abort = 1;
-  for (int i = 0; i < 4; i++) {
-    dut->clk = 1;
-    dut->eval();
-    dut->clk = 0;
-    dut->eval();
-    cycle_no++;
-  }
-  dut->ax_abort = 0;
-  dut->eval();
-  CHECK(!dut->ts_ax_reserve && dut->ts_ax_phase == 0 && dut->ts_idle, "idle after the refusal");
-  for (int i = 0; i < 300; i++) {  // the stored-bit clear of the job start
-    dut->clk = 1;
-    dut->eval();
-    dut->clk = 0;
-    dut->eval();
-    cycle_no++;
   }
 }
 
@@ -823,8 +771,8 @@ int main(int argc, char **argv) {
   }
   dut->rst_n = 1;
   dut->eval();
-  CHECK(!dut->ts_ax_abort && !dut->ts_ax_oom && !dut->ts_ax_reserve && !dut->ts_ax_done &&
-            !dut->ts_bin_release && dut->ts_ax_phase == 0,
+  CHECK(!dut->ts_ax_abort && !dut->ts_ax_oom && !dut->ts_ax_done && !dut->ts_bin_release &&
+            dut->ts_ax_phase == 0,
         "outputs after reset");
 
   Memory mem;
@@ -873,13 +821,6 @@ int main(int argc, char **argv) {
         mem.write(c.rec_base[b] + 32ull * t, junk, 32);
       }
     uint64_t c0 = cycle_no;
-    if (&cs == &cases[3]) {
-      refused_start(c, 3);
-      refused_start(c, 0);
-      Config two = c;
-      two.insts = 2;
-      refused_start(two, 3);
-    }
     run_job(c, cs.epochs, cs.ntri, mem, cs.speed, gs, cs.abort_after, cs.abort_bitmaps);
     printf("case insts %d inst %d %dx%d epochs %d: %lu cycles, %s\n", cs.insts, cs.inst, cs.w,
            cs.h, cs.epochs, (unsigned long)(cycle_no - c0), errors ? "errors" : "ok");

@@ -88,7 +88,6 @@ struct Scenario {
   bool abort_first;   // abort one instance in mid-binning, then run the job again
   int min_partials = 0;
   bool stop_on_resume = false;  // instance 0 asks for a stop in the first cycle it may
-  bool reserve_first = false;   // every instance refuses the first job start
 };
 
 static void tick() {
@@ -140,9 +139,8 @@ static void run(const Scenario &s) {
   uint64_t timeout = cycle_no + 400000;
   int partials = 0, barriers = 0;
   bool done = false;
-  bool aborted = !s.abort_first && !s.reserve_first;
-  uint64_t abort_at = s.reserve_first ? ~0ull : cycle_no + 300 + urand(0, 200);
-  bool refused = false;
+  bool aborted = !s.abort_first;
+  uint64_t abort_at = cycle_no + 300 + urand(0, 200);
   int early_stops = 0;
   uint64_t early_at = ~0ull;
   int abort_phase = 0;
@@ -163,28 +161,6 @@ static void run(const Scenario &s) {
     }
     int phase[4];
     for (int k = 0; k < 4; k++) phase[k] = (dut->ts_ax_phase >> (3 * k)) & 7;
-
-    // ---------------- refused start, answered by an abort -------------------
-    // Every instance sees the whole descriptor, so all of them refuse.
-    uint32_t all_bits = (1u << s.insts) - 1;
-    dut->reserve_short = (s.reserve_first && !aborted) ? all_bits : 0;
-    if (s.reserve_first && !aborted) {
-      for (int k = 0; k < s.insts; k++) {
-        if (bit(dut->ts_ax_reserve, k)) {
-          CHECK(phase[k] == PH_IDLE, "refused instance %d left idle", k);
-          CHECK(!bit(dut->sideband[(k * 79 + 6) / 32], (k * 79 + 6) % 32),
-                "refused instance %d shows active", k);
-        }
-      }
-      if (!refused && (dut->ts_ax_reserve & all_bits) == all_bits) {
-        refused = true;
-        abort_at = cycle_no;
-        abort_phase = 2;
-        abort_end = cycle_no + 10;
-      }
-    } else {
-      CHECK(dut->ts_ax_reserve == 0, "reserve raised without a short region");
-    }
 
     // ---------------- abort in mid-binning, then a fresh job ----------------
     uint32_t abort_in = 0;
@@ -425,7 +401,6 @@ static void run(const Scenario &s) {
   printf("%s: %d barriers, %d partial renders, %lu cycles\n", s.name, barriers, partials,
          (unsigned long)cycle_no);
   if (s.all_at_once) CHECK(forced, "all-at-once stop not reached");
-  if (s.reserve_first) CHECK(refused, "short region not refused");
   if (s.stop_on_resume) CHECK(early_stops == 3, "only %d stops right after a release", early_stops);
   CHECK(partials >= s.min_partials, "%d partial renders, at least %d expected", partials,
         s.min_partials);
@@ -483,7 +458,6 @@ struct Directed {
     force_bundle(1, other);
     dut->ax_job_start = start;
     dut->ax_abort = abort;
-    dut->reserve_short = 0;
     set32(dut->pi_ts_cutp.data(), 0, cutp);
     set32(dut->pi_ts_winp.data(), 0, winp);
     dut->pi_ts_frozen = 1;
@@ -677,7 +651,6 @@ int main(int argc, char **argv) {
   dut->ax_cfg_window = 64;
   dut->ax_job_start = 0;
   dut->ax_abort = 0;
-  dut->reserve_short = 0;
   for (int k = 0; k < 4; k++) {
     dut->pi_ts_cutp[k] = 0;
     dut->pi_ts_winp[k] = 0;
@@ -695,8 +668,8 @@ int main(int argc, char **argv) {
   for (int i = 0; i < 5; i++) tick();
   dut->rst_n = 1;
   dut->eval();
-  CHECK(!dut->ts_ax_abort && !dut->ts_ax_oom && !dut->ts_ax_reserve && !dut->ts_ax_done &&
-            !dut->ts_bin_release && !dut->ts_pi_resume && !dut->ts_pi_freeze,
+  CHECK(!dut->ts_ax_abort && !dut->ts_ax_oom && !dut->ts_ax_done && !dut->ts_bin_release &&
+            !dut->ts_pi_resume && !dut->ts_pi_freeze,
         "outputs after reset");
 
   std::vector<Scenario> sc = {
@@ -715,8 +688,6 @@ int main(int argc, char **argv) {
       {"two many partials", 2, 16, 1500, {0.5, 0.5, 0, 0}, 40, 80, -1, false, false, 0, false, 6,
        true},
       {"one many partials", 1, 8, 800, {1, 0, 0, 0}, 30, 60, -1, false, false, 0, false, 6, true},
-      {"four refused", 4, 64, 800, {0.25, 0.25, 0.25, 0.25}, 300, 600, -1, false, false, 20, false,
-       0, false, true},
   };
   for (auto &s : sc) {
     run(s);
