@@ -83,7 +83,6 @@ Port                      Dir    Width Description
 ``ts_ax_done``            in     1     pulse when the job completes
 ``ts_ax_oom``             in     1     out of free blocks
 ``ts_ax_abort``           in     1     another instance shows an abort
-``ts_ax_reserve``         in     1     reserve refusal of qm_tile_sched at job start, sets ERR.RESERVE
 ``sb_abort``              in     4     abort field of every instance's bundle
 ``sb_active``             in     4     active field of every instance's bundle
 ``sb_owed``               in     4     owe bit of this instance in every instance's bundle
@@ -215,9 +214,7 @@ state entry is requested. The result of each compare is registered on its
 beat, so the refusal itself is made from flops. Every instance reads all of
 the regions, so each instance that receives the whole descriptor before an
 abort from another instance reaches it sets ERR.RESERVE itself. The bit is
-also set when a remote abort arrives in the same or the next cycle. The
-check in qm_tile_sched that raises ``ts_ax_reserve`` sees the same regions
-at job start and is therefore not reached.
+also set when a remote abort arrives in the same or the next cycle.
 
 5.2 Errors and abort
 --------------------
@@ -483,7 +480,10 @@ start or aborts it, DESC_LO.TAG read back, an abort shown by another instance
 from three cycles before ``ts_ax_done`` to two cycles after it (the job aborts
 when the abort is seen before ``ts_ax_done`` and completes with no abort of
 its own otherwise), an abort without a job kept off the sideband, an instance
-count that is refused or differs from the descriptor, unit error pulses,
+count that is refused or differs from the descriptor, a ring and a
+primitive region below their watermarks on an active instance (refused with
+ERR.RESERVE, no state entry read) and a short region past the instance count
+(taken), unit error pulses,
 interrupt enable and clear, an abort with write bursts queued behind B
 responses of 300 cycles and reads presented (no AR or AW handshake from the
 cycle the bundle would show the abort, every burst taken from a unit answered

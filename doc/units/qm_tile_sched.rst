@@ -54,17 +54,12 @@ Port                      Dir   Width Description
 ``ax_cfg_prim_base``      in    4x40  primitive region base per binner
 ``ax_cfg_rec_base``       in    4x40  tile record array per binner
 ``ax_cfg_bmp_base``       in    4x40  touched bitmap area per binner
-``ax_cfg_ring_size``      in    4x32  free ring entries per instance
-``ax_cfg_list_wm``        in    4x32  list block watermark per instance
-``ax_cfg_prim_blocks``    in    4x32  primitive region blocks per instance
-``ax_cfg_prim_wm``        in    4x32  primitive block watermark per instance
 ``ax_job_start``          in    1     pulse at job start
 ``ax_abort``              in    1     abort in progress
 ``ax_abort_shown``        in    1     abort of a started job, drives the bundle's ``abort`` field
 ``ax_owe``                in    4     owe bits, drive the bundle's ``owe`` field
 ``ax_tag``                in    4     job tag, drives the bundle's ``tag`` field
 ``ts_ax_oom``             out   1     out of blocks reported by qm_list_wr or qm_prim_wr
-``ts_ax_reserve``         out   1     job start refused, a region is below its watermark
 ``ts_ax_abort``           out   1     another instance shows an abort during a job
 ``ts_ax_done``            out   1     pulse when the final end-of-render barrier is passed
 ``ts_ax_phase``           out   3     phase controller state (section 3)
@@ -138,13 +133,10 @@ low in the next cycle, which is the first cycle of binning. A request seen
 while binning therefore always belongs to the current epoch, and no arming
 step is needed between partial renders.
 
-Every instance compares ``ring_size`` with ``list_wm`` and ``prim_blocks``
-with ``prim_wm`` for all active instances in a registered check. When any
-region is below its watermark, ``ax_job_start`` leaves the controller idle
-and raises ``ts_ax_reserve`` until ``ax_abort``. Such a job would otherwise
-raise a stop with nothing binned after every release. Note that qm_axi_regs
-refuses the same descriptor at its last beat, before the state table is
-read, so ``ax_job_start`` never comes for it and this check is not reached.
+A descriptor with a ring or primitive region below its watermark never
+reaches the controller, because qm_axi_regs refuses it at the last descriptor
+beat (qm_axi_regs Memory Master and Job Control, section 5.1). Such a job
+would otherwise raise a stop with nothing binned after every release.
 
 ``ts_pi_freeze`` rises the cycle after a stop is seen and stays high until
 ``ts_pi_resume``. ``ts_pi_cut_valid`` rises three cycles after the first of
@@ -518,20 +510,19 @@ Test           Content
                untouched tiles with descriptor loads, stored bits over two to five partial
                renders, lists of 9 to 11 blocks, abort and reset in mid-render, abort
                in the bitmap load, no read request in the 20 cycles after a job ends or
-               aborts, an 8192 x 8192 target, job starts refused for a short region of an
-               active instance and taken for one of an inactive instance, reads
-               outstanding at most 64 and reaching 64
-``ts_phase``   four phase controllers joined by their sideband with stub binning: all four
-               stop in one cycle, a stop while another instance waits at its final barrier,
-               skewed streams with markers, late job starts, abort and restart, 1 and 2
-               instances, 6 or more partial renders per frame at 1, 2 and 4 instances with
-               a stop in the first cycle after each of three releases, a refused job start
-               and the outputs after reset, and the reset of one of two instances shown as
-               one mixed sample and then a zero bundle: at the other's end-of-render barrier
+               aborts, an 8192 x 8192 target, reads outstanding at most 64 and reaching 64
+``ts_phase``   four phase controllers joined by their sideband with stub binning: all
+               four stop in one cycle, a stop while another instance waits at its final
+               barrier, skewed streams with markers, late job starts, abort and restart,
+               1 and 2 instances, 6 or more partial renders per frame at 1, 2 and 4
+               instances with a stop in the first cycle after each of three releases, the
+               outputs after reset, and the reset of one of two instances shown as one
+               mixed sample and then a zero bundle: at the other's end-of-render barrier
                after two partial renders (phase wrapped to 0), where no barrier may be
-               passed, at the first sample with every instance frozen, where no cut may be
-               taken, and one sample after it, where the cut must come from the earlier one,
-               and one sample of a far higher ``winp``, which must not raise the limit
+               passed, at the first sample with every instance frozen, where no cut may
+               be taken, and one sample after it, where the cut must come from the
+               earlier one, and one sample of a far higher ``winp``, which must not raise
+               the limit
 ============== ==========================================================================
 
 The bound checkers cover the ``ts_su``, ``ts_rs`` and fetch address
@@ -540,8 +531,8 @@ tag at the head of the tag queue, phase counters of settled bundles of
 running instances never two apart, every barrier pass on two samples of every
 active bundle at the instance's phase, every cut on two samples of every
 active bundle frozen with the largest ``cutp`` of the older one, stop requests raised only while binning, taken in the next cycle
-and held until the release, both request inputs low after the release, a
-refused job kept idle, every internal queue written only when it has room,
+and held until the release, both request inputs low after the release,
+every internal queue written only when it has room,
 every record read and every merged list on a lane that equals its binner
 modulo the instance count,
 ``ax_abort`` held for at least two cycles, and the owe bits zero while the

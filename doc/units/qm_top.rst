@@ -115,11 +115,11 @@ Signal                       Units
 ``ax_cfg_samp_addr``         qm_resolve
 ``ax_cfg_zs_addr``           qm_resolve
 ``ax_cfg_ring_addr``         qm_list_wr
-``ax_cfg_ring_size``         qm_tile_sched, qm_list_wr
-``ax_cfg_list_wm``           qm_tile_sched, qm_list_wr
+``ax_cfg_ring_size``         qm_list_wr
+``ax_cfg_list_wm``           qm_list_wr
 ``ax_cfg_prim_base``         qm_prim_wr, qm_tile_sched
-``ax_cfg_prim_blocks``       qm_prim_wr, qm_tile_sched
-``ax_cfg_prim_wm``           qm_prim_wr, qm_tile_sched
+``ax_cfg_prim_blocks``       qm_prim_wr
+``ax_cfg_prim_wm``           qm_prim_wr
 ``ax_cfg_rec_base``          qm_tile_sched, qm_list_wr
 ``ax_cfg_bmp_base``          qm_tile_sched, qm_list_wr
 ``ax_cfg_st_count``          qm_prim_in
