@@ -51,6 +51,10 @@ RESIZE_SHORT = +test=ring_resize+insts=2+tris=60+target=64x64+format=rgba8
 RESIZE_RUNS  = $(foreach n,1 2 4,+test=ring_resize+insts=$(n)) $(RESIZE_SHORT)
 MIX_RUNS     = $(foreach a,render bin cut after_cut,+test=reset_mix+at=$(a)) +test=reset_mix+at=render+sb_mix=frozen \
                +test=reset_mix+at=cut+sb_mix=frozen +test=reset_mix+at=cut+sb_mix=phase +test=reset_mix+at=render+seed=2
+MIX_QUICK    = +test=reset_mix+at=limit +test=reset_mix+at=start +test=reset_mix+at=start+sb_mix=owe+seed=3 \
+               +test=reset_mix+at=later
+MIX_RUNS    += $(foreach s,1 2,+test=reset_mix+at=limit+seed=$(s) +test=reset_mix+at=later+seed=$(s)) \
+               $(foreach s,1 2 3 4 5 6,+test=reset_mix+at=start+seed=$(s) +test=reset_mix+at=start+sb_mix=owe+seed=$(s))
 
 QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                $(subst +hot=4,+hot=2,$(RANDOM_BIG))+insts=2 \
@@ -71,7 +75,7 @@ QUICK_RUNS  := $(foreach n,1 2 4,$(RANDOM_BIG)+insts=$(n)) \
                +test=input_rules+insts=4 +test=state_count+insts=2+count=300 +test=seq_top+insts=4 \
                +test=error_codes+insts=2 +test=error_codes+insts=2+race=1 +test=job_repeat+insts=2 \
                +test=late_pair+insts=4 \
-               $(RESIZE_SHORT) +test=reset_mix+at=render +test=reset_mix+at=cut
+               $(RESIZE_SHORT) +test=reset_mix+at=render +test=reset_mix+at=cut $(MIX_QUICK)
 
 # Measurement matrices: seeds, instances, formats and shader latency. The
 # runs with +late=1 add states that fail the late test.

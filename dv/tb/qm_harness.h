@@ -62,11 +62,12 @@ constexpr int kSbWords     = (kSbWidth + 31) / 32;
 
 // Bundle of an instance whose flops clear under rst_n, as the others capture
 // it in the first edge after rst_n falls (+sb_mix): phase cleared, cutp bits
-// 15:0 cleared, or every field cleared but frozen and active
-enum SbMix { kMixNone, kMixPhase, kMixCutp, kMixFrozen, kMixCount };
+// 15:0 cleared, every field cleared but frozen and active, winp bits 1:0
+// cleared, tag bits 1:0 cleared, or owe bits 1:0 cleared
+enum SbMix { kMixNone, kMixPhase, kMixCutp, kMixFrozen, kMixLimit, kMixTag, kMixOwe, kMixCount };
 
 inline const char *sb_mix_name(int mix) {
-  static const char *const names[kMixCount] = {"none", "phase", "cutp", "frozen"};
+  static const char *const names[kMixCount] = {"none", "phase", "cutp", "frozen", "limit", "tag", "owe"};
   return mix >= 0 && mix < kMixCount ? names[mix] : "unknown";
 }
 
@@ -85,6 +86,9 @@ inline void sb_mix_apply(uint32_t (&bundle)[kSbWords], int mix) {
     wide_set(bundle, kSbFrozen, 1, frozen);
     wide_set(bundle, kSbActive, 1, active);
   }
+  if (mix == kMixLimit) wide_set(bundle, kSbWinp, 2, 0);
+  if (mix == kMixTag) wide_set(bundle, kSbTag, 2, 0);
+  if (mix == kMixOwe) wide_set(bundle, kSbOwe, 2, 0);
 }
 
 struct HarnessKnobs {

@@ -712,7 +712,6 @@ int main(int argc, char **argv) {
                        sized ? width : 128, sized ? height : 96, format_code);
     job.desc.window = 4;
   } else if (test == "reset_mix") {
-    insts = 2;
     mix_at = -1;
     for (int a = 0; a < kMixAtCount; a++)
       if (plusarg(argc, argv, "at", "render") == mix_at_name(a)) mix_at = a;
@@ -720,10 +719,7 @@ int main(int argc, char **argv) {
       std::printf("FAIL qm_top: unknown reset point %s\n", plusarg(argc, argv, "at", "").c_str());
       return 1;
     }
-    job = reset_mix_scene(seed, format_code);
-    knobs.shader.latency_max = 200;
-    knobs.layout.prim_blocks = 256;
-    knobs.layout.prim_wm = 248;
+    insts = reset_mix_setup(mix_at, seed, format_code, job, knobs);
   } else if (test == "bad_tag") {
     job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
     knobs.shader.bad_tag_rate = 0.01;
