@@ -539,13 +539,14 @@ class ResetMix : private DirectedSteps<Top> {
   }
 
   // Fresh memory and the next job on every instance under a new tag, the
-  // reset instance last
+  // reset instance last. An input that took no beat still presents the first
+  // beat of the same stream, and is left alone to keep TVALID up.
   bool restart_all(uint32_t tag) {
     const int n = h_.active();
     for (int i = 0; i < n; i++) {
-      if (i != kReset && h_.geoms_[i]->accepted && !h_.geoms_[i]->ended())
-        note("instance %d input not drained to TLAST before the next job", i);
       if (h_.ports_[i]->writes_pending()) note("instance %d writes pending before the next job", i);
+      if (!h_.geoms_[i]->accepted) continue;
+      if (!h_.geoms_[i]->ended()) note("instance %d input not drained to TLAST before the next job", i);
       h_.geoms_[i]->reset();
     }
     h_.dram_.clear();
