@@ -356,7 +356,7 @@ The tests are in ``dv/tb/qm_top_tb.cpp`` and selected with ``+test=NAME``.
 Every test takes ``+insts``, ``+seed``, ``+latency=N`` (fixed read latency),
 ``+backpressure=P`` (AR, AW and W ready low and R idle with probability P),
 ``+order=random|reverse``, ``+shader_min=N`` and ``+shader_max=N``, which
-replace the shader latency that the test sets, ``+sb_mix=phase|cutp|frozen``,
+replace the shader latency that the test sets, ``+sb_mix=phase|cutp|frozen|limit|tag|owe``,
 the mixed capture of a bundle in the first edge of its reset (section 5.6),
 and ``+limit=N``, a time limit in seconds. The random and blend_latency tests
 take ``+format=rgba8|rgba16f`` (by default RGBA16F on odd seeds). A run prints
@@ -442,8 +442,9 @@ slot_wait        one instance, 400 small triangles on 256x64, shader latency 20 
                  slot required
 reset_mid        ``rst_n`` asserted with AXI writes outstanding, then the job again
 reset_sweep      ``rst_n`` asserted in one activity of the job, then the job again (section 5.6)
-reset_mix        two instances, one reset alone while the other waits at a barrier or takes a cut, with a mixed capture
-                 of the reset bundle (section 5.6)
+reset_mix        two instances, one reset alone while the other waits at a barrier, takes a cut or waits at the window
+                 limit, or four instances with one reset around a job start or in a job that two never join, each with a
+                 mixed capture of the reset bundle (section 5.6)
 axi_error        SLVERR (seed plus class odd) or DECERR on the bursts of one traffic class (``+class``, section 5.4) of
                  instance 0, abort, and the same job again in the first cycle after the interrupt without a reset
 abort_full       CTRL.ABORT on instance 0 once 256 quads are at the shader and some have returned (shader latency 3,000
@@ -702,15 +703,19 @@ that the ports allow, so it is legal stimulus.
 phase       phase cleared, every other field kept
 cutp        bits 15:0 of ``cutp`` cleared, every other field kept
 frozen      every field cleared except ``frozen`` and ``active``
+limit       bits 1:0 of ``winp`` cleared, every other field kept
+tag         bits 1:0 of ``tag`` cleared, every other field kept
+owe         bits 1:0 of ``owe`` cleared, every other field kept
 =========== ======================================================
 
-The scene holds 180 triangles on 64x64, with a primitive region of 256 blocks
-and a watermark of 248 and shader latencies of 20 to 200 cycles. Instance 0
-takes 40 of the first 80 triangles and ends, and instance 1 takes the other
-40 and 100 more. Seven triangles in eight fill half of a tile owned by
-instance 1, so instance 1 renders longer in every epoch. Instance 1 is reset
-for 2 to 16 cycles at the point that ``+at`` names, given below with the mix
-used when ``+sb_mix`` is not given.
+At the first four points of the table below the scene holds 180 triangles
+on 64x64, with a primitive region of 256 blocks and a watermark of 248 and
+shader latencies of 20 to 200 cycles. Instance 0 takes 40 of the first 80
+triangles and ends, and instance 1 takes the other 40 and 100 more. Seven
+triangles in eight fill half of a tile owned by instance 1, so instance 1
+renders longer in every epoch. Instance 1 is reset for 2 to 16 cycles at the
+point that ``+at`` names, given below with the mix used when ``+sb_mix`` is
+not given.
 
 ========= ========================================================================================================= =====
 ``+at``   Point of the reset                                                                                        Mix
@@ -720,6 +725,12 @@ render    instance 0 has waited 4 to 32 cycles at its end-of-render barrier of t
 bin       instance 0 has waited 4 to 32 cycles at an end-of-binning barrier and instance 1 still bins                 phase
 cut       the first cycle in which both bundles show ``active`` and ``frozen`` with a stop, both instances binning   cutp
 after_cut the cycle after that of cut                                                                               cutp
+limit     the first cycle (odd seeds) or the second (even seeds) in which ``winp`` of instance 1 has just risen     limit
+          and the next triangle of instance 0 lies at or above the limit of the cycle before
+start     instance 1 shows the owe bits of a job it aborted, and instance 0 is started 2 cycles before to 3 after   tag
+          the mixed edge
+later     instances 0 and 1 run a job under tag 6 that instances 2 and 3 never join, 4 to 32 cycles after both      tag
+          show ``active``
 ========= ========================================================================================================= =====
 
 From the reset until CTRL.ABORT, 4,000 cycles after the release, instance 0
@@ -735,6 +746,60 @@ abort done with IRQ_STATUS at ABORT, STATUS at ABORT_DONE and no abort cause
 in ERR, and the next job, started on instance 0 and then on instance 1, must
 complete and match the model. A failing bound checker ends a run of reset_mix
 or ring_resize with an ERROR line that names the point or the job.
+
+At every point but start and later, the window limit of instance 0 is
+checked from the job start to CTRL.ABORT. With L(t) the limit of the bundles
+that instance 0 sampled in cycle t, the mixed one included, a triangle whose
+``cutp`` shows first in cycle t + 1 must lie below min(L(t - 3), L(t - 4))
+(Interface Specification, section 9.2). An instance that does not show
+``active`` counts as progress 0, so from cycle F + 4 of the mixed edge F the
+reset instance holds the limit at W. The check pauses for 8 cycles after any
+bundle shows ``stop``, because a cut takes precedence over the limit.
+
+The limit point has a scene of its own. Two instances on 64x64 with a window
+of 6 take 160 small triangles each, instance 0 the sequence numbers 4k + 1
+and instance 1 those of 4k + 2. Instance 1 holds its 31st and 61st triangles
+back to cycles 3,000 and 5,000, so the reset point comes at the latest when a
+hold ends. The ``winp`` of instance 1 rises there to a ``cutp`` with bits 1:0
+set, which the limit mix lowers by three and leaves above the value of the
+cycle before. A limit taken from the mixed sample alone would therefore admit
+the next triangle of instance 0. After the reset instance 0 must keep its
+phase and ``active``, make no tile store, bitmap write or render read, and
+keep ``irq`` low.
+
+The start and later points run four instances on a scene of 120 triangles on
+64x64. At start, instance 1 alone is started under tag 6 and aborted with
+CTRL.ABORT once it shows ``active``, and it must then show the owe bits of
+instances 0, 2 and 3 under tag 6. The DESC_LO write of instance 0 is placed
+in cycle F + (seed mod 6) - 2, under tag 4 with the tag mix, which is the tag
+that the mixed sample reads, and under tag 6 with the owe mix. At later,
+instances 0 and 1 are started under tag 6 and instances 2 and 3 are not, so
+the mixed sample shows instance 1 ``active`` under another tag.
+
+At both points the testbench records the ``active``, ``abort``, ``owe`` and
+``tag`` fields that instance 0 samples in every cycle and applies the rules
+of Interface Specification, section 9.5 to them. A flag alone acts on one
+sample. An owe bit, or ``active`` or ``abort`` under another tag, acts only
+in two consecutive samples and takes the tag of the first. These rules give
+whether the start is refused (owe bits of another instance under its tag in
+the two cycles before the write), whether it is aborted, and the instances it
+still notes. 2,000 cycles after the release instance 0 must show ERR.TAG with
+STATUS.BUSY low for a refusal, abort done with ERR.REMOTE for an abort, and
+otherwise STATUS.BUSY with no abort cause in ERR. A running instance 0 is then
+aborted with CTRL.ABORT and must show the noted instances in ``owe`` under its
+own tag. At later a start of instance 2 under tag 6 must then be refused with
+ERR.TAG. The next job is started under tag 9 on instances 0, 2 and 3 and then
+on instance 1, and must complete and match the model. The results that these
+rules give for the runs of ``dv/top.mk`` are listed below.
+
+========================= ==================================================================================
+Point and mix             Expected result
+========================= ==================================================================================
+start, tag                start taken at every offset, owe bits of instances 1, 2 and 3 after CTRL.ABORT
+start, owe                start refused at offsets -2 to 1 (at 1 the mixed sample still shows the owe bits of
+                          instances 2 and 3), and taken at 2 and 3 with the owe bits of instances 1, 2 and 3
+later, tag                owe bits of instances 2 and 3 after CTRL.ABORT, and the start of instance 2 refused
+========================= ==================================================================================
 
 5.7 Abort with transfers outstanding and stale tags
 ---------------------------------------------------
@@ -832,6 +897,10 @@ Section         Rule                                                            
                 before, with no bound checker failing
 11.2            no barrier passed and no cut taken by the others when one instance is      reset_mix
                 reset alone, with its bundle captured mixed as its flops clear
+9.2, 11.2       no triangle accepted at or above the limit of the bundles sampled three    reset_mix ``+at=limit``
+                and four cycles before, with a risen ``winp`` captured mixed
+9.5, 11.2       no start refused or aborted and no noted instance dropped on a mixed tag   reset_mix ``+at=start``,
+                or owe field                                                               ``+at=later``
 =============== ========================================================================== ===========================
 
 error_codes computes the expected ERR bits of the reserve and instance-count
@@ -900,11 +969,11 @@ Target                  Where   Content
 ``make elab``           CI      Yosys elaboration, no latch, loop, undriven or multiply driven net
 ``make test``           CI      the 14 unit tests of ``dv/unit/*/test.conf`` on seeds 1 to 3, and the three self-tests
                                 and the RAM check of section 3.5
-``make top-quick``      CI      36 top-level runs on ``SEED`` (1 by default)
+``make top-quick``      CI      46 top-level runs on ``SEED`` (1 by default)
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
 ``make mutants``        CI      planted faults of the units in ``dv/mutants/units.txt`` (section 11)
-``make top-full``       outside every top-level run of the list, 411 runs
+``make top-full``       outside every top-level run of the list, 439 runs
 ``make model``          outside the sideband and start and abort models (Sideband Protocol Model)
 ======================= ======= ======================================================================================
 
@@ -917,7 +986,7 @@ stage does not stop the others, and the target fails at the end. The times of
 each stage go to ``build/ci/stages.txt``. CI allows 60 minutes for ``make ci``
 on a two-core runner, and 25 CPU minutes (1,500 s) for the runs of top-quick.
 
-The 39 runs of top-quick are the large random scene (1,500 triangles on
+The 46 runs of top-quick are the large random scene (1,500 triangles on
 384x384 with ``+guard=16 +hot=4 +cover=1``) with one, two and four instances
 and with two at ``+hot=2``, the reverse_return, tile_corners and guard_band
 scenes, watertight and partial with four instances, partial_sync with 160
@@ -928,10 +997,12 @@ with four instances, blend_latency at RGBA8 and RGBA16F, counters with two
 instances, read_depth on 128x96, abort_writes with one instance at ``prim``,
 stale_tag, input_rules with four instances, state_count with two at
 ``+count=300``, seq_top with four, error_codes with two and again with
-``+race=1``, job_repeat with two, late_pair with four, and reserve_catchup
-with one and four instances and with ``+side=list``.
+``+race=1``, job_repeat with two, late_pair with four, ring_resize with two
+instances on 60 triangles, reset_mix at render, cut, limit, start and later and
+at start with ``+sb_mix=owe`` on seed 3, and reserve_catchup with one and four
+instances and with ``+side=list``.
 
-The 411 runs of top-full are listed below by class. Runs take seed 1 unless a
+The 439 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.
 
 ================== ==== ==============================================================================================
@@ -978,6 +1049,10 @@ sparse             2    one and four instances
 partial_8k         2    four instances (``+limit=14400``), one instance (``+insts=1 +limit=7200``)
 late_pair          6    one and four instances on seeds 1 to 3
 fetch_order        3    seeds 1 to 3
+ring_resize        4    one, two and four instances, and two on 60 triangles (``RESIZE_RUNS``)
+reset_mix          24   render, bin, cut and after_cut, render and cut with ``+sb_mix=frozen``, cut with
+                        ``+sb_mix=phase``, render on seed 2, limit and later on seeds 1 and 2, start with the tag and
+                        the owe mix on seeds 1 to 6 (``MIX_RUNS``)
 ================== ==== ==============================================================================================
 
 6.2 Runner and records
@@ -1622,7 +1697,9 @@ writes under outstanding reads    12    3da6020                pass, neither new
 ring_resize                       4     7e3bf1a                pass on one, two and four instances and the shortened
                                                                run, every job against the model, 268, 288, 889 and
                                                                45 s
-reset_mix                         8     7e3bf1a                pass at every point and mix, 62 to 90 s each
+reset_mix                         24    cde1638                pass at every point and mix, 73 to 94 s each at the
+                                                               barrier and cut points and 10 to 22 s at limit, start
+                                                               and later, two runs at a time on a shared machine
 reserve_catchup                   3     7e3bf1a                pass, the runs of top-quick (primitive case on one and
                                                                four instances, list case on one)
 ================================= ===== ====================== ========================================================

@@ -151,7 +151,7 @@ it allows, and any other failure of a listed test fails.
 - The list case of `reserve_catchup` cannot run out of blocks even with a stop that ignores the triangles in flight, because a list block holds 24 of its five-byte entries and fewer than 48 triangles are binned after a stop, so each tile takes at most two further blocks. It shows that the list reserve of Interface Specification, section 10.9, holds at the ports, not that a catch-up beyond it is prevented (Verification Plan, section 5.2).
 - `partial` with four instances takes 846,573 job cycles (881 s on the plain simulator) against 284,788 before the reserve counts, because binning slows as the triangles in flight claim the little room left above the small watermarks of that scene. In the `.ci/run` of 02aec1c its coverage run reached the 1,800 s wall-clock limit of top-quick after 736 CPU s, with two runs and the planted faults sharing two processors, so `make ci` failed there. The time of `make ci` on two idle processors has not been measured on the current sources, and may be above 60 minutes.
 - The reserve counts hold the input while the triangles in flight claim the blocks above the watermarks, so a buffer only a few blocks above its watermark bins one or two triangles per epoch (the list case of `reserve_catchup` on a ring of exactly `list_wm`), and no test bounds at the ports how early a stop or a hold may come (Interface Specification, section 9.3).
-- `reset_mix` checks the barrier and the cut on a mixed capture but not the window limit, which only the ts_phase unit test checks, and its `+sb_mix` modes never clear part of a tag or an owe field, so the two-sample tag decisions of qm_axi_regs are checked by its unit test only.
+- Only `reset_mix` checks the window limit to the cycle, against the limits of the bundles sampled three and four cycles before each acceptance, and on instance 0 only. The harness check of every other test compares an accepted triangle with the limit of the cycle in which its `cutp` shows, so a limit that rises a cycle or more early passes there (Verification Plan, section 5.6).
 - qm_axi_regs drops its noted instances on a later job seen in the bundles one and two cycles back, so a job started in the cycle in which another instance's STATUS.BUSY falls after an abort could still see that instance's `abort`. Software that reads STATUS before it writes DESC_LO cannot start that early (qm_axi_regs Unit Description, section 5.3).
 - The cover-point check counts evidence for some points (`chained_list`, `tags_out`, `reads_64`, `overtake`) from runs that failed.
 - Tiles are stored in the order in which they complete (Interface Specification, section 4.3), but the qm_resolve unit test retires tiles in command order only and no top-level test makes a tile complete after a later one.
