@@ -347,11 +347,11 @@ class ResetMix : private DirectedSteps<Top> {
   // tag 6.
   bool body_start() {
     const uint32_t own = mix_ == kMixTag ? kStaleTag & ~3u : kStaleTag;
-    const unsigned others = (1u << h_.active()) - 1;
+    const unsigned all = (1u << h_.active()) - 1;
     recording_ = true;
     h_.prepare(true);
     h_.tag_ = kStaleTag;
-    h_.start(true, others & ~(1u << kReset));
+    h_.start(true, all & ~(1u << kReset));
     if (!clock_to([&] { return wide_get(h_.tops_[kReset]->sb_out, kSbActive, 1) != 0; }, "instance 1 showing active"))
       return finish_tagged();
     for (int k = 0; k < 200; k++) h_.clock();
@@ -362,9 +362,9 @@ class ResetMix : private DirectedSteps<Top> {
     for (int k = 0; k < 50; k++) h_.clock();
     uint32_t owe = (uint32_t)wide_get(h_.tops_[kReset]->sb_out, kSbOwe, 4);
     uint32_t tag = (uint32_t)wide_get(h_.tops_[kReset]->sb_out, kSbTag, 4);
-    if (owe != (others & ~(1u << kReset)) || tag != kStaleTag) {
+    if (owe != (all & ~(1u << kReset)) || tag != kStaleTag) {
       note("instance 1 shows owe 0x%x under tag %u after its abort, expected 0x%x under tag %u", owe, tag,
-           others & ~(1u << kReset), kStaleTag);
+           all & ~(1u << kReset), kStaleTag);
       return finish_tagged();
     }
 
@@ -396,11 +396,11 @@ class ResetMix : private DirectedSteps<Top> {
   // never join, and instance 1 is reset while both show active. The tag mix
   // shows it active under tag 4 for one sample.
   bool body_later() {
-    const unsigned others = (1u << h_.active()) - 1;
+    const unsigned all = (1u << h_.active()) - 1;
     recording_ = true;
     h_.prepare(true);
     h_.tag_ = kStaleTag;
-    h_.start(true, others & ~(1u << kWaiter) & ~(1u << kReset));
+    h_.start(true, all & ~(1u << kWaiter) & ~(1u << kReset));
     if (!clock_to([&] { return all_show_active({kWaiter, kReset}); }, "instances 0 and 1 showing active"))
       return finish_tagged();
     for (uint64_t k = 0; k < delay_; k++) h_.clock();
