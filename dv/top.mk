@@ -46,7 +46,7 @@ QUICK_AXI    = 0 1 2 4 5
 SYNC_SHORT   = +test=partial_sync+tris=160+target=128x96
 
 # Jobs that change ring_size without a reset, shortened for the quick tier,
-# and a reset of one instance with the other instance's capture mixed
+# and a reset of one instance with its bundle captured mixed by the others
 RESIZE_SHORT = +test=ring_resize+insts=2+tris=60+target=64x64+format=rgba8
 RESIZE_RUNS  = $(foreach n,1 2 4,+test=ring_resize+insts=$(n)) $(RESIZE_SHORT)
 MIX_RUNS     = $(foreach a,render bin cut after_cut,+test=reset_mix+at=$(a)) +test=reset_mix+at=render+sb_mix=frozen \
