@@ -175,6 +175,14 @@ RESERVE_RUNS  = $(foreach n,1 2 4,$(foreach m,$(FULL_MODES),+test=reserve_catchu
 QUICK_RUNS   += $(RESERVE_QUICK)
 FULL_LIST    += $(RESERVE_RUNS)
 
+# Stop, hold and catch-up bounds at the ports, single-tile strips and
+# multi-tile slivers on small and large rooms above the watermarks, one and
+# two instances. The short runs on small rooms are also in top-quick.
+STOP_RUNS     = $(foreach s,single multi,$(foreach r,small large,$(foreach n,1 2,+test=stop_bound+shape=$(s)+room=$(r)+insts=$(n))))
+STOP_QUICK    = $(filter %+room=small+insts=1 +test=stop_bound+shape=single+room=small+insts=2,$(STOP_RUNS))
+QUICK_RUNS   += $(STOP_QUICK)
+FULL_LIST    += $(STOP_RUNS)
+
 # Queue: the classes not yet run on the current RTL first, the short
 # matrices ahead of the random modes, which go seed by seed so that every
 # mode gets some seeds before the tier is stopped

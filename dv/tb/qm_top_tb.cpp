@@ -31,6 +31,7 @@
 #include "qm_scene_gen.h"
 #include "qm_sparse.h"
 #include "qm_stale_tag.h"
+#include "qm_stop_bound.h"
 #include "qm_store_fair.h"
 
 #ifdef QM_TB_MOCK
@@ -144,6 +145,7 @@ int main(int argc, char **argv) {
   std::string error;
   std::vector<LatePair> late_pairs;
   ReservePlan reserve;
+  StopBoundPlan stop_plan;
 
   // Register, status and interrupt rules on two instances of their own
   if (test == "regs" || test == "regs_capture" || test == "abort_fetch") {
@@ -702,6 +704,12 @@ int main(int argc, char **argv) {
     });
     job = reserve_setup(seed, reserve, knobs);
     insts = reserve.insts;
+  } else if (test == "stop_bound") {
+    stop_plan = stop_bound_plan([&](const char *name, const char *fallback) {
+      return plusarg(argc, argv, name, fallback);
+    });
+    job = stop_bound_setup(seed, stop_plan, knobs);
+    insts = stop_plan.insts;
   } else if (test == "ring_resize") {
     // 150 triangles per instance (at least 300) on 128x96 unless +tris and
     // +target are given. With a window of 4 the list watermark of 62 is
@@ -763,6 +771,7 @@ int main(int argc, char **argv) {
   SidebandProbe sideband(active, job.desc.window);
   PortEvents port_events[kMaxInstances];
   ReserveProbe reserve_probe;
+  StopBoundProbe stop_probe(job);
 
   // Cycles ahead of the window on the sideband with no triangle waiting, so
   // that winp is the last marker or cutp. The counter does not count these.
@@ -823,6 +832,8 @@ int main(int argc, char **argv) {
     frame.sample(top, instance, cycle);
     if (test == "late_pair") pairs.sample(top, instance, cycle);
     if (test == "reserve_catchup" && instance == (int)tops.size() - 1) reserve_probe.sample(tops, active);
+    if (test == "stop_bound" && instance == (int)tops.size() - 1)
+      stop_probe.sample(tops, active, harness.dram(), harness.job().desc);
     if (test == "fetch_order") fetch_order.sample(top, instance, cycle, harness.dram(), frame.desc_addr);
     if (instance < kMaxInstances) {
       bool triangle = top.s_tri_tvalid && !top.s_tri_tuser;
@@ -1106,6 +1117,7 @@ int main(int argc, char **argv) {
   }
 
   if (test == "reserve_catchup") passed &= reserve_report(reserve, job, reserve_probe, sideband.cuts);
+  if (test == "stop_bound") passed &= stop_bound_report(stop_plan, job, stop_probe, sideband.cuts);
 
   // Window and partial paths
   if (test == "window" || test == "window_nomarker") {

@@ -8,6 +8,7 @@
 #include "qm_abort_writes.h"
 #include "qm_harness.h"
 #include "qm_stale_tag.h"
+#include "qm_stop_bound.h"
 #include "qm_tb_mock_top.h"
 
 using namespace qm;
@@ -293,6 +294,57 @@ void test_harness_idle() {
   expect(!passed && !harness.errors.empty(), "the harness reports a block that never answers");
 }
 
+// -----------------------------------------------------------------------------
+// stop_bound on fabricated port events
+// -----------------------------------------------------------------------------
+// One instance stops on the triangle that leaves its primitive region below
+// the watermark and takes the cut at its own cutp. Each fault must fail the
+// report, and its ERROR lines are expected in this log.
+void test_stop_bound() {
+  StopBoundPlan plan;
+  plan.triangles = 120;
+  HarnessKnobs knobs;
+  Job job = stop_bound_setup(1, plan, knobs);
+  RefModel plain(job);
+  plain.run();
+  EpochBlocks whole = epoch_blocks(job, plain, 0, 0);
+  size_t k = 0;
+  while (k < whole.seqs.size() && plan.prim_blocks - whole.prim[k] >= plan.prim_wm) k++;
+  expect(k > 3 && k < whole.seqs.size(), "the stop_bound scene crosses the primitive watermark");
+  if (k <= 3 || k >= whole.seqs.size()) return;
+  uint32_t cut = whole.seqs[k - 1] + 1;
+
+  auto probe_of = [&](uint32_t stop_cutp, uint32_t frozen_cutp, uint64_t write_cycle, uint64_t taken) {
+    StopBoundProbe probe(job);
+    StopBoundProbe::Stop stop;
+    stop.cycle = 100;
+    stop.cutp = stop_cutp;
+    probe.stops.push_back(stop);
+    StopBoundProbe::Catchup c;
+    c.cycle = 100;
+    c.at_stop[0] = stop_cutp;
+    c.at_frozen[0] = c.at_barrier[0] = frozen_cutp;
+    c.frozen[0] = c.barrier[0] = true;
+    probe.catchups.push_back(c);
+    StopBoundProbe::Write w;
+    w.cycle = write_cycle;
+    w.position = plan.prim_blocks - plan.prim_wm;
+    probe.writes[0].push_back(w);
+    probe.inputs[0][{0, whole.seqs[0]}] = {40, taken};
+    return probe;
+  };
+  std::printf("stop_bound self-test, ERROR lines of the faulty cases follow\n");
+  expect(stop_bound_report(plan, job, probe_of(cut, cut, 120, 40), {cut}), "stop_bound passes a stop at the watermark");
+  expect(!stop_bound_report(plan, job, probe_of(whole.seqs[0], cut, 120, 40), {cut}),
+         "stop_bound fails a stop at job start");
+  expect(!stop_bound_report(plan, job, probe_of(whole.seqs[k - 3] + 1, cut, 120, 40), {cut}),
+         "stop_bound fails two triangles accepted between the stop and the freeze");
+  expect(!stop_bound_report(plan, job, probe_of(cut, cut, 50, 40), {cut}),
+         "stop_bound fails a stop later than a write below the watermark");
+  expect(!stop_bound_report(plan, job, probe_of(cut, cut, 120, 10), {cut}),
+         "stop_bound fails an input held with room left");
+}
+
 }  // namespace
 
 int main() {
@@ -300,6 +352,7 @@ int main() {
     test_decoders(scene);
   test_dram_port();
   test_harness_idle();
+  test_stop_bound();
   if (failures) {
     std::printf("FAIL qm_tb_selftest: %d of %d checks failed\n", failures, checks);
     return 1;
