@@ -411,6 +411,8 @@ reserve_catchup  the least reserve of Interface Specification, section 10.9. One
                  tiles of the list side. No abort, a partial render, and a cut at most W above the lowest ``winp`` of
                  the instances still binning are required. The run prints the cuts, the epochs and the blocks left at
                  the lowest point, taken from the model with the cuts seen
+stop_bound       single-tile strips or multi-tile slivers that stop on a small or a large room above a watermark. The
+                 stop, the input hold and the catch-up are bounded at the ports (section 5.10)
 watertight       a jittered grid mesh and three fans on 224x160 with shared edges and vertices on sample positions and
                  on tile and 8x8-block corners, both windings, stencil INCR_SAT always passing. Every sample inside the
                  four regions must hold the clear stencil plus one and every other sample the clear value (the region
@@ -881,6 +883,74 @@ No.  Corner case                                              Test
 Each finding of the Design Review Record names its covering tests in that
 record, with the part of the case that no test reaches.
 
+5.10 Stop and hold bounds
+-------------------------
+
+stop_bound checks at the ports how early and how late a binner raises its
+stop, how long it holds its input while the buffers have room, and how many
+triangles it accepts after a stop (Interface Specification, sections 9.3 and
+10.9). Every variant runs with 20% write backpressure and no gap in the input
+stream, the conditions of the binner rate target, and takes several partial
+renders on a small or a large room above one watermark. That watermark is the
+least reserve of section 10.9 for the largest tile box of the scene, and the
+other side stays far from its own. The variants are listed below, each with one and two instances (``+insts``) whose
+sequence numbers interleave.
+
+======================= ================================================== ====== =============== ===============
+``+shape``, ``+room``   Scene per instance                                 Window Ring,           ``prim_blocks``,
+                                                                                  ``list_wm``     ``prim_wm``
+======================= ================================================== ====== =============== ===============
+single, small           250 triangles on 128x64 in strips of 16 inside one 16     1,024 and 64    13 and 7
+                        tile
+single, large           1,600 triangles as above                           16     1,024 and 64    103 and 7
+multi, small            80 slivers 2 to 4 pixels wide across the diagonal  4      1,024 and 45    9 and 3
+                        of a box of 2x2 to 3x3 tiles on 96x96, three
+                        vertices of their own
+multi, large            1,400 slivers as above, 2^21 sequence numbers      2      128 and 27      4,096 and 64
+                        apart and each behind a marker, so every list
+                        entry takes five bytes
+======================= ================================================== ====== =============== ===============
+
+The expected figures come from the reference model with the cuts seen on the
+sideband. For the first k binned triangles of an epoch of one binner, the
+model gives the list blocks in use L(k), the primitive blocks opened P(k) and
+the sum of their tile boxes B(k). The triangles accepted in a cycle are those
+below the instance's ``cutp``. A block is taken only for an entry of an
+accepted triangle, so L(k) and P(k) bound the blocks taken from above. The
+checks are listed below, and each failure prints an ``ERROR`` line.
+
+========= =================================================================================================
+Check     Requirement
+========= =================================================================================================
+stop      When ``stop`` rises with k triangles of the epoch accepted, ``ring_size`` - L(k) is below
+          ``list_wm`` or ``prim_blocks`` - P(k) is below ``prim_wm``.
+late stop A bin write to the j-th ring entry of the epoch, or to primitive block j, shows j + 1 blocks
+          taken. Once the blocks shown leave the ring or the region below its watermark, ``stop`` must
+          show by the next cycle.
+hold      On the single-tile scenes, the port takes at least one beat in every two cycles with
+          ``s_tri_tvalid`` high, over the cycles of the run in which room is left for every accepted
+          triangle.
+catch-up  From the first stop of a phase, an instance accepts at most one triangle before it shows
+          ``frozen``, and at most W from then to its end-of-binning barrier.
+========= =================================================================================================
+
+Room for every accepted triangle means that ``ring_size`` - ``list_wm`` is at
+least L(k) + B(k) and ``prim_blocks`` - ``prim_wm`` at least P(k) + k / 3,
+rounded up. The blocks that a triangle has taken and its list count together
+never exceed its entries that open a block plus its tile box, and triangles
+without a slot count one primitive block in three, so no count of section 9.3
+can hold the input then. Hold cycles are counted from the first beat taken in
+the phase. Cycles within four of a ``stop`` or ``frozen`` on any bundle are
+left out, and so are cycles in which, with two instances, the next triangle
+lies at or above the least window limit of the bundles two to five cycles
+back.
+
+The run prints its figures on one line: the epochs and stops, the fewest
+blocks taken at a stop, the late-stop checks made, the room cycles, the beats
+taken in them and their rate, the worst epoch, the longest hold, the cycles
+left out for the window, and the most triangles accepted before and after a
+freeze.
+
 6 Tiers
 =======
 
@@ -900,11 +970,11 @@ Target                  Where   Content
 ``make elab``           CI      Yosys elaboration, no latch, loop, undriven or multiply driven net
 ``make test``           CI      the 14 unit tests of ``dv/unit/*/test.conf`` on seeds 1 to 3, and the three self-tests
                                 and the RAM check of section 3.5
-``make top-quick``      CI      36 top-level runs on ``SEED`` (1 by default)
+``make top-quick``      CI      45 top-level runs on ``SEED`` (1 by default)
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
 ``make mutants``        CI      planted faults of the units in ``dv/mutants/units.txt`` (section 11)
-``make top-full``       outside every top-level run of the list, 411 runs
+``make top-full``       outside every top-level run of the list, 431 runs
 ``make model``          outside the sideband and start and abort models (Sideband Protocol Model)
 ======================= ======= ======================================================================================
 
@@ -917,7 +987,7 @@ stage does not stop the others, and the target fails at the end. The times of
 each stage go to ``build/ci/stages.txt``. CI allows 60 minutes for ``make ci``
 on a two-core runner, and 25 CPU minutes (1,500 s) for the runs of top-quick.
 
-The 39 runs of top-quick are the large random scene (1,500 triangles on
+The 45 runs of top-quick are the large random scene (1,500 triangles on
 384x384 with ``+guard=16 +hot=4 +cover=1``) with one, two and four instances
 and with two at ``+hot=2``, the reverse_return, tile_corners and guard_band
 scenes, watertight and partial with four instances, partial_sync with 160
@@ -928,10 +998,13 @@ with four instances, blend_latency at RGBA8 and RGBA16F, counters with two
 instances, read_depth on 128x96, abort_writes with one instance at ``prim``,
 stale_tag, input_rules with four instances, state_count with two at
 ``+count=300``, seq_top with four, error_codes with two and again with
-``+race=1``, job_repeat with two, late_pair with four, and reserve_catchup
-with one and four instances and with ``+side=list``.
+``+race=1``, job_repeat with two, late_pair with four, reserve_catchup
+with one and four instances and with ``+side=list``, ring_resize shortened to
+60 triangles on 64x64, reset_mix at ``render`` and at ``cut``, and stop_bound
+on the small rooms, single-tile with one and two instances and multi-tile
+with one.
 
-The 411 runs of top-full are listed below by class. Runs take seed 1 unless a
+The 431 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.
 
 ================== ==== ==============================================================================================
@@ -978,6 +1051,11 @@ sparse             2    one and four instances
 partial_8k         2    four instances (``+limit=14400``), one instance (``+insts=1 +limit=7200``)
 late_pair          6    one and four instances on seeds 1 to 3
 fetch_order        3    seeds 1 to 3
+ring_resize        4    one, two and four instances, and two instances shortened to 60 triangles on 64x64
+                        (``RESIZE_RUNS``)
+reset_mix          8    ``render``, ``bin``, ``cut`` and ``after_cut``, three ``+sb_mix`` runs and ``render`` on seed 2
+                        (``MIX_RUNS``, section 5.6)
+stop_bound         8    both shapes and rooms with one and two instances (``STOP_RUNS``, section 5.10)
 ================== ==== ==============================================================================================
 
 6.2 Runner and records
@@ -1493,6 +1571,10 @@ is a failure seen and not isolated.
 - The harness check of a write under an outstanding read and the assertion
   ``a_render_end_reads`` (section 3.3) have not been shown to fire on a
   planted RTL fault.
+- stop_bound sees a list or primitive block only at its first bin write,
+  which the tail cache can hold back to the end of the phase, so its
+  late-stop check bounds a late stop only loosely. Its hold check covers the
+  start of each phase alone (section 12.4).
 - Before e5b89d6, an abort after a stale render-fetch response was seen to end
   once with a tile store after abort done and once with the triangle input
   not drained. Neither was isolated, and neither has been seen since.
@@ -1536,6 +1618,17 @@ the RTL does and accept either reading.
   specified, and the tests write DESC_HI with its current value only.
 - The duration of an abort without a job ("a few cycles", 12.4). The RTL shows
   STATUS.BUSY low 6 cycles after the CTRL write.
+- The time for which a triangle stays counted after its acceptance (9.3).
+  stop_bound therefore counts every triangle accepted in the phase as in
+  flight, and its hold check covers only the cycles in which the room above
+  both watermarks exceeds their claim, about the first 12 triangles of a
+  phase on the small single-tile room and the first 200 on the large one.
+- The input rate on multi-tile triangles and the length of a single hold.
+  stop_bound holds single-tile triangles to the binner rate target of one
+  triangle every two clocks over all its room cycles of a run, and prints
+  the multi-tile figures and the longest hold without a bound. The longest
+  hold in a room was 101 cycles, after 103 triangles of the first phase of
+  single, large (seed 1).
 
 13 Results
 ==========
@@ -1625,6 +1718,10 @@ ring_resize                       4     7e3bf1a                pass on one, two 
 reset_mix                         8     7e3bf1a                pass at every point and mix, 62 to 90 s each
 reserve_catchup                   3     7e3bf1a                pass, the runs of top-quick (primitive case on one and
                                                                four instances, list case on one)
+stop_bound                        8     b259380                pass, every stop with its buffer below the watermark
+                                                               for the triangles accepted, no triangle accepted
+                                                               between a stop and the freeze and at most 2 after it,
+                                                               single-tile room rates 0.826 to 1.000, 34 to 144 s
 ================================= ===== ====================== ========================================================
 
 13.3 make ci

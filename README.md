@@ -150,7 +150,8 @@ it allows, and any other failure of a listed test fails.
 - The checks against a write under an outstanding read and a render-fetch or tile-load read outstanding at a render end have not been shown to fire on a planted RTL fault (Verification Plan, section 12.2).
 - The list case of `reserve_catchup` cannot run out of blocks even with a stop that ignores the triangles in flight, because a list block holds 24 of its five-byte entries and fewer than 48 triangles are binned after a stop, so each tile takes at most two further blocks. It shows that the list reserve of Interface Specification, section 10.9, holds at the ports, not that a catch-up beyond it is prevented (Verification Plan, section 5.2).
 - `partial` with four instances takes 846,573 job cycles (881 s on the plain simulator) against 284,788 before the reserve counts, because binning slows as the triangles in flight claim the little room left above the small watermarks of that scene. In the `.ci/run` of 02aec1c its coverage run reached the 1,800 s wall-clock limit of top-quick after 736 CPU s, with two runs and the planted faults sharing two processors, so `make ci` failed there. The time of `make ci` on two idle processors has not been measured on the current sources, and may be above 60 minutes.
-- The reserve counts hold the input while the triangles in flight claim the blocks above the watermarks, so a buffer only a few blocks above its watermark bins one or two triangles per epoch (the list case of `reserve_catchup` on a ring of exactly `list_wm`), and no test bounds at the ports how early a stop or a hold may come (Interface Specification, section 9.3).
+- The reserve counts hold the input while the triangles in flight claim the blocks above the watermarks, so a buffer only a few blocks above its watermark bins one or two triangles per epoch (the list case of `reserve_catchup` on a ring of exactly `list_wm`).
+- `stop_bound` bounds the stop and the catch-up at the ports, but bounds the input hold only while the room above the watermarks covers every triangle accepted in the phase, and only on single-tile triangles, because the Interface Specification gives no time for which a triangle stays counted and no rate for multi-tile triangles (Verification Plan, sections 5.10 and 12.4).
 - `reset_mix` checks the barrier and the cut on a mixed capture but not the window limit, which only the ts_phase unit test checks, and its `+sb_mix` modes never clear part of a tag or an owe field, so the two-sample tag decisions of qm_axi_regs are checked by its unit test only.
 - qm_axi_regs drops its noted instances on a later job seen in the bundles one and two cycles back, so a job started in the cycle in which another instance's STATUS.BUSY falls after an abort could still see that instance's `abort`. Software that reads STATUS before it writes DESC_LO cannot start that early (qm_axi_regs Unit Description, section 5.3).
 - The cover-point check counts evidence for some points (`chained_list`, `tags_out`, `reads_64`, `overtake`) from runs that failed.
