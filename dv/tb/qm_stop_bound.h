@@ -6,6 +6,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <deque>
 #include <map>
 #include <random>
 #include <string>
@@ -188,7 +189,9 @@ class StopBoundProbe {
     bool     barrier[kMaxInstances]    = {};
   };
 
-  // Bin write to a list block (ring position) or a primitive block (index)
+  // Block shown taken by a bin write: a list block (ring position) by its
+  // address or by the next-block field of a closing write, or a primitive
+  // block (index) by its address
   struct Write {
     uint64_t cycle    = 0;
     int      epoch    = 0;
@@ -287,13 +290,30 @@ class StopBoundProbe {
       int epoch = (int)(barriers_[i] / 2);
 
       // Bin writes by block
-      if (top.m_axi_awvalid && top.m_axi_awready && (top.m_axi_awid & 7) == 4) {
+      if (top.m_axi_awvalid && top.m_axi_awready) {
+        unsigned id = top.m_axi_awid & 7;
         uint64_t block = top.m_axi_awaddr >> 7;
+        bursts_[i].push_back({top.m_axi_awaddr, (unsigned)top.m_axi_awlen + 1, id, 0});
         auto it = ring_position_[i].find(block);
-        if (it != ring_position_[i].end())
+        if (id == 4 && it != ring_position_[i].end())
           writes[i].push_back({cycle_, epoch, true, it->second});
-        else if (block >= prim_first_[i] && block < prim_first_[i] + desc.inst[i].prim_blocks)
+        else if (id == 4 && block >= prim_first_[i] && block < prim_first_[i] + desc.inst[i].prim_blocks)
           writes[i].push_back({cycle_, epoch, false, (uint32_t)(block - prim_first_[i])});
+      }
+
+      // Next-block fields, W beats paired with their bursts in order
+      if (top.m_axi_wvalid && top.m_axi_wready)
+        beats_[i].push_back({(uint32_t)wide_get(top.m_axi_wdata, 224, 32), ((top.m_axi_wstrb >> 28) & 15) == 15});
+      while (!bursts_[i].empty() && !beats_[i].empty()) {
+        Burst &burst = bursts_[i].front();
+        Beat beat = beats_[i].front();
+        beats_[i].pop_front();
+        uint64_t addr = burst.addr + 32ull * burst.done++;
+        if (burst.id == 4 && (addr & 127) == 96 && beat.next_field && ring_position_[i].count(addr >> 7)) {
+          auto next = ring_position_[i].find(beat.next_block);
+          if (next != ring_position_[i].end()) writes[i].push_back({cycle_, epoch, true, next->second});
+        }
+        if (burst.done == burst.beats) bursts_[i].pop_front();
       }
 
       // Input cycles while binning, from the first beat taken in the phase,
@@ -334,6 +354,18 @@ class StopBoundProbe {
   }
 
  private:
+  struct Burst {
+    uint64_t addr  = 0;
+    unsigned beats = 0;
+    unsigned id    = 0;
+    unsigned done  = 0;
+  };
+
+  struct Beat {
+    uint32_t next_block = 0;   // bytes 31:28
+    bool     next_field = false;
+  };
+
   struct Bundle {
     bool     stop   = false;
     bool     frozen = false;
@@ -363,6 +395,8 @@ class StopBoundProbe {
 
   std::vector<uint32_t> seqs_[kMaxInstances];
   std::unordered_map<uint64_t, uint32_t> ring_position_[kMaxInstances];
+  std::deque<Burst> bursts_[kMaxInstances];
+  std::deque<Beat>  beats_[kMaxInstances];
   uint64_t prim_first_[kMaxInstances] = {};
   bool     mapped_      = false;
   uint32_t window_      = 1;
@@ -509,9 +543,11 @@ inline bool stop_bound_report(const StopBoundPlan &plan, const Job &job, const S
     fail(text);
   }
 
-  // A written block was taken before its AW, so once the blocks written
-  // leave a buffer below its watermark the stop shows by the next cycle
+  // A block written or named as the next block was taken before its write,
+  // so once the blocks shown leave a buffer below its watermark the stop
+  // shows by the next cycle
   uint32_t late_checks = 0;
+  int64_t least_lead = INT64_MAX;
   for (int b = 0; b < plan.insts; b++) {
     uint32_t consumed = 0;
     for (int e = 0; e < epochs; e++) {
@@ -527,6 +563,7 @@ inline bool stop_bound_report(const StopBoundPlan &plan, const Job &job, const S
         uint64_t raised = ~0ull;
         for (const StopBoundProbe::Stop &s : probe.stops)
           if (s.instance == b && s.epoch == e) raised = std::min(raised, s.cycle);
+        if (raised != ~0ull) least_lead = std::min(least_lead, (int64_t)w.cycle - (int64_t)raised);
         if (raised > w.cycle + 1) {
           std::snprintf(text, sizeof text,
                         "instance %d writes blocks in cycle %llu of epoch %d that leave %d list blocks free "
@@ -621,11 +658,13 @@ inline bool stop_bound_report(const StopBoundPlan &plan, const Job &job, const S
 
   std::printf("stop_bound: shape %s, room %s, %d instances, W %u, %dx%d, %d triangles each, ring %u list_wm %u, "
               "prim_blocks %u prim_wm %u, epochs %d, stops %zu, least blocks taken at a stop list %u prim %u, "
-              "late-stop checks %u, room cycles %llu taken %llu rate %.3f worst epoch %.3f longest hold %llu "
-              "(cycle %llu, epoch %d, %zu accepted), window cycles %llu, catch-up before freeze %u after %u\n",
+              "late-stop checks %u (first evidence %lld cycles after the stop at least), room cycles %llu taken "
+              "%llu rate %.3f worst epoch %.3f longest hold %llu (cycle %llu, epoch %d, %zu accepted), window "
+              "cycles %llu, catch-up before freeze %u after %u\n",
               plan.shape.c_str(), plan.room.c_str(), plan.insts, plan.window, plan.width, plan.height,
               plan.triangles, plan.ring, plan.list_wm, plan.prim_blocks, plan.prim_wm, epochs, probe.stops.size(),
               least_list == ~0u ? 0u : least_list, least_prim == ~0u ? 0u : least_prim, late_checks,
+              least_lead == INT64_MAX ? 0ll : (long long)least_lead,
               (unsigned long long)valid, (unsigned long long)taken, valid ? (double)taken / (double)valid : 0.0,
               worst_rate > 1 ? -1.0 : worst_rate, (unsigned long long)longest.length,
               (unsigned long long)longest.start, longest.epoch, longest_at, (unsigned long long)window_cycles,
