@@ -924,9 +924,10 @@ Check     Requirement
 ========= =================================================================================================
 stop      When ``stop`` rises with k triangles of the epoch accepted, ``ring_size`` - L(k) is below
           ``list_wm`` or ``prim_blocks`` - P(k) is below ``prim_wm``.
-late stop A bin write to the j-th ring entry of the epoch, or to primitive block j, shows j + 1 blocks
-          taken. Once the blocks shown leave the ring or the region below its watermark, ``stop`` must
-          show by the next cycle.
+late stop A bin write to the block of the j-th ring entry of the epoch, a closing write whose
+          next-block field names it, or a write to primitive block j shows j + 1 blocks taken. Once the
+          blocks shown leave the ring or the region below its watermark, ``stop`` must show by the next
+          cycle.
 hold      On the single-tile scenes, the port takes at least one beat in every two cycles with
           ``s_tri_tvalid`` high, over the cycles of the run in which room is left for every accepted
           triangle.
@@ -946,7 +947,8 @@ lies at or above the least window limit of the bundles two to five cycles
 back.
 
 The run prints its figures on one line: the epochs and stops, the fewest
-blocks taken at a stop, the late-stop checks made, the room cycles, the beats
+blocks taken at a stop, the late-stop checks made with the least cycles from
+a stop to the write that first shows it needed, the room cycles, the beats
 taken in them and their rate, the worst epoch, the longest hold, the cycles
 left out for the window, and the most triangles accepted before and after a
 freeze.
@@ -1571,10 +1573,11 @@ is a failure seen and not isolated.
 - The harness check of a write under an outstanding read and the assertion
   ``a_render_end_reads`` (section 3.3) have not been shown to fire on a
   planted RTL fault.
-- stop_bound sees a list or primitive block only at its first bin write,
-  which the tail cache can hold back to the end of the phase, so its
-  late-stop check bounds a late stop only loosely. Its hold check covers the
-  start of each phase alone (section 12.4).
+- stop_bound sees a list block only at its first bin write or when the
+  block before it closes, and a primitive block only at its first write. The
+  first write that showed a buffer below its watermark came 8 to 24 cycles
+  after the stop, so a stop later by less than that passes. Its hold check
+  covers the start of each phase alone (section 12.4).
 - Before e5b89d6, an abort after a stale render-fetch response was seen to end
   once with a tile store after abort done and once with the triangle input
   not drained. Neither was isolated, and neither has been seen since.
@@ -1627,8 +1630,10 @@ the RTL does and accept either reading.
   stop_bound holds single-tile triangles to the binner rate target of one
   triangle every two clocks over all its room cycles of a run, and prints
   the multi-tile figures and the longest hold without a bound. The longest
-  hold in a room was 101 cycles, after 103 triangles of the first phase of
-  single, large (seed 1).
+  hold in a room was 101 cycles on seed 1 and 104 on seed 2, after 103
+  triangles of the first phase of single, large. It ended as the data of the
+  four free-ring reads issued at job start arrived, about 190 cycles after
+  their AR.
 
 13 Results
 ==========
@@ -1718,10 +1723,12 @@ ring_resize                       4     7e3bf1a                pass on one, two 
 reset_mix                         8     7e3bf1a                pass at every point and mix, 62 to 90 s each
 reserve_catchup                   3     7e3bf1a                pass, the runs of top-quick (primitive case on one and
                                                                four instances, list case on one)
-stop_bound                        8     b259380                pass, every stop with its buffer below the watermark
-                                                               for the triangles accepted, no triangle accepted
+stop_bound                        8     0a9b7c8                pass, every stop with its buffer below the watermark
+                                                               for the triangles accepted, the first write showing
+                                                               it 8 to 24 cycles after the stop, no triangle accepted
                                                                between a stop and the freeze and at most 2 after it,
-                                                               single-tile room rates 0.826 to 1.000, 34 to 144 s
+                                                               single-tile room rates 0.826 to 1.000, 50 to 162 s.
+                                                               Seed 2 passes on b259380
 ================================= ===== ====================== ========================================================
 
 13.3 make ci
