@@ -273,9 +273,12 @@ Command                                            Content
 ``make -f dv/unit/model/test.mk test-tb-selftest`` decoders on memory images written in the specified formats, planted
                                                    faults found, DRAM port against a scripted master (a write under an
                                                    outstanding read included), harness against an idle mock, a
-                                                   build of the top-level test on the mock, and the known-failure
+                                                   build of the top-level test on the mock, the known-failure
                                                    verdicts of ``dv/tb/run_top`` and of ``make test`` on fabricated
-                                                   logs and exit statuses
+                                                   logs and exit statuses, and the cover-point check on fabricated
+                                                   logs, which must fail when a failed run, a listed known failure
+                                                   or a run that crashed after its closing line holds the only
+                                                   evidence of a point
 ``make -f dv/unit/model/test.mk test-ram``         ``qm_ram_1r1w`` in four-state Icarus, with ``QM_ASAP7_MACROS`` and the
                                                    macro models and without, at depths 8, 16, 32, 64, 128, 200 and
                                                    512 and widths 64, 40 and 130 with 8, 5 and 10 mask bits, random
@@ -1125,17 +1128,22 @@ and seed 2 at RGBA8.
 ==============
 
 Every run prints cover lines with the counts behind the points below, from the
-ports, the list decoder and the model of the job with the cuts seen. The
-model's counts are used only from runs that match the model. A blend factor is
-counted only under an add or subtract operation of a written channel, and a
+ports, the list decoder and the model of the job with the cuts seen. A blend
+factor is counted only under an add or subtract operation of a written channel, and a
 stencil operation only with a nonzero write mask. The decoder fails a run when
 a list entry moved to the next block would have fit in the bytes left, or when
 one of those bytes is not zero.
 
 ``dv/cov/cover_check.py`` reads the top-quick logs and the output of the model
 self-test, and fails the coverage check when a point is not reached unless
-``dv/known_failures.txt`` names it as ``cover:<point>``. The 25 points are
-listed below in the order of that script. "Required" means that a run fails
+``dv/known_failures.txt`` names it as ``cover:<point>``. A point counts only
+evidence from runs that passed, that is runs whose log closes with ``PASS
+qm_top <test>: 0 errors`` and whose exit status, which the runner writes
+beside the log, is 0. A failed run counts for no point, also when it failed
+as its line of ``dv/known_failures.txt`` allows, because such a run has not
+shown that the rest of its job was right. The model self-test counts only
+when ``make test`` marked it passed. The script names every run that it did
+not count. The 25 points are listed below in the order of that script. "Required" means that a run fails
 when it does not reach the point.
 
 ================ ================================================== ==================================================

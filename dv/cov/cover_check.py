@@ -38,10 +38,16 @@ CONSERVATIVE = re.compile(r"^conservative seed \d+: \d+ tiles listed, (\d+) of t
 
 
 def read_run(path):
-    """One run's log: options from the file name, counts from its lines."""
+    """One run's log: options from the file name, counts from its lines, and
+    the exit status that the runner wrote beside the log."""
     name = os.path.basename(path)[:-4]
     run = {"name": name, "test": name.split("_")[0], "options": {}, "passed": False, "lines": {},
-           "errors": None, "error_lines": 0, "culls": {}, "response": None}
+           "errors": None, "error_lines": 0, "culls": {}, "response": None, "status": None}
+    try:
+        with open(path[:-4] + ".rc") as handle:
+            run["status"] = int(handle.read().strip())
+    except (OSError, ValueError):
+        pass
     for word in name.split("_")[1:]:
         if "-" in word:
             key, value = word.split("-", 1)
@@ -71,6 +77,10 @@ def read_run(path):
                 counted = run["culls"].setdefault(match.group(1), [0, True])
                 counted[0] += int(match.group(2))
                 counted[1] &= match.group(3) == "ok"
+
+    # Passed only with the closing PASS line and exit status 0, so a run
+    # that crashed after its last line counts as failed
+    run["passed"] = run["passed"] and run["errors"] == 0 and run["status"] == 0
     return run
 
 
@@ -80,11 +90,12 @@ def field(run, key, index):
 
 
 # -----------------------------------------------------------------------------
-# Cover points, in the order of the plan's table. Each check returns the
-# evidence when the point is reached, or None.
+# Cover points, in the order of the plan's table. Each check is given the
+# runs that passed and returns the evidence when the point is reached, or
+# None.
 # -----------------------------------------------------------------------------
 def passing(runs, test, **options):
-    return [r for r in runs if r["passed"] and test in (r["test"], r["name"])
+    return [r for r in runs if test in (r["test"], r["name"])
             and all(r["options"].get(k) == v for k, v in options.items())]
 
 
@@ -99,7 +110,7 @@ def most(runs, key, index, minimum):
 
 # The response that a passing axi_error run injected, and so found captured
 def axi_response(runs, classes, response):
-    found = [r["name"] for r in runs if r["passed"] and r["test"] == "axi_error" and r["response"]
+    found = [r["name"] for r in runs if r["test"] == "axi_error" and r["response"]
              and r["response"][0] == response and r["response"][1] in classes]
     return ", ".join(found) or None
 
@@ -109,7 +120,7 @@ def named_or_counted(runs, test, indices):
     named = [r["name"] for r in passing(runs, test)]
     counted = []
     for index in indices:
-        evidence = most([r for r in runs if r["passed"]], "errors", index, 1)
+        evidence = most(runs, "errors", index, 1)
         if evidence is None:
             counted = []
             break
@@ -131,21 +142,26 @@ def check_contexts(runs):
     return ", ".join(found) or None
 
 
+# The model self-test counts only when make test marked it passed
 def check_untouched(model_log):
     if not model_log or not os.path.isfile(model_log):
         return None
     counts = []
+    verdicts = []
     with open(model_log, errors="replace") as handle:
         for line in handle:
             match = CONSERVATIVE.match(line.strip())
             if match:
                 counts.append(int(match.group(1)))
+            if re.match(r"^(PASSED|FAILED): model$", line.strip()):
+                verdicts.append(line.strip())
+    if verdicts != ["PASSED: model"]:
+        return None
     return f"{sum(counts)} tiles in the model self-test" if counts and sum(counts) > 0 else None
 
 
 # A run whose lists, primitive blocks and images matched the model, so the
-# model's counts of its job hold for the design as well. Runs that fail only
-# a target (blend_latency) still count.
+# model's counts of its job hold for the design as well
 def matched(runs):
     return [r for r in runs if r["errors"] == 0 and r["error_lines"] == 0]
 
@@ -160,7 +176,7 @@ def check_culls(runs):
         best = None
         for run in runs:
             value, agreed = run["culls"].get(counter, (0, False))
-            if run["passed"] and agreed and value > 0 and (best is None or value > best[0]):
+            if agreed and value > 0 and (best is None or value > best[0]):
                 best = (value, run["name"])
         if best is None:
             return None
@@ -235,7 +251,7 @@ POINTS = [
     ("stop_joint", "stop raised by all instances in one cycle", lambda runs, model: most(runs, "lists", 5, 1)),
     ("cut_marker", "cut with an instance ahead by a marker", lambda runs, model: most(runs, "lists", 6, 1)),
     ("frozen_joint", "all instances frozen in one cycle",
-     lambda runs, model: most([r for r in runs if r["passed"]], "summary", 0, 1)),
+     lambda runs, model: most(runs, "summary", 0, 1)),
     ("overtake", "quad returned out of order at one position", lambda runs, model: most(runs, "summary", 3, 1)),
     ("tags_out", "tags exhausted (256 in flight)", lambda runs, model: most(runs, "summary", 2, 256)),
     ("slots_bound", "every depth context and both color slots bound on every instance",
@@ -276,11 +292,17 @@ def main():
         print(f"FAILED: {error}")
         return 1
 
+    passed = [r for r in runs if r["passed"]]
     hit = 0
     missed = []
-    print(f"cover points of the verification plan over {len(runs)} top-level runs and the model self-test")
+    print(f"cover points of the verification plan over the {len(passed)} passing runs of {len(runs)} top-level "
+          f"runs and the model self-test")
+    for run in runs:
+        if not run["passed"]:
+            status = "no exit status" if run["status"] is None else f"exit status {run['status']}"
+            print(f"      not counted, failed: {run['name']} ({status})")
     for key, text, check in POINTS:
-        evidence = check(runs, args.model_log)
+        evidence = check(passed, args.model_log)
         if evidence:
             hit += 1
             print(f"HIT   {key:<17} {text}: {evidence}")
@@ -290,7 +312,7 @@ def main():
             missed.append(key)
             print(f"MISS  {key:<17} {text}: not reached in these runs")
         if not evidence and key in PROGRESS:
-            print(f"      {'':<17} {PROGRESS[key](runs)}")
+            print(f"      {'':<17} {PROGRESS[key](passed)}")
     stale = sorted(set(known) - {key for key, _, _ in POINTS})
     for key in stale:
         print(f"FAILED: known failure cover:{key} names no cover point")

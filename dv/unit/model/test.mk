@@ -24,7 +24,8 @@ build/model/qm_ref: $(MODEL_SRC) dv/model/qm_ref_main.cpp $(wildcard dv/model/*.
 	$(MODEL_CXX) $(MODEL_SRC) dv/model/qm_ref_main.cpp -o $@
 
 # The harness takes the sideband width from a header that dv/top.mk writes.
-# The runner's known-failure verdicts are checked on fabricated runs.
+# The runner's known-failure verdicts and the cover-point check are checked
+# on fabricated runs.
 test-tb-selftest:
 	@mkdir -p build/unit/model
 	@$(MAKE) --no-print-directory -f dv/top.mk build/unit/model/qm_sb_width.h
@@ -32,6 +33,7 @@ test-tb-selftest:
 	$(MODEL_CXX) -Ibuild/unit/model -DQM_TB_MOCK $(MODEL_SRC) dv/tb/qm_top_tb.cpp -o build/unit/model/qm_top_tb_mock
 	build/unit/model/qm_tb_selftest
 	dv/unit/model/run_top_cases
+	dv/unit/model/cover_check_cases
 
 # -----------------------------------------------------------------------------
 # RAM wrapper in Icarus, four-state, in the macro build and the plain build

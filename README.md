@@ -104,7 +104,7 @@ every other stage passed.
 | Lint of `qm_top` and of each unit | clean with behavioural RAMs and with `QM_ASAP7_MACROS` and the macro models, waivers with reasons in `rtl/lint_waivers.vlt` | `make lint` |
 | Elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check | all pass on fixed seeds | `make test` |
-| Testbench self-test, known-failure verdicts of `run_top` on fabricated runs included | passes | `make -f dv/unit/model/test.mk test-tb-selftest` (in `make test`) |
+| Testbench self-test, known-failure verdicts of `run_top` and the cover-point check on fabricated runs included | passes | `make -f dv/unit/model/test.mk test-tb-selftest` (in `make test`) |
 | RAM wrapper, four-state, 21 depth and width pairs with masks | passes in the macro build and the plain build, no X read | `make -f dv/unit/model/test.mk test-ram` (in `make test`) |
 | Top-level quick tier | 40 of 42 runs pass, `sparse` with four instances fails as listed, and `partial` with four instances reached the 1,800 s wall-clock limit after 736 CPU s (a failure) | `make top-quick` |
 | Top-level full tier | 378 of 380 runs pass on the sources of edf05d0, the two `sparse` runs are listed known failures (Verification Plan, section 13.1) | `make top-full` |
@@ -153,7 +153,6 @@ it allows, and any other failure of a listed test fails.
 - The reserve counts hold the input while the triangles in flight claim the blocks above the watermarks, so a buffer only a few blocks above its watermark bins one or two triangles per epoch (the list case of `reserve_catchup` on a ring of exactly `list_wm`), and no test bounds at the ports how early a stop or a hold may come (Interface Specification, section 9.3).
 - `reset_mix` checks the barrier and the cut on a mixed capture but not the window limit, which only the ts_phase unit test checks, and its `+sb_mix` modes never clear part of a tag or an owe field, so the two-sample tag decisions of qm_axi_regs are checked by its unit test only.
 - qm_axi_regs drops its noted instances on a later job seen in the bundles one and two cycles back, so a job started in the cycle in which another instance's STATUS.BUSY falls after an abort could still see that instance's `abort`. Software that reads STATUS before it writes DESC_LO cannot start that early (qm_axi_regs Unit Description, section 5.3).
-- The cover-point check counts evidence for some points (`chained_list`, `tags_out`, `reads_64`, `overtake`) from runs that failed.
 - Tiles are stored in the order in which they complete (Interface Specification, section 4.3), but the qm_resolve unit test retires tiles in command order only and no top-level test makes a tile complete after a later one.
 
 ## Layout
