@@ -175,6 +175,19 @@ RESERVE_RUNS  = $(foreach n,1 2 4,$(foreach m,$(FULL_MODES),+test=reserve_catchu
 QUICK_RUNS   += $(RESERVE_QUICK)
 FULL_LIST    += $(RESERVE_RUNS)
 
+# Tile stores against completion, with the first quad of some tiles held
+# back so that later tiles complete first. The slow surfaces hold their
+# quads longer, because their stores pace the tiles.
+ORDER_QUICK   = +test=store_order+insts=1+format=rgba16f+stores=color +test=store_order+insts=4+format=rgba8+stores=color \
+                +test=store_order+insts=1+format=rgba8+stores=copies
+ORDER_RUNS    = $(foreach n,1 4,$(foreach f,rgba8 rgba16f,$(foreach k,color copies all,\
+                +test=store_order+insts=$(n)+format=$(f)+stores=$(k)))) \
+                +test=store_order+insts=4+format=rgba8+slow=samples+hold=40000 \
+                +test=store_order+insts=4+format=rgba16f+slow=color+hold=40000 \
+                +test=store_order+insts=1+format=rgba8+bdelay=360+hold=40000
+QUICK_RUNS   += $(ORDER_QUICK)
+FULL_LIST    += $(ORDER_RUNS)
+
 # Queue: the classes not yet run on the current RTL first, the short
 # matrices ahead of the random modes, which go seed by seed so that every
 # mode gets some seeds before the tier is stopped

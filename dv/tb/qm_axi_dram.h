@@ -8,6 +8,7 @@
 #include <cstdint>
 #include <cstring>
 #include <deque>
+#include <functional>
 #include <random>
 #include <set>
 #include <string>
@@ -95,6 +96,9 @@ struct DramKnobs {
   uint32_t b_delay_min      = 0;
   uint32_t b_delay_max      = 16;
   uint32_t max_reads        = 64;
+  // Least B delay of a write by its address, for a slow surface. Responses
+  // stay in order, so the writes behind a slow one wait for it.
+  std::function<uint32_t(uint64_t)> b_floor;
 };
 
 // -----------------------------------------------------------------------------
@@ -343,7 +347,9 @@ class AxiSlavePort {
       }
       uint64_t earliest = bresps_.empty() ? 0 : bresps_.back().ready_cycle;
       uint32_t b_span = knobs_.b_delay_max > knobs_.b_delay_min ? knobs_.b_delay_max - knobs_.b_delay_min : 0;
-      b.ready_cycle = std::max<uint64_t>(earliest, cycle_ + 1 + knobs_.b_delay_min + rng_() % (b_span + 1));
+      uint64_t delay = knobs_.b_delay_min + rng_() % (b_span + 1);
+      if (knobs_.b_floor) delay = std::max<uint64_t>(delay, knobs_.b_floor(aw.addr));
+      b.ready_cycle = std::max<uint64_t>(earliest, cycle_ + 1 + delay);
       bresps_.push_back(b);
     }
   }

@@ -32,6 +32,7 @@
 #include "qm_sparse.h"
 #include "qm_stale_tag.h"
 #include "qm_store_fair.h"
+#include "qm_store_order.h"
 
 #ifdef QM_TB_MOCK
 #include "qm_tb_mock_top.h"
@@ -144,6 +145,8 @@ int main(int argc, char **argv) {
   std::string error;
   std::vector<LatePair> late_pairs;
   ReservePlan reserve;
+  LateQuads late_quads;
+  const JobDesc *placed = nullptr;
 
   // Register, status and interrupt rules on two instances of their own
   if (test == "regs" || test == "regs_capture" || test == "abort_fetch") {
@@ -724,6 +727,40 @@ int main(int argc, char **argv) {
     knobs.shader.latency_max = 200;
     knobs.layout.prim_blocks = 256;
     knobs.layout.prim_wm = 248;
+  } else if (test == "store_order") {
+    // Every store kind unless +stores says otherwise, and short shader
+    // latencies, so that the held quads decide which tiles complete late.
+    // +slow=color, samples or zs answers the writes of one surface after
+    // 600 cycles.
+    if (plusarg(argc, argv, "target", "").empty()) {
+      width = 256;
+      height = 192;
+    }
+    job = random_scene(seed, insts, triangles, width, height, format_code);
+    std::string kinds = plusarg(argc, argv, "stores", "all");
+    job.desc.flags = kinds == "color"    ? kFlagStoreColor
+                     : kinds == "copies" ? kFlagStoreSamp | kFlagStoreZs
+                                         : kFlagStoreColor | kFlagStoreSamp | kFlagStoreZs;
+    knobs.shader.latency_min = 20;
+    knobs.shader.latency_max = 200;
+    late_quads.seed = seed;
+    late_quads.hold_max = (uint32_t)std::atoi(plusarg(argc, argv, "hold", "10000").c_str());
+    late_quads.hold_min = late_quads.hold_max / 5;
+    std::string slow = plusarg(argc, argv, "slow", "none");
+    if (slow != "none")
+      knobs.dram.b_floor = [&placed, slow](uint64_t addr) -> uint32_t {
+        if (!placed) return 0;
+        uint64_t tiles = 256ull * ((placed->height + 31) / 32 - 1) + (placed->width + 31) / 32;
+        uint64_t lo = placed->color_addr, size = (uint64_t)placed->pitch * placed->height;
+        if (slow == "samples") {
+          lo = placed->samp_addr;
+          size = tiles * (placed->format == kFormatRgba8 ? 16384 : 32768);
+        } else if (slow == "zs") {
+          lo = placed->zs_addr;
+          size = tiles * 16384;
+        }
+        return addr >= lo && addr < lo + size ? 600 : 0;
+      };
   } else if (test == "bad_tag") {
     job = random_scene(seed, insts, 300, 128, 128, kFormatRgba8);
     knobs.shader.bad_tag_rate = 0.01;
@@ -747,10 +784,16 @@ int main(int argc, char **argv) {
     knobs.shader.retime = [&pairs](int instance, const QuadDispatch &q, uint64_t due) {
       return pairs.retime(instance, q, due);
     };
+  StoreOrderProbe store_order(late_quads);
+  if (test == "store_order")
+    knobs.shader.retime = [&store_order](int instance, const QuadDispatch &q, uint64_t due) {
+      return store_order.retime(instance, q, due);
+    };
 
   std::vector<TopType *> tops;
   for (int i = 0; i < std::max<int>(insts, job.desc.insts); i++) tops.push_back(make_top());
   Harness<TopType> harness(tops, job, knobs);
+  placed = &harness.job().desc;
   int active = job.desc.insts;
   BlendProbe blend(job, active, late_tests);
   ReadDepthProbe reads;
@@ -808,6 +851,7 @@ int main(int argc, char **argv) {
     if (test == "blend_latency") blend.sample(top, instance, cycle);
     if (test == "read_depth") reads.sample(top, instance, cycle);
     if (test == "store_fair") fair.sample(top, instance, cycle, harness.job().desc);
+    if (test == "store_order") store_order.sample(top, instance, cycle, harness.job().desc);
     if (test == "partial_8k") stored.sample(top, instance, cycle, harness.job().desc);
     if (test == "sparse") {
       gaps.sample(top, instance, cycle);
@@ -962,6 +1006,21 @@ int main(int argc, char **argv) {
                   (unsigned long long)fair.worst_wait(), (unsigned long long)StoreFairProbe::kWaitLimit);
     passed &= in_order;
     require(c.partial_renders >= 1, "partial render");
+  }
+
+  // Store order against completion
+  if (test == "store_order") {
+    Job cut_job = job;
+    cut_job.cuts = sideband.cuts;
+    RefModel model(cut_job);
+    model.run();
+    bool in_order = store_order.check(active, model, harness.job().desc);
+    store_order.print(active);
+    for (const std::string &e : store_order.errors) std::printf("ERROR: %s\n", e.c_str());
+    passed &= in_order;
+    bool every = true;
+    for (int i = 0; i < active; i++) every &= store_order.figures(i).overtaken > 0;
+    require(every, "tile stored after a later tile on every instance");
   }
 
   // Late pairs ending their tiles
@@ -1152,7 +1211,7 @@ int main(int argc, char **argv) {
                       test == "binner_rate" || test == "window" || test == "window_nomarker" ||
                       test == "partial" || test == "partial_additive" || test == "reset_sweep" ||
                       test == "input_rules" || test == "state_count" || test == "seq_top" ||
-                      test == "job_repeat";
+                      test == "job_repeat" || test == "store_order";
   if (counted_test && !kCountersInMap) {
     std::printf("event counters are not in this register map, so they are not checked\n");
     if (test == "counters") {
@@ -1204,6 +1263,13 @@ int main(int argc, char **argv) {
       require(counted[1][kCntWaitWindow] > 0, "CNT_WAIT_WINDOW of instance 1 nonzero (far triangle held by the "
                                               "window while its winp released instance 0)");
     }
+    if (test == "store_order")
+      for (int i = 0; i < active; i++)
+        if (counted[i][kCntTilesStored] != store_order.figures(i).tiles_stored) {
+          std::printf("ERROR: instance %d CNT_TILES_STORED %u, %llu tiles stored at the port\n", i,
+                      counted[i][kCntTilesStored], (unsigned long long)store_order.figures(i).tiles_stored);
+          passed = false;
+        }
     if (test == "partial" || test == "partial_additive") {
       uint32_t fewest = ~0u, loaded = 0;
       for (int i = 0; i < active; i++) {

@@ -1,0 +1,524 @@
+// =============================================================================
+// qm_store_order.h : tile store order against tile completion
+// =============================================================================
+#pragma once
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "qm_measure.h"
+#include "qm_ref.h"
+#include "qm_shader_tb.h"
+#include "qm_tb_bits.h"
+
+namespace qm {
+
+// -----------------------------------------------------------------------------
+// Late quads
+// -----------------------------------------------------------------------------
+// The first quad of a tile is held back by the shader model in one tile in
+// three, and always in the second tile of each instance, so that the tiles
+// behind it complete first.
+struct LateQuads {
+  uint64_t seed     = 1;
+  uint32_t one_in   = 3;
+  uint32_t hold_min = 2000;
+  uint32_t hold_max = 10000;
+};
+
+// Kind field of the retire stream in the cycle of a handshake
+template <class Top>
+uint32_t retired_kind(const Top &top) {
+#ifndef QM_TB_MOCK
+  return (uint32_t)wide_get(top.rootp->qm_top__DOT__or_rt_data, kRtKindLsb, 3);
+#else
+  (void)top;
+  return 0;
+#endif
+}
+
+// -----------------------------------------------------------------------------
+// Probe
+// -----------------------------------------------------------------------------
+class StoreOrderProbe {
+ public:
+  enum Kind { kResolved, kSamples, kZs, kKinds };
+
+  struct Visit {
+    uint32_t tile           = 0;
+    uint64_t render         = 0;
+    uint64_t quads          = 0;
+    uint64_t out            = 0;   // quads dispatched and not yet returned
+    uint64_t last_return    = 0;
+    uint64_t last_retire    = 0;
+    uint64_t retires        = 0;
+    uint64_t retired_late   = 0;   // quads retired after the last return of the tile
+    uint64_t store_retires  = 0;   // quads retired by the first store
+    bool     late           = false;
+    uint64_t first          = ~0ull;
+    uint64_t last           = 0;
+    int      last_kind      = -1;
+    uint64_t bursts[kKinds] = {};
+    uint64_t beats[kKinds]  = {};
+  };
+
+  struct Burst {
+    uint64_t cycle;
+    int      kind;
+    size_t   visit;
+  };
+
+  struct Figures {
+    uint64_t tiles_stored   = 0;
+    uint64_t late_quads     = 0;
+    uint64_t overtaken      = 0;   // tiles with quads stored after a later tile with quads
+    uint64_t most_ahead     = 0;   // most tiles stored ahead of one overtaken tile
+    uint64_t passed_copies  = 0;   // tiles whose stores began before the last copy burst of the tile before
+    uint64_t most_passing   = 0;   // bursts of tile n + 1 before the last burst of tile n
+    uint64_t returned_first = 0;   // overtaken tiles whose last quad returned before that of a tile passing them
+    uint64_t return_lead    = 0;   // most cycles by which it returned first
+    uint64_t drain          = 0;   // most quads of such a tile retired after its last return
+  };
+
+  std::vector<std::string> errors;
+
+  StoreOrderProbe(const LateQuads &late) : late_(late) {}
+
+  uint64_t retime(int instance, const QuadDispatch &q, uint64_t due) {
+    if (instance >= kMaxInstances) return due;
+    Lane &lane = lanes_[instance];
+    uint32_t tile = 256u * q.ty + q.tx;
+    if (lane.dispatched_any && tile == lane.dispatch_tile) return due;
+    lane.dispatched_any = true;
+    lane.dispatch_tile = tile;
+    uint64_t draw = mix(late_.seed * 0x9e3779b97f4a7c15ull + (uint64_t)instance * 0x100000001b3ull +
+                        (uint64_t)lane.tile_starts++ * 0xbf58476d1ce4e5b9ull + tile);
+    if (lane.tile_starts != 2 && draw % late_.one_in) return due;
+    lane.late_tags.insert(q.tag);
+    uint32_t span = late_.hold_max - late_.hold_min + 1;
+    return std::max(due, q.cycle + late_.hold_min + (draw >> 20) % span);
+  }
+
+  template <class Top>
+  void sample(const Top &top, int instance, uint64_t cycle, const JobDesc &desc) {
+    if (instance >= kMaxInstances || !top.rst_n) return;
+    Lane &lane = lanes_[instance];
+    auto who = [&] { return "instance " + std::to_string(instance) + " cycle " + std::to_string(cycle) + ": "; };
+
+    // Phase steps, a render at every odd step. A render ends at the step
+    // after it, once every store has its B response.
+    uint32_t phase = (uint32_t)wide_get(top.sb_out, kSbFieldPhase, 2);
+    if (phase != lane.phase_value) {
+      lane.phase_value = phase;
+      if (lane.steps % 2 == 1 && lane.stores_open)
+        note(who() + std::to_string(lane.stores_open) + " tile stores without a B response at the end of render " +
+             std::to_string(lane.steps / 2));
+      lane.steps++;
+    }
+    uint64_t render = lane.steps / 2;
+
+    // Quads by tile
+    if (top.m_quad_tvalid && top.m_quad_tready) {
+      uint8_t tag = (uint8_t)wide_get(top.m_quad_tdata, kDispTagLsb, 8);
+      uint32_t tile = 256u * (uint32_t)wide_get(top.m_quad_tdata, kDispTyLsb, 8) +
+                      (uint32_t)wide_get(top.m_quad_tdata, kDispTxLsb, 8);
+      size_t v = visit(lane, render, tile);
+      Visit &entry = lane.visits[v];
+      entry.quads++;
+      entry.out++;
+      entry.late |= lane.late_tags.count(tag) > 0;
+      lane.late_tags.erase(tag);
+      lane.tag_visit[tag] = v;
+      lane.retire_queue[tag].push_back(v);
+      if (entry.first != ~0ull) note(who() + "quad of tile " + tile_name(tile) + " dispatched after its first store");
+    }
+    if (top.s_ret_tvalid && top.s_ret_tready) {
+      uint8_t tag = (uint8_t)wide_get(top.s_ret_tdata, kRetTagLsb, 8);
+      auto found = lane.tag_visit.find(tag);
+      if (found != lane.tag_visit.end()) {
+        Visit &entry = lane.visits[found->second];
+        entry.out--;
+        entry.last_return = cycle;
+        lane.tag_visit.erase(found);
+      }
+    }
+
+    // Retires and slot bindings through the probe nets, for the report of
+    // a failing render
+    Observed o = observe(top);
+    if (o.retire && !lane.retire_queue[o.retire_tag].empty()) {
+      Visit &entry = lane.visits[lane.retire_queue[o.retire_tag].front()];
+      lane.retire_queue[o.retire_tag].pop_front();
+      entry.last_retire = cycle;
+      entry.retires++;
+      entry.retired_late += entry.out == 0 && entry.last_return < cycle;
+    }
+    if (o.rt_taken && !o.retire)
+      lane.tokens.push_back({cycle, retired_kind(top)});
+    if (o.bind) lane.bind_cycles.push_back({render, cycle});
+
+    // Tile stores
+    bool store_aw = top.m_axi_awvalid && top.m_axi_awready && (top.m_axi_awid & 15) == kStoreId;
+    if (store_aw) {
+      lane.stores_open++;
+      if (lane.done_cycle) note(who() + "tile store after the job-done interrupt");
+      int kind = -1;
+      uint32_t tile = 0;
+      if (!locate(desc, top.m_axi_awaddr, kind, tile)) {
+        note(who() + "tile store at 0x" + hex(top.m_axi_awaddr) + " outside every surface");
+      } else {
+        size_t v = visit(lane, render, tile);
+        Visit &entry = lane.visits[v];
+        if (entry.first == ~0ull) {
+          entry.first = cycle;
+          if (entry.out)
+            note(who() + "first store of tile " + tile_name(tile) + " with " + std::to_string(entry.out) +
+                 " of its quads still at the shader");
+          entry.store_retires = entry.retires;
+        }
+        entry.last = cycle;
+        entry.last_kind = kind;
+        entry.bursts[kind]++;
+        entry.beats[kind] += (uint64_t)(top.m_axi_awlen & 3) + 1;
+        lane.bursts.push_back({cycle, kind, v});
+      }
+    }
+    if (top.m_axi_bvalid && top.m_axi_bready && (top.m_axi_bid & 15) == kStoreId) {
+      if (!lane.stores_open) note(who() + "tile store B response without a store outstanding");
+      else lane.stores_open--;
+      lane.last_b = cycle;
+    }
+
+    // Job done
+    if (top.irq && !lane.done_cycle && lane.steps > 0) {
+      lane.done_cycle = cycle;
+      if (lane.stores_open) note(who() + "job-done interrupt with tile stores outstanding");
+    }
+  }
+
+  // The rules of the store order, render by render, against the model's
+  // tiles of each render
+  bool check(int insts, const RefModel &model, const JobDesc &desc) {
+    bool final_stores = (desc.flags & (kFlagStoreColor | kFlagStoreSamp | kFlagStoreZs)) != 0;
+    uint64_t full[kKinds] = {0, (desc.format == kFormatRgba8 ? 16384u : 32768u) / 32u, 16384u / 32u};
+    for (int i = 0; i < insts && i < kMaxInstances; i++) {
+      Lane &lane = lanes_[i];
+      Figures &f = figures_[i];
+      std::string who = "instance " + std::to_string(i) + " ";
+
+      for (int e = 0; e < model.epochs(); e++) {
+        bool partial = e < model.epochs() - 1;
+        std::vector<TileCommand> commands = model.tile_commands(i, e);
+        std::map<uint32_t, uint32_t> scan;
+        for (const TileCommand &c : commands) scan[c.tile] = (uint32_t)scan.size();
+
+        // Kinds every tile of the render stores
+        bool want[kKinds] = {!partial && (desc.flags & kFlagStoreColor) != 0,
+                             partial || (desc.flags & kFlagStoreSamp) != 0, partial || (desc.flags & kFlagStoreZs) != 0};
+        bool stores = partial || final_stores;
+
+        std::vector<size_t> stored;
+        for (size_t v = 0; v < lane.visits.size(); v++) {
+          const Visit &entry = lane.visits[v];
+          if (entry.render != (uint64_t)e || entry.first == ~0ull) continue;
+          stored.push_back(v);
+          if (!scan.count(entry.tile)) note(who + "stored tile " + tile_name(entry.tile) + " not in render " +
+                                                   std::to_string(e));
+        }
+        for (const TileCommand &c : commands) {
+          const Visit *entry = find(lane, (uint64_t)e, c.tile);
+          bool seen = entry && entry->first != ~0ull;
+          if (seen != stores) {
+            note(who + "tile " + tile_name(c.tile) + (seen ? " stored" : " not stored") + " in render " +
+                 std::to_string(e));
+            continue;
+          }
+          if (!seen) continue;
+          if (entry->store_retires != entry->quads)
+            note(who + "first store of tile " + tile_name(c.tile) + " at cycle " + std::to_string(entry->first) +
+                 " with " + std::to_string(entry->store_retires) + " of its " + std::to_string(entry->quads) +
+                 " quads retired");
+          for (int k = 0; k < kKinds; k++) {
+            if (want[k] != (entry->bursts[k] > 0))
+              note(who + "tile " + tile_name(c.tile) + " of render " + std::to_string(e) + " has " +
+                   std::to_string(entry->bursts[k]) + " " + kind_name(k) + " bursts");
+            else if (want[k] && k != kResolved && entry->beats[k] != full[k])
+              note(who + "tile " + tile_name(c.tile) + " of render " + std::to_string(e) + " stored " +
+                   std::to_string(entry->beats[k]) + " " + kind_name(k) + " beats, not " + std::to_string(full[k]));
+          }
+        }
+        f.tiles_stored += stored.size();
+
+        std::vector<size_t> counted;
+        size_t before = errors.size();
+        if (count_order(lane, (uint64_t)e, stored, counted, who)) {
+          check_window(lane, counted, who, f);
+          check_overtakes(lane, counted, scan, who, f);
+        }
+        if (errors.size() > before) dump(lane, counted.empty() ? stored : counted, scan, i, e);
+      }
+
+      if (lane.done_cycle && lane.last_b >= lane.done_cycle)
+        note(who + "tile store B response at cycle " + std::to_string(lane.last_b) +
+             ", not before the job-done interrupt at " + std::to_string(lane.done_cycle));
+      if (!lane.done_cycle) note(who + "no job-done interrupt seen");
+      for (const Visit &entry : lane.visits) f.late_quads += entry.late;
+    }
+    return errors.empty();
+  }
+
+  const Figures &figures(int instance) const { return figures_[instance]; }
+
+  void print(int insts) const {
+    for (int i = 0; i < insts && i < kMaxInstances; i++) {
+      const Figures &f = figures_[i];
+      std::printf("store order, instance %d: %llu tiles stored, %llu held quads, %llu tiles overtaken, at most %llu "
+                  "tiles ahead of one, %llu tiles storing before the last copy burst of the tile before, at most "
+                  "%llu bursts ahead\n",
+                  i, (unsigned long long)f.tiles_stored, (unsigned long long)f.late_quads,
+                  (unsigned long long)f.overtaken, (unsigned long long)f.most_ahead,
+                  (unsigned long long)f.passed_copies, (unsigned long long)f.most_passing);
+      std::printf("  %llu overtaken tiles had their last quad back before a tile that passed them, by up to %llu "
+                  "cycles, and retired up to %llu quads after it\n",
+                  (unsigned long long)f.returned_first, (unsigned long long)f.return_lead,
+                  (unsigned long long)f.drain);
+    }
+  }
+
+  static const char *kind_name(int kind) {
+    static const char *const names[kKinds] = {"resolved", "sample", "D24S8"};
+    return kind >= 0 && kind < kKinds ? names[kind] : "no";
+  }
+
+ private:
+  struct Lane {
+    uint32_t phase_value = 0;
+    uint64_t steps       = 0;
+    std::vector<Visit> visits;
+    std::map<std::pair<uint64_t, uint32_t>, size_t> index;
+    std::map<uint8_t, size_t> tag_visit;
+    std::deque<size_t> retire_queue[256];   // a tag can be dispatched again before its quad retires
+    std::vector<std::pair<uint64_t, uint32_t>> tokens;   // retired tokens: cycle, kind
+    std::vector<std::pair<uint64_t, uint64_t>> bind_cycles;   // render, cycle
+    std::set<uint8_t> late_tags;
+    std::vector<Burst> bursts;
+    uint64_t stores_open = 0;
+    uint64_t last_b      = 0;
+    uint64_t done_cycle  = 0;
+    bool     dispatched_any = false;
+    uint32_t dispatch_tile  = 0;
+    uint64_t tile_starts    = 0;
+  };
+
+  // The tiles of a failing render in the order counted, or stored
+  void dump(const Lane &lane, const std::vector<size_t> &order, const std::map<uint32_t, uint32_t> &scan, int instance,
+            int render) const {
+    std::printf("tiles of instance %d, render %d: tile, scan index, quads, held, last return, slot bound, last "
+                "retire, quads retired after the last return, stores (first, last, bursts) resolved, samples, D24S8\n",
+                instance, render);
+    std::vector<uint64_t> bound;
+    for (const auto &b : lane.bind_cycles)
+      if (b.first == (uint64_t)render) bound.push_back(b.second);
+    for (size_t v : order) {
+      const Visit &entry = lane.visits[v];
+      uint32_t index = scan.count(entry.tile) ? scan.at(entry.tile) : ~0u;
+      uint64_t first[kKinds] = {}, last[kKinds] = {};
+      for (const Burst &b : lane.bursts)
+        if (b.visit == v) {
+          if (!first[b.kind]) first[b.kind] = b.cycle;
+          last[b.kind] = b.cycle;
+        }
+      std::printf("  %-10s %3d %6llu %d %8llu %8llu %8llu %6llu", tile_name(entry.tile).c_str(), (int)index,
+                  (unsigned long long)entry.quads, entry.late ? 1 : 0, (unsigned long long)entry.last_return,
+                  (unsigned long long)(index < bound.size() ? bound[index] : 0), (unsigned long long)entry.last_retire,
+                  (unsigned long long)entry.retired_late);
+      for (int k = 0; k < kKinds; k++)
+        std::printf("  %llu %llu %llu", (unsigned long long)first[k], (unsigned long long)last[k],
+                    (unsigned long long)entry.bursts[k]);
+      std::printf("\n");
+    }
+    std::printf("  tokens retired (cycle/kind):");
+    for (const auto &t : lane.tokens) std::printf(" %llu/%u", (unsigned long long)t.first, t.second);
+    std::printf("\n");
+  }
+
+  static uint64_t mix(uint64_t x) {
+    x ^= x >> 30;
+    x *= 0xbf58476d1ce4e5b9ull;
+    x ^= x >> 27;
+    x *= 0x94d049bb133111ebull;
+    return x ^ (x >> 31);
+  }
+
+  static size_t visit(Lane &lane, uint64_t render, uint32_t tile) {
+    auto key = std::make_pair(render, tile);
+    auto found = lane.index.find(key);
+    if (found != lane.index.end()) return found->second;
+    Visit v;
+    v.tile = tile;
+    v.render = render;
+    lane.visits.push_back(v);
+    lane.index.emplace(key, lane.visits.size() - 1);
+    return lane.visits.size() - 1;
+  }
+
+  static const Visit *find(const Lane &lane, uint64_t render, uint32_t tile) {
+    auto found = lane.index.find(std::make_pair(render, tile));
+    return found == lane.index.end() ? nullptr : &lane.visits[found->second];
+  }
+
+  // Rule 1: the bursts of each kind name the tiles in one order, the same
+  // for every kind. Ties between tiles that share no kind go by first burst.
+  bool count_order(const Lane &lane, uint64_t render, const std::vector<size_t> &stored, std::vector<size_t> &counted,
+                   const std::string &who) {
+    std::map<size_t, std::set<size_t>> after;
+    std::map<size_t, int> before;
+    for (size_t v : stored) before[v] = 0;
+    for (int k = 0; k < kKinds; k++) {
+      std::vector<size_t> order;
+      std::set<size_t> closed;
+      for (const Burst &b : lane.bursts) {
+        if (b.kind != k || lane.visits[b.visit].render != render) continue;
+        if (!order.empty() && order.back() == b.visit) continue;
+        if (closed.count(b.visit)) {
+          note(who + kind_name(k) + " burst of tile " + tile_name(lane.visits[b.visit].tile) + " at cycle " +
+               std::to_string(b.cycle) + " after a burst of tile " + tile_name(lane.visits[order.back()].tile));
+          return false;
+        }
+        if (!order.empty()) {
+          closed.insert(order.back());
+          if (after[order.back()].insert(b.visit).second) before[b.visit]++;
+        }
+        order.push_back(b.visit);
+      }
+    }
+    while (counted.size() < stored.size()) {
+      size_t pick = ~(size_t)0;
+      for (const auto &entry : before)
+        if (entry.second == 0 && (pick == ~(size_t)0 || lane.visits[entry.first].first < lane.visits[pick].first))
+          pick = entry.first;
+      if (pick == ~(size_t)0) {
+        note(who + "store kinds of render " + std::to_string(render) + " take the tiles in different orders");
+        return false;
+      }
+      before.erase(pick);
+      counted.push_back(pick);
+      for (size_t next : after[pick]) before[next]--;
+    }
+    return true;
+  }
+
+  // Rules 2 and 3: every burst of tile n before the first of tile n + 2, and
+  // before the last burst of tile n no more bursts of later tiles than tile
+  // n + 1 has of the two other kinds
+  void check_window(const Lane &lane, const std::vector<size_t> &counted, const std::string &who, Figures &f) {
+    for (size_t n = 0; n + 1 < counted.size(); n++) {
+      const Visit &tile = lane.visits[counted[n]], &next = lane.visits[counted[n + 1]];
+      if (n + 2 < counted.size() && lane.visits[counted[n + 2]].first <= tile.last)
+        note(who + "first store of tile " + tile_name(lane.visits[counted[n + 2]].tile) + " at cycle " +
+             std::to_string(lane.visits[counted[n + 2]].first) + " before the last store of tile " +
+             tile_name(tile.tile) + " at " + std::to_string(tile.last) + ", two places ahead of it");
+      uint64_t ahead = 0;
+      for (const Burst &b : lane.bursts)
+        if (b.cycle < tile.last && std::find(counted.begin() + (long)n + 1, counted.end(), b.visit) != counted.end())
+          ahead++;
+      uint64_t allowed = 0;
+      for (int k = 0; k < kKinds; k++)
+        if (k != tile.last_kind) allowed += next.bursts[k];
+      if (ahead > allowed)
+        note(who + std::to_string(ahead) + " bursts of later tiles before the last " + kind_name(tile.last_kind) +
+             " burst of tile " + tile_name(tile.tile) + ", tile " + tile_name(next.tile) + " has " +
+             std::to_string(allowed) + " of the other kinds");
+      if (ahead) f.passed_copies++;
+      f.most_passing = std::max(f.most_passing, ahead);
+    }
+  }
+
+  // A tile is counted after a later tile of the scan only while it still
+  // waits for a quad, and a quad is pending until its slot write, which
+  // follows its retire by kWriteLat cycles. The last quad of the held tile
+  // must therefore retire no earlier than kWriteLat cycles before the last
+  // quad of every tile that passed it. The final render scans its untouched
+  // tiles first, so the scan order of the model is taken and not the owner
+  // order. A pass of a tile whose last quad had returned first is counted
+  // apart.
+  void check_overtakes(const Lane &lane, const std::vector<size_t> &counted, const std::map<uint32_t, uint32_t> &scan,
+                       const std::string &who, Figures &f) {
+    for (size_t a = 0; a < counted.size(); a++) {
+      const Visit &held = lane.visits[counted[a]];
+      if (!scan.count(held.tile)) continue;
+      uint64_t ahead = 0;
+      bool returned_first = false;
+      for (size_t b = 0; b < a; b++) {
+        const Visit &early = lane.visits[counted[b]];
+        if (!scan.count(early.tile) || scan.at(early.tile) < scan.at(held.tile)) continue;
+        if (!held.quads || held.last_retire + BlendProbe::kWriteLat < early.last_retire)
+          note(who + "tile " + tile_name(held.tile) + " stored after the later tile " + tile_name(early.tile) +
+               ", its last quad retired at " + (held.quads ? std::to_string(held.last_retire) : "none") +
+               " and that of the later tile at " + std::to_string(early.last_retire));
+        if (held.quads && early.quads && held.last_return < early.last_return) {
+          returned_first = true;
+          f.return_lead = std::max(f.return_lead, early.last_return - held.last_return);
+        }
+        ahead += early.quads > 0;
+      }
+      if (ahead && held.quads) f.overtaken++;
+      if (returned_first) {
+        f.returned_first++;
+        f.drain = std::max(f.drain, held.retired_late);
+      }
+      f.most_ahead = std::max(f.most_ahead, ahead);
+    }
+  }
+
+  // Surface and tile t = 256 ty + tx of a store address
+  static bool locate(const JobDesc &d, uint64_t addr, int &kind, uint32_t &tile) {
+    uint64_t tile_bytes = d.format == kFormatRgba8 ? 16384 : 32768;
+    uint64_t tiles = 256ull * (((d.height + 31) / 32) - 1) + (d.width + 31) / 32;
+    uint64_t bpp = d.format == kFormatRgba8 ? 4 : 8;
+    if (addr >= d.samp_addr && addr < d.samp_addr + tiles * tile_bytes) {
+      kind = kSamples;
+      tile = (uint32_t)((addr - d.samp_addr) / tile_bytes);
+      return true;
+    }
+    if (addr >= d.zs_addr && addr < d.zs_addr + tiles * 16384) {
+      kind = kZs;
+      tile = (uint32_t)((addr - d.zs_addr) / 16384);
+      return true;
+    }
+    if (d.pitch && addr >= d.color_addr && addr < d.color_addr + (uint64_t)d.pitch * d.height) {
+      uint64_t offset = addr - d.color_addr, y = offset / d.pitch, x = offset % d.pitch / bpp;
+      if (x >= d.width) return false;
+      kind = kResolved;
+      tile = (uint32_t)(256 * (y / 32) + x / 32);
+      return true;
+    }
+    return false;
+  }
+
+  static std::string tile_name(uint32_t tile) {
+    return "(" + std::to_string(tile & 255) + ", " + std::to_string(tile >> 8) + ")";
+  }
+
+  static std::string hex(uint64_t value) {
+    char text[24];
+    std::snprintf(text, sizeof text, "%llx", (unsigned long long)value);
+    return text;
+  }
+
+  void note(const std::string &what) {
+    if (errors.size() < 40) errors.push_back(what);
+  }
+
+  LateQuads late_;
+  Lane lanes_[kMaxInstances];
+  Figures figures_[kMaxInstances];
+};
+
+}  // namespace qm
