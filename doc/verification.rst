@@ -158,7 +158,7 @@ because the limit then falls with the reset instance's ``winp``.
 
 The tests counters, blend_latency, frame_end, tile_gap, binner_rate, window,
 window_nomarker, partial, partial_additive, reset_sweep, input_rules,
-state_count, seq_top and job_repeat also read the event counters after the job
+state_count, seq_top, job_repeat and store_order also read the event counters after the job
 (``dv/tb/qm_measure_regs.h``). The job counts must equal the model, run with
 the cuts seen, and the quad, beat and shader-wait counts the ports. The kill,
 tag-wait and phase-cycle counters are held within bounds, and CNT_WAIT_WINDOW
@@ -238,6 +238,7 @@ read latency              8 to 200    cycles from AR to the first R beat
 AR, AW stall              0.1         probability that the ready is low
 W stall                   0.2         write backpressure rate
 B delay                   0 to 16     cycles from the last W beat to B
+B delay floor             none        least B delay of the writes to one surface, store_order ``+slow``
 shader latency            20 to 2,000 cycles from dispatch to return (20 to 40 for the tile-gap and frame-end
                                       measurements)
 reverse batch             0           quads held and returned last first (64 with ``+order=reverse``), the oldest of a
@@ -436,6 +437,13 @@ frame_end        as tile_gap with the resolved color store only, target of secti
                  two tiles finish together, and ``+stores=all`` adds the sample and D24S8 stores
 store_fair       400 triangles on 128x128, every store kind, the rings of partial, B responses 360 cycles after the
                  last W beat (``+bdelay``), a partial render required, limits of section 7.4
+store_order      the random scene of 400 triangles on 256x192, shader latency 20 to 200, and the first quad of the
+                 second tile of each instance and of about one tile in three held back for a time drawn from a fifth
+                 of ``+hold`` to ``+hold`` (10,000 cycles by default), so that later tiles complete first.
+                 ``+stores=color``, ``copies`` or ``all`` (the default) stores the resolved image, the samples and
+                 D24S8, or all three, and ``+slow=color``, ``samples`` or ``zs`` answers every write to that surface
+                 at least 600 cycles after its last W beat. Checks of section 7.5, and a tile stored after a later
+                 tile of its render on every instance required
 blend_latency    500 triangles on 128x96, 32 blending states, shader latency 20 to 40 (``+shader=short``) or 20 to
                  2,000 (``+shader=long``), one state in four discarding at 0.3 per pixel, one in four writing depth by
                  the plane and one by the shader, depth test ALWAYS, no stencil. With ``+late=1`` all states but two
@@ -903,11 +911,11 @@ Target                  Where   Content
 ``make elab``           CI      Yosys elaboration, no latch, loop, undriven or multiply driven net
 ``make test``           CI      the 14 unit tests of ``dv/unit/*/test.conf`` on seeds 1 to 3, and the three self-tests
                                 and the RAM check of section 3.5
-``make top-quick``      CI      36 top-level runs on ``SEED`` (1 by default)
+``make top-quick``      CI      45 top-level runs on ``SEED`` (1 by default)
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
 ``make mutants``        CI      planted faults of the units in ``dv/mutants/units.txt`` (section 11)
-``make top-full``       outside every top-level run of the list, 411 runs
+``make top-full``       outside every top-level run of the list, 438 runs
 ``make model``          outside the sideband and start and abort models (Sideband Protocol Model)
 ======================= ======= ======================================================================================
 
@@ -920,7 +928,7 @@ stage does not stop the others, and the target fails at the end. The times of
 each stage go to ``build/ci/stages.txt``. CI allows 60 minutes for ``make ci``
 on a two-core runner, and 25 CPU minutes (1,500 s) for the runs of top-quick.
 
-The 39 runs of top-quick are the large random scene (1,500 triangles on
+The 45 runs of top-quick are the large random scene (1,500 triangles on
 384x384 with ``+guard=16 +hot=4 +cover=1``) with one, two and four instances
 and with two at ``+hot=2``, the reverse_return, tile_corners and guard_band
 scenes, watertight and partial with four instances, partial_sync with 160
@@ -931,10 +939,13 @@ with four instances, blend_latency at RGBA8 and RGBA16F, counters with two
 instances, read_depth on 128x96, abort_writes with one instance at ``prim``,
 stale_tag, input_rules with four instances, state_count with two at
 ``+count=300``, seq_top with four, error_codes with two and again with
-``+race=1``, job_repeat with two, late_pair with four, and reserve_catchup
-with one and four instances and with ``+side=list``.
+``+race=1``, job_repeat with two, late_pair with four, reserve_catchup
+with one and four instances and with ``+side=list``, ring_resize shortened
+on two instances, reset_mix at ``render`` and ``cut``, and store_order with
+the resolved store on one instance at RGBA16F and four at RGBA8 and with the
+sample and D24S8 stores on one instance at RGBA8.
 
-The 411 runs of top-full are listed below by class. Runs take seed 1 unless a
+The 438 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.
 
 ================== ==== ==============================================================================================
@@ -977,6 +988,10 @@ blend_latency      44   both formats, ``+shader=short`` and ``long``, one and fo
 scenes             19   every scene file, hiz_less_greater and untouched_stored also on seeds 2 and 3,
                         hiz_less_greater with ``+shader_max=40`` on seeds 1 to 3
 store_fair         3    seeds 1 to 3
+store_order        15   one and four instances at RGBA8 and RGBA16F with ``+stores`` at ``color``, ``copies`` and
+                        ``all``, four instances with ``+slow=samples`` at RGBA8 (``+hold=120000``) and ``+slow=color``
+                        at RGBA16F, and one instance with ``+bdelay=360``, the last two at ``+hold=40000``
+                        (``ORDER_RUNS``)
 sparse             2    one and four instances
 partial_8k         2    four instances (``+limit=14400``), one instance (``+insts=1 +limit=7200``)
 late_pair          6    one and four instances on seeds 1 to 3
@@ -1123,6 +1138,45 @@ block. It reports the lag in visits, the longest wait without a D24S8 burst,
 and the longest span from the first store burst of a visit to its last D24S8
 burst. Odd seeds run at RGBA16F, whose sample block of 32 KB takes 256 bursts,
 and seed 2 at RGBA8.
+
+7.5 Store order against completion
+----------------------------------
+
+store_order places each tile store (ID 5) in its surface and tile by its
+address, each quad in its tile by its dispatch beat, and each retire on
+``or_rt`` by its tag. The checks below are made per instance and render.
+
+============= ===========================================================================================
+Check         Requirement
+============= ===========================================================================================
+rule 1        the bursts of each kind name the tiles in one order, the same for every kind, which is
+              taken as the order in which the tiles are counted
+rule 2        every burst of the n-th tile before the first burst of tile n + 2
+rule 3        before the last burst of tile n, no more bursts of later tiles than tile n + 1 has of the
+              two kinds other than that of the last burst
+completion    no store burst of a tile before every quad of it has returned at ``s_ret`` and retired
+order         a tile counted after a later tile of the scan has a quad pending when the later tile
+              completes (below)
+tiles         every tile of the model's render stored, with the kinds of the descriptor in the final
+              render and samples and D24S8 in a partial one, samples and D24S8 as whole blocks
+end of render no store without its B response when the phase counter steps at the end of a render
+job done      every store B response before the job-done interrupt, and no store after it
+counter       CNT_TILES_STORED equal to the tiles stored at the port
+============= ===========================================================================================
+
+A quad is pending until its color-slot write (Interface Specification,
+section 3.3), which follows its retire by 10 cycles, and a tile completes
+after the retire of its last quad. A tile counted after a later tile of the
+scan therefore fails the run when it has no quad, or when its last quad
+retired more than 10 cycles before the last quad of the later tile. The scan
+is the model's order of tile commands, which takes the untouched tiles of
+the final render first (qm_tile_sched Tile Scheduler, section 4), so it
+differs from the owner order of the Interface Specification, section 8.1.
+The run prints, per instance, the tiles stored, the held quads, the tiles
+overtaken and the most tiles ahead of one of them, and the tiles passed
+although their last quad had returned before that of the tile passing them
+(section 12.4). A failing render prints its tiles with their returns, slot
+bindings, retires and stores.
 
 8 Cover Points
 ==============
@@ -1483,6 +1537,11 @@ is a failure seen and not isolated.
   so its time grows with the B delay. By the 129-burst bound on a ready
   D24S8 burst, the progress checker ``a_zs_progress`` could fire only above
   a B delay of about 1,900 cycles, which no run tries.
+- store_order takes the slot write of a quad as 10 cycles after its retire
+  and does not read ``bl_obs_write``, so a tile passed up to 10 cycles after
+  the retire of its last quad is accepted even when that quad has nothing to
+  write. The held quads are drawn by a fixed hash of the seed, and a tile
+  that completes late for any other reason is checked alike.
 - A scene run does not report whether HiZ rejected any block in
   hiz_less_greater, and untouched_stored does not fail on fewer than three
   partial renders.
@@ -1537,6 +1596,16 @@ The rules of the Interface Specification below have no check.
 
 The Interface Specification leaves the points below open. The tests print what
 the RTL does and accept either reading.
+
+- Whether a tile whose quads have all returned, and not all retired, still
+  waits for a quad (4.3). The RTL counts a tile complete at the retire of its
+  tile end. After a late quad returns, up to 9 quads of its tile retire over
+  a few hundred cycles, so store_order sees tiles stored after a later tile
+  whose last quad returned up to 478 cycles after theirs (seed 1). The test
+  takes a quad as pending until its slot write (3.3).
+- The tile order that section 4.3 names is that of section 8.1, while the
+  final render takes its untouched tiles first. store_order checks against
+  the scan order of the model.
 
 - Offsets of ``paddr`` that are not word aligned (12.1). The RTL answers
   0x001, 0x002, 0x003, 0x00A, 0x025 and 0x102 with PSLVERR and zero data.
@@ -1633,6 +1702,9 @@ ring_resize                       4     7e3bf1a                pass on one, two 
 reset_mix                         8     7e3bf1a                pass at every point and mix, 62 to 90 s each
 reserve_catchup                   3     7e3bf1a                pass, the runs of top-quick (primitive case on one and
                                                                four instances, list case on one)
+store_order                       15    78e01dc                pass, 122 tiles stored after a later tile, at most 5
+                                                               ahead of one, 791 CPU s for the 14 runs other than
+                                                               ``+slow=samples`` (393 s alone)
 ================================= ===== ====================== ========================================================
 
 13.3 make ci

@@ -182,7 +182,7 @@ ORDER_QUICK   = +test=store_order+insts=1+format=rgba16f+stores=color +test=stor
                 +test=store_order+insts=1+format=rgba8+stores=copies
 ORDER_RUNS    = $(foreach n,1 4,$(foreach f,rgba8 rgba16f,$(foreach k,color copies all,\
                 +test=store_order+insts=$(n)+format=$(f)+stores=$(k)))) \
-                +test=store_order+insts=4+format=rgba8+slow=samples+hold=40000 \
+                +test=store_order+insts=4+format=rgba8+slow=samples+hold=120000 \
                 +test=store_order+insts=4+format=rgba16f+slow=color+hold=40000 \
                 +test=store_order+insts=1+format=rgba8+bdelay=360+hold=40000
 QUICK_RUNS   += $(ORDER_QUICK)

@@ -153,7 +153,7 @@ it allows, and any other failure of a listed test fails.
 - The reserve counts hold the input while the triangles in flight claim the blocks above the watermarks, so a buffer only a few blocks above its watermark bins one or two triangles per epoch (the list case of `reserve_catchup` on a ring of exactly `list_wm`), and no test bounds at the ports how early a stop or a hold may come (Interface Specification, section 9.3).
 - `reset_mix` checks the barrier and the cut on a mixed capture but not the window limit, which only the ts_phase unit test checks, and its `+sb_mix` modes never clear part of a tag or an owe field, so the two-sample tag decisions of qm_axi_regs are checked by its unit test only.
 - qm_axi_regs drops its noted instances on a later job seen in the bundles one and two cycles back, so a job started in the cycle in which another instance's STATUS.BUSY falls after an abort could still see that instance's `abort`. Software that reads STATUS before it writes DESC_LO cannot start that early (qm_axi_regs Unit Description, section 5.3).
-- Tiles are stored in the order in which they complete (Interface Specification, section 4.3), but the qm_resolve unit test retires tiles in command order only and no top-level test makes a tile complete after a later one.
+- The qm_resolve unit test retires tiles in command order only. At the top level `store_order` makes tiles complete after later ones, but Interface Specification, section 4.3, leaves open whether a tile whose quads have all returned, and not all retired, still waits for a quad, and it names the order of section 8.1 although the final render stores its untouched tiles first. The RTL stored tiles after later tiles whose last quad returned up to 478 cycles after theirs, and the test accepts this while a quad is pending until its slot write (Verification Plan, section 12.4).
 
 ## Layout
 
