@@ -104,7 +104,7 @@ every other stage passed.
 | Lint of `qm_top` and of each unit | clean with behavioural RAMs and with `QM_ASAP7_MACROS` and the macro models, waivers with reasons in `rtl/lint_waivers.vlt` | `make lint` |
 | Elaboration of `qm_top` | no latch, loop, undriven or multiply driven net | `make elab` |
 | Unit tests, model self-test, FP16 cross-check | all pass on fixed seeds | `make test` |
-| Testbench self-test, known-failure verdicts of `run_top` on fabricated runs included | passes | `make -f dv/unit/model/test.mk test-tb-selftest` (in `make test`) |
+| Testbench self-test, known-failure verdicts of `run_top` and the cover-point check on fabricated runs included | passes | `make -f dv/unit/model/test.mk test-tb-selftest` (in `make test`) |
 | RAM wrapper, four-state, 21 depth and width pairs with masks | passes in the macro build and the plain build, no X read | `make -f dv/unit/model/test.mk test-ram` (in `make test`) |
 | Top-level quick tier | 40 of 42 runs pass, `sparse` with four instances fails as listed, and `partial` with four instances reached the 1,800 s wall-clock limit after 736 CPU s (a failure) | `make top-quick` |
 | Top-level full tier | 378 of 380 runs pass on the sources of edf05d0, the two `sparse` runs are listed known failures (Verification Plan, section 13.1) | `make top-full` |
@@ -153,8 +153,7 @@ it allows, and any other failure of a listed test fails.
 - `stop_bound` bounds the stop and the catch-up at the ports, but bounds the input hold only while the room above the watermarks covers every triangle accepted in the phase, and only on single-tile triangles, because the Interface Specification gives no time for which a triangle stays counted and no rate for multi-tile triangles (Verification Plan, sections 5.10 and 12.4).
 - Only `reset_mix` checks the window limit to the cycle, against the limits of the bundles sampled three and four cycles before each acceptance, and on instance 0 only. The harness check of every other test compares an accepted triangle with the limit of the cycle in which its `cutp` shows, so a limit that rises a cycle or more early passes there (Verification Plan, section 5.6).
 - qm_axi_regs drops its noted instances on a later job seen in the bundles one and two cycles back, so a job started in the cycle in which another instance's STATUS.BUSY falls after an abort could still see that instance's `abort`. Software that reads STATUS before it writes DESC_LO cannot start that early (qm_axi_regs Unit Description, section 5.3).
-- The cover-point check counts evidence for some points (`chained_list`, `tags_out`, `reads_64`, `overtake`) from runs that failed.
-- Tiles are stored in the order in which they complete (Interface Specification, section 4.3), but the qm_resolve unit test retires tiles in command order only and no top-level test makes a tile complete after a later one.
+- The qm_resolve unit test retires tiles in command order only. At the top level `store_order` makes tiles complete after later ones, but Interface Specification, section 4.3, leaves open whether a tile whose quads have all returned, and not all retired, still waits for a quad, and it names the order of section 8.1 although the final render stores its untouched tiles first. The RTL stored tiles after later tiles whose last quad returned up to 478 cycles after theirs, and the test accepts this while a quad is pending until its slot write (Verification Plan, section 12.4).
 
 ## Layout
 
