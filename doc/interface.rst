@@ -236,9 +236,12 @@ An SLVERR or DECERR response on any channel aborts the job (section 11).
 
 The tile stores of an instance (ID 5) are resolved rows, color samples and
 D24S8, at the surfaces of section 5.6. Tiles are counted in the order in
-which they complete within one render, which is the order of section 8.1
-unless a tile still waits for a quad when a later tile completes. Every rule
-below holds at any write response latency.
+which they complete within one render. That is the order of section 8.1,
+with the untouched tiles of the last render taken first, unless a tile still
+waits for a quad when a later tile completes. A quad is waited for until its
+color-slot write, or until its retire handshake when it has no sample to
+write (section 3.3), so a tile can complete well after the return of its
+last quad. Every rule below holds at any write response latency.
 
 ==== ==========================================================================
 Rule Order of tile store bursts
