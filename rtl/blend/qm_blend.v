@@ -683,10 +683,18 @@ module qm_blend (
       wire [QM_COLOR_W-1:0] dst16_s2 = cleared_s2 ? clear16 : word_s2;
       wire [QM_COLOR_W/2-1:0] dst8_s2 = cleared_s2 ? clear8 :
           (dst_half_s2 ? word_s2[QM_COLOR_W-1:QM_COLOR_W/2] : word_s2[QM_COLOR_W/2-1:0]);
+      reg [QM_COLOR_W/2-1:0] dst8_s3;
       wire [3:0] wmask16_s9 = st_s9[ST_WMASK_LSB+:4] & {4{cw_s9[CW_MASK_LSB+g]}};
       wire [3:0] wmask8_s4 = st_s4[ST_WMASK_LSB+:4] & {4{cw_s4[CW_MASK_LSB+g]}};
       wire [QM_COLOR_W-1:0] res16_s10;
       wire [QM_COLOR_W/2-1:0] res8_s10;
+
+      // The RGBA8 destination is registered here and not in its lane. The slot
+      // read and the selects fill s2, and a flop right behind a lane input pin
+      // would be left too little of the period when the lane is laid out alone.
+      always @(posedge clk) begin
+        dst8_s3 <= dst8_s2;
+      end
 
       qm_blend_f16 u_f16 (
           .clk        (clk),
@@ -712,7 +720,7 @@ module qm_blend (
           .clk        (clk),
           .src_s1     (src_s1),
           .const_s1   (const_s1),
-          .dst_s2     (dst8_s2),
+          .dst_s3     (dst8_s3),
           .srcc_s4    (st_s4[ST_SRCC_LSB+:4]),
           .dstc_s4    (st_s4[ST_DSTC_LSB+:4]),
           .srca_s4    (st_s4[ST_SRCA_LSB+:4]),

@@ -6,7 +6,7 @@ module qm_blend_u8 (
     clk,
     src_s1,
     const_s1,
-    dst_s2,
+    dst_s3,
     srcc_s4,
     dstc_s4,
     srca_s4,
@@ -26,7 +26,7 @@ module qm_blend_u8 (
   input wire clk;
   input wire [QM_COLOR_W-1:0] src_s1;
   input wire [QM_COLOR_W-1:0] const_s1;
-  input wire [QM_RGBA8_W-1:0] dst_s2;
+  input wire [QM_RGBA8_W-1:0] dst_s3;
   input wire [QM_BF_W-1:0] srcc_s4;
   input wire [QM_BF_W-1:0] dstc_s4;
   input wire [QM_BF_W-1:0] srca_s4;
@@ -123,7 +123,6 @@ module qm_blend_u8 (
   reg [63:0] const_s2;
   reg [7:0] s_s3[0:3];
   reg [U8_SCALED_W-1:0] c_s3[0:3];
-  reg [7:0] d_s3[0:3];
   reg [7:0] s_s4[0:3];
   reg [7:0] c_s4[0:3];
   reg [7:0] d_s4[0:3];
@@ -164,10 +163,9 @@ module qm_blend_u8 (
       s_s2[ch] <= u8_scale(src_s1[16*ch+:16]);
       s_s3[ch] <= u8_round(s_s2[ch]);
       c_s3[ch] <= u8_scale(const_s2[16*ch+:16]);
-      d_s3[ch] <= dst_s2[8*ch+:8];
       s_s4[ch] <= s_s3[ch];
       c_s4[ch] <= u8_round(c_s3[ch]);
-      d_s4[ch] <= d_s3[ch];
+      d_s4[ch] <= dst_s3[8*ch+:8];
     end
   end
 
