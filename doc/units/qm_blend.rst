@@ -139,6 +139,13 @@ has no stall, so the constant travels with its own quad. A quad whose tile holds
 and has no older quad at its position pending is therefore written 12 cycles
 after its return, counting the two retire cycles of qm_order.
 
+The RGBA8 destination is selected from its half of the slot word and
+registered in qm_blend at the end of s2, and the lane takes it in s3
+(``dst_s3``). The slot read and the selects fill most of s2, and a lane flop
+placed directly behind its input pin would be left almost none of the period
+when the lane is laid out as a block of its own (Quamash-TBR Implementation,
+section 2.2).
+
 ``bl_obs_write_valid`` is asserted for exactly one cycle per retired quad, in
 s10, where the slot write of the quad is issued. It is asserted also for a
 quad that writes nothing, because every sample was discarded, failed the
@@ -321,7 +328,7 @@ contents.
 
 The unit test ``dv/unit/blend`` drives random retire streams against a C++
 model of the Interface Specification, section 10.7, that uses the host fp32
-arithmetic. The results of seeds 1 to 3 on the RTL of d0b7fe6 (``make test``,
+arithmetic. The results of seeds 1 to 3 on the RTL of 25e3584 (``make test``,
 unit ``blend``) are listed below. Every seed passed.
 
 ================================================ ==============================================
@@ -362,11 +369,12 @@ the current RTL are listed below.
 Design         Cells    Flops  WC setup     ABC CPU time
 ============== ======== ====== ============ ============
 qm_blend_f16   41,068   3,764  +703.0 ps    63 s
-qm_blend_u8    13,492   1,077  +652.5 ps    12 s
+qm_blend_u8    13,026   1,045  +636.3 ps    16 s
 ============== ======== ====== ============ ============
 
 The worst RGBA16F path is the factor select of s3, and every stage of the
-lane has at least 700 ps of slack.
+lane has at least 700 ps of slack. The worst RGBA8 path is the scale of the
+source in s1, from ``src_s1``.
 
 The whole unit is synthesized by ``make synth UNIT=qm_blend``, with the lanes
 kept as modules. The figure of the RTL of d0b7fe6 is given below. It was
