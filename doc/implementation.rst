@@ -252,7 +252,8 @@ block with an ``rst_n`` port fails when the check finds no path.
 The table below gives ``make synth UNIT=<unit>``. The rows of
 ``qm_prim_in``, ``qm_prim_wr`` and ``qm_list_wr`` are of commit f0235f4, the
 row of ``qm_tile_sched`` of commit 473595a, the row of ``qm_axi_regs`` of
-commit 39805c5, and the other rows of commit edf05d0. The figures include
+commit 39805c5, the row of ``qm_blend`` of commit 25e3584, and the other
+rows of commit edf05d0. The figures include
 the macros, and the slack is the worst setup slack at WC on the unplaced
 netlist, which is pessimistic on nets of large fanout.
 
@@ -270,7 +271,7 @@ qm_order      85,313    12,111  22     17,116.1    +195.1 ps
 qm_axi_regs   72,609    13,989  27     17,007.2    +129.5 ps
 qm_zs         231,408   44,496  176    76,026.9    +390.0 ps
 qm_resolve    161,288   26,301  0      22,577.2    +140.0 ps
-qm_blend      910,467   81,282  68     129,442.3   +299.3 ps
+qm_blend      906,202   81,282  68     129,052.9   +321.7 ps
 ============= ========= ======= ====== =========== ============
 
 Every unit meets 533 MHz at WC. The thinnest margin is in ``qm_list_wr``,

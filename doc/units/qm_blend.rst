@@ -377,20 +377,17 @@ lane has at least 700 ps of slack. The worst RGBA8 path is the scale of the
 source in s1, from ``src_s1``.
 
 The whole unit is synthesized by ``make synth UNIT=qm_blend``, with the lanes
-kept as modules. The figure of the RTL of d0b7fe6 is given below. It was
-synthesized before that commit was placed on the non-ANSI port
-declarations, which leave the elaborated netlist unchanged
-(Quamash-TBR Implementation, section 1.4).
+kept as modules. The figure of the RTL of 25e3584 is given below.
 
 ============== ======== ======= ====== =========== ============ ============
 Design         Cells    Flops   Macros Area (um2)  WC setup     TNS
 ============== ======== ======= ====== =========== ============ ============
-qm_blend       909,995  81,282  68     129,398.4   +317.6 ps    0.0 ps
+qm_blend       906,202  81,282  68     129,052.9   +321.7 ps    0.0 ps
 ============== ======== ======= ====== =========== ============ ============
 
 The worst path runs from the retire data (``or_rt_data``) to
 ``bl_rt_ready`` between the two port delays, from the color slot of the beat
-through the position compare of the interlock and the park decision (432 ps
+through the position compare of the interlock and the park decision (428 ps
 of logic). It had +228.6 ps (521 ps of logic) while a tile end waited for an
 empty buffer, and +356.3 ps before the withdrawal from s1 and the replay
 request. The state table read in s1
