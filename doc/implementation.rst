@@ -579,7 +579,8 @@ are laid out as one row (``qm_resolve_filter_row``) and one context
 together have no common module and would reach about 100,000 cells with
 their parent, so each is a block of its own (``qm_zs_range``,
 ``qm_zs_late``, ``qm_zs_out`` and ``qm_zs_hiz``). The ``qm_blend`` lane rows
-are of an earlier run, and the lane RTL has not changed since.
+are of an earlier run. In ``make synth UNIT=qm_blend`` on 25e3584 an RGBA16F
+lane has at most 41,017 cells and an RGBA8 lane at most 13,570.
 
 8 Layout Results
 ================
