@@ -3,9 +3,8 @@
 # =============================================================================
 
 # Each net a cut cell drives becomes an input of the block, and each net it
-# reads becomes an output. A net between two cut cells stays an input with
-# no load. Nets are exposed whole, so a cut output must not share its wire
-# with a driver inside the block.
+# reads becomes an output. Nets are exposed whole, so a cut output must not
+# share its wire with a driver inside the block.
 set top $::env(DESIGN_NAME)
 
 foreach pattern $::env(QM_PNR_CUT) {
@@ -35,6 +34,14 @@ foreach path [split [string trim [tee -q -s result.string select -list @qm_throu
   lappend through $name
 }
 select -set qm_driven @qm_driven @qm_through %d
+
+# A net between two cut cells that nothing else in the block touches, under
+# its own name or an alias, is left out. It runs between the two blocks at
+# the level above and is timed by their budgets, and as a port of this block
+# it would only take a pin.
+select -set qm_inner $top/c:* @qm_cut %d
+select -set qm_touched @qm_inner %x w:* %i %a
+select -set qm_driven @qm_driven @qm_touched %i
 
 expose -input @qm_driven
 expose @qm_read

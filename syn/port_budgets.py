@@ -339,6 +339,25 @@ def main():
             if wire.direction == "output" and pin in module_at(path[:-1]).cells[path[-1]]["pins"]:
                 driven[block].update(bit[0] for bit in connection(path, pin) if bit is not None)
 
+    # A wire between two cut cells that no other cell of the block touches,
+    # under its own name or an alias, gets no port (syn/pnr_cut.tcl).
+    touched_wires = {}
+    for block in set(cut_of.values()):
+        root = next(path for path, name in roots.items() if name == block)
+        parent = module_at(root)
+        inner_bits = set()
+        for name, cell in parent.cells.items():
+            if root + (name,) in cut_of:
+                continue
+            for text in cell["pins"].values():
+                for bit in parent.bits(text):
+                    if bit is not None:
+                        inner_bits.update((bit[0], index) for index in range(parent.wires[bit[0]].width))
+        alias_bits = set()
+        for bit in inner_bits:
+            alias_bits.update(parent.same_class(bit))
+        touched_wires[block] = {wire for wire, _ in alias_bits}
+
     # Split point of every net that crosses a block boundary
     split = {}
     touched = {}
@@ -404,7 +423,7 @@ def main():
                     add(block, wire_name, wire, wire_index, None, driver)
             elif wire.direction == "output":
                 add(block, wire_name + "_cut", wire, wire_index, "input", driver)
-            elif wire.direction is None:
+            elif wire.direction is None and wire_name in touched_wires[block]:
                 add(block, wire_name, wire, wire_index, "input", driver)
         if len(path) > 1 and path[:-1] not in kept:
             for other_name, other_index in parent.same_class(bit):
