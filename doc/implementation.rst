@@ -189,6 +189,7 @@ port of a sub-module block                      its own name
 wire driven by a cut cell                       input of that name, or ``<name>_cut``
                                                 when the wire is also a block output
 wire read by a cut cell                         output of that name
+wire from a cut cell to cut cells only          no row, because the cut makes no port
 module laid out once for several instances      larger delay of each port over them
 block or wrapper flattened by synthesis         traced to the pins of the kept modules
 wire without a public name                      no row, because the cut makes no port
@@ -433,7 +434,11 @@ The cells left out (a Yosys selection such as ``c:u_depth`` or
 net that a cut cell drives becomes an input port of the block and every net
 that it reads becomes an output port. An output of the block that a cut cell
 drives gets an input of its own (``<name>_cut``), buffered to the output,
-because as an inout it would stop global routing.
+because as an inout it would stop global routing. A net that runs from one
+cut cell to another and touches no other cell of the block, under its own
+name or an alias, gets no port. It is routed between the two blocks at the
+level above and timed by their budgets, and as ports it would only set the
+die by its pins (it took 6,059 of the 9,643 port bits of ``qm_list_wr``).
 
 Hold is repaired to 15 ps above zero (``HOLD_SLACK_MARGIN``), because
 routing and the final extraction move hold by a few picoseconds after a
@@ -548,7 +553,7 @@ qm_raster     ``u_stamp`` with its three edge terms                 qm_raster_st
 qm_raster     ``u_sample``                                          qm_raster_sample       48,928
 qm_raster     ``u_depth``                                           qm_raster_depth        25,564
 qm_tile_sched unit logic (phase, fetch, queues, merge, contexts)    qm_tile_sched          31,252
-qm_tile_sched ``u_order``                                           with qm_tile_sched     12,380
+qm_tile_sched ``u_order``, the tile order scan with its 16 macros    qm_ts_order            12,415
 qm_tile_sched each of two ``qm_ts_lists`` (two binners' decoders)   qm_ts_lists            34,170
 qm_tile_sched ``u_primcache``                                       qm_ts_primcache        31,186
 qm_axi_regs   unit logic (registers, job control, counters)         qm_axi_regs            13,669
@@ -570,9 +575,9 @@ qm_top        glue outside the units                                not laid out
 ============= ===================================================== ====================== ========
 
 The largest figure of a multi-instance row is given. ``u_stamp`` of
-``qm_raster`` is slightly over the size. ``u_order`` of ``qm_tile_sched``
-and ``u_bmp`` of ``qm_list_wr`` stay with their parents. The wrappers
-``qm_resolve_filter`` and ``qm_zs_pend`` hold no logic of their own, so they
+``qm_raster`` is slightly over the size. ``u_bmp`` of ``qm_list_wr`` stays
+with its parent. The wrappers ``qm_resolve_filter`` and ``qm_zs_pend`` hold
+no logic of their own, so they
 are laid out as one row (``qm_resolve_filter_row``) and one context
 (``qm_zs_pend_ctx`` with ``CTX`` 0). The four blocks of ``qm_zs`` named
 together have no common module and would reach about 100,000 cells with
