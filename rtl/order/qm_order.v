@@ -229,11 +229,13 @@ module qm_order #(
   reg                ret_tag_ok_s1;
   reg [TAG_BITS-1:0] ret_tag_s1;
   reg [   PAY_W-1:0] ret_pay_s1;
+  reg                ret_inflight_s1;
   reg                stray_q;
 
   assign s_ret_tready = ready_q;
 
   wire [QM_TAG_W-1:0] ret_tag_full = s_ret_tdata[QM_QR_TAG_LSB+:QM_TAG_W];
+  wire [TAG_BITS-1:0] ret_tag_in = ret_tag_full[TAG_BITS-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,7 +258,7 @@ module qm_order #(
   endgenerate
 
   always @(posedge clk) begin
-    ret_tag_s1 <= ret_tag_full[TAG_BITS-1:0];
+    ret_tag_s1 <= ret_tag_in;
     ret_pay_s1 <= s_ret_tdata[PAY_W-1:0];
   end
 
@@ -265,7 +267,7 @@ module qm_order #(
   wire ret_spare = |s_ret_tdata[QM_QR_W-1:QM_QR_TAG_LSB+QM_TAG_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire ret_known = ret_valid_s1 && ret_tag_ok_s1 && inflight_q[ret_tag_s1];
+  wire ret_known = ret_valid_s1 && ret_tag_ok_s1 && ret_inflight_s1;
   wire ret_live = ret_known && !flush;
   wire ret_stray = ret_valid_s1 && !ret_known;
 
@@ -279,6 +281,20 @@ module qm_order #(
   // In flight from dispatch to return, kept through an abort
   wire disp_fire;
   wire [TAG_BITS-1:0] disp_tag;
+
+  // The in-flight bit of a return is read at the incoming tag, with the
+  // dispatch and return of this cycle forwarded, so ret_live leaves a flop
+  // instead of a 256-way multiplexer on the retire choice
+  wire ret_clear_hit = ret_known && (ret_tag_s1 == ret_tag_in);
+  wire ret_disp_hit = disp_fire && (disp_tag == ret_tag_in);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_inflight_s1 <= 1'b0;
+    end else begin
+      ret_inflight_s1 <= !ret_clear_hit && (ret_disp_hit || inflight_q[ret_tag_in]);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -332,7 +348,7 @@ module qm_order #(
       .link           (link),
       .link_tag_s1    (link_tag_s1),
       .link_chain_s1  (link_chain_s1),
-      .ret_tag_in     (ret_tag_full[TAG_BITS-1:0]),
+      .ret_tag_in     (ret_tag_in),
       .pick_load      (pick_load),
       .pick_next      (pick_next),
       .promo          (promo),
@@ -397,7 +413,7 @@ module qm_order #(
       .new_tag        (new_tag),
       .zs_or_data     (zs_or_data),
       .ret_live       (ret_live),
-      .ret_tag_in     (ret_tag_full[TAG_BITS-1:0]),
+      .ret_tag_in     (ret_tag_in),
       .ret_discard_in (s_ret_tdata[QM_QR_DISCARD_LSB+:4]),
       .ret_tag_s1     (ret_tag_s1),
       .ret_pay_s1     (ret_pay_s1),

@@ -136,9 +136,16 @@ module qm_order_chain #(
   // qm_order drives the arrays of the other blocks.
   reg [TAG_BITS-1:0] pick_rd_q;
   reg [TAG_BITS-1:0] ret_tag_s1;
+  reg ret_head_s1;
+  reg [CTX_BITS-1:0] ret_ctx_s1;
 
+  // The context is read from the flattened ctx_vec, not from tag_ctx_q.
+  // Yosys folds a register behind a read of tag_ctx_q into a synchronous
+  // read port, which moves the 256-way multiplexer back behind the flop.
   always @(posedge clk) begin
     ret_tag_s1 <= ret_tag_in;
+    ret_ctx_s1 <= (accept_quad && (new_tag == ret_tag_in)) ? in_ctx :
+        ctx_vec[ret_tag_in*CTX_BITS+:CTX_BITS];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -149,11 +156,13 @@ module qm_order_chain #(
     end
   end
 
-  // Every per-tag array is read at the registered return tag and the
-  // registered pick only, so each read multiplexer starts at a flop
+  // The per-tag arrays are read at the registered return tag and the
+  // registered pick, so each read multiplexer starts at a flop. The head bit
+  // and context of the return are read a cycle earlier, because the retire
+  // choice waits on them.
   assign head_vec        = head_q;
-  assign ret_head        = head_q[ret_tag_s1];
-  assign ret_ctx         = tag_ctx_q[ret_tag_s1];
+  assign ret_head        = ret_head_s1;
+  assign ret_ctx         = ret_ctx_s1;
   assign ret_pos         = tag_pos_q[ret_tag_s1];
   assign ret_succ_valid  = succ_valid_q[ret_tag_s1];
   assign ret_succ        = succ_q[ret_tag_s1];
@@ -176,6 +185,28 @@ module qm_order_chain #(
   wire pick_gone = !pick_succ_valid && ({pick_ctx, pick_pos} == link_chain_s1);
   wire link_tail_gone = sel_quad && (take_fresh ? ret_gone : pick_gone);
   wire link_tail_valid = tail_valid_q[link_chain_s1] && !link_tail_gone;
+
+  // ---------------------------------------------------------------------------
+  // Head bit of the return tag
+  // ---------------------------------------------------------------------------
+  // Read at the incoming tag with the link and promotion of this cycle
+  // forwarded. The promotion compare is made for both candidates.
+  wire ret_promo_hit = sel_quad && (take_fresh ?
+      (ret_succ_valid && (ret_succ == ret_tag_in)) :
+      (pick_succ_valid && (pick_succ == ret_tag_in)));
+  wire ret_link_hit = link && (link_tag_s1 == ret_tag_in);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_head_s1 <= 1'b0;
+    end else if (flush) begin
+      ret_head_s1 <= head_q[ret_tag_in];
+    end else if (ret_link_hit) begin
+      ret_head_s1 <= !link_tail_valid;
+    end else begin
+      ret_head_s1 <= head_q[ret_tag_in] || ret_promo_hit;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Link and promotion

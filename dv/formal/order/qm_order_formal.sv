@@ -262,6 +262,7 @@ module qm_order_formal (
   logic lm_s2;
   logic lm_pick;
   logic lm_pick_rd;
+  logic lm_ret_read;
 
   wire normal = !u_dut.abort_q;
 
@@ -479,6 +480,9 @@ module qm_order_formal (
          u_dut.bound_q[u_dut.u_chain.tag_ctx_q[u_dut.u_retire.pick_tag_q]]);
     lm_pick_rd = (u_dut.u_chain.pick_rd_q == u_dut.u_retire.pick_tag_q) &&
         (u_dut.u_chain.ret_tag_s1 == u_dut.ret_tag_s1);
+    lm_ret_read = (u_dut.ret_inflight_s1 == u_dut.inflight_q[u_dut.ret_tag_s1]) &&
+        (u_dut.u_chain.ret_head_s1 == u_dut.u_chain.head_q[u_dut.u_chain.ret_tag_s1]) &&
+        (u_dut.u_chain.ret_ctx_s1 == u_dut.u_chain.tag_ctx_q[u_dut.u_chain.ret_tag_s1]);
   end
 
   m_reset_quiet :
@@ -546,6 +550,8 @@ module qm_order_formal (
   assert property (@(posedge clk) !rst_n || !normal || lm_pick);
   l_pick_rd :
   assert property (@(posedge clk) !rst_n || lm_pick_rd);
+  l_ret_read :
+  assert property (@(posedge clk) !rst_n || lm_ret_read);
 `endif
 
 endmodule
