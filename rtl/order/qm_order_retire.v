@@ -170,6 +170,8 @@ module qm_order_retire #(
   reg     [  TAG_BITS-1:0] soft_tag_q   [  1:SOFT_DEPTH];
   reg                      soft_pass_q;
   reg                      ret_soft_s1;
+  reg                      ret_cool_s1;
+  reg                      ret_line_s1;
   wire                     soft_drop;
   wire                     soft_mark;
   wire                     rt_late;
@@ -224,8 +226,7 @@ module qm_order_retire #(
   // it. Once queued work has been passed over WAIT_MAX times, new quads are
   // held at the input until no queued work is left, so the returns run out
   // and the queued work drains in the free cycles.
-  wire ret_cool = cool_q[ret_tag_s1] || (cool_valid_q[0] && (cool_tag_q[0] == ret_tag_s1)) ||
-      ret_soft_s1;
+  wire ret_cool = ret_cool_s1 || ret_line_s1 || ret_soft_s1;
   wire fresh_req = ret_live && ret_head && !ret_cool && bound_q[ret_ctx];
   wire queued_req = end_any || pick_valid_q;
   wire queued_due = (queued_wait_q == WAIT_MAX[WAIT_BITS-1:0]);
@@ -235,7 +236,7 @@ module qm_order_retire #(
   // not, but they count against the wait limit as for queued work, so a run
   // of returns that leaves no free cycle is ended. The request is registered,
   // because it comes from the other unit.
-  reg replay_wait_q;
+  reg  replay_wait_q;
   wire queued_go = queued_req && !replay_wait_q;
   wire passed_req = queued_req || replay_wait_q;
   wire replay_served = rt_adv && !take_fresh && replay_wait_q;
@@ -388,6 +389,30 @@ module qm_order_retire #(
     if (rt_adv) begin
       cool_tag_q[0] <= sel_succ;
       for (i = 1; i < COOL_DEPTH; i = i + 1) cool_tag_q[i] <= cool_tag_q[i-1];
+    end
+  end
+
+  // The cooling bit and the first-stage match of a return are read at the
+  // incoming tag with the updates of this cycle forwarded, and registered
+  // with the tag, so the fresh-return choice starts at flops rather than at
+  // a 256-way multiplexer behind ret_tag_s1
+  wire ret_succ_hit = take_fresh ? (ret_succ == ret_tag_in) : (pick_succ == ret_tag_in);
+  wire ret_cool_set = (rt_adv && cool_valid_q[0] && !rt_late && (cool_tag_q[0] == ret_tag_in)) ||
+      (soft_mark && (soft_tag_q[SOFT_DEPTH] == ret_tag_in));
+  wire ret_cool_clear = cool_done && (cool_tag_q[COOL_DEPTH-1] == ret_tag_in);
+  wire ret_line_next = rt_adv ? (promo_cool && ret_succ_hit) :
+      (cool_kept[0] && (cool_tag_q[0] == ret_tag_in));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_cool_s1 <= 1'b0;
+      ret_line_s1 <= 1'b0;
+    end else if (flush) begin
+      ret_cool_s1 <= 1'b0;
+      ret_line_s1 <= 1'b0;
+    end else begin
+      ret_cool_s1 <= ret_cool_set || (cool_q[ret_tag_in] && !ret_cool_clear);
+      ret_line_s1 <= ret_line_next;
     end
   end
 

@@ -482,7 +482,10 @@ module qm_order_formal (
         (u_dut.u_chain.ret_tag_s1 == u_dut.ret_tag_s1);
     lm_ret_read = (u_dut.ret_inflight_s1 == u_dut.inflight_q[u_dut.ret_tag_s1]) &&
         (u_dut.u_chain.ret_head_s1 == u_dut.u_chain.head_q[u_dut.u_chain.ret_tag_s1]) &&
-        (u_dut.u_chain.ret_ctx_s1 == u_dut.u_chain.tag_ctx_q[u_dut.u_chain.ret_tag_s1]);
+        (u_dut.u_chain.ret_ctx_s1 == u_dut.u_chain.tag_ctx_q[u_dut.u_chain.ret_tag_s1]) &&
+        (u_dut.u_retire.ret_cool_s1 == u_dut.u_retire.cool_q[u_dut.ret_tag_s1]) &&
+        (u_dut.u_retire.ret_line_s1 == (u_dut.u_retire.cool_valid_q[0] &&
+         u_dut.u_retire.cool_tag_q[0] == u_dut.ret_tag_s1));
   end
 
   m_reset_quiet :
