@@ -42,14 +42,13 @@ late in the cycle from the other block, only selects the result. The copies
 are the only registers the split adds, and the cycle timing of section 3 is
 that of the unit as a whole.
 
-The fresh-return test of section 3.3 reads the head bit, context and
-in-flight bit of the returned tag. These three are read one cycle early, at
-the tag of the return beat, with the link, promotion, accept, dispatch and
-return of that cycle forwarded, and are registered with the tag. The retire
-choice therefore starts at flops in ``qm_order_chain`` and ``qm_order``
-instead of at 256-way read multiplexers. The registered bits always equal
-the arrays read at the registered return tag, so the early read cannot be
-seen at the ports.
+The fresh-return test of section 3.3 reads the head bit, context, in-flight
+bit and cooling state of the returned tag. These are read one cycle early,
+at the tag of the return beat, with the writes of that cycle forwarded, and
+are registered with the tag. The retire choice therefore starts at flops in
+``qm_order_chain``, ``qm_order`` and ``qm_order_retire`` instead of at
+256-way read multiplexers. The registered bits always equal the arrays read
+at the registered return tag, so the early read cannot be seen at the ports.
 
 2 Ports
 =======
@@ -316,9 +315,9 @@ again.
 
 The arrays of the unit are listed below. Every per-tag array in flops is
 read at two computed addresses at most, the return tag and the registered
-pick. The head, tag context and in-flight arrays are read at the tag of the
-return beat and the others at the registered return tag, so each read
-multiplexer starts at a flop or at an input port.
+pick. The head, tag context, in-flight and cooling arrays are read at the
+tag of the return beat and the others at the registered return tag, so each
+read multiplexer starts at a flop or at an input port.
 
 ===================== ============ ======= ==================== ===================
 Array                 Entries      Bits    Implementation       Module
@@ -472,8 +471,8 @@ the place of every tag (free counter, retired ring, release delay, link
 stage, dispatch queue, in flight, returned, retire stage), the counters, the
 accept order, the head and successor of every pending quad, the tail of every
 chain, the context counts and tile ends, the bindings, the pick, the copies
-of the pick and the return tag in the chain table, and the head, context and
-in-flight bits read early for the return. The cooling marks, the
+of the pick and the return tag in the chain table, and the head, context,
+in-flight and cooling bits read early for the return. The cooling marks, the
 cooling and late lines, the pixel coverage, the nothing-to-write flags, the
 replay request of qm_blend and the wait hold carry no lemma, because they
 only withhold a quad from selection or from accept. Outside an abort each tag
