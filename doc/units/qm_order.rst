@@ -31,16 +31,21 @@ Module              Role
 =================== ==========================================================
 
 ``qm_order_chain`` is read at the registered return tag and the registered
-pick, and ``qm_order_retire`` chooses between the two reads and returns the
-chain update in the same cycle. The chain table addresses its reads with its
-own copies of the pick, loaded in the same cycles as the pick in
+pick, and ``qm_order_retire`` chooses between the two reads. The chain table
+receives only the choice (``take_fresh`` and ``sel_quad``) and applies it to
+its own two reads, so the successor and chain of the selected quad do not
+pass through the other block and back. The chain table addresses its reads
+with its own copies of the pick, loaded in the same cycles as the pick in
 ``qm_order_retire``, and of the return tag, so no read multiplexer is driven
 from the other block and the return tag of ``qm_order`` drives only the
 arrays of the other blocks. The chain of the link stage is compared with the
 chains of both candidates before the choice, so the choice, which arrives
-late in the cycle from the other block, only selects the result. The copies
-are the only registers the split adds, and the cycle timing of section 3 is
-that of the unit as a whole.
+late in the cycle from the other block, only selects the result. In the same
+way ``qm_order`` receives the tile-end choice (``take_end``) and combines it
+with its own copy of the retire stage advance, so ``ax_abort`` and the retire
+ready inputs reach the pending tile ends without crossing a block boundary.
+The copies are the only registers the split adds, and the cycle timing of
+section 3 is that of the unit as a whole.
 
 The fresh-return test of section 3.3 reads the head bit, context, in-flight
 bit and cooling state of the returned tag. These are read one cycle early,

@@ -313,10 +313,6 @@ module qm_order #(
   // ---------------------------------------------------------------------------
   wire pick_load;
   wire [TAG_BITS-1:0] pick_next;
-  wire promo;
-  wire [TAG_BITS-1:0] sel_succ;
-  wire tail_clear;
-  wire [CHAIN_BITS-1:0] sel_chain;
   wire sel_quad;
   wire take_fresh;
   wire [TAGS-1:0] head_vec;
@@ -351,10 +347,6 @@ module qm_order #(
       .ret_tag_in     (ret_tag_in),
       .pick_load      (pick_load),
       .pick_next      (pick_next),
-      .promo          (promo),
-      .sel_succ       (sel_succ),
-      .tail_clear     (tail_clear),
-      .sel_chain      (sel_chain),
       .sel_quad       (sel_quad),
       .take_fresh     (take_fresh),
       .head_vec       (head_vec),
@@ -378,7 +370,7 @@ module qm_order #(
   reg [CTX_BITS-1:0] end_ctx;
   reg [CTXS-1:0] end_req;
   wire [CTX_BITS-1:0] sel_ctx;
-  wire sel_end;
+  wire take_end;
   wire [CTXS-1:0] ctx_ready;
   wire rt_valid_s2;
   wire [CTX_BITS-1:0] rt_ctx_s2;
@@ -438,14 +430,10 @@ module qm_order #(
       .replay_wait    (bl_or_replay),
       .pick_load      (pick_load),
       .pick_next      (pick_next),
-      .promo          (promo),
-      .sel_succ       (sel_succ),
-      .tail_clear     (tail_clear),
-      .sel_chain      (sel_chain),
       .sel_quad       (sel_quad),
       .take_fresh     (take_fresh),
       .sel_ctx        (sel_ctx),
-      .sel_end        (sel_end),
+      .take_end       (take_end),
       .input_hold_q   (input_hold_q),
       .ctx_ready      (ctx_ready),
       .rt_valid_s2    (rt_valid_s2),
@@ -456,6 +444,12 @@ module qm_order #(
       .or_rt_valid    (or_rt_valid),
       .or_rt_data     (or_rt_data)
   );
+
+  // The tile end is taken with a local copy of the stage advance, so the
+  // ax_abort and ready inputs reach end_pend_q without crossing into
+  // qm_order_retire and back
+  wire rt_adv = (!rt_valid_s2 || rt_ready) && !abort_any;
+  wire sel_end = rt_adv && take_end;
 
   // ---------------------------------------------------------------------------
   // Context bookkeeping

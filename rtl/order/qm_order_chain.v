@@ -20,12 +20,8 @@ module qm_order_chain #(
     ret_tag_in,
     pick_load,
     pick_next,
-    promo,
-    sel_succ,
-    tail_clear,
     sel_quad,
     take_fresh,
-    sel_chain,
     head_vec,
     ctx_vec,
     ret_head,
@@ -52,12 +48,8 @@ module qm_order_chain #(
   input wire [TAG_BITS-1:0] ret_tag_in;
   input wire pick_load;
   input wire [TAG_BITS-1:0] pick_next;
-  input wire promo;
-  input wire [TAG_BITS-1:0] sel_succ;
-  input wire tail_clear;
   input wire sel_quad;
   input wire take_fresh;
-  input wire [CTX_BITS+POS_BITS-1:0] sel_chain;
   output wire [(1<<TAG_BITS)-1:0] head_vec;
   output wire [(1<<TAG_BITS)*CTX_BITS-1:0] ctx_vec;
   output wire ret_head;
@@ -185,6 +177,15 @@ module qm_order_chain #(
   wire pick_gone = !pick_succ_valid && ({pick_ctx, pick_pos} == link_chain_s1);
   wire link_tail_gone = sel_quad && (take_fresh ? ret_gone : pick_gone);
   wire link_tail_valid = tail_valid_q[link_chain_s1] && !link_tail_gone;
+
+  // The retire choice is applied to both reads here as well as in
+  // qm_order_retire, so the chain update does not pass through the other
+  // block and back
+  wire sel_succ_valid = take_fresh ? ret_succ_valid : pick_succ_valid;
+  wire [TAG_BITS-1:0] sel_succ = take_fresh ? ret_succ : pick_succ;
+  wire [CHAIN_BITS-1:0] sel_chain = take_fresh ? {ret_ctx, ret_pos} : {pick_ctx, pick_pos};
+  wire promo = sel_quad && sel_succ_valid;
+  wire tail_clear = sel_quad && !sel_succ_valid;
 
   // ---------------------------------------------------------------------------
   // Head bit of the return tag

@@ -41,14 +41,10 @@ module qm_order_retire #(
     replay_wait,
     pick_load,
     pick_next,
-    promo,
-    sel_succ,
-    tail_clear,
-    sel_chain,
     sel_quad,
     take_fresh,
     sel_ctx,
-    sel_end,
+    take_end,
     input_hold_q,
     ctx_ready,
     rt_valid_s2,
@@ -99,14 +95,10 @@ module qm_order_retire #(
   input wire replay_wait;
   output wire pick_load;
   output wire [TAG_BITS-1:0] pick_next;
-  output wire promo;
-  output wire [TAG_BITS-1:0] sel_succ;
-  output wire tail_clear;
-  output wire [CTX_BITS+POS_BITS-1:0] sel_chain;
   output wire sel_quad;
   output wire take_fresh;
   output wire [CTX_BITS-1:0] sel_ctx;
-  output wire sel_end;
+  output wire take_end;
   output reg input_hold_q;
   output reg [(1<<CTX_BITS)-1:0] ctx_ready;
   output reg rt_valid_s2;
@@ -243,13 +235,13 @@ module qm_order_retire #(
 
   assign take_fresh = fresh_req;
 
-  wire take_end = !take_fresh && !replay_wait_q && end_any && (!pick_valid_q || end_turn_q);
+  assign take_end   = !take_fresh && !replay_wait_q && end_any && (!pick_valid_q || end_turn_q);
   wire take_pick = !take_fresh && !replay_wait_q && !take_end && pick_valid_q;
 
   wire sel_fresh = rt_adv && take_fresh;
   wire sel_pick = rt_adv && take_pick;
 
-  assign sel_end  = rt_adv && take_end;
+  wire sel_end = rt_adv && take_end;
   assign sel_quad = sel_fresh || sel_pick;
 
   wire [TAG_BITS-1:0] sel_tag = take_fresh ? ret_tag_s1 : pick_tag_q;
@@ -258,13 +250,12 @@ module qm_order_retire #(
   wire [POS_BITS-1:0] sel_pos = take_fresh ? ret_pos : pick_pos;
   wire sel_succ_valid = take_fresh ? ret_succ_valid : pick_succ_valid;
 
-  assign sel_ctx    = take_fresh ? ret_ctx : pick_ctx;
-  assign sel_succ   = take_fresh ? ret_succ : pick_succ;
-  assign sel_chain  = {sel_ctx, sel_pos};
+  assign sel_ctx = take_fresh ? ret_ctx : pick_ctx;
+
+  wire [TAG_BITS-1:0] sel_succ = take_fresh ? ret_succ : pick_succ;
 
   // Successor promotion
-  assign promo      = sel_quad && sel_succ_valid;
-  assign tail_clear = sel_quad && !sel_succ_valid;
+  wire promo = sel_quad && sel_succ_valid;
 
   // ---------------------------------------------------------------------------
   // Quads with nothing to write
@@ -275,8 +266,8 @@ module qm_order_retire #(
   // registered return tag, which already drives the chain heads, gets no
   // further load. A quad killed by the late test is not known here, and its
   // successor still cools.
-  reg  [PIXELS-1:0] cover_q  [0:TAGS-1];
-  reg  [  TAGS-1:0] empty_q;
+  reg [PIXELS-1:0] cover_q[0:TAGS-1];
+  reg [TAGS-1:0] empty_q;
   wire [PIXELS-1:0] in_cover;
 
   genvar g;
