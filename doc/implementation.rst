@@ -205,19 +205,28 @@ again.
 
 The tables cover the ten units with cuts (40 of the 42 blocks).
 ``qm_prim_in`` and ``qm_prim_wr`` are laid out whole and have no cut
-boundary. Synthesis of a block alone under its budgets, timed at WC by
-OpenSTA on commit 54a8133, gave the figures below against those with
-563 ps on the cut ports.
+boundary. A block was synthesized alone by the synthesis step of ``make pnr
+BLOCK=<block>`` and timed at WC by OpenSTA with ``syn/constraint.sdc``, once
+with its budgets and once with 563 ps on the cut ports. The results are
+given below. The rows of ``qm_order_alloc`` and ``qm_zs_early`` are of commit
+54a8133, and the rows of ``qm_order`` and ``qm_order_retire`` of commit
+d9d05f4 with the budgets of that commit.
 
 =============== ========== ========== =================================================
 Block           563 ps     Budgets    Worst path with budgets
 =============== ========== ========== =================================================
 qm_order_alloc  +763.4 ps  +91.1 ps   ``rt_free`` (input, 1,723 ps) to ``fdel_valid_q``
-qm_order        +419.3 ps  +29.2 ps   ``sel_ctx[0]`` (input, 1,423 ps) to ``ctx_cnt_q``
-qm_order_retire -256.3 ps  -22.0 ps   ``ret_head`` (input, 910 ps) to ``sel_ctx[1]``
-                                      (output, 464 ps)
+qm_order        +551.8 ps  +62.1 ps   flop ``bound_q[3]`` to its output (1,693 ps)
+qm_order_retire +37.5 ps   +39.8 ps   ``pick_ctx[0]`` (input, 1,008 ps) to ``sel_ctx[0]``
+                                      (output, 760 ps)
 qm_zs_early     +401.8 ps  -1.4 ps    ``acc_op[2]`` (input, 1,857 ps) into a flop
 =============== ========== ========== =================================================
+
+Synthesis maps a block against the clock period without its port delays,
+so a late cut input can end up deep in the logic. The fresh-return choice of qm_order
+therefore starts at flops that are loaded a cycle early, and each block
+applies a choice made in another block to its own data (qm_order Dispatch
+and Ordered Retire, section 1).
 
 Three kinds of crossing are not yet timed as the unit is. A net that
 passes straight through a block gets the same split point on its input and
@@ -252,7 +261,8 @@ block with an ``rst_n`` port fails when the check finds no path.
 The table below gives ``make synth UNIT=<unit>``. The rows of
 ``qm_prim_in``, ``qm_prim_wr`` and ``qm_list_wr`` are of commit f0235f4, the
 row of ``qm_tile_sched`` of commit 473595a, the row of ``qm_axi_regs`` of
-commit 39805c5, and the other rows of commit edf05d0. The figures include
+commit 39805c5, the row of ``qm_order`` of commit d9d05f4, and the other
+rows of commit edf05d0. The figures include
 the macros, and the slack is the worst setup slack at WC on the unplaced
 netlist, which is pessimistic on nets of large fanout.
 
@@ -266,7 +276,7 @@ qm_bin_walk   74,867    14,779  0      11,434.1    +496.6 ps
 qm_list_wr    400,168   55,295  92     72,482.5    +103.1 ps
 qm_raster     227,527   27,490  4      32,250.8    +286.4 ps
 qm_tile_sched 143,877   20,174  101    42,882.1    +188.4 ps
-qm_order      85,313    12,111  22     17,116.1    +195.1 ps
+qm_order      84,852    12,117  22     16,972.8    +252.5 ps
 qm_axi_regs   72,609    13,989  27     17,007.2    +129.5 ps
 qm_zs         231,408   44,496  176    76,026.9    +390.0 ps
 qm_resolve    161,288   26,301  0      22,577.2    +140.0 ps
