@@ -209,13 +209,14 @@ boundary. A block was synthesized alone by the synthesis step of ``make pnr
 BLOCK=<block>`` and timed at WC by OpenSTA with ``syn/constraint.sdc``, once
 with its budgets and once with 563 ps on the cut ports. The results are
 given below. The rows of ``qm_order_alloc`` and ``qm_zs_early`` are of commit
-54a8133, and the rows of ``qm_order`` and ``qm_order_retire`` of commit
-d9d05f4 with the budgets of that commit.
+54a8133, and the rows of the other three blocks of commit d9d05f4 with the
+budgets of that commit.
 
 =============== ========== ========== =================================================
 Block           563 ps     Budgets    Worst path with budgets
 =============== ========== ========== =================================================
 qm_order_alloc  +763.4 ps  +91.1 ps   ``rt_free`` (input, 1,723 ps) to ``fdel_valid_q``
+qm_order_chain  +260.6 ps  -8.4 ps    ``pick_next[5]`` (input, 1,823 ps) to ``pick_rd_q``
 qm_order        +551.8 ps  +62.1 ps   flop ``bound_q[3]`` to its output (1,693 ps)
 qm_order_retire +37.5 ps   +39.8 ps   ``pick_ctx[0]`` (input, 1,008 ps) to ``sel_ctx[0]``
                                       (output, 760 ps)
@@ -223,10 +224,10 @@ qm_zs_early     +401.8 ps  -1.4 ps    ``acc_op[2]`` (input, 1,857 ps) into a flo
 =============== ========== ========== =================================================
 
 Synthesis maps a block against the clock period without its port delays,
-so a late cut input can end up deep in the logic. The fresh-return choice of qm_order
-therefore starts at flops that are loaded a cycle early, and each block
-applies a choice made in another block to its own data (qm_order Dispatch
-and Ordered Retire, section 1).
+so a late cut input can end up deep in the logic. The fresh-return choice
+of qm_order therefore starts at flops that are loaded a cycle early, and
+each block applies a choice made in another block to its own data (qm_order
+Dispatch and Ordered Retire, section 1).
 
 Three kinds of crossing are not yet timed as the unit is. A net that
 passes straight through a block gets the same split point on its input and
@@ -234,10 +235,11 @@ its output, which leaves 0 ps for the block (142 bits of
 ``qm_raster_stamp``, 182 bits of ``qm_list_bank`` from ``u_victim`` and 11
 bits of ``qm_resolve_store``). A capturing side whose share is smaller than
 the modelled input drive and setup fails although the unit has slack
-(``qm_zs_early``, 19 ps on ``acc_op``). Cut pins on elements of unpacked
-arrays get no port from the cut, so the table has no row for them (249 bits
-of ``qm_bin_walk``, 22 of ``qm_raster_stamp`` and a few in ``qm_list_wr``,
-``qm_zs`` and ``qm_resolve_store``). These are listed in the known issues.
+(``qm_zs_early``, 19 ps on ``acc_op``, and ``qm_order_chain``, 53 ps on
+``pick_next`` at the end of the worst path of the unit). Cut pins on
+elements of unpacked arrays get no port from the cut, so the table has no
+row for them (249 bits of ``qm_bin_walk``, 22 of ``qm_raster_stamp`` and a
+few in ``qm_list_wr``, ``qm_zs`` and ``qm_resolve_store``). These are listed in the known issues.
 
 2.3 Reset
 ---------

@@ -129,7 +129,7 @@ it allows, and any other failure of a listed test fails.
 - qm_resolve, qm_axi_regs, qm_list_wr and qm_zs_late were ended by the out-of-memory killer in detailed routing at 13.2 to 24.4 GB (8b9fe38), the second failure of three of them, and qm_order_retire at 11.3 GB, and none of them has yet been split or re-cut (Implementation, section 8).
 - qm_raster_stamp, qm_zs_early and four blocks of 17 GB are expected to need 19 to 22 GB of a 24 GB host without swap, so the out-of-memory killer can end them while other work runs (Implementation, section 6.4).
 - Minimum port delays come from one reference flop, which leaves the skew to the capturing flops to hold repair (Implementation, section 2.1).
-- Cut-boundary budgets: after synthesis under them `qm_zs_early` misses WC setup by 1.4 ps, nets that pass straight through `qm_raster_stamp`, `qm_list_bank` and `qm_resolve_store` get 0 ps, and cut pins on unpacked-array elements (249 bits of `qm_bin_walk`) get no port from the cut, so those blocks are not yet laid out as the unit is timed (Implementation, section 2.2).
+- Cut-boundary budgets: after synthesis under them `qm_order_chain` misses WC setup by 8.4 ps on the pick copy and `qm_zs_early` by 1.4 ps, nets that pass straight through `qm_raster_stamp`, `qm_list_bank` and `qm_resolve_store` get 0 ps, and cut pins on unpacked-array elements (249 bits of `qm_bin_walk`) get no port from the cut, so those blocks are not yet laid out as the unit is timed (Implementation, section 2.2).
 - Synthesis margins are thin in qm_list_wr (+103.1 ps on f0235f4) and qm_axi_regs (+129.5 ps on 39805c5), both on unplaced netlists (Implementation, section 3).
 - `qm_top` timing (+81.3 ps) and both gate-level checks are of the netlists of 85aca9d, before the logic changes of qm_prim_in, qm_prim_wr, qm_list_wr, qm_tile_sched, qm_axi_regs, qm_zs, qm_resolve and qm_blend. Every unit has been synthesized again on its current logic, but `qm_top` has not been timed or simulated with those netlists (Implementation, sections 3 to 5).
 - `rst_n` of `qm_top` has no recovery or removal figure before layout (Implementation, section 4).
