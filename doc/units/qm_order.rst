@@ -31,16 +31,29 @@ Module              Role
 =================== ==========================================================
 
 ``qm_order_chain`` is read at the registered return tag and the registered
-pick, and ``qm_order_retire`` chooses between the two reads and returns the
-chain update in the same cycle. The chain table addresses its reads with its
-own copies of the pick, loaded in the same cycles as the pick in
+pick, and ``qm_order_retire`` chooses between the two reads. The chain table
+receives only the choice (``take_fresh`` and ``sel_quad``) and applies it to
+its own two reads, so the successor and chain of the selected quad do not
+pass through the other block and back. The chain table addresses its reads
+with its own copies of the pick, loaded in the same cycles as the pick in
 ``qm_order_retire``, and of the return tag, so no read multiplexer is driven
 from the other block and the return tag of ``qm_order`` drives only the
 arrays of the other blocks. The chain of the link stage is compared with the
 chains of both candidates before the choice, so the choice, which arrives
-late in the cycle from the other block, only selects the result. The copies
-are the only registers the split adds, and the cycle timing of section 3 is
-that of the unit as a whole.
+late in the cycle from the other block, only selects the result. In the same
+way ``qm_order`` receives the tile-end choice (``take_end``) and combines it
+with its own copy of the retire stage advance, so ``ax_abort`` and the retire
+ready inputs reach the pending tile ends without crossing a block boundary.
+The copies are the only registers the split adds, and the cycle timing of
+section 3 is that of the unit as a whole.
+
+The fresh-return test of section 3.3 reads the head bit, context, in-flight
+bit and cooling state of the returned tag. These are read one cycle early,
+at the tag of the return beat, with the writes of that cycle forwarded, and
+are registered with the tag. The retire choice therefore starts at flops in
+``qm_order_chain``, ``qm_order`` and ``qm_order_retire`` instead of at
+256-way read multiplexers. The registered bits always equal the arrays read
+at the registered return tag, so the early read cannot be seen at the ports.
 
 2 Ports
 =======
@@ -306,8 +319,10 @@ again.
 =========
 
 The arrays of the unit are listed below. Every per-tag array in flops is
-read at two computed addresses at most, the registered return tag and the
-registered pick, so each read multiplexer starts at a flop.
+read at two computed addresses at most, the return tag and the registered
+pick. The head, tag context, in-flight and cooling arrays are read at the
+tag of the return beat and the others at the registered return tag, so each
+read multiplexer starts at a flop or at an input port.
 
 ===================== ============ ======= ==================== ===================
 Array                 Entries      Bits    Implementation       Module
@@ -460,8 +475,9 @@ The ``kind`` and ``kind8`` tasks add lemmas that tie the design state to the sha
 the place of every tag (free counter, retired ring, release delay, link
 stage, dispatch queue, in flight, returned, retire stage), the counters, the
 accept order, the head and successor of every pending quad, the tail of every
-chain, the context counts and tile ends, the bindings, the pick and the copies
-of the pick and the return tag in the chain table. The cooling marks, the
+chain, the context counts and tile ends, the bindings, the pick, the copies
+of the pick and the return tag in the chain table, and the head, context,
+in-flight and cooling bits read early for the return. The cooling marks, the
 cooling and late lines, the pixel coverage, the nothing-to-write flags, the
 replay request of qm_blend and the wait hold carry no lemma, because they
 only withhold a quad from selection or from accept. Outside an abort each tag

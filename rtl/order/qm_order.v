@@ -229,11 +229,13 @@ module qm_order #(
   reg                ret_tag_ok_s1;
   reg [TAG_BITS-1:0] ret_tag_s1;
   reg [   PAY_W-1:0] ret_pay_s1;
+  reg                ret_inflight_s1;
   reg                stray_q;
 
   assign s_ret_tready = ready_q;
 
   wire [QM_TAG_W-1:0] ret_tag_full = s_ret_tdata[QM_QR_TAG_LSB+:QM_TAG_W];
+  wire [TAG_BITS-1:0] ret_tag_in = ret_tag_full[TAG_BITS-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,7 +258,7 @@ module qm_order #(
   endgenerate
 
   always @(posedge clk) begin
-    ret_tag_s1 <= ret_tag_full[TAG_BITS-1:0];
+    ret_tag_s1 <= ret_tag_in;
     ret_pay_s1 <= s_ret_tdata[PAY_W-1:0];
   end
 
@@ -265,7 +267,7 @@ module qm_order #(
   wire ret_spare = |s_ret_tdata[QM_QR_W-1:QM_QR_TAG_LSB+QM_TAG_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  wire ret_known = ret_valid_s1 && ret_tag_ok_s1 && inflight_q[ret_tag_s1];
+  wire ret_known = ret_valid_s1 && ret_tag_ok_s1 && ret_inflight_s1;
   wire ret_live = ret_known && !flush;
   wire ret_stray = ret_valid_s1 && !ret_known;
 
@@ -279,6 +281,20 @@ module qm_order #(
   // In flight from dispatch to return, kept through an abort
   wire disp_fire;
   wire [TAG_BITS-1:0] disp_tag;
+
+  // The in-flight bit of a return is read at the incoming tag, with the
+  // dispatch and return of this cycle forwarded, so ret_live leaves a flop
+  // instead of a 256-way multiplexer on the retire choice
+  wire ret_clear_hit = ret_known && (ret_tag_s1 == ret_tag_in);
+  wire ret_disp_hit = disp_fire && (disp_tag == ret_tag_in);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_inflight_s1 <= 1'b0;
+    end else begin
+      ret_inflight_s1 <= !ret_clear_hit && (ret_disp_hit || inflight_q[ret_tag_in]);
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,10 +313,6 @@ module qm_order #(
   // ---------------------------------------------------------------------------
   wire pick_load;
   wire [TAG_BITS-1:0] pick_next;
-  wire promo;
-  wire [TAG_BITS-1:0] sel_succ;
-  wire tail_clear;
-  wire [CHAIN_BITS-1:0] sel_chain;
   wire sel_quad;
   wire take_fresh;
   wire [TAGS-1:0] head_vec;
@@ -332,13 +344,9 @@ module qm_order #(
       .link           (link),
       .link_tag_s1    (link_tag_s1),
       .link_chain_s1  (link_chain_s1),
-      .ret_tag_in     (ret_tag_full[TAG_BITS-1:0]),
+      .ret_tag_in     (ret_tag_in),
       .pick_load      (pick_load),
       .pick_next      (pick_next),
-      .promo          (promo),
-      .sel_succ       (sel_succ),
-      .tail_clear     (tail_clear),
-      .sel_chain      (sel_chain),
       .sel_quad       (sel_quad),
       .take_fresh     (take_fresh),
       .head_vec       (head_vec),
@@ -362,7 +370,7 @@ module qm_order #(
   reg [CTX_BITS-1:0] end_ctx;
   reg [CTXS-1:0] end_req;
   wire [CTX_BITS-1:0] sel_ctx;
-  wire sel_end;
+  wire take_end;
   wire [CTXS-1:0] ctx_ready;
   wire rt_valid_s2;
   wire [CTX_BITS-1:0] rt_ctx_s2;
@@ -397,7 +405,7 @@ module qm_order #(
       .new_tag        (new_tag),
       .zs_or_data     (zs_or_data),
       .ret_live       (ret_live),
-      .ret_tag_in     (ret_tag_full[TAG_BITS-1:0]),
+      .ret_tag_in     (ret_tag_in),
       .ret_discard_in (s_ret_tdata[QM_QR_DISCARD_LSB+:4]),
       .ret_tag_s1     (ret_tag_s1),
       .ret_pay_s1     (ret_pay_s1),
@@ -422,14 +430,10 @@ module qm_order #(
       .replay_wait    (bl_or_replay),
       .pick_load      (pick_load),
       .pick_next      (pick_next),
-      .promo          (promo),
-      .sel_succ       (sel_succ),
-      .tail_clear     (tail_clear),
-      .sel_chain      (sel_chain),
       .sel_quad       (sel_quad),
       .take_fresh     (take_fresh),
       .sel_ctx        (sel_ctx),
-      .sel_end        (sel_end),
+      .take_end       (take_end),
       .input_hold_q   (input_hold_q),
       .ctx_ready      (ctx_ready),
       .rt_valid_s2    (rt_valid_s2),
@@ -440,6 +444,12 @@ module qm_order #(
       .or_rt_valid    (or_rt_valid),
       .or_rt_data     (or_rt_data)
   );
+
+  // The tile end is taken with a local copy of the stage advance, so the
+  // ax_abort and ready inputs reach end_pend_q without crossing into
+  // qm_order_retire and back
+  wire rt_adv = (!rt_valid_s2 || rt_ready) && !abort_any;
+  wire sel_end = rt_adv && take_end;
 
   // ---------------------------------------------------------------------------
   // Context bookkeeping

@@ -20,12 +20,8 @@ module qm_order_chain #(
     ret_tag_in,
     pick_load,
     pick_next,
-    promo,
-    sel_succ,
-    tail_clear,
     sel_quad,
     take_fresh,
-    sel_chain,
     head_vec,
     ctx_vec,
     ret_head,
@@ -52,12 +48,8 @@ module qm_order_chain #(
   input wire [TAG_BITS-1:0] ret_tag_in;
   input wire pick_load;
   input wire [TAG_BITS-1:0] pick_next;
-  input wire promo;
-  input wire [TAG_BITS-1:0] sel_succ;
-  input wire tail_clear;
   input wire sel_quad;
   input wire take_fresh;
-  input wire [CTX_BITS+POS_BITS-1:0] sel_chain;
   output wire [(1<<TAG_BITS)-1:0] head_vec;
   output wire [(1<<TAG_BITS)*CTX_BITS-1:0] ctx_vec;
   output wire ret_head;
@@ -136,9 +128,16 @@ module qm_order_chain #(
   // qm_order drives the arrays of the other blocks.
   reg [TAG_BITS-1:0] pick_rd_q;
   reg [TAG_BITS-1:0] ret_tag_s1;
+  reg ret_head_s1;
+  reg [CTX_BITS-1:0] ret_ctx_s1;
 
+  // The context is read from the flattened ctx_vec, not from tag_ctx_q.
+  // Yosys folds a register behind a read of tag_ctx_q into a synchronous
+  // read port, which moves the 256-way multiplexer back behind the flop.
   always @(posedge clk) begin
     ret_tag_s1 <= ret_tag_in;
+    ret_ctx_s1 <= (accept_quad && (new_tag == ret_tag_in)) ? in_ctx :
+        ctx_vec[ret_tag_in*CTX_BITS+:CTX_BITS];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -149,11 +148,13 @@ module qm_order_chain #(
     end
   end
 
-  // Every per-tag array is read at the registered return tag and the
-  // registered pick only, so each read multiplexer starts at a flop
+  // The per-tag arrays are read at the registered return tag and the
+  // registered pick, so each read multiplexer starts at a flop. The head bit
+  // and context of the return are read a cycle earlier, because the retire
+  // choice waits on them.
   assign head_vec        = head_q;
-  assign ret_head        = head_q[ret_tag_s1];
-  assign ret_ctx         = tag_ctx_q[ret_tag_s1];
+  assign ret_head        = ret_head_s1;
+  assign ret_ctx         = ret_ctx_s1;
   assign ret_pos         = tag_pos_q[ret_tag_s1];
   assign ret_succ_valid  = succ_valid_q[ret_tag_s1];
   assign ret_succ        = succ_q[ret_tag_s1];
@@ -176,6 +177,37 @@ module qm_order_chain #(
   wire pick_gone = !pick_succ_valid && ({pick_ctx, pick_pos} == link_chain_s1);
   wire link_tail_gone = sel_quad && (take_fresh ? ret_gone : pick_gone);
   wire link_tail_valid = tail_valid_q[link_chain_s1] && !link_tail_gone;
+
+  // The retire choice is applied to both reads here as well as in
+  // qm_order_retire, so the chain update does not pass through the other
+  // block and back
+  wire sel_succ_valid = take_fresh ? ret_succ_valid : pick_succ_valid;
+  wire [TAG_BITS-1:0] sel_succ = take_fresh ? ret_succ : pick_succ;
+  wire [CHAIN_BITS-1:0] sel_chain = take_fresh ? {ret_ctx, ret_pos} : {pick_ctx, pick_pos};
+  wire promo = sel_quad && sel_succ_valid;
+  wire tail_clear = sel_quad && !sel_succ_valid;
+
+  // ---------------------------------------------------------------------------
+  // Head bit of the return tag
+  // ---------------------------------------------------------------------------
+  // Read at the incoming tag with the link and promotion of this cycle
+  // forwarded. The promotion compare is made for both candidates.
+  wire ret_promo_hit = sel_quad && (take_fresh ?
+      (ret_succ_valid && (ret_succ == ret_tag_in)) :
+      (pick_succ_valid && (pick_succ == ret_tag_in)));
+  wire ret_link_hit = link && (link_tag_s1 == ret_tag_in);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_head_s1 <= 1'b0;
+    end else if (flush) begin
+      ret_head_s1 <= head_q[ret_tag_in];
+    end else if (ret_link_hit) begin
+      ret_head_s1 <= !link_tail_valid;
+    end else begin
+      ret_head_s1 <= head_q[ret_tag_in] || ret_promo_hit;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Link and promotion

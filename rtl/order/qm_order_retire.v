@@ -41,14 +41,10 @@ module qm_order_retire #(
     replay_wait,
     pick_load,
     pick_next,
-    promo,
-    sel_succ,
-    tail_clear,
-    sel_chain,
     sel_quad,
     take_fresh,
     sel_ctx,
-    sel_end,
+    take_end,
     input_hold_q,
     ctx_ready,
     rt_valid_s2,
@@ -99,14 +95,10 @@ module qm_order_retire #(
   input wire replay_wait;
   output wire pick_load;
   output wire [TAG_BITS-1:0] pick_next;
-  output wire promo;
-  output wire [TAG_BITS-1:0] sel_succ;
-  output wire tail_clear;
-  output wire [CTX_BITS+POS_BITS-1:0] sel_chain;
   output wire sel_quad;
   output wire take_fresh;
   output wire [CTX_BITS-1:0] sel_ctx;
-  output wire sel_end;
+  output wire take_end;
   output reg input_hold_q;
   output reg [(1<<CTX_BITS)-1:0] ctx_ready;
   output reg rt_valid_s2;
@@ -170,6 +162,8 @@ module qm_order_retire #(
   reg     [  TAG_BITS-1:0] soft_tag_q   [  1:SOFT_DEPTH];
   reg                      soft_pass_q;
   reg                      ret_soft_s1;
+  reg                      ret_cool_s1;
+  reg                      ret_line_s1;
   wire                     soft_drop;
   wire                     soft_mark;
   wire                     rt_late;
@@ -224,8 +218,7 @@ module qm_order_retire #(
   // it. Once queued work has been passed over WAIT_MAX times, new quads are
   // held at the input until no queued work is left, so the returns run out
   // and the queued work drains in the free cycles.
-  wire ret_cool = cool_q[ret_tag_s1] || (cool_valid_q[0] && (cool_tag_q[0] == ret_tag_s1)) ||
-      ret_soft_s1;
+  wire ret_cool = ret_cool_s1 || ret_line_s1 || ret_soft_s1;
   wire fresh_req = ret_live && ret_head && !ret_cool && bound_q[ret_ctx];
   wire queued_req = end_any || pick_valid_q;
   wire queued_due = (queued_wait_q == WAIT_MAX[WAIT_BITS-1:0]);
@@ -235,20 +228,20 @@ module qm_order_retire #(
   // not, but they count against the wait limit as for queued work, so a run
   // of returns that leaves no free cycle is ended. The request is registered,
   // because it comes from the other unit.
-  reg replay_wait_q;
+  reg  replay_wait_q;
   wire queued_go = queued_req && !replay_wait_q;
   wire passed_req = queued_req || replay_wait_q;
   wire replay_served = rt_adv && !take_fresh && replay_wait_q;
 
   assign take_fresh = fresh_req;
 
-  wire take_end = !take_fresh && !replay_wait_q && end_any && (!pick_valid_q || end_turn_q);
+  assign take_end   = !take_fresh && !replay_wait_q && end_any && (!pick_valid_q || end_turn_q);
   wire take_pick = !take_fresh && !replay_wait_q && !take_end && pick_valid_q;
 
   wire sel_fresh = rt_adv && take_fresh;
   wire sel_pick = rt_adv && take_pick;
 
-  assign sel_end  = rt_adv && take_end;
+  wire sel_end = rt_adv && take_end;
   assign sel_quad = sel_fresh || sel_pick;
 
   wire [TAG_BITS-1:0] sel_tag = take_fresh ? ret_tag_s1 : pick_tag_q;
@@ -257,13 +250,12 @@ module qm_order_retire #(
   wire [POS_BITS-1:0] sel_pos = take_fresh ? ret_pos : pick_pos;
   wire sel_succ_valid = take_fresh ? ret_succ_valid : pick_succ_valid;
 
-  assign sel_ctx    = take_fresh ? ret_ctx : pick_ctx;
-  assign sel_succ   = take_fresh ? ret_succ : pick_succ;
-  assign sel_chain  = {sel_ctx, sel_pos};
+  assign sel_ctx = take_fresh ? ret_ctx : pick_ctx;
+
+  wire [TAG_BITS-1:0] sel_succ = take_fresh ? ret_succ : pick_succ;
 
   // Successor promotion
-  assign promo      = sel_quad && sel_succ_valid;
-  assign tail_clear = sel_quad && !sel_succ_valid;
+  wire promo = sel_quad && sel_succ_valid;
 
   // ---------------------------------------------------------------------------
   // Quads with nothing to write
@@ -274,8 +266,8 @@ module qm_order_retire #(
   // registered return tag, which already drives the chain heads, gets no
   // further load. A quad killed by the late test is not known here, and its
   // successor still cools.
-  reg  [PIXELS-1:0] cover_q  [0:TAGS-1];
-  reg  [  TAGS-1:0] empty_q;
+  reg [PIXELS-1:0] cover_q[0:TAGS-1];
+  reg [TAGS-1:0] empty_q;
   wire [PIXELS-1:0] in_cover;
 
   genvar g;
@@ -388,6 +380,30 @@ module qm_order_retire #(
     if (rt_adv) begin
       cool_tag_q[0] <= sel_succ;
       for (i = 1; i < COOL_DEPTH; i = i + 1) cool_tag_q[i] <= cool_tag_q[i-1];
+    end
+  end
+
+  // The cooling bit and the first-stage match of a return are read at the
+  // incoming tag with the updates of this cycle forwarded, and registered
+  // with the tag, so the fresh-return choice starts at flops rather than at
+  // a 256-way multiplexer behind ret_tag_s1
+  wire ret_succ_hit = take_fresh ? (ret_succ == ret_tag_in) : (pick_succ == ret_tag_in);
+  wire ret_cool_set = (rt_adv && cool_valid_q[0] && !rt_late && (cool_tag_q[0] == ret_tag_in)) ||
+      (soft_mark && (soft_tag_q[SOFT_DEPTH] == ret_tag_in));
+  wire ret_cool_clear = cool_done && (cool_tag_q[COOL_DEPTH-1] == ret_tag_in);
+  wire ret_line_next = rt_adv ? (promo_cool && ret_succ_hit) :
+      (cool_kept[0] && (cool_tag_q[0] == ret_tag_in));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ret_cool_s1 <= 1'b0;
+      ret_line_s1 <= 1'b0;
+    end else if (flush) begin
+      ret_cool_s1 <= 1'b0;
+      ret_line_s1 <= 1'b0;
+    end else begin
+      ret_cool_s1 <= ret_cool_set || (cool_q[ret_tag_in] && !ret_cool_clear);
+      ret_line_s1 <= ret_line_next;
     end
   end
 
