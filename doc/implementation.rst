@@ -249,37 +249,57 @@ block with an ``rst_n`` port fails when the check finds no path.
 3 Unit Synthesis Results
 ========================
 
-The table below gives ``make synth UNIT=<unit>``. The rows of
-``qm_prim_in``, ``qm_prim_wr`` and ``qm_list_wr`` are of commit f0235f4, the
-row of ``qm_tile_sched`` of commit 473595a, the row of ``qm_axi_regs`` of
-commit 39805c5, and the other rows of commit edf05d0. The figures include
-the macros, and the slack is the worst setup slack at WC on the unplaced
-netlist, which is pessimistic on nets of large fanout.
+The table below gives ``make synth UNIT=<unit>`` for every unit on the
+sources of c28ece9. The RTL column is the last commit of the unit's
+sources (its own folder, ``rtl/common``, ``rtl/include`` and
+``rtl/qm.f``). The figures include the macros, and the slack is the worst
+setup slack at WC on the unplaced netlist, which is pessimistic on nets of
+large fanout. Each unit ran with ``NUM_CORES=1``, two units at a time, on a
+machine shared with layout flows and other builds at a load average of 10
+to 25 on eight processors. Run time is wall time and peak is the largest
+resident size of one process, both from ``/usr/bin/time``.
 
-============= ========= ======= ====== =========== ============
-Unit          Cells     Flops   Macros Area (um2)  WC setup
-============= ========= ======= ====== =========== ============
-qm_prim_in    39,737    8,078   3      6,858.3     +311.4 ps
-qm_prim_wr    32,565    4,989   0      4,529.2     +555.7 ps
-qm_setup      208,176   24,533  10     30,751.7    +391.6 ps
-qm_bin_walk   74,867    14,779  0      11,434.1    +496.6 ps
-qm_list_wr    400,168   55,295  92     72,482.5    +103.1 ps
-qm_raster     227,527   27,490  4      32,250.8    +286.4 ps
-qm_tile_sched 143,877   20,174  101    42,882.1    +188.4 ps
-qm_order      85,313    12,111  22     17,116.1    +195.1 ps
-qm_axi_regs   72,609    13,989  27     17,007.2    +129.5 ps
-qm_zs         231,408   44,496  176    76,026.9    +390.0 ps
-qm_resolve    161,288   26,301  0      22,577.2    +140.0 ps
-qm_blend      910,467   81,282  68     129,442.3   +299.3 ps
-============= ========= ======= ====== =========== ============
+============= ======= ========= ======= ====== =========== =========== ========== =======
+Unit          RTL     Cells     Flops   Macros Area (um2)  WC setup    Run time   Peak
+============= ======= ========= ======= ====== =========== =========== ========== =======
+qm_prim_in    f0235f4 39,737    8,078   3      6,858.3     +311.4 ps   3 min 4 s  0.43 GB
+qm_prim_wr    f0235f4 32,565    4,989   0      4,529.2     +555.7 ps   2 min 21 s 0.40 GB
+qm_setup      698f041 210,202   24,533  10     31,039.9    +391.6 ps   21 min     1.01 GB
+qm_bin_walk   698f041 74,867    14,779  0      11,434.1    +496.6 ps   5 min 32 s 0.55 GB
+qm_list_wr    f0235f4 400,168   55,295  92     72,482.5    +103.1 ps   34 min     1.73 GB
+qm_raster     698f041 225,812   27,490  4      32,075.9    +286.4 ps   29 min     1.38 GB
+qm_tile_sched ccccb06 143,877   20,174  101    42,882.1    +188.4 ps   17 min     0.84 GB
+qm_order      698f041 85,185    12,111  22     17,111.7    +167.2 ps   15 min     0.61 GB
+qm_axi_regs   ccccb06 72,609    13,989  27     17,007.2    +129.5 ps   4 min 24 s 0.57 GB
+qm_zs         698f041 232,164   44,496  176    76,079.8    +393.9 ps   38 min     1.30 GB
+qm_resolve    698f041 161,288   26,301  0      22,577.2    +140.0 ps   15 min     0.87 GB
+qm_blend      698f041 909,933   81,282  68     129,397.7   +326.2 ps   83 min     3.86 GB
+============= ======= ========= ======= ====== =========== =========== ========== =======
 
-Every unit meets 533 MHz at WC. The thinnest margin is in ``qm_list_wr``,
-from the ``ax_cfg_inst`` input through a buffer tree to the stop request of
-the allocator.
+Every unit meets 533 MHz at WC. The worst path of each unit is listed
+below. Five of them start at a unit input with its 563 ps of input delay,
+and four run from an input straight to an output, within 750 ps.
 
-``qm_blend`` takes about an hour of wall time with ``NUM_CORES=1`` and a
-peak of 3.8 GB, ``qm_list_wr`` about 25 minutes and every other unit less
-than 27.
+============= ==============================================================================
+Unit          Worst path
+============= ==============================================================================
+qm_prim_in    ``lw_pi_room`` input to the in-flight count ``occ_q``
+qm_prim_wr    ``ax_cfg_inst`` input to the configured room ``cfg_room_q``
+qm_setup      write pointer ``delay_wr_q`` (fanout 16) to the read address of the
+              ``u_header_delay`` macro
+qm_bin_walk   ``su_bw_data`` input to the edge term ``a_neg_s1``
+qm_list_wr    ``ax_cfg_inst`` input through twelve buffers to the write-back
+              address queue ``u_wb/u_aw_queue``
+qm_raster     ``zs_ra_hiz_min`` input to the HiZ range store ``u_hiz/hmin_flat``
+qm_tile_sched pending-buffer head of the primitive cache (an inverter of fanout 25) to
+              its unpin flag ``u_primcache/unpin_q``
+qm_order      pick tag of ``u_retire`` (an inverter of fanout 24) to the chain read
+              address ``u_chain/pick_rd_q``
+qm_axi_regs   ``lw_mr_ar_len`` input to the ``lw_mc_ar_ready`` output
+qm_zs         ``ax_abort`` input to the ``ra_zs_ready`` output
+qm_resolve    ``ax_cfg_zs_addr`` input to the ``rs_ml_ar_addr`` output
+qm_blend      ``or_rt_data`` input to the ``bl_rt_ready`` output
+============= ==============================================================================
 
 4 qm_top Timing
 ===============
@@ -288,45 +308,46 @@ than 27.
 netlists and the glue netlist of ``make synth-top-glue``. Each unit forms a
 path group of the paths inside it, the logic outside the units forms
 ``glue``, the port paths form ``inputs`` and ``outputs``, and the paths
-that cross a unit boundary form ``cross``. The table below gives the run on
-the netlists of commit 85aca9d (``qm_setup``, ``qm_raster``, ``qm_zs``,
-``qm_resolve`` and ``qm_blend`` synthesized on 5be727d, same RTL). A unit's
-slack differs from section 3 because its ports see the other units.
+that cross a unit boundary form ``cross``. The table below gives ``make
+synth`` on the sources of c28ece9, which found every unit netlist of
+section 3 up to date, mapped the glue and ran ``make sta-top``. A unit's
+slack can differ from section 3 because its ports see the other units.
 
 ================= ============ ========= ======= ====== ==========================================================
 Path group        WC setup     Cells     Flops   Macros Worst path
 ================= ============ ========= ======= ====== ==========================================================
-cross             +81.3 ps     \-        \-      \-     ``ax_abort`` to the count of the render-fetch tag queue
-``qm_list_wr``    +129.8 ps    396,705   55,251  92     job head of one bank's line store to another's job count
-``qm_tile_sched`` +189.8 ps    144,400   20,440  99     primitive cache unpin
-``qm_order``      +195.1 ps    85,313    12,111  22     return tag copy of the chain table to the successor array
-``qm_axi_regs``   +278.7 ps    73,159    13,915  27     ``ax_abort`` to the read arbiter's allocation
-inputs            +311.2 ps    \-        \-      \-     ``paddr`` to ``prdata``
-outputs           +311.2 ps    \-        \-      \-     ``paddr`` to ``prdata``
-``qm_setup``      +359.2 ps    208,181   24,533  10     skid buffer to the low divider
-``qm_blend``      +431.9 ps    913,588   81,282  68     state table to an RGBA16F lane
-``qm_raster``     +475.4 ps    227,527   27,490  4      walk to the HiZ range
-``qm_resolve``    +550.3 ps    161,798   26,286  0      filter sum to magnitude
-``qm_prim_in``    +684.8 ps    35,543    7,293   2      cull arithmetic
-``qm_zs``         +798.5 ps    231,118   44,464  176    slot bank to the late test
-``qm_prim_wr``    +1,048.5 ps  31,155    4,884   0      next block index
+``qm_order``      +167.2 ps    85,185    12,111  22     pick tag of the retire stage to the chain read address
+``qm_tile_sched`` +188.4 ps    143,877   20,174  101    primitive cache unpin
+cross             +198.1 ps    \-        \-      \-     ``ax_abort`` to the bitmap request of ``qm_tile_sched``
+``qm_list_wr``    +216.4 ps    400,168   55,295  92     tail RAM of one bank to the allocator's free count
+``qm_axi_regs``   +277.9 ps    72,609    13,989  27     ``ax_abort`` to the request count of the job control
+inputs            +302.7 ps    \-        \-      \-     ``paddr`` to ``prdata``
+outputs           +302.7 ps    \-        \-      \-     ``paddr`` to ``prdata``
+``qm_prim_in``    +369.3 ps    39,737    8,078   3      need RAM to a triangle's list need
+``qm_setup``      +391.6 ps    210,202   24,533  10     header delay pointer to its macro read address
+``qm_blend``      +430.1 ps    909,933   81,282  68     state table to an RGBA16F lane
+``qm_raster``     +475.4 ps    225,812   27,490  4      walk to the HiZ range
+``qm_resolve``    +496.7 ps    161,288   26,301  0      filter sum to the special-value flags
+``qm_zs``         +720.5 ps    232,164   44,496  176    slot bank to the late test
+``qm_prim_wr``    +969.5 ps    32,565    4,989   0      next block index
 ``qm_bin_walk``   +1,076.0 ps  74,867    14,779  0      pre-walk valid to an edge sum
-glue              +1,746.8 ps  83        5       0      late-test live flags
+glue              +1,746.8 ps  88        5       0      late-test live flags
 ================= ============ ========= ======= ====== ==========================================================
 
-The whole block has 2,583,437 cells, 332,733 flops and 500 macros, and meets
-the clock at +81.3 ps with a total negative slack of zero. The thinnest path
-starts at the abort flag of ``qm_axi_regs_job``, whose inverter drives 77
-loads in 322 ps, and runs through the read request of ``qm_resolve`` and the
-grant of the read arbiter ``u_rd`` into the 64-tag render-fetch queue of
-``qm_tile_sched``. The run took 10 min 9 s and a peak of 9.7 GB.
+The whole block has 2,588,495 cells, 333,522 flops and 503 macros, and
+meets the clock at +167.2 ps with a total negative slack of zero. The
+thinnest path lies inside ``qm_order``, where the pick tag of ``u_retire``
+drives 24 loads through one inverter in 451 ps on its way to the read
+address of ``u_chain``. The thinnest crossing starts at the abort flag of
+``qm_axi_regs_job``, whose inverter drives 81 loads in 335 ps, and runs
+through the read request of ``qm_resolve``, the read arbiter ``u_rd`` and
+the tile scheduler's ``u_order`` into its bitmap request address.
 
-``syn/top_sta.tcl`` turns off recovery and removal for the unbuffered reset
-(section 2.3), so ``rst_n`` of ``qm_top`` has no timing figure before
-layout. The netlists of 85aca9d predate the logic changes of
-``qm_tile_sched``, ``qm_axi_regs``, ``qm_zs``, ``qm_resolve`` and
-``qm_blend``, and ``qm_top`` has not been timed with the netlists of
-section 3.
+``make sta-top`` took 9 min 3 s and a peak of 9.72 GB, and the whole
+``make synth`` 9 min 31 s, started at a load average of 7.9 on eight
+processors. ``syn/top_sta.tcl`` turns off recovery and removal for the
+unbuffered reset (section 2.3), so ``rst_n`` of ``qm_top`` has no timing
+figure before layout.
 
 5 Gate-Level Simulation
 =======================
@@ -346,27 +367,28 @@ like). A one-bit field of a beat is checked only while its valid is high.
 ``syn/gls_tb.py`` names one such output, ``zs_ra_hiz_narrow`` of ``qm_zs``,
 which has no reset and is read only with ``zs_ra_hiz_valid``.
 
-The table below gives ``make gls UNIT=<unit>`` on the netlists of section 4,
-with wall time and peak resident size on a loaded machine. Most of the
-9.3 GB of ``qm_blend`` is the Icarus compiler, so that check needs at least
-11 GB free.
+The table below gives ``make gls UNIT=<unit>`` on the netlists of section
+3, one unit at a time, with wall time and peak resident size at a load
+average of 5 to 10 on eight processors. Most of the 9.27 GB of
+``qm_blend`` is the Icarus compiler, so that check needs at least 11 GB
+free.
 
-============= ======= ======== ========== ========== =======
-Unit          Outputs Result   RTL commit Run time   Peak
-============= ======= ======== ========== ========== =======
-qm_prim_in    11      pass     85aca9d    14 s       0.4 GB
-qm_prim_wr    8       pass     85aca9d    13 s       0.3 GB
-qm_setup      5       pass     5be727d    1 min 6 s  2.2 GB
-qm_bin_walk   3       pass     85aca9d    31 s       0.8 GB
-qm_list_wr    11      pass     85aca9d    2 min 38 s 3.8 GB
-qm_raster     3       pass     5be727d    1 min 24 s 2.5 GB
-qm_tile_sched 14      pass     85aca9d    1 min 12 s 1.6 GB
-qm_order      8       pass     85aca9d    38 s       0.9 GB
-qm_axi_regs   31      pass     85aca9d    31 s       0.8 GB
-qm_zs         9       pass     5be727d    1 min 59 s 2.9 GB
-qm_resolve    22      pass     5be727d    51 s       1.6 GB
-qm_blend      8       pass     5be727d    4 min 43 s 9.3 GB
-============= ======= ======== ========== ========== =======
+============= ======= ======== ======= ========== =======
+Unit          Outputs Result   RTL     Run time   Peak
+============= ======= ======== ======= ========== =======
+qm_prim_in    11      pass     f0235f4 21 s       0.42 GB
+qm_prim_wr    10      pass     f0235f4 18 s       0.34 GB
+qm_setup      5       pass     698f041 1 min 21 s 2.19 GB
+qm_bin_walk   3       pass     698f041 35 s       0.79 GB
+qm_list_wr    13      pass     f0235f4 2 min 37 s 3.87 GB
+qm_raster     3       pass     698f041 1 min 45 s 2.46 GB
+qm_tile_sched 14      pass     ccccb06 1 min 4 s  1.57 GB
+qm_order      8       pass     698f041 35 s       0.92 GB
+qm_axi_regs   31      pass     ccccb06 29 s       0.78 GB
+qm_zs         9       pass     698f041 2 min 26 s 2.87 GB
+qm_resolve    22      pass     698f041 58 s       1.61 GB
+qm_blend      8       pass     698f041 5 min 24 s 9.27 GB
+============= ======= ======== ======= ========== =======
 
 5.2 Top-level test on the netlist
 ---------------------------------
@@ -397,20 +419,25 @@ combinational cell and 400 random steps of a sequential one. They can differ
 only on the release of a flop with both set and reset asserted, and every
 such flop here has one of the two tied high.
 
-The table below gives the run on the whole netlist of section 4, with no
-unit in RTL, from an empty build folder at a load average of about 15 on
-eight processors (``/usr/bin/time``, peak of the largest single process).
+The libraries of eleven units were built before the target ran, unit by
+unit and one step at a time beside the synthesis runs of section 3, with the
+files and commands of ``syn/gls_top_blocks.py`` and ``syn/gls_blocks.mk``.
+``make gls-top`` then found them up to date and built the six libraries of
+``qm_resolve``, the simulator and the run. The table below gives the result
+on the whole netlist of section 4, with no unit in RTL (``/usr/bin/time``,
+peak of the largest single process).
 
 =========================== ===================================================
 Figure                      Value
 =========================== ===================================================
-result                      pass, 4,654 clocks, 640 store beats
-unit netlists               2,583,354 cells in 102 libraries
-library steps               8,665 s in all, 1 h 14 min of wall time
+result                      pass, 4,810 clocks, 640 store beats
+unit netlists               2,588,407 cells in 102 libraries
+library steps before        96 libraries, 8,671 s in all, load average 6 to 25
+library steps of the target 6 libraries, 451 s in all, 4 min 12 s of wall time
 largest step                1.44 GB, allocator library of ``qm_list_wr``
-top build                   1 min 11 s, 0.41 GB
-simulation                  2 min 17 s, 191 MB
-whole target                1 h 18 min
+top build                   51 s, 0.45 GB
+simulation                  3 min 32 s, 192 MB
+whole target                10 min 5 s, started at a load average of 5.5
 =========================== ===================================================
 
 6 Layout Flow
