@@ -548,7 +548,15 @@ thousand cells. Where a block measured more, its estimate is taken from its
 peak. The register-file blocks in a small die (``qm_axi_regs_rd``,
 ``qm_order_retire``) reached 11.3 to 11.75 GB and are estimated at 12 GB.
 ``qm_resolve``, ``qm_axi_regs``, ``qm_list_wr`` and ``qm_zs_late`` reached
-13.2 to 24.4 GB in detailed routing and are estimated at 14 to 20 GB.
+13.2 to 24.4 GB in detailed routing and are estimated at 14 to 20 GB. For
+the two small ones the die, not the cell count, set the memory. The
+``qm_list_wr`` block has 15,041 cells, and its die was sized for 9,643 port
+bits, of which 6,059 were nets between cut cells. Without those
+(section 6.1) it has 3,579 and is estimated at 12 GB. ``qm_axi_regs``
+(15,519 cells) keeps 6,731 port bits, nearly all of them ports of the unit,
+because its bus ports and those of ``u_rd`` and ``u_wr`` meet there. A split
+of its logic would leave that die as it is, so it is laid out alone at
+14 GB.
 
 The ratio gives 20 to 22 GB for ``qm_raster_stamp`` (62,880 cells) and 19
 to 21 GB for ``qm_zs_early`` (59,725 cells) before the buffers of layout. On
