@@ -204,7 +204,16 @@ block enter its source hash and netlist key (section 6.3), and so does the
 constraint file, so every block recorded before the budgets is laid out
 again.
 
-The tables cover the ten units with cuts (40 of the 42 blocks).
+The tables of ``qm_tile_sched``, ``qm_list_wr``, ``qm_axi_regs``,
+``qm_order``, ``qm_raster`` and ``qm_setup`` follow the cut rule of section
+6.1 for nets between cut cells, and those of ``qm_blend`` and
+``qm_resolve`` have no such net. The table of ``qm_zs`` is older and still
+has rows for such nets, so the layout of the ``qm_zs`` unit-logic block
+stops at its constraint file. Generating that table again changes the rows,
+and so the keys, of the passed blocks ``qm_zs_hiz``, ``qm_zs_range`` and
+``qm_zs_pend_ctx``, which are then laid out again.
+
+The tables cover the ten units with cuts (41 of the 43 blocks).
 ``qm_prim_in`` and ``qm_prim_wr`` are laid out whole and have no cut
 boundary. A block was synthesized alone by the synthesis step of ``make pnr
 BLOCK=<block>`` and timed at WC by OpenSTA with ``syn/constraint.sdc``, once
@@ -678,60 +687,62 @@ qm_resolve_filter_row -       -      -         -     -        -     -        -  
 qm_resolve_copy       29885   0      4129.6    43.2  0        0     264.3    31.4     552.9    19.2     1045.1    38.7      54.0  9.26  2af3588 old
 qm_resolve            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
 qm_prim_in            35118   2      6128.8    40.0  0        0     150.3    28.4     633.3    -0.1     855.3     27.1      67.0  12.17 2af3588 FAIL
-qm_prim_wr            30367   0      4474.5    40.7  0        0     428.4    29.0     620.1    19.2     889.4     18.0      59.6  11.29 2af3588 old
-qm_tile_sched         -       -      -         -     -        -     -        -        -        -        -         -         -     15.7  473595a FAIL oom
+qm_prim_wr            31207   0      4589.0    40.9  0        0     318.7    33.5     615.0    22.4     974.6     16.8      231.0 11.39 f0235f4 PASS
+qm_tile_sched         -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_ts_order           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_ts_lists           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_ts_primcache       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_list_wb            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_list_wr            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
-qm_blend_u8           13640   0      1653.2    40.6  0        0     -19.6    6.3      6.9      12.4     none      none      19.5  4.04  f9d0323 FAIL
+qm_blend_u8           13228   0      1592.2    40.4  0        0     13.8     15.5     52.5     17.0     none      none      47.5  4.02  25e3584 PASS
 qm_order_alloc        10987   0      1621.1    39.8  0        0     54.5     17.2     105.1    17.8     1125.0    18.3      41.9  4.12  2af3588 PASS
 qm_order_retire       23148   14     -         -     -        -     -        -        -        -        -         -         -     11.3  9732927 FAIL route
-qm_order              6502    0      920.4     21.3  0        0     -9.8     15.7     93.3     15.8     974.5     25.1      26.1  4.37  2af3588 FAIL
+qm_order              6320    0      912.1     45.3  0        0     23.6     17.0     112.3    15.9     831.6     24.4      37.2  2.73  d9d05f4 PASS
 qm_axi_regs_rd        16771   27     9089.9    31.9  0        0     49.4     70.5     426.0    25.5     823.6     46.2      66.9  11.75 8dc3f6f old
 qm_axi_regs           -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
 qm_list_bank          -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
 
-Four blocks have passed under the port budgets of section 2.2,
+Seven blocks have passed under the port budgets of section 2.2 and are
+recorded under their netlist keys in ``syn/pnr_passed.txt``:
+``qm_prim_wr``, ``qm_order`` and ``qm_blend_u8`` on their current RTL, and
 ``qm_order_alloc``, ``qm_zs_hiz``, ``qm_zs_range`` and ``qm_zs_pend_ctx``,
-and are recorded under their netlist keys in ``syn/pnr_passed.txt``. A row
-marked old passed with 563 ps on its cut ports, before the budgets. Its key
-no longer matches, because the constraint file and the budgets are part of
-it, so the block is laid out again. A block whose sources changed after its
-run is laid out again as well. Since the runs of the table, the catch-up
+whose netlists and budgets have not changed since. A row marked old passed
+with 563 ps on its cut ports, before the budgets, and that block is laid
+out again, as is a block whose sources changed after its run. The catch-up
 reserve changed ``qm_prim_in``, ``qm_prim_wr``, ``qm_list_wr``,
-``qm_list_alloc`` and ``qm_list_bank``, the two-sample sideband reads changed
-``qm_tile_sched`` and ``qm_axi_regs``, and the RAM wrapper gave new net names
-to every block with a register-file macro. Of these, ``qm_zs_hiz``
-passed again, ``qm_prim_wr`` has no result yet, ``qm_tile_sched`` was ended by the out-of-memory killer, and the others have
-not been laid out on their new sources.
-``qm_blend_u8`` has no reset, so it has no recovery or removal figure. A
-block that fails twice is listed among the known issues with the figure it
-missed. The failures are as follows.
+``qm_list_alloc`` and ``qm_list_bank``, the two-sample sideband reads and
+the removal of the job-start reserve check changed ``qm_tile_sched`` and
+``qm_axi_regs``, and the RAM wrapper gave new net names to every block with
+a register-file macro. Of these, ``qm_prim_wr`` and ``qm_zs_hiz`` have
+passed on their current sources, ``qm_prim_in`` was still in detailed
+routing when the table was taken, and ``qm_tile_sched``, ``qm_ts_order``,
+``qm_list_wr``, ``qm_axi_regs``, ``qm_list_alloc``, ``qm_list_bank``,
+``qm_ts_lists``, ``qm_zs_out`` and the other register-file blocks have not
+been laid out on them. ``qm_blend_u8`` has no reset, so it has no recovery
+or removal figure. A block that fails twice is listed among the known
+issues with the figure it missed. The failures are as follows.
 
-* ``qm_order`` failed WC setup by 9.8 ps under its budgets, its first run
-  with them. After synthesis it had +29.2 ps (section 2.2).
-* ``qm_blend_u8`` failed WC setup by 19.6 ps under its budgets, its first
-  run with them, where it had +471.0 ps with 563 ps on its ports.
-* ``qm_prim_in`` failed BC hold by 0.1 ps, its first layout.
+* ``qm_prim_in`` failed BC hold by 0.1 ps on 2af3588, its first layout.
 * ``qm_zs_out`` was routed clean with every slack positive but BC hold, at
   -0.4 ps, from the input ``push_depth[441]`` through one buffer to the
   write data of a register-file macro with 50 ps of library hold time. It is
   its second failure, after the macro channel overflow of section 6.2, and
   it has not been laid out with the 15 ps hold margin or the budgets.
-* ``qm_resolve``, ``qm_axi_regs``, ``qm_list_wr`` and ``qm_zs_late`` passed
-  global routing on 8b9fe38 and were ended by the out-of-memory killer in
-  detailed routing at 18.0, 13.2, 17.2 and 24.4 GB, two flows at a time.
-  It is the second failure of ``qm_resolve``, ``qm_axi_regs`` and
-  ``qm_zs_late``. These blocks must be split or re-cut before their next
-  run.
-* ``qm_tile_sched`` (its unit logic, 44,113 cells with 19 macros)
-  was ended by the out-of-memory killer in detailed routing at 15.7 GB on
-  473595a, its first run, while a second flow and ``make ci`` ran. It must
-  be split before its next run.
+* ``qm_resolve`` and ``qm_zs_late`` passed global routing on 8b9fe38 and
+  were ended by the out-of-memory killer in detailed routing at 18.0 and
+  24.4 GB, two flows at a time, their second failure. They must be split
+  or re-cut before their next run. ``qm_axi_regs`` and ``qm_list_wr`` were
+  ended in the same way at 13.2 and 17.2 GB. ``qm_list_wr`` has since lost
+  the ports of the nets between its cut cells (section 6.1) and
+  ``qm_axi_regs`` is laid out alone (section 6.4), and neither has run
+  since.
+* ``qm_tile_sched`` (its unit logic, 44,113 cells with 19 macros) was ended
+  by the out-of-memory killer in detailed routing at 15.7 GB on 473595a.
+  Its ``u_order`` is now the block ``qm_ts_order`` (section 7), and neither
+  part has run since.
 * ``qm_order_retire`` (14 macros) was ended by the out-of-memory killer at
-  11.3 GB in its first detailed-routing pass, while other work ran, and
-  fails WC setup by 22.0 ps after synthesis under its budgets.
+  11.3 GB in its first detailed-routing pass, while other work ran. After
+  synthesis under its budgets it now has +39.8 ps on d9d05f4 (section 2.2).
 
 The full queue takes well over a day of flow time.
