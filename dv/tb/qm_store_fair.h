@@ -13,6 +13,7 @@
 
 #include "qm_measure.h"
 #include "qm_ref.h"
+#include "qm_store_addr.h"
 #include "qm_tb_bits.h"
 
 namespace qm {
@@ -22,7 +23,7 @@ namespace qm {
 // its first store burst of any kind.
 class StoreFairProbe {
  public:
-  enum Kind { kResolved, kSamples, kZs, kKinds };
+  enum Kind { kResolved = kSurfaceResolved, kSamples = kSurfaceSamples, kZs = kSurfaceZs, kKinds = kSurfaces };
 
   static constexpr uint64_t kWindowTiles = 4;
   static constexpr uint64_t kWaitLimit   = 16384;
@@ -71,8 +72,8 @@ class StoreFairProbe {
     uint64_t addr = top.m_axi_awaddr, beats = (uint64_t)(top.m_axi_awlen & 255) + 1;
     int kind = -1;
     uint32_t tile = 0;
-    if (!locate(desc, addr, kind, tile)) {
-      note("instance " + std::to_string(instance) + " store at 0x" + hex(addr) + " outside every surface, cycle " +
+    if (!store_locate(desc, addr, kind, tile)) {
+      note("instance " + std::to_string(instance) + " store at 0x" + store_hex(addr) + " outside every surface, cycle " +
            std::to_string(cycle));
       return;
     }
@@ -119,7 +120,7 @@ class StoreFairProbe {
       const Lane &lane = lanes_[i];
       for (const Visit &v : lane.visits)
         if (v.beats[kSamples] != samp_beats || v.beats[kZs] != zs_beats) {
-          note("instance " + std::to_string(i) + " tile " + tile_name(v.tile) + " of phase " +
+          note("instance " + std::to_string(i) + " tile " + store_tile_name(v.tile) + " of phase " +
                std::to_string(v.phase) + " stored " + std::to_string(v.beats[kSamples]) + " sample beats and " +
                std::to_string(v.beats[kZs]) + " D24S8 beats");
           passed = false;
@@ -159,16 +160,16 @@ class StoreFairProbe {
       std::printf("  worst lag %llu tiles (window %llu): %s burst of tile %s at cycle %llu after a store of tile %s, "
                   "%llu bursts beyond the window\n",
                   (unsigned long long)lane.worst.lag, (unsigned long long)kWindowTiles, kind_name(lane.worst.kind),
-                  tile_name(lane.worst.tile).c_str(), (unsigned long long)lane.worst.cycle,
-                  tile_name(lane.worst.ahead).c_str(), (unsigned long long)lane.late_bursts);
+                  store_tile_name(lane.worst.tile).c_str(), (unsigned long long)lane.worst.cycle,
+                  store_tile_name(lane.worst.ahead).c_str(), (unsigned long long)lane.late_bursts);
       if (slow)
         std::printf("  first store burst to last D24S8 burst: worst %llu cycles (tile %s, phase %llu, from cycle "
                     "%llu), first to last burst of any kind: worst %llu cycles\n",
-                    (unsigned long long)worst_zs, tile_name(slow->tile).c_str(), (unsigned long long)slow->phase,
+                    (unsigned long long)worst_zs, store_tile_name(slow->tile).c_str(), (unsigned long long)slow->phase,
                     (unsigned long long)slow->first, (unsigned long long)worst_any);
       for (int k : {kSamples, kZs})
         std::printf("  longest %s wait with a tile storing: %llu cycles, up to the burst of tile %s at cycle %llu\n",
-                    kind_name(k), (unsigned long long)lane.wait[k].cycles, tile_name(lane.wait[k].tile).c_str(),
+                    kind_name(k), (unsigned long long)lane.wait[k].cycles, store_tile_name(lane.wait[k].tile).c_str(),
                     (unsigned long long)lane.wait[k].cycle);
     }
   }
@@ -204,41 +205,6 @@ class StoreFairProbe {
   };
 
   uint64_t full_[kKinds] = {};
-
-  // Surface and tile t = 256 ty + tx of a store address
-  static bool locate(const JobDesc &d, uint64_t addr, int &kind, uint32_t &tile) {
-    uint64_t tile_bytes = d.format == kFormatRgba8 ? 16384 : 32768;
-    uint64_t tiles = 256ull * (((d.height + 31) / 32) - 1) + (d.width + 31) / 32;
-    uint64_t bpp = d.format == kFormatRgba8 ? 4 : 8;
-    if (addr >= d.samp_addr && addr < d.samp_addr + tiles * tile_bytes) {
-      kind = kSamples;
-      tile = (uint32_t)((addr - d.samp_addr) / tile_bytes);
-      return true;
-    }
-    if (addr >= d.zs_addr && addr < d.zs_addr + tiles * 16384) {
-      kind = kZs;
-      tile = (uint32_t)((addr - d.zs_addr) / 16384);
-      return true;
-    }
-    if (d.pitch && addr >= d.color_addr && addr < d.color_addr + (uint64_t)d.pitch * d.height) {
-      uint64_t offset = addr - d.color_addr, y = offset / d.pitch, x = offset % d.pitch / bpp;
-      if (x >= d.width) return false;
-      kind = kResolved;
-      tile = (uint32_t)(256 * (y / 32) + x / 32);
-      return true;
-    }
-    return false;
-  }
-
-  static std::string tile_name(uint32_t tile) {
-    return "(" + std::to_string(tile & 255) + ", " + std::to_string(tile >> 8) + ")";
-  }
-
-  static std::string hex(uint64_t value) {
-    char text[24];
-    std::snprintf(text, sizeof text, "%llx", (unsigned long long)value);
-    return text;
-  }
 
   void note(const std::string &what) {
     if (errors.size() < 20) errors.push_back(what);

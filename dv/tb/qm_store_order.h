@@ -14,6 +14,7 @@
 
 #include "qm_measure.h"
 #include "qm_ref.h"
+#include "qm_store_addr.h"
 #include "qm_shader_tb.h"
 #include "qm_tb_bits.h"
 
@@ -48,7 +49,7 @@ uint32_t retired_kind(const Top &top) {
 // -----------------------------------------------------------------------------
 class StoreOrderProbe {
  public:
-  enum Kind { kResolved, kSamples, kZs, kKinds };
+  enum Kind { kResolved = kSurfaceResolved, kSamples = kSurfaceSamples, kZs = kSurfaceZs, kKinds = kSurfaces };
 
   struct Visit {
     uint32_t tile           = 0;
@@ -136,7 +137,7 @@ class StoreOrderProbe {
       lane.late_tags.erase(tag);
       lane.tag_visit[tag] = v;
       lane.retire_queue[tag].push_back(v);
-      if (entry.first != ~0ull) note(who() + "quad of tile " + tile_name(tile) + " dispatched after its first store");
+      if (entry.first != ~0ull) note(who() + "quad of tile " + store_tile_name(tile) + " dispatched after its first store");
     }
     if (top.s_ret_tvalid && top.s_ret_tready) {
       uint8_t tag = (uint8_t)wide_get(top.s_ret_tdata, kRetTagLsb, 8);
@@ -170,15 +171,15 @@ class StoreOrderProbe {
       if (lane.done_cycle) note(who() + "tile store after the job-done interrupt");
       int kind = -1;
       uint32_t tile = 0;
-      if (!locate(desc, top.m_axi_awaddr, kind, tile)) {
-        note(who() + "tile store at 0x" + hex(top.m_axi_awaddr) + " outside every surface");
+      if (!store_locate(desc, top.m_axi_awaddr, kind, tile)) {
+        note(who() + "tile store at 0x" + store_hex(top.m_axi_awaddr) + " outside every surface");
       } else {
         size_t v = visit(lane, render, tile);
         Visit &entry = lane.visits[v];
         if (entry.first == ~0ull) {
           entry.first = cycle;
           if (entry.out)
-            note(who() + "first store of tile " + tile_name(tile) + " with " + std::to_string(entry.out) +
+            note(who() + "first store of tile " + store_tile_name(tile) + " with " + std::to_string(entry.out) +
                  " of its quads still at the shader");
           entry.store_retires = entry.retires;
         }
@@ -228,28 +229,28 @@ class StoreOrderProbe {
           const Visit &entry = lane.visits[v];
           if (entry.render != (uint64_t)e || entry.first == ~0ull) continue;
           stored.push_back(v);
-          if (!scan.count(entry.tile)) note(who + "stored tile " + tile_name(entry.tile) + " not in render " +
+          if (!scan.count(entry.tile)) note(who + "stored tile " + store_tile_name(entry.tile) + " not in render " +
                                                    std::to_string(e));
         }
         for (const TileCommand &c : commands) {
           const Visit *entry = find(lane, (uint64_t)e, c.tile);
           bool seen = entry && entry->first != ~0ull;
           if (seen != stores) {
-            note(who + "tile " + tile_name(c.tile) + (seen ? " stored" : " not stored") + " in render " +
+            note(who + "tile " + store_tile_name(c.tile) + (seen ? " stored" : " not stored") + " in render " +
                  std::to_string(e));
             continue;
           }
           if (!seen) continue;
           if (entry->store_retires != entry->quads)
-            note(who + "first store of tile " + tile_name(c.tile) + " at cycle " + std::to_string(entry->first) +
+            note(who + "first store of tile " + store_tile_name(c.tile) + " at cycle " + std::to_string(entry->first) +
                  " with " + std::to_string(entry->store_retires) + " of its " + std::to_string(entry->quads) +
                  " quads retired");
           for (int k = 0; k < kKinds; k++) {
             if (want[k] != (entry->bursts[k] > 0))
-              note(who + "tile " + tile_name(c.tile) + " of render " + std::to_string(e) + " has " +
+              note(who + "tile " + store_tile_name(c.tile) + " of render " + std::to_string(e) + " has " +
                    std::to_string(entry->bursts[k]) + " " + kind_name(k) + " bursts");
             else if (want[k] && k != kResolved && entry->beats[k] != full[k])
-              note(who + "tile " + tile_name(c.tile) + " of render " + std::to_string(e) + " stored " +
+              note(who + "tile " + store_tile_name(c.tile) + " of render " + std::to_string(e) + " stored " +
                    std::to_string(entry->beats[k]) + " " + kind_name(k) + " beats, not " + std::to_string(full[k]));
           }
         }
@@ -334,7 +335,7 @@ class StoreOrderProbe {
           if (!first[b.kind]) first[b.kind] = b.cycle;
           last[b.kind] = b.cycle;
         }
-      std::printf("  %-10s %3d %6llu %d %8llu %8llu %8llu %6llu", tile_name(entry.tile).c_str(), (int)index,
+      std::printf("  %-10s %3d %6llu %d %8llu %8llu %8llu %6llu", store_tile_name(entry.tile).c_str(), (int)index,
                   (unsigned long long)entry.quads, entry.late ? 1 : 0, (unsigned long long)entry.last_return,
                   (unsigned long long)(index < bound.size() ? bound[index] : 0), (unsigned long long)entry.last_retire,
                   (unsigned long long)entry.retired_late);
@@ -387,8 +388,8 @@ class StoreOrderProbe {
         if (b.kind != k || lane.visits[b.visit].render != render) continue;
         if (!order.empty() && order.back() == b.visit) continue;
         if (closed.count(b.visit)) {
-          note(who + kind_name(k) + " burst of tile " + tile_name(lane.visits[b.visit].tile) + " at cycle " +
-               std::to_string(b.cycle) + " after a burst of tile " + tile_name(lane.visits[order.back()].tile));
+          note(who + kind_name(k) + " burst of tile " + store_tile_name(lane.visits[b.visit].tile) + " at cycle " +
+               std::to_string(b.cycle) + " after a burst of tile " + store_tile_name(lane.visits[order.back()].tile));
           return false;
         }
         if (!order.empty()) {
@@ -421,9 +422,9 @@ class StoreOrderProbe {
     for (size_t n = 0; n + 1 < counted.size(); n++) {
       const Visit &tile = lane.visits[counted[n]], &next = lane.visits[counted[n + 1]];
       if (n + 2 < counted.size() && lane.visits[counted[n + 2]].first <= tile.last)
-        note(who + "first store of tile " + tile_name(lane.visits[counted[n + 2]].tile) + " at cycle " +
+        note(who + "first store of tile " + store_tile_name(lane.visits[counted[n + 2]].tile) + " at cycle " +
              std::to_string(lane.visits[counted[n + 2]].first) + " before the last store of tile " +
-             tile_name(tile.tile) + " at " + std::to_string(tile.last) + ", two places ahead of it");
+             store_tile_name(tile.tile) + " at " + std::to_string(tile.last) + ", two places ahead of it");
       uint64_t ahead = 0;
       for (const Burst &b : lane.bursts)
         if (b.cycle < tile.last && std::find(counted.begin() + (long)n + 1, counted.end(), b.visit) != counted.end())
@@ -433,7 +434,7 @@ class StoreOrderProbe {
         if (k != tile.last_kind) allowed += next.bursts[k];
       if (ahead > allowed)
         note(who + std::to_string(ahead) + " bursts of later tiles before the last " + kind_name(tile.last_kind) +
-             " burst of tile " + tile_name(tile.tile) + ", tile " + tile_name(next.tile) + " has " +
+             " burst of tile " + store_tile_name(tile.tile) + ", tile " + store_tile_name(next.tile) + " has " +
              std::to_string(allowed) + " of the other kinds");
       if (ahead) f.passed_copies++;
       f.most_passing = std::max(f.most_passing, ahead);
@@ -459,7 +460,7 @@ class StoreOrderProbe {
         const Visit &early = lane.visits[counted[b]];
         if (!scan.count(early.tile) || scan.at(early.tile) < scan.at(held.tile)) continue;
         if (!held.quads || held.last_retire + BlendProbe::kWriteLat < early.last_retire)
-          note(who + "tile " + tile_name(held.tile) + " stored after the later tile " + tile_name(early.tile) +
+          note(who + "tile " + store_tile_name(held.tile) + " stored after the later tile " + store_tile_name(early.tile) +
                ", its last quad retired at " + (held.quads ? std::to_string(held.last_retire) : "none") +
                " and that of the later tile at " + std::to_string(early.last_retire));
         if (held.quads && early.quads && held.last_return < early.last_return) {
@@ -475,41 +476,6 @@ class StoreOrderProbe {
       }
       f.most_ahead = std::max(f.most_ahead, ahead);
     }
-  }
-
-  // Surface and tile t = 256 ty + tx of a store address
-  static bool locate(const JobDesc &d, uint64_t addr, int &kind, uint32_t &tile) {
-    uint64_t tile_bytes = d.format == kFormatRgba8 ? 16384 : 32768;
-    uint64_t tiles = 256ull * (((d.height + 31) / 32) - 1) + (d.width + 31) / 32;
-    uint64_t bpp = d.format == kFormatRgba8 ? 4 : 8;
-    if (addr >= d.samp_addr && addr < d.samp_addr + tiles * tile_bytes) {
-      kind = kSamples;
-      tile = (uint32_t)((addr - d.samp_addr) / tile_bytes);
-      return true;
-    }
-    if (addr >= d.zs_addr && addr < d.zs_addr + tiles * 16384) {
-      kind = kZs;
-      tile = (uint32_t)((addr - d.zs_addr) / 16384);
-      return true;
-    }
-    if (d.pitch && addr >= d.color_addr && addr < d.color_addr + (uint64_t)d.pitch * d.height) {
-      uint64_t offset = addr - d.color_addr, y = offset / d.pitch, x = offset % d.pitch / bpp;
-      if (x >= d.width) return false;
-      kind = kResolved;
-      tile = (uint32_t)(256 * (y / 32) + x / 32);
-      return true;
-    }
-    return false;
-  }
-
-  static std::string tile_name(uint32_t tile) {
-    return "(" + std::to_string(tile & 255) + ", " + std::to_string(tile >> 8) + ")";
-  }
-
-  static std::string hex(uint64_t value) {
-    char text[24];
-    std::snprintf(text, sizeof text, "%llx", (unsigned long long)value);
-    return text;
   }
 
   void note(const std::string &what) {
