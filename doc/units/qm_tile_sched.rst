@@ -492,9 +492,9 @@ section 5.2). Without it the ratio is set by the depth-context loop.
 9.3 Synthesis
 -------------
 
-``make synth UNIT=qm_tile_sched`` on the RTL of 473595a gives +188.4 ps of
-WC setup slack, with 143,877 cells, 20,174 flops and 101 macros. The worst
-path is the unpin of the primitive cache. The two tile queues take one
+``make synth UNIT=qm_tile_sched`` on the RTL of 5e4dce4 gives +194.6 ps of
+WC setup slack, with 143,803 cells, 20,172 flops and 101 macros. On the RTL
+of ccccb06 the worst path was the unpin of the primitive cache. The two tile queues take one
 register file each.
 
 10 Verification
