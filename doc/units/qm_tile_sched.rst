@@ -493,8 +493,8 @@ section 5.2). Without it the ratio is set by the depth-context loop.
 -------------
 
 ``make synth UNIT=qm_tile_sched`` on the RTL of 5e4dce4 gives +194.6 ps of
-WC setup slack, with 143,803 cells, 20,172 flops and 101 macros. On the RTL
-of ccccb06 the worst path was the unpin of the primitive cache. The two tile queues take one
+WC setup slack, with 143,803 cells, 20,172 flops and 101 macros. The worst
+path is the unpin of the primitive cache. The two tile queues take one
 register file each.
 
 10 Verification
