@@ -36,11 +36,11 @@ foreach path [split [string trim [tee -q -s result.string select -list @qm_throu
 select -set qm_driven @qm_driven @qm_through %d
 
 # A net between two cut cells that nothing else in the block touches, under
-# its own name or an alias, is left out. It runs between the two blocks at
-# the level above and is timed by their budgets, and as a port of this block
-# it would only take a pin.
+# its own name or an alias, and that is no output of the block, is left out.
+# It runs between the two blocks at the level above and is timed by their
+# budgets, and as a port of this block it would only take a pin.
 select -set qm_inner $top/c:* @qm_cut %d
-select -set qm_touched @qm_inner %x w:* %i %a
+select -set qm_touched @qm_inner %x w:* %i $top/o:* %u %a
 select -set qm_driven @qm_driven @qm_touched %i
 
 expose -input @qm_driven

@@ -340,12 +340,14 @@ def main():
                 driven[block].update(bit[0] for bit in connection(path, pin) if bit is not None)
 
     # A wire between two cut cells that no other cell of the block touches,
-    # under its own name or an alias, gets no port (syn/pnr_cut.tcl).
+    # under its own name or an alias, and that is no output of the block,
+    # gets no port (syn/pnr_cut.tcl).
     touched_wires = {}
     for block in set(cut_of.values()):
         root = next(path for path, name in roots.items() if name == block)
         parent = module_at(root)
-        inner_bits = set()
+        inner_bits = {(name, index) for name, wire in parent.wires.items() if wire.direction == "output"
+                      for index in range(wire.width)}
         for name, cell in parent.cells.items():
             if root + (name,) in cut_of:
                 continue
