@@ -487,9 +487,10 @@ that it reads becomes an output port. An output of the block that a cut cell
 drives gets an input of its own (``<name>_cut``), buffered to the output,
 because as an inout it would stop global routing. A net that runs from one
 cut cell to another, touches no other cell of the block under its own name
-or an alias and is no output of the block, gets no port. It is routed between the two blocks at the
-level above and timed by their budgets, and as ports it would only set the
-die by its pins (it took 6,059 of the 9,643 port bits of ``qm_list_wr``).
+or an alias and is no output of the block, gets no port. It is routed
+between the two blocks at the level above and timed by their budgets, and
+as ports it would only set the die by its pins (it took 6,059 of the 9,643
+port bits of ``qm_list_wr``).
 
 Hold is repaired to 15 ps above zero (``HOLD_SLACK_MARGIN``), because
 routing and the final extraction move hold by a few picoseconds after a
