@@ -687,7 +687,7 @@ qm_zs_pend_ctx        17673   0      2466.3    39.6  0        0     127.1    69.
 qm_resolve_filter_row -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_resolve_copy       29885   0      4129.6    43.2  0        0     264.3    31.4     552.9    19.2     1045.1    38.7      54.0  9.26  2af3588 old
 qm_resolve            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
-qm_prim_in            35118   2      6128.8    40.0  0        0     150.3    28.4     633.3    -0.1     855.3     27.1      67.0  12.17 2af3588 FAIL
+qm_prim_in            38681   3      6998.4    39.1  0        0     54.5     31.7     665.2    4.7      866.6     19.6      102.1 13.94 f0235f4 PASS
 qm_prim_wr            31207   0      4589.0    40.9  0        0     318.7    33.5     615.0    22.4     974.6     16.8      231.0 11.39 f0235f4 PASS
 qm_tile_sched         -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_ts_order           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
@@ -704,8 +704,8 @@ qm_axi_regs           -       -      -         -     -        -     -        -  
 qm_list_bank          -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
 
-Seven blocks have passed under the port budgets of section 2.2 and are
-recorded under their netlist keys in ``syn/pnr_passed.txt``:
+Eight blocks have passed under the port budgets of section 2.2 and are
+recorded under their netlist keys in ``syn/pnr_passed.txt``: ``qm_prim_in``,
 ``qm_prim_wr``, ``qm_order`` and ``qm_blend_u8`` on their current RTL, and
 ``qm_order_alloc``, ``qm_zs_hiz``, ``qm_zs_range`` and ``qm_zs_pend_ctx``,
 whose netlists and budgets have not changed since. A row marked old passed
@@ -715,16 +715,16 @@ reserve changed ``qm_prim_in``, ``qm_prim_wr``, ``qm_list_wr``,
 ``qm_list_alloc`` and ``qm_list_bank``, the two-sample sideband reads and
 the removal of the job-start reserve check changed ``qm_tile_sched`` and
 ``qm_axi_regs``, and the RAM wrapper gave new net names to every block with
-a register-file macro. Of these, ``qm_prim_wr`` and ``qm_zs_hiz`` have
-passed on their current sources, ``qm_prim_in`` was still in detailed
-routing when the table was taken, and ``qm_tile_sched``, ``qm_ts_order``,
-``qm_list_wr``, ``qm_axi_regs``, ``qm_list_alloc``, ``qm_list_bank``,
-``qm_ts_lists``, ``qm_zs_out`` and the other register-file blocks have not
-been laid out on them. ``qm_blend_u8`` has no reset, so it has no recovery
-or removal figure. A block that fails twice is listed among the known
-issues with the figure it missed. The failures are as follows.
+a register-file macro. Of these, ``qm_prim_in``, ``qm_prim_wr`` and
+``qm_zs_hiz`` have passed on their current sources, and ``qm_tile_sched``,
+``qm_ts_order``, ``qm_list_wr``, ``qm_axi_regs``, ``qm_list_alloc``,
+``qm_list_bank``, ``qm_ts_lists``, ``qm_zs_out`` and the other
+register-file blocks have not been laid out on them. ``qm_prim_in`` peaked
+at 13.94 GB on four cores, above its estimate of 11 GB, and is estimated at
+14 GB from it. ``qm_blend_u8`` has no reset, so it has no recovery or
+removal figure. A block that fails twice is listed among the known issues
+with the figure it missed. The failures are as follows.
 
-* ``qm_prim_in`` failed BC hold by 0.1 ps on 2af3588, its first layout.
 * ``qm_zs_out`` was routed clean with every slack positive but BC hold, at
   -0.4 ps, from the input ``push_depth[441]`` through one buffer to the
   write data of a register-file macro with 50 ps of library hold time. It is

@@ -68,7 +68,7 @@ without it, by the loop through the four depth contexts. The clock is met
 by every unit after synthesis and by `qm_top` on the unit netlists. The
 layout is of the partition blocks, unit by unit (Implementation, section
 7), with port budgets on the boundaries between blocks of one unit
-(Implementation, section 2.2). Seven of the 43 blocks have passed under
+(Implementation, section 2.2). Eight of the 43 blocks have passed under
 those budgets (the block table of the Implementation, section 8).
 
 ## Build and test
@@ -125,7 +125,7 @@ it allows, and any other failure of a listed test fails.
 
 - On the sparse 2048x2048 frame every tile gap is above 16 cycles (known failure `sparse`). With the resolved store the bound is 132 cycles per tile and the median gap 152, because the memory's WREADY stalls stretch the 128 store beats to 160 cycles. With `+stores=none` the median is 26, paced by the loop through the four depth contexts (qm_resolve Unit Description, section 5.2, and qm_tile_sched Tile Scheduler, section 9.2).
 - Sparse case of the qm_tile_sched unit test: 10, 8 and 12 boundaries inside a render phase are above 16 cycles on seeds 1 to 3, worst 166, each tile waiting for its record, list block and primitive block in turn, cause not isolated, and with four instances each binner keeps one list lane (qm_tile_sched Tile Scheduler, section 9.1).
-- Layout: 7 of the 43 partition blocks have passed under the cut-boundary port budgets, qm_prim_wr, qm_order and qm_blend_u8 among them on their current RTL. Of the other blocks whose sources changed with the catch-up reserve, the sideband changes and the RAM wrapper, qm_prim_in was still being laid out when this list was written, and qm_tile_sched, qm_ts_order, qm_list_wr, qm_axi_regs, qm_list_alloc, qm_list_bank, qm_ts_lists, qm_zs_out and the register-file blocks other than qm_zs_hiz have not been laid out on their new sources. `qm_prim_in` failed BC hold by 0.1 ps on its earlier sources, and the full queue takes well over a day of flow time (Implementation, section 8).
+- Layout: 8 of the 43 partition blocks have passed under the cut-boundary port budgets, qm_prim_in, qm_prim_wr, qm_order and qm_blend_u8 among them on their current RTL. Of the other blocks whose sources changed with the catch-up reserve, the sideband changes and the RAM wrapper, qm_tile_sched, qm_ts_order, qm_list_wr, qm_axi_regs, qm_list_alloc, qm_list_bank, qm_ts_lists, qm_zs_out and the register-file blocks other than qm_zs_hiz have not been laid out on their new sources. The full queue takes well over a day of flow time (Implementation, section 8).
 - qm_zs_out has failed twice, last at -0.4 ps of BC hold on an input to a register-file macro (a84b073), and has not been laid out with the 15 ps hold margin (Implementation, section 8).
 - qm_resolve and qm_zs_late were ended by the out-of-memory killer in detailed routing at 18.0 and 24.4 GB (8b9fe38), their second failure, and qm_order_retire at 11.3 GB, and none of them has yet been split or re-cut. qm_list_wr (re-cut without feed-through ports) and qm_tile_sched (split into qm_tile_sched and qm_ts_order) have not run since their out-of-memory ends. qm_axi_regs, also ended so, is not split, because its 15,519 cells are far below the split size and its die is set by its 6,731 port bits, nearly all of them ports of the unit; it is laid out alone at 14 GB instead (Implementation, sections 6.4 and 8).
 - qm_raster_stamp, qm_zs_early and four blocks of 17 GB are expected to need 19 to 22 GB of a 24 GB host without swap, so the out-of-memory killer can end them while other work runs (Implementation, section 6.4).
