@@ -262,20 +262,7 @@ class ResetMix : private DirectedSteps<Top> {
            v[0], v[1], v[2]);
 
     // Next job on both, the reset instance last, against the model
-    if (!restart()) {
-      print_figures();
-      return h_.finish();
-    }
-    bool ended = h_.wait(0);
-    if (ended) {
-      next_cycles_ = h_.measured.cycles;
-      h_.check_start(kReset);
-      h_.collect_status();
-      h_.check_results();
-      next_partials_ = h_.cuts_.size();
-    }
-    print_figures();
-    return h_.finish();
+    return finish_tagged(restart());
   }
 
   // Fresh memory, then the job on instance 0 and, once its DESC_LO write is
@@ -389,7 +376,7 @@ class ResetMix : private DirectedSteps<Top> {
 
     verdict_ = judge(write_cycle_, own, h_.cycle_ - 1);
     if (!check_started(own)) return finish_tagged();
-    return restart_all(kNextTag) ? finish_tagged(true) : finish_tagged();
+    return finish_tagged(restart_all(kNextTag));
   }
 
   // later: instances 0 and 1 run a job under tag 6 that instances 2 and 3
@@ -433,7 +420,7 @@ class ResetMix : private DirectedSteps<Top> {
     } else if (!(v[1] & QM_ERR_TAG_MASK)) {
       note("instance 2 neither started nor refused with ERR.TAG under tag %u (ERR 0x%x)", kStaleTag, v[1]);
     }
-    return restart_all(kNextTag) ? finish_tagged(true) : finish_tagged();
+    return finish_tagged(restart_all(kNextTag));
   }
 
   bool all_show_active(std::initializer_list<int> instances) const {

@@ -38,6 +38,11 @@ inline bool store_locate(const JobDesc &d, uint64_t addr, int &kind, uint32_t &t
   return false;
 }
 
+inline const char *store_kind_name(int kind) {
+  static const char *const names[kSurfaces] = {"resolved", "sample", "D24S8"};
+  return kind >= 0 && kind < kSurfaces ? names[kind] : "no";
+}
+
 inline std::string store_tile_name(uint32_t tile) {
   return "(" + std::to_string(tile & 255) + ", " + std::to_string(tile >> 8) + ")";
 }

@@ -159,7 +159,7 @@ class StoreFairProbe {
                   (unsigned long long)bursts[kSamples], (unsigned long long)bursts[kZs]);
       std::printf("  worst lag %llu tiles (window %llu): %s burst of tile %s at cycle %llu after a store of tile %s, "
                   "%llu bursts beyond the window\n",
-                  (unsigned long long)lane.worst.lag, (unsigned long long)kWindowTiles, kind_name(lane.worst.kind),
+                  (unsigned long long)lane.worst.lag, (unsigned long long)kWindowTiles, store_kind_name(lane.worst.kind),
                   store_tile_name(lane.worst.tile).c_str(), (unsigned long long)lane.worst.cycle,
                   store_tile_name(lane.worst.ahead).c_str(), (unsigned long long)lane.late_bursts);
       if (slow)
@@ -169,7 +169,7 @@ class StoreFairProbe {
                     (unsigned long long)slow->first, (unsigned long long)worst_any);
       for (int k : {kSamples, kZs})
         std::printf("  longest %s wait with a tile storing: %llu cycles, up to the burst of tile %s at cycle %llu\n",
-                    kind_name(k), (unsigned long long)lane.wait[k].cycles, store_tile_name(lane.wait[k].tile).c_str(),
+                    store_kind_name(k), (unsigned long long)lane.wait[k].cycles, store_tile_name(lane.wait[k].tile).c_str(),
                     (unsigned long long)lane.wait[k].cycle);
     }
   }
@@ -184,11 +184,6 @@ class StoreFairProbe {
     uint64_t cycles = 0;
     for (const Lane &lane : lanes_) cycles = std::max({cycles, lane.wait[kSamples].cycles, lane.wait[kZs].cycles});
     return cycles;
-  }
-
-  static const char *kind_name(int kind) {
-    static const char *const names[kKinds] = {"resolved", "sample", "D24S8"};
-    return kind >= 0 && kind < kKinds ? names[kind] : "no";
   }
 
  private:

@@ -248,10 +248,10 @@ class StoreOrderProbe {
           for (int k = 0; k < kKinds; k++) {
             if (want[k] != (entry->bursts[k] > 0))
               note(who + "tile " + store_tile_name(c.tile) + " of render " + std::to_string(e) + " has " +
-                   std::to_string(entry->bursts[k]) + " " + kind_name(k) + " bursts");
+                   std::to_string(entry->bursts[k]) + " " + store_kind_name(k) + " bursts");
             else if (want[k] && k != kResolved && entry->beats[k] != full[k])
               note(who + "tile " + store_tile_name(c.tile) + " of render " + std::to_string(e) + " stored " +
-                   std::to_string(entry->beats[k]) + " " + kind_name(k) + " beats, not " + std::to_string(full[k]));
+                   std::to_string(entry->beats[k]) + " " + store_kind_name(k) + " beats, not " + std::to_string(full[k]));
           }
         }
         f.tiles_stored += stored.size();
@@ -290,11 +290,6 @@ class StoreOrderProbe {
                   (unsigned long long)f.returned_first, (unsigned long long)f.return_lead,
                   (unsigned long long)f.drain);
     }
-  }
-
-  static const char *kind_name(int kind) {
-    static const char *const names[kKinds] = {"resolved", "sample", "D24S8"};
-    return kind >= 0 && kind < kKinds ? names[kind] : "no";
   }
 
  private:
@@ -388,7 +383,7 @@ class StoreOrderProbe {
         if (b.kind != k || lane.visits[b.visit].render != render) continue;
         if (!order.empty() && order.back() == b.visit) continue;
         if (closed.count(b.visit)) {
-          note(who + kind_name(k) + " burst of tile " + store_tile_name(lane.visits[b.visit].tile) + " at cycle " +
+          note(who + store_kind_name(k) + " burst of tile " + store_tile_name(lane.visits[b.visit].tile) + " at cycle " +
                std::to_string(b.cycle) + " after a burst of tile " + store_tile_name(lane.visits[order.back()].tile));
           return false;
         }
@@ -433,7 +428,7 @@ class StoreOrderProbe {
       for (int k = 0; k < kKinds; k++)
         if (k != tile.last_kind) allowed += next.bursts[k];
       if (ahead > allowed)
-        note(who + std::to_string(ahead) + " bursts of later tiles before the last " + kind_name(tile.last_kind) +
+        note(who + std::to_string(ahead) + " bursts of later tiles before the last " + store_kind_name(tile.last_kind) +
              " burst of tile " + store_tile_name(tile.tile) + ", tile " + store_tile_name(next.tile) + " has " +
              std::to_string(allowed) + " of the other kinds");
       if (ahead) f.passed_copies++;
