@@ -689,7 +689,7 @@ qm_resolve_copy       29885   0      4129.6    43.2  0        0     264.3    31.
 qm_resolve            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
 qm_prim_in            38681   3      6998.4    39.1  0        0     54.5     31.7     665.2    4.7      866.6     19.6      102.1 13.94 f0235f4 PASS
 qm_prim_wr            31207   0      4589.0    40.9  0        0     318.7    33.5     615.0    22.4     974.6     16.8      231.0 11.39 f0235f4 PASS
-qm_tile_sched         -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_tile_sched         -       -      -         -     -        -     -        -        -        -        -         -         -     -     5e4dce4 FAIL report
 qm_ts_order           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_ts_lists           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_ts_primcache       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
@@ -716,8 +716,8 @@ reserve changed ``qm_prim_in``, ``qm_prim_wr``, ``qm_list_wr``,
 the removal of the job-start reserve check changed ``qm_tile_sched`` and
 ``qm_axi_regs``, and the RAM wrapper gave new net names to every block with
 a register-file macro. Of these, ``qm_prim_in``, ``qm_prim_wr`` and
-``qm_zs_hiz`` have passed on their current sources, and ``qm_tile_sched``,
-``qm_ts_order``, ``qm_list_wr``, ``qm_axi_regs``, ``qm_list_alloc``,
+``qm_zs_hiz`` have passed on their current sources, ``qm_tile_sched``
+failed (below), and ``qm_ts_order``, ``qm_list_wr``, ``qm_axi_regs``, ``qm_list_alloc``,
 ``qm_list_bank``, ``qm_ts_lists``, ``qm_zs_out`` and the other
 register-file blocks have not been laid out on them. ``qm_prim_in`` peaked
 at 13.94 GB on four cores, above its estimate of 11 GB, and is estimated at
@@ -736,12 +736,17 @@ with the figure it missed. The failures are as follows.
   or re-cut before their next run. ``qm_axi_regs`` and ``qm_list_wr`` were
   ended in the same way at 13.2 and 17.2 GB. ``qm_list_wr`` has since lost
   the ports of the nets between its cut cells (section 6.1) and
-  ``qm_axi_regs`` is laid out alone (section 6.4), and neither has run
-  since.
-* ``qm_tile_sched`` (its unit logic, 44,113 cells with 19 macros) was ended
-  by the out-of-memory killer in detailed routing at 15.7 GB on 473595a.
-  Its ``u_order`` is now the block ``qm_ts_order`` (section 7), and neither
-  part has run since.
+  ``qm_axi_regs`` is laid out alone (section 6.4), and neither has a
+  result since.
+* ``qm_tile_sched``, its unit logic without ``u_order`` (30,796 cells with
+  the macros of its two tile queues), was routed on 5e4dce4 with no
+  unrouted net and no DRC violation, at a routing peak of 11.8 GB on four
+  cores, and then stopped in the final report at the power-grid check
+  (PSM-0069), because 618 edge cells of the rows beside a macro are not
+  connected to VDD. It is the first run of the split block, and no slack
+  was reported. Before the split the block (44,113 cells with 19 macros)
+  was ended by the out-of-memory killer at 15.7 GB. ``qm_ts_order`` has not
+  run.
 * ``qm_order_retire`` (14 macros) was ended by the out-of-memory killer at
   11.3 GB in its first detailed-routing pass, while other work ran. After
   synthesis under its budgets it now has +39.8 ps on d9d05f4 (section 2.2).

@@ -125,9 +125,9 @@ it allows, and any other failure of a listed test fails.
 
 - On the sparse 2048x2048 frame every tile gap is above 16 cycles (known failure `sparse`). With the resolved store the bound is 132 cycles per tile and the median gap 152, because the memory's WREADY stalls stretch the 128 store beats to 160 cycles. With `+stores=none` the median is 26, paced by the loop through the four depth contexts (qm_resolve Unit Description, section 5.2, and qm_tile_sched Tile Scheduler, section 9.2).
 - Sparse case of the qm_tile_sched unit test: 10, 8 and 12 boundaries inside a render phase are above 16 cycles on seeds 1 to 3, worst 166, each tile waiting for its record, list block and primitive block in turn, cause not isolated, and with four instances each binner keeps one list lane (qm_tile_sched Tile Scheduler, section 9.1).
-- Layout: 8 of the 43 partition blocks have passed under the cut-boundary port budgets, qm_prim_in, qm_prim_wr, qm_order and qm_blend_u8 among them on their current RTL. Of the other blocks whose sources changed with the catch-up reserve, the sideband changes and the RAM wrapper, qm_tile_sched, qm_ts_order, qm_list_wr, qm_axi_regs, qm_list_alloc, qm_list_bank, qm_ts_lists, qm_zs_out and the register-file blocks other than qm_zs_hiz have not been laid out on their new sources. The full queue takes well over a day of flow time (Implementation, section 8).
+- Layout: 8 of the 43 partition blocks have passed under the cut-boundary port budgets, qm_prim_in, qm_prim_wr, qm_order and qm_blend_u8 among them on their current RTL. Of the other blocks whose sources changed with the catch-up reserve, the sideband changes and the RAM wrapper, qm_tile_sched (split from qm_ts_order) was routed clean but failed the power-grid check of the final report with 618 row-edge cells beside a macro not connected to VDD, and qm_ts_order, qm_list_wr, qm_axi_regs, qm_list_alloc, qm_list_bank, qm_ts_lists, qm_zs_out and the register-file blocks other than qm_zs_hiz have not been laid out on their new sources. The full queue takes well over a day of flow time (Implementation, section 8).
 - qm_zs_out has failed twice, last at -0.4 ps of BC hold on an input to a register-file macro (a84b073), and has not been laid out with the 15 ps hold margin (Implementation, section 8).
-- qm_resolve and qm_zs_late were ended by the out-of-memory killer in detailed routing at 18.0 and 24.4 GB (8b9fe38), their second failure, and qm_order_retire at 11.3 GB, and none of them has yet been split or re-cut. qm_list_wr (re-cut without feed-through ports) and qm_tile_sched (split into qm_tile_sched and qm_ts_order) have not run since their out-of-memory ends. qm_axi_regs, also ended so, is not split, because its 15,519 cells are far below the split size and its die is set by its 6,731 port bits, nearly all of them ports of the unit; it is laid out alone at 14 GB instead (Implementation, sections 6.4 and 8).
+- qm_resolve and qm_zs_late were ended by the out-of-memory killer in detailed routing at 18.0 and 24.4 GB (8b9fe38), their second failure, and qm_order_retire at 11.3 GB, and none of them has yet been split or re-cut. qm_list_wr (re-cut without feed-through ports) has no result since its out-of-memory end, and qm_tile_sched, split into qm_tile_sched and qm_ts_order, fits its memory now (11.8 GB in routing). qm_axi_regs, also ended so, is not split, because its 15,519 cells are far below the split size and its die is set by its 6,731 port bits, nearly all of them ports of the unit; it is laid out alone at 14 GB instead (Implementation, sections 6.4 and 8).
 - qm_raster_stamp, qm_zs_early and four blocks of 17 GB are expected to need 19 to 22 GB of a 24 GB host without swap, so the out-of-memory killer can end them while other work runs (Implementation, section 6.4).
 - Minimum port delays come from one reference flop, which leaves the skew to the capturing flops to hold repair (Implementation, section 2.1).
 - Cut-boundary budgets: after synthesis under them `qm_order_chain` misses WC setup by 8.4 ps on the pick copy and `qm_zs_early` by 1.4 ps, nets that pass straight through `qm_raster_stamp`, `qm_list_bank` and `qm_resolve_store` get 0 ps, and cut pins on unpacked-array elements (249 bits of `qm_bin_walk`) get no port from the cut, so those blocks are not yet laid out as the unit is timed (Implementation, section 2.2). The budget table of qm_zs still names ports for nets between cut cells, so the layout of the qm_zs unit-logic block stops at its constraint file until the table is generated again, which also changes the keys of the three passed qm_zs blocks (Implementation, section 2.2).
