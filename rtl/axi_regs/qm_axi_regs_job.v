@@ -546,11 +546,9 @@ module qm_axi_regs_job (
   // ---------------------------------------------------------------------------
   // Sideband abort and owe bits
   // ---------------------------------------------------------------------------
-  // The members not yet seen to take part are noted from the start on. A
-  // member takes part when it shows active or an abort, or owes this
-  // instance. Once the job has ended, the noted members are shown as owe bits
-  // until the next start, so a member started under the same tag after the
-  // abort has ended is refused.
+  // Members not yet seen to take part (active, abort or an owe bit toward
+  // this instance) are noted from the start. After the job has ended they show
+  // as owe bits until the next start, so a later start under the tag is refused.
   reg  [             QM_INSTS-1:0] pend_q;
   reg  [             QM_INSTS-1:0] start_seen_q;
   reg  [             QM_INSTS-1:0] start_on;
@@ -616,11 +614,10 @@ module qm_axi_regs_job (
     end
   end
 
-  // A bundle sampled as its instance is reset can keep active, abort or an
-  // owe bit under a partly cleared tag, and the sample after it is zero.
-  // Every decision on a tag therefore needs its flag in both samples and
-  // takes the tag from the older one. Active and abort alone act on the raw
-  // bundle, because a clearing flop shows 1 only if the field was set.
+  // A bundle sampled while its instance is reset can pair a flag with a partly
+  // cleared tag, so a tag decision needs its flag in both samples and takes the
+  // tag from the older one. Active and abort act on the raw bundle, because a
+  // clearing flop shows 1 only if the field was set.
   always @(*) begin
     for (k = 0; k < QM_INSTS; k = k + 1) begin
       start_on[k]   = (k < cfg_insts_q);
@@ -655,11 +652,8 @@ module qm_axi_regs_job (
   assign ax_owe = started ? {QM_INSTS{1'b0}} : pend_q;
 
   // A start under the tag of an aborted job that some members never joined
-  // cannot be told from a late start of that job, so it is refused. Either
-  // another instance shows any owe bit under the tag, or this instance's own
-  // owe bits were noted under it. Any owe bit, not only this instance's, so
-  // that every instance of such a job is refused and none waits at its first
-  // barrier for a refused one.
+  // looks like a late start of that job and is refused. Any instance's owe bit
+  // counts, so that every instance refuses it and none waits at a barrier.
   assign tag_stale = |(owe_wr_tag & ~self_bit) ||
       ((pend_q != {QM_INSTS{1'b0}}) && (tag_q == wr_tag));
 

@@ -301,11 +301,10 @@ module qm_axi_regs_wr #(
   // ---------------------------------------------------------------------------
   // Bursts dropped after the issue stop
   // ---------------------------------------------------------------------------
-  // Once every issued burst has sent its data, the bursts still queued are
-  // read out and discarded, and each gets a local OKAY response so that its
-  // client's count of open bursts returns to zero. A local response waits
-  // for any cycle with a B beat from the port, since a client takes one
-  // response per cycle.
+  // Once every issued burst has sent its data, queued bursts are discarded,
+  // each with a local OKAY so that its client's count of open bursts drains. A
+  // local response gives way to a B beat from the port, because a client takes
+  // one response per cycle.
   wire               drop_on = stop && !aw_valid_q && !order_valid && !m_axi_bvalid;
   wire [CLIENTS-1:0] drop_beat;
 

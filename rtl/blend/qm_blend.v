@@ -373,13 +373,10 @@ module qm_blend (
   // ---------------------------------------------------------------------------
   // Passing a quad that waits for its late result
   // ---------------------------------------------------------------------------
-  // A quad behind one that fails the late test everywhere must not wait for
-  // it, but the result is known only in s3. Such a quad enters s1 at once and
-  // is withdrawn into the interlock buffer in its s1 cycle when the quad it
-  // passed turns out to write. It read its destination then, but writes
-  // nothing until its replay. Its late result comes QM_LATE_LAT - 1 cycles
-  // after the withdrawal, into the late slot that its own entry to s1 left
-  // free. One buffer entry is held for it, and a tile end waits for it.
+  // A quad behind one whose late result is still open enters s1 at once, and
+  // is withdrawn into the interlock buffer in its s1 cycle if that quad writes.
+  // Its late result comes QM_LATE_LAT - 1 cycles later, into the late slot its
+  // entry to s1 left free. One buffer entry is held for it.
   reg passing_s1;
   wire [WHERE_W-1:0] where_s1 = cw_s1[CW_QPOS_LSB+:WHERE_W];
   wire s3_writes = cw_s3[CW_VALID] && !cw_s3[CW_END] && !cw_s3[CW_SUPPRESS] &&
@@ -390,14 +387,10 @@ module qm_blend (
   // ---------------------------------------------------------------------------
   // Interlock buffer
   // ---------------------------------------------------------------------------
-  // A quad that meets the interlock is taken into a four-entry buffer instead
-  // of holding the retire stream, because a held beat would also block every
-  // ready quad at other positions behind it in qm_order. The buffer is
-  // replayed in order, and a later quad at a parked position is parked too,
-  // unless the parked quad is known to have nothing to write. A quad with
-  // nothing to write is never parked. A tile end that meets a parked or
-  // passing quad is parked behind it for the same reason, so the quads of the
-  // next tile keep their bypass in qm_order.
+  // A quad that meets the interlock is parked in a four-entry buffer, because
+  // a held retire beat would block ready quads behind it in qm_order. Later
+  // quads at the position of a parked quad that may write, and tile ends behind
+  // a parked or passing quad, are parked too. The buffer replays in order.
   reg [PARK_DEPTH-1:0] park_quiet;
   reg park_hit;
   always @(*) begin
@@ -442,12 +435,9 @@ module qm_blend (
   wire replay_ready = !park_empty && park_late_ok_q[park_head_q] &&
       (!replay_hazard || park_quiet[park_head_q]);
 
-  // A replay takes s1 only in a cycle in which the retire port has no beat
-  // for s1, because a beat held back can be a returned quad that then loses
-  // its bypass in qm_order. qm_order is asked to leave a cycle free and does
-  // so in the first cycle without a return to retire. A beat that parks does
-  // not take s1, so the head also leaves when a later quad at a parked
-  // position arrives.
+  // A replay takes s1 only when the retire port has no beat for it, because a
+  // held return would lose its bypass in qm_order. qm_order leaves a cycle free
+  // on request, and a beat that parks leaves s1 free as well.
   wire port_s1 = or_rt_valid && !rt_park;
 
   assign replay_go = replay_ready && !port_s1 && !ax_abort;
@@ -629,11 +619,10 @@ module qm_blend (
       wire bl_rd = bl_rd_s1 && cw_s1[CW_CSLOT_LSB+:QM_CSLOT_W] == SLOT;
       wire bl_wr = bl_write_s9 && cw_s9[CW_CSLOT_LSB+:QM_CSLOT_W] == SLOT;
 
-      // Each half of the banks takes its read address through its own select.
-      // The two selects disagree only when neither or both of blend and resolve
-      // read the slot, and the banks are then idle or the case never happens.
-      // Because they differ, synthesis keeps one driver per 16 macro address
-      // pins instead of merging them into one driver of 32.
+      // Each bank half selects its read address with the opposite priority, so
+      // synthesis keeps one driver per 16 macro address pins instead of one per 32.
+      // The selects differ only when neither or both of blend and resolve read the
+      // slot, which leaves the banks idle or never happens.
       wire [BL_WADDR_W-1:0] rd_addr_low = bl_rd ? bl_rd_addr_s1 : rs_bl_rd_addr;
       wire [BL_WADDR_W-1:0] rd_addr_high = rs_rd ? rs_bl_rd_addr : bl_rd_addr_s1;
 

@@ -203,11 +203,9 @@ module qm_blend_f16 (
     end
   endfunction
 
-  // Source alpha below 1 - destination alpha, on exact values. Rounding
-  // 1 - da never steps over an fp32 value, so the pick is the one a compare
-  // against the rounded factor makes, and the compare need not wait for the
-  // rounding. An fp16 alpha equal to the truncated 1 - da lies below it when
-  // the guard bit is set.
+  // Source alpha below 1 - da on exact values. Rounding 1 - da never steps
+  // over an fp32 value, so the compare need not wait for the rounding. An alpha
+  // equal to the truncated 1 - da lies below it when the guard bit is set.
   function automatic sat_lt;
     input [31:0] sa;
     input [BL_INV_W-1:0] inv;

@@ -637,11 +637,10 @@ module qm_list_wr #(
   // ---------------------------------------------------------------------------
   // Reserve room
   // ---------------------------------------------------------------------------
-  // Room is the free count less the watermark and less one block for every
-  // entry taken into a bank and not yet appended. The changes of a cycle are
-  // registered before the add. A grant always comes with its append, so the
-  // delay leaves room late only for entries entering a bank, and the end of
-  // their triangle reaches qm_prim_in's count later still.
+  // Room is the free count less the watermark and one block per entry taken
+  // into a bank and not yet appended. A cycle's changes are registered before
+  // the add, which leaves room late only for entries entering a bank, because a
+  // grant always comes with its append.
   localparam integer DELTA_W = 4;
 
   function automatic [DELTA_W-1:0] count4;

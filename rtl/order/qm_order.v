@@ -405,10 +405,9 @@ module qm_order #(
   end
 
   // Tile end order
-  // Bit CTXS*i+j is set while context i goes before context j. A context
-  // moves to the back at its tile start, and a ready tile end moves ahead of
-  // every one not yet ready, so tile ends leave in the order they became
-  // ready, and in tile order within one cycle.
+  // Bit CTXS*i+j is set while context i goes before context j. A context goes
+  // to the back at its tile start and a ready tile end ahead of every one not
+  // ready, so tile ends leave as they became ready, in tile order within a cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < CTXS; i = i + 1) begin

@@ -121,11 +121,9 @@ module qm_order_chain #(
   // ---------------------------------------------------------------------------
   // Reads
   // ---------------------------------------------------------------------------
-  // The pick is loaded here as well as in qm_order_retire, so the read
-  // multiplexers are not driven from the other block. Yosys merges two copies
-  // that sit in one module, so the copy must stay in this one. The return tag
-  // is registered here too, for the same reason and because the copy in
-  // qm_order drives the arrays of the other blocks.
+  // The pick and the return tag are registered here as well as in
+  // qm_order_retire and qm_order, so these read multiplexers start at flops of
+  // this block. Yosys merges copies within one module, so this copy stays here.
   reg [TAG_BITS-1:0] pick_rd_q;
   reg [TAG_BITS-1:0] ret_tag_s1;
   reg ret_head_s1;

@@ -213,21 +213,17 @@ module qm_order_retire #(
   assign rt_free     = rt_fire && rt_quad_s2;
   assign rt_end_fire = rt_fire && !rt_quad_s2;
 
-  // A return at the head of its chain with a slot goes straight to retire,
-  // ahead of queued work (the pick and tile ends), and never loses the port to
-  // it. Once queued work has been passed over WAIT_MAX times, new quads are
-  // held at the input until no queued work is left, so the returns run out
-  // and the queued work drains in the free cycles.
+  // A return at the head of its chain with a slot retires ahead of queued work
+  // (the pick and tile ends). After queued work has been passed over WAIT_MAX
+  // times, new quads are held at the input until it has drained.
   wire ret_cool = ret_cool_s1 || ret_line_s1 || ret_soft_s1;
   wire fresh_req = ret_live && ret_head && !ret_cool && bound_q[ret_ctx];
   wire queued_req = end_any || pick_valid_q;
   wire queued_due = (queued_wait_q == WAIT_MAX[WAIT_BITS-1:0]);
 
-  // qm_blend replays a parked quad only in a cycle without a retire beat for
-  // its s1, so queued work gives way to it while it waits. Fresh returns do
-  // not, but they count against the wait limit as for queued work, so a run
-  // of returns that leaves no free cycle is ended. The request is registered,
-  // because it comes from the other unit.
+  // qm_blend replays a parked quad only in a cycle without a retire beat, so
+  // queued work gives way to it. Fresh returns do not, but they count against
+  // the wait limit. The request is registered because it comes from qm_blend.
   reg  replay_wait_q;
   wire queued_go = queued_req && !replay_wait_q;
   wire passed_req = queued_req || replay_wait_q;
@@ -260,12 +256,10 @@ module qm_order_retire #(
   // ---------------------------------------------------------------------------
   // Quads with nothing to write
   // ---------------------------------------------------------------------------
-  // A quad whose every covered pixel was discarded writes nothing in qm_blend,
-  // so its successor is promoted without cooling. The pixel coverage is kept
-  // per tag from accept. It is read with the return beat as it arrives, so the
-  // registered return tag, which already drives the chain heads, gets no
-  // further load. A quad killed by the late test is not known here, and its
-  // successor still cools.
+  // A quad whose covered pixels were all discarded writes nothing, so its
+  // successor is promoted without cooling. The coverage kept per tag is read
+  // with the arriving return beat, to keep load off the registered return tag.
+  // A quad killed by the late test is not known here, so its successor cools.
   reg [PIXELS-1:0] cover_q[0:TAGS-1];
   reg [TAGS-1:0] empty_q;
   wire [PIXELS-1:0] in_cover;
@@ -337,16 +331,10 @@ module qm_order_retire #(
   // ---------------------------------------------------------------------------
   // Promotion cool-down
   // ---------------------------------------------------------------------------
-  // qm_blend reads a quad's destination in s1 and writes it in s10, and parks
-  // a quad that meets an older one at its position in s1 to s9. A promoted
-  // quad is therefore kept from retire until the stage has advanced
-  // COOL_DEPTH + 1 times after its predecessor was selected. The line moves
-  // with the stage, so backpressure cannot close the gap. The mark is set as
-  // the tag leaves the first stage, and until then the tag is matched against
-  // that stage. The per-tag write decode thus hangs off a register rather
-  // than off the retire choice, which is late in the cycle. The successor of
-  // a late-tested quad is marked later or never (section below), and its
-  // entry is dropped from the line when it is not marked.
+  // A promoted quad is kept from retire until the stage has advanced
+  // COOL_DEPTH + 1 times after its predecessor was selected, to cover the read
+  // in s1 and the write in s10 of qm_blend. The mark is set as the tag leaves
+  // the first stage, so the per-tag write decode hangs off a register.
   reg [COOL_DEPTH-1:0] cool_kept;
 
   always @* begin
@@ -512,18 +500,10 @@ module qm_order_retire #(
   // ---------------------------------------------------------------------------
   // Successors of late-tested quads
   // ---------------------------------------------------------------------------
-  // A quad whose samples all fail the late test in qm_zs writes nothing, but
-  // its result comes QM_LATE_LAT cycles after its retire handshake, later than
-  // a successor returning just after that handshake must be selected. The
-  // successor is therefore not marked as its tag leaves the first cooling
-  // stage. It follows the handshake down this line instead, where it may
-  // retire as a fresh return but is kept from the pick, and it is marked one
-  // cycle after the result only when the quad writes and the successor has
-  // not been selected yet. Otherwise its cooling entry is dropped. qm_blend
-  // parks a successor that went early behind a quad that writes. The pick is
-  // held off by a bit per tag, and a fresh return in the cycle of the mark by
-  // a flag registered with the return tag, so neither adds logic to the paths
-  // from the ready tags and the return tag.
+  // The late result of a quad comes QM_LATE_LAT cycles after its retire, so
+  // its successor follows the handshake down this line unmarked. It may retire
+  // as a fresh return but not from the pick, and is marked only if the quad
+  // writes and it has not been selected. qm_blend parks one that went early.
   reg  [QM_QUAD_MASK_W-1:0] soft_keep_q  [1:QM_LATE_LAT];
   reg  [      SOFT_DEPTH:1] soft_taken_q;
   reg  [      SOFT_DEPTH:1] soft_taken;

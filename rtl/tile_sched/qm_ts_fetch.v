@@ -218,10 +218,9 @@ module qm_ts_fetch (
   // Lanes
   // ---------------------------------------------------------------------------
   // A lane is one record queue, two list engines and one decoder. Binner b
-  // starts on lane b and moves on by the instance count, modulo four, after
-  // each of its records. With one or two instances the lanes of the idle
-  // binners thus add records and list slots to the active ones. qm_ts_merge
-  // follows the same order.
+  // starts on lane b and steps by the instance count, modulo four, after each
+  // record, so with one or two instances the idle lanes serve the active
+  // binners. qm_ts_merge follows the same order.
   integer l;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

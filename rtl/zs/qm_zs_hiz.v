@@ -64,11 +64,10 @@ module qm_zs_hiz (
   // ---------------------------------------------------------------------------
   // Range per stamp, one bank per stamp parity, entry {ctx, block}
   // ---------------------------------------------------------------------------
-  // A range always holds every depth of its stamp. Any write whose values are
-  // not known here (late quads, loads) sets the full range. Each bank keeps
-  // the written ranges in a RAM, and two flags per entry override it: full
-  // for a late write, cleared for a clear. Only the range write of a stamp
-  // goes to the RAM, so one write port is enough.
+  // A range always holds every depth of its stamp, so a write of unknown
+  // values (late quads, loads) sets the full range. Ranges sit in a RAM per
+  // bank, overridden by two flags per entry (full for a late write, cleared for
+  // a clear), and only the range write of a stamp reaches the RAM.
 
   wire [                1:0] sum_bank = {sum_stamp[3], sum_stamp[0]};
   wire [     ZS_BANK_AW-1:0] sum_entry = {sum_ctx, sum_stamp[5:4], sum_stamp[2:1]};

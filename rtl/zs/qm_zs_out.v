@@ -151,11 +151,10 @@ module qm_zs_out (
   // ---------------------------------------------------------------------------
   // Sample depths of late quads, kept by tag
   // ---------------------------------------------------------------------------
-  // The staging RAM is read at the head every cycle. The slot write follows
-  // the handshake by one cycle, when the head's read data is out. Every valid
-  // stamp writes the slot at the tail, which only a push makes part of the
-  // queue, so the write is known a stage early. Each column keeps its own
-  // pointers and enable.
+  // The staging RAM is read at the head every cycle, and the slot write comes
+  // one cycle after the handshake, with the read data. Every valid stamp writes
+  // the tail slot, which only a push adds to the queue, so the write is known a
+  // stage early. Each column keeps its own pointers and enable.
   wire [NS*QM_Z_W-1:0] stage_rd;
   reg                  keep_valid_q;
   reg  [ QM_TAG_W-1:0] keep_tag_q;
