@@ -31,7 +31,7 @@ module qm_bin_walk (
   input wire bw_lw_ready;
   output wire [QM_BW_W-1:0] bw_lw_data;
 
-  localparam integer W = 52;
+  localparam integer W = QM_BW_TERM_W;
   localparam integer FIFO_DEPTH = 4;
   localparam integer ENTRY_W = 592;
 
@@ -86,21 +86,21 @@ module qm_bin_walk (
     end
   end
 
-  reg  [  2:0] kind_s1;
-  reg  [ 31:0] seq_s1;
-  reg  [ 31:0] ref_s1;
-  reg  [ 31:0] box_s1;
-  reg  [ 74:0] a_s1;
-  reg  [ 74:0] b_s1;
-  reg  [ 74:0] a_neg_s1;
-  reg  [ 74:0] b_neg_s1;
-  reg  [155:0] c_s1;
-  reg  [  2:0] a_pos_s1;
-  reg  [  2:0] b_pos_s1;
+  reg [QM_KIND_W-1:0] kind_s1;
+  reg [QM_SEQ_W-1:0] seq_s1;
+  reg [QM_REF_W-1:0] ref_s1;
+  reg [QM_BW_BOX_W-1:0] box_s1;
+  reg [QM_BW_AB_W-1:0] a_s1;
+  reg [QM_BW_AB_W-1:0] b_s1;
+  reg [QM_BW_AB_W-1:0] a_neg_s1;
+  reg [QM_BW_AB_W-1:0] b_neg_s1;
+  reg [QM_BW_EDGES_W-1:0] c_s1;
+  reg [2:0] a_pos_s1;
+  reg [2:0] b_pos_s1;
 
   // C fits 52 bits at every block origin of the target
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [107:0] in_edge  [0:2];
+  wire [QM_EDGE_W-1:0] in_edge[0:2];
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign in_edge[0] = su_bw_data[QM_BE_E0_LSB+:QM_EDGE_W];
@@ -133,14 +133,14 @@ module qm_bin_walk (
   // block's maximum and minimum corners and the test corner of the first
   // group's first tile. The first step out of the first block column or row
   // can be shorter than a block when the box starts inside it.
-  wire [  1:0] dx = box_s1[2:1];
-  wire [  1:0] dy = box_s1[10:9];
-  wire [155:0] emax_s4;
-  wire [155:0] emin_s4;
-  wire [155:0] eg_s4;
-  wire [155:0] fsx_s4;
-  wire [155:0] fsy_s4;
-  wire [155:0] sab_s4;
+  wire [1:0] dx = box_s1[2:1];
+  wire [1:0] dy = box_s1[10:9];
+  wire [QM_BW_EDGES_W-1:0] emax_s4;
+  wire [QM_BW_EDGES_W-1:0] emin_s4;
+  wire [QM_BW_EDGES_W-1:0] eg_s4;
+  wire [QM_BW_EDGES_W-1:0] fsx_s4;
+  wire [QM_BW_EDGES_W-1:0] fsy_s4;
+  wire [QM_BW_EDGES_W-1:0] sab_s4;
   wire [W-1:0] zero = {W{1'b0}};
 
   genvar e;
@@ -266,12 +266,12 @@ module qm_bin_walk (
     end
   endgenerate
 
-  reg [2:0] kind_d[2:4];
-  reg [31:0] seq_d[2:4];
-  reg [31:0] ref_d[2:4];
-  reg [31:0] box_d[2:4];
-  reg [74:0] a_d[2:4];
-  reg [74:0] b_d[2:4];
+  reg [QM_KIND_W-1:0] kind_d[2:4];
+  reg [QM_SEQ_W-1:0] seq_d[2:4];
+  reg [QM_REF_W-1:0] ref_d[2:4];
+  reg [QM_BW_BOX_W-1:0] box_d[2:4];
+  reg [QM_BW_AB_W-1:0] a_d[2:4];
+  reg [QM_BW_AB_W-1:0] b_d[2:4];
 
   always @(posedge clk) begin
     if (pre_adv) begin

@@ -53,7 +53,7 @@ module qm_bin_walk_group (
   input wire bw_lw_ready;
   output wire [QM_BW_W-1:0] bw_lw_data;
 
-  localparam integer W = 52;
+  localparam integer W = QM_BW_TERM_W;
 
   // Three-row carry-save add
   function [2*W-1:0] csa;
@@ -87,26 +87,26 @@ module qm_bin_walk_group (
   // ---------------------------------------------------------------------------
   // The walker registers double as the first stage of the test pipeline.
   reg out_valid_q;
-  reg [84:0] out_data_q;
+  reg [QM_BW_W-1:0] out_data_q;
   reg skid_valid_q;
-  reg [84:0] skid_data_q;
+  reg [QM_BW_W-1:0] skid_data_q;
   wire adv = !skid_valid_q;
 
   reg have_q;
   reg issued_s1;
-  reg [2:0] kind_s1;
+  reg [QM_KIND_W-1:0] kind_s1;
   reg end_s1;
   reg accept_s1;
   reg last_s1;
   reg [20:0] range_s1;
   reg [6:0] gx_s1;
   reg [6:0] gy_s1;
-  reg [31:0] seq_s1;
-  reg [31:0] ref_s1;
-  reg [31:0] box_s1;
-  reg [74:0] a_s1;
-  reg [74:0] b_s1;
-  reg [155:0] sab_s1;
+  reg [QM_SEQ_W-1:0] seq_s1;
+  reg [QM_REF_W-1:0] ref_s1;
+  reg [QM_BW_BOX_W-1:0] box_s1;
+  reg [QM_BW_AB_W-1:0] a_s1;
+  reg [QM_BW_AB_W-1:0] b_s1;
+  reg [QM_BW_EDGES_W-1:0] sab_s1;
   reg [311:0] row_s1;
   reg [311:0] cur_s1;
 
@@ -141,7 +141,7 @@ module qm_bin_walk_group (
   endgenerate
 
   function [311:0] load_cs;
-    input [155:0] value;
+    input [QM_BW_EDGES_W-1:0] value;
     begin
       load_cs = {52'd0, value[155:104], 52'd0, value[103:52], 52'd0, value[51:0]};
     end
@@ -246,24 +246,26 @@ module qm_bin_walk_group (
   endgenerate
 
   // Tile box test
-  wire [ 7:0] tx_even = {gx_s1, 1'b0};
-  wire [ 7:0] tx_odd = {gx_s1, 1'b1};
-  wire [ 7:0] ty_even = {gy_s1, 1'b0};
-  wire [ 7:0] ty_odd = {gy_s1, 1'b1};
-  wire        in_x0 = (tx_even >= box_s1[7:0]) && (tx_even <= box_s1[23:16]);
-  wire        in_x1 = (tx_odd >= box_s1[7:0]) && (tx_odd <= box_s1[23:16]);
-  wire        in_y0 = (ty_even >= box_s1[15:8]) && (ty_even <= box_s1[31:24]);
-  wire        in_y1 = (ty_odd >= box_s1[15:8]) && (ty_odd <= box_s1[31:24]);
-  wire [ 3:0] box_mask = {in_y1 && in_x1, in_y1 && in_x0, in_y0 && in_x1, in_y0 && in_x0};
+  wire [QM_TCOORD_W-1:0] tx_even = {gx_s1, 1'b0};
+  wire [QM_TCOORD_W-1:0] tx_odd = {gx_s1, 1'b1};
+  wire [QM_TCOORD_W-1:0] ty_even = {gy_s1, 1'b0};
+  wire [QM_TCOORD_W-1:0] ty_odd = {gy_s1, 1'b1};
+  wire in_x0 = (tx_even >= box_s1[7:0]) && (tx_even <= box_s1[23:16]);
+  wire in_x1 = (tx_odd >= box_s1[7:0]) && (tx_odd <= box_s1[23:16]);
+  wire in_y0 = (ty_even >= box_s1[15:8]) && (ty_even <= box_s1[31:24]);
+  wire in_y1 = (ty_odd >= box_s1[15:8]) && (ty_odd <= box_s1[31:24]);
+  wire [QM_BW_MASK_W-1:0] box_mask = {
+    in_y1 && in_x1, in_y1 && in_x0, in_y0 && in_x1, in_y0 && in_x0
+  };
 
-  reg  [ 3:1] valid_q;
-  reg  [ 2:0] kind_d                                                                      [2:4];
-  reg         end_d                                                                       [2:4];
-  reg         accept_d                                                                    [2:4];
-  reg  [ 3:0] box_mask_d                                                                  [2:4];
-  reg  [13:0] group_d                                                                     [2:4];
-  reg  [31:0] seq_d                                                                       [2:4];
-  reg  [31:0] ref_d                                                                       [2:4];
+  reg [3:1] valid_q;
+  reg [QM_KIND_W-1:0] kind_d[2:4];
+  reg end_d[2:4];
+  reg accept_d[2:4];
+  reg [QM_BW_MASK_W-1:0] box_mask_d[2:4];
+  reg [13:0] group_d[2:4];
+  reg [QM_SEQ_W-1:0] seq_d[2:4];
+  reg [QM_REF_W-1:0] ref_d[2:4];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,16 +302,16 @@ module qm_bin_walk_group (
   // ---------------------------------------------------------------------------
   // Output beat
   // ---------------------------------------------------------------------------
-  wire [3:0] edge_pass = ~(tile_neg[3:0] | tile_neg[7:4] | tile_neg[11:8]);
+  wire [QM_BW_MASK_W-1:0] edge_pass = ~(tile_neg[3:0] | tile_neg[7:4] | tile_neg[11:8]);
   // A last group whose mask is zero leaves as a plain PRIM_END
   wire last_tri = (kind_d[4] == QM_KIND_TRI);
-  wire [3:0] mask = last_tri ? (box_mask_d[4] & (accept_d[4] ? 4'hf : edge_pass)) : 4'h0;
+  wire [QM_BW_MASK_W-1:0] mask = last_tri ? (box_mask_d[4] & (accept_d[4] ? 4'hf : edge_pass)) : 4'h0;
   wire listed = (mask != 4'h0);
   wire push = adv && valid_q[3] && (!last_tri || listed || end_d[4]);
   wire [13:0] group = listed ? group_d[4] : 14'd0;
-  wire [ 2:0] kind = !last_tri ? kind_d[4] : !end_d[4] ? QM_KIND_TRI :
+  wire [QM_KIND_W-1:0] kind = !last_tri ? kind_d[4] : !end_d[4] ? QM_KIND_TRI :
                      listed ? QM_KIND_TRI_LAST : QM_KIND_PRIM_END;
-  wire [84:0] beat = {ref_d[4], seq_d[4], mask, group, kind};
+  wire [QM_BW_W-1:0] beat = {ref_d[4], seq_d[4], mask, group, kind};
 
   wire out_fire = out_valid_q && bw_lw_ready;
 

@@ -75,7 +75,7 @@ module qm_bin_walk_scan (
   output wire [QM_BW_EDGES_W-1:0] blk_sab;
   output wire [QM_BW_EDGES_W-1:0] blk_eg;
 
-  localparam integer W = 52;
+  localparam integer W = QM_BW_TERM_W;
   localparam integer BLK_SH = 3;  // 8x8-tile blocks
   localparam integer BLK_W = QM_TCOORD_W - BLK_SH;
   localparam integer GRP_W = QM_TCOORD_W - 1;
@@ -177,7 +177,7 @@ module qm_bin_walk_scan (
 
   // First block in carry-save form
   function [311:0] load_cs;
-    input [155:0] value;
+    input [QM_BW_EDGES_W-1:0] value;
     begin
       load_cs = {52'd0, value[155:104], 52'd0, value[103:52], 52'd0, value[51:0]};
     end

@@ -23,7 +23,7 @@ module qm_bin_walk_sign (
   input wire [QM_BW_TERM_W-1:0] offset;
   output wire neg;
 
-  localparam integer W = 52;
+  localparam integer W = QM_BW_TERM_W;
   localparam integer HALF = 26;
 
   // ---------------------------------------------------------------------------

@@ -52,8 +52,8 @@ module qm_blend_f16 (
   // ---------------------------------------------------------------------------
   // Conversions
   // ---------------------------------------------------------------------------
-  function automatic [31:0] f16_to_f32;
-    input [15:0] h;
+  function automatic [BL_F32_W-1:0] f16_to_f32;
+    input [BL_F16_W-1:0] h;
     reg [4:0] msb;
     reg [22:0] frac;
     integer i;
@@ -87,7 +87,7 @@ module qm_blend_f16 (
   // except 1 + |h| for a subnormal h, which keeps one guard bit and never a
   // sticky bit.
   function automatic [BL_INV_W-1:0] inv_split;
-    input [15:0] h;
+    input [BL_F16_W-1:0] h;
     reg [ 4:0] exp;
     reg [ 9:0] frac;
     reg [10:0] sig;
@@ -147,13 +147,13 @@ module qm_blend_f16 (
   endfunction
 
   // Only a subnormal h rounds, and then the fraction is below 2^10
-  function automatic [31:0] inv_round;
+  function automatic [BL_F32_W-1:0] inv_round;
     input [BL_INV_W-1:0] rec;
     inv_round = {rec[31:11], rec[10:0] + {10'd0, rec[32] & rec[0]}};
   endfunction
 
-  function automatic [15:0] f32_to_f16;
-    input [31:0] x;
+  function automatic [BL_F16_W-1:0] f32_to_f16;
+    input [BL_F32_W-1:0] x;
     reg signed [9:0] exp;
     reg signed [9:0] neg_exp;
     reg [14:0] body;
@@ -187,13 +187,13 @@ module qm_blend_f16 (
   // Compare and factor select
   // ---------------------------------------------------------------------------
   function automatic f32_is_nan;
-    input [31:0] x;
+    input [BL_F32_W-1:0] x;
     f32_is_nan = (x[30:23] == 8'hff) && (x[22:0] != 23'd0);
   endfunction
 
   function automatic f32_lt;
-    input [31:0] a;
-    input [31:0] b;
+    input [BL_F32_W-1:0] a;
+    input [BL_F32_W-1:0] b;
     begin
       if (f32_is_nan(a) || f32_is_nan(b)) f32_lt = 1'b0;
       else if (a[30:0] == 31'd0 && b[30:0] == 31'd0) f32_lt = 1'b0;
@@ -207,7 +207,7 @@ module qm_blend_f16 (
   // over an fp32 value, so the compare need not wait for the rounding. An alpha
   // equal to the truncated 1 - da lies below it when the guard bit is set.
   function automatic sat_lt;
-    input [31:0] sa;
+    input [BL_F32_W-1:0] sa;
     input [BL_INV_W-1:0] inv;
     sat_lt = f32_lt(sa, inv[31:0]) || (inv[32] && sa == inv[31:0]);
   endfunction
@@ -217,14 +217,14 @@ module qm_blend_f16 (
   // passes only an AND-OR.
   function automatic [BL_PRE_W-1:0] presel;
     input [3:0] code;
-    input [31:0] s;
-    input [31:0] s_inv;
-    input [31:0] sa;
-    input [31:0] sa_inv;
-    input [31:0] c;
-    input [31:0] c_inv;
-    input [31:0] ca;
-    input [31:0] ca_inv;
+    input [BL_F32_W-1:0] s;
+    input [BL_F32_W-1:0] s_inv;
+    input [BL_F32_W-1:0] sa;
+    input [BL_F32_W-1:0] sa_inv;
+    input [BL_F32_W-1:0] c;
+    input [BL_F32_W-1:0] c_inv;
+    input [BL_F32_W-1:0] ca;
+    input [BL_F32_W-1:0] ca_inv;
     input is_alpha;
     input sat_src;
     begin
@@ -251,12 +251,12 @@ module qm_blend_f16 (
     end
   endfunction
 
-  function automatic [31:0] factor;
+  function automatic [BL_F32_W-1:0] factor;
     input [BL_PRE_W-1:0] pre;
-    input [31:0] d;
-    input [31:0] d_inv;
-    input [31:0] da;
-    input [31:0] da_inv;
+    input [BL_F32_W-1:0] d;
+    input [BL_F32_W-1:0] d_inv;
+    input [BL_F32_W-1:0] da;
+    input [BL_F32_W-1:0] da_inv;
     factor = pre[31:0] | ({32{pre[32]}} & d) | ({32{pre[33]}} & d_inv) | ({32{pre[34]}} & da) |
         ({32{pre[35]}} & da_inv);
   endfunction
@@ -268,8 +268,8 @@ module qm_blend_f16 (
   // The fp16 operand has 11 significant bits, so its fp32 fraction ends in
   // 13 zeros. The product is formed in two parts over two stages.
   function automatic [BL_TOP_W-1:0] mul_top;
-    input [31:0] a;
-    input [31:0] f;
+    input [BL_F32_W-1:0] a;
+    input [BL_F32_W-1:0] f;
     reg [1:0] cls;
     begin
       if (f32_is_nan(a) || f32_is_nan(f)) cls = BL_CLS_NAN;
@@ -283,14 +283,14 @@ module qm_blend_f16 (
   endfunction
 
   function automatic [BL_LO_W-1:0] mul_lo;
-    input [31:0] a;
-    input [31:0] f;
+    input [BL_F32_W-1:0] a;
+    input [BL_F32_W-1:0] f;
     mul_lo = {6'd0, 1'b1, f[22:0]} * {24'd0, a[18:13]};
   endfunction
 
   function automatic [BL_HI_W-1:0] mul_hi;
-    input [31:0] a;
-    input [31:0] f;
+    input [BL_F32_W-1:0] a;
+    input [BL_F32_W-1:0] f;
     mul_hi = {5'd0, 1'b1, f[22:0]} * {24'd0, 1'b1, a[22:19]};
   endfunction
 
@@ -303,7 +303,7 @@ module qm_blend_f16 (
     end
   endfunction
 
-  function automatic [31:0] mul_round;
+  function automatic [BL_F32_W-1:0] mul_round;
     input [BL_PROD_W-1:0] raw;
     reg [34:0] prod;
     reg [8:0] exp;
@@ -337,17 +337,17 @@ module qm_blend_f16 (
   // Operand signs are already set for the operation. The swap comes from the
   // unrounded products, because rounding never reverses their order.
   function automatic [BL_ALIGN_W-1:0] add_align;
-    input [31:0] a;
-    input [31:0] b;
+    input [BL_F32_W-1:0] a;
+    input [BL_F32_W-1:0] b;
     input swap;
-    reg [31:0] greater;
-    reg [31:0] lesser;
-    reg [ 7:0] diff;
+    reg [BL_F32_W-1:0] greater;
+    reg [BL_F32_W-1:0] lesser;
+    reg [7:0] diff;
     reg [26:0] greater_m;
     reg [26:0] lesser_full;
     reg [26:0] lesser_m;
-    reg [ 1:0] cls;
-    reg [31:0] pass;
+    reg [1:0] cls;
+    reg [BL_F32_W-1:0] pass;
     begin
       if (swap) begin
         greater = b;
@@ -403,7 +403,7 @@ module qm_blend_f16 (
     end
   endfunction
 
-  function automatic [31:0] add_round;
+  function automatic [BL_F32_W-1:0] add_round;
     input [BL_ANORM_W-1:0] rec;
     reg [26:0] norm;
     reg [ 8:0] exp;
@@ -422,13 +422,13 @@ module qm_blend_f16 (
 
   // The fp16 order is that of the fp32 values, so no conversion is needed
   function automatic f16_is_nan;
-    input [15:0] h;
+    input [BL_F16_W-1:0] h;
     f16_is_nan = (h[14:10] == 5'd31) && (h[9:0] != 10'd0);
   endfunction
 
   function automatic f16_lt;
-    input [15:0] a;
-    input [15:0] b;
+    input [BL_F16_W-1:0] a;
+    input [BL_F16_W-1:0] b;
     begin
       if (f16_is_nan(a) || f16_is_nan(b)) f16_lt = 1'b0;
       else if (a[14:0] == 15'd0 && b[14:0] == 15'd0) f16_lt = 1'b0;
@@ -438,10 +438,10 @@ module qm_blend_f16 (
     end
   endfunction
 
-  function automatic [15:0] min_max;
+  function automatic [BL_F16_W-1:0] min_max;
     input [2:0] op;
-    input [15:0] s;
-    input [15:0] d;
+    input [BL_F16_W-1:0] s;
+    input [BL_F16_W-1:0] d;
     reg [15:0] pick;
     begin
       if (op == QM_BO_MIN) pick = f16_lt(s, d) ? s : d;

@@ -79,37 +79,37 @@ module qm_list_alloc #(
   // ---------------------------------------------------------------------------
   // Ring and buffer state
   // ---------------------------------------------------------------------------
-  reg                    run_q;
-  reg                    oom_q;
-  reg                    stop_q;
-  reg     [        31:0] free_q;
-  reg     [        31:0] used_q;
-  reg     [        31:0] fetch_q;
-  reg     [   CNT_W-1:0] inflight_q;
-  reg     [   CNT_W-1:0] buffered_q;
-  reg     [   BUF_W-1:0] cons_q;
-  reg     [   BUF_W-1:0] fill_q;
-  reg     [   OUT_W-1:0] out_q;
-  reg     [   OUT_W-1:0] drop_q;
-  reg                    ar_valid_q;
-  reg     [        39:0] ar_addr_q;
-  reg     [        31:0] buf_q                                        [0:BUF-1];
+  reg                     run_q;
+  reg                     oom_q;
+  reg                     stop_q;
+  reg     [         31:0] free_q;
+  reg     [         31:0] used_q;
+  reg     [         31:0] fetch_q;
+  reg     [    CNT_W-1:0] inflight_q;
+  reg     [    CNT_W-1:0] buffered_q;
+  reg     [    BUF_W-1:0] cons_q;
+  reg     [    BUF_W-1:0] fill_q;
+  reg     [    OUT_W-1:0] out_q;
+  reg     [    OUT_W-1:0] drop_q;
+  reg                     ar_valid_q;
+  reg     [QM_ADDR_W-1:0] ar_addr_q;
+  reg     [         31:0] buf_q                                        [0:BUF-1];
 
-  wire                   ar_fire = ar_valid_q && mc_ar_ready;
-  wire                   r_fire = mc_r_valid;
-  wire                   r_keep = r_fire && (drop_q == {OUT_W{1'b0}});
-  wire                   r_end = r_fire && mc_r_last;
+  wire                    ar_fire = ar_valid_q && mc_ar_ready;
+  wire                    r_fire = mc_r_valid;
+  wire                    r_keep = r_fire && (drop_q == {OUT_W{1'b0}});
+  wire                    r_end = r_fire && mc_r_last;
 
   // ---------------------------------------------------------------------------
   // Grants in bank order
   // ---------------------------------------------------------------------------
-  reg     [   BANKS-1:0] grant_c;
-  reg     [BANKS*32-1:0] block_c;
-  reg     [         2:0] rank;
-  reg                    short_c;
-  reg     [         2:0] taken_c;
-  reg     [         2:0] free_cap_q;
-  integer                b;
+  reg     [    BANKS-1:0] grant_c;
+  reg     [ BANKS*32-1:0] block_c;
+  reg     [          2:0] rank;
+  reg                     short_c;
+  reg     [          2:0] taken_c;
+  reg     [          2:0] free_cap_q;
+  integer                 b;
 
   // Grants compare against the free count capped at four, kept in its own
   // register, so no 32-bit compare sits in the request path.
@@ -148,7 +148,7 @@ module qm_list_alloc #(
   // The ring address and mask are copied every cycle. A fetch is never issued
   // in the job start cycle, so the copies are current whenever they are used,
   // and the configuration ports stay off the address adder.
-  reg [39:0] ring_addr_q;
+  reg [QM_ADDR_W-1:0] ring_addr_q;
   reg [31:0] ring_mask_q;
 
   always @(posedge clk) begin

@@ -147,39 +147,39 @@ module qm_list_bank #(
   localparam integer REC_REF_LSB = 128;
   localparam integer REC_CNT_LSB = 160;
 
-  wire              go;
+  wire                    go;
 
   // ---------------------------------------------------------------------------
   // s2: lookup and install
   // ---------------------------------------------------------------------------
-  wire [ IDX_W-1:0] look_tile;
-  wire              vb_hit;
-  wire [      31:0] vb_seq;
-  wire [      31:0] vb_ref;
-  wire [     102:0] vb_load;
-  wire              vb_take;
-  wire              s3_valid;
-  wire              s3_append;
-  wire              s3_install;
-  wire [       1:0] s3_src;
-  wire              s3_victim;
-  wire [LINE_W-1:0] s3_line;
-  wire [ IDX_W-1:0] s3_tile;
-  wire [      31:0] s3_seq;
-  wire [      31:0] s3_ref;
-  wire              s3_prev_ram;
-  wire [      31:0] s3_prev_seq;
-  wire [      31:0] s3_prev_ref;
-  wire [ IDX_W-1:0] s3_victim_tile;
-  wire [     102:0] s3_vb_load;
-  wire [      63:0] last_rdata;
-  wire              s4_valid;
-  wire              s4_victim;
-  wire [ IDX_W-1:0] s4_victim_tile;
-  wire              s5_valid;
-  wire              s5_victim;
-  wire [ IDX_W-1:0] s5_victim_tile;
-  wire              look_idle;
+  wire [       IDX_W-1:0] look_tile;
+  wire                    vb_hit;
+  wire [    QM_SEQ_W-1:0] vb_seq;
+  wire [    QM_REF_W-1:0] vb_ref;
+  wire [QM_LW_LOAD_W-1:0] vb_load;
+  wire                    vb_take;
+  wire                    s3_valid;
+  wire                    s3_append;
+  wire                    s3_install;
+  wire [ QM_LW_SRC_W-1:0] s3_src;
+  wire                    s3_victim;
+  wire [      LINE_W-1:0] s3_line;
+  wire [       IDX_W-1:0] s3_tile;
+  wire [    QM_SEQ_W-1:0] s3_seq;
+  wire [    QM_REF_W-1:0] s3_ref;
+  wire                    s3_prev_ram;
+  wire [    QM_SEQ_W-1:0] s3_prev_seq;
+  wire [    QM_REF_W-1:0] s3_prev_ref;
+  wire [       IDX_W-1:0] s3_victim_tile;
+  wire [QM_LW_LOAD_W-1:0] s3_vb_load;
+  wire [QM_LW_PREV_W-1:0] last_rdata;
+  wire                    s4_valid;
+  wire                    s4_victim;
+  wire [       IDX_W-1:0] s4_victim_tile;
+  wire                    s5_valid;
+  wire                    s5_victim;
+  wire [       IDX_W-1:0] s5_victim_tile;
+  wire                    look_idle;
 
   qm_list_bank_look #(
       .LINES   (LINES),
@@ -239,24 +239,24 @@ module qm_list_bank #(
   // ---------------------------------------------------------------------------
   // s3 to s5: deltas, encoding and placement
   // ---------------------------------------------------------------------------
-  wire              vb_room;
-  wire [  VB_W-1:0] vb_slot;
-  wire              vb_write;
-  wire [      31:0] line_head;
-  wire [      31:0] line_tail;
-  wire [       6:0] line_off;
-  wire [      31:0] line_count;
-  wire [      63:0] victim_state;
-  wire              job_room;
-  wire              line_write;
-  wire              line_capture;
-  wire              line_job;
-  wire [LINE_W-1:0] line;
-  wire [      79:0] entry;
-  wire [       3:0] entry_len;
-  wire [       6:0] pos;
-  wire [META_W-1:0] meta;
-  wire              place_idle;
+  wire                         vb_room;
+  wire [             VB_W-1:0] vb_slot;
+  wire                         vb_write;
+  wire [   QM_BLOCK_NUM_W-1:0] line_head;
+  wire [   QM_BLOCK_NUM_W-1:0] line_tail;
+  wire [      QM_LW_OFF_W-1:0] line_off;
+  wire [    QM_LW_COUNT_W-1:0] line_count;
+  wire [     QM_LW_PREV_W-1:0] victim_state;
+  wire                         job_room;
+  wire                         line_write;
+  wire                         line_capture;
+  wire                         line_job;
+  wire [           LINE_W-1:0] line;
+  wire [    QM_LW_ENTRY_W-1:0] entry;
+  wire [QM_LW_ENTRY_LEN_W-1:0] entry_len;
+  wire [      QM_LW_OFF_W-1:0] pos;
+  wire [           META_W-1:0] meta;
+  wire                         place_idle;
 
   qm_list_bank_place #(
       .LINES   (LINES),

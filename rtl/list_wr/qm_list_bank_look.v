@@ -123,76 +123,76 @@ module qm_list_bank_look #(
   localparam [1:0] SRC_VB = 2'd1;
   localparam [1:0] SRC_DRAM = 2'd2;
 
-  integer                  i;
-  integer                  r;
+  integer                    i;
+  integer                    r;
 
   // ---------------------------------------------------------------------------
   // Line state
   // ---------------------------------------------------------------------------
-  reg     [     LINES-1:0] tag_valid_q;
-  reg     [     IDX_W-1:0] tag_q            [ 0:LINES-1];
-  reg     [     LINES-1:0] nru_q;
-  reg     [     LINES-1:0] pend_q;
-  reg     [  PEND_C_W-1:0] queued_q         [ 0:LINES-1];
+  reg     [       LINES-1:0] tag_valid_q;
+  reg     [       IDX_W-1:0] tag_q            [ 0:LINES-1];
+  reg     [       LINES-1:0] nru_q;
+  reg     [       LINES-1:0] pend_q;
+  reg     [    PEND_C_W-1:0] queued_q         [ 0:LINES-1];
 
   // Pending appends
-  reg     [    LINE_W-1:0] pend_line_q      [0:PEND_N-1];
-  reg     [          31:0] pend_seq_q       [0:PEND_N-1];
-  reg     [          31:0] pend_ref_q       [0:PEND_N-1];
-  reg     [    PEND_W-1:0] pend_head_q;
-  reg     [    PEND_W-1:0] pend_tail_q;
-  reg     [  PEND_C_W-1:0] pend_count_q;
-  reg     [REMISS_C_W-1:0] remiss_count_q;
+  reg     [      LINE_W-1:0] pend_line_q      [0:PEND_N-1];
+  reg     [    QM_SEQ_W-1:0] pend_seq_q       [0:PEND_N-1];
+  reg     [    QM_REF_W-1:0] pend_ref_q       [0:PEND_N-1];
+  reg     [      PEND_W-1:0] pend_head_q;
+  reg     [      PEND_W-1:0] pend_tail_q;
+  reg     [    PEND_C_W-1:0] pend_count_q;
+  reg     [  REMISS_C_W-1:0] remiss_count_q;
 
   // ---------------------------------------------------------------------------
   // Pipeline registers
   // ---------------------------------------------------------------------------
-  reg                      spare_valid_q;
-  reg                      spare_fresh_q;
-  reg                      spare_touched_q;
-  reg                      spare_flush_q;
-  reg     [    LINE_W-1:0] spare_line_q;
-  reg     [     IDX_W-1:0] spare_tile_q;
-  reg     [          31:0] spare_seq_q;
-  reg     [          31:0] spare_ref_q;
+  reg                        spare_valid_q;
+  reg                        spare_fresh_q;
+  reg                        spare_touched_q;
+  reg                        spare_flush_q;
+  reg     [      LINE_W-1:0] spare_line_q;
+  reg     [       IDX_W-1:0] spare_tile_q;
+  reg     [    QM_SEQ_W-1:0] spare_seq_q;
+  reg     [    QM_REF_W-1:0] spare_ref_q;
 
-  reg                      s2_valid_q;
-  reg                      s2_flush_q;
-  reg     [    LINE_W-1:0] s2_line_q;
-  reg     [     IDX_W-1:0] s2_tile_q;
-  reg     [          31:0] s2_seq_q;
-  reg     [          31:0] s2_ref_q;
-  reg                      s2_fresh_q;
-  reg                      s2_touched_q;
+  reg                        s2_valid_q;
+  reg                        s2_flush_q;
+  reg     [      LINE_W-1:0] s2_line_q;
+  reg     [       IDX_W-1:0] s2_tile_q;
+  reg     [    QM_SEQ_W-1:0] s2_seq_q;
+  reg     [    QM_REF_W-1:0] s2_ref_q;
+  reg                        s2_fresh_q;
+  reg                        s2_touched_q;
 
   // s3 op
-  reg                      s3_valid_q;
-  reg                      s3_append_q;
-  reg                      s3_install_q;
-  reg     [           1:0] s3_src_q;
-  reg                      s3_victim_q;
-  reg     [    LINE_W-1:0] s3_line_q;
-  reg     [     IDX_W-1:0] s3_tile_q;
-  reg     [          31:0] s3_seq_q;
-  reg     [          31:0] s3_ref_q;
-  reg                      s3_prev_ram_q;
-  reg     [          31:0] s3_prev_seq_q;
-  reg     [          31:0] s3_prev_ref_q;
-  reg     [     IDX_W-1:0] s3_victim_tile_q;
-  reg     [         102:0] s3_load_q;
+  reg                        s3_valid_q;
+  reg                        s3_append_q;
+  reg                        s3_install_q;
+  reg     [ QM_LW_SRC_W-1:0] s3_src_q;
+  reg                        s3_victim_q;
+  reg     [      LINE_W-1:0] s3_line_q;
+  reg     [       IDX_W-1:0] s3_tile_q;
+  reg     [    QM_SEQ_W-1:0] s3_seq_q;
+  reg     [    QM_REF_W-1:0] s3_ref_q;
+  reg                        s3_prev_ram_q;
+  reg     [    QM_SEQ_W-1:0] s3_prev_seq_q;
+  reg     [    QM_REF_W-1:0] s3_prev_ref_q;
+  reg     [       IDX_W-1:0] s3_victim_tile_q;
+  reg     [QM_LW_LOAD_W-1:0] s3_load_q;
 
   // ---------------------------------------------------------------------------
   // s2: lookup and install
   // ---------------------------------------------------------------------------
-  reg     [     LINES-1:0] hit_vec;
-  reg     [    LINE_W-1:0] hit_line;
-  reg     [     LINES-1:0] lock_vec;
-  reg     [    LINE_W-1:0] free_line;
-  reg                      free_any;
-  reg     [    LINE_W-1:0] old_line;
-  reg                      old_any;
-  reg     [    LINE_W-1:0] lock_line;
-  reg                      lock_any;
+  reg     [       LINES-1:0] hit_vec;
+  reg     [      LINE_W-1:0] hit_line;
+  reg     [       LINES-1:0] lock_vec;
+  reg     [      LINE_W-1:0] free_line;
+  reg                        free_any;
+  reg     [      LINE_W-1:0] old_line;
+  reg                        old_any;
+  reg     [      LINE_W-1:0] lock_line;
+  reg                        lock_any;
 
   always @(*) begin
     hit_vec   = {LINES{1'b0}};
@@ -340,8 +340,8 @@ module qm_list_bank_look #(
   // ---------------------------------------------------------------------------
   // Tag and record state updates
   // ---------------------------------------------------------------------------
-  wire [31:0] op_seq = op_replay ? pend_seq_q[pend_head_q] : s2_seq_q;
-  wire [31:0] op_ref = op_replay ? pend_ref_q[pend_head_q] : s2_ref_q;
+  wire [QM_SEQ_W-1:0] op_seq = op_replay ? pend_seq_q[pend_head_q] : s2_seq_q;
+  wire [QM_REF_W-1:0] op_ref = op_replay ? pend_ref_q[pend_head_q] : s2_ref_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -152,39 +152,39 @@ module qm_list_bank_place #(
   localparam integer TS_COUNT = 78;
   localparam integer TS_W = 110;
 
-  reg               s4_valid_q;
-  reg               s4_append_q;
-  reg               s4_install_q;
-  reg  [       1:0] s4_src_q;
-  reg               s4_victim_q;
-  reg  [LINE_W-1:0] s4_line_q;
-  reg  [ IDX_W-1:0] s4_tile_q;
-  reg  [      31:0] s4_seq_delta_q;
-  reg  [      31:0] s4_ref_delta_q;
-  reg  [ IDX_W-1:0] s4_victim_tile_q;
-  reg  [      63:0] s4_victim_state_q;
-  reg  [     102:0] s4_load_q;
+  reg                          s4_valid_q;
+  reg                          s4_append_q;
+  reg                          s4_install_q;
+  reg  [      QM_LW_SRC_W-1:0] s4_src_q;
+  reg                          s4_victim_q;
+  reg  [           LINE_W-1:0] s4_line_q;
+  reg  [            IDX_W-1:0] s4_tile_q;
+  reg  [         QM_SEQ_W-1:0] s4_seq_delta_q;
+  reg  [         QM_REF_W-1:0] s4_ref_delta_q;
+  reg  [            IDX_W-1:0] s4_victim_tile_q;
+  reg  [     QM_LW_PREV_W-1:0] s4_victim_state_q;
+  reg  [     QM_LW_LOAD_W-1:0] s4_load_q;
 
-  reg               s5_valid_q;
-  reg               s5_append_q;
-  reg               s5_install_q;
-  reg  [       1:0] s5_src_q;
-  reg               s5_victim_q;
-  reg  [LINE_W-1:0] s5_line_q;
-  reg  [ IDX_W-1:0] s5_tile_q;
-  reg  [      79:0] s5_entry_q;
-  reg  [       3:0] s5_len_q;
-  reg  [       6:0] s5_room_q;
-  reg               s5_vb_fits_q;
-  reg  [ IDX_W-1:0] s5_victim_tile_q;
-  reg  [      63:0] s5_victim_state_q;
-  reg  [     102:0] s5_load_q;
+  reg                          s5_valid_q;
+  reg                          s5_append_q;
+  reg                          s5_install_q;
+  reg  [      QM_LW_SRC_W-1:0] s5_src_q;
+  reg                          s5_victim_q;
+  reg  [           LINE_W-1:0] s5_line_q;
+  reg  [            IDX_W-1:0] s5_tile_q;
+  reg  [    QM_LW_ENTRY_W-1:0] s5_entry_q;
+  reg  [QM_LW_ENTRY_LEN_W-1:0] s5_len_q;
+  reg  [      QM_LW_OFF_W-1:0] s5_room_q;
+  reg                          s5_vb_fits_q;
+  reg  [            IDX_W-1:0] s5_victim_tile_q;
+  reg  [     QM_LW_PREV_W-1:0] s5_victim_state_q;
+  reg  [     QM_LW_LOAD_W-1:0] s5_load_q;
 
   // ---------------------------------------------------------------------------
   // s3: deltas
   // ---------------------------------------------------------------------------
-  wire [      31:0] prev_seq = s3_prev_ram ? last_rdata[31:0] : s3_prev_seq;
-  wire [      31:0] prev_ref = s3_prev_ram ? last_rdata[63:32] : s3_prev_ref;
+  wire [         QM_SEQ_W-1:0] prev_seq = s3_prev_ram ? last_rdata[31:0] : s3_prev_seq;
+  wire [         QM_REF_W-1:0] prev_ref = s3_prev_ram ? last_rdata[63:32] : s3_prev_ref;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,8 +215,8 @@ module qm_list_bank_place #(
   // ---------------------------------------------------------------------------
   // s4: entry encoding
   // ---------------------------------------------------------------------------
-  wire [79:0] s4_entry;
-  wire [ 3:0] s4_len;
+  wire [QM_LW_ENTRY_W-1:0] s4_entry;
+  wire [QM_LW_ENTRY_LEN_W-1:0] s4_len;
 
   qm_list_enc u_enc (
       .seq_delta(s4_seq_delta_q),
@@ -227,7 +227,7 @@ module qm_list_bank_place #(
 
   // The fit test in s5 compares the offset from the tail state RAM with a
   // limit computed here, to keep the adder off the path into the allocator.
-  wire [6:0] s4_room = ENTRY_LIMIT - {3'd0, s4_len};
+  wire [QM_LW_OFF_W-1:0] s4_room = ENTRY_LIMIT - {3'd0, s4_len};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,7 +303,7 @@ module qm_list_bank_place #(
   end
 
   wire [TS_W-1:0] line_state = tail_fwd_q ? tail_fwd_data_q : tail_rdata;
-  wire [     6:0] line_written = line_state[TS_WRITTEN+:7];
+  wire [QM_LW_OFF_W-1:0] line_written = line_state[TS_WRITTEN+:7];
 
   assign line_head  = line_state[TS_HEAD+:32];
   assign line_tail  = line_state[TS_TAIL+:32];
@@ -313,12 +313,12 @@ module qm_list_bank_place #(
   // ---------------------------------------------------------------------------
   // Placement
   // ---------------------------------------------------------------------------
-  wire [31:0] cur_head = install_vb ? s5_load_q[31:0] : line_head;
-  wire [31:0] cur_tail = install_vb ? s5_load_q[63:32] : line_tail;
-  wire [6:0] cur_off = install_first ? 7'd0 : (install_vb ? s5_load_q[70:64] : line_off);
-  wire [6:0] cur_written = install_vb ? s5_load_q[70:64] : line_written;
-  wire [31:0] cur_count = install_first ? 32'd0 : (install_vb ? s5_load_q[102:71] : line_count);
-  wire [6:0] end_off = cur_off + {3'd0, s5_len_q};
+  wire [QM_BLOCK_NUM_W-1:0] cur_head = install_vb ? s5_load_q[31:0] : line_head;
+  wire [QM_BLOCK_NUM_W-1:0] cur_tail = install_vb ? s5_load_q[63:32] : line_tail;
+  wire [QM_LW_OFF_W-1:0] cur_off = install_first ? 7'd0 : (install_vb ? s5_load_q[70:64] : line_off);
+  wire [QM_LW_OFF_W-1:0] cur_written = install_vb ? s5_load_q[70:64] : line_written;
+  wire [QM_LW_COUNT_W-1:0] cur_count = install_first ? 32'd0 : (install_vb ? s5_load_q[102:71] : line_count);
+  wire [QM_LW_OFF_W-1:0] end_off = cur_off + {3'd0, s5_len_q};
   wire fits_ram = (tail_rdata[TS_OFF+:7] <= s5_room_q);
   wire fits_fwd = (tail_fwd_data_q[TS_OFF+:7] <= s5_room_q);
   wire fits_line = tail_fwd_q ? fits_fwd : fits_ram;
@@ -344,15 +344,15 @@ module qm_list_bank_place #(
 
   wire s5_fire = s5_valid_q && s5_ok && !job_abort && !clear;
   assign pos = fits ? cur_off : 7'd0;
-  wire [6:0] new_off = fits ? end_off : {3'd0, s5_len_q};
-  wire [31:0] new_head = install_first ? alloc_block : cur_head;
-  wire [31:0] new_tail = need_block ? alloc_block : cur_tail;
-  wire [6:0] new_written = need_block ? 7'd0 : cur_written;
+  wire [QM_LW_OFF_W-1:0] new_off = fits ? end_off : {3'd0, s5_len_q};
+  wire [QM_BLOCK_NUM_W-1:0] new_head = install_first ? alloc_block : cur_head;
+  wire [QM_BLOCK_NUM_W-1:0] new_tail = need_block ? alloc_block : cur_tail;
+  wire [QM_LW_OFF_W-1:0] new_written = need_block ? 7'd0 : cur_written;
 
   wire a_valid = a_victim || a_close;
-  wire [31:0] a_block = a_victim ? line_tail : cur_tail;
-  wire [6:0] a_start = a_victim ? line_written : cur_written;
-  wire [6:0] a_end = a_victim ? line_off : cur_off;
+  wire [QM_BLOCK_NUM_W-1:0] a_block = a_victim ? line_tail : cur_tail;
+  wire [QM_LW_OFF_W-1:0] a_start = a_victim ? line_written : cur_written;
+  wire [QM_LW_OFF_W-1:0] a_end = a_victim ? line_off : cur_off;
   wire [META_W-1:0] s5_meta = {
     alloc_block,
     cur_off,

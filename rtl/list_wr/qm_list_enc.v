@@ -53,15 +53,15 @@ module qm_list_enc (
     end
   endfunction
 
-  wire [ 2:0] seq_len = varint_len(seq_delta[31:7]);
-  wire [ 2:0] ref_len = varint_len(ref_delta[31:7]);
+  wire [2:0] seq_len = varint_len(seq_delta[31:7]);
+  wire [2:0] ref_len = varint_len(ref_delta[31:7]);
   wire [39:0] seq_bytes = varint_bytes(seq_delta, seq_len);
   wire [39:0] ref_bytes = varint_bytes(ref_delta, ref_len);
 
   // ---------------------------------------------------------------------------
   // Pack reference after sequence
   // ---------------------------------------------------------------------------
-  reg  [79:0] packed_c;
+  reg [QM_LW_ENTRY_W-1:0] packed_c;
 
   always @(*) begin
     case (seq_len)

@@ -70,25 +70,25 @@ module qm_list_victim #(
   input wire free;
   input wire [VB_W-1:0] free_slot;
 
-  reg     [ VB_N-1:0] valid_q;
-  reg     [ VB_N-1:0] live_q;
-  reg     [ VB_N-1:0] issued_q;
-  reg     [IDX_W-1:0] tile_q   [0:VB_N-1];
-  reg     [     31:0] head_q   [0:VB_N-1];
-  reg     [     31:0] tail_q   [0:VB_N-1];
-  reg     [      6:0] off_q    [0:VB_N-1];
-  reg     [     31:0] seq_q    [0:VB_N-1];
-  reg     [     31:0] ref_q    [0:VB_N-1];
-  reg     [     31:0] count_q  [0:VB_N-1];
-  integer             i;
-  integer             f;
-  integer             k;
+  reg     [          VB_N-1:0] valid_q;
+  reg     [          VB_N-1:0] live_q;
+  reg     [          VB_N-1:0] issued_q;
+  reg     [         IDX_W-1:0] tile_q   [0:VB_N-1];
+  reg     [QM_BLOCK_NUM_W-1:0] head_q   [0:VB_N-1];
+  reg     [QM_BLOCK_NUM_W-1:0] tail_q   [0:VB_N-1];
+  reg     [   QM_LW_OFF_W-1:0] off_q    [0:VB_N-1];
+  reg     [      QM_SEQ_W-1:0] seq_q    [0:VB_N-1];
+  reg     [      QM_REF_W-1:0] ref_q    [0:VB_N-1];
+  reg     [ QM_LW_COUNT_W-1:0] count_q  [0:VB_N-1];
+  integer                      i;
+  integer                      f;
+  integer                      k;
 
   // ---------------------------------------------------------------------------
   // Lookup
   // ---------------------------------------------------------------------------
-  reg     [ VB_N-1:0] hit_vec;
-  reg     [ VB_W-1:0] hit_slot;
+  reg     [          VB_N-1:0] hit_vec;
+  reg     [          VB_W-1:0] hit_slot;
 
   always @(*) begin
     hit_vec  = {VB_N{1'b0}};

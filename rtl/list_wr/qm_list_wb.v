@@ -201,43 +201,43 @@ module qm_list_wb #(
   // ---------------------------------------------------------------------------
   // Job fields of the selected bank
   // ---------------------------------------------------------------------------
-  wire    [     31:0] a_block = job_a_block[bank_q*32+:32];
-  wire    [      6:0] a_start = job_a_start[bank_q*7+:7];
-  wire    [      6:0] a_end = job_a_end[bank_q*7+:7];
-  wire                a_close = job_a_close[bank_q];
-  wire    [     31:0] a_next = job_a_next[bank_q*32+:32];
-  wire    [   1023:0] a_data = job_a_data[bank_q*1024+:1024];
-  wire    [     31:0] b_block = job_b_block[bank_q*32+:32];
-  wire    [      6:0] b_offset = job_b_offset[bank_q*7+:7];
-  wire    [     31:0] b_next = job_b_next[bank_q*32+:32];
-  wire    [ VB_W-1:0] r_slot = job_r_slot[bank_q*VB_W+:VB_W];
-  wire    [IDX_W-1:0] r_tile = vb_rd_tile[bank_q*IDX_W+:IDX_W];
-  wire    [    255:0] r_record = vb_rd_record[bank_q*256+:256];
-  wire                r_blocked = vb_rd_blocked[bank_q];
+  wire    [QM_BLOCK_NUM_W-1:0] a_block = job_a_block[bank_q*32+:32];
+  wire    [   QM_LW_OFF_W-1:0] a_start = job_a_start[bank_q*7+:7];
+  wire    [   QM_LW_OFF_W-1:0] a_end = job_a_end[bank_q*7+:7];
+  wire                         a_close = job_a_close[bank_q];
+  wire    [QM_BLOCK_NUM_W-1:0] a_next = job_a_next[bank_q*32+:32];
+  wire    [            1023:0] a_data = job_a_data[bank_q*1024+:1024];
+  wire    [QM_BLOCK_NUM_W-1:0] b_block = job_b_block[bank_q*32+:32];
+  wire    [   QM_LW_OFF_W-1:0] b_offset = job_b_offset[bank_q*7+:7];
+  wire    [QM_BLOCK_NUM_W-1:0] b_next = job_b_next[bank_q*32+:32];
+  wire    [          VB_W-1:0] r_slot = job_r_slot[bank_q*VB_W+:VB_W];
+  wire    [         IDX_W-1:0] r_tile = vb_rd_tile[bank_q*IDX_W+:IDX_W];
+  wire    [   QM_LW_REC_W-1:0] r_record = vb_rd_record[bank_q*256+:256];
+  wire                         r_blocked = vb_rd_blocked[bank_q];
 
   // Pieces go out as A, record, B
-  wire                piece_a = todo_a_q;
-  wire                piece_b = !todo_a_q && !todo_r_q && todo_b_q;
-  wire                do_rec = !todo_a_q && todo_r_q;
-  wire    [     31:0] piece_block = piece_a ? a_block : b_block;
-  wire    [      6:0] piece_start = piece_a ? a_start : b_offset;
-  wire    [      6:0] piece_end = piece_a ? a_end : b_offset;
-  wire                piece_close = piece_a ? a_close : 1'b1;
-  wire    [     31:0] piece_next = piece_a ? a_next : b_next;
-  wire    [      7:0] piece_limit = piece_close ? 8'd128 : {1'b0, piece_end};
-  wire    [      7:0] piece_last_byte = piece_limit - 8'd1;
-  wire    [      1:0] first_beat = piece_start[6:5];
-  wire    [      1:0] last_beat = piece_last_byte[6:5];
-  wire    [      1:0] cur_beat = started_q ? beat_q : first_beat;
-  wire                piece_last = (cur_beat == last_beat);
+  wire                         piece_a = todo_a_q;
+  wire                         piece_b = !todo_a_q && !todo_r_q && todo_b_q;
+  wire                         do_rec = !todo_a_q && todo_r_q;
+  wire    [QM_BLOCK_NUM_W-1:0] piece_block = piece_a ? a_block : b_block;
+  wire    [   QM_LW_OFF_W-1:0] piece_start = piece_a ? a_start : b_offset;
+  wire    [   QM_LW_OFF_W-1:0] piece_end = piece_a ? a_end : b_offset;
+  wire                         piece_close = piece_a ? a_close : 1'b1;
+  wire    [QM_BLOCK_NUM_W-1:0] piece_next = piece_a ? a_next : b_next;
+  wire    [               7:0] piece_limit = piece_close ? 8'd128 : {1'b0, piece_end};
+  wire    [               7:0] piece_last_byte = piece_limit - 8'd1;
+  wire    [               1:0] first_beat = piece_start[6:5];
+  wire    [               1:0] last_beat = piece_last_byte[6:5];
+  wire    [               1:0] cur_beat = started_q ? beat_q : first_beat;
+  wire                         piece_last = (cur_beat == last_beat);
 
   // ---------------------------------------------------------------------------
   // Beat assembly
   // ---------------------------------------------------------------------------
-  reg     [    255:0] piece_data;
-  reg     [     31:0] piece_strb;
-  reg     [      7:0] byte_index;
-  integer             j;
+  reg     [     QM_DATA_W-1:0] piece_data;
+  reg     [     QM_STRB_W-1:0] piece_strb;
+  reg     [               7:0] byte_index;
+  integer                      j;
 
   always @(*) begin
     piece_data = 256'd0;
@@ -263,8 +263,8 @@ module qm_list_wb #(
   wire job_end = (state_q == ENG_JOB) && !todo_a_q && !todo_r_q && !todo_b_q;
 
   wire [15:0] r_tile_index = {r_tile[IDX_W-1:7], bank_q[1], r_tile[6:0], bank_q[0]};
-  wire [39:0] rec_addr = cfg_rec_base + {19'd0, r_tile_index, 5'd0};
-  wire [39:0] piece_addr = {1'b0, piece_block, first_beat, 5'd0};
+  wire [QM_ADDR_W-1:0] rec_addr = cfg_rec_base + {19'd0, r_tile_index, 5'd0};
+  wire [QM_ADDR_W-1:0] piece_addr = {1'b0, piece_block, first_beat, 5'd0};
   wire [1:0] piece_len = last_beat - first_beat;
 
   // ---------------------------------------------------------------------------
@@ -276,7 +276,7 @@ module qm_list_wb #(
       (w_count <= 3'd1) && (aw_count <= 3'd2) && (resp_count <= RESP_ROOM[RESP_C_W-1:0]);
   wire bmp_push = bmp_rd_q;
   wire bmp_first = (bmp_rd_beat_q[1:0] == 2'd0);
-  wire [39:0] bmp_addr = cfg_bmp_base + {27'd0, bmp_rd_beat_q[7:2], 7'd0};
+  wire [QM_ADDR_W-1:0] bmp_addr = cfg_bmp_base + {27'd0, bmp_rd_beat_q[7:2], 7'd0};
 
   // ---------------------------------------------------------------------------
   // Queue inputs
@@ -318,9 +318,9 @@ module qm_list_wb #(
     end
   end
 
-  wire [6:0] pick_a_start = job_a_start[pick*7+:7];
-  wire [6:0] pick_a_end = job_a_end[pick*7+:7];
-  wire       take = pick_any && !bmp_start && (state_q == ENG_IDLE || job_done);
+  wire [QM_LW_OFF_W-1:0] pick_a_start = job_a_start[pick*7+:7];
+  wire [QM_LW_OFF_W-1:0] pick_a_end = job_a_end[pick*7+:7];
+  wire                   take = pick_any && !bmp_start && (state_q == ENG_IDLE || job_done);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

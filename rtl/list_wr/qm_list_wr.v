@@ -151,26 +151,26 @@ module qm_list_wr #(
   // ---------------------------------------------------------------------------
   // Configuration of this instance
   // ---------------------------------------------------------------------------
-  wire [       39:0] ring_addr = ax_cfg_ring_addr[ax_cfg_inst*40+:40];
-  wire [       31:0] ring_size = ax_cfg_ring_size[ax_cfg_inst*32+:32];
-  wire [       31:0] list_wm = ax_cfg_list_wm[ax_cfg_inst*32+:32];
-  wire [       39:0] rec_base = ax_cfg_rec_base[ax_cfg_inst*40+:40];
-  wire [       39:0] bmp_base = ax_cfg_bmp_base[ax_cfg_inst*40+:40];
+  wire [    QM_ADDR_W-1:0] ring_addr = ax_cfg_ring_addr[ax_cfg_inst*40+:40];
+  wire [QM_CFG_WORD_W-1:0] ring_size = ax_cfg_ring_size[ax_cfg_inst*32+:32];
+  wire [QM_CFG_WORD_W-1:0] list_wm = ax_cfg_list_wm[ax_cfg_inst*32+:32];
+  wire [    QM_ADDR_W-1:0] rec_base = ax_cfg_rec_base[ax_cfg_inst*40+:40];
+  wire [    QM_ADDR_W-1:0] bmp_base = ax_cfg_bmp_base[ax_cfg_inst*40+:40];
 
-  reg  [        3:0] state_q;
-  reg  [ LINE_W-1:0] walk_q;
-  reg                flushed_q;
+  reg  [              3:0] state_q;
+  reg  [       LINE_W-1:0] walk_q;
+  reg                      flushed_q;
 
   // ---------------------------------------------------------------------------
   // Input slice
   // ---------------------------------------------------------------------------
-  wire               s1_valid;
-  wire               s1_ready;
-  wire [QM_BW_W-1:0] s1_data;
+  wire                     s1_valid;
+  wire                     s1_ready;
+  wire [      QM_BW_W-1:0] s1_data;
 
   // The slice is ready in reset, so its input is opened one cycle after it
-  reg                in_open_q;
-  wire               in_ready;
+  reg                      in_open_q;
+  wire                     in_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) in_open_q <= 1'b0;
@@ -196,8 +196,8 @@ module qm_list_wr #(
   wire [             6:0] s1_gx = s1_data[QM_BW_GX_LSB+:7];
   wire [             6:0] s1_gy = s1_data[QM_BW_GY_LSB+:7];
   wire [             3:0] s1_mask = s1_data[QM_BW_MASK_LSB+:4];
-  wire [            31:0] s1_seq = s1_data[QM_BW_SEQ_LSB+:QM_SEQ_W];
-  wire [            31:0] s1_ref = s1_data[QM_BW_REF_LSB+:QM_REF_W];
+  wire [    QM_SEQ_W-1:0] s1_seq = s1_data[QM_BW_SEQ_LSB+:QM_SEQ_W];
+  wire [    QM_REF_W-1:0] s1_ref = s1_data[QM_BW_REF_LSB+:QM_REF_W];
   wire                    s1_tri = (s1_kind == QM_KIND_TRI) || (s1_kind == QM_KIND_TRI_LAST);
   wire                    s1_end = (s1_kind == QM_KIND_FRAME_END) || (s1_kind == QM_KIND_CUT_END);
 
@@ -227,7 +227,7 @@ module qm_list_wr #(
   wire [BANKS*LINE_W-1:0] rd_line;
   reg  [       BANKS-1:0] rsp_valid_q;
   reg  [      LINE_W-1:0] rsp_line_q;
-  reg  [           255:0] rsp_data_q;
+  reg  [ QM_LW_REC_W-1:0] rsp_data_q;
 
   wire [       BANKS-1:0] job_valid;
   wire [       BANKS-1:0] job_pop;
@@ -319,11 +319,11 @@ module qm_list_wr #(
   // ---------------------------------------------------------------------------
   // Touched bitmap
   // ---------------------------------------------------------------------------
-  wire         bmp_clearing;
-  wire         dump_en;
-  wire [  7:0] dump_beat;
-  wire [255:0] dump_data;
-  reg          clear_start_q;
+  wire                 bmp_clearing;
+  wire                 dump_en;
+  wire [          7:0] dump_beat;
+  wire [QM_DATA_W-1:0] dump_data;
+  reg                  clear_start_q;
 
   (* keep_hierarchy *)
   qm_list_bmp #(
@@ -401,14 +401,14 @@ module qm_list_wr #(
   // ---------------------------------------------------------------------------
   // Record re-miss reads
   // ---------------------------------------------------------------------------
-  reg     [       1:0] rr_q;
-  reg                  ar_valid_q;
-  reg     [      39:0] ar_addr_q;
-  reg     [       1:0] ar_bank_q;
-  reg     [LINE_W-1:0] ar_line_q;
-  reg     [       1:0] rd_pick;
-  reg                  rd_any;
-  integer              k;
+  reg     [          1:0] rr_q;
+  reg                     ar_valid_q;
+  reg     [QM_ADDR_W-1:0] ar_addr_q;
+  reg     [          1:0] ar_bank_q;
+  reg     [   LINE_W-1:0] ar_line_q;
+  reg     [          1:0] rd_pick;
+  reg                     rd_any;
+  integer                 k;
 
   always @(*) begin
     rd_pick = rr_q;
@@ -650,10 +650,10 @@ module qm_list_wr #(
     end
   endfunction
 
-  reg  [  QM_ROOM_W-1:0] room_q;
-  reg  [    DELTA_W-1:0] room_add_q;
-  reg  [    DELTA_W-1:0] room_sub_q;
-  reg                    done_q;
+  reg [QM_ROOM_W-1:0] room_q;
+  reg [DELTA_W-1:0] room_add_q;
+  reg [DELTA_W-1:0] room_sub_q;
+  reg done_q;
 
   wire [BANKS-1:0] ops_in = run_take ? s1_mask : {BANKS{1'b0}};
   wire [DELTA_W-1:0] ops_taken = count4(alloc_grant) + count4(ops_in);
@@ -668,17 +668,17 @@ module qm_list_wr #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      room_q      <= {QM_ROOM_W{1'b0}};
-      room_add_q  <= {DELTA_W{1'b0}};
-      room_sub_q  <= {DELTA_W{1'b0}};
-      done_q      <= 1'b0;
+      room_q     <= {QM_ROOM_W{1'b0}};
+      room_add_q <= {DELTA_W{1'b0}};
+      room_sub_q <= {DELTA_W{1'b0}};
+      done_q     <= 1'b0;
     end else if (ax_abort) begin
-      room_add_q  <= {DELTA_W{1'b0}};
-      room_sub_q  <= {DELTA_W{1'b0}};
-      done_q      <= 1'b0;
+      room_add_q <= {DELTA_W{1'b0}};
+      room_sub_q <= {DELTA_W{1'b0}};
+      done_q     <= 1'b0;
     end else begin
-      room_add_q  <= count4(bank_appended);
-      room_sub_q  <= ops_taken;
+      room_add_q <= count4(bank_appended);
+      room_sub_q <= ops_taken;
       // No entry is in a bank at a job start or release
       if (room_start) room_q <= cfg_room;
       else room_q <= room_next;

@@ -159,8 +159,8 @@ module qm_prim_in (
   // The need is known when the triangle reaches the head, so the reserve
   // counts every accepted triangle from the next cycle. Each vertex is
   // clamped on its own, which can only widen the box.
-  reg [QM_TCOORD_W-1:0] last_tx_q;
-  reg [QM_TCOORD_W-1:0] last_ty_q;
+  reg  [QM_TCOORD_W-1:0] last_tx_q;
+  reg  [QM_TCOORD_W-1:0] last_ty_q;
 
   wire [QM_PCOORD_W-1:0] last_x = ax_cfg_width - {{(QM_PCOORD_W - 1) {1'b0}}, 1'b1};
   wire [QM_PCOORD_W-1:0] last_y = ax_cfg_height - {{(QM_PCOORD_W - 1) {1'b0}}, 1'b1};
@@ -216,19 +216,19 @@ module qm_prim_in (
   );
 
   // Stage X: spans, stage H: need, the head of the decision below
-  reg                     x_valid_q;
-  reg  [      BEAT_W-1:0] x_beat_q;
-  reg  [      SPAN_W-1:0] x_span_x_q;
-  reg  [      SPAN_W-1:0] x_span_y_q;
-  reg                     h_valid_q;
-  reg  [      BEAT_W-1:0] h_beat_q;
-  reg  [QM_TRI_NEED_W-1:0] h_need_q;
+  reg x_valid_q;
+  reg [BEAT_W-1:0] x_beat_q;
+  reg [SPAN_W-1:0] x_span_x_q;
+  reg [SPAN_W-1:0] x_span_y_q;
+  reg h_valid_q;
+  reg [BEAT_W-1:0] h_beat_q;
+  reg [QM_TRI_NEED_W-1:0] h_need_q;
 
-  wire                    head_pop;
-  wire                    h_load = !h_valid_q || head_pop;
-  wire                    x_load = !x_valid_q || h_load;
-  wire [2*SPAN_W-1:0]     x_need = x_span_x_q * x_span_y_q;
-  wire                    need_unused = x_need[2*SPAN_W-1];
+  wire head_pop;
+  wire h_load = !h_valid_q || head_pop;
+  wire x_load = !x_valid_q || h_load;
+  wire [2*SPAN_W-1:0] x_need = x_span_x_q * x_span_y_q;
+  wire need_unused = x_need[2*SPAN_W-1];
 
   assign ibuf_pop = ibuf_valid && x_load && !ax_abort;
 
@@ -263,9 +263,9 @@ module qm_prim_in (
   // ---------------------------------------------------------------------------
   // State table
   // ---------------------------------------------------------------------------
-  wire [STE_W-1:0] st_wr_data = ax_st_data[STE_W-1:0];
-  wire             st_unused = ^ax_st_data[QM_STE_W-1:STE_W];
-  wire [STE_W-1:0] st_rd_data;
+  wire [ STE_W-1:0] st_wr_data = ax_st_data[STE_W-1:0];
+  wire              st_unused = ^ax_st_data[QM_STE_W-1:STE_W];
+  wire [ STE_W-1:0] st_rd_data;
 
   qm_ram_1r1w #(
       .DEPTH (QM_STATES),
@@ -530,18 +530,18 @@ module qm_prim_in (
   // The need of each triangle travels beside the cull pipeline. A culled
   // triangle returns its need there, and a kept one queues it until
   // qm_list_wr reports the triangle's last beat, in the same order.
-  reg     [        CULL_DELAY-1:0] cn_tri_q;
-  reg     [     QM_TRI_NEED_W-1:0] cn_need_q [0:CULL_DELAY-1];
-  reg     [      FLIGHT_PTR_W-1:0] fq_wr_q;
-  reg     [      FLIGHT_PTR_W-1:0] fq_rd_q;
-  reg                              fq_pop_q;
-  reg     [     QM_TRI_NEED_W-1:0] ret_cull_q;
-  wire    [     QM_TRI_NEED_W-1:0] fq_rd_need;
-  integer                          c;
+  reg     [   CULL_DELAY-1:0] cn_tri_q;
+  reg     [QM_TRI_NEED_W-1:0] cn_need_q                         [0:CULL_DELAY-1];
+  reg     [ FLIGHT_PTR_W-1:0] fq_wr_q;
+  reg     [ FLIGHT_PTR_W-1:0] fq_rd_q;
+  reg                         fq_pop_q;
+  reg     [QM_TRI_NEED_W-1:0] ret_cull_q;
+  wire    [QM_TRI_NEED_W-1:0] fq_rd_need;
+  integer                     c;
 
-  wire                             cull_tri = cn_tri_q[CULL_DELAY-1];
-  wire                             cull_drop = retire;
-  wire                             fq_push = oq_push && cull_tri;
+  wire                        cull_tri = cn_tri_q[CULL_DELAY-1];
+  wire                        cull_drop = retire;
+  wire                        fq_push = oq_push && cull_tri;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -577,8 +577,7 @@ module qm_prim_in (
   wire [QM_TRI_NEED_W:0] ret_sum = {1'b0, ret_cull_q} +
       {1'b0, fq_pop_q ? fq_rd_need : {QM_TRI_NEED_W{1'b0}}};
   wire [QM_NEED_W-1:0] need_kept = need_q - {{(QM_NEED_W - QM_TRI_NEED_W - 1) {1'b0}}, ret_sum};
-  wire [QM_NEED_W-1:0] need_taken = need_kept +
-      {{(QM_NEED_W - QM_TRI_NEED_W) {1'b0}}, h_need_q};
+  wire [QM_NEED_W-1:0] need_taken = need_kept + {{(QM_NEED_W - QM_TRI_NEED_W) {1'b0}}, h_need_q};
 
   wire [QM_FLIGHT_W-1:0] take_w = {{(QM_FLIGHT_W - 1) {1'b0}}, take_tri};
   wire [QM_FLIGHT_W-1:0] drop_w = {{(QM_FLIGHT_W - 1) {1'b0}}, cull_drop};

@@ -89,15 +89,15 @@ module qm_setup (
   // ---------------------------------------------------------------------------
   // Top-left edges keep E, the others take E - 1
   function top_left;
-    input [24:0] a;
-    input [24:0] b;
+    input [QM_SU_DIFF_W-1:0] a;
+    input [QM_SU_DIFF_W-1:0] b;
     begin
       top_left = (!a[24] && (a != 25'd0)) || ((a == 25'd0) && !b[24] && (b != 25'd0));
     end
   endfunction
 
   function [5:0] lead_zeros;
-    input [48:0] d;
+    input [QM_SU_DIV_W-1:0] d;
     integer i;
     reg [5:0] n;
     begin

@@ -62,17 +62,17 @@ module qm_setup_div #(
   output wire [QM_SU_QUO_W-1:0] y_pos_out;
   output wire [QM_SU_QUO_W-1:0] y_neg_out;
 
-  wire [48:0] m     [0:STAGES];
-  wire [50:0] x_ws  [0:STAGES];
-  wire [50:0] x_wc  [0:STAGES];
-  wire [48:0] x_bits[0:STAGES];
-  wire [54:0] x_pos [0:STAGES];
-  wire [54:0] x_neg [0:STAGES];
-  wire [50:0] y_ws  [0:STAGES];
-  wire [50:0] y_wc  [0:STAGES];
-  wire [48:0] y_bits[0:STAGES];
-  wire [54:0] y_pos [0:STAGES];
-  wire [54:0] y_neg [0:STAGES];
+  wire [QM_SU_DIV_W-1:0] m     [0:STAGES];
+  wire [QM_SU_RES_W-1:0] x_ws  [0:STAGES];
+  wire [QM_SU_RES_W-1:0] x_wc  [0:STAGES];
+  wire [QM_SU_DIV_W-1:0] x_bits[0:STAGES];
+  wire [QM_SU_QUO_W-1:0] x_pos [0:STAGES];
+  wire [QM_SU_QUO_W-1:0] x_neg [0:STAGES];
+  wire [QM_SU_RES_W-1:0] y_ws  [0:STAGES];
+  wire [QM_SU_RES_W-1:0] y_wc  [0:STAGES];
+  wire [QM_SU_DIV_W-1:0] y_bits[0:STAGES];
+  wire [QM_SU_QUO_W-1:0] y_pos [0:STAGES];
+  wire [QM_SU_QUO_W-1:0] y_neg [0:STAGES];
 
   assign m[0]      = m_in;
   assign x_ws[0]   = x_ws_in;

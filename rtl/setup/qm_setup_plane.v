@@ -41,7 +41,7 @@ module qm_setup_plane (
 
   localparam integer FRAC_GAP = 3;  // GX fraction bits above those of ZA
   localparam integer PC_SHIFT = 7;  // PC fraction bits above those of ZC
-  localparam integer ZP_W = 48;
+  localparam integer ZP_W = QM_ZP_W;
 
   // ---------------------------------------------------------------------------
   // Carry-save helpers
@@ -61,16 +61,16 @@ module qm_setup_plane (
   // ---------------------------------------------------------------------------
   // A negative final residual means the digits overshoot by one, so the
   // floor quotient is P - N - 1.
-  reg        x_rc_s52;
-  reg        y_rc_s52;
-  reg [24:0] x_rs_hi_s52;
-  reg [24:0] x_rc_hi_s52;
-  reg [24:0] y_rs_hi_s52;
-  reg [24:0] y_rc_hi_s52;
-  reg [54:0] x_pos_s52;
-  reg [54:0] x_neg_s52;
-  reg [54:0] y_pos_s52;
-  reg [54:0] y_neg_s52;
+  reg                   x_rc_s52;
+  reg                   y_rc_s52;
+  reg [           24:0] x_rs_hi_s52;
+  reg [           24:0] x_rc_hi_s52;
+  reg [           24:0] y_rs_hi_s52;
+  reg [           24:0] y_rc_hi_s52;
+  reg [QM_SU_QUO_W-1:0] x_pos_s52;
+  reg [QM_SU_QUO_W-1:0] x_neg_s52;
+  reg [QM_SU_QUO_W-1:0] y_pos_s52;
+  reg [QM_SU_QUO_W-1:0] y_neg_s52;
 
   always @(posedge clk) begin
     if (en) begin
@@ -87,17 +87,17 @@ module qm_setup_plane (
     end
   end
 
-  reg         x_over_s53;
-  reg         y_over_s53;
-  reg  [54:0] x_pos_s53;
-  reg  [54:0] x_neg_s53;
-  reg  [54:0] y_pos_s53;
-  reg  [54:0] y_neg_s53;
+  reg                    x_over_s53;
+  reg                    y_over_s53;
+  reg  [QM_SU_QUO_W-1:0] x_pos_s53;
+  reg  [QM_SU_QUO_W-1:0] x_neg_s53;
+  reg  [QM_SU_QUO_W-1:0] y_pos_s53;
+  reg  [QM_SU_QUO_W-1:0] y_neg_s53;
 
   // Only the sign of the final residual is used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [24:0] x_res_hi = x_rs_hi_s52 + x_rc_hi_s52 + {24'd0, x_rc_s52};
-  wire [24:0] y_res_hi = y_rs_hi_s52 + y_rc_hi_s52 + {24'd0, y_rc_s52};
+  wire [           24:0] x_res_hi = x_rs_hi_s52 + x_rc_hi_s52 + {24'd0, x_rc_s52};
+  wire [           24:0] y_res_hi = y_rs_hi_s52 + y_rc_hi_s52 + {24'd0, y_rc_s52};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -149,28 +149,28 @@ module qm_setup_plane (
   // ---------------------------------------------------------------------------
   // Stage 56: tile-origin depth partial products
   // ---------------------------------------------------------------------------
-  wire signed [24:0] dx0 = plane_s55[24+:25];
-  wire signed [24:0] dy0 = plane_s55[49+:25];
-  wire signed [ 8:0] dx0_hi = dx0[24:16];
-  wire signed [ 8:0] dy0_hi = dy0[24:16];
+  wire signed [QM_SU_DIFF_W-1:0] dx0 = plane_s55[24+:25];
+  wire signed [QM_SU_DIFF_W-1:0] dy0 = plane_s55[49+:25];
+  wire signed [             8:0] dx0_hi = dx0[24:16];
+  wire signed [             8:0] dy0_hi = dy0[24:16];
 
-  reg         [31:0] px_ll0_s56;
-  reg         [31:0] px_ll1_s56;
-  reg         [22:0] px_ll2_s56;
-  reg         [ 6:0] px_ll3_s56;
-  reg signed  [25:0] px_lh0_s56;
-  reg         [22:0] px_lh1_s56;
-  reg         [ 6:0] px_lh2_s56;
-  reg         [31:0] py_ll0_s56;
-  reg         [31:0] py_ll1_s56;
-  reg         [22:0] py_ll2_s56;
-  reg         [ 6:0] py_ll3_s56;
-  reg signed  [25:0] py_lh0_s56;
-  reg         [22:0] py_lh1_s56;
-  reg         [ 6:0] py_lh2_s56;
-  reg         [23:0] z0_s56;
-  reg         [47:0] za_s56;
-  reg         [47:0] zb_s56;
+  reg         [            31:0] px_ll0_s56;
+  reg         [            31:0] px_ll1_s56;
+  reg         [            22:0] px_ll2_s56;
+  reg         [             6:0] px_ll3_s56;
+  reg signed  [            25:0] px_lh0_s56;
+  reg         [            22:0] px_lh1_s56;
+  reg         [             6:0] px_lh2_s56;
+  reg         [            31:0] py_ll0_s56;
+  reg         [            31:0] py_ll1_s56;
+  reg         [            22:0] py_ll2_s56;
+  reg         [             6:0] py_ll3_s56;
+  reg signed  [            25:0] py_lh0_s56;
+  reg         [            22:0] py_lh1_s56;
+  reg         [             6:0] py_lh2_s56;
+  reg         [      QM_Z_W-1:0] z0_s56;
+  reg         [     QM_ZP_W-1:0] za_s56;
+  reg         [     QM_ZP_W-1:0] zb_s56;
 
   // Products placed at bit 32 or above keep only the bits below 55
 
@@ -234,10 +234,10 @@ module qm_setup_plane (
   wire [109:0] t5_0 = csa(t4_0[54:0], t4_0[109:55], t3_1[109:55]);
   wire [109:0] t6_0 = csa(t5_0[54:0], t5_0[109:55], t1_4[109:55]);
 
-  reg  [ 54:0] pc_sum_s57;
-  reg  [ 54:0] pc_carry_s57;
-  reg  [ 47:0] za_s57;
-  reg  [ 47:0] zb_s57;
+  reg [54:0] pc_sum_s57;
+  reg [54:0] pc_carry_s57;
+  reg [QM_ZP_W-1:0] za_s57;
+  reg [QM_ZP_W-1:0] zb_s57;
 
   always @(posedge clk) begin
     if (en) begin
@@ -251,16 +251,16 @@ module qm_setup_plane (
   // ---------------------------------------------------------------------------
   // Stages 58 and 59: tile-origin depth
   // ---------------------------------------------------------------------------
-  reg  [20:0] pc_lo_s58;
-  reg         pc_cy_s58;
-  reg  [26:0] pc_sum_hi_s58;
-  reg  [26:0] pc_carry_hi_s58;
-  reg  [47:0] za_s58;
-  reg  [47:0] zb_s58;
+  reg  [       20:0] pc_lo_s58;
+  reg                pc_cy_s58;
+  reg  [       26:0] pc_sum_hi_s58;
+  reg  [       26:0] pc_carry_hi_s58;
+  reg  [QM_ZP_W-1:0] za_s58;
+  reg  [QM_ZP_W-1:0] zb_s58;
 
   // The fraction bits below ZC only feed the carry
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [28:0] pc_lo = {1'b0, pc_sum_s57[27:0]} + {1'b0, pc_carry_s57[27:0]};
+  wire [       28:0] pc_lo = {1'b0, pc_sum_s57[27:0]} + {1'b0, pc_carry_s57[27:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
@@ -274,9 +274,9 @@ module qm_setup_plane (
     end
   end
 
-  reg [47:0] zc_q;
-  reg [47:0] za_q;
-  reg [47:0] zb_q;
+  reg [QM_ZP_W-1:0] zc_q;
+  reg [QM_ZP_W-1:0] za_q;
+  reg [QM_ZP_W-1:0] zb_q;
 
   always @(posedge clk) begin
     if (en) begin

@@ -78,7 +78,7 @@ module qm_setup_srt #(
     input [W-1:0] ws;
     input [W-1:0] wc;
     input bit_in;
-    input [48:0] m;
+    input [QM_SU_DIV_W-1:0] m;
     reg [W:0] ys;
     reg [W:0] yc;
     reg [3:0] estimate;
