@@ -146,7 +146,7 @@ it allows, and any other failure of a listed test fails.
 - A start under the tag of an aborted job that some instances never joined is refused with ERR.TAG on every instance (Interface Specification, section 9.5), and the start and abort model has a result for three instances and two tags only and reacts to an abort in one step, so the abort margin in cycles is checked by simulation alone (Sideband Protocol Model, section 5.3).
 - Two planted faults in qm_resolve are waived, because their registers are read only while the valid that loads them is high, and the survivors are proved with Yosys's own equivalence passes because eqy crashed (`dv/mutants/survivors.txt`).
 - A planted fault that issues render-fetch record reads ahead of primitive-block reads is caught by no test, because `fetch_order` can check the priority for only 19 of 253 blocks (Verification Plan, section 11.3).
-- RTL rules read across every file: flop arrays of RAM size outside the RAM wrappers, priority loops over flop arrays (32 deep in qm_list_bank_look), literal widths in datapath files, 17 comments of five or more lines, and of 174 clocked blocks without reset only those with control-like names read.
+- RTL rules, read across every file: none of the 177 clocked blocks without reset holds control state. Each holds data that a reset valid, count or state qualifies, or a copy of the configuration or sampled sideband that is read only after a job start. Declarations in qm_bin_walk, qm_setup, qm_list_wr and qm_blend_f16 take their widths from the include files where a name exists, but literal widths that have a name remain in the other units and in part selects and constants throughout. No flop array outside the RAM wrappers exceeds 4,096 bits, but each qm_list_wr bank keeps its 32-entry victim buffer in flops (5,792 bits in seven field arrays), and qm_order keeps its 256-entry tag tables in flops (at most 2,048 bits each). Priority loops over flop arrays remain: 32 deep over the lines in qm_list_bank_look and over the victim slots in qm_list_victim, 64 deep over the primitive cache in qm_ts_primcache, and 256 deep in the pick of qm_order_pick and over the bitmap word in qm_ts_order. The pick lies on the worst path of qm_order, which meets the clock by 245.5 ps after synthesis and by 167.2 ps in `qm_top`, and no other of these loops is on a unit's worst path (Implementation, sections 3 and 4).
 - The out-of-memory job of `error_codes` requires ERR.OOM alone only of an instance whose own abort shows first, because the ports do not show which instance ran out of blocks when aborts meet (Verification Plan, section 12.2).
 - The checks against a write under an outstanding read and a render-fetch or tile-load read outstanding at a render end have not been shown to fire on a planted RTL fault (Verification Plan, section 12.2).
 - The list case of `reserve_catchup` cannot run out of blocks even with a stop that ignores the triangles in flight, because a list block holds 24 of its five-byte entries and fewer than 48 triangles are binned after a stop, so each tile takes at most two further blocks. It shows that the list reserve of Interface Specification, section 10.9, holds at the ports, not that a catch-up beyond it is prevented (Verification Plan, section 5.2).
