@@ -77,7 +77,8 @@ QUICK_RUNS  := $(foreach n,1 2,$(RANDOM_BIG)+insts=$(n)) $(RANDOM_BIG)+insts=4+s
                +test=input_rules+insts=4 +test=state_count+insts=2+count=300 +test=seq_top+insts=4 \
                +test=error_codes+insts=2 +test=error_codes+insts=2+race=1 +test=job_repeat+insts=2 \
                +test=late_pair+insts=4 \
-               $(RESIZE_SHORT) +test=reset_mix+at=render +test=reset_mix+at=cut $(MIX_QUICK)
+               $(RESIZE_SHORT) +test=reset_mix+at=render +test=reset_mix+at=cut $(MIX_QUICK) \
+               +test=fetch_order+shape=even
 
 # Measurement matrices: seeds, instances, formats and shader latency. The
 # runs with +late=1 add states that fail the late test.
@@ -143,6 +144,10 @@ REVIEW_SCENES = hiz_less_greater untouched_stored
 SCENE_SEEDS := $(foreach s,2 3,$(foreach c,$(REVIEW_SCENES),+test=scene+scene=dv/tests/cases/$(c).txt+seed=$(s))) \
                $(foreach s,1 2 3,+test=scene+scene=dv/tests/cases/hiz_less_greater.txt+shader_max=40+seed=$(s))
 
+# Fetch priority on two heavy tiles, and on even tiles with the AR channel
+# pacing the fetch, so that the ports show room for every primitive block
+FETCH_RUNS  := $(foreach s,1 2 3,+test=fetch_order+seed=$(s) +test=fetch_order+shape=even+seed=$(s))
+
 # Seed 6 with four instances is run again with +hot=2. It was added when the
 # scene of that seed, before the runs of shared vertices, listed at most 53
 # references in tile (1, 1) per binner, which fit in one block
@@ -170,7 +175,7 @@ FULL_LIST   := $(FULL_RANDOM) \
                +test=sparse+insts=1 +test=sparse+insts=4 \
                +test=partial_8k+limit=14400 +test=partial_8k+insts=1+limit=7200 \
                $(foreach n,1 4,$(foreach s,1 2 3,+test=late_pair+insts=$(n)+seed=$(s))) \
-               $(foreach s,1 2 3,+test=fetch_order+seed=$(s)) \
+               $(FETCH_RUNS) \
                $(RESIZE_RUNS) $(MIX_RUNS)
 
 # Catch-up after a stop on the least reserve of each side: the primitive

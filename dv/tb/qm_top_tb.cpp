@@ -151,6 +151,7 @@ int main(int argc, char **argv) {
   ProbeSlow probe_slow;
   std::string error;
   std::vector<LatePair> late_pairs;
+  std::string fetch_shape;
   ReservePlan reserve;
   StopBoundPlan stop_plan;
   LateQuads late_quads;
@@ -710,12 +711,29 @@ int main(int argc, char **argv) {
     knobs.shader.latency_min = 20;
     knobs.shader.latency_max = 40;
   } else if (test == "fetch_order") {
-    // Fixed reads of 300 cycles and AR never stalled, so the records of the
-    // one-triangle tiles are always waiting behind the primitive blocks
+    // Fixed read latency. On the heavy tiles AR is never stalled, and the
+    // records of the one-triangle tiles wait behind the primitive blocks.
+    // +shape=even holds ARREADY low in 95% of cycles, so the AR channel
+    // paces the fetch at about one read in 20 cycles, and the back end keeps
+    // the pending queue short.
     insts = 1;
-    job = fetch_order_scene(seed);
-    knobs.dram.read_latency_min = knobs.dram.read_latency_max = latency ? latency : 300;
-    knobs.dram.ar_stall = knobs.dram.r_gap = 0;
+    fetch_shape = plusarg(argc, argv, "shape", "heavy");
+    if (fetch_shape == "even") {
+      if (plusarg(argc, argv, "target", "").empty()) {
+        width = 1024;
+        height = 512;
+      }
+      job = fetch_order_even_scene(seed, width, height);
+    } else if (fetch_shape == "heavy") {
+      job = fetch_order_scene(seed);
+    } else {
+      std::printf("FAIL qm_top: unknown fetch_order shape %s\n", fetch_shape.c_str());
+      return 1;
+    }
+    knobs.dram.read_latency_min = knobs.dram.read_latency_max =
+        latency ? latency : fetch_shape == "even" ? 100 : 300;
+    knobs.dram.ar_stall = fetch_shape == "even" ? 0.95 : 0;
+    knobs.dram.r_gap = 0;
     knobs.shader.latency_min = 20;
     knobs.shader.latency_max = 40;
   } else if (test == "reserve_catchup") {
@@ -1100,6 +1118,9 @@ int main(int argc, char **argv) {
     passed &= fetch_order.errors.empty();
     require(fetch_order.ars[FetchOrderProbe::kPrim] > 64, "more than 64 primitive block reads");
     require(fetch_order.records_checked >= 100, "100 record reads checked");
+    if (fetch_shape == "even")
+      require(fetch_order.heads_due * 10 >= fetch_order.blocks_seen() * 9,
+              "nine in ten primitive blocks made due in merge order");
   }
 
   // Targets
