@@ -563,13 +563,20 @@ late_pair        384x320, every tile ending with two late-tested quads at one qu
                  dispatch, B 1 to 3 cycles after A or, in one tile in three, ahead of it. The other quads return after
                  20 to 40 cycles. Fewer than 50 tiles ending with A writing and B 1 to 3 cycles after it as the last
                  returns, or no tile with the reversed pair, fails the run
-fetch_order      one instance, 640x256, tiles (0, 0) and (1, 0) with 300 triangles each in 200 primitive blocks and 158
-                 tiles with one triangle, reads of a fixed 300 cycles, AR never stalled. Render-fetch reads are classed
-                 by address and the lists decoded as their records return. The first primitive block not yet read, in
-                 merge order, is due once its list block has returned, the block before it has been read, and its first
-                 triangle lies fewer than 112 pending items (triangles plus a tile start and end per tile) and 56
-                 triangles past the last one dispatched. A record AR while a block has been due for more than 64 cycles
-                 is an error, and fewer than 65 primitive block reads or 100 record reads fail the run
+fetch_order      one instance with reads of a fixed latency. The default scene is 640x256 with tiles (0, 0) and (1, 0)
+                 holding 300 triangles each in 200 primitive blocks and 158 tiles with one triangle, reads of 300
+                 cycles and AR never stalled. ``+shape=even`` is 1024x512 with one to three small triangles in every
+                 tile and no load or store, reads of 100 cycles and ARREADY low in 95% of cycles, so the AR channel
+                 paces the fetch and the pending queue stays short. Render-fetch reads are classed by address and the
+                 lists decoded as their records return. The first primitive block not yet read, in merge order, is
+                 due once the list blocks of the tiles before it and of its own tile up to the one naming it have
+                 returned, the block before it has been read, and its first triangle lies fewer than 112 pending items
+                 (triangles plus a tile start and end per tile) and fewer than 56 primitive blocks past the last
+                 triangle dispatched. A record, list block or bitmap AR is an error when a block was due more than 40
+                 cycles before the earliest cycle in which the AR could have been chosen, which is the first cycle of
+                 the fetch AR ahead of it or, with 64 reads outstanding, the return that freed a tag. Fewer than 65
+                 primitive block reads or 100 record reads fail the run, and with ``+shape=even`` so do fewer than
+                 nine in ten blocks made due
 ================ ======================================================================================================
 
 Unless stated otherwise, the lists, primitive blocks and images of every job
@@ -1115,11 +1122,11 @@ Target                  Where   Content
 ``make elab``           CI      Yosys elaboration, no latch, loop, undriven or multiply driven net
 ``make test``           CI      the 14 unit tests of ``dv/unit/*/test.conf`` on seeds 1 to 3, and the three self-tests
                                 and the RAM check of section 3.5
-``make top-quick``      CI      54 top-level runs on ``SEED`` (1 by default)
+``make top-quick``      CI      55 top-level runs on ``SEED`` (1 by default)
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
 ``make mutants``        CI      planted faults of the units in ``dv/mutants/units.txt`` (section 11)
-``make top-full``       outside every top-level run of the list, 494 runs
+``make top-full``       outside every top-level run of the list, 497 runs
 ``make model``          outside the sideband and start and abort models (Sideband Protocol Model)
 ======================= ======= ======================================================================================
 
@@ -1132,7 +1139,7 @@ stage does not stop the others, and the target fails at the end. The times of
 each stage go to ``build/ci/stages.txt``. CI allows 60 minutes for ``make ci``
 on a two-core runner, and 25 CPU minutes (1,500 s) for the runs of top-quick.
 
-The 54 runs of top-quick are the large random scene (1,500 triangles on
+The 55 runs of top-quick are the large random scene (1,500 triangles on
 384x384 with ``+guard=16 +hot=4 +cover=1``) with one, two and four instances
 (four with ``+straddle=1``) and with two at ``+hot=2``, the reverse_return,
 tile_corners and guard_band scenes, watertight and partial with four
@@ -1150,10 +1157,10 @@ and at start with ``+sb_mix=owe`` on seed 3, reserve_catchup with one and four
 instances and with ``+side=list``, stop_bound on the small rooms, single-tile
 with one and two instances and multi-tile with one, store_order with the
 resolved store on one instance at RGBA16F and four at RGBA8 and with the
-sample and D24S8 stores on one instance at RGBA8, and start_probe at
-``done_abort`` with ``+at=0``.
+sample and D24S8 stores on one instance at RGBA8, start_probe at
+``done_abort`` with ``+at=0``, and fetch_order with ``+shape=even``.
 
-The 494 runs of top-full are listed below by class. Runs take seed 1 unless a
+The 497 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.
 
 ================== ==== ==============================================================================================
@@ -1204,7 +1211,7 @@ store_order        15   one and four instances at RGBA8 and RGBA16F with ``+stor
 sparse             2    one and four instances
 partial_8k         2    four instances (``+limit=14400``), one instance (``+insts=1 +limit=7200``)
 late_pair          6    one and four instances on seeds 1 to 3
-fetch_order        3    seeds 1 to 3
+fetch_order        6    the heavy tiles and ``+shape=even`` on seeds 1 to 3 (``FETCH_RUNS``)
 ring_resize        4    one, two and four instances, and two on 60 triangles (``RESIZE_RUNS``)
 reset_mix          24   render, bin, cut and after_cut, render and cut with ``+sb_mix=frozen``, cut with
                         ``+sb_mix=phase``, render on seed 2, limit and later on seeds 1 and 2, start with the tag and
@@ -1677,7 +1684,7 @@ p01  axi_regs   stale-tag refusal taken when no owe bit is pending caught, axi_r
 p02  axi_regs   write drop started while a B response is valid     caught, axi_regs unit test
 p03  axi_regs   local read answered with SLVERR instead of OKAY    caught, axi_regs unit test
 p04  tile_sched fetch state not cleared on a restart               caught, tile_sched unit test
-p05  tile_sched record reads issued ahead of primitive-block reads not caught
+p05  tile_sched record reads issued ahead of primitive-block reads caught, fetch_order even shape
 p06  tile_sched merge-queue room check dropped                     withdrawn, room never reached
 p07  ts_phase   ``winp`` loaded instead of cleared at job start    caught, stale_tag at the top level
 p08  resolve    store-order window term ``||`` made ``&&``         caught, assertion a_copy_window
@@ -1700,8 +1707,14 @@ it fails with one instance on seeds 1 and 2 and with four on seed 1, on the
 assertion ``a_end_after_park`` of the qm_blend checker.
 
 p05 changes only the order of render-fetch reads, so only their timing and no
-image. fetch_order was written for it, and with p05 applied to the RTL of
-4353968 it passed on seeds 1 to 3 (section 12.2).
+image. fetch_order was written for it, and on the heavy tiles it passes with
+p05 on seeds 1 to 3, because the quads dispatched there show room for a block
+only at the start of the render. With p05 applied to the RTL of ede9061,
+fetch_order with ``+shape=even`` fails on seeds 1 to 3 with 626, 673 and 684
+record and list block ARs chosen while a primitive block had been due for
+more than 40 cycles, the oldest 1,475, 2,614 and 1,972 cycles. On the clean
+RTL the same runs pass, and the oldest due block at a judged AR was 15, 19
+and 17 cycles (section 12.2).
 
 12 Known Failures and Weaknesses
 ================================
@@ -1765,13 +1778,21 @@ is a failure seen and not isolated.
   ended instance, although section 9.1 counts an instance that does not
   show ``active`` as progress 0.
 - fetch_order checks the fetch priority of the Tile Scheduler description
-  (section 5, Fetch) only where the ports show it. The priority holds only
-  among the sources that request, and a primitive block is requested only
-  when the pending queue and the cache have room, which the ports do not
-  show, so a block is made due only for 19 of the 253 primitive blocks. A
-  named block not yet read was up to 10,963 cycles old at a record AR, so no
-  fixed slack can check every block. The planted fault p05 (section 11.3) is
-  not caught.
+  (section 5, Fetch) only where the ports show that the first primitive block
+  not yet read can be requested. A block is requested only when the pending
+  queue and the cache have room, and the ports bound their fill only through
+  the quads dispatched. On the heavy tiles the bound leaves room for 38 or 39
+  of the 253 blocks, all at the start of the render. With ``+shape=even`` the
+  AR channel paces the fetch, and every block is made due on seeds 1 to 5
+  (335 to 353 blocks). The check judges each AR from the first cycle in which
+  the arbiter could have chosen it, which holds because the fetch port keeps
+  a chosen request until it is taken (Design Description, section 2.2). The
+  slack of 40 cycles covers the decode, merge and cache lookup before a
+  request, and the oldest due block at a judged AR on the clean RTL was 19
+  cycles. Only the primitive blocks are judged against the other sources.
+  The order of list blocks ahead of records is not checked, because the
+  ports do not show when a list engine has room, and the probe follows the
+  merge of one binner only, so every run has one instance.
 - abort_stale prints the AR and AW handshakes that follow the abort on the
   sideband and does not fail on them. abort_writes checks that rule.
 - abort_writes reads STATUS every second cycle, as fast as APB allows, so
@@ -1985,6 +2006,12 @@ untouched_stored                                               hiz_less_greater,
                                                                untouched_stored
 random, four instances,           1     b74d557                pass, three list entries moved past the bytes left in
 ``+straddle=1``                                                a block
+fetch_order                       6     468326f                pass, 38 or 39 of 253 blocks made due on the heavy
+                                                               tiles and every block (335, 353 and 340) with
+                                                               ``+shape=even``, the oldest due block at a judged AR
+                                                               7 cycles on the heavy tiles and 19 on the even ones,
+                                                               8 to 12 s each. Seeds 4 and 5 of the even shape pass
+                                                               with every block made due
 ================================= ===== ====================== ========================================================
 
 13.3 make ci

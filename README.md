@@ -145,7 +145,7 @@ it allows, and any other failure of a listed test fails.
 - Cover point `stop_joint` is required only by a lockstep scene of four identical instances (Verification Plan, section 12.2).
 - A start under the tag of an aborted job that some instances never joined is refused with ERR.TAG on every instance (Interface Specification, section 9.5), and the start and abort model has a result for three instances and two tags only and reacts to an abort in one step, so the abort margin in cycles is checked by simulation alone (Sideband Protocol Model, section 5.3).
 - Two planted faults in qm_resolve are waived, because their registers are read only while the valid that loads them is high, and the survivors are proved with Yosys's own equivalence passes because eqy crashed (`dv/mutants/survivors.txt`).
-- A planted fault that issues render-fetch record reads ahead of primitive-block reads is caught by no test, because `fetch_order` can check the priority for only 19 of 253 blocks (Verification Plan, section 11.3).
+- `fetch_order` checks the render-fetch priority of primitive blocks over the other reads on one instance only, and the order of list blocks ahead of records not at all, because the ports do not show when a list engine has room (Verification Plan, section 12.2).
 - RTL rules read across every file: flop arrays of RAM size outside the RAM wrappers, priority loops over flop arrays (32 deep in qm_list_bank_look), literal widths in datapath files, 17 comments of five or more lines, and of 174 clocked blocks without reset only those with control-like names read.
 - The out-of-memory job of `error_codes` requires ERR.OOM alone only of an instance whose own abort shows first, because the ports do not show which instance ran out of blocks when aborts meet (Verification Plan, section 12.2).
 - The checks against a write under an outstanding read and a render-fetch or tile-load read outstanding at a render end have not been shown to fire on a planted RTL fault (Verification Plan, section 12.2).
