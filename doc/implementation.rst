@@ -211,9 +211,17 @@ The tables of ``qm_tile_sched``, ``qm_list_wr``, ``qm_axi_regs``,
 has rows for such nets, so the layout of the ``qm_zs`` unit-logic block
 stops at its constraint file. Generating that table again changes the rows,
 and so the keys, of the passed blocks ``qm_zs_hiz``, ``qm_zs_range`` and
-``qm_zs_pend_ctx``, which are then laid out again.
+``qm_zs_pend_ctx``, which are then laid out again. The table of
+``qm_raster`` is older than the cut of the edge terms from
+``qm_raster_stamp`` (section 7), so the layout of that block stops at its
+constraint file on the rows of ``edge_row_s5`` and ``edge_col_s5``.
+Generated again, the table has no row for ``qm_raster_edge``, and 2,880
+cut bits of ``qm_raster_stamp`` are left unnamed. The generator tells two
+blocks of one module apart by the instance name that ends the block name
+(``u_div_hi``), which ``gen_edge[0].u_term`` does not, and the unit netlist
+has flattened the edge terms, which are below the size that keeps a module.
 
-The tables cover the ten units with cuts (41 of the 43 blocks).
+The tables cover the ten units with cuts (42 of the 44 blocks).
 ``qm_prim_in`` and ``qm_prim_wr`` are laid out whole and have no cut
 boundary. A block was synthesized alone by the synthesis step of ``make pnr
 BLOCK=<block>`` and timed at WC by OpenSTA with ``syn/constraint.sdc``, once
@@ -526,8 +534,8 @@ top and bottom) at least three tracks apart, a slot every 0.084 um of edge,
 and the die script allows 0.1 um per pin, so about a sixth of the slots stay
 free. A block with wide buses then gets a die sized for its cells, not a
 sparse one whose long clock wires cost hundreds of picoseconds of skew. For
-example, ``qm_raster_stamp`` has 9,789 port bits against 9,027 square
-microns of cells, and gets a 245 um die at 16 percent utilization.
+example, ``qm_raster_stamp`` has 4,413 port bits against 2,678 square
+microns of cells, and gets a 111 um die at 23 percent utilization.
 
 6.3 Report and record
 ---------------------
@@ -571,23 +579,33 @@ routing on two cores, and the passed blocks peaked at 0.32 to 0.35 GB per
 thousand cells. Where a block measured more, its estimate is taken from its
 peak. The register-file blocks in a small die (``qm_axi_regs_rd``,
 ``qm_order_retire``) reached 11.3 to 11.75 GB and are estimated at 12 GB.
-``qm_resolve``, ``qm_axi_regs``, ``qm_list_wr`` and ``qm_zs_late`` reached
-13.2 to 24.4 GB in detailed routing and are estimated at 14 to 20 GB. For
-the two small ones the die, not the cell count, set the memory. The
-``qm_list_wr`` block has 15,041 cells, and its die was sized for 9,643 port
-bits, of which 6,059 were nets between cut cells. Without those
-(section 6.1) it has 3,579 and is estimated at 12 GB. ``qm_axi_regs``
-(15,519 cells) keeps 6,731 port bits, nearly all of them ports of the unit,
-because its bus ports and those of ``u_rd`` and ``u_wr`` meet there. A split
-of its logic would leave that die as it is, so it is laid out alone. It
-peaked at 15.61 GB on four cores and is estimated at 16 GB.
 
-The ratio gives 20 to 22 GB for ``qm_raster_stamp`` (62,880 cells) and 19
-to 21 GB for ``qm_zs_early`` (59,725 cells) before the buffers of layout. On
-a 24 GB host without swap either leaves at most about 4 GB for other work,
-and a peak above the free memory ends the flow, or another process, through
-the out-of-memory killer. ``qm_resolve_store``, ``qm_setup``,
-``qm_setup_div_lo`` and ``qm_raster_hiz`` (17 GB) carry the same risk.
+A die sized for its port bits (section 6.2) takes far more memory than its
+cells would. The blocks below have fewer than 20,000 cells each and
+reached 15.61 to 24.4 GB in detailed routing. Three of those runs were
+ended by the out-of-memory killer while another flow ran, and
+``qm_axi_regs`` ran alone on four cores. The die is the side that
+``syn/pnr_die.sh`` gives for the port bits.
+
+=============== ======= ========= ======= =============== ========
+Block           Cells   Port bits Die     Peak            Estimate
+=============== ======= ========= ======= =============== ========
+qm_axi_regs     15,519  6,731     169 um  15.61 GB        16 GB
+qm_list_wr      15,041  9,643     242 um  17.2 GB, killed 12 GB
+qm_resolve      13,199  7,618     191 um  18.0 GB, killed 18 GB
+qm_zs_late      18,345  9,394     235 um  24.4 GB, killed 20 GB
+=============== ======= ========= ======= =============== ========
+
+The cut rule of section 6.1 took 6,059 port bits from ``qm_list_wr``, the
+nets between its cut cells, and with the 3,579 left it is estimated at
+12 GB. ``qm_axi_regs`` keeps its port bits, nearly all of them ports of the
+unit, because its bus ports and those of ``u_rd`` and ``u_wr`` meet there,
+so it is laid out alone.
+
+A block whose peak or estimate is above 18 GB, or that the out-of-memory
+killer ended, is split into sub-blocks of about 40,000 cells before its next
+run. Where the port bits set the die, a split lowers the peak only if each
+part has fewer port bits than the whole. Section 7 gives the result.
 
 7 Layout Partition
 ==================
@@ -623,8 +641,9 @@ qm_list_wr    ``u_alloc``                                           qm_list_allo
 qm_list_wr    ``u_wb``                                              qm_list_wb             31,483
 qm_raster     unit logic with ``u_prim``                            qm_raster              35,153
 qm_raster     ``u_hiz``                                             qm_raster_hiz          55,696
-qm_raster     ``u_stamp`` with its three edge terms                 qm_raster_stamp        62,880
-qm_raster     ``u_sample``                                          qm_raster_sample       48,928
+qm_raster     ``u_stamp`` own logic and output slice                qm_raster_stamp        17,306
+qm_raster     each of three edge terms in ``u_stamp``               qm_raster_edge         19,035
+qm_raster     ``u_sample``                                          qm_raster_sample       48,234
 qm_raster     ``u_depth``                                           qm_raster_depth        25,564
 qm_tile_sched unit logic (phase, fetch, queues, merge, contexts)    qm_tile_sched          31,252
 qm_tile_sched ``u_order``, the tile order scan with its 16 macros    qm_ts_order            12,415
@@ -634,13 +653,13 @@ qm_axi_regs   unit logic (registers, job control, counters)         qm_axi_regs 
 qm_axi_regs   ``u_rd``                                              qm_axi_regs_rd         12,639
 qm_axi_regs   ``u_wr``                                              qm_axi_regs_wr         45,996
 qm_zs         each of four ``qm_zs_pend_ctx`` in ``u_pend``         qm_zs_pend_ctx         18,205
-qm_zs         ``u_early``                                           qm_zs_early            59,725
-qm_zs         ``u_range``, ``u_late``, ``u_out`` and ``u_hiz``      one block each         51,750
-qm_zs         unit logic with ``u_keep`` and the pending merge      qm_zs                  25,858
+qm_zs         ``u_early``                                           qm_zs_early            59,226
+qm_zs         ``u_range``, ``u_late``, ``u_out`` and ``u_hiz``      one block each         19,487
+qm_zs         unit logic with ``u_keep`` and the pending merge      qm_zs                  25,916
 qm_zs         the slot banks, a few at a time                       with qm_zs             5,270
-qm_resolve    each of two ``qm_resolve_filter_row``                 qm_resolve_filter_row  32,574
-qm_resolve    ``u_copy``, the two copy engines                      qm_resolve_copy        27,197
-qm_resolve    ``u_store`` own logic                                 qm_resolve_store       56,557
+qm_resolve    each of two ``qm_resolve_filter_row``                 qm_resolve_filter_row  32,340
+qm_resolve    ``u_copy``, the two copy engines                      qm_resolve_copy        27,285
+qm_resolve    ``u_store`` own logic                                 qm_resolve_store       56,675
 qm_resolve    ``u_prep`` with the unit logic                        qm_resolve             13,199
 qm_blend      each of sixteen RGBA16F lanes                         qm_blend_f16           41,021
 qm_blend      RGBA8 lanes, four at a time                           qm_blend_u8, one lane  53,347
@@ -648,10 +667,11 @@ qm_blend      unit logic with the slots and the state table         qm_blend    
 qm_top        glue outside the units                                not laid out           53
 ============= ===================================================== ====================== ========
 
-The largest figure of a multi-instance row is given. ``u_stamp`` of
-``qm_raster`` is slightly over the size. ``u_bmp`` of ``qm_list_wr`` stays
-with its parent. The wrappers ``qm_resolve_filter`` and ``qm_zs_pend`` hold
-no logic of their own, so they
+The largest figure of a multi-instance row is given. The rows of
+``qm_raster_stamp`` and ``qm_raster_edge`` are of the synthesis step of
+``make pnr BLOCK=<block>``, because the unit netlist has flattened the edge
+terms. ``u_bmp`` of ``qm_list_wr`` stays with its parent. The wrappers
+``qm_resolve_filter`` and ``qm_zs_pend`` hold no logic of their own, so they
 are laid out as one row (``qm_resolve_filter_row``) and one context
 (``qm_zs_pend_ctx`` with ``CTX`` 0). The four blocks of ``qm_zs`` named
 together have no common module and would reach about 100,000 cells with
@@ -659,6 +679,56 @@ their parent, so each is a block of its own (``qm_zs_range``,
 ``qm_zs_late``, ``qm_zs_out`` and ``qm_zs_hiz``). The ``qm_blend`` lane rows
 are of an earlier run. In ``make synth UNIT=qm_blend`` on 25e3584 an RGBA16F
 lane has at most 41,017 cells and an RGBA8 lane at most 13,570.
+
+The split rule of section 6.4 applies to ``qm_raster_stamp`` by its
+estimate and to ``qm_zs_late`` and ``qm_resolve`` by their out-of-memory
+ends. ``qm_zs_early`` and the four blocks estimated at 17 GB were checked
+against it. The table below gives these blocks as they now stand, with
+their port bits after the cut and the die of section 6.2.
+
+================ ================= ======= ====== ========= ============ ==== ==========
+Block            Module            Cells   Macros Port bits Die          GB   Result
+================ ================= ======= ====== ========= ============ ==== ==========
+qm_raster_stamp  qm_raster_stamp   17,306  0      4,413     111 um, pins 6    split
+qm_raster_edge   qm_raster_term    19,035  0      1,432     86 um, cells 6    new
+qm_zs_late       qm_zs_late        18,345  0      9,394     235 um, pins 20   not split
+qm_resolve       qm_resolve        13,199  0      7,618     191 um, pins 18   not split
+qm_zs_early      qm_zs_early       59,226  0      19,449    487 um, pins 18   not split
+qm_resolve_store qm_resolve_store  56,675  0      4,637     cells        17   unchanged
+qm_setup         qm_setup          55,073  10     3,009     cells        17   unchanged
+qm_setup_div_lo  qm_setup_div      54,324  0      1,144     cells        17   unchanged
+qm_raster_hiz    qm_raster_hiz     55,696  0      1,282     cells        17   unchanged
+================ ================= ======= ====== ========= ============ ==== ==========
+
+``qm_raster_stamp`` also leaves out its three edge terms (``c:gen_edge*``),
+which are laid out once as ``qm_raster_edge``, the module
+``qm_raster_term`` with ``EDGE`` 1. A term registers its inputs after one
+adder and its outputs at stage 5. Those outputs run from the terms to
+``u_sample``, two cut cells, and so make no port (section 6.1). The stamp
+block therefore drops from 9,789 to 4,413 port bits and from a 245 um to a
+111 um die.
+
+No cut of the cells of ``qm_zs_late`` or ``qm_resolve`` lowers the port
+bits that set their dies, so both blocks keep their lines. Of the 9,394
+port bits of ``qm_zs_late``, 8,192 are the read data of the four slot
+banks, of which it takes one quad a cycle. Its only instances are its
+sixteen sample tests (``qm_zs_sample``, 417 cells each), which lie between
+its stage 2 and stage 3 registers. Leaving them out gives about 11,700
+cells but 10,934 port bits and a 274 um die.
+
+Of the 7,618 port bits of ``qm_resolve``, 3,184 are unit inputs that only
+``u_store`` reads and 696 are the 348 unit outputs that ``u_store`` drives,
+each with its ``_cut`` input. Leaving out ``u_prep`` as well adds at least
+the 3,072 bits of its depth command and slot write data, which go straight
+to unit outputs.
+
+``qm_zs_early`` is estimated at 18 GB from its cells, within the rule, but
+its 19,449 port bits give it a 487 um die, twice the side of the
+``qm_zs_late`` die that ended at 24.4 GB. It is therefore expected to
+exceed the memory of the machine. Its only instances are its 64 sample
+tests, and leaving them out gives about 32,500 cells but 25,377 port bits.
+The four blocks of 17 GB have dies set by their cells and estimates within
+the rule, so they stay as they are.
 
 8 Layout Results
 ================
@@ -673,7 +743,6 @@ that failed before its report gives the step that failed.
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
 Block                 Cells   Macros Area um2  Util  Unrouted DRC   WC setup WC hold  BC setup BC hold  Recovery  Removal   Min   GB    RTL     Result
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
-qm_raster_stamp       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_early           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_order_chain        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_axi_regs_wr        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
@@ -688,6 +757,8 @@ qm_setup_div_lo       -       -      -         -     -        -     -        -  
 qm_setup_edge_mac     -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_raster_hiz         -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_raster_sample      -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_raster_stamp       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_raster_edge        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_raster_depth       26274   0      3783.0    41.3  0        0     171.8    57.6     783.0    32.2     none      none      173.5 8.47  3732108 old
 qm_raster             -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_bin_walk           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
@@ -753,8 +824,9 @@ figure it missed. The failures are as follows.
   limit (section 6.1).
 * ``qm_resolve`` and ``qm_zs_late`` passed global routing on 8b9fe38 and
   were ended by the out-of-memory killer in detailed routing at 18.0 and
-  24.4 GB, two flows at a time, their second failure. They must be split
-  or re-cut before their next run.
+  24.4 GB, two flows at a time, their second failure. Their dies are set
+  by port bits that no cut of their cells lowers (section 7), and they are
+  listed among the known issues.
 * ``qm_list_wr`` has failed twice and is listed among the known issues.
   After its out-of-memory end at 17.2 GB it lost the ports of the nets
   between its cut cells (section 6.1), and on f0235f4 it was routed clean
