@@ -718,9 +718,9 @@ cells but 10,934 port bits and a 274 um die.
 
 Of the 7,618 port bits of ``qm_resolve``, 3,184 are unit inputs that only
 ``u_store`` reads and 696 are the 348 unit outputs that ``u_store`` drives,
-each with its ``_cut`` input. Leaving out ``u_prep`` as well adds at least
-the 3,072 bits of its depth command and slot write data, which go straight
-to unit outputs.
+each with its ``_cut`` input. Leaving out ``u_prep`` as well gives 10,739
+port bits, because the 3,072 bits of its depth command and slot write data
+go straight to unit outputs.
 
 ``qm_zs_early`` is estimated at 18 GB from its cells, within the rule, but
 its 19,449 port bits give it a 487 um die, twice the side of the
