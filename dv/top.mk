@@ -14,7 +14,35 @@ export VL_JOBS
 # Cold code (constructors, initial and settle) runs once, so it is built at
 # -O0, which halves its compile time. The levels go in OPT_*, because a -O in
 # the C flags would come after them and override every one.
-TOP_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+TOP_OPT     := OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# -----------------------------------------------------------------------------
+# Profile-guided build of the fast code
+# -----------------------------------------------------------------------------
+# The evaluation code is too large for the instruction caches, so its speed
+# depends on the layout of hot and cold branches rather than on the -O level.
+# The fast code and the testbench are built instrumented, run once on a short
+# random scene, and built again at -O1 from the profile. The training run is
+# no test, so its result is only kept in train.log, and code that it never
+# reaches is built for size. Old profiles are removed before the instrumented
+# build, because GCC rejects a profile of other code.
+PGO_TRAIN   := +test=random +tris=300 +insts=2 +seed=1
+PGO_GEN     := -O1 -fprofile-generate -fprofile-update=single
+PGO_USE     := -O1 -fprofile-use -Wno-missing-profile
+
+# Build folder, make variables. The instrumented binary is renamed at once, so
+# a stopped build never leaves it behind as the simulator.
+define pgo_build
+rm -f $(1)/*.gcda $(1)/sim $(1)/train; \
+make -C $(1) -f Vqm_top.mk -j $(VL_JOBS) $(2) OPT_FAST="$(PGO_GEN)" LINK="c++ -fprofile-generate" sim \
+  >> $(1)/build.log 2>&1 || { tail -30 $(1)/build.log; exit 1; }; \
+mv $(1)/sim $(1)/train; \
+env -u QM_COVERAGE_DIR $(1)/train $(PGO_TRAIN) > $(1)/train.log 2>&1; \
+rm -f $(1)/train $(1)/*.fast.gch; \
+find $(1) -maxdepth 1 -name '*.o' ! -name '*Slow*' ! -name 'verilated*' -delete; \
+make -C $(1) -f Vqm_top.mk -j $(VL_JOBS) $(2) OPT_FAST="$(PGO_USE)" sim \
+  >> $(1)/build.log 2>&1 || { tail -30 $(1)/build.log; exit 1; }
+endef
 
 MODEL_SRC   := dv/model/qm_ref.cpp dv/model/qm_pixel.cpp dv/model/qm_scene.cpp
 TB_SRC      := dv/tb/qm_top_tb.cpp $(MODEL_SRC)
@@ -247,13 +275,13 @@ $(TOP_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT) $(T
 	@test -f rtl/top/qm_top.v || { echo "FAILED: the top-level tests need rtl/top/qm_top.v"; exit 1; }
 	@mkdir -p $(TOP_DIR)
 	@echo "build $(TOP_SIM)"
-	@verilator --cc --exe --build -j $(VL_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
-	  -MAKEFLAGS "$(TOP_OPT)" \
+	@verilator --cc --exe -j $(VL_JOBS) --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
 	  -CFLAGS "-std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw -I$(CURDIR)/$(TOP_DIR)" \
 	  -Irtl/include $(TB_VLT) -f rtl/qm.f $(foreach f,$(TOP_LISTS),-f $(f)) \
 	  $(SVA_LIB) $(SVA_UNIT) $(SVA_BIND) \
 	  $(TB_SRC) --top-module qm_top -Mdir $(TOP_DIR) -o sim \
 	  > $(TOP_DIR)/build.log 2>&1 || { tail -30 $(TOP_DIR)/build.log; exit 1; }
+	@$(call pgo_build,$(TOP_DIR),$(TOP_OPT))
 
 # -----------------------------------------------------------------------------
 # Coverage build: the same with line and branch points
@@ -265,19 +293,19 @@ COV_EXCLUDE := dv/cov/exclusions.txt
 
 # The cold code holds one call per coverage point, and at -O1 the compiler
 # spends most of an hour on it, so it is built at -O0
-COV_OPT     := OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0
+COV_OPT     := OPT_GLOBAL=-O1 OPT_SLOW=-O0
 
 $(COV_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT) $(COV_DIR)/top/qm_sb_width.h
 	@test -f rtl/top/qm_top.v || { echo "FAILED: the coverage build needs rtl/top/qm_top.v"; exit 1; }
 	@mkdir -p $(COV_DIR)/top
 	@echo "build $(COV_SIM)"
-	@verilator --cc --exe --build -j $(VL_JOBS) --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -O2 \
-	  -MAKEFLAGS "$(COV_OPT)" \
+	@verilator --cc --exe -j $(VL_JOBS) --assert --coverage-line -Wno-fatal -Wno-lint -Wno-style -O2 \
 	  -CFLAGS "-std=c++17 -ffp-contract=off -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb -I$(CURDIR)/sw -I$(CURDIR)/$(COV_DIR)/top" \
 	  -Irtl/include $(TB_VLT) -f rtl/qm.f $(foreach f,$(TOP_LISTS),-f $(f)) \
 	  $(SVA_LIB) $(SVA_UNIT) $(SVA_BIND) \
 	  $(TB_SRC) --top-module qm_top -Mdir $(COV_DIR)/top -o sim \
 	  > $(COV_DIR)/top/build.log 2>&1 || { tail -30 $(COV_DIR)/top/build.log; exit 1; }
+	@$(call pgo_build,$(COV_DIR)/top,$(COV_OPT))
 
 # -----------------------------------------------------------------------------
 # Tiers: top-quick in CI, top-full outside it
