@@ -1253,13 +1253,44 @@ other than the default, seed by seed.
 
 A profile of the random run with one instance puts 92% of the samples in the
 Verilated model and about 6% in the testbench and the reference model, so the
-build options decide the run time. The simulator is built with the fast code
-and the testbench at -O1 and the cold code (constructors, initial and settle)
-at -O0. At -O2 a run is about 6% faster, which does not repay about 1,260 more
-CPU seconds of build in CI. The coverage build also compiles its cold code at
--O0, because at -O1 the compiler spends most of an hour on it. The reference
-model alone takes 155 CPU seconds and 3.1 GB for the 8192x8192 scene of
-partial_8k and runs twice per test.
+build options decide the run time. The code evaluated in every cycle is 2.3 MB
+of machine code in the plain build and 3.2 MB in the coverage build, more than
+the caches of a core hold. Its speed therefore depends on where the hot and
+cold branches are placed, and hardly on the optimization level. At -O2 or -Os
+a run is no faster than at -O1 within the spread of a shared machine (about
+5%), and -O2 takes three times the compile time.
+
+Both simulators are built with profile feedback (``pgo_build`` in
+``dv/top.mk``). The fast code and the testbench are built at -O1 with
+``-fprofile-generate``, run once on the random scene of ``PGO_TRAIN`` (300
+triangles on two instances, seed 1), and built again at -O1 with
+``-fprofile-use``. The training run is no test, and its log is kept as
+``train.log`` in the build folder. Code that it never reaches is built for
+size. The cold code (constructors, initial and settle) is built once at -O0.
+The coverage build also compiles its cold code at -O0, because at -O1 the
+compiler spends most of an hour on it.
+
+The profile does not change what a run computes, so every log and every
+coverage file is the same with and without it. The CPU times of some top-quick
+runs on the coverage build are listed below, measured in pairs on one core
+each.
+
+========================================= ======= ============ ==================
+Run                                       Cycles  CPU s at -O1 CPU s with profile
+========================================= ======= ============ ==================
+random, 1,500 triangles, four instances   206,205 535          308
+random, 1,500 triangles, one instance     627,575 362          195
+binner_rate                               252,575 159          81
+abort_full, two instances                 217,409 238          139
+tile_corners scene                        14,762  8.6          4.6
+stale_tag                                 28,404  134          90
+frame_end, one instance                   196,104 116          74
+========================================= ======= ============ ==================
+
+The instrumented build and the training run add about 350 CPU seconds to the
+plain build (720 in all) and about 700 to the coverage build (1,190 in all).
+The reference model alone takes 155 CPU seconds and 3.1 GB for the 8192x8192
+scene of partial_8k and runs twice per test.
 
 7 Target Measurements
 =====================
