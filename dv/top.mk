@@ -30,16 +30,21 @@ PGO_TRAIN   := +test=random +tris=300 +insts=2 +seed=1
 PGO_GEN     := -O1 -fprofile-generate -fprofile-update=single
 PGO_USE     := -O1 -fprofile-use -Wno-missing-profile
 
-# Build folder, make variables. The instrumented binary is renamed at once, so
-# a stopped build never leaves it behind as the simulator.
+# Build folder, make variables. Every fast object is removed before each of
+# the two builds, so none is left from an earlier build with other flags. The
+# instrumented binary is renamed at once, so a stopped build never leaves it
+# behind as the simulator.
+pgo_clean = rm -f $(1)/*.fast.gch; find $(1) -maxdepth 1 -name '*.o' ! -name '*Slow*' ! -name 'verilated*' -delete
+
 define pgo_build
 rm -f $(1)/*.gcda $(1)/sim $(1)/train; \
+$(call pgo_clean,$(1)); \
 make -C $(1) -f Vqm_top.mk -j $(VL_JOBS) $(2) OPT_FAST="$(PGO_GEN)" LINK="c++ -fprofile-generate" sim \
   >> $(1)/build.log 2>&1 || { tail -30 $(1)/build.log; exit 1; }; \
 mv $(1)/sim $(1)/train; \
 env -u QM_COVERAGE_DIR $(1)/train $(PGO_TRAIN) > $(1)/train.log 2>&1; \
-rm -f $(1)/train $(1)/*.fast.gch; \
-find $(1) -maxdepth 1 -name '*.o' ! -name '*Slow*' ! -name 'verilated*' -delete; \
+rm -f $(1)/train; \
+$(call pgo_clean,$(1)); \
 make -C $(1) -f Vqm_top.mk -j $(VL_JOBS) $(2) OPT_FAST="$(PGO_USE)" sim \
   >> $(1)/build.log 2>&1 || { tail -30 $(1)/build.log; exit 1; }
 endef
