@@ -1271,21 +1271,22 @@ The coverage build also compiles its cold code at -O0, because at -O1 the
 compiler spends most of an hour on it.
 
 The profile does not change what a run computes, so every log and every
-coverage file is the same with and without it. The CPU times of some top-quick
-runs on the coverage build are listed below, measured in pairs on one core
+coverage file is the same with and without it. The CPU seconds of some
+top-quick runs on both builds are listed below, measured in pairs on one core
 each.
 
-========================================= ======= ============ ==================
-Run                                       Cycles  CPU s at -O1 CPU s with profile
-========================================= ======= ============ ==================
-random, 1,500 triangles, four instances   206,205 535          308
-random, 1,500 triangles, one instance     627,575 362          195
-binner_rate                               252,575 159          81
-abort_full, two instances                 217,409 238          139
-tile_corners scene                        14,762  8.6          4.6
-stale_tag                                 28,404  134          90
-frame_end, one instance                   196,104 116          74
-========================================= ======= ============ ==================
+========================================= ======= ======== ======== ======== ========
+Run                                       Cycles  Coverage          Plain
+                                                  -O1      profile  -O1      profile
+========================================= ======= ======== ======== ======== ========
+random, 1,500 triangles, four instances   206,205 535      308      273      170
+random, 1,500 triangles, one instance     627,575 362      195      173      105
+binner_rate                               252,575 159      81       64       43
+abort_full, two instances                 217,409 238      139      137      69
+tile_corners scene                        14,762  8.6      4.6      3.7      2.9
+stale_tag                                 28,404  134      90       83       41
+frame_end, one instance                   196,104 116      74       83       39
+========================================= ======= ======== ======== ======== ========
 
 The instrumented build and the training run add about 350 CPU seconds to the
 plain build (720 in all) and about 700 to the coverage build (1,190 in all).
