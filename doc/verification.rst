@@ -1286,6 +1286,7 @@ abort_full, two instances                 217,409 238      139      137      69
 tile_corners scene                        14,762  8.6      4.6      3.7      2.9
 stale_tag                                 28,404  134      90       83       41
 frame_end, one instance                   196,104 116      74       83       39
+partial, four instances                   846,582                   962      674
 ========================================= ======= ======== ======== ======== ========
 
 The instrumented build and the training run add about 350 CPU seconds to the
