@@ -281,37 +281,37 @@ block with an ``rst_n`` port fails when the check finds no path.
 ========================
 
 The table below gives ``make synth UNIT=<unit>`` for every unit on the
-sources of c28ece9, and again on later sources for the four units whose RTL
-changed after it (``qm_tile_sched``, ``qm_order``, ``qm_axi_regs`` and
-``qm_blend``). The RTL column is the last commit of the unit's
-sources (its own folder, ``rtl/common``, ``rtl/include`` and
-``rtl/qm.f``). The figures include the macros, and the slack is the worst
-setup slack at WC on the unplaced netlist, which is pessimistic on nets of
-large fanout. Each unit ran with ``NUM_CORES=1``, two units at a time, on a
-machine shared with layout flows and other builds at a load average of 10
-to 25 on eight processors. Run time is wall time and peak is the largest
-resident size of one process, both from ``/usr/bin/time``. The later runs of
-``qm_tile_sched`` and ``qm_order`` were not timed.
+sources of 2635225. The RTL column is the last commit of the unit's sources
+(its own folder, ``rtl/common``, ``rtl/include`` and ``rtl/qm.f``) at that
+commit. The comment and declaration commits ed97d98 and e6f9945 that
+followed change the form only, and every unit and ``qm_top`` elaborate to
+the same netlist before and after them (section 1.4). The figures include
+the macros, and the slack is the worst setup slack at WC on the unplaced
+netlist, which is pessimistic on nets of large fanout. Each unit ran with
+``NUM_CORES=1``, two units at a time, on a machine shared with simulations
+and other builds at a load average of 10 to 17 on eight processors. Run time
+is wall time and peak is the largest resident size of one process, both
+from ``/usr/bin/time``.
 
 ============= ======= ========= ======= ====== =========== =========== ========== =======
 Unit          RTL     Cells     Flops   Macros Area (um2)  WC setup    Run time   Peak
 ============= ======= ========= ======= ====== =========== =========== ========== =======
 qm_prim_in    f0235f4 39,737    8,078   3      6,858.3     +311.4 ps   3 min 4 s  0.43 GB
-qm_prim_wr    f0235f4 32,565    4,989   0      4,529.2     +555.7 ps   2 min 21 s 0.40 GB
-qm_setup      698f041 210,202   24,533  10     31,039.9    +391.6 ps   21 min     1.01 GB
-qm_bin_walk   698f041 74,867    14,779  0      11,434.1    +496.6 ps   5 min 32 s 0.55 GB
-qm_list_wr    f0235f4 400,168   55,295  92     72,482.5    +103.1 ps   34 min     1.73 GB
-qm_raster     698f041 225,812   27,490  4      32,075.9    +286.4 ps   29 min     1.38 GB
-qm_tile_sched 5e4dce4 143,803   20,172  101    42,841.3    +194.6 ps   \-         \-
-qm_order      ede9061 85,039    12,129  22     16,980.9    +245.5 ps   \-         \-
-qm_axi_regs   2997f10 72,511    13,991  27     16,968.5    +167.1 ps   2 min 16 s 0.57 GB
-qm_zs         698f041 232,164   44,496  176    76,079.8    +393.9 ps   38 min     1.30 GB
-qm_resolve    698f041 161,288   26,301  0      22,577.2    +140.0 ps   15 min     0.87 GB
-qm_blend      25e3584 906,202   81,282  68     129,052.9   +321.7 ps   71 min     3.80 GB
+qm_prim_wr    f0235f4 32,565    4,989   0      4,529.2     +555.7 ps   2 min 11 s 0.41 GB
+qm_setup      698f041 210,202   24,533  10     31,039.9    +391.6 ps   16 min     1.01 GB
+qm_bin_walk   698f041 74,867    14,779  0      11,434.1    +496.6 ps   3 min 42 s 0.55 GB
+qm_list_wr    f0235f4 400,168   55,295  92     72,482.5    +103.1 ps   22 min     1.73 GB
+qm_raster     698f041 225,812   27,490  4      32,075.9    +286.4 ps   20 min     1.38 GB
+qm_tile_sched 5e4dce4 143,803   20,172  101    42,841.3    +194.6 ps   8 min 40 s 0.84 GB
+qm_order      ede9061 85,039    12,129  22     16,980.9    +245.5 ps   12 min     0.61 GB
+qm_axi_regs   2997f10 72,511    13,991  27     16,968.5    +167.1 ps   3 min 31 s 0.57 GB
+qm_zs         698f041 232,164   44,496  176    76,079.8    +393.9 ps   27 min     1.30 GB
+qm_resolve    698f041 161,288   26,301  0      22,577.2    +140.0 ps   9 min 22 s 0.87 GB
+qm_blend      25e3584 906,202   81,282  68     129,052.9   +321.7 ps   56 min     3.84 GB
 ============= ======= ========= ======= ====== =========== =========== ========== =======
 
-Every unit meets 533 MHz at WC. The worst path of each unit in the runs on
-c28ece9 is listed below. Five of them start at a unit input with its 563 ps
+Every unit meets 533 MHz at WC. The worst path of each unit in these runs is
+listed below. Five of them start at a unit input with its 563 ps
 of input delay, and four run from an input straight to an output, within
 750 ps.
 
@@ -330,7 +330,7 @@ qm_tile_sched pending-buffer head of the primitive cache (an inverter of fanout 
               its unpin flag ``u_primcache/unpin_q``
 qm_order      pick tag of ``u_retire`` (an inverter of fanout 24) to the chain read
               address ``u_chain/pick_rd_q``
-qm_axi_regs   ``lw_mr_ar_len`` input to the ``lw_mc_ar_ready`` output
+qm_axi_regs   ``lw_mr_ar_len`` input to the ``rs_ml_ar_ready`` output
 qm_zs         ``ax_abort`` input to the ``ra_zs_ready`` output
 qm_resolve    ``ax_cfg_zs_addr`` input to the ``rs_ml_ar_addr`` output
 qm_blend      ``or_rt_data`` input to the ``bl_rt_ready`` output
@@ -344,23 +344,23 @@ netlists and the glue netlist of ``make synth-top-glue``. Each unit forms a
 path group of the paths inside it, the logic outside the units forms
 ``glue``, the port paths form ``inputs`` and ``outputs``, and the paths
 that cross a unit boundary form ``cross``. The table below gives ``make
-synth`` on the sources of c28ece9, which found every unit netlist of
+synth`` on the sources of 2635225, which found every unit netlist of
 section 3 up to date, mapped the glue and ran ``make sta-top``. A unit's
 slack can differ from section 3 because its ports see the other units.
 
 ================= ============ ========= ======= ====== ==========================================================
 Path group        WC setup     Cells     Flops   Macros Worst path
 ================= ============ ========= ======= ====== ==========================================================
-``qm_order``      +167.2 ps    85,185    12,111  22     pick tag of the retire stage to the chain read address
-``qm_tile_sched`` +188.4 ps    143,877   20,174  101    primitive cache unpin
-cross             +198.1 ps    \-        \-      \-     ``ax_abort`` to the bitmap request of ``qm_tile_sched``
+``qm_tile_sched`` +194.6 ps    143,803   20,172  101    primitive cache unpin
 ``qm_list_wr``    +216.4 ps    400,168   55,295  92     tail RAM of one bank to the allocator's free count
-``qm_axi_regs``   +277.9 ps    72,609    13,989  27     ``ax_abort`` to the request count of the job control
-inputs            +302.7 ps    \-        \-      \-     ``paddr`` to ``prdata``
-outputs           +302.7 ps    \-        \-      \-     ``paddr`` to ``prdata``
+``qm_order``      +243.1 ps    85,039    12,129  22     quad flag of the retire stage to the chain head vector
+cross             +245.2 ps    \-        \-      \-     RGBA16F flag of ``qm_blend`` to a filter sum of ``qm_resolve``
+inputs            +308.2 ps    \-        \-      \-     ``paddr`` to ``prdata``
+outputs           +308.2 ps    \-        \-      \-     ``paddr`` to ``prdata``
 ``qm_prim_in``    +369.3 ps    39,737    8,078   3      need RAM to a triangle's list need
 ``qm_setup``      +391.6 ps    210,202   24,533  10     header delay pointer to its macro read address
-``qm_blend``      +430.1 ps    909,933   81,282  68     state table to an RGBA16F lane
+``qm_axi_regs``   +406.6 ps    72,511    13,991  27     ``ax_abort`` to the allocation count of the read arbiter
+``qm_blend``      +459.0 ps    906,202   81,282  68     state table to an RGBA16F lane
 ``qm_raster``     +475.4 ps    225,812   27,490  4      walk to the HiZ range
 ``qm_resolve``    +496.7 ps    161,288   26,301  0      filter sum to the special-value flags
 ``qm_zs``         +720.5 ps    232,164   44,496  176    slot bank to the late test
@@ -369,17 +369,15 @@ outputs           +302.7 ps    \-        \-      \-     ``paddr`` to ``prdata``
 glue              +1,746.8 ps  88        5       0      late-test live flags
 ================= ============ ========= ======= ====== ==========================================================
 
-The whole block has 2,588,495 cells, 333,522 flops and 503 macros, and
-meets the clock at +167.2 ps with a total negative slack of zero. The
-thinnest path lies inside ``qm_order``, where the pick tag of ``u_retire``
-drives 24 loads through one inverter in 451 ps on its way to the read
-address of ``u_chain``. The thinnest crossing starts at the abort flag of
-``qm_axi_regs_job``, whose inverter drives 81 loads in 335 ps, and runs
-through the read request of ``qm_resolve``, the read arbiter ``u_rd`` and
-the tile scheduler's ``u_order`` into its bitmap request address.
+The whole block has 2,584,446 cells, 333,540 flops and 503 macros, and
+meets the clock at +194.6 ps with a total negative slack of zero. The
+thinnest path is the worst path of ``qm_tile_sched`` alone (section 3), from
+the pending-buffer head of the primitive cache to its unpin flag. The
+thinnest crossing runs from the RGBA16F format flag of ``qm_blend`` into the
+first sum stage of the ``qm_resolve`` box filter.
 
-``make sta-top`` took 9 min 3 s and a peak of 9.72 GB, and the whole
-``make synth`` 9 min 31 s, started at a load average of 7.9 on eight
+``make sta-top`` took 7 min 41 s and a peak of 9.71 GB, and the whole
+``make synth`` 8 min 10 s, started at a load average of about 13 on eight
 processors. ``syn/top_sta.tcl`` turns off recovery and removal for the
 unbuffered reset (section 2.3), so ``rst_n`` of ``qm_top`` has no timing
 figure before layout.
@@ -403,27 +401,26 @@ like). A one-bit field of a beat is checked only while its valid is high.
 which has no reset and is read only with ``zs_ra_hiz_valid``.
 
 The table below gives ``make gls UNIT=<unit>`` on the netlists of section
-3, one unit at a time, with wall time and peak resident size at a load
-average of 5 to 10 on eight processors. Most of the 9.27 GB of
-``qm_blend`` is the Icarus compiler, so that check needs at least 11 GB
-free.
+3, one unit at a time, with the wall time of each at a load average of 10 to
+15 on eight processors. Most of the memory of the ``qm_blend`` check is the
+Icarus compiler, so that check needs about 10 GB free.
 
-============= ======= ======== ======= ========== =======
-Unit          Outputs Result   RTL     Run time   Peak
-============= ======= ======== ======= ========== =======
-qm_prim_in    11      pass     f0235f4 21 s       0.42 GB
-qm_prim_wr    10      pass     f0235f4 18 s       0.34 GB
-qm_setup      5       pass     698f041 1 min 21 s 2.19 GB
-qm_bin_walk   3       pass     698f041 35 s       0.79 GB
-qm_list_wr    13      pass     f0235f4 2 min 37 s 3.87 GB
-qm_raster     3       pass     698f041 1 min 45 s 2.46 GB
-qm_tile_sched 14      pass     ccccb06 1 min 4 s  1.57 GB
-qm_order      8       pass     698f041 35 s       0.92 GB
-qm_axi_regs   31      pass     ccccb06 29 s       0.78 GB
-qm_zs         9       pass     698f041 2 min 26 s 2.87 GB
-qm_resolve    22      pass     698f041 58 s       1.61 GB
-qm_blend      8       pass     698f041 5 min 24 s 9.27 GB
-============= ======= ======== ======= ========== =======
+============= ======= ======== ======= ==========
+Unit          Outputs Result   RTL     Run time
+============= ======= ======== ======= ==========
+qm_prim_in    11      pass     f0235f4 12 s
+qm_prim_wr    10      pass     f0235f4 11 s
+qm_setup      5       pass     698f041 1 min 6 s
+qm_bin_walk   3       pass     698f041 24 s
+qm_list_wr    13      pass     f0235f4 2 min 9 s
+qm_raster     3       pass     698f041 1 min 16 s
+qm_tile_sched 13      pass     5e4dce4 48 s
+qm_order      8       pass     ede9061 25 s
+qm_axi_regs   31      pass     2997f10 23 s
+qm_zs         9       pass     698f041 1 min 44 s
+qm_resolve    22      pass     698f041 44 s
+qm_blend      8       pass     25e3584 4 min 13 s
+============= ======= ======== ======= ==========
 
 5.2 Top-level test on the netlist
 ---------------------------------
