@@ -41,20 +41,13 @@ inline Job abort_restart_setup(uint64_t seed, HarnessKnobs &knobs, const JobDesc
 
 template <class Top>
 class AbortRestart : private DirectedSteps<Top> {
-  using Steps = DirectedSteps<Top>;
-  using Steps::all_idle;
-  using Steps::clock_to;
-  using Steps::h_;
-  using Steps::kIrqAll;
-  using Steps::note;
-  using Steps::read_regs;
+  QM_DIRECTED_STEPS;
 
  public:
   AbortRestart(Harness<Top> &harness, int offset) : Steps(harness, "abort_restart"), offset_(offset) {}
 
   bool run() {
-    return Steps::watched([this](const Top &top, int instance, uint64_t cycle) { watch(top, instance, cycle); },
-                          [this] { return body(); });
+    return Steps::run_watched(*this);
   }
 
  private:

@@ -13,6 +13,20 @@
 
 namespace qm {
 
+// Names of DirectedSteps that a directed test uses unqualified, because its
+// base depends on Top. The base is also made a friend, so that run_watched
+// can call the test's own watch() and body().
+#define QM_DIRECTED_STEPS           \
+  using Steps = DirectedSteps<Top>; \
+  friend Steps;                     \
+  using Steps::all_idle;            \
+  using Steps::clear_status;        \
+  using Steps::clock_to;            \
+  using Steps::h_;                  \
+  using Steps::kIrqAll;             \
+  using Steps::note;                \
+  using Steps::read_regs
+
 template <class Top>
 class DirectedSteps {
  protected:
@@ -70,6 +84,13 @@ class DirectedSteps {
     bool passed = body();
     h_.on_sample = outer;
     return passed;
+  }
+
+  // The test's body, with its watch called on every sample
+  template <class Test>
+  bool run_watched(Test &test) {
+    return watched([&test](const Top &top, int instance, uint64_t cycle) { test.watch(top, instance, cycle); },
+                   [&test] { return test.body(); });
   }
 
   template <class... Args>

@@ -45,20 +45,13 @@ inline const char *row_name(int row) {
 
 template <class Top>
 class ErrorCodes : private DirectedSteps<Top> {
-  using Steps = DirectedSteps<Top>;
-  using Steps::all_idle;
-  using Steps::clock_to;
-  using Steps::h_;
-  using Steps::kIrqAll;
-  using Steps::note;
-  using Steps::read_regs;
+  QM_DIRECTED_STEPS;
 
  public:
   ErrorCodes(Harness<Top> &harness, bool race) : Steps(harness, "error_codes"), race_(race) {}
 
   bool run() {
-    return Steps::watched([this](const Top &top, int instance, uint64_t cycle) { watch(top, instance, cycle); },
-                          [this] { return body(); });
+    return Steps::run_watched(*this);
   }
 
  private:

@@ -18,21 +18,13 @@ namespace qm {
 
 template <class Top>
 class JobRepeat : private DirectedSteps<Top> {
-  using Steps = DirectedSteps<Top>;
-  using Steps::all_idle;
-  using Steps::clear_status;
-  using Steps::clock_to;
-  using Steps::h_;
-  using Steps::kIrqAll;
-  using Steps::note;
-  using Steps::read_regs;
+  QM_DIRECTED_STEPS;
 
  public:
   explicit JobRepeat(Harness<Top> &harness) : Steps(harness, "job_repeat") {}
 
   bool run() {
-    return Steps::watched([this](const Top &top, int instance, uint64_t cycle) { watch(top, instance, cycle); },
-                          [this] { return body(); });
+    return Steps::run_watched(*this);
   }
 
  private:

@@ -152,13 +152,7 @@ inline int reset_mix_setup(int at, uint64_t seed, uint8_t format, Job &job, Harn
 
 template <class Top>
 class ResetMix : private DirectedSteps<Top> {
-  using Steps = DirectedSteps<Top>;
-  using Steps::all_idle;
-  using Steps::clock_to;
-  using Steps::h_;
-  using Steps::kIrqAll;
-  using Steps::note;
-  using Steps::read_regs;
+  QM_DIRECTED_STEPS;
 
  public:
   ResetMix(Harness<Top> &harness, int at) : Steps(harness, "reset_mix"), at_(at) {
@@ -174,8 +168,7 @@ class ResetMix : private DirectedSteps<Top> {
 #ifndef QM_TB_MOCK
     Verilated::addExitCb(&ResetMix::stopped, this);
 #endif
-    bool passed = Steps::watched([this](const Top &top, int instance, uint64_t cycle) { watch(top, instance, cycle); },
-                                 [this] { return body(); });
+    bool passed = Steps::run_watched(*this);
 #ifndef QM_TB_MOCK
     Verilated::removeExitCb(&ResetMix::stopped, this);
     if (Verilated::threadContextp()->errorCount()) {

@@ -68,13 +68,7 @@ inline int start_probe_setup(int probe_case, uint64_t seed, uint8_t format, Job 
 
 template <class Top>
 class StartProbe : private DirectedSteps<Top> {
-  using Steps = DirectedSteps<Top>;
-  using Steps::all_idle;
-  using Steps::clock_to;
-  using Steps::h_;
-  using Steps::kIrqAll;
-  using Steps::note;
-  using Steps::read_regs;
+  QM_DIRECTED_STEPS;
 
  public:
   StartProbe(Harness<Top> &harness, int probe_case, int at, bool same_tag, ProbeSlow &slow)
@@ -84,8 +78,7 @@ class StartProbe : private DirectedSteps<Top> {
   // kept out of the harness errors, so that a known failure closes with
   // none of those
   bool run() {
-    bool passed = Steps::watched([this](const Top &top, int instance, uint64_t cycle) { watch(top, instance, cycle); },
-                                 [this] { return body(); });
+    bool passed = Steps::run_watched(*this);
     if (findings_) std::printf("start_probe: %d outcomes differ from the specification\n", findings_);
     return passed && !findings_;
   }
