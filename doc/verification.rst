@@ -573,11 +573,11 @@ fetch_order      one instance, 640x256, tiles (0, 0) and (1, 0) with 300 triangl
 ================ ======================================================================================================
 
 Unless stated otherwise, the lists, primitive blocks and images of every job
-must match the model. The tests that take a point of the job from a first pass
-and act on it in a second pass (reset_sweep at an abort, abort_stale and
-abort_writes) draw it from the earlier half of the candidate cycles, because
-the second pass carries on the random streams of the models and can take fewer
-partial renders and end earlier.
+must match the model. abort_stale and abort_writes take a point of the job from
+a first pass and act on it in a second pass. They draw it from the earlier
+half of the candidate cycles, because the second pass carries on the random
+streams of the models and can take fewer partial renders and end earlier.
+reset_sweep restarts the streams instead (section 5.6).
 
 5.3 Random scenes
 -----------------
@@ -684,28 +684,34 @@ reset_sweep checks the reset rules of Interface Specification, sections 1,
 11.2 and 12.5 at points spread over the job. The scene holds 300 triangles on
 128x96 with color and D24S8 loads and every store, with small rings on even
 seeds. A first pass of the job records in every cycle which of the activities
-below are present on an instance whose bundle shows ``active``. In a second
-pass ``rst_n`` is asserted at a cycle drawn among those of the activity that
-``+at`` names and held for 1 to 64 cycles. The test then makes the first APB
-access (INFO, and an unmapped read) in cycle R, starts the job again and
-compares the lists, primitive blocks, surfaces and event counters with the
-model.
+below are present on an instance whose bundle shows ``active``. A second pass
+runs the job again with every model restarted from its first seed, so it
+repeats the first pass cycle for cycle, and the test prints the last cycle up
+to which the recorded activities agree. In it ``rst_n`` is asserted at a cycle
+drawn among those of the activity that ``+at`` names and held for 1 to 64
+cycles. The test then makes the first APB access (INFO, and an unmapped read)
+in cycle R, starts the job again and compares the lists, primitive blocks,
+surfaces and event counters with the model.
 
-======= ===============================================================================================================
-``+at`` Activity at the reset
-======= ===============================================================================================================
-any     any cycle of the job, from the DESC_LO write to the last interrupt
-bin     an active instance in a binning phase
-fetch   render-fetch reads (ID 1) outstanding
-load    tile-load reads (ID 2) outstanding
-shade   quads at the shader
-store   tile-store writes (ID 5) outstanding
-partial the render of a partial render. The scene holds 150 triangles per instance (at least 300), and with two or four
-        instances the primitive watermark is 248 of 256 blocks, so a binner raises its stop after 8 blocks and the
-        first pass takes a partial render before any instance has ended
-abort   an abort in progress. CTRL.ABORT is written to instance 0 at a cycle drawn from the earlier half of the first
-        pass, and ``rst_n`` falls 0 to 15 cycles after a bundle shows ``abort`` and before abort done
-======= ===============================================================================================================
+========= ===============================================================================================================
+``+at``   Activity at the reset
+========= ===============================================================================================================
+any       any cycle of the job, from the DESC_LO write to the last interrupt
+bin       an active instance in a binning phase
+fetch     render-fetch reads (ID 1) outstanding
+load      tile-load reads (ID 2) outstanding
+shade     quads at the shader
+store     tile-store writes (ID 5) outstanding
+partial   the render of a partial render. The scene holds 150 triangles per instance (at least 300), and with two or four
+          instances the primitive watermark is 248 of 256 blocks, so a binner raises its stop after 8 blocks and the
+          first pass takes a partial render before any instance has ended
+abort     an abort in progress. CTRL.ABORT is written to instance 0 at a cycle drawn from the whole job, up to 8 cycles
+          before the first interrupt of instance 0 in the first pass. A probe pass makes the same abort and notes which
+          of the first 16 cycles after a bundle shows ``abort`` still have ``abort`` shown and an instance without its
+          interrupt, and ``rst_n`` falls in one of those cycles of the reset pass
+abort_end as abort, with CTRL.ABORT drawn among the cycles with tile-store writes (ID 5) outstanding after the last cycle
+          with a quad at the shader, that is in the last stores of the job
+========= ===============================================================================================================
 
 With ``+scope=one`` a single instance, drawn from the seed, is reset and the
 others run on. Otherwise every instance is reset together. From the cycle
@@ -723,9 +729,10 @@ and starts the next job on them first and on the reset instance last, once
 their DESC_LO writes are done. The completion cycle of the first APB access is
 printed and not checked, because regs checks that rule.
 
-The 24 runs of ``SWEEP_RUNS`` in ``dv/top.mk`` take one activity per seed, in
-the order of the table on seeds 1 to 8, each with one, two and four instances.
-Eight of them reset one instance alone.
+The 42 runs of ``SWEEP_RUNS`` in ``dv/top.mk`` take one activity per seed, in
+the order of the table on seeds 1 to 8, abort on seeds 9 to 12 and abort_end
+on seeds 13 and 14, each with one, two and four instances. Eleven of them
+reset one instance alone.
 
 reset_mix checks the rule of Interface Specification, section 11.2 that the
 other instances of a job wait at their next barrier when one instance is
@@ -1119,7 +1126,7 @@ Target                  Where   Content
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
 ``make mutants``        CI      planted faults of the units in ``dv/mutants/units.txt`` (section 11)
-``make top-full``       outside every top-level run of the list, 494 runs
+``make top-full``       outside every top-level run of the list, 512 runs
 ``make model``          outside the sideband and start and abort models (Sideband Protocol Model)
 ======================= ======= ======================================================================================
 
@@ -1153,7 +1160,7 @@ resolved store on one instance at RGBA16F and four at RGBA8 and with the
 sample and D24S8 stores on one instance at RGBA8, and start_probe at
 ``done_abort`` with ``+at=0``.
 
-The 494 runs of top-full are listed below by class. Runs take seed 1 unless a
+The 512 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.
 
 ================== ==== ==============================================================================================
@@ -1174,7 +1181,7 @@ reserve_catchup    28   one, two and four instances in the four modes of the ran
                         (``RESERVE_RUNS``)
 watertight, window 6    watertight with one and four instances, watertight_blend with two and four, window,
                         window_nomarker
-reset              25   reset_mid with two instances, the 24 runs of reset_sweep (section 5.6)
+reset              43   reset_mid with two instances, the 42 runs of reset_sweep (section 5.6)
 axi_error          6    four instances, classes 0 to 5
 abort tests        5    abort_full with four instances, abort_start with two at ``when=fetch`` and ``when=shown``,
                         abort_late, abort_stop

@@ -88,11 +88,13 @@ FRAME_RUNS   = $(foreach n,1 2 4,$(foreach s,1 2 3 4 5 6 7 8 9 10,+test=frame_en
                +test=frame_end+insts=$(n)+shape=last2 +test=frame_end+insts=$(n)+stores=all)
 COUNTER_RUNS = $(foreach n,1 2 4,$(foreach s,1 2 3 4,+test=counters+insts=$(n)+seed=$(s)))
 
-# Reset at one activity per seed, on one, two and four instances. Each pair
-# in SWEEP_ONE (instances+seed) resets one instance alone.
-SWEEP_AT     = any bin fetch load shade store partial abort
-SWEEP_ONE    = 2+2 2+4 2+6 2+8 4+1 4+3 4+5 4+7
-SWEEP_RUNS   = $(foreach s,1 2 3 4 5 6 7 8,$(foreach n,1 2 4,+test=reset_sweep+insts=$(n)+at=$(word $(s),$(SWEEP_AT))$(if \
+# Reset at one activity per seed, on one, two and four instances. The abort
+# is drawn over the whole job on seeds 8 to 12, and from the stores after the
+# last return on seeds 13 and 14. Each pair in SWEEP_ONE (instances+seed)
+# resets one instance alone.
+SWEEP_AT     = any bin fetch load shade store partial abort abort abort abort abort abort_end abort_end
+SWEEP_ONE    = 2+2 2+4 2+6 2+8 4+1 4+3 4+5 4+7 2+10 4+11 4+13
+SWEEP_RUNS   = $(foreach s,1 2 3 4 5 6 7 8 9 10 11 12 13 14,$(foreach n,1 2 4,+test=reset_sweep+insts=$(n)+at=$(word $(s),$(SWEEP_AT))$(if \
                $(filter $(n)+$(s),$(SWEEP_ONE)),+scope=one)+seed=$(s)))
 
 # Software abort with the reads of one activity outstanding at a fixed

@@ -141,6 +141,8 @@ class AxiSlavePort {
     return false;
   }
 
+  void reseed(uint64_t seed) { rng_.seed(seed); }
+
   void reset() {
     written_.clear();
     reads_.clear();

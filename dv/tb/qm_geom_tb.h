@@ -35,6 +35,8 @@ class GeomTb {
   bool done() const { return next_ >= beats_.size(); }
   bool ended() const { return ended_ || beats_.empty(); }
 
+  void reseed(uint64_t seed) { rng_.seed(seed); }
+
   void reset() {
     next_ = 0;
     valid_ = false;

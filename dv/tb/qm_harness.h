@@ -131,11 +131,13 @@ inline const char *stale_name(int at) {
   return at >= 0 && at < kStaleCount ? names[at] : "none";
 }
 
-// Activities of a job at which reset_sweep asserts rst_n
-enum SweepAt { kAtAny, kAtBin, kAtFetch, kAtLoad, kAtShade, kAtStore, kAtPartial, kAtAbort, kAtCount };
+// Activities of a job at which reset_sweep asserts rst_n, the last two
+// during an abort
+enum SweepAt { kAtAny, kAtBin, kAtFetch, kAtLoad, kAtShade, kAtStore, kAtPartial, kAtAbort, kAtAbortEnd, kAtCount };
 
 inline const char *sweep_name(int at) {
-  static const char *const names[kAtCount] = {"any", "bin", "fetch", "load", "shade", "store", "partial", "abort"};
+  static const char *const names[kAtCount] = {"any",   "bin",     "fetch", "load",     "shade",
+                                              "store", "partial", "abort", "abort_end"};
   return at >= 0 && at < kAtCount ? names[at] : "none";
 }
 
@@ -204,9 +206,9 @@ class Harness {
   Harness(const std::vector<Top *> &tops, const Job &job, const HarnessKnobs &knobs)
       : tops_(tops), job_(job), knobs_(knobs) {
     for (size_t i = 0; i < tops_.size(); i++) {
-      ports_.emplace_back(new AxiSlavePort<Top>(dram_, (int)i, knobs.dram, knobs.seed * 16 + i));
-      shaders_.emplace_back(new ShaderTb<Top>(job_, (int)i, knobs.shader, knobs.seed * 16 + 4 + i));
-      geoms_.emplace_back(new GeomTb<Top>(job_.stream[i], knobs.geom, (int)i, knobs.seed * 16 + 8 + i));
+      ports_.emplace_back(new AxiSlavePort<Top>(dram_, (int)i, knobs.dram, stream_seed(0, i)));
+      shaders_.emplace_back(new ShaderTb<Top>(job_, (int)i, knobs.shader, stream_seed(1, i)));
+      geoms_.emplace_back(new GeomTb<Top>(job_.stream[i], knobs.geom, (int)i, stream_seed(2, i)));
       apbs_.emplace_back(new ApbTb<Top>());
       tops_[i]->strap_inst = (uint8_t)i;
     }
@@ -549,34 +551,52 @@ class Harness {
   // Reset at a drawn point of the job
   // ---------------------------------------------------------------------------
   // A first pass of the job records the cycles of each activity. The second
-  // pass asserts rst_n at a cycle drawn among those of the target activity,
-  // holds it for 1 to 64 cycles and starts the job again from the first
-  // cycle after the release. The interconnect and the shader are reset with
-  // the instance, so the models drop every burst and quad outstanding.
+  // pass repeats it, with every model drawing again from its first seed, and
+  // asserts rst_n at a cycle drawn among those of the target activity. rst_n
+  // is held for 1 to 64 cycles and the job starts again from the first cycle
+  // after the release. The interconnect and the shader are reset with the
+  // instance, so the models drop every burst and quad outstanding.
+  //
+  // An abort is drawn from the whole job up to kAbortLead cycles before the
+  // first interrupt of instance 0, or at abort_end from the tile stores
+  // after the last quad has returned. A late abort can end within a few
+  // cycles, so a probe pass first runs the abort from the drawn cycle and
+  // finds the cycles in which it is still in progress, and the reset pass
+  // repeats it.
   bool run_reset_sweep() {
     std::mt19937_64 rng(knobs_.seed * 0x9e3779b97f4a7c15ull + 0x5eedull);
     const int n = active();
+    const bool abort = knobs_.sweep_at >= kAtAbort;
 
     // First pass
     prepare(true);
     start(true);
     activity_.clear();
+    first_irq_ = 0;
     recording_ = true;
     bool ended = wait(0);
     recording_ = false;
     if (!ended) return finish();
     uint64_t length = measured.cycles;
-    int target = knobs_.sweep_at == kAtAbort ? kAtAny : knobs_.sweep_at;
+    const std::vector<uint8_t> first = activity_;
+    int target = abort ? kAtAny : knobs_.sweep_at;
+    uint64_t from = 0, last = first.size();
+    if (abort) last = first_irq_ > kAbortLead ? std::min<uint64_t>(last, first_irq_ - kAbortLead) : 0;
+    if (knobs_.sweep_at == kAtAbortEnd)
+      for (uint64_t c = 0; c < last; c++)
+        if (first[c] >> kAtShade & 1) from = c + 1;
     std::vector<uint64_t> candidates;
-    for (uint64_t c = 0; c < activity_.size(); c++)
-      if (target == kAtAny || (activity_[c] >> target & 1)) candidates.push_back(c);
+    for (uint64_t c = from; c < last; c++)
+      if (knobs_.sweep_at == kAtAbortEnd ? (first[c] >> kAtStore & 1) : target == kAtAny || (first[c] >> target & 1))
+        candidates.push_back(c);
     std::printf("reset_sweep: first pass %llu cycles, %zu of them with activity %s, %zu partial renders\n",
-                (unsigned long long)length, candidates.size(), sweep_name(target), cuts_.size());
+                (unsigned long long)length, candidates.size(),
+                knobs_.sweep_at == kAtAbortEnd ? "store after the last return" : sweep_name(target), cuts_.size());
     if (candidates.empty()) {
       note(std::string("activity ") + sweep_name(target) + " never seen in the first pass");
       return finish();
     }
-    uint64_t at = knobs_.sweep_at == kAtAbort ? draw_early(candidates, rng) : candidates[rng() % candidates.size()];
+    uint64_t at = candidates[rng() % candidates.size()];
     int hold = 1 + (int)(rng() % 64);
     unsigned mask = (1u << n) - 1;
     int lone = -1;
@@ -585,24 +605,24 @@ class Harness {
       mask = 1u << lone;
     }
 
-    // Second pass up to the reset
-    prepare(true);
-    start(true);
-    if (knobs_.sweep_at == kAtAbort) {
-      if (!clock_job([&] { return cycle_ - job_start_ >= at; })) return finish();
-      apbs_[0]->write(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
-      if (!clock_job([&] {
-            for (int i = 0; i < n; i++)
-              if (wide_get(tops_[i]->sb_out, kSbAbort, 1)) return true;
-            return false;
-          }))
+    // Probe pass of the abort
+    uint64_t delay = 0;
+    if (abort) {
+      std::printf("reset_sweep: CTRL.ABORT drawn at cycle %llu of the job, %.1f%% of the cycles to the first "
+                  "interrupt of instance 0 at %llu\n",
+                  (unsigned long long)at, 100.0 * (double)at / (double)first_irq_, (unsigned long long)first_irq_);
+      std::vector<uint64_t> open;
+      if (!sweep_pass(first, at, target, "probe", &open, 0)) return finish();
+      std::printf("reset_sweep: abort in progress in %zu of the first 16 cycles after it is shown\n", open.size());
+      if (open.empty()) {
+        note("reset_sweep: the abort ended before any reset cycle could be drawn");
         return finish();
-      uint64_t delay = rng() % 16;
-      for (uint64_t k = 0; k < delay; k++) clock();
-    } else {
-      if (!clock_job([&] { return cycle_ - job_start_ >= at && (target == kAtAny || (current_activity() >> target & 1)); }))
-        return finish();
+      }
+      delay = open[rng() % open.size()];
     }
+
+    // Pass up to the reset
+    if (!sweep_pass(first, at, target, "reset", nullptr, delay)) return finish();
 
     // State at the reset
     unsigned now = current_activity();
@@ -628,7 +648,7 @@ class Harness {
                 lone < 0 ? "every instance" : ("instance " + std::to_string(lone)).c_str(),
                 sweep_name(knobs_.sweep_at), shown.empty() ? " none" : shown.c_str(), quads, reads, writes,
                 (unsigned)(barriers_ + 1) / 2, cuts_.size());
-    if (knobs_.sweep_at == kAtAbort && (!aborting || all_irq)) note("reset not taken during the abort");
+    if (abort && (!aborting || all_irq)) note("reset not taken during the abort");
     if (target != kAtAny && !(now >> target & 1)) note("reset not taken during the target activity");
 
     // Reset, and the first APB access in the first cycle after the release
@@ -890,6 +910,67 @@ class Harness {
     if (!stale_target) note(std::string("abort_stale: no ") + stale_name(knobs_.stale_at) + " response after the abort");
   }
 
+  // A pass that repeats the first up to its point: the cycle at, the first
+  // cycle from at with the target activity, or delay cycles after an abort
+  // written at at is first shown. A probe pass lists in open the first 16
+  // cycles of the abort in which a bundle shows abort and some instance has
+  // not interrupted.
+  bool sweep_pass(const std::vector<uint8_t> &first, uint64_t at, int target, const char *name,
+                  std::vector<uint64_t> *open, uint64_t delay) {
+    const int n = active();
+    restart_streams();
+    prepare(true);
+    start(true);
+    activity_.clear();
+    recording_ = true;
+    bool reached = clock_job([&] {
+      return cycle_ - job_start_ >= at && (target == kAtAny || (current_activity() >> target & 1));
+    });
+    recording_ = false;
+
+    // The models repeat the first pass, so its activities must repeat as well
+    uint64_t same = 0;
+    while (same < activity_.size() && same < first.size() && activity_[same] == first[same]) same++;
+    if (same == activity_.size())
+      std::printf("reset_sweep: %s pass repeats the activities of the first pass to cycle %llu\n", name,
+                  (unsigned long long)same);
+    else
+      std::printf("reset_sweep: %s pass differs from the first pass from cycle %llu\n", name,
+                  (unsigned long long)same);
+    if (!reached || knobs_.sweep_at < kAtAbort) return reached;
+
+    apbs_[0]->write(QM_REG_CTRL, QM_CTRL_ABORT_MASK);
+    if (!clock_job([&] {
+          for (int i = 0; i < n; i++)
+            if (wide_get(tops_[i]->sb_out, kSbAbort, 1)) return true;
+          return false;
+        }))
+      return false;
+    for (uint64_t k = 0; k < (open ? 16 : delay); k++) {
+      if (open) {
+        bool aborting = false, all_irq = true;
+        for (int i = 0; i < n; i++) {
+          aborting |= wide_get(tops_[i]->sb_out, kSbAbort, 1) != 0;
+          all_irq &= tops_[i]->irq != 0;
+        }
+        if (aborting && !all_irq) open->push_back(k);
+      }
+      clock();
+    }
+    return true;
+  }
+
+  // Every model draws again from its first seed
+  void restart_streams() {
+    for (size_t i = 0; i < tops_.size(); i++) {
+      ports_[i]->reseed(stream_seed(0, i));
+      shaders_[i]->reseed(stream_seed(1, i));
+      geoms_[i]->reseed(stream_seed(2, i));
+    }
+  }
+
+  uint64_t stream_seed(int model, size_t instance) const { return knobs_.seed * 16 + 4 * model + instance; }
+
   // One instance was reset: its INFO read, then abort done on the others,
   // a fresh memory image and the others started ahead of it, so that no
   // owe bit of the aborted job reaches its start
@@ -979,6 +1060,7 @@ class Harness {
     uint64_t at = cycle_ - job_start_;
     if (activity_.size() <= at) activity_.resize(at + 1, 0);
     activity_[at] = (uint8_t)current_activity();
+    if (!first_irq_ && tops_[0]->irq) first_irq_ = at;
     if (knobs_.stale_at >= 0) {
       if (stale_depth_.size() <= at) stale_depth_.resize(at + 1, 0);
       if (stale_open_depth_.size() <= at) stale_open_depth_.resize(at + 1, 0);
@@ -1892,6 +1974,7 @@ class Harness {
   uint32_t writes_out_[kMaxInstances][8] = {};
   bool recording_ = false;
   std::vector<uint8_t> activity_;
+  uint64_t first_irq_ = 0;                       // cycle of the job with the first interrupt of instance 0
   std::vector<uint32_t> cuts_;
   std::vector<std::vector<Snapshot>> snapshots_;
   int barriers_ = 0;
@@ -1909,6 +1992,9 @@ class Harness {
   uint64_t abort_fall_ = 0;
   uint64_t late_started_noted_ = 0;
   WindowCheck window_[kMaxInstances];
+
+  // reset_sweep: CTRL.ABORT no later than this before the job done of instance 0
+  static constexpr uint64_t kAbortLead = 8;
 
   // abort_stale
   static constexpr uint32_t kStaleQuiet = 600;

@@ -58,6 +58,8 @@ class ShaderTb {
   uint32_t peak_in_flight = 0;
   uint64_t overtakes      = 0;   // returns ahead of an earlier quad at the same position
 
+  void reseed(uint64_t seed) { rng_.seed(seed); }
+
   void reset() {
     in_flight_.clear();
     held_.clear();

@@ -137,7 +137,6 @@ it allows, and any other failure of a listed test fails.
 - `rst_n` of `qm_top` has no recovery or removal figure before layout (Implementation, section 4).
 - The whole `qm_top` netlist has passed one gate-level test only (`reverse_return`, seed 1, over an hour to build), in two-state simulation, and the unit reset check covers control outputs for 32 clocks after reset (Implementation, section 5).
 - `make top-full` last ran on the sources of edf05d0. The changes since (the catch-up reserve, the two-sample sideband reads, the error capture of qm_axi_regs, the RAM wrapper) and the tests added with them (`reserve_catchup`, `ring_resize`, `reset_mix`) have run alone, in top-quick or in the unit tests, not in a whole tier (Verification Plan, section 13.2).
-- `reset_sweep` draws its abort from the earlier half of the first pass, because a second pass can end sooner than the first, which leaves aborts late in a job to the other abort tests (Verification Plan, section 5.6).
 - Quads that return behind a pending quad have no latency target and were written up to 94 cycles after the end of that quad (Verification Plan, section 13.1).
 - An address already presented at an abort is held to its handshake, so the bundle shows the abort at least one cycle after `active` drops, and the other instances wait at their barriers meanwhile (Interface Specification, section 11.3).
 - The D24S8 store wait is bounded in bursts, not cycles, so the progress checker could fire only above a B delay of about 1,900 cycles, which no run has tried (Interface Specification, section 4.3).
