@@ -185,6 +185,8 @@ compared.
 
 ``dv/top.mk`` builds ``qm_top`` with Verilator into ``build/top2``, with every
 checker of ``dv/sva`` and ``--assert``, so a failing assertion ends the run.
+A run with ``+error_limit=N`` goes on past the first N - 1 failures, prints
+their count at the end and fails.
 ``dv/tb/qm_top_probe.vlt`` makes the ``or_rt`` retire stream, the readies
 ``zs_rt_ready`` and ``bl_rt_ready`` and the color-slot bindings
 ``rs_or_bind_*`` (Design Description, section 2) readable from the testbench
@@ -385,7 +387,8 @@ Every test takes ``+insts``, ``+seed``, ``+latency=N`` (fixed read latency),
 ``+order=random|reverse``, ``+shader_min=N`` and ``+shader_max=N``, which
 replace the shader latency that the test sets, ``+sb_mix=phase|cutp|frozen|limit|tag|owe``,
 the mixed capture of a bundle in the first edge of its reset (section 5.6),
-and ``+limit=N``, a time limit in seconds. The random and blend_latency tests
+``+max_cycles=N``, which replaces the job cycle limit that the test sets,
+``+error_limit=N`` (section 3.3) and ``+limit=N``, a time limit in seconds. The random and blend_latency tests
 take ``+format=rgba8|rgba16f`` (by default RGBA16F on odd seeds). A run prints
 one progress line per instance every million cycles into a line-buffered log.
 
@@ -1126,7 +1129,7 @@ Target                  Where   Content
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
 ``make mutants``        CI      planted faults of the units in ``dv/mutants/units.txt`` (section 11)
-``make top-full``       outside every top-level run of the list, 512 runs
+``make top-full``       outside every top-level run of the list, 513 runs
 ``make model``          outside the sideband and start and abort models (Sideband Protocol Model)
 ======================= ======= ======================================================================================
 
@@ -1160,7 +1163,7 @@ resolved store on one instance at RGBA16F and four at RGBA8 and with the
 sample and D24S8 stores on one instance at RGBA8, and start_probe at
 ``done_abort`` with ``+at=0``.
 
-The 512 runs of top-full are listed below by class. Runs take seed 1 unless a
+The 513 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.
 
 ================== ==== ==============================================================================================
@@ -1203,7 +1206,7 @@ blend_latency      44   both formats, ``+shader=short`` and ``long``, one and fo
                         formats with ``+late=1`` on one and four instances (``BLEND_RUNS``)
 scenes             19   every scene file, hiz_less_greater and untouched_stored also on seeds 2 and 3,
                         hiz_less_greater with ``+shader_max=40`` on seeds 1 to 3
-store_fair         3    seeds 1 to 3
+store_fair         4    seeds 1 to 3, and seed 1 on 64x64 with ``+bdelay=4000`` (``FAIR_SLOW``, section 7.4)
 store_order        15   one and four instances at RGBA8 and RGBA16F with ``+stores`` at ``color``, ``copies`` and
                         ``all``, four instances with ``+slow=samples`` at RGBA8 (``+hold=120000``) and ``+slow=color``
                         at RGBA16F, and one instance with ``+bdelay=360``, the last two at ``+hold=40000``
@@ -1362,6 +1365,16 @@ block. It reports the lag in visits, the longest wait without a D24S8 burst,
 and the longest span from the first store burst of a visit to its last D24S8
 burst. Odd seeds run at RGBA16F, whose sample block of 32 KB takes 256 bursts,
 and seed 2 at RGBA8.
+
+The wait of a sample or D24S8 store is bounded in bursts, so its time grows
+with the B delay, while the checkers ``a_samp_progress`` and ``a_zs_progress``
+of qm_resolve and the wait limit of store_fair count cycles. ``FAIR_SLOW`` in
+``dv/top.mk`` runs store_fair at RGBA16F on 64x64 with a B delay of 4,000
+cycles, above the B delay of about 1,900 cycles at which a wait of 129 bursts
+passes 16,384 cycles. It goes past the checker failures (``+error_limit``), so that the
+job still ends and is checked. Interface Specification, section 4.3, requires
+the store order at any write response latency, so every check of the job
+other than those three cycle limits must pass.
 
 7.5 Store order against completion
 ----------------------------------
@@ -1716,7 +1729,7 @@ image. fetch_order was written for it, and with p05 applied to the RTL of
 12.1 Failing tests
 ------------------
 
-``dv/known_failures.txt`` lists one failing run, sparse, whose
+``dv/known_failures.txt`` lists two failing runs. The first is sparse, whose
 2048x2048 frame misses the tile gap of 16 cycles at every boundary. Its line allows
 exit status 1 with the ``TARGET MISSED`` line of the tile gaps alone, so any
 other failure of a sparse run fails the tier. With the resolved
@@ -1747,6 +1760,20 @@ isolated. With four instances every binner keeps one list lane, so a binner
 with many sparse tiles gets no added list slots. The boundary across the
 binning phase between two renders takes 1,204 to 1,348 cycles, because it
 holds binning, the barrier and the bitmap read.
+
+The second is ``FAIR_SLOW``, store_fair with a B delay of 4,000 cycles
+(section 7.4). The sample and D24S8 stores of qm_resolve go up to 32,107 and
+32,114 cycles without a burst, so ``a_samp_progress`` and ``a_zs_progress``
+fail from cycle 2,982,465 on (14,407 failing cycles in all) and store_fair
+reports a wait above its limit of 16,384. The job is not held up. It ends
+after 3,571,143 cycles with the lists, primitive blocks and images equal to
+the model, no store burst more than one tile behind the latest one storing,
+and every sample and D24S8 block whole (``dv/tb/run_top`` on the simulator
+of ``make top-build``, seed 1). Its line allows the failures of those two
+checkers and of the wait limit, so a failure of any other check fails the
+tier. Which bound stands, the 16,384 cycles of the checkers or the burst
+bound of the design, is open, because the Interface Specification gives no
+time for a store.
 
 12.2 Weak checks
 ----------------
@@ -1785,10 +1812,6 @@ is a failure seen and not isolated.
   the reads leave two cycles open for ABORT_DONE and the rise of ``irq``
   picks one. An ``irq`` late by one cycle can move abort done one cycle
   later, and a response taken in the cycle of ABORT_DONE is then missed.
-- The D24S8 store wait of store_fair is bounded in bursts and not in cycles,
-  so its time grows with the B delay. By the 129-burst bound on a ready
-  D24S8 burst, the progress checker ``a_zs_progress`` could fire only above
-  a B delay of about 1,900 cycles, which no run tries.
 - store_order takes the late result of a quad from ``zs_bl_late_pass`` and
   not from the model, so a wrong pass mask moves the completion of its tile
   unchecked unless it changes the image. The held quads are drawn by a fixed

@@ -145,6 +145,12 @@ REVIEW_SCENES = hiz_less_greater untouched_stored
 SCENE_SEEDS := $(foreach s,2 3,$(foreach c,$(REVIEW_SCENES),+test=scene+scene=dv/tests/cases/$(c).txt+seed=$(s))) \
                $(foreach s,1 2 3,+test=scene+scene=dv/tests/cases/hiz_less_greater.txt+shader_max=40+seed=$(s))
 
+# store_fair with B responses slow enough that a copy store waiting out its
+# bound of 129 bursts passes the 16,384 cycles of the progress checkers. The
+# run goes past the checker failures, so that the job still ends and is
+# checked against the model.
+FAIR_SLOW   := +test=store_fair+target=64x64+bdelay=4000+max_cycles=20000000+error_limit=1000000000+limit=7200
+
 # Seed 6 with four instances is run again with +hot=2. It was added when the
 # scene of that seed, before the runs of shared vertices, listed at most 53
 # references in tile (1, 1) per binner, which fit in one block
@@ -168,7 +174,7 @@ FULL_LIST   := $(FULL_RANDOM) \
                $(WRITES_RUNS) $(STALE_TAG_RUNS) $(RESTART_RUNS) $(GAP_RUNS) \
                $(FRAME_RUNS) $(BLEND_RUNS) $(COUNTER_RUNS) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) $(SCENE_SEEDS) \
-               $(foreach s,1 2 3,+test=store_fair+seed=$(s)) \
+               $(foreach s,1 2 3,+test=store_fair+seed=$(s)) $(FAIR_SLOW) \
                +test=sparse+insts=1 +test=sparse+insts=4 \
                +test=partial_8k+limit=14400 +test=partial_8k+insts=1+limit=7200 \
                $(foreach n,1 4,$(foreach s,1 2 3,+test=late_pair+insts=$(n)+seed=$(s))) \

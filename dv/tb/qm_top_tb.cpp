@@ -105,6 +105,10 @@ static InputBeat triangle(uint8_t state, int32_t x0, int32_t y0, int32_t x1, int
 int main(int argc, char **argv) {
 #ifndef QM_TB_MOCK
   context()->commandArgs(argc, argv);
+
+  // A run can go past failures of the bound checkers, which still fail it
+  int error_limit = std::atoi(plusarg(argc, argv, "error_limit", "0").c_str());
+  if (error_limit > 0) context()->errorLimit(error_limit);
 #endif
   // Line buffered, so a run ended by its time limit keeps its log
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
@@ -797,6 +801,8 @@ int main(int argc, char **argv) {
   if (shader_min > 0) knobs.shader.latency_min = (uint32_t)shader_min;
   if (shader_max > 0) knobs.shader.latency_max = (uint32_t)shader_max;
   if (knobs.shader.latency_max < knobs.shader.latency_min) knobs.shader.latency_max = knobs.shader.latency_min;
+  uint64_t max_cycles = std::strtoull(plusarg(argc, argv, "max_cycles", "0").c_str(), nullptr, 0);
+  if (max_cycles) knobs.max_cycles = max_cycles;
   if (insts > job.desc.insts) job.desc.insts = (uint8_t)insts;
   if (test == "abort_stop") job.desc.insts = 2;
 
@@ -1352,6 +1358,12 @@ int main(int argc, char **argv) {
     top->final();
     delete top;
   }
+#ifndef QM_TB_MOCK
+  if (context()->errorCount()) {
+    std::printf("ERROR: %llu bound checker failures\n", (unsigned long long)context()->errorCount());
+    passed = false;
+  }
+#endif
   std::printf("%s qm_top %s: %zu errors\n", passed ? "PASS" : "FAIL", test.c_str(), harness.errors.size());
   return passed ? 0 : 1;
 }
