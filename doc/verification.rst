@@ -2015,6 +2015,20 @@ untouched_stored                                               hiz_less_greater,
                                                                untouched_stored
 random, four instances,           1     b74d557                pass, three list entries moved past the bytes left in
 ``+straddle=1``                                                a block
+reset_sweep                       42    8949d14                pass at every activity. Every probe and reset pass
+                                                               repeats the activities of its first pass up to its
+                                                               point. The aborts were drawn at 9% to 93% of the cycles
+                                                               to the first interrupt of instance 0, and those of
+                                                               abort_end at 87% to 99%, and every reset fell within 16
+                                                               cycles of the abort being shown, before abort done. The
+                                                               aborts of seeds 8 to 11 ran before abort_end was added,
+                                                               and the logs of seed 8 on two instances and seed 11 on
+                                                               one are the same on 8949d14. 81 to 481 s each
+store_fair, FAIR_SLOW             1     8949d14                known failure as listed (section 12.1), 3,571,143
+                                                               cycles, 1,022 CPU s
+abort_restart, start_probe,       65    8949d14                pass, each log byte for byte the same as on 2635225,
+error_codes, reset_mix,                                        before the DirectedSteps change, 1,911 CPU s
+job_repeat
 ================================= ===== ====================== ========================================================
 
 13.3 make ci
