@@ -185,6 +185,8 @@ compared.
 
 ``dv/top.mk`` builds ``qm_top`` with Verilator into ``build/top2``, with every
 checker of ``dv/sva`` and ``--assert``, so a failing assertion ends the run.
+A run with ``+error_limit=N`` goes on past the first N - 1 failures, prints
+their count at the end and fails.
 ``dv/tb/qm_top_probe.vlt`` makes the ``or_rt`` retire stream, the readies
 ``zs_rt_ready`` and ``bl_rt_ready`` and the color-slot bindings
 ``rs_or_bind_*`` (Design Description, section 2) readable from the testbench
@@ -385,7 +387,8 @@ Every test takes ``+insts``, ``+seed``, ``+latency=N`` (fixed read latency),
 ``+order=random|reverse``, ``+shader_min=N`` and ``+shader_max=N``, which
 replace the shader latency that the test sets, ``+sb_mix=phase|cutp|frozen|limit|tag|owe``,
 the mixed capture of a bundle in the first edge of its reset (section 5.6),
-and ``+limit=N``, a time limit in seconds. The random and blend_latency tests
+``+max_cycles=N``, which replaces the job cycle limit that the test sets,
+``+error_limit=N`` (section 3.3) and ``+limit=N``, a time limit in seconds. The random and blend_latency tests
 take ``+format=rgba8|rgba16f`` (by default RGBA16F on odd seeds). A run prints
 one progress line per instance every million cycles into a line-buffered log.
 
@@ -580,11 +583,11 @@ fetch_order      one instance with reads of a fixed latency. The default scene i
 ================ ======================================================================================================
 
 Unless stated otherwise, the lists, primitive blocks and images of every job
-must match the model. The tests that take a point of the job from a first pass
-and act on it in a second pass (reset_sweep at an abort, abort_stale and
-abort_writes) draw it from the earlier half of the candidate cycles, because
-the second pass carries on the random streams of the models and can take fewer
-partial renders and end earlier.
+must match the model. abort_stale and abort_writes take a point of the job from
+a first pass and act on it in a second pass. They draw it from the earlier
+half of the candidate cycles, because the second pass carries on the random
+streams of the models and can take fewer partial renders and end earlier.
+reset_sweep restarts the streams instead (section 5.6).
 
 5.3 Random scenes
 -----------------
@@ -691,28 +694,34 @@ reset_sweep checks the reset rules of Interface Specification, sections 1,
 11.2 and 12.5 at points spread over the job. The scene holds 300 triangles on
 128x96 with color and D24S8 loads and every store, with small rings on even
 seeds. A first pass of the job records in every cycle which of the activities
-below are present on an instance whose bundle shows ``active``. In a second
-pass ``rst_n`` is asserted at a cycle drawn among those of the activity that
-``+at`` names and held for 1 to 64 cycles. The test then makes the first APB
-access (INFO, and an unmapped read) in cycle R, starts the job again and
-compares the lists, primitive blocks, surfaces and event counters with the
-model.
+below are present on an instance whose bundle shows ``active``. A second pass
+runs the job again with every model restarted from its first seed, so it
+repeats the first pass cycle for cycle, and the test prints the last cycle up
+to which the recorded activities agree. In it ``rst_n`` is asserted at a cycle
+drawn among those of the activity that ``+at`` names and held for 1 to 64
+cycles. The test then makes the first APB access (INFO, and an unmapped read)
+in cycle R, starts the job again and compares the lists, primitive blocks,
+surfaces and event counters with the model.
 
-======= ===============================================================================================================
-``+at`` Activity at the reset
-======= ===============================================================================================================
-any     any cycle of the job, from the DESC_LO write to the last interrupt
-bin     an active instance in a binning phase
-fetch   render-fetch reads (ID 1) outstanding
-load    tile-load reads (ID 2) outstanding
-shade   quads at the shader
-store   tile-store writes (ID 5) outstanding
-partial the render of a partial render. The scene holds 150 triangles per instance (at least 300), and with two or four
-        instances the primitive watermark is 248 of 256 blocks, so a binner raises its stop after 8 blocks and the
-        first pass takes a partial render before any instance has ended
-abort   an abort in progress. CTRL.ABORT is written to instance 0 at a cycle drawn from the earlier half of the first
-        pass, and ``rst_n`` falls 0 to 15 cycles after a bundle shows ``abort`` and before abort done
-======= ===============================================================================================================
+========= ===============================================================================================================
+``+at``   Activity at the reset
+========= ===============================================================================================================
+any       any cycle of the job, from the DESC_LO write to the last interrupt
+bin       an active instance in a binning phase
+fetch     render-fetch reads (ID 1) outstanding
+load      tile-load reads (ID 2) outstanding
+shade     quads at the shader
+store     tile-store writes (ID 5) outstanding
+partial   the render of a partial render. The scene holds 150 triangles per instance (at least 300), and with two or four
+          instances the primitive watermark is 248 of 256 blocks, so a binner raises its stop after 8 blocks and the
+          first pass takes a partial render before any instance has ended
+abort     an abort in progress. CTRL.ABORT is written to instance 0 at a cycle drawn from the whole job, up to 8 cycles
+          before the first interrupt of instance 0 in the first pass. A probe pass makes the same abort and notes which
+          of the first 16 cycles after a bundle shows ``abort`` still have ``abort`` shown and an instance without its
+          interrupt, and ``rst_n`` falls in one of those cycles of the reset pass
+abort_end as abort, with CTRL.ABORT drawn among the cycles with tile-store writes (ID 5) outstanding after the last cycle
+          with a quad at the shader, that is in the last stores of the job
+========= ===============================================================================================================
 
 With ``+scope=one`` a single instance, drawn from the seed, is reset and the
 others run on. Otherwise every instance is reset together. From the cycle
@@ -730,9 +739,10 @@ and starts the next job on them first and on the reset instance last, once
 their DESC_LO writes are done. The completion cycle of the first APB access is
 printed and not checked, because regs checks that rule.
 
-The 24 runs of ``SWEEP_RUNS`` in ``dv/top.mk`` take one activity per seed, in
-the order of the table on seeds 1 to 8, each with one, two and four instances.
-Eight of them reset one instance alone.
+The 42 runs of ``SWEEP_RUNS`` in ``dv/top.mk`` take one activity per seed, in
+the order of the table on seeds 1 to 8, abort on seeds 9 to 12 and abort_end
+on seeds 13 and 14, each with one, two and four instances. Eleven of them
+reset one instance alone.
 
 reset_mix checks the rule of Interface Specification, section 11.2 that the
 other instances of a job wait at their next barrier when one instance is
@@ -1126,7 +1136,7 @@ Target                  Where   Content
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
 ``make mutants``        CI      planted faults of the units in ``dv/mutants/units.txt`` (section 11)
-``make top-full``       outside every top-level run of the list, 497 runs
+``make top-full``       outside every top-level run of the list, 516 runs
 ``make model``          outside the sideband and start and abort models (Sideband Protocol Model)
 ======================= ======= ======================================================================================
 
@@ -1160,7 +1170,7 @@ resolved store on one instance at RGBA16F and four at RGBA8 and with the
 sample and D24S8 stores on one instance at RGBA8, start_probe at
 ``done_abort`` with ``+at=0``, and fetch_order with ``+shape=even``.
 
-The 497 runs of top-full are listed below by class. Runs take seed 1 unless a
+The 516 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.
 
 ================== ==== ==============================================================================================
@@ -1181,7 +1191,7 @@ reserve_catchup    28   one, two and four instances in the four modes of the ran
                         (``RESERVE_RUNS``)
 watertight, window 6    watertight with one and four instances, watertight_blend with two and four, window,
                         window_nomarker
-reset              25   reset_mid with two instances, the 24 runs of reset_sweep (section 5.6)
+reset              43   reset_mid with two instances, the 42 runs of reset_sweep (section 5.6)
 axi_error          6    four instances, classes 0 to 5
 abort tests        5    abort_full with four instances, abort_start with two at ``when=fetch`` and ``when=shown``,
                         abort_late, abort_stop
@@ -1203,7 +1213,7 @@ blend_latency      44   both formats, ``+shader=short`` and ``long``, one and fo
                         formats with ``+late=1`` on one and four instances (``BLEND_RUNS``)
 scenes             19   every scene file, hiz_less_greater and untouched_stored also on seeds 2 and 3,
                         hiz_less_greater with ``+shader_max=40`` on seeds 1 to 3
-store_fair         3    seeds 1 to 3
+store_fair         4    seeds 1 to 3, and seed 1 on 64x64 with ``+bdelay=4000`` (``FAIR_SLOW``, section 7.4)
 store_order        15   one and four instances at RGBA8 and RGBA16F with ``+stores`` at ``color``, ``copies`` and
                         ``all``, four instances with ``+slow=samples`` at RGBA8 (``+hold=120000``) and ``+slow=color``
                         at RGBA16F, and one instance with ``+bdelay=360``, the last two at ``+hold=40000``
@@ -1395,6 +1405,16 @@ block. It reports the lag in visits, the longest wait without a D24S8 burst,
 and the longest span from the first store burst of a visit to its last D24S8
 burst. Odd seeds run at RGBA16F, whose sample block of 32 KB takes 256 bursts,
 and seed 2 at RGBA8.
+
+The wait of a sample or D24S8 store is bounded in bursts, so its time grows
+with the B delay, while the checkers ``a_samp_progress`` and ``a_zs_progress``
+of qm_resolve and the wait limit of store_fair count cycles. ``FAIR_SLOW`` in
+``dv/top.mk`` runs store_fair at RGBA16F on 64x64 with a B delay of 4,000
+cycles, above the B delay of about 1,900 cycles at which a wait of 129 bursts
+passes 16,384 cycles. It goes past the checker failures (``+error_limit``), so that the
+job still ends and is checked. Interface Specification, section 4.3, requires
+the store order at any write response latency, so every check of the job
+other than those three cycle limits must pass.
 
 7.5 Store order against completion
 ----------------------------------
@@ -1755,7 +1775,7 @@ and 17 cycles (section 12.2).
 12.1 Failing tests
 ------------------
 
-``dv/known_failures.txt`` lists one failing run, sparse, whose
+``dv/known_failures.txt`` lists two failing runs. The first is sparse, whose
 2048x2048 frame misses the tile gap of 16 cycles at every boundary. Its line allows
 exit status 1 with the ``TARGET MISSED`` line of the tile gaps alone, so any
 other failure of a sparse run fails the tier. With the resolved
@@ -1786,6 +1806,20 @@ isolated. With four instances every binner keeps one list lane, so a binner
 with many sparse tiles gets no added list slots. The boundary across the
 binning phase between two renders takes 1,204 to 1,348 cycles, because it
 holds binning, the barrier and the bitmap read.
+
+The second is ``FAIR_SLOW``, store_fair with a B delay of 4,000 cycles
+(section 7.4). The sample and D24S8 stores of qm_resolve go up to 32,107 and
+32,114 cycles without a burst, so ``a_samp_progress`` and ``a_zs_progress``
+fail from cycle 2,982,465 on (14,407 failing cycles in all) and store_fair
+reports a wait above its limit of 16,384. The job is not held up. It ends
+after 3,571,143 cycles with the lists, primitive blocks and images equal to
+the model, no store burst more than one tile behind the latest one storing,
+and every sample and D24S8 block whole (``dv/tb/run_top`` on the simulator
+of ``make top-build``, seed 1). Its line allows the failures of those two
+checkers and of the wait limit, so a failure of any other check fails the
+tier. Which bound stands, the 16,384 cycles of the checkers or the burst
+bound of the design, is open, because the Interface Specification gives no
+time for a store.
 
 12.2 Weak checks
 ----------------
@@ -1832,10 +1866,6 @@ is a failure seen and not isolated.
   the reads leave two cycles open for ABORT_DONE and the rise of ``irq``
   picks one. An ``irq`` late by one cycle can move abort done one cycle
   later, and a response taken in the cycle of ABORT_DONE is then missed.
-- The D24S8 store wait of store_fair is bounded in bursts and not in cycles,
-  so its time grows with the B delay. By the 129-burst bound on a ready
-  D24S8 burst, the progress checker ``a_zs_progress`` could fire only above
-  a B delay of about 1,900 cycles, which no run tries.
 - store_order takes the late result of a quad from ``zs_bl_late_pass`` and
   not from the model, so a wrong pass mask moves the completion of its tile
   unchecked unless it changes the image. The held quads are drawn by a fixed
@@ -2045,6 +2075,20 @@ fetch_order                       6     468326f                pass, 38 or 39 of
                                                                7 cycles on the heavy tiles and 19 on the even ones,
                                                                8 to 12 s each. Seeds 4 and 5 of the even shape pass
                                                                with every block made due
+reset_sweep                       42    8949d14                pass at every activity. Every probe and reset pass
+                                                               repeats the activities of its first pass up to its
+                                                               point. The aborts were drawn at 9% to 93% of the cycles
+                                                               to the first interrupt of instance 0, and those of
+                                                               abort_end at 87% to 99%, and every reset fell within 16
+                                                               cycles of the abort being shown, before abort done. The
+                                                               aborts of seeds 8 to 11 ran before abort_end was added,
+                                                               and the logs of seed 8 on two instances and seed 11 on
+                                                               one are the same on 8949d14. 81 to 481 s each
+store_fair, FAIR_SLOW             1     8949d14                known failure as listed (section 12.1), 3,571,143
+                                                               cycles, 1,022 CPU s
+abort_restart, start_probe,       65    8949d14                pass, each log byte for byte the same as on 2635225,
+error_codes, reset_mix,                                        before the DirectedSteps change, 1,911 CPU s
+job_repeat
 ================================= ===== ====================== ========================================================
 
 13.3 make ci

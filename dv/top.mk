@@ -122,11 +122,13 @@ FRAME_RUNS   = $(foreach n,1 2 4,$(foreach s,1 2 3 4 5 6 7 8 9 10,+test=frame_en
                +test=frame_end+insts=$(n)+shape=last2 +test=frame_end+insts=$(n)+stores=all)
 COUNTER_RUNS = $(foreach n,1 2 4,$(foreach s,1 2 3 4,+test=counters+insts=$(n)+seed=$(s)))
 
-# Reset at one activity per seed, on one, two and four instances. Each pair
-# in SWEEP_ONE (instances+seed) resets one instance alone.
-SWEEP_AT     = any bin fetch load shade store partial abort
-SWEEP_ONE    = 2+2 2+4 2+6 2+8 4+1 4+3 4+5 4+7
-SWEEP_RUNS   = $(foreach s,1 2 3 4 5 6 7 8,$(foreach n,1 2 4,+test=reset_sweep+insts=$(n)+at=$(word $(s),$(SWEEP_AT))$(if \
+# Reset at one activity per seed, on one, two and four instances. The abort
+# is drawn over the whole job on seeds 8 to 12, and from the stores after the
+# last return on seeds 13 and 14. Each pair in SWEEP_ONE (instances+seed)
+# resets one instance alone.
+SWEEP_AT     = any bin fetch load shade store partial abort abort abort abort abort abort_end abort_end
+SWEEP_ONE    = 2+2 2+4 2+6 2+8 4+1 4+3 4+5 4+7 2+10 4+11 4+13
+SWEEP_RUNS   = $(foreach s,1 2 3 4 5 6 7 8 9 10 11 12 13 14,$(foreach n,1 2 4,+test=reset_sweep+insts=$(n)+at=$(word $(s),$(SWEEP_AT))$(if \
                $(filter $(n)+$(s),$(SWEEP_ONE)),+scope=one)+seed=$(s)))
 
 # Software abort with the reads of one activity outstanding at a fixed
@@ -181,6 +183,12 @@ SCENE_SEEDS := $(foreach s,2 3,$(foreach c,$(REVIEW_SCENES),+test=scene+scene=dv
 # pacing the fetch, so that the ports show room for every primitive block
 FETCH_RUNS  := $(foreach s,1 2 3,+test=fetch_order+seed=$(s) +test=fetch_order+shape=even+seed=$(s))
 
+# store_fair with B responses slow enough that a copy store waiting out its
+# bound of 129 bursts passes the 16,384 cycles of the progress checkers. The
+# run goes past the checker failures, so that the job still ends and is
+# checked against the model.
+FAIR_SLOW   := +test=store_fair+target=64x64+bdelay=4000+max_cycles=20000000+error_limit=1000000000+limit=7200
+
 # Seed 6 with four instances is run again with +hot=2. It was added when the
 # scene of that seed, before the runs of shared vertices, listed at most 53
 # references in tile (1, 1) per binner, which fit in one block
@@ -204,7 +212,7 @@ FULL_LIST   := $(FULL_RANDOM) \
                $(WRITES_RUNS) $(STALE_TAG_RUNS) $(RESTART_RUNS) $(GAP_RUNS) \
                $(FRAME_RUNS) $(BLEND_RUNS) $(COUNTER_RUNS) \
                $(foreach s,$(sort $(wildcard dv/tests/cases/*.txt)),+test=scene+scene=$(s)) $(SCENE_SEEDS) \
-               $(foreach s,1 2 3,+test=store_fair+seed=$(s)) \
+               $(foreach s,1 2 3,+test=store_fair+seed=$(s)) $(FAIR_SLOW) \
                +test=sparse+insts=1 +test=sparse+insts=4 \
                +test=partial_8k+limit=14400 +test=partial_8k+insts=1+limit=7200 \
                $(foreach n,1 4,$(foreach s,1 2 3,+test=late_pair+insts=$(n)+seed=$(s))) \
