@@ -15,6 +15,67 @@ foreach pattern $::env(QM_PNR_CUT) {
 }
 
 set cut [join [lmap pattern $::env(QM_PNR_CUT) {string cat $top/$pattern}] " "]
+
+# -----------------------------------------------------------------------------
+# Unnamed wires on cut pins
+# -----------------------------------------------------------------------------
+# expose makes ports of public wires only, and an element of an unpacked
+# array reaches a cut pin on an unnamed wire (the output of a memory read).
+# Each unnamed wire on a cut pin is renamed <cell>_<pin> after the first cut
+# pin it meets, with cells and then pins in name order, every character other
+# than a letter, digit or underscore made an underscore, and _2, _3 and so on
+# appended while the name is taken. syn/port_budgets.py names them the same.
+set taken [dict create]
+foreach path [split [string trim [tee -q -s result.string select -list $top/w:*]] "\n"] {
+  dict set taken [string range [string trim $path] [string length $top/] end] 1
+}
+
+set cut_pins {}
+set cell ""
+foreach line [split [tee -q -s result.string dump {*}$cut] "\n"] {
+  set words [regexp -all -inline {\S+} $line]
+  switch -- [lindex $words 0] {
+    cell {
+      set cell [string range [lindex $words 2] 1 end]
+    }
+    end {
+      set cell ""
+    }
+    connect {
+      if {$cell ne ""} {
+        lappend cut_pins [list $cell [string range [lindex $words 1] 1 end] [lrange $words 2 end]]
+      }
+    }
+  }
+}
+set cut_pins [lsort -index 0 [lsort -index 1 $cut_pins]]
+
+set renamed [dict create]
+foreach cut_pin $cut_pins {
+  lassign $cut_pin cell pin signal
+  foreach token $signal {
+    if {[string index $token 0] ne "\$" || [dict exists $renamed $token]} {
+      continue
+    }
+    set base [regsub -all {[^A-Za-z0-9_]} ${cell}_$pin _]
+    set name $base
+    set suffix 2
+    while {[dict exists $taken $name]} {
+      set name ${base}_$suffix
+      incr suffix
+    }
+    dict set taken $name 1
+    dict set renamed $token $name
+  }
+}
+if {[dict size $renamed] > 0} {
+  yosys cd $top
+  dict for {old new} $renamed {
+    yosys rename $old $new
+  }
+  yosys cd ..
+}
+
 select -set qm_cut {*}$cut
 select -set qm_driven @qm_cut %co w:* %i
 select -set qm_read @qm_cut %ci w:* %i @qm_driven %d

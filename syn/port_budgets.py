@@ -6,16 +6,18 @@
 import argparse
 import collections
 import fnmatch
+import functools
 import os
 import re
 import sys
 
-# A path that crosses a cut is split where it crosses, in the ratio of its
-# delay on either side in the unit netlist. The launching block keeps that
-# share of the period and the capturing block the rest, so the two budgets of
-# a port pair add up to one period. The worst path through a net sets the
-# split: its arrival at the loads of the other blocks, and the period less
-# the worst slack among those loads.
+# The worst path through a crossing net is shared among the blocks it passes
+# through. Each block keeps its own delay on the path in the unit netlist and
+# gets an equal part of the path's slack, so a block with little logic on the
+# path, such as a capture into a macro or a net passing straight through,
+# still gets its part. The two delays of a crossing add up to one period. The
+# input or output delay of a unit port is part of the path's arrival or
+# required time, so it stays on its own side and is not shared.
 
 OUTSIDE = "(outside)"
 
@@ -234,26 +236,90 @@ def cell_type_at(modules, unit, path):
 
 
 # -----------------------------------------------------------------------------
+# Unnamed wires on cut pins
+# -----------------------------------------------------------------------------
+def cut_names(module, cut_cells, taken):
+    """Public names that syn/pnr_cut.tcl gives the unnamed wires on the pins
+    of the cut cells of one block."""
+    names = {}
+    taken = set(taken)
+    for cell in sorted(cut_cells, key=lambda name: name[1:]):
+        for pin in sorted(module.cells[cell]["pins"], key=lambda name: name[1:]):
+            text = module.cells[cell]["pins"][pin]
+            for token in text.replace("{", " { ").replace("}", " } ").split():
+                if not token.startswith("$") or token in names:
+                    continue
+                base = re.sub(r"[^A-Za-z0-9_]", "_", f"{cell[1:]}_{pin[1:]}")
+                name = base
+                suffix = 2
+                while name in taken:
+                    name = f"{base}_{suffix}"
+                    suffix += 1
+                taken.add(name)
+                names[token] = "\\" + name
+    return names
+
+
+# -----------------------------------------------------------------------------
 # Timing dump of the unit netlist
 # -----------------------------------------------------------------------------
+class Timing:
+    def __init__(self):
+        self.period = None
+        self.pins = []
+        self.names = {}
+        self.arrival = {}
+        self.slack = {}
+        self.fanin = collections.defaultdict(list)
+        self.fanout = collections.defaultdict(list)
+
+    def required(self, vertex):
+        return self.arrival[vertex] + self.slack[vertex]
+
+    def predecessor(self, vertex):
+        """Previous pin on the latest path to a pin, or None at a start point.
+        The input of a cell with the worst slack is its latest, because its
+        slack is the output's required time less its arrival and arc delay."""
+        edges = self.fanin.get(vertex, ())
+        if not edges or any(kind == "s" for _, kind in edges):
+            return None
+        for source, kind in edges:
+            if kind == "w":
+                return source
+        return min(edges, key=lambda edge: (self.slack[edge[0]], -self.arrival[edge[0]]))[0]
+
+    def successor(self, vertex):
+        """Next pin on the path of the earliest required time, or None at an
+        end point."""
+        edges = [edge for edge in self.fanout.get(vertex, ()) if edge[1] != "s"]
+        if not edges:
+            return None
+        return min(edges, key=lambda edge: (self.required(edge[0]), edge[0]))[0]
+
+
 def read_dump(path):
-    period = None
-    pins = []
-    loads = collections.defaultdict(list)
+    timing = Timing()
     with open(path) as stream:
         for line in stream:
             words = line.split()
             if not words:
                 continue
-            if words[0] == "C":
-                period = float(words[1])
+            if words[0] == "V" and len(words) == 5:
+                vertex = int(words[1])
+                timing.names[vertex] = words[2]
+                timing.arrival[vertex] = float(words[3])
+                timing.slack[vertex] = float(words[4])
+            elif words[0] == "E" and len(words) == 4:
+                source, sink = int(words[1]), int(words[2])
+                timing.fanout[source].append((sink, words[3]))
+                timing.fanin[sink].append((source, words[3]))
             elif words[0] == "H" and len(words) == 5:
-                pins.append(words[1:])
-            elif words[0] == "L" and len(words) == 5:
-                loads[words[1]].append((words[2], float(words[3]), float(words[4])))
-    if period is None:
+                timing.pins.append(words[1:])
+            elif words[0] == "C":
+                timing.period = float(words[1])
+    if timing.period is None:
         sys.exit(f"port_budgets: no clock period in {path}")
-    return period, pins, loads
+    return timing
 
 
 def resolve(modules, unit, text, cache):
@@ -278,16 +344,90 @@ def resolve(modules, unit, text, cache):
     return cache[text]
 
 
-def owner(roots, modules, unit, leaf, cache):
-    """Block of a leaf pin, None for a cut wrapper's own logic, or OUTSIDE for
-    a port of the unit."""
-    if "/" not in leaf:
-        return OUTSIDE
-    path, _ = resolve(modules, unit, leaf.rsplit("/", 1)[0], cache)
-    for length in range(len(path), 0, -1):
-        if path[:length] in roots:
-            return roots[path[:length]]
-    return roots[()]
+# -----------------------------------------------------------------------------
+# Worst paths through the crossings
+# -----------------------------------------------------------------------------
+# A pin is placed at a level of the RTLIL hierarchy, its cell path, and a port
+# of the unit at PORT. A wire from one pin to another climbs to their common
+# level and descends again, and every level on the way belongs to a block, to
+# the logic of a cut wrapper (None) or, for PORT, to the outside. A block that
+# the wire only passes is on the path where the cut gives it an input and an
+# output on that net, and otherwise the net runs past it at the level above.
+PORT = "(port)"
+
+
+class Paths:
+    def __init__(self, timing, level_of, owner_of, passes):
+        self.timing = timing
+        self.level_of = level_of
+        self.owner_of = owner_of
+        self.passes = passes
+        self.before = {}
+        self.after = {}
+
+    @staticmethod
+    def route(start, end):
+        head = [PORT] if start == PORT else []
+        tail = [PORT] if end == PORT else []
+        start = () if start == PORT else start
+        end = () if end == PORT else end
+        common = 0
+        while common < min(len(start), len(end)) and start[common] == end[common]:
+            common += 1
+        up = [start[:length] for length in range(len(start), common - 1, -1)]
+        down = [end[:length] for length in range(common + 1, len(end) + 1)]
+        return head + up + down + tail
+
+    def owners(self, levels, driver):
+        """Owners of the levels of a wire, without the blocks it runs past."""
+        owners = [self.owner_of(level) for level in levels]
+        ends = (owners[0], owners[-1])
+        return [owner if owner in ends or owner is None or self.passes(owner, driver) else None
+                for owner in owners]
+
+    # Owners from the start point of the latest path to a pin, and from a pin
+    # along the earliest required times to an end point, each in order and
+    # without repeats. Both are kept per pin, because paths share their ends.
+    def _chain(self, vertex, memo, step, forward):
+        chain = []
+        seen = set()
+        while vertex not in memo:
+            following = step(vertex)
+            if following in seen:
+                following = None
+            chain.append((vertex, following))
+            seen.add(vertex)
+            if following is None:
+                break
+            vertex = following
+        for vertex, following in reversed(chain):
+            here = self.level_of(vertex)
+            if following is None:
+                sequence = [self.owner_of(here)]
+            elif forward:
+                sequence = self.owners(self.route(here, self.level_of(following)), vertex) + list(memo[following])
+            else:
+                sequence = list(memo[following]) + self.owners(self.route(self.level_of(following), here), following)
+            memo[vertex] = tuple(compress(sequence))
+        return memo[chain[0][0]] if chain else memo[vertex]
+
+    def owners_before(self, vertex):
+        return self._chain(vertex, self.before, self.timing.predecessor, False)
+
+    def owners_after(self, vertex):
+        return self._chain(vertex, self.after, self.timing.successor, True)
+
+
+def compress(owners):
+    result = []
+    for owner in owners:
+        if not result or result[-1] != owner:
+            result.append(owner)
+    return result
+
+
+def count_blocks(owners):
+    return sum(1 for owner in owners if owner is not None and owner != OUTSIDE)
 
 
 # -----------------------------------------------------------------------------
@@ -311,9 +451,9 @@ def main():
         if os.path.exists(args.output):
             os.remove(args.output)
         return 0
-    period, pins, loads = read_dump(args.dump)
-    period = round(period)
-    if not pins:
+    timing = read_dump(args.dump)
+    period = round(timing.period)
+    if not timing.pins:
         sys.exit(f"port_budgets: no hierarchical pin in the netlist of {args.unit}")
     cache = {}
 
@@ -325,7 +465,7 @@ def main():
 
     # A block root or cut cell that synthesis flattened has no pins in the
     # netlist, so its ports are traced to those of the modules kept inside.
-    kept = {resolve(modules, args.unit, instance, cache)[0] for instance, _, _, _ in pins}
+    kept = {resolve(modules, args.unit, instance, cache)[0] for instance, _, _, _ in timing.pins}
     for path in sorted(set(path for path, block in roots.items() if block) | set(cut_of)):
         if path and path not in kept:
             name = ".".join(cell.lstrip("\\") for cell in path)
@@ -343,6 +483,7 @@ def main():
     # under its own name or an alias, and that is no output of the block,
     # gets no port (syn/pnr_cut.tcl).
     touched_wires = {}
+    renamed = {}
     for block in set(cut_of.values()):
         root = next(path for path, name in roots.items() if name == block)
         parent = module_at(root)
@@ -359,41 +500,60 @@ def main():
         for bit in inner_bits:
             alias_bits.update(parent.same_class(bit))
         touched_wires[block] = {wire for wire, _ in alias_bits}
+        cut_cells = [path[-1] for path in cut_of if path[:-1] == root]
+        public = {name[1:] for name in parent.wires if name.startswith("\\")}
+        renamed[block] = cut_names(parent, cut_cells, public)
 
-    # Split point of every net that crosses a block boundary
-    split = {}
+    # Ports of the blocks on every crossing net, and the sides on which each
+    # block meets the net
+    def under(level, path):
+        return level != PORT and level[: len(path)] == path
+
+    def level_of(vertex):
+        name = timing.names[vertex]
+        if "/" not in name:
+            return PORT
+        return resolve(modules, args.unit, name.rsplit("/", 1)[0], cache)[0]
+
+    owner_cache = {}
+
+    def owner_of(level):
+        if level == PORT:
+            return OUTSIDE
+        if level not in owner_cache:
+            owner_cache[level] = next((roots[level[:length]] for length in range(len(level), 0, -1)
+                                       if level[:length] in roots), roots[()])
+        return owner_cache[level]
+
+    level_of = functools.lru_cache(maxsize=None)(level_of)
+    vertex_of = {name: vertex for vertex, name in timing.names.items()}
+
+    # Clock pins, which launch from the clock, are no loads of a crossing.
+    def clock_pin(vertex):
+        return any(kind == "s" for _, kind in timing.fanout.get(vertex, ()))
+
+    crossing = {}
     touched = {}
-    for driver, net_loads in loads.items():
-        source = owner(roots, modules, args.unit, driver, cache)
-        owners = [owner(roots, modules, args.unit, load, cache) for load, _, _ in net_loads]
-        crossing = [(arrival, slack) for block, (_, arrival, slack) in zip(owners, net_loads) if block != source]
-        if not crossing:
+    for driver, driver_vertex in vertex_of.items():
+        loads = [sink for sink, kind in timing.fanout.get(driver_vertex, ()) if kind == "w" and not clock_pin(sink)]
+        if not loads:
             continue
-        arrival = max(arrival for arrival, _ in crossing)
-        length = max(period - slack for _, slack in crossing)
-        if arrival > 0 and length > 0:
-            split[driver] = round(period * arrival / length)
+        source = owner_of(level_of(driver_vertex))
+        owners = [owner_of(level_of(load)) for load in loads]
+        if any(block != source for block in owners):
+            crossing[driver] = loads
             touched[driver] = set(owners + [source]) - {OUTSIDE, None}
 
-    rows = {}
+    ports = []
     named = set()
     sides = collections.defaultdict(set)
     hidden = collections.defaultdict(set)
-    conflicts = []
 
-    # A module laid out once for several instances takes the tighter budget
-    # of each port.
-    def add(block, wire_name, wire, index, direction, driver):
+    def add(block, wire_name, wire, index, direction, driver, path, side=None):
         named.add((block, driver))
-        if direction is None:
-            return
-        sides[(block, driver)].add(direction)
-        name = wire.bit_name(wire_name.lstrip("\\"), index)
-        value = split[driver] if direction == "input" else period - split[driver]
-        if rows.get((block, name), (direction,))[0] != direction:
-            conflicts.append(f"{block} {name}")
-            return
-        rows[(block, name)] = (direction, max(value, rows.get((block, name), (direction, value))[1]))
+        sides[(block, driver)].add(direction or side)
+        if direction is not None:
+            ports.append((block, wire.bit_name(wire_name.lstrip("\\"), index), direction, driver, path))
 
     def name_pin(path, pin, index, driver):
         child = module_at(path)
@@ -401,7 +561,7 @@ def main():
             return
         port = child.wires[pin]
         if roots.get(path):
-            add(roots[path], pin, port, index, port.direction, driver)
+            add(roots[path], pin, port, index, port.direction, driver, path)
         bit = connection(path, pin)[index]
         if bit is None:
             return
@@ -410,30 +570,29 @@ def main():
         wire = parent.wires[wire_name]
         if path in cut_of:
             block = cut_of[path]
-            if wire_name.startswith("$"):
-                # expose makes ports of public wires only, so the cut
-                # leaves this one without a port.
+            port_name = renamed[block].get(wire_name, wire_name)
+            if port_name.startswith("$"):
                 hidden[block].add((wire_name, wire_index))
                 named.add((block, driver))
             elif wire_name not in driven[block]:
                 if wire.direction is None:
-                    add(block, wire_name, wire, wire_index, "output", driver)
+                    add(block, port_name, wire, wire_index, "output", driver, path)
                 elif len(path) > 1:
-                    add(block, wire_name, wire, wire_index, wire.direction, driver)
+                    add(block, port_name, wire, wire_index, wire.direction, driver, path)
                 else:
                     # A port of the unit keeps its own budget.
-                    add(block, wire_name, wire, wire_index, None, driver)
+                    add(block, port_name, wire, wire_index, None, driver, path, wire.direction)
             elif wire.direction == "output":
-                add(block, wire_name + "_cut", wire, wire_index, "input", driver)
+                add(block, port_name + "_cut", wire, wire_index, "input", driver, path)
             elif wire.direction is None and wire_name in touched_wires[block]:
-                add(block, wire_name, wire, wire_index, "input", driver)
+                add(block, port_name, wire, wire_index, "input", driver, path)
         if len(path) > 1 and path[:-1] not in kept:
             for other_name, other_index in parent.same_class(bit):
                 if parent.wires[other_name].direction is not None:
                     name_pin(path[:-1], other_name, other_index, driver)
 
-    for instance, pin_name, _, driver in pins:
-        if driver not in split:
+    for instance, pin_name, _, driver in timing.pins:
+        if driver not in crossing:
             continue
         path, whole = resolve(modules, args.unit, instance, cache)
         match = re.match(r"^(.*?)(?:\[(\d+)\])?$", pin_name)
@@ -443,20 +602,68 @@ def main():
         index = module_at(path).wires[pin].index_of(int(match.group(2))) if match.group(2) else 0
         name_pin(path, pin, index, driver)
 
+    # The unit logic meets a net of a unit port through that port.
+    for driver, loads in crossing.items():
+        if level_of(vertex_of[driver]) == PORT:
+            sides[(roots[()], driver)].add("input")
+        if any(level_of(load) == PORT for load in loads):
+            sides[(roots[()], driver)].add("output")
+
+    def passes(block, driver_vertex):
+        return len(sides.get((block, timing.names[driver_vertex]), ())) > 1
+
+    paths = Paths(timing, level_of, owner_of, passes)
+
+    # The crossing of a net at the boundary of the instance at path. Its worst
+    # path runs through the load beyond the boundary with the worst slack.
+    # With m blocks ahead of the boundary and n on the whole path, the point
+    # lies at the arrival there plus m / n of the path's slack.
+    @functools.lru_cache(maxsize=None)
+    def split_point(driver, path):
+        driver_vertex = vertex_of[driver]
+        inward = not under(level_of(driver_vertex), path)
+        beyond = [load for load in crossing[driver] if under(level_of(load), path) == inward]
+        if not beyond:
+            return None
+        load = min(beyond, key=lambda vertex: (timing.slack[vertex], vertex))
+        levels = paths.route(level_of(driver_vertex), level_of(load))
+        if path not in levels:
+            return None
+        at = levels.index(path) + (0 if inward else 1)
+        owners = paths.owners(levels, driver_vertex)
+        ahead = compress(list(paths.owners_before(driver_vertex)) + owners[:at])
+        behind = compress(owners[at:] + list(paths.owners_after(load)))
+        blocks = count_blocks(ahead) + count_blocks(behind)
+        if ahead[-1] == behind[0] and count_blocks(ahead[-1:]):
+            blocks -= 1
+        if blocks == 0:
+            return None
+        slack = timing.slack[load]
+        return round(timing.arrival[driver_vertex] + count_blocks(ahead) * slack / blocks)
+
+    # A module laid out once for several instances takes the tighter budget
+    # of each port.
+    rows = {}
+    conflicts = []
+    for block, name, direction, driver, path in ports:
+        point = split_point(driver, path)
+        if point is None:
+            continue
+        value = point if direction == "input" else period - point
+        if rows.get((block, name), (direction,))[0] != direction:
+            conflicts.append(f"{block} {name}")
+            continue
+        rows[(block, name)] = (direction, max(value, rows.get((block, name), (direction, value))[1]))
+
     write_table(args, period, rows)
     for conflict in conflicts:
         print(f"port_budgets: {conflict} is both an input and an output", file=sys.stderr)
-    # A net that enters and leaves a block without logic gets a zero window
-    # there, because both of its ports take the split of the same net.
-    through = collections.Counter(block for (block, _), directions in sides.items() if len(directions) > 1)
-    for block, count in sorted(through.items()):
-        print(f"port_budgets: {block} passes {count} nets from input to output without logic", file=sys.stderr)
     for block, bits in sorted(hidden.items()):
         wires = " ".join(sorted({wire.lstrip("\\") for wire, _ in bits}))
         print(f"port_budgets: {block} has no port for {len(bits)} cut bits of {wires}", file=sys.stderr)
     # The unit logic meets a net from or to a unit port there, with no row.
-    missing = collections.Counter(block for driver, blocks in touched.items() for block in blocks
-                                  if (block, driver) not in named and (block != roots[()] or len(blocks) > 1))
+    missing = collections.Counter(block for driver, owners in touched.items() for block in owners
+                                  if (block, driver) not in named and (block != roots[()] or len(owners) > 1))
     counts = collections.Counter((block, direction) for (block, _), (direction, _) in rows.items())
     for block in sorted(set(block for block, _ in counts) | set(missing)):
         print(f"QM_BUDGET {block} inputs {counts[(block, 'input')]} outputs {counts[(block, 'output')]} "
