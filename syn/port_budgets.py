@@ -643,11 +643,14 @@ def main():
 
     # A module laid out once for several instances takes the tighter budget
     # of each port.
+    # A port with no timed load beyond it keeps the delay of section 2.1.
     rows = {}
+    untimed = collections.defaultdict(set)
     conflicts = []
     for block, name, direction, driver, path in ports:
         point = split_point(driver, path)
         if point is None:
+            untimed[block].add(name)
             continue
         value = point if direction == "input" else period - point
         if rows.get((block, name), (direction,))[0] != direction:
@@ -665,9 +668,9 @@ def main():
     missing = collections.Counter(block for driver, owners in touched.items() for block in owners
                                   if (block, driver) not in named and (block != roots[()] or len(owners) > 1))
     counts = collections.Counter((block, direction) for (block, _), (direction, _) in rows.items())
-    for block in sorted(set(block for block, _ in counts) | set(missing)):
+    for block in sorted(set(block for block, _ in counts) | set(missing) | set(untimed)):
         print(f"QM_BUDGET {block} inputs {counts[(block, 'input')]} outputs {counts[(block, 'output')]} "
-              f"unnamed {missing[block]}")
+              f"unnamed {missing[block]} untimed {len(untimed[block] - {name for other, name in rows if other == block})}")
     return 1 if conflicts else 0
 
 
