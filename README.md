@@ -127,11 +127,11 @@ it allows, and any other failure of a listed test fails.
 - Sparse case of the qm_tile_sched unit test: 10, 8 and 12 boundaries inside a render phase are above 16 cycles on seeds 1 to 3, worst 166, each tile waiting for its record, list block and primitive block in turn, cause not isolated, and with four instances each binner keeps one list lane (qm_tile_sched Tile Scheduler, section 9.1).
 - Layout: 9 of the 43 partition blocks have passed under the cut-boundary port budgets, qm_prim_in, qm_prim_wr, qm_tile_sched, qm_order, qm_order_alloc and qm_blend_u8 among them on their current RTL. Of the other blocks whose sources changed with the catch-up reserve, the sideband changes and the RAM wrapper, qm_ts_order, qm_axi_regs, qm_list_wr and qm_zs_out failed (below), and qm_list_alloc, qm_list_bank, qm_ts_lists and the register-file blocks other than qm_zs_hiz have not been laid out on their new sources. The full queue takes well over a day of flow time (Implementation, section 8).
 - qm_zs_out has failed four times. Its best run missed BC hold by 0.4 ps on an input to a register-file macro (a84b073). On its current RTL (698f041) it misses WC setup by 23.3 ps on a cut input with a 59 ps share of its budget and BC hold by 1.1 ps on a macro input, under the stale qm_zs budget table (Implementation, section 8).
-- qm_axi_regs and qm_list_wr have each failed twice. On 2997f10, laid out alone at 15.61 GB, qm_axi_regs misses WC setup by 118.5 ps on the abort-finish path between two cut ports, whose budgets leave 100 ps for about 220 ps of gates and wire in a die sized for 6,730 port bits. On f0235f4 qm_list_wr misses WC setup by 112.6 ps from a cut input into a bitmap macro, and qm_ts_order misses WC setup by 80.5 ps and BC hold by 25.8 ps on cut inputs into its macros (5e4dce4). All three are budget splits of the kind below, and the units meet the clock after synthesis (Implementation, sections 2.2 and 8).
+- qm_axi_regs and qm_list_wr have each failed twice. On 2997f10, laid out alone at 15.61 GB, qm_axi_regs misses WC setup by 118.5 ps on the abort-finish path between two cut ports, whose budgets leave 100 ps for about 220 ps of gates and wire in a die sized for 6,730 port bits. On f0235f4 qm_list_wr misses WC setup by 112.6 ps from a cut input into a bitmap macro, and qm_ts_order misses WC setup by 80.5 ps and BC hold by 25.8 ps on cut inputs into its macros (5e4dce4). All three ran under the ratio split of the port budgets, and the units meet the clock after synthesis. The shared-slack tables give those paths +157.4 ps (`wr_idle`), +132.7 ps (`set_en[1]`) and +618.0 ps (`bmp_wr_data[0]`) after synthesis, and none of the three has been laid out under them (Implementation, sections 2.2 and 8).
 - qm_resolve and qm_zs_late were ended by the out-of-memory killer in detailed routing at 18.0 and 24.4 GB (8b9fe38), their second failure, and qm_order_retire at 11.3 GB, and none of them has yet been split or re-cut. qm_axi_regs is not split, because its 18,477 cells are far below the split size and its die is set by its 6,730 port bits, nearly all of them ports of the unit; it is laid out alone at 16 GB instead (Implementation, sections 6.4 and 8).
 - qm_raster_stamp, qm_zs_early and four blocks of 17 GB are expected to need 19 to 22 GB of a 24 GB host without swap, so the out-of-memory killer can end them while other work runs (Implementation, section 6.4).
 - Minimum port delays come from one reference flop, which leaves the skew to the capturing flops to hold repair (Implementation, section 2.1).
-- Cut-boundary budgets: after synthesis under them `qm_order_chain` misses WC setup by 8.4 ps on the pick copy and `qm_zs_early` by 1.4 ps, nets that pass straight through `qm_raster_stamp`, `qm_list_bank` and `qm_resolve_store` get 0 ps, and cut pins on unpacked-array elements (249 bits of `qm_bin_walk`) get no port from the cut, so those blocks are not yet laid out as the unit is timed (Implementation, section 2.2). The budget table of qm_zs still names ports for nets between cut cells, so the layout of the qm_zs unit-logic block stops at its constraint file until the table is generated again, which also changes the keys of the three passed qm_zs blocks (Implementation, section 2.2).
+- Cut-boundary budgets: after synthesis under the shared-slack tables `qm_list_wb` misses WC setup by 151.4 ps, `qm_axi_regs_rd` by 49.0 ps, `qm_list_victim` by 48.4 ps, `qm_list_bank` by 28.0 ps and `qm_setup_edge_mac` by 17.9 ps. In these blocks, synthesized alone, the path is slower than in the unit netlist, or a module laid out for several instances loses part of its share to the spread between them (Implementation, section 2.2). The new tables change the rows, and so the keys, of the passed blocks qm_tile_sched, qm_order, qm_order_alloc and qm_blend_u8, which are laid out again. The tables of qm_zs, qm_resolve and qm_raster still hold the ratio split and have no rows for the ports that the cut now gives to unpacked-array elements, and under the qm_zs table `qm_zs_early` misses WC setup by 1.4 ps after synthesis. That table also names ports for nets between cut cells, so the layout of the qm_zs unit-logic block stops at its constraint file until the table is generated again, which also changes the keys of the three passed qm_zs blocks (Implementation, section 2.2).
 - The synthesis margin is thin in qm_list_wr (+103.1 ps on f0235f4), on an unplaced netlist (Implementation, section 3).
 - `qm_top` timing and both gate-level checks are of the unit netlists of c28ece9. qm_tile_sched, qm_axi_regs, qm_order and qm_blend changed after it and have been synthesized alone on their new RTL, but `qm_top` has not been timed or simulated with those four netlists (Implementation, sections 3 to 5).
 - `rst_n` of `qm_top` has no recovery or removal figure before layout (Implementation, section 4).
