@@ -250,9 +250,9 @@ under the tables of this section. Under the ratio-split table of ``qm_zs``,
 ``qm_zs_early`` has -1.4 ps from ``acc_op[2]`` (1,857 ps of input delay)
 into a flop.
 
-================= =========== =========== =========== ========================================================================================
+================= =========== =========== =========== ===========================================================================================
 Block             563 ps      Ratio       Shared      Worst path under Shared
-================= =========== =========== =========== ========================================================================================
+================= =========== =========== =========== ===========================================================================================
 qm_tile_sched     +38.8 ps    +81.5 ps    +114.8 ps   ``mi_ready`` (input, 1,062 ps) to ``ent_ready[2]`` (output, 354 ps)
 qm_ts_order       +744.1 ps   +59.0 ps    +350.6 ps   ``bmp_req_ready`` (input, 1,206 ps) to flop ``burst_q[5]``
 qm_ts_lists       +491.2 ps   +40.8 ps    +117.2 ps   ``out_ready[0]`` (input, 1,535 ps) to flop ``gen_decode[0].u_decode.u_entries.count[2]``
@@ -269,13 +269,16 @@ qm_order          +542.3 ps   +73.5 ps    +36.3 ps    ``new_tag[5]`` (input, 1,2
 qm_order_alloc    +763.4 ps   +82.1 ps    +355.1 ps   ``rt_free`` (input, 1,459 ps) to flop ``fdel_valid_q[0]``
 qm_order_chain    +260.6 ps   -9.4 ps     +130.3 ps   ``pick_load`` (input, 1,571 ps) to flop ``pick_rd_q[6]``
 qm_order_retire   +37.5 ps    +38.8 ps    +130.2 ps   ``abort_any`` (input, 810 ps) to ``sel_quad`` (output, 643 ps)
+qm_blend          +308.6 ps   +146.4 ps   +287.2 ps   ``ax_cfg_clear_color[50]`` (input, 563 ps) to ``gen_lane[8].dst16_s2[50]`` (output, 892 ps)
+qm_blend_f16      +703.0 ps   +18.6 ps    +289.7 ps   ``dst_s2[50]`` (input, 1,022 ps) to flop ``d32_s3[3][21]``
+qm_blend_u8       +636.3 ps   +68.6 ps    +504.6 ps   ``src_s1[45]`` (input, 726 ps) to flop ``s_s2[2][27]``
 qm_setup          +328.1 ps   +48.6 ps    +288.0 ps   flop ``skid_valid_q`` to ``adv`` (output, 837 ps)
 qm_setup_div_hi   +564.2 ps   +129.6 ps   +461.1 ps   ``x_ws_in[47]`` (input, 680 ps) to flop ``gen_srt[0].u_srt.x_wc_out[48]``
 qm_setup_div_lo   +542.8 ps   +191.5 ps   +387.4 ps   ``m_in[48]`` (input, 724 ps) to flop ``gen_srt[0].u_srt.x_ws_out[43]``
 qm_setup_edge_mac -130.9 ps   +257.7 ps   -17.9 ps    ``dyo1[6]`` (input, 450 ps) to flop ``u_e1_mac.u_sum.gen_in_reg.term_q[0][238]``
 qm_bin_walk       +461.0 ps   +114.9 ps   +231.9 ps   flop ``fifo_count_q[0]`` to ``scan_adv`` (output, 1,447 ps)
 qm_bin_walk_scan  +503.1 ps   +137.1 ps   +226.1 ps   ``en`` (input, 429 ps) to ``tri_take`` (output, 975 ps)
-================= =========== =========== =========== ========================================================================================
+================= =========== =========== =========== ===========================================================================================
 
 Synthesis maps a block against the clock period without its port delays,
 so a late cut input can end up deep in the logic. The fresh-return choice
