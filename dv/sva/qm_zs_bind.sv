@@ -55,7 +55,7 @@ bind qm_zs qm_zs_sva #(
     .rdata_count       (rdata_count),
     .rdata_lanes_agree (rdata_lanes_agree),
     .early_select_check(u_early.select_check),
-    .late_select_check (u_late.select_check),
+    .late_select_check (late_select_check),
     .out_copy_check    (u_out.copy_check),
     .dec_at_zero       (u_pend.dec_at_zero),
     .zs_idle           (zs_idle)

@@ -339,6 +339,72 @@ module qm_zs (
   endgenerate
 
   // ---------------------------------------------------------------------------
+  // Late quad pick, one column of the quad each
+  // ---------------------------------------------------------------------------
+  localparam integer PICK_W = 64;
+  localparam integer PICK_COLS = ZS_QUAD_W / PICK_W;
+  localparam integer PICK_SOURCES = ZS_BANKS * ZS_QUADS;
+
+  wire late_from_bank;
+  wire [ZS_BANK_W+ZS_QUAD_SEL_W-1:0] late_source;
+  wire late_from3;
+  wire late_from4;
+  wire late_from5;
+  wire late_from_clear;
+  wire [QM_ZS_SAMPLE_W-1:0] late_clear;
+  wire [ZS_QUAD_W-1:0] late_old;
+  wire [ZS_QUAD_W-1:0] late_l3_data;
+  wire [ZS_QUAD_W-1:0] late_l5_data;
+  wire [PICK_COLS*(PICK_SOURCES+4)-1:0] late_source_all;
+
+  genvar gp;
+  genvar gs;
+  generate
+    for (gp = 0; gp < PICK_COLS; gp = gp + 1) begin : gen_pick
+      wire [PICK_SOURCES*PICK_W-1:0] pick_rd;
+
+      for (gs = 0; gs < PICK_SOURCES; gs = gs + 1) begin : gen_source
+        assign pick_rd[gs*PICK_W+:PICK_W] = bank_rd[gs*ZS_QUAD_W+gp*PICK_W+:PICK_W];
+      end
+
+      qm_zs_pick u_pick (
+          .clk            (clk),
+          .from_bank_next (late_from_bank),
+          .source_next    (late_source),
+          .from3_next     (late_from3),
+          .from4_next     (late_from4),
+          .from5_next     (late_from5),
+          .from_clear_next(late_from_clear),
+          .rd_data        (pick_rd),
+          .from3_data     (late_l3_data[gp*PICK_W+:PICK_W]),
+          .from4_data     (late_wr_data[gp*PICK_W+:PICK_W]),
+          .from5_data     (late_l5_data[gp*PICK_W+:PICK_W]),
+          .clear_word     (late_clear),
+          .old_data       (late_old[gp*PICK_W+:PICK_W]),
+          .source         (late_source_all[gp*(PICK_SOURCES+4)+:PICK_SOURCES+4])
+      );
+    end
+  endgenerate
+
+  // Select copies for the checker
+  reg late_select_check;
+  reg [PICK_SOURCES+3:0] late_pick_source;
+  integer n;
+  always @(*) begin
+    late_select_check = 1'b1;
+    for (n = 0; n < PICK_COLS; n = n + 1) begin
+      late_pick_source = late_source_all[n*(PICK_SOURCES+4)+:PICK_SOURCES+4];
+      if ((late_pick_source == {(PICK_SOURCES + 4) {1'b0}}) ||
+          ((late_pick_source & (late_pick_source - 1'b1)) != {(PICK_SOURCES + 4) {1'b0}}) ||
+          (late_pick_source != late_source_all[0+:PICK_SOURCES+4])) begin
+        late_select_check = 1'b0;
+      end
+    end
+  end
+
+  wire unused_late_check = &{1'b0, late_select_check};
+
+  // ---------------------------------------------------------------------------
   // Early test
   // ---------------------------------------------------------------------------
   wire [2:0] acc_op = !rs_fire ? (st_tri ? ZS_OP_STAMP : ZS_OP_TOKEN) :
@@ -524,7 +590,16 @@ module qm_zs (
       .l1_ctx          (l1_ctx),
       .l1_qpos         (l1_qpos),
       .l1_cleared      (l1_cleared),
-      .rd_data         (bank_rd),
+      .l1_from_bank    (late_from_bank),
+      .l1_source       (late_source),
+      .l1_from3        (late_from3),
+      .l1_from4        (late_from4),
+      .l1_from5        (late_from5),
+      .l1_from_clear   (late_from_clear),
+      .l2_clear        (late_clear),
+      .l2_old          (late_old),
+      .l3_data         (late_l3_data),
+      .l5_data         (late_l5_data),
       .keep_data       (keep_rd),
       .st_data         (late_st),
       .wr_next_valid   (late_wr_next),

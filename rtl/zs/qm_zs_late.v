@@ -18,7 +18,16 @@ module qm_zs_late (
     l1_ctx,
     l1_qpos,
     l1_cleared,
-    rd_data,
+    l1_from_bank,
+    l1_source,
+    l1_from3,
+    l1_from4,
+    l1_from5,
+    l1_from_clear,
+    l2_clear,
+    l2_old,
+    l3_data,
+    l5_data,
     keep_data,
     st_data,
     wr_next_valid,
@@ -58,7 +67,16 @@ module qm_zs_late (
   output wire [QM_CTX_W-1:0] l1_ctx;
   output wire [QM_QPOS_W-1:0] l1_qpos;
   input wire l1_cleared;
-  input wire [ZS_BANKS*QM_ZS_STAMP_W-1:0] rd_data;
+  output wire l1_from_bank;
+  output wire [ZS_BANK_W+ZS_QUAD_SEL_W-1:0] l1_source;
+  output wire l1_from3;
+  output wire l1_from4;
+  output wire l1_from5;
+  output wire l1_from_clear;
+  output wire [QM_ZS_SAMPLE_W-1:0] l2_clear;
+  input wire [ZS_QUAD_W-1:0] l2_old;
+  output wire [ZS_QUAD_W-1:0] l3_data;
+  output wire [ZS_QUAD_W-1:0] l5_data;
   input wire [ZS_KEEP_W-1:0] keep_data;
   input wire [ZS_ST_W-1:0] st_data;
   output wire wr_next_valid;
@@ -79,9 +97,6 @@ module qm_zs_late (
   localparam integer NQ = QM_QUAD_MASK_W;
   localparam integer SW = QM_ZS_SAMPLE_W;
   localparam integer AW = QM_CTX_W + QM_QPOS_W;
-  localparam integer COL_W = 64;
-  localparam integer QUAD_COLS = ZS_QUAD_W / COL_W;
-  localparam integer SOURCES = ZS_BANKS * ZS_QUADS;
 
   // ---------------------------------------------------------------------------
   // Stage valids, fixed latency
@@ -133,14 +148,17 @@ module qm_zs_late (
   // ---------------------------------------------------------------------------
   // Clear value
   // ---------------------------------------------------------------------------
-  // The clear value is registered again here, so that the stage 2 test starts
-  // at a flop of this block and not at its port. It changes only at job start,
-  // long before a quad can retire, so the extra cycle is never seen.
+  // The clear value is registered again here, so that the forward into the
+  // stage 2 test starts at a flop of the late path and not at the unit's
+  // clear register. It changes only at job start, long before a quad can
+  // retire, so the extra cycle is never seen.
   reg [SW-1:0] clear_word_q;
 
   always @(posedge clk) begin
     clear_word_q <= clear_word;
   end
+
+  assign l2_clear = clear_word_q;
 
   // ---------------------------------------------------------------------------
   // Stage 1: bank read, state and kept depths out
@@ -178,7 +196,7 @@ module qm_zs_late (
   endgenerate
 
   // ---------------------------------------------------------------------------
-  // Stage 2: bank data out, forward and test
+  // Stage 2: test of the picked quad
   // ---------------------------------------------------------------------------
   reg [       AW-1:0] l2_addr_s2;
   reg [       NQ-1:0] l2_mask_s2;
@@ -208,73 +226,16 @@ module qm_zs_late (
 
   // Back-to-back late quads at one position see each other's writes. The
   // sources are decided one stage ahead, against the quads that will be in
-  // stages 3 to 5.
-  wire l1_from3 = l2_late_q && (l2_addr_s2 == l1_addr_s1);
-  wire l1_from4 = !l1_from3 && l3_late_q && (l3_addr_s3 == l1_addr_s1);
-  wire l1_from5 = !l1_from3 && !l1_from4 && l4_late_q && (l4_addr_s4 == l1_addr_s1);
-  wire l1_from_clear = !l1_from3 && !l1_from4 && !l1_from5 && l1_cleared;
-  wire l1_from_bank = !l1_from3 && !l1_from4 && !l1_from5 && !l1_cleared;
+  // stages 3 to 5, and registered in the column picks of qm_zs.
+  assign l1_from3 = l2_late_q && (l2_addr_s2 == l1_addr_s1);
+  assign l1_from4 = !l1_from3 && l3_late_q && (l3_addr_s3 == l1_addr_s1);
+  assign l1_from5 = !l1_from3 && !l1_from4 && l4_late_q && (l4_addr_s4 == l1_addr_s1);
+  assign l1_from_clear = !l1_from3 && !l1_from4 && !l1_from5 && l1_cleared;
+  assign l1_from_bank = !l1_from3 && !l1_from4 && !l1_from5 && !l1_cleared;
+  assign l1_source = {l1_bank, l1_quad};
 
-  // The test works on the bank output directly, so every column has its own
-  // copy of the selects.
-  wire [ZS_QUAD_W-1:0] l2_old;
-  wire [QUAD_COLS*(SOURCES+4)-1:0] source_all;
-
-  genvar gc;
-  genvar gb;
-  generate
-    for (gc = 0; gc < QUAD_COLS; gc = gc + 1) begin : gen_col
-      reg [SOURCES-1:0] src_q;
-      reg               from3_q;
-      reg               from4_q;
-      reg               from5_q;
-      reg               from_clear_q;
-
-      (* keep *)
-      always @(posedge clk) begin
-        src_q        <= {{(SOURCES - 1) {1'b0}}, l1_from_bank} << {l1_bank, l1_quad};
-        from3_q      <= l1_from3;
-        from4_q      <= l1_from4;
-        from5_q      <= l1_from5;
-        from_clear_q <= l1_from_clear;
-      end
-
-      wire [COL_W-1:0] bank_term[0:SOURCES];
-      assign bank_term[0] = {COL_W{1'b0}};
-      for (gb = 0; gb < SOURCES; gb = gb + 1) begin : gen_source
-        assign bank_term[gb+1] = bank_term[gb] |
-            ({COL_W{src_q[gb]}} & rd_data[gb*ZS_QUAD_W+gc*COL_W+:COL_W]);
-      end
-
-      assign source_all[gc*(SOURCES+4)+:SOURCES+4] = {
-        src_q, from3_q, from4_q, from5_q, from_clear_q
-      };
-
-      assign l2_old[gc*COL_W+:COL_W] =
-          bank_term[SOURCES] |
-          ({COL_W{from3_q}} & l3_data_s3[gc*COL_W+:COL_W]) |
-          ({COL_W{from4_q}} & l4_data_s4[gc*COL_W+:COL_W]) |
-          ({COL_W{from5_q}} & l5_data_s5[gc*COL_W+:COL_W]) |
-          ({COL_W{from_clear_q}} & {(COL_W / SW) {clear_word_q}});
-    end
-  endgenerate
-
-  // Select copies for the checker
-  reg select_check;
-  integer n;
-  reg [SOURCES+3:0] source;
-  always @(*) begin
-    select_check = 1'b1;
-    for (n = 0; n < QUAD_COLS; n = n + 1) begin
-      source = source_all[n*(SOURCES+4)+:SOURCES+4];
-      if ((source == {(SOURCES + 4) {1'b0}}) || ((source & (source - 1'b1)) != {(SOURCES + 4) {1'b0}}) ||
-          (source != source_all[0+:SOURCES+4])) begin
-        select_check = 1'b0;
-      end
-    end
-  end
-
-  wire unused_check = &{1'b0, select_check};
+  assign l3_data = l3_data_s3;
+  assign l5_data = l5_data_s5;
 
   // Discarded pixels leave no trace when the state allows discard
   wire [3:0] l2_drop = l2_st_s2[ZS_ST_DISCARD] ? l2_discard_s2 : 4'd0;
