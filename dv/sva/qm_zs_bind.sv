@@ -54,8 +54,22 @@ bind qm_zs qm_zs_sva #(
     .read_valid        (read_valid),
     .rdata_count       (rdata_count),
     .rdata_lanes_agree (rdata_lanes_agree),
-    .early_select_check(u_early.select_check),
-    .late_select_check (late_select_check),
+    .early_select_check(gen_quad[0].u_quad.select_check && gen_quad[1].u_quad.select_check &&
+                        gen_quad[2].u_quad.select_check && gen_quad[3].u_quad.select_check &&
+                        (gen_quad[1].u_quad.bank_sel_first == gen_quad[0].u_quad.bank_sel_first) &&
+                        (gen_quad[2].u_quad.bank_sel_first == gen_quad[0].u_quad.bank_sel_first) &&
+                        (gen_quad[3].u_quad.bank_sel_first == gen_quad[0].u_quad.bank_sel_first)),
+    .late_select_check (gen_pick[0].u_pick.select_check && gen_pick[1].u_pick.select_check &&
+                        gen_pick[2].u_pick.select_check && gen_pick[3].u_pick.select_check &&
+                        gen_pick[4].u_pick.select_check && gen_pick[5].u_pick.select_check &&
+                        gen_pick[6].u_pick.select_check && gen_pick[7].u_pick.select_check &&
+                        (gen_pick[1].u_pick.source == gen_pick[0].u_pick.source) &&
+                        (gen_pick[2].u_pick.source == gen_pick[0].u_pick.source) &&
+                        (gen_pick[3].u_pick.source == gen_pick[0].u_pick.source) &&
+                        (gen_pick[4].u_pick.source == gen_pick[0].u_pick.source) &&
+                        (gen_pick[5].u_pick.source == gen_pick[0].u_pick.source) &&
+                        (gen_pick[6].u_pick.source == gen_pick[0].u_pick.source) &&
+                        (gen_pick[7].u_pick.source == gen_pick[0].u_pick.source)),
     .out_copy_check    (u_out.copy_check),
     .dec_at_zero       (u_pend.dec_at_zero),
     .zs_idle           (zs_idle)

@@ -343,7 +343,6 @@ module qm_zs (
   // ---------------------------------------------------------------------------
   localparam integer PICK_W = 64;
   localparam integer PICK_COLS = ZS_QUAD_W / PICK_W;
-  localparam integer PICK_SOURCES = ZS_BANKS * ZS_QUADS;
 
   wire late_from_bank;
   wire [ZS_BANK_W+ZS_QUAD_SEL_W-1:0] late_source;
@@ -355,54 +354,45 @@ module qm_zs (
   wire [ZS_QUAD_W-1:0] late_old;
   wire [ZS_QUAD_W-1:0] late_l3_data;
   wire [ZS_QUAD_W-1:0] late_l5_data;
-  wire [PICK_COLS*(PICK_SOURCES+4)-1:0] late_source_all;
 
   genvar gp;
-  genvar gs;
   generate
     for (gp = 0; gp < PICK_COLS; gp = gp + 1) begin : gen_pick
-      wire [PICK_SOURCES*PICK_W-1:0] pick_rd;
-
-      for (gs = 0; gs < PICK_SOURCES; gs = gs + 1) begin : gen_source
-        assign pick_rd[gs*PICK_W+:PICK_W] = bank_rd[gs*ZS_QUAD_W+gp*PICK_W+:PICK_W];
-      end
-
+      // Column gp of each of the 16 quads, bank 3 quad 3 first
       qm_zs_pick u_pick (
-          .clk            (clk),
-          .from_bank_next (late_from_bank),
-          .source_next    (late_source),
-          .from3_next     (late_from3),
-          .from4_next     (late_from4),
-          .from5_next     (late_from5),
+          .clk(clk),
+          .from_bank_next(late_from_bank),
+          .source_next(late_source),
+          .from3_next(late_from3),
+          .from4_next(late_from4),
+          .from5_next(late_from5),
           .from_clear_next(late_from_clear),
-          .rd_data        (pick_rd),
-          .from3_data     (late_l3_data[gp*PICK_W+:PICK_W]),
-          .from4_data     (late_wr_data[gp*PICK_W+:PICK_W]),
-          .from5_data     (late_l5_data[gp*PICK_W+:PICK_W]),
-          .clear_word     (late_clear),
-          .old_data       (late_old[gp*PICK_W+:PICK_W]),
-          .source         (late_source_all[gp*(PICK_SOURCES+4)+:PICK_SOURCES+4])
+          .rd_data({
+            bank_rd[3*QM_ZS_STAMP_W+3*ZS_QUAD_W+gp*PICK_W+:PICK_W],
+            bank_rd[3*QM_ZS_STAMP_W+2*ZS_QUAD_W+gp*PICK_W+:PICK_W],
+            bank_rd[3*QM_ZS_STAMP_W+1*ZS_QUAD_W+gp*PICK_W+:PICK_W],
+            bank_rd[3*QM_ZS_STAMP_W+0*ZS_QUAD_W+gp*PICK_W+:PICK_W],
+            bank_rd[2*QM_ZS_STAMP_W+3*ZS_QUAD_W+gp*PICK_W+:PICK_W],
+            bank_rd[2*QM_ZS_STAMP_W+2*ZS_QUAD_W+gp*PICK_W+:PICK_W],
+            bank_rd[2*QM_ZS_STAMP_W+1*ZS_QUAD_W+gp*PICK_W+:PICK_W],
+            bank_rd[2*QM_ZS_STAMP_W+0*ZS_QUAD_W+gp*PICK_W+:PICK_W],
+            bank_rd[1*QM_ZS_STAMP_W+3*ZS_QUAD_W+gp*PICK_W+:PICK_W],
+            bank_rd[1*QM_ZS_STAMP_W+2*ZS_QUAD_W+gp*PICK_W+:PICK_W],
+            bank_rd[1*QM_ZS_STAMP_W+1*ZS_QUAD_W+gp*PICK_W+:PICK_W],
+            bank_rd[1*QM_ZS_STAMP_W+0*ZS_QUAD_W+gp*PICK_W+:PICK_W],
+            bank_rd[0*QM_ZS_STAMP_W+3*ZS_QUAD_W+gp*PICK_W+:PICK_W],
+            bank_rd[0*QM_ZS_STAMP_W+2*ZS_QUAD_W+gp*PICK_W+:PICK_W],
+            bank_rd[0*QM_ZS_STAMP_W+1*ZS_QUAD_W+gp*PICK_W+:PICK_W],
+            bank_rd[0*QM_ZS_STAMP_W+0*ZS_QUAD_W+gp*PICK_W+:PICK_W]
+          }),
+          .from3_data(late_l3_data[gp*PICK_W+:PICK_W]),
+          .from4_data(late_wr_data[gp*PICK_W+:PICK_W]),
+          .from5_data(late_l5_data[gp*PICK_W+:PICK_W]),
+          .clear_word(late_clear),
+          .old_data(late_old[gp*PICK_W+:PICK_W])
       );
     end
   endgenerate
-
-  // Select copies for the checker
-  reg late_select_check;
-  reg [PICK_SOURCES+3:0] late_pick_source;
-  integer n;
-  always @(*) begin
-    late_select_check = 1'b1;
-    for (n = 0; n < PICK_COLS; n = n + 1) begin
-      late_pick_source = late_source_all[n*(PICK_SOURCES+4)+:PICK_SOURCES+4];
-      if ((late_pick_source == {(PICK_SOURCES + 4) {1'b0}}) ||
-          ((late_pick_source & (late_pick_source - 1'b1)) != {(PICK_SOURCES + 4) {1'b0}}) ||
-          (late_pick_source != late_source_all[0+:PICK_SOURCES+4])) begin
-        late_select_check = 1'b0;
-      end
-    end
-  end
-
-  wire unused_late_check = &{1'b0, late_select_check};
 
   // ---------------------------------------------------------------------------
   // Early test
@@ -414,10 +404,19 @@ module qm_zs (
   // them for resolve commands a stage later, so rs_fire selects few bits.
   wire [ZS_QE_HDR_W-1:0] acc_hdr = ra_zs_data[ZS_QE_HDR_W-1:0];
 
+  wire [ZS_BANK_W-1:0] s0_bank;
+  wire s0_bypass;
   wire [QM_CTX_W-1:0] s1_ctx;
   wire [QM_STAMP_W-1:0] s1_stamp;
+  wire [ZS_QUADS-1:0] s1_from3;
+  wire [ZS_QUADS-1:0] s1_from4;
+  wire [ZS_QUADS-1:0] s1_from5;
+  wire [ZS_QUADS-1:0] s1_from_clear;
+  wire [QM_SF_W-1:0] s1_face;
   wire [QM_CTX_W-1:0] s2_ctx;
   wire [QM_STAMP_W-1:0] s2_stamp;
+  wire [NS-1:0] s2_tested;
+  wire [NS-1:0] s2_pass;
   wire [ZS_QUADS-1:0] pend_busy;
   wire block_late_idle;
   wire pend_inc_valid;
@@ -425,13 +424,11 @@ module qm_zs (
   wire stage_wr_next;
   wire [ZS_QE_W-1:0] push_entry;
   wire [NS*QM_Z_W-1:0] push_depth;
-  wire [QM_ZS_STAMP_W-1:0] read_data;
   wire sum_valid;
   wire sum_write;
   wire [QM_CTX_W-1:0] sum_ctx;
   wire [QM_STAMP_W-1:0] sum_stamp;
   wire sum_exact;
-  wire [NS*QM_Z_W-1:0] sum_depth;
   wire rng_valid;
   wire rng_write;
   wire [QM_CTX_W-1:0] rng_ctx;
@@ -446,26 +443,31 @@ module qm_zs (
       .clk            (clk),
       .rst_n          (rst_n),
       .ax_abort       (ax_abort),
-      .clear_word     (clear_word),
       .acc_valid      (rs_fire || st_fire),
       .acc_op         (acc_op),
       .acc_hdr        (acc_hdr),
       .acc_ctx        (acc_ctx),
       .acc_stamp      (acc_stamp),
       .acc_mask       (ra_zs_data[QM_ST_MASK_LSB+:NS]),
-      .acc_depth      (ra_zs_data[QM_ST_DEPTH_LSB+:NS*QM_Z_W]),
-      .acc_wdata      (rs_zs_cmd_wdata),
       .s0_ctx         (s0_ctx),
       .s0_stamp       (s0_stamp),
       .s0_state_rd    (early_st_rd),
       .s0_state       (early_st_index),
       .s0_cleared     (s0_cleared),
-      .rd_data        (bank_rd),
+      .s0_bank        (s0_bank),
+      .s0_bypass      (s0_bypass),
       .st_data        (early_st),
       .s1_ctx         (s1_ctx),
       .s1_stamp       (s1_stamp),
       .s2_ctx         (s2_ctx),
       .s2_stamp       (s2_stamp),
+      .s1_from3       (s1_from3),
+      .s1_from4       (s1_from4),
+      .s1_from5       (s1_from5),
+      .s1_from_clear  (s1_from_clear),
+      .s1_face        (s1_face),
+      .s2_tested      (s2_tested),
+      .s2_pass        (s2_pass),
       .pend_busy      (pend_busy),
       .block_late_idle(block_late_idle),
       .pend_inc_valid (pend_inc_valid),
@@ -475,7 +477,6 @@ module qm_zs (
       .wr_next_addr   (early_wr_addr),
       .wr_next_mask   (early_wr_next_mask),
       .wr_valid       (early_wr),
-      .wr_data        (early_wr_data),
       .wr_mask        (early_wr_mask),
       .wr_ctx         (early_wr_ctx),
       .wr_stamp       (early_wr_stamp),
@@ -484,21 +485,66 @@ module qm_zs (
       .stage_wr_next  (stage_wr_next),
       .push_valid     (push_valid),
       .push_entry     (push_entry),
-      .push_depth     (push_depth),
       .read_valid     (read_valid),
-      .read_data      (read_data),
       .sum_valid      (sum_valid),
       .sum_write      (sum_write),
       .sum_ctx        (sum_ctx),
       .sum_stamp      (sum_stamp),
       .sum_exact      (sum_exact),
-      .sum_depth      (sum_depth),
       .inflight_queue (queue_inflight),
       .inflight_read  (read_inflight),
       .clear_busy     (clear_busy),
       .early_busy     (early_busy),
       .early_kill     (zs_ax_early_kill)
   );
+
+  // ---------------------------------------------------------------------------
+  // Early test data, one slice per quad
+  // ---------------------------------------------------------------------------
+  localparam integer QUAD_DEPTH_W = QM_QUAD_MASK_W * QM_Z_W;
+
+  genvar gq;
+  generate
+    for (gq = 0; gq < ZS_QUADS; gq = gq + 1) begin : gen_quad
+      qm_zs_quad u_quad (
+          .clk(clk),
+          .acc_depth(ra_zs_data[QM_ST_DEPTH_LSB+gq*QUAD_DEPTH_W+:QUAD_DEPTH_W]),
+          .acc_wdata(rs_zs_cmd_wdata[gq*ZS_QUAD_W+:ZS_QUAD_W]),
+          .s0_bank(s0_bank),
+          .s0_bypass(s0_bypass),
+          .s1_from3(s1_from3[gq]),
+          .s1_from4(s1_from4[gq]),
+          .s1_from5(s1_from5[gq]),
+          .s1_from_clear(s1_from_clear[gq]),
+          .rd_data({
+            bank_rd[3*QM_ZS_STAMP_W+gq*ZS_QUAD_W+:ZS_QUAD_W],
+            bank_rd[2*QM_ZS_STAMP_W+gq*ZS_QUAD_W+:ZS_QUAD_W],
+            bank_rd[1*QM_ZS_STAMP_W+gq*ZS_QUAD_W+:ZS_QUAD_W],
+            bank_rd[0*QM_ZS_STAMP_W+gq*ZS_QUAD_W+:ZS_QUAD_W]
+          }),
+          .clear_word(clear_word),
+          .st_ztest(early_st[ZS_ST_ZTEST]),
+          .st_zfunc(early_st[ZS_ST_ZFUNC_LSB+:3]),
+          .st_zwrite(early_st[ZS_ST_ZWRITE]),
+          .st_sten(early_st[ZS_ST_STEN_EN]),
+          .s1_face(s1_face),
+          .s2_tested(s2_tested[gq*QM_QUAD_MASK_W+:QM_QUAD_MASK_W]),
+          .s2_pass(s2_pass[gq*QM_QUAD_MASK_W+:QM_QUAD_MASK_W]),
+          .s3_data(early_wr_data[gq*ZS_QUAD_W+:ZS_QUAD_W]),
+          .s3_depth(push_depth[gq*QUAD_DEPTH_W+:QUAD_DEPTH_W])
+      );
+    end
+  endgenerate
+
+  // The range tree takes the depths of the stage 3 data. They are selected in
+  // the port connection and not through a wire of their own, so that the
+  // layout block of this level makes no port of them.
+  function automatic [NS*QM_Z_W-1:0] stamp_depths(input [QM_ZS_STAMP_W-1:0] stamp);
+    integer i;
+    begin
+      for (i = 0; i < NS; i = i + 1) stamp_depths[i*QM_Z_W+:QM_Z_W] = stamp[i*SW+:QM_Z_W];
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Pending late quads
@@ -633,7 +679,7 @@ module qm_zs (
       .in_ctx      (sum_ctx),
       .in_stamp    (sum_stamp),
       .in_exact    (sum_exact),
-      .in_depth    (sum_depth),
+      .in_depth    (stamp_depths(early_wr_data)),
       .poison_valid(late_wr),
       .poison_ctx  (late_wr_ctx),
       .poison_qpos (late_wr_qpos),
@@ -700,7 +746,7 @@ module qm_zs (
           .clear    (1'b0),
           .in_valid (read_valid),
           .in_ready (rdata_in_ready[gr]),
-          .in_data  (read_data[gr*RDATA_LANE_W+:RDATA_LANE_W]),
+          .in_data  (early_wr_data[gr*RDATA_LANE_W+:RDATA_LANE_W]),
           .out_valid(rdata_out_valid[gr]),
           .out_ready(zs_rs_rdata_ready),
           .out_data (zs_rs_rdata_data[gr*RDATA_LANE_W+:RDATA_LANE_W]),

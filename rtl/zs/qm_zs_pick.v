@@ -15,8 +15,7 @@ module qm_zs_pick (
     from4_data,
     from5_data,
     clear_word,
-    old_data,
-    source
+    old_data
 );
 
   // Shared definitions
@@ -42,7 +41,6 @@ module qm_zs_pick (
   input wire [COL_W-1:0] from5_data;
   input wire [SW-1:0] clear_word;
   output wire [COL_W-1:0] old_data;
-  output wire [SOURCES+3:0] source;
 
   // Selects
   reg [SOURCES-1:0] src_q;
@@ -77,6 +75,10 @@ module qm_zs_pick (
                     ({COL_W{from5_q}} & from5_data) |
                     ({COL_W{from_clear_q}} & {(COL_W / SW) {clear_word}});
 
-  assign source = {src_q, from3_q, from4_q, from5_q, from_clear_q};
+  // Select copy for the checker
+  wire [SOURCES+3:0] source = {src_q, from3_q, from4_q, from5_q, from_clear_q};
+  wire select_check = (source != {(SOURCES + 4) {1'b0}}) &&
+                      ((source & (source - 1'b1)) == {(SOURCES + 4) {1'b0}});
+  wire unused_check = &{1'b0, select_check};
 
 endmodule
