@@ -211,17 +211,21 @@ The tables of ``qm_tile_sched``, ``qm_list_wr``, ``qm_axi_regs``,
 has rows for such nets, so the layout of the ``qm_zs`` unit-logic block
 stops at its constraint file. Generating that table again changes the rows,
 and so the keys, of the passed blocks ``qm_zs_hiz``, ``qm_zs_range`` and
-``qm_zs_pend_ctx``, which are then laid out again. The table of
-``qm_raster`` is older than the cut of the edge terms from
-``qm_raster_stamp`` (section 7), so the layout of that block stops at its
-constraint file on the rows of ``edge_row_s5`` and ``edge_col_s5``.
-Generated again, the table has no row for ``qm_raster_edge``, and 2,880
-cut bits of ``qm_raster_stamp`` are left unnamed. The generator tells two
+``qm_zs_pend_ctx``, which are then laid out again. The table also predates
+the ``qm_zs_pick`` and ``qm_zs_quad`` blocks of section 7. It has no rows for
+them and names bank read ports that ``qm_zs_late`` and ``qm_zs_early`` no
+longer have, so the synthesis step of those two blocks stops at its
+constraint file as well. The table of ``qm_raster`` is older than the cut
+of the edge terms from ``qm_raster_stamp`` (section 7), so the layout of
+that block stops at its constraint file on the rows of ``edge_row_s5`` and
+``edge_col_s5``. Generated again, the table has no row for
+``qm_raster_edge``, and 2,880 cut bits of ``qm_raster_stamp`` are left
+unnamed. The generator tells two
 blocks of one module apart by the instance name that ends the block name
 (``u_div_hi``), which ``gen_edge[0].u_term`` does not, and the unit netlist
 has flattened the edge terms, which are below the size that keeps a module.
 
-The tables cover the ten units with cuts (42 of the 44 blocks).
+The tables cover the ten units with cuts (44 of the 46 blocks).
 ``qm_prim_in`` and ``qm_prim_wr`` are laid out whole and have no cut
 boundary. A block was synthesized alone by the synthesis step of ``make pnr
 BLOCK=<block>`` and timed at WC by OpenSTA with ``syn/constraint.sdc``, once
@@ -653,8 +657,10 @@ qm_axi_regs   unit logic (registers, job control, counters)         qm_axi_regs 
 qm_axi_regs   ``u_rd``                                              qm_axi_regs_rd         12,639
 qm_axi_regs   ``u_wr``                                              qm_axi_regs_wr         45,996
 qm_zs         each of four ``qm_zs_pend_ctx`` in ``u_pend``         qm_zs_pend_ctx         18,205
-qm_zs         ``u_early``                                           qm_zs_early            59,226
+qm_zs         ``u_early``, the early pipeline control               qm_zs_early            1,329
+qm_zs         each of four ``qm_zs_quad``, the early test data      qm_zs_quad             13,886
 qm_zs         ``u_range``, ``u_late``, ``u_out`` and ``u_hiz``      one block each         19,487
+qm_zs         each of eight ``qm_zs_pick``, the late quad pick      qm_zs_pick             1,001
 qm_zs         unit logic with ``u_keep`` and the pending merge      qm_zs                  25,916
 qm_zs         the slot banks, a few at a time                       with qm_zs             5,270
 qm_resolve    each of two ``qm_resolve_filter_row``                 qm_resolve_filter_row  32,340
@@ -670,9 +676,10 @@ qm_top        glue outside the units                                not laid out
 The largest figure of a multi-instance row is given. The rows of
 ``qm_raster_stamp`` and ``qm_raster_edge`` are of the synthesis step of
 ``make pnr BLOCK=<block>``, because the unit netlist has flattened the edge
-terms. ``u_bmp`` of ``qm_list_wr`` stays with its parent. The wrappers
-``qm_resolve_filter`` and ``qm_zs_pend`` hold no logic of their own, so they
-are laid out as one row (``qm_resolve_filter_row``) and one context
+terms, and so are the rows of ``qm_zs_early``, ``qm_zs_quad`` and
+``qm_zs_pick``. ``u_bmp`` of ``qm_list_wr`` stays with its parent. The
+wrappers ``qm_resolve_filter`` and ``qm_zs_pend`` hold no logic of their own,
+so they are laid out as one row (``qm_resolve_filter_row``) and one context
 (``qm_zs_pend_ctx`` with ``CTX`` 0). The four blocks of ``qm_zs`` named
 together have no common module and would reach about 100,000 cells with
 their parent, so each is a block of its own (``qm_zs_range``,
@@ -691,9 +698,11 @@ Block            Module            Cells   Macros Port bits Die          GB   Re
 ================ ================= ======= ====== ========= ============ ==== ==========
 qm_raster_stamp  qm_raster_stamp   17,306  0      4,413     111 um, pins 6    split
 qm_raster_edge   qm_raster_term    19,035  0      1,432     86 um, cells 6    new
-qm_zs_late       qm_zs_late        18,345  0      9,394     235 um, pins 20   not split
+qm_zs_late       qm_zs_late        9,377   0      2,779     70 um, pins  3    split
+qm_zs_pick       qm_zs_pick        1,001   0      1,322     34 um, pins  1    new
 qm_resolve       qm_resolve        13,199  0      7,618     191 um, pins 18   not split
-qm_zs_early      qm_zs_early       59,226  0      19,449    487 um, pins 18   not split
+qm_zs_early      qm_zs_early       1,329   0      656       cells        1    split
+qm_zs_quad       qm_zs_quad        13,886  0      3,954     99 um, pins  5    new
 qm_resolve_store qm_resolve_store  56,675  0      4,637     cells        17   unchanged
 qm_setup         qm_setup          55,073  10     3,009     cells        17   unchanged
 qm_setup_div_lo  qm_setup_div      54,324  0      1,144     cells        17   unchanged
@@ -708,25 +717,31 @@ adder and its outputs at stage 5. Those outputs run from the terms to
 block therefore drops from 9,789 to 4,413 port bits and from a 245 um to a
 111 um die.
 
-No cut of the cells of ``qm_zs_late`` or ``qm_resolve`` lowers the port
-bits that set their dies, so both blocks keep their lines. Of the 9,394
-port bits of ``qm_zs_late``, 8,192 are the read data of the four slot
-banks, of which it takes one quad a cycle. Its only instances are its
-sixteen sample tests (``qm_zs_sample``, 417 cells each), which lie between
-its stage 2 and stage 3 registers. Leaving them out gives about 11,700
-cells but 10,934 port bits and a 274 um die.
+The dies of ``qm_zs_late`` and ``qm_zs_early`` were set by the read data of
+the four slot banks, 8,192 bits in each, and no cut of their cells lowered
+it, because a port that only cut cells read stays a port of the block. Their
+data paths are therefore modules of their own beside the banks in ``qm_zs``
+(qm_zs Depth and Stencil, section 1), each laid out once for its instances,
+which the ``qm_zs`` block leaves out (``c:gen_quad*`` and ``c:gen_pick*``).
+Each ``qm_zs_pick`` picks one 64-bit column of the late quad from the 16
+quads of the banks and forwards the late writes ahead, so ``qm_zs_late``
+takes the picked 512-bit quad and drops from 9,394 to 2,779 port bits and
+from a 235 um to a 70 um die. Each ``qm_zs_quad`` holds the early test of one
+quad from its bank pick to the stage 5 write history, with 2,048 bits of bank
+data, 512 bits of write data and 384 bits of depth in. ``qm_zs_early`` keeps
+the control, with 656 port bits. The largest of these blocks, a quad slice,
+has a 99 um die for its 3,954 port bits, where the whole early pipeline had
+487 um. The ``qm_zs`` block, which holds the banks, has 18,770 port bits and
+a 470 um die set by them. Of those bits, 8,192 are the bank read data that
+it drives to the picks and slices.
 
-Of the 7,618 port bits of ``qm_resolve``, 3,184 are unit inputs that only
-``u_store`` reads and 696 are the 348 unit outputs that ``u_store`` drives,
-each with its ``_cut`` input. Leaving out ``u_prep`` as well gives 10,739
-port bits, because the 3,072 bits of its depth command and slot write data
-go straight to unit outputs.
+No cut of the cells of ``qm_resolve`` lowers the port bits that set its die,
+so the block keeps its line. Of its 7,618 port bits, 3,184 are unit inputs
+that only ``u_store`` reads and 696 are the 348 unit outputs that ``u_store``
+drives, each with its ``_cut`` input. Leaving out ``u_prep`` as well gives
+10,739 port bits, because the 3,072 bits of its depth command and slot write
+data go straight to unit outputs.
 
-``qm_zs_early`` is estimated at 18 GB from its cells, within the rule, but
-its 19,449 port bits give it a 487 um die, twice the side of the
-``qm_zs_late`` die that ended at 24.4 GB. It is therefore expected to
-exceed the memory of the machine. Its only instances are its 64 sample
-tests, and leaving them out gives about 32,500 cells but 25,377 port bits.
 The four blocks of 17 GB have dies set by their cells and estimates within
 the rule, so they stay as they are.
 
@@ -743,7 +758,6 @@ that failed before its report gives the step that failed.
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
 Block                 Cells   Macros Area um2  Util  Unrouted DRC   WC setup WC hold  BC setup BC hold  Recovery  Removal   Min   GB    RTL     Result
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
-qm_zs_early           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_order_chain        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_axi_regs_wr        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_list_victim        -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
@@ -764,8 +778,11 @@ qm_raster             -       -      -         -     -        -     -        -  
 qm_bin_walk           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_bin_walk_scan      23644   0      3808.7    41.6  0        0     423.1    56.3     579.5    31.4     1259.8    19.8      171.2 8.23  a21639a old
 qm_zs                 -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_early           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_quad            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_range           19775   0      2778.4    42.5  0        0     112.5    16.9     152.4    17.0     1244.5    26.6      116.6 6.22  b3adf5e PASS
 qm_zs_late            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
+qm_zs_pick            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_out             15185   24     7289.8    31.6  0        0     -23.3    15.6     15.5     -1.1     927.5     37.3      61.5  9.15  698f041 FAIL
 qm_zs_hiz             5277    4      1732.7    32.7  0        0     135.2    44.9     200.6    11.8     796.0     17.7      58.8  3.41  b3adf5e PASS
 qm_zs_pend_ctx        17673   0      2466.3    39.6  0        0     127.1    69.9     240.2    41.2     804.1     27.1      125.1 6.13  b3adf5e PASS

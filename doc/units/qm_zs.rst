@@ -36,8 +36,11 @@ Module                Function
 ===================== ===================================================
 ``qm_zs``             top level, cleared bits, arbitration
 ``qm_zs_bank``        one bank of column RAMs with their controls
-``qm_zs_early``       early pipeline with forwarding
-``qm_zs_late``        late pipeline with forwarding
+``qm_zs_early``       early pipeline control and forwarding selects
+``qm_zs_quad``        early test data of one quad, four instances
+``qm_zs_late``        late pipeline control and sample tests
+``qm_zs_pick``        late quad pick and forwarding of one 64-bit
+                      column, eight instances
 ``qm_zs_sample``      stencil and depth test of one sample
 ``qm_zs_pend``        pending late quads, lookup merge
 ``qm_zs_pend_ctx``    pending late quads of one context per position
@@ -46,6 +49,15 @@ Module                Function
 ``qm_zs_range``       depth range of a written stamp
 ``qm_zs_hiz``         stamp depth ranges and HiZ reports
 ===================== ===================================================
+
+The data paths of both tests sit beside the banks in ``qm_zs`` and not inside
+the pipelines that control them, so that each pipeline takes no bank read
+data. Each ``qm_zs_quad`` holds the stage 0 to 5 depths and data of one quad,
+its bank pick and forwarding, and its 16 sample tests. ``qm_zs_early`` keeps
+the operations, masks, addresses and late decisions, and gives the slices
+their selects one stage ahead. The eight ``qm_zs_pick`` columns pick the late
+quad from the 16 quads of the four banks and forward the late writes ahead,
+and ``qm_zs_late`` tests the 512-bit quad they return.
 
 2 Ports
 =======
@@ -167,12 +179,11 @@ quad keeps them apart at both bank ports. The late test works on the RAM
 output directly, with its bank, quad and forwarding selects registered in
 cycle r+1.
 
-``qm_zs_late`` registers the clear value again at its input, so the test of
-cycle r+2 starts at a flop of the late pipeline. Laid out as a block of its
-own, the block otherwise took the clear value from its port, through the
-wire across its die and the test into the cycle r+3 result. The clear value
-changes only at job start, and the late copy follows the copy of qm_zs one
-cycle later, long before a quad of the job can retire.
+``qm_zs_late`` registers the clear value again, and the column picks forward
+that copy, so the test of cycle r+2 starts at a flop of the late pipeline
+and not at the clear register of ``qm_zs``. The clear value changes only at
+job start, and the late copy follows the copy of ``qm_zs`` one cycle later,
+long before a quad of the job can retire.
 
 The tested depth of each sample is the shader depth of its pixel when the
 state has ``zout`` and the kept sample depth otherwise. With ``discard`` set,

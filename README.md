@@ -68,7 +68,7 @@ without it, by the loop through the four depth contexts. The clock is met
 by every unit after synthesis and by `qm_top` on the unit netlists. The
 layout is of the partition blocks, unit by unit (Implementation, section
 7), with port budgets on the boundaries between blocks of one unit
-(Implementation, section 2.2). Nine of the 44 blocks have passed under
+(Implementation, section 2.2). Nine of the 46 blocks have passed under
 those budgets (the block table of the Implementation, section 8).
 
 ## Build and test
@@ -125,13 +125,13 @@ it allows, and any other failure of a listed test fails.
 
 - On the sparse 2048x2048 frame every tile gap is above 16 cycles (known failure `sparse`). With the resolved store the bound is 132 cycles per tile and the median gap 152, because the memory's WREADY stalls stretch the 128 store beats to 160 cycles. With `+stores=none` the median is 26, paced by the loop through the four depth contexts (qm_resolve Unit Description, section 5.2, and qm_tile_sched Tile Scheduler, section 9.2).
 - Sparse case of the qm_tile_sched unit test: 10, 8 and 12 boundaries inside a render phase are above 16 cycles on seeds 1 to 3, worst 166, each tile waiting for its record, list block and primitive block in turn, cause not isolated, and with four instances each binner keeps one list lane (qm_tile_sched Tile Scheduler, section 9.1).
-- Layout: 9 of the 44 partition blocks have passed under the cut-boundary port budgets, qm_prim_in, qm_prim_wr, qm_tile_sched, qm_order, qm_order_alloc and qm_blend_u8 among them on their current RTL. Of the other blocks whose sources changed with the catch-up reserve, the sideband changes and the RAM wrapper, qm_ts_order, qm_axi_regs, qm_list_wr and qm_zs_out failed (below), and qm_list_alloc, qm_list_bank, qm_ts_lists and the register-file blocks other than qm_zs_hiz have not been laid out on their new sources. The full queue takes well over a day of flow time (Implementation, section 8).
+- Layout: 9 of the 46 partition blocks have passed under the cut-boundary port budgets, qm_prim_in, qm_prim_wr, qm_tile_sched, qm_order, qm_order_alloc and qm_blend_u8 among them on their current RTL. Of the other blocks whose sources changed with the catch-up reserve, the sideband changes and the RAM wrapper, qm_ts_order, qm_axi_regs, qm_list_wr and qm_zs_out failed (below), and qm_list_alloc, qm_list_bank, qm_ts_lists and the register-file blocks other than qm_zs_hiz have not been laid out on their new sources. The full queue takes well over a day of flow time (Implementation, section 8).
 - qm_zs_out has failed four times. Its best run missed BC hold by 0.4 ps on an input to a register-file macro (a84b073). On its current RTL (698f041) it misses WC setup by 23.3 ps on a cut input with a 59 ps share of its budget and BC hold by 1.1 ps on a macro input, under the stale qm_zs budget table (Implementation, section 8).
 - qm_axi_regs and qm_list_wr have each failed twice. On 2997f10, laid out alone at 15.61 GB, qm_axi_regs misses WC setup by 118.5 ps on the abort-finish path between two cut ports, whose budgets leave 100 ps for about 220 ps of gates and wire in a die sized for 6,730 port bits. On f0235f4 qm_list_wr misses WC setup by 112.6 ps from a cut input into a bitmap macro, and qm_ts_order misses WC setup by 80.5 ps and BC hold by 25.8 ps on cut inputs into its macros (5e4dce4). All three are budget splits of the kind below, and the units meet the clock after synthesis (Implementation, sections 2.2 and 8).
-- qm_resolve and qm_zs_late were ended by the out-of-memory killer in detailed routing at 18.0 and 24.4 GB (8b9fe38), their second failure, and qm_order_retire at 11.3 GB. The dies of qm_resolve and qm_zs_late are set by their 7,618 and 9,394 port bits, not by their 13,199 and 18,345 cells, and no cut of their cells lowers those bits. qm_zs_late takes the whole 8,192-bit read data of the four slot banks, and 3,880 port bits of qm_resolve serve only u_store (unit inputs that only it reads, and the outputs it drives with their `_cut` inputs). qm_zs_early is expected to exceed the machine in the same way, with 19,449 port bits and a 487 um die, and its only instances are its 64 sample tests. These three need a change of the RTL or of the cut rule before their next run (Implementation, sections 6.4 and 7). qm_axi_regs is not split, because its 18,477 cells are far below the split size and its die is set by its 6,730 port bits, nearly all of them ports of the unit; it is laid out alone at 16 GB instead (Implementation, sections 6.4 and 8).
+- qm_resolve and qm_zs_late were ended by the out-of-memory killer in detailed routing at 18.0 and 24.4 GB (8b9fe38), their second failure, and qm_order_retire at 11.3 GB. The die of qm_resolve is set by its 7,618 port bits, not by its 13,199 cells, and no cut of its cells lowers those bits, because 3,880 of them serve only u_store (unit inputs that only it reads, and the outputs it drives with their `_cut` inputs). It needs a change of the RTL or of the cut rule before its next run (Implementation, sections 6.4 and 7). The bank data paths of qm_zs_late and qm_zs_early are now blocks of their own, eight qm_zs_pick columns and four qm_zs_quad slices, which leaves qm_zs_late with 2,779 port bits and a 70 um die, and the largest new block, a quad slice, with 3,954 port bits and a 99 um die. None of these blocks has been laid out yet. The qm_zs unit-logic block, which holds the banks, has 18,770 port bits, 8,192 of them the bank read data that it drives to the picks and slices, and a 470 um die set by those bits (Implementation, section 7). qm_axi_regs is not split, because its 18,477 cells are far below the split size and its die is set by its 6,730 port bits, nearly all of them ports of the unit; it is laid out alone at 16 GB instead (Implementation, sections 6.4 and 8).
 - qm_resolve_store, qm_setup, qm_setup_div_lo and qm_raster_hiz are estimated at 17 GB from 54,324 to 56,675 cells, above the split size of about 40,000 cells but within the split rule, so the out-of-memory killer can still end them while other work runs (Implementation, sections 6.4 and 7).
 - Minimum port delays come from one reference flop, which leaves the skew to the capturing flops to hold repair (Implementation, section 2.1).
-- Cut-boundary budgets: after synthesis under them `qm_order_chain` misses WC setup by 8.4 ps on the pick copy and `qm_zs_early` by 1.4 ps, nets that pass straight through `qm_raster_stamp`, `qm_list_bank` and `qm_resolve_store` get 0 ps, and cut pins on unpacked-array elements (249 bits of `qm_bin_walk`) get no port from the cut, so those blocks are not yet laid out as the unit is timed (Implementation, section 2.2). The budget table of qm_raster is older than the cut of the edge terms from qm_raster_stamp, so the layout of that block stops at its constraint file, and generated again the table has no rows for qm_raster_edge, whose three instances the generator does not tell apart from qm_raster_depth and the unit netlist flattens (Implementation, section 2.2). The budget table of qm_zs still names ports for nets between cut cells, so the layout of the qm_zs unit-logic block stops at its constraint file until the table is generated again, which also changes the keys of the three passed qm_zs blocks (Implementation, section 2.2).
+- Cut-boundary budgets: after synthesis under them `qm_order_chain` misses WC setup by 8.4 ps on the pick copy and `qm_zs_early` by 1.4 ps, nets that pass straight through `qm_raster_stamp`, `qm_list_bank` and `qm_resolve_store` get 0 ps, and cut pins on unpacked-array elements (249 bits of `qm_bin_walk`) get no port from the cut, so those blocks are not yet laid out as the unit is timed (Implementation, section 2.2). The budget table of qm_raster is older than the cut of the edge terms from qm_raster_stamp, so the layout of that block stops at its constraint file, and generated again the table has no rows for qm_raster_edge, whose three instances the generator does not tell apart from qm_raster_depth and the unit netlist flattens (Implementation, section 2.2). The budget table of qm_zs still names ports for nets between cut cells, so the layout of the qm_zs unit-logic block stops at its constraint file until the table is generated again, which also changes the keys of the three passed qm_zs blocks (Implementation, section 2.2). The table also predates the qm_zs_pick and qm_zs_quad blocks, which it does not name, and it names bank read ports that qm_zs_late and qm_zs_early no longer have, so the synthesis step of both stops at its constraint file too.
 - The synthesis margin is thin in qm_list_wr (+103.1 ps on f0235f4), on an unplaced netlist (Implementation, section 3).
 - `qm_top` timing and both gate-level checks are of the unit netlists of c28ece9. qm_tile_sched, qm_axi_regs, qm_order and qm_blend changed after it and have been synthesized alone on their new RTL, but `qm_top` has not been timed or simulated with those four netlists (Implementation, sections 3 to 5).
 - `rst_n` of `qm_top` has no recovery or removal figure before layout (Implementation, section 4).
