@@ -347,7 +347,11 @@ sources of 2635225. The RTL column is the last commit of the unit's sources
 (its own folder, ``rtl/common``, ``rtl/include`` and ``rtl/qm.f``) at that
 commit. The comment and declaration commits ed97d98 and e6f9945 that
 followed change the form only, and every unit and ``qm_top`` elaborate to
-the same netlist before and after them (section 1.4). The figures include
+the same netlist before and after them (section 1.4). The later
+restructuring of ``qm_zs`` into pick columns and quad slices (section 7) was
+proved equivalent on the flattened unit by the Yosys ``equiv_*`` passes, and
+``make synth UNIT=qm_zs`` on it gives 227,591 cells and +366.3 ps at WC.
+The table and sections 4 and 5 are of the netlist before that change. The figures include
 the macros, and the slack is the worst setup slack at WC on the unplaced
 netlist, which is pessimistic on nets of large fanout. Each unit ran with
 ``NUM_CORES=1``, two units at a time, on a machine shared with simulations
@@ -513,25 +517,22 @@ combinational cell and 400 random steps of a sequential one. They can differ
 only on the release of a flop with both set and reset asserted, and every
 such flop here has one of the two tied high.
 
-The libraries of eleven units were built before the target ran, unit by
-unit and one step at a time beside the synthesis runs of section 3, with the
-files and commands of ``syn/gls_top_blocks.py`` and ``syn/gls_blocks.mk``.
-``make gls-top`` then found them up to date and built the six libraries of
-``qm_resolve``, the simulator and the run. The table below gives the result
-on the whole netlist of section 4, with no unit in RTL (``/usr/bin/time``,
-peak of the largest single process).
+The table below gives ``make gls-top`` on the whole netlist of section 4,
+with no unit in RTL, run from an empty build folder, so that it built every
+library itself (``/usr/bin/time``, peak of the largest single process). The
+machine was shared with two layout flows and other builds at a load average
+of 10 to 17 on eight processors.
 
 =========================== ===================================================
 Figure                      Value
 =========================== ===================================================
 result                      pass, 4,810 clocks, 640 store beats
-unit netlists               2,588,407 cells in 102 libraries
-library steps before        96 libraries, 8,671 s in all, load average 6 to 25
-library steps of the target 6 libraries, 451 s in all, 4 min 12 s of wall time
-largest step                1.44 GB, allocator library of ``qm_list_wr``
-top build                   51 s, 0.45 GB
-simulation                  3 min 32 s, 192 MB
-whole target                10 min 5 s, started at a load average of 5.5
+unit netlists               2,584,358 cells in 102 libraries
+library steps               102 libraries, 1 h 35 min of wall time
+largest step                1.44 GB
+top build                   54 s, 0.59 GB
+simulation                  3 min 44 s, 193 MB
+whole target                1 h 41 min
 =========================== ===================================================
 
 6 Layout Flow

@@ -52,7 +52,7 @@ sources it ran on.
 | Tile gap, sparse 2048x2048 frame, one or two small triangles per tile | at most 16 cycles | missed, median 152 cycles with one and four instances against a store bound of 132 per tile (seed 1, simulator sources of 1f6d1d1) | `make top-quick` (`sparse`), `make top-full` |
 | Blend latency with no earlier overlapping quad pending (Interface Specification, section 3.3) | at most 12 cycles from return to color-slot write | met, worst 12 over 5,783,838 quads in the 44 runs of the matrix (edf05d0) | `make top-full` (`blend_latency`) |
 | Frame end, last tile store after the last return, RGBA8 4x resolved color | at most 400 cycles | met, 179 to 204 cycles on seeds 1 to 10 with one, two and four instances, 338 to 348 with the last two tiles together, 185 to 191 with sample and D24S8 stores as well (edf05d0) | `make top-full` (`frame_end`) |
-| Clock | 533 MHz at the slow corner | met after synthesis by every unit, the thinnest qm_list_wr at +103.1 ps (f0235f4), and by `qm_top` at +167.2 ps on the unit netlists of c28ece9 | `make synth UNIT=...`, `make synth`, `make sta-top` |
+| Clock | 533 MHz at the slow corner | met after synthesis by every unit, the thinnest qm_list_wr at +103.1 ps (f0235f4), and by `qm_top` at +194.6 ps on the unit netlists of 2635225 | `make synth UNIT=...`, `make synth`, `make sta-top` |
 | Memory bandwidth | 32 bytes per clock | at 200 cycles of read latency, 32.0 for the render fetch alone in the unit test (c58168c) and in its best 256 cycles at the top level, and 23.0 to 23.2 for all traffic of four instances at 64 reads outstanding (RTL of 54c8c0f) | `make test` (`axi_regs`), `make top-quick` and `make top-full` (`read_depth`) |
 
 ## Status
@@ -113,7 +113,7 @@ other stage passed.
 | Formal | free-list allocator unbounded (PDR), `qm_order` retire order by k-induction at four tags | `make formal` |
 | Protocol models | no error in 273,503 states of the sideband model, and in 206,524 states of the start and abort model with three instances | `make model` |
 | Planted faults | 30 planted, 24 caught, 3 proved equivalent, 2 waived with reasons in `dv/mutants/survivors.txt`, and m07 not applied because its line had moved; with the table mended, `dv/bin/mutants run order` kills m07 and m13 and proves m08 equivalent | `make mutants` |
-| Gate-level | reset check passes on all twelve unit netlists, `reverse_return` passes on the whole `qm_top` netlist (sources of c28ece9) | `make gls UNIT=...`, `make gls-top` |
+| Gate-level | reset check passes on all twelve unit netlists, `reverse_return` passes on the whole `qm_top` netlist (sources of 2635225) | `make gls UNIT=...`, `make gls-top` |
 | Time of `make ci` on two cores | 80 min 33 s on c7ce9ff with nothing else running (a failure, above the 60 minutes allowed), 5,951 of its 9,778 CPU s in top-quick | `.ci/run` pinned with `taskset -c 0,1` |
 
 ## Known issues
@@ -133,8 +133,8 @@ it allows, and any other failure of a listed test fails.
 - Minimum port delays come from one reference flop, which leaves the skew to the capturing flops to hold repair (Implementation, section 2.1).
 - Cut-boundary budgets: after synthesis under the shared-slack tables `qm_list_wb` misses WC setup by 151.4 ps, `qm_axi_regs_rd` by 49.0 ps, `qm_list_victim` by 48.4 ps, `qm_list_bank` by 28.0 ps and `qm_setup_edge_mac` by 17.9 ps. In these blocks, synthesized alone, the path is slower than in the unit netlist, or a module laid out for several instances loses part of its share to the spread between them (Implementation, section 2.2). The new tables change the rows, and so the keys, of the passed blocks qm_tile_sched, qm_order, qm_order_alloc and qm_blend_u8, which are laid out again. The budget table of qm_raster is older than the cut of the edge terms from qm_raster_stamp, so the layout of that block stops at its constraint file, and generated again the table has no rows for qm_raster_edge, whose three instances the generator does not tell apart from qm_raster_depth and the unit netlist flattens (Implementation, section 2.2). The tables of qm_zs, qm_resolve and qm_raster still hold the ratio split and have no rows for the ports that the cut now gives to unpacked-array elements. The qm_zs table also names ports for nets between cut cells, so the layout of the qm_zs unit-logic block stops at its constraint file until the table is generated again, which also changes the keys of the three passed qm_zs blocks (Implementation, section 2.2). The qm_zs table also predates the qm_zs_pick and qm_zs_quad blocks, which it does not name, and it names bank read ports that qm_zs_late and qm_zs_early no longer have, so the synthesis step of both stops at its constraint file too.
 - The synthesis margin is thin in qm_list_wr (+103.1 ps on f0235f4), on an unplaced netlist (Implementation, section 3).
-- `qm_top` timing and both gate-level checks are of the unit netlists of c28ece9. qm_tile_sched, qm_axi_regs, qm_order and qm_blend changed after it and have been synthesized alone on their new RTL, but `qm_top` has not been timed or simulated with those four netlists (Implementation, sections 3 to 5).
 - `rst_n` of `qm_top` has no recovery or removal figure before layout (Implementation, section 4).
+- `qm_top` timing and both gate-level checks are of the unit netlists of 2635225. qm_zs was restructured after it into pick columns and quad slices, proved equivalent on the flattened unit and synthesized alone at +366.3 ps, but `qm_top` has not been timed or simulated with that netlist (Implementation, sections 3 to 5).
 - The whole `qm_top` netlist has passed one gate-level test only (`reverse_return`, seed 1, over an hour to build), in two-state simulation, and the unit reset check covers control outputs for 32 clocks after reset (Implementation, section 5).
 - `make top-full` last ran on the sources of edf05d0. The changes since (the catch-up reserve, the two-sample sideband reads, the error capture of qm_axi_regs, the RAM wrapper) and the tests added with them (`reserve_catchup`, `ring_resize`, `reset_mix`, the `reset_sweep` aborts drawn over the whole job, `store_fair` with a B delay of 4,000) have run alone, in top-quick or in the unit tests, not in a whole tier (Verification Plan, section 13.2).
 - Quads that return behind a pending quad have no latency target and were written up to 94 cycles after the end of that quad (Verification Plan, section 13.1).
