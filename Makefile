@@ -115,17 +115,24 @@ elab:
 # Checks that are not unit tests: name and make target
 EXTRA_CHECKS ?= model:test-model fp16_blend:test-fp16-blend tb_selftest:test-tb-selftest ram_1r1w:test-ram
 
+# Queue of the unit tests and checks, those with the most CPU time first, so
+# that no processor waits at the end for a long test started late
+TEST_FIRST  := resolve bin_walk zs blend list_wr tb_selftest tile_sched setup axi_regs
+TEST_ITEMS   = $(UNIT_TESTS) $(EXTRA_CHECKS)
+TEST_QUEUE   = $(foreach n,$(TEST_FIRST),$(filter $(n) $(n):%,$(TEST_ITEMS))) \
+               $(filter-out $(TEST_FIRST) $(addsuffix :%,$(TEST_FIRST)),$(TEST_ITEMS))
+
 test:
 	@mkdir -p build/unit
-	@printf '%s\n' $(UNIT_TESTS) | xargs -P $(JOBS) -I{} sh -c \
-	  '$(if $(filter 1,$(COVERAGE)),QM_COVERAGE_DIR=$(COV_DATA)/unit_{}) dv/bin/run_unit {} \
-	  > build/unit/{}.result 2>&1; echo $$? > build/unit/{}.rc'
-	@for c in $(EXTRA_CHECKS); do \
-	  n=$${c%%:*}; t=$${c#*:}; \
-	  if $(MAKE) --no-print-directory -f dv/unit/model/test.mk $$t > build/unit/$$n.result 2>&1; \
-	  then echo "PASSED: $$n" >> build/unit/$$n.result; echo 0 > build/unit/$$n.rc; \
-	  else echo "FAILED: $$n" >> build/unit/$$n.result; echo 1 > build/unit/$$n.rc; fi; \
-	done
+	@printf '%s\n' $(TEST_QUEUE) | xargs -P $(JOBS) -n 1 sh -c \
+	  'case $$1 in \
+	  *:*) n=$${1%%:*}; \
+	    if $(MAKE) --no-print-directory -f dv/unit/model/test.mk $${1#*:} > build/unit/$$n.result 2>&1; \
+	    then echo "PASSED: $$n" >> build/unit/$$n.result; echo 0 > build/unit/$$n.rc; \
+	    else echo "FAILED: $$n" >> build/unit/$$n.result; echo 1 > build/unit/$$n.rc; fi ;; \
+	  *) $(if $(filter 1,$(COVERAGE)),QM_COVERAGE_DIR=$(COV_DATA)/unit_$$1) dv/bin/run_unit $$1 \
+	    > build/unit/$$1.result 2>&1; echo $$? > build/unit/$$1.rc ;; \
+	  esac' test
 	@python3 dv/tb/known_failures.py list $(KNOWN_LIST) || exit 1; \
 	pass=0; fail=0; known=0; \
 	for t in $(UNIT_TESTS) $(foreach c,$(EXTRA_CHECKS),$(firstword $(subst :, ,$(c)))); do \

@@ -1135,7 +1135,10 @@ processors of a two-core runner busy: lint, elab and formal, then the unit
 tests followed by the mutants, whose copies find the unit objects in the
 compiler cache, and top-quick. The coverage check follows the unit tests and
 top-quick, which run once on builds with coverage and assertions on. A failing
-stage does not stop the others, and the target fails at the end. The times of
+stage does not stop the others, and the target fails at the end. ``make
+test`` takes the unit tests and the checks from one queue, ``JOBS`` at a
+time, those with the most CPU time first (``TEST_FIRST`` in the
+``Makefile``), so that a long test does not start last. The times of
 each stage go to ``build/ci/stages.txt``. CI allows 60 minutes for ``make ci``
 on a two-core runner, and 25 CPU minutes (1,500 s) for the runs of top-quick.
 
@@ -1295,6 +1298,13 @@ stale_tag                                 28,404  134      90       83       41
 frame_end, one instance                   196,104 116      74       83       39
 partial, four instances                   846,582                   962      674
 ========================================= ======= ======== ======== ======== ========
+
+The unit tests (``dv/bin/run_unit``) build the evaluation code at -O1 and
+the run-once code at -O0, each with its own precompiled header. At -O0 the
+evaluation code compiles about a quarter faster but runs eight to ten times
+slower (zs, seed 1, 5 against 52 CPU seconds), so no unit gains from it.
+Without the precompiled headers raster takes 44 CPU seconds to compile
+instead of 35, and blend 168 instead of 66.
 
 The instrumented build and the training run add about 350 CPU seconds to the
 plain build (720 in all) and about 700 to the coverage build (1,190 in all).
