@@ -26,6 +26,7 @@ File                            Content
 ``syn/constraint.sdc``          clock, port delays, reset exception
 ``syn/syn.mk``                  the ``synth``, ``pnr`` and ``gls`` targets
 ``syn/top_sta.tcl``             timing of ``qm_top`` from the unit netlists
+``syn/synth_keep.tcl``          small layout blocks kept as modules in a unit
 ``syn/pnr_*``                   layout blocks, passed layouts and their flow
 ``syn/gls_*``                   reset testbench and netlist harness
 ``dv/models/*.v``               simulation models of the RAM macros
@@ -38,7 +39,11 @@ carry-lookahead structures instead of the platform's ripple full adders, and
 the ABC speed script maps the logic against the slow corner. Every module
 above about 20,000 NAND2 equivalents is kept as a module of its own
 (``SYNTH_HIERARCHICAL``), and so is every instance that carries
-``keep_hierarchy`` because it is a layout block.
+``keep_hierarchy`` because it is a layout block. The unit run of
+``qm_raster`` also keeps ``qm_raster_stamp``, ``qm_raster_sample`` and the
+four instances of ``qm_raster_term``, which carry no such attribute, through
+``syn/synth_keep.tcl``. ``syn/syn.mk`` passes that script to the unit run
+only, so the netlist key of no layout block changes (section 6.3).
 
 ``qm_blend`` is synthesized flat with each sample lane kept as a module, with
 the area script of ABC (``ABC_AREA=1``) and without the ``share`` pass,

@@ -193,13 +193,17 @@ def partition(modules, blocks, unit):
     cut_of = {}
 
     # Two blocks of one module, such as the halves of the divider, are told
-    # apart by the instance name that ends the block name (u_div_hi).
+    # apart by the name that ends the block name: that of the instance
+    # (u_div_hi) or of its generate loop (gen_edge[0].u_term).
     def block_for(cell_name, cell):
         base = module_base(cell["type"])
         found = [name for name, (module, _) in blocks.items() if module == base]
         if len(found) > 1:
-            suffix = "_" + re.sub(r"^u_", "", cell_name.lstrip("\\"))
-            found = [name for name in found if name.endswith(suffix)]
+            instance = cell_name.lstrip("\\")
+            scopes = [re.sub(r"^(u|gen)_|\[\d+\]$", "", scope) for scope in instance.split(".")]
+            found = [name for name in found if any(name.endswith("_" + scope) for scope in scopes)]
+            if len(found) != 1:
+                sys.exit(f"port_budgets: no single block of {base} for {instance}")
         return found[0] if len(found) == 1 else None
 
     def place(path, block):
