@@ -131,7 +131,7 @@ it allows, and any other failure of a listed test fails.
 - qm_resolve and qm_zs_late were ended by the out-of-memory killer in detailed routing at 18.0 and 24.4 GB (8b9fe38), their second failure, and qm_order_retire at 11.3 GB. The dies of qm_resolve and qm_zs_late are set by their 7,618 and 9,394 port bits, not by their 13,199 and 18,345 cells, and no cut of their cells lowers those bits. qm_zs_late takes the whole 8,192-bit read data of the four slot banks, and 3,880 port bits of qm_resolve serve only u_store (unit inputs that only it reads, and the outputs it drives with their `_cut` inputs). qm_zs_early is expected to exceed the machine in the same way, with 19,449 port bits and a 487 um die, and its only instances are its 64 sample tests. These three need a change of the RTL or of the cut rule before their next run (Implementation, sections 6.4 and 7). qm_axi_regs is not split, because its 18,477 cells are far below the split size and its die is set by its 6,730 port bits, nearly all of them ports of the unit; it is laid out alone at 16 GB instead (Implementation, sections 6.4 and 8).
 - qm_resolve_store, qm_setup, qm_setup_div_lo and qm_raster_hiz are estimated at 17 GB from 54,324 to 56,675 cells, above the split size of about 40,000 cells but within the split rule, so the out-of-memory killer can still end them while other work runs (Implementation, sections 6.4 and 7).
 - Minimum port delays come from one reference flop, which leaves the skew to the capturing flops to hold repair (Implementation, section 2.1).
-- Cut-boundary budgets: after synthesis under the shared-slack tables `qm_list_wb` misses WC setup by 151.4 ps, `qm_axi_regs_rd` by 49.0 ps, `qm_list_victim` by 48.4 ps, `qm_list_bank` by 28.0 ps and `qm_setup_edge_mac` by 17.9 ps. In these blocks, synthesized alone, the path is slower than in the unit netlist, or a module laid out for several instances loses part of its share to the spread between them (Implementation, section 2.2). The new tables change the rows, and so the keys, of the passed blocks qm_tile_sched, qm_order, qm_order_alloc and qm_blend_u8, which are laid out again. The budget table of qm_raster is older than the cut of the edge terms from qm_raster_stamp, so the layout of that block stops at its constraint file, and generated again the table has no rows for qm_raster_edge, whose three instances the generator does not tell apart from qm_raster_depth and the unit netlist flattens (Implementation, section 2.2). The tables of qm_zs, qm_resolve and qm_raster still hold the ratio split and have no rows for the ports that the cut now gives to unpacked-array elements, and under the qm_zs table `qm_zs_early` misses WC setup by 1.4 ps after synthesis. That table also names ports for nets between cut cells, so the layout of the qm_zs unit-logic block stops at its constraint file until the table is generated again, which also changes the keys of the three passed qm_zs blocks (Implementation, section 2.2).
+- Cut-boundary budgets: after synthesis under the shared-slack tables `qm_list_wb` misses WC setup by 151.4 ps, `qm_axi_regs_rd` by 49.0 ps, `qm_list_victim` by 48.4 ps, `qm_list_bank` by 28.0 ps and `qm_setup_edge_mac` by 17.9 ps. The first three lie on one combinational path of the record issue that crosses a block boundary seven times, and `qm_list_victim` and `qm_list_bank` are each laid out once for four banks; a register on the victim buffer's blocked flag would end that path at the cost of one cycle per record issue. `qm_axi_regs_rd` maps its grant path more than 128 ps slower alone than in the unit netlist, and `u_edge_mac` is flattened in the qm_setup netlist of its table, which must be generated again with that block kept (Implementation, section 2.2). The new tables change the rows, and so the keys, of the passed blocks qm_tile_sched, qm_order, qm_order_alloc and qm_blend_u8, which are laid out again. The qm_zs table still holds the ratio split and has no rows for the ports that the cut now gives to unpacked-array elements, and under it `qm_zs_early` misses WC setup by 1.4 ps after synthesis. It also names ports for nets between cut cells, so the layout of the qm_zs unit-logic block stops at its constraint file until the table is generated again, which also changes the keys of the three passed qm_zs blocks. The blocks of qm_resolve and qm_raster have not been synthesized under their new tables (Implementation, section 2.2).
 - The synthesis margin is thin in qm_list_wr (+103.1 ps on f0235f4), on an unplaced netlist (Implementation, section 3).
 - `qm_top` timing and both gate-level checks are of the unit netlists of c28ece9. qm_tile_sched, qm_axi_regs, qm_order and qm_blend changed after it and have been synthesized alone on their new RTL, but `qm_top` has not been timed or simulated with those four netlists (Implementation, sections 3 to 5).
 - `rst_n` of `qm_top` has no recovery or removal figure before layout (Implementation, section 4).
