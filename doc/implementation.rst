@@ -248,10 +248,10 @@ constraint file. Generating it again changes the rows, and so the keys, of
 the passed blocks ``qm_zs_hiz``, ``qm_zs_range`` and ``qm_zs_pend_ctx``,
 which are then laid out again.
 
-The ``qm_raster`` table is taken from the unit netlist with the blocks of
-``u_stamp`` kept as modules (section 1.1). That netlist has 238,933 cells
-(225,812 flattened) and meets the clock at +286.4 ps, the same worst path as
-in section 3. ``qm_raster_edge`` takes the larger delay of each port over
+The ``qm_raster`` table is taken from the unit netlist with ``u_stamp`` and
+its blocks kept as modules (section 1.1). That netlist has 237,764 cells
+against 225,812 with them flattened, and it meets the clock at +286.4 ps on
+the worst path of section 3. ``qm_raster_edge`` takes the larger delay of each port over
 its three instances.
 
 The tables cover the ten units with cuts (42 of the 44 blocks).
