@@ -2022,7 +2022,11 @@ last store (no target) frame_end with ``+stores=all``     1,459 to 1,491 cycles 
 -----------------------------
 
 The runs and checks added to the testbench after edf05d0 have not run in a
-whole tier. Their latest results, from single runs with ``dv/tb/run_top``
+whole tier. ``make top-full`` on the simulator sources of 2635225 was stopped
+after the first 114 runs of its list, the frame_end runs, the counters runs
+and the random matrix of latency, backpressure and reverse order on seeds 1
+to 7 and part of seed 8, and all 114 passed, three at a time on a shared
+machine. Their latest results, from single runs with ``dv/tb/run_top``
 on the simulator of ``make top-build``, are listed below with the sources
 each ran on. Those that also run in top-quick are listed in ``dv/top.mk``.
 

@@ -51,7 +51,7 @@ sources it ran on.
 | Tile gap, lists prefetched | at most 16 cycles | met, 3 cycles after the first four tiles (`.ci/run` of 1a577e8) | `make top-quick` (`tile_gap`) |
 | Tile gap, sparse 2048x2048 frame, one or two small triangles per tile | at most 16 cycles | missed, median 152 cycles with one and four instances against a store bound of 132 per tile (seed 1, simulator sources of 1f6d1d1) | `make top-quick` (`sparse`), `make top-full` |
 | Blend latency with no earlier overlapping quad pending (Interface Specification, section 3.3) | at most 12 cycles from return to color-slot write | met, worst 12 over 5,783,838 quads in the 44 runs of the matrix (edf05d0) | `make top-full` (`blend_latency`) |
-| Frame end, last tile store after the last return, RGBA8 4x resolved color | at most 400 cycles | met, 179 to 204 cycles on seeds 1 to 10 with one, two and four instances, 338 to 348 with the last two tiles together, 185 to 191 with sample and D24S8 stores as well (edf05d0) | `make top-full` (`frame_end`) |
+| Frame end, last tile store after the last return, RGBA8 4x resolved color | at most 400 cycles | met, 177 to 204 cycles on seeds 1 to 10 with one, two and four instances, 339 to 355 with the last two tiles together, 183 to 191 with sample and D24S8 stores as well (simulator sources of 2635225) | `make top-full` (`frame_end`) |
 | Clock | 533 MHz at the slow corner | met after synthesis by every unit, the thinnest qm_list_wr at +103.1 ps (f0235f4), and by `qm_top` at +194.6 ps on the unit netlists of 2635225 | `make synth UNIT=...`, `make synth`, `make sta-top` |
 | Memory bandwidth | 32 bytes per clock | at 200 cycles of read latency, 32.0 for the render fetch alone in the unit test (c58168c) and in its best 256 cycles at the top level, and 23.0 to 23.2 for all traffic of four instances at 64 reads outstanding (RTL of 54c8c0f) | `make test` (`axi_regs`), `make top-quick` and `make top-full` (`read_depth`) |
 
@@ -108,7 +108,7 @@ other stage passed.
 | Testbench self-test, known-failure verdicts of `run_top` and the cover-point check on fabricated runs included | passes | `make -f dv/unit/model/test.mk test-tb-selftest` (in `make test`) |
 | RAM wrapper, four-state, 21 depth and width pairs with masks | passes in the macro build and the plain build, no X read | `make -f dv/unit/model/test.mk test-ram` (in `make test`) |
 | Top-level quick tier | 52 of 54 runs pass, `sparse` with four instances fails as listed, and `partial` with four instances reached the 1,800 s wall-clock limit after 1,139 CPU s (a failure) | `make top-quick` |
-| Top-level full tier | 378 of 380 runs pass on the sources of edf05d0, the two `sparse` runs are listed known failures (Verification Plan, section 13.1) | `make top-full` |
+| Top-level full tier | 378 of 380 runs passed on the sources of edf05d0, the two `sparse` runs are listed known failures (Verification Plan, section 13.1). On the simulator sources of 2635225 the tier was stopped after its first 114 runs (frame_end, counters and the random matrix of latency, backpressure and reverse order on seeds 1 to 7 and part of seed 8), and all 114 passed | `make top-full` |
 | Code coverage and cover points | 100% of lines (1,350), 99.8% of branches (2,049 of 2,054), 96.6% of toggle points (10,291 of 10,650), 25 of 25 cover points over the passing runs | `make coverage-check` |
 | Formal | free-list allocator unbounded (PDR), `qm_order` retire order by k-induction at four tags | `make formal` |
 | Protocol models | no error in 273,503 states of the sideband model, and in 206,524 states of the start and abort model with three instances | `make model` |
@@ -136,7 +136,7 @@ it allows, and any other failure of a listed test fails.
 - `rst_n` of `qm_top` has no recovery or removal figure before layout (Implementation, section 4).
 - `qm_top` timing and both gate-level checks are of the unit netlists of 2635225. qm_zs was restructured after it into pick columns and quad slices, proved equivalent on the flattened unit and synthesized alone at +366.3 ps, but `qm_top` has not been timed or simulated with that netlist (Implementation, sections 3 to 5).
 - The whole `qm_top` netlist has passed one gate-level test only (`reverse_return`, seed 1, over an hour to build), in two-state simulation, and the unit reset check covers control outputs for 32 clocks after reset (Implementation, section 5).
-- `make top-full` last ran on the sources of edf05d0. The changes since (the catch-up reserve, the two-sample sideband reads, the error capture of qm_axi_regs, the RAM wrapper) and the tests added with them (`reserve_catchup`, `ring_resize`, `reset_mix`, the `reset_sweep` aborts drawn over the whole job, `store_fair` with a B delay of 4,000) have run alone, in top-quick or in the unit tests, not in a whole tier (Verification Plan, section 13.2).
+- `make top-full` last ran whole on the sources of edf05d0. On 2635225 it was stopped after 114 of its 497 runs, all passing, to leave the processors to the CI measurement. The changes since edf05d0 (the catch-up reserve, the two-sample sideband reads, the error capture of qm_axi_regs, the RAM wrapper, the qm_zs restructuring) and the tests added with them (`reserve_catchup`, `ring_resize`, `reset_mix`, `fetch_order` on even tiles, the `reset_sweep` aborts drawn over the whole job, `store_fair` with a B delay of 4,000) have run alone, in top-quick or in the unit tests, not in a whole tier (Verification Plan, section 13.2).
 - Quads that return behind a pending quad have no latency target and were written up to 94 cycles after the end of that quad (Verification Plan, section 13.1).
 - An address already presented at an abort is held to its handshake, so the bundle shows the abort at least one cycle after `active` drops, and the other instances wait at their barriers meanwhile (Interface Specification, section 11.3).
 - `store_fair` with a B delay of 4,000 cycles fails (`FAIR_SLOW` in `dv/top.mk`, a listed known failure). The sample and D24S8 stores of qm_resolve go up to 32,114 cycles without a burst, because their wait is bounded in bursts, not cycles, so the progress checkers `a_samp_progress` and `a_zs_progress` and the 16,384-cycle wait limit of the test fail. The job itself ends with lists and images equal to the model and the store order of Interface Specification, section 4.3, kept (Verification Plan, section 12.1).
