@@ -1314,7 +1314,10 @@ the run-once code at -O0, each with its own precompiled header. At -O0 the
 evaluation code compiles about a quarter faster but runs eight to ten times
 slower (zs, seed 1, 5 against 52 CPU seconds), so no unit gains from it.
 Without the precompiled headers raster takes 44 CPU seconds to compile
-instead of 35, and blend 168 instead of 66.
+instead of 35, and blend 168 instead of 66. The resolve unit test is built without
+``--public-flat-rw``, which its testbench does not use. Its logs are the same
+with and without the option, and with coverage it takes 453 instead of 790
+CPU seconds on seeds 1 to 3.
 
 The instrumented build and the training run add about 350 CPU seconds to the
 plain build (720 in all) and about 700 to the coverage build (1,190 in all).
@@ -2108,26 +2111,23 @@ job_repeat
 13.3 make ci
 ------------
 
-``.ci/run`` of commit c7ce9ff failed after 80 minutes and 33 seconds on a
+``.ci/run`` of commit f3139b7 passed after 72 minutes and 5 seconds on a
 clean clone with an empty HOME, pinned to two processors with ``taskset -c
-0,1``. The layout flows were stopped for its duration and nothing else ran,
-so the time is a clean measurement. Its stages are listed below. Mutant
-m07 was not applied, because the tile-end order of qm_order moved its line
-by one. With the table mended, ``dv/bin/mutants run order`` kills m07 and
-m13 and proves m08 equivalent (section 11).
+0,1``. The layout flows and every other job were stopped for its duration,
+so the time is a clean measurement. It is above the 60 minutes that CI
+allows. Its stages are listed below.
 
 ============== ============== ====== ================================================================================
 Stage          Seconds        Result Figures
 ============== ============== ====== ================================================================================
-lint           0 to 166       pass   both builds
-elab           167 to 327     pass
-formal         327 to 458     pass   three proofs
-test           0 to 1,683     pass   18 unit tests and checks, the self-tests, FP16 cross-check and RAM check among
-                                     them
-mutants        1,683 to 3,198 fail   30 rows, 24 killed, 3 proved equivalent, 2 waived, m07 not applied
-top-quick      0 to 4,790     fail   52 of 54 runs pass, sparse fails as listed, partial with four instances reached
-                                     the wall-clock limit of 1,800 s after 1,139 CPU s
-coverage-check 4,790 to 4,826 pass   lines 1,350 of 1,350 (100%), branches 2,049 of 2,054 (99.8%), toggles 10,291
-                                     of 10,650 (96.6%), cover points 25 of 25 over the 52 passing runs
-total          4,826          fail   9,778 CPU s for ``make ci``, 5,951 of them in top-quick
+lint           0 to 191       pass   both builds
+elab           191 to 426     pass
+formal         426 to 603     pass   three proofs
+test           0 to 1,525     pass   18 unit tests and checks, 1,718 CPU s
+mutants        1,525 to 3,170 pass   30 rows, 25 killed, 3 proved equivalent, 2 waived, 1,915 CPU s
+top-quick      0 to 4,279     pass   54 of 55 runs pass and sparse fails as listed, 4,900 CPU s, of which 3,689 in
+                                     the runs (partial with four instances 940) and the rest in the profile build
+coverage-check 4,279 to 4,318 pass   lines 1,353 of 1,353 (100%), branches 2,047 of 2,052 (99.8%), toggles 10,291
+                                     of 10,650 (96.6%), cover points 25 of 25 over the 54 passing runs
+total          4,318          pass   8,796 CPU s for ``make ci``, 72 min 5 s for ``.ci/run`` with its installs
 ============== ============== ====== ================================================================================

@@ -95,10 +95,8 @@ passed on the same sources (`make top-full-table` prints the results), and
 `make pnr` lays out the partition blocks (`make pnr BLOCK=<block>` for one),
 and `make gls` and `make gls-top` simulate netlists.
 
-The other checks are listed below, with the `.ci/run` of c7ce9ff for those
-of `make ci`. That run failed in top-quick on one wall-clock time-out and in
-the mutants on one row whose line had moved by one, since mended, and every
-other stage passed.
+The other checks are listed below, with the `.ci/run` of f3139b7 for those
+of `make ci`. Every stage of that run passed.
 
 | Check | Result | Make target |
 |---|---|---|
@@ -107,14 +105,14 @@ other stage passed.
 | Unit tests, model self-test, FP16 cross-check | all pass on fixed seeds | `make test` |
 | Testbench self-test, known-failure verdicts of `run_top` and the cover-point check on fabricated runs included | passes | `make -f dv/unit/model/test.mk test-tb-selftest` (in `make test`) |
 | RAM wrapper, four-state, 21 depth and width pairs with masks | passes in the macro build and the plain build, no X read | `make -f dv/unit/model/test.mk test-ram` (in `make test`) |
-| Top-level quick tier | 52 of 54 runs pass, `sparse` with four instances fails as listed, and `partial` with four instances reached the 1,800 s wall-clock limit after 1,139 CPU s (a failure) | `make top-quick` |
+| Top-level quick tier | 54 of 55 runs pass, and `sparse` with four instances fails as listed | `make top-quick` |
 | Top-level full tier | 378 of 380 runs passed on the sources of edf05d0, the two `sparse` runs are listed known failures (Verification Plan, section 13.1). On the simulator sources of 2635225 the tier was stopped after its first 114 runs (frame_end, counters and the random matrix of latency, backpressure and reverse order on seeds 1 to 7 and part of seed 8), and all 114 passed | `make top-full` |
-| Code coverage and cover points | 100% of lines (1,350), 99.8% of branches (2,049 of 2,054), 96.6% of toggle points (10,291 of 10,650), 25 of 25 cover points over the passing runs | `make coverage-check` |
+| Code coverage and cover points | 100% of lines (1,353), 99.8% of branches (2,047 of 2,052), 96.6% of toggle points (10,291 of 10,650), 25 of 25 cover points over the passing runs | `make coverage-check` |
 | Formal | free-list allocator unbounded (PDR), `qm_order` retire order by k-induction at four tags | `make formal` |
 | Protocol models | no error in 273,503 states of the sideband model, and in 206,524 states of the start and abort model with three instances | `make model` |
-| Planted faults | 30 planted, 24 caught, 3 proved equivalent, 2 waived with reasons in `dv/mutants/survivors.txt`, and m07 not applied because its line had moved; with the table mended, `dv/bin/mutants run order` kills m07 and m13 and proves m08 equivalent | `make mutants` |
+| Planted faults | 30 planted, 25 caught, 3 proved equivalent, 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` |
 | Gate-level | reset check passes on all twelve unit netlists, `reverse_return` passes on the whole `qm_top` netlist (sources of 2635225) | `make gls UNIT=...`, `make gls-top` |
-| Time of `make ci` on two cores | 80 min 33 s on c7ce9ff with nothing else running (a failure, above the 60 minutes allowed), 5,951 of its 9,778 CPU s in top-quick | `.ci/run` pinned with `taskset -c 0,1` |
+| Time of `make ci` on two cores | 72 min 5 s for `.ci/run` of f3139b7 (4,318 s and 8,796 CPU s in `make ci`, 4,900 of them in top-quick) with nothing else running, a failure, above the 60 minutes allowed | `.ci/run` pinned with `taskset -c 0,1` |
 
 ## Known issues
 
@@ -149,7 +147,7 @@ it allows, and any other failure of a listed test fails.
 - The out-of-memory job of `error_codes` requires ERR.OOM alone only of an instance whose own abort shows first, because the ports do not show which instance ran out of blocks when aborts meet (Verification Plan, section 12.2).
 - The checks against a write under an outstanding read and a render-fetch or tile-load read outstanding at a render end have not been shown to fire on a planted RTL fault (Verification Plan, section 12.2).
 - The list case of `reserve_catchup` cannot run out of blocks even with a stop that ignores the triangles in flight, because a list block holds 24 of its five-byte entries and fewer than 48 triangles are binned after a stop, so each tile takes at most two further blocks. It shows that the list reserve of Interface Specification, section 10.9, holds at the ports, not that a catch-up beyond it is prevented (Verification Plan, section 5.2).
-- `partial` with four instances takes 846,573 job cycles (881 s on the plain simulator), because binning slows as the triangles in flight claim the little room left above the small watermarks of that scene. Its coverage run reaches the 1,800 s wall-clock limit of top-quick (1,139 CPU s in the `.ci/run` of c7ce9ff), and `make ci` takes 80 min 33 s on two otherwise idle processors, above the 60 minutes allowed, with top-quick at 5,951 CPU s against the 1,500 s that CI allows its runs (Verification Plan, sections 6.1 and 13.3).
+- `partial` with four instances takes 846,573 job cycles, because binning slows as the triangles in flight claim the little room left above the small watermarks of that scene. With both qm_top simulators built from a profile its coverage run took 940 CPU s in the `.ci/run` of f3139b7, and `make ci` took 72 min 5 s on two otherwise idle processors, above the 60 minutes allowed, with top-quick at 4,900 CPU s against the 1,500 s that CI allows its runs (Verification Plan, sections 6.1 and 6.3).
 - The reserve counts hold the input while the triangles in flight claim the blocks above the watermarks, so a buffer only a few blocks above its watermark bins one or two triangles per epoch (the list case of `reserve_catchup` on a ring of exactly `list_wm`).
 - `stop_bound` bounds the stop and the catch-up at the ports, but bounds the input hold only while the room above the watermarks covers every triangle accepted in the phase, and only on single-tile triangles, because the Interface Specification gives no time for which a triangle stays counted and no rate for multi-tile triangles (Verification Plan, sections 5.10 and 12.4).
 - Where Interface Specification, section 9.5, ends the window rule at a drop of `active`, the window check of every run leaves the triangles accepted from that cycle on unchecked, and it leaves a bundle that shows `ended` without `active` out of the limit, although section 9.1 counts such an instance as progress 0 (Verification Plan, section 12.2).
