@@ -123,7 +123,7 @@ it allows, and any other failure of a listed test fails.
 
 - On the sparse 2048x2048 frame every tile gap is above 16 cycles (known failure `sparse`). With the resolved store the bound is 132 cycles per tile and the median gap 152, because the memory's WREADY stalls stretch the 128 store beats to 160 cycles. With `+stores=none` the median is 26, paced by the loop through the four depth contexts (qm_resolve Unit Description, section 5.2, and qm_tile_sched Tile Scheduler, section 9.2).
 - Sparse case of the qm_tile_sched unit test: 10, 8 and 12 boundaries inside a render phase are above 16 cycles on seeds 1 to 3, worst 166, each tile waiting for its record, list block and primitive block in turn, cause not isolated, and with four instances each binner keeps one list lane (qm_tile_sched Tile Scheduler, section 9.1).
-- Layout: 9 of the 46 partition blocks have passed under the cut-boundary port budgets, qm_prim_in, qm_prim_wr, qm_tile_sched, qm_order, qm_order_alloc and qm_blend_u8 among them on their current RTL. Of the other blocks whose sources changed with the catch-up reserve, the sideband changes and the RAM wrapper, qm_ts_order, qm_axi_regs, qm_list_wr and qm_zs_out failed (below), and qm_list_alloc, qm_list_bank, qm_ts_lists and the register-file blocks other than qm_zs_hiz have not been laid out on their new sources. The full queue takes well over a day of flow time (Implementation, section 8).
+- Layout: 9 of the 46 partition blocks have passed under their current keys (syn/pnr_passed.txt). Under the shared-slack budgets qm_tile_sched (+26.3 ps WC setup), qm_ts_order (+227.5 ps, its second counted attempt, which clears its earlier failure), qm_order (+4.6 ps) and qm_order_alloc (+110.5 ps) passed on ed97d98, and qm_prim_in, qm_prim_wr and the three qm_zs blocks keep their earlier passes. qm_blend_u8 must be laid out again under the new qm_blend table, and qm_list_alloc, qm_list_bank, qm_ts_lists and most register-file blocks have not been laid out on their current sources. The full queue takes well over a day of flow time (Implementation, section 8).
 - qm_zs_out has failed four times. Its best run missed BC hold by 0.4 ps on an input to a register-file macro (a84b073). On its current RTL (698f041) it misses WC setup by 23.3 ps on a cut input with a 59 ps share of its budget and BC hold by 1.1 ps on a macro input, under the stale qm_zs budget table (Implementation, section 8).
 - qm_axi_regs and qm_list_wr have each failed twice. On 2997f10, laid out alone at 15.61 GB, qm_axi_regs misses WC setup by 118.5 ps on the abort-finish path between two cut ports, whose budgets leave 100 ps for about 220 ps of gates and wire in a die sized for 6,730 port bits. On f0235f4 qm_list_wr misses WC setup by 112.6 ps from a cut input into a bitmap macro, and qm_ts_order misses WC setup by 80.5 ps and BC hold by 25.8 ps on cut inputs into its macros (5e4dce4). All three ran under the ratio split of the port budgets, and the units meet the clock after synthesis. The shared-slack tables give those paths +157.4 ps (`wr_idle`), +132.7 ps (`set_en[1]`) and +618.0 ps (`bmp_wr_data[0]`) after synthesis, and none of the three has been laid out under them (Implementation, sections 2.2 and 8).
 - qm_resolve and qm_zs_late were ended by the out-of-memory killer in detailed routing at 18.0 and 24.4 GB (8b9fe38), their second failure, and qm_order_retire at 11.3 GB. The die of qm_resolve is set by its 7,618 port bits, not by its 13,199 cells, and no cut of its cells lowers those bits, because 3,880 of them serve only u_store (unit inputs that only it reads, and the outputs it drives with their `_cut` inputs). It needs a change of the RTL or of the cut rule before its next run (Implementation, sections 6.4 and 7). The bank data paths of qm_zs_late and qm_zs_early are now blocks of their own, eight qm_zs_pick columns and four qm_zs_quad slices, which leaves qm_zs_late with 2,779 port bits and a 70 um die, and the largest new block, a quad slice, with 3,954 port bits and a 99 um die. None of these blocks has been laid out yet. The qm_zs unit-logic block, which holds the banks, has 18,770 port bits, 8,192 of them the bank read data that it drives to the picks and slices, and a 470 um die set by those bits (Implementation, section 7). qm_axi_regs is not split, because its 18,477 cells are far below the split size and its die is set by its 6,730 port bits, nearly all of them ports of the unit; it is laid out alone at 16 GB instead (Implementation, sections 6.4 and 8).
