@@ -910,6 +910,16 @@ qm_axi_regs           18477   0      2480.7    9.1   0        0     -118.5   7.0
 qm_list_bank          -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
 
+Under the shared-slack budgets of section 2.2, ``qm_tile_sched`` (31,782
+cells, WC setup +26.3 ps, BC hold +6.2 ps, 10.91 GB, 124 min),
+``qm_ts_order`` (14,433 cells, +227.5 ps, +28.0 ps, 7.85 GB, 80 min, its
+second counted attempt), ``qm_order`` (6,588 cells, +4.6 ps, +16.0 ps,
+2.93 GB) and ``qm_order_alloc`` (10,999 cells, +110.5 ps, +18.5 ps,
+4.46 GB) passed on ed97d98, two flows at a time. Where the table above gives
+an older run of these blocks, these results replace it, and they are
+recorded in ``syn/pnr_passed.txt``. The paragraphs below describe the runs
+under the ratio split.
+
 Nine blocks have passed under the ratio split of section 2.2 and are
 recorded under their netlist keys in ``syn/pnr_passed.txt``: ``qm_prim_in``,
 ``qm_prim_wr``, ``qm_tile_sched``, ``qm_order``, ``qm_order_alloc`` and
