@@ -36,12 +36,14 @@ QM_BLEND_DESIGNS = qm_blend qm_blend_f16 qm_blend_u8
 QM_SYNTH_HIER    = $(if $(filter $(QM_BLEND_DESIGNS),$(QM_DESIGN)),SYNTH_HIERARCHICAL=0,SYNTH_HIERARCHICAL=1 \
                    SYNTH_MINIMUM_KEEP_SIZE=20000)
 
-# A layout block below that size would be flattened into its unit, and the
-# port budgets would then count its logic to the block around it and find no
-# pins on its ports. The blocks of qm_raster_stamp therefore stay modules
-# through syn/synth_keep.tcl. They are set here and not in syn/config.mk,
-# which enters the netlist key of every layout block.
+# A layout block that synthesis flattens into its unit leaves the port budgets
+# no pins on its ports, and its logic counts to the block around it. The
+# blocks of qm_raster_stamp, which are below that size, and
+# qm_setup_edge_mac, which was flattened although its cells are above it,
+# therefore stay modules through syn/synth_keep.tcl. They are set here and
+# not in syn/config.mk, which enters the netlist key of every layout block.
 QM_SYNTH_KEEP_qm_raster = qm_raster_stamp qm_raster_term qm_raster_sample
+QM_SYNTH_KEEP_qm_setup  = qm_setup_edge_mac
 QM_SYNTH_KEEP           = $(if $(QM_SYNTH_KEEP_$(QM_DESIGN)),'QM_SYNTH_KEEP=$(QM_SYNTH_KEEP_$(QM_DESIGN))' \
                           SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/synth_keep.tcl)
 
