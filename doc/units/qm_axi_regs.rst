@@ -132,6 +132,13 @@ its data slowly therefore holds back only its own class. The render-fetch
 buffer holds 64 bursts of four beats, so that class alone covers 64 reads of
 128 bytes, 8 KB, in flight.
 
+The room of each class is compared with all four burst lengths from its
+allocation count alone, so the length of a request only selects one of four
+flags. The grant is formed one-hot, and each ``*_ar_ready`` output is its
+grant bit ANDed with a free AR stage. A request length therefore reaches the
+ready outputs through a multiplexer and the round-robin choice, not through
+an adder.
+
 3.2 Return data
 ---------------
 

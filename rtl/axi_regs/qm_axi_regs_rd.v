@@ -91,6 +91,7 @@ module qm_axi_regs_rd #(
   localparam integer BEAT_W = 9;
   localparam integer ROUTE_D = 16;
   localparam integer RR_W = 3;
+  localparam integer LENS = 1 << QM_LEN_W;
   localparam [2:0] AXSIZE_32B = 3'd5;
   localparam [1:0] BURST_INCR = 2'b01;
   localparam [1:0] RESP_OKAY = 2'b00;
@@ -146,6 +147,22 @@ module qm_axi_regs_rd #(
     end
   end
 
+  // Room for every burst length is taken from the allocation count alone, so
+  // that a request length only selects a flag on its way to the ready outputs.
+  reg [CLASSES*LENS-1:0] room_ok;
+  reg [        BEAT_W:0] room_need;
+  reg [     CLASSES-1:0] class_open;
+
+  always @* begin
+    for (i = 0; i < CLASSES; i = i + 1) begin
+      for (j = 0; j < LENS; j = j + 1) begin
+        room_need = {1'b0, alloc_q[i]} + j[BEAT_W:0] + {{BEAT_W{1'b0}}, 1'b1};
+        room_ok[LENS*i+j] = (room_need <= BUF_MAP[10*i+:10]);
+      end
+      class_open[i] = credit_ok[i] && ost_room[i] && ready_q;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Arbitration
   // ---------------------------------------------------------------------------
@@ -164,32 +181,30 @@ module qm_axi_regs_rd #(
   wire            ar_load = stop ? local_free : ((!ar_valid_q || m_axi_arready) && !local_q);
 
   reg  [REQS-1:0] eligible;
+  reg  [REQS-1:0] after_last;
+  reg  [REQS-1:0] candidates;
+  reg  [REQS-1:0] pick;
+  reg             taken;
   reg  [RR_W-1:0] grant_idx;
   reg             grant_any;
-  reg             grant_hi;
-  reg  [RR_W-1:0] grant_lo_idx;
-  reg  [RR_W-1:0] grant_hi_idx;
-  reg  [BEAT_W:0] room_need;
 
+  // Round robin, one-hot
   always @* begin
     for (i = 0; i < REQS; i = i + 1) begin
-      room_need = {1'b0, alloc_q[CLASS_MAP[2*i+:2]]} + {{(BEAT_W - 1) {1'b0}}, req_len[2*i+:2]} +
-          {{BEAT_W{1'b0}}, 1'b1};
-      eligible[i] = req_valid[i] && credit_ok[CLASS_MAP[2*i+:2]] && ost_room[CLASS_MAP[2*i+:2]] &&
-          (room_need <= BUF_MAP[10*CLASS_MAP[2*i+:2]+:10]) && ready_q && !hold;
+      eligible[i] = req_valid[i] && class_open[CLASS_MAP[2*i+:2]] &&
+          room_ok[{CLASS_MAP[2*i+:2], req_len[2*i+:2]}] && !hold;
+      after_last[i] = (i[RR_W-1:0] > rr_q);
     end
-    grant_any    = |eligible;
-    grant_hi     = 1'b0;
-    grant_lo_idx = {RR_W{1'b0}};
-    grant_hi_idx = {RR_W{1'b0}};
-    for (i = REQS - 1; i >= 0; i = i - 1) begin
-      if (eligible[i]) grant_lo_idx = i[RR_W-1:0];
-      if (eligible[i] && (i[RR_W-1:0] > rr_q)) begin
-        grant_hi_idx = i[RR_W-1:0];
-        grant_hi     = 1'b1;
-      end
+    grant_any  = |eligible;
+    candidates = (|(eligible & after_last)) ? (eligible & after_last) : eligible;
+
+    taken      = 1'b0;
+    grant_idx  = {RR_W{1'b0}};
+    for (i = 0; i < REQS; i = i + 1) begin
+      pick[i] = candidates[i] && !taken;
+      if (pick[i]) grant_idx = i[RR_W-1:0];
+      taken = taken || candidates[i];
     end
-    grant_idx = grant_hi ? grant_hi_idx : grant_lo_idx;
   end
 
   wire        grant = ar_load && grant_any;
@@ -197,12 +212,9 @@ module qm_axi_regs_rd #(
   wire [ 1:0] grant_len = req_len[2*grant_idx+:2];
   wire [39:0] grant_addr = req_addr[40*grant_idx+:40];
 
+  assign req_ready = pick & {REQS{ar_load}};
+
   genvar g;
-  generate
-    for (g = 0; g < REQS; g = g + 1) begin : gen_req_ready
-      assign req_ready[g] = grant && (grant_idx == g);
-    end
-  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
