@@ -183,9 +183,10 @@ SCENE_SEEDS := $(foreach s,2 3,$(foreach c,$(REVIEW_SCENES),+test=scene+scene=dv
 # pacing the fetch, so that the ports show room for every primitive block
 FETCH_RUNS  := $(foreach s,1 2 3,+test=fetch_order+seed=$(s) +test=fetch_order+shape=even+seed=$(s))
 
-# store_fair with B responses slow enough that a copy store waiting out its
-# bound of 129 bursts passes the 16,384 cycles of the progress checkers. The
-# run goes past the checker failures, so that the job still ends and is
+# store_fair with B responses so slow that a copy store waits well over
+# 16,384 cycles for its turn. The progress checkers of qm_resolve count only
+# the cycles in which the store port can take a burst, so they must hold. The
+# run goes on past a checker failure, so that the job still ends and is
 # checked against the model.
 FAIR_SLOW   := +test=store_fair+target=64x64+bdelay=4000+max_cycles=20000000+error_limit=1000000000+limit=7200
 

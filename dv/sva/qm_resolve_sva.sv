@@ -231,9 +231,16 @@ module qm_resolve_store_sva (
   a_one_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(resolve_rd && copy_rd_grant));
 
-  // Progress: no engine waits this long without a step
+  // Progress: no engine waits this long without a step. Only cycles in
+  // which both the AW and the W queue have room are counted, because AXI
+  // bounds neither the B response nor AWREADY and WREADY, which can hold
+  // them full. A burst of another engine is pushed only in such a cycle.
   localparam integer PROGRESS_MAX = 16384;
   int resolve_wait, samp_wait, zs_wait;
+  wire port_free = awq_in_ready && wq_in_ready;
+  wire resolve_stall = resolve_busy && !resolve_step && !ax_abort;
+  wire samp_stall = samp_busy && !samp_step && !ax_abort;
+  wire zs_stall = zs_busy && !zs_step && !ax_abort;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -241,9 +248,9 @@ module qm_resolve_store_sva (
       samp_wait    <= 0;
       zs_wait      <= 0;
     end else begin
-      resolve_wait <= (resolve_busy && !resolve_step && !ax_abort) ? resolve_wait + 1 : 0;
-      samp_wait    <= (samp_busy && !samp_step && !ax_abort) ? samp_wait + 1 : 0;
-      zs_wait      <= (zs_busy && !zs_step && !ax_abort) ? zs_wait + 1 : 0;
+      resolve_wait <= resolve_stall ? resolve_wait + int'(port_free) : 0;
+      samp_wait    <= samp_stall ? samp_wait + int'(port_free) : 0;
+      zs_wait      <= zs_stall ? zs_wait + int'(port_free) : 0;
     end
   end
 

@@ -26,7 +26,7 @@ class StoreFairProbe {
   enum Kind { kResolved = kSurfaceResolved, kSamples = kSurfaceSamples, kZs = kSurfaceZs, kKinds = kSurfaces };
 
   static constexpr uint64_t kWindowTiles = 4;
-  static constexpr uint64_t kWaitLimit   = 16384;
+  static constexpr uint64_t kWaitTiles   = 3;
 
   struct Visit {
     uint32_t tile           = 0;
@@ -47,6 +47,7 @@ class StoreFairProbe {
   };
 
   struct Wait {
+    uint64_t bursts = 0;
     uint64_t cycles = 0;
     uint64_t cycle  = 0;
     uint32_t tile   = 0;
@@ -58,6 +59,7 @@ class StoreFairProbe {
   void sample(const Top &top, int instance, uint64_t cycle, const JobDesc &desc) {
     full_[kSamples] = (desc.format == kFormatRgba8 ? 16384 : 32768) / 32;
     full_[kZs] = 16384 / 32;
+    wait_limits(desc);
     if (instance >= kMaxInstances) return;
     Lane &lane = lanes_[instance];
 
@@ -90,20 +92,26 @@ class StoreFairProbe {
       found = lane.index.emplace(key, lane.visits.size()).first;
       lane.visits.push_back(v);
       for (int k : {kSamples, kZs})
-        if (!lane.open[k]++) lane.since[k] = cycle;
+        if (!lane.open[k]++) {
+          lane.since[k] = cycle;
+          lane.mark[k] = lane.bursts;
+        }
     }
     Visit &v = lane.visits[found->second];
     v.last[kind] = cycle;
     v.bursts[kind]++;
     v.beats[kind] += beats;
 
-    // Cycles a copy kind went without a burst while a tile storing needed one
+    // Store bursts of the other kinds that a copy kind let pass while a tile
+    // storing needed it
     if (kind != kResolved) {
-      uint64_t waited = cycle - lane.since[kind];
-      if (waited > lane.wait[kind].cycles) lane.wait[kind] = {waited, cycle, tile};
+      uint64_t passed = lane.bursts - lane.mark[kind];
+      if (passed > lane.wait[kind].bursts) lane.wait[kind] = {passed, cycle - lane.since[kind], cycle, tile};
       lane.since[kind] = cycle;
+      lane.mark[kind] = lane.bursts + 1;
       if (v.beats[kind] == full_[kind] && lane.open[kind]) lane.open[kind]--;
     }
+    lane.bursts++;
 
     // Lag behind the latest visit already storing
     uint64_t newest = lane.visits.size() - 1;
@@ -131,7 +139,12 @@ class StoreFairProbe {
       }
       if (lane.late_bursts) passed = false;
       for (int k : {kSamples, kZs})
-        if (lane.wait[k].cycles > kWaitLimit) passed = false;
+        if (lane.wait[k].bursts > limit_[k]) {
+          note("instance " + std::to_string(i) + " " + store_kind_name(k) + " store let " +
+               std::to_string(lane.wait[k].bursts) + " bursts pass with its tile storing, limit " +
+               std::to_string(limit_[k]));
+          passed = false;
+        }
     }
     return passed;
   }
@@ -168,8 +181,10 @@ class StoreFairProbe {
                     (unsigned long long)worst_zs, store_tile_name(slow->tile).c_str(), (unsigned long long)slow->phase,
                     (unsigned long long)slow->first, (unsigned long long)worst_any);
       for (int k : {kSamples, kZs})
-        std::printf("  longest %s wait with a tile storing: %llu cycles, up to the burst of tile %s at cycle %llu\n",
-                    store_kind_name(k), (unsigned long long)lane.wait[k].cycles, store_tile_name(lane.wait[k].tile).c_str(),
+        std::printf("  longest %s wait with a tile storing: %llu bursts of other kinds (limit %llu) in %llu cycles, up "
+                    "to the burst of tile %s at cycle %llu\n",
+                    store_kind_name(k), (unsigned long long)lane.wait[k].bursts, (unsigned long long)limit_[k],
+                    (unsigned long long)lane.wait[k].cycles, store_tile_name(lane.wait[k].tile).c_str(),
                     (unsigned long long)lane.wait[k].cycle);
     }
   }
@@ -178,12 +193,6 @@ class StoreFairProbe {
     uint64_t lag = 0;
     for (const Lane &lane : lanes_) lag = std::max(lag, lane.worst.lag);
     return lag;
-  }
-
-  uint64_t worst_wait() const {
-    uint64_t cycles = 0;
-    for (const Lane &lane : lanes_) cycles = std::max({cycles, lane.wait[kSamples].cycles, lane.wait[kZs].cycles});
-    return cycles;
   }
 
  private:
@@ -196,10 +205,25 @@ class StoreFairProbe {
     uint64_t late_bursts = 0;
     uint64_t open[kKinds]  = {};   // visits storing with beats of the kind still to come
     uint64_t since[kKinds] = {};
+    uint64_t bursts        = 0;
+    uint64_t mark[kKinds]  = {};   // bursts of the lane before the wait began
     Wait     wait[kKinds];
   };
 
-  uint64_t full_[kKinds] = {};
+  uint64_t full_[kKinds]  = {};
+  uint64_t limit_[kKinds] = {};
+
+  // While a tile storing still owes a copy kind, no burst of a tile two or
+  // more places later may be issued, and every tile two or more places
+  // earlier has finished (Interface Specification, section 4.3, rule 2). The
+  // bursts that pass the copy kind therefore belong to three tiles.
+  void wait_limits(const JobDesc &desc) {
+    uint64_t tile[kKinds];
+    tile[kResolved] = desc.format == kFormatRgba8 ? 32 : 64;
+    tile[kSamples] = (desc.format == kFormatRgba8 ? 16384 : 32768) / 128;
+    tile[kZs] = 16384 / 64;
+    for (int k : {kSamples, kZs}) limit_[k] = kWaitTiles * (tile[kResolved] + tile[kSamples] + tile[kZs] - tile[k]);
+  }
 
   void note(const std::string &what) {
     if (errors.size() < 20) errors.push_back(what);

@@ -1084,9 +1084,6 @@ int main(int argc, char **argv) {
     if (fair.worst_lag() > StoreFairProbe::kWindowTiles)
       std::printf("FAIL: a store burst came %llu tiles behind the latest tile storing, window %llu\n",
                   (unsigned long long)fair.worst_lag(), (unsigned long long)StoreFairProbe::kWindowTiles);
-    if (fair.worst_wait() > StoreFairProbe::kWaitLimit)
-      std::printf("FAIL: a copy store waited %llu cycles with its tile storing, limit %llu\n",
-                  (unsigned long long)fair.worst_wait(), (unsigned long long)StoreFairProbe::kWaitLimit);
     passed &= in_order;
     require(c.partial_renders >= 1, "partial render");
   }
