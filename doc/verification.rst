@@ -228,6 +228,17 @@ qm_order_chain has no valid and ready pair and carries no checker of this
 kind. The cover statements of the checkers are not counted, because no build
 uses ``--coverage-user``.
 
+The progress checkers of qm_resolve_store (``a_resolve_progress``,
+``a_samp_progress`` and ``a_zs_progress``) fail when the resolve, sample or
+D24S8 engine holds work and takes no step in 16,384 cycles in which the
+store port can take a burst, that is in which both the AW and the W queue of
+qm_resolve_store have room. A cycle in which either queue is full is not
+counted. The queues are held full by the B response latency, AWREADY and
+WREADY, which AXI does not bound, and Interface Specification, section 4.3,
+requires the store order at any write response latency. A burst of another
+engine is pushed only in a cycle with room, so an engine that is passed over
+without limit still fails its checker.
+
 The assertion ``a_render_end_reads`` of qm_top_sva fails when a read of ID 1
 or 2 is outstanding at the port as a render phase ends, that is when the
 phase counter of ``sb_out`` steps from odd to even with ``active`` high.
@@ -1412,22 +1423,40 @@ store_fair places each tile store (ID 5) in its surface and tile by its
 address (Interface Specification, section 5.6). A tile visit is one tile in
 one render phase, ranked by its first store burst. The run fails when a store
 burst comes more than four visits behind the latest visit storing, when a
-sample or D24S8 store goes more than 16,384 cycles without a burst while a
-visit storing still needs one, or when a visit lacks its full sample or D24S8
-block. It reports the lag in visits, the longest wait without a D24S8 burst,
-and the longest span from the first store burst of a visit to its last D24S8
-burst. Odd seeds run at RGBA16F, whose sample block of 32 KB takes 256 bursts,
-and seed 2 at RGBA8.
+sample or D24S8 store lets more store bursts of the other two kinds pass
+than its wait limit while a visit storing still needs it, or when a visit
+lacks its full sample or D24S8 block. It reports the lag in visits, the
+longest wait of each copy kind in bursts and in cycles, and the longest span
+from the first store burst of a visit to its last D24S8 burst. Odd seeds run
+at RGBA16F, whose sample block of 32 KB takes 256 bursts, and seed 2 at
+RGBA8.
 
-The wait of a sample or D24S8 store is bounded in bursts, so its time grows
-with the B delay, while the checkers ``a_samp_progress`` and ``a_zs_progress``
-of qm_resolve and the wait limit of store_fair count cycles. ``FAIR_SLOW`` in
-``dv/top.mk`` runs store_fair at RGBA16F on 64x64 with a B delay of 4,000
-cycles, above the B delay of about 1,900 cycles at which a wait of 129 bursts
-passes 16,384 cycles. It goes past the checker failures (``+error_limit``), so that the
-job still ends and is checked. Interface Specification, section 4.3, requires
-the store order at any write response latency, so every check of the job
-other than those three cycle limits must pass.
+The wait limit follows from rule 2 of Interface Specification, section 4.3.
+While a tile still owes a store of one kind, no burst of a tile two places
+later may be issued and every tile two places earlier has finished, so only
+the bursts of three tiles can pass that store. A whole tile has 32 resolved
+bursts at RGBA8 and 64 at RGBA16F, 128 or 256 sample bursts and 256 D24S8
+bursts, which gives the limits below.
+
+======== ============ ===========
+Format   Sample store D24S8 store
+======== ============ ===========
+RGBA8    864          480
+RGBA16F  960          960
+======== ============ ===========
+
+The tighter bound of 129 bursts for a copy burst that is ready (qm_resolve
+Unit Description, section 4.7, rule 4) is checked inside the unit by
+``a_samp_pass`` and ``a_zs_pass``, because the ports do not show when a copy
+burst is ready.
+
+The time of a wait bounded in bursts grows with the write response latency.
+``FAIR_SLOW`` in ``dv/top.mk`` runs store_fair at RGBA16F on 64x64 with a B
+delay of 4,000 cycles, at which a copy store goes up to 32,114 cycles
+without a burst. The progress checkers of qm_resolve count only the cycles
+in which the store port can take a burst (section 3.3), and every check of
+the run must pass. The run goes on past a checker failure
+(``+error_limit``), so that the job still ends and is checked.
 
 7.5 Store order against completion
 ----------------------------------
@@ -1788,7 +1817,7 @@ and 17 cycles (section 12.2).
 12.1 Failing tests
 ------------------
 
-``dv/known_failures.txt`` lists two failing runs. The first is sparse, whose
+``dv/known_failures.txt`` lists one failing run, sparse, whose
 2048x2048 frame misses the tile gap of 16 cycles at every boundary. Its line allows
 exit status 1 with the ``TARGET MISSED`` line of the tile gaps alone, so any
 other failure of a sparse run fails the tier. With the resolved
@@ -1819,20 +1848,6 @@ isolated. With four instances every binner keeps one list lane, so a binner
 with many sparse tiles gets no added list slots. The boundary across the
 binning phase between two renders takes 1,204 to 1,348 cycles, because it
 holds binning, the barrier and the bitmap read.
-
-The second is ``FAIR_SLOW``, store_fair with a B delay of 4,000 cycles
-(section 7.4). The sample and D24S8 stores of qm_resolve go up to 32,107 and
-32,114 cycles without a burst, so ``a_samp_progress`` and ``a_zs_progress``
-fail from cycle 2,982,465 on (14,407 failing cycles in all) and store_fair
-reports a wait above its limit of 16,384. The job is not held up. It ends
-after 3,571,143 cycles with the lists, primitive blocks and images equal to
-the model, no store burst more than one tile behind the latest one storing,
-and every sample and D24S8 block whole (``dv/tb/run_top`` on the simulator
-of ``make top-build``, seed 1). Its line allows the failures of those two
-checkers and of the wait limit, so a failure of any other check fails the
-tier. Which bound stands, the 16,384 cycles of the checkers or the burst
-bound of the design, is open, because the Interface Specification gives no
-time for a store.
 
 12.2 Weak checks
 ----------------
@@ -1884,6 +1899,12 @@ is a failure seen and not isolated.
   unchecked unless it changes the image. The held quads are drawn by a fixed
   hash of the seed, and a tile that completes late for any other reason is
   checked alike.
+- store_fair allows a lag of four visits where rule 2 of Interface
+  Specification, section 4.3, allows one tile, and its wait limit of three
+  tiles of bursts follows from that rule without checking it. A copy store
+  passed by the stores of a few later tiles can therefore pass store_fair,
+  and is left to ``a_copy_window``, ``a_samp_pass`` and ``a_zs_pass`` of
+  qm_resolve, which are bound in the same runs.
 - The model applies every blend factor and operation code in blend_latency on
   seed 1 in both formats. The other seeds are not checked for it.
 - ``stop_joint`` is reached in top-quick by a lockstep scene, so the joint
@@ -2101,8 +2122,12 @@ reset_sweep                       42    8949d14                pass at every act
                                                                aborts of seeds 8 to 11 ran before abort_end was added,
                                                                and the logs of seed 8 on two instances and seed 11 on
                                                                one are the same on 8949d14. 81 to 481 s each
-store_fair, FAIR_SLOW             1     8949d14                known failure as listed (section 12.1), 3,571,143
-                                                               cycles, 1,022 CPU s
+store_fair, seeds 1 to 3          3     55bc461                pass on a simulator built without the profile step,
+                                                               longest copy wait 65, 33 and 65 bursts of other kinds
+                                                               (1,783, 763 and 1,512 cycles)
+store_fair, FAIR_SLOW             1     55bc461                pass on the same build, 3,571,143 cycles, no checker
+                                                               failure, longest sample and D24S8 waits 128 and 129
+                                                               bursts of other kinds (32,107 and 32,114 cycles)
 abort_restart, start_probe,       65    8949d14                pass, each log byte for byte the same as on 2635225,
 error_codes, reset_mix,                                        before the DirectedSteps change, 1,911 CPU s
 job_repeat

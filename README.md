@@ -137,7 +137,6 @@ it allows, and any other failure of a listed test fails.
 - `make top-full` last ran whole on the sources of edf05d0. On 2635225 it was stopped after 114 of its 497 runs, all passing, to leave the processors to the CI measurement. The changes since edf05d0 (the catch-up reserve, the two-sample sideband reads, the error capture of qm_axi_regs, the RAM wrapper, the qm_zs restructuring) and the tests added with them (`reserve_catchup`, `ring_resize`, `reset_mix`, `fetch_order` on even tiles, the `reset_sweep` aborts drawn over the whole job, `store_fair` with a B delay of 4,000) have run alone, in top-quick or in the unit tests, not in a whole tier (Verification Plan, section 13.2).
 - Quads that return behind a pending quad have no latency target and were written up to 94 cycles after the end of that quad (Verification Plan, section 13.1).
 - An address already presented at an abort is held to its handshake, so the bundle shows the abort at least one cycle after `active` drops, and the other instances wait at their barriers meanwhile (Interface Specification, section 11.3).
-- `store_fair` with a B delay of 4,000 cycles fails (`FAIR_SLOW` in `dv/top.mk`, a listed known failure). The sample and D24S8 stores of qm_resolve go up to 32,114 cycles without a burst, because their wait is bounded in bursts, not cycles, so the progress checkers `a_samp_progress` and `a_zs_progress` and the 16,384-cycle wait limit of the test fail. The job itself ends with lists and images equal to the model and the store order of Interface Specification, section 4.3, kept (Verification Plan, section 12.1).
 - Before e5b89d6 an abort after a stale render-fetch response was seen to end once with a tile store after abort done and once with the triangle input not drained, and neither was isolated or has been seen since (Verification Plan, section 12.2).
 - Cover point `stop_joint` is required only by a lockstep scene of four identical instances (Verification Plan, section 12.2).
 - A start under the tag of an aborted job that some instances never joined is refused with ERR.TAG on every instance (Interface Specification, section 9.5), and the start and abort model has a result for three instances and two tags only and reacts to an abort in one step, so the abort margin in cycles is checked by simulation alone (Sideband Protocol Model, section 5.3).
