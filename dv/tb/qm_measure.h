@@ -57,6 +57,7 @@ struct Observed {
   bool    have_write  = false;
   bool    write       = false;
   uint8_t write_tag   = 0;
+  bool    have_retire = false;
   bool    rt_valid    = false;
   bool    rt_taken    = false;
   bool    retire      = false;
@@ -111,6 +112,7 @@ void observe_root(const Root *root, Observed &o) {
     o.write = root->qm_top__DOT__bl_obs_write_valid != 0;
     o.write_tag = (uint8_t)root->qm_top__DOT__bl_obs_write_tag;
   }
+  o.have_retire = true;
   o.rt_valid = root->qm_top__DOT__or_rt_valid != 0;
   o.rt_taken = o.rt_valid && root->qm_top__DOT__zs_rt_ready && root->qm_top__DOT__bl_rt_ready;
   o.retire = o.rt_taken && wide_get(root->qm_top__DOT__or_rt_data, kRtKindLsb, 3) == 0;

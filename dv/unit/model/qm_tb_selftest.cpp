@@ -1,10 +1,13 @@
 // =============================================================================
 // qm_tb_selftest.cpp : harness components against the mock top
 // =============================================================================
+#include <algorithm>
 #include <cstdio>
 #include <functional>
 #include <random>
 #include <string>
+#include <utility>
+#include <vector>
 
 #include "qm_abort_writes.h"
 #include "qm_harness.h"
@@ -426,10 +429,9 @@ void test_window() {
 // -----------------------------------------------------------------------------
 // store_order on fabricated events
 // -----------------------------------------------------------------------------
-// Tile (1, 0) is stored before tile (0, 0), the first of the scan. Its quad
-// retires at 60 and is written at 70, and the quad of (0, 0) retires at 65
-// and is written at 75. Tile (0, 0) waits only while its quad has samples to
-// write, and otherwise completes at its retire, five cycles before (1, 0).
+// Tile (1, 0) is stored before tile (0, 0), the first of the scan, which
+// passes only while (0, 0) still has a quad to retire when the quad of
+// (1, 0) retires. Tags 1 and 3 belong to (0, 0), tag 2 to (1, 0).
 void test_store_order() {
   Job job = scene_job("hiz_less_greater.txt");
   job.desc.flags = kFlagStoreColor;
@@ -438,20 +440,21 @@ void test_store_order() {
   std::vector<TileCommand> scan = model.tile_commands(0, 0);
   expect(scan.size() == 2 && scan[0].tile == 0 && scan[1].tile == 1, "hiz_less_greater scans (0, 0), then (1, 0)");
 
-  auto check = [&](uint8_t state, unsigned discard, uint16_t late_pass) {
-    StoreOrderProbe probe(LateQuads(), job.states);
+  auto check = [&](uint64_t first, uint64_t second, uint64_t passing) {
+    StoreOrderProbe probe{LateQuads()};
     probe.observed = true;
     probe.phase(0, 5, 1);
-    probe.dispatch(0, 10, 1, 0, 0xffff, state);
-    probe.dispatch(0, 11, 2, 1, 0xffff, 0);
-    probe.quad_return(0, 50, 2, 0);
-    probe.quad_return(0, 55, 1, discard);
-    probe.retire(0, 60, 2);
-    probe.late_result(0, 63, 0xffff);
-    probe.retire(0, 65, 1);
-    probe.late_result(0, 68, late_pass);
-    probe.slot_write(0, 70, 2);
-    probe.slot_write(0, 75, 1);
+    probe.dispatch(0, 10, 1, 0);
+    probe.dispatch(0, 11, 2, 1);
+    probe.dispatch(0, 12, 3, 0);
+    probe.quad_return(0, 50, 2);
+    probe.quad_return(0, 52, 3);
+    probe.quad_return(0, 55, 1);
+
+    std::vector<std::pair<uint64_t, uint8_t>> retires = {{first, 1}, {second, 3}, {passing, 2}};
+    std::sort(retires.begin(), retires.end());
+    for (const auto &r : retires) probe.retire(0, r.first, r.second);
+
     probe.store(0, 80, kSurfaceResolved, 1, 4);
     probe.store(0, 85, kSurfaceResolved, 0, 4);
     probe.store_response(0, 90);
@@ -462,11 +465,10 @@ void test_store_order() {
     return passed;
   };
   std::printf("store_order self-test, ERROR lines of the faulty cases follow\n");
-  expect(check(0, 0, 0xffff), "store_order passes a tile whose written quad ends after the tile passing it");
-  expect(!check(0, 0, 0), "store_order fails a tile passed after its quad failed the late test");
-  expect(!check(2, 15, 0xffff), "store_order fails a tile passed after its quad discarded every pixel");
-  expect(!check(0, 1, 0xffff), "store_order fails a tile passed after a discard error");
-  expect(check(2, 1, 0xffff), "store_order passes a tile whose quad kept three pixels");
+  expect(check(60, 65, 62), "store_order passes a tile whose last quad retires after that of the tile passing it");
+  expect(check(70, 58, 62), "store_order passes a tile whose first quad retires last");
+  expect(!check(56, 60, 62), "store_order fails a tile passed after both its quads retired");
+  expect(!check(58, 62, 62), "store_order fails a tile whose last quad retires with that of the tile passing it");
 }
 
 // -----------------------------------------------------------------------------
