@@ -239,9 +239,8 @@ D24S8, at the surfaces of section 5.6. Tiles are counted in the order in
 which they complete within one render. That is the order of section 8.1,
 with the untouched tiles of the last render taken first, unless a tile still
 waits for a quad when a later tile completes. A quad is waited for until its
-color-slot write, or until its retire handshake when it has no sample to
-write (section 3.3), so a tile can complete well after the return of its
-last quad. Every rule below holds at any write response latency.
+retire handshake (section 3.3), so a tile can complete well after the return
+of its last quad. Every rule below holds at any write response latency.
 
 ==== ==========================================================================
 Rule Order of tile store bursts

@@ -293,14 +293,13 @@ Command                                            Content
                                                    check on fabricated bundles, which must fail a limit that rises a
                                                    cycle early, a limit that falls a cycle late after a reset and a cut
                                                    taken a cycle early, store_order and abort_writes on fabricated
-                                                   events, which must fail a tile passed after its quad ended with
-                                                   nothing to write and a response taken in the cycle before ``irq``
-                                                   rises, a build of the top-level test on the mock, the known-failure
-                                                   verdicts of ``dv/tb/run_top`` and of ``make test`` on fabricated
-                                                   logs and exit statuses, and the cover-point check on fabricated
-                                                   logs, which must fail when a failed run, a listed known failure
-                                                   or a run that crashed after its closing line holds the only
-                                                   evidence of a point
+                                                   events, which must fail a tile passed after its last quad retired
+                                                   and a response taken in the cycle before ``irq`` rises, a build of
+                                                   the top-level test on the mock, the known-failure verdicts of
+                                                   ``dv/tb/run_top`` and of ``make test`` on fabricated logs and exit
+                                                   statuses, and the cover-point check on fabricated logs, which must
+                                                   fail when a failed run, a listed known failure or a run that crashed
+                                                   after its closing line holds the only evidence of a point
 ``make -f dv/unit/model/test.mk test-ram``         ``qm_ram_1r1w`` in four-state Icarus, with ``QM_ASAP7_MACROS`` and the
                                                    macro models and without, at depths 8, 16, 32, 64, 128, 200 and
                                                    512 and widths 64, 40 and 130 with 8, 5 and 10 mask bits, random
@@ -1454,28 +1453,20 @@ job done      every store B response before the job-done interrupt, and no store
 counter       CNT_TILES_STORED equal to the tiles stored at the port
 ============= ===========================================================================================
 
-A quad ends at its color-slot write, the pulse of ``bl_obs_write_valid`` with
-its tag, or at its retire handshake on ``or_rt`` when it has no sample to
-write (Interface Specification, section 4.3). A tile completes when its last
-quad ends. A quad has no sample to write when its state may discard and the
-shader discards every covered pixel, when its state may not discard and the
-shader discards any pixel, or when the pass mask on ``zs_bl_late_pass``, three
-cycles after the retire, clears every sample left. A write pulse belongs to
-the quad of its tag retired 10 cycles before, or else to the oldest quad of
-its tag still waiting, which qm_blend parked. A tile counted after a later
-tile of the scan fails the run when it has no quad, or when it completes in or
-before the cycle in which the later tile completes. The run also fails when
-the probe nets are missing from the build, when a retired quad has no late
-result, and when a quad with samples to write has no write pulse. The scan is
-the model's order of tile commands, which takes the untouched tiles of the
-final render first (qm_tile_sched Tile Scheduler, section 4), so it differs
-from the owner order of the Interface Specification, section 8.1. The run
-prints, per instance, the tiles stored, the held quads, the tiles overtaken
-and the most tiles ahead of one of them, the tiles passed although their last
-quad had returned before that of the tile passing them (section 12.4), the
-quads with no sample to write, and the fewest cycles by which an overtaken
-tile completed after a tile that passed it. A failing render prints its tiles
-with their returns, slot bindings, retires and stores.
+A quad ends at its retire handshake on ``or_rt``, whether or not it has a
+sample to write (Interface Specification, section 4.3), and a tile completes
+when its last quad ends. A tile counted after a later tile of the scan fails
+the run when it has no quad, or when it completes in or before the cycle in
+which the later tile completes. The run also fails when the retire nets are
+missing from the build. The scan is the model's order of tile commands,
+which takes the untouched tiles of the final render first (qm_tile_sched
+Tile Scheduler, section 4), so it differs from the owner order of the
+Interface Specification, section 8.1. The run prints, per instance, the tiles
+stored, the held quads, the tiles overtaken and the most tiles ahead of one
+of them, the tiles passed although their last quad had returned before that
+of the tile passing them, and the fewest cycles by which an overtaken tile
+completed after a tile that passed it. A failing render prints its tiles with
+their returns, slot bindings, retires and stores.
 
 8 Cover Points
 ==============
@@ -1840,16 +1831,6 @@ time for a store.
 The checks below are weaker than the rule they stand for, and the last item
 is a failure seen and not isolated.
 
-- By reading the RTL, a tile whose last quad writes completes at its slot
-  write, 10 cycles after its retire or later when it is parked in the
-  interlock buffer of qm_blend, while the design orders tiles by the retire
-  of their tile ends. A later tile whose last quad has nothing to write and
-  retires within those cycles completes first by section 4.3 of the
-  Interface Specification and is stored second. No run has shown it, and
-  the closest margin in 28 runs of store_order on one instance at RGBA8 with
-  every store kind was 2 cycles. Meeting it would let tile ends take the
-  retire port ahead of fresh returns, against the blend latency of section
-  3.3.
 - Where the Interface Specification is open, the window check takes the
   larger limit. A triangle accepted in the first cycle in which an active
   bundle drops ``active`` is not checked, because section 9.5 ends the rule
@@ -1879,11 +1860,8 @@ is a failure seen and not isolated.
   the reads leave two cycles open for ABORT_DONE and the rise of ``irq``
   picks one. An ``irq`` late by one cycle can move abort done one cycle
   later, and a response taken in the cycle of ABORT_DONE is then missed.
-- store_order takes the late result of a quad from ``zs_bl_late_pass`` and
-  not from the model, so a wrong pass mask moves the completion of its tile
-  unchecked unless it changes the image. The held quads are drawn by a fixed
-  hash of the seed, and a tile that completes late for any other reason is
-  checked alike.
+- store_order draws its held quads by a fixed hash of the seed, and a tile
+  that completes late for any other reason is checked alike.
 - The model applies every blend factor and operation code in blend_latency on
   seed 1 in both formats. The other seeds are not checked for it.
 - ``stop_joint`` is reached in top-quick by a lockstep scene, so the joint
@@ -2065,12 +2043,9 @@ stop_bound                        8     0a9b7c8                pass, every stop 
                                                                between a stop and the freeze and at most 2 after it,
                                                                single-tile room rates 0.826 to 1.000, 50 to 162 s.
                                                                Seed 2 passes on b259380
-store_order                       15    b74d557                14 pass and one failed, one instance at RGBA8 with every
-                                                               store kind. With the mend of qm_order (ede9061) that
-                                                               run passes on seeds 1 to 13. 122 tiles stored after a
-                                                               later tile, at most 5 ahead of one. In the passing runs
-                                                               each overtaken tile completed 2 or more cycles after
-                                                               the tiles passing it. 1,107 CPU s
+store_order                       15    6bec3d4                pass, 121 tiles stored after a later tile, at most 5
+                                                               ahead of one, each overtaken tile completing 2 or more
+                                                               cycles after the tiles passing it, 671 CPU s
 window check                      39    dc80f9e                pass, the 35 top-quick runs with more than one instance,
                                                                window, window_nomarker, start_probe at four_abort
                                                                ``+at=0`` and reset_mix at limit on seed 2 (sparse

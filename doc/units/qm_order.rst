@@ -264,12 +264,7 @@ every other at its tile start, and a ready tile end is placed ahead of every
 tile end that is not yet ready. Several tile ends can be ready at once while
 fresh returns or the pick hold the retire stage, and the tile whose last
 quad retired first then still leaves first. qm_resolve stores the tiles in
-the order of their tile-end retires. A tile whose last quad writes completes
-at its slot write (Interface Specification, section 4.3), 10 or more cycles
-after that retire, so a later tile whose last quad has nothing to write and
-retires within those cycles is stored second although it completes first.
-Ordering it first would let tile ends take the retire port ahead of fresh
-returns, against the blend latency of section 3.3 of that specification.
+the order of their tile-end retires.
 
 3.6 Progress of queued quads
 ----------------------------

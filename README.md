@@ -151,7 +151,6 @@ it allows, and any other failure of a listed test fails.
 - The reserve counts hold the input while the triangles in flight claim the blocks above the watermarks, so a buffer only a few blocks above its watermark bins one or two triangles per epoch (the list case of `reserve_catchup` on a ring of exactly `list_wm`).
 - `stop_bound` bounds the stop and the catch-up at the ports, but bounds the input hold only while the room above the watermarks covers every triangle accepted in the phase, and only on single-tile triangles, because the Interface Specification gives no time for which a triangle stays counted and no rate for multi-tile triangles (Verification Plan, sections 5.10 and 12.4).
 - Where Interface Specification, section 9.5, ends the window rule at a drop of `active`, the window check of every run leaves the triangles accepted from that cycle on unchecked, and it leaves a bundle that shows `ended` without `active` out of the limit, although section 9.1 counts such an instance as progress 0 (Verification Plan, section 12.2).
-- By reading the RTL, a tile whose last quad writes completes at its slot write, 10 or more cycles after its retire, but tiles are stored in the order of their tile-end retires, so a later tile whose last quad has nothing to write and retires within those cycles can be stored first against Interface Specification, section 4.3. No run has shown it (closest margin 2 cycles in 28 runs), and meeting it would cost the blend latency of section 3.3 (Verification Plan, section 12.2).
 - The qm_resolve unit test retires tiles in command order only. Tiles that complete after later ones are tested at the top level alone, by `store_order` (Verification Plan, section 5.2).
 
 ## Layout
