@@ -292,14 +292,18 @@ Command                                            Content
                                                    outstanding read included), harness against an idle mock, the window
                                                    check on fabricated bundles, which must fail a limit that rises a
                                                    cycle early, a limit that falls a cycle late after a reset and a cut
-                                                   taken a cycle early, store_order and abort_writes on fabricated
-                                                   events, which must fail a tile passed after its last quad retired
-                                                   and a response taken in the cycle before ``irq`` rises, a build of
-                                                   the top-level test on the mock, the known-failure verdicts of
-                                                   ``dv/tb/run_top`` and of ``make test`` on fabricated logs and exit
-                                                   statuses, and the cover-point check on fabricated logs, which must
-                                                   fail when a failed run, a listed known failure or a run that crashed
-                                                   after its closing line holds the only evidence of a point
+                                                   taken a cycle early, store_order on fabricated events, which must
+                                                   fail a tile passed after its last quad retired, a late result with
+                                                   no quad due, a retired quad with no late result, a stray slot write
+                                                   and a quad with samples and no slot write, and must pass a quad that
+                                                   discarded every pixel without one, abort_writes on fabricated
+                                                   events, which must fail a response taken in the cycle before ``irq``
+                                                   rises, a build of the top-level test on the mock, the known-failure
+                                                   verdicts of ``dv/tb/run_top`` and of ``make test`` on fabricated
+                                                   logs and exit statuses, and the cover-point check on fabricated
+                                                   logs, which must fail when a failed run, a listed known failure or a
+                                                   run that crashed after its closing line holds the only evidence of a
+                                                   point
 ``make -f dv/unit/model/test.mk test-ram``         ``qm_ram_1r1w`` in four-state Icarus, with ``QM_ASAP7_MACROS`` and the
                                                    macro models and without, at depths 8, 16, 32, 64, 128, 200 and
                                                    512 and widths 64, 40 and 130 with 8, 5 and 10 mask bits, random
@@ -1457,16 +1461,21 @@ A quad ends at its retire handshake on ``or_rt``, whether or not it has a
 sample to write (Interface Specification, section 4.3), and a tile completes
 when its last quad ends. A tile counted after a later tile of the scan fails
 the run when it has no quad, or when it completes in or before the cycle in
-which the later tile completes. The run also fails when the retire nets are
-missing from the build. The scan is the model's order of tile commands,
-which takes the untouched tiles of the final render first (qm_tile_sched
-Tile Scheduler, section 4), so it differs from the owner order of the
-Interface Specification, section 8.1. The run prints, per instance, the tiles
-stored, the held quads, the tiles overtaken and the most tiles ahead of one
-of them, the tiles passed although their last quad had returned before that
-of the tile passing them, and the fewest cycles by which an overtaken tile
-completed after a tile that passed it. A failing render prints its tiles with
-their returns, slot bindings, retires and stores.
+which the later tile completes. The probe also fails a late result on
+``zs_bl_late_valid`` with no quad retired three cycles before, a retired quad
+without one, a pulse of ``bl_obs_write_valid`` with no retired quad of its tag
+waiting, and a retired quad that keeps a sample after its discards and its
+late pass mask but has no pulse, and none of these moves the completion of a
+tile. The run also fails when the retire, late-result or slot-write nets are
+missing from the build. The scan is the model's order of tile commands, which
+takes the untouched tiles of the final render first (qm_tile_sched Tile
+Scheduler, section 4), so it differs from the owner order of the Interface
+Specification, section 8.1. The run prints, per instance, the tiles stored,
+the held quads, the tiles overtaken and the most tiles ahead of one of them,
+the tiles passed although their last quad had returned before that of the tile
+passing them, the quads with no sample to write, and the fewest cycles by
+which an overtaken tile completed after a tile that passed it. A failing
+render prints its tiles with their returns, slot bindings, retires and stores.
 
 8 Cover Points
 ==============

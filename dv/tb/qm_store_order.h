@@ -85,16 +85,18 @@ class StoreOrderProbe {
     uint64_t returned_first = 0;   // overtaken tiles whose last quad returned before that of a tile passing them
     uint64_t return_lead    = 0;   // most cycles by which it returned first
     uint64_t drain          = 0;   // most quads of such a tile retired after its last return
+    uint64_t silent_quads   = 0;   // quads with no sample to write
     uint64_t least_margin   = ~0ull;   // fewest cycles by which an overtaken tile completed after a tile passing it
   };
 
   std::vector<std::string> errors;
 
-  // Set once the retire nets have been read, since the completion of a
-  // tile cannot be found without them
+  // Set once the retire, late-result and slot-write nets have been read,
+  // since neither the completion of a tile nor the writes of its quads can
+  // be checked without them
   bool observed = false;
 
-  explicit StoreOrderProbe(const LateQuads &late) : late_(late) {}
+  StoreOrderProbe(const LateQuads &late, const std::vector<StateEntry> &states) : late_(late), states_(states) {}
 
   uint64_t retime(int instance, const QuadDispatch &q, uint64_t due) {
     if (instance >= kMaxInstances) return due;
@@ -120,14 +122,20 @@ class StoreOrderProbe {
     if (top.m_quad_tvalid && top.m_quad_tready)
       dispatch(instance, cycle, (uint8_t)wide_get(top.m_quad_tdata, kDispTagLsb, 8),
                256u * (uint32_t)wide_get(top.m_quad_tdata, kDispTyLsb, 8) +
-                   (uint32_t)wide_get(top.m_quad_tdata, kDispTxLsb, 8));
+                   (uint32_t)wide_get(top.m_quad_tdata, kDispTxLsb, 8),
+               (uint16_t)wide_get(top.m_quad_tdata, kDispMaskLsb, 16),
+               (uint8_t)wide_get(top.m_quad_tdata, kDispStateLsb, 8));
     if (top.s_ret_tvalid && top.s_ret_tready)
-      quad_return(instance, cycle, (uint8_t)wide_get(top.s_ret_tdata, kRetTagLsb, 8));
+      quad_return(instance, cycle, (uint8_t)wide_get(top.s_ret_tdata, kRetTagLsb, 8),
+                  (unsigned)wide_get(top.s_ret_tdata, kRetDiscLsb, 4));
 
-    // Retires through the probe nets
+    // Retires, late results and slot writes through the probe nets
     Observed o = observe(top);
-    observed = o.have_retire;
+    observed = o.have_retire && o.have_late && o.have_write;
     if (o.retire) retire(instance, cycle, o.retire_tag);
+    if (o.late) late_result(instance, cycle, o.late_pass);
+    late_check(instance, cycle);
+    if (o.write) slot_write(instance, cycle, o.write_tag);
     if (o.rt_taken && !o.retire) lane.tokens.push_back({cycle, retired_kind(top)});
     if (o.bind) lane.bind_cycles.push_back({lane.steps / 2, cycle});
 
@@ -161,7 +169,7 @@ class StoreOrderProbe {
     lane.steps++;
   }
 
-  void dispatch(int instance, uint64_t cycle, uint8_t tag, uint32_t tile) {
+  void dispatch(int instance, uint64_t cycle, uint8_t tag, uint32_t tile, uint16_t mask, uint8_t state) {
     Lane &lane = lanes_[instance];
     size_t v = visit(lane, lane.steps / 2, tile);
     Visit &entry = lane.visits[v];
@@ -169,20 +177,33 @@ class StoreOrderProbe {
     entry.out++;
     entry.late |= lane.late_tags.count(tag) > 0;
     lane.late_tags.erase(tag);
-    lane.by_tag[tag] = v;
-    lane.retire_queue[tag].push_back(v);
+    Quad q;
+    q.visit = v;
+    q.mask = mask;
+    q.state = state;
+    lane.quads.push_back(q);
+    lane.by_tag[tag] = lane.quads.size() - 1;
+    lane.retire_queue[tag].push_back(lane.quads.size() - 1);
     if (entry.first != ~0ull)
       note(who(instance, cycle) + "quad of tile " + store_tile_name(tile) + " dispatched after its first store");
   }
 
-  void quad_return(int instance, uint64_t cycle, uint8_t tag) {
+  // A discard on a state that may not discard leaves the whole quad
+  // unwritten
+  void quad_return(int instance, uint64_t cycle, uint8_t tag, unsigned discard) {
     Lane &lane = lanes_[instance];
     auto found = lane.by_tag.find(tag);
     if (found == lane.by_tag.end()) return;
-    Visit &entry = lane.visits[found->second];
+    Quad &q = lane.quads[found->second];
     lane.by_tag.erase(found);
+    Visit &entry = lane.visits[q.visit];
     entry.out--;
     entry.last_return = cycle;
+    bool discards = q.state < states_.size() && states_[q.state].discard;
+    q.kept = q.mask;
+    for (int p = 0; p < 4; p++)
+      if ((discard >> p) & 1) q.kept &= (uint16_t)~(15u << (4 * p));
+    if (discard && !discards) q.kept = 0;
   }
 
   // A quad ends at its retire handshake, written or not, and its tile
@@ -190,11 +211,57 @@ class StoreOrderProbe {
   void retire(int instance, uint64_t cycle, uint8_t tag) {
     Lane &lane = lanes_[instance];
     if (lane.retire_queue[tag].empty()) return;
-    Visit &entry = lane.visits[lane.retire_queue[tag].front()];
+    size_t index = lane.retire_queue[tag].front();
     lane.retire_queue[tag].pop_front();
+    Quad &q = lane.quads[index];
+    q.retired = cycle;
+    lane.late_due.push_back({cycle + BlendProbe::kLateLat, index});
+    lane.awaiting_write[tag].push_back(index);
+    Visit &entry = lane.visits[q.visit];
     entry.last_retire = cycle;
     entry.retires++;
     entry.retired_late += entry.out == 0 && entry.last_return < cycle;
+  }
+
+  // The late result of the quad retired QM_LATE_LAT cycles before
+  void late_result(int instance, uint64_t cycle, uint16_t pass) {
+    Lane &lane = lanes_[instance];
+    if (lane.late_due.empty() || lane.late_due.front().first != cycle) {
+      note(who(instance, cycle) + "late result with no quad retired " + std::to_string(BlendProbe::kLateLat) +
+           " cycles before");
+      return;
+    }
+    Quad &q = lane.quads[lane.late_due.front().second];
+    lane.late_due.pop_front();
+    q.kept &= pass;
+  }
+
+  void late_check(int instance, uint64_t cycle) {
+    Lane &lane = lanes_[instance];
+    while (!lane.late_due.empty() && lane.late_due.front().first < cycle) {
+      note(who(instance, cycle) + "no late result for the quad retired at " +
+           std::to_string(lane.late_due.front().first - BlendProbe::kLateLat));
+      lane.late_due.pop_front();
+    }
+  }
+
+  // A write belongs to the quad of its tag retired kWriteLat cycles before,
+  // or else to the oldest retired one, which was parked
+  void slot_write(int instance, uint64_t cycle, uint8_t tag) {
+    Lane &lane = lanes_[instance];
+    std::deque<size_t> &waiting = lane.awaiting_write[tag];
+    auto pick = waiting.begin();
+    for (auto it = waiting.begin(); it != waiting.end(); ++it)
+      if (lane.quads[*it].retired + BlendProbe::kWriteLat == cycle) {
+        pick = it;
+        break;
+      }
+    if (pick == waiting.end()) {
+      note(who(instance, cycle) + "slot write of tag " + std::to_string(tag) + " with no retired quad outstanding");
+      return;
+    }
+    lane.quads[*pick].written = cycle;
+    waiting.erase(pick);
   }
 
   void store(int instance, uint64_t cycle, int kind, uint32_t tile, uint64_t beats) {
@@ -236,11 +303,12 @@ class StoreOrderProbe {
   bool check(int insts, const RefModel &model, const JobDesc &desc) {
     bool final_stores = (desc.flags & (kFlagStoreColor | kFlagStoreSamp | kFlagStoreZs)) != 0;
     uint64_t full[kKinds] = {0, (desc.format == kFormatRgba8 ? 16384u : 32768u) / 32u, 16384u / 32u};
-    if (!observed) note("retire nets are not readable in this build of qm_top");
+    if (!observed) note("retire, late-result and slot-write nets are not readable in this build of qm_top");
     for (int i = 0; i < insts && i < kMaxInstances; i++) {
       Lane &lane = lanes_[i];
       Figures &f = figures_[i];
       std::string who = "instance " + std::to_string(i) + " ";
+      check_writes(lane, who, f);
 
       for (int e = 0; e < model.epochs(); e++) {
         bool partial = e < model.epochs() - 1;
@@ -318,19 +386,33 @@ class StoreOrderProbe {
                   "cycles, and retired up to %llu quads after it\n",
                   (unsigned long long)f.returned_first, (unsigned long long)f.return_lead,
                   (unsigned long long)f.drain);
-      std::printf("  overtaken tiles completed at least %s cycles after a tile passing them\n",
+      std::printf("  %llu quads with no sample to write, overtaken tiles completed at least %s cycles after a tile "
+                  "passing them\n",
+                  (unsigned long long)f.silent_quads,
                   f.least_margin == ~0ull ? "none" : std::to_string(f.least_margin).c_str());
     }
   }
 
  private:
+  struct Quad {
+    size_t   visit     = 0;
+    uint16_t mask      = 0;
+    uint16_t kept      = 0;   // covered samples left after discard and the late test
+    uint8_t  state     = 0;
+    uint64_t retired   = 0;
+    uint64_t written   = 0;
+  };
+
   struct Lane {
     uint32_t phase_value = 0;
     uint64_t steps       = 0;
     std::vector<Visit> visits;
     std::map<std::pair<uint64_t, uint32_t>, size_t> index;
-    std::map<uint8_t, size_t> by_tag;       // visits of the quads at the shader
+    std::vector<Quad> quads;
+    std::map<uint8_t, size_t> by_tag;       // quads at the shader
     std::deque<size_t> retire_queue[256];   // a tag can be dispatched again before its quad retires
+    std::deque<size_t> awaiting_write[256];
+    std::deque<std::pair<uint64_t, size_t>> late_due;   // cycle of the late result, quad
     std::vector<std::pair<uint64_t, uint32_t>> tokens;   // retired tokens: cycle, kind
     std::vector<std::pair<uint64_t, uint64_t>> bind_cycles;   // render, cycle
     std::set<uint8_t> late_tags;
@@ -468,6 +550,19 @@ class StoreOrderProbe {
     }
   }
 
+  // Every retired quad with a sample left after discard and the late test
+  // must have its slot write. The write plays no part in completion.
+  void check_writes(const Lane &lane, const std::string &who, Figures &f) {
+    for (const Quad &q : lane.quads) {
+      if (!q.retired) continue;
+      bool silent = q.kept == 0;
+      f.silent_quads += silent;
+      if (!silent && !q.written)
+        note(who + "quad of tile " + store_tile_name(lane.visits[q.visit].tile) + " retired at " +
+             std::to_string(q.retired) + " with samples to write and no slot write");
+    }
+  }
+
   // A tile is counted after a later tile of the scan only while it still
   // waits for a quad when the later tile completes. The final render scans
   // its untouched tiles first, so the scan order of the model is taken and
@@ -514,6 +609,7 @@ class StoreOrderProbe {
   }
 
   LateQuads late_;
+  std::vector<StateEntry> states_;
   Lane lanes_[kMaxInstances];
   Figures figures_[kMaxInstances];
 };

@@ -830,7 +830,7 @@ int main(int argc, char **argv) {
     knobs.shader.retime = [&pairs](int instance, const QuadDispatch &q, uint64_t due) {
       return pairs.retime(instance, q, due);
     };
-  StoreOrderProbe store_order(late_quads);
+  StoreOrderProbe store_order(late_quads, job.states);
   if (test == "store_order")
     knobs.shader.retime = [&store_order](int instance, const QuadDispatch &q, uint64_t due) {
       return store_order.retime(instance, q, due);

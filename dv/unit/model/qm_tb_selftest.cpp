@@ -431,7 +431,22 @@ void test_window() {
 // -----------------------------------------------------------------------------
 // Tile (1, 0) is stored before tile (0, 0), the first of the scan, which
 // passes only while (0, 0) still has a quad to retire when the quad of
-// (1, 0) retires. Tags 1 and 3 belong to (0, 0), tag 2 to (1, 0).
+// (1, 0) retires. Tags 1 and 3 belong to (0, 0), tag 2 to (1, 0). Every
+// retired quad has its late result 3 cycles and its slot write 10 cycles
+// after the retire, unless a case changes them for tag 3 or adds a stray one.
+struct StoreCase {
+  uint64_t first       = 60;   // retire of tag 1
+  uint64_t second      = 65;   // retire of tag 3
+  uint64_t passing     = 62;   // retire of tag 2
+  uint8_t  state       = 0;    // tag 3
+  unsigned discard     = 0;
+  uint16_t late_pass   = 0xffff;
+  bool     late        = true;
+  bool     write       = true;
+  uint64_t stray_late  = 0;    // a late result with no quad due
+  uint64_t stray_write = 0;    // a second slot write of tag 2
+};
+
 void test_store_order() {
   Job job = scene_job("hiz_less_greater.txt");
   job.desc.flags = kFlagStoreColor;
@@ -439,36 +454,104 @@ void test_store_order() {
   model.run();
   std::vector<TileCommand> scan = model.tile_commands(0, 0);
   expect(scan.size() == 2 && scan[0].tile == 0 && scan[1].tile == 1, "hiz_less_greater scans (0, 0), then (1, 0)");
+  expect(job.states.size() > 2 && !job.states[0].discard && job.states[2].discard,
+         "hiz_less_greater state 2 may discard and state 0 may not");
 
-  auto check = [&](uint64_t first, uint64_t second, uint64_t passing) {
-    StoreOrderProbe probe{LateQuads()};
+  // Events of one cycle in the order the probe samples them
+  enum Step { kRetire, kLate, kLateCheck, kWrite };
+  struct Event {
+    uint64_t cycle;
+    Step     step;
+    uint8_t  tag;
+    uint16_t pass;
+  };
+
+  auto check = [&](const StoreCase &c) {
+    StoreOrderProbe probe(LateQuads(), job.states);
     probe.observed = true;
     probe.phase(0, 5, 1);
-    probe.dispatch(0, 10, 1, 0);
-    probe.dispatch(0, 11, 2, 1);
-    probe.dispatch(0, 12, 3, 0);
-    probe.quad_return(0, 50, 2);
-    probe.quad_return(0, 52, 3);
-    probe.quad_return(0, 55, 1);
+    probe.dispatch(0, 10, 1, 0, 0xffff, 0);
+    probe.dispatch(0, 11, 2, 1, 0xffff, 0);
+    probe.dispatch(0, 12, 3, 0, 0xffff, c.state);
+    probe.quad_return(0, 50, 2, 0);
+    probe.quad_return(0, 52, 3, c.discard);
+    probe.quad_return(0, 55, 1, 0);
 
-    std::vector<std::pair<uint64_t, uint8_t>> retires = {{first, 1}, {second, 3}, {passing, 2}};
+    std::vector<std::pair<uint64_t, uint8_t>> retires = {{c.first, 1}, {c.second, 3}, {c.passing, 2}};
     std::sort(retires.begin(), retires.end());
-    for (const auto &r : retires) probe.retire(0, r.first, r.second);
+    std::vector<Event> events;
+    for (const auto &r : retires) {
+      bool probed = r.second == 3;
+      events.push_back({r.first, kRetire, r.second, 0});
+      if (!probed || c.late)
+        events.push_back({r.first + BlendProbe::kLateLat, kLate, r.second, probed ? c.late_pass : (uint16_t)0xffff});
+      if (!probed || c.write) events.push_back({r.first + BlendProbe::kWriteLat, kWrite, r.second, 0});
+    }
+    if (c.stray_late) events.push_back({c.stray_late, kLate, 0, 0xffff});
+    if (c.stray_write) events.push_back({c.stray_write, kWrite, 2, 0});
+    for (uint64_t cycle = 50; cycle < 90; cycle++) events.push_back({cycle, kLateCheck, 0, 0});
+    std::stable_sort(events.begin(), events.end(), [](const Event &a, const Event &b) {
+      return a.cycle != b.cycle ? a.cycle < b.cycle : a.step < b.step;
+    });
+    for (const Event &e : events) {
+      if (e.step == kRetire) probe.retire(0, e.cycle, e.tag);
+      if (e.step == kLate) probe.late_result(0, e.cycle, e.pass);
+      if (e.step == kLateCheck) probe.late_check(0, e.cycle);
+      if (e.step == kWrite) probe.slot_write(0, e.cycle, e.tag);
+    }
 
-    probe.store(0, 80, kSurfaceResolved, 1, 4);
-    probe.store(0, 85, kSurfaceResolved, 0, 4);
-    probe.store_response(0, 90);
-    probe.store_response(0, 95);
-    probe.job_done(0, 100);
+    probe.store(0, 90, kSurfaceResolved, 1, 4);
+    probe.store(0, 95, kSurfaceResolved, 0, 4);
+    probe.store_response(0, 100);
+    probe.store_response(0, 105);
+    probe.job_done(0, 110);
     bool passed = probe.check(1, model, job.desc);
     for (const std::string &e : probe.errors) std::printf("ERROR: %s\n", e.c_str());
     return passed;
   };
+  auto retires = [](uint64_t first, uint64_t second, uint64_t passing) {
+    StoreCase c;
+    c.first = first;
+    c.second = second;
+    c.passing = passing;
+    return c;
+  };
   std::printf("store_order self-test, ERROR lines of the faulty cases follow\n");
-  expect(check(60, 65, 62), "store_order passes a tile whose last quad retires after that of the tile passing it");
-  expect(check(70, 58, 62), "store_order passes a tile whose first quad retires last");
-  expect(!check(56, 60, 62), "store_order fails a tile passed after both its quads retired");
-  expect(!check(58, 62, 62), "store_order fails a tile whose last quad retires with that of the tile passing it");
+
+  // Completion at the retire handshake
+  expect(check(retires(60, 65, 62)),
+         "store_order passes a tile whose last quad retires after that of the tile passing it");
+  expect(check(retires(70, 58, 62)), "store_order passes a tile whose first quad retires last");
+  expect(!check(retires(56, 60, 62)), "store_order fails a tile passed after both its quads retired");
+  expect(!check(retires(58, 62, 62)),
+         "store_order fails a tile whose last quad retires with that of the tile passing it");
+
+  // Late results and slot writes
+  StoreCase c;
+  c.stray_late = 61;
+  expect(!check(c), "store_order fails a late result with no quad retired 3 cycles before");
+  c = StoreCase();
+  c.late = false;
+  expect(!check(c), "store_order fails a retired quad with no late result");
+  c = StoreCase();
+  c.stray_write = 78;
+  expect(!check(c), "store_order fails a slot write with no retired quad of its tag outstanding");
+  c = StoreCase();
+  c.write = false;
+  expect(!check(c), "store_order fails a quad with samples to write and no slot write");
+
+  // Quads with nothing to write
+  c.state = 2;
+  c.discard = 15;
+  expect(check(c), "store_order passes a quad that discarded every pixel, with no slot write");
+  c.discard = 1;
+  expect(!check(c), "store_order fails a quad that kept three pixels, with no slot write");
+  c.state = 0;
+  expect(check(c), "store_order passes a quad with a discard on a state that may not discard, with no slot write");
+  c = StoreCase();
+  c.write = false;
+  c.late_pass = 0;
+  expect(check(c), "store_order passes a quad whose samples all failed the late test, with no slot write");
 }
 
 // -----------------------------------------------------------------------------
