@@ -2052,9 +2052,10 @@ stop_bound                        8     0a9b7c8                pass, every stop 
                                                                between a stop and the freeze and at most 2 after it,
                                                                single-tile room rates 0.826 to 1.000, 50 to 162 s.
                                                                Seed 2 passes on b259380
-store_order                       15    6bec3d4                pass, 121 tiles stored after a later tile, at most 5
+store_order                       15    af6e2bf                pass, 121 tiles stored after a later tile, at most 5
                                                                ahead of one, each overtaken tile completing 2 or more
-                                                               cycles after the tiles passing it, 671 CPU s
+                                                               cycles after the tiles passing it, 627,081 quads with
+                                                               no sample to write, 582 CPU s
 window check                      39    dc80f9e                pass, the 35 top-quick runs with more than one instance,
                                                                window, window_nomarker, start_probe at four_abort
                                                                ``+at=0`` and reset_mix at limit on seed 2 (sparse
