@@ -1869,8 +1869,11 @@ is a failure seen and not isolated.
   the reads leave two cycles open for ABORT_DONE and the rise of ``irq``
   picks one. An ``irq`` late by one cycle can move abort done one cycle
   later, and a response taken in the cycle of ABORT_DONE is then missed.
-- store_order draws its held quads by a fixed hash of the seed, and a tile
-  that completes late for any other reason is checked alike.
+- store_order takes the late result of a quad from ``zs_bl_late_pass`` and
+  not from the model, so a wrong pass mask that clears every sample hides a
+  missing slot write unless it changes the image. The held quads are drawn
+  by a fixed hash of the seed, and a tile that completes late for any other
+  reason is checked alike.
 - The model applies every blend factor and operation code in blend_latency on
   seed 1 in both formats. The other seeds are not checked for it.
 - ``stop_joint`` is reached in top-quick by a lockstep scene, so the joint
