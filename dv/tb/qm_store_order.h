@@ -59,7 +59,6 @@ class StoreOrderProbe {
     uint64_t last_return    = 0;
     uint64_t last_retire    = 0;
     uint64_t retires        = 0;
-    uint64_t complete       = 0;   // end of its last quad, set by check()
     uint64_t retired_late   = 0;   // quads retired after the last return of the tile
     uint64_t store_retires  = 0;   // quads retired by the first store
     bool     late           = false;
@@ -93,7 +92,8 @@ class StoreOrderProbe {
   std::vector<std::string> errors;
 
   // Set once the retire, late-result and slot-write nets have been read,
-  // since the completion of a tile cannot be found without them
+  // since neither the completion of a tile nor the writes of its quads can
+  // be checked without them
   bool observed = false;
 
   StoreOrderProbe(const LateQuads &late, const std::vector<StateEntry> &states) : late_(late), states_(states) {}
@@ -131,7 +131,7 @@ class StoreOrderProbe {
 
     // Retires, late results and slot writes through the probe nets
     Observed o = observe(top);
-    observed = o.have_write && o.have_late;
+    observed = o.have_retire && o.have_late && o.have_write;
     if (o.retire) retire(instance, cycle, o.retire_tag);
     if (o.late) late_result(instance, cycle, o.late_pass);
     late_check(instance, cycle);
@@ -206,6 +206,8 @@ class StoreOrderProbe {
     if (discard && !discards) q.kept = 0;
   }
 
+  // A quad ends at its retire handshake, written or not, and its tile
+  // completes at the retire of its last quad
   void retire(int instance, uint64_t cycle, uint8_t tag) {
     Lane &lane = lanes_[instance];
     if (lane.retire_queue[tag].empty()) return;
@@ -306,7 +308,7 @@ class StoreOrderProbe {
       Lane &lane = lanes_[i];
       Figures &f = figures_[i];
       std::string who = "instance " + std::to_string(i) + " ";
-      complete(lane, who, f);
+      check_writes(lane, who, f);
 
       for (int e = 0; e < model.epochs(); e++) {
         bool partial = e < model.epochs() - 1;
@@ -427,8 +429,8 @@ class StoreOrderProbe {
   void dump(const Lane &lane, const std::vector<size_t> &order, const std::map<uint32_t, uint32_t> &scan, int instance,
             int render) const {
     std::printf("tiles of instance %d, render %d: tile, scan index, quads, held, last return, slot bound, last "
-                "retire, completion, quads retired after the last return, stores (first, last, bursts) resolved, "
-                "samples, D24S8\n",
+                "retire, quads retired after the last return, stores (first, last, bursts) resolved, samples, "
+                "D24S8\n",
                 instance, render);
     std::vector<uint64_t> bound;
     for (const auto &b : lane.bind_cycles)
@@ -442,10 +444,9 @@ class StoreOrderProbe {
           if (!first[b.kind]) first[b.kind] = b.cycle;
           last[b.kind] = b.cycle;
         }
-      std::printf("  %-10s %3d %6llu %d %8llu %8llu %8llu %8llu %6llu", store_tile_name(entry.tile).c_str(),
-                  (int)index, (unsigned long long)entry.quads, entry.late ? 1 : 0,
-                  (unsigned long long)entry.last_return, (unsigned long long)(index < bound.size() ? bound[index] : 0),
-                  (unsigned long long)entry.last_retire, (unsigned long long)entry.complete,
+      std::printf("  %-10s %3d %6llu %d %8llu %8llu %8llu %6llu", store_tile_name(entry.tile).c_str(), (int)index,
+                  (unsigned long long)entry.quads, entry.late ? 1 : 0, (unsigned long long)entry.last_return,
+                  (unsigned long long)(index < bound.size() ? bound[index] : 0), (unsigned long long)entry.last_retire,
                   (unsigned long long)entry.retired_late);
       for (int k = 0; k < kKinds; k++)
         std::printf("  %llu %llu %llu", (unsigned long long)first[k], (unsigned long long)last[k],
@@ -549,18 +550,16 @@ class StoreOrderProbe {
     }
   }
 
-  // A quad ends at its slot write, or at its retire when it has no sample
-  // to write, and a tile completes when its last quad ends
-  void complete(Lane &lane, const std::string &who, Figures &f) {
+  // Every retired quad with a sample left after discard and the late test
+  // must have its slot write. The write plays no part in completion.
+  void check_writes(const Lane &lane, const std::string &who, Figures &f) {
     for (const Quad &q : lane.quads) {
       if (!q.retired) continue;
-      Visit &entry = lane.visits[q.visit];
       bool silent = q.kept == 0;
       f.silent_quads += silent;
       if (!silent && !q.written)
-        note(who + "quad of tile " + store_tile_name(entry.tile) + " retired at " + std::to_string(q.retired) +
-             " with samples to write and no slot write");
-      entry.complete = std::max(entry.complete, silent ? q.retired : q.written);
+        note(who + "quad of tile " + store_tile_name(lane.visits[q.visit].tile) + " retired at " +
+             std::to_string(q.retired) + " with samples to write and no slot write");
     }
   }
 
@@ -579,13 +578,13 @@ class StoreOrderProbe {
       for (size_t b = 0; b < a; b++) {
         const Visit &early = lane.visits[counted[b]];
         if (!scan.count(early.tile) || scan.at(early.tile) < scan.at(held.tile)) continue;
-        if (!held.quads || held.complete <= early.complete)
+        if (!held.quads || held.last_retire <= early.last_retire)
           note(who + "tile " + store_tile_name(held.tile) + " stored after the later tile " +
-               store_tile_name(early.tile) + ", its last quad ended at " +
-               (held.quads ? std::to_string(held.complete) : "none") + " and that of the later tile at " +
-               std::to_string(early.complete));
+               store_tile_name(early.tile) + ", its last quad retired at " +
+               (held.quads ? std::to_string(held.last_retire) : "none") + " and that of the later tile at " +
+               std::to_string(early.last_retire));
         else if (early.quads)
-          f.least_margin = std::min(f.least_margin, held.complete - early.complete);
+          f.least_margin = std::min(f.least_margin, held.last_retire - early.last_retire);
         if (held.quads && early.quads && held.last_return < early.last_return) {
           returned_first = true;
           f.return_lead = std::max(f.return_lead, early.last_return - held.last_return);
