@@ -423,7 +423,7 @@ copy bursts offered whole                       ``a_samp_whole``, ``a_zs_whole``
 room in the row, copy, W and AW queues          ``a_row0_room``, ``a_cq_room``, ``a_w_room``
 one beat source and one slot read per cycle     ``a_one_src``, ``a_one_read``
 B responses owed                                ``a_b_owed``
-progress of each engine within 16,384 cycles    ``a_resolve_progress``, ``a_samp_progress``,
+engine progress within 16,384 port-free cycles  ``a_resolve_progress``, ``a_samp_progress``,
                                                 ``a_zs_progress``
 no copy owed from two tiles back at a take      ``a_copy_window``, ``a_copy_owed``
 copy tile ends flagged at the right beat        ``a_samp_tile_end``, ``a_zs_tile_end``
@@ -433,6 +433,9 @@ rule 4 of section 4.7                           ``a_samp_pass``, ``a_zs_pass``
 A slot lives from its init to its release and a context from
 ``rs_ts_ctx_ready`` to ``rs_ts_ctx_free``. An engine makes progress when it
 reads the slot, sends or receives D24S8 data, or moves a beat or a tile.
+Its wait counts only the cycles in which both the AW and the W queue have
+room, because the write responses, AWREADY and WREADY can hold them full
+for any time.
 The fairness checkers number the tiles as the resolve engine takes them and
 find the end of each copy by counting its beats, so they do not rely on the
 engines' own tile-end flags.
