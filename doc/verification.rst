@@ -228,6 +228,17 @@ qm_order_chain has no valid and ready pair and carries no checker of this
 kind. The cover statements of the checkers are not counted, because no build
 uses ``--coverage-user``.
 
+The progress checkers of qm_resolve_store (``a_resolve_progress``,
+``a_samp_progress`` and ``a_zs_progress``) fail when the resolve, sample or
+D24S8 engine holds work and takes no step in 16,384 cycles in which the
+store port can take a burst, that is in which both the AW and the W queue of
+qm_resolve_store have room. A cycle in which either queue is full is not
+counted. The queues are held full by the B response latency, AWREADY and
+WREADY, which AXI does not bound, and Interface Specification, section 4.3,
+requires the store order at any write response latency. A burst of another
+engine is pushed only in a cycle with room, so an engine that is passed over
+without limit still fails its checker.
+
 The assertion ``a_render_end_reads`` of qm_top_sva fails when a read of ID 1
 or 2 is outstanding at the port as a render phase ends, that is when the
 phase counter of ``sb_out`` steps from odd to even with ``active`` high.
@@ -292,15 +303,18 @@ Command                                            Content
                                                    outstanding read included), harness against an idle mock, the window
                                                    check on fabricated bundles, which must fail a limit that rises a
                                                    cycle early, a limit that falls a cycle late after a reset and a cut
-                                                   taken a cycle early, store_order and abort_writes on fabricated
-                                                   events, which must fail a tile passed after its quad ended with
-                                                   nothing to write and a response taken in the cycle before ``irq``
+                                                   taken a cycle early, store_order on fabricated events, which must
+                                                   fail a tile passed after its last quad retired, a late result with
+                                                   no quad due, a retired quad with no late result, a stray slot write
+                                                   and a quad with samples and no slot write, and must pass a quad that
+                                                   discarded every pixel without one, abort_writes on fabricated
+                                                   events, which must fail a response taken in the cycle before ``irq``
                                                    rises, a build of the top-level test on the mock, the known-failure
                                                    verdicts of ``dv/tb/run_top`` and of ``make test`` on fabricated
                                                    logs and exit statuses, and the cover-point check on fabricated
-                                                   logs, which must fail when a failed run, a listed known failure
-                                                   or a run that crashed after its closing line holds the only
-                                                   evidence of a point
+                                                   logs, which must fail when a failed run, a listed known failure or a
+                                                   run that crashed after its closing line holds the only evidence of a
+                                                   point
 ``make -f dv/unit/model/test.mk test-ram``         ``qm_ram_1r1w`` in four-state Icarus, with ``QM_ASAP7_MACROS`` and the
                                                    macro models and without, at depths 8, 16, 32, 64, 128, 200 and
                                                    512 and widths 64, 40 and 130 with 8, 5 and 10 mask bits, random
@@ -1412,22 +1426,40 @@ store_fair places each tile store (ID 5) in its surface and tile by its
 address (Interface Specification, section 5.6). A tile visit is one tile in
 one render phase, ranked by its first store burst. The run fails when a store
 burst comes more than four visits behind the latest visit storing, when a
-sample or D24S8 store goes more than 16,384 cycles without a burst while a
-visit storing still needs one, or when a visit lacks its full sample or D24S8
-block. It reports the lag in visits, the longest wait without a D24S8 burst,
-and the longest span from the first store burst of a visit to its last D24S8
-burst. Odd seeds run at RGBA16F, whose sample block of 32 KB takes 256 bursts,
-and seed 2 at RGBA8.
+sample or D24S8 store lets more store bursts of the other two kinds pass
+than its wait limit while a visit storing still needs it, or when a visit
+lacks its full sample or D24S8 block. It reports the lag in visits, the
+longest wait of each copy kind in bursts and in cycles, and the longest span
+from the first store burst of a visit to its last D24S8 burst. Odd seeds run
+at RGBA16F, whose sample block of 32 KB takes 256 bursts, and seed 2 at
+RGBA8.
 
-The wait of a sample or D24S8 store is bounded in bursts, so its time grows
-with the B delay, while the checkers ``a_samp_progress`` and ``a_zs_progress``
-of qm_resolve and the wait limit of store_fair count cycles. ``FAIR_SLOW`` in
-``dv/top.mk`` runs store_fair at RGBA16F on 64x64 with a B delay of 4,000
-cycles, above the B delay of about 1,900 cycles at which a wait of 129 bursts
-passes 16,384 cycles. It goes past the checker failures (``+error_limit``), so that the
-job still ends and is checked. Interface Specification, section 4.3, requires
-the store order at any write response latency, so every check of the job
-other than those three cycle limits must pass.
+The wait limit follows from rule 2 of Interface Specification, section 4.3.
+While a tile still owes a store of one kind, no burst of a tile two places
+later may be issued and every tile two places earlier has finished, so only
+the bursts of three tiles can pass that store. A whole tile has 32 resolved
+bursts at RGBA8 and 64 at RGBA16F, 128 or 256 sample bursts and 256 D24S8
+bursts, which gives the limits below.
+
+======== ============ ===========
+Format   Sample store D24S8 store
+======== ============ ===========
+RGBA8    864          480
+RGBA16F  960          960
+======== ============ ===========
+
+The tighter bound of 129 bursts for a copy burst that is ready (qm_resolve
+Unit Description, section 4.7, rule 4) is checked inside the unit by
+``a_samp_pass`` and ``a_zs_pass``, because the ports do not show when a copy
+burst is ready.
+
+The time of a wait bounded in bursts grows with the write response latency.
+``FAIR_SLOW`` in ``dv/top.mk`` runs store_fair at RGBA16F on 64x64 with a B
+delay of 4,000 cycles, at which a copy store goes up to 32,114 cycles
+without a burst. The progress checkers of qm_resolve count only the cycles
+in which the store port can take a burst (section 3.3), and every check of
+the run must pass. The run goes on past a checker failure
+(``+error_limit``), so that the job still ends and is checked.
 
 7.5 Store order against completion
 ----------------------------------
@@ -1454,28 +1486,25 @@ job done      every store B response before the job-done interrupt, and no store
 counter       CNT_TILES_STORED equal to the tiles stored at the port
 ============= ===========================================================================================
 
-A quad ends at its color-slot write, the pulse of ``bl_obs_write_valid`` with
-its tag, or at its retire handshake on ``or_rt`` when it has no sample to
-write (Interface Specification, section 4.3). A tile completes when its last
-quad ends. A quad has no sample to write when its state may discard and the
-shader discards every covered pixel, when its state may not discard and the
-shader discards any pixel, or when the pass mask on ``zs_bl_late_pass``, three
-cycles after the retire, clears every sample left. A write pulse belongs to
-the quad of its tag retired 10 cycles before, or else to the oldest quad of
-its tag still waiting, which qm_blend parked. A tile counted after a later
-tile of the scan fails the run when it has no quad, or when it completes in or
-before the cycle in which the later tile completes. The run also fails when
-the probe nets are missing from the build, when a retired quad has no late
-result, and when a quad with samples to write has no write pulse. The scan is
-the model's order of tile commands, which takes the untouched tiles of the
-final render first (qm_tile_sched Tile Scheduler, section 4), so it differs
-from the owner order of the Interface Specification, section 8.1. The run
-prints, per instance, the tiles stored, the held quads, the tiles overtaken
-and the most tiles ahead of one of them, the tiles passed although their last
-quad had returned before that of the tile passing them (section 12.4), the
-quads with no sample to write, and the fewest cycles by which an overtaken
-tile completed after a tile that passed it. A failing render prints its tiles
-with their returns, slot bindings, retires and stores.
+A quad ends at its retire handshake on ``or_rt``, whether or not it has a
+sample to write (Interface Specification, section 4.3), and a tile completes
+when its last quad ends. A tile counted after a later tile of the scan fails
+the run when it has no quad, or when it completes in or before the cycle in
+which the later tile completes. The probe also fails a late result on
+``zs_bl_late_valid`` with no quad retired three cycles before, a retired quad
+without one, a pulse of ``bl_obs_write_valid`` with no retired quad of its tag
+waiting, and a retired quad that keeps a sample after its discards and its
+late pass mask but has no pulse, and none of these moves the completion of a
+tile. The run also fails when the retire, late-result or slot-write nets are
+missing from the build. The scan is the model's order of tile commands, which
+takes the untouched tiles of the final render first (qm_tile_sched Tile
+Scheduler, section 4), so it differs from the owner order of the Interface
+Specification, section 8.1. The run prints, per instance, the tiles stored,
+the held quads, the tiles overtaken and the most tiles ahead of one of them,
+the tiles passed although their last quad had returned before that of the tile
+passing them, the quads with no sample to write, and the fewest cycles by
+which an overtaken tile completed after a tile that passed it. A failing
+render prints its tiles with their returns, slot bindings, retires and stores.
 
 8 Cover Points
 ==============
@@ -1788,7 +1817,7 @@ and 17 cycles (section 12.2).
 12.1 Failing tests
 ------------------
 
-``dv/known_failures.txt`` lists two failing runs. The first is sparse, whose
+``dv/known_failures.txt`` lists one failing run, sparse, whose
 2048x2048 frame misses the tile gap of 16 cycles at every boundary. Its line allows
 exit status 1 with the ``TARGET MISSED`` line of the tile gaps alone, so any
 other failure of a sparse run fails the tier. With the resolved
@@ -1820,36 +1849,12 @@ with many sparse tiles gets no added list slots. The boundary across the
 binning phase between two renders takes 1,204 to 1,348 cycles, because it
 holds binning, the barrier and the bitmap read.
 
-The second is ``FAIR_SLOW``, store_fair with a B delay of 4,000 cycles
-(section 7.4). The sample and D24S8 stores of qm_resolve go up to 32,107 and
-32,114 cycles without a burst, so ``a_samp_progress`` and ``a_zs_progress``
-fail from cycle 2,982,465 on (14,407 failing cycles in all) and store_fair
-reports a wait above its limit of 16,384. The job is not held up. It ends
-after 3,571,143 cycles with the lists, primitive blocks and images equal to
-the model, no store burst more than one tile behind the latest one storing,
-and every sample and D24S8 block whole (``dv/tb/run_top`` on the simulator
-of ``make top-build``, seed 1). Its line allows the failures of those two
-checkers and of the wait limit, so a failure of any other check fails the
-tier. Which bound stands, the 16,384 cycles of the checkers or the burst
-bound of the design, is open, because the Interface Specification gives no
-time for a store.
-
 12.2 Weak checks
 ----------------
 
 The checks below are weaker than the rule they stand for, and the last item
 is a failure seen and not isolated.
 
-- By reading the RTL, a tile whose last quad writes completes at its slot
-  write, 10 cycles after its retire or later when it is parked in the
-  interlock buffer of qm_blend, while the design orders tiles by the retire
-  of their tile ends. A later tile whose last quad has nothing to write and
-  retires within those cycles completes first by section 4.3 of the
-  Interface Specification and is stored second. No run has shown it, and
-  the closest margin in 28 runs of store_order on one instance at RGBA8 with
-  every store kind was 2 cycles. Meeting it would let tile ends take the
-  retire port ahead of fresh returns, against the blend latency of section
-  3.3.
 - Where the Interface Specification is open, the window check takes the
   larger limit. A triangle accepted in the first cycle in which an active
   bundle drops ``active`` is not checked, because section 9.5 ends the rule
@@ -1880,10 +1885,16 @@ is a failure seen and not isolated.
   picks one. An ``irq`` late by one cycle can move abort done one cycle
   later, and a response taken in the cycle of ABORT_DONE is then missed.
 - store_order takes the late result of a quad from ``zs_bl_late_pass`` and
-  not from the model, so a wrong pass mask moves the completion of its tile
-  unchecked unless it changes the image. The held quads are drawn by a fixed
-  hash of the seed, and a tile that completes late for any other reason is
-  checked alike.
+  not from the model, so a wrong pass mask that clears every sample hides a
+  missing slot write unless it changes the image. The held quads are drawn
+  by a fixed hash of the seed, and a tile that completes late for any other
+  reason is checked alike.
+- store_fair allows a lag of four visits where rule 2 of Interface
+  Specification, section 4.3, allows one tile, and its wait limit of three
+  tiles of bursts follows from that rule without checking it. A copy store
+  passed by the stores of a few later tiles can therefore pass store_fair,
+  and is left to ``a_copy_window``, ``a_samp_pass`` and ``a_zs_pass`` of
+  qm_resolve, which are bound in the same runs.
 - The model applies every blend factor and operation code in blend_latency on
   seed 1 in both formats. The other seeds are not checked for it.
 - ``stop_joint`` is reached in top-quick by a lockstep scene, so the joint
@@ -2065,12 +2076,10 @@ stop_bound                        8     0a9b7c8                pass, every stop 
                                                                between a stop and the freeze and at most 2 after it,
                                                                single-tile room rates 0.826 to 1.000, 50 to 162 s.
                                                                Seed 2 passes on b259380
-store_order                       15    b74d557                14 pass and one failed, one instance at RGBA8 with every
-                                                               store kind. With the mend of qm_order (ede9061) that
-                                                               run passes on seeds 1 to 13. 122 tiles stored after a
-                                                               later tile, at most 5 ahead of one. In the passing runs
-                                                               each overtaken tile completed 2 or more cycles after
-                                                               the tiles passing it. 1,107 CPU s
+store_order                       15    af6e2bf                pass, 121 tiles stored after a later tile, at most 5
+                                                               ahead of one, each overtaken tile completing 2 or more
+                                                               cycles after the tiles passing it, 627,081 quads with
+                                                               no sample to write, 582 CPU s
 window check                      39    dc80f9e                pass, the 35 top-quick runs with more than one instance,
                                                                window, window_nomarker, start_probe at four_abort
                                                                ``+at=0`` and reset_mix at limit on seed 2 (sparse
@@ -2101,8 +2110,12 @@ reset_sweep                       42    8949d14                pass at every act
                                                                aborts of seeds 8 to 11 ran before abort_end was added,
                                                                and the logs of seed 8 on two instances and seed 11 on
                                                                one are the same on 8949d14. 81 to 481 s each
-store_fair, FAIR_SLOW             1     8949d14                known failure as listed (section 12.1), 3,571,143
-                                                               cycles, 1,022 CPU s
+store_fair, seeds 1 to 3          3     55bc461                pass on a simulator built without the profile step,
+                                                               longest copy wait 65, 33 and 65 bursts of other kinds
+                                                               (1,783, 763 and 1,512 cycles)
+store_fair, FAIR_SLOW             1     55bc461                pass on the same build, 3,571,143 cycles, no checker
+                                                               failure, longest sample and D24S8 waits 128 and 129
+                                                               bursts of other kinds (32,107 and 32,114 cycles)
 abort_restart, start_probe,       65    8949d14                pass, each log byte for byte the same as on 2635225,
 error_codes, reset_mix,                                        before the DirectedSteps change, 1,911 CPU s
 job_repeat
