@@ -80,6 +80,24 @@ select -set qm_cut {*}$cut
 select -set qm_driven @qm_cut %co w:* %i
 select -set qm_read @qm_cut %ci w:* %i @qm_driven %d
 
+# -----------------------------------------------------------------------------
+# Ports that only cut cells touch
+# -----------------------------------------------------------------------------
+# With QM_PNR_CUT_PORTS=drop, a port of the module that no cell of the block
+# touches, under its own name or an alias, is no port of the block. Such a
+# port runs between the cut blocks and the level above, and as a pin here it
+# would only set the die. Without it the ports of the module all stay, so the
+# blocks laid out before the setting keep their netlists.
+set drop_ports [expr {[info exists ::env(QM_PNR_CUT_PORTS)] ? $::env(QM_PNR_CUT_PORTS) : ""}]
+if {$drop_ports eq "drop"} {
+  select -set qm_inner $top/c:* @qm_cut %d
+  select -set qm_unused $top/x:* @qm_inner %x w:* %i %a %d
+  select -set qm_driven @qm_driven @qm_unused %d
+  select -set qm_read @qm_read @qm_unused %d
+} elseif {$drop_ports ne ""} {
+  error "QM_PNR_CUT_PORTS is $drop_ports, not drop"
+}
+
 # A cut output that is also an output of the block would become an inout,
 # which global routing cannot take. It gets an input of its own, and the
 # output is assigned from it, so synthesis places a buffer between them.
@@ -107,6 +125,9 @@ select -set qm_driven @qm_driven @qm_touched %i
 expose -input @qm_driven
 expose @qm_read
 delete @qm_cut
+if {$drop_ports eq "drop"} {
+  delete -port @qm_unused
+}
 select -clear
 
 yosys cd $top

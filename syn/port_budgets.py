@@ -180,6 +180,17 @@ def read_blocks(path):
     return blocks
 
 
+def dropping_blocks(path):
+    """Blocks whose flow settings drop the ports that only cut cells touch."""
+    names = set()
+    with open(path) as stream:
+        for line in stream:
+            words = line.split()
+            if len(words) >= 6 and not words[0].startswith("#") and "QM_PNR_CUT_PORTS=drop" in words[5].split(","):
+                names.add(words[0])
+    return names
+
+
 def module_base(cell_type):
     return cell_type.lstrip("\\").split("$")[0]
 
@@ -449,6 +460,7 @@ def main():
 
     modules = read_rtlil(args.rtlil)
     blocks = read_blocks(args.blocks)
+    dropping = dropping_blocks(args.blocks)
     roots, cut_of = partition(modules, blocks, args.unit)
     if not cut_of:
         print(f"QM_BUDGET {args.unit} has no cut boundary")
@@ -485,14 +497,17 @@ def main():
 
     # A wire between two cut cells that no other cell of the block touches,
     # under its own name or an alias, and that is no output of the block,
-    # gets no port (syn/pnr_cut.tcl).
+    # gets no port (syn/pnr_cut.tcl). With QM_PNR_CUT_PORTS=drop neither
+    # does a port of the block's module that only cut cells touch.
     touched_wires = {}
+    dropped = collections.defaultdict(set)
     renamed = {}
     for block in set(cut_of.values()):
         root = next(path for path, name in roots.items() if name == block)
         parent = module_at(root)
-        inner_bits = {(name, index) for name, wire in parent.wires.items() if wire.direction == "output"
-                      for index in range(wire.width)}
+        inner_bits = set() if block in dropping else \
+            {(name, index) for name, wire in parent.wires.items() if wire.direction == "output"
+             for index in range(wire.width)}
         for name, cell in parent.cells.items():
             if root + (name,) in cut_of:
                 continue
@@ -504,6 +519,9 @@ def main():
         for bit in inner_bits:
             alias_bits.update(parent.same_class(bit))
         touched_wires[block] = {wire for wire, _ in alias_bits}
+        if block in dropping:
+            dropped[block] = {name for name, wire in parent.wires.items()
+                              if wire.direction is not None and name not in touched_wires[block]}
         cut_cells = [path[-1] for path in cut_of if path[:-1] == root]
         public = {name[1:] for name in parent.wires if name.startswith("\\")}
         renamed[block] = cut_names(parent, cut_cells, public)
@@ -564,7 +582,7 @@ def main():
         if pin not in child.wires:
             return
         port = child.wires[pin]
-        if roots.get(path):
+        if roots.get(path) and pin not in dropped[roots[path]]:
             add(roots[path], pin, port, index, port.direction, driver, path)
         bit = connection(path, pin)[index]
         if bit is None:
@@ -577,6 +595,8 @@ def main():
             port_name = renamed[block].get(wire_name, wire_name)
             if port_name.startswith("$"):
                 hidden[block].add((wire_name, wire_index))
+                named.add((block, driver))
+            elif wire_name in dropped[block]:
                 named.add((block, driver))
             elif wire_name not in driven[block]:
                 if wire.direction is None:
@@ -606,11 +626,15 @@ def main():
         index = module_at(path).wires[pin].index_of(int(match.group(2))) if match.group(2) else 0
         name_pin(path, pin, index, driver)
 
-    # The unit logic meets a net of a unit port through that port.
+    # The unit logic meets a net of a unit port through that port, unless
+    # the port is dropped.
+    def unit_port(name):
+        return "\\" + re.sub(r"\[\d+\]$", "", name) not in dropped[roots[()]]
+
     for driver, loads in crossing.items():
-        if level_of(vertex_of[driver]) == PORT:
+        if level_of(vertex_of[driver]) == PORT and unit_port(driver):
             sides[(roots[()], driver)].add("input")
-        if any(level_of(load) == PORT for load in loads):
+        if any(level_of(load) == PORT and unit_port(timing.names[load]) for load in loads):
             sides[(roots[()], driver)].add("output")
 
     def passes(block, driver_vertex):
