@@ -38,10 +38,12 @@ QM_SYNTH_HIER    = $(if $(filter $(QM_BLEND_DESIGNS),$(QM_DESIGN)),SYNTH_HIERARC
 
 # A layout block below that size would be flattened into its unit, and the
 # port budgets would then count its logic to the block around it and find no
-# pins on its ports. The blocks of qm_raster_stamp therefore stay modules
-# through syn/synth_keep.tcl. They are set here and not in syn/config.mk,
-# which enters the netlist key of every layout block.
+# pins on its ports. The blocks of qm_raster_stamp and every block module of
+# qm_zs therefore stay modules through syn/synth_keep.tcl. They are set here
+# and not in syn/config.mk, which enters the netlist key of every layout block.
 QM_SYNTH_KEEP_qm_raster = qm_raster_stamp qm_raster_term qm_raster_sample
+QM_SYNTH_KEEP_qm_zs     = qm_zs_bank qm_zs_early qm_zs_quad qm_zs_late qm_zs_pick qm_zs_out qm_zs_range \
+                          qm_zs_hiz qm_zs_pend qm_zs_pend_ctx
 QM_SYNTH_KEEP           = $(if $(QM_SYNTH_KEEP_$(QM_DESIGN)),'QM_SYNTH_KEEP=$(QM_SYNTH_KEEP_$(QM_DESIGN))' \
                           SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/synth_keep.tcl)
 
