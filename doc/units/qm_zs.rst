@@ -134,6 +134,10 @@ decided in stage 1 and registered once per 64-bit column. Back-to-back stamps
 at one address see each other's writes at full rate. A resolve write passes
 its data through the bank read path and is not forwarded.
 
+Each ``qm_zs_quad`` registers the clear value from the configuration inputs
+itself, in the same cycle as the copy of ``qm_zs``, so the stage 2 test of a
+cleared quad starts at a flop of the slice.
+
 3.3 Cleared bits
 ----------------
 
@@ -301,7 +305,9 @@ late results                    exactly ``QM_LATE_LAT`` after a retire, pass
 bank ports                      one read and one write request per bank
 queues                          bounds, no push without room, read-data lanes
                                 in step, nonzero quad masks
-duplicated selects and pointers one-hot, every copy equal to its siblings
+duplicated selects and pointers one-hot, every copy equal to its siblings,
+                                clear value of each slice equal to that of
+                                ``qm_zs``
 pending counts                  no decrement of a zero count
 HiZ reports                     minimum not above maximum, full range when
                                 not narrowing

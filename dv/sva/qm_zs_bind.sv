@@ -71,6 +71,10 @@ bind qm_zs qm_zs_sva #(
                         (gen_pick[6].u_pick.source == gen_pick[0].u_pick.source) &&
                         (gen_pick[7].u_pick.source == gen_pick[0].u_pick.source)),
     .out_copy_check    (u_out.copy_check),
+    .clear_copy_check  ((gen_quad[0].u_quad.clear_word == clear_word) &&
+                        (gen_quad[1].u_quad.clear_word == clear_word) &&
+                        (gen_quad[2].u_quad.clear_word == clear_word) &&
+                        (gen_quad[3].u_quad.clear_word == clear_word)),
     .dec_at_zero       (u_pend.dec_at_zero),
     .zs_idle           (zs_idle)
 );

@@ -57,6 +57,7 @@ module qm_zs_sva #(
     input logic               early_select_check,
     input logic               late_select_check,
     input logic               out_copy_check,
+    input logic               clear_copy_check,
     input logic               dec_at_zero,
     input logic               zs_idle
 );
@@ -207,6 +208,9 @@ module qm_zs_sva #(
 
   a_out_copies :
   assert property (@(posedge clk) disable iff (!rst_n) out_copy_check);
+
+  a_clear_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_copy_check);
 
   a_pending_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n || ax_abort) !dec_at_zero);

@@ -522,7 +522,7 @@ module qm_zs (
             bank_rd[1*QM_ZS_STAMP_W+gq*ZS_QUAD_W+:ZS_QUAD_W],
             bank_rd[0*QM_ZS_STAMP_W+gq*ZS_QUAD_W+:ZS_QUAD_W]
           }),
-          .clear_word(clear_word),
+          .clear_cfg({ax_cfg_clear_stencil, ax_cfg_clear_depth}),
           .st_ztest(early_st[ZS_ST_ZTEST]),
           .st_zfunc(early_st[ZS_ST_ZFUNC_LSB+:3]),
           .st_zwrite(early_st[ZS_ST_ZWRITE]),

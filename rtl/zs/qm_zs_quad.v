@@ -13,7 +13,7 @@ module qm_zs_quad (
     s1_from5,
     s1_from_clear,
     rd_data,
-    clear_word,
+    clear_cfg,
     st_ztest,
     st_zfunc,
     st_zwrite,
@@ -46,7 +46,7 @@ module qm_zs_quad (
   input wire s1_from5;
   input wire s1_from_clear;
   input wire [ZS_BANKS*ZS_QUAD_W-1:0] rd_data;
-  input wire [SW-1:0] clear_word;
+  input wire [SW-1:0] clear_cfg;
   input wire st_ztest;
   input wire [QM_CMP_W-1:0] st_zfunc;
   input wire st_zwrite;
@@ -87,6 +87,15 @@ module qm_zs_quad (
 
   always @(posedge clk) begin
     s2_depth_s2 <= s1_depth_s1;
+  end
+
+  // The slice registers the clear value from the configuration itself, in
+  // the same cycle as the copy in qm_zs, so that its forward into the stage 2
+  // test starts at a flop of the slice and not at a port.
+  reg [SW-1:0] clear_word;
+
+  always @(posedge clk) begin
+    clear_word <= clear_cfg;
   end
 
   // Every 64-bit column takes its own copy of the bank and source selects,
