@@ -283,9 +283,9 @@ qm_list_bank      +262.3 ps   -121.0 ps   -28.0 ps    ``vb_rd_blocked_cut`` (inp
 qm_list_victim    -96.4 ps    +8.9 ps     -48.4 ps    ``rd_slot[1]`` (input, 434 ps) to ``rd_blocked`` (output, 644 ps)
 qm_list_alloc     +7.4 ps     -11.3 ps    +99.0 ps    ``req[0]`` (input, 726 ps) to ``grant[2]`` (output, 812 ps)
 qm_list_wb        +271.9 ps   -102.4 ps   -151.4 ps   ``vb_rd_blocked[3]`` (input, 1,341 ps) to ``vb_issue[2]`` (output, 259 ps)
-qm_axi_regs       +292.5 ps   +1.0 ps     +51.0 ps    ``rs_ml_ar_ready_cut`` (input, 1,229 ps) to ``rs_ml_ar_ready`` (output, 563 ps)
-qm_axi_regs_rd    +39.0 ps    -98.0 ps    -49.0 ps    ``req_len[8]`` (input, 563 ps) to ``req_ready[1]`` (output, 651 ps)
-qm_axi_regs_wr    +489.9 ps   +48.4 ps    +143.4 ps   ``m_axi_bvalid`` (input, 563 ps) to ``idle`` (output, 927 ps)
+qm_axi_regs       +292.5 ps   +1.0 ps     +54.0 ps    ``rs_ml_ar_ready_cut`` (input, 1,226 ps) to ``rs_ml_ar_ready`` (output, 563 ps)
+qm_axi_regs_rd    +39.0 ps    -98.0 ps    +52.9 ps    ``flush`` (input, 1,194 ps) to flop ``gen_class[2].u_rbuf.ram_cnt_q[4]``
+qm_axi_regs_wr    +489.9 ps   +48.4 ps    +124.4 ps   ``m_axi_bvalid`` (input, 563 ps) to ``idle`` (output, 946 ps)
 qm_order          +542.3 ps   +73.5 ps    +36.3 ps    ``new_tag[5]`` (input, 1,241 ps) to ``or_zs_tag[5]`` (output, 563 ps)
 qm_order_alloc    +763.4 ps   +82.1 ps    +355.1 ps   ``rt_free`` (input, 1,459 ps) to flop ``fdel_valid_q[0]``
 qm_order_chain    +260.6 ps   -9.4 ps     +130.3 ps   ``pick_load`` (input, 1,571 ps) to flop ``pick_rd_q[6]``
@@ -293,10 +293,10 @@ qm_order_retire   +37.5 ps    +38.8 ps    +130.2 ps   ``abort_any`` (input, 810 
 qm_blend          +308.6 ps   +146.4 ps   +287.2 ps   ``ax_cfg_clear_color[50]`` (input, 563 ps) to ``gen_lane[8].dst16_s2[50]`` (output, 892 ps)
 qm_blend_f16      +703.0 ps   +18.6 ps    +289.7 ps   ``dst_s2[50]`` (input, 1,022 ps) to flop ``d32_s3[3][21]``
 qm_blend_u8       +636.3 ps   +68.6 ps    +504.6 ps   ``src_s1[45]`` (input, 726 ps) to flop ``s_s2[2][27]``
-qm_setup          +328.1 ps   +48.6 ps    +288.0 ps   flop ``skid_valid_q`` to ``adv`` (output, 837 ps)
-qm_setup_div_hi   +564.2 ps   +129.6 ps   +461.1 ps   ``x_ws_in[47]`` (input, 680 ps) to flop ``gen_srt[0].u_srt.x_wc_out[48]``
-qm_setup_div_lo   +542.8 ps   +191.5 ps   +387.4 ps   ``m_in[48]`` (input, 724 ps) to flop ``gen_srt[0].u_srt.x_ws_out[43]``
-qm_setup_edge_mac -130.9 ps   +257.7 ps   -17.9 ps    ``dyo1[6]`` (input, 450 ps) to flop ``u_e1_mac.u_sum.gen_in_reg.term_q[0][238]``
+qm_setup          +328.1 ps   +48.6 ps    +231.6 ps   flop ``dz1_s7[6]`` to ``dz1_s7[6]`` (output, 1,539 ps)
+qm_setup_div_hi   +564.2 ps   +129.6 ps   +515.1 ps   ``x_ws_in[47]`` (input, 626 ps) to flop ``gen_srt[0].u_srt.x_wc_out[48]``
+qm_setup_div_lo   +542.8 ps   +191.5 ps   +407.4 ps   ``m_in[48]`` (input, 704 ps) to flop ``gen_srt[0].u_srt.x_ws_out[43]``
+qm_setup_edge_mac -130.9 ps   +257.7 ps   +63.5 ps    ``dyo1[4]`` (input, 373 ps) to flop ``u_e1_mac.u_sum.gen_in_reg.term_q[0][238]``
 qm_bin_walk       +461.0 ps   +114.9 ps   +231.9 ps   flop ``fifo_count_q[0]`` to ``scan_adv`` (output, 1,447 ps)
 qm_bin_walk_scan  +503.1 ps   +137.1 ps   +226.1 ps   ``en`` (input, 429 ps) to ``tri_take`` (output, 975 ps)
 ================= =========== =========== =========== ===========================================================================================
@@ -324,14 +324,14 @@ cover the following.
   other paths, so the block can get less than its share of it.
 * Where synthesis flattened a block into the unit netlist, its mapped logic
   carries no instance name and counts to the enclosing block, and its ports
-  have no pins. ``u_edge_mac`` is flattened in the ``qm_setup`` netlist of
-  its table.
+  have no pins. ``syn/synth_keep.tcl`` therefore keeps the block modules
+  of ``qm_raster`` and ``qm_setup`` in their unit netlists.
 * A port that a net only passes through has no delay in the unit netlist,
   so its window is the share S / n alone.
 * Rise and fall are merged into the latest arrival and the worst slack of
   each pin.
 
-Five blocks miss under the tables of this section. Their worst paths and
+Three blocks miss under the tables of this section. Their worst paths and
 the reasons are given below.
 
 ================= ============================================================================
@@ -348,17 +348,9 @@ qm_list_victim    Laid out once for four banks, with the larger delay of each po
 qm_list_bank      ``vb_rd_blocked_cut`` to ``vb_rd_blocked`` is a wire through the bank. The
                   larger delays of its four instances leave it 5 ps, and alone the BUFx2
                   drive and the 2 fF load take 33 ps.
-qm_axi_regs_rd    ``req_len[8]`` is the unit input ``lw_mr_ar_len`` with its 563 ps, as the
-                  rule requires. The path to ``req_ready[1]``, which drives the unit output
-                  ``lw_mc_ar_ready``, takes 711 ps alone. In the unit netlist, which meets
-                  the clock at +167.1 ps with 563 ps at both unit ports, it takes at most
-                  583 ps, so the block maps it slower alone.
-qm_setup_edge_mac ``u_edge_mac`` is flattened in the ``qm_setup`` netlist, so the partial
-                  products behind ``dyo1`` count to ``qm_setup`` and the input delay of
-                  450 ps already covers them.
 ================= ============================================================================
 
-The first three lie on one combinational path in the cycle of a record
+The three lie on one combinational path in the cycle of a record
 issue. The job slot at the head of a bank (``job_r_slot``) goes through
 ``qm_list_wb`` to the tile compare of ``qm_list_victim``, whose
 ``rd_blocked`` returns through the bank to ``rec_go`` and on as ``vb_issue``
@@ -367,9 +359,19 @@ seven times. A register on ``rd_blocked`` in
 ``qm_list_victim``, fed from the slot of the next job, would end the path
 there at the cost of one cycle before each record issue. It must be checked
 against the record write order, because a flag one cycle old could let a
-second record of the same tile issue. ``qm_setup_edge_mac`` needs a
-``qm_setup`` netlist with ``u_edge_mac`` kept and the table generated again
-from it.
+second record of the same tile issue.
+
+The rows of ``qm_setup`` and ``qm_axi_regs`` above are under tables
+generated again from unit netlists with ``u_edge_mac`` kept (a1c2c87) and
+with the room check of ``qm_axi_regs_rd`` taken from the registered
+allocation count (9204dfb). Before that change ``req_ready[1]`` of
+``qm_axi_regs_rd`` came off the end of a three-deep buffer tree of the
+address select when the block was synthesized alone, 128 ps later than in
+the unit netlist, because synthesis does not see the port delays. Each
+class now checks its buffer room for all four burst lengths from the
+registered count, the request length selects one of four flags, and the
+grant is one-hot. ``qm_axi_regs_rd`` keeps +52.9 ps on a path into its
+return-buffer count that did not change.
 
 2.3 Reset
 ---------
@@ -399,6 +401,10 @@ the same netlist before and after them (section 1.4). The later
 restructuring of ``qm_zs`` into pick columns and quad slices (section 7) was
 proved equivalent on the flattened unit by the Yosys ``equiv_*`` passes, and
 ``make synth UNIT=qm_zs`` on it gives 227,591 cells and +366.3 ps at WC.
+After the change of ``qm_axi_regs_rd`` (9204dfb), ``make synth
+UNIT=qm_axi_regs`` gives 72,596 cells and +173.7 ps, still from
+``lw_mr_ar_len`` (``ts_mf_ar_len[0]``) to ``rs_ml_ar_ready``, and ``qm_setup``
+with ``u_edge_mac`` kept gives 204,640 cells and the same +391.6 ps.
 The table and sections 4 and 5 are of the netlist before that change. The figures include
 the macros, and the slack is the worst setup slack at WC on the unplaced
 netlist, which is pessimistic on nets of large fanout. Each unit ran with

@@ -129,7 +129,7 @@ it allows, and any other failure of a listed test fails.
 - qm_resolve and qm_zs_late were ended by the out-of-memory killer in detailed routing at 18.0 and 24.4 GB (8b9fe38), their second failure, and qm_order_retire at 11.3 GB. The die of qm_resolve is set by its 7,618 port bits, not by its 13,199 cells, and no cut of its cells lowers those bits, because 3,880 of them serve only u_store (unit inputs that only it reads, and the outputs it drives with their `_cut` inputs). It needs a change of the RTL or of the cut rule before its next run (Implementation, sections 6.4 and 7). The bank data paths of qm_zs_late and qm_zs_early are now blocks of their own, eight qm_zs_pick columns and four qm_zs_quad slices, which leaves qm_zs_late with 2,779 port bits and a 70 um die, and the largest new block, a quad slice, with 3,954 port bits and a 99 um die. None of these blocks has been laid out yet. The qm_zs unit-logic block, which holds the banks, has 18,770 port bits, 8,192 of them the bank read data that it drives to the picks and slices, and a 470 um die set by those bits (Implementation, section 7). qm_axi_regs is not split, because its 18,477 cells are far below the split size and its die is set by its 6,730 port bits, nearly all of them ports of the unit; it is laid out alone at 16 GB instead (Implementation, sections 6.4 and 8).
 - qm_resolve_store, qm_setup, qm_setup_div_lo and qm_raster_hiz are estimated at 17 GB from 54,324 to 56,675 cells, above the split size of about 40,000 cells but within the split rule, so the out-of-memory killer can still end them while other work runs (Implementation, sections 6.4 and 7).
 - Minimum port delays come from one reference flop, which leaves the skew to the capturing flops to hold repair (Implementation, section 2.1).
-- Cut-boundary budgets: after synthesis under the shared-slack tables `qm_list_wb` misses WC setup by 151.4 ps, `qm_axi_regs_rd` by 49.0 ps, `qm_list_victim` by 48.4 ps, `qm_list_bank` by 28.0 ps and `qm_setup_edge_mac` by 17.9 ps. The first three lie on one combinational path of the record issue that crosses a block boundary seven times, and `qm_list_victim` and `qm_list_bank` are each laid out once for four banks. A register on the victim buffer's blocked flag would end that path at the cost of one cycle per record issue. `qm_axi_regs_rd` maps its grant path more than 128 ps slower alone than in the unit netlist, and `u_edge_mac` is flattened in the qm_setup netlist of its table, which must be generated again with that block kept (Implementation, section 2.2). The new tables change the rows, and so the keys, of the passed blocks qm_tile_sched, qm_order, qm_order_alloc and qm_blend_u8, which are laid out again. The qm_zs table still holds the ratio split and has no rows for the ports that the cut now gives to unpacked-array elements. It also names ports for nets between cut cells, so the layout of the qm_zs unit-logic block stops at its constraint file until the table is generated again, which also changes the keys of the three passed qm_zs blocks, and it predates the qm_zs_pick and qm_zs_quad blocks and names bank read ports that qm_zs_late and qm_zs_early no longer have, so the synthesis step of both stops at its constraint file too. The blocks of qm_resolve and qm_raster have not been synthesized under their new tables (Implementation, section 2.2).
+- Cut-boundary budgets: after synthesis under the shared-slack tables `qm_list_wb` misses WC setup by 151.4 ps, `qm_list_victim` by 48.4 ps and `qm_list_bank` by 28.0 ps. The three lie on one combinational path of the record issue that crosses a block boundary seven times, and `qm_list_victim` and `qm_list_bank` are each laid out once for four banks. A register on the victim buffer's blocked flag would end that path at the cost of one cycle per record issue (Implementation, section 2.2). Every block of qm_setup and qm_axi_regs meets its table after synthesis alone, the thinnest `qm_axi_regs_rd` at +52.9 ps and `qm_axi_regs` at +54.0 ps. The qm_zs table still holds the ratio split and has no rows for the ports that the cut now gives to unpacked-array elements. It also names ports for nets between cut cells, so the layout of the qm_zs unit-logic block stops at its constraint file until the table is generated again, which also changes the keys of the three passed qm_zs blocks, and it predates the qm_zs_pick and qm_zs_quad blocks and names bank read ports that qm_zs_late and qm_zs_early no longer have, so the synthesis step of both stops at its constraint file too. The blocks of qm_resolve and qm_raster have not been synthesized under their new tables (Implementation, section 2.2).
 - The synthesis margin is thin in qm_list_wr (+103.1 ps on f0235f4), on an unplaced netlist (Implementation, section 3).
 - `rst_n` of `qm_top` has no recovery or removal figure before layout (Implementation, section 4).
 - `qm_top` timing and both gate-level checks are of the unit netlists of 2635225. qm_zs was restructured after it into pick columns and quad slices, proved equivalent on the flattened unit and synthesized alone at +366.3 ps, but `qm_top` has not been timed or simulated with that netlist (Implementation, sections 3 to 5).
