@@ -42,7 +42,9 @@ above about 20,000 NAND2 equivalents is kept as a module of its own
 ``keep_hierarchy`` because it is a layout block. The unit run of
 ``qm_raster`` also keeps ``qm_raster_stamp``, ``qm_raster_sample`` and the
 four instances of ``qm_raster_term``, which carry no such attribute, through
-``syn/synth_keep.tcl``. ``syn/syn.mk`` passes that script to the unit run
+``syn/synth_keep.tcl``, the unit run of ``qm_setup`` keeps
+``qm_setup_edge_mac``, and that of ``qm_zs`` keeps the ten modules of its
+layout blocks. ``syn/syn.mk`` passes that script to the unit run
 only, so the netlist key of no layout block changes (section 6.3).
 
 ``qm_blend`` is synthesized flat with each sample lane kept as a module, with
@@ -238,19 +240,11 @@ block enter its source hash and netlist key (section 6.3), and so does the
 constraint file, so every block recorded before the budgets is laid out
 again.
 
-The tables of every unit other than ``qm_zs`` are split as above. The
-table of ``qm_zs`` still holds the ratio split T = 1,876 ps x A / D of the
-arrival A at the loads and the longest path D through them, and it is
-generated again with the new cut of that unit. It has no rows for the
-renamed wires, whose ports keep 563 ps, and it has rows for nets between cut
-cells, so the layout of the ``qm_zs`` unit-logic block stops at its
-constraint file. Generating it again changes the rows, and so the keys, of
-the passed blocks ``qm_zs_hiz``, ``qm_zs_range`` and ``qm_zs_pend_ctx``,
-which are then laid out again. The ``qm_zs`` table also predates the
-``qm_zs_pick`` and ``qm_zs_quad`` blocks of section 7. It has no rows for
-them and names bank read ports that ``qm_zs_late`` and ``qm_zs_early`` no
-longer have, so the synthesis step of those two blocks stops at its
-constraint file as well.
+The ``qm_zs`` table is taken from the unit netlist with its ten block
+modules kept (section 1.1) on 5de8446. Its rows changed the keys of the
+passed blocks ``qm_zs_hiz``, ``qm_zs_range`` and ``qm_zs_pend_ctx``, which are
+laid out again. ``qm_zs_bank`` and ``qm_zs_pend_ctx`` take the larger delay
+of each port over their four instances.
 
 The ``qm_raster`` table is taken from the unit netlist with ``u_stamp`` and
 its blocks kept as modules (section 1.1). That netlist has 237,764 cells
@@ -258,7 +252,7 @@ against 225,812 with them flattened, and it meets the clock at +286.4 ps on
 the worst path of section 3. ``qm_raster_edge`` takes the larger delay of
 each port over its three instances.
 
-The tables cover the ten units with cuts (44 of the 46 blocks).
+The tables cover the ten units with cuts (46 of the 48 blocks).
 ``qm_prim_in`` and ``qm_prim_wr`` are laid out whole and have no cut
 boundary. Each block of ``qm_tile_sched``, ``qm_list_wr``, ``qm_axi_regs``,
 ``qm_order``, ``qm_blend``, ``qm_setup`` and ``qm_bin_walk`` was synthesized
@@ -266,10 +260,9 @@ alone by the synthesis step of ``make pnr BLOCK=<block>`` and timed at WC by Ope
 with ``syn/constraint.sdc`` three times: with 563 ps on every cut port,
 under the ratio split, and under the tables of this section (columns 563
 ps, Ratio and Shared). The worst slacks are given below, with the worst path
-under the tables of this section. Under the ratio-split table of ``qm_zs``,
-``qm_zs_early`` has -1.4 ps from ``acc_op[2]`` (1,857 ps of input delay)
-into a flop. The blocks of ``qm_resolve`` and ``qm_raster`` have not been
-synthesized under their new tables.
+under the tables of this section. The blocks of ``qm_zs`` were synthesized
+under their table alone (column Shared only). The blocks of ``qm_resolve``
+and ``qm_raster`` have not been synthesized under their current tables.
 
 ================= =========== =========== =========== ===========================================================================================
 Block             563 ps      Ratio       Shared      Worst path under Shared
@@ -297,6 +290,17 @@ qm_setup          +328.1 ps   +48.6 ps    +231.6 ps   flop ``dz1_s7[6]`` to ``dz
 qm_setup_div_hi   +564.2 ps   +129.6 ps   +515.1 ps   ``x_ws_in[47]`` (input, 626 ps) to flop ``gen_srt[0].u_srt.x_wc_out[48]``
 qm_setup_div_lo   +542.8 ps   +191.5 ps   +407.4 ps   ``m_in[48]`` (input, 704 ps) to flop ``gen_srt[0].u_srt.x_ws_out[43]``
 qm_setup_edge_mac -130.9 ps   +257.7 ps   +63.5 ps    ``dyo1[4]`` (input, 373 ps) to flop ``u_e1_mac.u_sum.gen_in_reg.term_q[0][238]``
+qm_zs             -           -           +132.9 ps   ``push_valid`` (input, 973 ps) to ``early_rd`` (output, 563 ps)
+qm_zs_bank        -           -           +249.0 ps   macro ``rdata_out`` to ``rd_data[1842]`` (output, 1,409 ps)
+qm_zs_pend        -           -           +339.0 ps   flop to ``pend_busy[3]`` (output, 1,432 ps)
+qm_zs_early       -           -           +91.2 ps    ``pend_busy[0]`` (input, 448 ps) to ``s2_tested[4]`` (output, 1,177 ps)
+qm_zs_quad        -           -           +51.0 ps    ``s2_tested[3]`` (input, 959 ps) to ``s2_pass[3]`` (output, 671 ps)
+qm_zs_pick        -           -           +189.0 ps   ``rd_data[236]`` (input, 540 ps) to ``old_data[44]`` (output, 985 ps)
+qm_zs_late        -           -           +173.7 ps   ``l2_old[252]`` (input, 1,008 ps) to a flop
+qm_zs_out         -           -           +471.9 ps   flop to ``queue_count[0]`` (output, 1,243 ps)
+qm_zs_hiz         -           -           +370.2 ps   ``sum_exact`` (input, 1,217 ps) to a flop
+qm_zs_range       -           -           +417.3 ps   ``poison_qpos[6]`` (input, 552 ps) to ``sum_exact`` (output, 659 ps)
+qm_zs_pend_ctx    -           -           +44.2 ps    ``dec_qpos[1]`` (input, 752 ps) to ``dec_at_zero`` (output, 563 ps)
 qm_bin_walk       +461.0 ps   +114.9 ps   +231.9 ps   flop ``fifo_count_q[0]`` to ``scan_adv`` (output, 1,447 ps)
 qm_bin_walk_scan  +503.1 ps   +137.1 ps   +226.1 ps   ``en`` (input, 429 ps) to ``tri_take`` (output, 975 ps)
 ================= =========== =========== =========== ===========================================================================================
@@ -400,7 +404,9 @@ followed change the form only, and every unit and ``qm_top`` elaborate to
 the same netlist before and after them (section 1.4). The later
 restructuring of ``qm_zs`` into pick columns and quad slices (section 7) was
 proved equivalent on the flattened unit by the Yosys ``equiv_*`` passes, and
-``make synth UNIT=qm_zs`` on it gives 227,591 cells and +366.3 ps at WC.
+``make synth UNIT=qm_zs`` with its block modules kept gives 226,869 cells,
+44,624 flops and +475.1 ps at WC on 5de8446, where each quad slice registers
+the clear value itself (``or_rt_data`` to ``ra_zs_ready``).
 After the change of ``qm_axi_regs_rd`` (9204dfb), ``make synth
 UNIT=qm_axi_regs`` gives 72,596 cells and +173.7 ps, still from
 ``lw_mr_ar_len`` (``ts_mf_ar_len[0]``) to ``rs_ml_ar_ready``, and ``qm_setup``
@@ -616,6 +622,14 @@ between the two blocks at the level above and timed by their budgets, and
 as ports it would only set the die by its pins (it took 6,059 of the 9,643
 port bits of ``qm_list_wr``).
 
+A block with ``QM_PNR_CUT_PORTS=drop`` in its flow-settings column also
+leaves out every port of its top module that only cut cells touch, and the
+port budgets give such a port no row. That net runs between the cut blocks
+and the level above without passing through the block. The setting is given
+to ``qm_zs`` and ``qm_zs_pend``, where it takes the bank read data from the
+unit-logic block. Without it every port of the module stays, so the netlist
+and rows of every other block are unchanged.
+
 Hold is repaired to 15 ps above zero (``HOLD_SLACK_MARGIN``), because
 routing and the final extraction move hold by a few picoseconds after a
 repair to zero. ``qm_zs_out`` is repaired to 5 ps (its flow-settings column
@@ -771,8 +785,9 @@ qm_zs         ``u_early``, the early pipeline control               qm_zs_early 
 qm_zs         each of four ``qm_zs_quad``, the early test data      qm_zs_quad             13,886
 qm_zs         ``u_range``, ``u_late``, ``u_out`` and ``u_hiz``      one block each         19,487
 qm_zs         each of eight ``qm_zs_pick``, the late quad pick      qm_zs_pick             1,001
-qm_zs         unit logic with ``u_keep`` and the pending merge      qm_zs                  25,916
-qm_zs         the slot banks, a few at a time                       with qm_zs             5,270
+qm_zs         unit logic with ``u_keep``                            qm_zs                  25,964
+qm_zs         each of four ``qm_zs_bank``, the D24S8 slot banks     qm_zs_bank             5,261
+qm_zs         ``u_pend`` own logic, the pending merge               qm_zs_pend             38
 qm_resolve    each of two ``qm_resolve_filter_row``                 qm_resolve_filter_row  32,340
 qm_resolve    ``u_copy``, the two copy engines                      qm_resolve_copy        27,285
 qm_resolve    ``u_store`` own logic                                 qm_resolve_store       56,675
@@ -788,9 +803,12 @@ The largest figure of a multi-instance row is given. The rows of
 ``make pnr BLOCK=<block>``, because the unit netlist has flattened the edge
 terms, and so are the rows of ``qm_zs_early``, ``qm_zs_quad`` and
 ``qm_zs_pick``. ``u_bmp`` of ``qm_list_wr`` stays with its parent. The
-wrappers ``qm_resolve_filter`` and ``qm_zs_pend`` hold no logic of their own,
-so they are laid out as one row (``qm_resolve_filter_row``) and one context
-(``qm_zs_pend_ctx`` with ``CTX`` 0). The four blocks of ``qm_zs`` named
+wrapper ``qm_resolve_filter`` holds no logic of its own, so it is laid out as
+one row (``qm_resolve_filter_row``). ``qm_zs_pend`` holds the registered
+abort, the busy and idle flags and the lookup merge, and is a block of its
+own beside one context (``qm_zs_pend_ctx`` with ``CTX`` 0). The banks are laid
+out once (``qm_zs_bank`` with ``BANK`` 0), because the four differ only in
+their bank number. The four blocks of ``qm_zs`` named
 together have no common module and would reach about 100,000 cells with
 their parent, so each is a block of its own (``qm_zs_range``,
 ``qm_zs_late``, ``qm_zs_out`` and ``qm_zs_hiz``). The ``qm_blend`` lane rows
