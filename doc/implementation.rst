@@ -904,7 +904,7 @@ qm_raster_edge        -       -      -         -     -        -     -        -  
 qm_raster_depth       26274   0      3783.0    41.3  0        0     171.8    57.6     783.0    32.2     none      none      173.5 8.47  3732108 old
 qm_raster             -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_bin_walk           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
-qm_bin_walk_scan      23644   0      3808.7    41.6  0        0     423.1    56.3     579.5    31.4     1259.8    19.8      171.2 8.23  a21639a old
+qm_bin_walk_scan      23890   0      3822.7    41.7  0        0     180.8    56.2     333.3    25.6     1253.2    23.7      86.2  7.73  e6f9945 PASS
 qm_zs                 -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_early           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_quad            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
@@ -914,6 +914,8 @@ qm_zs_pick            -       -      -         -     -        -     -        -  
 qm_zs_out             15185   24     7289.8    31.6  0        0     -23.3    15.6     15.5     -1.1     927.5     37.3      61.5  9.15  698f041 FAIL
 qm_zs_hiz             5277    4      1732.7    32.7  0        0     135.2    44.9     200.6    11.8     796.0     17.7      58.8  3.41  b3adf5e PASS
 qm_zs_pend_ctx        17673   0      2466.3    39.6  0        0     127.1    69.9     240.2    41.2     804.1     27.1      125.1 6.13  b3adf5e PASS
+qm_zs_bank            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_pend            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_resolve_filter_row -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_resolve_copy       29885   0      4129.6    43.2  0        0     264.3    31.4     552.9    19.2     1045.1    38.7      54.0  9.26  2af3588 old
 qm_resolve            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
@@ -921,11 +923,11 @@ qm_prim_in            38681   3      6998.4    39.1  0        0     54.5     31.
 qm_prim_wr            31207   0      4589.0    40.9  0        0     318.7    33.5     615.0    22.4     974.6     16.8      231.0 11.39 f0235f4 PASS
 qm_tile_sched         31792   3      5283.0    39.3  0        0     17.1     18.4     132.9    11.1     728.4     22.4      103.9 10.99 5e4dce4 PASS
 qm_ts_order           13596   16     6289.7    32.6  0        0     -80.5    14.9     9.0      -25.8    871.4     39.9      47.4  7.83  5e4dce4 FAIL
-qm_ts_lists           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_ts_lists           36420   32     12168.8   32.4  0        0     3.6      21.6     193.2    17.4     761.1     21.9      216.2 16.01 ed97d98 PASS
 qm_ts_primcache       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_list_wb            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_list_wr            17244   16     5521.3    32.3  0        0     -112.6   24.8     -12.8    12.9     967.9     33.4      161.9 9.97  f0235f4 FAIL
-qm_blend_u8           13228   0      1592.2    40.4  0        0     13.8     15.5     52.5     17.0     none      none      47.5  4.02  25e3584 PASS
+qm_blend_u8           13159   0      1586.7    40.3  0        0     322.1    15.4     597.9    16.0     none      none      29.0  3.98  e6f9945 PASS
 qm_order_alloc        10974   0      1619.7    39.8  0        0     40.6     17.0     93.1     18.1     1121.7    18.6      133.2 4.12  ede9061 PASS
 qm_order_retire       23148   14     -         -     -        -     -        -        -        -        -         -         -     11.3  9732927 FAIL route
 qm_order              6588    0      920.6     45.7  0        0     38.7     15.3     132.4    15.7     933.8     21.6      109.8 2.82  ede9061 PASS
@@ -934,7 +936,10 @@ qm_axi_regs           18477   0      2480.7    9.1   0        0     -118.5   7.0
 qm_list_bank          -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
 
-Under the shared-slack budgets of section 2.2, ``qm_tile_sched`` (31,782
+On the sources of e6f9945 ``qm_blend_u8`` and ``qm_bin_walk_scan`` passed,
+and on ed97d98 ``qm_ts_lists`` passed at 16.01 GB, above its estimate of
+11 GB, which is now taken from that peak. The three rows above are of these
+runs. Under the shared-slack budgets of section 2.2, ``qm_tile_sched`` (31,782
 cells, WC setup +26.3 ps, BC hold +6.2 ps, 10.91 GB, 124 min),
 ``qm_ts_order`` (14,433 cells, +227.5 ps, +28.0 ps, 7.85 GB, 80 min, its
 second counted attempt), ``qm_order`` (6,588 cells, +4.6 ps, +16.0 ps,
