@@ -929,7 +929,7 @@ qm_list_wb            -       -      -         -     -        -     -        -  
 qm_list_wr            17244   16     5521.3    32.3  0        0     -112.6   24.8     -12.8    12.9     967.9     33.4      161.9 9.97  f0235f4 FAIL
 qm_blend_u8           13159   0      1586.7    40.3  0        0     322.1    15.4     597.9    16.0     none      none      29.0  3.98  e6f9945 PASS
 qm_order_alloc        10974   0      1619.7    39.8  0        0     40.6     17.0     93.1     18.1     1121.7    18.6      133.2 4.12  ede9061 PASS
-qm_order_retire       23148   14     -         -     -        -     -        -        -        -        -         -         -     11.3  9732927 FAIL route
+qm_order_retire       24859   14     7006.6    33.9  0        0     -10.0    57.4     242.2    26.8     757.0     31.1      188.5 10.16 ed97d98 FAIL
 qm_order              6588    0      920.6     45.7  0        0     38.7     15.3     132.4    15.7     933.8     21.6      109.8 2.82  ede9061 PASS
 qm_axi_regs_rd        16771   27     9089.9    31.9  0        0     49.4     70.5     426.0    25.5     823.6     46.2      66.9  11.75 8dc3f6f old
 qm_axi_regs           18477   0      2480.7    9.1   0        0     -118.5   7.0      -17.3    3.3      748.6     38.6      57.6  15.61 2997f10 FAIL
@@ -1015,8 +1015,14 @@ figure it missed. The failures are as follows.
   skew to the macro and its 50 ps setup time, so this is again the ratio
   split of section 2.2. Its first attempt was stopped in detailed routing to
   leave memory to ``qm_axi_regs`` and is not counted.
-* ``qm_order_retire`` (14 macros) was ended by the out-of-memory killer at
-  11.3 GB in its first detailed-routing pass, while other work ran. After
-  synthesis under the shared-slack table it has +130.2 ps (section 2.2).
+* ``qm_order_retire`` has failed twice and is listed among the known
+  issues. It was ended by the out-of-memory killer at 11.3 GB in its first
+  detailed-routing pass while other work ran, and on ed97d98, under the
+  shared-slack table, it was routed clean at 10.16 GB (24,859 cells,
+  14 macros, 189 min) and missed WC setup by 10.0 ps. The worst path runs
+  combinationally from the cut input ``head_vec[235]`` (452 ps of input
+  delay) through five gates of the ready-context merge to the cut output
+  ``ctx_ready[1]`` (640 ps of output delay). After synthesis alone the block
+  had +130.2 ps (section 2.2).
 
 The full queue takes well over a day of flow time.
