@@ -2124,23 +2124,27 @@ job_repeat
 13.3 make ci
 ------------
 
-``.ci/run`` of commit f3139b7 passed after 72 minutes and 5 seconds on a
-clean clone with an empty HOME, pinned to two processors with ``taskset -c
-0,1``. The layout flows and every other job were stopped for its duration,
-so the time is a clean measurement. It is above the 60 minutes that CI
-allows. Its stages are listed below.
+``.ci/run`` of commit 20e7fa9 passed every stage on a clean clone with an
+empty HOME. It ran unpinned on eight processors beside two layout flows and
+other builds and took 39 minutes 10 seconds, so its time is no measurement
+of the two-core figure. Its 9,602 CPU seconds in ``make ci`` need at least
+80 minutes on two processors, above the 60 minutes that CI allows. The last
+clean measurement, ``.ci/run`` of f3139b7 pinned to two processors with
+``taskset -c 0,1`` and every other job stopped, took 72 minutes 5 seconds
+(8,796 CPU seconds in ``make ci``). The stages of the run of 20e7fa9 are
+listed below.
 
 ============== ============== ====== ================================================================================
 Stage          Seconds        Result Figures
 ============== ============== ====== ================================================================================
-lint           0 to 191       pass   both builds
-elab           191 to 426     pass
-formal         426 to 603     pass   three proofs
-test           0 to 1,525     pass   18 unit tests and checks, 1,718 CPU s
-mutants        1,525 to 3,170 pass   30 rows, 25 killed, 3 proved equivalent, 2 waived, 1,915 CPU s
-top-quick      0 to 4,279     pass   54 of 55 runs pass and sparse fails as listed, 4,900 CPU s, of which 3,689 in
-                                     the runs (partial with four instances 940) and the rest in the profile build
-coverage-check 4,279 to 4,318 pass   lines 1,353 of 1,353 (100%), branches 2,047 of 2,052 (99.8%), toggles 10,291
+lint           0 to 192       pass   both builds
+elab           192 to 357     pass
+formal         357 to 487     pass   three proofs
+test           0 to 695       pass   18 unit tests and checks, 2,322 CPU s
+mutants        695 to 1,384   pass   30 rows, 25 killed, 3 proved equivalent, 2 waived, 2,107 CPU s
+top-quick      0 to 2,298     pass   54 of 55 runs pass and sparse fails as listed, 4,835 CPU s with the profile
+                                     build
+coverage-check 2,298 to 2,338 pass   lines 1,357 of 1,357 (100%), branches 2,045 of 2,050 (99.8%), toggles 10,291
                                      of 10,650 (96.6%), cover points 25 of 25 over the 54 passing runs
-total          4,318          pass   8,796 CPU s for ``make ci``, 72 min 5 s for ``.ci/run`` with its installs
+total          2,338          pass   9,602 CPU s for ``make ci``, 2,350 s for ``.ci/run`` with its installs
 ============== ============== ====== ================================================================================

@@ -95,7 +95,7 @@ passed on the same sources (`make top-full-table` prints the results), and
 `make pnr` lays out the partition blocks (`make pnr BLOCK=<block>` for one),
 and `make gls` and `make gls-top` simulate netlists.
 
-The other checks are listed below, with the `.ci/run` of f3139b7 for those
+The other checks are listed below, with the `.ci/run` of 20e7fa9 for those
 of `make ci`. Every stage of that run passed.
 
 | Check | Result | Make target |
@@ -107,12 +107,12 @@ of `make ci`. Every stage of that run passed.
 | RAM wrapper, four-state, 21 depth and width pairs with masks | passes in the macro build and the plain build, no X read | `make -f dv/unit/model/test.mk test-ram` (in `make test`) |
 | Top-level quick tier | 54 of 55 runs pass, and `sparse` with four instances fails as listed | `make top-quick` |
 | Top-level full tier | 378 of 380 runs passed on the sources of edf05d0, the two `sparse` runs are listed known failures (Verification Plan, section 13.1). On the simulator sources of 2635225 the tier was stopped after its first 114 runs (frame_end, counters and the random matrix of latency, backpressure and reverse order on seeds 1 to 7 and part of seed 8), and all 114 passed | `make top-full` |
-| Code coverage and cover points | 100% of lines (1,353), 99.8% of branches (2,047 of 2,052), 96.6% of toggle points (10,291 of 10,650), 25 of 25 cover points over the passing runs | `make coverage-check` |
+| Code coverage and cover points | 100% of lines (1,357), 99.8% of branches (2,045 of 2,050), 96.6% of toggle points (10,291 of 10,650), 25 of 25 cover points over the passing runs | `make coverage-check` |
 | Formal | free-list allocator unbounded (PDR), `qm_order` retire order by k-induction at four tags | `make formal` |
 | Protocol models | no error in 273,503 states of the sideband model, and in 206,524 states of the start and abort model with three instances | `make model` |
 | Planted faults | 30 planted, 25 caught, 3 proved equivalent, 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` |
 | Gate-level | reset check passes on all twelve unit netlists, `reverse_return` passes on the whole `qm_top` netlist (sources of 2635225) | `make gls UNIT=...`, `make gls-top` |
-| Time of `make ci` on two cores | 72 min 5 s for `.ci/run` of f3139b7 (4,318 s and 8,796 CPU s in `make ci`, 4,900 of them in top-quick) with nothing else running, a failure, above the 60 minutes allowed | `.ci/run` pinned with `taskset -c 0,1` |
+| Time of `make ci` on two cores | 72 min 5 s for `.ci/run` of f3139b7 (8,796 CPU s in `make ci`) pinned to two processors with nothing else running, a failure, above the 60 minutes allowed. The `.ci/run` of 20e7fa9 took 39 min 10 s unpinned on eight processors beside two layout flows, no measurement of the two-core time, and its 9,602 CPU s in `make ci` need at least 80 min on two | `.ci/run` pinned with `taskset -c 0,1` |
 
 ## Known issues
 
