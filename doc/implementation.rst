@@ -924,7 +924,7 @@ qm_prim_wr            31207   0      4589.0    40.9  0        0     318.7    33.
 qm_tile_sched         31792   3      5283.0    39.3  0        0     17.1     18.4     132.9    11.1     728.4     22.4      103.9 10.99 5e4dce4 PASS
 qm_ts_order           13596   16     6289.7    32.6  0        0     -80.5    14.9     9.0      -25.8    871.4     39.9      47.4  7.83  5e4dce4 FAIL
 qm_ts_lists           36420   32     12168.8   32.4  0        0     3.6      21.6     193.2    17.4     761.1     21.9      216.2 16.01 ed97d98 PASS
-qm_ts_primcache       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_ts_primcache       33779   18     9047.6    34.5  0        0     31.1     26.0     375.8    18.9     627.9     42.7      208.8 13.53 ed97d98 PASS
 qm_list_wb            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_list_wr            17244   16     5521.3    32.3  0        0     -112.6   24.8     -12.8    12.9     967.9     33.4      161.9 9.97  f0235f4 FAIL
 qm_blend_u8           13159   0      1586.7    40.3  0        0     322.1    15.4     597.9    16.0     none      none      29.0  3.98  e6f9945 PASS
@@ -937,9 +937,9 @@ qm_list_bank          -       -      -         -     -        -     -        -  
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
 
 On the sources of e6f9945 ``qm_blend_u8`` and ``qm_bin_walk_scan`` passed,
-and on ed97d98 ``qm_ts_lists`` passed at 16.01 GB, above its estimate of
-11 GB, which is now taken from that peak. The three rows above are of these
-runs. Under the shared-slack budgets of section 2.2, ``qm_tile_sched`` (31,782
+and on ed97d98 ``qm_ts_lists`` and ``qm_ts_primcache`` passed at 16.01 and
+13.53 GB, above their estimates of 11 and 10 GB, which are now taken from
+those peaks. The four rows above are of these runs. Under the shared-slack budgets of section 2.2, ``qm_tile_sched`` (31,782
 cells, WC setup +26.3 ps, BC hold +6.2 ps, 10.91 GB, 124 min),
 ``qm_ts_order`` (14,433 cells, +227.5 ps, +28.0 ps, 7.85 GB, 80 min, its
 second counted attempt), ``qm_order`` (6,588 cells, +4.6 ps, +16.0 ps,
