@@ -906,16 +906,16 @@ qm_raster             -       -      -         -     -        -     -        -  
 qm_bin_walk           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_bin_walk_scan      23890   0      3822.7    41.7  0        0     180.8    56.2     333.3    25.6     1253.2    23.7      86.2  7.73  e6f9945 PASS
 qm_zs                 -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
-qm_zs_early           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_early           2023    0      347.2     48.2  0        0     27.0     13.3     104.8    17.3     1258.2    18.8      9.8   1.55  5de8446 PASS
 qm_zs_quad            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_range           19775   0      2778.4    42.5  0        0     112.5    16.9     152.4    17.0     1244.5    26.6      116.6 6.22  b3adf5e PASS
 qm_zs_late            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
-qm_zs_pick            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_pick            2222    0      211.9     23.8  0        0     105.3    23.9     248.0    22.6     none      none      8.7   1.70  5de8446 PASS
 qm_zs_out             15185   24     7289.8    31.6  0        0     -23.3    15.6     15.5     -1.1     927.5     37.3      61.5  9.15  698f041 FAIL
 qm_zs_hiz             5277    4      1732.7    32.7  0        0     135.2    44.9     200.6    11.8     796.0     17.7      58.8  3.41  b3adf5e PASS
 qm_zs_pend_ctx        17673   0      2466.3    39.6  0        0     127.1    69.9     240.2    41.2     804.1     27.1      125.1 6.13  b3adf5e PASS
 qm_zs_bank            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
-qm_zs_pend            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_pend            94      0      10.2      2.3   0        0     305.9    29.4     382.9    22.7     1291.9    20.0      3.8   1.15  5de8446 PASS
 qm_resolve_filter_row -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_resolve_copy       29885   0      4129.6    43.2  0        0     264.3    31.4     552.9    19.2     1045.1    38.7      54.0  9.26  2af3588 old
 qm_resolve            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
@@ -939,7 +939,9 @@ qm_list_bank          -       -      -         -     -        -     -        -  
 On the sources of e6f9945 ``qm_blend_u8`` and ``qm_bin_walk_scan`` passed,
 and on ed97d98 ``qm_ts_lists`` and ``qm_ts_primcache`` passed at 16.01 and
 13.53 GB, above their estimates of 11 and 10 GB, which are now taken from
-those peaks. The four rows above are of these runs. Under the shared-slack budgets of section 2.2, ``qm_tile_sched`` (31,782
+those peaks. On 5de8446, under the new ``qm_zs`` table, ``qm_zs_pick``,
+``qm_zs_early`` and ``qm_zs_pend`` passed in 4 to 10 minutes each. The
+seven rows above are of these runs. Under the shared-slack budgets of section 2.2, ``qm_tile_sched`` (31,782
 cells, WC setup +26.3 ps, BC hold +6.2 ps, 10.91 GB, 124 min),
 ``qm_ts_order`` (14,433 cells, +227.5 ps, +28.0 ps, 7.85 GB, 80 min, its
 second counted attempt), ``qm_order`` (6,588 cells, +4.6 ps, +16.0 ps,
