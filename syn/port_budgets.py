@@ -170,25 +170,19 @@ def split_pair(text):
 # Partition of the unit
 # -----------------------------------------------------------------------------
 def read_blocks(path):
+    """Blocks with their module and cut cells, and the blocks whose flow
+    settings drop the ports that only cut cells touch."""
     blocks = {}
+    dropping = set()
     with open(path) as stream:
         for line in stream:
             words = line.split()
             if len(words) >= 5 and not words[0].startswith("#"):
                 cuts = [] if words[4] == "-" else words[4].split(",")
                 blocks[words[0]] = (words[1], cuts)
-    return blocks
-
-
-def dropping_blocks(path):
-    """Blocks whose flow settings drop the ports that only cut cells touch."""
-    names = set()
-    with open(path) as stream:
-        for line in stream:
-            words = line.split()
-            if len(words) >= 6 and not words[0].startswith("#") and "QM_PNR_CUT_PORTS=drop" in words[5].split(","):
-                names.add(words[0])
-    return names
+                if len(words) >= 6 and "QM_PNR_CUT_PORTS=drop" in words[5].split(","):
+                    dropping.add(words[0])
+    return blocks, dropping
 
 
 def module_base(cell_type):
@@ -459,8 +453,7 @@ def main():
     args = parser.parse_args()
 
     modules = read_rtlil(args.rtlil)
-    blocks = read_blocks(args.blocks)
-    dropping = dropping_blocks(args.blocks)
+    blocks, dropping = read_blocks(args.blocks)
     roots, cut_of = partition(modules, blocks, args.unit)
     if not cut_of:
         print(f"QM_BUDGET {args.unit} has no cut boundary")
