@@ -3,8 +3,9 @@
 // =============================================================================
 
 module qm_list_wb_sva #(
-    parameter integer BANKS = 4,
-    parameter integer VB_W  = 3
+    parameter integer BANKS  = 4,
+    parameter integer VB_W   = 3,
+    parameter integer RESP_N = 256
 ) (
     clk,
     rst_n,
@@ -34,7 +35,11 @@ module qm_list_wb_sva #(
     mw_w_strb,
     mw_w_last,
     mw_b_valid,
-    mw_b_resp
+    mw_b_resp,
+    aw_push,
+    aw_addr,
+    rec_go,
+    rec_addr
 );
 
   `include "qm_defs.vh"
@@ -71,6 +76,10 @@ module qm_list_wb_sva #(
   input logic mw_w_last;
   input logic mw_b_valid;
   input logic [QM_RESP_W-1:0] mw_b_resp;
+  input logic aw_push;
+  input logic [QM_ADDR_W-1:0] aw_addr;
+  input logic rec_go;
+  input logic [QM_ADDR_W-1:0] rec_addr;
 
   // ---------------------------------------------------------------------------
   // Bank jobs
@@ -136,6 +145,57 @@ module qm_list_wb_sva #(
       .flush(1'b0),
       .data ({mw_w_data, mw_w_strb, mw_w_last})
   );
+
+  // ---------------------------------------------------------------------------
+  // Record write order
+  // ---------------------------------------------------------------------------
+  // Every burst waits for its B response in the order it was queued. A record
+  // write must not issue while an earlier write to the same record waits.
+  localparam integer WAIT_N = 2 * RESP_N;
+  localparam integer WAIT_W = $clog2(WAIT_N);
+
+  logic [QM_ADDR_W-1:0] wait_addr  [WAIT_N];
+  logic [   WAIT_N-1:0] wait_record;
+  logic [   WAIT_W-1:0] wait_head;
+  logic [     WAIT_W:0] wait_count;
+  logic [   WAIT_W-1:0] wait_tail;
+  logic                 wait_pop;
+  logic                 record_waiting;
+
+  assign wait_tail = wait_head + wait_count[WAIT_W-1:0];
+  assign wait_pop  = mw_b_valid && (wait_count != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_head  <= '0;
+      wait_count <= '0;
+    end else begin
+      if (aw_push) begin
+        wait_addr[wait_tail]   <= aw_addr;
+        wait_record[wait_tail] <= rec_go;
+      end
+      if (wait_pop) wait_head <= wait_head + 1'b1;
+      wait_count <= wait_count + (WAIT_W + 1)'(aw_push) - (WAIT_W + 1)'(wait_pop);
+    end
+  end
+
+  always_comb begin
+    record_waiting = 1'b0;
+    if (rec_go) begin
+      for (int i = 0; i < WAIT_N; i++) begin
+        if (i < int'(wait_count) && wait_record[WAIT_W'(wait_head + WAIT_W'(i))] &&
+            wait_addr[WAIT_W'(wait_head + WAIT_W'(i))] == rec_addr) begin
+          record_waiting = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_record_order :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_go |-> !record_waiting);
+
+  a_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_count < WAIT_N);
 
   // Write responses have no ready
   qm_hs_sva #(

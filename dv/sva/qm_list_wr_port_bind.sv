@@ -3,8 +3,9 @@
 // =============================================================================
 
 bind qm_list_wb qm_list_wb_sva #(
-    .BANKS(BANKS),
-    .VB_W (VB_W)
+    .BANKS (BANKS),
+    .VB_W  (VB_W),
+    .RESP_N(RESP_N)
 ) u_wb_sva (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -34,5 +35,9 @@ bind qm_list_wb qm_list_wb_sva #(
     .mw_w_strb   (mw_w_strb),
     .mw_w_last   (mw_w_last),
     .mw_b_valid  (mw_b_valid),
-    .mw_b_resp   (mw_b_resp)
+    .mw_b_resp   (mw_b_resp),
+    .aw_push     (aw_push),
+    .aw_addr     (aw_entry[QM_ADDR_W-1:0]),
+    .rec_go      (rec_go),
+    .rec_addr    (rec_addr)
 );

@@ -51,7 +51,6 @@ module qm_list_bank #(
     job_b_block,
     job_b_offset,
     job_b_next,
-    vb_rd_slot,
     vb_rd_tile,
     vb_rd_record,
     vb_rd_blocked,
@@ -112,7 +111,6 @@ module qm_list_bank #(
   output wire [QM_LW_OFF_W-1:0] job_b_offset;
   output wire [QM_BLOCK_NUM_W-1:0] job_b_next;
   // Victim buffer access
-  input wire [VB_W-1:0] vb_rd_slot;
   output wire [IDX_W-1:0] vb_rd_tile;
   output wire [QM_LW_REC_W-1:0] vb_rd_record;
   output wire vb_rd_blocked;
@@ -327,6 +325,9 @@ module qm_list_bank #(
   // ---------------------------------------------------------------------------
   // Victim buffer
   // ---------------------------------------------------------------------------
+  wire head_load;
+  wire head_move = job_pop || head_load;
+
   (* keep_hierarchy *)
   qm_list_victim #(
       .VB_N (VB_N),
@@ -351,10 +352,11 @@ module qm_list_bank #(
       .write_ref  (victim_state[63:32]),
       .write_count(line_count),
       .write_slot (vb_slot),
-      .rd_slot    (vb_rd_slot),
+      .rd_slot    (job_r_slot),
       .rd_tile    (vb_rd_tile),
       .rd_record  (vb_rd_record),
       .rd_blocked (vb_rd_blocked),
+      .head_move  (head_move),
       .issue      (vb_issue),
       .free       (vb_free),
       .free_slot  (vb_free_slot)
@@ -390,6 +392,7 @@ module qm_list_bank #(
       .job_pop  (job_pop),
       .job_meta (head_meta),
       .job_data (job_a_data),
+      .head_load(head_load),
       .busy     (line_busy)
   );
 

@@ -27,6 +27,7 @@ module qm_list_line #(
     job_pop,
     job_meta,
     job_data,
+    head_load,
     busy
 );
 
@@ -54,6 +55,7 @@ module qm_list_line #(
   input wire job_pop;
   output wire [META_W-1:0] job_meta;
   output wire [QM_BLOCK_W-1:0] job_data;
+  output wire head_load;
   output wire busy;
 
   localparam integer JOB_P_W = (JOBS > 1) ? $clog2(JOBS) : 1;
@@ -165,6 +167,7 @@ module qm_list_line #(
   assign job_valid = (job_count_q != {JOB_C_W{1'b0}});
   assign job_meta  = job_meta_q[job_head_q];
   assign job_data  = job_data_q[job_head_q];
+  assign head_load = job_push && (job_count_q == {JOB_C_W{1'b0}});
   assign busy      = s6_job_q || s7_job_q;
 
 endmodule

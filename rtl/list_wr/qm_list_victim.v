@@ -30,6 +30,7 @@ module qm_list_victim #(
     rd_tile,
     rd_record,
     rd_blocked,
+    head_move,
     issue,
     free,
     free_slot
@@ -66,6 +67,7 @@ module qm_list_victim #(
   output wire [IDX_W-1:0] rd_tile;
   output wire [QM_LW_REC_W-1:0] rd_record;
   output wire rd_blocked;
+  input wire head_move;
   input wire issue;
   input wire free;
   input wire [VB_W-1:0] free_slot;
@@ -170,21 +172,35 @@ module qm_list_victim #(
   // Record write order
   // ---------------------------------------------------------------------------
   // A later record write of a tile waits while an earlier one is issued and
-  // has no B response yet.
+  // has no B response yet. The flag is registered, so it takes this cycle's
+  // free into account and is set for the first cycle of a new head job,
+  // whose slot is compared only once it is at the head. An issue in this
+  // cycle is of the head slot itself, which the compare skips.
   reg blocked_c;
+  reg blocked_q;
 
   always @(*) begin
     blocked_c = 1'b0;
     for (k = 0; k < VB_N; k = k + 1) begin
-      if (valid_q[k] && issued_q[k] && (k[VB_W-1:0] != rd_slot) &&
-          (tile_q[k] == tile_q[rd_slot])) begin
+      if (valid_q[k] && issued_q[k] && !(free && (free_slot == k[VB_W-1:0])) &&
+          (k[VB_W-1:0] != rd_slot) && (tile_q[k] == tile_q[rd_slot])) begin
         blocked_c = 1'b1;
       end
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_q <= 1'b0;
+    end else if (clear) begin
+      blocked_q <= 1'b0;
+    end else begin
+      blocked_q <= head_move || blocked_c;
+    end
+  end
+
   assign rd_tile = tile_q[rd_slot];
-  assign rd_blocked = blocked_c;
+  assign rd_blocked = blocked_q;
   assign rd_record = {
     64'd0,
     count_q[rd_slot],

@@ -28,7 +28,6 @@ module qm_list_wb #(
     job_b_block,
     job_b_offset,
     job_b_next,
-    vb_rd_slot,
     vb_rd_tile,
     vb_rd_record,
     vb_rd_blocked,
@@ -82,7 +81,6 @@ module qm_list_wb #(
   input wire [BANKS*QM_LW_OFF_W-1:0] job_b_offset;
   input wire [BANKS*QM_BLOCK_NUM_W-1:0] job_b_next;
   // victim buffer
-  output wire [BANKS*VB_W-1:0] vb_rd_slot;
   input wire [BANKS*IDX_W-1:0] vb_rd_tile;
   input wire [BANKS*QM_LW_REC_W-1:0] vb_rd_record;
   input wire [BANKS-1:0] vb_rd_blocked;
@@ -394,7 +392,6 @@ module qm_list_wb #(
   genvar g;
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : gen_vb
-      assign vb_rd_slot[g*VB_W+:VB_W] = job_r_slot[g*VB_W+:VB_W];
       assign vb_issue[g] = rec_go && (bank_q == g);
       assign vb_free[g] = mw_b_valid && resp_entry_out[RESP_W-1] &&
           (resp_entry_out[VB_W+:BANK_W] == g);

@@ -244,7 +244,6 @@ module qm_list_wr #(
   wire [    BANKS*32-1:0] job_b_block;
   wire [     BANKS*7-1:0] job_b_offset;
   wire [    BANKS*32-1:0] job_b_next;
-  wire [  BANKS*VB_W-1:0] vb_rd_slot;
   wire [ BANKS*IDX_W-1:0] vb_rd_tile;
   wire [   BANKS*256-1:0] vb_rd_record;
   wire [       BANKS-1:0] vb_rd_blocked;
@@ -302,7 +301,6 @@ module qm_list_wr #(
           .job_b_block  (job_b_block[g*32+:32]),
           .job_b_offset (job_b_offset[g*7+:7]),
           .job_b_next   (job_b_next[g*32+:32]),
-          .vb_rd_slot   (vb_rd_slot[g*VB_W+:VB_W]),
           .vb_rd_tile   (vb_rd_tile[g*IDX_W+:IDX_W]),
           .vb_rd_record (vb_rd_record[g*256+:256]),
           .vb_rd_blocked(vb_rd_blocked[g]),
@@ -522,7 +520,6 @@ module qm_list_wr #(
       .job_b_block  (job_b_block),
       .job_b_offset (job_b_offset),
       .job_b_next   (job_b_next),
-      .vb_rd_slot   (vb_rd_slot),
       .vb_rd_tile   (vb_rd_tile),
       .vb_rd_record (vb_rd_record),
       .vb_rd_blocked(vb_rd_blocked),
