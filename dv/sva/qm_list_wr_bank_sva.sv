@@ -28,6 +28,9 @@ module qm_list_wr_bank_sva #(
     input logic                job_valid,
     input logic                job_r_valid,
     input logic [    VB_W-1:0] job_r_slot,
+    input logic [   IDX_W-1:0] vb_rd_tile,
+    input logic [       255:0] vb_rd_record,
+    input logic [       255:0] head_record,
     input logic [PEND_C_W-1:0] pend_count_q,
     input logic [ JOB_C_W-1:0] job_count_q,
     input logic [         6:0] new_off,
@@ -97,6 +100,11 @@ module qm_list_wr_bank_sva #(
   a_record_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       vb_issue |-> job_valid && job_r_valid && !head_outstanding && !head_overtakes);
+
+  // The registered tile and record are those of the head slot at the issue
+  a_issue_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vb_issue |-> vb_rd_tile == vb_tile_q[job_r_slot] && vb_rd_record == head_record);
 
   // The registered blocked flag is high whenever an earlier record of the
   // head's tile is outstanding, and equals that test except in the first

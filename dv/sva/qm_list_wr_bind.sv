@@ -111,6 +111,18 @@ bind qm_list_bank qm_list_wr_bank_sva #(
     .job_valid    (job_valid),
     .job_r_valid  (job_r_valid),
     .job_r_slot   (job_r_slot),
+    .vb_rd_tile   (vb_rd_tile),
+    .vb_rd_record (vb_rd_record),
+    .head_record  ({
+      64'd0,
+      u_victim.count_q[job_r_slot],
+      u_victim.ref_q[job_r_slot],
+      u_victim.seq_q[job_r_slot],
+      25'd0,
+      u_victim.off_q[job_r_slot],
+      u_victim.tail_q[job_r_slot],
+      u_victim.head_q[job_r_slot]
+    }),
     .pend_count_q (u_look.pend_count_q),
     .job_count_q  (u_line.job_count_q),
     .new_off      (u_place.new_off),

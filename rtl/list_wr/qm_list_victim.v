@@ -199,17 +199,33 @@ module qm_list_victim #(
     end
   end
 
-  assign rd_tile = tile_q[rd_slot];
   assign rd_blocked = blocked_q;
-  assign rd_record = {
-    64'd0,
-    count_q[rd_slot],
-    ref_q[rd_slot],
-    seq_q[rd_slot],
-    25'd0,
-    off_q[rd_slot],
-    tail_q[rd_slot],
-    head_q[rd_slot]
-  };
+
+  // ---------------------------------------------------------------------------
+  // Head slot read
+  // ---------------------------------------------------------------------------
+  // The tile and record of the head slot are registered as well. They are
+  // one cycle old only in the first cycle of a new head job, when the blocked
+  // flag holds the record write back.
+  reg [         IDX_W-1:0] rd_tile_q;
+  reg [ QM_LW_COUNT_W-1:0] rd_count_q;
+  reg [      QM_REF_W-1:0] rd_ref_q;
+  reg [      QM_SEQ_W-1:0] rd_seq_q;
+  reg [   QM_LW_OFF_W-1:0] rd_off_q;
+  reg [QM_BLOCK_NUM_W-1:0] rd_tail_q;
+  reg [QM_BLOCK_NUM_W-1:0] rd_head_q;
+
+  always @(posedge clk) begin
+    rd_tile_q  <= tile_q[rd_slot];
+    rd_count_q <= count_q[rd_slot];
+    rd_ref_q   <= ref_q[rd_slot];
+    rd_seq_q   <= seq_q[rd_slot];
+    rd_off_q   <= off_q[rd_slot];
+    rd_tail_q  <= tail_q[rd_slot];
+    rd_head_q  <= head_q[rd_slot];
+  end
+
+  assign rd_tile = rd_tile_q;
+  assign rd_record = {64'd0, rd_count_q, rd_ref_q, rd_seq_q, 25'd0, rd_off_q, rd_tail_q, rd_head_q};
 
 endmodule

@@ -211,7 +211,6 @@ module qm_list_wb #(
   wire    [          VB_W-1:0] r_slot = job_r_slot[bank_q*VB_W+:VB_W];
   wire    [         IDX_W-1:0] r_tile = vb_rd_tile[bank_q*IDX_W+:IDX_W];
   wire    [   QM_LW_REC_W-1:0] r_record = vb_rd_record[bank_q*256+:256];
-  wire                         r_blocked = vb_rd_blocked[bank_q];
 
   // Pieces go out as A, record, B
   wire                         piece_a = todo_a_q;
@@ -257,7 +256,8 @@ module qm_list_wb #(
   wire room_first = aw_room && resp_room && w_room;
   wire piece_go = (state_q == ENG_JOB) && (piece_a || piece_b) &&
       (started_q || !job_abort) && (started_q ? w_room : room_first);
-  wire rec_go = (state_q == ENG_JOB) && do_rec && !r_blocked && room_first && !job_abort;
+  wire rec_ready = (state_q == ENG_JOB) && do_rec && room_first && !job_abort;
+  wire rec_go = |vb_issue;
   wire job_end = (state_q == ENG_JOB) && !todo_a_q && !todo_r_q && !todo_b_q;
 
   wire [15:0] r_tile_index = {r_tile[IDX_W-1:7], bank_q[1], r_tile[6:0], bank_q[0]};
@@ -296,7 +296,8 @@ module qm_list_wb #(
   wire last_a = piece_go && piece_a && piece_last && !todo_r_q && !todo_b_q;
   wire last_b = piece_go && piece_b && piece_last;
   wire last_r = rec_go && !todo_b_q;
-  wire job_done = last_a || last_b || last_r || job_end;
+  wire piece_done = last_a || last_b || job_end;
+  wire job_done = piece_done || last_r;
   wire [BANKS-1:0] pick_mask = (state_q == ENG_JOB) ? ~({{(BANKS - 1) {1'b0}}, 1'b1} << bank_q) :
       {BANKS{1'b1}};
   wire [BANKS-1:0] pick_valid = job_valid & pick_mask;
@@ -389,14 +390,17 @@ module qm_list_wb #(
   // ---------------------------------------------------------------------------
   // Victim buffer handshakes
   // ---------------------------------------------------------------------------
+  // The record issue and the pop are formed per bank from that bank's own
+  // blocked flag, never through a select on bank_q. The flag arrives late
+  // from the victim buffer block and stays one gate from both outputs.
   genvar g;
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : gen_vb
-      assign vb_issue[g] = rec_go && (bank_q == g);
+      assign vb_issue[g] = rec_ready && (bank_q == g) && !vb_rd_blocked[g];
       assign vb_free[g] = mw_b_valid && resp_entry_out[RESP_W-1] &&
           (resp_entry_out[VB_W+:BANK_W] == g);
       assign vb_free_slot[g*VB_W+:VB_W] = resp_entry_out[VB_W-1:0];
-      assign job_pop[g] = job_done && (bank_q == g);
+      assign job_pop[g] = (piece_done && (bank_q == g)) || (vb_issue[g] && !todo_b_q);
     end
   endgenerate
 
