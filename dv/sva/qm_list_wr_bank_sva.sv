@@ -68,6 +68,9 @@ module qm_list_wr_bank_sva #(
   a_live_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (vb_live_q & ~vb_valid_q) == '0);
 
+  a_issued_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (vb_issued_q & ~vb_valid_q) == '0);
+
   // Record write order. Slots are stamped in the order of their evictions,
   // which is the order their records must reach DRAM in. A record issues
   // only when no other slot of its tile is issued and awaiting its B

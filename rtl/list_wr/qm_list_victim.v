@@ -130,7 +130,8 @@ module qm_list_victim #(
   // Slot state
   // ---------------------------------------------------------------------------
   // A slot stops matching once its tile is taken back into the cache, but it
-  // stays valid until its record write has the B response.
+  // stays valid until its record write has the B response. Only a valid slot
+  // is issued, and the free clears both, so a write finds issued clear.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q  <= {VB_N{1'b0}};
@@ -143,9 +144,8 @@ module qm_list_victim #(
     end else begin
       if (take) live_q[hit_slot] <= 1'b0;
       if (write) begin
-        valid_q[free_idx]  <= 1'b1;
-        live_q[free_idx]   <= 1'b1;
-        issued_q[free_idx] <= 1'b0;
+        valid_q[free_idx] <= 1'b1;
+        live_q[free_idx]  <= 1'b1;
       end
       if (issue) issued_q[rd_slot] <= 1'b1;
       if (free) begin
@@ -156,8 +156,11 @@ module qm_list_victim #(
     end
   end
 
+  // The fields of the first free slot are loaded in every cycle, because no
+  // reader looks at a slot until write sets its valid bit. This keeps the
+  // late write strobe off the enables of the field flops.
   always @(posedge clk) begin
-    if (write) begin
+    if (free_any) begin
       tile_q[free_idx]  <= write_tile;
       head_q[free_idx]  <= write_head;
       tail_q[free_idx]  <= write_tail;

@@ -154,8 +154,8 @@ module qm_list_wr #(
   wire [    QM_ADDR_W-1:0] ring_addr = ax_cfg_ring_addr[ax_cfg_inst*40+:40];
   wire [QM_CFG_WORD_W-1:0] ring_size = ax_cfg_ring_size[ax_cfg_inst*32+:32];
   wire [QM_CFG_WORD_W-1:0] list_wm = ax_cfg_list_wm[ax_cfg_inst*32+:32];
-  wire [    QM_ADDR_W-1:0] rec_base = ax_cfg_rec_base[ax_cfg_inst*40+:40];
-  wire [    QM_ADDR_W-1:0] bmp_base = ax_cfg_bmp_base[ax_cfg_inst*40+:40];
+  reg  [    QM_ADDR_W-1:0] rec_base;
+  reg  [    QM_ADDR_W-1:0] bmp_base;
 
   reg  [              3:0] state_q;
   reg  [       LINE_W-1:0] walk_q;
@@ -209,9 +209,12 @@ module qm_list_wr #(
   wire [       BANKS-1:0] bank_jobs_empty;
   wire [       BANKS-1:0] bank_appended;
   wire                    all_ready = &bank_ready;
-  wire                    run_take = (state_q == ST_RUN) && s1_valid && s1_tri && all_ready;
+  wire                    run_want = (state_q == ST_RUN) && s1_valid && s1_tri;
+  wire                    run_take = run_want && all_ready;
   wire                    walk_take = (state_q == ST_EVICT) && all_ready;
-  wire [       BANKS-1:0] bank_in_valid = run_take ? s1_mask : {BANKS{walk_take}};
+  // Bank ready flags enter last, because they come from the bank blocks
+  wire [       BANKS-1:0] bank_want = run_want ? s1_mask : {BANKS{state_q == ST_EVICT}};
+  wire [       BANKS-1:0] bank_in_valid = bank_want & {BANKS{all_ready}};
 
   wire                    bank_clear;
   wire                    bank_abort = (state_q == ST_ABORT);
@@ -489,6 +492,13 @@ module qm_list_wr #(
   // ---------------------------------------------------------------------------
   // Write-back engine
   // ---------------------------------------------------------------------------
+  // The record and bitmap bases are first used after the bitmap clear of a
+  // job start, so they are taken from copies registered one cycle earlier.
+  always @(posedge clk) begin
+    rec_base <= ax_cfg_rec_base[ax_cfg_inst*40+:40];
+    bmp_base <= ax_cfg_bmp_base[ax_cfg_inst*40+:40];
+  end
+
   wire wb_idle;
   wire wb_writes_done;
   wire bmp_busy;
