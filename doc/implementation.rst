@@ -42,7 +42,9 @@ above about 20,000 NAND2 equivalents is kept as a module of its own
 ``keep_hierarchy`` because it is a layout block. The unit run of
 ``qm_raster`` also keeps ``qm_raster_stamp``, ``qm_raster_sample`` and the
 four instances of ``qm_raster_term``, which carry no such attribute, through
-``syn/synth_keep.tcl``. ``syn/syn.mk`` passes that script to the unit run
+``syn/synth_keep.tcl``, the unit run of ``qm_setup`` keeps
+``qm_setup_edge_mac``, and that of ``qm_zs`` keeps the ten modules of its
+layout blocks. ``syn/syn.mk`` passes that script to the unit run
 only, so the netlist key of no layout block changes (section 6.3).
 
 ``qm_blend`` is synthesized flat with each sample lane kept as a module, with
@@ -238,19 +240,11 @@ block enter its source hash and netlist key (section 6.3), and so does the
 constraint file, so every block recorded before the budgets is laid out
 again.
 
-The tables of every unit other than ``qm_zs`` are split as above. The
-table of ``qm_zs`` still holds the ratio split T = 1,876 ps x A / D of the
-arrival A at the loads and the longest path D through them, and it is
-generated again with the new cut of that unit. It has no rows for the
-renamed wires, whose ports keep 563 ps, and it has rows for nets between cut
-cells, so the layout of the ``qm_zs`` unit-logic block stops at its
-constraint file. Generating it again changes the rows, and so the keys, of
-the passed blocks ``qm_zs_hiz``, ``qm_zs_range`` and ``qm_zs_pend_ctx``,
-which are then laid out again. The ``qm_zs`` table also predates the
-``qm_zs_pick`` and ``qm_zs_quad`` blocks of section 7. It has no rows for
-them and names bank read ports that ``qm_zs_late`` and ``qm_zs_early`` no
-longer have, so the synthesis step of those two blocks stops at its
-constraint file as well.
+The ``qm_zs`` table is taken from the unit netlist with its ten block
+modules kept (section 1.1) on 5de8446. Its rows changed the keys of the
+passed blocks ``qm_zs_hiz``, ``qm_zs_range`` and ``qm_zs_pend_ctx``, which are
+laid out again. ``qm_zs_bank`` and ``qm_zs_pend_ctx`` take the larger delay
+of each port over their four instances.
 
 The ``qm_raster`` table is taken from the unit netlist with ``u_stamp`` and
 its blocks kept as modules (section 1.1). That netlist has 237,764 cells
@@ -258,7 +252,7 @@ against 225,812 with them flattened, and it meets the clock at +286.4 ps on
 the worst path of section 3. ``qm_raster_edge`` takes the larger delay of
 each port over its three instances.
 
-The tables cover the ten units with cuts (44 of the 46 blocks).
+The tables cover the ten units with cuts (46 of the 48 blocks).
 ``qm_prim_in`` and ``qm_prim_wr`` are laid out whole and have no cut
 boundary. Each block of ``qm_tile_sched``, ``qm_list_wr``, ``qm_axi_regs``,
 ``qm_order``, ``qm_blend``, ``qm_setup`` and ``qm_bin_walk`` was synthesized
@@ -266,10 +260,9 @@ alone by the synthesis step of ``make pnr BLOCK=<block>`` and timed at WC by Ope
 with ``syn/constraint.sdc`` three times: with 563 ps on every cut port,
 under the ratio split, and under the tables of this section (columns 563
 ps, Ratio and Shared). The worst slacks are given below, with the worst path
-under the tables of this section. Under the ratio-split table of ``qm_zs``,
-``qm_zs_early`` has -1.4 ps from ``acc_op[2]`` (1,857 ps of input delay)
-into a flop. The blocks of ``qm_resolve`` and ``qm_raster`` have not been
-synthesized under their new tables.
+under the tables of this section. The blocks of ``qm_zs`` were synthesized
+under their table alone (column Shared only). The blocks of ``qm_resolve``
+and ``qm_raster`` have not been synthesized under their current tables.
 
 ================= =========== =========== =========== ===========================================================================================
 Block             563 ps      Ratio       Shared      Worst path under Shared
@@ -283,9 +276,9 @@ qm_list_bank      +262.3 ps   -121.0 ps   -28.0 ps    ``vb_rd_blocked_cut`` (inp
 qm_list_victim    -96.4 ps    +8.9 ps     -48.4 ps    ``rd_slot[1]`` (input, 434 ps) to ``rd_blocked`` (output, 644 ps)
 qm_list_alloc     +7.4 ps     -11.3 ps    +99.0 ps    ``req[0]`` (input, 726 ps) to ``grant[2]`` (output, 812 ps)
 qm_list_wb        +271.9 ps   -102.4 ps   -151.4 ps   ``vb_rd_blocked[3]`` (input, 1,341 ps) to ``vb_issue[2]`` (output, 259 ps)
-qm_axi_regs       +292.5 ps   +1.0 ps     +51.0 ps    ``rs_ml_ar_ready_cut`` (input, 1,229 ps) to ``rs_ml_ar_ready`` (output, 563 ps)
-qm_axi_regs_rd    +39.0 ps    -98.0 ps    -49.0 ps    ``req_len[8]`` (input, 563 ps) to ``req_ready[1]`` (output, 651 ps)
-qm_axi_regs_wr    +489.9 ps   +48.4 ps    +143.4 ps   ``m_axi_bvalid`` (input, 563 ps) to ``idle`` (output, 927 ps)
+qm_axi_regs       +292.5 ps   +1.0 ps     +54.0 ps    ``rs_ml_ar_ready_cut`` (input, 1,226 ps) to ``rs_ml_ar_ready`` (output, 563 ps)
+qm_axi_regs_rd    +39.0 ps    -98.0 ps    +52.9 ps    ``flush`` (input, 1,194 ps) to flop ``gen_class[2].u_rbuf.ram_cnt_q[4]``
+qm_axi_regs_wr    +489.9 ps   +48.4 ps    +124.4 ps   ``m_axi_bvalid`` (input, 563 ps) to ``idle`` (output, 946 ps)
 qm_order          +542.3 ps   +73.5 ps    +36.3 ps    ``new_tag[5]`` (input, 1,241 ps) to ``or_zs_tag[5]`` (output, 563 ps)
 qm_order_alloc    +763.4 ps   +82.1 ps    +355.1 ps   ``rt_free`` (input, 1,459 ps) to flop ``fdel_valid_q[0]``
 qm_order_chain    +260.6 ps   -9.4 ps     +130.3 ps   ``pick_load`` (input, 1,571 ps) to flop ``pick_rd_q[6]``
@@ -293,10 +286,21 @@ qm_order_retire   +37.5 ps    +38.8 ps    +130.2 ps   ``abort_any`` (input, 810 
 qm_blend          +308.6 ps   +146.4 ps   +287.2 ps   ``ax_cfg_clear_color[50]`` (input, 563 ps) to ``gen_lane[8].dst16_s2[50]`` (output, 892 ps)
 qm_blend_f16      +703.0 ps   +18.6 ps    +289.7 ps   ``dst_s2[50]`` (input, 1,022 ps) to flop ``d32_s3[3][21]``
 qm_blend_u8       +636.3 ps   +68.6 ps    +504.6 ps   ``src_s1[45]`` (input, 726 ps) to flop ``s_s2[2][27]``
-qm_setup          +328.1 ps   +48.6 ps    +288.0 ps   flop ``skid_valid_q`` to ``adv`` (output, 837 ps)
-qm_setup_div_hi   +564.2 ps   +129.6 ps   +461.1 ps   ``x_ws_in[47]`` (input, 680 ps) to flop ``gen_srt[0].u_srt.x_wc_out[48]``
-qm_setup_div_lo   +542.8 ps   +191.5 ps   +387.4 ps   ``m_in[48]`` (input, 724 ps) to flop ``gen_srt[0].u_srt.x_ws_out[43]``
-qm_setup_edge_mac -130.9 ps   +257.7 ps   -17.9 ps    ``dyo1[6]`` (input, 450 ps) to flop ``u_e1_mac.u_sum.gen_in_reg.term_q[0][238]``
+qm_setup          +328.1 ps   +48.6 ps    +231.6 ps   flop ``dz1_s7[6]`` to ``dz1_s7[6]`` (output, 1,539 ps)
+qm_setup_div_hi   +564.2 ps   +129.6 ps   +515.1 ps   ``x_ws_in[47]`` (input, 626 ps) to flop ``gen_srt[0].u_srt.x_wc_out[48]``
+qm_setup_div_lo   +542.8 ps   +191.5 ps   +407.4 ps   ``m_in[48]`` (input, 704 ps) to flop ``gen_srt[0].u_srt.x_ws_out[43]``
+qm_setup_edge_mac -130.9 ps   +257.7 ps   +63.5 ps    ``dyo1[4]`` (input, 373 ps) to flop ``u_e1_mac.u_sum.gen_in_reg.term_q[0][238]``
+qm_zs             -           -           +132.9 ps   ``push_valid`` (input, 973 ps) to ``early_rd`` (output, 563 ps)
+qm_zs_bank        -           -           +249.0 ps   macro ``rdata_out`` to ``rd_data[1842]`` (output, 1,409 ps)
+qm_zs_pend        -           -           +339.0 ps   flop to ``pend_busy[3]`` (output, 1,432 ps)
+qm_zs_early       -           -           +91.2 ps    ``pend_busy[0]`` (input, 448 ps) to ``s2_tested[4]`` (output, 1,177 ps)
+qm_zs_quad        -           -           +51.0 ps    ``s2_tested[3]`` (input, 959 ps) to ``s2_pass[3]`` (output, 671 ps)
+qm_zs_pick        -           -           +189.0 ps   ``rd_data[236]`` (input, 540 ps) to ``old_data[44]`` (output, 985 ps)
+qm_zs_late        -           -           +173.7 ps   ``l2_old[252]`` (input, 1,008 ps) to a flop
+qm_zs_out         -           -           +471.9 ps   flop to ``queue_count[0]`` (output, 1,243 ps)
+qm_zs_hiz         -           -           +370.2 ps   ``sum_exact`` (input, 1,217 ps) to a flop
+qm_zs_range       -           -           +417.3 ps   ``poison_qpos[6]`` (input, 552 ps) to ``sum_exact`` (output, 659 ps)
+qm_zs_pend_ctx    -           -           +44.2 ps    ``dec_qpos[1]`` (input, 752 ps) to ``dec_at_zero`` (output, 563 ps)
 qm_bin_walk       +461.0 ps   +114.9 ps   +231.9 ps   flop ``fifo_count_q[0]`` to ``scan_adv`` (output, 1,447 ps)
 qm_bin_walk_scan  +503.1 ps   +137.1 ps   +226.1 ps   ``en`` (input, 429 ps) to ``tri_take`` (output, 975 ps)
 ================= =========== =========== =========== ===========================================================================================
@@ -324,14 +328,14 @@ cover the following.
   other paths, so the block can get less than its share of it.
 * Where synthesis flattened a block into the unit netlist, its mapped logic
   carries no instance name and counts to the enclosing block, and its ports
-  have no pins. ``u_edge_mac`` is flattened in the ``qm_setup`` netlist of
-  its table.
+  have no pins. ``syn/synth_keep.tcl`` therefore keeps the block modules
+  of ``qm_raster`` and ``qm_setup`` in their unit netlists.
 * A port that a net only passes through has no delay in the unit netlist,
   so its window is the share S / n alone.
 * Rise and fall are merged into the latest arrival and the worst slack of
   each pin.
 
-Five blocks miss under the tables of this section. Their worst paths and
+Three blocks miss under the tables of this section. Their worst paths and
 the reasons are given below.
 
 ================= ============================================================================
@@ -348,17 +352,9 @@ qm_list_victim    Laid out once for four banks, with the larger delay of each po
 qm_list_bank      ``vb_rd_blocked_cut`` to ``vb_rd_blocked`` is a wire through the bank. The
                   larger delays of its four instances leave it 5 ps, and alone the BUFx2
                   drive and the 2 fF load take 33 ps.
-qm_axi_regs_rd    ``req_len[8]`` is the unit input ``lw_mr_ar_len`` with its 563 ps, as the
-                  rule requires. The path to ``req_ready[1]``, which drives the unit output
-                  ``lw_mc_ar_ready``, takes 711 ps alone. In the unit netlist, which meets
-                  the clock at +167.1 ps with 563 ps at both unit ports, it takes at most
-                  583 ps, so the block maps it slower alone.
-qm_setup_edge_mac ``u_edge_mac`` is flattened in the ``qm_setup`` netlist, so the partial
-                  products behind ``dyo1`` count to ``qm_setup`` and the input delay of
-                  450 ps already covers them.
 ================= ============================================================================
 
-The first three lie on one combinational path in the cycle of a record
+The three lie on one combinational path in the cycle of a record
 issue. The job slot at the head of a bank (``job_r_slot``) goes through
 ``qm_list_wb`` to the tile compare of ``qm_list_victim``, whose
 ``rd_blocked`` returns through the bank to ``rec_go`` and on as ``vb_issue``
@@ -367,9 +363,19 @@ seven times. A register on ``rd_blocked`` in
 ``qm_list_victim``, fed from the slot of the next job, would end the path
 there at the cost of one cycle before each record issue. It must be checked
 against the record write order, because a flag one cycle old could let a
-second record of the same tile issue. ``qm_setup_edge_mac`` needs a
-``qm_setup`` netlist with ``u_edge_mac`` kept and the table generated again
-from it.
+second record of the same tile issue.
+
+The rows of ``qm_setup`` and ``qm_axi_regs`` above are under tables
+generated again from unit netlists with ``u_edge_mac`` kept (a1c2c87) and
+with the room check of ``qm_axi_regs_rd`` taken from the registered
+allocation count (9204dfb). Before that change ``req_ready[1]`` of
+``qm_axi_regs_rd`` came off the end of a three-deep buffer tree of the
+address select when the block was synthesized alone, 128 ps later than in
+the unit netlist, because synthesis does not see the port delays. Each
+class now checks its buffer room for all four burst lengths from the
+registered count, the request length selects one of four flags, and the
+grant is one-hot. ``qm_axi_regs_rd`` keeps +52.9 ps on a path into its
+return-buffer count that did not change.
 
 2.3 Reset
 ---------
@@ -398,7 +404,13 @@ followed change the form only, and every unit and ``qm_top`` elaborate to
 the same netlist before and after them (section 1.4). The later
 restructuring of ``qm_zs`` into pick columns and quad slices (section 7) was
 proved equivalent on the flattened unit by the Yosys ``equiv_*`` passes, and
-``make synth UNIT=qm_zs`` on it gives 227,591 cells and +366.3 ps at WC.
+``make synth UNIT=qm_zs`` with its block modules kept gives 226,869 cells,
+44,624 flops and +475.1 ps at WC on 5de8446, where each quad slice registers
+the clear value itself (``or_rt_data`` to ``ra_zs_ready``).
+After the change of ``qm_axi_regs_rd`` (9204dfb), ``make synth
+UNIT=qm_axi_regs`` gives 72,596 cells and +173.7 ps, still from
+``lw_mr_ar_len`` (``ts_mf_ar_len[0]``) to ``rs_ml_ar_ready``, and ``qm_setup``
+with ``u_edge_mac`` kept gives 204,640 cells and the same +391.6 ps.
 The table and sections 4 and 5 are of the netlist before that change. The figures include
 the macros, and the slack is the worst setup slack at WC on the unplaced
 netlist, which is pessimistic on nets of large fanout. Each unit ran with
@@ -610,6 +622,14 @@ between the two blocks at the level above and timed by their budgets, and
 as ports it would only set the die by its pins (it took 6,059 of the 9,643
 port bits of ``qm_list_wr``).
 
+A block with ``QM_PNR_CUT_PORTS=drop`` in its flow-settings column also
+leaves out every port of its top module that only cut cells touch, and the
+port budgets give such a port no row. That net runs between the cut blocks
+and the level above without passing through the block. The setting is given
+to ``qm_zs`` and ``qm_zs_pend``, where it takes the bank read data from the
+unit-logic block. Without it every port of the module stays, so the netlist
+and rows of every other block are unchanged.
+
 Hold is repaired to 15 ps above zero (``HOLD_SLACK_MARGIN``), because
 routing and the final extraction move hold by a few picoseconds after a
 repair to zero. ``qm_zs_out`` is repaired to 5 ps (its flow-settings column
@@ -765,8 +785,9 @@ qm_zs         ``u_early``, the early pipeline control               qm_zs_early 
 qm_zs         each of four ``qm_zs_quad``, the early test data      qm_zs_quad             13,886
 qm_zs         ``u_range``, ``u_late``, ``u_out`` and ``u_hiz``      one block each         19,487
 qm_zs         each of eight ``qm_zs_pick``, the late quad pick      qm_zs_pick             1,001
-qm_zs         unit logic with ``u_keep`` and the pending merge      qm_zs                  25,916
-qm_zs         the slot banks, a few at a time                       with qm_zs             5,270
+qm_zs         unit logic with ``u_keep``                            qm_zs                  25,964
+qm_zs         each of four ``qm_zs_bank``, the D24S8 slot banks     qm_zs_bank             5,261
+qm_zs         ``u_pend`` own logic, the pending merge               qm_zs_pend             38
 qm_resolve    each of two ``qm_resolve_filter_row``                 qm_resolve_filter_row  32,340
 qm_resolve    ``u_copy``, the two copy engines                      qm_resolve_copy        27,285
 qm_resolve    ``u_store`` own logic                                 qm_resolve_store       56,675
@@ -782,9 +803,12 @@ The largest figure of a multi-instance row is given. The rows of
 ``make pnr BLOCK=<block>``, because the unit netlist has flattened the edge
 terms, and so are the rows of ``qm_zs_early``, ``qm_zs_quad`` and
 ``qm_zs_pick``. ``u_bmp`` of ``qm_list_wr`` stays with its parent. The
-wrappers ``qm_resolve_filter`` and ``qm_zs_pend`` hold no logic of their own,
-so they are laid out as one row (``qm_resolve_filter_row``) and one context
-(``qm_zs_pend_ctx`` with ``CTX`` 0). The four blocks of ``qm_zs`` named
+wrapper ``qm_resolve_filter`` holds no logic of its own, so it is laid out as
+one row (``qm_resolve_filter_row``). ``qm_zs_pend`` holds the registered
+abort, the busy and idle flags and the lookup merge, and is a block of its
+own beside one context (``qm_zs_pend_ctx`` with ``CTX`` 0). The banks are laid
+out once (``qm_zs_bank`` with ``BANK`` 0), because the four differ only in
+their bank number. The four blocks of ``qm_zs`` named
 together have no common module and would reach about 100,000 cells with
 their parent, so each is a block of its own (``qm_zs_range``,
 ``qm_zs_late``, ``qm_zs_out`` and ``qm_zs_hiz``). The ``qm_blend`` lane rows
@@ -880,7 +904,7 @@ qm_raster_edge        -       -      -         -     -        -     -        -  
 qm_raster_depth       26274   0      3783.0    41.3  0        0     171.8    57.6     783.0    32.2     none      none      173.5 8.47  3732108 old
 qm_raster             -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_bin_walk           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
-qm_bin_walk_scan      23644   0      3808.7    41.6  0        0     423.1    56.3     579.5    31.4     1259.8    19.8      171.2 8.23  a21639a old
+qm_bin_walk_scan      23890   0      3822.7    41.7  0        0     180.8    56.2     333.3    25.6     1253.2    23.7      86.2  7.73  e6f9945 PASS
 qm_zs                 -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_early           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_quad            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
@@ -890,6 +914,8 @@ qm_zs_pick            -       -      -         -     -        -     -        -  
 qm_zs_out             15185   24     7289.8    31.6  0        0     -23.3    15.6     15.5     -1.1     927.5     37.3      61.5  9.15  698f041 FAIL
 qm_zs_hiz             5277    4      1732.7    32.7  0        0     135.2    44.9     200.6    11.8     796.0     17.7      58.8  3.41  b3adf5e PASS
 qm_zs_pend_ctx        17673   0      2466.3    39.6  0        0     127.1    69.9     240.2    41.2     804.1     27.1      125.1 6.13  b3adf5e PASS
+qm_zs_bank            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_pend            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_resolve_filter_row -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_resolve_copy       29885   0      4129.6    43.2  0        0     264.3    31.4     552.9    19.2     1045.1    38.7      54.0  9.26  2af3588 old
 qm_resolve            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
@@ -897,11 +923,11 @@ qm_prim_in            38681   3      6998.4    39.1  0        0     54.5     31.
 qm_prim_wr            31207   0      4589.0    40.9  0        0     318.7    33.5     615.0    22.4     974.6     16.8      231.0 11.39 f0235f4 PASS
 qm_tile_sched         31792   3      5283.0    39.3  0        0     17.1     18.4     132.9    11.1     728.4     22.4      103.9 10.99 5e4dce4 PASS
 qm_ts_order           13596   16     6289.7    32.6  0        0     -80.5    14.9     9.0      -25.8    871.4     39.9      47.4  7.83  5e4dce4 FAIL
-qm_ts_lists           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_ts_lists           36420   32     12168.8   32.4  0        0     3.6      21.6     193.2    17.4     761.1     21.9      216.2 16.01 ed97d98 PASS
 qm_ts_primcache       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_list_wb            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_list_wr            17244   16     5521.3    32.3  0        0     -112.6   24.8     -12.8    12.9     967.9     33.4      161.9 9.97  f0235f4 FAIL
-qm_blend_u8           13228   0      1592.2    40.4  0        0     13.8     15.5     52.5     17.0     none      none      47.5  4.02  25e3584 PASS
+qm_blend_u8           13159   0      1586.7    40.3  0        0     322.1    15.4     597.9    16.0     none      none      29.0  3.98  e6f9945 PASS
 qm_order_alloc        10974   0      1619.7    39.8  0        0     40.6     17.0     93.1     18.1     1121.7    18.6      133.2 4.12  ede9061 PASS
 qm_order_retire       23148   14     -         -     -        -     -        -        -        -        -         -         -     11.3  9732927 FAIL route
 qm_order              6588    0      920.6     45.7  0        0     38.7     15.3     132.4    15.7     933.8     21.6      109.8 2.82  ede9061 PASS
@@ -910,7 +936,10 @@ qm_axi_regs           18477   0      2480.7    9.1   0        0     -118.5   7.0
 qm_list_bank          -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
 
-Under the shared-slack budgets of section 2.2, ``qm_tile_sched`` (31,782
+On the sources of e6f9945 ``qm_blend_u8`` and ``qm_bin_walk_scan`` passed,
+and on ed97d98 ``qm_ts_lists`` passed at 16.01 GB, above its estimate of
+11 GB, which is now taken from that peak. The three rows above are of these
+runs. Under the shared-slack budgets of section 2.2, ``qm_tile_sched`` (31,782
 cells, WC setup +26.3 ps, BC hold +6.2 ps, 10.91 GB, 124 min),
 ``qm_ts_order`` (14,433 cells, +227.5 ps, +28.0 ps, 7.85 GB, 80 min, its
 second counted attempt), ``qm_order`` (6,588 cells, +4.6 ps, +16.0 ps,
