@@ -242,6 +242,24 @@ sends them as bursts of one to four beats with byte strobes, one beat per
 clock. A piece covers only the beats that hold written, filled or pointer
 bytes. Up to 256 bursts wait for their B responses.
 
+The parts of a job go out in the order piece, record write, close. The
+engine takes the next job in the cycle in which the last beat of the current
+one is queued, never from the same bank. A job is therefore taken at the
+earliest in its first cycle at the head of its queue, and its record write
+issues at the earliest one cycle later.
+
+A record write issues only while no earlier record write of the same tile
+waits for its B response. The victim buffer compares the tile of the head
+job's slot with the tiles of every issued slot of its bank and registers the
+result as the blocked flag (``rd_blocked``). It also registers the tile and
+record of the head slot, so neither the compare nor the slot select lies in
+the cycle of the issue. The flag takes the B responses of the cycle in which
+it is computed into account, and it is set in the first cycle of a new head
+job, whose slot is read from that cycle on. The registers therefore add no
+cycle to a record issue, and a record write that waits for a B response
+issues in the cycle after that response. The engine forms the issue and the
+pop of each bank from that bank's own flag.
+
 4 End of Binning
 ================
 
@@ -368,19 +386,18 @@ a ``keep_hierarchy`` attribute on its instance. A bank block holds its own
 logic and RAMs, with ``qm_list_bank_look`` and ``qm_list_bank_place``
 flattened into it, and its victim buffer and line store are separate blocks.
 The cells are those of ``make synth UNIT=qm_list_wr`` and include the macros.
-They were measured before the bank logic was divided into those two modules,
-and the unit has not been synthesized since.
+The unit has 396,765 cells and meets the clock at WC by 119.7 ps.
 
 ================ ========= ================ ======
 Block            Instances Cells per block  Macros
 ================ ========= ================ ======
-qm_list_wr       1         5,304            0
-qm_list_bank     4         18,273 to 18,594 3
-qm_list_victim   4         42,226 to 43,806 0
-qm_list_line     4         13,638           16
-qm_list_alloc    1         51,486           0
-qm_list_wb       1         31,483           0
-qm_list_bmp      1         9,622            16
+qm_list_wr       1         5,199            0
+qm_list_bank     4         18,264 to 18,274 3
+qm_list_victim   4         43,052 to 44,007 0
+qm_list_line     4         13,646           16
+qm_list_alloc    1         50,071           0
+qm_list_wb       1         31,072           0
+qm_list_bmp      1         9,599            16
 ================ ========= ================ ======
 
 8 Verification
@@ -429,7 +446,14 @@ The bound checkers ``qm_list_wr_sva``, ``qm_list_wr_bank_sva`` and
 ``qm_list_wr_alloc_sva`` hold the port handshakes, burst alignment, the
 flushed pulse, unique tags, exclusive victim buffer entries, queue bounds,
 grants only with their appends, the room at the flush and the allocator's
-conservation rules within a job.
+conservation rules within a job. For the record write order they require
+that a record issues only when no other victim buffer slot of its tile is
+issued or holds an earlier eviction, that the registered tile and record
+are those of the head slot at the issue, that the blocked flag is high while
+another record of the head job's tile awaits its B response, and that the
+flag equals that test except in the first cycle of a new head job.
+``qm_list_wb_sva`` keeps a queue of the bursts awaiting B and requires that
+no record write issues while an earlier write to the same record waits.
 
 ``dv/formal/list_alloc`` proves with PDR, unbounded, that the allocator hands
 no ring position out twice in an epoch, that each block handed out is the
