@@ -906,16 +906,16 @@ qm_raster             -       -      -         -     -        -     -        -  
 qm_bin_walk           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_bin_walk_scan      23890   0      3822.7    41.7  0        0     180.8    56.2     333.3    25.6     1253.2    23.7      86.2  7.73  e6f9945 PASS
 qm_zs                 -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
-qm_zs_early           -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_early           2023    0      347.2     48.2  0        0     27.0     13.3     104.8    17.3     1258.2    18.8      9.8   1.55  5de8446 PASS
 qm_zs_quad            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_range           19775   0      2778.4    42.5  0        0     112.5    16.9     152.4    17.0     1244.5    26.6      116.6 6.22  b3adf5e PASS
 qm_zs_late            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
-qm_zs_pick            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_pick            2222    0      211.9     23.8  0        0     105.3    23.9     248.0    22.6     none      none      8.7   1.70  5de8446 PASS
 qm_zs_out             15185   24     7289.8    31.6  0        0     -23.3    15.6     15.5     -1.1     927.5     37.3      61.5  9.15  698f041 FAIL
 qm_zs_hiz             5277    4      1732.7    32.7  0        0     135.2    44.9     200.6    11.8     796.0     17.7      58.8  3.41  b3adf5e PASS
 qm_zs_pend_ctx        17673   0      2466.3    39.6  0        0     127.1    69.9     240.2    41.2     804.1     27.1      125.1 6.13  b3adf5e PASS
 qm_zs_bank            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
-qm_zs_pend            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_zs_pend            94      0      10.2      2.3   0        0     305.9    29.4     382.9    22.7     1291.9    20.0      3.8   1.15  5de8446 PASS
 qm_resolve_filter_row -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_resolve_copy       29885   0      4129.6    43.2  0        0     264.3    31.4     552.9    19.2     1045.1    38.7      54.0  9.26  2af3588 old
 qm_resolve            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
@@ -924,12 +924,12 @@ qm_prim_wr            31207   0      4589.0    40.9  0        0     318.7    33.
 qm_tile_sched         31792   3      5283.0    39.3  0        0     17.1     18.4     132.9    11.1     728.4     22.4      103.9 10.99 5e4dce4 PASS
 qm_ts_order           13596   16     6289.7    32.6  0        0     -80.5    14.9     9.0      -25.8    871.4     39.9      47.4  7.83  5e4dce4 FAIL
 qm_ts_lists           36420   32     12168.8   32.4  0        0     3.6      21.6     193.2    17.4     761.1     21.9      216.2 16.01 ed97d98 PASS
-qm_ts_primcache       -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_ts_primcache       33779   18     9047.6    34.5  0        0     31.1     26.0     375.8    18.9     627.9     42.7      208.8 13.53 ed97d98 PASS
 qm_list_wb            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_list_wr            17244   16     5521.3    32.3  0        0     -112.6   24.8     -12.8    12.9     967.9     33.4      161.9 9.97  f0235f4 FAIL
 qm_blend_u8           13159   0      1586.7    40.3  0        0     322.1    15.4     597.9    16.0     none      none      29.0  3.98  e6f9945 PASS
 qm_order_alloc        10974   0      1619.7    39.8  0        0     40.6     17.0     93.1     18.1     1121.7    18.6      133.2 4.12  ede9061 PASS
-qm_order_retire       23148   14     -         -     -        -     -        -        -        -        -         -         -     11.3  9732927 FAIL route
+qm_order_retire       24859   14     7006.6    33.9  0        0     -10.0    57.4     242.2    26.8     757.0     31.1      188.5 10.16 ed97d98 FAIL
 qm_order              6588    0      920.6     45.7  0        0     38.7     15.3     132.4    15.7     933.8     21.6      109.8 2.82  ede9061 PASS
 qm_axi_regs_rd        16771   27     9089.9    31.9  0        0     49.4     70.5     426.0    25.5     823.6     46.2      66.9  11.75 8dc3f6f old
 qm_axi_regs           18477   0      2480.7    9.1   0        0     -118.5   7.0      -17.3    3.3      748.6     38.6      57.6  15.61 2997f10 FAIL
@@ -937,9 +937,11 @@ qm_list_bank          -       -      -         -     -        -     -        -  
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
 
 On the sources of e6f9945 ``qm_blend_u8`` and ``qm_bin_walk_scan`` passed,
-and on ed97d98 ``qm_ts_lists`` passed at 16.01 GB, above its estimate of
-11 GB, which is now taken from that peak. The three rows above are of these
-runs. Under the shared-slack budgets of section 2.2, ``qm_tile_sched`` (31,782
+and on ed97d98 ``qm_ts_lists`` and ``qm_ts_primcache`` passed at 16.01 and
+13.53 GB, above their estimates of 11 and 10 GB, which are now taken from
+those peaks. On 5de8446, under the new ``qm_zs`` table, ``qm_zs_pick``,
+``qm_zs_early`` and ``qm_zs_pend`` passed in 4 to 10 minutes each. The
+seven rows above are of these runs. Under the shared-slack budgets of section 2.2, ``qm_tile_sched`` (31,782
 cells, WC setup +26.3 ps, BC hold +6.2 ps, 10.91 GB, 124 min),
 ``qm_ts_order`` (14,433 cells, +227.5 ps, +28.0 ps, 7.85 GB, 80 min, its
 second counted attempt), ``qm_order`` (6,588 cells, +4.6 ps, +16.0 ps,
@@ -1015,8 +1017,14 @@ figure it missed. The failures are as follows.
   skew to the macro and its 50 ps setup time, so this is again the ratio
   split of section 2.2. Its first attempt was stopped in detailed routing to
   leave memory to ``qm_axi_regs`` and is not counted.
-* ``qm_order_retire`` (14 macros) was ended by the out-of-memory killer at
-  11.3 GB in its first detailed-routing pass, while other work ran. After
-  synthesis under the shared-slack table it has +130.2 ps (section 2.2).
+* ``qm_order_retire`` has failed twice and is listed among the known
+  issues. It was ended by the out-of-memory killer at 11.3 GB in its first
+  detailed-routing pass while other work ran, and on ed97d98, under the
+  shared-slack table, it was routed clean at 10.16 GB (24,859 cells,
+  14 macros, 189 min) and missed WC setup by 10.0 ps. The worst path runs
+  combinationally from the cut input ``head_vec[235]`` (452 ps of input
+  delay) through five gates of the ready-context merge to the cut output
+  ``ctx_ready[1]`` (640 ps of output delay). After synthesis alone the block
+  had +130.2 ps (section 2.2).
 
 The full queue takes well over a day of flow time.
