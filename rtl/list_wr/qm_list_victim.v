@@ -30,6 +30,7 @@ module qm_list_victim #(
     rd_tile,
     rd_record,
     rd_blocked,
+    head_move,
     issue,
     free,
     free_slot
@@ -66,6 +67,7 @@ module qm_list_victim #(
   output wire [IDX_W-1:0] rd_tile;
   output wire [QM_LW_REC_W-1:0] rd_record;
   output wire rd_blocked;
+  input wire head_move;
   input wire issue;
   input wire free;
   input wire [VB_W-1:0] free_slot;
@@ -128,7 +130,8 @@ module qm_list_victim #(
   // Slot state
   // ---------------------------------------------------------------------------
   // A slot stops matching once its tile is taken back into the cache, but it
-  // stays valid until its record write has the B response.
+  // stays valid until its record write has the B response. Only a valid slot
+  // is issued, and the free clears both, so a write finds issued clear.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_q  <= {VB_N{1'b0}};
@@ -141,9 +144,8 @@ module qm_list_victim #(
     end else begin
       if (take) live_q[hit_slot] <= 1'b0;
       if (write) begin
-        valid_q[free_idx]  <= 1'b1;
-        live_q[free_idx]   <= 1'b1;
-        issued_q[free_idx] <= 1'b0;
+        valid_q[free_idx] <= 1'b1;
+        live_q[free_idx]  <= 1'b1;
       end
       if (issue) issued_q[rd_slot] <= 1'b1;
       if (free) begin
@@ -154,8 +156,11 @@ module qm_list_victim #(
     end
   end
 
+  // The fields of the first free slot are loaded in every cycle, because no
+  // reader looks at a slot until write sets its valid bit. This keeps the
+  // late write strobe off the enables of the field flops.
   always @(posedge clk) begin
-    if (write) begin
+    if (free_any) begin
       tile_q[free_idx]  <= write_tile;
       head_q[free_idx]  <= write_head;
       tail_q[free_idx]  <= write_tail;
@@ -170,30 +175,60 @@ module qm_list_victim #(
   // Record write order
   // ---------------------------------------------------------------------------
   // A later record write of a tile waits while an earlier one is issued and
-  // has no B response yet.
+  // has no B response yet. The flag is registered, so it takes this cycle's
+  // free into account and is set for the first cycle of a new head job,
+  // whose slot is compared only once it is at the head. An issue in this
+  // cycle is of the head slot itself, which the compare skips.
   reg blocked_c;
+  reg blocked_q;
 
   always @(*) begin
     blocked_c = 1'b0;
     for (k = 0; k < VB_N; k = k + 1) begin
-      if (valid_q[k] && issued_q[k] && (k[VB_W-1:0] != rd_slot) &&
-          (tile_q[k] == tile_q[rd_slot])) begin
+      if (valid_q[k] && issued_q[k] && !(free && (free_slot == k[VB_W-1:0])) &&
+          (k[VB_W-1:0] != rd_slot) && (tile_q[k] == tile_q[rd_slot])) begin
         blocked_c = 1'b1;
       end
     end
   end
 
-  assign rd_tile = tile_q[rd_slot];
-  assign rd_blocked = blocked_c;
-  assign rd_record = {
-    64'd0,
-    count_q[rd_slot],
-    ref_q[rd_slot],
-    seq_q[rd_slot],
-    25'd0,
-    off_q[rd_slot],
-    tail_q[rd_slot],
-    head_q[rd_slot]
-  };
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_q <= 1'b0;
+    end else if (clear) begin
+      blocked_q <= 1'b0;
+    end else begin
+      blocked_q <= head_move || blocked_c;
+    end
+  end
+
+  assign rd_blocked = blocked_q;
+
+  // ---------------------------------------------------------------------------
+  // Head slot read
+  // ---------------------------------------------------------------------------
+  // The tile and record of the head slot are registered as well. They are
+  // one cycle old only in the first cycle of a new head job, when the blocked
+  // flag holds the record write back.
+  reg [         IDX_W-1:0] rd_tile_q;
+  reg [ QM_LW_COUNT_W-1:0] rd_count_q;
+  reg [      QM_REF_W-1:0] rd_ref_q;
+  reg [      QM_SEQ_W-1:0] rd_seq_q;
+  reg [   QM_LW_OFF_W-1:0] rd_off_q;
+  reg [QM_BLOCK_NUM_W-1:0] rd_tail_q;
+  reg [QM_BLOCK_NUM_W-1:0] rd_head_q;
+
+  always @(posedge clk) begin
+    rd_tile_q  <= tile_q[rd_slot];
+    rd_count_q <= count_q[rd_slot];
+    rd_ref_q   <= ref_q[rd_slot];
+    rd_seq_q   <= seq_q[rd_slot];
+    rd_off_q   <= off_q[rd_slot];
+    rd_tail_q  <= tail_q[rd_slot];
+    rd_head_q  <= head_q[rd_slot];
+  end
+
+  assign rd_tile = rd_tile_q;
+  assign rd_record = {64'd0, rd_count_q, rd_ref_q, rd_seq_q, 25'd0, rd_off_q, rd_tail_q, rd_head_q};
 
 endmodule
