@@ -1156,13 +1156,17 @@ Target                  Where   Content
 
 ``make ci`` runs its stages in three lanes (``dv/bin/run_ci``) to keep both
 processors of a two-core runner busy: lint, elab and formal, then the unit
-tests followed by the mutants, whose copies find the unit objects in the
-compiler cache, and top-quick. The coverage check follows the unit tests and
-top-quick, which run once on builds with coverage and assertions on. A failing
-stage does not stop the others, and the target fails at the end. ``make
+tests followed by the mutants, and top-quick. top-quick runs at normal
+priority with a two-job build and the other lanes at nice 7, so that the
+wall-clock limit of its longest run holds while the other lanes run beside
+it. The coverage check follows the unit tests and top-quick, which run once on
+builds with coverage and assertions on. A failing stage does not stop the
+others, and the target fails at the end. ``make
 test`` takes the unit tests and the checks from one queue, ``JOBS`` at a
 time, those with the most CPU time first (``TEST_FIRST`` in the
-``Makefile``), so that a long test does not start last. The times of
+``Makefile``), so that a long test does not start last. top-quick starts
+with partial on four instances (``QUICK_FIRST`` in ``dv/top.mk``) for the same
+reason. The times of
 each stage go to ``build/ci/stages.txt``. CI allows 60 minutes for ``make ci``
 on a two-core runner, and 25 CPU minutes (1,500 s) for the runs of top-quick.
 
@@ -1687,8 +1691,9 @@ line each, drawn by ``dv/bin/mutants draw`` from pools of control and datapath
 lines with a fault from a fixed operator list. ``make mutants`` applies each
 row of the units in ``dv/mutants/units.txt`` to a copy of ``rtl``, ``dv`` and
 ``sw`` under ``build/mutants/<id>`` and runs the unit test of its unit there
-on seed 1, so the product sources are never changed. A row is killed when its
-test fails. A row that does not build or only times out is not caught and
+on seed 1, so the product sources are never changed. The copy is built
+without coverage, which compiles and runs in about half the time and gives
+the same verdicts. A row is killed when its test fails. A row that does not build or only times out is not caught and
 fails the target, as does a survivor that ``dv/mutants/survivors.txt`` does
 not list. A row leaves the table only when it does not build or its line is
 gone (``dv/mutants/README.md``).

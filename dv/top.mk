@@ -14,7 +14,12 @@ export VL_JOBS
 # Cold code (constructors, initial and settle) runs once, so it is built at
 # -O0, which halves its compile time. The levels go in OPT_*, because a -O in
 # the C flags would come after them and override every one.
-TOP_OPT     := OPT_SLOW=-O0 OPT_GLOBAL=-O1
+# GCC spends most of an -O1 compile of the evaluation code walking aliases
+# for value numbering, so the walk is limited to 100 queries per access. The
+# logs are the same, and each of the two builds of the fast code takes about
+# a quarter less.
+O1          := -O1 --param=sccvn-max-alias-queries-per-access=100
+TOP_OPT     := OPT_SLOW=-O0 OPT_GLOBAL="$(O1)"
 
 # -----------------------------------------------------------------------------
 # Profile-guided build of the fast code
@@ -27,8 +32,8 @@ TOP_OPT     := OPT_SLOW=-O0 OPT_GLOBAL=-O1
 # reaches is built for size. Old profiles are removed before the instrumented
 # build, because GCC rejects a profile of other code.
 PGO_TRAIN   := +test=random +tris=300 +insts=2 +seed=1
-PGO_GEN     := -O1 -fprofile-generate -fprofile-update=single
-PGO_USE     := -O1 -fprofile-use -Wno-missing-profile
+PGO_GEN     := $(O1) -fprofile-generate -fprofile-update=single
+PGO_USE     := $(O1) -fprofile-use -Wno-missing-profile
 
 # Build folder, make variables. Every fast object is removed before each of
 # the two builds, so none is left from an earlier build with other flags. The
@@ -273,6 +278,11 @@ FULL_FIRST  := $(FRAME_RUNS) $(COUNTER_RUNS) \
                $(RANDOM_BIG)+insts=$(n)$(m)+seed=$(s))))
 FULL_RUNS   := $(FULL_FIRST) $(filter-out $(FULL_FIRST),$(FULL_LIST))
 
+# Queue of top-quick: partial with four instances takes a fifth of the CPU
+# time of the tier, so it starts first and never runs alone at the end
+QUICK_FIRST := +test=partial+insts=4
+QUICK_QUEUE  = $(filter $(QUICK_FIRST),$(QUICK_RUNS)) $(filter-out $(QUICK_FIRST),$(QUICK_RUNS))
+
 .PHONY: top-build top-quick top-full top-full-table coverage-report cover-check
 
 # -----------------------------------------------------------------------------
@@ -312,7 +322,7 @@ COV_EXCLUDE := dv/cov/exclusions.txt
 
 # The cold code holds one call per coverage point, and at -O1 the compiler
 # spends most of an hour on it, so it is built at -O0
-COV_OPT     := OPT_GLOBAL=-O1 OPT_SLOW=-O0
+COV_OPT     := OPT_GLOBAL="$(O1)" OPT_SLOW=-O0
 
 $(COV_SIM): $(TOP_RTL) $(wildcard dv/sva/*.sv) $(TB_SRC) $(TB_HDR) $(TB_VLT) $(COV_DIR)/top/qm_sb_width.h
 	@test -f rtl/top/qm_top.v || { echo "FAILED: the coverage build needs rtl/top/qm_top.v"; exit 1; }
@@ -346,7 +356,7 @@ top-build: $(QUICK_SIM)
 
 top-quick: $(QUICK_SIM)
 	@$(if $(QUICK_ENV),rm -rf $(COV_DIR)/data/top; mkdir -p $(COV_DIR)/data/top)
-	@$(QUICK_ENV) dv/tb/run_top $(QUICK_SIM) $(QUICK_DIR) $(SEED) $(TOP_JOBS) $(TOP_TIMEOUT) $(QUICK_RUNS)
+	@$(QUICK_ENV) dv/tb/run_top $(QUICK_SIM) $(QUICK_DIR) $(SEED) $(TOP_JOBS) $(TOP_TIMEOUT) $(QUICK_QUEUE)
 
 # top-full records every result in FULL_RESULTS under the hash of the
 # simulator's sources (and of the scene file), and skips the runs that passed

@@ -21,10 +21,13 @@ by `dv/bin/mutants draw 3 20261222`.
 ## Copies and builds
 
 Each row is applied to a copy of `rtl`, `dv` and `sw` under
-`build/mutants/<id>`, and its test is built there with the seed 1 only. The
-unit builds of `make test` fill the compiler cache in `build/ccache`, and
-the cache hashes paths relative to the tree, so a copy recompiles only the
-Verilator output of the module that holds the fault. `QM_JOBS` rows run at
+`build/mutants/<id>`, and its test is built there without coverage, with the
+seed 1 only. A fault changes the class header of the Verilated model in most
+units, so nearly every object is compiled again, and the plain build takes
+about half the CPU time of the coverage build for the same verdict. The
+compiler cache in `build/ccache` hashes paths relative to the tree, so the
+rows of one unit still share the objects that their faults leave unchanged.
+`QM_JOBS` rows run at
 once, by default every core on a machine of up to four and half of them on a
 larger one. A test run stopped by its wall-clock limit prints a `TIMEOUT`
 line, and the row is then reported as timed out, which fails the target
