@@ -1337,8 +1337,27 @@ instead of 35, and blend 168 instead of 66. The resolve unit test is built witho
 with and without the option, and with coverage it takes 453 instead of 790
 CPU seconds on seeds 1 to 3.
 
-The instrumented build and the training run add about 350 CPU seconds to the
-plain build (720 in all) and about 700 to the coverage build (1,190 in all).
+Most of an -O1 compile of the evaluation code goes to the alias walk of
+GCC's value numbering, so both the unit tests and the ``qm_top`` builds limit
+it to 100 queries per access (``--param=sccvn-max-alias-queries-per-access=100``).
+The logs are the same with and without the limit. The figures below were
+measured side by side on a shared machine, so only their ratios carry over
+to a two-core runner.
+
+========================================= ============ ============
+Step                                      Without      With
+                                          limit, CPU s limit, CPU s
+========================================= ============ ============
+zs unit build with coverage               183          133
+coverage ``qm_top``, instrumented build   570          416
+coverage ``qm_top``, profile build        515          365
+five top-quick runs on the coverage build 815          741
+========================================= ============ ============
+
+The five runs are binner_rate, frame_end and tile_gap with one instance,
+abort_full with two and the random scene with one. The coverage build takes
+986 CPU seconds in all, of which Verilator takes 61, the instrumented build
+and the training run 560, and the profile build 365.
 The reference model alone takes 155 CPU seconds and 3.1 GB for the 8192x8192
 scene of partial_8k and runs twice per test.
 
