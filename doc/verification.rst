@@ -100,7 +100,8 @@ components are listed below.
 Component      Function
 ============== ========================================================================================================
 DRAM model     sparse byte memory shared by every instance, one AXI4 slave port per instance, random read latency, AR,
-               AW, W and B backpressure, SLVERR and DECERR on chosen address ranges
+               AW, W and B backpressure, SLVERR and DECERR on chosen address ranges, for whole bursts or for the read
+               beats inside a range
 shader model   takes quads with random backpressure and returns each after a random latency in random order, with
                optional reverse batches and bad tags. A quad whose return is on offer holds its tag until the return is
                taken
@@ -375,6 +376,16 @@ hiz_less_greater LESS writing 0.3 over a clear of 0.5, then GREATER at 0.4 or 0.
                  late tests
 untouched_stored no loads, small rings, a tile touched only before the first cut and left untouched over the later
                  partial renders
+tiny_target      1x1 at RGBA16F on four instances with loads and every store, so instances 1 to 3 own no tile, a
+                 scissor outside the target, an empty scissor and a triangle that covers no sample
+edge_f16         65x33 at RGBA16F with loads and every store, so the last tile column and row are one pixel wide, and
+                 scissors that end on or beyond the target edge
+wide_row         8192x2 on four instances, so instances 2 and 3 own no tile, a triangle listed in all 256 tiles and
+                 triangles in tile column 255
+tall_column      3x8192 at RGBA16F on two instances, a triangle listed in all 256 tiles and triangles in tile row 255
+clear_special    RGBA16F clear of a signaling NaN with a payload, minus infinity, minus zero and the smallest subnormal,
+                 blends and write masks over it, untouched samples stored
+clear_rgba8_high RGBA8 clear with nonzero upper 32 bits in the descriptor, a D24S8 load and a blend over the clear
 ================ ======================================================================================================
 
 In the model, hiz_less_greater ends with depth 0.4 on every sample that the
@@ -522,12 +533,16 @@ bad_tag          returns with tags not in flight
 counters         600 triangles on 160x96, one triangle per cull reason, one drop per cause, a discard in 0.05% of the
                  pixels of the states that may not discard, one return with a tag not in flight from each shader model,
                  loads on some seeds, small rings on even seeds
+counter_timing   two jobs without a reset, 150 triangles per instance (at least 300) on 128x96, event counters and
+                 STATUS read back to back during each job (section 5.11)
 regs             two instances, no model comparison, the register rules of section 5.5 through APB from reset, four
                  jobs of 150 triangles on 96x64 (one refused start while busy, one software abort), a reset with every
                  register changed, and CTRL.ABORT to an instance not yet started
 regs_capture     one instance, four jobs: every bin write (ID 4) failing, every render-fetch read (ID 1) failing with
                  ERR.AXI still set and again after it is cleared, then no error. ERR_INFO and ERR_ADDR must hold the
                  first error response until ERR.AXI is cleared
+error_capture    100x70 with loads and every store, five jobs each failing one range of instance 0 in classes 0, 1, 2,
+                 4 and 5, then a job without error (section 5.11)
 abort_fetch      one instance, up to 24 aborts in a row, three in four by error responses on every render-fetch read
                  and one by CTRL.ABORT, stopped at the first AXI request accepted after the end of a job. ERR,
                  IRQ_STATUS and STATUS are checked over 1,000 idle cycles, and a job without error must then complete
@@ -683,6 +698,14 @@ Section        Rule                                                             
 2.3            ``s_tri_tready`` low before the first job start                               regs
 12.4           the first error response is captured, later ones of the same abort are not,   regs_capture
                and the capture is kept until ERR.AXI is cleared
+12.4           the capture holds the class, response and start address of the first failing  error_capture
+               burst, also when a later beat of a read burst fails, and ERR_INFO.CLASS,
+               ERR_INFO.RESP and ERR_ADDR are kept over the ERR.AXI clear
+12.3           ERR.AXI is set in the cycle after the error response, and ``irq`` one cycle   error_capture
+               later
+12.6           a counter read during a job shows its events up to three cycles before the   counter_timing
+               read, from the cycle of the DESC_LO write that started the job
+9.1            ``active`` rises in the cycle after STATUS.FETCH falls                        counter_timing
 12.4           an error response taken in the cycle before a write that clears ERR.AXI is    axi_regs unit test,
                captured and leaves ERR.AXI set                                               capture race
 11.3, 12.4     no AXI request after abort done, and no error while no job runs               regs_capture, abort_fetch
@@ -1127,6 +1150,71 @@ taken in them and their rate, the worst epoch, the longest hold, the cycles
 left out for the window, and the most triangles accepted before and after a
 freeze.
 
+5.11 Error capture and counter timing
+-------------------------------------
+
+error_capture checks the capture rules of Interface Specification, sections
+12.3 and 12.4, to the cycle and to the burst. Each of its five jobs fails one
+range of instance 0, with SLVERR and DECERR alternating by job and seed. The
+ranges are listed below. A read range fails only the beats that lie inside
+it, so the failing beat of a read is not the first of its burst.
+
+====== ===== =================================================================
+Job    Class Failing range
+====== ===== =================================================================
+fetch  1     bytes 32 to 63 of primitive block 0, read beats only
+ring   0     bytes 64 to 95 of the free ring, read beats only
+load   2     bytes 32 to 63 of the color samples of tile (0, 0), read beats only
+bin    4     every list block of the pool but the first, write bursts
+store  5     the last row of the resolved surface, write bursts
+====== ===== =================================================================
+
+The testbench follows the bursts of instance 0 by ID from their address
+handshakes and takes the first error response, in the order of the
+handshakes, as the one to be captured. The checks of each job are listed
+below.
+
+================ ==============================================================================================
+Check            Requirement
+================ ==============================================================================================
+ERR.AXI          ERR read back to back from the job start, clear up to the cycle of the error response and set
+                 from the cycle after it
+irq              with every interrupt enabled, ``irq`` rises exactly two cycles after the error response
+capture          after abort done, ERR_INFO.VALID set, ERR_INFO.CLASS and ERR_INFO.RESP those of the first error
+                 response, and ERR_ADDR the start address of its burst
+clear            after a W1C write of ERR.AXI alone, ERR.AXI and ERR_INFO.VALID clear, and ERR_INFO.CLASS,
+                 ERR_INFO.RESP and ERR_ADDR unchanged
+other instances  ERR.REMOTE set, ERR.AXI and ERR_INFO.VALID clear, and no error response on their ports
+================ ==============================================================================================
+
+A run fails when no read job fails on a beat after the first of its burst.
+The job without error that follows must match the model.
+
+counter_timing checks the counter rules of Interface Specification, section
+12.6, at the ports, and the rise of ``active`` after STATUS.FETCH of section
+9.1. CNT_TRIANGLES, CNT_QUADS, CNT_WAIT_SHADER, CNT_READ_BEATS and
+CNT_WRITE_BEATS count events that the ports show, so a read of one of them
+in cycle t must equal the events of the cycles from the DESC_LO write that
+started the job up to cycle t - 3. Every instance reads four counters right
+after its DESC_LO write, so the second job shows that the write clears the
+counts of the first, then STATUS until its bundle shows ``active``, then the
+five counters in turn until its interrupt, and each counter once after job
+done and again 100 cycles later. The reads of an instance are back to
+back, and their parity differs by instance and seed. The checks are listed
+below.
+
+============ ==================================================================================================
+Check        Requirement
+============ ==================================================================================================
+counters     every read equal to the port events up to three cycles before it, and at least one read of each
+             counter on each instance with an event two or three cycles before it
+active       with f the last STATUS read that shows FETCH and f + 2 the next read, which must not, ``active``
+             rises in cycle f + 2 or f + 3
+============ ==================================================================================================
+
+The run prints, per counter, the visibility delays from 0 to 8 cycles that
+every read fits. Both jobs must match the model.
+
 6 Tiers
 =======
 
@@ -1150,7 +1238,7 @@ Target                  Where   Content
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
 ``make mutants``        CI      planted faults of the units in ``dv/mutants/units.txt`` (section 11)
-``make top-full``       outside every top-level run of the list, 516 runs
+``make top-full``       outside every top-level run of the list, 528 runs
 ``make model``          outside the sideband and start and abort models (Sideband Protocol Model)
 ======================= ======= ======================================================================================
 
@@ -1187,7 +1275,7 @@ resolved store on one instance at RGBA16F and four at RGBA8 and with the
 sample and D24S8 stores on one instance at RGBA8, start_probe at
 ``done_abort`` with ``+at=0``, and fetch_order with ``+shape=even``.
 
-The 516 runs of top-full are listed below by class. Runs take seed 1 unless a
+The 528 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.
 
 ================== ==== ==============================================================================================
@@ -1213,6 +1301,8 @@ axi_error          6    four instances, classes 0 to 5
 abort tests        5    abort_full with four instances, abort_start with two at ``when=fetch`` and ``when=shown``,
                         abort_late, abort_stop
 registers          4    regs, regs_capture on seeds 1 and 2, abort_fetch
+capture, timing    6    error_capture and counter_timing with one, two and four instances (``CAPTURE_RUNS``,
+                        ``TIMING_RUNS``)
 single runs        4    slot_wait, bad_tag, binner_rate, tile_gap
 abort_stale        13   seeds 1 to 6 with one and four instances at ``fetch``, ``load``, ``desc``, ``fetch``,
                         ``load``, ``desc`` by seed, one instance alone of four on seeds 1, 3 and 5, and four instances
@@ -1228,7 +1318,7 @@ interface rules    20   input_rules with one, two and four instances and with tw
                         (``GAP_RUNS``)
 blend_latency      44   both formats, ``+shader=short`` and ``long``, one and four instances, seeds 1 to 5, and both
                         formats with ``+late=1`` on one and four instances (``BLEND_RUNS``)
-scenes             19   every scene file, hiz_less_greater and untouched_stored also on seeds 2 and 3,
+scenes             25   every scene file, hiz_less_greater and untouched_stored also on seeds 2 and 3,
                         hiz_less_greater with ``+shader_max=40`` on seeds 1 to 3
 store_fair         4    seeds 1 to 3, and seed 1 on 64x64 with ``+bdelay=4000`` (``FAIR_SLOW``, section 7.4)
 store_order        15   one and four instances at RGBA8 and RGBA16F with ``+stores`` at ``color``, ``copies`` and
@@ -1878,6 +1968,10 @@ is a failure seen and not isolated.
   The order of list blocks ahead of records is not checked, because the
   ports do not show when a list engine has room, and the probe follows the
   merge of one binner only, so every run has one instance.
+- counter_timing reads STATUS every second cycle, so it places the fall of
+  STATUS.FETCH within two cycles and accepts a rise of ``active`` in either
+  of the two cycles after them. A rise in the cycle of the fall passes when
+  the fall lies in the later of the two.
 - abort_stale prints the AR and AW handshakes that follow the abort on the
   sideband and does not fail on them. abort_writes checks that rule.
 - abort_writes reads STATUS every second cycle, as fast as APB allows, so
@@ -1927,18 +2021,16 @@ The rules of the Interface Specification below have no check.
   top-level stimulus can place the IRQ_CLEAR write on the cycle of the
   event, and the axi_regs unit test does not try it.
 - A counter wraps from 2^32 - 1 to zero (12.6). No test reaches 2^32 events.
-- A counter shows its event three cycles after it occurs and keeps counting
-  between jobs (12.6). The tests read the counters only after a job.
+- A counter keeps counting between jobs (12.6). No counted event occurs at
+  the ports between jobs. The three-cycle visibility is checked by
+  counter_timing for the five counters whose events the ports show
+  (CNT_TRIANGLES, CNT_QUADS, CNT_WAIT_SHADER, CNT_READ_BEATS and
+  CNT_WRITE_BEATS) and for no other.
 - ``stop`` falls only at the release or an abort (9.6 property 5). The harness
   checks the rise only.
 - ``s_tri_tready`` is low before a job starts while a beat of the next frame
   waits at the port (2.3). No test presents a beat of the next frame in the
   cycles after TLAST.
-- ERR_INFO.CLASS, ERR_INFO.RESP and ERR_ADDR keep the last capture when
-  ERR.AXI is cleared (12.4). regs_capture prints ERR_INFO after the clear,
-  and the axi_regs unit test checks only that VALID is clear.
-- ``active`` rises in the cycle after STATUS.FETCH falls (9.1). No test
-  compares the two.
 - STATUS.PHASE shows codes 1 to 5 in their phases, and CNT_BIN_CYCLES and
   CNT_RENDER_CYCLES count the cycles with codes 1 or 2 and 3 or 4 (12.1,
   12.6). regs requires only some nonzero PHASE during a job, and the tests

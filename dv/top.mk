@@ -220,6 +220,13 @@ FULL_LIST   := $(FULL_RANDOM) \
                $(FETCH_RUNS) \
                $(RESIZE_RUNS) $(MIX_RUNS)
 
+# Error capture to the burst in every class but the re-miss reads, read
+# errors on a later beat of their burst, and counters read during the job
+# against the port events three cycles before
+CAPTURE_RUNS  = $(foreach n,1 2 4,+test=error_capture+insts=$(n))
+TIMING_RUNS   = $(foreach n,1 2 4,+test=counter_timing+insts=$(n))
+FULL_LIST    += $(CAPTURE_RUNS) $(TIMING_RUNS)
+
 # Catch-up after a stop on the least reserve of each side: the primitive
 # case on one, two and four instances in the memory and shader modes of the
 # random runs, the list case, and four instances that reach the watermark

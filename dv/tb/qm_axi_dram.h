@@ -31,6 +31,7 @@ class Dram {
     bool     on_read, on_write;
     int      instance = -1;  // port that sees the error, -1 for every port
     int      id       = -1;  // AXI ID that sees the error, -1 for every ID
+    bool     per_beat = false;  // on reads, only the beats inside the range fail
   };
 
   uint8_t read8(uint64_t addr) const {
@@ -65,10 +66,13 @@ class Dram {
     for (int i = 0; i < size; i++) write8(addr + i, (uint8_t)(value >> (8 * i)));
   }
 
-  uint8_t error_for(uint64_t addr, uint64_t bytes, bool write, int instance, int id) const {
+  // A read beat takes the response of its burst, or else that of a
+  // per-beat range holding it. A write burst fails on any range it touches.
+  uint8_t error_for(uint64_t addr, uint64_t bytes, bool write, int instance, int id, bool beat = false) const {
     for (const ErrorRange &range : errors)
       if (addr < range.hi && addr + bytes > range.lo && (write ? range.on_write : range.on_read) &&
-          (range.instance < 0 || range.instance == instance) && (range.id < 0 || range.id == id))
+          (range.instance < 0 || range.instance == instance) && (range.id < 0 || range.id == id) &&
+          (write || range.per_beat == beat))
         return range.resp;
     return 0;
   }
@@ -184,7 +188,7 @@ class AxiSlavePort {
         top.m_axi_rdata[w] = word;
       }
       top.m_axi_rid   = burst.id;
-      top.m_axi_rresp = burst.resp;
+      top.m_axi_rresp = burst.resp ? burst.resp : burst.beat_resp[r_beat_];
       top.m_axi_rlast = r_beat_ == burst.beats - 1;
     }
 
@@ -245,6 +249,7 @@ class AxiSlavePort {
     uint64_t addr;
     int      beats;
     uint8_t  resp;
+    uint8_t  beat_resp[4];
     uint64_t accept_cycle;
     uint64_t ready_cycle;
     uint8_t  data[128];
@@ -301,6 +306,8 @@ class AxiSlavePort {
     burst.beats = (int)(len & 3) + 1;
     burst.accept_cycle = cycle_;
     burst.resp = dram_.error_for(addr, 32 * (uint64_t)burst.beats, false, instance_, burst.id);
+    for (int beat = 0; beat < 4; beat++)
+      burst.beat_resp[beat] = dram_.error_for(addr + 32ull * beat, 32, false, instance_, burst.id, true);
     uint32_t span = knobs_.read_latency_max - knobs_.read_latency_min + 1;
     burst.ready_cycle = cycle_ + knobs_.read_latency_min + (uint32_t)(rng_() % span);
     dram_.read(addr, burst.data, 32 * (size_t)burst.beats);

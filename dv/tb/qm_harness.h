@@ -38,7 +38,9 @@ inline uint64_t draw_early(const std::vector<uint64_t> &candidates, std::mt19937
 template <class Top> class AbortRestart;
 template <class Top> class AbortWrites;
 template <class Top> class StaleTag;
+template <class Top> class ErrorCapture;
 template <class Top> class ErrorCodes;
+template <class Top> class CounterTiming;
 template <class Top> class DirectedSteps;
 template <class Top> class JobRepeat;
 template <class Top> class ResetMix;
@@ -286,7 +288,9 @@ class Harness {
   friend class AbortRestart<Top>;
   friend class AbortWrites<Top>;
   friend class StaleTag<Top>;
+  friend class ErrorCapture<Top>;
   friend class ErrorCodes<Top>;
+  friend class CounterTiming<Top>;
   friend class DirectedSteps<Top>;
   friend class JobRepeat<Top>;
   friend class ResetMix<Top>;

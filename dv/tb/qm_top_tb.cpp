@@ -13,8 +13,10 @@
 
 #include "qm_abort_restart.h"
 #include "qm_abort_writes.h"
+#include "qm_counter_timing.h"
 #include "qm_cover_probe.h"
 #include "qm_directed.h"
+#include "qm_error_capture.h"
 #include "qm_error_codes.h"
 #include "qm_fetch_order.h"
 #include "qm_gap_scenes.h"
@@ -694,6 +696,14 @@ int main(int argc, char **argv) {
       knobs.shader.latency_min = knobs.shader.latency_max = 40;
       knobs.geom.gap_rate = 0;
     }
+  } else if (test == "error_capture") {
+    // A target whose edge tiles are clipped, with loads and every store, so
+    // that every class but the re-miss reads can fail
+    job = random_scene(seed, insts, 200, 100, 70, format_code);
+    job.desc.flags = kFlagColorLoad | kFlagZsLoad | kFlagStoreColor | kFlagStoreSamp | kFlagStoreZs;
+  } else if (test == "counter_timing") {
+    job = random_scene(seed, insts, 150 * std::max(insts, 2), 128, 96, format_code);
+    job.desc.flags = kFlagStoreColor | kFlagStoreSamp | kFlagStoreZs;
   } else if (test == "job_repeat") {
     // On even seeds the primitive watermark stops binning after 8 blocks,
     // so both jobs take partial renders
@@ -935,6 +945,8 @@ int main(int argc, char **argv) {
     }
   };
   bool passed = test == "error_codes"  ? ErrorCodes<TopType>(harness, plusarg(argc, argv, "race", "0") != "0").run()
+                : test == "error_capture" ? ErrorCapture<TopType>(harness).run()
+                : test == "counter_timing" ? CounterTiming<TopType>(harness).run()
                 : test == "job_repeat" ? JobRepeat<TopType>(harness).run()
                 : test == "ring_resize" ? RingResize<TopType>(harness).run()
                 : test == "reset_mix"   ? ResetMix<TopType>(harness, mix_at).run()
