@@ -301,7 +301,8 @@ Command                                            Content
                                                    and the RGBA16F resolve
 ``make -f dv/unit/model/test.mk test-tb-selftest`` decoders on memory images written in the specified formats, planted
                                                    faults found, DRAM port against a scripted master (a write under an
-                                                   outstanding read included), harness against an idle mock, the window
+                                                   outstanding read and read errors on one beat and on a whole burst
+                                                   included), harness against an idle mock, the window
                                                    check on fabricated bundles, which must fail a limit that rises a
                                                    cycle early, a limit that falls a cycle late after a reset and a cut
                                                    taken a cycle early, store_order on fabricated events, which must

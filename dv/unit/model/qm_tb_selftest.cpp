@@ -224,6 +224,30 @@ void test_dram_port() {
   expect(beats == 4 && last_word == 0x1f1f1f1fu, "read returns the written burst");
   expect(port.errors.empty(), "a legal sequence raises no protocol error");
 
+  // A per-beat read range fails only its own beat, a burst range every beat
+  auto read_resps = [&](uint64_t addr) {
+    std::vector<int> resps;
+    m.top.m_axi_arvalid = 1;
+    m.top.m_axi_araddr = addr;
+    for (int k = 0; k < 300 && resps.size() < 4; k++) {
+      port.drive(m.top, m.cycle);
+      bool ar = m.top.m_axi_arvalid && m.top.m_axi_arready;
+      if (m.top.m_axi_rvalid) resps.push_back(m.top.m_axi_rresp);
+      port.sample(m.top);
+      m.cycle++;
+      if (ar) m.top.m_axi_arvalid = 0;
+    }
+    return resps;
+  };
+  Dram::ErrorRange beat_range{0x1000000080ull + 64, 0x1000000080ull + 96, 2, true, false, 0, 1};
+  beat_range.per_beat = true;
+  dram.errors.push_back(beat_range);
+  expect(read_resps(0x1000000080ull) == std::vector<int>{0, 0, 2, 0}, "a per-beat range fails its beat alone");
+  dram.errors.back().per_beat = false;
+  expect(read_resps(0x1000000080ull) == std::vector<int>{2, 2, 2, 2}, "a burst range fails every beat");
+  dram.errors.clear();
+  expect(port.errors.empty(), "error responses raise no protocol error");
+
   // A write to a line of a read still outstanding, and the line once answered
   const uint64_t under = 0x1000000100ull;
   m.top.m_axi_arvalid = 1;
