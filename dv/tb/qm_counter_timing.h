@@ -56,6 +56,11 @@ class CounterTiming : private DirectedSteps<Top> {
     uint64_t fetch_reads = 0;
     uint64_t checked[kKinds] = {}, sharp[kKinds] = {}, wrong[kKinds] = {};
     bool     fits[kKinds][kLags + 1];
+
+    Trace() {
+      for (auto &row : fits)
+        for (bool &fit : row) fit = true;
+    }
   };
 
   bool body() {
@@ -64,8 +69,6 @@ class CounterTiming : private DirectedSteps<Top> {
       h_.prepare(job == 0);
       for (int i = 0; i < n; i++) {
         trace_[i] = Trace();
-        for (auto &row : trace_[i].fits)
-          for (bool &fit : row) fit = true;
         trace_[i].reading = true;
         trace_[i].skip_until = (h_.knobs_.seed + (uint64_t)i) % 2;
       }
@@ -133,10 +136,7 @@ class CounterTiming : private DirectedSteps<Top> {
     if (top.psel && top.penable && top.pwrite && top.pready && top.paddr == QM_REG_DESC_LO) {
       bool reading = t.reading;
       uint64_t skip = t.skip_until;
-      auto fits = t.fits;
       t = Trace();
-      for (int k = 0; k < kKinds; k++)
-        for (int d = 0; d <= kLags; d++) t.fits[k][d] = fits[k][d];
       t.started = true;
       t.start = cycle;
       t.reading = reading;

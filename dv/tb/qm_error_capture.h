@@ -21,11 +21,16 @@ class ErrorCapture : private DirectedSteps<Top> {
  public:
   explicit ErrorCapture(Harness<Top> &harness) : Steps(harness, "error_capture") {}
 
-  bool run() { return Steps::run_watched(*this); }
+  bool run() {
+    bool passed = Steps::run_watched(*this);
+    for (const std::string &line : timing_) std::printf("%s\n", line.c_str());
+    return passed && timing_.empty();
+  }
 
  private:
   static constexpr int      kStatusPolls = 4000;
   static constexpr uint64_t kSetWithin   = 64;  // cycles after the error response that ERR is read for
+  static constexpr uint64_t kIrqWithin   = 8;
 
   // One failing range of instance 0, read ranges failing on their own beats
   struct Step {
@@ -47,8 +52,9 @@ class ErrorCapture : private DirectedSteps<Top> {
     bool     error_read = false;
     uint64_t irq_rise = 0;
     bool     irq_before = false;
-    uint64_t err_reads = 0;
+    uint64_t err_reads = 0, wrong_reads = 0;
     bool     err_seen = false;
+    uint64_t last_clear = 0, first_set = 0;  // ERR reads around the error response
   };
 
   std::vector<Step> steps() const {
@@ -96,28 +102,40 @@ class ErrorCapture : private DirectedSteps<Top> {
       first = false;
       polling_ = false;
       if (!clock_to([&] { return all_idle(); }, "the ERR reads")) return h_.finish();
-      if (trace_.error_cycle && !trace_.err_seen)
-        note("%s: ERR.AXI not read set within %llu cycles of the error response", step.name,
-             (unsigned long long)kSetWithin);
+      if (trace_.error_cycle &&
+          !clock_to([&] { return h_.cycle_ > trace_.error_cycle + kIrqWithin; }, "the interrupt"))
+        return h_.finish();
       if (!trace_.error_cycle) {
         note("%s: no error response on class %d, the job completed", step.name, step.id);
       } else {
-        std::printf("error_capture: %s, %s on ID %d at cycle %llu, beat %u of the burst at 0x%010llx, irq at "
-                    "+%lld, %llu ERR reads\n",
+        auto after = [&](uint64_t at) { return at ? (long long)at - (long long)trace_.error_cycle : 0LL; };
+        std::printf("error_capture: %s, %s on ID %d at cycle %llu, beat %u of the burst at 0x%010llx, ERR.AXI "
+                    "read clear at %+lld and set at %+lld, irq at %+lld, %llu ERR reads\n",
                     step.name, trace_.error_resp == 3 ? "DECERR" : "SLVERR", trace_.error_id,
                     (unsigned long long)trace_.error_cycle, trace_.error_beat,
-                    (unsigned long long)trace_.error_addr,
-                    trace_.irq_rise ? (long long)(trace_.irq_rise - trace_.error_cycle) : -1LL,
-                    (unsigned long long)trace_.err_reads);
+                    (unsigned long long)trace_.error_addr, after(trace_.last_clear), after(trace_.first_set),
+                    after(trace_.irq_rise), (unsigned long long)trace_.err_reads);
         later_beat |= trace_.error_read && trace_.error_beat > 0;
         if (trace_.error_id != step.id || trace_.error_resp != resp)
           note("%s: first error response on ID %d with %u, injected on ID %d with %u", step.name, trace_.error_id,
                trace_.error_resp, step.id, resp);
-        if (trace_.irq_before)
-          note("%s: irq high before the error response", step.name);
-        else if (trace_.irq_rise != trace_.error_cycle + 2)
-          note("%s: irq rose %lld cycles after the error response, not 2", step.name,
-               trace_.irq_rise ? (long long)(trace_.irq_rise - trace_.error_cycle) : -1LL);
+
+        // Printed apart from the harness errors, so that a listed failure
+        // of the timing alone still closes with no errors
+        if (trace_.wrong_reads || !trace_.err_seen || trace_.irq_before ||
+            trace_.irq_rise != trace_.error_cycle + 2) {
+          auto offset = [&](bool seen, uint64_t at) {
+            return seen ? "+" + std::to_string(at - trace_.error_cycle) : std::string("none");
+          };
+          std::string set = offset(trace_.err_seen, trace_.first_set);
+          std::string irq = trace_.irq_before ? "before" : offset(trace_.irq_rise != 0, trace_.irq_rise);
+          char text[300];
+          std::snprintf(text, sizeof text,
+                        "ERROR: error_capture timing: %s: ERR.AXI read clear at %+lld and set at %s, irq at %s, "
+                        "set due from +1 and irq at +2",
+                        step.name, after(trace_.last_clear), set.c_str(), irq.c_str());
+          timing_.push_back(text);
+        }
       }
       if (!abort_done(step.name)) return h_.finish();
       check_capture(step);
@@ -239,9 +257,9 @@ class ErrorCapture : private DirectedSteps<Top> {
       bool set = (results.back().data & QM_ERR_AXI_MASK) != 0;
       bool due = t.error_cycle && cycle >= t.error_cycle + 1;
       t.err_reads++;
-      if (set != due)
-        note("ERR.AXI %s in cycle %llu, error response in cycle %llu", set ? "set" : "clear",
-             (unsigned long long)cycle, (unsigned long long)t.error_cycle);
+      t.wrong_reads += set != due;
+      if (set && !t.err_seen) t.first_set = cycle;
+      if (!set) t.last_clear = cycle;
       t.err_seen |= set;
     }
     if (polling_ && !t.err_seen && h_.apbs_[0]->idle()) h_.apbs_[0]->read(QM_REG_ERR);
@@ -258,6 +276,7 @@ class ErrorCapture : private DirectedSteps<Top> {
 
   Trace trace_;
   bool polling_ = false;
+  std::vector<std::string> timing_;
 };
 
 }  // namespace qm

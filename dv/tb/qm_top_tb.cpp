@@ -704,6 +704,9 @@ int main(int argc, char **argv) {
   } else if (test == "counter_timing") {
     job = random_scene(seed, insts, 150 * std::max(insts, 2), 128, 96, format_code);
     job.desc.flags = kFlagStoreColor | kFlagStoreSamp | kFlagStoreZs;
+
+    // Dispatch stalls, so that CNT_WAIT_SHADER counts
+    knobs.shader.dispatch_stall = 0.3;
   } else if (test == "job_repeat") {
     // On even seeds the primitive watermark stops binning after 8 blocks,
     // so both jobs take partial renders
