@@ -46,6 +46,7 @@ template <class Top> class JobRepeat;
 template <class Top> class ResetMix;
 template <class Top> class RingResize;
 template <class Top> class StartProbe;
+template <class Top> class StatusPhase;
 
 // -----------------------------------------------------------------------------
 // Sideband fields
@@ -296,6 +297,7 @@ class Harness {
   friend class ResetMix<Top>;
   friend class RingResize<Top>;
   friend class StartProbe<Top>;
+  friend class StatusPhase<Top>;
 
   // ---------------------------------------------------------------------------
   // Abort at job start

@@ -35,6 +35,7 @@
 #include "qm_sparse.h"
 #include "qm_stale_tag.h"
 #include "qm_start_probe.h"
+#include "qm_status_phase.h"
 #include "qm_stop_bound.h"
 #include "qm_store_fair.h"
 #include "qm_store_order.h"
@@ -707,6 +708,14 @@ int main(int argc, char **argv) {
 
     // Dispatch stalls, so that CNT_WAIT_SHADER counts
     knobs.shader.dispatch_stall = 0.3;
+  } else if (test == "status_phase") {
+    // The primitive watermark stops binning after 6 blocks, so the job
+    // takes partial renders and passes every phase
+    job = random_scene(seed, insts, 80 * std::max(insts, 2), 64, 64, format_code);
+    knobs.layout.ring_size = 128;
+    knobs.layout.list_wm = 100;
+    knobs.layout.prim_blocks = 256;
+    knobs.layout.prim_wm = 250;
   } else if (test == "job_repeat") {
     // On even seeds the primitive watermark stops binning after 8 blocks,
     // so both jobs take partial renders
@@ -950,6 +959,7 @@ int main(int argc, char **argv) {
   bool passed = test == "error_codes"  ? ErrorCodes<TopType>(harness, plusarg(argc, argv, "race", "0") != "0").run()
                 : test == "error_capture" ? ErrorCapture<TopType>(harness).run()
                 : test == "counter_timing" ? CounterTiming<TopType>(harness).run()
+                : test == "status_phase" ? StatusPhase<TopType>(harness).run()
                 : test == "job_repeat" ? JobRepeat<TopType>(harness).run()
                 : test == "ring_resize" ? RingResize<TopType>(harness).run()
                 : test == "reset_mix"   ? ResetMix<TopType>(harness, mix_at).run()
