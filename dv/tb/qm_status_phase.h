@@ -128,7 +128,7 @@ class StatusPhase : private DirectedSteps<Top> {
       seen.insert(last);
       if (order.size() < 200) order += std::to_string(last);
     }
-    uint64_t slack = 2 * changes + kSlack;
+    uint64_t slack = changes + kSlack;
     std::printf("status_phase: instance %d, %zu STATUS reads, %llu against the bundles, codes in order %s, "
                 "CNT_PARTIALS %u\n",
                 i, t.reads.size(), (unsigned long long)wrong, order.c_str(), partials);
