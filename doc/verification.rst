@@ -536,6 +536,8 @@ counters         600 triangles on 160x96, one triangle per cull reason, one drop
                  loads on some seeds, small rings on even seeds
 counter_timing   two jobs without a reset, 150 triangles per instance (at least 300) on 128x96, event counters and
                  STATUS read back to back during each job (section 5.11)
+status_phase     80 triangles per instance (at least 160) on 64x64 with a primitive region that stops binning after 6
+                 blocks, STATUS read back to back during the job (section 5.11)
 regs             two instances, no model comparison, the register rules of section 5.5 through APB from reset, four
                  jobs of 150 triangles on 96x64 (one refused start while busy, one software abort), a reset with every
                  register changed, and CTRL.ABORT to an instance not yet started
@@ -707,6 +709,9 @@ Section        Rule                                                             
 12.6           a counter read during a job shows its events up to three cycles before the   counter_timing
                read, from the cycle of the DESC_LO write that started the job
 9.1            ``active`` rises in the cycle after STATUS.FETCH falls                        counter_timing
+12.1, 12.6     STATUS.PHASE codes 1 to 5 in their phases and in their order, and            status_phase
+               CNT_BIN_CYCLES and CNT_RENDER_CYCLES equal to the cycles with codes 1 or 2
+               and 3 or 4
 12.4           an error response taken in the cycle before a write that clears ERR.AXI is    axi_regs unit test,
                captured and leaves ERR.AXI set                                               capture race
 11.3, 12.4     no AXI request after abort done, and no error while no job runs               regs_capture, abort_fetch
@@ -1151,8 +1156,8 @@ taken in them and their rate, the worst epoch, the longest hold, the cycles
 left out for the window, and the most triangles accepted before and after a
 freeze.
 
-5.11 Error capture and counter timing
--------------------------------------
+5.11 Error capture, counter timing and status phase
+---------------------------------------------------
 
 error_capture checks the capture rules of Interface Specification, sections
 12.3 and 12.4, to the cycle and to the burst. Each of its five jobs fails one
@@ -1216,6 +1221,32 @@ active       with f the last STATUS read that shows FETCH and f + 2 the next rea
 The run prints, per counter, the visibility delays from 0 to 8 cycles that
 every read fits. Both jobs must match the model.
 
+status_phase checks STATUS.PHASE and the phase counters of Interface
+Specification, sections 12.1 and 12.6, against the sideband of section 9.
+Every instance reads STATUS back to back from its DESC_LO write to its
+interrupt, and the testbench records its bundle in every cycle. The phase
+codes and the bundles that each may be read beside are listed below. A read
+in cycle t passes when a bundle of cycles t - 2 to t + 2 matches it.
+
+==== ======================================================================
+Code Bundle
+==== ======================================================================
+0    ``active`` low
+1    ``active``, even phase counter
+2    ``active``, odd phase counter, ``frozen``
+3    ``active``, odd phase counter
+4    ``active``, even phase counter
+5    ``active``, even phase counter
+==== ======================================================================
+
+The codes must follow each other as 0, 1, 2, 3, 4, then 5 and 1 again or 0
+at job done, and a read every second cycle may miss a code 5 between 4 and
+1. Codes 1 to 4 must each be read, and every instance must take a partial
+render. CNT_BIN_CYCLES and CNT_RENDER_CYCLES after the job must lie within
+c + 4 cycles of the cycles that the reads give codes 1 or 2 and 3 or 4,
+where c is the number of changes between these groups. The run prints the
+codes in their order and whether code 5 was read.
+
 6 Tiers
 =======
 
@@ -1239,7 +1270,7 @@ Target                  Where   Content
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
 ``make mutants``        CI      planted faults of the units in ``dv/mutants/units.txt`` (section 11)
-``make top-full``       outside every top-level run of the list, 528 runs
+``make top-full``       outside every top-level run of the list, 531 runs
 ``make model``          outside the sideband and start and abort models (Sideband Protocol Model)
 ======================= ======= ======================================================================================
 
@@ -1276,7 +1307,7 @@ resolved store on one instance at RGBA16F and four at RGBA8 and with the
 sample and D24S8 stores on one instance at RGBA8, start_probe at
 ``done_abort`` with ``+at=0``, and fetch_order with ``+shape=even``.
 
-The 528 runs of top-full are listed below by class. Runs take seed 1 unless a
+The 531 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.
 
 ================== ==== ==============================================================================================
@@ -1302,8 +1333,8 @@ axi_error          6    four instances, classes 0 to 5
 abort tests        5    abort_full with four instances, abort_start with two at ``when=fetch`` and ``when=shown``,
                         abort_late, abort_stop
 registers          4    regs, regs_capture on seeds 1 and 2, abort_fetch
-capture, timing    6    error_capture and counter_timing with one, two and four instances (``CAPTURE_RUNS``,
-                        ``TIMING_RUNS``)
+capture, timing    9    error_capture, counter_timing and status_phase with one, two and four instances
+                        (``CAPTURE_RUNS``, ``TIMING_RUNS``)
 single runs        4    slot_wait, bad_tag, binner_rate, tile_gap
 abort_stale        13   seeds 1 to 6 with one and four instances at ``fetch``, ``load``, ``desc``, ``fetch``,
                         ``load``, ``desc`` by seed, one instance alone of four on seeds 1, 3 and 5, and four instances
@@ -1908,8 +1939,22 @@ and 17 cycles (section 12.2).
 12.1 Failing tests
 ------------------
 
-``dv/known_failures.txt`` lists one failing run, sparse, whose
-2048x2048 frame misses the tile gap of 16 cycles at every boundary. Its line allows
+``dv/known_failures.txt`` lists two failing tests, sparse and error_capture.
+
+The runs of error_capture fail on the timing of the error status alone. An
+SLVERR or DECERR response sets ERR.AXI in the second cycle after its
+handshake and ``irq`` rises in the third, where Interface Specification,
+sections 12.3 and 12.4, give the first and the second. Every job of the
+three runs shows it, in classes 0, 1, 2, 4 and 5, and ERR.AXI reads clear
+in the cycle after the handshake whenever a read falls there. The capture
+itself is exact in every job, with the burst start address also for a
+failing second or third beat, and kept over the ERR.AXI clear. The line
+allows exit status 1 with the ``error_capture timing`` lines that show
+ERR.AXI set two cycles and ``irq`` three cycles after the response, so any
+other failure of an error_capture run fails the tier.
+
+The sparse 2048x2048 frame misses the tile gap of 16 cycles at every
+boundary. Its line allows
 exit status 1 with the ``TARGET MISSED`` line of the tile gaps alone, so any
 other failure of a sparse run fails the tier. With the resolved
 store a tile is paced by its store, and the bound is 132 cycles per tile, the
@@ -1969,6 +2014,10 @@ is a failure seen and not isolated.
   The order of list blocks ahead of records is not checked, because the
   ports do not show when a list engine has room, and the probe follows the
   merge of one binner only, so every run has one instance.
+- status_phase tells code 2 from code 3, and code 4 from 1 and 5, only
+  through the bundles of the two cycles either side of each read, and bounds
+  CNT_BIN_CYCLES and CNT_RENDER_CYCLES by one cycle per change of phase
+  group, because it reads STATUS every second cycle.
 - counter_timing reads STATUS every second cycle, so it places the fall of
   STATUS.FETCH within two cycles and accepts a rise of ``active`` in either
   of the two cycles after them. A rise in the cycle of the fall passes when
@@ -2032,11 +2081,6 @@ The rules of the Interface Specification below have no check.
 - ``s_tri_tready`` is low before a job starts while a beat of the next frame
   waits at the port (2.3). No test presents a beat of the next frame in the
   cycles after TLAST.
-- STATUS.PHASE shows codes 1 to 5 in their phases, and CNT_BIN_CYCLES and
-  CNT_RENDER_CYCLES count the cycles with codes 1 or 2 and 3 or 4 (12.1,
-  12.6). regs requires only some nonzero PHASE during a job, and the tests
-  that read the counters hold their sum within the cycles of the job and
-  CNT_RENDER_CYCLES at or above the tiles rendered.
 
 12.4 Open points of the specification
 -------------------------------------

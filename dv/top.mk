@@ -221,10 +221,11 @@ FULL_LIST   := $(FULL_RANDOM) \
                $(RESIZE_RUNS) $(MIX_RUNS)
 
 # Error capture to the burst in every class but the re-miss reads, read
-# errors on a later beat of their burst, and counters read during the job
-# against the port events three cycles before
+# errors on a later beat of their burst, counters read during the job
+# against the port events three cycles before, and STATUS.PHASE read in
+# every second cycle of a job with partial renders
 CAPTURE_RUNS  = $(foreach n,1 2 4,+test=error_capture+insts=$(n))
-TIMING_RUNS   = $(foreach n,1 2 4,+test=counter_timing+insts=$(n))
+TIMING_RUNS   = $(foreach n,1 2 4,+test=counter_timing+insts=$(n) +test=status_phase+insts=$(n))
 FULL_LIST    += $(CAPTURE_RUNS) $(TIMING_RUNS)
 
 # Catch-up after a stop on the least reserve of each side: the primitive
