@@ -44,6 +44,13 @@ class GeomTb {
     ended_ = false;
   }
 
+  // The beats after TLAST belong to the next frame, which a new job takes
+  // from where the last one ended
+  void next_frame() {
+    ended_ = false;
+    accepted = 0;
+  }
+
   void drive(Top &top, uint64_t cycle) {
     cycle_ = cycle;
     bool held = instance_ == knobs_.stall_instance && ((next_ == knobs_.stall_beat && cycle < knobs_.stall_until) ||

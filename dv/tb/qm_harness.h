@@ -45,6 +45,7 @@ template <class Top> class DirectedSteps;
 template <class Top> class JobRepeat;
 template <class Top> class ResetMix;
 template <class Top> class RingResize;
+template <class Top> class NextFrame;
 template <class Top> class StartProbe;
 template <class Top> class StatusPhase;
 
@@ -296,6 +297,7 @@ class Harness {
   friend class JobRepeat<Top>;
   friend class ResetMix<Top>;
   friend class RingResize<Top>;
+  friend class NextFrame<Top>;
   friend class StartProbe<Top>;
   friend class StatusPhase<Top>;
 

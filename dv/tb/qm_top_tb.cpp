@@ -25,6 +25,7 @@
 #include "qm_late_pair.h"
 #include "qm_measure.h"
 #include "qm_measure_regs.h"
+#include "qm_next_frame.h"
 #include "qm_partial_8k.h"
 #include "qm_read_depth.h"
 #include "qm_regs_audit.h"
@@ -708,6 +709,8 @@ int main(int argc, char **argv) {
 
     // Dispatch stalls, so that CNT_WAIT_SHADER counts
     knobs.shader.dispatch_stall = 0.3;
+  } else if (test == "next_frame") {
+    job = random_scene(seed, insts, 40 * std::max(insts, 2), 96, 64, format_code);
   } else if (test == "status_phase") {
     // The primitive watermark stops binning after 6 blocks, so the job
     // takes partial renders and passes every phase
@@ -960,6 +963,7 @@ int main(int argc, char **argv) {
                 : test == "error_capture" ? ErrorCapture<TopType>(harness).run()
                 : test == "counter_timing" ? CounterTiming<TopType>(harness).run()
                 : test == "status_phase" ? StatusPhase<TopType>(harness).run()
+                : test == "next_frame" ? NextFrame<TopType>(harness).run()
                 : test == "job_repeat" ? JobRepeat<TopType>(harness).run()
                 : test == "ring_resize" ? RingResize<TopType>(harness).run()
                 : test == "reset_mix"   ? ResetMix<TopType>(harness, mix_at).run()
