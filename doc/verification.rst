@@ -538,6 +538,8 @@ counter_timing   two jobs without a reset, 150 triangles per instance (at least 
                  STATUS read back to back during each job (section 5.11)
 status_phase     80 triangles per instance (at least 160) on 64x64 with a primitive region that stops binning after 6
                  blocks, STATUS read back to back during the job (section 5.11)
+next_frame       40 triangles per instance (at least 80) on 96x64, four jobs without a reset on four copies of each
+                 stream, with the next frame offered behind every TLAST (section 5.12)
 regs             two instances, no model comparison, the register rules of section 5.5 through APB from reset, four
                  jobs of 150 triangles on 96x64 (one refused start while busy, one software abort), a reset with every
                  register changed, and CTRL.ABORT to an instance not yet started
@@ -999,6 +1001,9 @@ Specification.
 =============== ========================================================================== ===========================
 Section         Rule                                                                       Test
 =============== ========================================================================== ===========================
+2.3             ``s_tri_tready`` low from TLAST to the next job start with a beat of the   next_frame
+                next frame waiting, after a completed job, an abort after TLAST and an
+                abort in binning
 2.3             a dropped beat does not become the reference for the next comparison       input_rules
 2.3             a dropped beat with TLAST ends the frame, also a dropped marker            input_rules
 2.3             the first beat of a frame is never dropped for its sequence number         input_rules
@@ -1247,6 +1252,31 @@ c + 4 cycles of the cycles that the reads give codes 1 or 2 and 3 or 4,
 where c is the number of changes between these groups. The run prints the
 codes in their order and whether code 5 was read.
 
+5.12 Next frame at the input
+----------------------------
+
+next_frame checks the acceptance rules of Interface Specification, section
+2.3, at the frame boundary. The geometry model of each instance holds four
+copies of its stream, one frame each, and offers the first beat of the next
+frame in the cycles after each TLAST is taken. The four jobs are listed
+below. Between the jobs the status is cleared and the next frame waits at
+the port for 500 cycles.
+
+===== ==============================================================================
+Job   Course
+===== ==============================================================================
+1     completes
+2     CTRL.ABORT to instance 0 once every instance has taken its TLAST
+3     CTRL.ABORT to instance 0 once it has taken half of its frame, before its TLAST
+4     completes and must match the model
+===== ==============================================================================
+
+Every instance must take exactly the beats of one frame in each job, end
+jobs 2 and 3 with IRQ_STATUS.ABORT and jobs 1 and 4 without it, and take no
+beat from its TLAST to the DESC_LO write of the next job. A beat of the next
+frame taken early would shift every later frame, so job 4 would differ from
+the model.
+
 6 Tiers
 =======
 
@@ -1270,7 +1300,7 @@ Target                  Where   Content
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
 ``make mutants``        CI      planted faults of the units in ``dv/mutants/units.txt`` (section 11)
-``make top-full``       outside every top-level run of the list, 531 runs
+``make top-full``       outside every top-level run of the list, 534 runs
 ``make model``          outside the sideband and start and abort models (Sideband Protocol Model)
 ======================= ======= ======================================================================================
 
@@ -1307,7 +1337,7 @@ resolved store on one instance at RGBA16F and four at RGBA8 and with the
 sample and D24S8 stores on one instance at RGBA8, start_probe at
 ``done_abort`` with ``+at=0``, and fetch_order with ``+shape=even``.
 
-The 531 runs of top-full are listed below by class. Runs take seed 1 unless a
+The 534 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.
 
 ================== ==== ==============================================================================================
@@ -1333,8 +1363,8 @@ axi_error          6    four instances, classes 0 to 5
 abort tests        5    abort_full with four instances, abort_start with two at ``when=fetch`` and ``when=shown``,
                         abort_late, abort_stop
 registers          4    regs, regs_capture on seeds 1 and 2, abort_fetch
-capture, timing    9    error_capture, counter_timing and status_phase with one, two and four instances
-                        (``CAPTURE_RUNS``, ``TIMING_RUNS``)
+capture, timing    12   error_capture, next_frame, counter_timing and status_phase with one, two and four
+                        instances (``CAPTURE_RUNS``, ``TIMING_RUNS``)
 single runs        4    slot_wait, bad_tag, binner_rate, tile_gap
 abort_stale        13   seeds 1 to 6 with one and four instances at ``fetch``, ``load``, ``desc``, ``fetch``,
                         ``load``, ``desc`` by seed, one instance alone of four on seeds 1, 3 and 5, and four instances
@@ -2078,9 +2108,6 @@ The rules of the Interface Specification below have no check.
   CNT_WRITE_BEATS) and for no other.
 - ``stop`` falls only at the release or an abort (9.6 property 5). The harness
   checks the rise only.
-- ``s_tri_tready`` is low before a job starts while a beat of the next frame
-  waits at the port (2.3). No test presents a beat of the next frame in the
-  cycles after TLAST.
 
 12.4 Open points of the specification
 -------------------------------------

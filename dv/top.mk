@@ -223,8 +223,9 @@ FULL_LIST   := $(FULL_RANDOM) \
 # Error capture to the burst in every class but the re-miss reads, read
 # errors on a later beat of their burst, counters read during the job
 # against the port events three cycles before, and STATUS.PHASE read in
-# every second cycle of a job with partial renders
-CAPTURE_RUNS  = $(foreach n,1 2 4,+test=error_capture+insts=$(n))
+# every second cycle of a job with partial renders, and beats of the next
+# frame offered behind TLAST
+CAPTURE_RUNS  = $(foreach n,1 2 4,+test=error_capture+insts=$(n) +test=next_frame+insts=$(n))
 TIMING_RUNS   = $(foreach n,1 2 4,+test=counter_timing+insts=$(n) +test=status_phase+insts=$(n))
 FULL_LIST    += $(CAPTURE_RUNS) $(TIMING_RUNS)
 
