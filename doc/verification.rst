@@ -708,10 +708,10 @@ Section        Rule                                                             
                ERR_INFO.RESP and ERR_ADDR are kept over the ERR.AXI clear
 12.3           ERR.AXI is set in the cycle after the error response, and ``irq`` one cycle   error_capture
                later
-12.6           a counter read during a job shows its events up to three cycles before the   counter_timing
+12.6           a counter read during a job shows its events up to three cycles before the    counter_timing
                read, from the cycle of the DESC_LO write that started the job
 9.1            ``active`` rises in the cycle after STATUS.FETCH falls                        counter_timing
-12.1, 12.6     STATUS.PHASE codes 1 to 5 in their phases and in their order, and            status_phase
+12.1, 12.6     STATUS.PHASE codes 1 to 5 in their phases and in their order, and             status_phase
                CNT_BIN_CYCLES and CNT_RENDER_CYCLES equal to the cycles with codes 1 or 2
                and 3 or 4
 12.4           an error response taken in the cycle before a write that clears ERR.AXI is    axi_regs unit test,
