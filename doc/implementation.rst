@@ -254,14 +254,16 @@ each port over its three instances.
 
 The tables cover the ten units with cuts (46 of the 48 blocks).
 ``qm_prim_in`` and ``qm_prim_wr`` are laid out whole and have no cut
-boundary. Each block of ``qm_tile_sched``, ``qm_list_wr``, ``qm_axi_regs``,
+boundary. Each block of ``qm_tile_sched``, ``qm_axi_regs``,
 ``qm_order``, ``qm_blend``, ``qm_setup`` and ``qm_bin_walk`` was synthesized
 alone by the synthesis step of ``make pnr BLOCK=<block>`` and timed at WC by OpenSTA
 with ``syn/constraint.sdc`` three times: with 563 ps on every cut port,
 under the ratio split, and under the tables of this section (columns 563
 ps, Ratio and Shared). The worst slacks are given below, with the worst path
-under the tables of this section. The blocks of ``qm_zs`` were synthesized
-under their table alone (column Shared only). The blocks of ``qm_resolve``
+under the tables of this section. The blocks of ``qm_zs`` and of
+``qm_list_wr`` (RTL of 0fe130f, whose record issue changed after the first
+two columns were taken) were synthesized under their table alone (column
+Shared only). The blocks of ``qm_resolve``
 and ``qm_raster`` have not been synthesized under their current tables.
 
 ================= =========== =========== =========== ===========================================================================================
@@ -271,11 +273,11 @@ qm_tile_sched     +38.8 ps    +81.5 ps    +114.8 ps   ``mi_ready`` (input, 1,062
 qm_ts_order       +744.1 ps   +59.0 ps    +350.6 ps   ``bmp_req_ready`` (input, 1,206 ps) to flop ``burst_q[5]``
 qm_ts_lists       +491.2 ps   +40.8 ps    +117.2 ps   ``out_ready[0]`` (input, 1,535 ps) to flop ``gen_decode[0].u_decode.u_entries.count[2]``
 qm_ts_primcache   +188.1 ps   +8.0 ps     +19.4 ps    flop ``pre_q[65]`` to ``in_ready`` (output, 814 ps)
-qm_list_wr        +94.0 ps    +28.0 ps    +29.4 ps    ``bank_ready[1]`` (input, 695 ps) to ``bank_in_valid[0]`` (output, 916 ps)
-qm_list_bank      +262.3 ps   -121.0 ps   -28.0 ps    ``vb_rd_blocked_cut`` (input, 1,277 ps) to ``vb_rd_blocked`` (output, 594 ps)
-qm_list_victim    -96.4 ps    +8.9 ps     -48.4 ps    ``rd_slot[1]`` (input, 434 ps) to ``rd_blocked`` (output, 644 ps)
-qm_list_alloc     +7.4 ps     -11.3 ps    +99.0 ps    ``req[0]`` (input, 726 ps) to ``grant[2]`` (output, 812 ps)
-qm_list_wb        +271.9 ps   -102.4 ps   -151.4 ps   ``vb_rd_blocked[3]`` (input, 1,341 ps) to ``vb_issue[2]`` (output, 259 ps)
+qm_list_wr        -           -           +99.6 ps    ``ax_cfg_inst[0]`` (input, 563 ps) to ``list_wm[2]`` (output, 921 ps)
+qm_list_bank      -           -           +40.2 ps    ``alloc_grant`` (input, 1,103 ps) to flop ``u_look.tag_q[12][10]``
+qm_list_victim    -           -           +96.5 ps    ``write`` (input, 1,577 ps) to flop ``valid_q[2]``
+qm_list_alloc     -           -           +78.0 ps    ``req[0]`` (input, 735 ps) to ``grant[1]`` (output, 847 ps)
+qm_list_wb        -           -           +85.9 ps    ``bmp_start`` (input, 840 ps) to ``bmp_busy`` (output, 906 ps)
 qm_axi_regs       +292.5 ps   +1.0 ps     +54.0 ps    ``rs_ml_ar_ready_cut`` (input, 1,226 ps) to ``rs_ml_ar_ready`` (output, 563 ps)
 qm_axi_regs_rd    +39.0 ps    -98.0 ps    +52.9 ps    ``flush`` (input, 1,194 ps) to flop ``gen_class[2].u_rbuf.ram_cnt_q[4]``
 qm_axi_regs_wr    +489.9 ps   +48.4 ps    +124.4 ps   ``m_axi_bvalid`` (input, 563 ps) to ``idle`` (output, 946 ps)
@@ -335,35 +337,14 @@ cover the following.
 * Rise and fall are merged into the latest arrival and the worst slack of
   each pin.
 
-Three blocks miss under the tables of this section. Their worst paths and
-the reasons are given below.
-
-================= ============================================================================
-Block             Cause
-================= ============================================================================
-qm_list_wb        The record issue ``rec_go`` decides on ``vb_rd_blocked`` of the selected
-                  bank and drives ``vb_issue`` of every bank and the writes of the three
-                  queues. The path from the input of bank 3 to the output of bank 2 gets
-                  276 ps and takes 427 ps alone. It has not been compared with the unit
-                  netlist.
-qm_list_victim    Laid out once for four banks, with the larger delay of each port over
-                  them. The 32-entry tile compare from ``rd_slot`` to ``rd_blocked`` gets
-                  798 ps and takes 846 ps alone.
-qm_list_bank      ``vb_rd_blocked_cut`` to ``vb_rd_blocked`` is a wire through the bank. The
-                  larger delays of its four instances leave it 5 ps, and alone the BUFx2
-                  drive and the 2 fF load take 33 ps.
-================= ============================================================================
-
-The three lie on one combinational path in the cycle of a record
-issue. The job slot at the head of a bank (``job_r_slot``) goes through
-``qm_list_wb`` to the tile compare of ``qm_list_victim``, whose
-``rd_blocked`` returns through the bank to ``rec_go`` and on as ``vb_issue``
-to the bank and its victim buffer, so the path crosses a block boundary
-seven times. A register on ``rd_blocked`` in
-``qm_list_victim``, fed from the slot of the next job, would end the path
-there at the cost of one cycle before each record issue. It must be checked
-against the record write order, because a flag one cycle old could let a
-second record of the same tile issue.
+Every block meets its table after synthesis alone. The record issue of
+``qm_list_wr`` once ran on one combinational path from the head slot of a
+bank through ``qm_list_wb`` to the tile compare of ``qm_list_victim`` and
+back to the issue, across a block boundary seven times. The victim buffer
+now registers its blocked flag and the tile and record of the head slot
+(qm_list_wr Unit Description, section 3.6), so no block boundary lies
+inside that compare, and the issue of each bank is formed from that bank's
+own flag.
 
 The rows of ``qm_setup`` and ``qm_axi_regs`` above are under tables
 generated again from unit netlists with ``u_edge_mac`` kept (a1c2c87) and
@@ -426,7 +407,7 @@ qm_prim_in    f0235f4 39,737    8,078   3      6,858.3     +311.4 ps   3 min 4 s
 qm_prim_wr    f0235f4 32,565    4,989   0      4,529.2     +555.7 ps   2 min 11 s 0.41 GB
 qm_setup      698f041 210,202   24,533  10     31,039.9    +391.6 ps   16 min     1.01 GB
 qm_bin_walk   698f041 74,867    14,779  0      11,434.1    +496.6 ps   3 min 42 s 0.55 GB
-qm_list_wr    f0235f4 400,168   55,295  92     72,482.5    +103.1 ps   22 min     1.73 GB
+qm_list_wr    0fe130f 396,765   56,103  92     72,277.4    +119.7 ps   22 min     1.68 GB
 qm_raster     698f041 225,812   27,490  4      32,075.9    +286.4 ps   20 min     1.38 GB
 qm_tile_sched 5e4dce4 143,803   20,172  101    42,841.3    +194.6 ps   8 min 40 s 0.84 GB
 qm_order      ede9061 85,039    12,129  22     16,980.9    +245.5 ps   12 min     0.61 GB
@@ -437,7 +418,7 @@ qm_blend      25e3584 906,202   81,282  68     129,052.9   +321.7 ps   56 min   
 ============= ======= ========= ======= ====== =========== =========== ========== =======
 
 Every unit meets 533 MHz at WC. The worst path of each unit in these runs is
-listed below. Five of them start at a unit input with its 563 ps
+listed below. Four of them start at a unit input with its 563 ps
 of input delay, and four run from an input straight to an output, within
 750 ps.
 
@@ -449,8 +430,8 @@ qm_prim_wr    ``ax_cfg_inst`` input to the configured room ``cfg_room_q``
 qm_setup      write pointer ``delay_wr_q`` (fanout 16) to the read address of the
               ``u_header_delay`` macro
 qm_bin_walk   ``su_bw_data`` input to the edge term ``a_neg_s1``
-qm_list_wr    ``ax_cfg_inst`` input through twelve buffers to the write-back
-              address queue ``u_wb/u_aw_queue``
+qm_list_wr    line tail macro of bank 0 through the bank's append decision to the
+              allocator's free count ``u_alloc/free_cap_q``
 qm_raster     ``zs_ra_hiz_min`` input to the HiZ range store ``u_hiz/hmin_flat``
 qm_tile_sched pending-buffer head of the primitive cache (an inverter of fanout 25) to
               its unpin flag ``u_primcache/unpin_q``

@@ -52,7 +52,7 @@ sources it ran on.
 | Tile gap, sparse 2048x2048 frame, one or two small triangles per tile | at most 16 cycles | missed, median 152 cycles with one and four instances against a store bound of 132 per tile (seed 1, simulator sources of 1f6d1d1) | `make top-quick` (`sparse`), `make top-full` |
 | Blend latency with no earlier overlapping quad pending (Interface Specification, section 3.3) | at most 12 cycles from return to color-slot write | met, worst 12 over 5,783,838 quads in the 44 runs of the matrix (edf05d0) | `make top-full` (`blend_latency`) |
 | Frame end, last tile store after the last return, RGBA8 4x resolved color | at most 400 cycles | met, 177 to 204 cycles on seeds 1 to 10 with one, two and four instances, 339 to 355 with the last two tiles together, 183 to 191 with sample and D24S8 stores as well (simulator sources of 2635225) | `make top-full` (`frame_end`) |
-| Clock | 533 MHz at the slow corner | met after synthesis by every unit, the thinnest qm_list_wr at +103.1 ps (f0235f4), and by `qm_top` at +194.6 ps on the unit netlists of 2635225 | `make synth UNIT=...`, `make synth`, `make sta-top` |
+| Clock | 533 MHz at the slow corner | met after synthesis by every unit, the thinnest qm_list_wr at +119.7 ps (0fe130f), and by `qm_top` at +194.6 ps on the unit netlists of 2635225 | `make synth UNIT=...`, `make synth`, `make sta-top` |
 | Memory bandwidth | 32 bytes per clock | at 200 cycles of read latency, 32.0 for the render fetch alone in the unit test (c58168c) and in its best 256 cycles at the top level, and 23.0 to 23.2 for all traffic of four instances at 64 reads outstanding (RTL of 54c8c0f) | `make test` (`axi_regs`), `make top-quick` and `make top-full` (`read_depth`) |
 
 ## Status
@@ -125,13 +125,13 @@ it allows, and any other failure of a listed test fails.
 - Sparse case of the qm_tile_sched unit test: 10, 8 and 12 boundaries inside a render phase are above 16 cycles on seeds 1 to 3, worst 166, each tile waiting for its record, list block and primitive block in turn, cause not isolated, and with four instances each binner keeps one list lane (qm_tile_sched Tile Scheduler, section 9.1).
 - Layout: 13 of the 48 partition blocks have passed under their current keys (syn/pnr_passed.txt): qm_zs_pick, qm_zs_early and qm_zs_pend (5de8446), qm_prim_in and qm_prim_wr (f0235f4), qm_tile_sched, qm_ts_order, qm_ts_lists (+3.6 ps WC setup, 16.01 GB), qm_ts_primcache (+31.1 ps, 13.53 GB), qm_order and qm_order_alloc (ed97d98), and qm_blend_u8 and qm_bin_walk_scan (e6f9945). The new qm_zs table changes the keys of the three qm_zs blocks that passed before, and qm_list_wr, qm_axi_regs_rd, qm_order_retire, the other qm_zs blocks, qm_raster, qm_resolve, qm_setup and most of qm_blend and qm_bin_walk have not passed on their current sources. The full queue takes well over a day of flow time (Implementation, section 8).
 - qm_zs_out has failed four times. Its best run missed BC hold by 0.4 ps on an input to a register-file macro (a84b073). On 698f041 it missed WC setup by 23.3 ps on a cut input with a 59 ps share of the ratio-split budget and BC hold by 1.1 ps on a macro input. Under the current qm_zs table it has +471.9 ps after synthesis alone and has not been laid out again (Implementation, sections 2.2 and 8).
-- qm_axi_regs and qm_list_wr have each failed twice. On 2997f10, laid out alone at 15.61 GB, qm_axi_regs misses WC setup by 118.5 ps on the abort-finish path between two cut ports, whose budgets leave 100 ps for about 220 ps of gates and wire in a die sized for 6,730 port bits. On f0235f4 qm_list_wr misses WC setup by 112.6 ps from a cut input into a bitmap macro, and qm_ts_order misses WC setup by 80.5 ps and BC hold by 25.8 ps on cut inputs into its macros (5e4dce4). All three ran under the ratio split of the port budgets, and the units meet the clock after synthesis. The shared-slack tables give those paths +157.4 ps (`wr_idle`), +132.7 ps (`set_en[1]`) and +618.0 ps (`bmp_wr_data[0]`) after synthesis, and none of the three has been laid out under them (Implementation, sections 2.2 and 8).
+- qm_axi_regs and qm_list_wr have each failed twice, both under the ratio split of the port budgets. On 2997f10, laid out alone at 15.61 GB, qm_axi_regs missed WC setup by 118.5 ps on the abort-finish path between two cut ports, whose budgets left 100 ps for about 220 ps of gates and wire in a die sized for 6,730 port bits. On f0235f4 qm_list_wr missed WC setup by 112.6 ps from a cut input into a bitmap macro. Both meet their shared-slack tables after synthesis alone (+54.0 ps, and +99.6 ps on 0fe130f) and have not been laid out under them (Implementation, sections 2.2 and 8).
 - qm_order_retire has failed twice. After an out-of-memory end at 11.3 GB it was routed clean on ed97d98 under the shared-slack table and missed WC setup by 10.0 ps, on the combinational path from the cut input `head_vec[235]` to the cut output `ctx_ready[1]` (Implementation, section 8).
 - qm_resolve and qm_zs_late were ended by the out-of-memory killer in detailed routing at 18.0 and 24.4 GB (8b9fe38), their second failure. The die of qm_resolve is set by its 7,618 port bits, not by its 13,199 cells, and no cut of its cells lowers those bits, because 3,880 of them serve only u_store (unit inputs that only it reads, and the outputs it drives with their `_cut` inputs). It needs a change of the RTL or of the cut rule before its next run (Implementation, sections 6.4 and 7). The setting `QM_PNR_CUT_PORTS=drop` of the qm_zs blocks, which leaves out the ports that only cut cells touch, would take its port bits to 3,740, but it is not set for qm_resolve, whose table would then be generated again. The qm_zs partition now has the D24S8 banks laid out once as qm_zs_bank and uses that setting, which takes the qm_zs unit-logic block from 18,770 port bits and a 470 um die to 7,661 bits and 192 um, and leaves qm_zs_late with 2,779 port bits and a 70 um die. Of the new qm_zs blocks, qm_zs_pick, qm_zs_early and qm_zs_pend have passed layout (Implementation, sections 6.1, 7 and 8). qm_axi_regs is not split, because its 18,477 cells are far below the split size and its die is set by its 6,730 port bits, nearly all of them ports of the unit; it is laid out alone at 16 GB instead (Implementation, sections 6.4 and 8).
 - qm_resolve_store, qm_setup, qm_setup_div_lo and qm_raster_hiz are estimated at 17 GB from 54,324 to 56,675 cells, above the split size of about 40,000 cells but within the split rule, so the out-of-memory killer can still end them while other work runs (Implementation, sections 6.4 and 7).
 - Minimum port delays come from one reference flop, which leaves the skew to the capturing flops to hold repair (Implementation, section 2.1).
-- Cut-boundary budgets: after synthesis under the shared-slack tables `qm_list_wb` misses WC setup by 151.4 ps, `qm_list_victim` by 48.4 ps and `qm_list_bank` by 28.0 ps. The three lie on one combinational path of the record issue that crosses a block boundary seven times, and `qm_list_victim` and `qm_list_bank` are each laid out once for four banks. A register on the victim buffer's blocked flag would end that path at the cost of one cycle per record issue (Implementation, section 2.2). Every block of qm_setup and qm_axi_regs meets its table after synthesis alone, the thinnest `qm_axi_regs_rd` at +52.9 ps and `qm_axi_regs` at +54.0 ps. Every qm_zs block meets its new table after synthesis alone, the thinnest qm_zs_pend_ctx at +44.2 ps and qm_zs_quad at +51.0 ps. The blocks of qm_resolve and qm_raster have not been synthesized under their current tables (Implementation, section 2.2).
-- The synthesis margin is thin in qm_list_wr (+103.1 ps on f0235f4), on an unplaced netlist (Implementation, section 3).
+- Cut-boundary budgets: every block of qm_list_wr, qm_setup and qm_axi_regs meets its table after synthesis alone, the thinnest `qm_list_bank` at +40.2 ps (0fe130f), `qm_axi_regs_rd` at +52.9 ps and `qm_axi_regs` at +54.0 ps. Every qm_zs block meets its new table after synthesis alone, the thinnest qm_zs_pend_ctx at +44.2 ps and qm_zs_quad at +51.0 ps. The blocks of qm_resolve and qm_raster have not been synthesized under their current tables (Implementation, section 2.2).
+- The synthesis margin is thinnest in qm_list_wr (+119.7 ps on 0fe130f), on an unplaced netlist (Implementation, section 3).
 - `rst_n` of `qm_top` has no recovery or removal figure before layout (Implementation, section 4).
 - `qm_top` timing and both gate-level checks are of the unit netlists of 2635225. qm_zs was restructured after it into pick columns and quad slices and proved equivalent on the flattened unit, and with the clear value registered in each quad slice it synthesizes at +475.1 ps (5de8446). qm_axi_regs_rd changed its room check (9204dfb, +173.7 ps for the unit). `qm_top` has not been timed or simulated with these two netlists (Implementation, sections 3 to 5).
 - The whole `qm_top` netlist has passed one gate-level test only (`reverse_return`, seed 1, over an hour to build), in two-state simulation, and the unit reset check covers control outputs for 32 clocks after reset (Implementation, section 5).
