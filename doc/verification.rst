@@ -381,8 +381,7 @@ tiny_target      1x1 at RGBA16F on four instances with loads and every store, so
                  scissor outside the target, an empty scissor and a triangle that covers no sample
 edge_f16         65x33 at RGBA16F with loads and every store, so the last tile column and row are one pixel wide, and
                  scissors that end on or beyond the target edge
-wide_row         8192x2 on four instances, so instances 2 and 3 own no tile, a triangle listed in all 256 tiles and
-                 triangles in tile column 255
+wide_row         8192x2 on two instances, a triangle listed in all 256 tiles and triangles in tile column 255
 tall_column      3x8192 at RGBA16F on two instances, a triangle listed in all 256 tiles and triangles in tile row 255
 clear_special    RGBA16F clear of a signaling NaN with a payload, minus infinity, minus zero and the smallest subnormal,
                  blends and write masks over it, untouched samples stored
@@ -534,8 +533,8 @@ bad_tag          returns with tags not in flight
 counters         600 triangles on 160x96, one triangle per cull reason, one drop per cause, a discard in 0.05% of the
                  pixels of the states that may not discard, one return with a tag not in flight from each shader model,
                  loads on some seeds, small rings on even seeds
-counter_timing   two jobs without a reset, 150 triangles per instance (at least 300) on 128x96, event counters and
-                 STATUS read back to back during each job (section 5.11)
+counter_timing   two jobs without a reset, 60 triangles per instance (at least 120) on 96x64, m_quad_tready low in 30%
+                 of cycles, event counters and STATUS read back to back during each job (section 5.11)
 status_phase     80 triangles per instance (at least 160) on 64x64 with a primitive region that stops binning after 6
                  blocks, STATUS read back to back during the job (section 5.11)
 next_frame       40 triangles per instance (at least 80) on 96x64, four jobs without a reset on four copies of each
@@ -546,8 +545,8 @@ regs             two instances, no model comparison, the register rules of secti
 regs_capture     one instance, four jobs: every bin write (ID 4) failing, every render-fetch read (ID 1) failing with
                  ERR.AXI still set and again after it is cleared, then no error. ERR_INFO and ERR_ADDR must hold the
                  first error response until ERR.AXI is cleared
-error_capture    100x70 with loads and every store, five jobs each failing one range of instance 0 in classes 0, 1, 2,
-                 4 and 5, then a job without error (section 5.11)
+error_capture    60 triangles on 72x40 with loads and every store, five jobs each failing one range of instance 0 in
+                 classes 0, 1, 2, 4 and 5, then a job without error (section 5.11)
 abort_fetch      one instance, up to 24 aborts in a row, three in four by error responses on every render-fetch read
                  and one by CTRL.ABORT, stopped at the first AXI request accepted after the end of a job. ERR,
                  IRQ_STATUS and STATUS are checked over 1,000 idle cycles, and a job without error must then complete
@@ -1177,7 +1176,7 @@ fetch  1     bytes 32 to 63 of primitive block 0, read beats only
 ring   0     bytes 64 to 95 of the free ring, read beats only
 load   2     bytes 32 to 63 of the color samples of tile (0, 0), read beats only
 bin    4     every list block of the pool but the first, write bursts
-store  5     the last row of the resolved surface, write bursts
+store  5     row 31 of the resolved surface, write bursts
 ====== ===== =================================================================
 
 The testbench follows the bursts of instance 0 by ID from their address

@@ -3,6 +3,7 @@
 // =============================================================================
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -61,7 +62,8 @@ class ErrorCapture : private DirectedSteps<Top> {
     const JobDesc &d = h_.job_.desc;
     const InstanceDesc &own = d.inst[0];
     uint64_t pool = h_.placed_.pool_base[0];
-    uint64_t last_row = d.color_addr + (uint64_t)d.pitch * (d.height - 1);
+    // The last row of tile row 0, which instance 0 stores on every count
+    uint64_t last_row = d.color_addr + (uint64_t)d.pitch * std::min<uint64_t>(31, d.height - 1);
     return {
         {"fetch", 1, true, own.prim_base + 32, own.prim_base + 64},
         {"ring", 0, true, own.ring_addr + 64, own.ring_addr + 96},

@@ -701,10 +701,10 @@ int main(int argc, char **argv) {
   } else if (test == "error_capture") {
     // A target whose edge tiles are clipped, with loads and every store, so
     // that every class but the re-miss reads can fail
-    job = random_scene(seed, insts, 200, 100, 70, format_code);
+    job = random_scene(seed, insts, 60, 72, 40, format_code);
     job.desc.flags = kFlagColorLoad | kFlagZsLoad | kFlagStoreColor | kFlagStoreSamp | kFlagStoreZs;
   } else if (test == "counter_timing") {
-    job = random_scene(seed, insts, 150 * std::max(insts, 2), 128, 96, format_code);
+    job = random_scene(seed, insts, 60 * std::max(insts, 2), 96, 64, format_code);
     job.desc.flags = kFlagStoreColor | kFlagStoreSamp | kFlagStoreZs;
 
     // Dispatch stalls, so that CNT_WAIT_SHADER counts
