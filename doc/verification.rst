@@ -2206,6 +2206,7 @@ to 7 and part of seed 8, and all 114 passed, three at a time on a shared
 machine. Their latest results, from single runs with ``dv/tb/run_top``
 on the simulator of ``make top-build``, are listed below with the sources
 each ran on. Those that also run in top-quick are listed in ``dv/top.mk``.
+The runs on f40ed5b used a simulator built without the profile step.
 
 ================================= ===== ====================== ========================================================
 Runs                              Count Sources                Result
@@ -2282,6 +2283,28 @@ store_fair, FAIR_SLOW             1     55bc461                pass on the same 
 abort_restart, start_probe,       65    8949d14                pass, each log byte for byte the same as on 2635225,
 error_codes, reset_mix,                                        before the DirectedSteps change, 1,911 CPU s
 job_repeat
+error_capture                     3     f40ed5b                known failure as listed on one, two and four instances.
+                                                               In all 15 jobs ERR.AXI reads clear in the cycle after
+                                                               the error response when a read falls there and set from
+                                                               the second, and ``irq`` rises in the third. ERR_INFO and
+                                                               ERR_ADDR hold the class, the response and the burst
+                                                               start in every job, with the failing beat second or
+                                                               third in the three read classes, and keep them over the
+                                                               ERR.AXI clear, 17 to 49 CPU s
+next_frame                        3     f40ed5b                pass, every instance takes exactly the beats of its
+                                                               frame in each of the four jobs and none between them, 18
+                                                               to 38 CPU s
+counter_timing                    3     f40ed5b                pass, every read of the five counters fits a visibility
+                                                               of three cycles and no other, ``active`` in the cycle
+                                                               after the fall of STATUS.FETCH on every instance, 17 to
+                                                               60 CPU s
+status_phase                      3     f40ed5b                pass, 5, 2 and 3 partial renders, every code read in
+                                                               order, code 5 included, CNT_BIN_CYCLES and
+                                                               CNT_RENDER_CYCLES within 2 cycles of the reads, 29 to 56
+                                                               CPU s
+tiny_target, edge_f16, wide_row,  6     f40ed5b                pass, 3 to 53 CPU s
+tall_column, clear_special,
+clear_rgba8_high
 ================================= ===== ====================== ========================================================
 
 13.3 make ci
