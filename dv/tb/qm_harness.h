@@ -40,6 +40,7 @@ template <class Top> class AbortWrites;
 template <class Top> class StaleTag;
 template <class Top> class ErrorCapture;
 template <class Top> class ErrorCodes;
+template <class Top> class IrqClear;
 template <class Top> class CounterTiming;
 template <class Top> class DirectedSteps;
 template <class Top> class JobRepeat;
@@ -241,6 +242,11 @@ class Harness {
   // handshakes of the coming edge are visible
   std::function<void(const Top &, int, uint64_t)> on_sample;
 
+  // Called for every instance once the memory, shader and geometry models
+  // have driven their outputs and before the APB master drives, so that an
+  // access can be set up in the cycle of a response
+  std::function<void(const Top &, int, uint64_t)> before_apb;
+
   bool run() {
     if (knobs_.sweep_at >= 0) return run_reset_sweep();
     if (knobs_.stale_at >= 0) return run_abort_stale();
@@ -292,6 +298,7 @@ class Harness {
   friend class StaleTag<Top>;
   friend class ErrorCapture<Top>;
   friend class ErrorCodes<Top>;
+  friend class IrqClear<Top>;
   friend class CounterTiming<Top>;
   friend class DirectedSteps<Top>;
   friend class JobRepeat<Top>;
@@ -1178,6 +1185,7 @@ class Harness {
       ports_[i]->drive(top, cycle_);
       shaders_[i]->drive(top, cycle_);
       geoms_[i]->drive(top, cycle_);
+      if (before_apb) before_apb(top, (int)i, cycle_);
       apbs_[i]->drive(top, cycle_);
     }
     // A bundle whose rst_n has just fallen still holds its flops here, and

@@ -20,6 +20,7 @@
 #include "qm_error_codes.h"
 #include "qm_fetch_order.h"
 #include "qm_gap_scenes.h"
+#include "qm_irq_clear.h"
 #include "qm_harness.h"
 #include "qm_job_repeat.h"
 #include "qm_late_pair.h"
@@ -709,6 +710,8 @@ int main(int argc, char **argv) {
 
     // Dispatch stalls, so that CNT_WAIT_SHADER counts
     knobs.shader.dispatch_stall = 0.3;
+  } else if (test == "irq_clear") {
+    job = random_scene(seed, insts, 60, 64, 64, format_code);
   } else if (test == "next_frame") {
     job = random_scene(seed, insts, 40 * std::max(insts, 2), 96, 64, format_code);
   } else if (test == "status_phase") {
@@ -964,6 +967,7 @@ int main(int argc, char **argv) {
                 : test == "counter_timing" ? CounterTiming<TopType>(harness).run()
                 : test == "status_phase" ? StatusPhase<TopType>(harness).run()
                 : test == "next_frame" ? NextFrame<TopType>(harness).run()
+                : test == "irq_clear" ? IrqClear<TopType>(harness).run()
                 : test == "job_repeat" ? JobRepeat<TopType>(harness).run()
                 : test == "ring_resize" ? RingResize<TopType>(harness).run()
                 : test == "reset_mix"   ? ResetMix<TopType>(harness, mix_at).run()
