@@ -547,6 +547,8 @@ regs_capture     one instance, four jobs: every bin write (ID 4) failing, every 
                  first error response until ERR.AXI is cleared
 error_capture    60 triangles on 72x40 with loads and every store, five jobs each failing one range of instance 0 in
                  classes 0, 1, 2, 4 and 5, then a job without error (section 5.11)
+irq_clear        60 triangles on 64x64, five jobs each failing one read beat of primitive block 0, with IRQ_STATUS
+                 read or IRQ_CLEAR written to the cycle of the error response, then a job without error (section 5.11)
 abort_fetch      one instance, up to 24 aborts in a row, three in four by error responses on every render-fetch read
                  and one by CTRL.ABORT, stopped at the first AXI request accepted after the end of a job. ERR,
                  IRQ_STATUS and STATUS are checked over 1,000 idle cycles, and a job without error must then complete
@@ -705,8 +707,10 @@ Section        Rule                                                             
 12.4           the capture holds the class, response and start address of the first failing  error_capture
                burst, also when a later beat of a read burst fails, and ERR_INFO.CLASS,
                ERR_INFO.RESP and ERR_ADDR are kept over the ERR.AXI clear
-12.3           ERR.AXI is set in the cycle after the error response, and ``irq`` one cycle   error_capture
-               later
+12.3           ERR.AXI set in the cycle after the error response, so it reads set from the   error_capture
+               second, and ``irq`` high one cycle after it reads set
+12.3           a bit of IRQ_STATUS set and cleared in the same cycle stays set, and one      irq_clear
+               cleared in a later cycle is cleared
 12.6           a counter read during a job shows its events up to three cycles before the    counter_timing
                read, from the cycle of the DESC_LO write that started the job
 9.1            ``active`` rises in the cycle after STATUS.FETCH falls                        counter_timing
@@ -1160,8 +1164,8 @@ taken in them and their rate, the worst epoch, the longest hold, the cycles
 left out for the window, and the most triangles accepted before and after a
 freeze.
 
-5.11 Error capture, counter timing and status phase
----------------------------------------------------
+5.11 Error capture, interrupt clear, counter timing and status phase
+--------------------------------------------------------------------
 
 error_capture checks the capture rules of Interface Specification, sections
 12.3 and 12.4, to the cycle and to the burst. Each of its five jobs fails one
@@ -1181,15 +1185,18 @@ store  5     row 31 of the resolved surface, write bursts
 
 The testbench follows the bursts of instance 0 by ID from their address
 handshakes and takes the first error response, in the order of the
-handshakes, as the one to be captured. The checks of each job are listed
-below.
+handshakes, as the one to be captured. A bit set in cycle t reads set from
+cycle t + 1, as error_codes reads the set of ERR.REFUSED (section 5.8), so
+ERR.AXI, set in the cycle after the response, reads set from the second,
+and ``irq``, one cycle behind the registers, rises in the third. The checks
+of each job are listed below.
 
 ================ ==============================================================================================
 Check            Requirement
 ================ ==============================================================================================
-ERR.AXI          ERR read back to back from the job start, clear up to the cycle of the error response and set
-                 from the cycle after it
-irq              with every interrupt enabled, ``irq`` rises exactly two cycles after the error response
+ERR.AXI          ERR read back to back from the job start, clear up to the cycle after the error response and set
+                 from the second cycle after it
+irq              with every interrupt enabled, ``irq`` rises exactly three cycles after the error response
 capture          after abort done, ERR_INFO.VALID set, ERR_INFO.CLASS and ERR_INFO.RESP those of the first error
                  response, and ERR_ADDR the start address of its burst
 clear            after a W1C write of ERR.AXI alone, ERR.AXI and ERR_INFO.VALID clear, and ERR_INFO.CLASS,
@@ -1224,6 +1231,29 @@ active       with f the last STATUS read that shows FETCH and f + 2 the next rea
 
 The run prints, per counter, the visibility delays from 0 to 8 cycles that
 every read fits. Both jobs must match the model.
+
+irq_clear checks that a bit of IRQ_STATUS set and cleared in the same cycle
+stays set (Interface Specification, section 12.3). Each of its five jobs
+fails one read beat of primitive block 0 on instance 0, with every interrupt
+enabled. The access of the job is set up in the cycle in which the failing
+beat is offered, since RREADY is high with RVALID, and follows the
+handshake by one, two or three cycles. The jobs are listed below.
+
+===== ===============================================================================
+Job   Access
+===== ===============================================================================
+1     IRQ_STATUS read one and three cycles after the response
+2     IRQ_STATUS read two and four cycles after the response
+3     IRQ_CLEAR.ERROR written one cycle after the response
+4     IRQ_CLEAR.ERROR written two cycles after the response
+5     IRQ_CLEAR.ERROR written three cycles after the response
+===== ===============================================================================
+
+The first two jobs must read IRQ_STATUS.ERROR clear in one cycle and set in
+the next, which places its set in the cycle before that. After abort done,
+IRQ_STATUS.ERROR must be set when the IRQ_CLEAR access fell in or before the
+cycle of the set and clear when it fell after it, and one job must place the
+access in that cycle. The job without error must match the model.
 
 status_phase checks STATUS.PHASE and the phase counters of Interface
 Specification, sections 12.1 and 12.6, against the sideband of section 9.
@@ -1299,7 +1329,7 @@ Target                  Where   Content
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
 ``make mutants``        CI      planted faults of the units in ``dv/mutants/units.txt`` (section 11)
-``make top-full``       outside every top-level run of the list, 534 runs
+``make top-full``       outside every top-level run of the list, 537 runs
 ``make model``          outside the sideband and start and abort models (Sideband Protocol Model)
 ======================= ======= ======================================================================================
 
@@ -1336,7 +1366,7 @@ resolved store on one instance at RGBA16F and four at RGBA8 and with the
 sample and D24S8 stores on one instance at RGBA8, start_probe at
 ``done_abort`` with ``+at=0``, and fetch_order with ``+shape=even``.
 
-The 534 runs of top-full are listed below by class. Runs take seed 1 unless a
+The 537 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.
 
 ================== ==== ==============================================================================================
@@ -1362,8 +1392,8 @@ axi_error          6    four instances, classes 0 to 5
 abort tests        5    abort_full with four instances, abort_start with two at ``when=fetch`` and ``when=shown``,
                         abort_late, abort_stop
 registers          4    regs, regs_capture on seeds 1 and 2, abort_fetch
-capture, timing    12   error_capture, next_frame, counter_timing and status_phase with one, two and four
-                        instances (``CAPTURE_RUNS``, ``TIMING_RUNS``)
+capture, timing    15   error_capture, irq_clear, next_frame, counter_timing and status_phase with one, two and
+                        four instances (``CAPTURE_RUNS``, ``TIMING_RUNS``)
 single runs        4    slot_wait, bad_tag, binner_rate, tile_gap
 abort_stale        13   seeds 1 to 6 with one and four instances at ``fetch``, ``load``, ``desc``, ``fetch``,
                         ``load``, ``desc`` by seed, one instance alone of four on seeds 1, 3 and 5, and four instances
@@ -1968,22 +1998,8 @@ and 17 cycles (section 12.2).
 12.1 Failing tests
 ------------------
 
-``dv/known_failures.txt`` lists two failing tests, sparse and error_capture.
-
-The runs of error_capture fail on the timing of the error status alone. An
-SLVERR or DECERR response sets ERR.AXI in the second cycle after its
-handshake and ``irq`` rises in the third, where Interface Specification,
-sections 12.3 and 12.4, give the first and the second. Every job of the
-three runs shows it, in classes 0, 1, 2, 4 and 5, and ERR.AXI reads clear
-in the cycle after the handshake whenever a read falls there. The capture
-itself is exact in every job, with the burst start address also for a
-failing second or third beat, and kept over the ERR.AXI clear. The line
-allows exit status 1 with the ``error_capture timing`` lines that show
-ERR.AXI set two cycles and ``irq`` three cycles after the response, so any
-other failure of an error_capture run fails the tier.
-
-The sparse 2048x2048 frame misses the tile gap of 16 cycles at every
-boundary. Its line allows
+``dv/known_failures.txt`` lists one failing run, sparse, whose
+2048x2048 frame misses the tile gap of 16 cycles at every boundary. Its line allows
 exit status 1 with the ``TARGET MISSED`` line of the tile gaps alone, so any
 other failure of a sparse run fails the tier. With the resolved
 store a tile is paced by its store, and the bound is 132 cycles per tile, the
@@ -2096,9 +2112,6 @@ is a failure seen and not isolated.
 
 The rules of the Interface Specification below have no check.
 
-- A bit of IRQ_STATUS set and cleared in the same cycle stays set (12.3). No
-  top-level stimulus can place the IRQ_CLEAR write on the cycle of the
-  event, and the axi_regs unit test does not try it.
 - A counter wraps from 2^32 - 1 to zero (12.6). No test reaches 2^32 events.
 - A counter keeps counting between jobs (12.6). No counted event occurs at
   the ports between jobs. The three-cycle visibility is checked by

@@ -223,9 +223,10 @@ FULL_LIST   := $(FULL_RANDOM) \
 # Error capture to the burst in every class but the re-miss reads, read
 # errors on a later beat of their burst, counters read during the job
 # against the port events three cycles before, and STATUS.PHASE read in
-# every second cycle of a job with partial renders, and beats of the next
-# frame offered behind TLAST
-CAPTURE_RUNS  = $(foreach n,1 2 4,+test=error_capture+insts=$(n) +test=next_frame+insts=$(n))
+# every second cycle of a job with partial renders, IRQ_CLEAR in and after
+# the cycle of an IRQ_STATUS set, and beats of the next frame offered
+# behind TLAST
+CAPTURE_RUNS  = $(foreach n,1 2 4,+test=error_capture+insts=$(n) +test=irq_clear+insts=$(n) +test=next_frame+insts=$(n))
 TIMING_RUNS   = $(foreach n,1 2 4,+test=counter_timing+insts=$(n) +test=status_phase+insts=$(n))
 FULL_LIST    += $(CAPTURE_RUNS) $(TIMING_RUNS)
 
