@@ -2219,7 +2219,7 @@ to 7 and part of seed 8, and all 114 passed, three at a time on a shared
 machine. Their latest results, from single runs with ``dv/tb/run_top``
 on the simulator of ``make top-build``, are listed below with the sources
 each ran on. Those that also run in top-quick are listed in ``dv/top.mk``.
-The runs on f40ed5b used a simulator built without the profile step.
+The runs on b333d69 used a simulator built without the profile step.
 
 ================================= ===== ====================== ========================================================
 Runs                              Count Sources                Result
@@ -2296,26 +2296,31 @@ store_fair, FAIR_SLOW             1     55bc461                pass on the same 
 abort_restart, start_probe,       65    8949d14                pass, each log byte for byte the same as on 2635225,
 error_codes, reset_mix,                                        before the DirectedSteps change, 1,911 CPU s
 job_repeat
-error_capture                     3     f40ed5b                known failure as listed on one, two and four instances.
-                                                               In all 15 jobs ERR.AXI reads clear in the cycle after
-                                                               the error response when a read falls there and set from
-                                                               the second, and ``irq`` rises in the third. ERR_INFO and
+error_capture                     3     b333d69                pass on one, two and four instances. In all 15 jobs
+                                                               ERR.AXI reads clear in the cycle after the error
+                                                               response when a read falls there and set from the
+                                                               second, and ``irq`` rises in the third. ERR_INFO and
                                                                ERR_ADDR hold the class, the response and the burst
                                                                start in every job, with the failing beat second or
                                                                third in the three read classes, and keep them over the
-                                                               ERR.AXI clear, 17 to 49 CPU s
-next_frame                        3     f40ed5b                pass, every instance takes exactly the beats of its
-                                                               frame in each of the four jobs and none between them, 18
-                                                               to 38 CPU s
-counter_timing                    3     f40ed5b                pass, every read of the five counters fits a visibility
+                                                               ERR.AXI clear, 19 to 45 CPU s
+irq_clear                         3     b333d69                pass, IRQ_STATUS.ERROR reads clear one cycle after the
+                                                               response and set two cycles after it, and stays set
+                                                               under an IRQ_CLEAR one cycle after the response and is
+                                                               cleared by one two or three cycles after it, 7 to 29 CPU
+                                                               s
+next_frame                        3     b333d69                pass, every instance takes exactly the beats of its
+                                                               frame in each of the four jobs and none between them, 12
+                                                               to 32 CPU s
+counter_timing                    3     b333d69                pass, every read of the five counters fits a visibility
                                                                of three cycles and no other, ``active`` in the cycle
-                                                               after the fall of STATUS.FETCH on every instance, 17 to
-                                                               60 CPU s
-status_phase                      3     f40ed5b                pass, 5, 2 and 3 partial renders, every code read in
+                                                               after the fall of STATUS.FETCH on every instance, 14 to
+                                                               40 CPU s
+status_phase                      3     b333d69                pass, 5, 2 and 3 partial renders, every code read in
                                                                order, code 5 included, CNT_BIN_CYCLES and
-                                                               CNT_RENDER_CYCLES within 2 cycles of the reads, 29 to 56
+                                                               CNT_RENDER_CYCLES within 2 cycles of the reads, 24 to 46
                                                                CPU s
-tiny_target, edge_f16, wide_row,  6     f40ed5b                pass, 3 to 53 CPU s
+tiny_target, edge_f16, wide_row,  6     b333d69                pass, 2 to 40 CPU s
 tall_column, clear_special,
 clear_rgba8_high
 ================================= ===== ====================== ========================================================
