@@ -2305,10 +2305,9 @@ error_capture                     3     b333d69                pass on one, two 
                                                                third in the three read classes, and keep them over the
                                                                ERR.AXI clear, 19 to 45 CPU s
 irq_clear                         3     b333d69                pass, IRQ_STATUS.ERROR reads clear one cycle after the
-                                                               response and set two cycles after it, and stays set
-                                                               under an IRQ_CLEAR one cycle after the response and is
-                                                               cleared by one two or three cycles after it, 7 to 29 CPU
-                                                               s
+                                                               response and set two cycles after it, stays set under an
+                                                               IRQ_CLEAR one cycle after the response and is cleared by
+                                                               an IRQ_CLEAR two or three cycles after it, 7 to 29 CPU s
 next_frame                        3     b333d69                pass, every instance takes exactly the beats of its
                                                                frame in each of the four jobs and none between them, 12
                                                                to 32 CPU s
