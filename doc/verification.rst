@@ -379,6 +379,8 @@ untouched_stored no loads, small rings, a tile touched only before the first cut
                  partial renders
 tiny_target      1x1 at RGBA16F on four instances with loads and every store, so instances 1 to 3 own no tile, a
                  scissor outside the target, an empty scissor and a triangle that covers no sample
+tiny_partial     1x1 at RGBA16F on four instances with cuts, so the small rings force partial renders in which
+                 instances 1 to 3 render nothing
 edge_f16         65x33 at RGBA16F with loads and every store, so the last tile column and row are one pixel wide, and
                  scissors that end on or beyond the target edge
 wide_row         8192x2 on two instances, a triangle listed in all 256 tiles and triangles in tile column 255
@@ -1329,7 +1331,7 @@ Target                  Where   Content
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
 ``make mutants``        CI      planted faults of the units in ``dv/mutants/units.txt`` (section 11)
-``make top-full``       outside every top-level run of the list, 537 runs
+``make top-full``       outside every top-level run of the list, 538 runs
 ``make model``          outside the sideband and start and abort models (Sideband Protocol Model)
 ======================= ======= ======================================================================================
 
@@ -1366,7 +1368,7 @@ resolved store on one instance at RGBA16F and four at RGBA8 and with the
 sample and D24S8 stores on one instance at RGBA8, start_probe at
 ``done_abort`` with ``+at=0``, and fetch_order with ``+shape=even``.
 
-The 537 runs of top-full are listed below by class. Runs take seed 1 unless a
+The 538 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.
 
 ================== ==== ==============================================================================================
@@ -1409,7 +1411,7 @@ interface rules    20   input_rules with one, two and four instances and with tw
                         (``GAP_RUNS``)
 blend_latency      44   both formats, ``+shader=short`` and ``long``, one and four instances, seeds 1 to 5, and both
                         formats with ``+late=1`` on one and four instances (``BLEND_RUNS``)
-scenes             25   every scene file, hiz_less_greater and untouched_stored also on seeds 2 and 3,
+scenes             26   every scene file, hiz_less_greater and untouched_stored also on seeds 2 and 3,
                         hiz_less_greater with ``+shader_max=40`` on seeds 1 to 3
 store_fair         4    seeds 1 to 3, and seed 1 on 64x64 with ``+bdelay=4000`` (``FAIR_SLOW``, section 7.4)
 store_order        15   one and four instances at RGBA8 and RGBA16F with ``+stores`` at ``color``, ``copies`` and
@@ -2322,6 +2324,8 @@ status_phase                      3     b333d69                pass, 5, 2 and 3 
 tiny_target, edge_f16, wide_row,  6     b333d69                pass, 2 to 40 CPU s
 tall_column, clear_special,
 clear_rgba8_high
+tiny_partial                      1     b333d69                pass, two partial renders, a stop raised by all four
+                                                               instances in one cycle, 33 CPU s
 ================================= ===== ====================== ========================================================
 
 13.3 make ci
