@@ -1430,6 +1430,11 @@ class Harness {
     for (int i = 0; i < n && shown_first < 0; i++)
       if (wide_get(tops_[i]->sb_out, kSbActive, 1)) shown_first = i;
     uint64_t phase_shown = shown_first < 0 ? 0 : wide_get(tops_[shown_first]->sb_out, kSbPhase, 2);
+
+    // An abort, a reset or a job end drops active or shows abort, and each
+    // may clear a stop (9.6 property 5)
+    for (int i = 0; i < n; i++)
+      if (wide_get(tops_[i]->sb_out, kSbAbort, 1) || !wide_get(tops_[i]->sb_out, kSbActive, 1)) stop_free_ = cycle_;
     int rises = 0, ended = 0;
     for (int i = 0; i < n; i++) ended += wide_get(tops_[i]->sb_out, kSbEnded, 1) != 0;
 
@@ -1456,6 +1461,12 @@ class Harness {
         rises++;
         measured.stops_by_ended += ended > (wide_get(top.sb_out, kSbEnded, 1) ? 1 : 0);
       }
+
+      // Stop falls only at the release after a barrier, or with an abort
+      if (!stop && stop_seen_[i] && cycle_ > barrier_reached_ + kStopFallSlack &&
+          cycle_ > stop_free_ + kStopFallSlack && !stop_fall_noted_[i]++)
+        note("instance " + std::to_string(i) + " dropped stop away from a barrier and an abort, cycle " +
+             std::to_string(cycle_));
       stop_seen_[i] = stop;
 
       // Progress never falls within a job
@@ -1503,6 +1514,7 @@ class Harness {
 
     if (all_active && same_phase && phase0 != barrier_phase_) {
       barrier_phase_ = phase0;
+      barrier_reached_ = cycle_;
       for (auto &port : ports_) port->new_phase();
       // An end-of-binning barrier is partial with a stop present and an
       // instance still binning. Otherwise the render is final, and a cut
@@ -1995,6 +2007,10 @@ class Harness {
   std::vector<std::vector<Snapshot>> snapshots_;
   int barriers_ = 0;
   uint64_t barrier_phase_ = 0;
+  uint64_t barrier_reached_ = 0;  // every active bundle showed a new phase
+  uint64_t stop_free_ = 0;        // an active bundle showed abort or dropped active
+  uint8_t stop_fall_noted_[kMaxInstances] = {};
+  static constexpr uint64_t kStopFallSlack = 6;  // barrier pass two cycles on, release and bundle flop
   bool stop_seen_[kMaxInstances] = {};
   uint32_t winp_seen_[kMaxInstances] = {};
   uint64_t winp_low_noted_[kMaxInstances] = {};
