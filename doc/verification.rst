@@ -144,9 +144,10 @@ primitive blocks byte-exact against the model for every epoch
 surfaces         resolved color, color samples and D24S8 bit for bit, guard bytes around the resolved surface unchanged
 sideband         the largest ``cutp`` in the first cycle that every active bundle shows active and frozen with a stop
                  present splits the model's epochs, phase counters of the bundles that show ``active`` never two apart,
-                 stop rises only with an even phase, every accepted triangle lies below the window limit or the cut in
-                 force on its instance (below), ``winp`` never falls within a job and is never below the ``cutp`` of the
-                 cycle before
+                 stop rises only with an even phase and falls only within six cycles of a barrier reached by every
+                 active bundle or of a bundle that shows abort or drops ``active``, every accepted triangle lies below
+                 the window limit or the cut in force on its instance (below), ``winp`` never falls within a job and is
+                 never below the ``cutp`` of the cycle before
 registers        INFO value, PSLVERR and zero data on an unmapped offset, DONE or ABORT_DONE at the end, ERR bits
                  against the model (drops and the last cause, stray tags, discard errors), AXI error capture (class,
                  response, address), ERR.REMOTE on the other instances of an aborted job, ``irq`` low after IRQ_CLEAR
@@ -2061,6 +2062,11 @@ is a failure seen and not isolated.
   The order of list blocks ahead of records is not checked, because the
   ports do not show when a list engine has room, and the probe follows the
   merge of one binner only, so every run has one instance.
+- The harness allows a fall of ``stop`` within six cycles of any barrier
+  that every active bundle reaches, the end-of-binning barrier included,
+  because Interface Specification, section 9.4, drops a stop raised after
+  every instance has ended at the final render without giving the cycle. A
+  stop dropped at a barrier other than the release therefore passes.
 - status_phase tells code 2 from code 3, and code 4 from 1 and 5, only
   through the bundles of the two cycles either side of each read, and bounds
   CNT_BIN_CYCLES and CNT_RENDER_CYCLES by one cycle per change of phase
@@ -2120,8 +2126,6 @@ The rules of the Interface Specification below have no check.
   counter_timing for the five counters whose events the ports show
   (CNT_TRIANGLES, CNT_QUADS, CNT_WAIT_SHADER, CNT_READ_BEATS and
   CNT_WRITE_BEATS) and for no other.
-- ``stop`` falls only at the release or an abort (9.6 property 5). The harness
-  checks the rise only.
 
 12.4 Open points of the specification
 -------------------------------------
