@@ -2225,7 +2225,7 @@ to 7 and part of seed 8, and all 114 passed, three at a time on a shared
 machine. Their latest results, from single runs with ``dv/tb/run_top``
 on the simulator of ``make top-build``, are listed below with the sources
 each ran on. Those that also run in top-quick are listed in ``dv/top.mk``.
-The runs on b333d69 used a simulator built without the profile step.
+The runs on b333d69 and 98a6213 used a simulator built without the profile step.
 
 ================================= ===== ====================== ========================================================
 Runs                              Count Sources                Result
@@ -2330,6 +2330,13 @@ tall_column, clear_special,
 clear_rgba8_high
 tiny_partial                      1     b333d69                pass, two partial renders, a stop raised by all four
                                                                instances in one cycle, 33 CPU s
+stop-fall check of the harness    14    98a6213                pass in status_phase with two and four instances,
+                                                               tiny_partial, untouched_stored, reserve_catchup with one
+                                                               and four instances, stop_bound single-tile small room,
+                                                               partial_sync on 160 triangles, ring_resize on 60
+                                                               triangles, reset_mix at cut and render, error_codes with
+                                                               two instances, abort_stale at fetch on seed 4 and
+                                                               job_repeat on seed 2, 985 CPU s
 ================================= ===== ====================== ========================================================
 
 13.3 make ci
