@@ -2330,13 +2330,14 @@ tall_column, clear_special,
 clear_rgba8_high
 tiny_partial                      1     b333d69                pass, two partial renders, a stop raised by all four
                                                                instances in one cycle, 33 CPU s
-stop-fall check of the harness    14    98a6213                pass in status_phase with two and four instances,
-                                                               tiny_partial, untouched_stored, reserve_catchup with one
-                                                               and four instances, stop_bound single-tile small room,
+stop-fall check of the harness    16    98a6213                pass in partial with four instances, partial_ended,
+                                                               status_phase with two and four instances, tiny_partial,
+                                                               untouched_stored, reserve_catchup with one and four
+                                                               instances, stop_bound single-tile small room,
                                                                partial_sync on 160 triangles, ring_resize on 60
                                                                triangles, reset_mix at cut and render, error_codes with
                                                                two instances, abort_stale at fetch on seed 4 and
-                                                               job_repeat on seed 2, 985 CPU s
+                                                               job_repeat on seed 2, 2,937 CPU s
 ================================= ===== ====================== ========================================================
 
 13.3 make ci
