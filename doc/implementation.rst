@@ -890,7 +890,7 @@ qm_zs                 -       -      -         -     -        -     -        -  
 qm_zs_early           2023    0      347.2     48.2  0        0     27.0     13.3     104.8    17.3     1258.2    18.8      9.8   1.55  5de8446 PASS
 qm_zs_quad            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_range           19775   0      2778.4    42.5  0        0     112.5    16.9     152.4    17.0     1244.5    26.6      116.6 6.22  b3adf5e PASS
-qm_zs_late            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
+qm_zs_late            11992   0      1779.5    41.1  0        0     41.2     15.3     281.5    17.0     1245.4    22.2      132.4 4.50  5de8446 PASS
 qm_zs_pick            2222    0      211.9     23.8  0        0     105.3    23.9     248.0    22.6     none      none      8.7   1.70  5de8446 PASS
 qm_zs_out             15185   24     7289.8    31.6  0        0     -23.3    15.6     15.5     -1.1     927.5     37.3      61.5  9.15  698f041 FAIL
 qm_zs_hiz             5277    4      1732.7    32.7  0        0     135.2    44.9     200.6    11.8     796.0     17.7      58.8  3.41  b3adf5e PASS
@@ -968,11 +968,13 @@ figure it missed. The failures are as follows.
   (``push_depth[514]``). That budget table is the stale one of section 2.2.
   With hold repaired to 15 ps the run before stopped at the repair's buffer
   limit (section 6.1).
-* ``qm_resolve`` and ``qm_zs_late`` passed global routing on 8b9fe38 and
-  were ended by the out-of-memory killer in detailed routing at 18.0 and
-  24.4 GB, two flows at a time, their second failure. Their dies are set
-  by port bits that no cut of their cells lowers (section 7), and they are
-  listed among the known issues.
+* ``qm_resolve`` passed global routing on 8b9fe38 and was ended by the
+  out-of-memory killer in detailed routing at 18.0 GB, two flows at a
+  time, its second failure. Its die is set by port bits that no cut of its
+  cells lowers (section 7), and it is listed among the known issues.
+  ``qm_zs_late`` ended the same way at 24.4 GB in the partition before the
+  qm_zs banks were split off, and it passed in its new partition on
+  5de8446 (11,992 cells, WC setup +41.2 ps, BC hold +17.0 ps, 4.50 GB).
 * ``qm_list_wr`` has failed twice and is listed among the known issues.
   After its out-of-memory end at 17.2 GB it lost the ports of the nets
   between its cut cells (section 6.1), and on f0235f4 it was routed clean
