@@ -13,16 +13,20 @@
 
 #include "qm_abort_restart.h"
 #include "qm_abort_writes.h"
+#include "qm_counter_timing.h"
 #include "qm_cover_probe.h"
 #include "qm_directed.h"
+#include "qm_error_capture.h"
 #include "qm_error_codes.h"
 #include "qm_fetch_order.h"
 #include "qm_gap_scenes.h"
+#include "qm_irq_clear.h"
 #include "qm_harness.h"
 #include "qm_job_repeat.h"
 #include "qm_late_pair.h"
 #include "qm_measure.h"
 #include "qm_measure_regs.h"
+#include "qm_next_frame.h"
 #include "qm_partial_8k.h"
 #include "qm_read_depth.h"
 #include "qm_regs_audit.h"
@@ -33,6 +37,7 @@
 #include "qm_sparse.h"
 #include "qm_stale_tag.h"
 #include "qm_start_probe.h"
+#include "qm_status_phase.h"
 #include "qm_stop_bound.h"
 #include "qm_store_fair.h"
 #include "qm_store_order.h"
@@ -694,6 +699,29 @@ int main(int argc, char **argv) {
       knobs.shader.latency_min = knobs.shader.latency_max = 40;
       knobs.geom.gap_rate = 0;
     }
+  } else if (test == "error_capture") {
+    // A target whose edge tiles are clipped, with loads and every store, so
+    // that every class but the re-miss reads can fail
+    job = random_scene(seed, insts, 60, 72, 40, format_code);
+    job.desc.flags = kFlagColorLoad | kFlagZsLoad | kFlagStoreColor | kFlagStoreSamp | kFlagStoreZs;
+  } else if (test == "counter_timing") {
+    job = random_scene(seed, insts, 60 * std::max(insts, 2), 96, 64, format_code);
+    job.desc.flags = kFlagStoreColor | kFlagStoreSamp | kFlagStoreZs;
+
+    // Dispatch stalls, so that CNT_WAIT_SHADER counts
+    knobs.shader.dispatch_stall = 0.3;
+  } else if (test == "irq_clear") {
+    job = random_scene(seed, insts, 60, 64, 64, format_code);
+  } else if (test == "next_frame") {
+    job = random_scene(seed, insts, 40 * std::max(insts, 2), 96, 64, format_code);
+  } else if (test == "status_phase") {
+    // The primitive watermark stops binning after 6 blocks, so the job
+    // takes partial renders and passes every phase
+    job = random_scene(seed, insts, 80 * std::max(insts, 2), 64, 64, format_code);
+    knobs.layout.ring_size = 128;
+    knobs.layout.list_wm = 100;
+    knobs.layout.prim_blocks = 256;
+    knobs.layout.prim_wm = 250;
   } else if (test == "job_repeat") {
     // On even seeds the primitive watermark stops binning after 8 blocks,
     // so both jobs take partial renders
@@ -935,6 +963,11 @@ int main(int argc, char **argv) {
     }
   };
   bool passed = test == "error_codes"  ? ErrorCodes<TopType>(harness, plusarg(argc, argv, "race", "0") != "0").run()
+                : test == "error_capture" ? ErrorCapture<TopType>(harness).run()
+                : test == "counter_timing" ? CounterTiming<TopType>(harness).run()
+                : test == "status_phase" ? StatusPhase<TopType>(harness).run()
+                : test == "next_frame" ? NextFrame<TopType>(harness).run()
+                : test == "irq_clear" ? IrqClear<TopType>(harness).run()
                 : test == "job_repeat" ? JobRepeat<TopType>(harness).run()
                 : test == "ring_resize" ? RingResize<TopType>(harness).run()
                 : test == "reset_mix"   ? ResetMix<TopType>(harness, mix_at).run()
