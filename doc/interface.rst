@@ -1372,7 +1372,9 @@ bit of IRQ_CLEAR. A bit that is set and cleared in the same cycle stays set.
 IRQ_STATUS.ERROR is set whenever any ERR bit is set, including a bit that
 was already set. The ERR bits stay set until software clears them, and an
 ERR bit that is set in the cycle of the write that clears it stays set. An
-SLVERR or DECERR response sets ERR.AXI in the cycle after its handshake.
+SLVERR or DECERR response whose handshake completes at the end of cycle t
+sets ERR.AXI at the end of cycle t + 1, so the register reads it set from
+cycle t + 2 and ``irq`` rises in cycle t + 3.
 
 12.4 Abort
 ----------
