@@ -100,7 +100,8 @@ components are listed below.
 Component      Function
 ============== ========================================================================================================
 DRAM model     sparse byte memory shared by every instance, one AXI4 slave port per instance, random read latency, AR,
-               AW, W and B backpressure, SLVERR and DECERR on chosen address ranges
+               AW, W and B backpressure, SLVERR and DECERR on chosen address ranges, for whole bursts or for the read
+               beats inside a range
 shader model   takes quads with random backpressure and returns each after a random latency in random order, with
                optional reverse batches and bad tags. A quad whose return is on offer holds its tag until the return is
                taken
@@ -143,9 +144,10 @@ primitive blocks byte-exact against the model for every epoch
 surfaces         resolved color, color samples and D24S8 bit for bit, guard bytes around the resolved surface unchanged
 sideband         the largest ``cutp`` in the first cycle that every active bundle shows active and frozen with a stop
                  present splits the model's epochs, phase counters of the bundles that show ``active`` never two apart,
-                 stop rises only with an even phase, every accepted triangle lies below the window limit or the cut in
-                 force on its instance (below), ``winp`` never falls within a job and is never below the ``cutp`` of the
-                 cycle before
+                 stop rises only with an even phase and falls only within six cycles of a barrier reached by every
+                 active bundle or of a bundle that shows abort or drops ``active``, every accepted triangle lies below
+                 the window limit or the cut in force on its instance (below), ``winp`` never falls within a job and is
+                 never below the ``cutp`` of the cycle before
 registers        INFO value, PSLVERR and zero data on an unmapped offset, DONE or ABORT_DONE at the end, ERR bits
                  against the model (drops and the last cause, stray tags, discard errors), AXI error capture (class,
                  response, address), ERR.REMOTE on the other instances of an aborted job, ``irq`` low after IRQ_CLEAR
@@ -300,7 +302,8 @@ Command                                            Content
                                                    and the RGBA16F resolve
 ``make -f dv/unit/model/test.mk test-tb-selftest`` decoders on memory images written in the specified formats, planted
                                                    faults found, DRAM port against a scripted master (a write under an
-                                                   outstanding read included), harness against an idle mock, the window
+                                                   outstanding read and read errors on one beat and on a whole burst
+                                                   included), harness against an idle mock, the window
                                                    check on fabricated bundles, which must fail a limit that rises a
                                                    cycle early, a limit that falls a cycle late after a reset and a cut
                                                    taken a cycle early, store_order on fabricated events, which must
@@ -375,6 +378,17 @@ hiz_less_greater LESS writing 0.3 over a clear of 0.5, then GREATER at 0.4 or 0.
                  late tests
 untouched_stored no loads, small rings, a tile touched only before the first cut and left untouched over the later
                  partial renders
+tiny_target      1x1 at RGBA16F on four instances with loads and every store, so instances 1 to 3 own no tile, a
+                 scissor outside the target, an empty scissor and a triangle that covers no sample
+tiny_partial     1x1 at RGBA16F on four instances with cuts, so the small rings force partial renders in which
+                 instances 1 to 3 render nothing
+edge_f16         65x33 at RGBA16F with loads and every store, so the last tile column and row are one pixel wide, and
+                 scissors that end on or beyond the target edge
+wide_row         8192x2 on two instances, a triangle listed in all 256 tiles and triangles in tile column 255
+tall_column      3x8192 at RGBA16F on two instances, a triangle listed in all 256 tiles and triangles in tile row 255
+clear_special    RGBA16F clear of a signaling NaN with a payload, minus infinity, minus zero and the smallest subnormal,
+                 blends and write masks over it, untouched samples stored
+clear_rgba8_high RGBA8 clear with nonzero upper 32 bits in the descriptor, a D24S8 load and a blend over the clear
 ================ ======================================================================================================
 
 In the model, hiz_less_greater ends with depth 0.4 on every sample that the
@@ -522,12 +536,22 @@ bad_tag          returns with tags not in flight
 counters         600 triangles on 160x96, one triangle per cull reason, one drop per cause, a discard in 0.05% of the
                  pixels of the states that may not discard, one return with a tag not in flight from each shader model,
                  loads on some seeds, small rings on even seeds
+counter_timing   two jobs without a reset, 60 triangles per instance (at least 120) on 96x64, m_quad_tready low in 30%
+                 of cycles, event counters and STATUS read back to back during each job (section 5.11)
+status_phase     80 triangles per instance (at least 160) on 64x64 with a primitive region that stops binning after 6
+                 blocks, STATUS read back to back during the job (section 5.11)
+next_frame       40 triangles per instance (at least 80) on 96x64, four jobs without a reset on four copies of each
+                 stream, with the next frame offered behind every TLAST (section 5.12)
 regs             two instances, no model comparison, the register rules of section 5.5 through APB from reset, four
                  jobs of 150 triangles on 96x64 (one refused start while busy, one software abort), a reset with every
                  register changed, and CTRL.ABORT to an instance not yet started
 regs_capture     one instance, four jobs: every bin write (ID 4) failing, every render-fetch read (ID 1) failing with
                  ERR.AXI still set and again after it is cleared, then no error. ERR_INFO and ERR_ADDR must hold the
                  first error response until ERR.AXI is cleared
+error_capture    60 triangles on 72x40 with loads and every store, five jobs each failing one range of instance 0 in
+                 classes 0, 1, 2, 4 and 5, then a job without error (section 5.11)
+irq_clear        60 triangles on 64x64, five jobs each failing one read beat of primitive block 0, with IRQ_STATUS
+                 read or IRQ_CLEAR written to the cycle of the error response, then a job without error (section 5.11)
 abort_fetch      one instance, up to 24 aborts in a row, three in four by error responses on every render-fetch read
                  and one by CTRL.ABORT, stopped at the first AXI request accepted after the end of a job. ERR,
                  IRQ_STATUS and STATUS are checked over 1,000 idle cycles, and a job without error must then complete
@@ -683,6 +707,19 @@ Section        Rule                                                             
 2.3            ``s_tri_tready`` low before the first job start                               regs
 12.4           the first error response is captured, later ones of the same abort are not,   regs_capture
                and the capture is kept until ERR.AXI is cleared
+12.4           the capture holds the class, response and start address of the first failing  error_capture
+               burst, also when a later beat of a read burst fails, and ERR_INFO.CLASS,
+               ERR_INFO.RESP and ERR_ADDR are kept over the ERR.AXI clear
+12.3           ERR.AXI set in the cycle after the error response, so it reads set from the   error_capture
+               second, and ``irq`` high one cycle after it reads set
+12.3           a bit of IRQ_STATUS set and cleared in the same cycle stays set, and one      irq_clear
+               cleared in a later cycle is cleared
+12.6           a counter read during a job shows its events up to three cycles before the    counter_timing
+               read, from the cycle of the DESC_LO write that started the job
+9.1            ``active`` rises in the cycle after STATUS.FETCH falls                        counter_timing
+12.1, 12.6     STATUS.PHASE codes 1 to 5 in their phases and in their order, and             status_phase
+               CNT_BIN_CYCLES and CNT_RENDER_CYCLES equal to the cycles with codes 1 or 2
+               and 3 or 4
 12.4           an error response taken in the cycle before a write that clears ERR.AXI is    axi_regs unit test,
                captured and leaves ERR.AXI set                                               capture race
 11.3, 12.4     no AXI request after abort done, and no error while no job runs               regs_capture, abort_fetch
@@ -970,6 +1007,9 @@ Specification.
 =============== ========================================================================== ===========================
 Section         Rule                                                                       Test
 =============== ========================================================================== ===========================
+2.3             ``s_tri_tready`` low from TLAST to the next job start with a beat of the   next_frame
+                next frame waiting, after a completed job, an abort after TLAST and an
+                abort in binning
 2.3             a dropped beat does not become the reference for the next comparison       input_rules
 2.3             a dropped beat with TLAST ends the frame, also a dropped marker            input_rules
 2.3             the first beat of a frame is never dropped for its sequence number         input_rules
@@ -1127,6 +1167,148 @@ taken in them and their rate, the worst epoch, the longest hold, the cycles
 left out for the window, and the most triangles accepted before and after a
 freeze.
 
+5.11 Error capture, interrupt clear, counter timing and status phase
+--------------------------------------------------------------------
+
+error_capture checks the capture rules of Interface Specification, sections
+12.3 and 12.4, to the cycle and to the burst. Each of its five jobs fails one
+range of instance 0, with SLVERR and DECERR alternating by job and seed. The
+ranges are listed below. A read range fails only the beats that lie inside
+it, so the failing beat of a read is not the first of its burst.
+
+====== ===== =================================================================
+Job    Class Failing range
+====== ===== =================================================================
+fetch  1     bytes 32 to 63 of primitive block 0, read beats only
+ring   0     bytes 64 to 95 of the free ring, read beats only
+load   2     bytes 32 to 63 of the color samples of tile (0, 0), read beats only
+bin    4     every list block of the pool but the first, write bursts
+store  5     row 31 of the resolved surface, write bursts
+====== ===== =================================================================
+
+The testbench follows the bursts of instance 0 by ID from their address
+handshakes and takes the first error response, in the order of the
+handshakes, as the one to be captured. A bit set in cycle t reads set from
+cycle t + 1, as error_codes reads the set of ERR.REFUSED (section 5.8), so
+ERR.AXI, set in the cycle after the response, reads set from the second,
+and ``irq``, one cycle behind the registers, rises in the third. The checks
+of each job are listed below.
+
+================ ==============================================================================================
+Check            Requirement
+================ ==============================================================================================
+ERR.AXI          ERR read back to back from the job start, clear up to the cycle after the error response and set
+                 from the second cycle after it
+irq              with every interrupt enabled, ``irq`` rises exactly three cycles after the error response
+capture          after abort done, ERR_INFO.VALID set, ERR_INFO.CLASS and ERR_INFO.RESP those of the first error
+                 response, and ERR_ADDR the start address of its burst
+clear            after a W1C write of ERR.AXI alone, ERR.AXI and ERR_INFO.VALID clear, and ERR_INFO.CLASS,
+                 ERR_INFO.RESP and ERR_ADDR unchanged
+other instances  ERR.REMOTE set, ERR.AXI and ERR_INFO.VALID clear, and no error response on their ports
+================ ==============================================================================================
+
+A run fails when no read job fails on a beat after the first of its burst.
+The job without error that follows must match the model.
+
+counter_timing checks the counter rules of Interface Specification, section
+12.6, at the ports, and the rise of ``active`` after STATUS.FETCH of section
+9.1. CNT_TRIANGLES, CNT_QUADS, CNT_WAIT_SHADER, CNT_READ_BEATS and
+CNT_WRITE_BEATS count events that the ports show, so a read of one of them
+in cycle t must equal the events of the cycles from the DESC_LO write that
+started the job up to cycle t - 3. Every instance reads four counters right
+after its DESC_LO write, so the second job shows that the write clears the
+counts of the first, then STATUS until its bundle shows ``active``, then the
+five counters in turn until its interrupt, and each counter once after job
+done and again 100 cycles later. The reads of an instance are back to
+back, and their parity differs by instance and seed. The checks are listed
+below.
+
+============ ==================================================================================================
+Check        Requirement
+============ ==================================================================================================
+counters     every read equal to the port events up to three cycles before it, and at least one read of each
+             counter on each instance with an event two or three cycles before it
+active       with f the last STATUS read that shows FETCH and f + 2 the next read, which must not, ``active``
+             rises in cycle f + 2 or f + 3
+============ ==================================================================================================
+
+The run prints, per counter, the visibility delays from 0 to 8 cycles that
+every read fits. Both jobs must match the model.
+
+irq_clear checks that a bit of IRQ_STATUS set and cleared in the same cycle
+stays set (Interface Specification, section 12.3). Each of its five jobs
+fails one read beat of primitive block 0 on instance 0, with every interrupt
+enabled. The access of the job is set up in the cycle in which the failing
+beat is offered, since RREADY is high with RVALID, and follows the
+handshake by one, two or three cycles. The jobs are listed below.
+
+===== ===============================================================================
+Job   Access
+===== ===============================================================================
+1     IRQ_STATUS read one and three cycles after the response
+2     IRQ_STATUS read two and four cycles after the response
+3     IRQ_CLEAR.ERROR written one cycle after the response
+4     IRQ_CLEAR.ERROR written two cycles after the response
+5     IRQ_CLEAR.ERROR written three cycles after the response
+===== ===============================================================================
+
+The first two jobs must read IRQ_STATUS.ERROR clear in one cycle and set in
+the next, which places its set in the cycle before that. After abort done,
+IRQ_STATUS.ERROR must be set when the IRQ_CLEAR access fell in or before the
+cycle of the set and clear when it fell after it, and one job must place the
+access in that cycle. The job without error must match the model.
+
+status_phase checks STATUS.PHASE and the phase counters of Interface
+Specification, sections 12.1 and 12.6, against the sideband of section 9.
+Every instance reads STATUS back to back from its DESC_LO write to its
+interrupt, and the testbench records its bundle in every cycle. The phase
+codes and the bundles that each may be read beside are listed below. A read
+in cycle t passes when a bundle of cycles t - 2 to t + 2 matches it.
+
+==== ======================================================================
+Code Bundle
+==== ======================================================================
+0    ``active`` low
+1    ``active``, even phase counter
+2    ``active``, odd phase counter, ``frozen``
+3    ``active``, odd phase counter
+4    ``active``, even phase counter
+5    ``active``, even phase counter
+==== ======================================================================
+
+The codes must follow each other as 0, 1, 2, 3, 4, then 5 and 1 again or 0
+at job done, and a read every second cycle may miss a code 5 between 4 and
+1. Codes 1 to 4 must each be read, and every instance must take a partial
+render. CNT_BIN_CYCLES and CNT_RENDER_CYCLES after the job must lie within
+c + 4 cycles of the cycles that the reads give codes 1 or 2 and 3 or 4,
+where c is the number of changes between these groups. The run prints the
+codes in their order and whether code 5 was read.
+
+5.12 Next frame at the input
+----------------------------
+
+next_frame checks the acceptance rules of Interface Specification, section
+2.3, at the frame boundary. The geometry model of each instance holds four
+copies of its stream, one frame each, and offers the first beat of the next
+frame in the cycles after each TLAST is taken. The four jobs are listed
+below. Between the jobs the status is cleared and the next frame waits at
+the port for 500 cycles.
+
+===== ==============================================================================
+Job   Course
+===== ==============================================================================
+1     completes
+2     CTRL.ABORT to instance 0 once every instance has taken its TLAST
+3     CTRL.ABORT to instance 0 once it has taken half of its frame, before its TLAST
+4     completes and must match the model
+===== ==============================================================================
+
+Every instance must take exactly the beats of one frame in each job, end
+jobs 2 and 3 with IRQ_STATUS.ABORT and jobs 1 and 4 without it, and take no
+beat from its TLAST to the DESC_LO write of the next job. A beat of the next
+frame taken early would shift every later frame, so job 4 would differ from
+the model.
+
 6 Tiers
 =======
 
@@ -1150,7 +1332,7 @@ Target                  Where   Content
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
 ``make mutants``        CI      planted faults of the units in ``dv/mutants/units.txt`` (section 11)
-``make top-full``       outside every top-level run of the list, 516 runs
+``make top-full``       outside every top-level run of the list, 538 runs
 ``make model``          outside the sideband and start and abort models (Sideband Protocol Model)
 ======================= ======= ======================================================================================
 
@@ -1191,7 +1373,7 @@ resolved store on one instance at RGBA16F and four at RGBA8 and with the
 sample and D24S8 stores on one instance at RGBA8, start_probe at
 ``done_abort`` with ``+at=0``, and fetch_order with ``+shape=even``.
 
-The 516 runs of top-full are listed below by class. Runs take seed 1 unless a
+The 538 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.
 
 ================== ==== ==============================================================================================
@@ -1217,6 +1399,8 @@ axi_error          6    four instances, classes 0 to 5
 abort tests        5    abort_full with four instances, abort_start with two at ``when=fetch`` and ``when=shown``,
                         abort_late, abort_stop
 registers          4    regs, regs_capture on seeds 1 and 2, abort_fetch
+capture, timing    15   error_capture, irq_clear, next_frame, counter_timing and status_phase with one, two and
+                        four instances (``CAPTURE_RUNS``, ``TIMING_RUNS``)
 single runs        4    slot_wait, bad_tag, binner_rate, tile_gap
 abort_stale        13   seeds 1 to 6 with one and four instances at ``fetch``, ``load``, ``desc``, ``fetch``,
                         ``load``, ``desc`` by seed, one instance alone of four on seeds 1, 3 and 5, and four instances
@@ -1232,7 +1416,7 @@ interface rules    20   input_rules with one, two and four instances and with tw
                         (``GAP_RUNS``)
 blend_latency      44   both formats, ``+shader=short`` and ``long``, one and four instances, seeds 1 to 5, and both
                         formats with ``+late=1`` on one and four instances (``BLEND_RUNS``)
-scenes             19   every scene file, hiz_less_greater and untouched_stored also on seeds 2 and 3,
+scenes             26   every scene file, hiz_less_greater and untouched_stored also on seeds 2 and 3,
                         hiz_less_greater with ``+shader_max=40`` on seeds 1 to 3
 store_fair         4    seeds 1 to 3, and seed 1 on 64x64 with ``+bdelay=4000`` (``FAIR_SLOW``, section 7.4)
 store_order        15   one and four instances at RGBA8 and RGBA16F with ``+stores`` at ``color``, ``copies`` and
@@ -1902,6 +2086,19 @@ is a failure seen and not isolated.
   The order of list blocks ahead of records is not checked, because the
   ports do not show when a list engine has room, and the probe follows the
   merge of one binner only, so every run has one instance.
+- The harness allows a fall of ``stop`` within six cycles of any barrier
+  that every active bundle reaches, the end-of-binning barrier included,
+  because Interface Specification, section 9.4, drops a stop raised after
+  every instance has ended at the final render without giving the cycle. A
+  stop dropped at a barrier other than the release therefore passes.
+- status_phase tells code 2 from code 3, and code 4 from 1 and 5, only
+  through the bundles of the two cycles either side of each read, and bounds
+  CNT_BIN_CYCLES and CNT_RENDER_CYCLES by one cycle per change of phase
+  group, because it reads STATUS every second cycle.
+- counter_timing reads STATUS every second cycle, so it places the fall of
+  STATUS.FETCH within two cycles and accepts a rise of ``active`` in either
+  of the two cycles after them. A rise in the cycle of the fall passes when
+  the fall lies in the later of the two.
 - abort_stale prints the AR and AW handshakes that follow the abort on the
   sideband and does not fail on them. abort_writes checks that rule.
 - abort_writes reads STATUS every second cycle, as fast as APB allows, so
@@ -1947,27 +2144,12 @@ is a failure seen and not isolated.
 
 The rules of the Interface Specification below have no check.
 
-- A bit of IRQ_STATUS set and cleared in the same cycle stays set (12.3). No
-  top-level stimulus can place the IRQ_CLEAR write on the cycle of the
-  event, and the axi_regs unit test does not try it.
 - A counter wraps from 2^32 - 1 to zero (12.6). No test reaches 2^32 events.
-- A counter shows its event three cycles after it occurs and keeps counting
-  between jobs (12.6). The tests read the counters only after a job.
-- ``stop`` falls only at the release or an abort (9.6 property 5). The harness
-  checks the rise only.
-- ``s_tri_tready`` is low before a job starts while a beat of the next frame
-  waits at the port (2.3). No test presents a beat of the next frame in the
-  cycles after TLAST.
-- ERR_INFO.CLASS, ERR_INFO.RESP and ERR_ADDR keep the last capture when
-  ERR.AXI is cleared (12.4). regs_capture prints ERR_INFO after the clear,
-  and the axi_regs unit test checks only that VALID is clear.
-- ``active`` rises in the cycle after STATUS.FETCH falls (9.1). No test
-  compares the two.
-- STATUS.PHASE shows codes 1 to 5 in their phases, and CNT_BIN_CYCLES and
-  CNT_RENDER_CYCLES count the cycles with codes 1 or 2 and 3 or 4 (12.1,
-  12.6). regs requires only some nonzero PHASE during a job, and the tests
-  that read the counters hold their sum within the cycles of the job and
-  CNT_RENDER_CYCLES at or above the tiles rendered.
+- A counter keeps counting between jobs (12.6). No counted event occurs at
+  the ports between jobs. The three-cycle visibility is checked by
+  counter_timing for the five counters whose events the ports show
+  (CNT_TRIANGLES, CNT_QUADS, CNT_WAIT_SHADER, CNT_READ_BEATS and
+  CNT_WRITE_BEATS) and for no other.
 
 12.4 Open points of the specification
 -------------------------------------
@@ -2067,6 +2249,7 @@ to 7 and part of seed 8, and all 114 passed, three at a time on a shared
 machine. Their latest results, from single runs with ``dv/tb/run_top``
 on the simulator of ``make top-build``, are listed below with the sources
 each ran on. Those that also run in top-quick are listed in ``dv/top.mk``.
+The runs on b333d69 and 98a6213 used a simulator built without the profile step.
 
 ================================= ===== ====================== ========================================================
 Runs                              Count Sources                Result
@@ -2143,6 +2326,42 @@ store_fair, FAIR_SLOW             1     55bc461                pass on the same 
 abort_restart, start_probe,       65    8949d14                pass, each log byte for byte the same as on 2635225,
 error_codes, reset_mix,                                        before the DirectedSteps change, 1,911 CPU s
 job_repeat
+error_capture                     3     b333d69                pass on one, two and four instances. In all 15 jobs
+                                                               ERR.AXI reads clear in the cycle after the error
+                                                               response when a read falls there and set from the
+                                                               second, and ``irq`` rises in the third. ERR_INFO and
+                                                               ERR_ADDR hold the class, the response and the burst
+                                                               start in every job, with the failing beat second or
+                                                               third in the three read classes, and keep them over the
+                                                               ERR.AXI clear, 19 to 45 CPU s
+irq_clear                         3     b333d69                pass, IRQ_STATUS.ERROR reads clear one cycle after the
+                                                               response and set two cycles after it, stays set under an
+                                                               IRQ_CLEAR one cycle after the response and is cleared by
+                                                               an IRQ_CLEAR two or three cycles after it, 7 to 29 CPU s
+next_frame                        3     b333d69                pass, every instance takes exactly the beats of its
+                                                               frame in each of the four jobs and none between them, 12
+                                                               to 32 CPU s
+counter_timing                    3     b333d69                pass, every read of the five counters fits a visibility
+                                                               of three cycles and no other, ``active`` in the cycle
+                                                               after the fall of STATUS.FETCH on every instance, 14 to
+                                                               40 CPU s
+status_phase                      3     b333d69                pass, 5, 2 and 3 partial renders, every code read in
+                                                               order, code 5 included, CNT_BIN_CYCLES and
+                                                               CNT_RENDER_CYCLES within 2 cycles of the reads, 24 to 46
+                                                               CPU s
+tiny_target, edge_f16, wide_row,  6     b333d69                pass, 2 to 40 CPU s
+tall_column, clear_special,
+clear_rgba8_high
+tiny_partial                      1     b333d69                pass, two partial renders, a stop raised by all four
+                                                               instances in one cycle, 33 CPU s
+stop-fall check of the harness    16    98a6213                pass in partial with four instances, partial_ended,
+                                                               status_phase with two and four instances, tiny_partial,
+                                                               untouched_stored, reserve_catchup with one and four
+                                                               instances, stop_bound single-tile small room,
+                                                               partial_sync on 160 triangles, ring_resize on 60
+                                                               triangles, reset_mix at cut and render, error_codes with
+                                                               two instances, abort_stale at fetch on seed 4 and
+                                                               job_repeat on seed 2, 2,937 CPU s
 ================================= ===== ====================== ========================================================
 
 13.3 make ci
