@@ -43,7 +43,7 @@ QM_SYNTH_HIER    = $(if $(filter $(QM_BLEND_DESIGNS),$(QM_DESIGN)),SYNTH_HIERARC
 # above that size, therefore stay modules through syn/synth_keep.tcl. They are
 # set here and not in syn/config.mk, which enters the netlist key of every
 # layout block.
-QM_SYNTH_KEEP_qm_raster = qm_raster_stamp qm_raster_term qm_raster_sample
+QM_SYNTH_KEEP_qm_raster = qm_raster_stamp qm_raster_edge qm_raster_term qm_raster_sample
 QM_SYNTH_KEEP_qm_setup  = qm_setup_edge_mac
 QM_SYNTH_KEEP_qm_zs     = qm_zs_bank qm_zs_early qm_zs_quad qm_zs_late qm_zs_pick qm_zs_out qm_zs_range \
                           qm_zs_hiz qm_zs_pend qm_zs_pend_ctx

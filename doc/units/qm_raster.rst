@@ -26,9 +26,10 @@ Module                Function
 ``qm_raster_prim``    state table, clip box, block edge test
 ``qm_raster_hiz``     HiZ table, block counts, reject and widening
 ``qm_raster_walk``    stamp walk over the emitted blocks
-``qm_raster_stamp``   stamp pipeline control and output slice
+``qm_raster_stamp``   stamp pipeline control, output slice without depth
+``qm_raster_edge``    sample coverage of one edge
 ``qm_raster_term``    row and column offsets of one edge or the plane
-``qm_raster_sample``  sample coverage and depth of one stamp
+``qm_raster_sample``  sample mask and depth, depth field of the output slice
 ===================== ===================================================
 
 2 Ports

@@ -89,14 +89,14 @@ bind qm_raster_stamp qm_hs_sva #(
 );
 
 bind qm_raster_stamp qm_hs_sva #(
-    .WIDTH($bits(ra_zs_data))
+    .WIDTH($bits({ra_zs_depth, ra_zs_head}))
 ) u_out_hs_sva (
     .clk  (clk),
     .rst_n(rst_n),
     .valid(ra_zs_valid),
     .ready(ra_zs_ready),
     .flush(ax_abort),
-    .data (ra_zs_data)
+    .data ({ra_zs_depth, ra_zs_head})
 );
 
 bind qm_raster_stamp qm_hs_sva #(

@@ -6,12 +6,14 @@ module qm_raster_sample (
     clk,
     en,
     inbox_s5,
-    edge_row_s5,
-    edge_col_s5,
+    outside_s5,
     depth_row_s5,
     depth_col_s5,
+    out_load,
+    out_from_skid,
+    skid_load,
     mask_s7,
-    z_s7
+    out_depth
 );
 
   // Shared definitions
@@ -23,16 +25,17 @@ module qm_raster_sample (
   input wire clk;
   input wire en;
   input wire [RA_STAMP_PIX-1:0] inbox_s5;
-  input wire [RA_EROWS_W-1:0] edge_row_s5;
-  input wire [RA_EROWS_W-1:0] edge_col_s5;
+  input wire [3*QM_STAMP_MASK_W-1:0] outside_s5;
   input wire [RA_ZROW_W-1:0] depth_row_s5;
   input wire [RA_ZROW_W-1:0] depth_col_s5;
+  input wire out_load;
+  input wire out_from_skid;
+  input wire skid_load;
   output reg [QM_STAMP_MASK_W-1:0] mask_s7;
-  output wire [QM_STAMP_MASK_W*QM_Z_W-1:0] z_s7;
+  output wire [QM_STAMP_MASK_W*QM_Z_W-1:0] out_depth;
 
   localparam integer NS = QM_STAMP_MASK_W;
   localparam integer ZW = QM_ZP_W;
-  localparam integer EW = RA_ER_W;
 
   // Mask bit of pixel (px, py) of the stamp and sample s
   function automatic integer bit_of(input integer px, input integer py, input integer s);
@@ -61,21 +64,16 @@ module qm_raster_sample (
 
   reg [NS-1:0] s5_mask;
   reg [ZW-1:0] s5_t[0:NS-1];
-  reg [EW-1:0] s5_edge;
 
   integer px;
   integer py;
   integer sm;
-  integer e6;
   always @(*) begin
     for (py = 0; py < 4; py = py + 1) begin
       for (px = 0; px < 4; px = px + 1) begin
         for (sm = 0; sm < 4; sm = sm + 1) begin
-          s5_mask[bit_of(px, py, sm)] = inbox_s5[4*py+px];
-          for (e6 = 0; e6 < 3; e6 = e6 + 1) begin
-            s5_edge = edge_row_s5[(16*e6+4*py+sm)*EW+:EW] + edge_col_s5[(16*e6+4*px+sm)*EW+:EW];
-            if (s5_edge[EW-1]) s5_mask[bit_of(px, py, sm)] = 1'b0;
-          end
+          s5_mask[bit_of(px, py, sm)] = inbox_s5[4*py+px] && !outside_s5[bit_of(px, py, sm)] &&
+              !outside_s5[NS+bit_of(px, py, sm)] && !outside_s5[2*NS+bit_of(px, py, sm)];
           s5_t[bit_of(px, py, sm)] = depth_row_s5[(4*py+sm)*ZW+:ZW] +
               depth_col_s5[(4*px+sm)*ZW+:ZW];
         end
@@ -104,10 +102,26 @@ module qm_raster_sample (
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Depth field of the output slice
+  // ---------------------------------------------------------------------------
+  // The stamp keeps the rest of the slice and its control. Holding this field
+  // here keeps its 1,536 bits from passing into the stamp and out again.
+  reg [QM_Z_W-1:0] out_q[0:NS-1];
+  reg [QM_Z_W-1:0] skid_q[0:NS-1];
+
+  integer ko;
+  always @(posedge clk) begin
+    for (ko = 0; ko < NS; ko = ko + 1) begin
+      if (out_load) out_q[ko] <= out_from_skid ? skid_q[ko] : z_q[ko];
+      if (skid_load) skid_q[ko] <= z_q[ko];
+    end
+  end
+
   genvar gz;
   generate
     for (gz = 0; gz < NS; gz = gz + 1) begin : gen_depth
-      assign z_s7[gz*QM_Z_W+:QM_Z_W] = z_q[gz];
+      assign out_depth[gz*QM_Z_W+:QM_Z_W] = out_q[gz];
     end
   endgenerate
 

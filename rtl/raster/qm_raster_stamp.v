@@ -14,7 +14,8 @@ module qm_raster_stamp (
     walk_enable,
     ra_zs_valid,
     ra_zs_ready,
-    ra_zs_data,
+    ra_zs_head,
+    ra_zs_depth,
     cnt_valid,
     cnt_ctx,
     cnt_blk,
@@ -40,7 +41,8 @@ module qm_raster_stamp (
   output wire walk_enable;
   output wire ra_zs_valid;
   input wire ra_zs_ready;
-  output wire [QM_ST_W-1:0] ra_zs_data;
+  output wire [QM_ST_DEPTH_LSB-1:0] ra_zs_head;
+  output wire [QM_ST_W-QM_ST_DEPTH_LSB-1:0] ra_zs_depth;
   output wire cnt_valid;
   output wire [QM_CTX_W-1:0] cnt_ctx;
   output wire [QM_HIZ_BLK_W-1:0] cnt_blk;
@@ -139,28 +141,24 @@ module qm_raster_stamp (
   end
 
   // ---------------------------------------------------------------------------
-  // Stages 1 to 5: rows and column offsets per term
+  // Stages 1 to 5: edge coverage, depth rows and column offsets
   // ---------------------------------------------------------------------------
-  wire [3*16*RA_ER_W-1:0] edge_row_s5;
-  wire [3*16*RA_ER_W-1:0] edge_col_s5;
-  wire [       16*ZW-1:0] depth_row_s5;
-  wire [       16*ZW-1:0] depth_col_s5;
+  wire [ 3*NS-1:0] outside_s5;
+  wire [16*ZW-1:0] depth_row_s5;
+  wire [16*ZW-1:0] depth_col_s5;
 
   genvar ge;
   generate
     for (ge = 0; ge < 3; ge = ge + 1) begin : gen_edge
-      qm_raster_term #(
-          .EDGE(1)
-      ) u_term (
-          .clk   (clk),
-          .en    (enable),
-          .x_in  (w_x[ge]),
-          .y_in  (w_y[ge]),
-          .c_in  (w_c[ge]),
-          .sx_s1 (sx_q[1]),
-          .sy_s1 (sy_q[1]),
-          .row_s5(edge_row_s5[ge*16*RA_ER_W+:16*RA_ER_W]),
-          .col_s5(edge_col_s5[ge*16*RA_ER_W+:16*RA_ER_W])
+      qm_raster_edge u_edge (
+          .clk       (clk),
+          .en        (enable),
+          .x_in      (w_x[ge]),
+          .y_in      (w_y[ge]),
+          .c_in      (w_c[ge]),
+          .sx_s1     (sx_q[1]),
+          .sy_s1     (sy_q[1]),
+          .outside_s5(outside_s5[ge*NS+:NS])
       );
     end
   endgenerate
@@ -182,19 +180,23 @@ module qm_raster_stamp (
   // ---------------------------------------------------------------------------
   // Stages 6 and 7: sample coverage and depth
   // ---------------------------------------------------------------------------
-  wire [       NS-1:0] mask_s7;
-  wire [NS*QM_Z_W-1:0] z_s7;
+  wire [NS-1:0] mask_s7;
+  wire          out_load;
+  wire          out_from_skid;
+  wire          skid_load;
 
   qm_raster_sample u_sample (
-      .clk         (clk),
-      .en          (enable),
-      .inbox_s5    (inbox_q[5]),
-      .edge_row_s5 (edge_row_s5),
-      .edge_col_s5 (edge_col_s5),
-      .depth_row_s5(depth_row_s5),
-      .depth_col_s5(depth_col_s5),
-      .mask_s7     (mask_s7),
-      .z_s7        (z_s7)
+      .clk          (clk),
+      .en           (enable),
+      .inbox_s5     (inbox_q[5]),
+      .outside_s5   (outside_s5),
+      .depth_row_s5 (depth_row_s5),
+      .depth_col_s5 (depth_col_s5),
+      .out_load     (out_load),
+      .out_from_skid(out_from_skid),
+      .skid_load    (skid_load),
+      .mask_s7      (mask_s7),
+      .out_depth    (ra_zs_depth)
   );
 
   // ---------------------------------------------------------------------------
@@ -204,29 +206,31 @@ module qm_raster_stamp (
   wire out_tri = (hdr_q[STAGES][QM_ST_KIND_LSB+:QM_KIND_W] == QM_KIND_TRI);
   wire out_push = valid_q[STAGES] && (!out_tri || (mask_s7 != {NS{1'b0}}));
 
-  wire [QM_ST_W-1:0] out_stamp;
-  assign out_stamp[QM_ST_KIND_LSB+:RA_JB_HDR_W] = hdr_q[STAGES];
-  assign out_stamp[QM_ST_STAMP_LSB+:QM_STAMP_W] = {sy_q[STAGES], sx_q[STAGES]};
-  assign out_stamp[QM_ST_MASK_LSB+:NS] = mask_s7;
+  wire [QM_ST_DEPTH_LSB-1:0] out_head;
+  assign out_head[QM_ST_KIND_LSB+:RA_JB_HDR_W] = hdr_q[STAGES];
+  assign out_head[QM_ST_STAMP_LSB+:QM_STAMP_W] = {sy_q[STAGES], sx_q[STAGES]};
+  assign out_head[QM_ST_MASK_LSB+:NS] = mask_s7;
 
-  assign out_stamp[QM_ST_DEPTH_LSB+:NS*QM_Z_W] = z_s7;
-
-  // Output slice with a skid entry, so the pipeline enable comes from a flop
-  reg                out_valid_q;
-  reg  [QM_ST_W-1:0] out_data_q;
-  reg                skid_valid_q;
-  reg  [QM_ST_W-1:0] skid_data_q;
+  // Output slice with a skid entry, so the pipeline enable comes from a flop.
+  // The depth field of both entries is held in u_sample.
+  reg                        out_valid_q;
+  reg  [QM_ST_DEPTH_LSB-1:0] out_head_q;
+  reg                        skid_valid_q;
+  reg  [QM_ST_DEPTH_LSB-1:0] skid_head_q;
 
   // The walk enable and the port valid come from inverted copies of the skid
   // and valid flops, which also drive every stage enable and every output
   // bit. The inversion keeps synthesis from merging the copies.
-  reg                walk_enable_q;
-  reg                port_idle_q;
+  reg                        walk_enable_q;
+  reg                        port_idle_q;
 
-  wire               in_push = out_push && enable;
-  wire               out_fire = out_valid_q && ra_zs_ready;
+  wire                       in_push = out_push && enable;
+  wire                       out_fire = out_valid_q && ra_zs_ready;
 
-  assign skid_ready = !skid_valid_q;
+  assign skid_ready    = !skid_valid_q;
+  assign out_load      = !out_valid_q || out_fire;
+  assign out_from_skid = skid_valid_q;
+  assign skid_load     = in_push && out_valid_q && !ra_zs_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,13 +255,13 @@ module qm_raster_stamp (
   end
 
   always @(posedge clk) begin
-    if (!out_valid_q || out_fire) out_data_q <= skid_valid_q ? skid_data_q : out_stamp;
-    if (in_push && out_valid_q && !ra_zs_ready) skid_data_q <= out_stamp;
+    if (out_load) out_head_q <= out_from_skid ? skid_head_q : out_head;
+    if (skid_load) skid_head_q <= out_head;
   end
 
   assign walk_enable = walk_enable_q;
   assign ra_zs_valid = !port_idle_q && !ax_abort;
-  assign ra_zs_data = out_data_q;
+  assign ra_zs_head  = out_head_q;
 
   assign cnt_valid  = valid_q[STAGES] && out_tri && enable && !ax_abort;
   assign cnt_ctx    = hdr_q[STAGES][QM_ST_CTX_LSB+:QM_CTX_W];
