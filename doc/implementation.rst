@@ -893,7 +893,7 @@ qm_zs_range           19775   0      2778.4    42.5  0        0     112.5    16.
 qm_zs_late            11992   0      1779.5    41.1  0        0     41.2     15.3     281.5    17.0     1245.4    22.2      132.4 4.50  5de8446 PASS
 qm_zs_pick            2222    0      211.9     23.8  0        0     105.3    23.9     248.0    22.6     none      none      8.7   1.70  5de8446 PASS
 qm_zs_out             15185   24     7289.8    31.6  0        0     -23.3    15.6     15.5     -1.1     927.5     37.3      61.5  9.15  698f041 FAIL
-qm_zs_hiz             5277    4      1732.7    32.7  0        0     135.2    44.9     200.6    11.8     796.0     17.7      58.8  3.41  b3adf5e PASS
+qm_zs_hiz             5324    4      1736.5    32.8  0        0     151.6    45.6     421.7    13.4     810.0     23.4      85.7  3.50  5de8446 PASS
 qm_zs_pend_ctx        17673   0      2466.3    39.6  0        0     127.1    69.9     240.2    41.2     804.1     27.1      125.1 6.13  b3adf5e PASS
 qm_zs_bank            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_pend            94      0      10.2      2.3   0        0     305.9    29.4     382.9    22.7     1291.9    20.0      3.8   1.15  5de8446 PASS
