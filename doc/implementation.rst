@@ -912,7 +912,7 @@ qm_blend_u8           13159   0      1586.7    40.3  0        0     322.1    15.
 qm_order_alloc        10974   0      1619.7    39.8  0        0     40.6     17.0     93.1     18.1     1121.7    18.6      133.2 4.12  ede9061 PASS
 qm_order_retire       24859   14     7006.6    33.9  0        0     -10.0    57.4     242.2    26.8     757.0     31.1      188.5 10.16 ed97d98 FAIL
 qm_order              6588    0      920.6     45.7  0        0     38.7     15.3     132.4    15.7     933.8     21.6      109.8 2.82  ede9061 PASS
-qm_axi_regs_rd        16771   27     9089.9    31.9  0        0     49.4     70.5     426.0    25.5     823.6     46.2      66.9  11.75 8dc3f6f old
+qm_axi_regs_rd        17462   27     9150.7    32.1  0        0     12.2     75.0     332.4    37.0     938.7     47.7      233.7 10.78 9204dfb PASS
 qm_axi_regs           18477   0      2480.7    9.1   0        0     -118.5   7.0      -17.3    3.3      748.6     38.6      57.6  15.61 2997f10 FAIL
 qm_list_bank          -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======

@@ -68,7 +68,7 @@ without it, by the loop through the four depth contexts. The clock is met
 by every unit after synthesis and by `qm_top` on the unit netlists. The
 layout is of the partition blocks, unit by unit (Implementation, section
 7), with port budgets on the boundaries between blocks of one unit
-(Implementation, section 2.2). Fifteen of the 48 blocks have passed under
+(Implementation, section 2.2). Sixteen of the 48 blocks have passed under
 those budgets (the block table of the Implementation, section 8).
 
 ## Build and test
@@ -123,7 +123,7 @@ it allows, and any other failure of a listed test fails.
 
 - On the sparse 2048x2048 frame every tile gap is above 16 cycles (known failure `sparse`). With the resolved store the bound is 132 cycles per tile and the median gap 152, because the memory's WREADY stalls stretch the 128 store beats to 160 cycles. With `+stores=none` the median is 26, paced by the loop through the four depth contexts (qm_resolve Unit Description, section 5.2, and qm_tile_sched Tile Scheduler, section 9.2).
 - Sparse case of the qm_tile_sched unit test: 10, 8 and 12 boundaries inside a render phase are above 16 cycles on seeds 1 to 3, worst 166, each tile waiting for its record, list block and primitive block in turn, cause not isolated, and with four instances each binner keeps one list lane (qm_tile_sched Tile Scheduler, section 9.1).
-- Layout: 15 of the 48 partition blocks have passed under their current keys (syn/pnr_passed.txt): qm_zs_late (+41.2 ps WC setup, 4.50 GB), qm_zs_hiz, qm_zs_pick, qm_zs_early and qm_zs_pend (5de8446), qm_prim_in and qm_prim_wr (f0235f4), qm_tile_sched, qm_ts_order, qm_ts_lists (+3.6 ps WC setup, 16.01 GB), qm_ts_primcache (+31.1 ps, 13.53 GB), qm_order and qm_order_alloc (ed97d98), and qm_blend_u8 and qm_bin_walk_scan (e6f9945). The blocks of qm_list_wr, qm_axi_regs, qm_raster, qm_resolve and qm_setup, qm_order_retire and qm_order_chain, the other qm_zs blocks and most of qm_blend and qm_bin_walk have not passed on their current sources. The full queue takes well over a day of flow time (Implementation, section 8).
+- Layout: 16 of the 48 partition blocks have passed under their current keys (syn/pnr_passed.txt): qm_axi_regs_rd (+12.2 ps WC setup, 10.78 GB, 9204dfb), qm_zs_late (+41.2 ps WC setup, 4.50 GB), qm_zs_hiz, qm_zs_pick, qm_zs_early and qm_zs_pend (5de8446), qm_prim_in and qm_prim_wr (f0235f4), qm_tile_sched, qm_ts_order, qm_ts_lists (+3.6 ps WC setup, 16.01 GB), qm_ts_primcache (+31.1 ps, 13.53 GB), qm_order and qm_order_alloc (ed97d98), and qm_blend_u8 and qm_bin_walk_scan (e6f9945). The blocks of qm_list_wr, qm_raster, qm_resolve and qm_setup, qm_axi_regs and qm_axi_regs_wr, qm_order_retire and qm_order_chain, the other qm_zs blocks and most of qm_blend and qm_bin_walk have not passed on their current sources. The full queue takes well over a day of flow time (Implementation, section 8).
 - qm_zs_out has failed four times. Its best run missed BC hold by 0.4 ps on an input to a register-file macro (a84b073). On 698f041 it missed WC setup by 23.3 ps on a cut input with a 59 ps share of the ratio-split budget and BC hold by 1.1 ps on a macro input. Under the current qm_zs table it has +471.9 ps after synthesis alone and has not been laid out again (Implementation, sections 2.2 and 8).
 - qm_axi_regs and qm_list_wr have each failed twice, both under the ratio split of the port budgets. On 2997f10, laid out alone at 15.61 GB, qm_axi_regs missed WC setup by 118.5 ps on the abort-finish path between two cut ports, whose budgets left 100 ps for about 220 ps of gates and wire in a die sized for 6,730 port bits. On f0235f4 qm_list_wr missed WC setup by 112.6 ps from a cut input into a bitmap macro. Both meet their shared-slack tables after synthesis alone (+54.0 ps, and +99.6 ps on 0fe130f) and have not been laid out under them (Implementation, sections 2.2 and 8).
 - qm_order_retire has failed twice. After an out-of-memory end at 11.3 GB it was routed clean on ed97d98 under the shared-slack table and missed WC setup by 10.0 ps, on the combinational path from the cut input `head_vec[235]` to the cut output `ctx_ready[1]` (Implementation, section 8).
