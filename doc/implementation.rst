@@ -890,10 +890,10 @@ qm_zs                 -       -      -         -     -        -     -        -  
 qm_zs_early           2023    0      347.2     48.2  0        0     27.0     13.3     104.8    17.3     1258.2    18.8      9.8   1.55  5de8446 PASS
 qm_zs_quad            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_range           19775   0      2778.4    42.5  0        0     112.5    16.9     152.4    17.0     1244.5    26.6      116.6 6.22  b3adf5e PASS
-qm_zs_late            -       -      -         -     -        -     -        -        -        -        -         -         -     -     8b9fe38 FAIL oom
+qm_zs_late            11992   0      1779.5    41.1  0        0     41.2     15.3     281.5    17.0     1245.4    22.2      132.4 4.50  5de8446 PASS
 qm_zs_pick            2222    0      211.9     23.8  0        0     105.3    23.9     248.0    22.6     none      none      8.7   1.70  5de8446 PASS
 qm_zs_out             15185   24     7289.8    31.6  0        0     -23.3    15.6     15.5     -1.1     927.5     37.3      61.5  9.15  698f041 FAIL
-qm_zs_hiz             5277    4      1732.7    32.7  0        0     135.2    44.9     200.6    11.8     796.0     17.7      58.8  3.41  b3adf5e PASS
+qm_zs_hiz             5324    4      1736.5    32.8  0        0     151.6    45.6     421.7    13.4     810.0     23.4      85.7  3.50  5de8446 PASS
 qm_zs_pend_ctx        17673   0      2466.3    39.6  0        0     127.1    69.9     240.2    41.2     804.1     27.1      125.1 6.13  b3adf5e PASS
 qm_zs_bank            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_zs_pend            94      0      10.2      2.3   0        0     305.9    29.4     382.9    22.7     1291.9    20.0      3.8   1.15  5de8446 PASS
@@ -912,7 +912,7 @@ qm_blend_u8           13159   0      1586.7    40.3  0        0     322.1    15.
 qm_order_alloc        10974   0      1619.7    39.8  0        0     40.6     17.0     93.1     18.1     1121.7    18.6      133.2 4.12  ede9061 PASS
 qm_order_retire       24859   14     7006.6    33.9  0        0     -10.0    57.4     242.2    26.8     757.0     31.1      188.5 10.16 ed97d98 FAIL
 qm_order              6588    0      920.6     45.7  0        0     38.7     15.3     132.4    15.7     933.8     21.6      109.8 2.82  ede9061 PASS
-qm_axi_regs_rd        16771   27     9089.9    31.9  0        0     49.4     70.5     426.0    25.5     823.6     46.2      66.9  11.75 8dc3f6f old
+qm_axi_regs_rd        17462   27     9150.7    32.1  0        0     12.2     75.0     332.4    37.0     938.7     47.7      233.7 10.78 9204dfb PASS
 qm_axi_regs           18477   0      2480.7    9.1   0        0     -118.5   7.0      -17.3    3.3      748.6     38.6      57.6  15.61 2997f10 FAIL
 qm_list_bank          -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
@@ -968,11 +968,13 @@ figure it missed. The failures are as follows.
   (``push_depth[514]``). That budget table is the stale one of section 2.2.
   With hold repaired to 15 ps the run before stopped at the repair's buffer
   limit (section 6.1).
-* ``qm_resolve`` and ``qm_zs_late`` passed global routing on 8b9fe38 and
-  were ended by the out-of-memory killer in detailed routing at 18.0 and
-  24.4 GB, two flows at a time, their second failure. Their dies are set
-  by port bits that no cut of their cells lowers (section 7), and they are
-  listed among the known issues.
+* ``qm_resolve`` passed global routing on 8b9fe38 and was ended by the
+  out-of-memory killer in detailed routing at 18.0 GB, two flows at a
+  time, its second failure. Its die is set by port bits that no cut of its
+  cells lowers (section 7), and it is listed among the known issues.
+  ``qm_zs_late`` ended the same way at 24.4 GB in the partition before the
+  qm_zs banks were split off, and it passed in its new partition on
+  5de8446 (11,992 cells, WC setup +41.2 ps, BC hold +17.0 ps, 4.50 GB).
 * ``qm_list_wr`` has failed twice and is listed among the known issues.
   After its out-of-memory end at 17.2 GB it lost the ports of the nets
   between its cut cells (section 6.1), and on f0235f4 it was routed clean
