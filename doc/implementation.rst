@@ -40,8 +40,9 @@ the ABC speed script maps the logic against the slow corner. Every module
 above about 20,000 NAND2 equivalents is kept as a module of its own
 (``SYNTH_HIERARCHICAL``), and so is every instance that carries
 ``keep_hierarchy`` because it is a layout block. The unit run of
-``qm_raster`` also keeps ``qm_raster_stamp``, ``qm_raster_sample`` and the
-four instances of ``qm_raster_term``, which carry no such attribute, through
+``qm_raster`` also keeps ``qm_raster_stamp``, ``qm_raster_sample``, the
+three instances of ``qm_raster_edge`` and the four of ``qm_raster_term``,
+which carry no such attribute, through
 ``syn/synth_keep.tcl``, the unit run of ``qm_setup`` keeps
 ``qm_setup_edge_mac``, and that of ``qm_zs`` keeps the ten modules of its
 layout blocks. ``syn/syn.mk`` passes that script to the unit run
@@ -246,11 +247,12 @@ passed blocks ``qm_zs_hiz``, ``qm_zs_range`` and ``qm_zs_pend_ctx``, which are
 laid out again. ``qm_zs_bank`` and ``qm_zs_pend_ctx`` take the larger delay
 of each port over their four instances.
 
-The ``qm_raster`` table is taken from the unit netlist with ``u_stamp`` and
-its blocks kept as modules (section 1.1). That netlist has 237,764 cells
-against 225,812 with them flattened, and it meets the clock at +286.4 ps on
-the worst path of section 3. ``qm_raster_edge`` takes the larger delay of
-each port over its three instances.
+The ``qm_raster`` table is taken from the unit netlist of ad9adf7 with
+``u_stamp`` and its blocks kept as modules (section 1.1). That netlist has
+243,818 cells and meets the clock at +286.4 ps on the worst path of section
+3. ``qm_raster_edge`` takes the larger delay of each port over its three
+instances. The ``qm_resolve`` table is taken from the unit netlist of
+698f041 under the drop setting of section 6.1.
 
 The tables cover the ten units with cuts (46 of the 48 blocks).
 ``qm_prim_in`` and ``qm_prim_wr`` are laid out whole and have no cut
@@ -262,9 +264,8 @@ under the ratio split, and under the tables of this section (columns 563
 ps, Ratio and Shared). The worst slacks are given below, with the worst path
 under the tables of this section. The blocks of ``qm_zs`` and of
 ``qm_list_wr`` (RTL of 0fe130f, whose record issue changed after the first
-two columns were taken) were synthesized under their table alone (column
-Shared only). The blocks of ``qm_resolve``
-and ``qm_raster`` have not been synthesized under their current tables.
+two columns were taken), of ``qm_raster`` (ad9adf7) and of ``qm_resolve``
+were synthesized under their table alone (column Shared only).
 
 ================= =========== =========== =========== ===========================================================================================
 Block             563 ps      Ratio       Shared      Worst path under Shared
@@ -303,6 +304,16 @@ qm_zs_out         -           -           +471.9 ps   flop to ``queue_count[0]``
 qm_zs_hiz         -           -           +370.2 ps   ``sum_exact`` (input, 1,217 ps) to a flop
 qm_zs_range       -           -           +417.3 ps   ``poison_qpos[6]`` (input, 552 ps) to ``sum_exact`` (output, 659 ps)
 qm_zs_pend_ctx    -           -           +44.2 ps    ``dec_qpos[1]`` (input, 752 ps) to ``dec_at_zero`` (output, 563 ps)
+qm_raster         -           -           +28.0 ps    flop ``u_walk.left_q[14]`` to ``job_ready`` (output, 1,051 ps)
+qm_raster_hiz     -           -           +160.6 ps   ``cnt_valid`` (input) to flop ``hmin_flat[1163]``
+qm_raster_stamp   -           -           +187.8 ps   ``ax_abort`` (input) to ``cnt_valid`` (output)
+qm_raster_edge    -           -           +141.2 ps   flop ``u_term.col_q[0][285]`` to flop ``outside_s5[43]``
+qm_raster_sample  -           -           +146.7 ps   ``depth_row_s5[344]`` (input) to flop ``t_s6[0][1535]``
+qm_raster_depth   -           -           +284.8 ps   ``y_in[21]`` (input) to flop ``y3_s1[43]``
+qm_resolve        -           -           +173.7 ps   ``rs_ts_stores_idle_cut`` (input) to ``rs_idle`` (output)
+qm_resolve_store  -           -           +64.4 ps    ``copy_rd_addr[7]`` (input, 1,208 ps) to ``rs_bl_rd_addr[7]`` (output)
+qm_resolve_copy   -           -           +3.8 ps     ``hand_zs`` (input, 853 ps) to ``hand_ready`` (output, 947 ps)
+qm_resolve_filter_row -       -           +489.0 ps   ``word_s1[1]`` (input) to flop ``sum8_s2[0][8]``
 qm_bin_walk       +461.0 ps   +114.9 ps   +231.9 ps   flop ``fifo_count_q[0]`` to ``scan_adv`` (output, 1,447 ps)
 qm_bin_walk_scan  +503.1 ps   +137.1 ps   +226.1 ps   ``en`` (input, 429 ps) to ``tri_take`` (output, 975 ps)
 ================= =========== =========== =========== ===========================================================================================
@@ -408,7 +419,7 @@ qm_prim_wr    f0235f4 32,565    4,989   0      4,529.2     +555.7 ps   2 min 11 
 qm_setup      698f041 210,202   24,533  10     31,039.9    +391.6 ps   16 min     1.01 GB
 qm_bin_walk   698f041 74,867    14,779  0      11,434.1    +496.6 ps   3 min 42 s 0.55 GB
 qm_list_wr    0fe130f 396,765   56,103  92     72,277.4    +119.7 ps   22 min     1.68 GB
-qm_raster     698f041 225,812   27,490  4      32,075.9    +286.4 ps   20 min     1.38 GB
+qm_raster     ad9adf7 243,818   28,396  4      34,118.4    +286.4 ps   19 min     1.35 GB
 qm_tile_sched 5e4dce4 143,803   20,172  101    42,841.3    +194.6 ps   8 min 40 s 0.84 GB
 qm_order      ede9061 85,039    12,129  22     16,980.9    +245.5 ps   12 min     0.61 GB
 qm_axi_regs   2997f10 72,511    13,991  27     16,968.5    +167.1 ps   3 min 31 s 0.57 GB
@@ -608,7 +619,8 @@ leaves out every port of its top module that only cut cells touch, and the
 port budgets give such a port no row. That net runs between the cut blocks
 and the level above without passing through the block. The setting is given
 to ``qm_zs`` and ``qm_zs_pend``, where it takes the bank read data from the
-unit-logic block. Without it every port of the module stays, so the netlist
+unit-logic block, and to ``qm_raster``, ``qm_raster_stamp``, ``qm_resolve``
+and ``qm_resolve_store``. Without it every port of the module stays, so the netlist
 and rows of every other block are unchanged.
 
 Hold is repaired to 15 ps above zero (``HOLD_SLACK_MARGIN``), because
@@ -643,8 +655,8 @@ top and bottom) at least three tracks apart, a slot every 0.084 um of edge,
 and the die script allows 0.1 um per pin, so about a sixth of the slots stay
 free. A block with wide buses then gets a die sized for its cells, not a
 sparse one whose long clock wires cost hundreds of picoseconds of skew. For
-example, ``qm_raster_stamp`` has 4,413 port bits against 2,678 square
-microns of cells, and gets a 111 um die at 23 percent utilization.
+example, ``qm_resolve`` has 3,740 port bits against 13,309 cells and gets
+a 94 um die, where its cells alone would need about 72 um.
 
 6.3 Report and record
 ---------------------
@@ -701,13 +713,14 @@ Block           Cells   Port bits Die     Peak            Estimate
 =============== ======= ========= ======= =============== ========
 qm_axi_regs     15,519  6,731     169 um  15.61 GB        16 GB
 qm_list_wr      15,041  9,643     242 um  17.2 GB, killed 12 GB
-qm_resolve      13,199  7,618     191 um  18.0 GB, killed 18 GB
+qm_resolve      13,199  7,618     191 um  18.0 GB, killed 7 GB
 qm_zs_late      18,345  9,394     235 um  24.4 GB, killed 20 GB
 =============== ======= ========= ======= =============== ========
 
 The cut rule of section 6.1 took 6,059 port bits from ``qm_list_wr``, the
 nets between its cut cells, and with the 3,579 left it is estimated at
-12 GB. ``qm_axi_regs`` keeps its port bits, nearly all of them ports of the
+12 GB. The drop setting took ``qm_resolve`` to 3,740 port bits and a 94 um
+die, and ``qm_zs_late`` now has 2,779 (section 7). ``qm_axi_regs`` keeps its port bits, nearly all of them ports of the
 unit, because its bus ports and those of ``u_rd`` and ``u_wr`` meet there,
 so it is laid out alone.
 
@@ -750,10 +763,10 @@ qm_list_wr    ``u_alloc``                                           qm_list_allo
 qm_list_wr    ``u_wb``                                              qm_list_wb             31,483
 qm_raster     unit logic with ``u_prim``                            qm_raster              35,153
 qm_raster     ``u_hiz``                                             qm_raster_hiz          55,696
-qm_raster     ``u_stamp`` own logic and output slice                qm_raster_stamp        17,306
-qm_raster     each of three edge terms in ``u_stamp``               qm_raster_edge         19,035
-qm_raster     ``u_sample``                                          qm_raster_sample       48,234
-qm_raster     ``u_depth``                                           qm_raster_depth        25,564
+qm_raster     ``u_stamp`` own logic and output slice                qm_raster_stamp        3,979
+qm_raster     each of three edge coverages in ``u_stamp``           qm_raster_edge         22,903
+qm_raster     ``u_sample`` with the depth field of the slice        qm_raster_sample       43,392
+qm_raster     ``u_depth``                                           qm_raster_depth        26,301
 qm_tile_sched unit logic (phase, fetch, queues, merge, contexts)    qm_tile_sched          31,252
 qm_tile_sched ``u_order``, the tile order scan with its 16 macros    qm_ts_order            12,415
 qm_tile_sched each of two ``qm_ts_lists`` (two binners' decoders)   qm_ts_lists            34,170
@@ -771,8 +784,8 @@ qm_zs         each of four ``qm_zs_bank``, the D24S8 slot banks     qm_zs_bank  
 qm_zs         ``u_pend`` own logic, the pending merge               qm_zs_pend             38
 qm_resolve    each of two ``qm_resolve_filter_row``                 qm_resolve_filter_row  32,340
 qm_resolve    ``u_copy``, the two copy engines                      qm_resolve_copy        27,285
-qm_resolve    ``u_store`` own logic                                 qm_resolve_store       56,675
-qm_resolve    ``u_prep`` with the unit logic                        qm_resolve             13,199
+qm_resolve    ``u_store`` own logic                                 qm_resolve_store       56,704
+qm_resolve    ``u_prep`` with the unit logic                        qm_resolve             13,309
 qm_blend      each of sixteen RGBA16F lanes                         qm_blend_f16           41,021
 qm_blend      RGBA8 lanes, four at a time                           qm_blend_u8, one lane  53,347
 qm_blend      unit logic with the slots and the state table         qm_blend               42,221
@@ -780,10 +793,9 @@ qm_top        glue outside the units                                not laid out
 ============= ===================================================== ====================== ========
 
 The largest figure of a multi-instance row is given. The rows of
-``qm_raster_stamp`` and ``qm_raster_edge`` are of the synthesis step of
-``make pnr BLOCK=<block>``, because the unit netlist has flattened the edge
-terms, and so are the rows of ``qm_zs_early``, ``qm_zs_quad`` and
-``qm_zs_pick``. ``u_bmp`` of ``qm_list_wr`` stays with its parent. The
+``qm_raster`` and ``qm_resolve`` are of the synthesis step of ``make pnr
+BLOCK=<block>`` on ad9adf7, and so are the rows of ``qm_zs_early``,
+``qm_zs_quad`` and ``qm_zs_pick``. ``u_bmp`` of ``qm_list_wr`` stays with its parent. The
 wrapper ``qm_resolve_filter`` holds no logic of its own, so it is laid out as
 one row (``qm_resolve_filter_row``). ``qm_zs_pend`` holds the registered
 abort, the busy and idle flags and the lookup merge, and is a block of its
@@ -805,26 +817,26 @@ their port bits after the cut and the die of section 6.2.
 ================ ================= ======= ====== ========= ============ ==== ==========
 Block            Module            Cells   Macros Port bits Die          GB   Result
 ================ ================= ======= ====== ========= ============ ==== ==========
-qm_raster_stamp  qm_raster_stamp   17,306  0      4,413     111 um, pins 6    split
-qm_raster_edge   qm_raster_term    19,035  0      1,432     86 um, cells 6    new
+qm_raster_stamp  qm_raster_stamp   3,979   0      1,384     43 um, cells 4    split
+qm_raster_edge   qm_raster_edge    22,903  0      216       93 um, cells 10   new
 qm_zs_late       qm_zs_late        9,377   0      2,779     70 um, pins  3    split
 qm_zs_pick       qm_zs_pick        1,001   0      1,322     34 um, pins  1    new
-qm_resolve       qm_resolve        13,199  0      7,618     191 um, pins 18   not split
+qm_resolve       qm_resolve        13,309  0      3,740     94 um, pins  7    drop setting
 qm_zs_early      qm_zs_early       1,329   0      656       cells        1    split
 qm_zs_quad       qm_zs_quad        13,886  0      3,954     99 um, pins  5    new
-qm_resolve_store qm_resolve_store  56,675  0      4,637     cells        17   unchanged
+qm_resolve_store qm_resolve_store  56,704  0      1,464     145 um, cells 17  drop setting
 qm_setup         qm_setup          55,073  10     3,009     cells        17   unchanged
 qm_setup_div_lo  qm_setup_div      54,324  0      1,144     cells        17   unchanged
 qm_raster_hiz    qm_raster_hiz     55,696  0      1,282     cells        17   unchanged
 ================ ================= ======= ====== ========= ============ ==== ==========
 
-``qm_raster_stamp`` also leaves out its three edge terms (``c:gen_edge*``),
-which are laid out once as ``qm_raster_edge``, the module
-``qm_raster_term`` with ``EDGE`` 1. A term registers its inputs after one
-adder and its outputs at stage 5. Those outputs run from the terms to
-``u_sample``, two cut cells, and so make no port (section 6.1). The stamp
-block therefore drops from 9,789 to 4,413 port bits and from a 245 um to a
-111 um die.
+``qm_raster_stamp`` leaves out its three edge coverages (``c:gen_edge*``),
+which are laid out once as ``qm_raster_edge``. Each holds the edge term
+(``qm_raster_term`` with ``EDGE`` 1) and the sample sums of its edge, and
+sends 64 coverage bits to ``u_sample``, which also builds the depth field of
+the output slice. With the drop setting the stamp block keeps 1,384 port
+bits, where it had 9,789 with the terms and 4,413 with the sums outside
+them.
 
 The dies of ``qm_zs_late`` and ``qm_zs_early`` were set by the read data of
 the four slot banks, 8,192 bits in each, and no cut of their cells lowered
@@ -840,16 +852,16 @@ quad from its bank pick to the stage 5 write history, with 2,048 bits of bank
 data, 512 bits of write data and 384 bits of depth in. ``qm_zs_early`` keeps
 the control, with 656 port bits. The largest of these blocks, a quad slice,
 has a 99 um die for its 3,954 port bits, where the whole early pipeline had
-487 um. The ``qm_zs`` block, which holds the banks, has 18,770 port bits and
-a 470 um die set by them. Of those bits, 8,192 are the bank read data that
-it drives to the picks and slices.
+487 um. The banks are laid out as ``qm_zs_bank``, and with the drop
+setting the ``qm_zs`` block keeps 7,661 port bits and a 192 um die.
 
-No cut of the cells of ``qm_resolve`` lowers the port bits that set its die,
-so the block keeps its line. Of its 7,618 port bits, 3,184 are unit inputs
-that only ``u_store`` reads and 696 are the 348 unit outputs that ``u_store``
-drives, each with its ``_cut`` input. Leaving out ``u_prep`` as well gives
-10,739 port bits, because the 3,072 bits of its depth command and slot write
-data go straight to unit outputs.
+Of the 7,618 port bits that ``qm_resolve`` had, 3,184 were unit inputs that
+only ``u_store`` reads and 696 the 348 unit outputs that ``u_store`` drives,
+each with its ``_cut`` input. The drop setting leaves these out, and the
+block keeps 3,740. Its die is still set by them, mostly the depth command
+data, slot write data and read data of ``u_prep`` (2,048, 1,024 and 256
+bits), which are unit ports. Its cells would need about 72 um, so about 870
+fewer port bits, and no cut lowers them.
 
 The four blocks of 17 GB have dies set by their cells and estimates within
 the rule, so they stay as they are.

@@ -127,13 +127,13 @@ it allows, and any other failure of a listed test fails.
 - qm_zs_out has failed four times. Its best run missed BC hold by 0.4 ps on an input to a register-file macro (a84b073). On 698f041 it missed WC setup by 23.3 ps on a cut input with a 59 ps share of the ratio-split budget and BC hold by 1.1 ps on a macro input. Under the current qm_zs table it has +471.9 ps after synthesis alone and has not been laid out again (Implementation, sections 2.2 and 8).
 - qm_axi_regs and qm_list_wr have each failed twice, both under the ratio split of the port budgets. On 2997f10, laid out alone at 15.61 GB, qm_axi_regs missed WC setup by 118.5 ps on the abort-finish path between two cut ports, whose budgets left 100 ps for about 220 ps of gates and wire in a die sized for 6,730 port bits. On f0235f4 qm_list_wr missed WC setup by 112.6 ps from a cut input into a bitmap macro. Both meet their shared-slack tables after synthesis alone (+54.0 ps, and +99.6 ps on 0fe130f) and have not been laid out under them (Implementation, sections 2.2 and 8).
 - qm_order_retire has failed twice. After an out-of-memory end at 11.3 GB it was routed clean on ed97d98 under the shared-slack table and missed WC setup by 10.0 ps, on the combinational path from the cut input `head_vec[235]` to the cut output `ctx_ready[1]` (Implementation, section 8).
-- qm_resolve was ended by the out-of-memory killer in detailed routing at 18.0 GB (8b9fe38), its second failure. The die of qm_resolve is set by its 7,618 port bits, not by its 13,199 cells, and no cut of its cells lowers those bits, because 3,880 of them serve only u_store (unit inputs that only it reads, and the outputs it drives with their `_cut` inputs). It needs a change of the RTL or of the cut rule before its next run (Implementation, sections 6.4 and 7). The setting `QM_PNR_CUT_PORTS=drop` of the qm_zs blocks, which leaves out the ports that only cut cells touch, would take its port bits to 3,740, but it is not set for qm_resolve, whose table would then be generated again. The qm_zs partition now has the D24S8 banks laid out once as qm_zs_bank and uses that setting, which takes the qm_zs unit-logic block from 18,770 port bits and a 470 um die to 7,661 bits and 192 um, and leaves qm_zs_late with 2,779 port bits and a 70 um die. Of the new qm_zs blocks, qm_zs_late, qm_zs_hiz, qm_zs_pick, qm_zs_early and qm_zs_pend have passed layout (Implementation, sections 6.1, 7 and 8). qm_axi_regs is not split, because its 18,477 cells are far below the split size and its die is set by its 6,730 port bits, nearly all of them ports of the unit; it is laid out alone at 16 GB instead (Implementation, sections 6.4 and 8).
-- qm_resolve_store, qm_setup, qm_setup_div_lo and qm_raster_hiz are estimated at 17 GB from 54,324 to 56,675 cells, above the split size of about 40,000 cells but within the split rule, so the out-of-memory killer can still end them while other work runs (Implementation, sections 6.4 and 7).
+- qm_resolve was ended by the out-of-memory killer in detailed routing at 18.0 GB (8b9fe38), its second failure, in a 191 um die set by its 7,618 port bits. The setting `QM_PNR_CUT_PORTS=drop`, which leaves out the ports of a block that only cut cells touch, is now given to qm_resolve, qm_resolve_store, qm_raster and qm_raster_stamp, and to qm_zs and qm_zs_pend. It takes qm_resolve to 3,740 port bits and a 94 um die, still set by its pins (the depth command, slot write and read data of u_prep, which are unit ports), and the qm_zs unit-logic block from 18,770 port bits and a 470 um die to 7,661 bits and 192 um, with the D24S8 banks laid out once as qm_zs_bank. Of the new qm_zs blocks, qm_zs_late, qm_zs_hiz, qm_zs_pick, qm_zs_early and qm_zs_pend have passed layout, and qm_resolve has not been laid out in its new die (Implementation, sections 6.1, 6.4, 7 and 8). qm_axi_regs is not split, because its 18,477 cells are far below the split size and its die is set by its 6,730 port bits, nearly all of them ports of the unit; it is laid out alone at 16 GB instead (Implementation, sections 6.4 and 8).
+- qm_resolve_store, qm_setup, qm_setup_div_lo and qm_raster_hiz are estimated at 17 GB from 54,324 to 56,704 cells, above the split size of about 40,000 cells but within the split rule, so the out-of-memory killer can still end them while other work runs (Implementation, sections 6.4 and 7).
 - Minimum port delays come from one reference flop, which leaves the skew to the capturing flops to hold repair (Implementation, section 2.1).
-- Cut-boundary budgets: every block of qm_list_wr, qm_setup and qm_axi_regs meets its table after synthesis alone, the thinnest `qm_list_bank` at +40.2 ps (0fe130f), `qm_axi_regs_rd` at +52.9 ps and `qm_axi_regs` at +54.0 ps. Every qm_zs block meets its new table after synthesis alone, the thinnest qm_zs_pend_ctx at +44.2 ps and qm_zs_quad at +51.0 ps. The blocks of qm_resolve and qm_raster have not been synthesized under their current tables (Implementation, section 2.2).
+- Cut-boundary budgets: every block of qm_list_wr, qm_setup and qm_axi_regs meets its table after synthesis alone, the thinnest `qm_list_bank` at +40.2 ps (0fe130f), `qm_axi_regs_rd` at +52.9 ps and `qm_axi_regs` at +54.0 ps. Every qm_zs block meets its new table after synthesis alone, the thinnest qm_zs_pend_ctx at +44.2 ps and qm_zs_quad at +51.0 ps. Every block of qm_raster and qm_resolve meets its table after synthesis alone (ad9adf7), the thinnest `qm_resolve_copy` at +3.8 ps on a handshake from the store through two gates and back, which leaves it little for layout, and `qm_raster` at +28.0 ps (Implementation, section 2.2).
 - The synthesis margin is thinnest in qm_list_wr (+119.7 ps on 0fe130f), on an unplaced netlist (Implementation, section 3).
 - `rst_n` of `qm_top` has no recovery or removal figure before layout (Implementation, section 4).
-- `qm_top` timing and both gate-level checks are of the unit netlists of 2635225. qm_zs was restructured after it into pick columns and quad slices and proved equivalent on the flattened unit, and with the clear value registered in each quad slice it synthesizes at +475.1 ps (5de8446). qm_axi_regs_rd changed its room check (9204dfb, +173.7 ps for the unit). `qm_top` has not been timed or simulated with these two netlists (Implementation, sections 3 to 5).
+- `qm_top` timing and both gate-level checks are of the unit netlists of 2635225. qm_zs was restructured after it into pick columns and quad slices and proved equivalent on the flattened unit, and with the clear value registered in each quad slice it synthesizes at +475.1 ps (5de8446). qm_axi_regs_rd changed its room check (9204dfb, +173.7 ps for the unit), qm_list_wr registers its record-blocked flag (0fe130f, +119.7 ps) and qm_raster moved its edge coverage into qm_raster_edge (ad9adf7, +286.4 ps). `qm_top` has not been timed or simulated with these four netlists (Implementation, sections 3 to 5).
 - The whole `qm_top` netlist has passed one gate-level test only (`reverse_return`, seed 1, over an hour to build), in two-state simulation, and the unit reset check covers control outputs for 32 clocks after reset (Implementation, section 5).
 - `make top-full` last ran whole on the sources of edf05d0. On 2635225 it was stopped after 114 of its 497 runs, all passing, to leave the processors to the CI measurement. The changes since edf05d0 (the catch-up reserve, the two-sample sideband reads, the error capture of qm_axi_regs, the RAM wrapper, the qm_zs restructuring) and the tests added with them (`reserve_catchup`, `ring_resize`, `reset_mix`, `fetch_order` on even tiles, the `reset_sweep` aborts drawn over the whole job, `store_fair` with a B delay of 4,000) have run alone, in top-quick or in the unit tests, not in a whole tier (Verification Plan, section 13.2).
 - Quads that return behind a pending quad have no latency target and were written up to 94 cycles after the end of that quad (Verification Plan, section 13.1).
