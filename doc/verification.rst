@@ -1338,13 +1338,17 @@ Target                  Where   Content
 
 ``make ci`` runs its stages in three lanes (``dv/bin/run_ci``) to keep both
 processors of a two-core runner busy: lint, elab and formal, then the unit
-tests followed by the mutants, whose copies find the unit objects in the
-compiler cache, and top-quick. The coverage check follows the unit tests and
-top-quick, which run once on builds with coverage and assertions on. A failing
-stage does not stop the others, and the target fails at the end. ``make
+tests followed by the mutants, and top-quick. top-quick runs at normal
+priority with a two-job build and the other lanes at nice 7, so that the
+wall-clock limit of its longest run holds while the other lanes run beside
+it. The coverage check follows the unit tests and top-quick, which run once on
+builds with coverage and assertions on. A failing stage does not stop the
+others, and the target fails at the end. ``make
 test`` takes the unit tests and the checks from one queue, ``JOBS`` at a
 time, those with the most CPU time first (``TEST_FIRST`` in the
-``Makefile``), so that a long test does not start last. The times of
+``Makefile``), so that a long test does not start last. top-quick starts
+with partial on four instances (``QUICK_FIRST`` in ``dv/top.mk``) for the same
+reason. The times of
 each stage go to ``build/ci/stages.txt``. CI allows 60 minutes for ``make ci``
 on a two-core runner, and 25 CPU minutes (1,500 s) for the runs of top-quick.
 
@@ -1517,8 +1521,27 @@ instead of 35, and blend 168 instead of 66. The resolve unit test is built witho
 with and without the option, and with coverage it takes 453 instead of 790
 CPU seconds on seeds 1 to 3.
 
-The instrumented build and the training run add about 350 CPU seconds to the
-plain build (720 in all) and about 700 to the coverage build (1,190 in all).
+Most of an -O1 compile of the evaluation code goes to the alias walk of
+GCC's value numbering, so both the unit tests and the ``qm_top`` builds limit
+it to 100 queries per access (``--param=sccvn-max-alias-queries-per-access=100``).
+The logs are the same with and without the limit. The figures below were
+measured side by side on a shared machine, so only their ratios carry over
+to a two-core runner.
+
+========================================= ============ ============
+Step                                      Without      With
+                                          limit, CPU s limit, CPU s
+========================================= ============ ============
+zs unit build with coverage               183          133
+coverage ``qm_top``, instrumented build   570          416
+coverage ``qm_top``, profile build        515          365
+five top-quick runs on the coverage build 815          741
+========================================= ============ ============
+
+The five runs are binner_rate, frame_end and tile_gap with one instance,
+abort_full with two and the random scene with one. The coverage build takes
+986 CPU seconds in all, of which Verilator takes 61, the instrumented build
+and the training run 560, and the profile build 365.
 The reference model alone takes 155 CPU seconds and 3.1 GB for the 8192x8192
 scene of partial_8k and runs twice per test.
 
@@ -1871,8 +1894,9 @@ line each, drawn by ``dv/bin/mutants draw`` from pools of control and datapath
 lines with a fault from a fixed operator list. ``make mutants`` applies each
 row of the units in ``dv/mutants/units.txt`` to a copy of ``rtl``, ``dv`` and
 ``sw`` under ``build/mutants/<id>`` and runs the unit test of its unit there
-on seed 1, so the product sources are never changed. A row is killed when its
-test fails. A row that does not build or only times out is not caught and
+on seed 1, so the product sources are never changed. The copy is built
+without coverage, which compiles and runs in about half the time and gives
+the same verdicts. A row is killed when its test fails. A row that does not build or only times out is not caught and
 fails the target, as does a survivor that ``dv/mutants/survivors.txt`` does
 not list. A row leaves the table only when it does not build or its line is
 gone (``dv/mutants/README.md``).
