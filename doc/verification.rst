@@ -241,19 +241,37 @@ requires the store order at any write response latency. A burst of another
 engine is pushed only in a cycle with room, so an engine that is passed over
 without limit still fails its checker.
 
-The assertion ``a_render_end_reads`` of qm_top_sva fails when a read of ID 1
-or 2 is outstanding at the port as a render phase ends, that is when the
-phase counter of ``sb_out`` steps from odd to even with ``active`` high.
-With the write check of section 3.2 it covers the order of a read before a
-later write of another ID, which neither AXI nor Interface Specification,
-section 4.2 gives. The DRAM model takes read data at the AR handshake, so a
-break of that order would show in no image. A read of the RTL found no read
-outstanding at a render end, because each read has a consumer that needs its
-last beat and the render end waits for that consumer. Both checks passed in
-12 top-level runs on the RTL of 3da6020
-(partial on one, two and four instances, partial_marker, untouched_stored,
-store_fair, job_repeat twice, the random scene of 1,500 triangles on one and
-four instances, read_depth and abort_stale).
+Two assertions of qm_top_sva keep the reads of ID 1 and 2 inside the render
+phase. ``a_render_end_reads`` fails when such a read is outstanding at the
+port as a render phase ends, that is when the phase counter of ``sb_out``
+steps from odd to even with ``active`` high. ``a_render_reads_in_render``
+fails when an address of ID 1 or 2 is first presented in a cycle in which
+``sb_out`` does not show ``active`` with an odd phase. It judges only new
+addresses, because an abort drops ``active`` while an address already
+presented waits for its handshake. With the write check of section 3.2 they
+cover the order of a read before a later write of another ID, which neither
+AXI nor Interface Specification, section 4.2 gives. The DRAM model takes read
+data at the AR handshake, so a break of that order would show in no image.
+The RTL has no read outstanding at a render end, because each read has a
+consumer that needs its last beat and the render end waits for that
+consumer. Section 11.4 lists the planted faults that these checks catch.
+
+``qm_tile_sched_fetch_sva`` is bound in qm_ts_fetch and checks the fixed
+priority of the render-fetch arbiter (qm_tile_sched Tile Scheduler, section
+5) at every read that the arbiter chooses. A list engine has a block due
+when it holds a record, waits for no next pointer and has a free slot in its
+ring, and the checker takes these from the engine's own flops. The rules are
+listed below.
+
+================================ ======================================================================================
+Assertion                        Rule
+================================ ======================================================================================
+``a_fetch_prim_first``           no other read is chosen while a primitive block is requested
+``a_fetch_list_before_record``   no record is chosen while a list engine has a block due
+``a_fetch_list_before_bitmap``   no bitmap burst is chosen while a list engine has a block due
+``a_fetch_list_lane_order``      no list block is chosen while an engine of a lower lane has a block due
+``a_fetch_list_engine_due``      a list block is chosen only from an engine that has a block due
+================================ ======================================================================================
 
 3.4 Knobs
 ---------
@@ -1995,6 +2013,65 @@ more than 40 cycles, the oldest 1,475, 2,614 and 1,972 cycles. On the clean
 RTL the same runs pass, and the oldest due block at a judged AR was 15, 19
 and 17 cycles (section 12.2).
 
+11.4 Probe of the ordering checks
+---------------------------------
+
+The faults below were planted in scratch copies of the RTL of ed4d091, one
+line each and never committed, to show which checks catch a read that is
+overtaken by a write or a render end, and a fetch chosen out of its priority.
+Each copy was built with ``make top-build``, every checker bound, and its
+simulator was run on seed 1. The runs of o1 to o3 set ``+error_limit``, so
+they went on past the first assertion and every failing check was seen. o5
+and o6 were run in the tile_sched unit test only.
+
+==== ====================================== ============================================= =====================================================
+ID   Line                                   Fault                                         Result
+==== ====================================== ============================================= =====================================================
+o1   ``qm_tile_sched.v`` 499                ``scan_done &&`` removed from                 caught by ``a_render_reads_in_render`` in partial
+                                            ``render_idle``                               (four instances), the random scene (one instance) and
+                                                                                          read_depth, first at cycles 1,061, 4,391 and 1,591,
+                                                                                          by ``a_su_in_render`` in partial and by the images. ``a_render_end_reads`` and the
+                                                                                          write check did not fire
+o2   ``qm_resolve_prep.v`` 361              ``load_done`` made ``ar_done_q``, so a        caught by ``a_rs_wr_apart`` of qm_blend and the images
+                                            color slot is bound at its last load address  in partial (one and four instances) and untouched_load
+                                            rather than its last load beat                (default latency and 200 cycles). The write check did
+                                                                                          not fire. The random scene at a latency of 200,
+                                                                                          store_order ``+stores=copies`` and frame_end
+                                                                                          ``+stores=all`` pass, because they load no color
+o3   ``qm_list_bank_look.v`` 362            ``pend_q`` set to zero, not one, on a record  caught by the write check in the random scene on two
+                                            read, so the appends replay before the record instances, where instance 1 wrote record line
+                                            returns and the line can be evicted           0x100034d0c0 (ID 4) in cycle 1,138 under its own read
+                                                                                          of ID 3 taken in cycle 1,057. The random scene fails
+                                                                                          on one and four instances too, by the list checks
+                                                                                          alone
+o4   ``qm_ts_fetch.v`` 386                  ``!rec_req &&`` added to ``pick_lst``, so     caught by ``a_fetch_list_before_record`` in fetch_order
+                                            records go ahead of list blocks               ``+shape=even``, the random scene (one instance) and
+                                                                                          the tile_sched unit test. That unit test passes on
+                                                                                          seeds 1 to 3 with the fault and without the checker
+o5   ``qm_ts_fetch.v`` 390                  list lanes chosen from lane 3 down            caught by ``a_fetch_list_lane_order``
+o6   ``qm_ts_fetch.v`` 385                  primitive blocks chosen only while no list    caught by ``a_fetch_prim_first``
+                                            engine requests
+==== ====================================== ============================================= =====================================================
+
+In o1 the render ends a few cycles after it starts, before the first bitmap
+read reaches the port, so no read is outstanding at the end and
+``a_render_end_reads`` holds. The bitmap reads and the scan then run after the
+end, into the next binning phase or past job done, and only
+``a_render_reads_in_render`` sees them. With any other single term of
+``render_idle`` removed, the render end still follows the last tile's end
+through the primitive cache or the return of its context, and both come after
+every read of the phase has returned. No planted fault has therefore shown
+``a_render_end_reads`` to fire.
+
+In o2 the write check does not fire. The tile-load class buffers at most 64
+beats, so at the last load address only the last 16 of the tile's 128-byte
+load bursts are outstanding. The stores of the tile write its lines in the
+same address order as the load and reach those 16 lines only after at least
+448 beats of the lines before them, longer than any read latency of the
+testbench, by which time the load has returned.
+The fault is caught instead where the slot is written by the load and by
+the blend at once.
+
 12 Known Failures and Weaknesses
 ================================
 
@@ -2058,10 +2135,14 @@ is a failure seen and not isolated.
   a chosen request until it is taken (Design Description, section 2.2). The
   slack of 40 cycles covers the decode, merge and cache lookup before a
   request, and the oldest due block at a judged AR on the clean RTL was 19
-  cycles. Only the primitive blocks are judged against the other sources.
-  The order of list blocks ahead of records is not checked, because the
-  ports do not show when a list engine has room, and the probe follows the
-  merge of one binner only, so every run has one instance.
+  cycles. Only the primitive blocks are judged against the other sources,
+  and the probe follows the merge of one binner only, so every run has one
+  instance. The ports do not show when a list engine has room, and the
+  order of list blocks ahead of records is checked inside the unit instead,
+  by ``qm_tile_sched_fetch_sva`` (section 3.3). That checker also holds the
+  primitive blocks ahead of the other reads on every instance of every run
+  with assertions on, against the arbiter's own requests rather than the
+  order that the ports imply.
 - The harness allows a fall of ``stop`` within six cycles of any barrier
   that every active bundle reaches, the end-of-binning barrier included,
   because Interface Specification, section 9.4, drops a stop raised after
@@ -2103,9 +2184,16 @@ is a failure seen and not isolated.
   instance ran out of blocks when the aborts meet. ERR.OOM alone is required
   only of an instance whose own abort shows before any remote one, and the
   others may show ERR.OOM, ERR.REMOTE or both.
-- The harness check of a write under an outstanding read and the assertion
-  ``a_render_end_reads`` (section 3.3) have not been shown to fire on a
-  planted RTL fault.
+- ``a_render_end_reads`` (section 3.3) has not been shown to fire on a
+  planted RTL fault. A render end that does not wait for the tile scan comes
+  before the first bitmap read reaches the port, and it is caught by
+  ``a_render_reads_in_render``. The other terms of the render end each follow
+  the return of every read of the phase (section 11.4, o1).
+- The harness check of a write under an outstanding read has been shown to
+  fire only on a record written under its own re-miss read (section 11.4,
+  o3). A color slot bound before its load has returned (o2) is caught by
+  ``a_rs_wr_apart`` and the images, because the stores of a tile trail its
+  load by more than the load bursts that can be outstanding.
 - stop_bound sees a list block only at its first bin write or when the
   block before it closes, and a primitive block only at its first write. The
   first write that showed a buffer below its watermark came 8 to 24 cycles

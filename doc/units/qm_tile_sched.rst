@@ -533,6 +533,9 @@ active bundle at the instance's phase, every cut on two samples of every
 active bundle frozen with the largest ``cutp`` of the older one, stop requests raised only while binning, taken in the next cycle
 and held until the release, both request inputs low after the release,
 every internal queue written only when it has room,
+every read chosen by the fetch arbiter in the priority of section 5, judged
+against the primitive requests and the record, wait and ring state of the
+list engines,
 every record read and every merged list on a lane that equals its binner
 modulo the instance count,
 ``ax_abort`` held for at least two cycles, and the owe bits zero while the

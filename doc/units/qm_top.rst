@@ -222,6 +222,8 @@ Assertion                    Rule
 ``a_render_end_reads``       no read of ID 1 or 2 outstanding at the port in the cycle in
                              which the phase counter of ``sb_out`` steps from odd to even
                              with ``active`` high before and after, the end of a render
+``a_render_reads_in_render`` an address of ID 1 or 2 is first presented only in a cycle in
+                             which ``sb_out`` shows ``active`` and an odd phase
 ============================ ==============================================================
 
 Top-level behaviour is tested by the testbench of the design, which builds

@@ -50,6 +50,26 @@ bind qm_ts_phase qm_tile_sched_phase_sva u_phase_sva (
     .ts_pi_cut      (ts_pi_cut)
 );
 
+bind qm_ts_fetch qm_tile_sched_fetch_sva u_fetch_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .ar_load       (ar_load),
+    .pick_tag      (pick_tag),
+    .prim_req_valid(prim_req_valid),
+    .have          ({gen_bin[3].have_q, gen_bin[2].have_q, gen_bin[1].have_q, gen_bin[0].have_q}),
+    .waiting       ({gen_bin[3].wait_q, gen_bin[2].wait_q, gen_bin[1].wait_q, gen_bin[0].wait_q}),
+    .used          ({
+      gen_bin[3].used_q[1],
+      gen_bin[3].used_q[0],
+      gen_bin[2].used_q[1],
+      gen_bin[2].used_q[0],
+      gen_bin[1].used_q[1],
+      gen_bin[1].used_q[0],
+      gen_bin[0].used_q[1],
+      gen_bin[0].used_q[0]
+    })
+);
+
 // The queues of this unit are never pushed when full
 bind qm_tile_sched qm_fifo_push_sva u_fetch_tiles_push_sva (
     .clk     (clk),

@@ -263,7 +263,7 @@ module qm_top_sva (
       !(m_axi_arvalid && m_axi_arready) && !(m_axi_awvalid && m_axi_awready));
 
   // ---------------------------------------------------------------------------
-  // Reads at the end of a render
+  // Render-fetch and tile-load reads
   // ---------------------------------------------------------------------------
   // Writes after a render do not wait for reads of other IDs, so every
   // render-fetch and tile-load read must have its last beat by the render end.
@@ -275,6 +275,7 @@ module qm_top_sva (
   logic [READS_W-1:0] load_reads_q;
   logic               bundle_odd_q;
   logic               bundle_active_q;
+  logic               ar_held_q;
 
   wire ar_fire = m_axi_arvalid && m_axi_arready;
   wire r_end = m_axi_rvalid && m_axi_rready && m_axi_rlast;
@@ -285,22 +286,36 @@ module qm_top_sva (
   wire render_end = bundle_active_q && bundle_odd_q && sb_out[QM_SB_ACTIVE] &&
       !sb_out[QM_SB_PHASE_LSB];
 
+  // An address first presented in this cycle, not one held since an earlier one
+  wire ar_new = m_axi_arvalid && !ar_held_q;
+  wire render_read_new = ar_new && (m_axi_arid == {1'b0, QM_CLS_RFETCH} ||
+      m_axi_arid == {1'b0, QM_CLS_TLOAD});
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_reads_q   <= '0;
       load_reads_q    <= '0;
       bundle_odd_q    <= 1'b0;
       bundle_active_q <= 1'b0;
+      ar_held_q       <= 1'b0;
     end else begin
       fetch_reads_q   <= fetch_reads_q + READS_W'(fetch_issue) - READS_W'(fetch_end);
       load_reads_q    <= load_reads_q + READS_W'(load_issue) - READS_W'(load_end);
       bundle_odd_q    <= sb_out[QM_SB_PHASE_LSB];
       bundle_active_q <= sb_out[QM_SB_ACTIVE];
+      ar_held_q       <= m_axi_arvalid && !m_axi_arready;
     end
   end
 
   a_render_end_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
       render_end |-> fetch_reads_q == '0 && load_reads_q == '0);
+
+  // The count above holds only the reads issued before the end, so a read
+  // presented after it is caught here. An abort drops active while addresses
+  // already presented wait for their handshake, so only new ones are judged.
+  a_render_reads_in_render :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      render_read_new |-> sb_out[QM_SB_ACTIVE] && sb_out[QM_SB_PHASE_LSB]);
 
 endmodule

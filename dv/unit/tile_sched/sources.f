@@ -17,6 +17,7 @@ dv/sva/qm_fifo_clr_sva.sv
 dv/sva/qm_fifo_push_sva.sv
 dv/sva/qm_tile_sched_sva.sv
 dv/sva/qm_tile_sched_phase_sva.sv
+dv/sva/qm_tile_sched_fetch_sva.sv
 dv/sva/qm_tile_sched_queue_sva.sv
 dv/sva/qm_tile_sched_bind.sv
 dv/sva/qm_tile_sched_port_bind.sv
