@@ -2110,6 +2110,11 @@ with many sparse tiles gets no added list slots. The boundary across the
 binning phase between two renders takes 1,204 to 1,348 cycles, because it
 holds binning, the barrier and the bitmap read.
 
+partial on one instance, a run of top-full that is not listed, fails on the
+RTL of ed4d091. Its job has not finished after 5,000,000 cycles and 42
+partial renders, against the three partial renders that the scene needs
+(section 13.2). The cause is not isolated.
+
 12.2 Weak checks
 ----------------
 
@@ -2328,6 +2333,14 @@ partial_8k, four instances        1     83d7f6d                pass with the sto
 sparse, with the tile-work        4     1f6d1d1                known failure as listed, figures of section 12.1
 comparison
 writes under outstanding reads    12    3da6020                pass, neither new check fired (section 3.3)
+top-quick with the fetch priority 55    6c09dae                54 pass, sparse with four instances fails as listed,
+and read-phase checkers                                        no checker failure
+abort_stale, reset_sweep at       33    6c09dae                32 pass, no checker failure. partial on one instance
+fetch, load and abort, partial,                                fails, the job not finished within 5,000,000 cycles
+partial_marker, untouched_load,                                after 42 partial renders, with a log identical to that
+untouched_stored, fetch_order,                                 of the simulator of ed4d091
+store_fair, abort_start,
+abort_fetch, abort_stop
 ring_resize                       4     7e3bf1a                pass on one, two and four instances and the shortened
                                                                run, every job against the model, 268, 288, 889 and
                                                                45 s
