@@ -2112,8 +2112,8 @@ holds binning, the barrier and the bitmap read.
 
 partial on one instance, a run of top-full that is not listed, fails on the
 RTL of ed4d091. Its job has not finished after 5,000,000 cycles and 42
-partial renders, against the three partial renders that the scene needs
-(section 13.2). The cause is not isolated.
+partial renders, with 1,171 triangle beats of its stream taken (section
+13.2). The cause is not isolated.
 
 12.2 Weak checks
 ----------------
