@@ -2333,11 +2333,12 @@ partial_8k, four instances        1     83d7f6d                pass with the sto
 sparse, with the tile-work        4     1f6d1d1                known failure as listed, figures of section 12.1
 comparison
 writes under outstanding reads    12    3da6020                pass, neither new check fired (section 3.3)
-top-quick with the fetch priority 55    f85e90a                54 pass, sparse with four instances fails as listed,
-and read-phase checkers                                        no checker failure
+top-quick with the fetch priority 55    RTL and testbench of   54 pass, sparse with four instances fails as listed,
+and read-phase checkers                 183a432 with the       no checker failure
+                                        checkers
 abort_stale, reset_sweep at       33    RTL and testbench of   32 pass, no checker failure. partial on one instance
-fetch, load and abort, partial,         ed4d091, checkers of   fails, the job not finished within 5,000,000 cycles
-partial_marker, untouched_load,         f85e90a                after 42 partial renders, with a log identical to that
+fetch, load and abort, partial,         ed4d091 with the       fails, the job not finished within 5,000,000 cycles
+partial_marker, untouched_load,         checkers               after 42 partial renders, with a log identical to that
 untouched_stored, fetch_order,                                 of the simulator of ed4d091
 store_fair, abort_start,
 abort_fetch, abort_stop
