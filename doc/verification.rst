@@ -2134,10 +2134,27 @@ with many sparse tiles gets no added list slots. The boundary across the
 binning phase between two renders takes 1,204 to 1,348 cycles, because it
 holds binning, the barrier and the bitmap read.
 
-partial on one instance, a run of top-full that is not listed, fails on the
-RTL of ed4d091. Its job has not finished after 5,000,000 cycles and 42
-partial renders, with 1,171 triangle beats of its stream taken (section
-13.2). The cause is not isolated.
+partial on one instance, a run of top-full that is not listed, fails by the
+job cycle limit of 5,000,000 that the testbench sets. With
+``+max_cycles=10000000`` its job on seed 1 ends after 6,887,876 cycles and
+passes with 55 partial renders and every counter check met, in 1,032 CPU s
+(simulator of ``make top-build``, sources of df61aad). Seed 2 passes after
+6,761,182 cycles, also with 55 partial renders. Binning takes 57,533 of the
+cycles of seed 1 (CNT_BIN_CYCLES). Each partial render loads and stores the
+samples and D24S8 of the tiles that its epoch touched, about 122,000 cycles,
+so the job time follows the number of epochs.
+
+The epochs are set by the list reserve of the scene. Its ring leaves 28
+blocks above ``list_wm`` for the 48 tiles of the target. A triangle that
+spans the guard band has the whole target as its clamped vertex box, and its
+list count of 48 blocks exceeds that room. No triangle is accepted behind it
+until qm_list_wr has taken its last beat, and by then its entries in the
+tiles not yet listed have taken the ring below ``list_wm``, so the stop
+follows and the epoch ends with it (Interface Specification, sections 9.3
+and 10.9). The 1,500 triangles are binned in 56 epochs, 26.8 on average.
+Every epoch bins at least one triangle, because the counts are zero and every
+buffer is full at the release. The input hold is the one that section 10.9
+requires, and the run needs a higher cycle limit.
 
 12.2 Weak checks
 ----------------
