@@ -169,6 +169,9 @@ module qm_order_retire #(
   wire                     rt_late;
   integer                  k;
 
+  // Contexts with a ready tag
+  reg     [      CTXS-1:0] ctx_any;
+
   always @* begin
     for (i = 0; i < TAGS; i = i + 1) begin
       ready_vec[i] = returned_q[i] && head_vec[i] && !cool_q[i] && !soft_q[i] &&
@@ -177,13 +180,21 @@ module qm_order_retire #(
           !(pick_valid_q && (pick_tag_q == i[TAG_BITS-1:0]));
     end
     for (c = 0; c < CTXS; c = c + 1) begin
-      ctx_ready[c] = 1'b0;
+      ctx_any[c] = 1'b0;
       for (i = 0; i < TAGS; i = i + 1) begin
         if (ready_vec[i] && (ctx_vec[i*CTX_BITS+:CTX_BITS] == c[CTX_BITS-1:0])) begin
-          ctx_ready[c] = 1'b1;
+          ctx_any[c] = 1'b1;
         end
       end
     end
+  end
+
+  // Registered so that head_vec does not run through the block to a port.
+  // It feeds only the slot-wait flag of qm_order, which follows a cycle later.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctx_ready <= {CTXS{1'b0}};
+    else if (flush) ctx_ready <= {CTXS{1'b0}};
+    else ctx_ready <= ctx_any;
   end
 
   qm_order_pick #(
