@@ -27,5 +27,6 @@ bind qm_order qm_order_sva #(
     .rs_or_bind_valid(rs_or_bind_valid),
     .rs_or_bind_ctx  (rs_or_bind_ctx),
     .or_idle         (or_idle),
-    .or_ax_stray     (or_ax_stray)
+    .or_ax_stray     (or_ax_stray),
+    .or_ax_slot_wait (or_ax_slot_wait)
 );

@@ -27,7 +27,8 @@ module qm_order_sva #(
     input logic         rs_or_bind_valid,
     input logic [  1:0] rs_or_bind_ctx,
     input logic         or_idle,
-    input logic         or_ax_stray
+    input logic         or_ax_stray,
+    input logic         or_ax_slot_wait
 );
 
   localparam integer TAGS = 1 << TAG_BITS;
@@ -213,6 +214,56 @@ module qm_order_sva #(
 
   a_idle_clean :
   assert property (@(posedge clk) disable iff (!rst_n) or_idle |-> all_free);
+
+  // ---------------------------------------------------------------------------
+  // Slot wait
+  // ---------------------------------------------------------------------------
+  // A returned quad waits while no earlier quad of its chain is pending and
+  // its context has no slot. The ready bits of the retire block trail the
+  // shadow by one cycle and are registered twice more, the second time
+  // against the binding of that cycle. Checks start six cycles after reset
+  // or an abort.
+  localparam integer SLOT_CALM = 6;
+
+  logic [CTXS-1:0] slot_wait_sh;
+  logic [CTXS-1:0] slot_wait_p1;
+  logic [CTXS-1:0] slot_wait_p2;
+  logic [CTXS-1:0] slot_wait_p3;
+  logic [2:0] slot_calm;
+  logic slot_head;
+
+  always_comb begin
+    slot_wait_sh = '0;
+    slot_head = 1'b0;
+    for (int j = 0; j < TAGS; j++) begin
+      if (st[j] == S_RET && !bound[ch[j][CHAIN_BITS-1:POS_BITS]]) begin
+        slot_head = 1'b1;
+        for (int k = 0; k < TAGS; k++) begin
+          if (st[k] != S_FREE && ch[k] == ch[j] && older[k][j]) slot_head = 1'b0;
+        end
+        if (slot_head) slot_wait_sh[ch[j][CHAIN_BITS-1:POS_BITS]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_wait_p1 <= '0;
+      slot_wait_p2 <= '0;
+      slot_wait_p3 <= '0;
+      slot_calm    <= '0;
+    end else begin
+      slot_wait_p1 <= slot_wait_sh;
+      slot_wait_p2 <= slot_wait_p1;
+      slot_wait_p3 <= slot_wait_p2 & ~bound;
+      if (ax_abort) slot_calm <= '0;
+      else if (slot_calm != 3'(SLOT_CALM)) slot_calm <= slot_calm + 3'd1;
+    end
+  end
+
+  a_slot_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || ax_abort || slot_calm != 3'(SLOT_CALM))
+      or_ax_slot_wait == |slot_wait_p3);
 `endif
 
 endmodule

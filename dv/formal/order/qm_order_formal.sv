@@ -129,7 +129,8 @@ module qm_order_formal (
       .rs_or_bind_valid(rs_or_bind_valid),
       .rs_or_bind_ctx  (rs_or_bind_ctx),
       .or_idle         (or_idle),
-      .or_ax_stray     (or_ax_stray)
+      .or_ax_stray     (or_ax_stray),
+      .or_ax_slot_wait (or_ax_slot_wait)
   );
 
   // ---------------------------------------------------------------------------
