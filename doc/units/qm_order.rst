@@ -44,11 +44,13 @@ late in the cycle from the other block, only selects the result. In the same
 way ``qm_order`` receives the tile-end choice (``take_end``) and combines it
 with its own copy of the retire stage advance, so ``ax_abort`` and the retire
 ready inputs reach the pending tile ends without crossing a block boundary.
-Besides the copies, the split adds one register, on the ready contexts
-(``ctx_ready``) that ``qm_order_retire`` sends to the slot-wait flag of
-``qm_order``. The merge of the 256 ready tags therefore ends at a flop in the
-block that computes it, and the flag follows one cycle later (section 3.5).
-Every other cycle timing of section 3 is that of the unit as a whole.
+Besides the copies, the split adds two registers for the slot-wait flag.
+The ready contexts (``ctx_ready``) are registered in ``qm_order_retire``,
+so the merge of the 256 ready tags ends at a flop in the block that computes
+it. ``qm_order`` registers its slot bits in the same cycle and combines the
+two, and the flag is that of the unit as a whole delayed by one cycle
+(section 3.5). Every other cycle timing of section 3 is that of the unit as
+a whole.
 
 The fresh-return test of section 3.3 reads the head bit, context, in-flight
 bit and cooling state of the returned tag. These are read one cycle early,
@@ -251,8 +253,10 @@ dispatch, and qm_blend parks it then.
 A binding from qm_resolve marks its context as holding the color slot, and
 the slot number is sent with each retired beat of that context. Returned
 quads of a context without a slot wait. ``or_ax_slot_wait`` is high two
-cycles after each cycle in which such a quad is ready (section 3.3), except
-a cycle in which the binding of its context arrives.
+cycles after each cycle in which such a quad is ready (section 3.3) and its
+context holds no slot. A wait includes the cycle in which the binding of its
+context arrives. A wait in the last cycle before a reset is not shown,
+because the reset clears the flag.
 
 A tile end token marks its context as ending. The tile end is retired once
 the context has a slot and its count of accepted but unselected quads is
@@ -457,8 +461,9 @@ reports idle only when every accepted quad has retired or been dropped by an
 abort, and that stray pulses match. It also asserts that
 ``or_ax_slot_wait`` is high exactly when the shadow, three cycles earlier,
 held a returned quad without an earlier pending quad at its position, in a
-context that had no slot then and two cycles later, which is the timing of
-section 3.5. That check starts six cycles after reset or an abort. Because the dispatch queue
+context that had no slot two cycles earlier, which is the timing of section
+3.5. That check starts six cycles after reset or an abort, and it runs in
+simulation only, not in the proof of section 7.3. Because the dispatch queue
 is first in, first out, accept order at one position is dispatch order.
 
 7.3 Proof

@@ -218,14 +218,14 @@ module qm_order_sva #(
   // ---------------------------------------------------------------------------
   // Slot wait
   // ---------------------------------------------------------------------------
-  // A returned quad waits while no earlier quad of its chain is pending and
-  // its context has no slot. The ready bits of the retire block trail the
-  // shadow by one cycle and are registered twice more, the second time
-  // against the binding of that cycle. Checks start six cycles after reset
-  // or an abort.
+  // A returned quad waits while no earlier quad of its chain is pending. The
+  // ready bits of the retire block trail the shadow by one cycle. Its
+  // context must have no slot in that cycle, and the flag follows two cycles
+  // later, one cycle behind the unsplit unit. Checks start six cycles after
+  // reset or an abort.
   localparam integer SLOT_CALM = 6;
 
-  logic [CTXS-1:0] slot_wait_sh;
+  logic [CTXS-1:0] slot_head_sh;
   logic [CTXS-1:0] slot_wait_p1;
   logic [CTXS-1:0] slot_wait_p2;
   logic [CTXS-1:0] slot_wait_p3;
@@ -233,15 +233,15 @@ module qm_order_sva #(
   logic slot_head;
 
   always_comb begin
-    slot_wait_sh = '0;
+    slot_head_sh = '0;
     slot_head = 1'b0;
     for (int j = 0; j < TAGS; j++) begin
-      if (st[j] == S_RET && !bound[ch[j][CHAIN_BITS-1:POS_BITS]]) begin
+      if (st[j] == S_RET) begin
         slot_head = 1'b1;
         for (int k = 0; k < TAGS; k++) begin
           if (st[k] != S_FREE && ch[k] == ch[j] && older[k][j]) slot_head = 1'b0;
         end
-        if (slot_head) slot_wait_sh[ch[j][CHAIN_BITS-1:POS_BITS]] = 1'b1;
+        if (slot_head) slot_head_sh[ch[j][CHAIN_BITS-1:POS_BITS]] = 1'b1;
       end
     end
   end
@@ -253,9 +253,9 @@ module qm_order_sva #(
       slot_wait_p3 <= '0;
       slot_calm    <= '0;
     end else begin
-      slot_wait_p1 <= slot_wait_sh;
-      slot_wait_p2 <= slot_wait_p1;
-      slot_wait_p3 <= slot_wait_p2 & ~bound;
+      slot_wait_p1 <= slot_head_sh;
+      slot_wait_p2 <= slot_wait_p1 & ~bound;
+      slot_wait_p3 <= slot_wait_p2;
       if (ax_abort) slot_calm <= '0;
       else if (slot_calm != 3'(SLOT_CALM)) slot_calm <= slot_calm + 3'd1;
     end

@@ -605,17 +605,26 @@ module qm_order #(
   // Status
   // ---------------------------------------------------------------------------
   reg slot_wait_q;
+  reg [CTXS-1:0] bound_lag_q;
   reg [CTXS-1:0] ctx_waiting;
+
+  // The ready contexts arrive a cycle late from qm_order_retire, which clears
+  // them on flush. The slot bits are delayed to match, so the flag is that of
+  // the unsplit unit one cycle later, binding cycle included.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bound_lag_q <= {CTXS{1'b0}};
+    else bound_lag_q <= bound_q;
+  end
 
   always @* begin
     for (i = 0; i < CTXS; i = i + 1) begin
-      ctx_waiting[i] = !bound_q[i] && ctx_ready[i];
+      ctx_waiting[i] = !bound_lag_q[i] && ctx_ready[i];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) slot_wait_q <= 1'b0;
-    else slot_wait_q <= |ctx_waiting && !flush;
+    else slot_wait_q <= |ctx_waiting;
   end
 
   assign or_ax_slot_wait = slot_wait_q;

@@ -190,12 +190,12 @@ module qm_order_retire #(
   end
 
   // Registered so that head_vec does not run through the block to a port.
-  // It feeds only the slot-wait flag of qm_order, which follows a cycle later.
-  // Cleared from the first abort cycle on. qm_order ignores the flag while
-  // its flush runs, so a clear on flush would give the same flag.
+  // qm_order pairs it with the slot bits of the same cycle, so the clear
+  // follows flush, not ax_abort, to keep the slot-wait flag of a cycle with
+  // ax_abort alone.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) ctx_ready <= {CTXS{1'b0}};
-    else if (abort_any) ctx_ready <= {CTXS{1'b0}};
+    else if (flush) ctx_ready <= {CTXS{1'b0}};
     else ctx_ready <= ctx_any;
   end
 
