@@ -145,7 +145,7 @@ it allows, and any other failure of a listed test fails.
 - `fetch_order` checks at the ports the render-fetch priority of primitive blocks over the other reads on one instance only. Inside `qm_ts_fetch` a bound checker holds, on every instance and in every run with assertions on, the primitive-block priority, list blocks ahead of records and bitmap bursts, and the lane order, and each of its rules was shown to fire on a fault planted in a scratch copy (Verification Plan, section 11.4).
 - RTL rules, read across every file: none of the 177 clocked blocks without reset holds control state. Each holds data that a reset valid, count or state qualifies, or a copy of the configuration or sampled sideband that is read only after a job start. Declarations in qm_bin_walk, qm_setup, qm_list_wr and qm_blend_f16 take their widths from the include files where a name exists, but literal widths that have a name remain in the other units and in part selects and constants throughout. No flop array outside the RAM wrappers exceeds 4,096 bits, but each qm_list_wr bank keeps its 32-entry victim buffer in flops (5,792 bits in seven field arrays), and qm_order keeps its 256-entry tag tables in flops (at most 2,048 bits each). Priority loops over flop arrays remain: 32 deep over the lines in qm_list_bank_look and over the victim slots in qm_list_victim, 64 deep over the primitive cache in qm_ts_primcache, and 256 deep in the pick of qm_order_pick and over the bitmap word in qm_ts_order. The pick lies on the worst path of qm_order, which meets the clock by 245.5 ps after synthesis and by 167.2 ps in `qm_top`, and no other of these loops is on a unit's worst path (Implementation, sections 3 and 4).
 - The out-of-memory job of `error_codes` requires ERR.OOM alone only of an instance whose own abort shows first, because the ports do not show which instance ran out of blocks when aborts meet (Verification Plan, section 12.2).
-- The write-under-read check was shown to fire on one planted fault (a line-store pending flag of qm_list_bank cleared), and a render fetch or tile load outside a render phase, which `a_render_reads_in_render` checks, on another. `a_render_end_reads`, which checks that no render-fetch or tile-load read is outstanding at a render end, has fired on no planted fault, because the faults tried leave the render end after the reads of its phase or move the reads past it, and a tile load's stores reach its lines only after the load has returned (Verification Plan, sections 11.4 and 12.2).
+- The write-under-read check was shown to fire on one planted fault (the pending flag of a qm_list_bank line never set), and a render fetch or tile load outside a render phase, which `a_render_reads_in_render` checks, on another. `a_render_end_reads`, which checks that no render-fetch or tile-load read is outstanding at a render end, has fired on no planted fault, because the faults tried leave the render end after the reads of its phase or move the reads past it, and a tile load's stores reach its lines only after the load has returned (Verification Plan, sections 11.4 and 12.2).
 - The list case of `reserve_catchup` cannot run out of blocks even with a stop that ignores the triangles in flight, because a list block holds 24 of its five-byte entries and fewer than 48 triangles are binned after a stop, so each tile takes at most two further blocks. It shows that the list reserve of Interface Specification, section 10.9, holds at the ports, not that a catch-up beyond it is prevented (Verification Plan, section 5.2).
 - `partial` with four instances takes 846,573 job cycles, because binning slows as the triangles in flight claim the little room left above the small watermarks of that scene. With both qm_top simulators built from a profile its coverage run took 940 CPU s in the `.ci/run` of f3139b7, and `make ci` took 72 min 5 s on two otherwise idle processors, above the 60 minutes allowed, with top-quick at 4,900 CPU s against the 1,500 s that CI allows its runs (Verification Plan, sections 6.1 and 6.3).
 - The reserve counts hold the input while the triangles in flight claim the blocks above the watermarks, so a buffer only a few blocks above its watermark bins one or two triangles per epoch (the list case of `reserve_catchup` on a ring of exactly `list_wm`).
