@@ -106,7 +106,7 @@ of `make ci`. Every stage of that run passed.
 | Testbench self-test, known-failure verdicts of `run_top` and the cover-point check on fabricated runs included | passes | `make -f dv/unit/model/test.mk test-tb-selftest` (in `make test`) |
 | RAM wrapper, four-state, 21 depth and width pairs with masks | passes in the macro build and the plain build, no X read | `make -f dv/unit/model/test.mk test-ram` (in `make test`) |
 | Top-level quick tier | 54 of 55 runs pass, and `sparse` with four instances fails as listed | `make top-quick` |
-| Top-level full tier | 378 of 380 runs passed on the sources of edf05d0, the two `sparse` runs are listed known failures (Verification Plan, section 13.1). On the simulator sources of 2635225 the tier was stopped after its first 114 runs (frame_end, counters and the random matrix of latency, backpressure and reverse order on seeds 1 to 7 and part of seed 8), and all 114 passed | `make top-full` |
+| Top-level full tier | 378 of 380 runs passed on the sources of edf05d0, the last whole run, and the two `sparse` runs are listed known failures (Verification Plan, section 13.1). On the simulator sources of ed4d091 the tier was stopped after its first 169 of 516 runs (frame_end, counters, and the random matrix of latency, backpressure, reverse and random order on seeds 1 to 10), and all 169 passed. `partial` with one instance, run alone on the same sources, fails (Known issues) | `make top-full` |
 | Code coverage and cover points | 100% of lines (1,357), 99.8% of branches (2,045 of 2,050), 96.6% of toggle points (10,291 of 10,650), 25 of 25 cover points over the passing runs | `make coverage-check` |
 | Formal | free-list allocator unbounded (PDR), `qm_order` retire order by k-induction at four tags | `make formal` |
 | Protocol models | no error in 273,503 states of the sideband model, and in 206,524 states of the start and abort model with three instances | `make model` |
@@ -135,7 +135,7 @@ it allows, and any other failure of a listed test fails.
 - `rst_n` of `qm_top` has no recovery or removal figure before layout (Implementation, section 4).
 - `qm_top` timing and both gate-level checks are of the unit netlists of 2635225. qm_zs was restructured after it into pick columns and quad slices and proved equivalent on the flattened unit, and with the clear value registered in each quad slice it synthesizes at +475.1 ps (5de8446). qm_axi_regs_rd changed its room check (9204dfb, +173.7 ps for the unit), qm_list_wr registers its record-blocked flag (0fe130f, +119.7 ps) and qm_raster moved its edge coverage into qm_raster_edge (ad9adf7, +286.4 ps). `qm_top` has not been timed or simulated with these four netlists (Implementation, sections 3 to 5).
 - The whole `qm_top` netlist has passed one gate-level test only (`reverse_return`, seed 1, over an hour to build), in two-state simulation, and the unit reset check covers control outputs for 32 clocks after reset (Implementation, section 5).
-- `make top-full` last ran whole on the sources of edf05d0. On 2635225 it was stopped after 114 of its 497 runs, all passing, to leave the processors to the CI measurement. The changes since edf05d0 (the catch-up reserve, the two-sample sideband reads, the error capture of qm_axi_regs, the RAM wrapper, the qm_zs restructuring) and the tests added with them (`reserve_catchup`, `ring_resize`, `reset_mix`, `fetch_order` on even tiles, the `reset_sweep` aborts drawn over the whole job, `store_fair` with a B delay of 4,000) have run alone, in top-quick or in the unit tests, not in a whole tier (Verification Plan, section 13.2).
+- `make top-full` last ran whole on the sources of edf05d0. On ed4d091 it was stopped after 169 of its 516 runs, all passing, and the binner-rate, tile-gap, blend-latency, partial-render, reset, abort, interface-rule and store-order runs of the tier have not run on the changes since edf05d0 (the catch-up reserve, the two-sample sideband reads, the error capture of qm_axi_regs, the RAM wrapper, the qm_zs restructuring, the registered record-blocked flag of qm_list_wr). The tests added with those changes (`reserve_catchup`, `ring_resize`, `reset_mix`, `fetch_order` on even tiles, the `reset_sweep` aborts drawn over the whole job, `store_fair` with a B delay of 4,000, and the error-capture, IRQ_CLEAR, next-frame, counter-timing, STATUS.PHASE and edge scenes) have run alone, in top-quick or in the unit tests, not in a whole tier (Verification Plan, section 13.2).
 - Quads that return behind a pending quad have no latency target and were written up to 94 cycles after the end of that quad (Verification Plan, section 13.1).
 - An address already presented at an abort is held to its handshake, so the bundle shows the abort at least one cycle after `active` drops, and the other instances wait at their barriers meanwhile (Interface Specification, section 11.3).
 - Before e5b89d6 an abort after a stale render-fetch response was seen to end once with a tile store after abort done and once with the triangle input not drained, and neither was isolated or has been seen since (Verification Plan, section 12.2).
