@@ -264,8 +264,10 @@ under the ratio split, and under the tables of this section (columns 563
 ps, Ratio and Shared). The worst slacks are given below, with the worst path
 under the tables of this section. The blocks of ``qm_zs`` and of
 ``qm_list_wr`` (RTL of 0fe130f, whose record issue changed after the first
-two columns were taken), of ``qm_raster`` (ad9adf7) and of ``qm_resolve``
-were synthesized under their table alone (column Shared only).
+two columns were taken), of ``qm_order`` (4ad049c, whose retire block
+registers its ready contexts), of ``qm_raster`` (ad9adf7) and of
+``qm_resolve`` were synthesized under their table alone (column Shared
+only).
 
 ================= =========== =========== =========== ===========================================================================================
 Block             563 ps      Ratio       Shared      Worst path under Shared
@@ -282,10 +284,10 @@ qm_list_wb        -           -           +85.9 ps    ``bmp_start`` (input, 840 
 qm_axi_regs       +292.5 ps   +1.0 ps     +54.0 ps    ``rs_ml_ar_ready_cut`` (input, 1,226 ps) to ``rs_ml_ar_ready`` (output, 563 ps)
 qm_axi_regs_rd    +39.0 ps    -98.0 ps    +52.9 ps    ``flush`` (input, 1,194 ps) to flop ``gen_class[2].u_rbuf.ram_cnt_q[4]``
 qm_axi_regs_wr    +489.9 ps   +48.4 ps    +124.4 ps   ``m_axi_bvalid`` (input, 563 ps) to ``idle`` (output, 946 ps)
-qm_order          +542.3 ps   +73.5 ps    +36.3 ps    ``new_tag[5]`` (input, 1,241 ps) to ``or_zs_tag[5]`` (output, 563 ps)
-qm_order_alloc    +763.4 ps   +82.1 ps    +355.1 ps   ``rt_free`` (input, 1,459 ps) to flop ``fdel_valid_q[0]``
-qm_order_chain    +260.6 ps   -9.4 ps     +130.3 ps   ``pick_load`` (input, 1,571 ps) to flop ``pick_rd_q[6]``
-qm_order_retire   +37.5 ps    +38.8 ps    +130.2 ps   ``abort_any`` (input, 810 ps) to ``sel_quad`` (output, 643 ps)
+qm_order          -           -           +40.3 ps    ``new_tag[6]`` (input, 1,237 ps) to ``or_zs_tag[6]`` (output, 563 ps)
+qm_order_alloc    -           -           +361.1 ps   ``rt_free`` (input, 1,453 ps) to flop ``fdel_valid_q[0]``
+qm_order_chain    -           -           +138.3 ps   ``pick_load`` (input, 1,563 ps) to flop ``pick_rd_q[6]``
+qm_order_retire   -           -           +147.8 ps   ``abort_any`` (input, 795 ps) to ``sel_quad`` (output, 643 ps)
 qm_blend          +308.6 ps   +146.4 ps   +287.2 ps   ``ax_cfg_clear_color[50]`` (input, 563 ps) to ``gen_lane[8].dst16_s2[50]`` (output, 892 ps)
 qm_blend_f16      +703.0 ps   +18.6 ps    +289.7 ps   ``dst_s2[50]`` (input, 1,022 ps) to flop ``d32_s3[3][21]``
 qm_blend_u8       +636.3 ps   +68.6 ps    +504.6 ps   ``src_s1[45]`` (input, 726 ps) to flop ``s_s2[2][27]``
@@ -421,7 +423,7 @@ qm_bin_walk   698f041 74,867    14,779  0      11,434.1    +496.6 ps   3 min 42 
 qm_list_wr    0fe130f 396,765   56,103  92     72,277.4    +119.7 ps   22 min     1.68 GB
 qm_raster     ad9adf7 243,818   28,396  4      34,118.4    +286.4 ps   19 min     1.35 GB
 qm_tile_sched 5e4dce4 143,803   20,172  101    42,841.3    +194.6 ps   8 min 40 s 0.84 GB
-qm_order      ede9061 85,039    12,129  22     16,980.9    +245.5 ps   12 min     0.61 GB
+qm_order      4ad049c 85,204    12,137  22     17,002.9    +262.7 ps   12 min     0.62 GB
 qm_axi_regs   2997f10 72,511    13,991  27     16,968.5    +167.1 ps   3 min 31 s 0.57 GB
 qm_zs         698f041 232,164   44,496  176    76,079.8    +393.9 ps   27 min     1.30 GB
 qm_resolve    698f041 161,288   26,301  0      22,577.2    +140.0 ps   9 min 22 s 0.87 GB
@@ -941,8 +943,10 @@ second counted attempt), ``qm_order`` (6,588 cells, +4.6 ps, +16.0 ps,
 2.93 GB) and ``qm_order_alloc`` (10,999 cells, +110.5 ps, +18.5 ps,
 4.46 GB) passed on ed97d98, two flows at a time. Where the table above gives
 an older run of these blocks, these results replace it, and they are
-recorded in ``syn/pnr_passed.txt``. The paragraphs below describe the runs
-under the ratio split.
+recorded in ``syn/pnr_passed.txt``. The ``qm_order`` table of 4ad049c moves
+the keys of ``qm_order`` and ``qm_order_alloc``, whose netlists are
+unchanged, so both are laid out again. The paragraphs below describe the
+runs under the ratio split.
 
 Nine blocks have passed under the ratio split of section 2.2 and are
 recorded under their netlist keys in ``syn/pnr_passed.txt``: ``qm_prim_in``,
@@ -1019,7 +1023,7 @@ figure it missed. The failures are as follows.
   14 macros, 189 min) and missed WC setup by 10.0 ps. The worst path runs
   combinationally from the cut input ``head_vec[235]`` (452 ps of input
   delay) through five gates of the ready-context merge to the cut output
-  ``ctx_ready[1]`` (640 ps of output delay). After synthesis alone the block
-  had +130.2 ps (section 2.2).
+  ``ctx_ready[1]`` (640 ps of output delay). The block now registers that
+  merge (4ad049c) and has +147.8 ps after synthesis alone (section 2.2).
 
 The full queue takes well over a day of flow time.

@@ -68,7 +68,7 @@ without it, by the loop through the four depth contexts. The clock is met
 by every unit after synthesis and by `qm_top` on the unit netlists. The
 layout is of the partition blocks, unit by unit (Implementation, section
 7), with port budgets on the boundaries between blocks of one unit
-(Implementation, section 2.2). Sixteen of the 48 blocks have passed under
+(Implementation, section 2.2). Fourteen of the 48 blocks have passed under
 those budgets (the block table of the Implementation, section 8).
 
 ## Build and test
@@ -123,10 +123,10 @@ it allows, and any other failure of a listed test fails.
 
 - On the sparse 2048x2048 frame every tile gap is above 16 cycles (known failure `sparse`). With the resolved store the bound is 132 cycles per tile and the median gap 152, because the memory's WREADY stalls stretch the 128 store beats to 160 cycles. With `+stores=none` the median is 26, paced by the loop through the four depth contexts (qm_resolve Unit Description, section 5.2, and qm_tile_sched Tile Scheduler, section 9.2).
 - Sparse case of the qm_tile_sched unit test: 10, 8 and 12 boundaries inside a render phase are above 16 cycles on seeds 1 to 3, worst 166, each tile waiting for its record, list block and primitive block in turn, cause not isolated, and with four instances each binner keeps one list lane (qm_tile_sched Tile Scheduler, section 9.1).
-- Layout: 16 of the 48 partition blocks have passed under their current keys (syn/pnr_passed.txt): qm_axi_regs_rd (+12.2 ps WC setup, 10.78 GB, 9204dfb), qm_zs_late (+41.2 ps WC setup, 4.50 GB), qm_zs_hiz, qm_zs_pick, qm_zs_early and qm_zs_pend (5de8446), qm_prim_in and qm_prim_wr (f0235f4), qm_tile_sched, qm_ts_order, qm_ts_lists (+3.6 ps WC setup, 16.01 GB), qm_ts_primcache (+31.1 ps, 13.53 GB), qm_order and qm_order_alloc (ed97d98), and qm_blend_u8 and qm_bin_walk_scan (e6f9945). The blocks of qm_list_wr, qm_raster, qm_resolve and qm_setup, qm_axi_regs and qm_axi_regs_wr, qm_order_retire and qm_order_chain, the other qm_zs blocks and most of qm_blend and qm_bin_walk have not passed on their current sources. The full queue takes well over a day of flow time (Implementation, section 8).
+- Layout: 14 of the 48 partition blocks have passed under their current keys (syn/pnr_passed.txt): qm_axi_regs_rd (+12.2 ps WC setup, 10.78 GB, 9204dfb), qm_zs_late (+41.2 ps WC setup, 4.50 GB), qm_zs_hiz, qm_zs_pick, qm_zs_early and qm_zs_pend (5de8446), qm_prim_in and qm_prim_wr (f0235f4), qm_tile_sched, qm_ts_order, qm_ts_lists (+3.6 ps WC setup, 16.01 GB) and qm_ts_primcache (+31.1 ps, 13.53 GB) (ed97d98), and qm_blend_u8 and qm_bin_walk_scan (e6f9945). The blocks of qm_list_wr, qm_raster, qm_resolve and qm_setup, qm_axi_regs and qm_axi_regs_wr, the four of qm_order, the other qm_zs blocks and most of qm_blend and qm_bin_walk have not passed on their current sources. The full queue takes well over a day of flow time (Implementation, section 8).
 - qm_zs_out has failed four times. Its best run missed BC hold by 0.4 ps on an input to a register-file macro (a84b073). On 698f041 it missed WC setup by 23.3 ps on a cut input with a 59 ps share of the ratio-split budget and BC hold by 1.1 ps on a macro input. Under the current qm_zs table it has +471.9 ps after synthesis alone and has not been laid out again (Implementation, sections 2.2 and 8).
 - qm_axi_regs and qm_list_wr have each failed twice, both under the ratio split of the port budgets. On 2997f10, laid out alone at 15.61 GB, qm_axi_regs missed WC setup by 118.5 ps on the abort-finish path between two cut ports, whose budgets left 100 ps for about 220 ps of gates and wire in a die sized for 6,730 port bits. On f0235f4 qm_list_wr missed WC setup by 112.6 ps from a cut input into a bitmap macro. Both meet their shared-slack tables after synthesis alone (+54.0 ps, and +99.6 ps on 0fe130f) and have not been laid out under them (Implementation, sections 2.2 and 8).
-- qm_order_retire has failed twice. After an out-of-memory end at 11.3 GB it was routed clean on ed97d98 under the shared-slack table and missed WC setup by 10.0 ps, on the combinational path from the cut input `head_vec[235]` to the cut output `ctx_ready[1]` (Implementation, section 8).
+- qm_order_retire has failed twice. After an out-of-memory end at 11.3 GB it was routed clean on ed97d98 under the shared-slack table and missed WC setup by 10.0 ps, on the combinational path from the cut input `head_vec[235]` to the cut output `ctx_ready[1]`. The block now registers that merge (4ad049c), so `ctx_ready` leaves it from flops and the slot-wait flag follows one cycle later with the same count, and it has +147.8 ps after synthesis alone. It has not been laid out since, and the new qm_order table moves the keys of qm_order and qm_order_alloc, which passed on ed97d98 (Implementation, sections 2.2 and 8).
 - qm_resolve was ended by the out-of-memory killer in detailed routing at 18.0 GB (8b9fe38), its second failure, in a 191 um die set by its 7,618 port bits. The setting `QM_PNR_CUT_PORTS=drop`, which leaves out the ports of a block that only cut cells touch, is now given to qm_resolve, qm_resolve_store, qm_raster and qm_raster_stamp, and to qm_zs and qm_zs_pend. It takes qm_resolve to 3,740 port bits and a 94 um die, still set by its pins (the depth command, slot write and read data of u_prep, which are unit ports), and the qm_zs unit-logic block from 18,770 port bits and a 470 um die to 7,661 bits and 192 um, with the D24S8 banks laid out once as qm_zs_bank. Of the new qm_zs blocks, qm_zs_late, qm_zs_hiz, qm_zs_pick, qm_zs_early and qm_zs_pend have passed layout, and qm_resolve has not been laid out in its new die (Implementation, sections 6.1, 6.4, 7 and 8). qm_axi_regs is not split, because its 18,477 cells are far below the split size and its die is set by its 6,730 port bits, nearly all of them ports of the unit; it is laid out alone at 16 GB instead (Implementation, sections 6.4 and 8).
 - qm_resolve_store, qm_setup, qm_setup_div_lo and qm_raster_hiz are estimated at 17 GB from 54,324 to 56,704 cells, above the split size of about 40,000 cells but within the split rule, so the out-of-memory killer can still end them while other work runs (Implementation, sections 6.4 and 7).
 - Minimum port delays come from one reference flop, which leaves the skew to the capturing flops to hold repair (Implementation, section 2.1).
@@ -143,7 +143,7 @@ it allows, and any other failure of a listed test fails.
 - A start under the tag of an aborted job that some instances never joined is refused with ERR.TAG on every instance (Interface Specification, section 9.5), and the start and abort model has a result for three instances and two tags only and reacts to an abort in one step, so the abort margin in cycles is checked by simulation alone (Sideband Protocol Model, section 5.3).
 - Two planted faults in qm_resolve are waived, because their registers are read only while the valid that loads them is high, and the survivors are proved with Yosys's own equivalence passes because eqy crashed (`dv/mutants/survivors.txt`).
 - `fetch_order` checks at the ports the render-fetch priority of primitive blocks over the other reads on one instance only. Inside `qm_ts_fetch` a bound checker holds, on every instance and in every run with assertions on, the primitive-block priority, list blocks ahead of records and bitmap bursts, and the lane order, and each of its rules was shown to fire on a fault planted in a scratch copy (Verification Plan, section 11.4).
-- RTL rules, read across every file: none of the 177 clocked blocks without reset holds control state. Each holds data that a reset valid, count or state qualifies, or a copy of the configuration or sampled sideband that is read only after a job start. Declarations in qm_bin_walk, qm_setup, qm_list_wr and qm_blend_f16 take their widths from the include files where a name exists, but literal widths that have a name remain in the other units and in part selects and constants throughout. No flop array outside the RAM wrappers exceeds 4,096 bits, but each qm_list_wr bank keeps its 32-entry victim buffer in flops (5,792 bits in seven field arrays), and qm_order keeps its 256-entry tag tables in flops (at most 2,048 bits each). Priority loops over flop arrays remain: 32 deep over the lines in qm_list_bank_look and over the victim slots in qm_list_victim, 64 deep over the primitive cache in qm_ts_primcache, and 256 deep in the pick of qm_order_pick and over the bitmap word in qm_ts_order. The pick lies on the worst path of qm_order, which meets the clock by 245.5 ps after synthesis and by 167.2 ps in `qm_top`, and no other of these loops is on a unit's worst path (Implementation, sections 3 and 4).
+- RTL rules, read across every file: none of the 177 clocked blocks without reset holds control state. Each holds data that a reset valid, count or state qualifies, or a copy of the configuration or sampled sideband that is read only after a job start. Declarations in qm_bin_walk, qm_setup, qm_list_wr and qm_blend_f16 take their widths from the include files where a name exists, but literal widths that have a name remain in the other units and in part selects and constants throughout. No flop array outside the RAM wrappers exceeds 4,096 bits, but each qm_list_wr bank keeps its 32-entry victim buffer in flops (5,792 bits in seven field arrays), and qm_order keeps its 256-entry tag tables in flops (at most 2,048 bits each). Priority loops over flop arrays remain: 32 deep over the lines in qm_list_bank_look and over the victim slots in qm_list_victim, 64 deep over the primitive cache in qm_ts_primcache, and 256 deep in the pick of qm_order_pick and over the bitmap word in qm_ts_order. The pick lies on the worst path of qm_order, which meets the clock by 262.7 ps after synthesis and by 167.2 ps in `qm_top`, and no other of these loops is on a unit's worst path (Implementation, sections 3 and 4).
 - The out-of-memory job of `error_codes` requires ERR.OOM alone only of an instance whose own abort shows first, because the ports do not show which instance ran out of blocks when aborts meet (Verification Plan, section 12.2).
 - The write-under-read check was shown to fire on one planted fault (the pending flag of a qm_list_bank line never set), and a render fetch or tile load outside a render phase, which `a_render_reads_in_render` checks, on another. `a_render_end_reads`, which checks that no render-fetch or tile-load read is outstanding at a render end, has fired on no planted fault, because the faults tried leave the render end after the reads of its phase or move the reads past it, and a tile load's stores reach its lines only after the load has returned (Verification Plan, sections 11.4 and 12.2).
 - The list case of `reserve_catchup` cannot run out of blocks even with a stop that ignores the triangles in flight, because a list block holds 24 of its five-byte entries and fewer than 48 triangles are binned after a stop, so each tile takes at most two further blocks. It shows that the list reserve of Interface Specification, section 10.9, holds at the ports, not that a catch-up beyond it is prevented (Verification Plan, section 5.2).
