@@ -2137,12 +2137,13 @@ holds binning, the barrier and the bitmap read.
 partial on one instance, a run of top-full that is not listed, fails by the
 job cycle limit of 5,000,000 that the testbench sets. With
 ``+max_cycles=10000000`` its job on seed 1 ends after 6,887,876 cycles and
-passes with 55 partial renders and every counter check met, in 1,032 CPU s
-(simulator of ``make top-build``, sources of df61aad). Seed 2 passes after
-6,761,182 cycles, also with 55 partial renders. Binning takes 57,533 of the
-cycles of seed 1 (CNT_BIN_CYCLES). Each partial render loads and stores the
-samples and D24S8 of the tiles that its epoch touched, about 122,000 cycles,
-so the job time follows the number of epochs.
+passes with 55 partial renders and every counter check met, in 1,032 and
+1,354 CPU s on the simulators of ``make top-build`` of df61aad and 70d05d3.
+Seed 2 passes after 6,761,182 cycles on df61aad, also with 55 partial
+renders. Binning takes 57,533 of the cycles of seed 1 (CNT_BIN_CYCLES). Each
+partial render loads and stores the samples and D24S8 of the tiles that its
+epoch touched, about 122,000 cycles, so the job time follows the number of
+epochs.
 
 The epochs are set by the list reserve of the scene. Its ring leaves 28
 blocks above ``list_wm`` for the 48 tiles of the target. A triangle that
