@@ -2487,27 +2487,26 @@ stop-fall check of the harness    16    98a6213                pass in partial w
 13.3 make ci
 ------------
 
-``.ci/run`` of commit 20e7fa9 passed every stage on a clean clone with an
-empty HOME. It ran unpinned on eight processors beside two layout flows and
-other builds and took 39 minutes 10 seconds, so its time is no measurement
-of the two-core figure. Its 9,602 CPU seconds in ``make ci`` need at least
-80 minutes on two processors, above the 60 minutes that CI allows. The last
-clean measurement, ``.ci/run`` of f3139b7 pinned to two processors with
-``taskset -c 0,1`` and every other job stopped, took 72 minutes 5 seconds
-(8,796 CPU seconds in ``make ci``). The stages of the run of 20e7fa9 are
-listed below.
+``.ci/run`` of commit 70d05d3 passed every stage on a clean clone with an
+empty HOME, pinned to two processors with ``taskset -c 0,1``. The two layout
+flows were stopped for the run, and the simulations of one other job ran on
+the other six processors for most of it. It took 66 minutes
+54 seconds, 4,007 seconds of them in ``make ci`` with 8,007 CPU seconds,
+above the 60 minutes that CI allows. ``partial`` with four instances took
+1,250 CPU seconds in 1,598 seconds, against its limit of 1,800 seconds. The
+stages are listed below.
 
 ============== ============== ====== ================================================================================
 Stage          Seconds        Result Figures
 ============== ============== ====== ================================================================================
-lint           0 to 192       pass   both builds
-elab           192 to 357     pass
-formal         357 to 487     pass   three proofs
-test           0 to 695       pass   18 unit tests and checks, 2,322 CPU s
-mutants        695 to 1,384   pass   30 rows, 25 killed, 3 proved equivalent, 2 waived, 2,107 CPU s
-top-quick      0 to 2,298     pass   54 of 55 runs pass and sparse fails as listed, 4,835 CPU s with the profile
+lint           0 to 366       pass   both builds
+elab           366 to 636     pass
+formal         636 to 958     pass   three proofs
+test           0 to 3,453     pass   18 unit tests and checks at nice 7, 1,513 CPU s
+mutants        3,453 to 4,007 pass   30 rows, 25 killed, 3 proved equivalent, 2 waived, 990 CPU s without coverage
+top-quick      0 to 3,518     pass   54 of 55 runs pass and sparse fails as listed, 5,242 CPU s with the profile
                                      build
-coverage-check 2,298 to 2,338 pass   lines 1,357 of 1,357 (100%), branches 2,045 of 2,050 (99.8%), toggles 10,291
-                                     of 10,650 (96.6%), cover points 25 of 25 over the 54 passing runs
-total          2,338          pass   9,602 CPU s for ``make ci``, 2,350 s for ``.ci/run`` with its installs
+coverage-check 3,518 to 3,561 pass   lines 1,374 of 1,374 (100%), branches 2,051 of 2,056 (99.8%), toggles 10,287
+                                     of 10,644 (96.6%), cover points 25 of 25 over the 54 passing runs
+total          4,007          pass   8,007 CPU s for ``make ci``, 4,014 s for ``.ci/run`` with its installs
 ============== ============== ====== ================================================================================
