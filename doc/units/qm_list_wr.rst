@@ -316,7 +316,9 @@ abort ends.
 
 In reset every valid and ready output is low. The input opens one cycle after
 reset is released. The RAM contents are not reset, so a job start is needed
-before any input is taken.
+before any input is taken. From reset to the first job start no read or write
+request and no ``lw_ts_flushed`` or ``lw_pi_done`` pulse is made, whatever an
+op register that is not reset holds.
 
 6 Performance
 =============
@@ -432,6 +434,8 @@ one triangle end event per ``TRI_LAST`` or ``PRIM_END``     every epoch
 out of memory, abort, idle with nothing outstanding         ``after-abort``
 abort in a flush with B held, idle only after every B       ``after-flush-abort``
 reset in mid-traffic, job start right after                 ``after-reset``
+no request and no epoch pulse from reset to the job start   every reset, 64 idle cycles after power-on
+reset in mid-traffic, write backpressure, 64 idle cycles   ``after-reset-idle``
 =========================================================== =====================
 
 The unit test ``list_alloc`` runs the allocator alone with random requests,

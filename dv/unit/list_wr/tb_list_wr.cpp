@@ -140,6 +140,7 @@ struct Tb {
   std::unique_ptr<Vqm_list_wr> top;
   uint64_t cycle = 0;
   uint64_t reset_cycle = 0;
+  bool started = false;                // a job start since the last reset
   uint64_t trace_block = 0;
   uint64_t trace_rec = 0;
   Dram dram;
@@ -214,6 +215,21 @@ struct Tb {
                 !top->lw_mw_aw_valid && !top->lw_mw_w_valid && !top->lw_ts_flushed,
             "valid or ready output asserted in reset");
     }
+    // From reset to the first job start the unit has nothing to do, so it
+    // requests no memory and reports no epoch
+    if (!live) started = false;
+    if (live && !started) {
+      std::string seen;
+      if (top->lw_mc_ar_valid) seen += " lw_mc_ar_valid";
+      if (top->lw_mr_ar_valid) seen += " lw_mr_ar_valid";
+      if (top->lw_mw_aw_valid) seen += " lw_mw_aw_valid";
+      if (top->lw_mw_w_valid) seen += " lw_mw_w_valid";
+      if (top->lw_ts_flushed) seen += " lw_ts_flushed";
+      if (top->lw_pi_done) seen += " lw_pi_done";
+      CHECK(seen.empty(), "%s asserted after reset before a job start, cycle %llu", seen.c_str(),
+            (unsigned long long)cycle);
+    }
+    if (live && top->ax_job_start) started = true;
     bool in_fire = live && top->bw_lw_valid && top->bw_lw_ready;
     bool mc_ar = live && top->lw_mc_ar_valid && top->lw_mc_ar_ready;
     bool mc_r = live && top->lw_mc_r_valid && top->lw_mc_r_ready;
@@ -728,6 +744,11 @@ static void stream_rate(Tb& tb, const char* name, bool mesh, int tris) {
   tb.in_stall = 10;
 }
 
+// Cycles with no input and no job, in which every output stays quiet
+static void idle(Tb& tb, int cycles) {
+  for (int i = 0; i < cycles; ++i) tb.tick();
+}
+
 static void reset_dut(Tb& tb, int cycles) {
   tb.reset_cycle = tb.cycle;
   tb.top->rst_n = 0;
@@ -762,6 +783,7 @@ int main(int argc, char** argv) {
   tb.top->ts_bin_release = 0;
   tb.top->ts_job_done = 0;
   reset_dut(tb, 5);
+  idle(tb, 64);
 
   // Random epochs, one instance, release and a second epoch
   tb.new_job(0, 1, 4096, 100);
@@ -887,6 +909,26 @@ int main(int argc, char** argv) {
   reset_dut(tb, 3);
   tb.new_job(0, 2, 2048, 64);
   random_epoch(tb, "after-reset", 200, 64, 64, 3, kCutEnd);
+
+  // Reset in mid-traffic with write backpressure, so that ops wait in the
+  // banks, then 64 quiet cycles before the next job
+  tb.new_job(0, 1, 2048, 64);
+  {
+    Epoch ep;
+    tb.mw.aw_pct = 30;
+    tb.mw.w_pct = 30;
+    for (int i = 0; i < 300; ++i) {
+      int tx = (int)urand(0, 80), ty = (int)urand(0, 80);
+      emit_triangle(tb, ep, tx, ty, tx + 2, ty + 2, 100);
+    }
+    for (int i = 0; i < 800; ++i) tb.tick();
+    tb.mw.aw_pct = 80;
+    tb.mw.w_pct = 80;
+  }
+  reset_dut(tb, 3);
+  idle(tb, 64);
+  tb.new_job(0, 1, 2048, 64);
+  random_epoch(tb, "after-reset-idle", 200, 64, 64, 3, kCutEnd);
 
   tb.top->final();
   if (errors) {
