@@ -1204,7 +1204,9 @@ cycles R, R + 1 and R + 2, ``s_tri_tready``, ``s_ret_tready``,
 ``m_quad_tvalid``, every AXI valid, ``pready`` and ``irq`` are low, and
 ``sb_out`` is zero. The block leaves reset at the start of cycle R + 3.
 Registers return to their reset values, the state tables must be written
-again by the next job, and no job is active.
+again by the next job, and no job is active. From cycle R + 3 until the next
+job start, no AXI valid is asserted and ``m_quad_tvalid`` and
+``s_tri_tready`` stay low.
 
 An instance in reset shows a zero bundle on the sideband, which the other
 instances take for an instance whose job has not been started. The fall of

@@ -135,7 +135,9 @@ AXI write        same burst rules, WLAST on the last beat, AW and W stable until
 quad dispatch    tag not in flight, nonzero mask, zero pad bits, state in the table, every masked sample inside the
                  target and covered
 reset            while ``rst_n`` is low and in cycles R, R + 1 and R + 2, the ready outputs of the streams, every AXI
-                 valid, PREADY and ``irq`` low and the sideband bundle zero
+                 valid, PREADY and ``irq`` low and the sideband bundle zero. From cycle R + 3 to the instance's first
+                 DESC_LO write, ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_quad_tvalid`` and
+                 ``s_tri_tready`` low
 tile lists       snapshot at every end-of-binning barrier, equal as sets of (sequence, reference) per tile, in sequence
                  order, record fields consistent with the chain, reserved record bytes zero
 list blocks      the blocks of an epoch are the ring entries that follow those of the epoch before, and each serves one
@@ -770,7 +772,10 @@ to which the recorded activities agree. In it ``rst_n`` is asserted at a cycle
 drawn among those of the activity that ``+at`` names and held for 1 to 64
 cycles. The test then makes the first APB access (INFO, and an unmapped read)
 in cycle R, starts the job again and compares the lists, primitive blocks,
-surfaces and event counters with the model.
+surfaces and event counters with the model. With ``+idle=N`` the first APB
+access is made N cycles later, so that the instance spends N cycles out of
+reset with no job, in which the check of section 3.2 holds the memory port,
+the quad port and ``s_tri_tready`` quiet.
 
 ========= ===============================================================================================================
 ``+at``   Activity at the reset
@@ -811,7 +816,11 @@ printed and not checked, because regs checks that rule.
 The 42 runs of ``SWEEP_RUNS`` in ``dv/top.mk`` take one activity per seed, in
 the order of the table on seeds 1 to 8, abort on seeds 9 to 12 and abort_end
 on seeds 13 and 14, each with one, two and four instances. Eleven of them
-reset one instance alone.
+reset one instance alone. The eight runs of ``IDLE_RUNS`` reset one and two
+instances during binning on seeds 1 to 4 with ``+idle=200``. A reset in
+binning leaves appends waiting in the list writer's banks, and none of them
+may reach memory once the instance is out of reset. top-quick runs the one
+with two instances on seed 1.
 
 reset_mix checks the rule of Interface Specification, section 11.2 that the
 other instances of a job wait at their next barrier when one instance is
@@ -1066,6 +1075,8 @@ Section         Rule                                                            
                 or owe field                                                               ``+at=later``
 9.5, 11.3       a job started in the cycle after abort done of another instance, which     abort_restart
                 still owes that instance after its own abort
+11.2            no AXI request, quad or triangle ready from R + 3 to the next job start,   reset_sweep ``+idle=200``
+                with appends waiting in the list writer at the reset
 =============== ========================================================================== ===========================
 
 error_codes computes the expected ERR bits of the reserve and instance-count
@@ -1350,7 +1361,7 @@ Target                  Where   Content
 ``make coverage-check`` CI      line, branch and toggle figures and cover points (sections 8 and 9)
 ``make formal``         CI      the proofs of section 10
 ``make mutants``        CI      planted faults of the units in ``dv/mutants/units.txt`` (section 11)
-``make top-full``       outside every top-level run of the list, 538 runs
+``make top-full``       outside every top-level run of the list, 546 runs
 ``make model``          outside the sideband and start and abort models (Sideband Protocol Model)
 ======================= ======= ======================================================================================
 
@@ -1370,7 +1381,7 @@ reason. The times of
 each stage go to ``build/ci/stages.txt``. CI allows 60 minutes for ``make ci``
 on a two-core runner, and 25 CPU minutes (1,500 s) for the runs of top-quick.
 
-The 55 runs of top-quick are the large random scene (1,500 triangles on
+The 56 runs of top-quick are the large random scene (1,500 triangles on
 384x384 with ``+guard=16 +hot=4 +cover=1``) with one, two and four instances
 (four with ``+straddle=1``) and with two at ``+hot=2``, the reverse_return,
 tile_corners and guard_band scenes, watertight and partial with four
@@ -1384,14 +1395,15 @@ at ``+at=0``, input_rules with four instances, state_count with two at
 ``+count=300``, seq_top with four, error_codes with two and again with
 ``+race=1``, job_repeat with two, late_pair with four, ring_resize with two
 instances on 60 triangles, reset_mix at render, cut, limit, start and later
-and at start with ``+sb_mix=owe`` on seed 3, reserve_catchup with one and four
+and at start with ``+sb_mix=owe`` on seed 3, reset_sweep with two instances at
+``bin`` with ``+idle=200``, reserve_catchup with one and four
 instances and with ``+side=list``, stop_bound on the small rooms, single-tile
 with one and two instances and multi-tile with one, store_order with the
 resolved store on one instance at RGBA16F and four at RGBA8 and with the
 sample and D24S8 stores on one instance at RGBA8, start_probe at
 ``done_abort`` with ``+at=0``, and fetch_order with ``+shape=even``.
 
-The 538 runs of top-full are listed below by class. Runs take seed 1 unless a
+The 546 runs of top-full are listed below by class. Runs take seed 1 unless a
 seed is given, and the variables named are those of ``dv/top.mk``.
 
 ================== ==== ==============================================================================================
@@ -1412,7 +1424,7 @@ reserve_catchup    28   one, two and four instances in the four modes of the ran
                         (``RESERVE_RUNS``)
 watertight, window 6    watertight with one and four instances, watertight_blend with two and four, window,
                         window_nomarker
-reset              43   reset_mid with two instances, the 42 runs of reset_sweep (section 5.6)
+reset              51   reset_mid with two instances, the 50 runs of reset_sweep (section 5.6)
 axi_error          6    four instances, classes 0 to 5
 abort tests        5    abort_full with four instances, abort_start with two at ``when=fetch`` and ``when=shown``,
                         abort_late, abort_stop

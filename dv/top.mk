@@ -280,6 +280,15 @@ ORDER_RUNS    = $(foreach n,1 4,$(foreach f,rgba8 rgba16f,$(foreach k,color copi
 QUICK_RUNS   += $(ORDER_QUICK)
 FULL_LIST    += $(ORDER_RUNS)
 
+# Reset during binning, then 200 cycles with no job before the next start.
+# Ops left waiting in the list writer's banks at the reset must not reach the
+# memory port, which the harness holds quiet from reset to the first write of
+# DESC_LO. One run in top-quick, one and two instances on seeds 1 to 4 in
+# top-full.
+IDLE_RUNS     = $(foreach n,1 2,$(foreach s,1 2 3 4,+test=reset_sweep+insts=$(n)+at=bin+idle=200+seed=$(s)))
+QUICK_RUNS   += +test=reset_sweep+insts=2+at=bin+idle=200
+FULL_LIST    += $(IDLE_RUNS)
+
 # Queue: the classes not yet run on the current RTL first, the short
 # matrices ahead of the random modes, which go seed by seed so that every
 # mode gets some seeds before the tier is stopped

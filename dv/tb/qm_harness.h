@@ -117,6 +117,7 @@ struct HarnessKnobs {
   bool          load_random   = true;     // random load surfaces when a load flag is set
   int           sweep_at      = -1;       // reset_sweep: activity at the reset (SweepAt), -1 no sweep
   bool          sweep_one     = false;    // reset_sweep: one instance reset alone, the others aborted
+  int           sweep_idle    = 0;        // reset_sweep: cycles from the release to the next job's first access
   int           stale_at      = -1;       // abort_stale: read class outstanding at the abort (StaleAt), -1 none
   bool          stale_one     = false;    // abort_stale: CTRL.ABORT to one instance, not to all
   bool          stale_open    = false;    // abort_stale: abort only while an input has not ended
@@ -692,6 +693,7 @@ class Harness {
       if (mask >> i & 1) tops_[i]->rst_n = 1;
     uint64_t release = cycle_;
     if (lone < 0) {
+      for (int k = 0; k < knobs_.sweep_idle; k++) clock();
       start(true);
     } else {
       apbs_[lone]->results.clear();
@@ -704,7 +706,7 @@ class Harness {
       if (!clock_job([&] { return !apbs_[0]->results.empty(); })) return finish();
       std::printf("reset_sweep: rst_n high from cycle %llu, first APB access started in cycle %llu and completed "
                   "in cycle %llu\n",
-                  (unsigned long long)release, (unsigned long long)release,
+                  (unsigned long long)release, (unsigned long long)(release + knobs_.sweep_idle),
                   (unsigned long long)apbs_[0]->results.front().cycle);
     }
 
@@ -1317,7 +1319,10 @@ class Harness {
   // In reset and in cycles R to R + 2 (R the first with rst_n high), no
   // ready, no valid, no interrupt and a zero sideband bundle
   void check_quiet(const Top &top, int instance) {
-    if (instance < kMaxInstances) track_outstanding(top, instance);
+    if (instance < kMaxInstances) {
+      track_outstanding(top, instance);
+      check_unstarted(top, instance);
+    }
     if (instance >= kMaxInstances || !quiet_cycles_[instance]) return;
     bool bundle = false;
     for (int b = 0; b < kSbWidth; b++) bundle |= wide_get(top.sb_out, b, 1) != 0;
@@ -1343,6 +1348,27 @@ class Harness {
     if (!what.empty() && quiet_noted_[instance]++ < 4)
       note("instance " + std::to_string(instance) + " in reset or in cycles R to R + 2 with" + what +
            ", cycle " + std::to_string(cycle_));
+  }
+
+  // From reset to the first write of DESC_LO no job is active (section 11.2),
+  // so no AXI address or data valid, no quad dispatched and no triangle beat
+  // taken (section 2.3)
+  void check_unstarted(const Top &top, int i) {
+    if (!top.rst_n) {
+      unstarted_[i] = true;
+      return;
+    }
+    if (!unstarted_[i]) return;
+    std::string what;
+    if (top.m_axi_arvalid) what += " m_axi_arvalid";
+    if (top.m_axi_awvalid) what += " m_axi_awvalid";
+    if (top.m_axi_wvalid) what += " m_axi_wvalid";
+    if (top.m_quad_tvalid) what += " m_quad_tvalid";
+    if (top.s_tri_tready) what += " s_tri_tready";
+    if (!what.empty() && unstarted_noted_[i]++ < 4)
+      note("instance " + std::to_string(i) + " asserted" + what + " after reset before its first job start, cycle " +
+           std::to_string(cycle_));
+    if (top.psel && top.penable && top.pready && top.pwrite && top.paddr == QM_REG_DESC_LO) unstarted_[i] = false;
   }
 
   // Bursts outstanding by traffic class, from the handshakes
@@ -1996,6 +2022,8 @@ class Harness {
   uint64_t last_progress_ = 0;
   uint64_t quiet_cycles_[kMaxInstances] = {};
   uint64_t quiet_noted_[kMaxInstances] = {};
+  bool unstarted_[kMaxInstances] = {true, true, true, true};
+  uint64_t unstarted_noted_[kMaxInstances] = {};
   bool rst_low_[kMaxInstances] = {};
   uint64_t mixed_captures_ = 0;
   uint32_t reads_out_[kMaxInstances][8] = {};

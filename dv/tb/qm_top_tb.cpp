@@ -466,6 +466,7 @@ int main(int argc, char **argv) {
       return 1;
     }
     knobs.sweep_one = plusarg(argc, argv, "scope", "all") == "one";
+    knobs.sweep_idle = std::atoi(plusarg(argc, argv, "idle", "0").c_str());
 
     // A partial render needs a stop while no instance has ended. At a
     // partial render every binner gets about 150 triangles and, with two or
