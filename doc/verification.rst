@@ -1944,8 +1944,13 @@ survival accepted. At most two rows may be waived.
 11.2 Table of faults
 --------------------
 
-The 30 rows and their result are listed below. Each killed row is killed by
-the unit test of the unit named in its row.
+The 31 rows and their result are listed below. Each killed row is killed by
+the unit test of the unit named in its row. Row m35 was not drawn: it is a
+fault from an outside list of one-line faults that passed every test of
+``make ci``, and it was added with the checks that catch it. The list_wr unit
+test catches it by its rule that no memory request is made from reset to the
+first job start, and the top-level run reset_sweep ``+idle=200`` by the rule
+of section 3.2 for the same cycles.
 
 ==== ========== ======================= =============================================== ==========
 Row  Unit       File                    Fault                                           Result
@@ -1980,6 +1985,7 @@ m31  bin_walk   ``qm_bin_walk_group.v`` ``blk_pop`` ``&&`` made ``||``          
 m32  list_wr    ``qm_list_enc.v``       varint length test inverted                     killed
 m33  axi_regs   ``qm_axi_regs.v``       ``pslverr`` ``&&`` made ``||``                  killed
 m34  tile_sched ``qm_ts_decode.v``      ``s2_valid`` condition inverted                 killed
+m35  list_wr    ``qm_list_bank_look.v`` ``spare_valid_q`` reset to one                  killed
 ==== ========== ======================= =============================================== ==========
 
 The survivors and their reasons are listed below.

@@ -14,7 +14,9 @@ Row m14 left the table when its statement in `qm_blend_f16.v` was retimed
 to another stage, and m31 was added by `dv/bin/mutants draw 1 20261221`.
 Rows m01, m09 and m15 left it when the store sequence of
 `qm_resolve_store.v` gave way to the copy engines, and m32 to m34 were added
-by `dv/bin/mutants draw 3 20261222`.
+by `dv/bin/mutants draw 3 20261222`. Row m35 was not drawn: it is a fault
+from an outside list of one-line faults that passed every test of `make ci`,
+added together with the checks that catch it.
 
 `units.txt` lists the units whose rows run in CI (`make mutants`).
 
