@@ -152,6 +152,7 @@ it allows, and any other failure of a listed test fails.
 - The reserve counts hold the input while the triangles in flight claim the blocks above the watermarks, so a buffer only a few blocks above its watermark bins one or two triangles per epoch (the list case of `reserve_catchup` on a ring of exactly `list_wm`).
 - `stop_bound` bounds the stop and the catch-up at the ports, but bounds the input hold only while the room above the watermarks covers every triangle accepted in the phase, and only on single-tile triangles, because the Interface Specification gives no time for which a triangle stays counted and no rate for multi-tile triangles (Verification Plan, sections 5.10 and 12.4).
 - Where Interface Specification, section 9.5, ends the window rule at a drop of `active`, the window check of every run leaves the triangles accepted from that cycle on unchecked, and it leaves a bundle that shows `ended` without `active` out of the limit, although section 9.1 counts such an instance as progress 0 (Verification Plan, section 12.2).
+- The top-level simulator starts every register that has no reset at zero, where silicon starts with arbitrary values, so an op held in such a register reaches the ports at power-on only in the unit tests, which start from random values. After a reset in mid-job such registers hold values of the job before, and the `reset_sweep` runs with `+idle=200` check that none of them reaches the ports (Verification Plan, section 5.6). With random start values (`+verilator+rand+reset+2`) top-level runs fail bound checkers of qm_resolve and qm_axi_regs at the start of the run, which has not been looked into.
 - The qm_resolve unit test retires tiles in command order only. Tiles that complete after later ones are tested at the top level alone, by `store_order` (Verification Plan, section 5.2).
 
 ## Layout
