@@ -768,6 +768,23 @@ static void reset_dut(Tb& tb, int cycles) {
   tb.tick();
 }
 
+// 300 small triangles of a job, reset 800 cycles after they are queued, with
+// the AW and W ready rates at write_pct
+static void reset_in_traffic(Tb& tb, int write_pct) {
+  tb.new_job(0, 1, 2048, 64);
+  Epoch ep;
+  tb.mw.aw_pct = write_pct;
+  tb.mw.w_pct = write_pct;
+  for (int i = 0; i < 300; ++i) {
+    int tx = (int)urand(0, 80), ty = (int)urand(0, 80);
+    emit_triangle(tb, ep, tx, ty, tx + 2, ty + 2, 100);
+  }
+  for (int i = 0; i < 800; ++i) tb.tick();
+  tb.mw.aw_pct = 80;
+  tb.mw.w_pct = 80;
+  reset_dut(tb, 3);
+}
+
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint64_t seed = 1;
@@ -897,35 +914,13 @@ int main(int argc, char** argv) {
   random_epoch(tb, "after-flush-abort", 200, 64, 64, 3, kCutEnd);
 
   // Reset in mid-traffic, then a job from the first cycle after reset
-  tb.new_job(0, 1, 2048, 64);
-  {
-    Epoch ep;
-    for (int i = 0; i < 300; ++i) {
-      int tx = (int)urand(0, 80), ty = (int)urand(0, 80);
-      emit_triangle(tb, ep, tx, ty, tx + 2, ty + 2, 100);
-    }
-    for (int i = 0; i < 800; ++i) tb.tick();
-  }
-  reset_dut(tb, 3);
+  reset_in_traffic(tb, 80);
   tb.new_job(0, 2, 2048, 64);
   random_epoch(tb, "after-reset", 200, 64, 64, 3, kCutEnd);
 
   // Reset in mid-traffic with write backpressure, so that ops wait in the
   // banks, then 64 quiet cycles before the next job
-  tb.new_job(0, 1, 2048, 64);
-  {
-    Epoch ep;
-    tb.mw.aw_pct = 30;
-    tb.mw.w_pct = 30;
-    for (int i = 0; i < 300; ++i) {
-      int tx = (int)urand(0, 80), ty = (int)urand(0, 80);
-      emit_triangle(tb, ep, tx, ty, tx + 2, ty + 2, 100);
-    }
-    for (int i = 0; i < 800; ++i) tb.tick();
-    tb.mw.aw_pct = 80;
-    tb.mw.w_pct = 80;
-  }
-  reset_dut(tb, 3);
+  reset_in_traffic(tb, 30);
   idle(tb, 64);
   tb.new_job(0, 1, 2048, 64);
   random_epoch(tb, "after-reset-idle", 200, 64, 64, 3, kCutEnd);
