@@ -2500,31 +2500,34 @@ stop-fall check of the harness    16    98a6213                pass in partial w
                                                                triangles, reset_mix at cut and render, error_codes with
                                                                two instances, abort_stale at fetch on seed 4 and
                                                                job_repeat on seed 2, 2,937 CPU s
+quiet ports from reset to the     118   d975a45                pass, the 50 reset_sweep runs (``IDLE_RUNS`` included),
+first job start, the runs of                                   reset_mid, reset_mix, start_probe, ring_resize,
+the tier with a reset or an abort                              abort_restart, job_repeat, abort_start, abort_late and
+                                                               abort_stop, no port asserted before a job start,
+                                                               6,435 CPU s in ``make top-full``
 ================================= ===== ====================== ========================================================
 
 13.3 make ci
 ------------
 
-``.ci/run`` of commit 70d05d3 passed every stage on a clean clone with an
-empty HOME, pinned to two processors with ``taskset -c 0,1``. The two layout
-flows were stopped for the run, and the simulations of one other job ran on
-the other six processors for most of it. It took 66 minutes
-54 seconds, 4,007 seconds of them in ``make ci`` with 8,007 CPU seconds,
-above the 60 minutes that CI allows. ``partial`` with four instances took
-1,250 CPU seconds in 1,598 seconds, against its limit of 1,800 seconds. The
-stages are listed below.
+``.ci/run`` of commit ff27ee6 passed every stage on a clean clone with an
+empty HOME, pinned to two processors with ``taskset -c 0,1`` and nothing else
+running on the machine. It took 51 minutes 6 seconds, 3,059 seconds of them
+in ``make ci`` with 6,032 CPU seconds, within the 60 minutes that CI allows.
+``partial`` with four instances took 787 CPU seconds in 1,396 seconds, against
+its limit of 1,800 seconds. The stages are listed below.
 
 ============== ============== ====== ================================================================================
 Stage          Seconds        Result Figures
 ============== ============== ====== ================================================================================
-lint           0 to 366       pass   both builds
-elab           366 to 636     pass
-formal         636 to 958     pass   three proofs
-test           0 to 3,453     pass   18 unit tests and checks at nice 7, 1,513 CPU s
-mutants        3,453 to 4,007 pass   30 rows, 25 killed, 3 proved equivalent, 2 waived, 990 CPU s without coverage
-top-quick      0 to 3,518     pass   54 of 55 runs pass and sparse fails as listed, 5,242 CPU s with the profile
-                                     build
-coverage-check 3,518 to 3,561 pass   lines 1,374 of 1,374 (100%), branches 2,051 of 2,056 (99.8%), toggles 10,287
-                                     of 10,644 (96.6%), cover points 25 of 25 over the 54 passing runs
-total          4,007          pass   8,007 CPU s for ``make ci``, 4,014 s for ``.ci/run`` with its installs
+lint           0 to 310       pass   both builds
+elab           310 to 581     pass
+formal         581 to 813     pass   three proofs
+test           0 to 1,364     pass   18 unit tests and checks at nice 7, 1,135 CPU s
+mutants        1,364 to 2,789 pass   31 rows, 26 killed, 3 proved equivalent, 2 waived, 1,031 CPU s without coverage
+top-quick      0 to 3,029     pass   55 of 56 runs pass and sparse fails as listed, 3,634 CPU s with the profile
+                                     build, 2,961 CPU s in the runs
+coverage-check 3,029 to 3,059 pass   lines 1,374 of 1,374 (100%), branches 2,051 of 2,056 (99.8%), toggles 10,287
+                                     of 10,644 (96.6%), cover points 25 of 25 over the 55 passing runs
+total          3,059          pass   6,032 CPU s for ``make ci``, 3,066 s for ``.ci/run`` with its installs
 ============== ============== ====== ================================================================================

@@ -435,7 +435,7 @@ out of memory, abort, idle with nothing outstanding         ``after-abort``
 abort in a flush with B held, idle only after every B       ``after-flush-abort``
 reset in mid-traffic, job start right after                 ``after-reset``
 no request and no epoch pulse from reset to the job start   every reset, 64 idle cycles after power-on
-reset in mid-traffic, write backpressure, 64 idle cycles   ``after-reset-idle``
+reset in mid-traffic, write backpressure, 64 idle cycles    ``after-reset-idle``
 =========================================================== =====================
 
 The unit test ``list_alloc`` runs the allocator alone with random requests,

@@ -95,7 +95,7 @@ passed on the same sources (`make top-full-table` prints the results), and
 `make pnr` lays out the partition blocks (`make pnr BLOCK=<block>` for one),
 and `make gls` and `make gls-top` simulate netlists.
 
-The other checks are listed below, with the `.ci/run` of 70d05d3 for those
+The other checks are listed below, with the `.ci/run` of ff27ee6 for those
 of `make ci`. Every stage of that run passed.
 
 | Check | Result | Make target |
@@ -105,14 +105,14 @@ of `make ci`. Every stage of that run passed.
 | Unit tests, model self-test, FP16 cross-check | all pass on fixed seeds | `make test` |
 | Testbench self-test, known-failure verdicts of `run_top` and the cover-point check on fabricated runs included | passes | `make -f dv/unit/model/test.mk test-tb-selftest` (in `make test`) |
 | RAM wrapper, four-state, 21 depth and width pairs with masks | passes in the macro build and the plain build, no X read | `make -f dv/unit/model/test.mk test-ram` (in `make test`) |
-| Top-level quick tier | 54 of 55 runs pass, and `sparse` with four instances fails as listed | `make top-quick` |
-| Top-level full tier | 378 of 380 runs passed on the sources of edf05d0, the last whole run, and the two `sparse` runs are listed known failures (Verification Plan, section 13.1). On the simulator sources of ed4d091 the tier was stopped after its first 169 of 516 runs (frame_end, counters, and the random matrix of latency, backpressure, reverse and random order on seeds 1 to 10), and all 169 passed. `partial` with one instance, run alone on the same sources, fails (Known issues) | `make top-full` |
+| Top-level quick tier | 55 of 56 runs pass, and `sparse` with four instances fails as listed | `make top-quick` |
+| Top-level full tier | 378 of 380 runs passed on the sources of edf05d0, the last whole run, and the two `sparse` runs are listed known failures (Verification Plan, section 13.1). On the simulator sources of ed4d091 the tier was stopped after its first 169 of 516 runs (frame_end, counters, and the random matrix of latency, backpressure, reverse and random order on seeds 1 to 10), and all 169 passed. `partial` with one instance, run alone on the same sources, fails (Known issues). On the simulator sources of d975a45, which check the ports quiet from reset to the first job start, its 118 reset, start-probe, ring-resize, abort and job-repeat runs passed, the 50 `reset_sweep` runs among them | `make top-full` |
 | Code coverage and cover points | 100% of lines (1,374), 99.8% of branches (2,051 of 2,056), 96.6% of toggle points (10,287 of 10,644), 25 of 25 cover points over the passing runs | `make coverage-check` |
 | Formal | free-list allocator unbounded (PDR), `qm_order` retire order by k-induction at four tags | `make formal` |
 | Protocol models | no error in 273,503 states of the sideband model, and in 206,524 states of the start and abort model with three instances | `make model` |
-| Planted faults | 30 planted, 25 caught, 3 proved equivalent, 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` |
+| Planted faults | 31 planted, 26 caught, 3 proved equivalent, 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` |
 | Gate-level | reset check passes on all twelve unit netlists, `reverse_return` passes on the whole `qm_top` netlist (sources of 2635225) | `make gls UNIT=...`, `make gls-top` |
-| Time of `make ci` on two cores | 66 min 54 s for `.ci/run` of 70d05d3 (4,007 s and 8,007 CPU s in `make ci`), pinned to two processors with the layout flows stopped and another job's simulations on the other six processors, a failure, above the 60 minutes allowed | `.ci/run` pinned with `taskset -c 0,1` |
+| Time of `make ci` on two cores | 51 min 6 s for `.ci/run` of ff27ee6 (3,059 s and 6,032 CPU s in `make ci`), pinned to two processors with nothing else running on the machine, within the 60 minutes allowed | `.ci/run` pinned with `taskset -c 0,1` |
 
 ## Known issues
 
@@ -147,7 +147,7 @@ it allows, and any other failure of a listed test fails.
 - The out-of-memory job of `error_codes` requires ERR.OOM alone only of an instance whose own abort shows first, because the ports do not show which instance ran out of blocks when aborts meet (Verification Plan, section 12.2).
 - The write-under-read check was shown to fire on one planted fault (the pending flag of a qm_list_bank line never set), and a render fetch or tile load outside a render phase, which `a_render_reads_in_render` checks, on another. `a_render_end_reads`, which checks that no render-fetch or tile-load read is outstanding at a render end, has fired on no planted fault, because the faults tried leave the render end after the reads of its phase or move the reads past it, and a tile load's stores reach its lines only after the load has returned (Verification Plan, sections 11.4 and 12.2).
 - The list case of `reserve_catchup` cannot run out of blocks even with a stop that ignores the triangles in flight, because a list block holds 24 of its five-byte entries and fewer than 48 triangles are binned after a stop, so each tile takes at most two further blocks. It shows that the list reserve of Interface Specification, section 10.9, holds at the ports, not that a catch-up beyond it is prevented (Verification Plan, section 5.2).
-- `partial` with four instances takes 846,573 job cycles, because binning slows as the triangles in flight claim the little room left above the small watermarks of that scene. Its coverage run took 1,250 CPU s in 1,598 s in the pinned `.ci/run` of 70d05d3, close to its limit of 1,800 s, and `make ci` took 66 min 54 s on two processors, above the 60 minutes allowed, with top-quick at 5,242 CPU s against the 1,500 s that CI allows its runs (Verification Plan, sections 6.1, 6.3 and 13.3).
+- `partial` with four instances takes 846,573 job cycles, because binning slows as the triangles in flight claim the little room left above the small watermarks of that scene. Its coverage run took 787 CPU s in 1,396 s in the pinned `.ci/run` of ff27ee6, against its limit of 1,800 s, and top-quick took 3,634 CPU s with its build against the 1,500 s that CI allows its runs (Verification Plan, sections 6.1, 6.3 and 13.3).
 - `partial` with one instance (top-full) fails: the job needs 6,887,876 cycles on seed 1 and 6,761,182 on seed 2 (55 partial renders, passing with `+max_cycles=10000000`) against the 5,000,000 of its run. A guard-band triangle has the whole 256x192 target as its box and so claims 48 list blocks, more than the 28 that the scene's ring of 128 leaves above `list_wm` 100, and no triangle is taken behind it until its entries are written, which brings the stop, so an epoch bins 3 to 78 triangles where it binned 78 to 114 before the reserve counts. This follows the reserve rule of Interface Specification, sections 9.3 and 10.9. After the cycle limit the register reads of the counter check step a design whose triangle input the models no longer drive, so the held-valid assertion of the triangle stream fires and the run ends without its closing line, which `dv/known_failures.txt` cannot list (Verification Plan, section 12.1).
 - The reserve counts hold the input while the triangles in flight claim the blocks above the watermarks, so a buffer only a few blocks above its watermark bins one or two triangles per epoch (the list case of `reserve_catchup` on a ring of exactly `list_wm`).
 - `stop_bound` bounds the stop and the catch-up at the ports, but bounds the input hold only while the room above the watermarks covers every triangle accepted in the phase, and only on single-tile triangles, because the Interface Specification gives no time for which a triangle stays counted and no rate for multi-tile triangles (Verification Plan, sections 5.10 and 12.4).
