@@ -769,10 +769,11 @@ static void reset_dut(Tb& tb, int cycles) {
 }
 
 // 300 small triangles of a job, reset 800 cycles after they are queued, with
-// the AW and W ready rates at write_pct
+// the AW and W ready rates at write_pct until the reset
 static void reset_in_traffic(Tb& tb, int write_pct) {
   tb.new_job(0, 1, 2048, 64);
   Epoch ep;
+  const int aw_pct = tb.mw.aw_pct, w_pct = tb.mw.w_pct;
   tb.mw.aw_pct = write_pct;
   tb.mw.w_pct = write_pct;
   for (int i = 0; i < 300; ++i) {
@@ -780,8 +781,8 @@ static void reset_in_traffic(Tb& tb, int write_pct) {
     emit_triangle(tb, ep, tx, ty, tx + 2, ty + 2, 100);
   }
   for (int i = 0; i < 800; ++i) tb.tick();
-  tb.mw.aw_pct = 80;
-  tb.mw.w_pct = 80;
+  tb.mw.aw_pct = aw_pct;
+  tb.mw.w_pct = w_pct;
   reset_dut(tb, 3);
 }
 
