@@ -98,11 +98,27 @@ module qm_list_bmp #(
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : gen_bank
       wire [ IDX_W-1:0] look_idx = look_index[g*IDX_W+:IDX_W];
-      wire [ IDX_W-1:0] set_idx = set_index[g*IDX_W+:IDX_W];
-      wire [WORD_W-1:0] set_bits = {{(WORD_W - 1) {1'b0}}, 1'b1} << set_idx[BIT_W-1:0];
+
+      // A set arrives late in the cycle from the bank's s2 decision, so it is
+      // registered here and written one cycle later. A look in that cycle
+      // reads the word before the write and takes the bit from the register.
+      reg              set_q;
+      reg  [IDX_W-1:0] set_idx_q;
+      reg              look_fwd_q;
+
+      wire [WORD_W-1:0] set_bits = {{(WORD_W - 1) {1'b0}}, 1'b1} << set_idx_q[BIT_W-1:0];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) set_q <= 1'b0;
+        else set_q <= set_en[g];
+      end
 
       always @(posedge clk) begin
-        if (look_en[g]) look_sel_q[g] <= look_idx[BIT_W-1:0];
+        if (set_en[g]) set_idx_q <= set_index[g*IDX_W+:IDX_W];
+        if (look_en[g]) begin
+          look_sel_q[g] <= look_idx[BIT_W-1:0];
+          look_fwd_q    <= set_q && (set_idx_q == look_idx);
+        end
       end
 
       qm_ram_1r1w #(
@@ -111,8 +127,8 @@ module qm_list_bmp #(
           .MASK_W(WORD_W)
       ) u_ram (
           .clk    (clk),
-          .wr_en  (clear_q || set_en[g]),
-          .wr_addr(clear_q ? clear_addr_q : set_idx[IDX_W-1:BIT_W]),
+          .wr_en  (clear_q || set_q),
+          .wr_addr(clear_q ? clear_addr_q : set_idx_q[IDX_W-1:BIT_W]),
           .wr_data(clear_q ? {WORD_W{1'b0}} : set_bits),
           .wr_mask(clear_q ? {WORD_W{1'b1}} : set_bits),
           .rd_en  (dump_en || look_en[g]),
@@ -121,7 +137,7 @@ module qm_list_bmp #(
       );
 
       wire [WORD_W-1:0] bank_word = rd_word[g*WORD_W+:WORD_W];
-      assign look_bit[g] = bank_word[look_sel_q[g]];
+      assign look_bit[g] = bank_word[look_sel_q[g]] || look_fwd_q;
     end
   endgenerate
 
