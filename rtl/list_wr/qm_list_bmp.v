@@ -102,6 +102,8 @@ module qm_list_bmp #(
       // A set arrives late in the cycle from the bank's s2 decision, so it is
       // registered here and written one cycle later. A look in that cycle
       // reads the word before the write and takes the bit from the register.
+      // The index register loads every cycle, because the late set as its
+      // enable would select all of its bits.
       reg              set_q;
       reg  [IDX_W-1:0] set_idx_q;
       reg              look_fwd_q;
@@ -114,7 +116,7 @@ module qm_list_bmp #(
       end
 
       always @(posedge clk) begin
-        if (set_en[g]) set_idx_q <= set_index[g*IDX_W+:IDX_W];
+        set_idx_q <= set_index[g*IDX_W+:IDX_W];
         if (look_en[g]) begin
           look_sel_q[g] <= look_idx[BIT_W-1:0];
           look_fwd_q    <= set_q && (set_idx_q == look_idx);
