@@ -195,7 +195,10 @@ read-modify-write is needed and a read in the same cycle as a write to
 another bit of the word is still correct. A bitmap read in s1 does not see a
 bit set by s2 in the same cycle or later. An op in the spare entry, and an op
 entering s2, therefore compare their tile with the tile whose bit s2 sets and
-take the bit from there.
+take the bit from there. The set leaves s2 late in the cycle, so
+``qm_list_bmp`` registers it and writes the macro one cycle later. A look in
+that cycle takes the registered bit, so looks see the bitmap as if the set
+had been written at once.
 
 3.5 Block allocation
 --------------------
