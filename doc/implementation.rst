@@ -267,7 +267,10 @@ under the tables of this section. The blocks of ``qm_zs`` and of
 two columns were taken), of ``qm_order`` (4ad049c, whose retire block
 registers its ready contexts), of ``qm_raster`` (ad9adf7) and of
 ``qm_resolve`` were synthesized under their table alone (column Shared
-only).
+only). The ``qm_list_wr`` table was generated again on 8b20875, where the
+bitmap registers its sets (qm_list_wr Unit Description, section 3.4), and
+its five blocks have not been timed alone under it. Their rows below are
+of the table of 0fe130f, and the layout runs of section 8 take the new one.
 
 ================= =========== =========== =========== ===========================================================================================
 Block             563 ps      Ratio       Shared      Worst path under Shared
@@ -391,49 +394,34 @@ block with an ``rst_n`` port fails when the check finds no path.
 ========================
 
 The table below gives ``make synth UNIT=<unit>`` for every unit on the
-sources of 2635225. The RTL column is the last commit of the unit's sources
-(its own folder, ``rtl/common``, ``rtl/include`` and ``rtl/qm.f``) at that
-commit. The comment and declaration commits ed97d98 and e6f9945 that
-followed change the form only, and every unit and ``qm_top`` elaborate to
-the same netlist before and after them (section 1.4). The later
-restructuring of ``qm_zs`` into pick columns and quad slices (section 7) was
-proved equivalent on the flattened unit by the Yosys ``equiv_*`` passes, and
-``make synth UNIT=qm_zs`` with its block modules kept gives 226,869 cells,
-44,624 flops and +475.1 ps at WC on 5de8446, where each quad slice registers
-the clear value itself (``or_rt_data`` to ``ra_zs_ready``).
-After the change of ``qm_axi_regs_rd`` (9204dfb), ``make synth
-UNIT=qm_axi_regs`` gives 72,596 cells and +173.7 ps, still from
-``lw_mr_ar_len`` (``ts_mf_ar_len[0]``) to ``rs_ml_ar_ready``, and ``qm_setup``
-with ``u_edge_mac`` kept gives 204,640 cells and the same +391.6 ps.
-The table and sections 4 and 5 are of the netlist before that change. The figures include
-the macros, and the slack is the worst setup slack at WC on the unplaced
-netlist, which is pessimistic on nets of large fanout. Each unit ran with
-``NUM_CORES=1``, two units at a time, on a machine shared with simulations
-and other builds at a load average of 10 to 17 on eight processors. Run time
-is wall time and peak is the largest resident size of one process, both
-from ``/usr/bin/time``.
+sources of 3ae66c1. The RTL column is the last commit of the unit's sources
+(its own folder, ``rtl/common``, ``rtl/include`` and ``rtl/qm.f``). The
+figures include the macros, and the slack is the worst setup slack at WC on
+the unplaced netlist, which is pessimistic on nets of large fanout. Each unit
+ran with ``NUM_CORES=1``, one to three units at a time, on eight processors
+beside one or two layout flows. Run time is wall time and peak is the
+largest resident size of one process, both from ``/usr/bin/time``.
 
 ============= ======= ========= ======= ====== =========== =========== ========== =======
 Unit          RTL     Cells     Flops   Macros Area (um2)  WC setup    Run time   Peak
 ============= ======= ========= ======= ====== =========== =========== ========== =======
-qm_prim_in    f0235f4 39,737    8,078   3      6,858.3     +311.4 ps   3 min 4 s  0.43 GB
-qm_prim_wr    f0235f4 32,565    4,989   0      4,529.2     +555.7 ps   2 min 11 s 0.41 GB
-qm_setup      698f041 210,202   24,533  10     31,039.9    +391.6 ps   16 min     1.01 GB
-qm_bin_walk   698f041 74,867    14,779  0      11,434.1    +496.6 ps   3 min 42 s 0.55 GB
-qm_list_wr    0fe130f 396,765   56,103  92     72,277.4    +119.7 ps   22 min     1.68 GB
-qm_raster     ad9adf7 243,818   28,396  4      34,118.4    +286.4 ps   19 min     1.35 GB
-qm_tile_sched 5e4dce4 143,803   20,172  101    42,841.3    +194.6 ps   8 min 40 s 0.84 GB
-qm_order      4ad049c 85,204    12,137  22     17,002.9    +262.7 ps   12 min     0.62 GB
-qm_axi_regs   2997f10 72,511    13,991  27     16,968.5    +167.1 ps   3 min 31 s 0.57 GB
-qm_zs         698f041 232,164   44,496  176    76,079.8    +393.9 ps   27 min     1.30 GB
-qm_resolve    698f041 161,288   26,301  0      22,577.2    +140.0 ps   9 min 22 s 0.87 GB
-qm_blend      25e3584 906,202   81,282  68     129,052.9   +321.7 ps   56 min     3.84 GB
+qm_prim_in    e6f9945 39,737    8,078   3      6,858.3     +311.4 ps   2 min 4 s  0.43 GB
+qm_prim_wr    f0235f4 32,565    4,989   0      4,529.2     +555.7 ps   1 min 36 s 0.40 GB
+qm_setup      e6f9945 204,640   24,529  10     30,343.6    +391.6 ps   16 min     0.98 GB
+qm_bin_walk   e6f9945 74,867    14,779  0      11,434.1    +496.6 ps   3 min 31 s 0.55 GB
+qm_list_wr    8b20875 398,433   56,167  92     72,419.0    +78.3 ps    22 min     1.72 GB
+qm_raster     ad9adf7 243,818   28,396  4      34,118.4    +286.4 ps   18 min     1.36 GB
+qm_tile_sched ed97d98 143,803   20,172  101    42,841.3    +194.6 ps   8 min 15 s 0.84 GB
+qm_order      4ad049c 85,204    12,137  22     17,002.9    +262.7 ps   10 min     0.61 GB
+qm_axi_regs   9204dfb 72,596    13,991  27     16,974.2    +173.7 ps   2 min 2 s  0.57 GB
+qm_zs         5de8446 226,869   44,624  176    75,599.1    +475.1 ps   13 min     1.28 GB
+qm_resolve    698f041 161,288   26,301  0      22,577.2    +140.0 ps   8 min 7 s  0.87 GB
+qm_blend      e6f9945 906,202   81,282  68     129,052.9   +321.7 ps   39 min     3.85 GB
 ============= ======= ========= ======= ====== =========== =========== ========== =======
 
-Every unit meets 533 MHz at WC. The worst path of each unit in these runs is
-listed below. Four of them start at a unit input with its 563 ps
-of input delay, and four run from an input straight to an output, within
-750 ps.
+Every unit meets 533 MHz at WC. The worst path of each unit is listed below.
+Eight of them start at a unit input with its 563 ps of input delay, and four
+of those run from an input straight to an output, within 750 ps.
 
 ============= ==============================================================================
 Unit          Worst path
@@ -448,13 +436,17 @@ qm_list_wr    line tail macro of bank 0 through the bank's append decision to th
 qm_raster     ``zs_ra_hiz_min`` input to the HiZ range store ``u_hiz/hmin_flat``
 qm_tile_sched pending-buffer head of the primitive cache (an inverter of fanout 25) to
               its unpin flag ``u_primcache/unpin_q``
-qm_order      pick tag of ``u_retire`` (an inverter of fanout 24) to the chain read
-              address ``u_chain/pick_rd_q``
-qm_axi_regs   ``lw_mr_ar_len`` input to the ``rs_ml_ar_ready`` output
-qm_zs         ``ax_abort`` input to the ``ra_zs_ready`` output
+qm_order      pick tag of ``u_retire`` to the chain read address ``u_chain/pick_rd_q``
+qm_axi_regs   ``ts_mf_ar_len`` input to the ``rs_ml_ar_ready`` output
+qm_zs         ``or_rt_data`` input to the ``ra_zs_ready`` output
 qm_resolve    ``ax_cfg_zs_addr`` input to the ``rs_ml_ar_addr`` output
 qm_blend      ``or_rt_data`` input to the ``bl_rt_ready`` output
 ============= ==============================================================================
+
+``make synth UNIT=qm_list_wr`` gave +119.7 ps on 0fe130f and +263.9 ps on
+49a9cfd, whose bitmap differs from 8b20875 only in the enable of one index
+register. The path of the table lies in a bank and the allocator, which
+neither change touched.
 
 4 qm_top Timing
 ===============
@@ -464,43 +456,44 @@ netlists and the glue netlist of ``make synth-top-glue``. Each unit forms a
 path group of the paths inside it, the logic outside the units forms
 ``glue``, the port paths form ``inputs`` and ``outputs``, and the paths
 that cross a unit boundary form ``cross``. The table below gives ``make
-synth`` on the sources of 2635225, which found every unit netlist of
+synth`` on the sources of 3ae66c1, which found every unit netlist of
 section 3 up to date, mapped the glue and ran ``make sta-top``. A unit's
 slack can differ from section 3 because its ports see the other units.
 
 ================= ============ ========= ======= ====== ==========================================================
 Path group        WC setup     Cells     Flops   Macros Worst path
 ================= ============ ========= ======= ====== ==========================================================
+``qm_list_wr``    +78.3 ps     398,433   56,167  92     tail RAM of one bank to the allocator's free count
+cross             +138.5 ps    \-        \-      \-     abort flag of ``qm_axi_regs`` to the burst count of the
+                                                        ``qm_tile_sched`` tile order scan
 ``qm_tile_sched`` +194.6 ps    143,803   20,172  101    primitive cache unpin
-``qm_list_wr``    +216.4 ps    400,168   55,295  92     tail RAM of one bank to the allocator's free count
-``qm_order``      +243.1 ps    85,039    12,129  22     quad flag of the retire stage to the chain head vector
-cross             +245.2 ps    \-        \-      \-     RGBA16F flag of ``qm_blend`` to a filter sum of ``qm_resolve``
-inputs            +308.2 ps    \-        \-      \-     ``paddr`` to ``prdata``
-outputs           +308.2 ps    \-        \-      \-     ``paddr`` to ``prdata``
+``qm_order``      +227.0 ps    85,204    12,137  22     quad flag of the retire stage to the chain head vector
+inputs            +305.3 ps    \-        \-      \-     ``paddr`` to ``prdata``
+outputs           +305.3 ps    \-        \-      \-     ``paddr`` to ``prdata``
+``qm_axi_regs``   +347.6 ps    72,596    13,991  27     ``ax_abort`` to the allocation count of the read arbiter
 ``qm_prim_in``    +369.3 ps    39,737    8,078   3      need RAM to a triangle's list need
-``qm_setup``      +391.6 ps    210,202   24,533  10     header delay pointer to its macro read address
-``qm_axi_regs``   +406.6 ps    72,511    13,991  27     ``ax_abort`` to the allocation count of the read arbiter
+``qm_setup``      +391.6 ps    204,640   24,529  10     header delay pointer to its macro read address
 ``qm_blend``      +459.0 ps    906,202   81,282  68     state table to an RGBA16F lane
-``qm_raster``     +475.4 ps    225,812   27,490  4      walk to the HiZ range
+``qm_raster``     +472.5 ps    243,818   28,396  4      walk to the HiZ range
 ``qm_resolve``    +496.7 ps    161,288   26,301  0      filter sum to the special-value flags
-``qm_zs``         +720.5 ps    232,164   44,496  176    slot bank to the late test
+``qm_zs``         +747.3 ps    226,869   44,624  176    slot bank to the late test
 ``qm_prim_wr``    +969.5 ps    32,565    4,989   0      next block index
 ``qm_bin_walk``   +1,076.0 ps  74,867    14,779  0      pre-walk valid to an edge sum
 glue              +1,746.8 ps  88        5       0      late-test live flags
 ================= ============ ========= ======= ====== ==========================================================
 
-The whole block has 2,584,446 cells, 333,540 flops and 503 macros, and
-meets the clock at +194.6 ps with a total negative slack of zero. The
-thinnest path is the worst path of ``qm_tile_sched`` alone (section 3), from
-the pending-buffer head of the primitive cache to its unpin flag. The
-thinnest crossing runs from the RGBA16F format flag of ``qm_blend`` into the
-first sum stage of the ``qm_resolve`` box filter.
+The whole block has 2,590,110 cells, 335,450 flops and 503 macros, and
+meets the clock at +78.3 ps with a total negative slack of zero. The
+thinnest path is the worst path of ``qm_list_wr`` alone (section 3), from
+the tail RAM of a bank through its append decision to the free count of
+the allocator. The thinnest crossing runs from the registered abort of
+``qm_axi_regs`` to the burst count of the tile order scan in
+``qm_tile_sched``.
 
-``make sta-top`` took 7 min 41 s and a peak of 9.71 GB, and the whole
-``make synth`` 8 min 10 s, started at a load average of about 13 on eight
-processors. ``syn/top_sta.tcl`` turns off recovery and removal for the
-unbuffered reset (section 2.3), so ``rst_n`` of ``qm_top`` has no timing
-figure before layout.
+``make sta-top`` took 6 min 39 s and a peak of 9.72 GB, beside a layout
+flow in its final report. ``syn/top_sta.tcl`` turns off recovery and
+removal for the unbuffered reset (section 2.3), so ``rst_n`` of ``qm_top``
+has no timing figure before layout.
 
 5 Gate-Level Simulation
 =======================
@@ -520,8 +513,8 @@ like). A one-bit field of a beat is checked only while its valid is high.
 ``syn/gls_tb.py`` names one such output, ``zs_ra_hiz_narrow`` of ``qm_zs``,
 which has no reset and is read only with ``zs_ra_hiz_valid``.
 
-The table below gives ``make gls UNIT=<unit>`` on the netlists of section
-3, one unit at a time, with the wall time of each at a load average of 10 to
+The table below gives ``make gls UNIT=<unit>`` on the unit netlists of
+2635225, one unit at a time, with the wall time of each at a load average of 10 to
 15 on eight processors. Most of the memory of the ``qm_blend`` check is the
 Icarus compiler, so that check needs about 10 GB free.
 
@@ -627,11 +620,15 @@ and rows of every other block are unchanged.
 
 Hold is repaired to 15 ps above zero (``HOLD_SLACK_MARGIN``), because
 routing and the final extraction move hold by a few picoseconds after a
-repair to zero. ``qm_zs_out`` is repaired to 5 ps (its flow-settings column
-in ``syn/pnr_blocks.txt``). Its 24 register-file macros take their write
-data straight from flops against the 50 ps hold time of the macro library,
-and at 15 ps the repair in clock-tree synthesis stopped at its buffer limit
-after 3,224 hold buffers.
+repair to zero. The repair after clock-tree synthesis inserts at most 20
+percent of the block's cells as buffers. The 24 register-file macros of
+``qm_zs_out`` take their write data straight from flops against the 50 ps
+hold time of the macro library, and its repair stopped at that limit with
+1,557 hold endpoints and 3,214 buffers. ``qm_zs_out`` and ``qm_list_bank``
+therefore skip the repair of the flow's clock-tree step
+(``SKIP_CTS_REPAIR_TIMING``) and run the same repair from
+``syn/pnr_cts_repair.tcl`` (``POST_CTS_TCL``) with a limit of 50 percent.
+``qm_zs_out`` then met hold at 15 ps with 5,183 buffers.
 
 6.2 Die and pins
 ----------------

@@ -52,7 +52,7 @@ sources it ran on.
 | Tile gap, sparse 2048x2048 frame, one or two small triangles per tile | at most 16 cycles | missed, median 152 cycles with one and four instances against a store bound of 132 per tile (seed 1, simulator sources of 1f6d1d1) | `make top-quick` (`sparse`), `make top-full` |
 | Blend latency with no earlier overlapping quad pending (Interface Specification, section 3.3) | at most 12 cycles from return to color-slot write | met, worst 12 over 5,783,838 quads in the 44 runs of the matrix (edf05d0) | `make top-full` (`blend_latency`) |
 | Frame end, last tile store after the last return, RGBA8 4x resolved color | at most 400 cycles | met, 177 to 204 cycles on seeds 1 to 10 with one, two and four instances, 339 to 355 with the last two tiles together, 183 to 191 with sample and D24S8 stores as well (simulator sources of 2635225) | `make top-full` (`frame_end`) |
-| Clock | 533 MHz at the slow corner | met after synthesis by every unit, the thinnest qm_list_wr at +119.7 ps (0fe130f), and by `qm_top` at +194.6 ps on the unit netlists of 2635225 | `make synth UNIT=...`, `make synth`, `make sta-top` |
+| Clock | 533 MHz at the slow corner | met after synthesis by every unit, the thinnest qm_list_wr at +78.3 ps (8b20875), and by `qm_top` at +78.3 ps on the unit netlists of 3ae66c1 | `make synth UNIT=...`, `make synth`, `make sta-top` |
 | Memory bandwidth | 32 bytes per clock | at 200 cycles of read latency, 32.0 for the render fetch alone in the unit test (c58168c) and in its best 256 cycles at the top level, and 23.0 to 23.2 for all traffic of four instances at 64 reads outstanding (RTL of 54c8c0f) | `make test` (`axi_regs`), `make top-quick` and `make top-full` (`read_depth`) |
 
 ## Status
@@ -131,9 +131,9 @@ it allows, and any other failure of a listed test fails.
 - qm_resolve_store, qm_setup, qm_setup_div_lo and qm_raster_hiz are estimated at 17 GB from 54,324 to 56,704 cells, above the split size of about 40,000 cells but within the split rule, so the out-of-memory killer can still end them while other work runs (Implementation, sections 6.4 and 7).
 - Minimum port delays come from one reference flop, which leaves the skew to the capturing flops to hold repair (Implementation, section 2.1).
 - Cut-boundary budgets: every block of qm_list_wr, qm_setup and qm_axi_regs meets its table after synthesis alone, the thinnest `qm_list_bank` at +40.2 ps (0fe130f), `qm_axi_regs_rd` at +52.9 ps and `qm_axi_regs` at +54.0 ps. Every qm_zs block meets its new table after synthesis alone, the thinnest qm_zs_pend_ctx at +44.2 ps and qm_zs_quad at +51.0 ps. Every block of qm_raster and qm_resolve meets its table after synthesis alone (ad9adf7), the thinnest `qm_resolve_copy` at +3.8 ps on a handshake from the store through two gates and back, which leaves it little for layout, and `qm_raster` at +28.0 ps (Implementation, section 2.2).
-- The synthesis margin is thinnest in qm_list_wr (+119.7 ps on 0fe130f), on an unplaced netlist (Implementation, section 3).
+- The synthesis margin is thinnest in qm_list_wr (+78.3 ps on 8b20875, from the tail RAM of a bank through its append decision to the free count of the allocator), on an unplaced netlist. That path crosses from qm_list_bank into qm_list_alloc, so each of the two blocks has about 39 ps of it for layout (Implementation, sections 2.2 and 3).
 - `rst_n` of `qm_top` has no recovery or removal figure before layout (Implementation, section 4).
-- `qm_top` timing and both gate-level checks are of the unit netlists of 2635225. qm_zs was restructured after it into pick columns and quad slices and proved equivalent on the flattened unit, and with the clear value registered in each quad slice it synthesizes at +475.1 ps (5de8446). qm_axi_regs_rd changed its room check (9204dfb, +173.7 ps for the unit), qm_list_wr registers its record-blocked flag (0fe130f, +119.7 ps) and qm_raster moved its edge coverage into qm_raster_edge (ad9adf7, +286.4 ps). `qm_top` has not been timed or simulated with these four netlists (Implementation, sections 3 to 5).
+- Both gate-level checks are of the unit netlists of 2635225. `qm_top` is timed on the unit netlists of the current sources (3ae66c1), but the reset check and the top-level test have not run on the netlists of qm_zs, qm_axi_regs, qm_list_wr and qm_raster that changed after 2635225 (Implementation, sections 4 and 5).
 - The whole `qm_top` netlist has passed one gate-level test only (`reverse_return`, seed 1, over an hour to build), in two-state simulation, and the unit reset check covers control outputs for 32 clocks after reset (Implementation, section 5).
 - `make top-full` last ran whole on the sources of edf05d0. On ed4d091 it was stopped after 169 of its 516 runs, all passing, and the binner-rate, tile-gap, blend-latency, partial-render, reset, abort, interface-rule and store-order runs of the tier have not run on the changes since edf05d0 (the catch-up reserve, the two-sample sideband reads, the error capture of qm_axi_regs, the RAM wrapper, the qm_zs restructuring, the registered record-blocked flag of qm_list_wr). The tests added with those changes (`reserve_catchup`, `ring_resize`, `reset_mix`, `fetch_order` on even tiles, the `reset_sweep` aborts drawn over the whole job, `store_fair` with a B delay of 4,000, and the error-capture, IRQ_CLEAR, next-frame, counter-timing, STATUS.PHASE and edge scenes) have run alone, in top-quick or in the unit tests, not in a whole tier (Verification Plan, section 13.2).
 - Quads that return behind a pending quad have no latency target and were written up to 94 cycles after the end of that quad (Verification Plan, section 13.1).
