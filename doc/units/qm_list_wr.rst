@@ -83,8 +83,10 @@ OKAY are ignored here, because qm_axi_regs aborts the job on them.
 ------------
 
 Every bank runs its own pipeline, so a stall in one bank holds only that
-bank. A group leaves the input slice when all four banks can take a new op,
-and each tile of the mask becomes an op in its bank. ``TRI`` and
+bank. Each tile of a group's mask becomes an op in its bank, and each bank
+takes its op as soon as it is ready. The group leaves the input slice once
+every bank of its mask has taken the op, so a bank's valid never waits for
+the ready of another bank, and each bank still sees the groups in order. ``TRI`` and
 ``TRI_LAST`` beats are appended alike, and ``PRIM_END`` beats are accepted
 and dropped. The stages are listed below.
 
@@ -203,16 +205,19 @@ had been written at once.
 3.5 Block allocation
 --------------------
 
-The allocator keeps the free count (producer minus consumer), the count taken
-in the epoch and a 128-entry prefetch buffer. It reads 32 ring entries per
-burst on ``lw_mc`` as long as the buffer has room for a further 32, the
+The allocator keeps the free count (producer minus consumer), the count
+taken in the epoch and a 128-entry prefetch buffer. It reads 32 ring entries
+per burst on ``lw_mc`` as long as the buffer has room for a further 32, the
 ring holds a free entry beyond those already fetched and no earlier burst
-waits for its grant. Entries beyond the
-producer index may be fetched, because the ring is never written, but they
-are not handed out. Banks that need a block in s5 are served in bank order
-from the head of the buffer, up to four per clock. The fetch address is
-computed from copies of the ring address and size registered one cycle
-earlier, so the configuration must not change during a job.
+waits for its grant. Entries beyond the producer index may be fetched,
+because the ring is never written, but they are not handed out. Banks that
+need a block in s5 are served in bank order from the head of the buffer, up
+to four per clock. A bank registers the granted block and its s5 op uses it
+in the next cycle, so the grant, which depends on the requests of all four
+banks, never reaches the stall of a bank. A block allocation therefore
+stalls its bank for one cycle. The fetch address is computed from copies of
+the ring address and size registered one cycle earlier, so the configuration
+must not change during a job.
 
 The allocator's run ends at an abort and at ``ts_job_done``, so its checks
 hold only within a job and the next descriptor may set another ring size.
@@ -222,8 +227,9 @@ entry that has entered a bank and not yet been appended, because each entry
 can need one new block. It is loaded with ``ring_size - list_wm`` at job
 start and release, when no entry is in a bank, and then changes by the
 appends, grants and entries of each cycle, registered once before the add. A
-grant always comes with its append, so the delay leaves the room late only
-for entries entering a bank, and the end of their triangle leaves
+grant comes at least one cycle before its append, which only lowers the room
+in between, so the delay leaves the room late only for entries entering a
+bank, and the end of their triangle leaves
 qm_prim_in's count later still. A triangle is counted there from its
 acceptance until ``lw_pi_done`` and here by its entries from the bank entry
 on, so it is counted twice for a while and never not at all.
@@ -452,7 +458,8 @@ bound.
 The bound checkers ``qm_list_wr_sva``, ``qm_list_wr_bank_sva`` and
 ``qm_list_wr_alloc_sva`` hold the port handshakes, burst alignment, the
 flushed pulse, unique tags, exclusive victim buffer entries, queue bounds,
-grants only with their appends, the room at the flush and the allocator's
+a granted block held by its s5 op until the append and never granted in the
+append cycle, the room at the flush and the allocator's
 conservation rules within a job. For the record write order they require
 that a record issues only when no other victim buffer slot of its tile is
 issued or holds an earlier eviction, that the registered tile and record

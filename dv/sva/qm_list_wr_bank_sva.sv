@@ -38,7 +38,11 @@ module qm_list_wr_bank_sva #(
     input logic                s5_append_q,
     input logic                alloc_req,
     input logic                alloc_grant,
-    input logic                need_block
+    input logic                need_block,
+    input logic                held_q,
+    input logic                s5_valid_q,
+    input logic                job_abort,
+    input logic                clear
 );
 
   // A tile sits in one line at most, and is never cached and live in the
@@ -126,13 +130,18 @@ module qm_list_wr_bank_sva #(
   a_job_bound :
   assert property (@(posedge clk) disable iff (!rst_n) job_count_q <= JOBS);
 
-  // Entries never cross byte 124 and a granted block is always used
+  // Entries never cross byte 124
   a_offset :
   assert property (@(posedge clk) disable iff (!rst_n)
       s5_fire && s5_append_q |-> new_off >= 7'd2 && new_off <= 7'd124);
 
-  a_grant_used :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_req && alloc_grant |-> s5_fire && need_block);
+  // A granted block is held for the op in s5, which needs it until its append
+  a_grant_held :
+  assert property (@(posedge clk) disable iff (!rst_n || job_abort || clear)
+      alloc_grant |=> held_q);
+
+  a_held_need :
+  assert property (@(posedge clk) disable iff (!rst_n || job_abort || clear)
+      held_q |-> s5_valid_q && need_block && !alloc_req);
 
 endmodule

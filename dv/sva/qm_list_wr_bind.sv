@@ -130,5 +130,9 @@ bind qm_list_bank qm_list_wr_bank_sva #(
     .s5_append_q  (u_place.s5_append_q),
     .alloc_req    (alloc_req),
     .alloc_grant  (alloc_grant),
-    .need_block   (u_place.need_block)
+    .need_block   (u_place.need_block),
+    .held_q       (u_place.held_q),
+    .s5_valid_q   (u_place.s5_valid_q),
+    .job_abort    (job_abort),
+    .clear        (clear)
 );

@@ -80,11 +80,12 @@ module qm_list_wr_sva (
   c_release :
   cover property (@(posedge clk) disable iff (!rst_n) state_q == ST_DONE && ts_bin_release);
 
-  // Room: a block is granted only with its append, and with no entry in a
-  // bank at the flush the room is the free count over the watermark
+  // Room: a bank holds a granted block for at least one cycle before its
+  // append, and with no entry in a bank at the flush the room is the free
+  // count over the watermark
   a_grant_appends :
   assert property (@(posedge clk) disable iff (!rst_n || ax_abort)
-      (alloc_grant & ~bank_appended) == 4'd0);
+      (alloc_grant & bank_appended) == 4'd0);
 
   a_room_flushed :
   assert property (@(posedge clk) disable iff (!rst_n || ax_abort)

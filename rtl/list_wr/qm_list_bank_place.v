@@ -332,7 +332,13 @@ module qm_list_bank_place #(
   wire b_close = close_old && install_vb;
   wire has_job = a_victim || a_close || b_close;
 
-  wire s5_ok = (!need_block || alloc_grant) && (!has_job || job_room) &&
+  // The grant comes late through the allocator's arbitration, and the s5
+  // decision stalls the whole bank. A granted block is therefore registered
+  // and used from the next cycle, so no grant reaches the stall.
+  reg                      held_q;
+  reg [QM_BLOCK_NUM_W-1:0] held_block_q;
+
+  wire s5_ok = (!need_block || held_q) && (!has_job || job_room) &&
       (!a_victim || vb_room) && !rsp_valid;
   assign go = !s5_valid_q || s5_ok;
 
@@ -340,13 +346,25 @@ module qm_list_bank_place #(
   // before the fit test, which is left as the last gate into the allocator.
   wire req_ok = s5_valid_q && ((!a_victim && install_first) || job_room) &&
       (!a_victim || vb_room) && !rsp_valid && !job_abort;
-  assign alloc_req = need_block && req_ok;
+  assign alloc_req = need_block && req_ok && !held_q;
 
   wire s5_fire = s5_valid_q && s5_ok && !job_abort && !clear;
+
+  // Held block
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_q <= 1'b0;
+    else if (job_abort || clear) held_q <= 1'b0;
+    else if (alloc_grant) held_q <= 1'b1;
+    else if (s5_fire && need_block) held_q <= 1'b0;
+  end
+
+  always @(posedge clk) begin
+    if (!held_q) held_block_q <= alloc_block;
+  end
   assign pos = fits ? cur_off : 7'd0;
   wire [QM_LW_OFF_W-1:0] new_off = fits ? end_off : {3'd0, s5_len_q};
-  wire [QM_BLOCK_NUM_W-1:0] new_head = install_first ? alloc_block : cur_head;
-  wire [QM_BLOCK_NUM_W-1:0] new_tail = need_block ? alloc_block : cur_tail;
+  wire [QM_BLOCK_NUM_W-1:0] new_head = install_first ? held_block_q : cur_head;
+  wire [QM_BLOCK_NUM_W-1:0] new_tail = need_block ? held_block_q : cur_tail;
   wire [QM_LW_OFF_W-1:0] new_written = need_block ? 7'd0 : cur_written;
 
   wire a_valid = a_victim || a_close;
@@ -354,13 +372,13 @@ module qm_list_bank_place #(
   wire [QM_LW_OFF_W-1:0] a_start = a_victim ? line_written : cur_written;
   wire [QM_LW_OFF_W-1:0] a_end = a_victim ? line_off : cur_off;
   wire [META_W-1:0] s5_meta = {
-    alloc_block,
+    held_block_q,
     cur_off,
     cur_tail,
     b_close,
     vb_slot,
     a_victim,
-    alloc_block,
+    held_block_q,
     a_close,
     a_end,
     a_start,

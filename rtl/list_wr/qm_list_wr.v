@@ -208,13 +208,25 @@ module qm_list_wr #(
   wire [       BANKS-1:0] bank_empty;
   wire [       BANKS-1:0] bank_jobs_empty;
   wire [       BANKS-1:0] bank_appended;
-  wire                    all_ready = &bank_ready;
   wire                    run_want = (state_q == ST_RUN) && s1_valid && s1_tri;
-  wire                    run_take = run_want && all_ready;
-  wire                    walk_take = (state_q == ST_EVICT) && all_ready;
-  // Bank ready flags enter last, because they come from the bank blocks
   wire [       BANKS-1:0] bank_want = run_want ? s1_mask : {BANKS{state_q == ST_EVICT}};
-  wire [       BANKS-1:0] bank_in_valid = bank_want & {BANKS{all_ready}};
+
+  // Each bank takes an op on its own, and s1 moves on once every bank that
+  // the op names has taken it. The valid of one bank then never waits for
+  // the ready of another, which comes late from the bank blocks.
+  reg  [       BANKS-1:0] taken_q;
+  wire [       BANKS-1:0] bank_in_valid = bank_want & ~taken_q;
+  wire [       BANKS-1:0] bank_take = bank_in_valid & bank_ready;
+  wire                    all_taken = &(~bank_want | taken_q | bank_ready);
+  wire                    run_take = run_want && all_taken;
+  wire                    walk_take = (state_q == ST_EVICT) && all_taken;
+  wire [       BANKS-1:0] run_in = run_want ? bank_take : {BANKS{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) taken_q <= {BANKS{1'b0}};
+    else if (ax_abort || run_take || walk_take) taken_q <= {BANKS{1'b0}};
+    else taken_q <= taken_q | bank_take;
+  end
 
   wire                    bank_clear;
   wire                    bank_abort = (state_q == ST_ABORT);
@@ -335,7 +347,7 @@ module qm_list_wr #(
       .rst_n      (rst_n),
       .clear_start(clear_start_q),
       .clearing   (bmp_clearing),
-      .look_en    (run_take ? s1_mask : {BANKS{1'b0}}),
+      .look_en    (run_in),
       .look_index ({BANKS{s1_gy, s1_gx}}),
       .look_bit   (look_bit),
       .set_en     (set_en),
@@ -565,7 +577,7 @@ module qm_list_wr #(
   wire quiet = banks_empty && jobs_empty && wb_idle && wb_writes_done && reads_done;
   reg  bank_clear_q;
 
-  assign s1_ready   = ((state_q == ST_RUN) && (!s1_tri || all_ready)) || (state_q == ST_ABORT);
+  assign s1_ready   = ((state_q == ST_RUN) && (!s1_tri || all_taken)) || (state_q == ST_ABORT);
   assign bank_clear = bank_clear_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -647,7 +659,7 @@ module qm_list_wr #(
   // Room is the free count less the watermark and one block per entry taken
   // into a bank and not yet appended. A cycle's changes are registered before
   // the add, which leaves room late only for entries entering a bank, because a
-  // grant always comes with its append.
+  // grant comes with or before its append.
   localparam integer DELTA_W = 4;
 
   function automatic [DELTA_W-1:0] count4;
@@ -662,7 +674,7 @@ module qm_list_wr #(
   reg [DELTA_W-1:0] room_sub_q;
   reg done_q;
 
-  wire [BANKS-1:0] ops_in = run_take ? s1_mask : {BANKS{1'b0}};
+  wire [BANKS-1:0] ops_in = run_in;
   wire [DELTA_W-1:0] ops_taken = count4(alloc_grant) + count4(ops_in);
   wire [QM_ROOM_W-1:0] room_next = room_q + {{(QM_ROOM_W - DELTA_W) {1'b0}}, room_add_q} -
       {{(QM_ROOM_W - DELTA_W) {1'b0}}, room_sub_q};
