@@ -135,6 +135,10 @@ module qm_list_wr_bank_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       s5_fire && s5_append_q |-> new_off >= 7'd2 && new_off <= 7'd124);
 
+  // A clear finds s5 empty, so no op fires in it
+  a_clear_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !s5_valid_q);
+
   // A granted block is held for the op in s5, which needs it until its append
   a_grant_held :
   assert property (@(posedge clk) disable iff (!rst_n || job_abort || clear)

@@ -348,7 +348,8 @@ module qm_list_bank_place #(
       (!a_victim || vb_room) && !rsp_valid && !job_abort;
   assign alloc_req = need_block && req_ok && !held_q;
 
-  wire s5_fire = s5_valid_q && s5_ok && !job_abort && !clear;
+  // A clear comes only with the bank empty, so it is left out of the fire
+  wire s5_fire = s5_valid_q && s5_ok && !job_abort;
 
   // Held block
   always @(posedge clk or negedge rst_n) begin

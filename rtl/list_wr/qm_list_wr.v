@@ -659,7 +659,8 @@ module qm_list_wr #(
   // Room is the free count less the watermark and one block per entry taken
   // into a bank and not yet appended. A cycle's changes are registered before
   // the add, which leaves room late only for entries entering a bank, because a
-  // grant comes with or before its append.
+  // grant comes with or before its append. Grants are counted from their
+  // register, so they too land with or before their appends.
   localparam integer DELTA_W = 4;
 
   function automatic [DELTA_W-1:0] count4;
@@ -675,7 +676,7 @@ module qm_list_wr #(
   reg done_q;
 
   wire [BANKS-1:0] ops_in = run_in;
-  wire [DELTA_W-1:0] ops_taken = count4(alloc_grant) + count4(ops_in);
+  wire [DELTA_W-1:0] ops_taken = count4(block_q) + count4(ops_in);
   wire [QM_ROOM_W-1:0] room_next = room_q + {{(QM_ROOM_W - DELTA_W) {1'b0}}, room_add_q} -
       {{(QM_ROOM_W - DELTA_W) {1'b0}}, room_sub_q};
   wire room_start = (ax_job_start && !ax_abort) || epoch_release;
