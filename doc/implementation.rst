@@ -267,10 +267,12 @@ under the tables of this section. The blocks of ``qm_zs`` and of
 two columns were taken), of ``qm_order`` (4ad049c, whose retire block
 registers its ready contexts), of ``qm_raster`` (ad9adf7) and of
 ``qm_resolve`` were synthesized under their table alone (column Shared
-only). The ``qm_list_wr`` table was generated again on 8b20875, where the
-bitmap registers its sets (qm_list_wr Unit Description, section 3.4), and
-its five blocks have not been timed alone under it. Their rows below are
-of the table of 0fe130f, and the layout runs of section 8 take the new one.
+only). The ``qm_list_wr`` table was generated again on a60fecf, where the
+bitmap registers its sets, a bank registers its granted block and each bank
+takes its op on its own (qm_list_wr Unit Description, sections 3.1, 3.4 and
+3.5). Its rows below are of that table, on a60fecf. The path of
+``qm_list_bank`` runs from the victim buffer's hit through one gate to its
+take, which leaves 69 ps for that gate and the port buffers of a layout.
 
 ================= =========== =========== =========== ===========================================================================================
 Block             563 ps      Ratio       Shared      Worst path under Shared
@@ -279,11 +281,11 @@ qm_tile_sched     +38.8 ps    +81.5 ps    +114.8 ps   ``mi_ready`` (input, 1,062
 qm_ts_order       +744.1 ps   +59.0 ps    +350.6 ps   ``bmp_req_ready`` (input, 1,206 ps) to flop ``burst_q[5]``
 qm_ts_lists       +491.2 ps   +40.8 ps    +117.2 ps   ``out_ready[0]`` (input, 1,535 ps) to flop ``gen_decode[0].u_decode.u_entries.count[2]``
 qm_ts_primcache   +188.1 ps   +8.0 ps     +19.4 ps    flop ``pre_q[65]`` to ``in_ready`` (output, 814 ps)
-qm_list_wr        -           -           +99.6 ps    ``ax_cfg_inst[0]`` (input, 563 ps) to ``list_wm[2]`` (output, 921 ps)
-qm_list_bank      -           -           +40.2 ps    ``alloc_grant`` (input, 1,103 ps) to flop ``u_look.tag_q[12][10]``
-qm_list_victim    -           -           +96.5 ps    ``write`` (input, 1,577 ps) to flop ``valid_q[2]``
-qm_list_alloc     -           -           +78.0 ps    ``req[0]`` (input, 735 ps) to ``grant[1]`` (output, 847 ps)
-qm_list_wb        -           -           +85.9 ps    ``bmp_start`` (input, 840 ps) to ``bmp_busy`` (output, 906 ps)
+qm_list_wr        -           -           +146.1 ps   ``ax_cfg_inst[1]`` (input, 563 ps) to ``list_wm[0]`` (output, 911 ps)
+qm_list_bank      -           -           +27.4 ps    ``vb_hit`` (input, 1,150 ps) to ``vb_take`` (output, 657 ps)
+qm_list_victim    -           -           +94.4 ps    flop ``valid_q[18]`` to ``room`` (output, 1,410 ps)
+qm_list_alloc     -           -           +151.7 ps   ``req[0]`` (input, 706 ps) to flop ``used_count[31]``
+qm_list_wb        -           -           +152.0 ps   ``vb_rd_blocked[2]`` (input, 935 ps) to ``vb_issue[2]`` (output, 700 ps)
 qm_axi_regs       +292.5 ps   +1.0 ps     +54.0 ps    ``rs_ml_ar_ready_cut`` (input, 1,226 ps) to ``rs_ml_ar_ready`` (output, 563 ps)
 qm_axi_regs_rd    +39.0 ps    -98.0 ps    +52.9 ps    ``flush`` (input, 1,194 ps) to flop ``gen_class[2].u_rbuf.ram_cnt_q[4]``
 qm_axi_regs_wr    +489.9 ps   +48.4 ps    +124.4 ps   ``m_axi_bvalid`` (input, 563 ps) to ``idle`` (output, 946 ps)
@@ -394,7 +396,7 @@ block with an ``rst_n`` port fails when the check finds no path.
 ========================
 
 The table below gives ``make synth UNIT=<unit>`` for every unit on the
-sources of 3ae66c1. The RTL column is the last commit of the unit's sources
+sources of bdfde2f. The RTL column is the last commit of the unit's sources
 (its own folder, ``rtl/common``, ``rtl/include`` and ``rtl/qm.f``). The
 figures include the macros, and the slack is the worst setup slack at WC on
 the unplaced netlist, which is pessimistic on nets of large fanout. Each unit
@@ -409,7 +411,7 @@ qm_prim_in    e6f9945 39,737    8,078   3      6,858.3     +311.4 ps   2 min 4 s
 qm_prim_wr    f0235f4 32,565    4,989   0      4,529.2     +555.7 ps   1 min 36 s 0.40 GB
 qm_setup      e6f9945 204,640   24,529  10     30,343.6    +391.6 ps   16 min     0.98 GB
 qm_bin_walk   e6f9945 74,867    14,779  0      11,434.1    +496.6 ps   3 min 31 s 0.55 GB
-qm_list_wr    8b20875 398,433   56,167  92     72,419.0    +78.3 ps    22 min     1.72 GB
+qm_list_wr    a60fecf 397,789   56,303  92     72,418.6    +220.2 ps   17 min     1.72 GB
 qm_raster     ad9adf7 243,818   28,396  4      34,118.4    +286.4 ps   18 min     1.36 GB
 qm_tile_sched ed97d98 143,803   20,172  101    42,841.3    +194.6 ps   8 min 15 s 0.84 GB
 qm_order      4ad049c 85,204    12,137  22     17,002.9    +262.7 ps   10 min     0.61 GB
@@ -443,10 +445,9 @@ qm_resolve    ``ax_cfg_zs_addr`` input to the ``rs_ml_ar_addr`` output
 qm_blend      ``or_rt_data`` input to the ``bl_rt_ready`` output
 ============= ==============================================================================
 
-``make synth UNIT=qm_list_wr`` gave +119.7 ps on 0fe130f and +263.9 ps on
-49a9cfd, whose bitmap differs from 8b20875 only in the enable of one index
-register. The path of the table lies in a bank and the allocator, which
-neither change touched.
+The worst path of ``qm_list_wr`` crosses from a bank into the allocator, so
+each of ``qm_list_bank`` and ``qm_list_alloc`` has about half its slack
+for layout.
 
 4 qm_top Timing
 ===============
@@ -456,21 +457,21 @@ netlists and the glue netlist of ``make synth-top-glue``. Each unit forms a
 path group of the paths inside it, the logic outside the units forms
 ``glue``, the port paths form ``inputs`` and ``outputs``, and the paths
 that cross a unit boundary form ``cross``. The table below gives ``make
-synth`` on the sources of 3ae66c1, which found every unit netlist of
+synth`` on the sources of bdfde2f, which found every unit netlist of
 section 3 up to date, mapped the glue and ran ``make sta-top``. A unit's
 slack can differ from section 3 because its ports see the other units.
 
 ================= ============ ========= ======= ====== ==========================================================
 Path group        WC setup     Cells     Flops   Macros Worst path
 ================= ============ ========= ======= ====== ==========================================================
-``qm_list_wr``    +78.3 ps     398,433   56,167  92     tail RAM of one bank to the allocator's free count
-cross             +138.5 ps    \-        \-      \-     abort flag of ``qm_axi_regs`` to the burst count of the
+cross             +106.0 ps    \-        \-      \-     abort flag of ``qm_axi_regs`` to the burst count of the
                                                         ``qm_tile_sched`` tile order scan
 ``qm_tile_sched`` +194.6 ps    143,803   20,172  101    primitive cache unpin
-``qm_order``      +227.0 ps    85,204    12,137  22     quad flag of the retire stage to the chain head vector
+``qm_list_wr``    +220.2 ps    397,789   56,303  92     tail RAM of one bank to the allocator's free count
+``qm_order``      +226.9 ps    85,204    12,137  22     quad flag of the retire stage to the chain head vector
 inputs            +305.3 ps    \-        \-      \-     ``paddr`` to ``prdata``
 outputs           +305.3 ps    \-        \-      \-     ``paddr`` to ``prdata``
-``qm_axi_regs``   +347.6 ps    72,596    13,991  27     ``ax_abort`` to the allocation count of the read arbiter
+``qm_axi_regs``   +315.2 ps    72,596    13,991  27     ``ax_abort`` to the allocation count of the read arbiter
 ``qm_prim_in``    +369.3 ps    39,737    8,078   3      need RAM to a triangle's list need
 ``qm_setup``      +391.6 ps    204,640   24,529  10     header delay pointer to its macro read address
 ``qm_blend``      +459.0 ps    906,202   81,282  68     state table to an RGBA16F lane
@@ -482,16 +483,15 @@ outputs           +305.3 ps    \-        \-      \-     ``paddr`` to ``prdata``
 glue              +1,746.8 ps  88        5       0      late-test live flags
 ================= ============ ========= ======= ====== ==========================================================
 
-The whole block has 2,590,110 cells, 335,450 flops and 503 macros, and
-meets the clock at +78.3 ps with a total negative slack of zero. The
-thinnest path is the worst path of ``qm_list_wr`` alone (section 3), from
-the tail RAM of a bank through its append decision to the free count of
-the allocator. The thinnest crossing runs from the registered abort of
-``qm_axi_regs`` to the burst count of the tile order scan in
-``qm_tile_sched``.
+The whole block has 2,589,466 cells, 335,586 flops and 503 macros, and
+meets the clock at +106.0 ps with a total negative slack of zero. The
+thinnest path crosses from the registered abort of ``qm_axi_regs``, which
+fans out to every unit, to the burst count of the tile order scan in
+``qm_tile_sched``. The thinnest path inside a unit is the worst path of
+``qm_tile_sched`` alone (section 3).
 
-``make sta-top`` took 6 min 39 s and a peak of 9.72 GB, beside a layout
-flow in its final report. ``syn/top_sta.tcl`` turns off recovery and
+``make sta-top`` took 6 min 36 s and a peak of 9.72 GB, beside five block
+syntheses and two simulations. ``syn/top_sta.tcl`` turns off recovery and
 removal for the unbuffered reset (section 2.3), so ``rst_n`` of ``qm_top``
 has no timing figure before layout.
 
@@ -564,8 +564,8 @@ combinational cell and 400 random steps of a sequential one. They can differ
 only on the release of a flop with both set and reset asserted, and every
 such flop here has one of the two tied high.
 
-The table below gives ``make gls-top`` on the whole netlist of section 4,
-with no unit in RTL, run from an empty build folder, so that it built every
+The table below gives ``make gls-top`` on the whole netlist of the unit
+netlists of 2635225, with no unit in RTL, run from an empty build folder, so that it built every
 library itself (``/usr/bin/time``, peak of the largest single process). The
 machine was shared with two layout flows and other builds at a load average
 of 10 to 17 on eight processors.
@@ -903,7 +903,7 @@ qm_zs_quad            17883   0      3205.2    35.6  0        0     75.8     13.
 qm_zs_range           19775   0      2778.4    42.5  0        0     112.5    16.9     152.4    17.0     1244.5    26.6      116.6 6.22  b3adf5e PASS
 qm_zs_late            11992   0      1779.5    41.1  0        0     41.2     15.3     281.5    17.0     1245.4    22.2      132.4 4.50  5de8446 PASS
 qm_zs_pick            2222    0      211.9     23.8  0        0     105.3    23.9     248.0    22.6     none      none      8.7   1.70  5de8446 PASS
-qm_zs_out             15185   24     7289.8    31.6  0        0     -23.3    15.6     15.5     -1.1     927.5     37.3      61.5  9.15  698f041 FAIL
+qm_zs_out             17344   24     7446.3    32.3  0        0     262.6    22.7     532.1    5.4      914.2     42.9      62.0  9.37  5de8446 PASS
 qm_zs_hiz             5324    4      1736.5    32.8  0        0     151.6    45.6     421.7    13.4     810.0     23.4      85.7  3.50  5de8446 PASS
 qm_zs_pend_ctx        17673   0      2466.3    39.6  0        0     127.1    69.9     240.2    41.2     804.1     27.1      125.1 6.13  b3adf5e PASS
 qm_zs_bank            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
@@ -918,15 +918,25 @@ qm_ts_order           13596   16     6289.7    32.6  0        0     -80.5    14.
 qm_ts_lists           36420   32     12168.8   32.4  0        0     3.6      21.6     193.2    17.4     761.1     21.9      216.2 16.01 ed97d98 PASS
 qm_ts_primcache       33779   18     9047.6    34.5  0        0     31.1     26.0     375.8    18.9     627.9     42.7      208.8 13.53 ed97d98 PASS
 qm_list_wb            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
-qm_list_wr            17244   16     5521.3    32.3  0        0     -112.6   24.8     -12.8    12.9     967.9     33.4      161.9 9.97  f0235f4 FAIL
+qm_list_wr            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 qm_blend_u8           13159   0      1586.7    40.3  0        0     322.1    15.4     597.9    16.0     none      none      29.0  3.98  e6f9945 PASS
 qm_order_alloc        10974   0      1619.7    39.8  0        0     40.6     17.0     93.1     18.1     1121.7    18.6      133.2 4.12  ede9061 PASS
 qm_order_retire       24859   14     7006.6    33.9  0        0     -10.0    57.4     242.2    26.8     757.0     31.1      188.5 10.16 ed97d98 FAIL
 qm_order              6588    0      920.6     45.7  0        0     38.7     15.3     132.4    15.7     933.8     21.6      109.8 2.82  ede9061 PASS
 qm_axi_regs_rd        17462   27     9150.7    32.1  0        0     12.2     75.0     332.4    37.0     938.7     47.7      233.7 10.78 9204dfb PASS
-qm_axi_regs           18477   0      2480.7    9.1   0        0     -118.5   7.0      -17.3    3.3      748.6     38.6      57.6  15.61 2997f10 FAIL
+qm_axi_regs           18340   0      2472.0    9.1   0        0     32.9     22.7     62.0     11.8     739.7     31.6      67.2  15.07 9204dfb PASS
 qm_list_bank          -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
 ===================== ======= ====== ========= ===== ======== ===== ======== ======== ======== ======== ========= ========= ===== ===== ======= ======
+
+``qm_zs_out`` (5de8446) and ``qm_axi_regs`` (9204dfb) pass on their
+current sources, and their rows above are of those runs. ``qm_zs_out`` ran
+on three cores beside another flow with the clock-tree repair of section
+6.1, and its 24 macros leave BC hold at +5.4 ps after routing.
+``qm_axi_regs`` ran alone on four cores in its 169 um die and keeps +32.9 ps
+of WC setup. The five blocks of ``qm_list_wr`` have not been laid out on the
+current sources (a60fecf), whose bitmap sets, bank handshake and block grant
+were changed for timing after runs on earlier sources (qm_list_wr Unit
+Description, sections 3.1, 3.4 and 3.5).
 
 On the sources of e6f9945 ``qm_blend_u8`` and ``qm_bin_walk_scan`` passed,
 and on ed97d98 ``qm_ts_lists`` and ``qm_ts_primcache`` passed at 16.01 and
@@ -961,26 +971,14 @@ The catch-up reserve changed ``qm_prim_in``, ``qm_prim_wr``, ``qm_list_wr``,
 ``qm_list_alloc`` and ``qm_list_bank``, the sideband reads changed
 ``qm_tile_sched`` and ``qm_axi_regs``, and the RAM wrapper gave new net names
 to every block with a register-file macro. Of these, ``qm_prim_in``,
-``qm_prim_wr``, ``qm_tile_sched`` and ``qm_zs_hiz`` have passed on their
-current sources, ``qm_ts_order``, ``qm_axi_regs``, ``qm_list_wr`` and
-``qm_zs_out`` failed (below), and ``qm_list_alloc``, ``qm_list_bank``,
-``qm_ts_lists`` and the other register-file blocks have not been laid out
-on them. The tile-end order of qm_order changed the budget table of that
+``qm_prim_wr``, ``qm_tile_sched``, ``qm_zs_hiz``, ``qm_zs_out`` and
+``qm_axi_regs`` have passed on their current sources, ``qm_ts_order`` failed
+once (below), and the blocks of ``qm_list_wr`` have not been laid out on
+theirs. The tile-end order of qm_order changed the budget table of that
 unit, and ``qm_order`` and ``qm_order_alloc`` passed again under it. ``qm_blend_u8`` has no reset, so it has no recovery or removal
 figure. A block that fails twice is listed among the known issues with the
 figure it missed. The failures are as follows.
 
-* ``qm_zs_out`` has failed four times and is listed among the known
-  issues. Its best run (a84b073, before the budgets) missed BC hold by
-  0.4 ps from the input ``push_depth[441]`` to the write data of a
-  register-file macro with 50 ps of library hold time. On 698f041, under the
-  budget table of ``qm_zs`` and with hold repaired to 5 ps (section 6.1),
-  it was routed clean and missed WC setup by 23.3 ps from the input
-  ``or_zs_tag[3]``, whose budget leaves 59 ps to a flop behind one buffer,
-  and BC hold by 1.1 ps on the same kind of macro input as before
-  (``push_depth[514]``). That budget table is the stale one of section 2.2.
-  With hold repaired to 15 ps the run before stopped at the repair's buffer
-  limit (section 6.1).
 * ``qm_resolve`` passed global routing on 8b9fe38 and was ended by the
   out-of-memory killer in detailed routing at 18.0 GB, two flows at a
   time, its second failure. Its die is set by port bits that no cut of its
@@ -988,23 +986,6 @@ figure it missed. The failures are as follows.
   ``qm_zs_late`` ended the same way at 24.4 GB in the partition before the
   qm_zs banks were split off, and it passed in its new partition on
   5de8446 (11,992 cells, WC setup +41.2 ps, BC hold +17.0 ps, 4.50 GB).
-* ``qm_list_wr`` has failed twice and is listed among the known issues.
-  After its out-of-memory end at 17.2 GB it lost the ports of the nets
-  between its cut cells (section 6.1), and on f0235f4 it was routed clean
-  at 9.97 GB (17,244 cells, 16 macros) and missed WC setup by 112.6 ps and
-  BC setup by 12.8 ps. The worst path runs from the cut input
-  ``set_en[1]`` (1,678 ps of input delay) through an OR and two buffers of
-  ``u_bmp`` to a bitmap register-file macro, the ratio split of
-  section 2.2. Its time includes the 80 minutes of the stop for ``make ci``.
-* ``qm_axi_regs`` has failed twice and is listed among the known issues.
-  After its out-of-memory end at 13.2 GB it was laid out alone on 2997f10
-  (18,477 cells in a 169 um die sized for 6,730 port bits, 9.1 percent
-  used), routed clean, and missed WC setup by 118.5 ps and BC setup by
-  17.3 ps. The worst path runs from the cut input ``wr_idle`` (1,069 ps of
-  input delay) through the abort-finish AND of the job control to the cut
-  output ``flush`` (707 ps of output delay), which leaves 100 ps for about
-  220 ps of gates and wire across the sparse die. The unit has +167.1 ps
-  on that path after synthesis, so this is the ratio split of section 2.2 again.
 * ``qm_ts_order`` (13,596 cells, 16 macros) was routed clean on 5e4dce4 in
   its first run and missed WC setup by 80.5 ps and BC hold by 25.8 ps, both
   on cut inputs ``bmp_wr_data`` that go through two buffers to the write

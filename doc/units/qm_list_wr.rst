@@ -226,10 +226,11 @@ The room is the free count less ``list_wm`` and less one block for every
 entry that has entered a bank and not yet been appended, because each entry
 can need one new block. It is loaded with ``ring_size - list_wm`` at job
 start and release, when no entry is in a bank, and then changes by the
-appends, grants and entries of each cycle, registered once before the add. A
-grant comes at least one cycle before its append, which only lowers the room
-in between, so the delay leaves the room late only for entries entering a
-bank, and the end of their triangle leaves
+appends, grants and entries of each cycle, registered once before the add.
+Grants are counted from their register, and a grant comes at least one cycle
+before its append, so a grant reaches the room with its append or earlier,
+which can only lower the room. The delay leaves the room late only for
+entries entering a bank, and the end of their triangle leaves
 qm_prim_in's count later still. A triangle is counted there from its
 acceptance until ``lw_pi_done`` and here by its entries from the bank entry
 on, so it is counted twice for a while and never not at all.

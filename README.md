@@ -47,12 +47,12 @@ sources it ran on.
 
 | Target | Figure | Measured | Make target |
 |---|---|---|---|
-| Binner rate, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | met, 0.952 on seed 1 (`.ci/run` of 1a577e8), 0.951 to 1.000 on seeds 1 to 5 with the same options (RTL of a84b073) | `make top-quick` (`binner_rate`) |
+| Binner rate, single-tile triangles, 20% write backpressure, mesh order | at least 0.5 triangle per clock | met, 0.902 on seed 1 (`make top-quick` on a60fecf, where a block allocation stalls its bank for one cycle), 0.951 to 1.000 on seeds 1 to 5 with the same options before that change (RTL of a84b073) | `make top-quick` (`binner_rate`) |
 | Tile gap, lists prefetched | at most 16 cycles | met, 3 cycles after the first four tiles (`.ci/run` of 1a577e8) | `make top-quick` (`tile_gap`) |
 | Tile gap, sparse 2048x2048 frame, one or two small triangles per tile | at most 16 cycles | missed, median 152 cycles with one and four instances against a store bound of 132 per tile (seed 1, simulator sources of 1f6d1d1) | `make top-quick` (`sparse`), `make top-full` |
 | Blend latency with no earlier overlapping quad pending (Interface Specification, section 3.3) | at most 12 cycles from return to color-slot write | met, worst 12 over 5,783,838 quads in the 44 runs of the matrix (edf05d0) | `make top-full` (`blend_latency`) |
 | Frame end, last tile store after the last return, RGBA8 4x resolved color | at most 400 cycles | met, 177 to 204 cycles on seeds 1 to 10 with one, two and four instances, 339 to 355 with the last two tiles together, 183 to 191 with sample and D24S8 stores as well (simulator sources of 2635225) | `make top-full` (`frame_end`) |
-| Clock | 533 MHz at the slow corner | met after synthesis by every unit, the thinnest qm_list_wr at +78.3 ps (8b20875), and by `qm_top` at +78.3 ps on the unit netlists of 3ae66c1 | `make synth UNIT=...`, `make synth`, `make sta-top` |
+| Clock | 533 MHz at the slow corner | met after synthesis by every unit, the thinnest qm_resolve at +140.0 ps (698f041), and by `qm_top` at +106.0 ps on the unit netlists of bdfde2f, on a path from the abort of qm_axi_regs into qm_tile_sched | `make synth UNIT=...`, `make synth`, `make sta-top` |
 | Memory bandwidth | 32 bytes per clock | at 200 cycles of read latency, 32.0 for the render fetch alone in the unit test (c58168c) and in its best 256 cycles at the top level, and 23.0 to 23.2 for all traffic of four instances at 64 reads outstanding (RTL of 54c8c0f) | `make test` (`axi_regs`), `make top-quick` and `make top-full` (`read_depth`) |
 
 ## Status
@@ -123,17 +123,16 @@ it allows, and any other failure of a listed test fails.
 
 - On the sparse 2048x2048 frame every tile gap is above 16 cycles (known failure `sparse`). With the resolved store the bound is 132 cycles per tile and the median gap 152, because the memory's WREADY stalls stretch the 128 store beats to 160 cycles. With `+stores=none` the median is 26, paced by the loop through the four depth contexts (qm_resolve Unit Description, section 5.2, and qm_tile_sched Tile Scheduler, section 9.2).
 - Sparse case of the qm_tile_sched unit test: 10, 8 and 12 boundaries inside a render phase are above 16 cycles on seeds 1 to 3, worst 166, each tile waiting for its record, list block and primitive block in turn, cause not isolated, and with four instances each binner keeps one list lane (qm_tile_sched Tile Scheduler, section 9.1).
-- Layout: 15 of the 48 partition blocks have passed under their current keys (syn/pnr_passed.txt): qm_axi_regs_rd (+12.2 ps WC setup, 10.78 GB, 9204dfb), qm_zs_late (+41.2 ps WC setup, 4.50 GB), qm_zs_quad (+75.8 ps, 7.72 GB), qm_zs_hiz, qm_zs_pick, qm_zs_early and qm_zs_pend (5de8446), qm_prim_in and qm_prim_wr (f0235f4), qm_tile_sched, qm_ts_order, qm_ts_lists (+3.6 ps WC setup, 16.01 GB) and qm_ts_primcache (+31.1 ps, 13.53 GB) (ed97d98), and qm_blend_u8 and qm_bin_walk_scan (e6f9945). The blocks of qm_list_wr, qm_raster, qm_resolve and qm_setup, qm_axi_regs and qm_axi_regs_wr, the four of qm_order, the other qm_zs blocks and most of qm_blend and qm_bin_walk have not passed on their current sources. The full queue takes well over a day of flow time (Implementation, section 8).
-- qm_zs_out has failed four times. Its best run missed BC hold by 0.4 ps on an input to a register-file macro (a84b073). On 698f041 it missed WC setup by 23.3 ps on a cut input with a 59 ps share of the ratio-split budget and BC hold by 1.1 ps on a macro input. Under the current qm_zs table it has +471.9 ps after synthesis alone and has not been laid out again (Implementation, sections 2.2 and 8).
-- qm_axi_regs and qm_list_wr have each failed twice, both under the ratio split of the port budgets. On 2997f10, laid out alone at 15.61 GB, qm_axi_regs missed WC setup by 118.5 ps on the abort-finish path between two cut ports, whose budgets left 100 ps for about 220 ps of gates and wire in a die sized for 6,730 port bits. On f0235f4 qm_list_wr missed WC setup by 112.6 ps from a cut input into a bitmap macro. Both meet their shared-slack tables after synthesis alone (+54.0 ps, and +99.6 ps on 0fe130f) and have not been laid out under them (Implementation, sections 2.2 and 8).
+- Layout: 17 of the 48 partition blocks have passed under their current keys (syn/pnr_passed.txt): qm_axi_regs (+32.9 ps WC setup, BC hold +11.8 ps, 15.07 GB, 9204dfb), qm_axi_regs_rd (+12.2 ps WC setup, 10.78 GB, 9204dfb), qm_zs_out (+262.6 ps WC setup, BC hold +5.4 ps, 9.37 GB), qm_zs_late (+41.2 ps WC setup, 4.50 GB), qm_zs_quad (+75.8 ps, 7.72 GB), qm_zs_hiz, qm_zs_pick, qm_zs_early and qm_zs_pend (5de8446), qm_prim_in and qm_prim_wr (f0235f4), qm_tile_sched, qm_ts_order, qm_ts_lists (+3.6 ps WC setup, 16.01 GB) and qm_ts_primcache (+31.1 ps, 13.53 GB) (ed97d98), and qm_blend_u8 and qm_bin_walk_scan (e6f9945). The five blocks of qm_list_wr, the blocks of qm_raster, qm_resolve and qm_setup, qm_axi_regs_wr, the four of qm_order, the other qm_zs blocks and most of qm_blend and qm_bin_walk have not passed on their current sources. The full queue takes well over a day of flow time (Implementation, section 8).
+- The five blocks of qm_list_wr (qm_list_wr, qm_list_bank, qm_list_victim, qm_list_alloc and qm_list_wb) have no layout on the current sources (a60fecf), so the catch-up reserve and run-state repairs of the list writer are not yet in a passing layout. Runs on earlier sources missed the clock on three paths: a bank's set into the bitmap macros of qm_list_wr (-26.2 ps after global routing), the allocator's grant into the s5 stall of qm_list_bank (-142.9 ps after the clock tree, on 2,446 endpoints), and the ready of one bank into the valid of another in qm_list_wr (-31.1 ps after global routing). The bitmap now registers its sets, a bank registers its granted block and each bank takes its op on its own (qm_list_wr Unit Description, sections 3.1, 3.4 and 3.5), and the port budgets were generated again on those sources (Implementation, sections 2.2 and 8).
 - qm_order_retire has failed twice. After an out-of-memory end at 11.3 GB it was routed clean on ed97d98 under the shared-slack table and missed WC setup by 10.0 ps, on the combinational path from the cut input `head_vec[235]` to the cut output `ctx_ready[1]`. The block now registers that merge (4ad049c), so `ctx_ready` leaves it from flops and the slot-wait flag follows one cycle later with the same count, and it has +147.8 ps after synthesis alone. It has not been laid out since, and the new qm_order table moves the keys of qm_order and qm_order_alloc, which passed on ed97d98 (Implementation, sections 2.2 and 8).
 - qm_resolve was ended by the out-of-memory killer in detailed routing at 18.0 GB (8b9fe38), its second failure, in a 191 um die set by its 7,618 port bits. The setting `QM_PNR_CUT_PORTS=drop`, which leaves out the ports of a block that only cut cells touch, is now given to qm_resolve, qm_resolve_store, qm_raster and qm_raster_stamp, and to qm_zs and qm_zs_pend. It takes qm_resolve to 3,740 port bits and a 94 um die, still set by its pins (the depth command, slot write and read data of u_prep, which are unit ports), and the qm_zs unit-logic block from 18,770 port bits and a 470 um die to 7,661 bits and 192 um, with the D24S8 banks laid out once as qm_zs_bank. Of the new qm_zs blocks, qm_zs_late, qm_zs_quad, qm_zs_hiz, qm_zs_pick, qm_zs_early and qm_zs_pend have passed layout, and qm_resolve has not been laid out in its new die (Implementation, sections 6.1, 6.4, 7 and 8). qm_axi_regs is not split, because its 18,477 cells are far below the split size and its die is set by its 6,730 port bits, nearly all of them ports of the unit; it is laid out alone at 16 GB instead (Implementation, sections 6.4 and 8).
 - qm_resolve_store, qm_setup, qm_setup_div_lo and qm_raster_hiz are estimated at 17 GB from 54,324 to 56,704 cells, above the split size of about 40,000 cells but within the split rule, so the out-of-memory killer can still end them while other work runs (Implementation, sections 6.4 and 7).
 - Minimum port delays come from one reference flop, which leaves the skew to the capturing flops to hold repair (Implementation, section 2.1).
-- Cut-boundary budgets: every block of qm_list_wr, qm_setup and qm_axi_regs meets its table after synthesis alone, the thinnest `qm_list_bank` at +40.2 ps (0fe130f), `qm_axi_regs_rd` at +52.9 ps and `qm_axi_regs` at +54.0 ps. Every qm_zs block meets its new table after synthesis alone, the thinnest qm_zs_pend_ctx at +44.2 ps and qm_zs_quad at +51.0 ps. Every block of qm_raster and qm_resolve meets its table after synthesis alone (ad9adf7), the thinnest `qm_resolve_copy` at +3.8 ps on a handshake from the store through two gates and back, which leaves it little for layout, and `qm_raster` at +28.0 ps (Implementation, section 2.2).
-- The synthesis margin is thinnest in qm_list_wr (+78.3 ps on 8b20875, from the tail RAM of a bank through its append decision to the free count of the allocator), on an unplaced netlist. That path crosses from qm_list_bank into qm_list_alloc, so each of the two blocks has about 39 ps of it for layout (Implementation, sections 2.2 and 3).
+- Cut-boundary budgets: every block of qm_list_wr, qm_setup and qm_axi_regs meets its table after synthesis alone, the thinnest `qm_list_bank` at +27.4 ps (a60fecf) from the victim buffer's hit through one gate to its take, which leaves 69 ps for that gate and the port buffers of a layout, `qm_axi_regs_rd` at +52.9 ps and `qm_axi_regs` at +54.0 ps. Every qm_zs block meets its new table after synthesis alone, the thinnest qm_zs_pend_ctx at +44.2 ps and qm_zs_quad at +51.0 ps. Every block of qm_raster and qm_resolve meets its table after synthesis alone (ad9adf7), the thinnest `qm_resolve_copy` at +3.8 ps on a handshake from the store through two gates and back, which leaves it little for layout, and `qm_raster` at +28.0 ps (Implementation, section 2.2).
+- The synthesis margin is thinnest in qm_resolve (+140.0 ps on 698f041), on an unplaced netlist, and qm_list_wr has +220.2 ps (a60fecf), where its slack moved between +78.3 and +263.9 ps with small changes of the bitmap (Implementation, section 3).
 - `rst_n` of `qm_top` has no recovery or removal figure before layout (Implementation, section 4).
-- Both gate-level checks are of the unit netlists of 2635225. `qm_top` is timed on the unit netlists of the current sources (3ae66c1), but the reset check and the top-level test have not run on the netlists of qm_zs, qm_axi_regs, qm_list_wr and qm_raster that changed after 2635225 (Implementation, sections 4 and 5).
+- Both gate-level checks are of the unit netlists of 2635225. `qm_top` is timed on the unit netlists of the current sources (bdfde2f), but the reset check and the top-level test have not run on the netlists of qm_zs, qm_axi_regs, qm_list_wr and qm_raster that changed after 2635225 (Implementation, sections 4 and 5).
 - The whole `qm_top` netlist has passed one gate-level test only (`reverse_return`, seed 1, over an hour to build), in two-state simulation, and the unit reset check covers control outputs for 32 clocks after reset (Implementation, section 5).
 - `make top-full` last ran whole on the sources of edf05d0. On ed4d091 it was stopped after 169 of its 516 runs, all passing, and the binner-rate, tile-gap, blend-latency, partial-render, reset, abort, interface-rule and store-order runs of the tier have not run on the changes since edf05d0 (the catch-up reserve, the two-sample sideband reads, the error capture of qm_axi_regs, the RAM wrapper, the qm_zs restructuring, the registered record-blocked flag of qm_list_wr). The tests added with those changes (`reserve_catchup`, `ring_resize`, `reset_mix`, `fetch_order` on even tiles, the `reset_sweep` aborts drawn over the whole job, `store_fair` with a B delay of 4,000, and the error-capture, IRQ_CLEAR, next-frame, counter-timing, STATUS.PHASE and edge scenes) have run alone, in top-quick or in the unit tests, not in a whole tier (Verification Plan, section 13.2).
 - Quads that return behind a pending quad have no latency target and were written up to 94 cycles after the end of that quad (Verification Plan, section 13.1).
