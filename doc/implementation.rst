@@ -918,7 +918,7 @@ qm_ts_order           13596   16     6289.7    32.6  0        0     -80.5    14.
 qm_ts_lists           36420   32     12168.8   32.4  0        0     3.6      21.6     193.2    17.4     761.1     21.9      216.2 16.01 ed97d98 PASS
 qm_ts_primcache       33779   18     9047.6    34.5  0        0     31.1     26.0     375.8    18.9     627.9     42.7      208.8 13.53 ed97d98 PASS
 qm_list_wb            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
-qm_list_wr            -       -      -         -     -        -     -        -        -        -        -         -         -     -     -       not run
+qm_list_wr            18410   16     5696.5    32.3  0        0     -2.8     19.6     149.0    10.2     795.3     59.0      71.8  9.67  a60fecf FAIL
 qm_blend_u8           13159   0      1586.7    40.3  0        0     322.1    15.4     597.9    16.0     none      none      29.0  3.98  e6f9945 PASS
 qm_order_alloc        10974   0      1619.7    39.8  0        0     40.6     17.0     93.1     18.1     1121.7    18.6      133.2 4.12  ede9061 PASS
 qm_order_retire       24859   14     7006.6    33.9  0        0     -10.0    57.4     242.2    26.8     757.0     31.1      188.5 10.16 ed97d98 FAIL
@@ -933,10 +933,17 @@ current sources, and their rows above are of those runs. ``qm_zs_out`` ran
 on three cores beside another flow with the clock-tree repair of section
 6.1, and its 24 macros leave BC hold at +5.4 ps after routing.
 ``qm_axi_regs`` ran alone on four cores in its 169 um die and keeps +32.9 ps
-of WC setup. The five blocks of ``qm_list_wr`` have not been laid out on the
-current sources (a60fecf), whose bitmap sets, bank handshake and block grant
-were changed for timing after runs on earlier sources (qm_list_wr Unit
-Description, sections 3.1, 3.4 and 3.5).
+of WC setup. The bitmap sets, bank handshake and block grant of
+``qm_list_wr`` were changed for timing after runs on earlier sources
+(qm_list_wr Unit Description, sections 3.1, 3.4 and 3.5). On the current
+sources (a60fecf) ``qm_list_wr`` ran on four cores beside another flow and CI,
+was routed clean and missed WC setup by 2.8 ps from the flop
+``rsp_valid_q[1]`` to its output of that name. The flop has an asynchronous
+reset, so it is the one-drive ``DFFASRHQNx1``, and the output delay of
+1,591 ps leaves it 285 ps from the clock for a long wire. ``qm_list_bank``
+missed WC setup by 63.0 ps after global routing on ``vb_take``, the path of
+section 2.2 from the victim buffer's hit through one gate. The other three
+blocks of ``qm_list_wr`` have not been laid out on these sources.
 
 On the sources of e6f9945 ``qm_blend_u8`` and ``qm_bin_walk_scan`` passed,
 and on ed97d98 ``qm_ts_lists`` and ``qm_ts_primcache`` passed at 16.01 and

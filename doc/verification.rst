@@ -2500,6 +2500,10 @@ stop-fall check of the harness    16    98a6213                pass in partial w
                                                                triangles, reset_mix at cut and render, error_codes with
                                                                two instances, abort_stale at fetch on seed 4 and
                                                                job_repeat on seed 2, 2,937 CPU s
+reserve_catchup, ring_resize,     70    a60fecf                pass, the runs of ``RESERVE_RUNS``, ``RESIZE_RUNS``,
+reset_mix, abort_restart,                                      ``MIX_RUNS``, ``RESTART_RUNS`` and ``STOP_RUNS`` after
+stop_bound                                                     the bank handshake, block grant and room count of the
+                                                               list writer changed, in ``make top-full``
 quiet ports from reset to the     118   d975a45                pass, the 50 reset_sweep runs (``IDLE_RUNS`` included),
 first job start, the runs of                                   reset_mid, reset_mix, start_probe, ring_resize,
 the tier with a reset or an abort                              abort_restart, job_repeat, abort_start, abort_late and
@@ -2510,24 +2514,27 @@ the tier with a reset or an abort                              abort_restart, jo
 13.3 make ci
 ------------
 
-``.ci/run`` of commit ff27ee6 passed every stage on a clean clone with an
-empty HOME, pinned to two processors with ``taskset -c 0,1`` and nothing else
-running on the machine. It took 51 minutes 6 seconds, 3,059 seconds of them
-in ``make ci`` with 6,032 CPU seconds, within the 60 minutes that CI allows.
-``partial`` with four instances took 787 CPU seconds in 1,396 seconds, against
-its limit of 1,800 seconds. The stages are listed below.
+``.ci/run`` of commit 1c2154d passed every stage on a clean clone with an
+empty HOME, pinned to two processors with ``taskset -c 0,1``. Two layout
+flows ran beside it at a load average of about 11 on eight processors, so
+its 67 minutes 18 seconds (4,027 seconds in ``make ci``, 7,932 CPU seconds)
+are no measurement of the time of CI. The last measurement, with nothing
+else running, is 51 minutes 6 seconds for ff27ee6, 3,059 seconds of them in
+``make ci``, within the 60 minutes that CI allows. ``partial`` with four
+instances took 1,250 CPU seconds in 1,615 seconds in this run, against its
+limit of 1,800 seconds. The stages are listed below.
 
 ============== ============== ====== ================================================================================
 Stage          Seconds        Result Figures
 ============== ============== ====== ================================================================================
-lint           0 to 310       pass   both builds
-elab           310 to 581     pass
-formal         581 to 813     pass   three proofs
-test           0 to 1,364     pass   18 unit tests and checks at nice 7, 1,135 CPU s
-mutants        1,364 to 2,789 pass   31 rows, 26 killed, 3 proved equivalent, 2 waived, 1,031 CPU s without coverage
-top-quick      0 to 3,029     pass   55 of 56 runs pass and sparse fails as listed, 3,634 CPU s with the profile
-                                     build, 2,961 CPU s in the runs
-coverage-check 3,029 to 3,059 pass   lines 1,374 of 1,374 (100%), branches 2,051 of 2,056 (99.8%), toggles 10,287
+lint           0 to 400       pass   both builds
+elab           400 to 736     pass
+formal         736 to 1,083   pass   three proofs
+test           0 to 3,331     pass   18 unit tests and checks at nice 7, 1,409 CPU s
+mutants        3,331 to 4,027 pass   31 rows, 26 killed, 3 proved equivalent, 2 waived, 1,195 CPU s without coverage
+top-quick      0 to 3,463     pass   55 of 56 runs pass and sparse fails as listed, 5,058 CPU s with the profile
+                                     build, 4,181 CPU s in the runs
+coverage-check 3,463 to 3,502 pass   lines 1,384 of 1,384 (100%), branches 2,057 of 2,062 (99.8%), toggles 10,287
                                      of 10,644 (96.6%), cover points 25 of 25 over the 55 passing runs
-total          3,059          pass   6,032 CPU s for ``make ci``, 3,066 s for ``.ci/run`` with its installs
+total          4,027          pass   7,932 CPU s for ``make ci``, 4,038 s for ``.ci/run`` with its installs
 ============== ============== ====== ================================================================================

@@ -106,13 +106,13 @@ of `make ci`. Every stage of that run passed.
 | Testbench self-test, known-failure verdicts of `run_top` and the cover-point check on fabricated runs included | passes | `make -f dv/unit/model/test.mk test-tb-selftest` (in `make test`) |
 | RAM wrapper, four-state, 21 depth and width pairs with masks | passes in the macro build and the plain build, no X read | `make -f dv/unit/model/test.mk test-ram` (in `make test`) |
 | Top-level quick tier | 55 of 56 runs pass, and `sparse` with four instances fails as listed | `make top-quick` |
-| Top-level full tier | 378 of 380 runs passed on the sources of edf05d0, the last whole run, and the two `sparse` runs are listed known failures (Verification Plan, section 13.1). On the simulator sources of ed4d091 the tier was stopped after its first 169 of 516 runs (frame_end, counters, and the random matrix of latency, backpressure, reverse and random order on seeds 1 to 10), and all 169 passed. `partial` with one instance, run alone on the same sources, fails (Known issues). On the simulator sources of d975a45, which check the ports quiet from reset to the first job start, its 118 reset, start-probe, ring-resize, abort and job-repeat runs passed, the 50 `reset_sweep` runs among them | `make top-full` |
-| Code coverage and cover points | 100% of lines (1,374), 99.8% of branches (2,051 of 2,056), 96.6% of toggle points (10,287 of 10,644), 25 of 25 cover points over the passing runs | `make coverage-check` |
+| Top-level full tier | 378 of 380 runs passed on the sources of edf05d0, the last whole run, and the two `sparse` runs are listed known failures (Verification Plan, section 13.1). On the simulator sources of ed4d091 the tier was stopped after its first 169 of 516 runs (frame_end, counters, and the random matrix of latency, backpressure, reverse and random order on seeds 1 to 10), and all 169 passed. `partial` with one instance, run alone on the same sources, fails (Known issues). On the simulator sources of d975a45, which check the ports quiet from reset to the first job start, its 118 reset, start-probe, ring-resize, abort and job-repeat runs passed, the 50 `reset_sweep` runs among them. On a60fecf, after the list writer's handshake and block grant changed, its 70 `reserve_catchup`, `ring_resize`, `reset_mix`, `abort_restart` and `stop_bound` runs passed | `make top-full` |
+| Code coverage and cover points | 100% of lines (1,384), 99.8% of branches (2,057 of 2,062), 96.6% of toggle points (10,287 of 10,644), 25 of 25 cover points over the passing runs | `make coverage-check` |
 | Formal | free-list allocator unbounded (PDR), `qm_order` retire order by k-induction at four tags | `make formal` |
 | Protocol models | no error in 273,503 states of the sideband model, and in 206,524 states of the start and abort model with three instances | `make model` |
 | Planted faults | 31 planted, 26 caught, 3 proved equivalent, 2 waived with reasons in `dv/mutants/survivors.txt` | `make mutants` |
 | Gate-level | reset check passes on all twelve unit netlists, `reverse_return` passes on the whole `qm_top` netlist (sources of 2635225) | `make gls UNIT=...`, `make gls-top` |
-| Time of `make ci` on two cores | 51 min 6 s for `.ci/run` of ff27ee6 (3,059 s and 6,032 CPU s in `make ci`), pinned to two processors with nothing else running on the machine, within the 60 minutes allowed | `.ci/run` pinned with `taskset -c 0,1` |
+| Time of `make ci` on two cores | 51 min 6 s for `.ci/run` of ff27ee6 (3,059 s and 6,032 CPU s in `make ci`), pinned to two processors with nothing else running on the machine, within the 60 minutes allowed. `.ci/run` of 1c2154d passed every stage in 67 min 18 s beside two layout flows at a load average of about 11, which is no measurement of its time (Verification Plan, section 13.3) | `.ci/run` pinned with `taskset -c 0,1` |
 
 ## Known issues
 
@@ -124,7 +124,7 @@ it allows, and any other failure of a listed test fails.
 - On the sparse 2048x2048 frame every tile gap is above 16 cycles (known failure `sparse`). With the resolved store the bound is 132 cycles per tile and the median gap 152, because the memory's WREADY stalls stretch the 128 store beats to 160 cycles. With `+stores=none` the median is 26, paced by the loop through the four depth contexts (qm_resolve Unit Description, section 5.2, and qm_tile_sched Tile Scheduler, section 9.2).
 - Sparse case of the qm_tile_sched unit test: 10, 8 and 12 boundaries inside a render phase are above 16 cycles on seeds 1 to 3, worst 166, each tile waiting for its record, list block and primitive block in turn, cause not isolated, and with four instances each binner keeps one list lane (qm_tile_sched Tile Scheduler, section 9.1).
 - Layout: 17 of the 48 partition blocks have passed under their current keys (syn/pnr_passed.txt): qm_axi_regs (+32.9 ps WC setup, BC hold +11.8 ps, 15.07 GB, 9204dfb), qm_axi_regs_rd (+12.2 ps WC setup, 10.78 GB, 9204dfb), qm_zs_out (+262.6 ps WC setup, BC hold +5.4 ps, 9.37 GB), qm_zs_late (+41.2 ps WC setup, 4.50 GB), qm_zs_quad (+75.8 ps, 7.72 GB), qm_zs_hiz, qm_zs_pick, qm_zs_early and qm_zs_pend (5de8446), qm_prim_in and qm_prim_wr (f0235f4), qm_tile_sched, qm_ts_order, qm_ts_lists (+3.6 ps WC setup, 16.01 GB) and qm_ts_primcache (+31.1 ps, 13.53 GB) (ed97d98), and qm_blend_u8 and qm_bin_walk_scan (e6f9945). The five blocks of qm_list_wr, the blocks of qm_raster, qm_resolve and qm_setup, qm_axi_regs_wr, the four of qm_order, the other qm_zs blocks and most of qm_blend and qm_bin_walk have not passed on their current sources. The full queue takes well over a day of flow time (Implementation, section 8).
-- The five blocks of qm_list_wr (qm_list_wr, qm_list_bank, qm_list_victim, qm_list_alloc and qm_list_wb) have no layout on the current sources (a60fecf), so the catch-up reserve and run-state repairs of the list writer are not yet in a passing layout. Runs on earlier sources missed the clock on three paths: a bank's set into the bitmap macros of qm_list_wr (-26.2 ps after global routing), the allocator's grant into the s5 stall of qm_list_bank (-142.9 ps after the clock tree, on 2,446 endpoints), and the ready of one bank into the valid of another in qm_list_wr (-31.1 ps after global routing). The bitmap now registers its sets, a bank registers its granted block and each bank takes its op on its own (qm_list_wr Unit Description, sections 3.1, 3.4 and 3.5), and the port budgets were generated again on those sources (Implementation, sections 2.2 and 8).
+- The five blocks of qm_list_wr (qm_list_wr, qm_list_bank, qm_list_victim, qm_list_alloc and qm_list_wb) have no passing layout on the current sources (a60fecf), so the catch-up reserve and run-state repairs of the list writer are not yet in a passing layout. On a60fecf qm_list_wr was routed clean and missed WC setup by 2.8 ps from the record-response flop `rsp_valid_q[1]` to its output, whose budget of 1,591 ps leaves the banks the time to stall on it, and qm_list_bank missed by 63.0 ps after global routing on `vb_take`, which follows the victim buffer's hit through one gate (Implementation, sections 2.2 and 8). qm_list_victim, qm_list_alloc and qm_list_wb have not been laid out on these sources. Runs on earlier sources missed the clock on three other paths, which a60fecf removes: a bank's set into the bitmap macros, the allocator's grant into the s5 stall of a bank (-142.9 ps after the clock tree) and the ready of one bank into the valid of another (qm_list_wr Unit Description, sections 3.1, 3.4 and 3.5).
 - qm_order_retire has failed twice. After an out-of-memory end at 11.3 GB it was routed clean on ed97d98 under the shared-slack table and missed WC setup by 10.0 ps, on the combinational path from the cut input `head_vec[235]` to the cut output `ctx_ready[1]`. The block now registers that merge (4ad049c), so `ctx_ready` leaves it from flops and the slot-wait flag follows one cycle later with the same count, and it has +147.8 ps after synthesis alone. It has not been laid out since, and the new qm_order table moves the keys of qm_order and qm_order_alloc, which passed on ed97d98 (Implementation, sections 2.2 and 8).
 - qm_resolve was ended by the out-of-memory killer in detailed routing at 18.0 GB (8b9fe38), its second failure, in a 191 um die set by its 7,618 port bits. The setting `QM_PNR_CUT_PORTS=drop`, which leaves out the ports of a block that only cut cells touch, is now given to qm_resolve, qm_resolve_store, qm_raster and qm_raster_stamp, and to qm_zs and qm_zs_pend. It takes qm_resolve to 3,740 port bits and a 94 um die, still set by its pins (the depth command, slot write and read data of u_prep, which are unit ports), and the qm_zs unit-logic block from 18,770 port bits and a 470 um die to 7,661 bits and 192 um, with the D24S8 banks laid out once as qm_zs_bank. Of the new qm_zs blocks, qm_zs_late, qm_zs_quad, qm_zs_hiz, qm_zs_pick, qm_zs_early and qm_zs_pend have passed layout, and qm_resolve has not been laid out in its new die (Implementation, sections 6.1, 6.4, 7 and 8). qm_axi_regs is not split, because its 18,477 cells are far below the split size and its die is set by its 6,730 port bits, nearly all of them ports of the unit; it is laid out alone at 16 GB instead (Implementation, sections 6.4 and 8).
 - qm_resolve_store, qm_setup, qm_setup_div_lo and qm_raster_hiz are estimated at 17 GB from 54,324 to 56,704 cells, above the split size of about 40,000 cells but within the split rule, so the out-of-memory killer can still end them while other work runs (Implementation, sections 6.4 and 7).
@@ -146,7 +146,7 @@ it allows, and any other failure of a listed test fails.
 - The out-of-memory job of `error_codes` requires ERR.OOM alone only of an instance whose own abort shows first, because the ports do not show which instance ran out of blocks when aborts meet (Verification Plan, section 12.2).
 - The write-under-read check was shown to fire on one planted fault (the pending flag of a qm_list_bank line never set), and a render fetch or tile load outside a render phase, which `a_render_reads_in_render` checks, on another. `a_render_end_reads`, which checks that no render-fetch or tile-load read is outstanding at a render end, has fired on no planted fault, because the faults tried leave the render end after the reads of its phase or move the reads past it, and a tile load's stores reach its lines only after the load has returned (Verification Plan, sections 11.4 and 12.2).
 - The list case of `reserve_catchup` cannot run out of blocks even with a stop that ignores the triangles in flight, because a list block holds 24 of its five-byte entries and fewer than 48 triangles are binned after a stop, so each tile takes at most two further blocks. It shows that the list reserve of Interface Specification, section 10.9, holds at the ports, not that a catch-up beyond it is prevented (Verification Plan, section 5.2).
-- `partial` with four instances takes 846,573 job cycles, because binning slows as the triangles in flight claim the little room left above the small watermarks of that scene. Its coverage run took 787 CPU s in 1,396 s in the pinned `.ci/run` of ff27ee6, against its limit of 1,800 s, and top-quick took 3,634 CPU s with its build against the 1,500 s that CI allows its runs (Verification Plan, sections 6.1, 6.3 and 13.3).
+- `partial` with four instances takes 846,573 job cycles, because binning slows as the triangles in flight claim the little room left above the small watermarks of that scene. Its coverage run took 787 CPU s in 1,396 s in the pinned `.ci/run` of ff27ee6, and 1,615 s beside two layout flows in that of 1c2154d, against its limit of 1,800 s, and top-quick took 3,634 CPU s with its build against the 1,500 s that CI allows its runs (Verification Plan, sections 6.1, 6.3 and 13.3).
 - `partial` with one instance (top-full) fails: the job needs 6,887,876 cycles on seed 1 and 6,761,182 on seed 2 (55 partial renders, passing with `+max_cycles=10000000`) against the 5,000,000 of its run. A guard-band triangle has the whole 256x192 target as its box and so claims 48 list blocks, more than the 28 that the scene's ring of 128 leaves above `list_wm` 100, and no triangle is taken behind it until its entries are written, which brings the stop, so an epoch bins 3 to 78 triangles where it binned 78 to 114 before the reserve counts. This follows the reserve rule of Interface Specification, sections 9.3 and 10.9. After the cycle limit the register reads of the counter check step a design whose triangle input the models no longer drive, so the held-valid assertion of the triangle stream fires and the run ends without its closing line, which `dv/known_failures.txt` cannot list (Verification Plan, section 12.1).
 - The reserve counts hold the input while the triangles in flight claim the blocks above the watermarks, so a buffer only a few blocks above its watermark bins one or two triangles per epoch (the list case of `reserve_catchup` on a ring of exactly `list_wm`).
 - `stop_bound` bounds the stop and the catch-up at the ports, but bounds the input hold only while the room above the watermarks covers every triangle accepted in the phase, and only on single-tile triangles, because the Interface Specification gives no time for which a triangle stays counted and no rate for multi-tile triangles (Verification Plan, sections 5.10 and 12.4).
