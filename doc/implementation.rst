@@ -942,7 +942,9 @@ was routed clean and missed WC setup by 2.8 ps from the flop
 reset, so it is the one-drive ``DFFASRHQNx1``, and the output delay of
 1,591 ps leaves it 285 ps from the clock for a long wire. ``qm_list_bank``
 missed WC setup by 63.0 ps after global routing on ``vb_take``, the path of
-section 2.2 from the victim buffer's hit through one gate. The other three
+section 2.2 from the victim buffer's hit through one gate, and was stopped
+in its first detailed-routing pass at 12.5 GB on two cores to leave memory
+to CI. That is above its estimate of 10 GB, which is now 13 GB. The other three
 blocks of ``qm_list_wr`` have not been laid out on these sources.
 
 On the sources of e6f9945 ``qm_blend_u8`` and ``qm_bin_walk_scan`` passed,
