@@ -947,9 +947,9 @@ in its first detailed-routing pass at 12.5 GB on two cores to leave memory
 to CI. That is above its estimate of 10 GB, which is now 13 GB. The other
 three blocks of ``qm_list_wr`` were run only partly, toward global routing,
 and stopped. ``qm_list_victim`` missed by 6.7 ps after global routing on its
-lookup output ``look_seq[28]``, ``qm_list_alloc`` by 8.4 ps after the clock
-tree on its block output ``block[100]``, and ``qm_list_wb`` did not reach the
-clock tree.
+lookup output ``look_seq[28]``, ``qm_list_alloc`` by 12.4 ps after global
+routing on its block output ``block[110]``, and ``qm_list_wb`` did not reach
+the clock tree.
 
 On the sources of e6f9945 ``qm_blend_u8`` and ``qm_bin_walk_scan`` passed,
 and on ed97d98 ``qm_ts_lists`` and ``qm_ts_primcache`` passed at 16.01 and

@@ -124,7 +124,7 @@ it allows, and any other failure of a listed test fails.
 - On the sparse 2048x2048 frame every tile gap is above 16 cycles (known failure `sparse`). With the resolved store the bound is 132 cycles per tile and the median gap 152, because the memory's WREADY stalls stretch the 128 store beats to 160 cycles. With `+stores=none` the median is 26, paced by the loop through the four depth contexts (qm_resolve Unit Description, section 5.2, and qm_tile_sched Tile Scheduler, section 9.2).
 - Sparse case of the qm_tile_sched unit test: 10, 8 and 12 boundaries inside a render phase are above 16 cycles on seeds 1 to 3, worst 166, each tile waiting for its record, list block and primitive block in turn, cause not isolated, and with four instances each binner keeps one list lane (qm_tile_sched Tile Scheduler, section 9.1).
 - Layout: 17 of the 48 partition blocks have passed under their current keys (syn/pnr_passed.txt): qm_axi_regs (+32.9 ps WC setup, BC hold +11.8 ps, 15.07 GB, 9204dfb), qm_axi_regs_rd (+12.2 ps WC setup, 10.78 GB, 9204dfb), qm_zs_out (+262.6 ps WC setup, BC hold +5.4 ps, 9.37 GB), qm_zs_late (+41.2 ps WC setup, 4.50 GB), qm_zs_quad (+75.8 ps, 7.72 GB), qm_zs_hiz, qm_zs_pick, qm_zs_early and qm_zs_pend (5de8446), qm_prim_in and qm_prim_wr (f0235f4), qm_tile_sched, qm_ts_order, qm_ts_lists (+3.6 ps WC setup, 16.01 GB) and qm_ts_primcache (+31.1 ps, 13.53 GB) (ed97d98), and qm_blend_u8 and qm_bin_walk_scan (e6f9945). The five blocks of qm_list_wr, the blocks of qm_raster, qm_resolve and qm_setup, qm_axi_regs_wr, the four of qm_order, the other qm_zs blocks and most of qm_blend and qm_bin_walk have not passed on their current sources. The full queue takes well over a day of flow time (Implementation, section 8).
-- The five blocks of qm_list_wr (qm_list_wr, qm_list_bank, qm_list_victim, qm_list_alloc and qm_list_wb) have no passing layout on the current sources (a60fecf), so the catch-up reserve and run-state repairs of the list writer are not yet in a passing layout. On a60fecf qm_list_wr was routed clean and missed WC setup by 2.8 ps from the record-response flop `rsp_valid_q[1]` to its output, whose budget of 1,591 ps leaves the banks the time to stall on it, and qm_list_bank missed by 63.0 ps after global routing on `vb_take`, which follows the victim buffer's hit through one gate (Implementation, sections 2.2 and 8). qm_list_victim, qm_list_alloc and qm_list_wb were run only partly on these sources: qm_list_victim missed by 6.7 ps after global routing on its lookup output `look_seq[28]`, qm_list_alloc by 8.4 ps after the clock tree on its block output `block[100]`, and qm_list_wb did not reach the clock tree before the runs were stopped. Runs on earlier sources missed the clock on three other paths, which a60fecf removes: a bank's set into the bitmap macros, the allocator's grant into the s5 stall of a bank (-142.9 ps after the clock tree) and the ready of one bank into the valid of another (qm_list_wr Unit Description, sections 3.1, 3.4 and 3.5).
+- The five blocks of qm_list_wr (qm_list_wr, qm_list_bank, qm_list_victim, qm_list_alloc and qm_list_wb) have no passing layout on the current sources (a60fecf), so the catch-up reserve and run-state repairs of the list writer are not yet in a passing layout. On a60fecf qm_list_wr was routed clean and missed WC setup by 2.8 ps from the record-response flop `rsp_valid_q[1]` to its output, whose budget of 1,591 ps leaves the banks the time to stall on it, and qm_list_bank missed by 63.0 ps after global routing on `vb_take`, which follows the victim buffer's hit through one gate (Implementation, sections 2.2 and 8). qm_list_victim, qm_list_alloc and qm_list_wb were run only partly on these sources: qm_list_victim missed by 6.7 ps after global routing on its lookup output `look_seq[28]`, qm_list_alloc by 12.4 ps after global routing on its block output `block[110]`, and qm_list_wb did not reach the clock tree before the runs were stopped. Runs on earlier sources missed the clock on three other paths, which a60fecf removes: a bank's set into the bitmap macros, the allocator's grant into the s5 stall of a bank (-142.9 ps after the clock tree) and the ready of one bank into the valid of another (qm_list_wr Unit Description, sections 3.1, 3.4 and 3.5).
 - qm_order_retire has failed twice. After an out-of-memory end at 11.3 GB it was routed clean on ed97d98 under the shared-slack table and missed WC setup by 10.0 ps, on the combinational path from the cut input `head_vec[235]` to the cut output `ctx_ready[1]`. The block now registers that merge (4ad049c), so `ctx_ready` leaves it from flops and the slot-wait flag follows one cycle later with the same count, and it has +147.8 ps after synthesis alone. It has not been laid out since, and the new qm_order table moves the keys of qm_order and qm_order_alloc, which passed on ed97d98 (Implementation, sections 2.2 and 8).
 - qm_resolve was ended by the out-of-memory killer in detailed routing at 18.0 GB (8b9fe38), its second failure, in a 191 um die set by its 7,618 port bits. The setting `QM_PNR_CUT_PORTS=drop`, which leaves out the ports of a block that only cut cells touch, is now given to qm_resolve, qm_resolve_store, qm_raster and qm_raster_stamp, and to qm_zs and qm_zs_pend. It takes qm_resolve to 3,740 port bits and a 94 um die, still set by its pins (the depth command, slot write and read data of u_prep, which are unit ports), and the qm_zs unit-logic block from 18,770 port bits and a 470 um die to 7,661 bits and 192 um, with the D24S8 banks laid out once as qm_zs_bank. Of the new qm_zs blocks, qm_zs_late, qm_zs_quad, qm_zs_hiz, qm_zs_pick, qm_zs_early and qm_zs_pend have passed layout, and qm_resolve has not been laid out in its new die (Implementation, sections 6.1, 6.4, 7 and 8). qm_axi_regs is not split, because its 18,477 cells are far below the split size and its die is set by its 6,730 port bits, nearly all of them ports of the unit; it is laid out alone at 16 GB instead (Implementation, sections 6.4 and 8).
 - qm_resolve_store, qm_setup, qm_setup_div_lo and qm_raster_hiz are estimated at 17 GB from 54,324 to 56,704 cells, above the split size of about 40,000 cells but within the split rule, so the out-of-memory killer can still end them while other work runs (Implementation, sections 6.4 and 7).
