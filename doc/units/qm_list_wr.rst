@@ -86,9 +86,9 @@ Every bank runs its own pipeline, so a stall in one bank holds only that
 bank. Each tile of a group's mask becomes an op in its bank, and each bank
 takes its op as soon as it is ready. The group leaves the input slice once
 every bank of its mask has taken the op, so a bank's valid never waits for
-the ready of another bank, and each bank still sees the groups in order. ``TRI`` and
-``TRI_LAST`` beats are appended alike, and ``PRIM_END`` beats are accepted
-and dropped. The stages are listed below.
+the ready of another bank, and each bank still sees the groups in order.
+``TRI`` and ``TRI_LAST`` beats are appended alike, and ``PRIM_END`` beats
+are accepted and dropped. The stages are listed below.
 
 ======= ==================================================================
 Stage   Work
